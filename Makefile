@@ -1,0 +1,71 @@
+# Methone-DAS build: lint, test and elab run in CI; synth and pnr on demand
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEED ?= 1
+
+RTL_FILES := $(shell cat rtl/mth.f)
+MACRO_FILES := $(shell cat rtl/macros.f)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+VERILATOR_SIM_FLAGS := --cc --exe --build -j 2 --assert --timing -O2 \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "-O2 -std=c++17" -Idv/common
+VARIANT_D := -GVARIANT=0
+VARIANT_S := -GVARIANT=1
+
+.PHONY: all lint test elab synth pnr coverage clean
+all: lint test elab
+
+# lint: both builds, Verilator -Wall and slang; waivers sit in rtl/lint.vlt
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mth_d.f -f rtl/macros.f --top-module mth_top $(VARIANT_D)
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mth_s.f -f rtl/macros.f --top-module mth_top $(VARIANT_S)
+	$(SLANG) -q --top mth_top -f rtl/mth_d.f -f rtl/macros.f -G VARIANT=0
+	$(SLANG) -q --top mth_top -f rtl/mth_s.f -f rtl/macros.f -G VARIANT=1
+	@echo "lint: clean"
+
+# tests: every dv/**/test.mk adds cases through the two templates below
+TEST_CASES :=
+
+# $(call sim_build,BUILD_NAME,TOP,FILES,CPP,EXTRA_FLAGS)
+define sim_build
+$(BUILD)/$(1)/V$(2): $(3) $(4) $(RTL_FILES) $(wildcard dv/common/*.h)
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) $(5) \
+	  $(3) $(4) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; false)
+endef
+
+# $(call sim_case,CASE,BUILD_NAME,TOP,ARGS)
+define sim_case
+TEST_CASES += $(1)
+$(BUILD)/results/$(1): $(BUILD)/$(2)/V$(3)
+	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@if timeout 900 $(BUILD)/$(2)/V$(3) $(4) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    > $(BUILD)/logs/$(1).log 2>&1; then echo pass > $$@; else echo fail > $$@; fi
+	@echo "$(1): $$$$(cat $$@)"
+endef
+
+include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
+
+KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
+
+test: $(addprefix $(BUILD)/results/,$(TEST_CASES))
+	@passed=0; failed=0; known=0; \
+	for case in $(TEST_CASES); do \
+	  result=$$(cat $(BUILD)/results/$$case); \
+	  if [ "$$result" = pass ]; then passed=$$((passed+1)); \
+	  elif echo " $(KNOWN_FAILURES) " | grep -q " $$case "; then known=$$((known+1)); echo "known issue: $$case"; \
+	  else failed=$$((failed+1)); echo "FAILED: $$case (see $(BUILD)/logs/$$case.log)"; fi; \
+	done; \
+	[ $$known -eq 0 ] || echo "$$known known failures, listed in the README"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+clean:
+	rm -rf $(BUILD)
+
+# elab, synth and pnr call the team's tools
+include tools/tools.mk

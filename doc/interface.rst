@@ -1,0 +1,618 @@
+Interface specification
+=======================
+
+This is what the block shows at its ports and registers. A testbench built
+from this page, the unit pages under doc/units/ and the port list of
+``mth_top`` must be able to predict every port value that the page fixes.
+Numbers in ``UPPER_CASE`` are parameters or constants of ``mth_pkg``.
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk``. Inputs are sampled at the rising edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Converter sample clock, 480 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``i_lane``
+     - in
+     - 9 x 14
+     - Converter samples, two's complement. ``i_lane[0]`` is the reference
+       tap, ``i_lane[1..8]`` the sensing lanes (1 to 4 in D).
+   * - ``i_ref_tick``
+     - in
+     - 1
+     - 10 MHz reference from the timing card.
+   * - ``i_pps``
+     - in
+     - 1
+     - Pulse per second. Its rising edge marks the second.
+   * - ``o_code_bit``
+     - out
+     - 1
+     - Probe chip to the phase modulator. 0 is chip value +1, 1 is -1.
+   * - ``o_ao_gate``
+     - out
+     - 1
+     - Acousto-optic gate, high while a code is sent.
+   * - ``*_csr_*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit byte address, 32-bit data.
+   * - ``*_mem_*``
+     - 
+     - 
+     - AXI4 write master, 40-bit address, 64-bit data, AW, W and B channels
+       only.
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, high while any enabled status bit is set.
+
+Reset
+-----
+
+While ``i_rst_n`` is low, and in the clock in which it returns high, the block
+accepts no transfer: ``o_csr_awready``, ``o_csr_wready``, ``o_csr_arready``
+and ``o_mem_bready`` are low, ``o_csr_bvalid``, ``o_csr_rvalid``,
+``o_mem_awvalid`` and ``o_mem_wvalid`` are low, and ``o_code_bit``,
+``o_ao_gate`` and ``o_irq`` are low. The first clock after the one in which
+``i_rst_n`` is sampled high can accept a transfer. Every register returns to
+its reset value, every counter to zero and every held loop value to its reset
+value. The block has one clock domain, so reset of the block is the only
+reset. A write master cannot abandon a burst, so the AXI interconnect and the
+memory must be reset with the block.
+
+Timebase
+--------
+
+A PPS edge is a clock in which ``i_pps`` is 1 and was 0 in the clock before.
+The block keeps a time of 32-bit seconds and a 32-bit tick count. Ticks count
+from 0 to ``CLOCKS_PER_SECOND`` - 1 and wrap, and seconds increment at the
+wrap. After reset both are 0 and count freely.
+
+The origin is the first PPS edge after ``CONTROL.ENABLE`` rises, or the first
+after a write of ``CONTROL.RESYNC`` while enabled. At the origin, ticks are
+set to 0 in the PPS clock (so that clock reads 0) and seconds increment as at
+a wrap. The grid registers are copied at the origin and used until the next.
+``STATUS.RUNNING`` is high from the origin until enable is cleared.
+
+After the origin each PPS edge must fall in a clock whose tick count is 0.
+A PPS edge in any other clock, or a wrap with no PPS edge, is a failed check.
+Each failed check increments the lost-lock counter and raises its event. The
+time and the grid go on from the free count, and ticks are not realigned.
+``STATUS.LOST_LOCK`` shows the result of the latest check.
+
+A write of ``TIME_SECONDS_SET`` takes effect at the next wrap: the seconds
+become the written value in the clock in which ticks return to 0.
+
+Rising edges of ``i_ref_tick`` must be exactly 48 clocks apart. An edge at any
+other spacing, or 49 clocks without an edge, is a reference fault. Each
+increments the reference-fault counter and raises its event, and after a
+missing edge the check restarts at the next edge. ``STATUS.REF_FAULT`` shows
+the latest check.
+
+Launch grid
+-----------
+
+With P the clock of the origin and the copied grid fields, grid point k lies
+at clock P + ``GRID_OFFSET`` + k * ``GRID_PERIOD`` for k = 0, 1, 2 and so
+on. The grid is one continuous sequence and does not restart each second.
+Even points launch an A code and odd points a B code. Pair p is made of the
+points 2p and 2p+1.
+
+A launch fires ``GRID_LAUNCH_DELAY`` clocks after its grid point: in that
+clock ``o_code_bit`` carries the first clock of chip 0 and ``o_ao_gate``
+rises. Each chip lasts 8 clocks, so a code of N chips holds ``o_ao_gate`` high
+for exactly 8N clocks. Between codes both outputs are 0. Chip i of code A or
+B is given by ``golay_bit()`` of ``mth_pkg``:
+
+.. code-block:: text
+
+   A(1) = B(1) = (+1)
+   A(2n) = A(n) followed by B(n)
+   B(2n) = A(n) followed by -B(n)
+
+A grid point is skipped, and the skip is counted, when it lies fewer than
+8 * (``ROUND_TRIP`` + N + ``GUARD``) clocks after the grid point of the
+previous launch, with N and the fields of the active bank. The first point
+after an origin is never skipped. A skipped A leaves its B to be discarded as
+a B without its A.
+
+Every even grid point is a pair boundary, including a skipped one. A pending
+commit is applied there, and the A launched from that point uses the newly
+active bank.
+
+Shot record
+-----------
+
+Each launch makes a shot record (``shot_t``). The shot number counts launches
+from reset. The pair number is k / 2 for grid point k since the last origin.
+The launch time is the time in the launch clock. The held delay and held
+frequency are copied from the loops at an A launch and repeated for its B.
+The record also carries the whole active bank.
+
+Registers
+---------
+
+Addresses are byte offsets, all registers are 32 bits wide and word aligned.
+A read of an unmapped address returns 0 with OKAY and a write to one is
+ignored with OKAY. Write strobes are ignored: every write writes the whole
+word. Reserved bits read 0.
+
+Access types are RO (read only, writes ignored with OKAY), RW, W1C (write 1
+to clear), W1S (write 1 to start, reads as described).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D544844
+     - Block identifier.
+   * - 0x0004
+     - ``CAPS``
+     - RO
+     - parameter
+     - [0] variant (0 D, 1 S), [7:4] ``MAX_CODE_LOG2``, [31:16]
+       ``MAX_BINS`` (65535 when it is 65536 or more).
+   * - 0x0008
+     - ``CONTROL``
+     - RW
+     - 0
+     - [0] ENABLE. [1] RESYNC, write 1 to take a new origin at the next PPS
+       edge, reads 0.
+   * - 0x000C
+     - ``COMMIT``
+     - W1S
+     - 0
+     - [0] PENDING, write 1 to commit the staging bank, reads 1 until the
+       commit has completed. [1] ERROR, RO, set when the latest commit was
+       refused. [15:8] CAUSE, RO, the first failed check of the latest
+       refused commit.
+   * - 0x0010
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] RUNNING, [1] LOST_LOCK, [2] REF_FAULT, [3] TIMING_LOCKED,
+       [4] DMA_IDLE.
+   * - 0x0014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Bit e is set by event e (see Events).
+   * - 0x0018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Bit e enables ``IRQ_STATUS`` bit e onto ``o_irq``.
+   * - 0x001C
+     - ``TIME_SECONDS_SET``
+     - RW
+     - 0
+     - Seconds to load at the next wrap. A write arms the load.
+   * - 0x0020
+     - ``TIME_TICKS``
+     - RO
+     - 0
+     - Tick count. Reading it latches the seconds into ``TIME_SECONDS``.
+   * - 0x0024
+     - ``TIME_SECONDS``
+     - RO
+     - 0
+     - Seconds latched by the latest read of ``TIME_TICKS``.
+   * - 0x0028
+     - ``LOOP_FREQ``
+     - RO
+     - 0
+     - Current frequency estimate, NCO increment per chip, sign-extended.
+   * - 0x002C
+     - ``LOOP_DELAY``
+     - RO
+     - 0
+     - [15:0] current held-value candidate of the code delay, in samples.
+   * - 0x0040
+     - ``GRID_PERIOD``
+     - RW
+     - 0
+     - Clocks between grid points. Taken at the origin.
+   * - 0x0044
+     - ``GRID_OFFSET``
+     - RW
+     - 0
+     - Clocks from the origin PPS to grid point 0. Taken at the origin.
+   * - 0x0048
+     - ``GRID_LAUNCH_DELAY``
+     - RW
+     - 8
+     - [15:0] clocks from a grid point to its launch. A write below
+       ``LAUNCH_DELAY_MIN`` is refused with SLVERR.
+   * - 0x0050
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - [31:12] bits 31:12 of the ring base. Bits 11:0 read 0.
+   * - 0x0054
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - [7:0] bits 39:32 of the ring base.
+   * - 0x0058
+     - ``RING_SLOTS``
+     - RW
+     - 1
+     - Number of slots S, 1 to ``RING_SLOTS_MAX``.
+   * - 0x005C
+     - ``RING_SLOT_PAGES``
+     - RW
+     - 1
+     - [15:0] slot size in 4 KB pages, at least 1.
+   * - 0x0060
+     - ``RING_PRODUCER``
+     - RO
+     - 0
+     - Producer index P, 0 to 2S - 1.
+   * - 0x0064
+     - ``RING_CONSUMER``
+     - RW
+     - 0
+     - Consumer index C, 0 to 2S - 1, written by the host.
+   * - 0x0080 + 4e
+     - ``COUNT[e]``
+     - RO
+     - 0
+     - Counter of event e, wraps at 2^32.
+   * - 0x0100 to 0x0138
+     - staging bank
+     - RW
+     - see below
+     - Configuration to commit.
+   * - 0x0200 to 0x0238
+     - active bank
+     - RO
+     - see below
+     - Configuration in use, same layout as the staging bank.
+   * - 0x0240
+     - ``EPOCH``
+     - RO
+     - 0
+     - [7:0] active epoch, [15:8] layout epoch.
+
+Writes of the four ring registers other than ``RING_CONSUMER`` are refused
+with SLVERR while ENABLE is 1 or ``STATUS.DMA_IDLE`` is 0. Writes of values
+out of range (``RING_SLOTS`` of 0 or above ``RING_SLOTS_MAX``,
+``RING_SLOT_PAGES`` of 0, ``RING_CONSUMER`` of 2S or more) are refused with
+SLVERR. A refused write changes nothing.
+
+Configuration bank
+~~~~~~~~~~~~~~~~~~
+
+The staging bank is written by the host. A commit copies it into the active
+bank. Offsets are given within the bank (0x0100 + offset for staging, 0x0200 +
+offset for active).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields and range
+   * - 0x00
+     - ``CODE``
+     - 6
+     - [3:0] log2 of the code length, 6 to ``MAX_CODE_LOG2``.
+   * - 0x04
+     - ``BINS``
+     - 64
+     - [15:0] bins per fiber, 1 to ``MAX_BINS``.
+   * - 0x08
+     - ``BIN_OFFSET``
+     - 0
+     - [15:0] lag of bin 0 in chips after the code start.
+   * - 0x0C
+     - ``ROUND_TRIP``
+     - 64
+     - [15:0] fiber round trip in chips, at least ``BIN_OFFSET`` + ``BINS``.
+   * - 0x10
+     - ``GUARD``
+     - 16
+     - [7:0] extra chips between launches.
+   * - 0x14
+     - ``GAUGE``
+     - 1
+     - [4:0] gauge g in bins, 1 to 16.
+   * - 0x18
+     - ``FIBERS``
+     - all fibers
+     - [7:0] fiber enable, one bit per fiber of the variant.
+   * - 0x1C
+     - ``FADE``
+     - 0
+     - [15:0] magnitude below which an output is flagged as faded.
+   * - 0x20
+     - ``UNWRAP``
+     - 0
+     - [0] ACCUMULATE (0 emits increments, 1 the accumulated phase),
+       [1] HIGHPASS, [7:4] SHIFT K, 1 to 15 when HIGHPASS is set.
+   * - 0x24
+     - ``MOD_DELAY``
+     - 64
+     - [15:0] nominal delay from launch to code start at the reference tap,
+       in samples.
+   * - 0x28
+     - ``SEARCH``
+     - 0x0402_0810
+     - [7:0] search half-width while unlocked, chips. [15:8] half-width while
+       locked, chips. [23:16] jump tolerance, samples. [27:24] miss limit,
+       consecutive bursts with energy and no peak before timing unlocks.
+   * - 0x2C
+     - ``BURST_ENERGY``
+     - 0x0100
+     - [15:0] minimum burst energy.
+   * - 0x30
+     - ``BURST_PEAK``
+     - 0x0100
+     - [15:0] minimum correlation peak.
+   * - 0x34
+     - ``CLIP``
+     - 16
+     - [9:0] most lane-0 samples at full scale in one burst.
+   * - 0x38
+     - ``LOOP``
+     - 0x2644
+     - [3:0] carrier proportional shift, [7:4] carrier integral shift,
+       [11:8] timing gain shift, [14:12] timing hysteresis, samples.
+
+The meaning of the loop fields is fixed in the pages of mth_carrier and
+mth_timing.
+
+Commit
+~~~~~~
+
+A write of 1 to ``COMMIT.PENDING`` while it reads 0 checks the staging bank.
+If a check fails, nothing is applied, ``ERROR`` is set, ``CAUSE`` names the
+first failed check and ``PENDING`` stays 0. Otherwise ``ERROR`` is cleared
+and ``PENDING`` is set. A write of 1 while ``PENDING`` reads 1 has no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Check
+   * - 1
+     - ``CODE`` in range.
+   * - 2
+     - ``BINS`` in range.
+   * - 3
+     - ``GAUGE`` in range and, in D, ``BINS`` above ``GAUGE``.
+   * - 4
+     - ``ROUND_TRIP`` at least ``BIN_OFFSET`` + ``BINS``.
+   * - 5
+     - 8 * (``ROUND_TRIP`` + N + ``GUARD``) at most ``GRID_PERIOD``.
+   * - 6
+     - ``FIBERS`` nonzero and within the variant's fibers.
+   * - 7
+     - ``UNWRAP.SHIFT`` in range when HIGHPASS is set.
+   * - 8
+     - The frame of the largest output count fits one slot:
+       32 + 4 * outputs at most 4096 * ``RING_SLOT_PAGES`` bytes.
+   * - 9
+     - ``MOD_DELAY`` below 8 * (``ROUND_TRIP`` + N + ``GUARD``).
+
+A pending commit is applied at the next pair boundary, or at once while
+``STATUS.RUNNING`` is 0. Applying copies the staging bank into the active bank
+and increments the epoch. It also increments the layout epoch when ``BINS``,
+``BIN_OFFSET``, ``GAUGE`` or ``FIBERS`` differ from the previous active value.
+``PENDING`` then reads 1 until the last shot launched under the previous epoch
+has left mth_phase, and reads 0 from the clock after that. If no shot of the
+previous epoch is in flight it clears in the clock after the apply.
+
+While ``PENDING`` reads 1, a write to the staging bank is refused with SLVERR
+and changes nothing. The layout epoch also increments when ENABLE rises.
+
+Events
+------
+
+Each event increments its counter and sets its ``IRQ_STATUS`` bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - e
+     - Event
+     - Outcome
+   * - 0
+     - Frame published.
+     - Producer index advanced.
+   * - 1
+     - Reference fault.
+     - ``STATUS.REF_FAULT`` set.
+   * - 2
+     - PPS check failed.
+     - ``STATUS.LOST_LOCK`` set, grid kept.
+   * - 3
+     - Grid point skipped.
+     - No launch.
+   * - 4
+     - Missing reference burst.
+     - Pair discarded, loops hold.
+   * - 5
+     - Clipped reference burst.
+     - Pair discarded, loops hold.
+   * - 6
+     - Timing jump.
+     - Pair discarded, timing re-acquires.
+   * - 7
+     - A launched while timing unlocked.
+     - Pair discarded.
+   * - 8
+     - B without its A.
+     - B discarded.
+   * - 9
+     - A not followed by its B.
+     - A abandoned.
+   * - 10
+     - Ring full or previous frame awaiting responses at frame start.
+     - Frame dropped.
+   * - 11
+     - DMA FIFO full in mid-frame.
+     - Frame dropped, slot not published.
+   * - 12
+     - Write error response.
+     - Frame not published.
+
+A discarded pair is counted exactly once. Where several causes hold, the one
+with the lowest event number among 4 to 9 is counted. Every complete pair that
+is not discarded yields exactly one published frame, in pair order, or
+increments exactly one of the counters 10 to 12.
+
+Frame ring
+----------
+
+The ring is S slots of ``RING_SLOT_PAGES`` pages of 4 KB from the ring base,
+which is 4 KB aligned. The producer index P and consumer index C run from 0
+to 2S - 1 and wrap to 0. Slot P mod S is the next one written. The ring holds
+(P - C) mod 2S frames and is full when that is S.
+
+A frame starts when its header arrives from the datapath. It is dropped at its
+start, and counted as event 10, when the ring is full or the previous frame
+still awaits write responses. Otherwise it is written to slot P mod S. A frame
+whose body does not fit the DMA FIFO in time is dropped in mid-frame and
+counted as event 11: its remaining bursts are not issued, the bursts already
+issued complete, and nothing of it reaches the next frame. When every
+response of a frame has returned OKAY, P advances by one (the frame is
+published) and event 0 is raised. A frame with any response other than OKAY
+is not published and raises event 12. ``o_irq`` can follow from any event.
+
+A host write of C in the same clock as a publication takes effect together
+with it.
+
+Frame format
+~~~~~~~~~~~~
+
+A frame is a 32-byte header and a body of one 32-bit word per output, padded
+with zero words to a multiple of 256 bytes. Beats are 64 bits, little-endian,
+the lower word of a beat first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - [31:0]
+     - Pair number.
+   * - 0
+     - [47:32]
+     - Body words (outputs).
+   * - 0
+     - [63:48]
+     - Flags: [0] initialization pair, [1] PPS check failed during the pair,
+       [2] reference fault during the pair, [3] ACCUMULATE, [4] HIGHPASS.
+   * - 1
+     - [31:0]
+     - Tick count of the A launch.
+   * - 1
+     - [63:32]
+     - Seconds of the A launch.
+   * - 2
+     - [31:0]
+     - Frequency estimate after the B burst, sign-extended.
+   * - 2
+     - [47:32]
+     - Held delay of the pair, samples.
+   * - 2
+     - [55:48]
+     - Epoch.
+   * - 2
+     - [63:56]
+     - Layout epoch.
+   * - 3
+     - [15:0]
+     - Launch phase of A, turns * 2^16.
+   * - 3
+     - [31:16]
+     - Launch phase of B.
+   * - 3
+     - [47:32]
+     - Phasor exp(j(phi_A - phi_B)), real part, Q2.14.
+   * - 3
+     - [63:48]
+     - Imaginary part.
+
+In D the body holds fibers * (``BINS`` - ``GAUGE``) words, bin-major: for
+each bin b from 0, one word per enabled fiber in ascending order. A body word
+is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [23:0]
+     - Increment sign-extended from 14 bits, or the 24-bit accumulator.
+   * - [24]
+     - Fade flag.
+   * - [27:25]
+     - Three magnitude bits below the leading one.
+   * - [31:28]
+     - Position of the leading one of the 16-bit magnitude (0 for 0 and 1).
+
+Each burst is 256 bytes: 32 beats, INCR, size 8 bytes, ID 0, all strobes
+set, ``AWCACHE`` 0011, ``AWPROT`` 000, ``AWLOCK`` 0, ``AWQOS`` 0. At most
+eight bursts are outstanding. A burst's address is issued only once all its
+data are in the FIFO, and its data follow the address order.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Commit write in the clock of a pair boundary.
+     - Applied at the next boundary. A commit is applied only if
+       ``PENDING`` was already 1 in the boundary clock.
+   * - Staging write while ``PENDING`` reads 1.
+     - SLVERR, no change.
+   * - Counter read in the clock of its increment.
+     - Returns the value before the increment.
+   * - ``IRQ_STATUS`` write 1 in the clock of the same event.
+     - The bit stays set.
+   * - ``RING_CONSUMER`` write in the clock of a publication.
+     - Both take effect.
+   * - AXI4-Lite read and write in the same clock.
+     - The write is handled first, the read sees its result.
+   * - ``TIME_TICKS`` read in the clock of a wrap.
+     - Returns the ticks and latches the seconds of one and the same clock.
+   * - Host and datapath on an S table RAM.
+     - The datapath has priority. The host access waits for a free clock.
+
+Reference SNR
+-------------
+
+The reference SNR is measured per converter sample at the converter input:
+the power of the reference beat in ``i_lane[0]`` before quantization, over
+the variance of the additive noise in the same samples across the whole band
+of fs/2.

@@ -1,0 +1,4 @@
+`verilator_config
+// package constants are shared by every unit, and a build uses only some
+lint_off -rule UNUSEDPARAM -file "*rtl/mth_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/mth_cordic_pkg.sv"

@@ -1,0 +1,18 @@
+rtl/mth_pkg.sv
+rtl/mth_cordic_pkg.sv
+rtl/mth_ram_sp.sv
+rtl/mth_ram_1r1w.sv
+rtl/mth_fifo.sv
+rtl/mth_cordic_stage.sv
+rtl/mth_regs.sv
+rtl/mth_timebase.sv
+rtl/mth_ddc.sv
+rtl/mth_timing.sv
+rtl/mth_carrier.sv
+rtl/mth_derot.sv
+rtl/mth_golay.sv
+rtl/mth_pair.sv
+rtl/mth_phase.sv
+rtl/mth_unwrap.sv
+rtl/mth_dma.sv
+rtl/mth_top.sv

@@ -1,0 +1,226 @@
+package mth_pkg;
+
+  // variants
+  typedef enum logic {
+    VARIANT_D = 1'b0,
+    VARIANT_S = 1'b1
+  } variant_e;
+
+  // converter side
+  localparam int LANE_COUNT = 9;
+  localparam int LANE_W = 4;
+  localparam int SAMPLE_W = 14;
+  localparam int CHIP_SAMPLES = 8;
+  localparam int CHIP_SAMPLES_LOG2 = 3;
+  localparam int IF_PERIOD = 6;
+
+  // codes
+  localparam int CODE_LOG2_MIN = 6;
+  localparam int CODE_LOG2_MAX = 9;
+  localparam int CODE_LOG2_W = 4;
+  localparam int CHIP_INDEX_W = CODE_LOG2_MAX;
+
+  // datapath widths
+  localparam int CHIP_W = 16;
+  localparam int CORR_W = CHIP_W + CODE_LOG2_MAX;
+  localparam int MANT_W = 10;
+  localparam int EXP_W = 4;
+  localparam int BFP_W = 2 * MANT_W + EXP_W;
+  localparam int NORM_W = 16;
+  localparam int SUM_W = 26;
+  localparam int PHASE_W = 14;
+  localparam int MAG_W = 16;
+  localparam int ACC_W = 24;
+  localparam int WORD_W = 32;
+
+  // loop values
+  localparam int FREQ_W = 24;
+  localparam int NCO_W = 24;
+  localparam int ANGLE_W = 16;
+  localparam int PHASOR_W = 16;
+  localparam int PHASOR_FRAC = 14;
+  localparam int DELAY_W = 16;
+  localparam int BURST_LATENCY = 96;
+  localparam int LAUNCH_DELAY_MIN = 8;
+
+  // shots, time and configuration
+  localparam int SHOT_W = 32;
+  localparam int EPOCH_W = 8;
+  localparam int SECONDS_W = 32;
+  localparam int TICKS_W = 32;
+  localparam int TIME_W = SECONDS_W + TICKS_W;
+  localparam int BIN_W = 16;
+  localparam int GAUGE_W = 5;
+  localparam int GAUGE_MAX = 16;
+  localparam int FIBER_MAX = 8;
+  localparam int FIBER_W = 3;
+  localparam int REF_CLOCKS = 48;
+
+  // buses
+  localparam int CSR_ADDR_W = 16;
+  localparam int CSR_DATA_W = 32;
+  localparam int MEM_ADDR_W = 40;
+  localparam int MEM_DATA_W = 64;
+  localparam int MEM_STRB_W = MEM_DATA_W / 8;
+  localparam int MEM_ID_W = 4;
+  localparam int BURST_BEATS = 32;
+  localparam int BURST_BYTES = BURST_BEATS * MEM_STRB_W;
+  localparam int HEADER_BEATS = 4;
+
+  function automatic int sense_lanes(variant_e variant);
+    return (variant == VARIANT_D) ? 4 : 8;
+  endfunction
+
+  function automatic int fiber_count(variant_e variant);
+    return (variant == VARIANT_D) ? 2 : 8;
+  endfunction
+
+  function automatic int lanes_per_fiber(variant_e variant);
+    return (variant == VARIANT_D) ? 2 : 1;
+  endfunction
+
+  function automatic int clog2_min1(int value);
+    return (value <= 2) ? 1 : $clog2(value);
+  endfunction
+
+  // golay construction
+  // a(k+1) = a(k) ++ b(k) and b(k+1) = a(k) ++ -b(k), so stage k of the
+  // lattice delays by 2**k chips with weight +1 in both the generator and
+  // the correlator. Chip value +1 is code bit 0, chip value -1 is code bit 1.
+  function automatic int unsigned golay_delay(int stage);
+    return 1 << stage;
+  endfunction
+
+  function automatic logic golay_bit(logic code_b, logic [CODE_LOG2_W-1:0] code_log2,
+                                     logic [CHIP_INDEX_W-1:0] index);
+    logic is_b;
+    logic bit_value;
+    is_b = code_b;
+    bit_value = 1'b0;
+    for (int stage = CODE_LOG2_MAX - 1; stage >= 0; stage--) begin
+      if (stage < int'(code_log2)) begin
+        if (index[stage]) begin
+          bit_value = bit_value ^ is_b;
+          is_b = 1'b1;
+        end else begin
+          is_b = 1'b0;
+        end
+      end
+    end
+    return bit_value;
+  endfunction
+
+  // banked configuration, applied at a pair boundary
+  typedef struct packed {
+    logic [EPOCH_W-1:0]     epoch;
+    logic [EPOCH_W-1:0]     layout_epoch;
+    logic [CODE_LOG2_W-1:0] code_log2;
+    logic [BIN_W-1:0]       bin_count;
+    logic [BIN_W-1:0]       bin_offset;
+    logic [BIN_W-1:0]       round_trip;
+    logic [7:0]             guard;
+    logic [GAUGE_W-1:0]     gauge;
+    logic [FIBER_MAX-1:0]   fiber_enable;
+    logic [MAG_W-1:0]       fade_threshold;
+    logic                   accumulate;
+    logic                   highpass;
+    logic [3:0]             highpass_shift;
+    logic [DELAY_W-1:0]     mod_delay;
+    logic [7:0]             search_window;
+    logic [7:0]             lock_window;
+    logic [7:0]             jump_tolerance;
+    logic [3:0]             miss_limit;
+    logic [15:0]            energy_min;
+    logic [15:0]            peak_min;
+    logic [9:0]             clip_max;
+    logic [3:0]             carrier_kp;
+    logic [3:0]             carrier_ki;
+    logic [3:0]             timing_gain;
+    logic [2:0]             timing_hysteresis;
+  } cfg_t;
+
+  // grid fields, taken at the origin PPS only
+  typedef struct packed {
+    logic [TICKS_W-1:0] period;
+    logic [TICKS_W-1:0] offset;
+    logic [15:0]        launch_delay;
+  } grid_t;
+
+  typedef struct packed {
+    logic [SECONDS_W-1:0] seconds;
+    logic [TICKS_W-1:0]   ticks;
+  } time_t;
+
+  // one record per launch, stable from its launch to the next
+  typedef struct packed {
+    logic [SHOT_W-1:0]  shot;
+    logic [SHOT_W-1:0]  pair;
+    logic               code_b;
+    time_t              launch_time;
+    logic [DELAY_W-1:0] held_delay;
+    logic [FREQ_W-1:0]  held_freq;
+    logic               unlocked;
+    cfg_t               cfg;
+  } shot_t;
+
+  // context that follows the bin stream from mth_pair to mth_dma
+  typedef struct packed {
+    logic [SHOT_W-1:0]    shot;
+    logic [EPOCH_W-1:0]   epoch;
+    logic [EPOCH_W-1:0]   layout_epoch;
+    logic [BIN_W-1:0]     bin_count;
+    logic [GAUGE_W-1:0]   gauge;
+    logic [FIBER_MAX-1:0] fiber_enable;
+    logic [MAG_W-1:0]     fade_threshold;
+    logic                 accumulate;
+    logic                 highpass;
+    logic [3:0]           highpass_shift;
+  } frame_ctx_t;
+
+  // per-shot result of the reference path
+  typedef struct packed {
+    logic [SHOT_W-1:0]   shot;
+    logic                missing;
+    logic                clipped;
+    logic                jump;
+    logic [ANGLE_W-1:0]  launch_phase;
+    logic [FREQ_W-1:0]   freq;
+    logic [PHASOR_W-1:0] phasor_re;
+    logic [PHASOR_W-1:0] phasor_im;
+  } burst_t;
+
+  // header of one frame
+  typedef struct packed {
+    logic [SHOT_W-1:0]   pair;
+    logic [15:0]         flags;
+    logic [15:0]         outputs;
+    time_t               launch_time;
+    logic [EPOCH_W-1:0]  epoch;
+    logic [EPOCH_W-1:0]  layout_epoch;
+    logic [DELAY_W-1:0]  held_delay;
+    logic [31:0]         freq;
+    logic [ANGLE_W-1:0]  phase_a;
+    logic [ANGLE_W-1:0]  phase_b;
+    logic [PHASOR_W-1:0] phasor_re;
+    logic [PHASOR_W-1:0] phasor_im;
+  } header_t;
+
+  // counted events, one counter and one interrupt bit each
+  typedef enum int {
+    EV_FRAME        = 0,
+    EV_REF_FAULT    = 1,
+    EV_LOST_LOCK    = 2,
+    EV_LAUNCH_SKIP  = 3,
+    EV_MISSING      = 4,
+    EV_CLIPPED      = 5,
+    EV_JUMP         = 6,
+    EV_UNLOCKED     = 7,
+    EV_B_WITHOUT_A  = 8,
+    EV_A_WITHOUT_B  = 9,
+    EV_RING_FULL    = 10,
+    EV_OVERFLOW     = 11,
+    EV_WRITE_ERROR  = 12,
+    EV_COUNT        = 13
+  } event_e;
+
+endpackage

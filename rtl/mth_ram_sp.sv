@@ -1,0 +1,180 @@
+module mth_ram_sp #(
+  parameter int WORDS = 64,
+  parameter int WIDTH = 32
+) (
+  input  logic                     i_clk,
+  input  logic                     i_en,
+  input  logic                     i_we,
+  input  logic [$clog2(WORDS)-1:0] i_addr,
+  input  logic [WIDTH-1:0]         i_wdata,
+  output logic [WIDTH-1:0]         o_rdata
+);
+
+  // read data appear two clocks after the request: array, then output register
+  localparam int ADDR_W = $clog2(WORDS);
+  localparam int FLOP_BITS_MAX = 4096;
+  localparam int MACRO_KINDS = 7;
+
+  // platform single-port macros as depth and width
+  localparam int MACRO_DEPTH [MACRO_KINDS] = '{2048, 256, 256, 128, 64, 256, 256};
+  localparam int MACRO_WIDTH [MACRO_KINDS] = '{39, 256, 32, 64, 256, 128, 64};
+
+  // least macro bits wins, then fewest macros
+  function automatic int pick_macro();
+    int best = 0;
+    longint best_bits = 0;
+    int best_count = 0;
+    for (int kind = 0; kind < MACRO_KINDS; kind++) begin
+      int rows = (WORDS + MACRO_DEPTH[kind] - 1) / MACRO_DEPTH[kind];
+      int cols = (WIDTH + MACRO_WIDTH[kind] - 1) / MACRO_WIDTH[kind];
+      longint bits = longint'(rows) * cols * MACRO_DEPTH[kind] * MACRO_WIDTH[kind];
+      if (kind == 0 || bits < best_bits || (bits == best_bits && rows * cols < best_count)) begin
+        best = kind;
+        best_bits = bits;
+        best_count = rows * cols;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = (WORDS * WIDTH) > FLOP_BITS_MAX;
+  localparam int KIND = pick_macro();
+  localparam int DEPTH = MACRO_DEPTH[KIND];
+  localparam int MWIDTH = MACRO_WIDTH[KIND];
+  localparam int MADDR_W = $clog2(DEPTH);
+  localparam int ROWS = (WORDS + DEPTH - 1) / DEPTH;
+  localparam int COLS = (WIDTH + MWIDTH - 1) / MWIDTH;
+  localparam int ROW_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
+
+  logic [WIDTH-1:0] rdata_r;
+
+  if (!USE_MACRO) begin : g_flops
+    logic [WIDTH-1:0] store [WORDS];
+    logic [WIDTH-1:0] read_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          store[i_addr] <= i_wdata;
+        end else begin
+          read_r <= store[i_addr];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      rdata_r <= read_r;
+    end
+  end else begin : g_macros
+    logic [ROWS-1:0][COLS*MWIDTH-1:0] row_data;
+    logic [COLS*MWIDTH-1:0]           write_word;
+    logic [ROW_W-1:0]                 row_select;
+    logic [ROW_W-1:0]                 row_r;
+    logic [MADDR_W-1:0]               macro_addr;
+
+    assign write_word = (COLS * MWIDTH)'(i_wdata);
+    assign macro_addr = i_addr[MADDR_W-1:0];
+    if (ROWS > 1) begin : g_row_select
+      assign row_select = ROW_W'(i_addr >> MADDR_W);
+    end else begin : g_single_row
+      assign row_select = '0;
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_enable;
+      assign row_enable = i_en && (row_select == ROW_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        logic [MWIDTH-1:0] wd;
+        logic [MWIDTH-1:0] rd;
+        assign wd = write_word[col*MWIDTH+:MWIDTH];
+        assign row_data[row][col*MWIDTH+:MWIDTH] = rd;
+
+        if (KIND == 0) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+            .clk(i_clk),
+            .ce_in(row_enable),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+          );
+        end else if (KIND == 1) begin : g_256x256
+          fakeram7_256x256 u_macro (
+            .clk(i_clk),
+            .ce_in(row_enable),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+          );
+        end else if (KIND == 2) begin : g_256x32
+          fakeram7_256x32 u_macro (
+            .clk(i_clk),
+            .ce_in(row_enable),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+          );
+        end else if (KIND == 3) begin : g_128x64
+          fakeram7_128x64 u_macro (
+            .clk(i_clk),
+            .ce_in(row_enable),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+          );
+        end else if (KIND == 4) begin : g_64x256
+          fakeram7_64x256 u_macro (
+            .clk(i_clk),
+            .ce_in(row_enable),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+          );
+        end else if (KIND == 5) begin : g_256x128
+          fakeram_256x128 u_macro (
+            .clk(i_clk),
+            .ce_in(row_enable),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+          );
+        end else begin : g_256x64
+          fakeram_256x64 u_macro (
+            .clk(i_clk),
+            .ce_in(row_enable),
+            .we_in(i_we),
+            .addr_in(macro_addr),
+            .wd_in(wd),
+            .rd_out(rd)
+          );
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        row_r <= row_select;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      rdata_r <= row_data[row_r][WIDTH-1:0];
+    end
+  end
+
+  assign o_rdata = rdata_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}))
+  else $error("mth_ram_sp: unknown control");
+  assert property (@(posedge i_clk) i_en |-> (i_addr < ADDR_W'(WORDS)) || (WORDS == (1 << ADDR_W)))
+  else $error("mth_ram_sp: address beyond depth");
+`endif
+
+endmodule
