@@ -12,7 +12,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 VERILATOR_SIM_FLAGS := --cc --exe --build -j 2 --assert --timing -O2 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O2 -std=c++17" -Idv/common
+  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv -I$(CURDIR)/rtl"
 VARIANT_D := -GVARIANT=0
 VARIANT_S := -GVARIANT=1
 
@@ -21,10 +21,10 @@ all: lint test elab
 
 # lint: both builds, Verilator -Wall and slang; waivers sit in rtl/lint.vlt
 lint:
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mth_d.f -f rtl/macros.f --top-module mth_top $(VARIANT_D)
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mth_s.f -f rtl/macros.f --top-module mth_top $(VARIANT_S)
-	$(SLANG) -q --top mth_top -f rtl/mth_d.f -f rtl/macros.f -G VARIANT=0
-	$(SLANG) -q --top mth_top -f rtl/mth_s.f -f rtl/macros.f -G VARIANT=1
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mth.f -f rtl/macros.f --top-module mth_top $(VARIANT_D)
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/mth.f -f rtl/macros.f --top-module mth_top $(VARIANT_S)
+	$(SLANG) -q --top mth_top -f rtl/mth.f -f rtl/macros.f -G VARIANT=mth_pkg::VARIANT_D
+	$(SLANG) -q --top mth_top -f rtl/mth.f -f rtl/macros.f -G VARIANT=mth_pkg::VARIANT_S
 	@echo "lint: clean"
 
 # tests: every dv/**/test.mk adds cases through the two templates below

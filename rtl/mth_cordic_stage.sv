@@ -31,7 +31,8 @@ module mth_cordic_stage
     if (SHIFT == 0) begin
       return value;
     end
-    biased = {value[XY_W-1], value} + (XY_W + 1)'((1 << (SHIFT - 1)) - (value[XY_W-1] ? 1 : 0));
+    biased = {value[XY_W-1], value}
+        + (XY_W + 1)'((1 << ((SHIFT > 0) ? SHIFT - 1 : 0)) - (value[XY_W-1] ? 1 : 0));
     return XY_W'(biased >>> SHIFT);
   endfunction
 

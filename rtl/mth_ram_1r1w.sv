@@ -13,7 +13,6 @@ module mth_ram_1r1w #(
 
   // read data appear two clocks after the request, and a read of the entry
   // written in the same clock is not allowed
-  localparam int ADDR_W = $clog2(WORDS);
   localparam int FLOP_BITS_MAX = 4096;
   localparam int MACRO_KINDS = 3;
   localparam int MACRO_DEPTH [MACRO_KINDS] = '{64, 128, 32};
@@ -71,7 +70,6 @@ module mth_ram_1r1w #(
     logic [COLS*MWIDTH-1:0]           write_word;
     logic [ROW_W-1:0]                 write_row;
     logic [ROW_W-1:0]                 read_row;
-    logic [ROW_W-1:0]                 row_r;
 
     assign write_word = (COLS * MWIDTH)'(i_wdata);
     if (ROWS > 1) begin : g_row_select
@@ -132,14 +130,23 @@ module mth_ram_1r1w #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        row_r <= read_row;
-      end
-    end
 
-    always_ff @(posedge i_clk) begin
-      rdata_r <= row_data[row_r][WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          row_r <= read_row;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        rdata_r <= row_data[row_r][WIDTH-1:0];
+      end
+    end else begin : g_one_row
+      always_ff @(posedge i_clk) begin
+        rdata_r <= row_data[0][WIDTH-1:0];
+      end
     end
   end
 

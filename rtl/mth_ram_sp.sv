@@ -69,7 +69,6 @@ module mth_ram_sp #(
     logic [ROWS-1:0][COLS*MWIDTH-1:0] row_data;
     logic [COLS*MWIDTH-1:0]           write_word;
     logic [ROW_W-1:0]                 row_select;
-    logic [ROW_W-1:0]                 row_r;
     logic [MADDR_W-1:0]               macro_addr;
 
     assign write_word = (COLS * MWIDTH)'(i_wdata);
@@ -157,14 +156,23 @@ module mth_ram_sp #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        row_r <= row_select;
-      end
-    end
 
-    always_ff @(posedge i_clk) begin
-      rdata_r <= row_data[row_r][WIDTH-1:0];
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] row_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          row_r <= row_select;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        rdata_r <= row_data[row_r][WIDTH-1:0];
+      end
+    end else begin : g_one_row
+      always_ff @(posedge i_clk) begin
+        rdata_r <= row_data[0][WIDTH-1:0];
+      end
     end
   end
 
@@ -173,8 +181,10 @@ module mth_ram_sp #(
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}))
   else $error("mth_ram_sp: unknown control");
-  assert property (@(posedge i_clk) i_en |-> (i_addr < ADDR_W'(WORDS)) || (WORDS == (1 << ADDR_W)))
-  else $error("mth_ram_sp: address beyond depth");
+  if (WORDS != (1 << ADDR_W)) begin : g_depth_check
+    assert property (@(posedge i_clk) i_en |-> (i_addr < ADDR_W'(WORDS)))
+    else $error("mth_ram_sp: address beyond depth");
+  end
 `endif
 
 endmodule

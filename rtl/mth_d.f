@@ -1,1 +1,0 @@
--f rtl/mth.f
