@@ -1,0 +1,201 @@
+mth_dma
+=======
+
+mth_dma writes one frame per pair into the host ring over the AXI4 write
+channels. It latches the header from mth_pair, packs the body words from
+mth_unwrap two to a beat behind the header, pads the frame with zero beats to
+whole bursts and writes it to slot P mod S in 256-byte bursts. One frame is in
+flight at a time. The frame is published, and P advances, once every response
+of the frame has returned OKAY.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_enable``
+     - 1
+     - ``CONTROL.ENABLE``. A rising edge restarts the ring position.
+   * - ``i_ring_base``
+     - 40
+     - Ring base, 4 KB aligned (bits 11:0 are ignored).
+   * - ``i_ring_slots``
+     - log2(``RING_SLOTS_MAX``) + 1
+     - S, 1 to ``RING_SLOTS_MAX``.
+   * - ``i_slot_pages``
+     - 16
+     - Slot size in 4 KB pages.
+   * - ``i_consumer``
+     - log2(``RING_SLOTS_MAX``) + 1
+     - C, 0 to 2S - 1.
+   * - ``o_producer``
+     - log2(``RING_SLOTS_MAX``) + 1
+     - P, 0 to 2S - 1.
+   * - ``o_idle``
+     - 1
+     - No frame in flight and no burst outstanding (``STATUS.DMA_IDLE``).
+   * - ``i_header_valid``, ``i_header``
+     - 1, ``header_t``
+     - Header of the next frame, one clock.
+   * - ``i_valid``, ``i_first``, ``i_last``, ``i_word``
+     - 1, 1, 1, 32
+     - Body words in stream order.
+   * - ``*_mem_*``
+     - 
+     - AXI4 write master, AW, W and B.
+   * - ``o_events``
+     - 13
+     - Bits ``EV_FRAME``, ``EV_RING_FULL``, ``EV_OVERFLOW`` and
+       ``EV_WRITE_ERROR``, one clock each.
+
+Frame start
+-----------
+
+A header is taken in the clock of ``i_header_valid`` when all of these hold:
+
+* no frame is in flight, which means the previous frame has received all its
+  responses and has been closed,
+* the ring is not full, (P - C) mod 2S below S with P and C of that clock,
+* no ring restart is waiting (see Ring position).
+
+Otherwise the frame is dropped at its start, ``EV_RING_FULL`` is raised and
+its body words are ignored. A frame closes in the clock of its last response,
+so a header in that same clock is dropped and a header in the next clock can
+start. A header with ``outputs`` of 0 gives a frame of the header and 28 zero
+beats.
+
+The whole header is written as it arrives, in the beat layout of the
+interface specification. The datapath must leave at least 4 clocks between
+the header and the first body word, which the latency of mth_phase and
+mth_unwrap gives. Body word 2k goes to the lower half of a beat and word
+2k + 1 to the upper half. After ``i_last`` the frame is padded with zero words
+and zero beats to a multiple of 32 beats.
+
+FIFO and bursts
+---------------
+
+The FIFO holds 128 beats of 64 bits (four bursts) in ``mth_ram_1r1w``, with a
+4-beat flop buffer in front of the W channel so that ``wvalid`` can be held
+through the RAM's two-clock read. Four pointers run over it, all counted in
+beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pointer
+     - Advances
+   * - write
+     - One per beat written. Rewinds on an overflow.
+   * - issue
+     - 32 when a burst address is raised.
+   * - grant
+     - 32 when the burst address is accepted.
+   * - read
+     - One per beat read towards the W channel, never past grant.
+
+A burst address is raised once 32 beats lie between issue and write and fewer
+than eight bursts are outstanding (address raised and response not yet
+received). Its address is the slot address plus 256 times the burst number
+of the frame. Slots and bursts are aligned, so no burst crosses 4 KB. W data
+are read only for accepted addresses, so they follow the address order and
+never lead it. Every burst is 32 beats, INCR, 8 bytes a beat, ID 0, all
+strobes set, cache 0011, prot, lock and QoS 0.
+
+When a beat must be written and the FIFO holds 128 beats, the frame is
+dropped in mid-frame. ``EV_OVERFLOW`` is raised, the write pointer returns to
+the issue pointer (the first burst not yet raised, including full bursts still
+waiting for an outstanding slot), and the rest of the frame's body is ignored.
+Bursts already raised still complete. Nothing of the dropped frame is written
+after the rewind, so the next frame starts on a clean burst.
+
+At the S peak the body fills the FIFO at half a beat per clock (1.92 GB/s)
+and the W channel drains it at up to one beat per clock (3.84 GB/s). From
+empty, the FIFO absorbs 256 clocks (533 ns) of a stopped W channel at that
+rate, and the D peak of 480 MB/s fills it four times slower. Eight bursts
+outstanding carry 2 KB, so the S peak is sustained while write responses
+return within about 1 us.
+
+Responses and publication
+-------------------------
+
+Responses are counted against the bursts of the frame. The frame closes when
+its body has been taken (or dropped), every burst has been raised and every
+response has returned. At the close exactly one event is raised for the
+frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame
+     - Outcome
+   * - All responses OKAY, no overflow.
+     - P advances by one (wrapping to 0 after 2S - 1), ``EV_FRAME``.
+   * - Any response other than OKAY, no overflow.
+     - Not published, ``EV_WRITE_ERROR`` at the close.
+   * - Overflow.
+     - Not published, ``EV_OVERFLOW`` already raised at the drop and nothing
+       at the close.
+
+The remaining bursts of a frame with an error response are still written.
+``bready`` is high in every clock after reset, and ``i_mem_bid`` is expected
+to be 0.
+
+Ring position
+-------------
+
+The unit keeps P, the slot number P mod S and the slot address. At a
+publication the slot address advances by ``i_slot_pages`` pages, returning to
+the ring base after slot S - 1. The ring registers can only change while
+``ENABLE`` is 0 and the unit is idle, so the position restarts when
+``ENABLE`` rises: P returns to 0 and the slot address to the ring base, as
+soon as no frame is in flight. Before it sets ``ENABLE`` the host must
+therefore write ``RING_CONSUMER`` to 0 and take any frames it still wants
+from the ring. A header that arrives while the restart waits for a frame in
+flight is dropped as ``EV_RING_FULL``.
+
+Reset
+-----
+
+``o_mem_awvalid``, ``o_mem_wvalid`` and ``o_mem_bready`` are gated with
+``i_rst_n``, so they are low in every clock in which it is low, including the
+first, and they come from reset registers in the clock in which it returns
+high. This gives a combinational path from ``i_rst_n`` to these three outputs.
+Reset abandons any burst in progress, so the interconnect and the memory must
+be reset with the block. The ring position restarts after reset as after a
+rising ``ENABLE``, and a header in the first clock after reset is dropped.
+
+Verification
+------------
+
+The testbench (dv/unit/dma) drives headers and bodies into the unit, models
+the memory as an AXI4 slave with random back-pressure on AW and W, delayed
+responses and injected SLVERR, and models a host that checks and releases each
+published slot. It predicts the start decision of every header from P, C and
+the responses it has returned, and checks every beat of every published slot
+against the frame built from the input, at publication and again at release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Content
+   * - ``dma_sizes``
+     - Frames of 0 to 4,088 outputs, then slow responses that keep eight
+       bursts outstanding.
+   * - ``dma_ring_full``
+     - Three slots, slow channel and slow host. Drops counted, no unreleased
+       slot written, frames in order.
+   * - ``dma_overflow``
+     - W channel stopped during a long frame, frames checked word for word
+       after it, then a channel slower than the body.
+   * - ``dma_error``
+     - SLVERR on chosen bursts.
+   * - ``dma_reset``
+     - Eight resets in mid-frame with bursts outstanding, each followed by
+       frames checked word for word.
+   * - ``dma_random``
+     - Everything above at random.

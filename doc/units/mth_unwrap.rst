@@ -1,0 +1,161 @@
+mth_unwrap
+==========
+
+mth_unwrap turns the wrapped phase of each output into a phase increment or
+an accumulated phase, and packs it with the fade flag and a short magnitude
+code into the 32-bit body word of the frame. Every output index keeps its
+previous phase and an accumulator from one pair to the next.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_valid``, ``i_first``, ``i_last``
+     - 1
+     - One output of mth_phase, first and last of its frame.
+   * - ``i_phase``
+     - 14
+     - Phase, turns * 2^14.
+   * - ``i_mag``
+     - 16
+     - Magnitude.
+   * - ``i_fade``
+     - 1
+     - Fade flag.
+   * - ``i_ctx``
+     - ``frame_ctx_t``
+     - Frame context, read with the first output of a frame.
+   * - ``o_valid``, ``o_first``, ``o_last``
+     - 1
+     - Body word and its frame flags.
+   * - ``o_word``
+     - 32
+     - Body word.
+
+Outputs leave exactly 5 clocks after they enter, in the same order and with
+the same flags. Nothing is dropped or added.
+
+Output index and state
+----------------------
+
+The output index n counts the outputs of a frame from 0 at ``i_first``. In D
+it is the fiber bin in stream order (bin-major, enabled fibers ascending), in
+S the sensor in stream order. Index n holds a 38-bit state word: the phase
+p[n] of its latest output (14 bits) and an accumulator a[n] (24 bits, two's
+complement). The state sits in single-port RAM, read when the output arrives
+and written back 5 clocks later (6 when the bank is being read in that
+clock). D keeps 2 * ``MAX_BINS`` words in one bank. S keeps 2,048 words in two
+banks by index parity, so an output can arrive in every clock.
+
+Arithmetic
+----------
+
+All values are integers. For an output with phase x at index n, with the
+stored p = p[n] and a = a[n]:
+
+.. code-block:: text
+
+   d     = (x - p) mod 2^14, read as two's complement in [-8192, 8191]
+   s     = (a + d) mod 2^24
+   leak  = floor((a + r) / 2^K)        if HIGHPASS, else 0
+   a'    = (s - leak) mod 2^24
+   p'    = x
+
+a is read as two's complement in [-2^23, 2^23) and a + r is formed without
+overflow. A step of exactly half a turn gives d = -8192. The field written to
+bits [23:0] of the body word is a' when ``ACCUMULATE`` is set and d
+sign-extended to 24 bits otherwise. The accumulator is updated in both modes,
+so switching ``ACCUMULATE`` by a commit that keeps the layout does not restart
+it.
+
+High-pass dither
+~~~~~~~~~~~~~~~~
+
+A plain ``a >>> K`` leaks nothing for 0 <= a < 2^K and leaks toward minus
+infinity for negative a, which leaves a positive offset of up to 2^K LSB. To
+avoid it, r is added before the shift. r is the low K bits of a frame counter
+f in bit-reversed order:
+
+.. code-block:: text
+
+   r = sum over i = 0 .. K-1 of bit(f, i) * 2^(K-1-i)
+
+f is 0 in an initialization frame and increases by one with every later frame
+that reaches the unit, modulo 2^15. All outputs of a frame use the same r.
+Over 2^K consecutive frames r takes every value from 0 to 2^K - 1 once, so the
+mean leak is a / 2^K for either sign, and with d = 0 every accumulator decays
+to exactly 0 and stays there. K is ``UNWRAP.SHIFT`` (1 to 15).
+
+Initialization
+--------------
+
+A frame is an initialization frame when it is the first after reset or when
+the layout epoch of its context differs from that of the previous frame. The
+layout epoch changes when ``ENABLE`` rises and at every commit that changes
+``BINS``, ``BIN_OFFSET``, ``GAUGE`` or ``FIBERS``, so a change of
+``BIN_OFFSET`` alone re-initializes too. In an initialization frame every
+output stores p' = x and a' = 0, and bits [23:0] of its word are 0 in both
+modes. The header of that frame carries flag bit 0, set upstream from the
+same rule. The epoch is 8 bits, so exactly 256 layout changes between two
+frames go unseen.
+
+Body word
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [23:0]
+     - a' or sign-extended d (0 in an initialization frame).
+   * - [24]
+     - ``i_fade``.
+   * - [27:25]
+     - m = floor(8 * mag / 2^e) mod 8, the three bits below the leading one.
+   * - [31:28]
+     - e, the position of the leading one of ``i_mag`` (0 for 0 and 1).
+
+For a magnitude below 8 the bits below bit 0 are taken as 0, so mag = 3 gives
+e = 1 and m = 4.
+
+Timing and limits
+-----------------
+
+The frame settings (``ACCUMULATE``, ``HIGHPASS``, ``SHIFT``, the
+initialization decision and r) are taken at ``i_first`` and hold for the
+frame, so at least 4 clocks without output must separate the last output of
+a frame from the first of the next. Consecutive outputs of one bank must be at
+least 2 clocks apart, which the stream rates of both variants give. Both rules
+carry assertions.
+
+Verification
+------------
+
+The testbench (dv/unit/unwrap) holds a model of the arithmetic above and
+checks every body word, its flags and its latency. It runs D with
+``MAX_BINS`` of 64 and outputs 2 to 6 clocks apart, and S with outputs 1 to 3
+clocks apart, so that write-backs meet reads of the same bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Content
+   * - ``unwrap_random``
+     - 400 frames of random modes, shifts and phase steps, including steps of
+       exactly half a turn, and layout changes with new output counts.
+   * - ``unwrap_pi``
+     - Steps of exactly half a turn read as -8192, in both modes.
+   * - ``unwrap_highpass``
+     - Accumulators of both signs, up to +-1,024 at K = 10 and +-5,000 at
+       K = 3, decay to 0 and stay there.
+   * - ``unwrap_layout``
+     - A layout epoch change alone (as from ``BIN_OFFSET``) re-initializes.
+   * - ``unwrap_s_random``
+     - The random case in S, up to one output per clock.

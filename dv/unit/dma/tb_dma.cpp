@@ -1,0 +1,744 @@
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmth_dma.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint64_t WATCHDOG_CYCLES = 4'000'000;
+constexpr int BURST_BEATS = 32;
+constexpr int BURST_BYTES = 256;
+constexpr int HEADER_BEATS = 4;
+constexpr uint32_t RESP_OKAY = 0;
+constexpr uint32_t RESP_SLVERR = 2;
+
+// o_events bits
+constexpr int EV_FRAME = 0;
+constexpr int EV_RING_FULL = 10;
+constexpr int EV_OVERFLOW = 11;
+constexpr int EV_WRITE_ERROR = 12;
+
+uint64_t error_count = 0;
+uint64_t cycle_now = 0;
+
+void check(bool condition, const char *format, ...) {
+  if (condition) return;
+  if (error_count++ >= 40) return;
+  std::printf("ERROR @%llu: ", (unsigned long long)cycle_now);
+  va_list args;
+  va_start(args, format);
+  std::vprintf(format, args);
+  va_end(args);
+  std::printf("\n");
+}
+
+struct Header {
+  uint32_t pair = 0;
+  uint32_t flags = 0;
+  uint32_t outputs = 0;
+  uint32_t seconds = 0;
+  uint32_t ticks = 0;
+  uint32_t epoch = 0;
+  uint32_t layout_epoch = 0;
+  uint32_t held_delay = 0;
+  uint32_t freq = 0;
+  uint32_t phase_a = 0;
+  uint32_t phase_b = 0;
+  uint32_t phasor_re = 0;
+  uint32_t phasor_im = 0;
+};
+
+struct Frame {
+  Header header;
+  std::vector<uint32_t> body;
+
+  // beats as the interface page lays them out, padded to whole bursts
+  std::vector<uint64_t> beats() const {
+    std::vector<uint64_t> out;
+    out.push_back(uint64_t(header.pair) | uint64_t(header.outputs) << 32 | uint64_t(header.flags) << 48);
+    out.push_back(uint64_t(header.ticks) | uint64_t(header.seconds) << 32);
+    out.push_back(uint64_t(header.freq) | uint64_t(header.held_delay) << 32 | uint64_t(header.epoch) << 48 |
+                  uint64_t(header.layout_epoch) << 56);
+    out.push_back(uint64_t(header.phase_a) | uint64_t(header.phase_b) << 16 | uint64_t(header.phasor_re) << 32 |
+                  uint64_t(header.phasor_im) << 48);
+    for (size_t word = 0; word < body.size(); word += 2) {
+      uint64_t high = word + 1 < body.size() ? body[word + 1] : 0;
+      out.push_back(uint64_t(body[word]) | high << 32);
+    }
+    while (out.size() % BURST_BEATS) out.push_back(0);
+    return out;
+  }
+
+  int bursts() const { return int((32 + 4 * body.size() + BURST_BYTES - 1) / BURST_BYTES); }
+};
+
+struct Burst {
+  uint64_t addr = 0;
+  int beats = 0;
+  uint32_t resp = RESP_OKAY;
+  uint64_t due = 0;
+};
+
+struct Settings {
+  int aw_ready_percent = 100;
+  int w_ready_percent = 100;
+  int b_delay_min = 1;
+  int b_delay_max = 4;
+  uint64_t w_stall_from = 0;
+  uint64_t w_stall_until = 0;
+  std::vector<uint64_t> error_bursts;
+  int host_delay_min = 10;
+  int host_delay_max = 50;
+  int error_percent = 0;
+};
+
+enum class Fate { OPEN, PUBLISHED, RING_FULL, OVERFLOW, WRITE_ERROR, RESET };
+
+struct Record {
+  Frame frame;
+  bool accepted = false;
+  Fate fate = Fate::OPEN;
+  uint32_t slot = 0;
+  int bursts_issued = 0;
+  int responses = 0;
+  bool error_seen = false;
+  bool overflow = false;
+  bool last_sent = false;
+  size_t words_sent = 0;
+  uint64_t beats_sent = 0;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char **argv) : context_(new VerilatedContext) {
+    context_->commandArgs(argc, argv);
+    context_->randReset(2);
+    top_.reset(new Vmth_dma(context_.get()));
+    const char *seed = context_->commandArgsPlusMatch("seed=");
+    if (seed[0]) random_.seed(std::strtoul(seed + 6, nullptr, 10));
+  }
+
+  Settings settings;
+  uint64_t ring_base = 0x12'3456'7000ull;
+  uint32_t slots = 4;
+  uint32_t pages = 4;
+
+  std::mt19937_64 &random() { return random_; }
+
+  void reset() {
+    top_->i_rst_n = 0;
+    top_->i_enable = 0;
+    top_->i_header_valid = 0;
+    top_->i_valid = 0;
+    top_->i_first = 0;
+    top_->i_last = 0;
+    top_->i_word = 0;
+    top_->i_mem_awready = 0;
+    top_->i_mem_wready = 0;
+    top_->i_mem_bvalid = 0;
+    top_->i_mem_bid = 0;
+    top_->i_mem_bresp = 0;
+    bursts_.clear();
+    b_taken_ = false;
+    abandon_frames();
+    for (int cycle = 0; cycle < 8; cycle++) step();
+    top_->i_rst_n = 1;
+    top_->i_ring_base = ring_base;
+    top_->i_ring_slots = slots;
+    top_->i_slot_pages = pages;
+    consumer_ = 0;
+    top_->i_consumer = 0;
+    step();
+    top_->i_enable = 1;
+    for (int cycle = 0; cycle < 4; cycle++) step();
+  }
+
+  // header, then the body words at random spacing, or a reset after some words
+  void send_frame(const Frame &frame, int word_gap_max, long reset_at = -1) {
+    records_.push_back({});
+    Record &record = records_.back();
+    record.frame = frame;
+    size_t index = records_.size() - 1;
+    put_header(frame.header);
+    top_->i_header_valid = 1;
+    header_index_ = int(index);
+    step();
+    header_index_ = -1;
+    top_->i_header_valid = 0;
+    int latency = 5 + int(random_() % 8);
+    for (int idle = 0; idle < latency; idle++) step();
+    for (size_t word = 0; word < frame.body.size(); word++) {
+      if (long(word) == reset_at) {
+        resets_++;
+        reset();
+        return;
+      }
+      top_->i_valid = 1;
+      top_->i_first = word == 0;
+      top_->i_last = word + 1 == frame.body.size();
+      top_->i_word = frame.body[word];
+      records_[index].words_sent = word + 1;
+      step();
+      records_[index].last_sent = word + 1 == frame.body.size();
+      top_->i_valid = 0;
+      top_->i_first = 0;
+      top_->i_last = 0;
+      int gap = int(random_() % unsigned(word_gap_max + 1));
+      for (int idle = 0; idle < gap; idle++) step();
+    }
+    records_[index].last_sent = true;
+  }
+
+  void idle(int cycles) {
+    for (int cycle = 0; cycle < cycles; cycle++) step();
+  }
+
+  // run until every frame has its outcome and the host has caught up
+  void drain(uint64_t limit) {
+    uint64_t start = cycle_now;
+    while (cycle_now - start < limit) {
+      bool open = false;
+      for (const Record &record : records_) open |= record.fate == Fate::OPEN;
+      if (!open && top_->o_idle && host_queue_.empty()) break;
+      step();
+    }
+    idle(20);
+  }
+
+  Frame make_frame(uint32_t outputs) {
+    Frame frame;
+    Header &header = frame.header;
+    header.pair = next_pair_++;
+    header.flags = uint32_t(random_() & 0x1F);
+    header.outputs = outputs;
+    header.seconds = uint32_t(random_());
+    header.ticks = uint32_t(random_());
+    header.epoch = uint32_t(random_() & 0xFF);
+    header.layout_epoch = uint32_t(random_() & 0xFF);
+    header.held_delay = uint32_t(random_() & 0xFFFF);
+    header.freq = uint32_t(random_());
+    header.phase_a = uint32_t(random_() & 0xFFFF);
+    header.phase_b = uint32_t(random_() & 0xFFFF);
+    header.phasor_re = uint32_t(random_() & 0xFFFF);
+    header.phasor_im = uint32_t(random_() & 0xFFFF);
+    for (uint32_t word = 0; word < outputs; word++) frame.body.push_back(uint32_t(random_()) | 1u);
+    return frame;
+  }
+
+  void report(const char *name) {
+    int published = 0;
+    int ring_full = 0;
+    int overflow = 0;
+    int write_error = 0;
+    int open = 0;
+    for (const Record &record : records_) {
+      published += record.fate == Fate::PUBLISHED;
+      ring_full += record.fate == Fate::RING_FULL;
+      overflow += record.fate == Fate::OVERFLOW;
+      write_error += record.fate == Fate::WRITE_ERROR;
+      open += record.fate == Fate::OPEN;
+    }
+    check(open == 0, "%d frames without an outcome", open);
+    check(events_[EV_FRAME] == uint64_t(published) && events_[EV_RING_FULL] == uint64_t(ring_full) &&
+              events_[EV_OVERFLOW] == uint64_t(overflow) && events_[EV_WRITE_ERROR] == uint64_t(write_error),
+          "event counts differ from frame outcomes");
+    check(released_ + abandoned_ == uint64_t(published), "host released %llu of %d published frames",
+          (unsigned long long)released_, published);
+    std::printf("%s: %zu frames, %d published, %d ring full, %d overflow, %d write error, %d resets, "
+                "%llu bursts, %llu beats checked, peak outstanding %d\n",
+                name, records_.size(), published, ring_full, overflow, write_error, resets_,
+                (unsigned long long)aw_total_, (unsigned long long)beats_checked_, peak_outstanding_);
+  }
+
+  // a reset drops the frame in flight and the host starts over at C = 0
+  void abandon_frames() {
+    for (Record &record : records_) {
+      if (record.fate == Fate::OPEN) record.fate = Fate::RESET;
+    }
+    if (current_ >= 0 && records_[current_].fate == Fate::OVERFLOW) closed_overflow_ = true;
+    abandoned_ += host_queue_.size();
+    host_queue_.clear();
+    host_slots_.clear();
+    current_ = -1;
+    pending_start_ = -1;
+    published_producer_ = 0;
+    after_reset_ = false;
+  }
+
+  int count(Fate fate) const {
+    int total = 0;
+    for (const Record &record : records_) total += record.fate == fate;
+    return total;
+  }
+
+  uint64_t cycles() const { return cycle_now; }
+  int peak_outstanding() const { return peak_outstanding_; }
+  bool failed() const { return context_->gotError(); }
+  void finish() { top_->final(); }
+
+ private:
+  void put_header(const Header &header) {
+    uint32_t words[8];
+    words[0] = header.phasor_im | header.phasor_re << 16;
+    words[1] = header.phase_b | header.phase_a << 16;
+    words[2] = header.freq;
+    words[3] = header.held_delay | header.layout_epoch << 16 | header.epoch << 24;
+    words[4] = header.ticks;
+    words[5] = header.seconds;
+    words[6] = header.outputs | header.flags << 16;
+    words[7] = header.pair;
+    for (int word = 0; word < 8; word++) top_->i_header[word] = words[word];
+  }
+
+  uint32_t ring_fill() const {
+    uint32_t modulo = 2 * slots;
+    return (uint32_t(top_->o_producer) + modulo - consumer_) % modulo;
+  }
+
+  // a frame starts only with a free slot and the previous frame closed
+  void predict_start(size_t index) {
+    bool previous_open = false;
+    if (current_ >= 0) {
+      const Record &previous = records_[current_];
+      previous_open = previous.overflow ? !closed_overflow_ : previous.responses < previous.frame.bursts();
+    }
+    bool full = ring_fill() >= slots;
+    Record &record = records_[index];
+    record.accepted = !previous_open && !full;
+    if (record.accepted) {
+      record.slot = uint32_t(top_->o_producer) % slots;
+      current_ = int(index);
+      closed_overflow_ = false;
+    }
+    pending_start_ = int(index);
+    pending_cycle_ = cycle_now;
+  }
+
+  void step() {
+    drive_slave();
+    drive_host();
+    top_->i_clk = 0;
+    top_->eval();
+    observe();
+    context_->timeInc(1);
+    top_->i_clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    cycle_now++;
+    if (cycle_now > WATCHDOG_CYCLES) {
+      std::printf("ERROR: watchdog after %llu cycles\n", (unsigned long long)cycle_now);
+      std::exit(2);
+    }
+  }
+
+  void drive_slave() {
+    if (!top_->i_rst_n) return;
+    if (b_taken_) {
+      top_->i_mem_bvalid = 0;
+      b_taken_ = false;
+    }
+    bool stall = cycle_now >= settings.w_stall_from && cycle_now < settings.w_stall_until;
+    top_->i_mem_awready = int(random_() % 100) < settings.aw_ready_percent;
+    top_->i_mem_wready = !stall && int(random_() % 100) < settings.w_ready_percent;
+    if (!top_->i_mem_bvalid && !bursts_.empty()) {
+      const Burst &burst = bursts_.front();
+      if (burst.beats == BURST_BEATS && burst.due <= cycle_now) {
+        top_->i_mem_bvalid = 1;
+        top_->i_mem_bresp = burst.resp;
+        top_->i_mem_bid = 0;
+      }
+    }
+  }
+
+  void drive_host() {
+    if (host_queue_.empty() || host_queue_.front().second > cycle_now) return;
+    auto [index, due] = host_queue_.front();
+    host_queue_.pop_front();
+    check_slot(records_[index], "release");
+    consumer_ = (consumer_ + 1) % (2 * slots);
+    top_->i_consumer = consumer_;
+    released_++;
+    host_slots_.erase(records_[index].slot);
+  }
+
+  void observe() {
+    bool in_reset = !top_->i_rst_n;
+    if (in_reset || !after_reset_) {
+      after_reset_ = !in_reset;
+      if (cycle_now > 0) check(!top_->o_mem_awvalid && !top_->o_mem_wvalid && !top_->o_mem_bready,
+            "transfer possible in reset or in its last clock");
+      return;
+    }
+
+    // events of the previous clock
+    uint32_t events = top_->o_events;
+    if (events >> EV_RING_FULL & 1) handle_refusal();
+    if (events >> EV_FRAME & 1) handle_close(Fate::PUBLISHED);
+    if (events >> EV_WRITE_ERROR & 1) handle_close(Fate::WRITE_ERROR);
+    if (events >> EV_OVERFLOW & 1) handle_overflow();
+    check((events & ~(1u << EV_FRAME | 1u << EV_RING_FULL | 1u << EV_OVERFLOW | 1u << EV_WRITE_ERROR)) == 0,
+          "event bits %x outside the unit", events);
+    for (int bit = 0; bit < 13; bit++) events_[bit] += events >> bit & 1;
+    if (pending_start_ >= 0 && cycle_now > pending_cycle_) {
+      // no refusal came, so the frame must have been predicted to start
+      check(records_[pending_start_].accepted, "frame %u started against the prediction",
+            records_[pending_start_].frame.header.pair);
+      pending_start_ = -1;
+    }
+    if (header_index_ >= 0) predict_start(size_t(header_index_));
+
+    handshake_aw();
+    handshake_w();
+    handshake_b();
+    update_overflow_close();
+
+    int outstanding = int(bursts_.size());
+    if (top_->o_mem_awvalid) outstanding++;
+    if (outstanding > peak_outstanding_) peak_outstanding_ = outstanding;
+    check(outstanding <= 8, "%d bursts outstanding", outstanding);
+  }
+
+  void handle_refusal() {
+    check(pending_start_ >= 0, "ring-full event without a frame start");
+    if (pending_start_ < 0) return;
+    Record &record = records_[pending_start_];
+    check(!record.accepted, "frame %u refused against the prediction", record.frame.header.pair);
+    record.fate = Fate::RING_FULL;
+    pending_start_ = -1;
+  }
+
+  void handle_close(Fate fate) {
+    check(current_ >= 0 && records_[current_].fate == Fate::OPEN, "close event without an open frame");
+    if (current_ < 0) return;
+    Record &record = records_[current_];
+    if (record.fate != Fate::OPEN) return;
+    record.fate = fate;
+    check(record.responses == record.frame.bursts() && record.bursts_issued == record.frame.bursts(),
+          "frame %u closed after %d of %d responses", record.frame.header.pair, record.responses,
+          record.frame.bursts());
+    if (fate == Fate::PUBLISHED) {
+      check(!record.error_seen, "frame %u published after an error response", record.frame.header.pair);
+      check(uint32_t(top_->o_producer) == (published_producer_ + 1) % (2 * slots), "producer %u after %u",
+            uint32_t(top_->o_producer), published_producer_);
+      published_producer_ = uint32_t(top_->o_producer);
+      check(record.frame.header.pair > last_published_pair_ || !any_published_, "frame %u out of order",
+            record.frame.header.pair);
+      last_published_pair_ = record.frame.header.pair;
+      any_published_ = true;
+      check_slot(record, "publish");
+      host_slots_[record.slot] = current_;
+      uint64_t delay = settings.host_delay_min +
+                       random_() % uint64_t(settings.host_delay_max - settings.host_delay_min + 1);
+      host_queue_.push_back({size_t(current_), cycle_now + delay});
+    } else {
+      check(record.error_seen, "frame %u reported a write error without one", record.frame.header.pair);
+      check(uint32_t(top_->o_producer) == published_producer_, "producer moved on an unpublished frame");
+    }
+  }
+
+  void handle_overflow() {
+    check(current_ >= 0 && records_[current_].fate == Fate::OPEN, "overflow without an open frame");
+    if (current_ < 0) return;
+    Record &record = records_[current_];
+    record.overflow = true;
+    record.fate = Fate::OVERFLOW;
+    // the fifo holds 128 beats, so at most 128 + 28 pad beats can be waiting
+    uint64_t written_max = HEADER_BEATS + (record.words_sent + 1) / 2 + 28;
+    check(written_max >= 128 + record.beats_sent, "overflow with %llu beats sent of at most %llu written",
+          (unsigned long long)record.beats_sent, (unsigned long long)written_max);
+    check(uint32_t(top_->o_producer) == published_producer_, "producer moved on an overflow");
+  }
+
+  void update_overflow_close() {
+    if (current_ < 0 || !records_[current_].overflow || closed_overflow_) return;
+    Record &record = records_[current_];
+    if (record.last_sent && !top_->o_mem_awvalid && record.responses == record.bursts_issued) {
+      closed_overflow_ = true;
+    }
+  }
+
+  uint64_t slot_address(uint32_t slot) const { return ring_base + uint64_t(slot) * pages * 4096; }
+
+  void handshake_aw() {
+    if (!(top_->o_mem_awvalid && top_->i_mem_awready)) return;
+    aw_total_++;
+    uint64_t addr = top_->o_mem_awaddr;
+    check(top_->o_mem_awid == 0 && top_->o_mem_awlen == 31 && top_->o_mem_awsize == 3 &&
+              top_->o_mem_awburst == 1 && top_->o_mem_awlock == 0 && top_->o_mem_awcache == 3 &&
+              top_->o_mem_awprot == 0 && top_->o_mem_awqos == 0,
+          "burst attributes");
+    check((addr & 0xFF) == 0 && (addr & 0xFFF) <= 0xF00, "burst address %llx", (unsigned long long)addr);
+    check(current_ >= 0, "burst without a frame");
+    if (current_ >= 0) {
+      Record &record = records_[current_];
+      uint64_t want = slot_address(record.slot) + uint64_t(record.bursts_issued) * BURST_BYTES;
+      check(addr == want, "frame %u burst %d at %llx, expected %llx", record.frame.header.pair,
+            record.bursts_issued, (unsigned long long)addr, (unsigned long long)want);
+      check(record.bursts_issued < record.frame.bursts(), "frame %u: too many bursts", record.frame.header.pair);
+      check(host_slots_.count(record.slot) == 0, "slot %u written before the host released it", record.slot);
+      record.bursts_issued++;
+    }
+    Burst burst;
+    burst.addr = addr;
+    burst.resp = RESP_OKAY;
+    for (uint64_t index : settings.error_bursts) {
+      if (index == aw_total_) burst.resp = RESP_SLVERR;
+    }
+    if (settings.error_percent && int(random_() % 100) < settings.error_percent) burst.resp = RESP_SLVERR;
+    bursts_.push_back(burst);
+  }
+
+  void handshake_w() {
+    if (!(top_->o_mem_wvalid && top_->i_mem_wready)) return;
+    Burst *target = nullptr;
+    for (Burst &burst : bursts_) {
+      if (burst.beats < BURST_BEATS) {
+        target = &burst;
+        break;
+      }
+    }
+    check(target != nullptr, "write data without an address");
+    if (!target) return;
+    check(top_->o_mem_wstrb == 0xFF, "strobes %x", top_->o_mem_wstrb);
+    check(bool(top_->o_mem_wlast) == (target->beats == BURST_BEATS - 1), "wlast on beat %d", target->beats + 1);
+    memory_[target->addr + uint64_t(target->beats) * 8] = top_->o_mem_wdata;
+    target->beats++;
+    if (current_ >= 0) records_[current_].beats_sent++;
+    if (target->beats == BURST_BEATS) {
+      target->due = cycle_now + settings.b_delay_min +
+                    random_() % uint64_t(settings.b_delay_max - settings.b_delay_min + 1);
+    }
+  }
+
+  void handshake_b() {
+    if (!top_->i_mem_bvalid) return;
+    if (!top_->o_mem_bready) return;
+    check(!bursts_.empty() && bursts_.front().beats == BURST_BEATS, "response slot empty");
+    if (bursts_.empty()) return;
+    Burst burst = bursts_.front();
+    bursts_.pop_front();
+    b_taken_ = true;
+    if (current_ >= 0) {
+      Record &record = records_[current_];
+      record.responses++;
+      record.error_seen |= burst.resp != RESP_OKAY;
+    }
+  }
+
+  void check_slot(const Record &record, const char *when) {
+    std::vector<uint64_t> beats = record.frame.beats();
+    uint64_t base = slot_address(record.slot);
+    int wrong = 0;
+    for (size_t beat = 0; beat < beats.size(); beat++) {
+      auto found = memory_.find(base + beat * 8);
+      uint64_t value = found == memory_.end() ? ~0ull : found->second;
+      if (value != beats[beat]) {
+        if (wrong++ < 4) {
+          check(false, "%s frame %u beat %zu: %016llx, expected %016llx", when, record.frame.header.pair, beat,
+                (unsigned long long)value, (unsigned long long)beats[beat]);
+        }
+      }
+      beats_checked_++;
+    }
+    check(wrong == 0, "%s frame %u: %d beats wrong", when, record.frame.header.pair, wrong);
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmth_dma> top_;
+  std::mt19937_64 random_{1};
+  std::deque<Burst> bursts_;
+  std::map<uint64_t, uint64_t> memory_;
+  std::vector<Record> records_;
+  std::deque<std::pair<size_t, uint64_t>> host_queue_;
+  std::map<uint32_t, int> host_slots_;
+  uint32_t consumer_ = 0;
+  uint32_t published_producer_ = 0;
+  uint32_t last_published_pair_ = 0;
+  bool any_published_ = false;
+  int current_ = -1;
+  bool closed_overflow_ = false;
+  bool b_taken_ = false;
+  int header_index_ = -1;
+  int pending_start_ = -1;
+  uint64_t pending_cycle_ = 0;
+  bool after_reset_ = false;
+  uint32_t next_pair_ = 100;
+  uint64_t events_[13] = {};
+  uint64_t aw_total_ = 0;
+  uint64_t beats_checked_ = 0;
+  uint64_t released_ = 0;
+  uint64_t abandoned_ = 0;
+  int resets_ = 0;
+  int peak_outstanding_ = 0;
+};
+
+// frames of several sizes under random back-pressure
+void test_sizes(Bench &bench) {
+  bench.settings.aw_ready_percent = 60;
+  bench.settings.w_ready_percent = 70;
+  bench.settings.b_delay_max = 20;
+  bench.reset();
+  const uint32_t sizes[] = {1, 2, 55, 56, 57, 63, 64, 120, 121, 500, 1000, 4088, 0, 3, 2047};
+  for (uint32_t size : sizes) {
+    bench.send_frame(bench.make_frame(size), 1);
+    bench.drain(200000);
+  }
+  for (int frame = 0; frame < 30; frame++) {
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 3000)), 2);
+    bench.drain(200000);
+  }
+
+  // slow responses keep eight bursts outstanding
+  bench.settings.aw_ready_percent = 100;
+  bench.settings.w_ready_percent = 100;
+  bench.settings.b_delay_min = 150;
+  bench.settings.b_delay_max = 400;
+  for (int frame = 0; frame < 6; frame++) {
+    bench.send_frame(bench.make_frame(3000 + uint32_t(bench.random()() % 1000)), 0);
+    bench.drain(200000);
+  }
+  bench.report("sizes");
+  check(bench.count(Fate::PUBLISHED) == 51, "not every frame published");
+  check(bench.peak_outstanding() == 8, "peak of %d bursts outstanding, expected 8", bench.peak_outstanding());
+}
+
+// a slow channel and a slow host fill the ring
+void test_ring_full(Bench &bench) {
+  bench.slots = 3;
+  bench.pages = 1;
+  bench.settings.aw_ready_percent = 30;
+  bench.settings.w_ready_percent = 40;
+  bench.settings.b_delay_min = 20;
+  bench.settings.b_delay_max = 200;
+  bench.settings.host_delay_min = 2000;
+  bench.settings.host_delay_max = 6000;
+  bench.reset();
+  for (int frame = 0; frame < 120; frame++) {
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 1000)), 3);
+    bench.idle(int(bench.random()() % 600));
+  }
+  bench.drain(400000);
+  bench.report("ring_full");
+  check(bench.count(Fate::RING_FULL) > 10, "too few ring-full drops to show the case");
+  check(bench.count(Fate::PUBLISHED) > 10, "too few published frames");
+}
+
+// the write channel stops during a long frame, then frames follow
+void test_overflow(Bench &bench) {
+  bench.settings.b_delay_max = 10;
+  bench.reset();
+  bench.send_frame(bench.make_frame(300), 0);
+  bench.drain(100000);
+  bench.settings.w_stall_from = bench.cycles() + 100;
+  bench.settings.w_stall_until = bench.cycles() + 3000;
+  bench.send_frame(bench.make_frame(3000), 0);
+  bench.drain(100000);
+  for (int frame = 0; frame < 12; frame++) {
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 2000)), 0);
+    bench.drain(100000);
+  }
+  bench.settings.w_ready_percent = 35;
+  for (int frame = 0; frame < 20; frame++) {
+    bench.send_frame(bench.make_frame(200 + uint32_t(bench.random()() % 2000)), 0);
+    bench.drain(100000);
+  }
+  bench.report("overflow");
+  check(bench.count(Fate::OVERFLOW) >= 1, "no overflow");
+  check(bench.count(Fate::PUBLISHED) >= 13, "frames after the overflow not published");
+}
+
+// an error response leaves its frame unpublished
+void test_error(Bench &bench) {
+  bench.settings.aw_ready_percent = 80;
+  bench.settings.w_ready_percent = 80;
+  bench.settings.error_bursts = {3, 20, 21, 60};
+  bench.reset();
+  for (int frame = 0; frame < 30; frame++) {
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 600)), 1);
+    bench.drain(100000);
+  }
+  bench.report("error");
+  check(bench.count(Fate::WRITE_ERROR) >= 2, "too few write errors");
+}
+
+// resets in mid-frame with bursts outstanding, frames checked after each
+void test_reset(Bench &bench) {
+  bench.settings.aw_ready_percent = 70;
+  bench.settings.w_ready_percent = 60;
+  bench.settings.b_delay_min = 10;
+  bench.settings.b_delay_max = 60;
+  bench.reset();
+  for (int round = 0; round < 8; round++) {
+    for (int frame = 0; frame < 3; frame++) {
+      bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 1500)), 1);
+      bench.drain(100000);
+    }
+    bench.send_frame(bench.make_frame(1500), 0, 100 + long(bench.random()() % 1200));
+  }
+  for (int frame = 0; frame < 3; frame++) {
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 1500)), 1);
+    bench.drain(100000);
+  }
+  bench.report("reset");
+  check(bench.count(Fate::PUBLISHED) == 27, "frames around the resets not all published");
+  check(bench.count(Fate::RESET) == 8, "frames cut by reset: %d", bench.count(Fate::RESET));
+}
+
+// everything at once, at random
+void test_random(Bench &bench) {
+  bench.slots = 5;
+  bench.pages = 2;
+  bench.settings.aw_ready_percent = 50;
+  bench.settings.w_ready_percent = 55;
+  bench.settings.b_delay_min = 1;
+  bench.settings.b_delay_max = 80;
+  bench.settings.host_delay_min = 100;
+  bench.settings.host_delay_max = 3000;
+  bench.settings.error_percent = 1;
+  bench.reset();
+  for (int frame = 0; frame < 200; frame++) {
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 2040)), int(bench.random()() % 3));
+    bench.idle(int(bench.random()() % 400));
+  }
+  bench.drain(400000);
+  bench.report("random");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Bench bench(argc, argv);
+  std::string test = "sizes";
+  for (int index = 1; index < argc; index++) {
+    if (std::strncmp(argv[index], "+test=", 6) == 0) test = argv[index] + 6;
+  }
+  if (test == "sizes") {
+    test_sizes(bench);
+  } else if (test == "ring_full") {
+    test_ring_full(bench);
+  } else if (test == "overflow") {
+    test_overflow(bench);
+  } else if (test == "error") {
+    test_error(bench);
+  } else if (test == "reset") {
+    test_reset(bench);
+  } else if (test == "random") {
+    test_random(bench);
+  } else {
+    check(false, "unknown test %s", test.c_str());
+  }
+  bench.finish();
+  std::printf("%s: %llu cycles, %llu errors\n", test.c_str(), (unsigned long long)bench.cycles(),
+              (unsigned long long)error_count);
+  return (error_count == 0 && !bench.failed()) ? 0 : 1;
+}

@@ -1,0 +1,9 @@
+DMA_FILES := rtl/mth_pkg.sv rtl/mth_ram_1r1w.sv rtl/mth_fifo.sv $(MACRO_FILES) rtl/mth_dma.sv
+
+$(eval $(call sim_build,dma,mth_dma,$(DMA_FILES),dv/unit/dma/tb_dma.cpp,-GRING_SLOTS_MAX=16))
+$(eval $(call sim_case,dma_sizes,dma,mth_dma,+test=sizes +seed=21))
+$(eval $(call sim_case,dma_ring_full,dma,mth_dma,+test=ring_full +seed=22))
+$(eval $(call sim_case,dma_overflow,dma,mth_dma,+test=overflow +seed=23))
+$(eval $(call sim_case,dma_error,dma,mth_dma,+test=error +seed=24))
+$(eval $(call sim_case,dma_random,dma,mth_dma,+test=random +seed=25))
+$(eval $(call sim_case,dma_reset,dma,mth_dma,+test=reset +seed=26))

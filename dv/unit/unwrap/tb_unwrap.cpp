@@ -1,0 +1,445 @@
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmth_unwrap.h"
+#include "verilated.h"
+
+namespace {
+
+uint64_t error_count = 0;
+uint64_t error_cycle = 0;
+
+void check(bool condition, const char *format, ...) {
+  if (condition) return;
+  if (error_count++ >= 40) return;
+  std::printf("ERROR @%llu: ", (unsigned long long)error_cycle);
+  va_list args;
+  va_start(args, format);
+  std::vprintf(format, args);
+  va_end(args);
+  std::printf("\n");
+}
+
+constexpr int PHASE_BITS = 14;
+constexpr uint32_t PHASE_MASK = (1u << PHASE_BITS) - 1;
+constexpr uint32_t ACC_MASK = (1u << 24) - 1;
+constexpr uint64_t WATCHDOG_CYCLES = 20'000'000;
+
+// frame_ctx_t, lsb first
+constexpr int CTX_SHIFT_LSB = 0;
+constexpr int CTX_HIGHPASS = 4;
+constexpr int CTX_ACCUMULATE = 5;
+constexpr int CTX_FADE_LSB = 6;
+constexpr int CTX_FIBERS_LSB = 22;
+constexpr int CTX_GAUGE_LSB = 30;
+constexpr int CTX_BINS_LSB = 35;
+constexpr int CTX_LAYOUT_LSB = 51;
+constexpr int CTX_EPOCH_LSB = 59;
+constexpr int CTX_SHOT_LSB = 67;
+
+struct Context {
+  bool accumulate = false;
+  bool highpass = false;
+  unsigned shift = 1;
+  unsigned layout = 0;
+  unsigned epoch = 0;
+  unsigned bins = 64;
+  unsigned gauge = 1;
+  unsigned fibers = 3;
+  uint32_t shot = 0;
+};
+
+struct Output {
+  uint32_t phase = 0;
+  uint32_t mag = 0;
+  bool fade = false;
+};
+
+int32_t sign_extend(uint32_t value, int bits) {
+  uint32_t sign = 1u << (bits - 1);
+  value &= (bits == 32) ? 0xFFFFFFFFu : ((1u << bits) - 1);
+  return int32_t(value ^ sign) - int32_t(sign);
+}
+
+// bit-true model of the unit page
+class UnwrapModel {
+ public:
+  explicit UnwrapModel(size_t indexes) : phase_(indexes), acc_(indexes) {}
+
+  std::vector<uint32_t> frame(const Context &ctx, const std::vector<Output> &outputs, bool *init_out) {
+    bool init = !primed_ || ctx.layout != layout_;
+    primed_ = true;
+    layout_ = ctx.layout;
+    count_ = init ? 0 : (count_ + 1) & 0x7FFF;
+    uint32_t dither = 0;
+    for (unsigned bit = 0; bit < ctx.shift; bit++) {
+      if (count_ >> bit & 1) dither |= 1u << (ctx.shift - 1 - bit);
+    }
+    std::vector<uint32_t> words;
+    for (size_t n = 0; n < outputs.size(); n++) {
+      const Output &out = outputs[n];
+      int32_t delta = sign_extend(out.phase - phase_[n], PHASE_BITS);
+      int32_t acc = sign_extend(acc_[n], 24);
+      int64_t leak = 0;
+      if (ctx.highpass) {
+        int64_t biased = int64_t(acc) + dither;
+        leak = biased >= 0 ? biased >> ctx.shift : -((-biased + (1LL << ctx.shift) - 1) >> ctx.shift);
+      }
+      uint32_t next = uint32_t(int64_t(acc) + delta - leak) & ACC_MASK;
+      uint32_t field;
+      if (init) {
+        next = 0;
+        field = 0;
+      } else {
+        field = ctx.accumulate ? next : uint32_t(delta) & ACC_MASK;
+      }
+      phase_[n] = out.phase;
+      acc_[n] = next;
+      words.push_back(field | uint32_t(out.fade) << 24 | mag_code(out.mag) << 25);
+    }
+    *init_out = init;
+    return words;
+  }
+
+  int32_t acc(size_t n) const { return sign_extend(acc_[n], 24); }
+
+  static uint32_t mag_code(uint32_t mag) {
+    unsigned position = 0;
+    for (unsigned bit = 1; bit < 16; bit++) {
+      if (mag >> bit & 1) position = bit;
+    }
+    uint32_t mantissa = ((mag << 3) >> position) & 7;
+    return position << 3 | mantissa;
+  }
+
+ private:
+  std::vector<uint32_t> phase_;
+  std::vector<uint32_t> acc_;
+  bool primed_ = false;
+  unsigned layout_ = 0;
+  uint32_t count_ = 0;
+};
+
+struct Expected {
+  uint32_t word;
+  bool first;
+  bool last;
+  uint64_t edge;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char **argv) : context_(new VerilatedContext) {
+    context_->commandArgs(argc, argv);
+    context_->randReset(2);
+    top_.reset(new Vmth_unwrap(context_.get()));
+    variant_s_ = std::string(context_->commandArgsPlusMatch("variant_s")).size() > 0;
+    const char *seed = context_->commandArgsPlusMatch("seed=");
+    if (seed[0]) random_.seed(std::strtoul(seed + 6, nullptr, 10));
+    indexes_ = variant_s_ ? 2048 : 2 * 64;
+  }
+
+  bool variant_s() const { return variant_s_; }
+  size_t indexes() const { return indexes_; }
+  std::mt19937_64 &random() { return random_; }
+
+  void reset() {
+    top_->i_rst_n = 0;
+    top_->i_valid = 0;
+    for (int cycle = 0; cycle < 8; cycle++) step();
+    top_->i_rst_n = 1;
+    step();
+  }
+
+  void set_ctx(const Context &ctx) {
+    for (int word = 0; word < 4; word++) top_->i_ctx[word] = 0;
+    put(CTX_SHIFT_LSB, 4, ctx.shift);
+    put(CTX_HIGHPASS, 1, ctx.highpass);
+    put(CTX_ACCUMULATE, 1, ctx.accumulate);
+    put(CTX_FADE_LSB, 16, 0x1234);
+    put(CTX_FIBERS_LSB, 8, ctx.fibers);
+    put(CTX_GAUGE_LSB, 5, ctx.gauge);
+    put(CTX_BINS_LSB, 16, ctx.bins);
+    put(CTX_LAYOUT_LSB, 8, ctx.layout);
+    put(CTX_EPOCH_LSB, 8, ctx.epoch);
+    put(CTX_SHOT_LSB, 32, ctx.shot);
+  }
+
+  // one frame through the unit with random spacing, then drain
+  std::vector<uint32_t> run_frame(UnwrapModel &model, const Context &ctx, const std::vector<Output> &outputs,
+                                  bool *init) {
+    std::vector<uint32_t> words = model.frame(ctx, outputs, init);
+    results_.clear();
+    int gap_min = variant_s_ ? 1 : 2;
+    int gap_max = variant_s_ ? 3 : 6;
+    for (size_t n = 0; n < outputs.size(); n++) {
+      set_ctx(ctx);
+      top_->i_valid = 1;
+      top_->i_first = n == 0;
+      top_->i_last = n + 1 == outputs.size();
+      top_->i_phase = outputs[n].phase;
+      top_->i_mag = outputs[n].mag;
+      top_->i_fade = outputs[n].fade;
+      expected_.push_back({words[n], n == 0, n + 1 == outputs.size(), edge_ + 1});
+      step();
+      top_->i_valid = 0;
+      int gap = gap_min + int(random_() % unsigned(gap_max - gap_min + 1));
+      // vary the ctx between outputs to show it is read at the first only
+      Context noise = ctx;
+      noise.accumulate = random_() & 1;
+      noise.layout = ctx.layout + 1;
+      set_ctx(noise);
+      for (int idle = 1; idle < gap; idle++) step();
+    }
+    for (int idle = 0; idle < 8; idle++) step();
+    check(expected_.empty(), "%zu outputs missing after the frame", expected_.size());
+    expected_.clear();
+    return results_;
+  }
+
+  uint64_t edges() const { return edge_; }
+  bool failed() const { return context_->gotError(); }
+
+  void finish() { top_->final(); }
+
+ private:
+  void put(int lsb, int width, uint64_t value) {
+    for (int bit = 0; bit < width; bit++) {
+      if (value >> bit & 1) top_->i_ctx[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
+    }
+  }
+
+  // inputs settle with the clock low, so that the assertions sample them
+  void step() {
+    top_->i_clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+    top_->i_clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    edge_++;
+    error_cycle = edge_;
+    if (edge_ > WATCHDOG_CYCLES) {
+      std::printf("ERROR: watchdog after %llu cycles\n", (unsigned long long)edge_);
+      std::exit(2);
+    }
+    if (top_->i_rst_n) sample();
+  }
+
+  void sample() {
+    if (!top_->o_valid) return;
+    if (expected_.empty()) {
+      check(false, "unexpected output %08x", top_->o_word);
+      return;
+    }
+    Expected want = expected_.front();
+    expected_.pop_front();
+    check(top_->o_word == want.word, "word %08x, expected %08x", top_->o_word, want.word);
+    check(top_->o_first == want.first && top_->o_last == want.last, "flags %d %d, expected %d %d",
+          top_->o_first, top_->o_last, want.first, want.last);
+    check(edge_ - want.edge == 4, "latency %llu clocks, expected 5",
+          (unsigned long long)(edge_ - want.edge + 1));
+    results_.push_back(top_->o_word);
+  }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmth_unwrap> top_;
+  std::mt19937_64 random_{1};
+  bool variant_s_ = false;
+  size_t indexes_ = 0;
+  uint64_t edge_ = 0;
+  std::deque<Expected> expected_;
+  std::vector<uint32_t> results_;
+};
+
+std::vector<Output> random_outputs(std::mt19937_64 &random, const std::vector<uint32_t> &previous, size_t count) {
+  std::vector<Output> outputs(count);
+  for (size_t n = 0; n < count; n++) {
+    uint32_t roll = random() % 16;
+    uint32_t base = n < previous.size() ? previous[n] : 0;
+    if (roll == 0) {
+      outputs[n].phase = random() & PHASE_MASK;
+    } else if (roll == 1) {
+      outputs[n].phase = (base + 8192) & PHASE_MASK;
+    } else if (roll == 2) {
+      outputs[n].phase = (base + 8191) & PHASE_MASK;
+    } else {
+      outputs[n].phase = (base + uint32_t(int32_t(random() % 2001) - 1000)) & PHASE_MASK;
+    }
+    uint32_t mag_roll = random() % 8;
+    outputs[n].mag = mag_roll == 0 ? uint32_t(random() % 9) : uint32_t(random() & 0xFFFF) >> (random() % 16);
+    outputs[n].fade = random() % 5 == 0;
+  }
+  return outputs;
+}
+
+std::vector<uint32_t> phases_of(const std::vector<Output> &outputs) {
+  std::vector<uint32_t> phases;
+  for (const Output &out : outputs) phases.push_back(out.phase);
+  return phases;
+}
+
+// many pairs with random modes, steps of exactly pi, and layout changes
+void test_random(Bench &bench, int frames) {
+  UnwrapModel model(bench.indexes());
+  std::vector<uint32_t> phases;
+  Context ctx;
+  size_t count = bench.variant_s() ? 300 : 100;
+  int inits = 0;
+  int accumulated = 0;
+  int highpass = 0;
+  for (int frame = 0; frame < frames; frame++) {
+    auto &random = bench.random();
+    ctx.accumulate = random() & 1;
+    ctx.highpass = random() % 3 == 0;
+    ctx.shift = 1 + unsigned(random() % 15);
+    ctx.shot = 2 * frame;
+    if (random() % 40 == 0) {
+      ctx.layout = (ctx.layout + 1) & 0xFF;
+      count = bench.variant_s() ? 1 + random() % 2048 : 1 + random() % bench.indexes();
+    }
+    std::vector<Output> outputs = random_outputs(random, phases, count);
+    bool init = false;
+    bench.run_frame(model, ctx, outputs, &init);
+    phases = phases_of(outputs);
+    inits += init;
+    accumulated += ctx.accumulate;
+    highpass += ctx.highpass;
+  }
+  check(inits >= 2, "only %d initialization frames", inits);
+  std::printf("random: %d frames, %d initialization, %d accumulated, %d high-pass\n", frames, inits,
+              accumulated, highpass);
+}
+
+// a step of exactly half a turn reads as -8192 in both modes
+void test_pi(Bench &bench) {
+  UnwrapModel model(bench.indexes());
+  Context ctx;
+  std::vector<Output> outputs(8);
+  for (size_t n = 0; n < outputs.size(); n++) outputs[n] = {uint32_t(n * 1000), 1000, false};
+  bool init = false;
+  std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
+  check(init, "first frame after reset is not an initialization frame");
+  for (uint32_t word : words) check((word & ACC_MASK) == 0, "initialization word %08x", word);
+  int steps = 0;
+  for (int frame = 1; frame <= 6; frame++) {
+    ctx.accumulate = frame > 3;
+    for (auto &out : outputs) out.phase = (out.phase + 8192) & PHASE_MASK;
+    words = bench.run_frame(model, ctx, outputs, &init);
+    for (uint32_t word : words) {
+      uint32_t want = ctx.accumulate ? uint32_t(-8192 * frame) & ACC_MASK : 0xFFE000;
+      check((word & ACC_MASK) == want, "pi step frame %d: %06x, expected %06x", frame, word & ACC_MASK, want);
+      steps++;
+    }
+  }
+  std::printf("pi: %d steps of exactly half a turn checked\n", steps);
+}
+
+// build +A and -A accumulators, then let the high-pass take them to zero
+void test_highpass(Bench &bench, unsigned shift, int amplitude, int frames) {
+  UnwrapModel model(bench.indexes());
+  Context ctx;
+  ctx.accumulate = true;
+  const int sizes[] = {amplitude, -amplitude, 1, -1, 3, -3, (1 << shift) - 1, -(1 << shift)};
+  const size_t count = sizeof(sizes) / sizeof(sizes[0]);
+  std::vector<Output> outputs(count);
+  for (size_t n = 0; n < count; n++) outputs[n] = {uint32_t(n * 2000) & PHASE_MASK, 300, false};
+  bool init = false;
+  bench.run_frame(model, ctx, outputs, &init);
+  for (int step = 0; step < 4; step++) {
+    for (size_t n = 0; n < count; n++) outputs[n].phase = (outputs[n].phase + uint32_t(sizes[n] / 4)) & PHASE_MASK;
+    bench.run_frame(model, ctx, outputs, &init);
+  }
+  for (size_t n = 0; n < count; n++) {
+    outputs[n].phase = (outputs[n].phase + uint32_t(sizes[n] - 4 * (sizes[n] / 4))) & PHASE_MASK;
+  }
+  std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
+  for (size_t n = 0; n < count; n++) {
+    check(sign_extend(words[n], 24) == sizes[n], "build-up %zu: %d, expected %d", n, sign_extend(words[n], 24),
+          sizes[n]);
+  }
+
+  ctx.highpass = true;
+  ctx.shift = shift;
+  std::vector<int> zero_at(count, -1);
+  for (int frame = 0; frame < frames; frame++) {
+    words = bench.run_frame(model, ctx, outputs, &init);
+    check(!init, "high-pass frame taken as initialization");
+    for (size_t n = 0; n < count; n++) {
+      int32_t value = sign_extend(words[n], 24);
+      check(sizes[n] >= 0 ? (value >= 0 && value <= sizes[n]) : (value <= 0 && value >= sizes[n]),
+            "index %zu left its range: %d", n, value);
+      if (value == 0 && zero_at[n] < 0) zero_at[n] = frame;
+      if (value != 0) zero_at[n] = -1;
+    }
+  }
+  for (size_t n = 0; n < count; n++) {
+    check(zero_at[n] >= 0, "K=%u start %d did not decay to zero, ends at %d", shift, sizes[n],
+          sign_extend(words[n], 24));
+    std::printf("highpass: K=%u start %6d zero from frame %d\n", shift, sizes[n], zero_at[n]);
+  }
+}
+
+// a new layout epoch alone (as from BIN_OFFSET) re-initializes every index
+void test_layout(Bench &bench) {
+  UnwrapModel model(bench.indexes());
+  Context ctx;
+  ctx.accumulate = true;
+  std::vector<uint32_t> phases;
+  std::vector<Output> outputs;
+  bool init = false;
+  int checked = 0;
+  for (int round = 0; round < 4; round++) {
+    for (int frame = 0; frame < 5; frame++) {
+      outputs = random_outputs(bench.random(), phases, 40);
+      std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
+      phases = phases_of(outputs);
+      check(init == (frame == 0), "round %d frame %d: initialization %d", round, frame, init);
+      if (frame == 0) {
+        for (uint32_t word : words) check((word & ACC_MASK) == 0, "initialization word %08x", word);
+        checked++;
+      }
+    }
+    // bins, gauge and fibers unchanged, only the epoch moves
+    ctx.layout = (ctx.layout + 1) & 0xFF;
+    ctx.epoch = (ctx.epoch + 1) & 0xFF;
+  }
+  check(checked == 4, "%d initialization frames checked", checked);
+  std::printf("layout: %d re-initializations on a layout epoch change alone\n", checked);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Bench bench(argc, argv);
+  std::string test = "random";
+  for (int index = 1; index < argc; index++) {
+    if (std::strncmp(argv[index], "+test=", 6) == 0) test = argv[index] + 6;
+  }
+  bench.reset();
+  if (test == "random") {
+    test_random(bench, 400);
+  } else if (test == "pi") {
+    test_pi(bench);
+  } else if (test == "highpass") {
+    test_highpass(bench, 10, 1000, 12000);
+    bench.reset();
+    test_highpass(bench, 3, 5000, 300);
+  } else if (test == "layout") {
+    test_layout(bench);
+  } else {
+    check(false, "unknown test %s", test.c_str());
+  }
+  bench.finish();
+  uint64_t errors = error_count;
+  std::printf("%s: %llu cycles, %llu errors\n", test.c_str(), (unsigned long long)bench.edges(),
+              (unsigned long long)errors);
+  return (errors == 0 && !bench.failed()) ? 0 : 1;
+}

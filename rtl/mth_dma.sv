@@ -1,0 +1,572 @@
+module mth_dma
+  import mth_pkg::*;
+#(
+    parameter int RING_SLOTS_MAX = 65536
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    // ring registers
+    input  logic [          MEM_ADDR_W-1:0] i_ring_base,
+    input  logic [$clog2(RING_SLOTS_MAX):0] i_ring_slots,
+    input  logic [                    15:0] i_slot_pages,
+    input  logic [$clog2(RING_SLOTS_MAX):0] i_consumer,
+    output logic [$clog2(RING_SLOTS_MAX):0] o_producer,
+    output logic                            o_idle,
+
+    // frame stream
+    input logic                 i_header_valid,
+    input header_t              i_header,
+    input logic                 i_valid,
+    input logic                 i_first,
+    input logic                 i_last,
+    input logic    [WORD_W-1:0] i_word,
+
+    // write master
+    output logic                  o_mem_awvalid,
+    input  logic                  i_mem_awready,
+    output logic [  MEM_ID_W-1:0] o_mem_awid,
+    output logic [MEM_ADDR_W-1:0] o_mem_awaddr,
+    output logic [           7:0] o_mem_awlen,
+    output logic [           2:0] o_mem_awsize,
+    output logic [           1:0] o_mem_awburst,
+    output logic                  o_mem_awlock,
+    output logic [           3:0] o_mem_awcache,
+    output logic [           2:0] o_mem_awprot,
+    output logic [           3:0] o_mem_awqos,
+    output logic                  o_mem_wvalid,
+    input  logic                  i_mem_wready,
+    output logic [MEM_DATA_W-1:0] o_mem_wdata,
+    output logic [MEM_STRB_W-1:0] o_mem_wstrb,
+    output logic                  o_mem_wlast,
+    input  logic                  i_mem_bvalid,
+    output logic                  o_mem_bready,
+    input  logic [  MEM_ID_W-1:0] i_mem_bid,
+    input  logic [           1:0] i_mem_bresp,
+
+    output logic [EV_COUNT-1:0] o_events
+);
+
+  localparam int SLOT_W = $clog2(RING_SLOTS_MAX);
+  localparam int INDEX_W = SLOT_W + 1;
+  localparam int PAGE_SHIFT = 12;
+  localparam int PAGE_W = MEM_ADDR_W - PAGE_SHIFT;
+  localparam int BURST_SHIFT = $clog2(BURST_BYTES);
+  localparam int BURST_ADDR_W = MEM_ADDR_W - BURST_SHIFT;
+  localparam int BEAT_W = $clog2(BURST_BEATS);
+  localparam int FIFO_BEATS = 128;
+  localparam int FIFO_ADDR_W = $clog2(FIFO_BEATS);
+  localparam int FIFO_PTR_W = FIFO_ADDR_W + 1;
+  localparam int SKID_DEPTH = 4;
+  localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int OUTSTANDING_MAX = 8;
+  localparam int OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
+
+  typedef enum logic [2:0] {
+    INTAKE_IDLE,
+    INTAKE_HEADER,
+    INTAKE_BODY,
+    INTAKE_PAD,
+    INTAKE_DISCARD
+  } intake_e;
+
+  // ring position
+  logic    [             INDEX_W-1:0]                 producer_r;
+  logic    [              SLOT_W-1:0]                 slot_r;
+  logic    [              PAGE_W-1:0]                 slot_page_r;
+  logic                                               enable_r;
+  logic                                               restart_r;
+  logic    [               INDEX_W:0]                 fill;
+  logic                                               ring_full;
+  logic                                               publish;
+
+  // frame intake
+  intake_e                                            intake_r;
+  intake_e                                            intake_nxt;
+  logic    [        HEADER_BEATS-1:0][MEM_DATA_W-1:0] header_r;
+  logic    [$clog2(HEADER_BEATS)-1:0]                 header_beat_r;
+  logic                                               body_empty_r;
+  logic    [              WORD_W-1:0]                 word_low_r;
+  logic                                               word_half_r;
+  logic                                               accept;
+  logic                                               refuse;
+  logic                                               beat_request;
+  logic    [          MEM_DATA_W-1:0]                 beat;
+  logic                                               beat_write;
+  logic                                               overflow;
+  logic                                               burst_filled;
+
+  // frame in flight
+  logic                                               frame_active_r;
+  logic                                               frame_error_r;
+  logic                                               frame_dropped_r;
+  logic                                               frame_done;
+
+  // fifo pointers, all counted in beats
+  logic    [          FIFO_PTR_W-1:0]                 write_ptr_r;
+  logic    [          FIFO_PTR_W-1:0]                 write_ptr_nxt;
+  logic    [          FIFO_PTR_W-1:0]                 issue_ptr_r;
+  logic    [          FIFO_PTR_W-1:0]                 issue_ptr_nxt;
+  logic    [          FIFO_PTR_W-1:0]                 grant_ptr_r;
+  logic    [          FIFO_PTR_W-1:0]                 read_ptr_r;
+  logic    [          FIFO_PTR_W-1:0]                 unissued;
+  logic    [          FIFO_PTR_W-1:0]                 used;
+  logic                                               fifo_full;
+
+  // write channels
+  logic                                               awvalid_r;
+  logic    [        BURST_ADDR_W-1:0]                 burst_addr_r;
+  logic                                               issue;
+  logic                                               aw_done;
+  logic    [       OUTSTANDING_W-1:0]                 outstanding_r;
+  logic                                               bready_r;
+  logic                                               b_done;
+  logic                                               read_go;
+  logic    [                     1:0]                 read_pending_r;
+  logic    [          MEM_DATA_W-1:0]                 ram_rdata;
+  logic                                               skid_ready;
+  logic                                               skid_valid;
+  logic    [        SKID_COUNT_W-1:0]                 skid_count;
+  logic    [              BEAT_W-1:0]                 w_beat_r;
+  logic                                               w_done;
+  logic    [            EV_COUNT-1:0]                 events_r;
+
+  // a slot is free while (P - C) mod 2S is below S
+  assign fill = {1'b0, producer_r} - {1'b0, i_consumer};
+  assign ring_full = fill[INDEX_W] ? ($signed(
+      fill
+  ) >= -$signed(
+      {1'b0, i_ring_slots}
+  )) : (fill >= {1'b0, i_ring_slots});
+
+  // frame start
+  assign accept = i_header_valid && (intake_r == INTAKE_IDLE) && !frame_active_r && !restart_r
+                  && !ring_full;
+  assign refuse = i_header_valid && !accept;
+
+  // beat source
+  always_comb begin
+    beat_request = 1'b0;
+    beat = '0;
+    case (intake_r)
+      INTAKE_HEADER: begin
+        beat_request = 1'b1;
+        beat = header_r[0];
+      end
+      INTAKE_BODY: begin
+        beat_request = i_valid && (word_half_r || i_last);
+        beat = word_half_r ? {i_word, word_low_r} : {{WORD_W{1'b0}}, i_word};
+      end
+      INTAKE_PAD: begin
+        beat_request = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign used = write_ptr_r - read_ptr_r;
+  assign fifo_full = (used == FIFO_PTR_W'(FIFO_BEATS));
+  assign beat_write = beat_request && !fifo_full;
+  assign overflow = beat_request && fifo_full;
+  assign burst_filled = (write_ptr_r[BEAT_W-1:0] == BEAT_W'(BURST_BEATS - 1));
+
+  // intake sequence
+  always_comb begin
+    intake_nxt = intake_r;
+    case (intake_r)
+      INTAKE_IDLE: begin
+        if (accept) begin
+          intake_nxt = INTAKE_HEADER;
+        end
+      end
+      INTAKE_HEADER: begin
+        if (overflow) begin
+          intake_nxt = body_empty_r ? INTAKE_IDLE : INTAKE_DISCARD;
+        end else if (header_beat_r == '1) begin
+          intake_nxt = body_empty_r ? INTAKE_PAD : INTAKE_BODY;
+        end
+      end
+      INTAKE_BODY: begin
+        if (i_valid && i_last) begin
+          intake_nxt = (overflow || burst_filled) ? INTAKE_IDLE : INTAKE_PAD;
+        end else if (overflow) begin
+          intake_nxt = INTAKE_DISCARD;
+        end
+      end
+      INTAKE_PAD: begin
+        if (overflow || burst_filled) begin
+          intake_nxt = INTAKE_IDLE;
+        end
+      end
+      INTAKE_DISCARD: begin
+        if (i_valid && i_last) begin
+          intake_nxt = INTAKE_IDLE;
+        end
+      end
+      default: begin
+        intake_nxt = INTAKE_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      intake_r <= INTAKE_IDLE;
+      header_beat_r <= '0;
+      word_half_r <= 1'b0;
+    end else begin
+      intake_r <= intake_nxt;
+      if (accept) begin
+        header_beat_r <= '0;
+      end else if (intake_r == INTAKE_HEADER) begin
+        header_beat_r <= header_beat_r + 1'b1;
+      end
+      if (intake_r != INTAKE_BODY || overflow) begin
+        word_half_r <= 1'b0;
+      end else if (i_valid) begin
+        word_half_r <= !word_half_r && !i_last;
+      end
+    end
+  end
+
+  // header beats leave from the low end
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      header_r <= {
+        i_header.phasor_im,
+        i_header.phasor_re,
+        i_header.phase_b,
+        i_header.phase_a,
+        i_header.layout_epoch,
+        i_header.epoch,
+        i_header.held_delay,
+        i_header.freq,
+        i_header.launch_time.seconds,
+        i_header.launch_time.ticks,
+        i_header.flags,
+        i_header.outputs,
+        i_header.pair
+      };
+      body_empty_r <= (i_header.outputs == '0);
+    end else if (intake_r == INTAKE_HEADER) begin
+      header_r <= header_r >> MEM_DATA_W;
+    end
+    if (intake_r == INTAKE_BODY && i_valid && !word_half_r) begin
+      word_low_r <= i_word;
+    end
+  end
+
+  // bursts, issued once their data are all in the fifo
+  assign unissued = write_ptr_r - issue_ptr_r;
+  assign issue = !awvalid_r && (unissued >= FIFO_PTR_W'(BURST_BEATS))
+                 && (outstanding_r < OUTSTANDING_W'(OUTSTANDING_MAX));
+  assign aw_done = awvalid_r && i_mem_awready;
+  assign b_done = i_mem_bvalid && bready_r;
+  assign issue_ptr_nxt = issue ? issue_ptr_r + FIFO_PTR_W'(BURST_BEATS) : issue_ptr_r;
+
+  // a drop in mid-frame rewinds to the first burst not yet issued
+  always_comb begin
+    write_ptr_nxt = write_ptr_r;
+    if (overflow) begin
+      write_ptr_nxt = issue_ptr_nxt;
+    end else if (beat_write) begin
+      write_ptr_nxt = write_ptr_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_ptr_r <= '0;
+      issue_ptr_r <= '0;
+      grant_ptr_r <= '0;
+      awvalid_r <= 1'b0;
+      outstanding_r <= '0;
+      bready_r <= 1'b0;
+    end else begin
+      write_ptr_r <= write_ptr_nxt;
+      issue_ptr_r <= issue_ptr_nxt;
+      if (aw_done) begin
+        grant_ptr_r <= grant_ptr_r + FIFO_PTR_W'(BURST_BEATS);
+      end
+      if (issue) begin
+        awvalid_r <= 1'b1;
+      end else if (aw_done) begin
+        awvalid_r <= 1'b0;
+      end
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(issue) - OUTSTANDING_W'(b_done);
+      bready_r <= 1'b1;
+    end
+  end
+
+  // the address register holds the raised burst and steps when it is accepted
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      burst_addr_r <= BURST_ADDR_W'({slot_page_r, {(PAGE_SHIFT - BURST_SHIFT) {1'b0}}});
+    end else if (aw_done) begin
+      burst_addr_r <= burst_addr_r + 1'b1;
+    end
+  end
+
+  // frame close in the clock of its last response
+  assign frame_done = frame_active_r && (intake_r == INTAKE_IDLE) && (unissued == '0)
+                      && !awvalid_r
+                      && ((outstanding_r == '0) || ((outstanding_r == OUTSTANDING_W'(1)) && b_done));
+  assign publish = frame_done && !frame_error_r && !frame_dropped_r
+                   && !(b_done && (i_mem_bresp != RESP_OKAY));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_active_r  <= 1'b0;
+      frame_error_r   <= 1'b0;
+      frame_dropped_r <= 1'b0;
+    end else begin
+      if (accept) begin
+        frame_active_r  <= 1'b1;
+        frame_error_r   <= 1'b0;
+        frame_dropped_r <= 1'b0;
+      end else begin
+        if (frame_done) begin
+          frame_active_r <= 1'b0;
+        end
+        if (b_done && (i_mem_bresp != RESP_OKAY)) begin
+          frame_error_r <= 1'b1;
+        end
+        if (overflow) begin
+          frame_dropped_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ring position, restarted at the base after reset and when enable rises
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      restart_r <= 1'b1;
+      producer_r <= '0;
+      slot_r <= '0;
+      slot_page_r <= '0;
+    end else begin
+      enable_r <= i_enable;
+      if (i_enable && !enable_r) begin
+        restart_r <= 1'b1;
+      end else if (restart_r && !frame_active_r) begin
+        restart_r <= 1'b0;
+        producer_r <= '0;
+        slot_r <= '0;
+        slot_page_r <= i_ring_base[MEM_ADDR_W-1:PAGE_SHIFT];
+      end else if (publish) begin
+        if (producer_r == INDEX_W'({i_ring_slots, 1'b0} - 1'b1)) begin
+          producer_r <= '0;
+        end else begin
+          producer_r <= producer_r + 1'b1;
+        end
+        if ({1'b0, slot_r} == i_ring_slots - 1'b1) begin
+          slot_r <= '0;
+          slot_page_r <= i_ring_base[MEM_ADDR_W-1:PAGE_SHIFT];
+        end else begin
+          slot_r <= slot_r + 1'b1;
+          slot_page_r <= slot_page_r + PAGE_W'(i_slot_pages);
+        end
+      end
+    end
+  end
+
+  // fifo store
+  mth_ram_1r1w #(
+      .WORDS(FIFO_BEATS),
+      .WIDTH(MEM_DATA_W)
+  ) u_fifo_ram (
+      .i_clk(i_clk),
+      .i_we(beat_write),
+      .i_waddr(write_ptr_r[FIFO_ADDR_W-1:0]),
+      .i_wdata(beat),
+      .i_re(read_go),
+      .i_raddr(read_ptr_r[FIFO_ADDR_W-1:0]),
+      .o_rdata(ram_rdata)
+  );
+
+  // reads run ahead into a small skid buffer so that wvalid can hold
+  assign read_go = (read_ptr_r != grant_ptr_r)
+                   && ((32'(skid_count) + 32'(read_pending_r[0]) + 32'(read_pending_r[1]))
+                       < SKID_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_ptr_r <= '0;
+      read_pending_r <= '0;
+    end else begin
+      if (read_go) begin
+        read_ptr_r <= read_ptr_r + 1'b1;
+      end
+      read_pending_r <= {read_pending_r[0], read_go};
+    end
+  end
+
+  mth_fifo #(
+      .WIDTH(MEM_DATA_W),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(read_pending_r[1]),
+      .o_ready(skid_ready),
+      .i_data (ram_rdata),
+      .o_valid(skid_valid),
+      .i_ready(i_mem_wready),
+      .o_data (o_mem_wdata),
+      .o_count(skid_count)
+  );
+
+  assign w_done = skid_valid && i_mem_wready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_beat_r <= '0;
+    end else if (w_done) begin
+      w_beat_r <= w_beat_r + 1'b1;
+    end
+  end
+
+  // events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r <= '0;
+    end else begin
+      events_r <= '0;
+      events_r[EV_FRAME] <= publish;
+      events_r[EV_RING_FULL] <= refuse;
+      events_r[EV_OVERFLOW] <= overflow;
+      events_r[EV_WRITE_ERROR] <= frame_done && !frame_dropped_r
+                                  && (frame_error_r || (b_done && (i_mem_bresp != RESP_OKAY)));
+    end
+  end
+
+  assign o_events = events_r;
+  assign o_producer = producer_r;
+  assign o_idle = !frame_active_r && !awvalid_r && (outstanding_r == '0);
+
+  // valids and bready are forced low in the first clock of a reset too
+  assign o_mem_awvalid = awvalid_r && i_rst_n;
+  assign o_mem_wvalid = skid_valid && i_rst_n;
+  assign o_mem_awid = '0;
+  assign o_mem_awaddr = {burst_addr_r, {BURST_SHIFT{1'b0}}};
+  assign o_mem_awlen = 8'(BURST_BEATS - 1);
+  assign o_mem_awsize = 3'($clog2(MEM_STRB_W));
+  assign o_mem_awburst = BURST_INCR;
+  assign o_mem_awlock = 1'b0;
+  assign o_mem_awcache = CACHE_MODIFIABLE_BUFFERABLE;
+  assign o_mem_awprot = 3'b000;
+  assign o_mem_awqos = 4'b0000;
+  assign o_mem_wstrb = '1;
+  assign o_mem_wlast = (w_beat_r == '1);
+  assign o_mem_bready = bready_r && i_rst_n;
+
+  // the ring base is page aligned
+  logic unused_base;
+  assign unused_base = ^i_ring_base[PAGE_SHIFT-1:0];
+
+`ifndef SYNTHESIS
+  int unsigned aw_count;
+  int unsigned w_last_count;
+  int unsigned w_count;
+  logic        expect_first;
+  logic        in_body;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_first <= 1'b0;
+      in_body <= 1'b0;
+    end else if (i_header_valid) begin
+      expect_first <= (i_header.outputs != '0);
+      in_body <= (i_header.outputs != '0);
+    end else if (i_valid) begin
+      expect_first <= 1'b0;
+      in_body <= !i_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_count <= 0;
+      w_last_count <= 0;
+      w_count <= 0;
+    end else begin
+      aw_count <= aw_count + 32'(aw_done);
+      w_last_count <= w_last_count + 32'(w_done && o_mem_wlast);
+      w_count <= w_count + 32'(w_done);
+    end
+  end
+
+  // reset
+  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !awvalid_r && !skid_valid && !bready_r)
+  else $error("mth_dma: transfer possible in the clock after reset");
+
+  // write address channel
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_awvalid && !i_mem_awready |=> o_mem_awvalid && $stable(
+      o_mem_awaddr
+  ))
+  else $error("mth_dma: address dropped or changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_awvalid |-> o_mem_awaddr[PAGE_SHIFT-1:0] <= 12'(4096 - BURST_BYTES))
+  else $error("mth_dma: burst crosses 4 KB");
+
+  // write data channel
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_wvalid && !i_mem_wready |=>
+                   o_mem_wvalid && $stable(
+      o_mem_wdata
+  ) && $stable(
+      o_mem_wlast
+  ))
+  else $error("mth_dma: write data dropped or changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   w_done && o_mem_wlast |-> (w_last_count < aw_count))
+  else $error("mth_dma: write data ahead of their address");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_wvalid |-> (32'(w_last_count) < aw_count))
+  else $error("mth_dma: write data without an address");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   w_done |-> o_mem_wlast == (w_count % BURST_BEATS == BURST_BEATS - 1))
+  else $error("mth_dma: wlast not on beat 32");
+
+  // responses
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= OUTSTANDING_W'(OUTSTANDING_MAX))
+  else $error("mth_dma: more than eight bursts outstanding");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> (outstanding_r != '0))
+  else $error("mth_dma: response without a burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> (i_mem_bid == '0))
+  else $error("mth_dma: response with another id");
+
+  // fifo
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= FIFO_PTR_W'(FIFO_BEATS))
+  else $error("mth_dma: fifo beyond depth");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   FIFO_PTR_W'(issue_ptr_r - read_ptr_r) <= used
+                   && FIFO_PTR_W'(grant_ptr_r - read_ptr_r) <= FIFO_PTR_W'(issue_ptr_r - read_ptr_r))
+  else $error("mth_dma: fifo pointers out of order");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r[1] |-> skid_ready)
+  else $error("mth_dma: skid buffer overrun");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (used == '0))
+  else $error("mth_dma: frame starts with beats left in the fifo");
+
+  // frame stream
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_header_valid |-> !in_body && !(i_valid && !i_last))
+  else $error("mth_dma: header in the middle of a frame body");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_body)
+  else $error("mth_dma: body word outside a frame body");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (intake_r != INTAKE_HEADER))
+  else $error("mth_dma: body word before the header is written");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_first == expect_first))
+  else $error("mth_dma: first flag out of place");
+`endif
+
+endmodule
