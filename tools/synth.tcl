@@ -1,0 +1,35 @@
+# synthesis of mth_top at the slow corner; words: variant max_bins out_dir
+lassign $argv variant max_bins out_dir
+set platform $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform/lib/NLDM
+file mkdir $out_dir
+
+set libs [concat \
+  [glob $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_*.lib.gz] \
+  [glob $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_*.lib.gz] \
+  [glob $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_*.lib.gz] \
+  [glob $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_*.lib.gz] \
+  [glob $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]]
+foreach macro {fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256
+               fakeram_256x128 fakeram_256x64 fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46} {
+  lappend libs $lib_dir/$macro.lib
+}
+set_design_rules -same_polarity
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+
+set sources {}
+set list [open rtl/mth.f]
+foreach line [split [read $list] "\n"] {
+  if {[string trim $line] ne ""} { lappend sources [string trim $line] }
+}
+close $list
+read_rtl -top mth_top -parameter VARIANT=$variant -parameter MAX_BINS=$max_bins $sources
+read_sdc syn/mth.sdc
+set_thread_count [exec nproc]
+synthesize
+write_verilog $out_dir/mth_top.v
+report_design_area > $out_dir/area.txt
+stat > $out_dir/stat.txt
+report_memories > $out_dir/memories.txt
+report_checks -path_count 5 > $out_dir/timing.txt
+report_wns > $out_dir/wns.txt
