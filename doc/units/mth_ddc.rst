@@ -1,0 +1,412 @@
+mth_ddc
+=======
+
+mth_ddc turns the samples of one converter lane into one complex chip sample
+per 8 clocks. A quadrature mixer at fs/6 moves the 80 MHz IF to zero, a
+three-tap half-band filters both rails at the full rate, and a weighted
+integrate-and-dump sums the filter output over each chip. The dump window is
+realigned at every launch, so chip 0 of a shot always starts ``i_delay``
+samples after its launch. The reference lane (``REFERENCE`` = 1) also dumps in
+the middle of every chip for the timing detector.
+
+The unit contains no multiplier. The LO and filter weights are 0, 1, 2 or 4
+in magnitude, the dump weights are 0 or 1, and the gain of the quadrature rail
+is restored once per chip by a shift-add constant. Every step before the
+output rounding is exact, and the rounding is symmetric about zero, so a
+negated input gives exactly the negated output.
+
+Parameters and ports
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``REFERENCE``
+     - param
+     - 1
+     - 1 adds the mid-chip dump.
+   * - ``i_sample``
+     - in
+     - ``SAMPLE_W``
+     - Converter sample, two's complement, one per clock.
+   * - ``i_launch``
+     - in
+     - 1
+     - Launch clock of a shot.
+   * - ``i_delay``
+     - in
+     - ``DELAY_W``
+     - Delay from the launch to the start of chip 0, samples, unsigned.
+       Taken in the launch clock only.
+   * - ``o_valid``
+     - out
+     - 1
+     - A chip sample is presented.
+   * - ``o_first``
+     - out
+     - 1
+     - The sample is chip 0 of a shot. Only with ``o_valid``.
+   * - ``o_mid``
+     - out
+     - 1
+     - The sample is a mid-chip dump. Only with ``o_valid``, and never when
+       ``REFERENCE`` is 0.
+   * - ``o_i``, ``o_q``
+     - out
+     - ``CHIP_W``
+     - Chip sample, two's complement. Undefined while ``o_valid`` is low.
+
+Sample indexing
+---------------
+
+Clocks are numbered by rising edge. A signal is in clock c when it is sampled
+at edge c, so x(c) is the value of ``i_sample`` in clock c, and the launch
+clock L is the clock in which ``i_launch`` is 1. Outputs are registered, and
+an output in clock c is the value that a register downstream samples at edge
+c.
+
+Let c0 be the first clock in which ``i_rst_n`` is 1 after a clock in which it
+was 0. The LO index of sample x(c) is k(c) = (c - c0) mod 6. It runs freely
+from reset and is not changed by launches.
+
+Mixer
+-----
+
+Each sample is multiplied by the LO weights of its index:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+   * - a_I(k) = 2cos(pi k/3)
+     - 2
+     - 1
+     - -1
+     - -2
+     - -1
+     - 1
+   * - a_Q(k) = -2sin(pi k/3)/sqrt(3)
+     - 0
+     - -1
+     - -1
+     - 0
+     - 1
+     - 1
+
+The rails are r_I(c) = a_I(k(c)) x(c) and r_Q(c) = a_Q(k(c)) x(c). The
+quadrature weight carries the minus sign, so that a tone x(c) = A cos(pi
+k(c)/3 + phi) comes out as o_i + j o_q close to 3A exp(j phi). A carrier above
+80 MHz therefore turns the output counter-clockwise.
+
+Half-band and dump
+------------------
+
+The half-band output is centred on its middle tap:
+
+.. code-block:: text
+
+   u(c) = r(c-1) + 2 r(c) + r(c+1)
+
+for each rail. A dump over the window that starts at sample s weights the
+8 half-band outputs u(s) to u(s+7) by w = (0, 1, 1, 1, 1, 1, 1, 0), so it
+depends on the 8 samples x(s) to x(s+7) only:
+
+.. code-block:: text
+
+   y(s) = u(s+1) + u(s+2) + ... + u(s+6)
+        = sum over t = 0..7 of g(t) r(s+t),   g = (1, 3, 4, 4, 4, 4, 3, 1)
+
+Both sums are exact. y_I fits 19 bits and y_Q fits 18 bits for any input.
+
+Output scaling
+--------------
+
+With R(v, n) = sign(v) floor((abs(v) + 2^(n-1)) / 2^n), which rounds half away
+from zero:
+
+.. code-block:: text
+
+   o_i = R(y_I, 3)
+   o_q = R(887 y_Q, 12)
+
+The constant 887/512 = 1.7324219 restores the sqrt(3) of the quadrature rail
+(887 = 1024 - 128 - 8 - 1). It is 2.1e-4 high, which leaves the Q rail
+0.02 % above the I rail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Gain, IF amplitude to output magnitude
+     - 3 (I), 3.00064 (Q)
+   * - Full-scale sine (amplitude 8191)
+     - 24573
+   * - Largest output for any input
+     - 32766 (I), 28382 (Q)
+   * - Noise gain against an 8-sample boxcar
+     - -0.67 dB (efficiency 0.857)
+
+The largest outputs come from a square wave at full scale that follows the
+signs of g(t) a(k), so clipped input cannot overflow ``CHIP_W``.
+
+Dump schedule
+-------------
+
+A launch in clock L with ``i_delay`` D requests a start at sample S = L + D.
+A later launch in clock L' cancels the request if S is not below L', so the
+cancelled shot gets no dumps. A request that is not cancelled becomes a start
+when sample S arrives. D = 0 is allowed.
+
+Each start begins a schedule that runs until the next start S'. The schedule
+has on-time windows at s = S + 8m for m = 0, 1, 2 and so on, and, when
+``REFERENCE`` is 1, mid-chip windows at s = S + 8m + 4. A window is dumped
+when it ends before the next start (s + 7 < S'). Windows that straddle S' are
+dropped, so outputs are never closer than 8 clocks (4 on the reference lane).
+At a realignment, chip 0 comes 8 to 15 clocks after the last dump of the
+earlier schedule (8 to 11 on the reference lane).
+
+The dump of the window at s is presented in clock s + 12. ``o_first`` is 1 on
+the on-time dump with m = 0 and ``o_mid`` on every mid-chip dump. The
+reference lane presents on-time and mid-chip dumps alternately, 4 clocks
+apart. Until the first start after reset, ``o_valid`` stays 0. After a start
+the dumps go on every 8 clocks without end, and there is no last chip.
+
+Reset
+-----
+
+A clock with ``i_rst_n`` at 0 clears every request and schedule. No dump is
+presented after that clock until a start from a launch after the reset, and
+a launch in a clock with ``i_rst_n`` at 0 is ignored. Dumps due in that clock
+itself are still presented. The LO index restarts at 0 in the first clock
+with ``i_rst_n`` at 1.
+
+Filter design
+-------------
+
+A rectangular chip of value b at exactly fs/6, x(c) = b A cos(pi k(c)/3 +
+phi), gives on each rail a constant term and an image at fs/3. The image of
+the I rail is b A cos(2 pi k(c)/3 + phi), and a window sees it as a
+sequence of period 3. An input that is quantized or clipped still repeats
+every 6 samples within a chip, so its distortion adds only components at
+multiples of fs/6 to the rails.
+
+For an on-time window, the output for the chip is sum g(t) r(s+t) over one
+chip. A component at frequency 2 pi q/6 contributes nothing for every phase
+exactly when the kernel folded modulo 6, g(t) + g(t+6) for t < 2 and g(t)
+otherwise, is the same at every residue. Then the output of a chip is 4 times
+the sum of r over one period of 6, and it no longer depends on where the chip
+starts relative to the LO. The fs/3 image, and the fs/6 and fs/2 products of
+quantization, are removed together.
+
+The kernel g is the half-band h convolved with the dump weights. The part of
+g that falls into a neighbouring chip must have a zero sum (no intersymbol
+term) and a zero response at fs/3 (no image), so each residue modulo 3 of
+that part must sum to 0. A spill of up to 3 consecutive samples has no two
+samples of one residue, so it must be 0 sample by sample, and g must lie
+within one chip. A half-band of n taps then leaves 9 - n dump weights: 6 for
+the three-tap half-band h = (1, 2, 1)/4 and 2 for the seven-tap one. Only the
+three-tap half-band keeps the dump matched to the chip, and w(0) and w(7) are
+0. A half-band of 11 taps or more is longer than a chip and is not used.
+
+The kernels of one chip with a constant fold are g = (a, b, K, K, K, K, K - a,
+K - b). Division by h needs a double zero at z = -1, and g'(-1) = 0 gives
+b = a + K/2. Among these, the kernel with the least noise is the symmetric
+one, a = K/4, which also makes the on-time and mid-chip dumps mirror images.
+With K = 4 it is g = (1, 3, 4, 4, 4, 4, 3, 1), and dividing by (1, 2, 1)
+gives w = (0, 1, 1, 1, 1, 1, 1, 0). All coefficients are integers, so the
+on-time dump of an isolated chip is exactly one nonzero output per rail,
+with an image term of exactly 0.
+
+Response by phase
+-----------------
+
+The table gives the chip-rate response to one rectangular chip at fs/6 when
+the window starts p samples after the chip, as a fraction of the on-time
+main term (24 per unit of r). The chip falls partly in the window that
+contains its start (main) and partly in the one before (previous). Image
+terms are magnitudes of the complex output and do not depend on the carrier
+phase. The last column is the larger of the summed responses of both windows
+to the fs/6 and to the fs/2 harmonic. Phase 4 is the geometry of the
+mid-chip dump of the reference lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - p
+     - Main
+     - Previous
+     - Image, main
+     - Image, previous
+     - fs/6, fs/2 harmonics
+   * - 0
+     - 1.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+   * - 1
+     - 0.9583
+     - 0.0417
+     - 0.0417
+     - 0.0417
+     - 0.0833
+   * - 2
+     - 0.8333
+     - 0.1667
+     - 0.1102
+     - 0.1102
+     - 0.3005
+   * - 3
+     - 0.6667
+     - 0.3333
+     - 0.1102
+     - 0.1102
+     - 0.5069
+   * - 4
+     - 0.5000
+     - 0.5000
+     - 0.0722
+     - 0.0722
+     - 0.5833
+   * - 5
+     - 0.3333
+     - 0.6667
+     - 0.1102
+     - 0.1102
+     - 0.5069
+   * - 6
+     - 0.1667
+     - 0.8333
+     - 0.1102
+     - 0.1102
+     - 0.3005
+   * - 7
+     - 0.0417
+     - 0.9583
+     - 0.0417
+     - 0.0417
+     - 0.0833
+
+At an IF offset from fs/6 the on-time image is no longer exactly 0. It is
+-94.5 dB at 10 kHz, -74.5 dB at 100 kHz and -54.7 dB at 1 MHz, below the
+main term.
+
+The constants, gains, bounds and the response table are printed by
+``rtl/gen/ddc_design.py``, which also writes ``rtl/mth_ddc_pkg.sv``.
+
+Implementation
+--------------
+
+The samples x(c+1), x(c) and x(c-1) are held in three 14-bit registers. The
+LO weight of each tap is folded into its half-band tap, so u(c) is one
+three-input sum of shifted and inverted samples, with the +1 of each inverted
+term entered as a carry, and it is registered at the full rate. The LO index
+is a 6-bit one-hot ring, so the tap weights decode in one gate level. One
+accumulator per rail sums u over positions 1 to 6 of each window, and the
+reference lane has a second pair for the mid-chip windows, which overlap the
+on-time ones. A sum holds for three clocks after its window, and the two
+output stages read it there, so no dump register is needed.
+
+A 16-bit down counter takes ``i_delay`` at the launch and marks the sample at
+the start. The mark travels with the samples to the half-band output, where
+it resets a 3-bit window position. Before the first start after reset no dump
+is armed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Registers loaded
+   * - s
+     - x(s), with its start mark when s is a start.
+   * - s + 2
+     - u(s), window position 0.
+   * - s + 4 to s + 9
+     - Accumulator, u(s+1) to u(s+6).
+   * - s + 10
+     - 7 y_Q.
+   * - s + 11
+     - Outputs, from (7 y_Q << 7) - 9 y_Q and y_I, rounded, with y_Q and
+       y_I read again from the accumulator. They are presented in clock
+       s + 12.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Use
+   * - Samples
+     - 3 x 14
+     - Half-band taps.
+   * - Half-band output
+     - 17 + 16
+     - u_I, u_Q.
+   * - Accumulators
+     - 19 + 18 (twice when ``REFERENCE`` is 1)
+     - On-time (and mid-chip) sums.
+   * - Output stage
+     - 22
+     - 7 y_Q.
+   * - Outputs
+     - 2 x 16 + 3
+     - ``o_i``, ``o_q``, flags.
+   * - Control
+     - 16 + 1 + 6 + 3 + 3 + 6
+     - Delay counter and request, LO index, start marks, window position,
+       state and stage flags.
+
+Results
+-------
+
+Synthesis of the unit alone at the slow corner gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``REFERENCE`` = 0
+     - ``REFERENCE`` = 1
+   * - Cell area
+     - 149 um^2
+     - 185 um^2
+   * - Flip-flops
+     - 200
+     - 240
+   * - Setup slack at 2.083 ns
+     - 418 ps
+     - 276 ps
+
+The unit tests in ``dv/unit/ddc`` compare every output with a bit-true model
+of this page, for both values of ``REFERENCE``, on random input with random
+launches, realignments and resets. They also measure the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+   * - Isolated chip at fs/6, on time, six LO alignments
+     - One nonzero on-time output per chip, the same at every alignment.
+   * - Isolated chips at the eight phases
+     - The response table above. Each entry is checked to 0.002 and came out
+       within 0.0001.
+   * - 32 Golay codes of 128 chips at fs/6, amplitude 500 to 8191
+     - Every chip equals the code times one constant K. The ratio of the
+       magnitude of K to the amplitude is 2.9998 to 3.0009, and the phase
+       of K is within 0.36 mrad of the carrier phase.
+   * - Worst-case square wave at full scale
+     - Largest output 32766 (I) and 28382 (Q).
+   * - Negated input
+     - Every output exactly negated.
