@@ -90,19 +90,30 @@ a wrap. The grid registers are copied at the origin and used until the next.
 ``STATUS.RUNNING`` is high from the origin until enable is cleared.
 
 After the origin each PPS edge must fall in a clock whose tick count is 0.
-A PPS edge in any other clock, or a wrap with no PPS edge, is a failed check.
-Each failed check increments the lost-lock counter and raises its event. The
-time and the grid go on from the free count, and ticks are not realigned.
-``STATUS.LOST_LOCK`` shows the result of the latest check.
+The check is made once per window, which runs from tick
+``CLOCKS_PER_SECOND`` / 2 to tick ``CLOCKS_PER_SECOND`` / 2 - 1 of the next
+second, so every wrap lies in the middle of its own window. A window fails
+when it holds a PPS edge in any clock other than tick 0, or no PPS edge at
+all. The failure is counted at the first offending edge, or at the last clock
+of a window without an edge, and a window fails at most once. A PPS one clock
+early or late, or a missing one, therefore fails exactly one check. Each
+failed check increments the lost-lock counter and raises its event. The time
+and the grid go on from the free count, and ticks are not realigned.
+``STATUS.LOST_LOCK`` shows the result of the latest check. It is set by a
+failure, cleared by an edge at tick 0 in a window that has not failed, and
+cleared at the origin. The PPS edge of an origin is not checked, and the
+check runs from the origin until ``CONTROL.ENABLE`` is cleared.
 
-A write of ``TIME_SECONDS_SET`` takes effect at the next wrap: the seconds
-become the written value in the clock in which ticks return to 0.
+A write of ``TIME_SECONDS_SET`` takes effect at the next wrap or origin: the
+seconds become the written value in the clock in which ticks return to 0.
 
 Rising edges of ``i_ref_tick`` must be exactly 48 clocks apart. An edge at any
 other spacing, or 49 clocks without an edge, is a reference fault. Each
 increments the reference-fault counter and raises its event, and after a
-missing edge the check restarts at the next edge. ``STATUS.REF_FAULT`` shows
-the latest check.
+missing edge the check restarts at the next edge. After reset the first edge
+starts the check. ``STATUS.REF_FAULT`` shows the latest check. An input that
+is already high in the first clock after reset does not make an edge, for
+``i_ref_tick`` and ``i_pps`` alike.
 
 Launch grid
 -----------
@@ -127,9 +138,21 @@ B is given by ``golay_bit()`` of ``mth_pkg``:
 
 A grid point is skipped, and the skip is counted, when it lies fewer than
 8 * (``ROUND_TRIP`` + N + ``GUARD``) clocks after the grid point of the
-previous launch, with N and the fields of the active bank. The first point
-after an origin is never skipped. A skipped A leaves its B to be discarded as
-a B without its A.
+previous launch, with N and the fields of the active bank. The spacing comes
+from ``ROUND_TRIP``, the configured round trip of the fiber, and not from the
+bin window, because echoes from the far end must die out before the next
+launch. A host that reads only the first bins of a long cable (8,000 bins of
+a 55 km cable) therefore sets ``ROUND_TRIP`` to the round trip of the whole
+cable. A grid point is also skipped, and counted, when the launch of an
+earlier point has not fired yet, which happens only when
+``GRID_LAUNCH_DELAY`` is not below ``GRID_PERIOD``. The first point after an
+origin is never skipped. A skipped A leaves its B to be discarded as a B
+without its A.
+
+A write of ``CONTROL.RESYNC``, or clearing ``CONTROL.ENABLE``, stops the grid
+at once: no launch fires after the clock of that request, and the grid
+restarts at the next origin. A code already being sent is finished. A
+``GRID_PERIOD`` of 0 is taken as 2^32.
 
 Every even grid point is a pair boundary, including a skipped one. A pending
 commit is applied there, and the A launched from that point uses the newly
@@ -243,8 +266,8 @@ to clear), W1S (write 1 to start, reads as described).
      - ``GRID_LAUNCH_DELAY``
      - RW
      - 8
-     - [15:0] clocks from a grid point to its launch. A write below
-       ``LAUNCH_DELAY_MIN`` is refused with SLVERR.
+     - [15:0] clocks from a grid point to its launch. A write with [15:0]
+       below ``LAUNCH_DELAY_MIN`` is refused with SLVERR.
    * - 0x0050
      - ``RING_BASE_LO``
      - RW
@@ -419,15 +442,20 @@ and ``PENDING`` is set. A write of 1 while ``PENDING`` reads 1 has no effect.
      - ``MOD_DELAY`` below 8 * (``ROUND_TRIP`` + N + ``GUARD``).
 
 A pending commit is applied at the next pair boundary, or at once while
-``STATUS.RUNNING`` is 0. Applying copies the staging bank into the active bank
+``STATUS.RUNNING`` is 0. No shot is launched while RUNNING is 0 (ENABLE is 0,
+or the block waits for its origin PPS), so a stopped block applies a commit
+at once and clears ``PENDING`` as soon as nothing of the previous epoch is in
+flight. Applying copies the staging bank into the active bank
 and increments the epoch. It also increments the layout epoch when ``BINS``,
 ``BIN_OFFSET``, ``GAUGE`` or ``FIBERS`` differ from the previous active value.
 ``PENDING`` then reads 1 until the last shot launched under the previous epoch
-has left mth_phase, and reads 0 from the clock after that. If no shot of the
-previous epoch is in flight it clears in the clock after the apply.
+has left mth_phase, and reads 0 from the clock after that, at the earliest
+in the clock after the one in which the new bank is first active. If no shot
+of the previous epoch is in flight it clears in that clock.
 
 While ``PENDING`` reads 1, a write to the staging bank is refused with SLVERR
-and changes nothing. The layout epoch also increments when ENABLE rises.
+and changes nothing. The layout epoch also increments when ENABLE rises, and
+by one only when that write meets an apply.
 
 Events
 ------

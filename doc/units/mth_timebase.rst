@@ -1,0 +1,173 @@
+mth_timebase
+============
+
+mth_timebase keeps the PPS time, checks the reference tick and the PPS,
+schedules launches on the grid and sends the Golay code to the modulator. It
+hands a shot record to the rest of the block at every launch. The rules seen
+at the ports are those of the Timebase, Launch grid and Shot record sections
+of the interface specification. This page adds the internal timing that a
+unit testbench needs.
+
+A clock is the time between two rising edges. An input is sampled at the
+edge that ends its clock, and a registered output changes at the edge that
+starts its clock.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_ref_tick``, ``i_pps``
+     - 1
+     - Reference tick and PPS from the timing card.
+   * - ``i_enable``, ``i_resync``
+     - 1
+     - ``CONTROL.ENABLE`` and a one-clock pulse for a RESYNC write.
+   * - ``i_grid``
+     - ``grid_t``
+     - Grid registers, copied at the origin.
+   * - ``i_cfg``
+     - ``cfg_t``
+     - Active bank.
+   * - ``i_seconds_set``, ``i_seconds_value``
+     - 1, 32
+     - One-clock pulse for a ``TIME_SECONDS_SET`` write, and its value.
+   * - ``i_track_delay``, ``i_track_freq``, ``i_timing_locked``
+     - 16, 24, 1
+     - Loop values, copied into the record at an A launch.
+   * - ``o_code_bit``, ``o_ao_gate``
+     - 1
+     - Modulator chip and AO gate.
+   * - ``o_launch``, ``o_shot``
+     - 1, ``shot_t``
+     - Launch pulse and the record of the latest launch.
+   * - ``o_pair_boundary``
+     - 1
+     - High in the clock of every even grid point.
+   * - ``o_running``
+     - 1
+     - ``STATUS.RUNNING``.
+   * - ``o_time``
+     - ``time_t``
+     - Time of the current clock.
+   * - ``o_lost_lock``, ``o_ref_fault``
+     - 1
+     - ``STATUS.LOST_LOCK`` and ``STATUS.REF_FAULT``.
+   * - ``o_events``
+     - 13
+     - ``EV_REF_FAULT``, ``EV_LOST_LOCK`` and ``EV_LAUNCH_SKIP``. The other
+       bits are 0.
+
+Time and checks
+---------------
+
+Ticks and seconds run in two registers with a precomputed seconds + 1, so a
+wrap needs no adder. The origin clock itself must read tick 0, so
+``o_time``, ``o_running`` and, for a ``GRID_OFFSET`` of 0, ``o_pair_boundary``
+are muxed from ``i_pps`` after the registers. Everything else is registered.
+The origin is armed in the clock after ``i_enable`` is first seen high or
+after a RESYNC pulse while enabled, so a PPS edge in the clock of the enable
+write itself is not an origin.
+
+The PPS window of the interface specification is tracked with two flags, an
+edge seen and a failure counted, both cleared at tick
+``CLOCKS_PER_SECOND`` / 2. The reference check counts clocks since the latest
+rising edge up to 49 and is idle until the first edge after reset or after a
+missing edge.
+
+Launch pipeline
+---------------
+
+A down counter marks the grid points. The skip decision is made two clocks
+after the point, so that a bank applied at the boundary (in the clock after
+``o_pair_boundary``) is used for that point's spacing and code. The spacing
+limit 8 * (``ROUND_TRIP`` + N + ``GUARD``) is registered from ``i_cfg`` every
+clock and compared with a saturating count of clocks since the grid point of
+the latest launch. A launch counter is then loaded with the remaining delay,
+so the launch falls exactly ``GRID_LAUNCH_DELAY`` clocks after its point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - What happens
+   * - G
+     - Grid point k. ``o_pair_boundary`` is high when k is even.
+   * - G + 1
+     - The bank used for point k is the one in ``i_cfg`` in this clock.
+   * - G + 2
+     - Skip decision.
+   * - G + 3
+     - ``EV_LAUNCH_SKIP`` for a skipped point.
+   * - G + D
+     - Launch (D is the copied ``GRID_LAUNCH_DELAY``). ``o_launch`` is high,
+       ``o_shot`` changes, ``o_ao_gate`` rises and ``o_code_bit`` carries
+       chip 0.
+   * - G + D + 8N - 1
+     - Last clock of the code. ``o_ao_gate`` falls in the next clock.
+
+The record takes ``i_cfg``, ``i_track_delay``, ``i_track_freq`` and
+``i_timing_locked`` from the clock before the launch. A B repeats the held
+values of the latest A, also when that A belongs to an earlier pair. The
+shot number of the first launch after reset is 0. The launch time is the time
+of the launch clock.
+
+A RESYNC pulse or a low ``i_enable`` cancels the armed launch and the
+decisions in flight. Points from two clocks before that clock on are neither
+launched nor counted. A launch that starts while a code is still being sent
+restarts the generator. The skip rule keeps this from happening except
+right after a resync, or after a bank change that shortens the spacing below
+the code still being sent.
+
+Code generator
+--------------
+
+The chip index and the clock within the chip are counters started at the
+launch. The bit of the next chip is computed with ``golay_bit()`` one chip
+ahead and registered, so the Golay chain has eight clocks. N and A or B are
+taken at the launch. ``o_code_bit`` and ``o_ao_gate`` are forced low while
+``i_rst_n`` is low.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/timebase``) runs at a ``CLOCKS_PER_SECOND`` of
+20,000 and holds a clock-by-clock model of this page and the interface
+specification. Every clock it compares ``o_launch``, ``o_code_bit``,
+``o_ao_gate``, ``o_pair_boundary``, ``o_running``, ``o_time``, the status
+bits and ``o_events``, and every record field at each launch. The Golay chips
+come from a recursive concatenation in the testbench. Launch clocks are also
+compared with grid points computed from the observed PPS clock alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Measured with seed of the case
+   * - ``timebase_grid``
+     - 4 s each at N = 64, 128 and 512 with periods of 1,235, 1,667 and
+       4,739 clocks (3 modulo 8)
+     - 129 launches at their grid points, no skip, every chip checked
+   * - ``timebase_pps``
+     - PPS one clock early, one late, one missing
+     - exactly one lost-lock event each, grid unchanged
+   * - ``timebase_ref``
+     - tick spacings of 47 and 49, a missing tick, restart
+     - one reference fault each
+   * - ``timebase_skip``
+     - period 696 at spacings of 1,152, 696 and 704, a resync that puts the
+       first new point 144 clocks after the latest launch, then banks changed
+       at every boundary
+     - alternate skips, none at equal spacing, the first point after the
+       origin launched
+   * - ``timebase_resync``
+     - seconds set, resync to a new PPS phase and grid, disable and enable
+     - launches on the new grid from the new origin
+   * - ``timebase_reset``
+     - reset during a 512-chip code, four times
+     - outputs low in reset and in its first clock, no stale launch

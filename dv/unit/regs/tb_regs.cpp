@@ -1,0 +1,1187 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../../../rtl/mth_regs.h"
+#include "../../common/sim_check.h"
+#include "Vmth_regs.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint64_t WATCHDOG = 3000000;
+constexpr uint32_t MAX_BINS = 32768;
+constexpr uint32_t MAX_CODE_LOG2 = 9;
+constexpr uint32_t RING_SLOTS_MAX = 65536;
+constexpr uint32_t FIBERS = 2;
+constexpr uint32_t TICKS_PER_SECOND = 37;
+constexpr int EVENTS = MTH_EV_COUNT;
+
+const uint32_t BANK_RESET[MTH_BANK_WORDS] = {
+    MTH_BANK_CODE_RESET,      MTH_BANK_BINS_RESET,         MTH_BANK_BIN_OFFSET_RESET,
+    MTH_BANK_ROUND_TRIP_RESET, MTH_BANK_GUARD_RESET,       MTH_BANK_GAUGE_RESET,
+    (1u << FIBERS) - 1,       MTH_BANK_FADE_RESET,         MTH_BANK_UNWRAP_RESET,
+    MTH_BANK_MOD_DELAY_RESET, MTH_BANK_SEARCH_RESET,       MTH_BANK_BURST_ENERGY_RESET,
+    MTH_BANK_BURST_PEAK_RESET, MTH_BANK_CLIP_RESET,        MTH_BANK_LOOP_RESET};
+const uint32_t BANK_MASK[MTH_BANK_WORDS] = {
+    MTH_BANK_CODE_MASK,      MTH_BANK_BINS_MASK,         MTH_BANK_BIN_OFFSET_MASK,
+    MTH_BANK_ROUND_TRIP_MASK, MTH_BANK_GUARD_MASK,       MTH_BANK_GAUGE_MASK,
+    MTH_BANK_FIBERS_MASK,    MTH_BANK_FADE_MASK,         MTH_BANK_UNWRAP_MASK,
+    MTH_BANK_MOD_DELAY_MASK, MTH_BANK_SEARCH_MASK,       MTH_BANK_BURST_ENERGY_MASK,
+    MTH_BANK_BURST_PEAK_MASK, MTH_BANK_CLIP_MASK,        MTH_BANK_LOOP_MASK};
+
+uint32_t word_of(uint32_t bank_offset) { return bank_offset / 4; }
+
+// inputs of one clock
+struct Inputs {
+  bool rst_n = true;
+  uint32_t producer = 0;
+  bool dma_idle = true;
+  bool boundary = false;
+  bool running = false;
+  bool launch = false;
+  uint32_t launch_shot = 0;
+  bool shot_done = false;
+  uint32_t shot_done_num = 0;
+  uint32_t ticks = 0, seconds = 0;
+  bool lost_lock = false, ref_fault = false, timing_locked = false;
+  uint32_t track_delay = 0, track_freq = 0;
+  uint32_t events = 0;
+};
+
+// register file as the interface specification and the unit page describe it
+struct Model {
+  bool enable = false, pending = false, error = false;
+  uint32_t cause = 0;
+  bool apply_wait = false, draining = false, drain_idle = false;
+  uint32_t drain_shot = 0;
+  bool launched = false, done = false;
+  uint32_t last_launched = 0, last_done = 0;
+  uint32_t irq_status = 0, irq_enable = 0;
+  bool irq = false;
+  uint32_t seconds_value = 0, seconds_latch = 0;
+  bool seconds_set = false, resync = false;
+  uint32_t grid_period = 0, grid_offset = 0, launch_delay = MTH_GRID_LAUNCH_DELAY_RESET;
+  uint32_t ring_lo = 0, ring_hi = 0, ring_slots = MTH_RING_SLOTS_RESET;
+  uint32_t slot_pages = MTH_RING_SLOT_PAGES_RESET, consumer = 0;
+  uint32_t count[EVENTS] = {};
+  uint32_t staged[MTH_BANK_WORDS], active[MTH_BANK_WORDS];
+  uint32_t epoch = 0, layout_epoch = 0;
+  uint64_t applies = 0, refusals = 0;
+
+  Model() {
+    std::copy(BANK_RESET, BANK_RESET + MTH_BANK_WORDS, staged);
+    std::copy(BANK_RESET, BANK_RESET + MTH_BANK_WORDS, active);
+  }
+
+  static uint32_t popcount(uint32_t value) { return (uint32_t)__builtin_popcount(value); }
+
+  // first failed commit check, 0 when all pass
+  uint32_t commit_cause() const {
+    uint64_t code = staged[word_of(MTH_BANK_CODE)];
+    uint64_t bins = staged[word_of(MTH_BANK_BINS)];
+    uint64_t offset = staged[word_of(MTH_BANK_BIN_OFFSET)];
+    uint64_t round_trip = staged[word_of(MTH_BANK_ROUND_TRIP)];
+    uint64_t guard = staged[word_of(MTH_BANK_GUARD)];
+    uint64_t gauge = staged[word_of(MTH_BANK_GAUGE)];
+    uint32_t fibers = staged[word_of(MTH_BANK_FIBERS)];
+    uint32_t unwrap = staged[word_of(MTH_BANK_UNWRAP)];
+    uint64_t mod_delay = staged[word_of(MTH_BANK_MOD_DELAY)];
+    uint64_t spacing = 8 * (round_trip + (1ull << code) + guard);
+    if (code < 6 || code > MAX_CODE_LOG2) return MTH_CAUSE_CODE;
+    if (bins < 1 || bins > MAX_BINS) return MTH_CAUSE_BINS;
+    if (gauge < 1 || gauge > 16 || bins <= gauge) return MTH_CAUSE_GAUGE;
+    if (round_trip < offset + bins) return MTH_CAUSE_WINDOW;
+    if (spacing > grid_period) return MTH_CAUSE_SPACING;
+    if (fibers == 0 || (fibers >> FIBERS) != 0) return MTH_CAUSE_FIBERS;
+    if ((unwrap & MTH_UNWRAP_HIGHPASS) && ((unwrap >> MTH_UNWRAP_SHIFT_SHIFT) & 0xF) == 0) {
+      return MTH_CAUSE_SHIFT;
+    }
+    uint64_t outputs = popcount(fibers) * (bins - gauge);
+    if (32 + 4 * outputs > 4096ull * slot_pages) return MTH_CAUSE_FRAME;
+    if (mod_delay >= spacing) return MTH_CAUSE_MOD_DELAY;
+    return 0;
+  }
+
+  bool is_staging(uint32_t addr) const {
+    return addr >= MTH_STAGING && addr < MTH_STAGING + 4 * MTH_BANK_WORDS;
+  }
+  bool ring_locked(const Inputs &in) const { return enable || !in.dma_idle; }
+
+  uint32_t read(uint32_t addr, const Inputs &in) const {
+    addr &= 0xFFFC;
+    if (addr >= MTH_COUNT(0) && addr < MTH_COUNT(EVENTS)) return count[(addr - MTH_COUNT(0)) / 4];
+    if (is_staging(addr)) return staged[(addr - MTH_STAGING) / 4];
+    if (addr >= MTH_ACTIVE && addr < MTH_ACTIVE + 4 * MTH_BANK_WORDS) {
+      return active[(addr - MTH_ACTIVE) / 4];
+    }
+    switch (addr) {
+      case MTH_ID: return MTH_ID_VALUE;
+      case MTH_CAPS: return (MAX_BINS << MTH_CAPS_BINS_SHIFT) | (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT);
+      case MTH_CONTROL: return enable ? MTH_CONTROL_ENABLE : 0;
+      case MTH_COMMIT:
+        return (pending ? MTH_COMMIT_PENDING : 0) | (error ? MTH_COMMIT_ERROR : 0) |
+               (cause << MTH_COMMIT_CAUSE_SHIFT);
+      case MTH_STATUS:
+        return (in.running ? MTH_STATUS_RUNNING : 0) | (in.lost_lock ? MTH_STATUS_LOST_LOCK : 0) |
+               (in.ref_fault ? MTH_STATUS_REF_FAULT : 0) |
+               (in.timing_locked ? MTH_STATUS_TIMING_LOCKED : 0) |
+               (in.dma_idle ? MTH_STATUS_DMA_IDLE : 0);
+      case MTH_IRQ_STATUS: return irq_status;
+      case MTH_IRQ_ENABLE: return irq_enable;
+      case MTH_TIME_SECONDS_SET: return seconds_value;
+      case MTH_TIME_TICKS: return in.ticks;
+      case MTH_TIME_SECONDS: return seconds_latch;
+      case MTH_LOOP_FREQ: return (uint32_t)((int32_t)(in.track_freq << 8) >> 8);
+      case MTH_LOOP_DELAY: return in.track_delay & 0xFFFF;
+      case MTH_GRID_PERIOD: return grid_period;
+      case MTH_GRID_OFFSET: return grid_offset;
+      case MTH_GRID_LAUNCH_DELAY: return launch_delay;
+      case MTH_RING_BASE_LO: return ring_lo;
+      case MTH_RING_BASE_HI: return ring_hi;
+      case MTH_RING_SLOTS: return ring_slots;
+      case MTH_RING_SLOT_PAGES: return slot_pages;
+      case MTH_RING_PRODUCER: return in.producer;
+      case MTH_RING_CONSUMER: return consumer;
+      case MTH_EPOCH: return epoch | (layout_epoch << MTH_EPOCH_LAYOUT_SHIFT);
+      default: return 0;
+    }
+  }
+
+  // response of a write handled with this state and these inputs
+  uint32_t write_resp(uint32_t addr, uint32_t data, const Inputs &in) const {
+    addr &= 0xFFFC;
+    bool error_resp = false;
+    if (is_staging(addr)) error_resp = pending;
+    switch (addr) {
+      case MTH_GRID_LAUNCH_DELAY: error_resp = (data & 0xFFFF) < MTH_LAUNCH_DELAY_MIN; break;
+      case MTH_RING_BASE_LO:
+      case MTH_RING_BASE_HI: error_resp = ring_locked(in); break;
+      case MTH_RING_SLOTS: error_resp = ring_locked(in) || data == 0 || data > RING_SLOTS_MAX; break;
+      case MTH_RING_SLOT_PAGES: error_resp = ring_locked(in) || (data & 0xFFFF) == 0; break;
+      case MTH_RING_CONSUMER: error_resp = data >= 2ull * ring_slots; break;
+      default: break;
+    }
+    return error_resp ? 2 : 0;
+  }
+
+  // one clock: state of the next clock from this clock's inputs, write and read
+  void step(const Inputs &in, bool write, uint32_t waddr, uint32_t wdata, bool read,
+            uint32_t raddr) {
+    waddr &= 0xFFFC;
+    raddr &= 0xFFFC;
+    bool write_ok = write && write_resp(waddr, wdata, in) == 0;
+    resync = false;
+    seconds_set = false;
+
+    // apply, with the launch and done of this clock counted in
+    bool apply = apply_wait && (!in.running || in.boundary);
+    bool launched_any = launched || in.launch;
+    uint32_t launched_last = in.launch ? in.launch_shot : last_launched;
+    bool done_any = done || in.shot_done;
+    uint32_t done_last = in.shot_done ? in.shot_done_num : last_done;
+    bool enable_rise = write_ok && waddr == MTH_CONTROL && (wdata & 1) && !enable;
+    bool drain_end = draining && (drain_idle || (in.shot_done && in.shot_done_num == drain_shot));
+    if (drain_end) {
+      draining = false;
+      pending = false;
+    }
+    if (apply) {
+      bool layout = false;
+      const uint32_t layout_words[] = {word_of(MTH_BANK_BINS), word_of(MTH_BANK_BIN_OFFSET),
+                                       word_of(MTH_BANK_GAUGE), word_of(MTH_BANK_FIBERS)};
+      for (uint32_t word : layout_words) layout |= staged[word] != active[word];
+      std::copy(staged, staged + MTH_BANK_WORDS, active);
+      epoch = (epoch + 1) & 0xFF;
+      if (layout || enable_rise) layout_epoch = (layout_epoch + 1) & 0xFF;
+      apply_wait = false;
+      draining = true;
+      drain_shot = launched_last;
+      drain_idle = !launched_any || (done_any && done_last == launched_last);
+      applies++;
+    } else if (enable_rise) {
+      layout_epoch = (layout_epoch + 1) & 0xFF;
+    }
+    launched = launched_any;
+    last_launched = launched_last;
+    done = done_any;
+    last_done = done_last;
+
+    // interrupt
+    uint32_t status = irq_status;
+    if (write && waddr == MTH_IRQ_STATUS) status &= ~wdata;
+    status = (status | in.events) & ((1u << EVENTS) - 1);
+    if (write && waddr == MTH_IRQ_ENABLE) irq_enable = wdata & ((1u << EVENTS) - 1);
+    irq_status = status;
+    irq = (irq_status & irq_enable) != 0;
+
+    for (int event = 0; event < EVENTS; event++) {
+      if (in.events & (1u << event)) count[event]++;
+    }
+    if (read && raddr == MTH_TIME_TICKS) seconds_latch = in.seconds;
+
+    if (!write_ok) return;
+    if (is_staging(waddr)) {
+      uint32_t word = (waddr - MTH_STAGING) / 4;
+      staged[word] = wdata & BANK_MASK[word];
+    }
+    switch (waddr) {
+      case MTH_CONTROL:
+        enable = wdata & MTH_CONTROL_ENABLE;
+        resync = (wdata & MTH_CONTROL_ENABLE) && (wdata & MTH_CONTROL_RESYNC);
+        break;
+      case MTH_COMMIT:
+        if ((wdata & MTH_COMMIT_PENDING) && !pending) {
+          uint32_t failed = commit_cause();
+          if (failed) {
+            error = true;
+            cause = failed;
+            refusals++;
+          } else {
+            error = false;
+            pending = true;
+            apply_wait = true;
+          }
+        }
+        break;
+      case MTH_TIME_SECONDS_SET:
+        seconds_value = wdata;
+        seconds_set = true;
+        break;
+      case MTH_GRID_PERIOD: grid_period = wdata; break;
+      case MTH_GRID_OFFSET: grid_offset = wdata; break;
+      case MTH_GRID_LAUNCH_DELAY: launch_delay = wdata & 0xFFFF; break;
+      case MTH_RING_BASE_LO: ring_lo = wdata & MTH_RING_BASE_LO_MASK; break;
+      case MTH_RING_BASE_HI: ring_hi = wdata & MTH_RING_BASE_HI_MASK; break;
+      case MTH_RING_SLOTS: ring_slots = wdata; break;
+      case MTH_RING_SLOT_PAGES: slot_pages = wdata & 0xFFFF; break;
+      case MTH_RING_CONSUMER: consumer = wdata; break;
+      default: break;
+    }
+  }
+};
+
+// cfg_t fields from the most significant end, with the bank word and bit they come from
+struct CfgField {
+  int width;
+  int word;  // -1 epoch, -2 layout epoch
+  int shift;
+};
+const std::vector<CfgField> CFG_LAYOUT = {
+    {8, -1, 0}, {8, -2, 0}, {4, 0, 0},   {16, 1, 0},  {16, 2, 0},  {16, 3, 0},  {8, 4, 0},
+    {5, 5, 0},  {8, 6, 0},  {16, 7, 0},  {1, 8, 0},   {1, 8, 1},   {4, 8, 4},   {16, 9, 0},
+    {8, 10, 0}, {8, 10, 8}, {8, 10, 16}, {4, 10, 24}, {16, 11, 0}, {16, 12, 0}, {10, 13, 0},
+    {4, 14, 0}, {4, 14, 4}, {4, 14, 8},  {3, 14, 12}};
+
+template <class Words>
+uint64_t get_bits(const Words &words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    int position = lsb + bit;
+    value |= (uint64_t)((words[position / 32] >> (position % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+struct WriteOp {
+  uint32_t addr, data;
+  int aw_delay, w_delay;
+  std::function<void(uint32_t resp, uint64_t exec)> done;
+};
+
+struct ReadOp {
+  uint32_t addr;
+  int ar_delay;
+  std::function<void(uint32_t data, uint64_t exec)> done;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng(seed) {
+    context.reset(new VerilatedContext);
+    top.reset(new Vmth_regs(context.get()));
+  }
+
+  ~Bench() { top->final(); }
+
+  uint32_t random(uint32_t range) { return range ? rng() % range : 0; }
+  bool chance(int percent) { return (int)(rng() % 100) < percent; }
+
+  // host queue
+  void write(uint32_t addr, uint32_t data, std::function<void(uint32_t, uint64_t)> done = nullptr) {
+    writes.push_back({addr, data, delay(), delay(), done});
+  }
+  void read(uint32_t addr, std::function<void(uint32_t, uint64_t)> done = nullptr) {
+    reads.push_back({addr, delay(), done});
+  }
+  int delay() { return back_pressure ? (int)random(4) : 0; }
+  bool idle() const { return writes.empty() && reads.empty() && !write_open && !read_open; }
+  void drain() {
+    while (!idle()) clock();
+  }
+
+  // blocking helpers
+  uint32_t write_now(uint32_t addr, uint32_t data) {
+    uint32_t result = 99;
+    write(addr, data, [&](uint32_t resp, uint64_t) { result = resp; });
+    drain();
+    return result;
+  }
+  uint32_t read_now(uint32_t addr) {
+    uint32_t result = 0;
+    read(addr, [&](uint32_t data, uint64_t) { result = data; });
+    drain();
+    return result;
+  }
+
+  void clock() {
+    check(cycle < WATCHDOG, "watchdog: %llu clocks", (unsigned long long)cycle);
+    if (cycle >= WATCHDOG) finish(1);
+    sim_errors().cycle = cycle;
+    if (environment) environment(*this);
+    drive();
+    top->i_clk = 0;
+    top->eval();
+    sample();
+    top->i_clk = 1;
+    top->eval();
+    cycle++;
+    before = in;
+    in.launch = false;
+    in.shot_done = false;
+    in.boundary = false;
+    in.events = 0;
+  }
+
+  void reset(int clocks) {
+    in.rst_n = false;
+    for (int count = 0; count < clocks; count++) clock();
+    in.rst_n = true;
+    model = Model();
+    modelled = true;
+    last_epoch = 0;
+    write_open = read_open = false;
+    aw_done = w_done = b_seen = ar_done = r_seen = false;
+    writes.clear();
+    reads.clear();
+  }
+
+  void finish(int code) {
+    top->final();
+    std::printf("%s: %llu clocks, %llu writes, %llu reads, %llu slverr, %llu commits applied, "
+                "%llu refused, %llu errors\n",
+                code ? "FAIL" : "done", (unsigned long long)cycle,
+                (unsigned long long)writes_done, (unsigned long long)reads_done,
+                (unsigned long long)slverrs, (unsigned long long)model.applies,
+                (unsigned long long)model.refusals, (unsigned long long)sim_errors().count);
+    std::exit(code);
+  }
+
+  Inputs in, before;
+  Model model;
+  std::mt19937 rng;
+  uint64_t cycle = 0;
+  bool back_pressure = true;
+  bool modelled = false;
+  std::function<void(Bench &)> environment;
+  std::function<void(uint64_t clock, bool write)> on_handshake;
+  uint64_t writes_done = 0, reads_done = 0, slverrs = 0;
+  uint64_t last_write_exec = 0, last_read_exec = 0;
+  uint32_t last_epoch = 0;
+  std::vector<uint64_t> epoch_changes;
+  std::deque<WriteOp> writes;
+  std::deque<ReadOp> reads;
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vmth_regs> top;
+
+ private:
+  void drive() {
+    if (!write_open && !writes.empty()) {
+      current_write = writes.front();
+      writes.pop_front();
+      write_open = true;
+      aw_done = w_done = false;
+    }
+    if (!read_open && !reads.empty()) {
+      current_read = reads.front();
+      reads.pop_front();
+      read_open = true;
+      ar_done = false;
+    }
+    top->i_rst_n = in.rst_n;
+    top->i_csr_awvalid = write_open && !aw_done && current_write.aw_delay <= 0;
+    top->i_csr_awaddr = current_write.addr;
+    top->i_csr_awprot = random(8);
+    top->i_csr_wvalid = write_open && !w_done && current_write.w_delay <= 0;
+    top->i_csr_wdata = current_write.data;
+    top->i_csr_wstrb = random(16);
+    top->i_csr_bready = write_open && aw_done && w_done && (!back_pressure || chance(50));
+    top->i_csr_arvalid = read_open && !ar_done && current_read.ar_delay <= 0;
+    top->i_csr_araddr = current_read.addr;
+    top->i_csr_arprot = random(8);
+    top->i_csr_rready = read_open && ar_done && (!back_pressure || chance(50));
+    if (write_open) {
+      current_write.aw_delay--;
+      current_write.w_delay--;
+    }
+    if (read_open) current_read.ar_delay--;
+
+    top->i_producer = in.producer;
+    top->i_dma_idle = in.dma_idle;
+    top->i_pair_boundary = in.boundary;
+    top->i_running = in.running;
+    top->i_launch = in.launch;
+    top->i_launch_shot = in.launch_shot;
+    top->i_shot_done = in.shot_done;
+    top->i_shot_done_num = in.shot_done_num;
+    top->i_time = ((uint64_t)in.seconds << 32) | in.ticks;
+    top->i_lost_lock = in.lost_lock;
+    top->i_ref_fault = in.ref_fault;
+    top->i_timing_locked = in.timing_locked;
+    top->i_track_delay = in.track_delay;
+    top->i_track_freq = in.track_freq;
+    top->i_events = in.events;
+  }
+
+  void sample() {
+    bool in_reset = !in.rst_n || !before.rst_n;
+    if (in_reset) {
+      check(!top->o_csr_awready && !top->o_csr_wready && !top->o_csr_arready &&
+                !top->o_csr_bvalid && !top->o_csr_rvalid,
+            "ready or valid high in reset or in the clock it ends");
+      if (!in.rst_n) check(!top->o_irq, "o_irq high in reset");
+      if (!in.rst_n) return;
+    }
+
+    // response rules
+    if (b_seen) check(top->o_csr_bvalid && top->o_csr_bresp == b_resp, "B dropped or changed");
+    if (r_seen) check(top->o_csr_rvalid && top->o_csr_rdata == r_data, "R dropped or changed");
+    bool b_rise = top->o_csr_bvalid && !b_seen;
+    bool r_rise = top->o_csr_rvalid && !r_seen;
+    check(!top->o_csr_bvalid || (write_open && aw_done && w_done), "bvalid without a write");
+    check(!top->o_csr_rvalid || (read_open && ar_done), "rvalid without a read");
+
+    // a write is handled in the clock before its bvalid rises, a read before its rvalid
+    bool write_exec = b_rise;
+    bool read_exec = r_rise;
+    if (write_exec && read_exec) check(false, "write and read handled in one clock");
+    if (modelled) {
+      if (read_exec) {
+        uint32_t want = model.read(current_read.addr, before);
+        check(top->o_csr_rdata == want, "read 0x%04x: 0x%08x, expected 0x%08x", current_read.addr,
+              top->o_csr_rdata, want);
+        check(top->o_csr_rresp == 0, "read 0x%04x: resp %u", current_read.addr, top->o_csr_rresp);
+      }
+      if (write_exec) {
+        uint32_t want = model.write_resp(current_write.addr, current_write.data, before);
+        check(top->o_csr_bresp == want, "write 0x%04x = 0x%08x: resp %u, expected %u",
+              current_write.addr, current_write.data, top->o_csr_bresp, want);
+      }
+      // the first clock after reset starts from the reset state
+      if (before.rst_n) {
+        model.step(before, write_exec, current_write.addr, current_write.data, read_exec,
+                   current_read.addr);
+      }
+      compare_outputs();
+      uint32_t epoch = (uint32_t)get_bits(top->o_cfg, 204, 8);
+      if (epoch != last_epoch) epoch_changes.push_back(cycle);
+      last_epoch = epoch;
+    }
+    if (write_exec) last_write_exec = cycle - 1;
+    if (read_exec) last_read_exec = cycle - 1;
+
+    // handshakes
+    if (top->i_csr_awvalid && top->o_csr_awready) {
+      aw_done = true;
+      if (on_handshake) on_handshake(cycle, true);
+    }
+    if (top->i_csr_wvalid && top->o_csr_wready) w_done = true;
+    if (top->i_csr_arvalid && top->o_csr_arready) {
+      ar_done = true;
+      if (on_handshake) on_handshake(cycle, false);
+    }
+    b_seen = top->o_csr_bvalid;
+    b_resp = top->o_csr_bresp;
+    if (top->o_csr_bvalid && top->i_csr_bready) {
+      b_seen = false;
+      write_open = false;
+      writes_done++;
+      if (top->o_csr_bresp == 2) slverrs++;
+      if (current_write.done) current_write.done(top->o_csr_bresp, last_write_exec);
+    }
+    r_seen = top->o_csr_rvalid;
+    r_data = top->o_csr_rdata;
+    if (top->o_csr_rvalid && top->i_csr_rready) {
+      r_seen = false;
+      read_open = false;
+      reads_done++;
+      if (current_read.done) current_read.done(top->o_csr_rdata, last_read_exec);
+    }
+  }
+
+  void compare_outputs() {
+    const Model &m = model;
+    check(top->o_enable == m.enable, "o_enable %d, expected %d", top->o_enable, m.enable);
+    check(top->o_resync == m.resync, "o_resync %d, expected %d", top->o_resync, m.resync);
+    check(top->o_seconds_set == m.seconds_set, "o_seconds_set %d, expected %d",
+          top->o_seconds_set, m.seconds_set);
+    check(top->o_seconds_value == m.seconds_value, "o_seconds_value");
+    check(top->o_irq == m.irq, "o_irq %d, expected %d", top->o_irq, m.irq);
+    uint64_t base = ((uint64_t)m.ring_hi << 32) | m.ring_lo;
+    check(top->o_ring_base == base, "o_ring_base 0x%llx, expected 0x%llx",
+          (unsigned long long)top->o_ring_base, (unsigned long long)base);
+    check(top->o_ring_slots == m.ring_slots, "o_ring_slots %u, expected %u", top->o_ring_slots,
+          m.ring_slots);
+    check(top->o_slot_pages == m.slot_pages, "o_slot_pages");
+    check(top->o_consumer == m.consumer, "o_consumer %u, expected %u", top->o_consumer,
+          m.consumer);
+    uint64_t grid_want[3] = {m.launch_delay | (m.grid_offset << 16),
+                             (m.grid_offset >> 16) | ((uint64_t)m.grid_period << 16),
+                             m.grid_period >> 16};
+    for (int word = 0; word < 3; word++) {
+      check(top->o_grid[word] == (uint32_t)grid_want[word], "o_grid word %d", word);
+    }
+    int lsb = 212;
+    for (const CfgField &field : CFG_LAYOUT) {
+      lsb -= field.width;
+      uint64_t got = get_bits(top->o_cfg, lsb, field.width);
+      uint64_t want;
+      if (field.word == -1) {
+        want = m.epoch;
+      } else if (field.word == -2) {
+        want = m.layout_epoch;
+      } else {
+        want = (m.active[field.word] >> field.shift) & ((1ull << field.width) - 1);
+      }
+      check(got == want, "o_cfg bits %d+%d: 0x%llx, expected 0x%llx", lsb, field.width,
+            (unsigned long long)got, (unsigned long long)want);
+    }
+  }
+
+  WriteOp current_write{};
+  ReadOp current_read{};
+  bool write_open = false, read_open = false;
+  bool aw_done = false, w_done = false, b_seen = false, ar_done = false, r_seen = false;
+  uint32_t b_resp = 0, r_data = 0;
+};
+
+uint32_t arg_value(const char *name, uint32_t fallback) {
+  const char *text = Verilated::commandArgsPlusMatch(name);
+  std::string match(text ? text : "");
+  std::string key = std::string("+") + name + "=";
+  if (match.rfind(key, 0) == 0) return (uint32_t)std::stoul(match.substr(key.size()));
+  return fallback;
+}
+
+std::string arg_text(const char *name) {
+  const char *text = Verilated::commandArgsPlusMatch(name);
+  std::string match(text ? text : "");
+  std::string key = std::string("+") + name + "=";
+  if (match.rfind(key, 0) == 0) return match.substr(key.size());
+  return "";
+}
+
+// time, status and loop inputs keep moving; launches and drains follow a simple grid
+struct Environment {
+  uint32_t period = 400;
+  uint32_t done_latency = 700;
+  uint32_t phase = 0;
+  uint32_t shot = 0;
+  int event_percent = 3;
+  bool grid = false;
+  bool random_status = true;
+  std::deque<std::pair<uint64_t, uint32_t>> in_flight;
+
+  void operator()(Bench &bench) {
+    Inputs &in = bench.in;
+    if (++in.ticks >= TICKS_PER_SECOND) {
+      in.ticks = 0;
+      in.seconds++;
+    }
+    if (random_status) {
+      if (bench.chance(2)) in.lost_lock = !in.lost_lock;
+      if (bench.chance(2)) in.ref_fault = !in.ref_fault;
+      if (bench.chance(2)) in.timing_locked = !in.timing_locked;
+      if (bench.chance(1)) in.dma_idle = !in.dma_idle;
+      in.track_delay = bench.random(0x10000);
+      in.track_freq = bench.random(0x1000000);
+      in.producer = bench.random(2 * RING_SLOTS_MAX);
+    }
+    for (int event = 0; event < EVENTS; event++) {
+      if (bench.chance(event_percent)) in.events |= 1u << event;
+    }
+    if (grid && in.running) {
+      phase++;
+      if (phase >= period) phase = 0;
+      in.boundary = (phase == 0);
+      if (phase == 10 || phase == period / 2 + 10) {
+        in.launch = true;
+        in.launch_shot = shot++;
+        in_flight.push_back({bench.cycle + done_latency, in.launch_shot});
+      }
+    }
+    if (!in_flight.empty() && in_flight.front().first <= bench.cycle) {
+      in.shot_done = true;
+      in.shot_done_num = in_flight.front().second;
+      in_flight.pop_front();
+    }
+  }
+};
+
+uint32_t all_addresses[] = {
+    MTH_ID,           MTH_CAPS,         MTH_CONTROL,          MTH_COMMIT,
+    MTH_STATUS,       MTH_IRQ_STATUS,   MTH_IRQ_ENABLE,       MTH_TIME_SECONDS_SET,
+    MTH_TIME_TICKS,   MTH_TIME_SECONDS, MTH_LOOP_FREQ,        MTH_LOOP_DELAY,
+    MTH_GRID_PERIOD,  MTH_GRID_OFFSET,  MTH_GRID_LAUNCH_DELAY, MTH_RING_BASE_LO,
+    MTH_RING_BASE_HI, MTH_RING_SLOTS,   MTH_RING_SLOT_PAGES,  MTH_RING_PRODUCER,
+    MTH_RING_CONSUMER, MTH_EPOCH};
+
+std::vector<uint32_t> mapped_addresses() {
+  std::vector<uint32_t> list(std::begin(all_addresses), std::end(all_addresses));
+  for (uint32_t event = 0; event < EVENTS; event++) list.push_back(MTH_COUNT(event));
+  for (uint32_t word = 0; word < MTH_BANK_WORDS; word++) {
+    list.push_back(MTH_STAGING + 4 * word);
+    list.push_back(MTH_ACTIVE + 4 * word);
+  }
+  return list;
+}
+
+void settle(Bench &bench, int clocks) {
+  for (int count = 0; count < clocks; count++) bench.clock();
+}
+
+// a staging bank that passes every check at the given period
+void write_good_bank(Bench &bench, uint32_t code, uint32_t bins) {
+  bench.write(MTH_STAGING + MTH_BANK_CODE, code);
+  bench.write(MTH_STAGING + MTH_BANK_BINS, bins);
+  bench.write(MTH_STAGING + MTH_BANK_BIN_OFFSET, 3);
+  bench.write(MTH_STAGING + MTH_BANK_ROUND_TRIP, bins + 3);
+  bench.write(MTH_STAGING + MTH_BANK_GUARD, 4);
+  bench.write(MTH_STAGING + MTH_BANK_GAUGE, 2);
+  bench.write(MTH_STAGING + MTH_BANK_FIBERS, 3);
+  bench.write(MTH_STAGING + MTH_BANK_MOD_DELAY, 20);
+  bench.drain();
+}
+
+// reset values through the register header, then every access type
+void test_access(Bench &bench) {
+  bench.environment = nullptr;
+  bench.reset(4);
+  struct Expect {
+    uint32_t addr, value;
+  };
+  const Expect resets[] = {
+      {MTH_ID, MTH_ID_VALUE},
+      {MTH_CAPS, (MAX_BINS << MTH_CAPS_BINS_SHIFT) | (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT)},
+      {MTH_CONTROL, 0},
+      {MTH_COMMIT, 0},
+      {MTH_STATUS, MTH_STATUS_DMA_IDLE},
+      {MTH_IRQ_STATUS, 0},
+      {MTH_IRQ_ENABLE, 0},
+      {MTH_TIME_SECONDS_SET, 0},
+      {MTH_TIME_SECONDS, 0},
+      {MTH_GRID_PERIOD, 0},
+      {MTH_GRID_OFFSET, 0},
+      {MTH_GRID_LAUNCH_DELAY, MTH_GRID_LAUNCH_DELAY_RESET},
+      {MTH_RING_BASE_LO, 0},
+      {MTH_RING_BASE_HI, 0},
+      {MTH_RING_SLOTS, MTH_RING_SLOTS_RESET},
+      {MTH_RING_SLOT_PAGES, MTH_RING_SLOT_PAGES_RESET},
+      {MTH_RING_CONSUMER, 0},
+      {MTH_EPOCH, 0}};
+  for (const Expect &expect : resets) {
+    uint32_t value = bench.read_now(expect.addr);
+    check(value == expect.value, "reset 0x%04x: 0x%08x, expected 0x%08x", expect.addr, value,
+          expect.value);
+  }
+  for (uint32_t event = 0; event < EVENTS; event++) {
+    check(bench.read_now(MTH_COUNT(event)) == 0, "reset COUNT[%u] not 0", event);
+  }
+  for (uint32_t word = 0; word < MTH_BANK_WORDS; word++) {
+    uint32_t staged = bench.read_now(MTH_STAGING + 4 * word);
+    uint32_t active = bench.read_now(MTH_ACTIVE + 4 * word);
+    check(staged == BANK_RESET[word] && active == BANK_RESET[word],
+          "reset bank word %u: staging 0x%x active 0x%x, expected 0x%x", word, staged, active,
+          BANK_RESET[word]);
+  }
+  note("reset values checked");
+
+  // every mapped register written with random data and read back, checked by the model
+  Environment environment;
+  environment.event_percent = 1;
+  bench.environment = std::ref(environment);
+  std::vector<uint32_t> addresses = mapped_addresses();
+  for (int round = 0; round < 6; round++) {
+    for (uint32_t addr : addresses) {
+      uint32_t data = bench.rng();
+      if (addr == MTH_CONTROL) data &= ~MTH_CONTROL_ENABLE;
+      if (addr == MTH_COMMIT) continue;
+      if (addr == MTH_IRQ_ENABLE) data = 0;
+      bench.write(addr, data);
+      bench.read(addr);
+      if (bench.chance(30)) bench.read(addresses[bench.random(addresses.size())]);
+    }
+    bench.drain();
+  }
+  // ring registers with small valid values so that their writes also succeed
+  for (int round = 0; round < 40; round++) {
+    bench.in.dma_idle = bench.chance(70);
+    bench.write(MTH_RING_SLOTS, bench.random(6) == 0 ? 0 : 1 + bench.random(RING_SLOTS_MAX + 2));
+    bench.write(MTH_RING_SLOT_PAGES, bench.random(3));
+    bench.write(MTH_RING_CONSUMER, bench.random(2 * 8 + 2));
+    bench.write(MTH_RING_BASE_LO, bench.rng());
+    bench.read(MTH_RING_SLOTS);
+    bench.read(MTH_RING_CONSUMER);
+    bench.drain();
+  }
+  // unmapped addresses read 0 and ignore writes
+  for (int round = 0; round < 200; round++) {
+    uint32_t addr = bench.random(0x10000);
+    bench.write(addr, bench.rng());
+    bench.read(addr);
+  }
+  bench.drain();
+  note("access: %llu writes, %llu reads", (unsigned long long)bench.writes_done,
+       (unsigned long long)bench.reads_done);
+}
+
+// refused writes change nothing
+void test_slverr(Bench &bench) {
+  Environment environment;
+  environment.random_status = false;
+  environment.event_percent = 0;
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  struct Case {
+    uint32_t addr, data;
+    bool enable, dma_idle;
+    uint32_t resp;
+  };
+  const Case cases[] = {
+      {MTH_GRID_LAUNCH_DELAY, 7, false, true, 2},      {MTH_GRID_LAUNCH_DELAY, 0x10007, false, true, 2},
+      {MTH_GRID_LAUNCH_DELAY, 8, false, true, 0},      {MTH_RING_BASE_LO, 0x12345000, true, true, 2},
+      {MTH_RING_BASE_HI, 0x12, false, false, 2},       {MTH_RING_BASE_HI, 0x12, false, true, 0},
+      {MTH_RING_SLOTS, 0, false, true, 2},             {MTH_RING_SLOTS, RING_SLOTS_MAX + 1, false, true, 2},
+      {MTH_RING_SLOTS, RING_SLOTS_MAX, false, true, 0}, {MTH_RING_SLOTS, 4, true, true, 2},
+      {MTH_RING_SLOTS, 4, false, true, 0},             {MTH_RING_SLOT_PAGES, 0, false, true, 2},
+      {MTH_RING_SLOT_PAGES, 0x10000, false, true, 2},  {MTH_RING_SLOT_PAGES, 3, false, false, 2},
+      {MTH_RING_SLOT_PAGES, 3, false, true, 0},        {MTH_RING_CONSUMER, 8, true, false, 2},
+      {MTH_RING_CONSUMER, 7, true, false, 0},          {MTH_RING_CONSUMER, 0xFFFFFFFF, false, true, 2},
+      {MTH_RING_PRODUCER, 5, false, true, 0},          {MTH_ID, 5, false, true, 0}};
+  for (const Case &item : cases) {
+    bench.in.dma_idle = item.dma_idle;
+    bench.write_now(MTH_CONTROL, item.enable ? MTH_CONTROL_ENABLE : 0);
+    uint32_t resp = bench.write_now(item.addr, item.data);
+    check(resp == item.resp, "write 0x%04x = 0x%x (enable %d idle %d): resp %u, expected %u",
+          item.addr, item.data, item.enable, item.dma_idle, resp, item.resp);
+  }
+  bench.write_now(MTH_CONTROL, 0);
+  bench.in.dma_idle = true;
+  // staging while pending: running with no boundary keeps the commit pending
+  bench.write_now(MTH_GRID_PERIOD, 100000);
+  bench.in.running = true;
+  write_good_bank(bench, 7, 100);
+  bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+  check(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING, "commit not pending");
+  uint32_t before = bench.read_now(MTH_STAGING + MTH_BANK_BINS);
+  uint32_t resp = bench.write_now(MTH_STAGING + MTH_BANK_BINS, 200);
+  check(resp == 2, "staging write while pending: resp %u", resp);
+  check(bench.read_now(MTH_STAGING + MTH_BANK_BINS) == before, "refused staging write changed it");
+  check(bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING) == 0, "commit while pending refused");
+  note("slverr: %llu refused writes", (unsigned long long)bench.slverrs);
+}
+
+// each commit check alone, then random banks against the model
+void test_commit(Bench &bench) {
+  Environment environment;
+  environment.event_percent = 0;
+  environment.random_status = false;
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  bench.write_now(MTH_GRID_PERIOD, 5000);
+  struct Case {
+    uint32_t offset, value, cause;
+  };
+  // the base bank: code 7, bins 100, offset 3, round trip 103, guard 4, gauge 2, fibers 3
+  const Case cases[] = {{MTH_BANK_CODE, 5, 1},          {MTH_BANK_CODE, 10, 1},
+                        {MTH_BANK_BINS, 0, 2},          {MTH_BANK_BINS, MAX_BINS + 1, 2},
+                        {MTH_BANK_GAUGE, 0, 3},         {MTH_BANK_GAUGE, 17, 3},
+                        {MTH_BANK_GAUGE, 16, 0},        {MTH_BANK_ROUND_TRIP, 102, 4},
+                        {MTH_BANK_ROUND_TRIP, 493, 0},  {MTH_BANK_ROUND_TRIP, 494, 5},
+                        {MTH_BANK_CODE, 9, 0},          {MTH_BANK_FIBERS, 0, 6},
+                        {MTH_BANK_FIBERS, 4, 6},        {MTH_BANK_FIBERS, 1, 0},
+                        {MTH_BANK_UNWRAP, 0x02, 7},     {MTH_BANK_UNWRAP, 0x13, 0},
+                        {MTH_BANK_MOD_DELAY, 1879, 0},  {MTH_BANK_MOD_DELAY, 1880, 9}};
+  for (const Case &item : cases) {
+    write_good_bank(bench, 7, 100);
+    bench.write_now(MTH_STAGING + MTH_BANK_UNWRAP, 0);
+    bench.write_now(MTH_STAGING + item.offset, item.value);
+    bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+    uint32_t commit = bench.read_now(MTH_COMMIT);
+    uint32_t cause = (commit & MTH_COMMIT_CAUSE_MASK) >> MTH_COMMIT_CAUSE_SHIFT;
+    bool error = commit & MTH_COMMIT_ERROR;
+    if (item.cause) {
+      check(error && cause == item.cause && !(commit & MTH_COMMIT_PENDING),
+            "bank word 0x%02x = %u: COMMIT 0x%x, expected cause %u", item.offset, item.value,
+            commit, item.cause);
+    } else {
+      check(!error, "bank word 0x%02x = %u: refused with cause %u", item.offset, item.value, cause);
+    }
+    bench.drain();
+    for (int wait = 0; wait < 5; wait++) bench.clock();
+  }
+  // frame check: 2 fibers of 1000 outputs need 8032 bytes
+  write_good_bank(bench, 6, 1002);
+  bench.write_now(MTH_GRID_PERIOD, 100000);
+  bench.write_now(MTH_RING_SLOT_PAGES, 1);
+  bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+  check(((bench.read_now(MTH_COMMIT) & MTH_COMMIT_CAUSE_MASK) >> MTH_COMMIT_CAUSE_SHIFT) == 8,
+        "frame of 8032 bytes in one page not refused with cause 8");
+  bench.write_now(MTH_RING_SLOT_PAGES, 2);
+  bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+  check(!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_ERROR), "frame of 8032 bytes in two pages refused");
+  settle(bench, 5);
+
+  // spacing from the round trip: bins 64 at offset 0 pass, a 55 km cable round trip does not
+  bench.write_now(MTH_GRID_PERIOD, 8 * (64 + 64 + 16));
+  write_good_bank(bench, 6, 64);
+  bench.write_now(MTH_STAGING + MTH_BANK_BIN_OFFSET, 0);
+  bench.write_now(MTH_STAGING + MTH_BANK_GUARD, 16);
+  bench.write_now(MTH_STAGING + MTH_BANK_GAUGE, 1);
+  bench.write_now(MTH_STAGING + MTH_BANK_ROUND_TRIP, 64);
+  bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+  check(!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_ERROR), "spacing at round trip 64 refused");
+  settle(bench, 5);
+  bench.write_now(MTH_STAGING + MTH_BANK_ROUND_TRIP, 32500);
+  bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+  uint32_t commit = bench.read_now(MTH_COMMIT);
+  check((commit & MTH_COMMIT_ERROR) && ((commit & MTH_COMMIT_CAUSE_MASK) >> MTH_COMMIT_CAUSE_SHIFT) == 5,
+        "round trip 32500 with bins 64: COMMIT 0x%x, expected cause 5", commit);
+
+  // random banks, the model names the cause; commits apply at once while not running
+  for (int round = 0; round < 300; round++) {
+    if (bench.chance(50)) {
+      uint32_t code = 6 + bench.random(4);
+      uint32_t bins = 2 + bench.random(300);
+      uint32_t offset = bench.random(50);
+      uint32_t round_trip = offset + bins + bench.random(100);
+      uint32_t guard = bench.random(256);
+      uint32_t spacing = 8 * (round_trip + (1u << code) + guard);
+      bench.write(MTH_STAGING + MTH_BANK_CODE, code);
+      bench.write(MTH_STAGING + MTH_BANK_BINS, bins);
+      bench.write(MTH_STAGING + MTH_BANK_BIN_OFFSET, offset);
+      bench.write(MTH_STAGING + MTH_BANK_ROUND_TRIP, round_trip);
+      bench.write(MTH_STAGING + MTH_BANK_GUARD, guard);
+      bench.write(MTH_STAGING + MTH_BANK_GAUGE, 1 + bench.random(std::min(bins - 1, 16u)));
+      bench.write(MTH_STAGING + MTH_BANK_FIBERS, 1 + bench.random(3));
+      bench.write(MTH_STAGING + MTH_BANK_UNWRAP, bench.random(256) | 0x10);
+      bench.write(MTH_STAGING + MTH_BANK_MOD_DELAY, bench.random(spacing));
+      bench.write(MTH_GRID_PERIOD, spacing + bench.random(100));
+    }
+    const uint32_t words[] = {MTH_BANK_CODE, MTH_BANK_BINS,   MTH_BANK_BIN_OFFSET,
+                              MTH_BANK_ROUND_TRIP, MTH_BANK_GUARD, MTH_BANK_GAUGE,
+                              MTH_BANK_FIBERS, MTH_BANK_UNWRAP, MTH_BANK_MOD_DELAY};
+    uint32_t word = words[bench.random(9)];
+    uint32_t value;
+    switch (word) {
+      case MTH_BANK_CODE: value = 5 + bench.random(6); break;
+      case MTH_BANK_BINS: value = bench.random(400); break;
+      case MTH_BANK_BIN_OFFSET: value = bench.random(100); break;
+      case MTH_BANK_ROUND_TRIP: value = bench.random(700); break;
+      case MTH_BANK_GUARD: value = bench.random(64); break;
+      case MTH_BANK_GAUGE: value = bench.random(20); break;
+      case MTH_BANK_FIBERS: value = bench.random(6); break;
+      case MTH_BANK_UNWRAP: value = bench.random(256); break;
+      default: value = bench.random(3000); break;
+    }
+    if (bench.chance(50)) bench.write(MTH_STAGING + word, value);
+    if (bench.chance(10)) bench.write(MTH_GRID_PERIOD, 2000 + bench.random(8000));
+    if (bench.chance(10)) bench.write(MTH_RING_SLOT_PAGES, bench.random(3));
+    if (bench.chance(70)) bench.write(MTH_COMMIT, MTH_COMMIT_PENDING);
+    bench.read(MTH_COMMIT);
+    bench.read(MTH_EPOCH);
+    if (bench.chance(10)) bench.write(MTH_CONTROL, bench.random(2));
+    bench.drain();
+  }
+  note("commit: %llu applied, %llu refused", (unsigned long long)bench.model.applies,
+       (unsigned long long)bench.model.refusals);
+  check(bench.model.applies > 20 && bench.model.refusals > 20, "commit: too few of either kind");
+}
+
+// apply at a pair boundary, a commit in the boundary clock, and pending until drained
+void test_boundary(Bench &bench) {
+  Environment environment;
+  environment.grid = true;
+  environment.period = 400;
+  environment.done_latency = 900;
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  bench.write_now(MTH_GRID_PERIOD, 100000);
+  bench.in.running = true;
+  uint64_t same_clock = 0, next_clock = 0;
+  std::vector<uint64_t> boundaries;
+  auto environment_logged = [&](Bench &b) {
+    environment(b);
+    if (b.in.boundary) boundaries.push_back(b.cycle);
+  };
+  bench.environment = environment_logged;
+  uint32_t bins = 50;
+  for (int round = 0; round < 24; round++) {
+    // the commit handshake is placed so that it is handled in, or a clock before, a boundary
+    int shift = round % 3;
+    if (shift != 2) bins++;
+    write_good_bank(bench, 6 + round % 4, bins);
+    while (environment.phase != environment.period - 4 + shift) bench.clock();
+    uint64_t handled = 0;
+    bench.back_pressure = false;
+    bench.write(MTH_COMMIT, MTH_COMMIT_PENDING, [&](uint32_t, uint64_t exec) { handled = exec; });
+    uint64_t applied_epoch = bench.model.epoch;
+    bench.drain();
+    // enable toggled in the boundary clock of an apply that keeps the layout
+    if (shift == 2) {
+      while (environment.phase != environment.period - 2) bench.clock();
+      uint32_t layout = bench.model.layout_epoch;
+      bool rise = !bench.model.enable;
+      bench.write(MTH_CONTROL, rise ? MTH_CONTROL_ENABLE : 0);
+      bench.drain();
+      settle(bench, 3);
+      if (rise) {
+        check(bench.model.layout_epoch == ((layout + 1) & 0xFF),
+              "round %d: layout epoch %u after an enable rise in the apply clock, expected %u",
+              round, bench.model.layout_epoch, (layout + 1) & 0xFF);
+      }
+    }
+    bench.back_pressure = true;
+    uint64_t boundary_clock = 0;
+    // poll pending back to back until it clears
+    uint64_t clears = 0;
+    for (int polls = 0; polls < 2000 && !clears; polls++) {
+      bench.read(MTH_COMMIT, [&](uint32_t data, uint64_t) {
+        if (!(data & MTH_COMMIT_PENDING)) clears = bench.cycle;
+      });
+      if (bench.chance(20)) bench.write(MTH_STAGING + MTH_BANK_FADE, bench.rng());
+      bench.drain();
+      if (!boundary_clock && bench.model.epoch != applied_epoch) boundary_clock = bench.cycle;
+    }
+    check(clears != 0, "round %d: pending never cleared", round);
+    // the bank changes in the clock after the first boundary after the commit clock
+    uint64_t expected = 0;
+    for (uint64_t boundary : boundaries) {
+      if (boundary > handled) {
+        expected = boundary + 1;
+        break;
+      }
+    }
+    uint64_t changed = 0;
+    for (uint64_t change : bench.epoch_changes) {
+      if (change > handled) {
+        changed = change;
+        break;
+      }
+    }
+    bool in_boundary = std::find(boundaries.begin(), boundaries.end(), handled) != boundaries.end();
+    check(changed == expected, "round %d: commit handled at %llu%s, bank changed at %llu, expected %llu",
+          round, (unsigned long long)handled, in_boundary ? " (a boundary clock)" : "",
+          (unsigned long long)changed, (unsigned long long)expected);
+    if (in_boundary) same_clock++;
+    else next_clock++;
+  }
+  note("boundary: %llu commits in a boundary clock, %llu just before, %llu applies",
+       (unsigned long long)same_clock, (unsigned long long)next_clock,
+       (unsigned long long)bench.model.applies);
+  check(same_clock >= 4, "boundary: too few commits in a boundary clock");
+  check(bench.model.applies >= 24, "boundary: %llu applies", (unsigned long long)bench.model.applies);
+
+  // stopped block: disabled, or enabled and waiting for the origin, applies at once
+  bench.in.running = false;
+  for (int wait = 0; wait < 1200; wait++) bench.clock();
+  environment.in_flight.clear();
+  for (int round = 0; round < 4; round++) {
+    write_good_bank(bench, 6, 60 + round);
+    bench.write_now(MTH_CONTROL, round % 2 ? MTH_CONTROL_ENABLE : 0);
+    bench.back_pressure = false;
+    uint64_t commit_exec = 0;
+    bench.write(MTH_COMMIT, MTH_COMMIT_PENDING, [&](uint32_t, uint64_t exec) { commit_exec = exec; });
+    bench.drain();
+    bench.clock();
+    bench.clock();
+    uint32_t commit = 0;
+    uint64_t read_exec = 0;
+    bench.read(MTH_COMMIT, [&](uint32_t data, uint64_t exec) {
+      commit = data;
+      read_exec = exec;
+    });
+    bench.drain();
+    bench.back_pressure = true;
+    note("stopped commit handled at %llu, pending reads %u at %llu", (unsigned long long)commit_exec,
+         commit & 1, (unsigned long long)read_exec);
+    check(!(commit & MTH_COMMIT_PENDING), "stopped block: commit still pending %llu clocks later",
+          (unsigned long long)(read_exec - commit_exec));
+  }
+  // stopped, but shots of the old epoch still in flight: pending until the last is done
+  bench.in.running = true;
+  for (int wait = 0; wait < 500; wait++) bench.clock();
+  bench.in.running = false;
+  check(!environment.in_flight.empty(), "no shot in flight for the drain case");
+  write_good_bank(bench, 7, 70);
+  bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+  check(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING, "drain: pending cleared with shots in flight");
+  while (!environment.in_flight.empty()) bench.clock();
+  for (int wait = 0; wait < 4; wait++) bench.clock();
+  check(!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "drain: pending after the last shot left");
+}
+
+// requests that meet in one clock
+void test_meet(Bench &bench) {
+  Environment environment;
+  environment.event_percent = 0;
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  bench.back_pressure = false;
+  uint64_t counter_meets = 0, w1c_meets = 0, wrap_meets = 0, write_read_meets = 0;
+  uint64_t pending_event = 0;
+  int pending_bit = -1;
+  // events land in the clock after a handshake, which is the clock the request is handled
+  bench.on_handshake = [&](uint64_t clock, bool) { pending_event = clock + 1; };
+  auto environment_with_event = [&](Bench &b) {
+    environment(b);
+    if (pending_bit >= 0 && b.cycle == pending_event) b.in.events |= 1u << pending_bit;
+  };
+  bench.environment = environment_with_event;
+  bench.write_now(MTH_IRQ_ENABLE, (1u << EVENTS) - 1);
+  for (int round = 0; round < 40; round++) {
+    pending_bit = (int)bench.random(EVENTS);
+    uint32_t before_count = bench.model.count[pending_bit];
+    uint32_t value = 0;
+    uint64_t exec = 0;
+    bench.read(MTH_COUNT(pending_bit), [&](uint32_t data, uint64_t when) {
+      value = data;
+      exec = when;
+    });
+    bench.drain();
+    if (exec == pending_event && bench.model.count[pending_bit] == before_count + 1) {
+      counter_meets++;
+      check(value == before_count, "counter read with increment: %u, expected %u", value,
+            before_count);
+    }
+    // w1c of a bit in the clock of its event
+    pending_bit = (int)bench.random(EVENTS);
+    uint64_t write_exec = 0;
+    bench.write(MTH_IRQ_STATUS, 1u << pending_bit, [&](uint32_t, uint64_t when) { write_exec = when; });
+    bench.drain();
+    if (write_exec == pending_event) {
+      w1c_meets++;
+      check(bench.read_now(MTH_IRQ_STATUS) & (1u << pending_bit), "w1c cleared a bit set in its clock");
+    }
+    pending_bit = -1;
+    bench.write_now(MTH_IRQ_STATUS, (1u << EVENTS) - 1);
+  }
+  bench.on_handshake = nullptr;
+  // time: ticks and seconds of the read clock, around every wrap
+  for (int round = 0; round < 3 * TICKS_PER_SECOND; round++) {
+    uint32_t ticks = 0;
+    uint64_t exec = 0;
+    bench.read(MTH_TIME_TICKS, [&](uint32_t data, uint64_t when) {
+      ticks = data;
+      exec = when;
+    });
+    bench.drain();
+    uint32_t seconds = bench.read_now(MTH_TIME_SECONDS);
+    (void)seconds;
+    if (ticks == 0) wrap_meets++;
+    (void)exec;
+    bench.clock();
+  }
+  // write and read presented in the same clock: the read sees the write
+  for (int round = 0; round < 20; round++) {
+    uint32_t data = bench.rng();
+    uint32_t value = 0;
+    bench.write(MTH_GRID_OFFSET, data);
+    bench.read(MTH_GRID_OFFSET, [&](uint32_t got, uint64_t) { value = got; });
+    bench.drain();
+    check(value == data, "read with write in one clock: 0x%08x, expected 0x%08x", value, data);
+    write_read_meets++;
+  }
+  note("meetings: %llu counter reads with increment, %llu w1c with event, %llu reads at a wrap, "
+       "%llu write and read",
+       (unsigned long long)counter_meets, (unsigned long long)w1c_meets,
+       (unsigned long long)wrap_meets, (unsigned long long)write_read_meets);
+  check(counter_meets >= 10 && w1c_meets >= 10 && wrap_meets >= 1, "meetings not reached");
+  bench.back_pressure = true;
+}
+
+// reset in mid-traffic, then an access in the first clock after it
+void test_reset(Bench &bench) {
+  Environment environment;
+  environment.grid = true;
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  bench.in.running = true;
+  std::vector<uint32_t> addresses = mapped_addresses();
+  for (int round = 0; round < 8; round++) {
+    for (int count = 0; count < 30; count++) {
+      uint32_t addr = addresses[bench.random(addresses.size())];
+      if (addr == MTH_CONTROL || addr == MTH_IRQ_ENABLE) continue;
+      bench.write(addr, bench.rng());
+      bench.read(addresses[bench.random(addresses.size())]);
+    }
+    bench.write(MTH_IRQ_ENABLE, bench.rng());
+    bench.write(MTH_CONTROL, 1);
+    for (int wait = bench.random(300); wait > 0; wait--) bench.clock();
+    // present a write and a read while reset is low and hold them through its end
+    bench.reset(1 + bench.random(3));
+    bench.back_pressure = false;
+    uint64_t reset_end = bench.cycle;
+    uint64_t write_exec = 0, read_exec = 0;
+    uint32_t value = 0;
+    bench.write(MTH_GRID_OFFSET, 0xABCD0000u + round, [&](uint32_t, uint64_t when) { write_exec = when; });
+    bench.read(MTH_RING_SLOTS, [&](uint32_t data, uint64_t when) {
+      value = data;
+      read_exec = when;
+    });
+    bench.drain();
+    bench.back_pressure = true;
+    check(value == MTH_RING_SLOTS_RESET, "ring slots after reset: %u", value);
+    note("reset ended at %llu: write handled at %llu, read at %llu", (unsigned long long)reset_end,
+         (unsigned long long)write_exec, (unsigned long long)read_exec);
+    check(write_exec == reset_end + 2, "first write after reset handled at %llu, expected %llu",
+          (unsigned long long)write_exec, (unsigned long long)(reset_end + 2));
+    check(bench.read_now(MTH_GRID_OFFSET) == 0xABCD0000u + round, "write after reset lost");
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = arg_value("seed", 1);
+  std::string test = arg_text("test");
+  Bench bench(seed);
+  bench.context->commandArgs(argc, argv);
+  note("test %s, seed %u", test.c_str(), seed);
+  bench.in.rst_n = false;
+  bench.clock();
+  if (test == "access") {
+    test_access(bench);
+  } else if (test == "slverr") {
+    test_slverr(bench);
+  } else if (test == "commit") {
+    test_commit(bench);
+  } else if (test == "boundary") {
+    test_boundary(bench);
+  } else if (test == "meet") {
+    test_meet(bench);
+  } else if (test == "reset") {
+    test_reset(bench);
+  } else {
+    check(false, "unknown test '%s'", test.c_str());
+  }
+  bench.finish(sim_errors().count ? 1 : 0);
+  return 0;
+}

@@ -1,0 +1,880 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmth_timebase.h"
+#include "../../common/sim_check.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint32_t CLOCKS_PER_SECOND = 20000;
+constexpr int REF_CLOCKS = 48;
+constexpr uint64_t WATCHDOG = 2000000;
+constexpr int EV_REF_FAULT = 1;
+constexpr int EV_LOST_LOCK = 2;
+constexpr int EV_LAUNCH_SKIP = 3;
+
+// packed struct access, field list from the most significant end
+struct Field {
+  const char *name;
+  int width;
+};
+
+const std::vector<Field> CFG_FIELDS = {
+    {"epoch", 8},          {"layout_epoch", 8},   {"code_log2", 4},      {"bin_count", 16},
+    {"bin_offset", 16},    {"round_trip", 16},    {"guard", 8},          {"gauge", 5},
+    {"fiber_enable", 8},   {"fade_threshold", 16}, {"accumulate", 1},    {"highpass", 1},
+    {"highpass_shift", 4}, {"mod_delay", 16},     {"search_window", 8},  {"lock_window", 8},
+    {"jump_tolerance", 8}, {"miss_limit", 4},     {"energy_min", 16},    {"peak_min", 16},
+    {"clip_max", 10},      {"carrier_kp", 4},     {"carrier_ki", 4},     {"timing_gain", 4},
+    {"timing_hysteresis", 3}};
+constexpr int CFG_BITS = 212;
+constexpr int SHOT_BITS = 32 + 32 + 1 + 64 + 16 + 24 + 1 + CFG_BITS;
+
+template <class Words>
+void put_bits(Words &words, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; bit++) {
+    int position = lsb + bit;
+    uint32_t mask = 1u << (position % 32);
+    if ((value >> bit) & 1) {
+      words[position / 32] |= mask;
+    } else {
+      words[position / 32] &= ~mask;
+    }
+  }
+}
+
+template <class Words>
+uint64_t get_bits(const Words &words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    int position = lsb + bit;
+    value |= (uint64_t)((words[position / 32] >> (position % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+struct Cfg {
+  std::vector<uint64_t> field;  // in CFG_FIELDS order
+  Cfg() : field(CFG_FIELDS.size(), 0) {}
+  uint64_t &at(const char *name) {
+    for (size_t index = 0; index < CFG_FIELDS.size(); index++) {
+      if (!std::strcmp(CFG_FIELDS[index].name, name)) return field[index];
+    }
+    std::abort();
+  }
+  bool operator==(const Cfg &other) const { return field == other.field; }
+  // lsb of the struct within a larger word array
+  template <class Words>
+  void pack(Words &words, int base) const {
+    int lsb = base + CFG_BITS;
+    for (size_t index = 0; index < CFG_FIELDS.size(); index++) {
+      lsb -= CFG_FIELDS[index].width;
+      put_bits(words, lsb, CFG_FIELDS[index].width, field[index]);
+    }
+  }
+  template <class Words>
+  static Cfg unpack(const Words &words, int base) {
+    Cfg cfg;
+    int lsb = base + CFG_BITS;
+    for (size_t index = 0; index < CFG_FIELDS.size(); index++) {
+      lsb -= CFG_FIELDS[index].width;
+      cfg.field[index] = get_bits(words, lsb, CFG_FIELDS[index].width);
+    }
+    return cfg;
+  }
+};
+
+// chips of the complementary pair by concatenation, 1 for chip value -1
+void golay_codes(int log2_length, std::vector<int> &a, std::vector<int> &b) {
+  if (log2_length == 0) {
+    a = {0};
+    b = {0};
+    return;
+  }
+  std::vector<int> half_a, half_b;
+  golay_codes(log2_length - 1, half_a, half_b);
+  a = half_a;
+  a.insert(a.end(), half_b.begin(), half_b.end());
+  b = half_a;
+  for (int chip : half_b) b.push_back(chip ^ 1);
+}
+
+struct Inputs {
+  bool rst_n = true;
+  bool ref_tick = false;
+  bool pps = false;
+  bool enable = false;
+  bool resync = false;
+  uint32_t period = 0, offset = 0, launch_delay = 8;
+  Cfg cfg;
+  bool seconds_set = false;
+  uint32_t seconds_value = 0;
+  uint32_t track_delay = 0;
+  uint32_t track_freq = 0;
+  bool timing_locked = false;
+};
+
+struct Record {
+  uint32_t shot, pair;
+  bool code_b;
+  uint32_t seconds, ticks;
+  uint32_t held_delay, held_freq;
+  bool unlocked;
+  Cfg cfg;
+};
+
+struct PendingLaunch {
+  uint64_t clock;
+  uint64_t index;
+};
+
+// the timebase as the interface specification and the unit page describe it
+class Model {
+ public:
+  void reset() { *this = Model(); }
+
+  // expected outputs of clock `now` from the inputs of that clock
+  void step(uint64_t now, const Inputs &in, const Inputs &before) {
+    events = 0;
+    launch = false;
+    boundary = false;
+
+    // reference tick
+    bool ref_edge = in.ref_tick && !ref_prev;
+    if (ref_edge) {
+      if (ref_armed && ref_count != REF_CLOCKS) fault_now(EV_REF_FAULT);
+      else if (ref_armed) ref_fault_next = false;
+      ref_armed = true;
+      ref_count = 1;
+    } else if (ref_armed) {
+      if (ref_count == REF_CLOCKS + 1) {
+        fault_now(EV_REF_FAULT);
+        ref_armed = false;
+      } else {
+        ref_count++;
+      }
+    }
+    ref_prev = in.ref_tick;
+
+    // origin
+    bool pps_edge = in.pps && !pps_prev;
+    pps_prev = in.pps;
+    bool origin = pps_edge && armed && in.enable;
+    running_out = running || origin;
+
+    // time of this clock
+    bool load = load_armed || in.seconds_set;
+    uint32_t wrapped = load ? in.seconds_value : seconds + 1;
+    if (origin) {
+      time_ticks = 0;
+      time_seconds = wrapped;
+    } else {
+      time_ticks = ticks;
+      time_seconds = seconds;
+    }
+
+    // pps check
+    if (origin) {
+      seen = true;
+      failed = false;
+      lost_next = false;
+    } else {
+      if (ticks == CLOCKS_PER_SECOND / 2) {
+        seen = false;
+        failed = false;
+      }
+      if (running) {
+        if (pps_edge) {
+          if (ticks == 0 && !failed) {
+            lost_next = false;
+          } else if (!failed) {
+            failed = true;
+            lost_next = true;
+            event_next |= 1u << EV_LOST_LOCK;
+          }
+        } else if (!seen && !failed && ticks == CLOCKS_PER_SECOND / 2 - 1) {
+          failed = true;
+          lost_next = true;
+          event_next |= 1u << EV_LOST_LOCK;
+        }
+      }
+      if (pps_edge) seen = true;
+    }
+
+    // next time
+    if (origin) {
+      ticks = 1;
+      seconds = time_seconds;
+      load_armed = false;
+    } else if (ticks == CLOCKS_PER_SECOND - 1) {
+      ticks = 0;
+      seconds = wrapped;
+      load_armed = false;
+    } else {
+      ticks++;
+      if (in.seconds_set) load_armed = true;
+    }
+
+    bool cancel = !in.enable || in.resync;
+
+    // grid point of this clock
+    bool point = false;
+    uint64_t point_index = 0;
+    if (origin) {
+      grid_on = true;
+      period = in.period;
+      delay = in.launch_delay;
+      next_point = now + in.offset;
+      next_index = 0;
+      launches.clear();
+      first = true;
+    }
+    if (grid_on && now == next_point) {
+      point = true;
+      point_index = next_index;
+      next_index++;
+      next_point = now + (period == 0 ? (1ull << 32) : period);
+      boundary = (point_index % 2) == 0;
+      if (!cancel) decisions.push_back({now, point_index, first});
+      first = false;
+    }
+    if (cancel && !origin) {
+      grid_on = false;
+      // points two clocks back are still in the decision pipeline
+      while (!decisions.empty() && decisions.back().clock + 2 >= now) decisions.pop_back();
+    }
+
+    // decisions fall two clocks after their point, with the bank of the clock after it
+    for (auto &decision : decisions) {
+      if (decision.clock + 1 == now) {
+        decision.span = 8ull * (in.cfg.field[5] + (1ull << in.cfg.field[2]) + in.cfg.field[6]);
+      }
+    }
+    if (!decisions.empty() && decisions.front().clock + 2 == now) {
+      Decision decision = decisions.front();
+      decisions.pop_front();
+      bool busy = have_launch && last_launch_clock >= now + 1;
+      bool close = have_last_point && (decision.clock - last_point) < decision.span;
+      bool skip = !decision.first && (busy || close);
+      if (!cancel) {
+        if (skip) {
+          event_next |= 1u << EV_LAUNCH_SKIP;
+        } else {
+          last_point = decision.clock;
+          have_last_point = true;
+          last_launch_clock = decision.clock + delay;
+          have_launch = true;
+          launches.push_back({decision.clock + delay, decision.index});
+        }
+      }
+    }
+    if (cancel) {
+      while (!launches.empty() && launches.back().clock > now) launches.pop_back();
+      if (have_launch && last_launch_clock > now) have_launch = false;
+    }
+
+    // launch of this clock
+    if (!launches.empty() && launches.front().clock == now) {
+      PendingLaunch fired = launches.front();
+      launches.pop_front();
+      launch = true;
+      record.shot = shot_count++;
+      record.pair = (uint32_t)(fired.index >> 1);
+      record.code_b = fired.index & 1;
+      record.seconds = time_seconds;
+      record.ticks = time_ticks;
+      record.cfg = before.cfg;
+      if (!record.code_b) {
+        record.held_delay = before.track_delay;
+        record.held_freq = before.track_freq;
+        record.unlocked = !before.timing_locked;
+      }
+      code_on = true;
+      code_start = now;
+      code_b = record.code_b;
+      golay_codes((int)before.cfg.field[2], code_a_chips, code_b_chips);
+    }
+    if (code_on && now >= code_start + 8 * code_a_chips.size()) code_on = false;
+    gate = code_on;
+    code_bit = code_on && (code_b ? code_b_chips : code_a_chips)[(now - code_start) / 8];
+
+    // registered status and events
+    events = event_reg;
+    event_reg = event_next;
+    event_next = 0;
+    lost_lock = lost_reg;
+    lost_reg = lost_next;
+    ref_fault = ref_fault_reg;
+    ref_fault_reg = ref_fault_next;
+    if (!in.enable) {
+      armed = false;
+    } else if (!before_enable || in.resync) {
+      armed = true;
+    } else if (origin) {
+      armed = false;
+    }
+    running = in.enable && (running || origin);
+    before_enable = in.enable;
+  }
+
+  // outputs of the clock
+  bool launch = false, boundary = false, running_out = false;
+  bool gate = false, code_bit = false;
+  bool lost_lock = false, ref_fault = false;
+  uint32_t events = 0;
+  uint32_t time_ticks = 0, time_seconds = 0;
+  Record record{};
+  uint64_t shot_count = 0;
+
+ private:
+  struct Decision {
+    uint64_t clock;
+    uint64_t index;
+    bool first;
+    uint64_t span = 0;
+  };
+
+  void fault_now(int event) {
+    event_next |= 1u << event;
+    ref_fault_next = true;
+  }
+
+  bool ref_prev = true, ref_armed = false;
+  int ref_count = 0;
+  bool ref_fault_next = false, ref_fault_reg = false;
+  bool pps_prev = true, armed = false, running = false, before_enable = false;
+  uint32_t ticks = 0, seconds = 0;
+  bool load_armed = false;
+  bool seen = false, failed = false, lost_next = false, lost_reg = false;
+  uint32_t event_next = 0, event_reg = 0;
+  bool grid_on = false, first = false;
+  uint64_t period = 0, delay = 0, next_point = 0, next_index = 0;
+  std::deque<Decision> decisions;
+  std::deque<PendingLaunch> launches;
+  bool have_last_point = false, have_launch = false;
+  uint64_t last_point = 0, last_launch_clock = 0;
+  bool code_on = false, code_b = false;
+  uint64_t code_start = 0;
+  std::vector<int> code_a_chips, code_b_chips;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng(seed) {
+    context.reset(new VerilatedContext);
+    top.reset(new Vmth_timebase(context.get()));
+    in.cfg.at("code_log2") = 6;
+    in.cfg.at("round_trip") = 64;
+    in.cfg.at("guard") = 16;
+  }
+
+  ~Bench() { top->final(); }
+
+  // one clock: inputs, compare, rising edge
+  void clock() {
+    check(cycle < WATCHDOG, "watchdog: %llu clocks", (unsigned long long)cycle);
+    if (cycle >= WATCHDOG) finish(1);
+    sim_errors().cycle = cycle;
+    in.track_delay = rng() & 0xFFFF;
+    in.track_freq = rng() & 0xFFFFFF;
+    if ((rng() % 64) == 0) in.timing_locked = !in.timing_locked;
+    apply();
+    top->i_clk = 0;
+    top->eval();
+    compare();
+    top->i_clk = 1;
+    top->eval();
+    cycle++;
+    before = in;
+    in.seconds_set = false;
+    in.resync = false;
+    if (context->gotFinish()) finish(1);
+  }
+
+  void run(uint64_t clocks) {
+    for (uint64_t count = 0; count < clocks; count++) {
+      pps_and_tick();
+      clock();
+    }
+  }
+
+  // sources: pps on its own second counter, reference tick every 48 clocks
+  void pps_and_tick() {
+    pps_phase++;
+    if (pps_phase >= CLOCKS_PER_SECOND) pps_phase = 0;
+    bool fire = (pps_phase == pps_at) && pps_on;
+    if (pps_extra_at >= 0 && (int64_t)cycle == pps_extra_at) fire = true;
+    if (pps_drop_at >= 0 && fire && (int64_t)cycle >= pps_drop_at) {
+      fire = false;
+      pps_drop_at = -1;
+    }
+    in.pps = fire || (pps_high_left > 0);
+    if (fire) pps_high_left = 200;
+    if (pps_high_left > 0) pps_high_left--;
+    if (tick_on) {
+      tick_phase++;
+      if (tick_phase >= tick_period) {
+        tick_phase = 0;
+        tick_period = tick_next_period;
+        tick_next_period = REF_CLOCKS;
+      }
+      in.ref_tick = tick_phase < REF_CLOCKS / 2;
+    }
+  }
+
+  void reset(int clocks) {
+    in.rst_n = false;
+    for (int count = 0; count < clocks; count++) clock();
+    in.rst_n = true;
+    model.reset();
+    modelled = true;
+    gate_before = false;
+    have_shot = false;
+  }
+
+  void finish(int code) {
+    top->final();
+    std::printf("%s: %llu clocks, %llu launches, %llu errors\n", code ? "FAIL" : "done",
+                (unsigned long long)cycle, (unsigned long long)launches,
+                (unsigned long long)sim_errors().count);
+    std::exit(code);
+  }
+
+  Inputs in, before;
+  Model model;
+  std::mt19937 rng;
+  uint64_t cycle = 0;
+  uint64_t launches = 0, skips = 0, lost_events = 0, ref_events = 0, boundaries = 0;
+  std::vector<uint64_t> launch_clocks;
+  std::vector<uint64_t> launch_pulses;
+  bool modelled = false;
+  bool gate_before = false;
+  bool have_shot = false;
+  std::vector<uint32_t> last_shot;
+  bool tick_on = true;
+  int tick_phase = 0, tick_period = REF_CLOCKS, tick_next_period = REF_CLOCKS;
+  bool pps_on = true;
+  uint32_t pps_phase = 0, pps_at = 777;
+  int64_t pps_extra_at = -1, pps_drop_at = -1;
+  int pps_high_left = 0;
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vmth_timebase> top;
+
+ private:
+  void apply() {
+    top->i_rst_n = in.rst_n;
+    top->i_ref_tick = in.ref_tick;
+    top->i_pps = in.pps;
+    top->i_enable = in.enable;
+    top->i_resync = in.resync;
+    top->i_grid[0] = in.launch_delay & 0xFFFF;
+    top->i_grid[0] |= in.offset << 16;
+    top->i_grid[1] = (in.offset >> 16) | (in.period << 16);
+    top->i_grid[2] = in.period >> 16;
+    in.cfg.pack(top->i_cfg, 0);
+    top->i_seconds_set = in.seconds_set;
+    top->i_seconds_value = in.seconds_value;
+    top->i_track_delay = in.track_delay;
+    top->i_track_freq = in.track_freq;
+    top->i_timing_locked = in.timing_locked;
+  }
+
+  void compare() {
+    if (!in.rst_n) {
+      check(!top->o_code_bit && !top->o_ao_gate, "code bit or gate high in reset");
+      return;
+    }
+    if (!modelled) return;
+    model.step(cycle, in, before);
+    check(top->o_launch == model.launch, "o_launch %d, expected %d", top->o_launch, model.launch);
+    check(top->o_ao_gate == model.gate, "o_ao_gate %d, expected %d", top->o_ao_gate, model.gate);
+    check(top->o_code_bit == model.code_bit, "o_code_bit %d, expected %d", top->o_code_bit,
+          model.code_bit);
+    check(top->o_pair_boundary == model.boundary, "o_pair_boundary %d, expected %d",
+          top->o_pair_boundary, model.boundary);
+    check(top->o_running == model.running_out, "o_running %d, expected %d", top->o_running,
+          model.running_out);
+    check(top->o_lost_lock == model.lost_lock, "o_lost_lock %d, expected %d", top->o_lost_lock,
+          model.lost_lock);
+    check(top->o_ref_fault == model.ref_fault, "o_ref_fault %d, expected %d", top->o_ref_fault,
+          model.ref_fault);
+    check(top->o_events == model.events, "o_events 0x%x, expected 0x%x", top->o_events,
+          model.events);
+    uint32_t ticks = (uint32_t)top->o_time;
+    uint32_t seconds = (uint32_t)(top->o_time >> 32);
+    check(ticks == model.time_ticks && seconds == model.time_seconds,
+          "time %u.%u, expected %u.%u", seconds, ticks, model.time_seconds, model.time_ticks);
+    if (model.events & (1u << EV_LAUNCH_SKIP)) skips++;
+    if (model.events & (1u << EV_LOST_LOCK)) lost_events++;
+    if (model.events & (1u << EV_REF_FAULT)) ref_events++;
+    if (model.boundary) boundaries++;
+    if (top->o_launch) {
+      launches++;
+      launch_pulses.push_back(cycle);
+    }
+    if (top->o_ao_gate && !gate_before) launch_clocks.push_back(cycle);
+    gate_before = top->o_ao_gate;
+    if (model.launch) compare_record();
+    // the record holds from one launch to the next
+    std::vector<uint32_t> shot(top->o_shot.data(), top->o_shot.data() + (SHOT_BITS + 31) / 32);
+    if (!model.launch && have_shot) check(shot == last_shot, "o_shot changed between launches");
+    last_shot = shot;
+    have_shot = have_shot || model.launch;
+  }
+
+  void compare_record() {
+    const auto &shot = top->o_shot;
+    int lsb = SHOT_BITS;
+    auto take = [&](int width) {
+      lsb -= width;
+      return get_bits(shot, lsb, width);
+    };
+    Record got;
+    got.shot = (uint32_t)take(32);
+    got.pair = (uint32_t)take(32);
+    got.code_b = take(1);
+    got.seconds = (uint32_t)take(32);
+    got.ticks = (uint32_t)take(32);
+    got.held_delay = (uint32_t)take(16);
+    got.held_freq = (uint32_t)take(24);
+    got.unlocked = take(1);
+    got.cfg = Cfg::unpack(shot, 0);
+    const Record &want = model.record;
+    check(got.shot == want.shot, "record shot %u, expected %u", got.shot, want.shot);
+    check(got.pair == want.pair, "record pair %u, expected %u", got.pair, want.pair);
+    check(got.code_b == want.code_b, "record code_b %d, expected %d", got.code_b, want.code_b);
+    check(got.seconds == want.seconds && got.ticks == want.ticks,
+          "record time %u.%u, expected %u.%u", got.seconds, got.ticks, want.seconds, want.ticks);
+    check(got.held_delay == want.held_delay, "record held delay 0x%x, expected 0x%x",
+          got.held_delay, want.held_delay);
+    check(got.held_freq == want.held_freq, "record held freq 0x%x, expected 0x%x", got.held_freq,
+          want.held_freq);
+    check(got.unlocked == want.unlocked, "record unlocked %d, expected %d", got.unlocked,
+          want.unlocked);
+    check(got.cfg == want.cfg, "record bank differs from the bank at the launch");
+  }
+};
+
+uint32_t arg_value(const char *name, uint32_t fallback) {
+  const char *text = Verilated::commandArgsPlusMatch(name);
+  std::string match(text ? text : "");
+  std::string key = std::string("+") + name + "=";
+  if (match.rfind(key, 0) == 0) return (uint32_t)std::stoul(match.substr(key.size()));
+  return fallback;
+}
+
+std::string arg_text(const char *name) {
+  const char *text = Verilated::commandArgsPlusMatch(name);
+  std::string match(text ? text : "");
+  std::string key = std::string("+") + name + "=";
+  if (match.rfind(key, 0) == 0) return match.substr(key.size());
+  return "";
+}
+
+// grid points computed here from the pps clock, apart from the model
+void expect_grid(Bench &bench, uint64_t origin, uint32_t offset, uint32_t period, uint32_t delay,
+                 size_t first_launch, const char *what) {
+  size_t index = 0;
+  for (size_t launch = first_launch; launch < bench.launch_clocks.size(); launch++, index++) {
+    uint64_t want = origin + offset + (uint64_t)index * period + delay;
+    check(bench.launch_clocks[launch] == want, "%s: launch %zu at %llu, expected %llu", what,
+          index, (unsigned long long)bench.launch_clocks[launch], (unsigned long long)want);
+  }
+}
+
+// several seconds at a period of 3 modulo 8 that does not divide the second
+void test_grid(Bench &bench) {
+  struct Setup {
+    int code_log2;
+    uint32_t period;
+  };
+  const Setup setups[] = {{6, 1235}, {7, 1667}, {9, 4739}};
+  for (const Setup &setup : setups) {
+    bench.reset(3);
+    bench.launch_clocks.clear();
+    bench.in.cfg.at("code_log2") = setup.code_log2;
+    bench.in.period = setup.period;
+    bench.in.offset = 100 + bench.rng() % 500;
+    bench.in.launch_delay = 8 + bench.rng() % 200;
+    bench.run(50);
+    bench.in.enable = true;
+    uint64_t skips = bench.skips;
+    uint64_t first_pps = 0;
+    for (uint64_t count = 0; count < 4 * CLOCKS_PER_SECOND; count++) {
+      bench.pps_and_tick();
+      if (!first_pps && count > 0 && bench.in.pps && !bench.before.pps) first_pps = bench.cycle;
+      bench.clock();
+    }
+    size_t expected = 0;
+    for (uint64_t clock = first_pps + bench.in.offset + bench.in.launch_delay;
+         clock < bench.cycle; clock += setup.period) {
+      expected++;
+    }
+    note("grid N=%d period %u offset %u delay %u: %zu launches, %zu expected", 1 << setup.code_log2,
+         setup.period, bench.in.offset, bench.in.launch_delay, bench.launch_clocks.size(),
+         expected);
+    check(bench.launch_clocks.size() == expected, "grid: %zu launches, expected %zu",
+          bench.launch_clocks.size(), expected);
+    check(bench.skips == skips, "grid: %llu skips", (unsigned long long)(bench.skips - skips));
+    check(bench.lost_events == 0, "grid: lost lock with a clean pps");
+    expect_grid(bench, first_pps, bench.in.offset, setup.period, bench.in.launch_delay, 0, "grid");
+  }
+}
+
+// one pps early, one late and one missing, each exactly one event, grid kept
+void test_pps(Bench &bench) {
+  bench.reset(3);
+  bench.launch_clocks.clear();
+  bench.in.period = 1235;
+  bench.in.offset = 300;
+  bench.in.launch_delay = 40;
+  bench.run(20);
+  bench.in.enable = true;
+  uint64_t enabled_at = bench.cycle;
+  uint64_t first_pps = 0;
+  auto run_watch = [&](uint64_t clocks) {
+    for (uint64_t count = 0; count < clocks; count++) {
+      bench.pps_and_tick();
+      if (!first_pps && bench.cycle > enabled_at && bench.in.pps && !bench.before.pps) {
+        first_pps = bench.cycle;
+      }
+      bench.clock();
+    }
+  };
+  run_watch(2 * CLOCKS_PER_SECOND);
+  check(bench.lost_events == 0, "pps: lost lock before any fault");
+
+  const int shifts[] = {-1, +1};
+  for (int shift : shifts) {
+    uint64_t events = bench.lost_events;
+    bench.pps_at = (bench.pps_at + CLOCKS_PER_SECOND + shift) % CLOCKS_PER_SECOND;
+    run_watch(CLOCKS_PER_SECOND);
+    bench.pps_at = (bench.pps_at + CLOCKS_PER_SECOND - shift) % CLOCKS_PER_SECOND;
+    run_watch(2 * CLOCKS_PER_SECOND);
+    note("pps %+d clock: %llu lost-lock events", shift,
+         (unsigned long long)(bench.lost_events - events));
+    check(bench.lost_events - events == 1, "pps %+d: %llu lost-lock events, expected 1", shift,
+          (unsigned long long)(bench.lost_events - events));
+  }
+  uint64_t events = bench.lost_events;
+  bench.pps_drop_at = (int64_t)bench.cycle;
+  run_watch(3 * CLOCKS_PER_SECOND);
+  note("missing pps: %llu lost-lock events", (unsigned long long)(bench.lost_events - events));
+  check(bench.lost_events - events == 1, "missing pps: %llu lost-lock events, expected 1",
+        (unsigned long long)(bench.lost_events - events));
+  check(!bench.top->o_lost_lock, "lost lock still set after good pps edges");
+  expect_grid(bench, first_pps, 300, 1235, 40, 0, "pps");
+  check(bench.skips == 0, "pps: skips");
+}
+
+// tick spacing of 47 and 49 clocks and a missing tick
+void test_ref(Bench &bench) {
+  bench.reset(3);
+  bench.run(500);
+  check(bench.ref_events == 0, "ref: fault with a clean tick");
+  const int spacings[] = {47, 49};
+  for (int spacing : spacings) {
+    uint64_t events = bench.ref_events;
+    bench.tick_next_period = spacing;
+    bench.run(400);
+    check(bench.ref_events - events == 1, "ref spacing %d: %llu faults, expected 1", spacing,
+          (unsigned long long)(bench.ref_events - events));
+    note("ref spacing %d: %llu faults", spacing, (unsigned long long)(bench.ref_events - events));
+  }
+  uint64_t events = bench.ref_events;
+  bench.tick_on = false;
+  bench.in.ref_tick = false;
+  bench.run(300);
+  check(bench.ref_events - events == 1, "ref missing: %llu faults, expected 1",
+        (unsigned long long)(bench.ref_events - events));
+  check(bench.top->o_ref_fault, "ref missing: status not set");
+  bench.tick_on = true;
+  bench.tick_phase = -1;
+  bench.run(400);
+  check(bench.ref_events - events == 1, "ref restart: %llu faults, expected 1",
+        (unsigned long long)(bench.ref_events - events));
+  check(!bench.top->o_ref_fault, "ref restart: status still set");
+}
+
+// spacing from round trip, code and guard of the active bank
+void test_skip(Bench &bench) {
+  bench.reset(3);
+  bench.launch_clocks.clear();
+  bench.in.period = 696;
+  bench.in.offset = 10;
+  bench.in.launch_delay = 20;
+  bench.in.cfg.at("round_trip") = 64;
+  bench.in.cfg.at("guard") = 16;
+  bench.in.cfg.at("code_log2") = 6;
+  bench.run(20);
+  bench.in.enable = true;
+  bench.run(CLOCKS_PER_SECOND / 2);
+  uint64_t launches = bench.launches, skips = bench.skips;
+  // spacing 1152 against period 696: every second point
+  bench.run(CLOCKS_PER_SECOND);
+  uint64_t run_launches = bench.launches - launches, run_skips = bench.skips - skips;
+  note("skip at spacing 1152, period 696: %llu launches, %llu skips",
+       (unsigned long long)run_launches, (unsigned long long)run_skips);
+  check(run_launches > 10 && (run_skips + 1 >= run_launches) && (run_skips <= run_launches + 1),
+        "skip: %llu launches and %llu skips, expected alternate",
+        (unsigned long long)run_launches, (unsigned long long)run_skips);
+  // round trip 7 gives 8 * (7 + 64 + 16) = 696, exactly the period, so no point is skipped
+  bench.in.cfg.at("round_trip") = 7;
+  bench.run(3000);
+  skips = bench.skips;
+  bench.run(CLOCKS_PER_SECOND / 2);
+  check(bench.skips == skips, "skip: %llu skips at spacing 696", (unsigned long long)(bench.skips - skips));
+  // round trip 8 gives 704, every second point again
+  bench.in.cfg.at("round_trip") = 8;
+  bench.run(3000);
+  skips = bench.skips;
+  bench.run(CLOCKS_PER_SECOND / 2);
+  note("round trip 8: %llu skips", (unsigned long long)(bench.skips - skips));
+  check(bench.skips - skips > 5, "skip: no skips at spacing 704");
+  // a resync just before the pps puts the first new point close to the last launch
+  bench.in.cfg.at("round_trip") = 64;
+  bench.run(3000);
+  while (bench.pps_phase != (bench.pps_at + CLOCKS_PER_SECOND - 30) % CLOCKS_PER_SECOND) {
+    bench.pps_and_tick();
+    bench.clock();
+  }
+  uint64_t last_launch = bench.launch_pulses.back();
+  bench.in.resync = true;
+  size_t before_resync = bench.launch_pulses.size();
+  bench.run(200);
+  check(bench.launch_pulses.size() == before_resync + 1,
+        "resync: %zu launches after the origin, expected 1", bench.launch_pulses.size() - before_resync);
+  if (bench.launch_pulses.size() == before_resync + 1) {
+    uint64_t gap = bench.launch_pulses.back() - last_launch;
+    note("first launch after a resync %llu clocks after the previous one, spacing 1152",
+         (unsigned long long)gap);
+    check(gap < 1152, "resync case did not bring the first point within the spacing");
+  }
+  // the bank changes at a pair boundary as the register file does it
+  bench.in.cfg.at("round_trip") = 7;
+  for (int changes = 0; changes < 40;) {
+    bench.pps_and_tick();
+    bool boundary = bench.top->o_pair_boundary;
+    bench.clock();
+    if (boundary) {
+      bench.in.cfg.at("round_trip") = 4 + bench.rng() % 8;
+      bench.in.cfg.at("guard") = 12 + bench.rng() % 8;
+      changes++;
+    }
+  }
+}
+
+// resync moves the origin to the next pps, seconds set takes effect at the wrap
+void test_resync(Bench &bench) {
+  bench.reset(3);
+  bench.launch_clocks.clear();
+  bench.in.period = 1235;
+  bench.in.offset = 0;
+  bench.in.launch_delay = 8;
+  bench.run(20);
+  bench.in.enable = true;
+  bench.run(CLOCKS_PER_SECOND + CLOCKS_PER_SECOND / 3);
+  bench.in.seconds_value = 0x12345678;
+  bench.in.seconds_set = true;
+  bench.run(CLOCKS_PER_SECOND);
+  uint32_t seconds = (uint32_t)(bench.top->o_time >> 32);
+  check(seconds == 0x12345678 || seconds == 0x12345679, "seconds set: 0x%08x", seconds);
+  // new pps phase and new grid fields, taken at the next pps only
+  bench.pps_at = (bench.pps_at + 5000) % CLOCKS_PER_SECOND;
+  bench.in.period = 1667;
+  bench.in.offset = 77;
+  bench.in.launch_delay = 12;
+  bench.in.resync = true;
+  size_t first = bench.launch_clocks.size();
+  uint64_t origin = 0;
+  for (uint64_t count = 0; count < 3 * CLOCKS_PER_SECOND; count++) {
+    bench.pps_and_tick();
+    if (!origin && count > 0 && bench.in.pps && !bench.before.pps) origin = bench.cycle;
+    bench.clock();
+  }
+  size_t after = first;
+  while (after < bench.launch_clocks.size() && bench.launch_clocks[after] < origin) after++;
+  note("resync: origin at %llu, %zu launches after it", (unsigned long long)origin,
+       bench.launch_clocks.size() - after);
+  check(bench.launch_clocks.size() - after > 20, "resync: too few launches after the origin");
+  expect_grid(bench, origin, 77, 1667, 12, after, "resync");
+  // disable stops everything, enable takes a new origin
+  bench.in.enable = false;
+  bench.run(CLOCKS_PER_SECOND / 2);
+  check(!bench.top->o_running, "running after disable");
+  bench.in.enable = true;
+  bench.run(CLOCKS_PER_SECOND * 2);
+}
+
+// reset in mid-traffic and the first clock after it
+void test_reset(Bench &bench) {
+  bench.reset(3);
+  bench.in.period = 1235;
+  bench.in.offset = 5;
+  bench.in.launch_delay = 8;
+  bench.in.cfg.at("code_log2") = 9;
+  bench.in.period = 4739;
+  bench.run(20);
+  bench.in.enable = true;
+  for (int round = 0; round < 4; round++) {
+    bench.run(CLOCKS_PER_SECOND + bench.rng() % 3000);
+    while (!bench.top->o_ao_gate) {
+      bench.pps_and_tick();
+      bench.clock();
+    }
+    bench.run(bench.rng() % 1000);
+    uint64_t before_launches = bench.launches;
+    bench.in.enable = false;
+    bench.reset(1 + bench.rng() % 4);
+    check(!bench.top->o_code_bit && !bench.top->o_ao_gate && !bench.top->o_launch &&
+              !bench.top->o_running && (uint32_t)bench.top->o_time == 0,
+          "first clock after reset not idle");
+    check(bench.top->o_events == 0, "events in the first clock after reset");
+    bench.run(100);
+    check(bench.launches == before_launches, "launch right after reset");
+    bench.in.enable = true;
+  }
+  bench.run(2 * CLOCKS_PER_SECOND);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = arg_value("seed", 1);
+  std::string test = arg_text("test");
+  Bench bench(seed);
+  bench.context->commandArgs(argc, argv);
+  note("test %s, seed %u", test.c_str(), seed);
+  bench.in.rst_n = false;
+  bench.clock();
+  if (test == "grid") {
+    test_grid(bench);
+  } else if (test == "pps") {
+    test_pps(bench);
+  } else if (test == "ref") {
+    test_ref(bench);
+  } else if (test == "skip") {
+    test_skip(bench);
+  } else if (test == "resync") {
+    test_resync(bench);
+  } else if (test == "reset") {
+    test_reset(bench);
+  } else {
+    check(false, "unknown test '%s'", test.c_str());
+  }
+  note("%llu launches, %llu boundaries, %llu skips, %llu lost-lock, %llu ref faults",
+       (unsigned long long)bench.launches, (unsigned long long)bench.boundaries,
+       (unsigned long long)bench.skips, (unsigned long long)bench.lost_events,
+       (unsigned long long)bench.ref_events);
+  check(bench.launches > 0 || test == "ref", "no launch seen");
+  bench.finish(sim_errors().count ? 1 : 0);
+  return 0;
+}

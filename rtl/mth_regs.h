@@ -1,0 +1,156 @@
+#ifndef MTH_REGS_H
+#define MTH_REGS_H
+
+/* byte offsets on the control slave, every register 32 bits wide */
+
+#define MTH_ID                     0x0000u
+#define MTH_CAPS                   0x0004u
+#define MTH_CONTROL                0x0008u
+#define MTH_COMMIT                 0x000Cu
+#define MTH_STATUS                 0x0010u
+#define MTH_IRQ_STATUS             0x0014u
+#define MTH_IRQ_ENABLE             0x0018u
+#define MTH_TIME_SECONDS_SET       0x001Cu
+#define MTH_TIME_TICKS             0x0020u
+#define MTH_TIME_SECONDS           0x0024u
+#define MTH_LOOP_FREQ              0x0028u
+#define MTH_LOOP_DELAY             0x002Cu
+#define MTH_GRID_PERIOD            0x0040u
+#define MTH_GRID_OFFSET            0x0044u
+#define MTH_GRID_LAUNCH_DELAY      0x0048u
+#define MTH_RING_BASE_LO           0x0050u
+#define MTH_RING_BASE_HI           0x0054u
+#define MTH_RING_SLOTS             0x0058u
+#define MTH_RING_SLOT_PAGES        0x005Cu
+#define MTH_RING_PRODUCER          0x0060u
+#define MTH_RING_CONSUMER          0x0064u
+#define MTH_COUNT(e)               (0x0080u + 4u * (e))
+#define MTH_STAGING                0x0100u
+#define MTH_ACTIVE                 0x0200u
+#define MTH_EPOCH                  0x0240u
+
+/* bank words, offsets within the staging or active bank */
+#define MTH_BANK_CODE              0x00u
+#define MTH_BANK_BINS              0x04u
+#define MTH_BANK_BIN_OFFSET        0x08u
+#define MTH_BANK_ROUND_TRIP        0x0Cu
+#define MTH_BANK_GUARD             0x10u
+#define MTH_BANK_GAUGE             0x14u
+#define MTH_BANK_FIBERS            0x18u
+#define MTH_BANK_FADE              0x1Cu
+#define MTH_BANK_UNWRAP            0x20u
+#define MTH_BANK_MOD_DELAY         0x24u
+#define MTH_BANK_SEARCH            0x28u
+#define MTH_BANK_BURST_ENERGY      0x2Cu
+#define MTH_BANK_BURST_PEAK        0x30u
+#define MTH_BANK_CLIP              0x34u
+#define MTH_BANK_LOOP              0x38u
+#define MTH_BANK_WORDS             15u
+
+/* reset values */
+#define MTH_ID_VALUE               0x4D544844u
+#define MTH_GRID_LAUNCH_DELAY_RESET 8u
+#define MTH_RING_SLOTS_RESET       1u
+#define MTH_RING_SLOT_PAGES_RESET  1u
+#define MTH_BANK_CODE_RESET        6u
+#define MTH_BANK_BINS_RESET        64u
+#define MTH_BANK_BIN_OFFSET_RESET  0u
+#define MTH_BANK_ROUND_TRIP_RESET  64u
+#define MTH_BANK_GUARD_RESET       16u
+#define MTH_BANK_GAUGE_RESET       1u
+#define MTH_BANK_FADE_RESET        0u
+#define MTH_BANK_UNWRAP_RESET      0u
+#define MTH_BANK_MOD_DELAY_RESET   64u
+#define MTH_BANK_SEARCH_RESET      0x04020810u
+#define MTH_BANK_BURST_ENERGY_RESET 0x0100u
+#define MTH_BANK_BURST_PEAK_RESET  0x0100u
+#define MTH_BANK_CLIP_RESET        16u
+#define MTH_BANK_LOOP_RESET        0x2644u
+
+/* field masks of the bank words */
+#define MTH_BANK_CODE_MASK         0x0000000Fu
+#define MTH_BANK_BINS_MASK         0x0000FFFFu
+#define MTH_BANK_BIN_OFFSET_MASK   0x0000FFFFu
+#define MTH_BANK_ROUND_TRIP_MASK   0x0000FFFFu
+#define MTH_BANK_GUARD_MASK        0x000000FFu
+#define MTH_BANK_GAUGE_MASK        0x0000001Fu
+#define MTH_BANK_FIBERS_MASK       0x000000FFu
+#define MTH_BANK_FADE_MASK         0x0000FFFFu
+#define MTH_BANK_UNWRAP_MASK       0x000000F3u
+#define MTH_BANK_MOD_DELAY_MASK    0x0000FFFFu
+#define MTH_BANK_SEARCH_MASK       0x0FFFFFFFu
+#define MTH_BANK_BURST_ENERGY_MASK 0x0000FFFFu
+#define MTH_BANK_BURST_PEAK_MASK   0x0000FFFFu
+#define MTH_BANK_CLIP_MASK         0x000003FFu
+#define MTH_BANK_LOOP_MASK         0x00007FFFu
+
+/* CAPS */
+#define MTH_CAPS_VARIANT_S         (1u << 0)
+#define MTH_CAPS_CODE_LOG2_SHIFT   4u
+#define MTH_CAPS_CODE_LOG2_MASK    (0xFu << 4)
+#define MTH_CAPS_BINS_SHIFT        16u
+#define MTH_CAPS_BINS_MASK         (0xFFFFu << 16)
+
+/* CONTROL */
+#define MTH_CONTROL_ENABLE         (1u << 0)
+#define MTH_CONTROL_RESYNC         (1u << 1)
+
+/* COMMIT */
+#define MTH_COMMIT_PENDING         (1u << 0)
+#define MTH_COMMIT_ERROR           (1u << 1)
+#define MTH_COMMIT_CAUSE_SHIFT     8u
+#define MTH_COMMIT_CAUSE_MASK      (0xFFu << 8)
+
+/* commit causes, the first failed check */
+#define MTH_CAUSE_CODE             1u
+#define MTH_CAUSE_BINS             2u
+#define MTH_CAUSE_GAUGE            3u
+#define MTH_CAUSE_WINDOW           4u
+#define MTH_CAUSE_SPACING          5u
+#define MTH_CAUSE_FIBERS           6u
+#define MTH_CAUSE_SHIFT            7u
+#define MTH_CAUSE_FRAME            8u
+#define MTH_CAUSE_MOD_DELAY        9u
+
+/* STATUS */
+#define MTH_STATUS_RUNNING         (1u << 0)
+#define MTH_STATUS_LOST_LOCK       (1u << 1)
+#define MTH_STATUS_REF_FAULT       (1u << 2)
+#define MTH_STATUS_TIMING_LOCKED   (1u << 3)
+#define MTH_STATUS_DMA_IDLE        (1u << 4)
+
+/* UNWRAP */
+#define MTH_UNWRAP_ACCUMULATE      (1u << 0)
+#define MTH_UNWRAP_HIGHPASS        (1u << 1)
+#define MTH_UNWRAP_SHIFT_SHIFT     4u
+#define MTH_UNWRAP_SHIFT_MASK      (0xFu << 4)
+
+/* ring */
+#define MTH_RING_BASE_LO_MASK      0xFFFFF000u
+#define MTH_RING_BASE_HI_MASK      0x000000FFu
+#define MTH_RING_SLOT_PAGES_MASK   0x0000FFFFu
+#define MTH_GRID_LAUNCH_DELAY_MASK 0x0000FFFFu
+#define MTH_LAUNCH_DELAY_MIN       8u
+
+/* EPOCH */
+#define MTH_EPOCH_ACTIVE_MASK      0x000000FFu
+#define MTH_EPOCH_LAYOUT_SHIFT     8u
+#define MTH_EPOCH_LAYOUT_MASK      (0xFFu << 8)
+
+/* events, one counter and one IRQ_STATUS bit each */
+#define MTH_EV_FRAME               0u
+#define MTH_EV_REF_FAULT           1u
+#define MTH_EV_LOST_LOCK           2u
+#define MTH_EV_LAUNCH_SKIP         3u
+#define MTH_EV_MISSING             4u
+#define MTH_EV_CLIPPED             5u
+#define MTH_EV_JUMP                6u
+#define MTH_EV_UNLOCKED            7u
+#define MTH_EV_B_WITHOUT_A         8u
+#define MTH_EV_A_WITHOUT_B         9u
+#define MTH_EV_RING_FULL           10u
+#define MTH_EV_OVERFLOW            11u
+#define MTH_EV_WRITE_ERROR         12u
+#define MTH_EV_COUNT               13u
+
+#endif

@@ -1,0 +1,661 @@
+module mth_regs
+  import mth_pkg::*;
+#(
+    parameter variant_e VARIANT = VARIANT_D,
+    parameter int MAX_BINS = 32768,
+    parameter int MAX_CODE_LOG2 = CODE_LOG2_MAX,
+    parameter int RING_SLOTS_MAX = 65536
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // control slave
+    input  logic                    i_csr_awvalid,
+    output logic                    o_csr_awready,
+    input  logic [  CSR_ADDR_W-1:0] i_csr_awaddr,
+    input  logic [             2:0] i_csr_awprot,
+    input  logic                    i_csr_wvalid,
+    output logic                    o_csr_wready,
+    input  logic [  CSR_DATA_W-1:0] i_csr_wdata,
+    input  logic [CSR_DATA_W/8-1:0] i_csr_wstrb,
+    output logic                    o_csr_bvalid,
+    input  logic                    i_csr_bready,
+    output logic [             1:0] o_csr_bresp,
+    input  logic                    i_csr_arvalid,
+    output logic                    o_csr_arready,
+    input  logic [  CSR_ADDR_W-1:0] i_csr_araddr,
+    input  logic [             2:0] i_csr_arprot,
+    output logic                    o_csr_rvalid,
+    input  logic                    i_csr_rready,
+    output logic [  CSR_DATA_W-1:0] o_csr_rdata,
+    output logic [             1:0] o_csr_rresp,
+
+    // configuration out
+    output cfg_t                  o_cfg,
+    output grid_t                 o_grid,
+    output logic                  o_enable,
+    output logic                  o_resync,
+    output logic                  o_seconds_set,
+    output logic  [SECONDS_W-1:0] o_seconds_value,
+
+    // frame ring
+    output logic [          MEM_ADDR_W-1:0] o_ring_base,
+    output logic [$clog2(RING_SLOTS_MAX):0] o_ring_slots,
+    output logic [                    15:0] o_slot_pages,
+    output logic [$clog2(RING_SLOTS_MAX):0] o_consumer,
+    input  logic [$clog2(RING_SLOTS_MAX):0] i_producer,
+    input  logic                            i_dma_idle,
+
+    // launches and drain
+    input logic              i_pair_boundary,
+    input logic              i_running,
+    input logic              i_launch,
+    input logic [SHOT_W-1:0] i_launch_shot,
+    input logic              i_shot_done,
+    input logic [SHOT_W-1:0] i_shot_done_num,
+
+    // status
+    input  time_t                i_time,
+    input  logic                 i_lost_lock,
+    input  logic                 i_ref_fault,
+    input  logic                 i_timing_locked,
+    input  logic  [ DELAY_W-1:0] i_track_delay,
+    input  logic  [  FREQ_W-1:0] i_track_freq,
+    input  logic  [EV_COUNT-1:0] i_events,
+    output logic                 o_irq
+);
+
+  localparam int INDEX_W = $clog2(RING_SLOTS_MAX) + 1;
+  localparam int WORD_ADDR_W = CSR_ADDR_W - 2;
+  localparam int BANK_WORDS = 15;
+  localparam int FIBERS = fiber_count(VARIANT);
+  localparam logic [FIBER_MAX-1:0] FIBER_MASK = FIBER_MAX'((1 << FIBERS) - 1);
+  localparam int CAUSE_W = 8;
+  localparam int CHECK_CLOCKS = 3;
+  localparam logic [CSR_DATA_W-1:0] BLOCK_ID = 32'h4D54_4844;
+  localparam logic [15:0] CAPS_BINS = (MAX_BINS >= 65536) ? 16'hFFFF : 16'(MAX_BINS);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // word addresses
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'('h000 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_CAPS = WORD_ADDR_W'('h004 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_CONTROL = WORD_ADDR_W'('h008 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_COMMIT = WORD_ADDR_W'('h00C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_STATUS = WORD_ADDR_W'('h010 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_IRQ_STATUS = WORD_ADDR_W'('h014 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_IRQ_ENABLE = WORD_ADDR_W'('h018 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_SECONDS_SET = WORD_ADDR_W'('h01C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_TICKS = WORD_ADDR_W'('h020 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_SECONDS = WORD_ADDR_W'('h024 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_LOOP_FREQ = WORD_ADDR_W'('h028 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_LOOP_DELAY = WORD_ADDR_W'('h02C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_GRID_PERIOD = WORD_ADDR_W'('h040 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_GRID_OFFSET = WORD_ADDR_W'('h044 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_LAUNCH_DELAY = WORD_ADDR_W'('h048 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_RING_BASE_LO = WORD_ADDR_W'('h050 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_RING_BASE_HI = WORD_ADDR_W'('h054 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_RING_SLOTS = WORD_ADDR_W'('h058 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_SLOT_PAGES = WORD_ADDR_W'('h05C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_PRODUCER = WORD_ADDR_W'('h060 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_CONSUMER = WORD_ADDR_W'('h064 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_COUNT = WORD_ADDR_W'('h080 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING = WORD_ADDR_W'('h100 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ACTIVE = WORD_ADDR_W'('h200 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_EPOCH = WORD_ADDR_W'('h240 >> 2);
+
+  // bank words
+  typedef enum logic [3:0] {
+    BANK_CODE = 4'd0,
+    BANK_BINS = 4'd1,
+    BANK_BIN_OFFSET = 4'd2,
+    BANK_ROUND_TRIP = 4'd3,
+    BANK_GUARD = 4'd4,
+    BANK_GAUGE = 4'd5,
+    BANK_FIBERS = 4'd6,
+    BANK_FADE = 4'd7,
+    BANK_UNWRAP = 4'd8,
+    BANK_MOD_DELAY = 4'd9,
+    BANK_SEARCH = 4'd10,
+    BANK_ENERGY = 4'd11,
+    BANK_PEAK = 4'd12,
+    BANK_CLIP = 4'd13,
+    BANK_LOOP = 4'd14
+  } bank_word_e;
+
+  function automatic cfg_t bank_reset();
+    cfg_t bank;
+    bank = '0;
+    bank.code_log2 = CODE_LOG2_W'(CODE_LOG2_MIN);
+    bank.bin_count = BIN_W'(64);
+    bank.round_trip = BIN_W'(64);
+    bank.guard = 8'd16;
+    bank.gauge = GAUGE_W'(1);
+    bank.fiber_enable = FIBER_MASK;
+    bank.mod_delay = DELAY_W'(64);
+    bank.search_window = 8'h10;
+    bank.lock_window = 8'h08;
+    bank.jump_tolerance = 8'h02;
+    bank.miss_limit = 4'h4;
+    bank.energy_min = 16'h0100;
+    bank.peak_min = 16'h0100;
+    bank.clip_max = 10'd16;
+    bank.carrier_kp = 4'h4;
+    bank.carrier_ki = 4'h4;
+    bank.timing_gain = 4'h6;
+    bank.timing_hysteresis = 3'h2;
+    return bank;
+  endfunction
+
+  // the epochs ride in the bank but are read through EPOCH, not a bank word
+  function automatic logic [CSR_DATA_W-1:0] bank_read(cfg_t bank, logic [3:0] index);
+    logic [CSR_DATA_W-1:0] word;
+    logic unused_epochs;
+    unused_epochs = ^{bank.epoch, bank.layout_epoch};
+    word = '0;
+    case (index)
+      BANK_CODE: word[CODE_LOG2_W-1:0] = bank.code_log2;
+      BANK_BINS: word[BIN_W-1:0] = bank.bin_count;
+      BANK_BIN_OFFSET: word[BIN_W-1:0] = bank.bin_offset;
+      BANK_ROUND_TRIP: word[BIN_W-1:0] = bank.round_trip;
+      BANK_GUARD: word[7:0] = bank.guard;
+      BANK_GAUGE: word[GAUGE_W-1:0] = bank.gauge;
+      BANK_FIBERS: word[FIBER_MAX-1:0] = bank.fiber_enable;
+      BANK_FADE: word[MAG_W-1:0] = bank.fade_threshold;
+      BANK_UNWRAP: word[7:0] = {bank.highpass_shift, 2'b00, bank.highpass, bank.accumulate};
+      BANK_MOD_DELAY: word[DELAY_W-1:0] = bank.mod_delay;
+      BANK_SEARCH:
+      word[27:0] = {bank.miss_limit, bank.jump_tolerance, bank.lock_window, bank.search_window};
+      BANK_ENERGY: word[15:0] = bank.energy_min;
+      BANK_PEAK: word[15:0] = bank.peak_min;
+      BANK_CLIP: word[9:0] = bank.clip_max;
+      BANK_LOOP:
+      word[14:0] = {bank.timing_hysteresis, bank.timing_gain, bank.carrier_ki, bank.carrier_kp};
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic cfg_t bank_write(cfg_t bank, logic [3:0] index, logic [27:0] word);
+    cfg_t result;
+    result = bank;
+    case (index)
+      BANK_CODE: result.code_log2 = word[CODE_LOG2_W-1:0];
+      BANK_BINS: result.bin_count = word[BIN_W-1:0];
+      BANK_BIN_OFFSET: result.bin_offset = word[BIN_W-1:0];
+      BANK_ROUND_TRIP: result.round_trip = word[BIN_W-1:0];
+      BANK_GUARD: result.guard = word[7:0];
+      BANK_GAUGE: result.gauge = word[GAUGE_W-1:0];
+      BANK_FIBERS: result.fiber_enable = word[FIBER_MAX-1:0];
+      BANK_FADE: result.fade_threshold = word[MAG_W-1:0];
+      BANK_UNWRAP: begin
+        result.accumulate = word[0];
+        result.highpass = word[1];
+        result.highpass_shift = word[7:4];
+      end
+      BANK_MOD_DELAY: result.mod_delay = word[DELAY_W-1:0];
+      BANK_SEARCH: begin
+        result.search_window = word[7:0];
+        result.lock_window = word[15:8];
+        result.jump_tolerance = word[23:16];
+        result.miss_limit = word[27:24];
+      end
+      BANK_ENERGY: result.energy_min = word[15:0];
+      BANK_PEAK: result.peak_min = word[15:0];
+      BANK_CLIP: result.clip_max = word[9:0];
+      BANK_LOOP: begin
+        result.carrier_kp = word[3:0];
+        result.carrier_ki = word[7:4];
+        result.timing_gain = word[11:8];
+        result.timing_hysteresis = word[14:12];
+      end
+      default: result = bank;
+    endcase
+    return result;
+  endfunction
+
+  // address classes
+  function automatic logic is_bank(logic [WORD_ADDR_W-1:0] address, logic [WORD_ADDR_W-1:0] base);
+    return (address >= base) && (address < base + WORD_ADDR_W'(BANK_WORDS));
+  endfunction
+
+  function automatic logic is_count(logic [WORD_ADDR_W-1:0] address);
+    return (address >= ADDR_COUNT) && (address < ADDR_COUNT + WORD_ADDR_W'(EV_COUNT));
+  endfunction
+
+  // host channels
+  logic                   alive_r;
+  logic                   aw_held_r;
+  logic [WORD_ADDR_W-1:0] aw_addr_r;
+  logic                   w_held_r;
+  logic [ CSR_DATA_W-1:0] w_data_r;
+  logic                   bvalid_r;
+  logic [            1:0] bresp_r;
+  logic                   ar_held_r;
+  logic [WORD_ADDR_W-1:0] ar_addr_r;
+  logic                   rvalid_r;
+  logic [ CSR_DATA_W-1:0] rdata_r;
+  logic                   write_go;
+  logic                   read_go;
+  logic                   write_stall;
+
+  // register state
+  logic                   enable_r;
+  logic                   resync_r;
+  logic                   pending_r;
+  logic                   error_r;
+  logic [    CAUSE_W-1:0] cause_r;
+  logic                   apply_wait_r;
+  logic                   draining_r;
+  logic                   drain_idle_r;
+  logic [     SHOT_W-1:0] drain_shot_r;
+  logic                   launched_r;
+  logic [     SHOT_W-1:0] launched_shot_r;
+  logic                   done_r;
+  logic [     SHOT_W-1:0] done_shot_r;
+  logic [   EV_COUNT-1:0] irq_status_r;
+  logic [   EV_COUNT-1:0] irq_enable_r;
+  logic                   irq_r;
+  logic [  SECONDS_W-1:0] seconds_value_r;
+  logic                   seconds_set_r;
+  logic [  SECONDS_W-1:0] seconds_latch_r;
+  logic [    TICKS_W-1:0] grid_period_r;
+  logic [    TICKS_W-1:0] grid_offset_r;
+  logic [           15:0] launch_delay_r;
+  logic [          31:12] ring_base_lo_r;
+  logic [            7:0] ring_base_hi_r;
+  logic [    INDEX_W-1:0] ring_slots_r;
+  logic [           15:0] slot_pages_r;
+  logic [    INDEX_W-1:0] consumer_r;
+  logic [ CSR_DATA_W-1:0] count_r           [EV_COUNT];
+  cfg_t                   staged_r;
+  cfg_t                   active_r;
+  logic [            1:0] check_wait_r;
+
+  // decoded write
+  logic [WORD_ADDR_W-1:0] waddr;
+  logic [ CSR_DATA_W-1:0] wdata;
+  logic                   ring_locked;
+  logic                   write_error;
+  logic                   staging_write;
+  logic                   check_input_write;
+  logic                   commit_request;
+
+  assign waddr = aw_addr_r;
+  assign wdata = w_data_r;
+  assign ring_locked = enable_r || !i_dma_idle;
+  assign staging_write = is_bank(waddr, ADDR_STAGING);
+  assign check_input_write = staging_write || (waddr == ADDR_GRID_PERIOD) || (waddr == ADDR_SLOT_PAGES);
+  assign commit_request = (waddr == ADDR_COMMIT) && wdata[0] && !pending_r;
+
+  always_comb begin
+    write_error = 1'b0;
+    if (staging_write) begin
+      write_error = pending_r;
+    end else begin
+      case (waddr)
+        ADDR_LAUNCH_DELAY: write_error = (wdata[15:0] < 16'(LAUNCH_DELAY_MIN));
+        ADDR_RING_BASE_LO: write_error = ring_locked;
+        ADDR_RING_BASE_HI: write_error = ring_locked;
+        ADDR_RING_SLOTS:
+        write_error = ring_locked || (wdata == '0) || (wdata > CSR_DATA_W'(RING_SLOTS_MAX));
+        ADDR_SLOT_PAGES: write_error = ring_locked || (wdata[15:0] == '0);
+        ADDR_CONSUMER: write_error = ({1'b0, wdata} >= (CSR_DATA_W + 1)'({ring_slots_r, 1'b0}));
+        default: write_error = 1'b0;
+      endcase
+    end
+  end
+
+  // a commit waits for the check pipeline to see the latest staging write
+  assign write_stall = commit_request && (check_wait_r != '0);
+  assign write_go = aw_held_r && w_held_r && !bvalid_r && !write_stall;
+  assign read_go = ar_held_r && !rvalid_r && !write_go;
+
+  assign o_csr_awready = alive_r && i_rst_n && !aw_held_r;
+  assign o_csr_wready = alive_r && i_rst_n && !w_held_r;
+  assign o_csr_arready = alive_r && i_rst_n && !ar_held_r;
+  assign o_csr_bvalid = bvalid_r && i_rst_n;
+  assign o_csr_bresp = bresp_r;
+  assign o_csr_rvalid = rvalid_r && i_rst_n;
+  assign o_csr_rdata = rdata_r;
+  assign o_csr_rresp = RESP_OKAY;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alive_r   <= 1'b0;
+      aw_held_r <= 1'b0;
+      w_held_r  <= 1'b0;
+      bvalid_r  <= 1'b0;
+      ar_held_r <= 1'b0;
+      rvalid_r  <= 1'b0;
+    end else begin
+      alive_r <= 1'b1;
+      if (o_csr_awready && i_csr_awvalid) begin
+        aw_held_r <= 1'b1;
+      end else if (write_go) begin
+        aw_held_r <= 1'b0;
+      end
+      if (o_csr_wready && i_csr_wvalid) begin
+        w_held_r <= 1'b1;
+      end else if (write_go) begin
+        w_held_r <= 1'b0;
+      end
+      if (write_go) begin
+        bvalid_r <= 1'b1;
+      end else if (i_csr_bready) begin
+        bvalid_r <= 1'b0;
+      end
+      if (o_csr_arready && i_csr_arvalid) begin
+        ar_held_r <= 1'b1;
+      end else if (read_go) begin
+        ar_held_r <= 1'b0;
+      end
+      if (read_go) begin
+        rvalid_r <= 1'b1;
+      end else if (i_csr_rready) begin
+        rvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_csr_awready && i_csr_awvalid) begin
+      aw_addr_r <= i_csr_awaddr[CSR_ADDR_W-1:2];
+    end
+    if (o_csr_wready && i_csr_wvalid) begin
+      w_data_r <= i_csr_wdata;
+    end
+    if (o_csr_arready && i_csr_arvalid) begin
+      ar_addr_r <= i_csr_araddr[CSR_ADDR_W-1:2];
+    end
+    if (write_go) begin
+      bresp_r <= write_error ? RESP_SLVERR : RESP_OKAY;
+    end
+  end
+
+  // commit checks
+  logic               check_fail_r;
+  logic [CAUSE_W-1:0] check_cause_r;
+
+  mth_regs_check #(
+      .VARIANT(VARIANT),
+      .MAX_BINS(MAX_BINS),
+      .MAX_CODE_LOG2(MAX_CODE_LOG2)
+  ) u_check (
+      .i_clk(i_clk),
+      .i_staged(staged_r),
+      .i_grid_period(grid_period_r),
+      .i_slot_pages(slot_pages_r),
+      .o_fail(check_fail_r),
+      .o_cause(check_cause_r)
+  );
+
+  // apply and drain
+  logic              apply;
+  logic              drain_end;
+  logic              layout_changed;
+  logic              enable_rise;
+  logic              launched_any;
+  logic [SHOT_W-1:0] launched_last;
+  logic              done_any;
+  logic [SHOT_W-1:0] done_last;
+
+  assign apply = apply_wait_r && (!i_running || i_pair_boundary);
+  assign drain_end = draining_r && (drain_idle_r || (i_shot_done && (i_shot_done_num == drain_shot_r)));
+  assign layout_changed = (staged_r.bin_count != active_r.bin_count)
+      || (staged_r.bin_offset != active_r.bin_offset) || (staged_r.gauge != active_r.gauge)
+      || (staged_r.fiber_enable != active_r.fiber_enable);
+  assign enable_rise = write_go && (waddr == ADDR_CONTROL) && wdata[0] && !enable_r;
+  assign launched_any = launched_r || i_launch;
+  assign launched_last = i_launch ? i_launch_shot : launched_shot_r;
+  assign done_any = done_r || i_shot_done;
+  assign done_last = i_shot_done ? i_shot_done_num : done_shot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launched_r <= 1'b0;
+      done_r <= 1'b0;
+      draining_r <= 1'b0;
+      apply_wait_r <= 1'b0;
+      active_r <= bank_reset();
+    end else begin
+      launched_r <= launched_any;
+      done_r <= done_any;
+      if (apply) begin
+        active_r <= staged_r;
+        active_r.epoch <= active_r.epoch + 1'b1;
+        active_r.layout_epoch <= active_r.layout_epoch + EPOCH_W'(layout_changed || enable_rise);
+        apply_wait_r <= 1'b0;
+        draining_r <= 1'b1;
+      end else begin
+        if (enable_rise) begin
+          active_r.layout_epoch <= active_r.layout_epoch + 1'b1;
+        end
+        if (drain_end) begin
+          draining_r <= 1'b0;
+        end
+        if (write_go && commit_request && !check_fail_r) begin
+          apply_wait_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_launch) begin
+      launched_shot_r <= i_launch_shot;
+    end
+    if (i_shot_done) begin
+      done_shot_r <= i_shot_done_num;
+    end
+    if (apply) begin
+      drain_shot_r <= launched_last;
+      drain_idle_r <= !launched_any || (done_any && (done_last == launched_last));
+    end
+  end
+
+  // host writes
+  logic [EV_COUNT-1:0] irq_status_nxt;
+  logic [EV_COUNT-1:0] irq_enable_nxt;
+
+  always_comb begin
+    irq_status_nxt = irq_status_r;
+    irq_enable_nxt = irq_enable_r;
+    if (write_go && (waddr == ADDR_IRQ_STATUS)) begin
+      irq_status_nxt = irq_status_nxt & ~wdata[EV_COUNT-1:0];
+    end
+    if (write_go && (waddr == ADDR_IRQ_ENABLE)) begin
+      irq_enable_nxt = wdata[EV_COUNT-1:0];
+    end
+    irq_status_nxt = irq_status_nxt | i_events;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      resync_r <= 1'b0;
+      pending_r <= 1'b0;
+      error_r <= 1'b0;
+      cause_r <= '0;
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r <= 1'b0;
+      seconds_value_r <= '0;
+      seconds_set_r <= 1'b0;
+      seconds_latch_r <= '0;
+      grid_period_r <= '0;
+      grid_offset_r <= '0;
+      launch_delay_r <= 16'(LAUNCH_DELAY_MIN);
+      ring_base_lo_r <= '0;
+      ring_base_hi_r <= '0;
+      ring_slots_r <= INDEX_W'(1);
+      slot_pages_r <= 16'd1;
+      consumer_r <= '0;
+      staged_r <= bank_reset();
+      check_wait_r <= 2'(CHECK_CLOCKS);
+    end else begin
+      resync_r <= 1'b0;
+      seconds_set_r <= 1'b0;
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_r <= |(irq_status_nxt & irq_enable_nxt);
+      if (check_wait_r != '0) begin
+        check_wait_r <= check_wait_r - 1'b1;
+      end
+      if (drain_end) begin
+        pending_r <= 1'b0;
+      end
+      if (read_go && (ar_addr_r == ADDR_TICKS)) begin
+        seconds_latch_r <= i_time.seconds;
+      end
+      if (write_go && !write_error) begin
+        if (check_input_write) begin
+          check_wait_r <= 2'(CHECK_CLOCKS);
+        end
+        if (staging_write) begin
+          staged_r <= bank_write(staged_r, 4'(waddr - ADDR_STAGING), wdata[27:0]);
+        end
+        case (waddr)
+          ADDR_CONTROL: begin
+            enable_r <= wdata[0];
+            resync_r <= wdata[0] && wdata[1];
+          end
+          ADDR_COMMIT: begin
+            if (commit_request) begin
+              pending_r <= !check_fail_r;
+              error_r   <= check_fail_r;
+              if (check_fail_r) begin
+                cause_r <= check_cause_r;
+              end
+            end
+          end
+          ADDR_SECONDS_SET: begin
+            seconds_value_r <= wdata;
+            seconds_set_r   <= 1'b1;
+          end
+          ADDR_GRID_PERIOD: grid_period_r <= wdata;
+          ADDR_GRID_OFFSET: grid_offset_r <= wdata;
+          ADDR_LAUNCH_DELAY: launch_delay_r <= wdata[15:0];
+          ADDR_RING_BASE_LO: ring_base_lo_r <= wdata[31:12];
+          ADDR_RING_BASE_HI: ring_base_hi_r <= wdata[7:0];
+          ADDR_RING_SLOTS: ring_slots_r <= INDEX_W'(wdata);
+          ADDR_SLOT_PAGES: slot_pages_r <= wdata[15:0];
+          ADDR_CONSUMER: consumer_r <= INDEX_W'(wdata);
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // event counters
+  always_ff @(posedge i_clk) begin
+    for (int event_index = 0; event_index < EV_COUNT; event_index++) begin
+      if (!i_rst_n) begin
+        count_r[event_index] <= '0;
+      end else if (i_events[event_index]) begin
+        count_r[event_index] <= count_r[event_index] + 1'b1;
+      end
+    end
+  end
+
+  // read data
+  logic [ CSR_DATA_W-1:0] read_word;
+  logic [WORD_ADDR_W-1:0] raddr;
+
+  assign raddr = ar_addr_r;
+
+  always_comb begin
+    read_word = '0;
+    if (is_count(raddr)) begin
+      for (int event_index = 0; event_index < EV_COUNT; event_index++) begin
+        if (raddr == ADDR_COUNT + WORD_ADDR_W'(event_index)) begin
+          read_word = count_r[event_index];
+        end
+      end
+    end else if (is_bank(raddr, ADDR_STAGING)) begin
+      read_word = bank_read(staged_r, 4'(raddr - ADDR_STAGING));
+    end else if (is_bank(raddr, ADDR_ACTIVE)) begin
+      read_word = bank_read(active_r, 4'(raddr - ADDR_ACTIVE));
+    end else begin
+      case (raddr)
+        ADDR_ID: read_word = BLOCK_ID;
+        ADDR_CAPS: read_word = {CAPS_BINS, 8'h00, 4'(MAX_CODE_LOG2), 3'b000, VARIANT == VARIANT_S};
+        ADDR_CONTROL: read_word[0] = enable_r;
+        ADDR_COMMIT: read_word[15:0] = {cause_r, 6'b000000, error_r, pending_r};
+        ADDR_STATUS:
+        read_word[4:0] = {i_dma_idle, i_timing_locked, i_ref_fault, i_lost_lock, i_running};
+        ADDR_IRQ_STATUS: read_word[EV_COUNT-1:0] = irq_status_r;
+        ADDR_IRQ_ENABLE: read_word[EV_COUNT-1:0] = irq_enable_r;
+        ADDR_SECONDS_SET: read_word = seconds_value_r;
+        ADDR_TICKS: read_word = i_time.ticks;
+        ADDR_SECONDS: read_word = seconds_latch_r;
+        ADDR_LOOP_FREQ: read_word = CSR_DATA_W'($signed(i_track_freq));
+        ADDR_LOOP_DELAY: read_word[DELAY_W-1:0] = i_track_delay;
+        ADDR_GRID_PERIOD: read_word = grid_period_r;
+        ADDR_GRID_OFFSET: read_word = grid_offset_r;
+        ADDR_LAUNCH_DELAY: read_word[15:0] = launch_delay_r;
+        ADDR_RING_BASE_LO: read_word[31:12] = ring_base_lo_r;
+        ADDR_RING_BASE_HI: read_word[7:0] = ring_base_hi_r;
+        ADDR_RING_SLOTS: read_word[INDEX_W-1:0] = ring_slots_r;
+        ADDR_SLOT_PAGES: read_word[15:0] = slot_pages_r;
+        ADDR_PRODUCER: read_word[INDEX_W-1:0] = i_producer;
+        ADDR_CONSUMER: read_word[INDEX_W-1:0] = consumer_r;
+        ADDR_EPOCH: read_word[15:0] = {active_r.layout_epoch, active_r.epoch};
+        default: read_word = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (read_go) begin
+      rdata_r <= read_word;
+    end
+  end
+
+  // outputs
+  assign o_cfg = active_r;
+  assign o_grid.period = grid_period_r;
+  assign o_grid.offset = grid_offset_r;
+  assign o_grid.launch_delay = launch_delay_r;
+  assign o_enable = enable_r;
+  assign o_resync = resync_r;
+  assign o_seconds_set = seconds_set_r;
+  assign o_seconds_value = seconds_value_r;
+  assign o_ring_base = {ring_base_hi_r, ring_base_lo_r, 12'h000};
+  assign o_ring_slots = ring_slots_r;
+  assign o_slot_pages = slot_pages_r;
+  assign o_consumer = consumer_r;
+  assign o_irq = irq_r && i_rst_n;
+
+  // protection and write strobes are not used by this slave
+  logic unused_inputs;
+  assign unused_inputs = ^{i_csr_awprot, i_csr_arprot, i_csr_wstrb, i_csr_awaddr[1:0], i_csr_araddr[1:0]};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(
+      o_csr_bresp
+  ))
+  else $error("mth_regs: write response dropped or changed before bready");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csr_rvalid && !i_csr_rready |=> o_csr_rvalid && $stable(
+      o_csr_rdata
+  ))
+  else $error("mth_regs: read data dropped or changed before rready");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_go && read_go))
+  else $error("mth_regs: read and write executed in one clock");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply_wait_r |-> pending_r)
+  else $error("mth_regs: apply waiting without pending");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) draining_r |-> pending_r)
+  else $error("mth_regs: drain without pending");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_cfg
+  ) |-> $past(
+      apply
+  ) || $past(
+      enable_rise
+  ) || !$past(
+      i_rst_n
+  ))
+  else $error("mth_regs: active bank changed outside an apply");
+`endif
+
+endmodule

@@ -1,0 +1,114 @@
+module mth_regs_check
+  import mth_pkg::*;
+#(
+    parameter variant_e VARIANT = VARIANT_D,
+    parameter int MAX_BINS = 32768,
+    parameter int MAX_CODE_LOG2 = CODE_LOG2_MAX
+) (
+    input  logic               i_clk,
+    input  cfg_t               i_staged,
+    input  logic [TICKS_W-1:0] i_grid_period,
+    input  logic [       15:0] i_slot_pages,
+    output logic               o_fail,
+    output logic [        7:0] o_cause
+);
+
+  localparam int FIBERS = fiber_count(VARIANT);
+  localparam logic [FIBER_MAX-1:0] FIBER_MASK = FIBER_MAX'((1 << FIBERS) - 1);
+  localparam int SPAN_W = BIN_W + 1;
+  localparam int FRAME_W = 20;
+  localparam int CAUSE_W = 8;
+
+  // three registered stages, the first from the staging bank
+  logic               check_code_r;
+  logic               check_bins_r;
+  logic               check_gauge_r;
+  logic               check_fibers_r;
+  logic               check_shift_r;
+  logic [ SPAN_W-1:0] window_r;
+  logic [ SPAN_W-1:0] span_r;
+  logic [  BIN_W-1:0] spare_r;
+  logic [  FIBER_W:0] fiber_total_r;
+  logic [        4:0] early_r;
+  logic               check_window_r;
+  logic               check_period_r;
+  logic               check_delay_r;
+  logic [FRAME_W-1:0] frame_bytes_r;
+  logic [  FIBER_W:0] fiber_total;
+  logic [FRAME_W-1:0] outputs;
+  logic [        8:0] checks_ok;
+  logic [CAUSE_W-1:0] check_cause;
+
+  always_comb begin
+    fiber_total = '0;
+    for (int fiber = 0; fiber < FIBER_MAX; fiber++) begin
+      fiber_total = fiber_total + (FIBER_W + 1)'(i_staged.fiber_enable[fiber] && (fiber < FIBERS));
+    end
+  end
+
+  // two fibers at most in D, so the product is a select
+  always_comb begin
+    if (VARIANT == VARIANT_D) begin
+      outputs = fiber_total_r[1] ? FRAME_W'(spare_r) << 1 : (fiber_total_r[0] ? FRAME_W'(spare_r) : '0);
+    end else begin
+      outputs = FRAME_W'(fiber_total_r) << 8;
+    end
+  end
+
+  always_comb begin
+    check_cause = '0;
+    for (int check = 8; check >= 0; check--) begin
+      if (!checks_ok[check]) begin
+        check_cause = CAUSE_W'(check + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_code_r <= (i_staged.code_log2 >= CODE_LOG2_W'(CODE_LOG2_MIN))
+        && (i_staged.code_log2 <= CODE_LOG2_W'(MAX_CODE_LOG2));
+    check_bins_r <= (i_staged.bin_count != '0) && (32'(i_staged.bin_count) <= 32'(MAX_BINS));
+    check_gauge_r <= (i_staged.gauge != '0) && (i_staged.gauge <= GAUGE_W'(GAUGE_MAX))
+        && ((VARIANT != VARIANT_D) || (i_staged.bin_count > BIN_W'(i_staged.gauge)));
+    check_fibers_r <= (i_staged.fiber_enable != '0) && ((i_staged.fiber_enable & ~FIBER_MASK) == '0);
+    check_shift_r <= !i_staged.highpass || (i_staged.highpass_shift != '0);
+    window_r <= SPAN_W'(i_staged.bin_offset) + SPAN_W'(i_staged.bin_count);
+    span_r <= SPAN_W'(i_staged.round_trip) + (SPAN_W'(1) << i_staged.code_log2) + SPAN_W'(i_staged.guard);
+    spare_r <= i_staged.bin_count - BIN_W'(i_staged.gauge);
+    fiber_total_r <= fiber_total;
+
+    early_r <= {check_shift_r, check_fibers_r, check_gauge_r, check_bins_r, check_code_r};
+    check_window_r <= SPAN_W'(i_staged.round_trip) >= window_r;
+    check_period_r <= TICKS_W'({span_r, 3'b000}) <= i_grid_period;
+    check_delay_r <= (SPAN_W + 3)'(i_staged.mod_delay) < {span_r, 3'b000};
+    frame_bytes_r <= (outputs << 2) + FRAME_W'(32);
+
+    o_fail <= (checks_ok != '1);
+    o_cause <= check_cause;
+  end
+
+  assign checks_ok = {
+    check_delay_r,
+    32'(frame_bytes_r) <= {4'b0000, i_slot_pages, 12'h000},
+    early_r[4],
+    early_r[3],
+    check_period_r,
+    check_window_r,
+    early_r[2:0]
+  };
+
+
+  // fields without a commit check
+  logic unused_bits;
+  assign unused_bits = ^{i_staged.epoch, i_staged.layout_epoch, i_staged.fade_threshold,
+                         i_staged.accumulate, i_staged.search_window, i_staged.lock_window,
+                         i_staged.jump_tolerance, i_staged.miss_limit, i_staged.energy_min,
+                         i_staged.peak_min, i_staged.clip_max, i_staged.carrier_kp,
+                         i_staged.carrier_ki, i_staged.timing_gain, i_staged.timing_hysteresis};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) ##1 ((o_cause == '0) == !o_fail))
+  else $error("mth_regs_check: cause and failure disagree");
+`endif
+
+endmodule

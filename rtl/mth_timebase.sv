@@ -1,0 +1,442 @@
+module mth_timebase
+  import mth_pkg::*;
+#(
+    parameter int CLOCKS_PER_SECOND = 480_000_000
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_ref_tick,
+    input  logic                  i_pps,
+    input  logic                  i_enable,
+    input  logic                  i_resync,
+    input  grid_t                 i_grid,
+    input  cfg_t                  i_cfg,
+    input  logic                  i_seconds_set,
+    input  logic  [SECONDS_W-1:0] i_seconds_value,
+    input  logic  [  DELAY_W-1:0] i_track_delay,
+    input  logic  [   FREQ_W-1:0] i_track_freq,
+    input  logic                  i_timing_locked,
+    output logic                  o_code_bit,
+    output logic                  o_ao_gate,
+    output logic                  o_launch,
+    output shot_t                 o_shot,
+    output logic                  o_pair_boundary,
+    output logic                  o_running,
+    output time_t                 o_time,
+    output logic                  o_lost_lock,
+    output logic                  o_ref_fault,
+    output logic  [ EV_COUNT-1:0] o_events
+);
+
+  localparam int REF_COUNT_W = $clog2(REF_CLOCKS + 2);
+  localparam logic [TICKS_W-1:0] LAST_TICK = TICKS_W'(CLOCKS_PER_SECOND - 1);
+  localparam logic [TICKS_W-1:0] HALF_TICK = TICKS_W'(CLOCKS_PER_SECOND / 2);
+  localparam int SPAN_W = BIN_W + 1;
+  localparam int SINCE_W = SPAN_W + CHIP_SAMPLES_LOG2;
+  localparam int DECIDE_CLOCKS = 3;
+  localparam int CODE_N_W = CHIP_INDEX_W + 1;
+
+  // reference tick check
+  logic                   ref_tick_r;
+  logic                   ref_armed_r;
+  logic [REF_COUNT_W-1:0] ref_count_r;
+  logic                   ref_fault_r;
+  logic                   ref_edge;
+  logic                   ref_bad_spacing;
+  logic                   ref_missing;
+  logic                   ref_fault_event;
+
+  assign ref_edge = i_ref_tick && !ref_tick_r;
+  assign ref_bad_spacing = ref_edge && ref_armed_r && (ref_count_r != REF_COUNT_W'(REF_CLOCKS));
+  assign ref_missing = !ref_edge && ref_armed_r && (ref_count_r == REF_COUNT_W'(REF_CLOCKS + 1));
+  assign ref_fault_event = ref_bad_spacing || ref_missing;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_tick_r  <= 1'b1;
+      ref_armed_r <= 1'b0;
+      ref_count_r <= '0;
+      ref_fault_r <= 1'b0;
+    end else begin
+      ref_tick_r <= i_ref_tick;
+      if (ref_edge) begin
+        ref_armed_r <= 1'b1;
+        ref_count_r <= REF_COUNT_W'(1);
+      end else if (ref_missing) begin
+        ref_armed_r <= 1'b0;
+      end else if (ref_armed_r) begin
+        ref_count_r <= ref_count_r + 1'b1;
+      end
+      if (ref_fault_event) begin
+        ref_fault_r <= 1'b1;
+      end else if (ref_edge && ref_armed_r) begin
+        ref_fault_r <= 1'b0;
+      end
+    end
+  end
+
+  // origin and run state
+  logic enable_r;
+  logic pps_r;
+  logic origin_armed_r;
+  logic running_r;
+  logic pps_edge;
+  logic origin;
+  logic cancel;
+
+  // a level already high as reset ends is not an edge
+  assign pps_edge = i_pps && !pps_r;
+  assign origin   = pps_edge && origin_armed_r && i_enable;
+  assign cancel   = !i_enable || i_resync;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      pps_r <= 1'b1;
+      origin_armed_r <= 1'b0;
+      running_r <= 1'b0;
+    end else begin
+      enable_r <= i_enable;
+      pps_r <= i_pps;
+      if (!i_enable) begin
+        origin_armed_r <= 1'b0;
+      end else if (!enable_r || i_resync) begin
+        origin_armed_r <= 1'b1;
+      end else if (origin) begin
+        origin_armed_r <= 1'b0;
+      end
+      if (!i_enable) begin
+        running_r <= 1'b0;
+      end else if (origin) begin
+        running_r <= 1'b1;
+      end
+    end
+  end
+
+  // time of day
+  logic [  TICKS_W-1:0] ticks_r;
+  logic [SECONDS_W-1:0] seconds_r;
+  logic [SECONDS_W-1:0] seconds_inc_r;
+  logic                 seconds_load_r;
+  logic                 seconds_load;
+  logic                 tick_last;
+  logic [  TICKS_W-1:0] ticks_now;
+  logic [SECONDS_W-1:0] seconds_now;
+  logic [  TICKS_W-1:0] ticks_nxt;
+  logic [SECONDS_W-1:0] seconds_nxt;
+  logic [SECONDS_W-1:0] seconds_wrapped;
+
+  assign seconds_load = seconds_load_r || i_seconds_set;
+  assign tick_last = (ticks_r == LAST_TICK);
+  assign seconds_wrapped = seconds_load ? i_seconds_value : seconds_inc_r;
+
+  // the origin clock itself reads tick 0, so the time port is muxed after the registers
+  assign ticks_now = origin ? '0 : ticks_r;
+  assign seconds_now = origin ? seconds_wrapped : seconds_r;
+
+  always_comb begin
+    seconds_nxt = seconds_now;
+    if (origin) begin
+      ticks_nxt = TICKS_W'(1);
+    end else if (tick_last) begin
+      ticks_nxt   = '0;
+      seconds_nxt = seconds_wrapped;
+    end else begin
+      ticks_nxt = ticks_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ticks_r <= '0;
+      seconds_r <= '0;
+      seconds_inc_r <= SECONDS_W'(1);
+      seconds_load_r <= 1'b0;
+    end else begin
+      ticks_r <= ticks_nxt;
+      seconds_r <= seconds_nxt;
+      seconds_inc_r <= seconds_nxt + 1'b1;
+      if (origin || tick_last) begin
+        seconds_load_r <= 1'b0;
+      end else if (i_seconds_set) begin
+        seconds_load_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_time.seconds = seconds_now;
+  assign o_time.ticks   = ticks_now;
+
+  // pps check, one result per window from half a second before each wrap
+  logic lock_seen_r;
+  logic lock_failed_r;
+  logic lost_lock_r;
+  logic lock_seen;
+  logic lock_failed;
+  logic lock_check;
+  logic lock_pass;
+  logic lock_fail;
+
+  assign lock_seen = (ticks_r == HALF_TICK) ? 1'b0 : lock_seen_r;
+  assign lock_failed = (ticks_r == HALF_TICK) ? 1'b0 : lock_failed_r;
+  assign lock_check = running_r && !origin;
+  assign lock_pass = lock_check && pps_edge && (ticks_r == '0) && !lock_failed;
+  assign lock_fail = lock_check && !lock_failed && ((pps_edge && (ticks_r != '0))
+      || (!pps_edge && !lock_seen && (ticks_r == HALF_TICK - 1'b1)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_seen_r   <= 1'b0;
+      lock_failed_r <= 1'b0;
+      lost_lock_r   <= 1'b0;
+    end else if (origin) begin
+      lock_seen_r   <= 1'b1;
+      lock_failed_r <= 1'b0;
+      lost_lock_r   <= 1'b0;
+    end else begin
+      lock_seen_r   <= lock_seen || pps_edge;
+      lock_failed_r <= lock_failed || lock_fail;
+      if (lock_fail) begin
+        lost_lock_r <= 1'b1;
+      end else if (lock_pass) begin
+        lost_lock_r <= 1'b0;
+      end
+    end
+  end
+
+  // grid points
+  logic               grid_on_r;
+  logic [TICKS_W-1:0] grid_left_r;
+  logic [TICKS_W-1:0] period_less_r;
+  logic [       15:0] delay_less_r;
+  logic [ SHOT_W-1:0] point_index_r;
+  logic               first_point_r;
+  logic               offset_zero;
+  logic               point;
+  logic [ SHOT_W-1:0] point_index;
+
+  assign offset_zero = (i_grid.offset == '0);
+  assign point = (grid_on_r && (grid_left_r == '0)) || (origin && offset_zero);
+  assign point_index = origin ? '0 : point_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grid_on_r <= 1'b0;
+      grid_left_r <= '0;
+      point_index_r <= '0;
+      first_point_r <= 1'b0;
+    end else if (origin) begin
+      grid_on_r <= 1'b1;
+      grid_left_r <= offset_zero ? i_grid.period - 1'b1 : i_grid.offset - 1'b1;
+      point_index_r <= offset_zero ? SHOT_W'(1) : '0;
+      first_point_r <= !offset_zero;
+    end else if (cancel) begin
+      grid_on_r <= 1'b0;
+    end else if (point) begin
+      grid_left_r   <= period_less_r;
+      point_index_r <= point_index_r + 1'b1;
+      first_point_r <= 1'b0;
+    end else begin
+      grid_left_r <= grid_left_r - 1'b1;
+    end
+  end
+
+  // grid fields are taken at the origin only
+  always_ff @(posedge i_clk) begin
+    if (origin) begin
+      period_less_r <= i_grid.period - 1'b1;
+      delay_less_r  <= i_grid.launch_delay - 16'(DECIDE_CLOCKS);
+    end
+  end
+
+  assign o_pair_boundary = point && !point_index[0];
+
+  // launch decision, two clocks after the point so that a bank applied there is used
+  logic               decide_valid_r [2];
+  logic               decide_first_r [2];
+  logic [ SHOT_W-1:0] decide_index_r [2];
+  logic [ SPAN_W-1:0] span_r;
+  logic [SINCE_W-1:0] since_r;
+  logic               launch_armed_r;
+  logic [       15:0] launch_left_r;
+  logic [ SHOT_W-1:0] launch_index_r;
+  logic               launch_r;
+  logic               skip_event_r;
+  logic [SINCE_W-1:0] span_limit;
+  logic               skip;
+  logic               go;
+  logic               fire;
+
+  // the point lies 2 clocks before the decision, so the limit carries +2
+  assign span_limit = {span_r, CHIP_SAMPLES_LOG2'(2)};
+  assign skip = decide_valid_r[1] && !decide_first_r[1] && (launch_armed_r || (since_r < span_limit));
+  assign go = decide_valid_r[1] && !skip && !cancel;
+  assign fire = launch_armed_r && (launch_left_r == 16'd1) && !cancel;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decide_valid_r[0] <= 1'b0;
+      decide_valid_r[1] <= 1'b0;
+      since_r <= '1;
+      launch_armed_r <= 1'b0;
+      launch_r <= 1'b0;
+      skip_event_r <= 1'b0;
+    end else begin
+      decide_valid_r[0] <= point && !cancel;
+      decide_valid_r[1] <= decide_valid_r[0] && !cancel;
+      skip_event_r <= skip && !cancel;
+      launch_r <= fire;
+      if (go) begin
+        since_r <= SINCE_W'(DECIDE_CLOCKS);
+      end else if (since_r != '1) begin
+        since_r <= since_r + 1'b1;
+      end
+      if (go) begin
+        launch_armed_r <= 1'b1;
+      end else if (fire || cancel) begin
+        launch_armed_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    decide_first_r[0] <= (origin && offset_zero) || first_point_r;
+    decide_first_r[1] <= decide_first_r[0];
+    decide_index_r[0] <= point_index;
+    decide_index_r[1] <= decide_index_r[0];
+    span_r <= SPAN_W'(i_cfg.round_trip) + (SPAN_W'(1) << i_cfg.code_log2) + SPAN_W'(i_cfg.guard);
+    if (go) begin
+      launch_left_r  <= delay_less_r;
+      launch_index_r <= decide_index_r[1];
+    end else begin
+      launch_left_r <= launch_left_r - 1'b1;
+    end
+  end
+
+  assign o_launch  = launch_r;
+  assign o_running = running_r || origin;
+
+  // shot record
+  logic  [SHOT_W-1:0] shot_count_r;
+  shot_t              shot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shot_count_r <= '0;
+    end else if (fire) begin
+      shot_count_r <= shot_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      shot_r.shot <= shot_count_r;
+      shot_r.pair <= {1'b0, launch_index_r[SHOT_W-1:1]};
+      shot_r.code_b <= launch_index_r[0];
+      shot_r.launch_time.seconds <= seconds_nxt;
+      shot_r.launch_time.ticks <= ticks_nxt;
+      shot_r.cfg <= i_cfg;
+      if (!launch_index_r[0]) begin
+        shot_r.held_delay <= i_track_delay;
+        shot_r.held_freq  <= i_track_freq;
+        shot_r.unlocked   <= !i_timing_locked;
+      end
+    end
+  end
+
+  assign o_shot = shot_r;
+
+  // code generator, one chip per 8 clocks from the launch clock
+  logic                         code_on_r;
+  logic                         code_b_r;
+  logic [      CODE_LOG2_W-1:0] code_log2_r;
+  logic [     CHIP_INDEX_W-1:0] chip_r;
+  logic [CHIP_SAMPLES_LOG2-1:0] chip_clock_r;
+  logic                         bit_r;
+  logic                         next_bit_r;
+  logic [     CHIP_INDEX_W-1:0] chip_last;
+  logic                         chip_end;
+
+  assign chip_last = CHIP_INDEX_W'((CODE_N_W'(1) << code_log2_r) - 1'b1);
+  assign chip_end  = (chip_clock_r == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_on_r <= 1'b0;
+      bit_r <= 1'b0;
+    end else if (fire) begin
+      code_on_r <= 1'b1;
+      bit_r <= 1'b0;
+    end else if (code_on_r && chip_end) begin
+      code_on_r <= (chip_r != chip_last);
+      bit_r <= (chip_r != chip_last) && next_bit_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      code_b_r <= launch_index_r[0];
+      code_log2_r <= i_cfg.code_log2;
+      chip_r <= '0;
+      chip_clock_r <= '0;
+    end else begin
+      chip_clock_r <= chip_clock_r + 1'b1;
+      if (chip_end) begin
+        chip_r <= chip_r + 1'b1;
+      end
+    end
+    next_bit_r <= golay_bit(code_b_r, code_log2_r, chip_r + 1'b1);
+  end
+
+  assign o_code_bit = bit_r && code_on_r && i_rst_n;
+  assign o_ao_gate  = code_on_r && i_rst_n;
+
+  // events
+  logic ref_event_r;
+  logic lock_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_event_r  <= 1'b0;
+      lock_event_r <= 1'b0;
+    end else begin
+      ref_event_r  <= ref_fault_event;
+      lock_event_r <= lock_fail;
+    end
+  end
+
+  always_comb begin
+    o_events = '0;
+    o_events[EV_REF_FAULT] = ref_event_r;
+    o_events[EV_LOST_LOCK] = lock_event_r;
+    o_events[EV_LAUNCH_SKIP] = skip_event_r;
+  end
+
+  assign o_lost_lock = lost_lock_r;
+  assign o_ref_fault = ref_fault_r;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CLOCKS_PER_SECOND >= 4)
+    else $error("mth_timebase: CLOCKS_PER_SECOND below 4");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) origin |-> i_grid.launch_delay >= 16'(LAUNCH_DELAY_MIN))
+  else $error("mth_timebase: launch delay below the minimum at the origin");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_launch && origin))
+  else $error("mth_timebase: launch in an origin clock");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_launch |=> !o_launch)
+  else $error("mth_timebase: launch longer than one clock");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pair_boundary |-> o_running)
+  else $error("mth_timebase: pair boundary while not running");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_armed_r |-> launch_left_r != '0)
+  else $error("mth_timebase: armed launch counter at zero");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ticks_r <= LAST_TICK)
+  else $error("mth_timebase: tick count beyond the second");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_launch |-> o_shot.shot == $past(
+      shot_count_r
+  ))
+  else $error("mth_timebase: shot number out of order");
+`endif
+
+endmodule
