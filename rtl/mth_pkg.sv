@@ -110,6 +110,23 @@ package mth_pkg;
     return bit_value;
   endfunction
 
+  // a correlator stage keeps its delay in RAM above the flop limit of the
+  // RAM wrapper, and then takes 3 clocks instead of 1
+  localparam int GOLAY_FLOP_BITS_MAX = 4096;
+
+  function automatic bit golay_stage_in_ram(variant_e variant, int stage);
+    return sense_lanes(variant) * (1 << stage) * 2 * (CHIP_W + stage) > GOLAY_FLOP_BITS_MAX;
+  endfunction
+
+  function automatic int golay_latency(variant_e variant, int code_log2_max);
+    int clocks;
+    clocks = 0;
+    for (int stage = 0; stage < code_log2_max; stage++) begin
+      clocks += golay_stage_in_ram(variant, stage) ? 3 : 1;
+    end
+    return clocks;
+  endfunction
+
   // banked configuration, applied at a pair boundary
   typedef struct packed {
     logic [EPOCH_W-1:0]     epoch;

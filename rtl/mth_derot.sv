@@ -1,0 +1,430 @@
+module mth_derot
+  import mth_pkg::*;
+#(
+    parameter variant_e VARIANT = VARIANT_D,
+    parameter int MAX_CODE_LOG2 = CODE_LOG2_MAX
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_launch,
+    input  shot_t                                        i_shot,
+    input  logic                                         i_valid,
+    input  logic                                         i_first,
+    input  logic  [sense_lanes(VARIANT)-1:0][CHIP_W-1:0] i_i,
+    input  logic  [sense_lanes(VARIANT)-1:0][CHIP_W-1:0] i_q,
+    output logic                                         o_valid,
+    output logic                                         o_first,
+    output logic  [              LANE_W-1:0]             o_lane,
+    output logic  [              CHIP_W-1:0]             o_i,
+    output logic  [              CHIP_W-1:0]             o_q,
+    output shot_t                                        o_ctx
+);
+
+  localparam int LANES = sense_lanes(VARIANT);
+  localparam int LANE_INDEX_W = $clog2(LANES);
+  localparam int SLOT_STEP = (VARIANT == VARIANT_D) ? 2 : 1;
+  localparam int SLOT_W = CHIP_SAMPLES_LOG2;
+
+  // fixed delay: lag 0 of lane 0 reaches mth_pair FIRST_BIN_CLOCKS after
+  // the clock of chip N-1 at the input
+  localparam int FIRST_BIN_MARGIN = 8;
+  localparam int FIRST_BIN_CLOCKS = BURST_LATENCY + FIRST_BIN_MARGIN;
+  localparam int ROTATOR_CLOCKS = 22;
+  localparam int DELAY_CLOCKS = FIRST_BIN_CLOCKS - 1 - ROTATOR_CLOCKS - golay_latency(
+      VARIANT, MAX_CODE_LOG2
+  );
+  localparam int DELAY_SAMPLES = (DELAY_CLOCKS + SLOT_STEP - 1) / SLOT_STEP;
+  localparam int FILL_W = $clog2(DELAY_SAMPLES + 1);
+
+  // rotator widths
+  localparam int ITERATIONS = 16;
+  localparam int FRACTION_BITS = 4;
+  localparam int XY_W = 22;
+  localparam int Z_W = 18;
+  localparam int ANGLE_LSB = NCO_W - Z_W;
+  localparam int QUADRANT_LSB = Z_W - 2;
+  localparam logic [NCO_W-1:0] NCO_ROUND = NCO_W'(1 << (ANGLE_LSB - 1));
+  localparam int TAG_W = 1 + LANE_INDEX_W;
+
+  // gain 311/512 on the fraction bits
+  localparam int GAIN_SHIFT = 9 + FRACTION_BITS;
+  localparam int GAIN_W = XY_W + 9;
+  localparam int ROUNDED_W = GAIN_W - GAIN_SHIFT;
+  localparam logic signed [ROUNDED_W-1:0] OUT_MAX = ROUNDED_W'((1 << (CHIP_W - 1)) - 1);
+
+  typedef struct packed {
+    logic                    first;
+    logic [LANE_INDEX_W-1:0] lane;
+    logic [CHIP_W-1:0]       i;
+    logic [CHIP_W-1:0]       q;
+  } slot_t;
+
+  // chip hold and slot sequencer
+  logic  [       LANES-1:0][CHIP_W-1:0] hold_i_r;
+  logic  [       LANES-1:0][CHIP_W-1:0] hold_q_r;
+  logic                                 hold_first_r;
+  logic                                 busy_r;
+  logic  [      SLOT_W-1:0]             position_r;
+  logic                                 slot_valid;
+  logic  [LANE_INDEX_W-1:0]             slot_lane;
+  slot_t                                slot;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      hold_i_r <= i_i;
+      hold_q_r <= i_q;
+      hold_first_r <= i_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      position_r <= '0;
+    end else if (i_valid) begin
+      busy_r <= 1'b1;
+      position_r <= '0;
+    end else if (busy_r) begin
+      busy_r <= (position_r != SLOT_W'(CHIP_SAMPLES - 1));
+      position_r <= position_r + 1'b1;
+    end
+  end
+
+  assign slot_valid = busy_r && ((SLOT_STEP == 1) || !position_r[0]);
+  assign slot_lane = LANE_INDEX_W'(position_r >> (SLOT_STEP - 1));
+  assign slot.first = hold_first_r;
+  assign slot.lane = slot_lane;
+  assign slot.i = hold_i_r[slot_lane];
+  assign slot.q = hold_q_r[slot_lane];
+
+  // delay line, one entry per issued sample
+  slot_t              line_r     [DELAY_SAMPLES];
+  logic  [FILL_W-1:0] fill_r;
+  logic               late_valid;
+  slot_t              late;
+
+  always_ff @(posedge i_clk) begin
+    if (slot_valid) begin
+      line_r[0] <= slot;
+      for (int entry = 1; entry < DELAY_SAMPLES; entry++) begin
+        line_r[entry] <= line_r[entry-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+    end else if (slot_valid && (fill_r != FILL_W'(DELAY_SAMPLES))) begin
+      fill_r <= fill_r + 1'b1;
+    end
+  end
+
+  assign late_valid = slot_valid && (fill_r == FILL_W'(DELAY_SAMPLES));
+  assign late = line_r[DELAY_SAMPLES-1];
+
+  // shot records
+  shot_t              pending_r;
+  shot_t              ctx_r;
+  logic  [FREQ_W-1:0] freq_r;
+  logic  [ NCO_W-1:0] acc_r;
+  logic               in_flight_r;
+  logic               ctx_take;
+
+  always_ff @(posedge i_clk) begin
+    if (i_launch) begin
+      pending_r <= i_shot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctx_take) begin
+      ctx_r <= pending_r;
+    end
+  end
+
+  // nco, stepped on lane 0 of each delayed chip
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_r  <= NCO_ROUND;
+      freq_r <= '0;
+    end else if (late_valid && (late.lane == '0)) begin
+      if (late.first) begin
+        acc_r  <= NCO_ROUND;
+        freq_r <= pending_r.held_freq;
+      end else begin
+        acc_r <= acc_r - NCO_W'(freq_r);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= 1'b0;
+    end else if (i_valid && i_first) begin
+      in_flight_r <= 1'b1;
+    end else if (ctx_take) begin
+      in_flight_r <= 1'b0;
+    end
+  end
+
+  // sample beside its nco value
+  logic  sample_valid_r;
+  slot_t sample_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_valid_r <= 1'b0;
+    end else begin
+      sample_valid_r <= late_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (late_valid) begin
+      sample_r <= late;
+    end
+  end
+
+  // quadrant step, exact
+  logic        [  Z_W-1:0] angle;
+  logic        [      1:0] quadrant;
+  logic signed [ XY_W-1:0] scaled_i;
+  logic signed [ XY_W-1:0] scaled_q;
+  logic signed [ XY_W-1:0] turned_i;
+  logic signed [ XY_W-1:0] turned_q;
+  logic                    stage_valid      [ITERATIONS+1];
+  logic signed [ XY_W-1:0] stage_x          [ITERATIONS+1];
+  logic signed [ XY_W-1:0] stage_y          [ITERATIONS+1];
+  logic signed [  Z_W-1:0] stage_z          [ITERATIONS+1];
+  logic        [TAG_W-1:0] stage_tag        [ITERATIONS+1];
+  logic                    quadrant_valid_r;
+  logic signed [ XY_W-1:0] quadrant_x_r;
+  logic signed [ XY_W-1:0] quadrant_y_r;
+  logic signed [  Z_W-1:0] quadrant_z_r;
+  logic        [TAG_W-1:0] quadrant_tag_r;
+
+  assign angle = acc_r[NCO_W-1:ANGLE_LSB];
+  assign quadrant = angle[Z_W-1:QUADRANT_LSB] + {1'b0, angle[QUADRANT_LSB-1]};
+  assign scaled_i = {
+    {(XY_W - CHIP_W - FRACTION_BITS) {sample_r.i[CHIP_W-1]}}, sample_r.i, FRACTION_BITS'(0)
+  };
+  assign scaled_q = {
+    {(XY_W - CHIP_W - FRACTION_BITS) {sample_r.q[CHIP_W-1]}}, sample_r.q, FRACTION_BITS'(0)
+  };
+
+  always_comb begin
+    unique case (quadrant)
+      2'd0: begin
+        turned_i = scaled_i;
+        turned_q = scaled_q;
+      end
+      2'd1: begin
+        turned_i = -scaled_q;
+        turned_q = scaled_i;
+      end
+      2'd2: begin
+        turned_i = -scaled_i;
+        turned_q = -scaled_q;
+      end
+      default: begin
+        turned_i = scaled_q;
+        turned_q = -scaled_i;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quadrant_valid_r <= 1'b0;
+    end else begin
+      quadrant_valid_r <= sample_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sample_valid_r) begin
+      quadrant_x_r   <= turned_i;
+      quadrant_y_r   <= turned_q;
+      quadrant_z_r   <= Z_W'($signed(angle[QUADRANT_LSB-1:0]));
+      quadrant_tag_r <= {sample_r.first, sample_r.lane};
+    end
+  end
+
+  // iterations
+  assign stage_valid[0] = quadrant_valid_r;
+  assign stage_x[0] = quadrant_x_r;
+  assign stage_y[0] = quadrant_y_r;
+  assign stage_z[0] = quadrant_z_r;
+  assign stage_tag[0] = quadrant_tag_r;
+
+  for (genvar iteration = 0; iteration < ITERATIONS; iteration++) begin : g_iteration
+    mth_cordic_stage #(
+        .XY_W(XY_W),
+        .Z_W(Z_W),
+        .SHIFT(iteration),
+        .VECTOR(1'b0),
+        .TAG_W(TAG_W)
+    ) u_stage (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(stage_valid[iteration]),
+        .i_x(stage_x[iteration]),
+        .i_y(stage_y[iteration]),
+        .i_z(stage_z[iteration]),
+        .i_tag(stage_tag[iteration]),
+        .o_valid(stage_valid[iteration+1]),
+        .o_x(stage_x[iteration+1]),
+        .o_y(stage_y[iteration+1]),
+        .o_z(stage_z[iteration+1]),
+        .o_tag(stage_tag[iteration+1])
+    );
+  end
+
+  // gain, partial sums
+  logic signed [GAIN_W-1:0] rotated_x;
+  logic signed [GAIN_W-1:0] rotated_y;
+  logic                     partial_valid_r;
+  logic signed [GAIN_W-1:0] partial_x_high_r;
+  logic signed [GAIN_W-1:0] partial_x_low_r;
+  logic signed [GAIN_W-1:0] partial_y_high_r;
+  logic signed [GAIN_W-1:0] partial_y_low_r;
+  logic        [ TAG_W-1:0] partial_tag_r;
+
+  assign rotated_x = GAIN_W'(stage_x[ITERATIONS]);
+  assign rotated_y = GAIN_W'(stage_y[ITERATIONS]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      partial_valid_r <= 1'b0;
+    end else begin
+      partial_valid_r <= stage_valid[ITERATIONS];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid[ITERATIONS]) begin
+      partial_x_high_r <= (rotated_x <<< 8) + (rotated_x <<< 6);
+      partial_x_low_r <= (rotated_x <<< 3) + rotated_x;
+      partial_y_high_r <= (rotated_y <<< 8) + (rotated_y <<< 6);
+      partial_y_low_r <= (rotated_y <<< 3) + rotated_y;
+      partial_tag_r <= stage_tag[ITERATIONS];
+    end
+  end
+
+  // gain, final sum
+  logic                     scaled_valid_r;
+  logic signed [GAIN_W-1:0] scaled_x_r;
+  logic signed [GAIN_W-1:0] scaled_y_r;
+  logic        [ TAG_W-1:0] scaled_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scaled_valid_r <= 1'b0;
+    end else begin
+      scaled_valid_r <= partial_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (partial_valid_r) begin
+      scaled_x_r   <= partial_x_high_r - partial_x_low_r;
+      scaled_y_r   <= partial_y_high_r - partial_y_low_r;
+      scaled_tag_r <= partial_tag_r;
+    end
+  end
+
+  // rounding half away from zero
+  function automatic logic signed [ROUNDED_W-1:0] round_gain(logic signed [GAIN_W-1:0] value);
+    logic signed [GAIN_W-1:0] biased;
+    biased = value + GAIN_W'((1 << (GAIN_SHIFT - 1)) - (value[GAIN_W-1] ? 1 : 0));
+    return ROUNDED_W'(biased >>> GAIN_SHIFT);
+  endfunction
+
+  logic                        rounded_valid_r;
+  logic signed [ROUNDED_W-1:0] rounded_x_r;
+  logic signed [ROUNDED_W-1:0] rounded_y_r;
+  logic        [    TAG_W-1:0] rounded_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rounded_valid_r <= 1'b0;
+    end else begin
+      rounded_valid_r <= scaled_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scaled_valid_r) begin
+      rounded_x_r   <= round_gain(scaled_x_r);
+      rounded_y_r   <= round_gain(scaled_y_r);
+      rounded_tag_r <= scaled_tag_r;
+    end
+  end
+
+  // symmetric limit and output
+  function automatic logic [CHIP_W-1:0] limit(logic signed [ROUNDED_W-1:0] value);
+    if (value > OUT_MAX) begin
+      return CHIP_W'(OUT_MAX);
+    end else if (value < -OUT_MAX) begin
+      return CHIP_W'(-OUT_MAX);
+    end
+    return CHIP_W'(value);
+  endfunction
+
+  logic                    out_valid_r;
+  logic                    out_first_r;
+  logic [LANE_INDEX_W-1:0] out_lane_r;
+  logic [      CHIP_W-1:0] out_i_r;
+  logic [      CHIP_W-1:0] out_q_r;
+  logic                    rounded_first;
+  logic [LANE_INDEX_W-1:0] rounded_lane;
+
+  assign {rounded_first, rounded_lane} = rounded_tag_r;
+  assign ctx_take = rounded_valid_r && rounded_first && (rounded_lane == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_first_r <= 1'b0;
+    end else begin
+      out_valid_r <= rounded_valid_r;
+      out_first_r <= rounded_valid_r && rounded_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rounded_valid_r) begin
+      out_lane_r <= rounded_lane;
+      out_i_r <= limit(rounded_x_r);
+      out_q_r <= limit(rounded_y_r);
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_first = out_first_r;
+  assign o_lane = LANE_W'(out_lane_r);
+  assign o_i = out_i_r;
+  assign o_q = out_q_r;
+  assign o_ctx = ctx_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid)
+  else $error("mth_derot: first without valid");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_launch && in_flight_r && !ctx_take))
+  else $error("mth_derot: launch before the previous chip 0 has left");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_first |-> o_valid)
+  else $error("mth_derot: first without valid");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_lane < LANE_W'(LANES)))
+  else $error("mth_derot: lane out of range");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_first}))
+  else $error("mth_derot: unknown control");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> ($signed(
+      o_i
+  ) != -(2 ** (CHIP_W - 1))) && ($signed(
+      o_q
+  ) != -(2 ** (CHIP_W - 1))))
+  else $error("mth_derot: output outside the symmetric range");
+`endif
+
+endmodule
