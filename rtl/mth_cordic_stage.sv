@@ -25,20 +25,23 @@ module mth_cordic_stage
       ({1'b0, ATAN_TURNS[SHIFT]} + (ATAN_W + 1)'(1 << (ATAN_W - Z_W - 1))) >> (ATAN_W - Z_W);
   localparam logic signed [Z_W-1:0] ATAN = Z_W'(ATAN_ROUNDED);
 
-  // shifted terms, rounded half away from zero so the stage is odd-symmetric
-  function automatic logic signed [XY_W-1:0] shift_round(logic signed [XY_W-1:0] value);
-    logic signed [XY_W:0] biased;
+  localparam int ROUND_BIT = (SHIFT > 0) ? SHIFT - 1 : 0;
+  localparam logic [XY_W-1:0] BELOW_HALF = (SHIFT > 1) ? XY_W'((1 << (SHIFT - 1)) - 1) : '0;
+
+  // shifted terms are rounded half away from zero, so the stage is
+  // odd-symmetric; the rounding increment rides on the adder's carry input
+  function automatic logic round_up(logic signed [XY_W-1:0] value);
     if (SHIFT == 0) begin
-      return value;
+      return 1'b0;
     end
-    biased = {value[XY_W-1], value}
-        + (XY_W + 1)'((1 << ((SHIFT > 0) ? SHIFT - 1 : 0)) - (value[XY_W-1] ? 1 : 0));
-    return XY_W'(biased >>> SHIFT);
+    return value[ROUND_BIT] && (!value[XY_W-1] || ((value & BELOW_HALF) != '0));
   endfunction
 
   logic                   turn_up;
   logic signed [XY_W-1:0] x_shifted;
   logic signed [XY_W-1:0] y_shifted;
+  logic                   x_round;
+  logic                   y_round;
   logic signed [XY_W-1:0] x_nxt;
   logic signed [XY_W-1:0] y_nxt;
   logic signed [Z_W-1:0]  z_nxt;
@@ -49,17 +52,19 @@ module mth_cordic_stage
   logic [TAG_W-1:0]       tag_r;
 
   assign turn_up = VECTOR ? i_y[XY_W-1] : !i_z[Z_W-1];
-  assign x_shifted = shift_round(i_x);
-  assign y_shifted = shift_round(i_y);
+  assign x_shifted = i_x >>> SHIFT;
+  assign y_shifted = i_y >>> SHIFT;
+  assign x_round = round_up(i_x);
+  assign y_round = round_up(i_y);
 
   always_comb begin
     if (turn_up) begin
-      x_nxt = i_x - y_shifted;
-      y_nxt = i_y + x_shifted;
+      x_nxt = i_x + ~y_shifted + XY_W'(!y_round);
+      y_nxt = i_y + x_shifted + XY_W'(x_round);
       z_nxt = i_z - ATAN;
     end else begin
-      x_nxt = i_x + y_shifted;
-      y_nxt = i_y - x_shifted;
+      x_nxt = i_x + y_shifted + XY_W'(y_round);
+      y_nxt = i_y + ~x_shifted + XY_W'(!x_round);
       z_nxt = i_z + ATAN;
     end
   end
