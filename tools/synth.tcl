@@ -1,5 +1,5 @@
 # synthesis of mth_top at the slow corner; words: variant max_bins out_dir
-lassign $argv variant max_bins out_dir
+lassign $argv variant max_bins out_dir threads
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 file mkdir $out_dir
@@ -23,9 +23,12 @@ foreach line [split [read $list] "\n"] {
   if {[string trim $line] ne ""} { lappend sources [string trim $line] }
 }
 close $list
+# units stay apart so that each one's cell area can be reported
+set_keep_hierarchy -across {mth_regs mth_timebase mth_ddc mth_timing mth_carrier mth_derot mth_golay
+                            mth_pair mth_phase mth_unwrap mth_dma}
 read_rtl -top mth_top -parameter VARIANT=$variant -parameter MAX_BINS=$max_bins $sources
 read_sdc syn/mth.sdc
-set_thread_count [exec nproc]
+set_thread_count $threads
 synthesize
 write_verilog $out_dir/mth_top.v
 report_design_area > $out_dir/area.txt
@@ -33,3 +36,5 @@ stat > $out_dir/stat.txt
 report_memories > $out_dir/memories.txt
 report_checks -path_count 5 > $out_dir/timing.txt
 report_wns > $out_dir/wns.txt
+report_checks -format end -slack_max 0 -group_path_count 100000 > $out_dir/violators.txt
+report_checks -path_delay min -path_count 5 > $out_dir/hold.txt

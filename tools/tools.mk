@@ -18,5 +18,5 @@ tools-check:
 
 # synth: D at full size; cell area per unit, macro count and timing in build/synth_d
 synth:
-	$(GATESYN) tools/synth.tcl 0 32768 $(BUILD)/synth_d > $(BUILD)/synth_d.log 2>&1 || (tail -30 $(BUILD)/synth_d.log; false)
+	$(GATESYN) tools/synth.tcl 0 32768 $(BUILD)/synth_d $(JOBS) > $(BUILD)/synth_d.log 2>&1 || (tail -30 $(BUILD)/synth_d.log; false)
 	@cat $(BUILD)/synth_d/area.txt $(BUILD)/synth_d/memories.txt $(BUILD)/synth_d/wns.txt
