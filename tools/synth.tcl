@@ -36,5 +36,6 @@ stat > $out_dir/stat.txt
 report_memories > $out_dir/memories.txt
 report_checks -path_count 5 > $out_dir/timing.txt
 report_wns > $out_dir/wns.txt
+report_estimate -path_count 10 > $out_dir/estimate.txt
 report_checks -format end -slack_max 0 -group_path_count 100000 > $out_dir/violators.txt
 report_checks -path_delay min -path_count 5 > $out_dir/hold.txt

@@ -19,4 +19,4 @@ tools-check:
 # synth: D at full size; cell area per unit, macro count and timing in build/synth_d
 synth:
 	$(GATESYN) tools/synth.tcl 0 32768 $(BUILD)/synth_d $(JOBS) > $(BUILD)/synth_d.log 2>&1 || (tail -30 $(BUILD)/synth_d.log; false)
-	@cat $(BUILD)/synth_d/area.txt $(BUILD)/synth_d/memories.txt $(BUILD)/synth_d/wns.txt
+	@grep -E 'FLOW-04[01]' $(BUILD)/synth_d.log; cat $(BUILD)/synth_d/area.txt
