@@ -67,5 +67,10 @@ test: $(addprefix $(BUILD)/results/,$(TEST_CASES))
 clean:
 	rm -rf $(BUILD)
 
+# mutants: deliberate one-line faults from dv/mutants/mutants.tsv, each in its own copy
+.PHONY: mutants
+mutants:
+	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD)/mutants
+
 # elab, synth and pnr call the team's tools
 include tools/tools.mk

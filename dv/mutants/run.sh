@@ -1,0 +1,145 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/run.sh [--check] [OUT]   (OUT defaults to build/mutants)
+# --check copies the tree and finds every row's line, but changes, builds and
+# runs nothing.
+set -u
+# the copies are built by their own make, not by the one that called this script
+unset MAKEFLAGS MFLAGS MAKELEVEL
+check=0
+if [ "${1:-}" = --check ]; then
+  check=1
+  shift
+fi
+out=${1:-build/mutants}
+table=dv/mutants/mutants.tsv
+jobs=${JOBS:-4}
+# the case template stops a run after 900 s; such a run is a time-out, not a kill
+limit=900
+
+rows() { grep -v -e '^#' -e '^id	' "$table"; }
+
+# line of FILE that holds OLD, by its code without comment and indentation;
+# a text found more than once must sit at the hinted LINE
+locate() {
+  OLD=$3 awk -v hint="$2" '
+    { code = $0; sub(/\/\/.*/, "", code); gsub(/^[ \t]+|[ \t]+$/, "", code) }
+    code == ENVIRON["OLD"] { found++; at = NR; if (NR == hint) hinted = NR }
+    END { if (found == 1) print at; else if (hinted) print hinted }' "$1"
+}
+
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r rtl dv tools Makefile "$1"/
+}
+
+# binary of a case, from its sim_case line: build/<build>/V<top>
+case_binary() {
+  grep -h "sim_case,$1," dv/*/test.mk dv/unit/*/test.mk |
+    awk -F, '{ gsub(/ /, ""); print "build/" $3 "/V" $4 }'
+}
+
+unit_cases() {
+  sed -n 's/.*sim_case,\([a-z0-9_]*\),.*/\1/p' "dv/unit/$1/test.mk"
+}
+
+mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$out/$id at binary start elapsed result
+  copy_tree "$dir"
+  at=$(locate "$dir/$file" "$line" "$old")
+  binary=$(case_binary "$test")
+  echo "$at" > "$dir/at"
+  if [ -z "$at" ]; then
+    echo "line gone" > "$dir/status"
+    return
+  fi
+  if [ -z "$binary" ]; then
+    echo "unknown test" > "$dir/status"
+    return
+  fi
+  if [ "$check" = 1 ]; then
+    echo "line found" > "$dir/status"
+    return
+  fi
+
+  NEW=$new awk -v at="$at" 'NR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
+    "$dir/$file" > "$dir/mutated.sv"
+  mv "$dir/mutated.sv" "$dir/$file"
+  if ! make -C "$dir" BUILD=build "$binary" > "$dir/make.log" 2>&1; then
+    echo "no-build" > "$dir/status"
+    return
+  fi
+  start=$(date +%s)
+  make -C "$dir" BUILD=build "build/results/$test" >> "$dir/make.log" 2>&1
+  elapsed=$(($(date +%s) - start))
+  result=$(cat "$dir/build/results/$test" 2>/dev/null)
+  if [ "$result" = pass ]; then
+    echo "survived" > "$dir/status"
+  elif [ "$elapsed" -ge "$limit" ]; then
+    echo "time-out" > "$dir/status"
+  elif [ "$result" = fail ]; then
+    echo "killed" > "$dir/status"
+  else
+    echo "no result" > "$dir/status"
+  fi
+}
+export -f mutant locate copy_tree case_binary
+export out check limit
+
+for id in $(rows | cut -f1); do
+  rm -f "$out/$id/status" "$out/$id/at"
+done
+
+# units whose own tests pass on the unchanged tree
+passing=" "
+if [ "$check" = 0 ]; then
+  copy_tree "$out/base"
+  cases=$(rows | cut -f7 | sort -u | while read -r unit; do unit_cases "$unit"; done)
+  make -C "$out/base" BUILD=build -k -j "$jobs" $(printf 'build/results/%s ' $cases) > "$out/base/make.log" 2>&1
+  for unit in $(rows | cut -f7 | sort -u); do
+    failed=0
+    for test in $(unit_cases "$unit"); do
+      [ "$(cat "$out/base/build/results/$test" 2>/dev/null)" = pass ] || failed=1
+    done
+    [ $failed = 1 ] || passing="$passing$unit "
+  done
+  echo "units with passing tests:$passing"
+fi
+
+rows | while IFS=$'\t' read -r id file line class old new unit test waiver; do
+  if [ "$check" = 1 ] || [[ "$passing" == *" $unit "* ]]; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  fi
+done | xargs -0 -n 6 -P "$jobs" bash -c 'mutant "$@"' mutant
+
+# summary; a survivor or time-out of a passing unit fails the run unless waived,
+# and so does a row that cannot run
+bad=0
+declare -A count
+while IFS=$'\t' read -r id file line class old new unit test waiver; do
+  status=$(cat "$out/$id/status" 2>/dev/null || echo "not run, unit tests not passing")
+  at=$(cat "$out/$id/at" 2>/dev/null)
+  count[$status]=$((${count[$status]:-0} + 1))
+  note=""
+  if [ "$status" = survived ] || [ "$status" = time-out ]; then
+    if [ -n "$waiver" ]; then
+      note=" (waived: $waiver)"
+    else
+      bad=$((bad + 1))
+    fi
+  elif [ "$status" = "unknown test" ] || [ "$status" = "no result" ]; then
+    bad=$((bad + 1))
+  fi
+  printf '%-4s %-9s %-28s %-24s %s%s\n' "$id" "$class" "$file:${at:-$line}" "$test" "$status" "$note"
+done < <(rows)
+if [ "$(rows | awk -F'\t' '$9 != ""' | wc -l)" -gt 2 ]; then
+  echo "more than two waivers in $table"
+  bad=$((bad + 1))
+fi
+summary=""
+for status in "${!count[@]}"; do
+  summary="$summary, ${count[$status]} $status"
+done
+echo "mutants: $(rows | wc -l) rows${summary}, $bad failing"
+[ $bad -eq 0 ]
