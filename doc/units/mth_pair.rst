@@ -1,0 +1,317 @@
+mth_pair
+========
+
+mth_pair combines the two shots of a pair. The correlations of an A shot
+inside the bin window are quantized to a 24-bit block floating-point format
+and stored. The correlations of the following B shot are quantized the same
+way after rotation by the phasor that mth_carrier measured, and each one is
+added to the stored A sample of the same bin and lane. Only complete pairs
+that pass the pairing rules leave the unit, together with a frame header for
+mth_dma. Every shot, kept or not, is reported once on ``o_shot_end``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_valid``, ``i_first``
+     - 1
+     - One lane sample of the correlator, first on the lane samples of lag 0.
+   * - ``i_lane``
+     - 4
+     - Lane position p of the sample, 0 to ``LANES`` - 1.
+   * - ``i_a_i``, ``i_a_q``, ``i_b_i``, ``i_b_q``
+     - 25 each
+     - Correlation with code A and with code B, two's complement.
+   * - ``i_ctx``
+     - ``shot_t``
+     - Shot record, stable from the first sample of a shot to the first
+       sample of the next.
+   * - ``i_burst_valid``, ``i_burst``
+     - 1, ``burst_t``
+     - Burst result of the reference path, tagged with its shot number.
+   * - ``o_valid``, ``o_first``, ``o_last``
+     - 1
+     - One lane bin of a kept pair, first and last of its frame.
+   * - ``o_lane``
+     - 4
+     - Lane position p within the bin, 0 to ``LANES`` - 1.
+   * - ``o_i``, ``o_q``
+     - 26 each
+     - Sum of A and rotated B, two's complement.
+   * - ``o_ctx``
+     - ``frame_ctx_t``
+     - Frame context of the B shot, valid from ``o_first`` to ``o_last``.
+   * - ``o_header_valid``, ``o_header``
+     - 1, ``header_t``
+     - Frame header, one clock per kept pair.
+   * - ``o_shot_end``, ``o_shot_end_num``
+     - 1, 32
+     - End of a shot and its shot number.
+   * - ``o_events``
+     - 13
+     - Event pulses, bits 4 to 9 only.
+
+Stream and bin window
+---------------------
+
+In D a valid sample arrives at most every second clock, and the lanes of one
+chip arrive in ascending order. A shot starts with the sample of lane 0 that
+has ``i_first`` set. From there the unit counts the lag in chips, which
+increments after lane ``LANES`` - 1.
+
+The bin window is lags ``BIN_OFFSET`` to ``BIN_OFFSET`` + ``BINS`` - 1 of the
+shot's own record, all lane positions included. An A and its B share one
+epoch and so one window. The correlation is taken with the shot's own code
+(``i_a_*`` in an A shot, ``i_b_*`` in a B shot). Lane p carries fiber
+p / 2, polarization X for even p and Y for odd p.
+
+The next shot must not start before the current window has ended and the
+last sample of the window has left the unit. The launch spacing guarantees
+this by at least N chips, and an assertion checks it.
+
+Quantization
+------------
+
+Every window sample passes the same three steps in both shots. All values
+are integers and every rounding is half away from zero:
+
+.. code-block:: text
+
+   rnd(m, k)  = floor((floor(2m / 2^k) + 1) / 2)     for m >= 0, k >= 0
+   bits(m)    = number of bits of m, 0 for m = 0
+
+   normalize  v = (re, im), 25-bit correlation
+     s        = max(0, bits(|re| OR |im|) - 14)
+     n        = sign(v) * rnd(|v|, s)        per component, |n| <= 16384
+
+   rotate     phasor (c, d), Q2.14
+     P.re     = n.re * c - n.im * d
+     P.im     = n.re * d + n.im * c                     exact
+
+   requantize
+     k        = max(14 - s, bits(|P.re| OR |P.im|) - 9)
+     E        = k + s - 14
+     if E > 15: E = 15, k = 29 - s
+     m        = sign(P) * min(511, rnd(|P|, k))        per component
+
+The stored or summed value of a component is m * 2^E. The phasor is
+(16384, 0) in an A shot and the phasor of the B burst in a B shot. The
+saturation to 511 covers both a rounding carry into bit 9 and values above
+511 * 2^15. Because every step is odd in v, an A sidelobe v and the B
+sidelobe -v quantize to exactly opposite values when the phasor is
+(16384, 0), and their sum is 0.
+
+The rotation uses one complex multiplier made of two real multipliers with
+registered inputs and outputs. Each real multiplier is used twice per
+sample, for the real part in the first clock and for the imaginary part in
+the second, which the rate of one sample every second clock allows.
+
+A quantized sample is a 24-bit word: [9:0] the real mantissa, [19:10] the
+imaginary mantissa (both two's complement, -511 to 511), [23:20] the
+exponent E.
+
+A store
+-------
+
+The A store is a sequence store. The running count c of a window sample is
+(lag - ``BIN_OFFSET``) * ``LANES`` + p, and the sample is slot c mod 13 of
+row c div 13. An A shot gathers the first 12 slots of a row in flops and
+writes the whole row of 312 bits (slot j in bits 24j + 23 to 24j) together
+with slot 12. The last row of a window is written with the window's last
+sample, and its unused slots hold stale data that are never read. A B shot
+reads row 0 in the clock after the shot starts and row r + 1 in the clock in
+which it takes slot 12 of row r. The RAM output holds a row until the next
+read, and a sample arrives at most every second clock, so no row buffer is
+needed for reading. The slot and row are counted one stage ahead of the
+quantized sample, so the RAM controls come straight from registers.
+
+The store has ``MAX_BINS`` * ``LANES`` / 13 rows, rounded up, in
+``mth_ram_sp``. At 32,768 bins in D this is 40 macros of 2048x39, or
+48.75 macro bits per fiber bin.
+
+Sum
+---
+
+In a B shot each quantized B sample is added to the A sample of the same
+count:
+
+.. code-block:: text
+
+   o_i = mA.re * 2^EA + mB.re * 2^EB
+   o_q = mA.im * 2^EA + mB.im * 2^EB
+
+The sum is exact in 26 bits.
+
+Pairing rules
+-------------
+
+The unit holds at most one A. A B shot forms a pair with the held A when the
+A's shot number plus one equals the B's, their pair numbers are equal and
+their epochs are equal. A burst result belongs to a shot when its shot
+number equals the shot's. The latest burst result is kept, and at the start
+of a shot it is looked up. A shot whose burst result has not arrived by then
+counts as missing.
+
+A pair is kept when it is formed, neither burst is missing, clipped or shows
+a jump, and the A's record shows timing locked (``unlocked`` = 0). Otherwise
+the shots are discarded and counted, once per pair number, under the lowest
+event number that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - e
+     - Applies when
+   * - 4
+     - The burst of the A or of the B is missing.
+   * - 5
+     - The burst of the A or of the B is clipped.
+   * - 6
+     - The burst of the A or of the B shows a timing jump.
+   * - 7
+     - The A was launched while timing was unlocked.
+   * - 8
+     - A B shot arrives and no pair is formed.
+   * - 9
+     - A held A is not followed by its B.
+
+Only the shots present are looked at. A held A whose pair number equals the
+B's but which fails the shot or epoch test (an epoch change between A and B)
+is counted once together with that B, under the lowest of the causes of
+both shots and 8. Otherwise the two are counted separately.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shot start
+     - Held A
+     - Counted
+   * - A
+     - none
+     - Nothing. The A is held.
+   * - A
+     - one
+     - The old A under the lowest of its own causes 4 to 7, else 9. The new
+       A is held.
+   * - B
+     - none
+     - The B under the lowest of its own causes 4 to 6, else 8.
+   * - B
+     - matching
+     - Nothing when kept, else once under the lowest cause of the pair. The
+       held A is released.
+   * - B
+     - same pair number, not matching
+     - Once, under the lowest of the causes of both shots and 8. The held A
+       is released.
+   * - B
+     - other pair number
+     - The A under the lowest of its own causes, else 9. Then the B under
+       the lowest of its own causes, else 8. The held A is released.
+
+An A that is never followed by another shot is not counted. The count of an
+old A is raised in the clock after the first sample of the new shot, and the
+count of a B or of a pair in the clock after that. After reset no A is held
+and no burst result is kept.
+
+Header and context
+------------------
+
+``o_header_valid`` is high for one clock, the clock after the first sample of
+a kept B, which is at least 12 clocks ahead of its first bin. ``o_header``
+is valid in that clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``pair``
+     - Pair number of the B record.
+   * - ``flags``
+     - [0] initialization pair, [3] ``ACCUMULATE``, [4] ``HIGHPASS``. Bits
+       1 and 2 are 0 from this unit.
+   * - ``outputs``
+     - (number of enabled fibers) * (``BINS`` - ``GAUGE``).
+   * - ``launch_time``
+     - Launch time of the A.
+   * - ``epoch``, ``layout_epoch``
+     - From the B record.
+   * - ``held_delay``
+     - From the B record.
+   * - ``freq``
+     - Frequency of the B burst, sign-extended to 32 bits.
+   * - ``phase_a``, ``phase_b``
+     - Launch phases of the A and B bursts.
+   * - ``phasor_re``, ``phasor_im``
+     - Phasor of the B burst.
+
+A pair is an initialization pair when it is the first kept pair after reset
+or when its layout epoch differs from that of the previous kept pair.
+
+``o_ctx`` is built from the B record: shot number, epoch, layout epoch,
+``BINS``, ``GAUGE``, ``FIBERS`` (limited to the fibers of the variant),
+``FADE`` and the ``UNWRAP`` fields. It follows ``i_ctx`` and holds from
+``o_first`` to ``o_last``.
+
+Timing
+------
+
+A window sample of a kept B is on ``o_valid`` exactly 13 clocks after the
+clock in which it was on ``i_valid``. ``o_shot_end`` is high for one clock,
+the clock after the last window sample of the shot would be on ``o_valid``,
+whether or not the shot is output. ``o_shot_end_num`` is the shot number of
+the current record.
+
+The latest burst result must not change while a B shot is being processed.
+A burst result arrives at least N chips after the end of the previous
+window, and an assertion checks this.
+
+Tests
+-----
+
+The testbench in dv/unit/pair holds a model of this page and checks every
+bin, header field, frame context, shot end and event count against it, and
+every bin's latency. The rules case also checks the counts against values
+written out for each case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Contents
+   * - ``pair_cancel``
+     - Six pairs, each with one reflector correlated with a 64-chip Golay
+       pair on every lane, phasor (16384, 0). Exactly one nonzero bin per
+       lane, at the reflector.
+   * - ``pair_random``
+     - 400 pairs with random windows, data of every magnitude, random unit
+       phasors, phasors of -1 and j, a non-unit phasor that saturates and
+       full-scale correlations.
+   * - ``pair_rules``
+     - A B after reset, every drop cause on A and on B, two causes in one
+       pair, a burst that never arrives or carries another tag, A followed
+       by A, skipped grid points, an epoch change between A and B, a new
+       layout, and a reset between A and B.
+   * - ``pair_flops_random``, ``pair_flops_rules``
+     - The same at ``MAX_BINS`` = 8, with the store in flops.
+   * - ``pair_full_random``
+     - 12 pairs at ``MAX_BINS`` = 32,768, the store in 2048x39 macros.
+
+Variant S
+---------
+
+S elaborates, but its logic is not built yet. In S the outputs are held at
+zero and no events are raised. Not built in S:
+
+* reflector bitmap lookup and the burst output of reflector bins only;
+* a sample in every clock, which needs a row buffer for reading and a
+  multiplier that accepts every clock;
+* the S store size and header output count;
+* ``o_shot_end`` in S, which stays low, so a commit in S is not released by
+  this unit yet.

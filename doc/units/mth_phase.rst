@@ -1,0 +1,217 @@
+mth_phase
+=========
+
+mth_phase turns the lane bins of a frame into one phase and one magnitude
+per fiber bin. In D it multiplies each bin by the conjugate of the bin a
+gauge length g earlier on the same lane, adds the X and Y products of the
+fiber, and takes the argument and the magnitude of the sum with a vectoring
+CORDIC. A fade flag marks outputs whose magnitude is below ``FADE``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_valid``, ``i_first``, ``i_last``
+     - 1
+     - One lane bin of mth_pair, first and last of its frame.
+   * - ``i_lane``
+     - 4
+     - Lane position p, 0 to ``LANES`` - 1.
+   * - ``i_i``, ``i_q``
+     - 26 each
+     - Lane bin, two's complement.
+   * - ``i_ctx``
+     - ``frame_ctx_t``
+     - Frame context, stable from ``i_first`` until the frame has left.
+   * - ``i_shot_end``, ``i_shot_end_num``
+     - 1, 32
+     - End of a shot in mth_pair.
+   * - ``o_valid``, ``o_first``, ``o_last``
+     - 1
+     - One output, first and last of its frame.
+   * - ``o_phase``
+     - 14
+     - Phase, turns * 2^14, two's complement (half a turn is -8192).
+   * - ``o_mag``
+     - 16
+     - Magnitude.
+   * - ``o_fade``
+     - 1
+     - Magnitude below ``FADE``.
+   * - ``o_ctx``
+     - ``frame_ctx_t``
+     - ``i_ctx`` handed on.
+   * - ``o_shot_done``, ``o_shot_done_num``
+     - 1, 32
+     - ``i_shot_end`` repeated once the shot's last output has left.
+
+Order
+-----
+
+Lane bins arrive bin-major with lane positions ascending, at most one every
+second clock. The bin index c counts from 0 at ``i_first``. Lane position p
+is fiber p / 2, X for even p and Y for odd p. For every bin c from g to
+``BINS`` - 1 the unit emits one output per enabled fiber, fibers ascending,
+so that output b = c - g of a fiber compares bins b and b + g. ``o_first``
+is set on the first output of the frame and ``o_last`` on the final one.
+``BINS`` above g is checked at commit. Bins 0 to g - 1 only fill the delay
+store.
+
+Arithmetic
+----------
+
+All values are integers, and rnd and bits are those of the mth_pair page
+(rounding half away from zero). Each lane bin x is normalized on arrival:
+
+.. code-block:: text
+
+   s  = max(0, bits(|x.re| OR |x.im|) - 14)           0 to 12
+   n  = sign(x) * rnd(|x|, s)                          per component
+
+The delay store keeps (n, s) of the last 16 bins of every lane. For bin c of
+lane p, with (a, sa) the stored value of bin c - g of the same lane and
+(n, s) the new one:
+
+.. code-block:: text
+
+   Q.re = a.re * n.re + a.im * n.im
+   Q.im = a.re * n.im - a.im * n.re
+   e    = sa + s
+
+The X and Y products of a fiber are then added at the larger exponent. The
+product with the smaller exponent is rounded to that exponent (nothing is
+rounded when the exponents are equal, and X counts as the larger):
+
+.. code-block:: text
+
+   d   = max(eX, eY) - min(eX, eY)
+   Q'  = sign(Q) * rnd(|Q|, d)                          per component
+   z   = QX + QY', or QX' + QY when eY > eX             32 bits
+   E0  = max(eX, eY)
+
+z is normalized like a lane bin. A nonzero z with fewer than 14 bits is then
+moved up exactly, so that the CORDIC always starts from 14 or 15
+significant bits:
+
+.. code-block:: text
+
+   sz  = max(0, bits(|z.re| OR |z.im|) - 14)
+   zn  = sign(z) * rnd(|z|, sz)                         per component
+   u   = 14 - bits(|zn.re| OR |zn.im|) if that is above 0 and zn is not 0,
+         else 0
+   zn  = zn * 2^u
+   E   = E0 + sz - u                                    -14 to 42
+
+CORDIC
+~~~~~~
+
+The vectoring CORDIC uses 18-bit x and y and a 16-bit angle w, in turns
+times 2^16, that wraps modulo 2^16. It starts from
+
+.. code-block:: text
+
+   zn.re >= 0:   x = 2 zn.re,   y = 2 zn.im,   w = 0
+   zn.re <  0:   x = -2 zn.re,  y = -2 zn.im,  w = -32768
+
+and runs 14 stages, k = 0 to 13:
+
+.. code-block:: text
+
+   y < 0:   x' = x - r(y, k),  y' = y + r(x, k),  w' = w - A(k)
+   y >= 0:  x' = x + r(y, k),  y' = y - r(x, k),  w' = w + A(k)
+
+   r(v, 0) = v,  r(v, k) = sign(v) * rnd(|v|, k)
+   A(k)    = round(2^16 * atan(2^-k) / (2 pi))
+
+A(k) is the 32-bit table of ``mth_cordic_pkg`` rounded to 16 bits, that is
+floor((table(k) + 2^15) / 2^16).
+
+Phase and magnitude
+~~~~~~~~~~~~~~~~~~~
+
+The phase is w / 4 rounded half away from zero and taken modulo 2^14:
+``o_phase`` is bits [15:2] of w + 2 - (1 if w < 0). A sum on the negative
+real axis gives -8192.
+
+The final x is not negative and below 2^17. With j = E - 27 the magnitude
+is
+
+.. code-block:: text
+
+   j >= 0:  o_mag = min(65535, x * 2^j)
+   j <  0:  o_mag = min(65535, rnd(x, -j))
+
+which is about 1.647 times the modulus of z divided by 2^26, in units of
+the lane bins squared and with the CORDIC gain included. ``o_fade`` is set
+when ``o_mag`` is below ``FADE``.
+
+Delay store
+-----------
+
+The store holds 16 bins of the 4 lanes, 64 words of 36 bits (two 16-bit
+mantissas and the 4-bit exponent) in ``mth_ram_1r1w``. Bin c of lane p sits
+at address 4 * (c mod 16) + p. The entry of bin c - g is read two clocks
+after bin c arrives, and bin c is written two clocks after that, so at
+g = 16 the read of an entry comes ahead of its write. A read and a write in
+one clock always belong to consecutive lane bins, which have different
+lanes. The read data stay on the RAM output until the next read, at least
+two clocks later, and feed the multiplier directly. The store holds 2,304
+bits, which the wrapper keeps in flops.
+
+One complex multiplier serves all lanes. It is made of two real
+multipliers with registered inputs (the store output and the normalized
+bin) and registered products, each used twice per lane bin: for the real
+part of Q in the first clock and for the imaginary part in the second.
+
+Timing
+------
+
+An output is on ``o_valid`` exactly 30 clocks after the clock in which the Y
+lane bin of its fiber was on ``i_valid``. ``o_shot_done`` is high for one
+clock, exactly 31 clocks after the clock of ``i_shot_end``. mth_pair raises
+``i_shot_end`` in the clock after the last lane bin of the shot, so the done
+pulse comes 2 clocks after the last output. Shot ends must be at least 31
+clocks apart, and an assertion checks it. ``o_ctx`` is ``i_ctx`` passed
+through, which holds for the whole frame because the next shot reaches
+mth_pair at least N chips after the end of the current window.
+
+Tests
+-----
+
+The testbench in dv/unit/phase holds a model of this page and checks every
+output, its flags, its latency and every shot done pulse against it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Contents
+   * - ``phase_gauge``
+     - Gauge 1, 2, 15 and 16 at ``BINS`` = g + 1, with every fiber
+       selection.
+   * - ``phase_pi``
+     - X bins that turn by exactly half a turn at gauge lengths 1 to 8, with
+       Y zero or turning alike, at magnitudes from 2^3 to 2^24. Every output
+       must be -8192.
+   * - ``phase_fade``
+     - Levels between the magnitudes of each frame, so that some outputs are
+       flagged and some are not.
+   * - ``phase_random``
+     - 500 frames of random gauge, bins, fiber selection and data of every
+       magnitude, with a reset between two frames.
+
+Variant S
+---------
+
+S elaborates, but its logic is not built yet. In S the outputs are held at
+zero, except that ``o_shot_done`` still repeats ``i_shot_end``. Not built in
+S:
+
+* the per-fiber running reflector index and the lag field lookup;
+* the 128-entry delay store of reflector samples;
+* an input in every clock.

@@ -1,0 +1,898 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmth_pair.h"
+#include "golay.h"
+#include "sim_check.h"
+#include "verilated.h"
+
+#ifndef TB_MAX_BINS
+#define TB_MAX_BINS 128
+#endif
+
+namespace {
+
+constexpr int LANES = 4;
+constexpr int MAX_BINS = TB_MAX_BINS;
+constexpr int LATENCY = 13;
+constexpr int CORR_BITS = 25;
+constexpr uint64_t WATCHDOG_CYCLES = 20'000'000;
+
+enum Event { EV_MISSING = 4, EV_CLIPPED = 5, EV_JUMP = 6, EV_UNLOCKED = 7, EV_B_WITHOUT_A = 8,
+             EV_A_WITHOUT_B = 9 };
+
+// packed structs, fields listed from the most significant
+struct Packer {
+  std::vector<std::pair<int, uint64_t>> fields;
+  void add(int width, uint64_t value) { fields.push_back({width, value}); }
+  int width() const {
+    int total = 0;
+    for (auto &field : fields) total += field.first;
+    return total;
+  }
+  template <typename W>
+  void write(W &wide, int words) const {
+    for (int word = 0; word < words; word++) wide[word] = 0;
+    int position = width();
+    for (auto &field : fields) {
+      position -= field.first;
+      for (int bit = 0; bit < field.first; bit++) {
+        if ((field.second >> bit) & 1) {
+          int index = position + bit;
+          wide[index / 32] |= 1u << (index % 32);
+        }
+      }
+    }
+  }
+};
+
+template <typename W>
+uint64_t read_bits(const W &wide, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; bit++) {
+    int index = lsb + bit;
+    value |= uint64_t((wide[index / 32] >> (index % 32)) & 1) << bit;
+  }
+  return value;
+}
+
+struct Config {
+  uint8_t epoch = 1;
+  uint8_t layout = 1;
+  uint16_t bins = 16;
+  uint16_t offset = 0;
+  uint8_t gauge = 1;
+  uint8_t fibers = 3;
+  uint16_t fade = 0;
+  bool accumulate = false;
+  bool highpass = false;
+  uint8_t highpass_shift = 0;
+};
+
+struct Burst {
+  bool send = true;
+  uint32_t tag = 0;
+  bool missing = false;
+  bool clipped = false;
+  bool jump = false;
+  uint16_t phase = 0;
+  int32_t freq = 0;
+  int16_t phasor_re = 16384;
+  int16_t phasor_im = 0;
+};
+
+struct Shot {
+  uint32_t shot = 0;
+  uint32_t pair = 0;
+  bool code_b = false;
+  uint64_t time = 0;
+  uint16_t held_delay = 0;
+  uint32_t held_freq = 0;
+  bool unlocked = false;
+  Config cfg;
+  Burst burst;
+  int lags = 0;
+  bool reset_before = false;
+  // correlations per lag and lane: A, then B
+  std::vector<int64_t> a_re, a_im, b_re, b_im;
+};
+
+void pack_shot(const Shot &shot, Packer &packer) {
+  packer.add(32, shot.shot);
+  packer.add(32, shot.pair);
+  packer.add(1, shot.code_b);
+  packer.add(32, shot.time >> 32);
+  packer.add(32, shot.time & 0xffffffffu);
+  packer.add(16, shot.held_delay);
+  packer.add(24, shot.held_freq & 0xffffff);
+  packer.add(1, shot.unlocked);
+  const Config &cfg = shot.cfg;
+  packer.add(8, cfg.epoch);
+  packer.add(8, cfg.layout);
+  packer.add(4, 6);
+  packer.add(16, cfg.bins);
+  packer.add(16, cfg.offset);
+  packer.add(16, cfg.offset + cfg.bins + 4);
+  packer.add(8, 16);
+  packer.add(5, cfg.gauge);
+  packer.add(8, cfg.fibers);
+  packer.add(16, cfg.fade);
+  packer.add(1, cfg.accumulate);
+  packer.add(1, cfg.highpass);
+  packer.add(4, cfg.highpass_shift);
+  packer.add(16, 64);
+  packer.add(8, 0x10);
+  packer.add(8, 0x08);
+  packer.add(8, 0x02);
+  packer.add(4, 4);
+  packer.add(16, 0x100);
+  packer.add(16, 0x100);
+  packer.add(10, 16);
+  packer.add(4, 4);
+  packer.add(4, 4);
+  packer.add(4, 6);
+  packer.add(3, 2);
+}
+
+void pack_burst(const Burst &burst, Packer &packer) {
+  packer.add(32, burst.tag);
+  packer.add(1, burst.missing);
+  packer.add(1, burst.clipped);
+  packer.add(1, burst.jump);
+  packer.add(16, burst.phase);
+  packer.add(24, uint32_t(burst.freq) & 0xffffff);
+  packer.add(16, uint16_t(burst.phasor_re));
+  packer.add(16, uint16_t(burst.phasor_im));
+}
+
+// model of the unit page: quantization
+int bit_length(uint64_t value) {
+  int length = 0;
+  while (value) {
+    length++;
+    value >>= 1;
+  }
+  return length;
+}
+
+int64_t round_shift(int64_t magnitude, int shift) { return ((2 * magnitude >> shift) + 1) >> 1; }
+
+struct Bfp {
+  int re = 0;
+  int im = 0;
+  int exponent = 0;
+  int64_t value_re() const { return int64_t(re) * (int64_t(1) << exponent); }
+  int64_t value_im() const { return int64_t(im) * (int64_t(1) << exponent); }
+};
+
+Bfp quantize(int64_t re, int64_t im, int phasor_re, int phasor_im) {
+  auto sign = [](int64_t v) { return v < 0 ? -1 : 1; };
+  int shift = std::max(0, bit_length(std::llabs(re) | std::llabs(im)) - 14);
+  int64_t norm_re = sign(re) * round_shift(std::llabs(re), shift);
+  int64_t norm_im = sign(im) * round_shift(std::llabs(im), shift);
+  check(std::llabs(norm_re) <= 16384 && std::llabs(norm_im) <= 16384, "model normalize range");
+  int64_t rot_re = norm_re * phasor_re - norm_im * phasor_im;
+  int64_t rot_im = norm_re * phasor_im + norm_im * phasor_re;
+  int k = std::max(14 - shift, bit_length(std::llabs(rot_re) | std::llabs(rot_im)) - 9);
+  int exponent = k + shift - 14;
+  if (exponent > 15) {
+    exponent = 15;
+    k = 29 - shift;
+  }
+  Bfp out;
+  out.re = int(sign(rot_re) * std::min<int64_t>(511, round_shift(std::llabs(rot_re), k)));
+  out.im = int(sign(rot_im) * std::min<int64_t>(511, round_shift(std::llabs(rot_im), k)));
+  out.exponent = exponent;
+  return out;
+}
+
+struct ExpectedBin {
+  int lane;
+  int64_t re, im;
+};
+
+struct ExpectedFrame {
+  uint32_t b_shot = 0;
+  uint32_t pair = 0;
+  uint16_t flags = 0;
+  uint16_t outputs = 0;
+  uint64_t time = 0;
+  uint8_t epoch = 0, layout = 0;
+  uint16_t held_delay = 0;
+  uint32_t freq = 0;
+  uint16_t phase_a = 0, phase_b = 0;
+  int16_t phasor_re = 0, phasor_im = 0;
+  Config cfg;
+  std::vector<ExpectedBin> bins;
+};
+
+struct Checks {
+  bool missing = true, clipped = false, jump = false;
+};
+
+int first_cause(const Checks &checks, bool unlocked, bool other, int other_event) {
+  if (checks.missing) return EV_MISSING;
+  if (checks.clipped) return EV_CLIPPED;
+  if (checks.jump) return EV_JUMP;
+  if (unlocked) return EV_UNLOCKED;
+  if (other) return other_event;
+  return -1;
+}
+
+// model of the unit page: pairing rules
+struct PairModel {
+  bool burst_seen = false;
+  Burst burst;
+  bool held = false;
+  uint32_t held_next = 0, held_pair = 0;
+  uint8_t held_epoch = 0;
+  bool held_unlocked = false;
+  Checks held_checks;
+  uint64_t held_time = 0;
+  uint16_t held_phase = 0;
+  std::vector<Bfp> held_store;
+  bool layout_seen = false;
+  uint8_t layout = 0;
+  uint64_t counts[16] = {};
+  std::deque<ExpectedFrame> frames;
+
+  void reset() {
+    burst_seen = false;
+    held = false;
+    layout_seen = false;
+  }
+
+  void on_burst(const Burst &value) {
+    burst_seen = true;
+    burst = value;
+  }
+
+  std::vector<Bfp> window(const Shot &shot, int phasor_re, int phasor_im) {
+    std::vector<Bfp> out;
+    for (int lag = shot.cfg.offset; lag < shot.cfg.offset + shot.cfg.bins; lag++) {
+      for (int lane = 0; lane < LANES; lane++) {
+        int index = lag * LANES + lane;
+        int64_t re = shot.code_b ? shot.b_re[index] : shot.a_re[index];
+        int64_t im = shot.code_b ? shot.b_im[index] : shot.a_im[index];
+        out.push_back(quantize(re, im, phasor_re, phasor_im));
+      }
+    }
+    return out;
+  }
+
+  void count(int event) {
+    if (event >= 0) counts[event]++;
+  }
+
+  void on_shot(const Shot &shot) {
+    bool own_burst = burst_seen && burst.tag == shot.shot;
+    Checks own;
+    own.missing = !own_burst || burst.missing;
+    own.clipped = own_burst && burst.clipped;
+    own.jump = own_burst && burst.jump;
+    if (!shot.code_b) {
+      if (held) count(first_cause(held_checks, held_unlocked, true, EV_A_WITHOUT_B));
+      held = true;
+      held_next = shot.shot + 1;
+      held_pair = shot.pair;
+      held_epoch = shot.cfg.epoch;
+      held_unlocked = shot.unlocked;
+      held_checks = own;
+      held_time = shot.time;
+      held_phase = burst.phase;
+      held_store = window(shot, 16384, 0);
+      return;
+    }
+    bool same_pair = held && held_pair == shot.pair;
+    bool formed = same_pair && held_next == shot.shot && held_epoch == shot.cfg.epoch;
+    Checks both;
+    both.missing = held_checks.missing || own.missing;
+    both.clipped = held_checks.clipped || own.clipped;
+    both.jump = held_checks.jump || own.jump;
+    if (same_pair) {
+      int cause = first_cause(both, held_unlocked, !formed, EV_B_WITHOUT_A);
+      count(cause);
+      if (formed && cause < 0) keep(shot);
+    } else {
+      if (held) count(first_cause(held_checks, held_unlocked, true, EV_A_WITHOUT_B));
+      count(first_cause(own, false, true, EV_B_WITHOUT_A));
+    }
+    held = false;
+  }
+
+  void keep(const Shot &shot) {
+    ExpectedFrame frame;
+    frame.b_shot = shot.shot;
+    frame.pair = shot.pair;
+    bool initial = !layout_seen || layout != shot.cfg.layout;
+    layout_seen = true;
+    layout = shot.cfg.layout;
+    int fibers = (shot.cfg.fibers & 1) + ((shot.cfg.fibers >> 1) & 1);
+    frame.flags = (initial ? 1 : 0) | (shot.cfg.accumulate ? 8 : 0) | (shot.cfg.highpass ? 16 : 0);
+    frame.outputs = uint16_t(fibers * uint16_t(shot.cfg.bins - shot.cfg.gauge));
+    frame.time = held_time;
+    frame.epoch = shot.cfg.epoch;
+    frame.layout = shot.cfg.layout;
+    frame.held_delay = shot.held_delay;
+    frame.freq = uint32_t(burst.freq);
+    frame.phase_a = held_phase;
+    frame.phase_b = burst.phase;
+    frame.phasor_re = burst.phasor_re;
+    frame.phasor_im = burst.phasor_im;
+    frame.cfg = shot.cfg;
+    std::vector<Bfp> b = window(shot, burst.phasor_re, burst.phasor_im);
+    check(b.size() == held_store.size(), "model window sizes differ");
+    for (size_t index = 0; index < b.size(); index++) {
+      ExpectedBin bin;
+      bin.lane = int(index % LANES);
+      bin.re = held_store[index].value_re() + b[index].value_re();
+      bin.im = held_store[index].value_im() + b[index].value_im();
+      frame.bins.push_back(bin);
+    }
+    frames.push_back(frame);
+  }
+};
+
+int64_t sign_extend(uint64_t value, int width) {
+  uint64_t sign = uint64_t(1) << (width - 1);
+  return int64_t((value ^ sign) - sign);
+}
+
+struct Bench {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vmth_pair> top;
+  std::mt19937_64 random;
+  PairModel model;
+  uint64_t cycle = 0;
+  uint64_t dut_counts[16] = {};
+  std::vector<uint32_t> shot_ends;
+  bool in_frame = false;
+  bool header_pending = false;
+  uint64_t header_cycle = 0;
+  ExpectedFrame *current = nullptr;
+  size_t frame_index = 0;
+  size_t frames_seen = 0;
+  size_t bins_checked = 0;
+  size_t nonzero_bins = 0;
+  std::vector<int> nonzero_lags;
+  std::deque<ExpectedFrame> pending;
+  std::deque<uint64_t> input_cycles;
+  uint16_t window_offset = 0;
+
+  explicit Bench(int argc, char **argv, uint64_t seed) : random(seed) {
+    context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    top = std::make_unique<Vmth_pair>(context.get());
+    top->i_clk = 0;
+    top->i_rst_n = 0;
+    top->i_valid = 0;
+    top->i_first = 0;
+    top->i_burst_valid = 0;
+    top->eval();
+    for (int step = 0; step < 8; step++) tick();
+    top->i_rst_n = 1;
+    tick();
+  }
+
+  void tick() {
+    top->i_clk = 1;
+    top->eval();
+    monitor();
+    top->i_clk = 0;
+    top->eval();
+    cycle++;
+    sim_errors().cycle = cycle;
+    if (cycle > WATCHDOG_CYCLES) {
+      check(false, "watchdog: %llu cycles", (unsigned long long)cycle);
+      std::printf("FAIL\n");
+      std::exit(1);
+    }
+  }
+
+  void monitor() {
+    for (int event = 0; event < 13; event++) {
+      if ((top->o_events >> event) & 1) dut_counts[event]++;
+    }
+    check((top->o_events & ~0x3f0u) == 0, "event outside bits 4 to 9");
+    if (top->o_shot_end) shot_ends.push_back(top->o_shot_end_num);
+    if (top->o_header_valid) {
+      check(!header_pending, "second header before the frame");
+      check(!model.frames.empty(), "header without an expected frame");
+      header_pending = true;
+      header_cycle = cycle;
+      if (!model.frames.empty()) check_header(model.frames.front());
+    }
+    if (top->o_valid) {
+      if (top->o_first) {
+        check(!in_frame, "first inside a frame");
+        check(header_pending && header_cycle < cycle, "first bin without an earlier header");
+        header_pending = false;
+        in_frame = true;
+        bins_checked = 0;
+        if (model.frames.empty()) {
+          check(false, "frame that the model does not keep");
+          in_frame = false;
+          return;
+        }
+        pending.push_back(model.frames.front());
+        model.frames.pop_front();
+        check_ctx(pending.back());
+      }
+      if (!in_frame || pending.empty()) {
+        check(false, "bin outside a frame");
+        return;
+      }
+      ExpectedFrame &frame = pending.back();
+      if (bins_checked >= frame.bins.size()) {
+        check(false, "more bins than the window");
+        return;
+      }
+      const ExpectedBin &bin = frame.bins[bins_checked];
+      // outputs seen after an edge belong to the next clock
+      if (input_cycles.empty()) {
+        check(false, "bin without a window input");
+      } else {
+        check(cycle + 1 - input_cycles.front() == LATENCY, "latency %llu, expected %d",
+              (unsigned long long)(cycle + 1 - input_cycles.front()), LATENCY);
+        input_cycles.pop_front();
+      }
+      int64_t re = sign_extend(top->o_i, 26);
+      int64_t im = sign_extend(top->o_q, 26);
+      check(re == bin.re && im == bin.im && int(top->o_lane) == bin.lane,
+            "pair %u bin %zu: got (%lld, %lld) lane %d, expected (%lld, %lld) lane %d", frame.pair,
+            bins_checked, (long long)re, (long long)im, int(top->o_lane), (long long)bin.re,
+            (long long)bin.im, bin.lane);
+      if (re != 0 || im != 0) {
+        nonzero_bins++;
+        nonzero_lags.push_back(int(bins_checked / LANES) + window_offset);
+      }
+      bool last = bins_checked + 1 == frame.bins.size();
+      check(bool(top->o_last) == last, "last flag at bin %zu", bins_checked);
+      check(!top->o_first || bins_checked == 0, "first flag inside a frame");
+      bins_checked++;
+      if (top->o_last) {
+        in_frame = false;
+        frames_seen++;
+      }
+    }
+  }
+
+  void check_header(const ExpectedFrame &frame) {
+    const auto &h = top->o_header;
+    // header_t from bit 255 down
+    check(read_bits(h, 224, 32) == frame.pair, "header pair %llu, expected %u",
+          (unsigned long long)read_bits(h, 224, 32), frame.pair);
+    check(read_bits(h, 208, 16) == frame.flags, "header flags %llx, expected %x",
+          (unsigned long long)read_bits(h, 208, 16), frame.flags);
+    check(read_bits(h, 192, 16) == frame.outputs, "header outputs %llu, expected %u",
+          (unsigned long long)read_bits(h, 192, 16), frame.outputs);
+    check(read_bits(h, 160, 32) == (frame.time >> 32) && read_bits(h, 128, 32) == (frame.time & 0xffffffffu),
+          "header launch time");
+    check(read_bits(h, 120, 8) == frame.epoch && read_bits(h, 112, 8) == frame.layout, "header epochs");
+    check(read_bits(h, 96, 16) == frame.held_delay, "header held delay");
+    check(read_bits(h, 64, 32) == uint32_t(sign_extend(frame.freq & 0xffffff, 24)), "header frequency");
+    check(read_bits(h, 48, 16) == frame.phase_a && read_bits(h, 32, 16) == frame.phase_b,
+          "header launch phases");
+    check(read_bits(h, 16, 16) == uint16_t(frame.phasor_re) &&
+              read_bits(h, 0, 16) == uint16_t(frame.phasor_im),
+          "header phasor");
+  }
+
+  void check_ctx(const ExpectedFrame &frame) {
+    const auto &c = top->o_ctx;
+    // frame_ctx_t, 99 bits
+    check(read_bits(c, 67, 32) == frame.b_shot, "ctx shot");
+    check(read_bits(c, 59, 8) == frame.cfg.epoch && read_bits(c, 51, 8) == frame.cfg.layout, "ctx epochs");
+    check(read_bits(c, 35, 16) == frame.cfg.bins, "ctx bins");
+    check(read_bits(c, 30, 5) == frame.cfg.gauge, "ctx gauge");
+    check(read_bits(c, 22, 8) == (frame.cfg.fibers & 3u), "ctx fibers");
+    check(read_bits(c, 6, 16) == frame.cfg.fade, "ctx fade");
+    check(read_bits(c, 5, 1) == frame.cfg.accumulate && read_bits(c, 4, 1) == frame.cfg.highpass &&
+              read_bits(c, 0, 4) == frame.cfg.highpass_shift,
+          "ctx unwrap fields");
+  }
+
+  void idle(int clocks) {
+    top->i_valid = 0;
+    top->i_first = 0;
+    for (int step = 0; step < clocks; step++) tick();
+  }
+
+  void reset() {
+    top->i_rst_n = 0;
+    idle(4);
+    top->i_rst_n = 1;
+    idle(1);
+    model.reset();
+    header_pending = false;
+    in_frame = false;
+  }
+
+  void run_shot(const Shot &shot) {
+    if (shot.reset_before) reset();
+    if (shot.burst.send) {
+      Packer packer;
+      pack_burst(shot.burst, packer);
+      packer.write(top->i_burst, 4);
+      top->i_burst_valid = 1;
+      tick();
+      top->i_burst_valid = 0;
+      model.on_burst(shot.burst);
+    }
+    idle(1 + int(random() % 8));
+    Packer packer;
+    pack_shot(shot, packer);
+    if (packer.width() != 382) check(false, "shot_t width %d", packer.width());
+    window_offset = shot.cfg.offset;
+    model.on_shot(shot);
+    bool kept = !model.frames.empty();
+    size_t shot_ends_before = shot_ends.size();
+    for (int lag = 0; lag < shot.lags; lag++) {
+      for (int lane = 0; lane < LANES; lane++) {
+        int index = lag * LANES + lane;
+        if (lag == 0 && lane == 0) packer.write(top->i_ctx, 12);
+        top->i_valid = 1;
+        top->i_first = lag == 0;
+        top->i_lane = lane;
+        top->i_a_i = uint32_t(shot.a_re[index]) & 0x1ffffff;
+        top->i_a_q = uint32_t(shot.a_im[index]) & 0x1ffffff;
+        top->i_b_i = uint32_t(shot.b_re[index]) & 0x1ffffff;
+        top->i_b_q = uint32_t(shot.b_im[index]) & 0x1ffffff;
+        if (kept && lag >= shot.cfg.offset && lag < shot.cfg.offset + shot.cfg.bins) {
+          input_cycles.push_back(cycle);
+        }
+        tick();
+        idle((random() % 8 == 0) ? 2 : 1);
+      }
+    }
+    idle(LATENCY + 8);
+    check(shot_ends.size() == shot_ends_before + 1, "shot %u: %zu shot ends", shot.shot,
+          shot_ends.size() - shot_ends_before);
+    if (shot_ends.size() == shot_ends_before + 1) {
+      check(shot_ends.back() == shot.shot, "shot end number %u, expected %u", shot_ends.back(),
+            shot.shot);
+    }
+    for (int event = 4; event <= 9; event++) {
+      check(dut_counts[event] == model.counts[event], "after shot %u: event %d counted %llu, expected %llu",
+            shot.shot, event, (unsigned long long)dut_counts[event],
+            (unsigned long long)model.counts[event]);
+    }
+    check(model.frames.empty(), "after shot %u: %zu expected frames not seen", shot.shot,
+          model.frames.size());
+    model.frames.clear();
+    check(input_cycles.empty(), "after shot %u: %zu window samples not output", shot.shot,
+          input_cycles.size());
+    input_cycles.clear();
+  }
+};
+
+// shot sequences
+struct Sequence {
+  std::mt19937_64 &random;
+  uint32_t next_shot = 0;
+  uint32_t next_pair = 0;
+  uint64_t time = 1000;
+  Config cfg;
+
+  int64_t random_corr() {
+    int bits = int(random() % (CORR_BITS + 1));
+    if (bits == 0) return 0;
+    int64_t limit = (int64_t(1) << (bits - 1));
+    int64_t value = int64_t(random() % uint64_t(2 * limit)) - limit;
+    if (value < -(int64_t(1) << 24)) value = -(int64_t(1) << 24);
+    return value;
+  }
+
+  Shot make(bool code_b) {
+    Shot shot;
+    shot.shot = next_shot++;
+    shot.code_b = code_b;
+    shot.pair = next_pair;
+    if (code_b) next_pair++;
+    shot.time = time;
+    time += 7777;
+    shot.held_delay = 321;
+    shot.held_freq = 0x123456;
+    shot.cfg = cfg;
+    shot.burst.tag = shot.shot;
+    shot.burst.phase = uint16_t(random());
+    shot.burst.freq = int32_t(random() % 0x1000000) - 0x800000;
+    if (code_b) {
+      double angle = double(random() % 100000) / 100000.0 * 2.0 * M_PI;
+      shot.burst.phasor_re = int16_t(std::lround(16384.0 * std::cos(angle)));
+      shot.burst.phasor_im = int16_t(std::lround(16384.0 * std::sin(angle)));
+    }
+    shot.lags = cfg.offset + cfg.bins + 2 + int(random() % 4);
+    size_t samples = size_t(shot.lags) * LANES;
+    shot.a_re.resize(samples);
+    shot.a_im.resize(samples);
+    shot.b_re.resize(samples);
+    shot.b_im.resize(samples);
+    for (size_t index = 0; index < samples; index++) {
+      shot.a_re[index] = random_corr();
+      shot.a_im[index] = random_corr();
+      shot.b_re[index] = random_corr();
+      shot.b_im[index] = random_corr();
+    }
+    return shot;
+  }
+};
+
+// an isolated reflector on each lane, correlated with a Golay pair
+void reflector(Shot &a, Shot &b, int log2_length, int lag, const std::vector<std::pair<int, int>> &amplitude) {
+  std::vector<int> code_a, code_b;
+  golay_pair(log2_length, code_a, code_b);
+  int length = int(code_a.size());
+  auto autocorrelation = [&](const std::vector<int> &code, int shift) {
+    int sum = 0;
+    for (int chip = 0; chip < length; chip++) {
+      int other = chip + shift;
+      if (other >= 0 && other < length) sum += code[chip] * code[other];
+    }
+    return sum;
+  };
+  for (int index = 0; index < a.lags; index++) {
+    for (int lane = 0; lane < LANES; lane++) {
+      int shift = index - lag;
+      int sample = index * LANES + lane;
+      int ra = (std::abs(shift) < length) ? autocorrelation(code_a, shift) : 0;
+      int rb = (std::abs(shift) < length) ? autocorrelation(code_b, shift) : 0;
+      a.a_re[sample] = int64_t(amplitude[lane].first) * ra;
+      a.a_im[sample] = int64_t(amplitude[lane].second) * ra;
+      b.b_re[sample] = int64_t(amplitude[lane].first) * rb;
+      b.b_im[sample] = int64_t(amplitude[lane].second) * rb;
+    }
+  }
+}
+
+int finish(Bench &bench, const char *name) {
+  std::printf("%s: %zu frames checked, events 4..9 = %llu %llu %llu %llu %llu %llu, %zu shot ends\n",
+              name, bench.frames_seen, (unsigned long long)bench.dut_counts[4],
+              (unsigned long long)bench.dut_counts[5], (unsigned long long)bench.dut_counts[6],
+              (unsigned long long)bench.dut_counts[7], (unsigned long long)bench.dut_counts[8],
+              (unsigned long long)bench.dut_counts[9], bench.shot_ends.size());
+  bench.top->final();
+#if VM_COVERAGE
+  bench.context->coveragep()->write();
+#endif
+  if (sim_errors().count) {
+    std::printf("FAIL: %llu errors\n", (unsigned long long)sim_errors().count);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
+
+int case_cancel(Bench &bench, Sequence &sequence) {
+  // equal launch phases: the phasor is exactly one
+  int log2_length = 6;
+  int kept = 0;
+  for (int trial = 0; trial < 6; trial++) {
+    sequence.cfg.bins = uint16_t(std::min(MAX_BINS, 40 + 8 * trial));
+    sequence.cfg.offset = uint16_t(trial * 3);
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    b.lags = a.lags;
+    for (auto *values : {&b.a_re, &b.a_im, &b.b_re, &b.b_im}) values->resize(size_t(a.lags) * LANES, 0);
+    b.burst.phasor_re = 16384;
+    b.burst.phasor_im = 0;
+    int lag = sequence.cfg.offset + 5 + int(bench.random() % (sequence.cfg.bins - 10));
+    std::vector<std::pair<int, int>> amplitude;
+    for (int lane = 0; lane < LANES; lane++) {
+      int scale = 1 << (2 + (trial * 3 + lane) % 15);
+      amplitude.push_back({int(bench.random() % (2 * scale)) - scale, int(bench.random() % (2 * scale)) - scale});
+      if (amplitude.back().first == 0 && amplitude.back().second == 0) amplitude.back().first = 1;
+    }
+    reflector(a, b, log2_length, lag, amplitude);
+    size_t nonzero_before = bench.nonzero_bins;
+    bench.nonzero_lags.clear();
+    bench.run_shot(a);
+    bench.run_shot(b);
+    size_t nonzero = bench.nonzero_bins - nonzero_before;
+    bool one_lag = true;
+    for (int seen : bench.nonzero_lags) one_lag = one_lag && seen == lag;
+    check(nonzero == LANES && one_lag, "reflector at lag %d: %zu nonzero bins", lag, nonzero);
+    std::printf("reflector at lag %d, amplitude scale 2^%d: %zu nonzero bins\n", lag,
+                2 + (trial * 3) % 15, nonzero);
+    kept++;
+  }
+  check(bench.frames_seen == size_t(kept), "%zu frames, expected %d", bench.frames_seen, kept);
+  return finish(bench, "cancel");
+}
+
+int case_random(Bench &bench, Sequence &sequence, int pairs) {
+  for (int pair = 0; pair < pairs; pair++) {
+    sequence.cfg.bins = uint16_t(1 + bench.random() % MAX_BINS);
+    sequence.cfg.offset = uint16_t(bench.random() % 20);
+    sequence.cfg.gauge = uint8_t(1 + bench.random() % 16);
+    if (sequence.cfg.bins <= sequence.cfg.gauge) sequence.cfg.gauge = 1;
+    sequence.cfg.fibers = uint8_t(1 + bench.random() % 3);
+    sequence.cfg.fade = uint16_t(bench.random());
+    sequence.cfg.accumulate = bench.random() & 1;
+    sequence.cfg.highpass = bench.random() & 1;
+    sequence.cfg.highpass_shift = uint8_t(bench.random() % 16);
+    if (pair % 5 == 4) {
+      sequence.cfg.epoch++;
+      if (bench.random() & 1) sequence.cfg.layout++;
+    }
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    int kind = pair % 6;
+    // extreme phasors, including non-unit ones that saturate
+    if (kind == 1) { b.burst.phasor_re = -16384; b.burst.phasor_im = 0; }
+    if (kind == 2) { b.burst.phasor_re = 0; b.burst.phasor_im = 16384; }
+    if (kind == 3) { b.burst.phasor_re = 32767; b.burst.phasor_im = -32768; }
+    if (kind == 4) {
+      int64_t big = (int64_t(1) << 24) - 1;
+      for (size_t index = 0; index < b.b_re.size(); index++) {
+        b.b_re[index] = (index % 3 == 0) ? big : -(int64_t(1) << 24);
+      }
+      for (size_t index = 0; index < a.a_im.size(); index++) {
+        a.a_im[index] = (index % 2 == 0) ? big : -(int64_t(1) << 24);
+      }
+    }
+    bench.run_shot(a);
+    bench.run_shot(b);
+  }
+  check(bench.frames_seen == size_t(pairs), "%zu frames, expected %d", bench.frames_seen, pairs);
+  return finish(bench, "random");
+}
+
+// counts written out by hand for each case, so the model is checked as well
+void check_counts(Bench &bench, const std::vector<int> &expected, const char *where) {
+  for (int event = EV_MISSING; event <= EV_A_WITHOUT_B; event++) {
+    check(bench.dut_counts[event] == uint64_t(expected[event]) &&
+              bench.model.counts[event] == uint64_t(expected[event]),
+          "%s: event %d counted %llu, model %llu, expected %d", where, event,
+          (unsigned long long)bench.dut_counts[event], (unsigned long long)bench.model.counts[event],
+          expected[event]);
+  }
+}
+
+int case_rules(Bench &bench, Sequence &sequence) {
+  sequence.cfg.bins = uint16_t(std::min(12, MAX_BINS));
+  sequence.cfg.offset = 3;
+  std::vector<int> expected_counts(16, 0);
+  size_t expected_frames = 0;
+
+  auto pair = [&](auto change_a, auto change_b) {
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    change_a(a);
+    change_b(b);
+    bench.run_shot(a);
+    bench.run_shot(b);
+  };
+  auto none = [](Shot &) {};
+
+  // a B after reset
+  {
+    Shot b = sequence.make(true);
+    bench.run_shot(b);
+    expected_counts[EV_B_WITHOUT_A]++;
+  }
+  pair(none, none);
+  expected_frames++;
+  pair([](Shot &a) { a.burst.missing = true; }, none);
+  expected_counts[EV_MISSING]++;
+  pair(none, [](Shot &b) { b.burst.missing = true; });
+  expected_counts[EV_MISSING]++;
+  pair([](Shot &a) { a.burst.clipped = true; }, none);
+  expected_counts[EV_CLIPPED]++;
+  pair(none, [](Shot &b) { b.burst.clipped = true; });
+  expected_counts[EV_CLIPPED]++;
+  pair([](Shot &a) { a.burst.jump = true; }, none);
+  expected_counts[EV_JUMP]++;
+  pair(none, [](Shot &b) { b.burst.jump = true; });
+  expected_counts[EV_JUMP]++;
+  pair([](Shot &a) { a.unlocked = true; }, none);
+  expected_counts[EV_UNLOCKED]++;
+  // the lowest cause wins, once
+  pair([](Shot &a) { a.burst.clipped = true; a.unlocked = true; }, [](Shot &b) { b.burst.missing = true; });
+  expected_counts[EV_MISSING]++;
+  pair([](Shot &a) { a.burst.jump = true; }, [](Shot &b) { b.burst.clipped = true; });
+  expected_counts[EV_CLIPPED]++;
+  // a burst that never arrives, and one with another shot's tag
+  pair([](Shot &a) { a.burst.send = false; }, none);
+  expected_counts[EV_MISSING]++;
+  pair(none, [](Shot &b) { b.burst.tag = b.shot + 5; });
+  expected_counts[EV_MISSING]++;
+  pair(none, none);
+  expected_frames++;
+  // A followed by A
+  {
+    Shot a = sequence.make(false);
+    sequence.next_pair++;
+    bench.run_shot(a);
+    pair(none, none);
+    expected_counts[EV_A_WITHOUT_B]++;
+    expected_frames++;
+  }
+  // A whose B point was skipped, then a B of a later pair whose A was skipped
+  {
+    Shot a = sequence.make(false);
+    sequence.next_pair++;
+    sequence.next_shot++;
+    Shot b = sequence.make(true);
+    bench.run_shot(a);
+    bench.run_shot(b);
+    expected_counts[EV_A_WITHOUT_B]++;
+    expected_counts[EV_B_WITHOUT_A]++;
+  }
+  // same, with a clipped A and a B whose burst is missing: two counts
+  {
+    Shot a = sequence.make(false);
+    a.burst.clipped = true;
+    sequence.next_pair++;
+    Shot b = sequence.make(true);
+    b.burst.missing = true;
+    bench.run_shot(a);
+    bench.run_shot(b);
+    expected_counts[EV_CLIPPED]++;
+    expected_counts[EV_MISSING]++;
+  }
+  // a commit between A and B
+  pair(none, [](Shot &b) { b.cfg.epoch++; });
+  expected_counts[EV_B_WITHOUT_A]++;
+  sequence.cfg.epoch += 1;
+  pair(none, none);
+  expected_frames++;
+  // a new layout marks the next frame as initial
+  sequence.cfg.epoch++;
+  sequence.cfg.layout++;
+  sequence.cfg.bins = uint16_t(std::min(20, MAX_BINS));
+  sequence.cfg.offset = 0;
+  pair(none, none);
+  expected_frames++;
+  pair(none, none);
+  expected_frames++;
+  check_counts(bench, expected_counts, "before the reset");
+  // reset between A and B
+  {
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    b.reset_before = true;
+    bench.run_shot(a);
+    bench.run_shot(b);
+    expected_counts[EV_B_WITHOUT_A]++;
+    pair(none, none);
+    expected_frames++;
+  }
+  check_counts(bench, expected_counts, "at the end");
+  check(bench.frames_seen == expected_frames, "%zu frames, expected %zu", bench.frames_seen,
+        expected_frames);
+  std::printf("rules: expected counts 4..9 = %d %d %d %d %d %d\n",
+              expected_counts[4], expected_counts[5], expected_counts[6], expected_counts[7],
+              expected_counts[8], expected_counts[9]);
+  return finish(bench, "rules");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string name = "random";
+  uint64_t seed = 1;
+  int pairs = 40;
+  for (int index = 1; index < argc; index++) {
+    std::string arg = argv[index];
+    if (arg.rfind("+case=", 0) == 0) name = arg.substr(6);
+    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
+    if (arg.rfind("+pairs=", 0) == 0) pairs = std::stoi(arg.substr(7));
+  }
+  Bench bench(argc, argv, seed);
+  Sequence sequence{bench.random};
+  std::printf("case %s, seed %llu, MAX_BINS %d\n", name.c_str(), (unsigned long long)seed, MAX_BINS);
+  if (name == "cancel") return case_cancel(bench, sequence);
+  if (name == "random") return case_random(bench, sequence, pairs);
+  if (name == "rules") return case_rules(bench, sequence);
+  std::printf("unknown case %s\nFAIL\n", name.c_str());
+  return 1;
+}

@@ -1,0 +1,225 @@
+module mth_pair_rules
+  import mth_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_shot_start,
+    input  shot_t                  i_ctx,
+    input  logic                   i_burst_seen,
+    input  burst_t                 i_burst,
+    output logic                   o_keep,
+    output logic                   o_header_valid,
+    output header_t                o_header,
+    output logic    [EV_COUNT-1:0] o_events
+);
+
+  localparam int FIBERS = fiber_count(VARIANT_D);
+  localparam int FIBER_COUNT_W = $clog2(FIBERS + 1);
+
+  // burst checks, in event order
+  typedef struct packed {
+    logic jump;
+    logic clipped;
+    logic missing;
+  } checks_t;
+
+  function automatic logic [EV_COUNT-1:0] first_cause(checks_t checks, logic unlocked, logic other,
+                                                      logic [EV_COUNT-1:0] other_event);
+    logic [EV_COUNT-1:0] cause;
+    cause = '0;
+    if (checks.missing) begin
+      cause[EV_MISSING] = 1'b1;
+    end else if (checks.clipped) begin
+      cause[EV_CLIPPED] = 1'b1;
+    end else if (checks.jump) begin
+      cause[EV_JUMP] = 1'b1;
+    end else if (unlocked) begin
+      cause[EV_UNLOCKED] = 1'b1;
+    end else if (other) begin
+      cause = other_event;
+    end
+    return cause;
+  endfunction
+
+  // this shot's own burst
+  logic    burst_own;
+  checks_t own;
+
+  assign burst_own = i_burst_seen && (i_burst.shot == i_ctx.shot);
+  assign own.missing = !burst_own || i_burst.missing;
+  assign own.clipped = burst_own && i_burst.clipped;
+  assign own.jump = burst_own && i_burst.jump;
+
+  // held A
+  logic                   held_r;
+  logic    [  SHOT_W-1:0] held_next_shot_r;
+  logic    [  SHOT_W-1:0] held_pair_r;
+  logic    [ EPOCH_W-1:0] held_epoch_r;
+  logic                   held_unlocked_r;
+  checks_t                held_checks_r;
+  time_t                  held_time_r;
+  logic    [ ANGLE_W-1:0] held_phase_r;
+
+  logic                   start_a;
+  logic                   start_b;
+  logic                   formed;
+  logic                   same_pair;
+  checks_t                both;
+  logic    [EV_COUNT-1:0] held_cause;
+  logic    [EV_COUNT-1:0] pair_cause;
+  logic    [EV_COUNT-1:0] b_cause;
+  logic    [EV_COUNT-1:0] events_now;
+  logic    [EV_COUNT-1:0] events_later;
+  logic                   keep_now;
+
+  assign start_a = i_shot_start && !i_ctx.code_b;
+  assign start_b = i_shot_start && i_ctx.code_b;
+  assign same_pair = held_r && (held_pair_r == i_ctx.pair);
+  assign formed = same_pair && (held_next_shot_r == i_ctx.shot)
+               && (held_epoch_r == i_ctx.cfg.epoch);
+  assign both = held_checks_r | own;
+
+  assign held_cause = first_cause(
+      held_checks_r, held_unlocked_r, 1'b1, EV_COUNT'(1 << EV_A_WITHOUT_B)
+  );
+  assign pair_cause = first_cause(both, held_unlocked_r, !formed, EV_COUNT'(1 << EV_B_WITHOUT_A));
+  assign b_cause = first_cause(own, 1'b0, 1'b1, EV_COUNT'(1 << EV_B_WITHOUT_A));
+  assign keep_now = formed && (pair_cause == '0);
+
+  // an old A is counted at once, a B one clock later
+  always_comb begin
+    events_now   = '0;
+    events_later = '0;
+    if (start_a && held_r) begin
+      events_now = held_cause;
+    end
+    if (start_b) begin
+      if (same_pair) begin
+        events_later = pair_cause;
+      end else begin
+        if (held_r) begin
+          events_now = held_cause;
+        end
+        events_later = b_cause;
+      end
+    end
+  end
+
+  logic [EV_COUNT-1:0] events_r;
+  logic [EV_COUNT-1:0] events_later_r;
+  logic                keep_r;
+  logic                header_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+      keep_r <= 1'b0;
+      header_valid_r <= 1'b0;
+      events_r <= '0;
+      events_later_r <= '0;
+    end else begin
+      if (start_a) begin
+        held_r <= 1'b1;
+      end else if (start_b) begin
+        held_r <= 1'b0;
+      end
+      if (i_shot_start) begin
+        keep_r <= start_b && keep_now;
+      end
+      header_valid_r <= start_b && keep_now;
+      events_r <= events_now | events_later_r;
+      events_later_r <= events_later;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_a) begin
+      held_next_shot_r <= i_ctx.shot + 1'b1;
+      held_pair_r <= i_ctx.pair;
+      held_epoch_r <= i_ctx.cfg.epoch;
+      held_unlocked_r <= i_ctx.unlocked;
+      held_checks_r <= own;
+      held_time_r <= i_ctx.launch_time;
+      held_phase_r <= i_burst.launch_phase;
+    end
+  end
+
+  // first kept pair, or first of a new layout
+  logic               layout_seen_r;
+  logic [EPOCH_W-1:0] layout_r;
+  logic               initial_pair;
+
+  assign initial_pair = !layout_seen_r || (layout_r != i_ctx.cfg.layout_epoch);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      layout_seen_r <= 1'b0;
+    end else if (header_valid_r) begin
+      layout_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (header_valid_r) begin
+      layout_r <= i_ctx.cfg.layout_epoch;
+    end
+  end
+
+  // header of the kept pair
+  logic [FIBER_COUNT_W-1:0] fibers_enabled;
+  logic [             15:0] outputs_per_fiber;
+  logic [             15:0] outputs;
+
+  always_comb begin
+    fibers_enabled = '0;
+    for (int fiber = 0; fiber < FIBERS; fiber++) begin
+      fibers_enabled = fibers_enabled + FIBER_COUNT_W'(i_ctx.cfg.fiber_enable[fiber]);
+    end
+  end
+
+  assign outputs_per_fiber = i_ctx.cfg.bin_count - 16'(i_ctx.cfg.gauge);
+
+  always_comb begin
+    outputs = '0;
+    for (int fiber = 1; fiber <= FIBERS; fiber++) begin
+      if (fibers_enabled >= FIBER_COUNT_W'(fiber)) begin
+        outputs = outputs + outputs_per_fiber;
+      end
+    end
+  end
+
+  always_comb begin
+    o_header = '0;
+    o_header.pair = i_ctx.pair;
+    o_header.flags[0] = initial_pair;
+    o_header.flags[3] = i_ctx.cfg.accumulate;
+    o_header.flags[4] = i_ctx.cfg.highpass;
+    o_header.outputs = outputs;
+    o_header.launch_time = held_time_r;
+    o_header.epoch = i_ctx.cfg.epoch;
+    o_header.layout_epoch = i_ctx.cfg.layout_epoch;
+    o_header.held_delay = i_ctx.held_delay;
+    o_header.freq = 32'($signed(i_burst.freq));
+    o_header.phase_a = held_phase_r;
+    o_header.phase_b = i_burst.launch_phase;
+    o_header.phasor_re = i_burst.phasor_re;
+    o_header.phasor_im = i_burst.phasor_im;
+  end
+
+  logic unused_ctx;
+  assign unused_ctx = ^{i_ctx.held_freq, i_ctx.cfg};
+
+  assign o_keep = keep_r;
+  assign o_header_valid = header_valid_r;
+  assign o_events = events_r;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      o_events & EV_COUNT'(10'b11_1111_0000)
+  ))
+  else $error("mth_pair_rules: more than one count in one clock");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |=> !o_header_valid)
+  else $error("mth_pair_rules: header longer than one clock");
+`endif
+
+endmodule

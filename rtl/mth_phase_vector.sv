@@ -1,0 +1,231 @@
+module mth_phase_vector
+  import mth_pkg::*;
+  import mth_cordic_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_valid,
+    input  logic signed [       31:0] i_re,
+    input  logic signed [       31:0] i_im,
+    input  logic        [        4:0] i_exp,
+    input  logic                      i_first,
+    input  logic                      i_last,
+    input  logic        [  MAG_W-1:0] i_fade_threshold,
+    output logic                      o_valid,
+    output logic                      o_first,
+    output logic                      o_last,
+    output logic        [PHASE_W-1:0] o_phase,
+    output logic        [  MAG_W-1:0] o_mag,
+    output logic                      o_fade
+);
+
+  localparam int IN_W = 32;
+  localparam int SHIFT_W = 5;
+  localparam int SCALE_W = 7;
+  localparam int XY_W = 18;
+  localparam int Z_W = 16;
+  localparam int STAGES = 14;
+  localparam int TAG_W = SCALE_W + 2;
+  localparam int HALF_W = MAG_W + 1;
+
+  // magnitude in units of 2**MAG_SHIFT, x carrying the CORDIC gain and one bit
+  localparam int MAG_SHIFT = 26;
+  localparam int MAG_BIAS = MAG_SHIFT + 1;
+  localparam int MAG_MAX = (1 << MAG_W) - 1;
+
+  // normalize
+  logic                      norm_valid;
+  logic signed [ NORM_W-1:0] norm_re;
+  logic signed [ NORM_W-1:0] norm_im;
+  logic        [SHIFT_W-1:0] norm_shift;
+  logic        [SHIFT_W-1:0] norm_lift;
+  logic        [        6:0] norm_tag;
+  logic        [        4:0] norm_exp;
+  logic                      norm_first;
+  logic                      norm_last;
+
+  mth_pair_norm #(
+      .IN_W(IN_W),
+      .OUT_W(NORM_W),
+      .SHIFT_W(SHIFT_W),
+      .TAG_W(7),
+      .LIFT(1'b1)
+  ) u_norm (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_re(i_re),
+      .i_im(i_im),
+      .i_tag({i_exp, i_first, i_last}),
+      .o_valid(norm_valid),
+      .o_re(norm_re),
+      .o_im(norm_im),
+      .o_shift(norm_shift),
+      .o_lift(norm_lift),
+      .o_tag(norm_tag)
+  );
+
+  assign {norm_exp, norm_first, norm_last} = norm_tag;
+
+  // left half plane turns by half a turn first
+  logic                    start_valid_r;
+  logic signed [ XY_W-1:0] start_x_r;
+  logic signed [ XY_W-1:0] start_y_r;
+  logic signed [  Z_W-1:0] start_z_r;
+  logic        [TAG_W-1:0] start_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_valid_r <= 1'b0;
+    end else begin
+      start_valid_r <= norm_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (norm_valid) begin
+      if (norm_re[NORM_W-1]) begin
+        start_x_r <= -(XY_W'(norm_re) <<< 1);
+        start_y_r <= -(XY_W'(norm_im) <<< 1);
+        start_z_r <= Z_W'(1 << (Z_W - 1));
+      end else begin
+        start_x_r <= XY_W'(norm_re) <<< 1;
+        start_y_r <= XY_W'(norm_im) <<< 1;
+        start_z_r <= '0;
+      end
+      start_tag_r <= {
+        SCALE_W'(norm_exp) + SCALE_W'(norm_shift) - SCALE_W'(norm_lift), norm_first, norm_last
+      };
+    end
+  end
+
+  // vectoring stages
+  logic        [STAGES:0]            stage_valid;
+  logic signed [STAGES:0][ XY_W-1:0] stage_x;
+  logic signed [STAGES:0][ XY_W-1:0] stage_y;
+  logic signed [STAGES:0][  Z_W-1:0] stage_z;
+  logic        [STAGES:0][TAG_W-1:0] stage_tag;
+
+  assign stage_valid[0] = start_valid_r;
+  assign stage_x[0] = start_x_r;
+  assign stage_y[0] = start_y_r;
+  assign stage_z[0] = start_z_r;
+  assign stage_tag[0] = start_tag_r;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
+    mth_cordic_stage #(
+        .XY_W(XY_W),
+        .Z_W(Z_W),
+        .SHIFT(stage),
+        .VECTOR(1'b1),
+        .TAG_W(TAG_W)
+    ) u_stage (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(stage_valid[stage]),
+        .i_x(stage_x[stage]),
+        .i_y(stage_y[stage]),
+        .i_z(stage_z[stage]),
+        .i_tag(stage_tag[stage]),
+        .o_valid(stage_valid[stage+1]),
+        .o_x(stage_x[stage+1]),
+        .o_y(stage_y[stage+1]),
+        .o_z(stage_z[stage+1]),
+        .o_tag(stage_tag[stage+1])
+    );
+  end
+
+  // scale the magnitude and round the phase
+  logic signed [    XY_W-1:0] final_x;
+  logic signed [     Z_W-1:0] final_z;
+  logic signed [ SCALE_W-1:0] final_scale;
+  logic                       final_first;
+  logic                       final_last;
+  logic signed [   SCALE_W:0] mag_shift;
+  logic        [XY_W+MAG_W:0] widened;
+  logic        [  HALF_W-1:0] half_nxt;
+  logic signed [     Z_W-1:0] phase_biased;
+
+  assign final_x = stage_x[STAGES];
+  assign final_z = stage_z[STAGES];
+  assign {final_scale, final_first, final_last} = stage_tag[STAGES];
+  assign mag_shift = (SCALE_W + 1)'(final_scale) - (SCALE_W + 1)'(MAG_BIAS);
+  assign phase_biased = final_z + Z_W'(2) - Z_W'(final_z[Z_W-1]);
+
+  always_comb begin
+    if (mag_shift >= 0) begin
+      widened = (XY_W + MAG_W + 1)'(final_x) << mag_shift;
+      half_nxt = (widened > (XY_W + MAG_W + 1)'(MAG_MAX)) ? HALF_W'(2 * MAG_MAX)
+                                                           : HALF_W'(widened << 1);
+    end else begin
+      widened  = '0;
+      half_nxt = HALF_W'({final_x, 1'b0} >> (-mag_shift));
+    end
+  end
+
+  logic               scale_valid_r;
+  logic [ HALF_W-1:0] half_r;
+  logic [PHASE_W-1:0] phase_r;
+  logic [        1:0] scale_flags_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scale_valid_r <= 1'b0;
+    end else begin
+      scale_valid_r <= stage_valid[STAGES];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid[STAGES]) begin
+      half_r <= half_nxt;
+      phase_r <= phase_biased[Z_W-1:Z_W-PHASE_W];
+      scale_flags_r <= {final_first, final_last};
+    end
+  end
+
+  // round the magnitude and compare against the fade level
+  logic [ HALF_W-1:0] mag_rounded;
+  logic [  MAG_W-1:0] mag_nxt;
+  logic               out_valid_r;
+  logic [PHASE_W-1:0] out_phase_r;
+  logic [  MAG_W-1:0] out_mag_r;
+  logic               out_fade_r;
+  logic [        1:0] out_flags_r;
+
+  assign mag_rounded = HALF_W'(({1'b0, half_r} + 1'b1) >> 1);
+  assign mag_nxt = (mag_rounded > HALF_W'(MAG_MAX)) ? MAG_W'(MAG_MAX) : MAG_W'(mag_rounded);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= scale_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (scale_valid_r) begin
+      out_phase_r <= phase_r;
+      out_mag_r   <= mag_nxt;
+      out_fade_r  <= mag_nxt < i_fade_threshold;
+      out_flags_r <= scale_flags_r;
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_first = out_valid_r && out_flags_r[1];
+  assign o_last  = out_valid_r && out_flags_r[0];
+  assign o_phase = out_phase_r;
+  assign o_mag   = out_mag_r;
+  assign o_fade  = out_fade_r;
+
+  logic unused_rest;
+  assign unused_rest = ^{stage_y[STAGES], phase_biased[Z_W-PHASE_W-1:0]};
+
+`ifndef SYNTHESIS
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid[STAGES] |-> !final_x[XY_W-1])
+  else $error("mth_phase_vector: negative magnitude");
+`endif
+
+endmodule
