@@ -142,7 +142,8 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
    * - mth_timing
      - reference mth_ddc
      - ``o_ref_delay`` is the dump delay of the reference lane for the next
-       launch. It may change only in a launch clock.
+       launch. The DDC takes it in the launch clock, and it does not change
+       at the end of that clock.
    * - mth_ddc
      - mth_derot, mth_timing, mth_carrier
      - One chip sample per 8 clocks per lane (two for the reference lane, with

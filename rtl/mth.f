@@ -1,17 +1,28 @@
 rtl/mth_pkg.sv
 rtl/mth_cordic_pkg.sv
+rtl/mth_ddc_pkg.sv
 rtl/mth_ram_sp.sv
 rtl/mth_ram_1r1w.sv
 rtl/mth_fifo.sv
 rtl/mth_cordic_stage.sv
+rtl/mth_regs_check.sv
 rtl/mth_regs.sv
 rtl/mth_timebase.sv
 rtl/mth_ddc.sv
+rtl/mth_carrier_cordic.sv
+rtl/mth_carrier_fit.sv
 rtl/mth_timing.sv
 rtl/mth_carrier.sv
 rtl/mth_derot.sv
+rtl/mth_golay_stage.sv
 rtl/mth_golay.sv
+rtl/mth_pair_norm.sv
+rtl/mth_pair_quant.sv
+rtl/mth_pair_rules.sv
+rtl/mth_pair_d.sv
 rtl/mth_pair.sv
+rtl/mth_phase_vector.sv
+rtl/mth_phase_d.sv
 rtl/mth_phase.sv
 rtl/mth_unwrap.sv
 rtl/mth_dma.sv

@@ -80,8 +80,8 @@ module mth_top
   logic [MEM_ADDR_W-1:0]   ring_base;
   logic [SLOT_W:0]         ring_slots;
   logic [15:0]             slot_pages;
-  logic [SLOT_W-1:0]       consumer;
-  logic [SLOT_W-1:0]       producer;
+  logic [SLOT_W:0]         consumer;
+  logic [SLOT_W:0]         producer;
   logic                    dma_idle;
   logic [EV_COUNT-1:0]     events;
 
@@ -107,6 +107,14 @@ module mth_top
   logic                    timing_locked;
   logic                    burst_valid;
   burst_t                  burst;
+  logic [7:0]              ref_window;
+  logic                    verdict_valid;
+  logic                    verdict_missing;
+  logic                    verdict_jump;
+  logic                    verdict_update;
+  logic                    result_valid;
+  logic                    result_clipped;
+  logic signed [11:0]      result_offset;
 
   // sensing lanes
   logic [LANES-1:0]                  chip_valid;
@@ -273,7 +281,15 @@ module mth_top
     .i_ref_mid(ref_mid),
     .i_ref_i(ref_i),
     .i_ref_q(ref_q),
+    .i_result_valid(result_valid),
+    .i_result_clipped(result_clipped),
+    .i_result_offset(result_offset),
     .o_ref_delay(ref_delay),
+    .o_window(ref_window),
+    .o_verdict_valid(verdict_valid),
+    .o_verdict_missing(verdict_missing),
+    .o_verdict_jump(verdict_jump),
+    .o_verdict_update(verdict_update),
     .o_track_delay(track_delay),
     .o_locked(timing_locked)
   );
@@ -289,6 +305,15 @@ module mth_top
     .i_ref_mid(ref_mid),
     .i_ref_i(ref_i),
     .i_ref_q(ref_q),
+    .i_ref_delay(ref_delay),
+    .i_window(ref_window),
+    .i_verdict_valid(verdict_valid),
+    .i_verdict_missing(verdict_missing),
+    .i_verdict_jump(verdict_jump),
+    .i_verdict_update(verdict_update),
+    .o_result_valid(result_valid),
+    .o_result_clipped(result_clipped),
+    .o_result_offset(result_offset),
     .o_track_freq(track_freq),
     .o_burst_valid(burst_valid),
     .o_burst(burst)
@@ -315,7 +340,8 @@ module mth_top
   end
 
   mth_derot #(
-    .VARIANT(VARIANT)
+    .VARIANT(VARIANT),
+    .MAX_CODE_LOG2(MAX_CODE_LOG2)
   ) u_derot (
     .i_clk(i_clk),
     .i_rst_n(i_rst_n),
@@ -479,5 +505,12 @@ module mth_top
     logic unused_lanes;
     assign unused_lanes = ^i_lane[LANE_COUNT-1:LANES+1];
   end
+
+`ifndef SYNTHESIS
+  // the sensing DDCs share one alignment, so lane 0 speaks for all
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (chip_valid == {LANES{chip_valid[0]}}) && (chip_first == {LANES{chip_first[0]}}))
+  else $error("mth_top: sensing lanes out of step");
+`endif
 
 endmodule

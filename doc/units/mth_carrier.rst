@@ -1,0 +1,299 @@
+mth_carrier
+===========
+
+mth_carrier measures the carrier of every reference burst: its frequency,
+its phase at the start of the code (the launch phase) and, for a B shot, the
+phasor that turns B onto its A. It also counts clipped samples on lane 0,
+runs the zero-crossing timing detector for mth_timing and publishes one
+``burst_t`` per launched shot.
+
+The reference chips are code-wiped with the known chips of the shot and
+summed over segments of 32 chips. A vectoring CORDIC gives the phase of each
+segment sum. A burst loop follows these phases across the burst and unwraps
+them, and a least-squares line through the unwrapped phases gives the
+frequency and the phase at chip 0. For a 64-chip code the line runs through
+the two 32-chip half sums, so the frequency is the argument of the cross
+product of the half sums, as in a cross-product frequency aid. A rotating
+CORDIC turns the timing-detector sums of each segment by minus the segment
+phase and forms the phasor. The loop and the line sit in the submodule
+mth_carrier_fit, which holds the only multiplier of the unit (34 x 19 bits,
+registered inputs and output, used once per burst).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_launch``
+     - in
+     - 1
+     - Launch clock of a shot.
+   * - ``i_shot``
+     - in
+     - ``shot_t``
+     - Shot record. Shot number, code, ``CLIP`` and the carrier shifts of
+       ``LOOP`` are taken in the launch clock.
+   * - ``i_lane0``
+     - in
+     - 14
+     - Converter samples of the reference tap.
+   * - ``i_ref_valid``, ``i_ref_first``, ``i_ref_mid``, ``i_ref_i``, ``i_ref_q``
+     - in
+     - 1, 1, 1, 16, 16
+     - Reference lane output of mth_ddc, on-time and mid-chip dumps.
+   * - ``i_ref_delay``, ``i_window``
+     - in
+     - 16, 8
+     - ``o_ref_delay`` and ``o_window`` of mth_timing, taken in the launch
+       clock.
+   * - ``i_verdict_valid``, ``i_verdict_missing``, ``i_verdict_jump``, ``i_verdict_update``
+     - in
+     - 1 each
+     - Burst verdict of mth_timing.
+   * - ``o_result_valid``
+     - out
+     - 1
+     - One clock per burst, when the launch phase, the phasor and the timing
+       offset are ready.
+   * - ``o_result_clipped``
+     - out
+     - 1
+     - Clip check of the burst, valid with ``o_result_valid``.
+   * - ``o_result_offset``
+     - out
+     - 12
+     - Timing offset, samples * 2^8, saturated.
+   * - ``o_track_freq``
+     - out
+     - 24
+     - Held frequency, turns per chip * 2^24.
+   * - ``o_burst_valid``
+     - out
+     - 1
+     - One clock per shot.
+   * - ``o_burst``
+     - out
+     - ``burst_t``
+     - Burst result.
+
+Chip stream
+-----------
+
+On-time dumps are counted from 0 at ``i_ref_first``. With W' the window of
+the shot, dump j carries chip k = j - W' for 0 <= k < N, and the mid-chip
+dump that follows it lies between chips k and k + 1. With c(k) = +1 for code
+bit 0 and -1 for code bit 1 (``golay_bit`` of the shot's code and length),
+the code-wiped samples are r(k) = c(k) x(k) for on-time dumps and
+m(k) = c(k) y(k) for mid-chip dumps.
+
+Segment m covers chips 32m to 32m + 31, and M = N / 32 segments make a
+burst. Each segment gives three complex sums, exact in 22 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Terms
+   * - G(m)
+     - r(k) for every chip of the segment.
+   * - P(m)
+     - r(k) once for a sign change after chip k and once for a sign change
+       before it (k > 0).
+   * - Q(m)
+     - m(k) for every k < N - 1 with c(k) != c(k + 1).
+
+Segment phases and the burst loop
+---------------------------------
+
+A vectoring CORDIC (a half-turn pre-rotation and 16 ``mth_cordic_stage``
+iterations, 24-bit x and y, 18-bit angle in turns * 2^18) gives the phase
+a(m) of G(m). Segment 0 sets the reference b = a(0). The loop keeps a phase
+p and a frequency f (turns * 2^23 per chip), both 0 at segment 0. For every
+later segment it predicts q = p + f, takes the error e = a(m) - b - q wrapped
+to half a turn, and the unwrapped phase u(m) = q + e, with u(0) = 0. Segment 1
+sets p = u(1) and f = e. From segment 2 on, p = q + (e >>> ``LOOP`` [3:0])
+and f = f + (e >>> ``LOOP`` [7:4]). The loop only has to keep the
+unwrapping right, so its shifts do not change the estimates below as long
+as the phase moves by less than half a turn between predictions.
+
+Frequency and launch phase
+--------------------------
+
+With S = sum u(m) and C = sum over m of (u(0) + ... + u(m)), the slope of
+the least-squares line is
+
+.. code-block:: text
+
+   num  = (M + 1) S - 2 C
+   freq = round(num * K(M) / 2^s(M))        turns per chip * 2^24
+
+.. list-table::
+   :header-rows: 1
+
+   * - M
+     - K(M)
+     - s(M)
+   * - 2
+     - 2
+     - 0
+   * - 4
+     - 209715
+     - 20
+   * - 8
+     - 99864
+     - 22
+   * - 16
+     - 49345
+     - 24
+
+K(M) / 2^s(M) is 12 / (M (M^2 - 1)) to within 4e-6. The launch phase is the
+phase of the line at the centre of chip 0, which is also the argument of the
+coherent sum of all code-wiped chips derotated by the line:
+
+.. code-block:: text
+
+   phi = b * 2^6 + ((S * 2^6) >>> log2 M) - freq * 16 M + (freq >>> 1)     turns * 2^24
+   launch_phase = (phi + 2^7) >> 8                             turns * 2^16
+
+The chip-0 dump of the reference DDC is centred 3.5 samples after the code
+start, so the launch phase is the carrier phase at that point.
+
+Phasor
+------
+
+A holds the launch phase of the latest A burst published. For a B burst,
+with d = phi_A - phi_B modulo 2^16, the phasor is exactly (16384, 0) when
+d = 0, and otherwise the rotating CORDIC turns (159189, 0) by d * 4 in
+turns * 2^18 and each output is rounded half away from zero after a shift
+by 4. An A burst publishes (16384, 0).
+
+Timing detector
+---------------
+
+After segment m the rotating CORDIC turns P(m) and Q(m) by -a(m), and the
+real parts are summed over the burst into T_P and T_Q. On the DDC kernel a
+mid-chip dump at a sign change moves by a third of the chip value per sample
+of offset, and P counts two chip values per sign change, so the offset is
+6 T_Q / T_P samples, or 24 tan(2 pi z) with the angle z below. Both sums
+are shifted right together until they fit 20 bits, the vectoring CORDIC
+takes x = T_P and y = T_Q / 4, and the angle z (turns * 2^18) gives
+
+.. code-block:: text
+
+   offset = (z >>> 3) + (z >>> 6) + (z >>> 7) - (z >>> 10)     samples * 2^8
+
+saturated to 12 bits. The offset is 0 when T_P is not positive. A positive
+offset means the code arrives later than the reference dumps.
+
+Clip check
+----------
+
+Samples of lane 0 are counted from 0 in the launch clock. Within samples
+``i_ref_delay`` + 8 W' to that plus 8N - 1, every sample at +8191 or -8192
+counts, up to 1023. The burst is clipped when the count exceeds ``CLIP``.
+
+Held frequency and publication
+------------------------------
+
+The burst is published in the clock after ``i_verdict_valid``. The held
+frequency takes the burst frequency when ``i_verdict_update`` is 1, so a
+missing, clipped, jumped or unaligned burst leaves it as it was. It is 0 at
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``shot``
+     - Shot number of the launch.
+   * - ``missing``, ``jump``
+     - From the verdict.
+   * - ``clipped``
+     - Clip check.
+   * - ``launch_phase``
+     - Launch phase, turns * 2^16.
+   * - ``freq``
+     - Held frequency after this burst.
+   * - ``phasor_re``, ``phasor_im``
+     - Phasor, Q2.14.
+
+The burst is published about 60 clocks after the on-time dump of chip N - 1
+when the search of mth_timing is already over, and otherwise about 10 clocks
+after the search ends. With W' at most N - 56 the testbench measured at most
+82 clocks after the sensing DDCs emit chip N - 1 with a hysteresis of 2.
+The reference lane runs at most the hysteresis (7 at most) behind the
+sensing lanes while timing is locked, so the bound of ``BURST_LATENCY``
+(96) holds for every hysteresis setting.
+
+Verification
+------------
+
+``dv/unit/refpath`` runs the reference mth_ddc, mth_timing and mth_carrier
+in one wrapper from a C++ model of the reference tap. The model draws the
+converter samples of lane 0: a tone at 80 MHz plus an IF offset, modulated by
+the code from the code start on (a fractional start, the chips averaged over
+each sample period), amplitude 3000, white Gaussian noise at the stated SNR
+per converter sample (tone power over noise variance), laser phase noise
+as the difference of a Wiener phase over a 20-sample tap delay, rounding and
+clipping to 14 bits. Each trial resets the units and draws the IF offset
+uniformly within +/-100 kHz, the carrier phase and a code start within
++/-2.5 chips (64 chips) or +/-7.5 chips (512 chips) of ``MOD_DELAY``. The
+truth of a burst is the injected offset, the noise-free carrier phase 3.5
+samples after the injected start, and the injected start. Figures are over
+every burst that updated the loops. ``LOOP`` is 0x2644, ``SEARCH``
+0x04020810, ``BURST_ENERGY`` 2000, ``BURST_PEAK`` 4000 and ``CLIP`` 16
+unless stated (the chip samples are about 9000 in magnitude). From the
+second trial on, each trial begins with a reset in the middle of a burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case
+     - Result
+   * - ``refpath_acquire_64``
+     - 200 trials, 64 chips, 30 dB, 100 Hz laser linewidth
+     - Frequency error after the first burst 1429 Hz rms (target 2 kHz),
+       later bursts 1243 Hz rms. Launch-phase error 4.55 mrad rms (target
+       10 mrad), A minus B 6.59 mrad rms. Code-start error 0.015 samples
+       std (target 1/16 chip = 0.5 samples)
+   * - ``refpath_acquire_64_half``
+     - As above with every code start half a sample off the sample grid
+     - 1523 Hz rms first burst, 5.41 mrad rms, 0.021 samples std
+   * - ``refpath_acquire_128``
+     - 60 trials, 128 chips, 30 dB, 100 Hz laser linewidth
+     - 395 Hz rms first burst, 2.76 mrad rms, 0.013 samples std
+   * - ``refpath_acquire_256``
+     - 60 trials, 256 chips, 30 dB, 100 Hz laser linewidth
+     - 127 Hz rms first burst, 1.88 mrad rms, 0.013 samples std
+   * - ``refpath_acquire_512``
+     - 60 trials, 512 chips, 30 dB, 100 Hz laser linewidth
+     - Frequency error after the first burst 38 Hz rms, launch-phase error
+       1.34 mrad rms, code-start error 0.012 samples std
+   * - ``refpath_bad_bursts``
+     - Two missing and two clipped bursts while locked, 64 chips
+     - Flags as injected on exactly those shots, held frequency and delay
+       unchanged, published frequency equal to the held one
+   * - ``refpath_phasor``
+     - No noise, no offset, 8 trials
+     - 8 of 16 pairs with equal launch phases, each gave exactly
+       (16384, 0). Every phasor of every case within 3 LSB of
+       16384 exp(j d)
+   * - every case
+     - Publication
+     - One result per shot in order, at most 82 clocks after the sensing
+       chip N - 1 for shots launched while locked
+
+The largest systematic error comes from the reference DDC. When the code
+start is not on a sample, the dump windows next to a sign change hold part
+of the neighbouring chip and pass a little of the fs/3 image. With no noise
+and no IF offset, a start half a sample off the grid gives up to 1.9 kHz of
+frequency error and 5 mrad of launch-phase bias at 64 chips (0.6 mrad
+between A and B). At 512 chips the line through 16 segments averages it
+out.

@@ -1,0 +1,264 @@
+mth_timing
+==========
+
+mth_timing predicts where the code of each shot starts at the reference tap,
+checks the prediction with a coarse code-start correlator and tracks the
+fractional start with the zero-crossing timing detector of mth_carrier. It
+keeps the tracked start in samples with 8 fractional bits and offers the
+timebase a held delay, in whole samples, that moves only when the tracked
+start leaves a hysteresis band around it. The burst checks (energy and
+correlation peak), the jump test and the lock state are decided here, once
+per burst, and handed to mth_carrier for publication.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_launch``
+     - in
+     - 1
+     - Launch clock of a shot.
+   * - ``i_shot``
+     - in
+     - ``shot_t``
+     - Shot record. Code, ``MOD_DELAY``, ``SEARCH``, ``BURST_ENERGY``,
+       ``BURST_PEAK`` and ``LOOP`` are taken in the launch clock.
+   * - ``i_ref_valid``, ``i_ref_first``, ``i_ref_mid``, ``i_ref_i``, ``i_ref_q``
+     - in
+     - 1, 1, 1, 16, 16
+     - Reference lane output of mth_ddc. Only on-time dumps are used here.
+   * - ``i_result_valid``
+     - in
+     - 1
+     - mth_carrier has finished its part of the burst.
+   * - ``i_result_clipped``
+     - in
+     - 1
+     - The burst is clipped.
+   * - ``i_result_offset``
+     - in
+     - 12
+     - Fractional code-start offset from the timing detector, samples * 2^8,
+       two's complement.
+   * - ``o_ref_delay``
+     - out
+     - 16
+     - Dump delay of the reference lane, samples.
+   * - ``o_window``
+     - out
+     - 8
+     - Search half-width W in chips that goes with ``o_ref_delay``.
+   * - ``o_verdict_valid``
+     - out
+     - 1
+     - One clock per burst, with the three flags below.
+   * - ``o_verdict_missing``
+     - out
+     - 1
+     - Energy or peak below its threshold.
+   * - ``o_verdict_jump``
+     - out
+     - 1
+     - Timing jump.
+   * - ``o_verdict_update``
+     - out
+     - 1
+     - The burst is good and aligned, and mth_carrier may take its frequency.
+   * - ``o_track_delay``
+     - out
+     - 16
+     - Held delay, samples (``LOOP_DELAY``).
+   * - ``o_locked``
+     - out
+     - 1
+     - Timing locked (``STATUS.TIMING_LOCKED``).
+
+Prediction and search window
+----------------------------
+
+The tracked start is P = ``MOD_DELAY`` + d, with the drift d kept in
+samples * 2^8 and reset to 0. Let R be P rounded to the nearest sample, N the
+code length and W the search half-width, which is ``SEARCH`` [15:8] while
+locked and ``SEARCH`` [7:0] while unlocked. The window used is
+
+.. code-block:: text
+
+   W' = min(W, N - 56, floor(R / 8))
+   o_ref_delay = R - 8 W'
+   o_window    = W'
+
+so that chip 0 of the predicted code falls on dump W' of the reference lane.
+The limit N - 56 keeps the end of the search within the publication deadline
+of mth_carrier. Both outputs follow the loop state with a pipeline of three
+clocks and are held through every launch clock, because the reference DDC
+takes its delay in that clock. A change of the state less than three clocks
+before a launch reaches only the next launch. The prediction for a launch
+uses ``MOD_DELAY``, the code length, the windows and the hysteresis of the
+launch before it. Until the first launch after reset these are the reset
+values of the bank (64 samples, 64 chips, 16 and 8 chips, 2 samples).
+
+Coarse correlator
+-----------------
+
+The on-time dumps, counted from j = 0 at ``i_ref_first``, are shifted right
+by 4 (arithmetic) to x(j) of 12 bits, because the correlator only has to
+place the peak. They enter a six-stage Golay lattice:
+
+.. code-block:: text
+
+   a'(k+1) = z^-(2^k) a'(k) + b'(k)
+   b'(k+1) = z^-(2^k) a'(k) - b'(k)      a'(0) = b'(0) = x
+
+Its outputs after dump j are the correlations with A and B of 64 chips of a
+code starting at dump j - 63. The first 64 chips of every code longer than
+64 are A of 64, so B is used only for a 64-chip B shot. The magnitude is
+max(|I|, |Q|) + (min(|I|, |Q|) >> 1).
+
+The search covers starts s = 0 to 2W'. The largest magnitude wins, the
+earliest of equal ones. L = s - W' is the lag of the peak from the
+prediction in chips. The peak value is the winning magnitude times 16 / 64
+(shifted right by 2), so it is in units of the chip samples. The energy is
+the same magnitude of the full 16-bit on-time dumps W' to W' + 63, summed and
+divided by 64. Both are compared with the 16-bit thresholds, and both
+truncate:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Energy
+     - energy >= ``BURST_ENERGY``
+   * - Peak
+     - peak >= ``BURST_PEAK``
+   * - Missing
+     - energy or peak check fails
+   * - Good
+     - both pass and mth_carrier did not report a clipped burst
+
+Measured start
+--------------
+
+The measured start M of a good burst is, in samples after the launch:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - M
+   * - L = 0 (aligned)
+     - ``o_ref_delay`` + 8 W' + clamp(offset, -3, +3)
+   * - L = +1 or -1, and the magnitude at L = 0 at least half the peak
+     - ``o_ref_delay`` + 8 W' + 4 L
+   * - Other L
+     - ``o_ref_delay`` + 8 W' + 8 L
+
+The half-chip step stops the search from alternating between two lags when
+the start lies near the middle of two chips. The offset is clamped because
+the detector overstates offsets beyond about two samples. The error of the
+burst is e = M - ``MOD_DELAY`` - d, against the loop state at the time of the
+decision.
+
+Loop rules
+----------
+
+One burst is decided when its search, its energy sum and the result of
+mth_carrier are all in, and its state update follows five clocks later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Update
+   * - Missing, energy check passed
+     - Miss count + 1. When it reaches ``SEARCH`` [27:24], timing unlocks
+       and the count returns to 0. A limit of 0 never unlocks.
+   * - Missing, energy check failed
+     - Nothing.
+   * - Clipped
+     - Nothing.
+   * - Good, locked, abs(e) > ``SEARCH`` [23:16] samples
+     - Jump: unlock, d = M - ``MOD_DELAY``, miss count 0.
+   * - Good, locked, aligned, no jump
+     - d = d + (e >>> ``LOOP`` [11:8]), miss count 0.
+   * - Good, locked, not aligned, no jump
+     - d = d + e, miss count 0.
+   * - Good, unlocked
+     - d = M - ``MOD_DELAY``, miss count 0. Timing locks when the burst is
+       aligned and abs(offset) <= 1 sample.
+
+A missing burst therefore never takes the jump test, and a bad burst leaves
+the delay as it was. While locked the loop is of first order, so a start that
+drifts by r samples per burst is followed with a lag of about r * 2^g samples,
+g being ``LOOP`` [11:8]. The jump tolerance must exceed that lag, or the drift
+is taken for jumps. Unlocking keeps d, so the wide search is centred on the
+last start, and it leaves the frequency of mth_carrier untouched. A code start
+that leaves a narrow locked window gives bursts with energy and no peak, and
+timing unlocks after ``SEARCH`` [27:24] of them.
+
+``o_verdict_update`` is 1 for a good burst without a jump that is aligned
+while locked, or that locks timing.
+
+Held delay
+----------
+
+With H the held delay and h the hysteresis ``LOOP`` [14:12], H becomes R,
+the tracked start rounded to the nearest sample, in the clock after
+abs(P - H) exceeds h samples. The whole value is held, so the chip count and
+the decimation phase that the sensing DDCs take from it never split. H is 0
+at reset and takes R within three clocks. ``o_track_delay`` is H.
+
+Timing
+------
+
+The verdict leaves 7 clocks after the last of the three inputs (search,
+energy, result of mth_carrier). The search ends about 8 (W' + 64 - N) + 10
+clocks after the on-time dump of chip N - 1 when that is positive.
+
+Assumptions
+-----------
+
+The reference burst of a shot and its verdict must finish before the next
+launch. This holds when ``MOD_DELAY`` + 8 (N + W') plus about 100 clocks is
+below the grid period.
+
+Verification
+------------
+
+The unit is tested together with mth_carrier and the reference mth_ddc in
+``dv/unit/refpath`` (see the mth_carrier page for the model and the
+figures).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Case
+     - Result
+   * - ``refpath_acquire_64``
+     - 200 acquisitions from reset at 64 chips
+     - Code-start error 0.015 samples std (0.002 chip), locked after 4
+       bursts at most
+   * - ``refpath_acquire_512``
+     - 60 acquisitions from reset at 512 chips
+     - Code-start error 0.012 samples std (0.0015 chip), locked after 4
+       bursts at most
+   * - ``refpath_ramp``
+     - Modulator delay ramp of 24 samples (3 chips) over 480 shots, timing
+       gain 2, hysteresis 2
+     - 11 steps of the held delay, each to the nearest sample of the start,
+       never more than 2.15 samples from it, no flag
+   * - ``refpath_reacquire``
+     - Start moved 6 chips outside a 2-chip locked window, then a 2-chip
+       jump inside it
+     - 4 bursts missing, unlocked at the 4th, locked again 2 bursts later
+       with the frequency kept. Jump flagged, locked again at the next burst
+   * - ``refpath_bad_bursts``
+     - Missing and clipped bursts while locked
+     - Flags as injected, delay and frequency unchanged, no jump

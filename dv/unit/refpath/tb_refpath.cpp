@@ -1,0 +1,644 @@
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_refpath.h"
+#include "golay.h"
+#include "sim_check.h"
+#include "verilated.h"
+
+namespace {
+
+bool verbose = false;
+double fraction = -1.0;
+
+constexpr double FS = 480e6;
+constexpr double CHIP_RATE = FS / 8.0;
+constexpr double TWO_PI = 6.283185307179586;
+constexpr int BURST_LATENCY = 96;
+constexpr int DDC_PRESENT = 12;
+constexpr uint64_t WATCHDOG_CYCLES = 60'000'000;
+
+// per-run settings, the registers of the active bank that the loops read
+struct Setup {
+  int code_log2 = 6;
+  int mod_delay = 64;
+  uint32_t search = 0x04020810;
+  int energy_min = 2000;
+  int peak_min = 4000;
+  int clip_max = 16;
+  int loop = 0x2644;
+  int period = 0;
+  double amplitude = 3000.0;
+  double snr_db = 30.0;
+  double linewidth_hz = 100.0;
+  int tap_delay = 20;
+};
+
+// truth of one shot
+struct Shot {
+  uint64_t launch = 0;
+  double start = 0.0;
+  double amplitude = 0.0;
+  bool code_b = false;
+  int ref_delay = 0;
+  int window = 0;
+  int held = 0;
+  bool locked_at_launch = false;
+  bool result_seen = false;
+  double estimate = 0.0;
+  bool published = false;
+  uint64_t publish_cycle = 0;
+  bool missing = false;
+  bool clipped = false;
+  bool jump = false;
+  bool update = false;
+  int phase = 0;
+  int32_t freq = 0;
+  int phasor_re = 0;
+  int phasor_im = 0;
+  int32_t track_freq_after = 0;
+  int track_delay_after = 0;
+  bool locked_after = false;
+};
+
+int32_t sign_extend(uint32_t value, int bits) {
+  uint32_t mask = 1u << (bits - 1);
+  value &= (1u << bits) - 1;
+  return (int32_t)((value ^ mask) - mask);
+}
+
+double wrap_pi(double angle) {
+  while (angle > M_PI) angle -= TWO_PI;
+  while (angle <= -M_PI) angle += TWO_PI;
+  return angle;
+}
+
+struct Bench {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vtb_refpath> top;
+  std::mt19937_64 random;
+  std::normal_distribution<double> gauss{0.0, 1.0};
+  Setup setup;
+  std::vector<int> code_a[10];
+  std::vector<int> code_b[10];
+  uint64_t cycle = 0;
+  uint64_t reset_end = 0;
+  double phase0 = 0.0;
+  double offset_hz = 0.0;
+  double walk = 0.0;
+  std::vector<double> walk_history;
+  std::vector<Shot> shots;
+  size_t result_shot = 0;
+  size_t publish_shot = 0;
+  int override_shot = -1;
+
+  Bench(int argc, char **argv, uint64_t seed) : random(seed) {
+    context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    top = std::make_unique<Vtb_refpath>(context.get());
+    for (int log2 = 6; log2 <= 9; log2++) golay_pair(log2, code_a[log2], code_b[log2]);
+  }
+
+  int chip_value(const Shot &shot, long index) const {
+    int chips = 1 << setup.code_log2;
+    if (index < 0 || index >= chips) return 0;
+    return shot.code_b ? code_b[setup.code_log2][index] : code_a[setup.code_log2][index];
+  }
+
+  // chip waveform averaged over the sample period that starts at the clock
+  double envelope(uint64_t clock) const {
+    for (size_t k = shots.size(); k-- > 0;) {
+      const Shot &shot = shots[k];
+      if (clock < shot.launch) continue;
+      double begin = (double)(clock - shot.launch) - shot.start;
+      double end = begin + 1.0;
+      long first = (long)std::floor(begin / 8.0);
+      long last = (long)std::floor(end / 8.0);
+      if (first == last) return shot.amplitude * chip_value(shot, first);
+      double split = 8.0 * (double)last;
+      return shot.amplitude *
+             (chip_value(shot, first) * (split - begin) + chip_value(shot, last) * (end - split));
+    }
+    return 0.0;
+  }
+
+  // carrier phase without laser noise, at a clock position
+  double carrier_phase(double clock) const {
+    return phase0 + TWO_PI * offset_hz * (clock - (double)reset_end) / FS;
+  }
+
+  int lane_sample() {
+    double sigma = setup.amplitude / std::sqrt(2.0 * std::pow(10.0, setup.snr_db / 10.0));
+    walk += gauss(random) * std::sqrt(TWO_PI * setup.linewidth_hz / FS);
+    walk_history.push_back(walk);
+    double laser = 0.0;
+    if (walk_history.size() > (size_t)setup.tap_delay) {
+      laser = walk - walk_history[walk_history.size() - 1 - setup.tap_delay];
+    }
+    if (walk_history.size() > 4096) walk_history.erase(walk_history.begin(), walk_history.begin() + 2048);
+    double lo = TWO_PI * (double)((cycle - reset_end) % 6) / 6.0;
+    double value = envelope(cycle) * std::cos(lo + carrier_phase((double)cycle) + laser) +
+                   sigma * gauss(random);
+    long rounded = std::lround(value);
+    if (rounded > 8191) rounded = 8191;
+    if (rounded < -8192) rounded = -8192;
+    return (int)rounded;
+  }
+
+  void drive_config() {
+    top->i_code_log2 = setup.code_log2;
+    top->i_mod_delay = setup.mod_delay;
+    top->i_search = setup.search;
+    top->i_energy_min = setup.energy_min;
+    top->i_peak_min = setup.peak_min;
+    top->i_clip_max = setup.clip_max;
+    top->i_loop = setup.loop;
+  }
+
+  // one clock: inputs of clock c, outputs of clock c, then edge c
+  void step(bool launch) {
+    sim_errors().cycle = cycle;
+    drive_config();
+    top->i_launch = launch;
+    top->i_lane0 = (uint16_t)lane_sample() & 0x3fff;
+    top->i_clk = 0;
+    top->eval();
+    if (top->i_rst_n) observe(launch);
+    top->i_clk = 1;
+    top->eval();
+    cycle++;
+    check(cycle < WATCHDOG_CYCLES, "watchdog");
+    if (cycle >= WATCHDOG_CYCLES) finish(1);
+  }
+
+  void observe(bool launch) {
+    if (launch) {
+      Shot &shot = shots.back();
+      shot.ref_delay = top->o_ref_delay;
+      shot.window = top->o_window;
+      shot.locked_at_launch = top->o_locked;
+      if (!shot.code_b || shots.size() < 2) {
+        shot.held = top->o_track_delay;
+      } else {
+        shot.held = shots[shots.size() - 2].held;
+      }
+    }
+    if (top->o_result_valid) {
+      check(result_shot < shots.size(), "result without a shot");
+      if (result_shot < shots.size()) {
+        Shot &shot = shots[result_shot++];
+        shot.result_seen = true;
+        shot.estimate = shot.ref_delay + 8.0 * shot.window +
+                        sign_extend(top->o_result_offset, 12) / 256.0;
+      }
+    }
+    if (top->o_verdict_valid && publish_shot < shots.size()) {
+      shots[publish_shot].update = top->o_verdict_update;
+    }
+    if (top->o_burst_valid) {
+      check(publish_shot < shots.size(), "publication without a shot");
+      if (publish_shot < shots.size()) {
+        Shot &shot = shots[publish_shot];
+        check(top->o_burst_shot == publish_shot, "shot number %u, expected %zu",
+              (unsigned)top->o_burst_shot, publish_shot);
+        shot.published = true;
+        shot.publish_cycle = cycle;
+        shot.missing = top->o_burst_missing;
+        shot.clipped = top->o_burst_clipped;
+        shot.jump = top->o_burst_jump;
+        shot.phase = top->o_burst_phase;
+        shot.freq = sign_extend(top->o_burst_freq, 24);
+        shot.phasor_re = (int16_t)top->o_burst_re;
+        shot.phasor_im = (int16_t)top->o_burst_im;
+        publish_shot++;
+      }
+    }
+  }
+
+  void reset(double offset, double phase) {
+    shots.clear();
+    result_shot = 0;
+    publish_shot = 0;
+    offset_hz = offset;
+    phase0 = phase;
+    top->i_rst_n = 0;
+    for (int k = 0; k < 8; k++) step(false);
+    top->i_rst_n = 1;
+    reset_end = cycle;
+    for (int k = 0; k < 32; k++) step(false);
+  }
+
+  // a launch whose burst is cut by a reset after the given clocks
+  void cut_shot(double start, double amplitude, int clocks) {
+    Shot next;
+    next.launch = cycle;
+    next.start = start;
+    next.amplitude = amplitude;
+    next.code_b = shots.size() % 2 == 1;
+    shots.push_back(next);
+    top->i_shot_num = (uint32_t)(shots.size() - 1);
+    top->i_code_b = next.code_b;
+    step(true);
+    for (int k = 1; k < clocks; k++) step(false);
+  }
+
+  // one shot: launch, then run to the next launch
+  void shot(double start, double amplitude) {
+    Shot next;
+    next.launch = cycle;
+    next.start = start;
+    next.amplitude = amplitude;
+    next.code_b = shots.size() % 2 == 1;
+    shots.push_back(next);
+    top->i_shot_num = (uint32_t)(shots.size() - 1);
+    top->i_code_b = next.code_b;
+    step(true);
+    for (int k = 1; k < setup.period; k++) step(false);
+    Shot &done = shots.back();
+    done.track_freq_after = sign_extend(top->o_track_freq, 24);
+    done.track_delay_after = top->o_track_delay;
+    done.locked_after = top->o_locked;
+  }
+
+  double truth_phase(const Shot &shot) const {
+    return carrier_phase((double)shot.launch + shot.start + 3.5);
+  }
+
+  double freq_error_hz(int32_t freq) const {
+    return (double)freq / 16777216.0 * CHIP_RATE - offset_hz;
+  }
+
+  [[noreturn]] void finish(int code) {
+    top->final();
+    std::exit(code);
+  }
+};
+
+// common checks on every published burst of a run
+void check_publications(Bench &bench, int &latency_worst) {
+  int chips = 1 << bench.setup.code_log2;
+  for (size_t k = 0; k + 1 < bench.shots.size(); k++) {
+    const Shot &shot = bench.shots[k];
+    check(shot.published, "shot %zu not published", k);
+    if (!shot.published) continue;
+    if (verbose) {
+      std::printf("shot %zu: delay %d window %d held %d start %.2f est %.2f miss %d clip %d jump %d "
+                  "upd %d phase %d (truth %.0f) freq %.0f Hz after %.0f Hz locked %d\n",
+                  k, shot.ref_delay, shot.window, shot.held, shot.start, shot.estimate,
+                  shot.missing, shot.clipped, shot.jump, shot.update, shot.phase,
+                  std::fmod(bench.truth_phase(shot) / TWO_PI * 65536.0 + 65536.0 * 64, 65536.0),
+                  bench.freq_error_hz(shot.freq), bench.freq_error_hz(shot.track_freq_after),
+                  shot.locked_after);
+    }
+    long sensing_last = (long)shot.launch + shot.held + 8 * (chips - 1) + DDC_PRESENT;
+    int latency = (int)((long)shot.publish_cycle - sensing_last);
+    if (!shot.locked_at_launch) continue;
+    if (latency > latency_worst) latency_worst = latency;
+    check(latency <= BURST_LATENCY, "shot %zu published %d clocks after the last sensing chip", k,
+          latency);
+    if (shot.code_b && k > 0) {
+      const Shot &a = bench.shots[k - 1];
+      int difference = (a.phase - shot.phase) & 0xffff;
+      if (difference == 0) {
+        check(shot.phasor_re == 16384 && shot.phasor_im == 0, "equal phases gave (%d, %d)",
+              shot.phasor_re, shot.phasor_im);
+      } else {
+        double angle = TWO_PI * difference / 65536.0;
+        double re = 16384.0 * std::cos(angle);
+        double im = 16384.0 * std::sin(angle);
+        check(std::fabs(shot.phasor_re - re) <= 3.0 && std::fabs(shot.phasor_im - im) <= 3.0,
+              "shot %zu phasor (%d, %d), expected (%.1f, %.1f)", k, shot.phasor_re,
+              shot.phasor_im, re, im);
+      }
+    } else {
+      check(shot.phasor_re == 16384 && shot.phasor_im == 0, "A shot %zu phasor (%d, %d)", k,
+            shot.phasor_re, shot.phasor_im);
+    }
+  }
+}
+
+struct Stats {
+  double sum = 0.0;
+  double square = 0.0;
+  int count = 0;
+  void add(double value) {
+    sum += value;
+    square += value * value;
+    count++;
+  }
+  double rms() const { return count ? std::sqrt(square / count) : 0.0; }
+  double mean() const { return count ? sum / count : 0.0; }
+  double deviation() const {
+    if (count < 2) return 0.0;
+    double m = mean();
+    return std::sqrt(std::max(0.0, square / count - m * m));
+  }
+};
+
+// acquisition after a reset that cuts a burst, at random offsets, then
+// tracking
+int case_acquire(Bench &bench, int trials, int shots_per_trial) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  Stats freq_first;
+  Stats freq_tracked;
+  Stats phase_error;
+  Stats pair_error;
+  Stats start_error;
+  int latency_worst = -1000;
+  int lock_worst = 0;
+  int equal_phases = 0;
+  double start_span = bench.setup.code_log2 == 6 ? 40.0 : 120.0;
+  for (int trial = 0; trial < trials; trial++) {
+    double start = bench.setup.mod_delay + (unit(bench.random) - 0.5) * start_span;
+    if (fraction >= 0.0) start = std::floor(start) + fraction;
+    if (trial > 0) {
+      int chips = 1 << bench.setup.code_log2;
+      int cut = bench.setup.mod_delay + (int)(unit(bench.random) * 8 * (chips + 16));
+      bench.cut_shot(start, bench.setup.amplitude, cut);
+    }
+    bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
+    for (int k = 0; k < shots_per_trial; k++) bench.shot(start, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    int first_update = -1;
+    int lock_shot = -1;
+    for (int k = 0; k + 1 < shots_per_trial; k++) {
+      const Shot &shot = bench.shots[k];
+      check(!shot.missing && !shot.clipped, "trial %d shot %d flagged missing %d clipped %d",
+            trial, k, shot.missing, shot.clipped);
+      if (shot.locked_after && lock_shot < 0) lock_shot = k;
+      if (shot.update && first_update < 0) {
+        first_update = k;
+        freq_first.add(bench.freq_error_hz(shot.track_freq_after));
+      } else if (shot.update) {
+        freq_tracked.add(bench.freq_error_hz(shot.track_freq_after));
+      }
+      if (shot.update) {
+        double error = wrap_pi(TWO_PI * shot.phase / 65536.0 - bench.truth_phase(shot));
+        phase_error.add(error);
+        check(shot.result_seen, "no timing result for shot %d", k);
+        start_error.add(shot.estimate - start);
+        if (shot.code_b && bench.shots[k - 1].update) {
+          const Shot &a = bench.shots[k - 1];
+          double measured = TWO_PI * (((a.phase - shot.phase) & 0xffff) / 65536.0);
+          double truth = bench.truth_phase(a) - bench.truth_phase(shot);
+          pair_error.add(wrap_pi(measured - truth));
+          if (a.phase == shot.phase) equal_phases++;
+        }
+      }
+    }
+    check(lock_shot >= 0 && lock_shot <= 4, "trial %d locked after shot %d", trial, lock_shot);
+    if (lock_shot > lock_worst) lock_worst = lock_shot;
+    const Shot &last = bench.shots[shots_per_trial - 2];
+    check(last.locked_after, "trial %d not locked at the end", trial);
+    check(std::fabs(last.track_delay_after - start) <= 2.5, "trial %d held delay %d, start %.2f",
+          trial, last.track_delay_after, start);
+  }
+  int chips = 1 << bench.setup.code_log2;
+  std::printf("measured %d chips, %d trials of %d shots, SNR %.1f dB per converter sample, "
+              "laser linewidth %.0f Hz\n",
+              chips, trials, shots_per_trial, bench.setup.snr_db, bench.setup.linewidth_hz);
+  if (fraction >= 0.0) std::printf("  code start fixed at %.2f samples past a whole sample\n", fraction);
+  std::printf("  frequency error after the first burst: %.0f Hz rms (mean %.0f Hz, %d trials)\n",
+              freq_first.rms(), freq_first.mean(), freq_first.count);
+  std::printf("  frequency error after later bursts: %.0f Hz rms (%d bursts)\n", freq_tracked.rms(),
+              freq_tracked.count);
+  std::printf("  launch-phase error: %.2f mrad rms (mean %.2f mrad, %d bursts)\n",
+              1e3 * phase_error.rms(), 1e3 * phase_error.mean(), phase_error.count);
+  std::printf("  pair phase difference error: %.2f mrad rms (%d pairs, %d with equal phases)\n",
+              1e3 * pair_error.rms(), pair_error.count, equal_phases);
+  std::printf("  code-start error: %.3f samples std, %.3f chip std, mean %.3f samples (%d bursts)\n",
+              start_error.deviation(), start_error.deviation() / 8.0, start_error.mean(),
+              start_error.count);
+  std::printf("  lock after at most %d bursts, publication at most %d clocks after the last "
+              "sensing chip\n",
+              lock_worst + 1, latency_worst);
+  check(freq_first.count == trials, "only %d trials updated the frequency", freq_first.count);
+  check(freq_first.rms() < 2000.0, "frequency error %.0f Hz rms, target 2000", freq_first.rms());
+  check(phase_error.rms() < 10e-3, "launch-phase error %.2f mrad rms, target 10",
+        1e3 * phase_error.rms());
+  check(start_error.deviation() < 0.5, "code-start deviation %.3f samples, target 0.5",
+        start_error.deviation());
+  return 0;
+}
+
+// missing and clipped bursts while locked
+int case_bad(Bench &bench) {
+  bench.reset(37e3, 1.0);
+  double start = bench.setup.mod_delay + 3.3;
+  int latency_worst = -1000;
+  const int shots = 24;
+  for (int k = 0; k < shots; k++) {
+    double amplitude = bench.setup.amplitude;
+    if (k == 10 || k == 17) amplitude = 0.0;
+    if (k == 13 || k == 20) amplitude = 12000.0;
+    bench.shot(start, amplitude);
+  }
+  check_publications(bench, latency_worst);
+  int missing = 0;
+  int clipped = 0;
+  for (int k = 8; k + 1 < shots; k++) {
+    const Shot &shot = bench.shots[k];
+    const Shot &before = bench.shots[k - 1];
+    bool bad_missing = k == 10 || k == 17;
+    bool bad_clipped = k == 13 || k == 20;
+    check(shot.missing == bad_missing, "shot %d missing %d", k, shot.missing);
+    check(shot.clipped == bad_clipped, "shot %d clipped %d", k, shot.clipped);
+    check(!shot.jump, "shot %d jump", k);
+    check(shot.locked_after, "shot %d unlocked", k);
+    if (bad_missing || bad_clipped) {
+      check(!shot.update, "bad shot %d updated the loops", k);
+      check(shot.track_freq_after == before.track_freq_after, "shot %d moved the frequency", k);
+      check(shot.track_delay_after == before.track_delay_after, "shot %d moved the delay", k);
+      check(shot.freq == before.track_freq_after, "shot %d published frequency %d, held %d", k,
+            shot.freq, before.track_freq_after);
+    } else {
+      check(shot.update, "good shot %d did not update", k);
+    }
+    missing += shot.missing;
+    clipped += shot.clipped;
+  }
+  std::printf("bad bursts: %d missing and %d clipped flagged of 2 and 2, loops held, latency at "
+              "most %d clocks\n",
+              missing, clipped, latency_worst);
+  return 0;
+}
+
+// modulator delay ramp across chip boundaries
+int case_ramp(Bench &bench, int shots, double rate) {
+  bench.reset(-61e3, 2.0);
+  double start = bench.setup.mod_delay - 3.0;
+  int latency_worst = -1000;
+  for (int k = 0; k < shots; k++) bench.shot(start + rate * k, bench.setup.amplitude);
+  check_publications(bench, latency_worst);
+  int hysteresis = (bench.setup.loop >> 12) & 7;
+  int steps = 0;
+  double worst = 0.0;
+  Stats start_error;
+  for (int k = 6; k + 1 < shots; k++) {
+    const Shot &shot = bench.shots[k];
+    const Shot &before = bench.shots[k - 1];
+    double truth = start + rate * k;
+    check(!shot.missing && !shot.jump && !shot.clipped, "shot %d flagged", k);
+    check(shot.locked_after, "shot %d unlocked", k);
+    int move = shot.track_delay_after - before.track_delay_after;
+    check(move >= 0, "held delay moved back by %d at shot %d", -move, k);
+    if (move != 0) {
+      steps++;
+      check(std::fabs(shot.track_delay_after - truth) <= 0.75,
+            "held delay stepped to %d, start %.2f at shot %d", shot.track_delay_after, truth, k);
+    }
+    double distance = std::fabs(shot.track_delay_after - truth);
+    if (distance > worst) worst = distance;
+    check(distance <= hysteresis + 0.75, "held delay %d, start %.2f at shot %d",
+          shot.track_delay_after, truth, k);
+    if (shot.update) start_error.add(shot.estimate - truth);
+  }
+  std::printf("ramp of %.1f samples over %d shots: held delay stepped %d times, each to the "
+              "nearest sample, at most %.2f samples from the code start (hysteresis %d)\n",
+              rate * shots, shots, steps, worst, hysteresis);
+  std::printf("  code-start error during the ramp: %.3f samples std, mean %.3f\n",
+              start_error.deviation(), start_error.mean());
+  check(steps >= (int)(rate * shots) / (hysteresis + 1) - 1, "held delay stepped only %d times",
+        steps);
+  return 0;
+}
+
+// code start leaves the locked window, then a jump inside it
+int case_reacquire(Bench &bench) {
+  bench.reset(12e3, 0.5);
+  double start = bench.setup.mod_delay + 1.6;
+  int miss_limit = (bench.setup.search >> 24) & 15;
+  int latency_worst = -1000;
+  const int moved = 12;
+  const int jumped = 40;
+  const int shots = 56;
+  for (int k = 0; k < shots; k++) {
+    double now = start + (k >= moved ? 48.0 : 0.0) + (k >= jumped ? 16.0 : 0.0);
+    bench.shot(now, bench.setup.amplitude);
+  }
+  check_publications(bench, latency_worst);
+  int32_t freq_before = bench.shots[moved - 1].track_freq_after;
+  check(bench.shots[moved - 1].locked_after, "not locked before the move");
+  int misses = 0;
+  int unlock_shot = -1;
+  int relock_shot = -1;
+  for (int k = moved; k < jumped; k++) {
+    const Shot &shot = bench.shots[k];
+    if (shot.missing) misses++;
+    if (unlock_shot < 0 && !shot.locked_after) {
+      unlock_shot = k;
+      check(shot.track_freq_after == freq_before, "frequency lost at unlock");
+    }
+    if (unlock_shot >= 0 && relock_shot < 0 && shot.locked_after) relock_shot = k;
+    if (unlock_shot < 0) check(shot.missing && !shot.jump, "shot %d before unlock not missing", k);
+  }
+  check(unlock_shot == moved + miss_limit - 1, "unlocked at shot %d, expected %d", unlock_shot,
+        moved + miss_limit - 1);
+  check(relock_shot > 0 && relock_shot <= unlock_shot + 4, "locked again at shot %d",
+        relock_shot);
+  const Shot &settled = bench.shots[jumped - 1];
+  check(std::fabs(settled.track_delay_after - (start + 48.0)) <= 2.5,
+        "held delay %d after re-acquisition, start %.2f", settled.track_delay_after, start + 48.0);
+  check(std::fabs(bench.freq_error_hz(settled.track_freq_after)) < 3000.0,
+        "frequency after re-acquisition off by %.0f Hz", bench.freq_error_hz(settled.track_freq_after));
+  const Shot &jump = bench.shots[jumped];
+  check(jump.jump && !jump.missing && !jump.update, "shot %d jump %d missing %d", jumped, jump.jump,
+        jump.missing);
+  check(!jump.locked_after, "locked after the jump");
+  int jump_relock = -1;
+  for (int k = jumped + 1; k + 1 < shots; k++) {
+    check(!bench.shots[k].jump, "second jump at shot %d", k);
+    if (jump_relock < 0 && bench.shots[k].locked_after) jump_relock = k;
+  }
+  check(jump_relock > 0 && jump_relock <= jumped + 4, "locked again at shot %d after the jump",
+        jump_relock);
+  const Shot &last = bench.shots[shots - 2];
+  check(std::fabs(last.track_delay_after - (start + 64.0)) <= 2.5, "held delay %d at the end",
+        last.track_delay_after);
+  std::printf("start moved 6 chips at shot %d: %d bursts missing, unlocked at shot %d, locked "
+              "again at shot %d, frequency kept\n",
+              moved, misses, unlock_shot, relock_shot);
+  std::printf("start moved 2 chips at shot %d: jump flagged, locked again at shot %d\n", jumped,
+              jump_relock);
+  return 0;
+}
+
+// pair phasor: a carrier with no offset and no noise gives A and B equal
+// launch phases, and the phasor must then be exactly one
+int case_phasor(Bench &bench) {
+  int latency_worst = -1000;
+  int equal = 0;
+  int pairs = 0;
+  for (int trial = 0; trial < 8; trial++) {
+    bench.reset(0.0, 0.8 * trial);
+    for (int k = 0; k < 12; k++) bench.shot(bench.setup.mod_delay + 0.5 * trial, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    for (int k = 7; k + 1 < 12; k += 2) {
+      const Shot &a = bench.shots[k - 1];
+      const Shot &b = bench.shots[k];
+      check(a.update && b.update, "trial %d pair %d not used", trial, k / 2);
+      pairs++;
+      if (a.phase == b.phase) equal++;
+    }
+  }
+  std::printf("phasor: %d of %d pairs with equal launch phases, each gave exactly (16384, 0)\n",
+              equal, pairs);
+  check(equal > 0, "no pair with equal launch phases, the exact-one rule was not exercised");
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string test_case = "acquire";
+  uint64_t seed = 1;
+  int code_log2 = 6;
+  int trials = 40;
+  double snr_db = 30.0;
+  double linewidth = 100.0;
+  for (int k = 1; k < argc; k++) {
+    if (!std::strncmp(argv[k], "+case=", 6)) test_case = argv[k] + 6;
+    if (!std::strncmp(argv[k], "+seed=", 6)) seed = std::strtoull(argv[k] + 6, nullptr, 10);
+    if (!std::strncmp(argv[k], "+code_log2=", 11)) code_log2 = std::atoi(argv[k] + 11);
+    if (!std::strncmp(argv[k], "+trials=", 8)) trials = std::atoi(argv[k] + 8);
+    if (!std::strcmp(argv[k], "+verbose")) verbose = true;
+    if (!std::strncmp(argv[k], "+fraction=", 10)) fraction = std::atof(argv[k] + 10);
+    if (!std::strncmp(argv[k], "+snr=", 5)) snr_db = std::atof(argv[k] + 5);
+    if (!std::strncmp(argv[k], "+linewidth=", 11)) linewidth = std::atof(argv[k] + 11);
+  }
+  Bench bench(argc, argv, seed);
+  bench.setup.code_log2 = code_log2;
+  bench.setup.snr_db = snr_db;
+  bench.setup.linewidth_hz = linewidth;
+  bench.setup.period = 8 * (64 + (1 << code_log2) + 16);
+  std::printf("case %s, seed %llu, code of %d chips\n", test_case.c_str(),
+              (unsigned long long)seed, 1 << code_log2);
+  if (test_case == "acquire") {
+    case_acquire(bench, trials, 10);
+  } else if (test_case == "bad") {
+    case_bad(bench);
+  } else if (test_case == "ramp") {
+    bench.setup.loop = 0x2244;
+    case_ramp(bench, 480, 0.05);
+  } else if (test_case == "phasor") {
+    bench.setup.snr_db = 200.0;
+    bench.setup.linewidth_hz = 0.0;
+    case_phasor(bench);
+  } else if (test_case == "reacquire") {
+    bench.setup.search = 0x04020210;
+    case_reacquire(bench);
+  } else {
+    check(false, "unknown case %s", test_case.c_str());
+  }
+  std::printf("%llu errors\n", (unsigned long long)sim_errors().count);
+  bench.finish(sim_errors().count ? 1 : 0);
+}

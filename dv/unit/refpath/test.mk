@@ -1,0 +1,15 @@
+REFPATH_FILES := rtl/mth_pkg.sv rtl/mth_cordic_pkg.sv rtl/mth_cordic_stage.sv rtl/mth_ddc_pkg.sv \
+  rtl/mth_ddc.sv rtl/mth_carrier_cordic.sv rtl/mth_carrier_fit.sv rtl/mth_timing.sv rtl/mth_carrier.sv \
+  dv/unit/refpath/tb_refpath.sv
+
+$(eval $(call sim_build,refpath,tb_refpath,$(REFPATH_FILES),dv/unit/refpath/tb_refpath.cpp,-CFLAGS -I$(CURDIR)/dv/common))
+
+$(eval $(call sim_case,refpath_acquire_64,refpath,tb_refpath,+case=acquire +code_log2=6 +trials=200 +seed=21))
+$(eval $(call sim_case,refpath_acquire_128,refpath,tb_refpath,+case=acquire +code_log2=7 +trials=60 +seed=37))
+$(eval $(call sim_case,refpath_acquire_256,refpath,tb_refpath,+case=acquire +code_log2=8 +trials=60 +seed=38))
+$(eval $(call sim_case,refpath_acquire_512,refpath,tb_refpath,+case=acquire +code_log2=9 +trials=60 +seed=22))
+$(eval $(call sim_case,refpath_bad_bursts,refpath,tb_refpath,+case=bad +seed=23))
+$(eval $(call sim_case,refpath_ramp,refpath,tb_refpath,+case=ramp +seed=24))
+$(eval $(call sim_case,refpath_reacquire,refpath,tb_refpath,+case=reacquire +seed=25))
+$(eval $(call sim_case,refpath_phasor,refpath,tb_refpath,+case=phasor +seed=26))
+$(eval $(call sim_case,refpath_acquire_64_half,refpath,tb_refpath,+case=acquire +code_log2=6 +trials=200 +fraction=0.5 +seed=27))
