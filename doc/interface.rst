@@ -165,7 +165,9 @@ Each launch makes a shot record (``shot_t``). The shot number counts launches
 from reset. The pair number is k / 2 for grid point k since the last origin.
 The launch time is the time in the launch clock. The held delay and held
 frequency are copied from the loops at an A launch and repeated for its B.
-The record also carries the whole active bank.
+Two failed-check bits tell whether a lost-lock or a reference-fault event was
+raised from the latest pair boundary up to the clock before the launch
+clock. The record also carries the whole active bank.
 
 Registers
 ---------
@@ -555,8 +557,9 @@ the lower word of a beat first.
      - Body words (outputs).
    * - 0
      - [63:48]
-     - Flags: [0] initialization pair, [1] PPS check failed during the pair,
-       [2] reference fault during the pair, [3] ACCUMULATE, [4] HIGHPASS.
+     - Flags: [0] initialization pair, [1] a PPS check failed, [2] a
+       reference fault, [3] ACCUMULATE, [4] HIGHPASS. Bits 1 and 2 cover the
+       clocks from the pair boundary of the pair up to its B launch.
    * - 1
      - [31:0]
      - Tick count of the A launch.

@@ -192,6 +192,8 @@ module mth_pair_rules
     o_header = '0;
     o_header.pair = i_ctx.pair;
     o_header.flags[0] = initial_pair;
+    o_header.flags[1] = i_ctx.pps_failed;
+    o_header.flags[2] = i_ctx.ref_failed;
     o_header.flags[3] = i_ctx.cfg.accumulate;
     o_header.flags[4] = i_ctx.cfg.highpass;
     o_header.outputs = outputs;

@@ -170,6 +170,8 @@ package mth_pkg;
 
   // one record per launch, stable from its launch to the next
   typedef struct packed {
+    logic               pps_failed;
+    logic               ref_failed;
     logic [SHOT_W-1:0]  shot;
     logic [SHOT_W-1:0]  pair;
     logic               code_b;

@@ -317,6 +317,20 @@ module mth_timebase
   assign o_running = running_r || origin;
 
   // shot record
+  // events
+  logic ref_event_r;
+  logic lock_event_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_event_r  <= 1'b0;
+      lock_event_r <= 1'b0;
+    end else begin
+      ref_event_r  <= ref_fault_event;
+      lock_event_r <= lock_fail;
+    end
+  end
+
   logic  [SHOT_W-1:0] shot_count_r;
   shot_t              shot_r;
 
@@ -336,6 +350,8 @@ module mth_timebase
       shot_r.launch_time.seconds <= seconds_nxt;
       shot_r.launch_time.ticks <= ticks_nxt;
       shot_r.cfg <= i_cfg;
+      shot_r.pps_failed <= pps_failed_r || lock_event_r;
+      shot_r.ref_failed <= ref_failed_r || ref_event_r;
       if (!launch_index_r[0]) begin
         shot_r.held_delay <= i_track_delay;
         shot_r.held_freq  <= i_track_freq;
@@ -345,6 +361,23 @@ module mth_timebase
   end
 
   assign o_shot = shot_r;
+
+  // failed checks from the pair boundary up to a launch, for the frame flags
+  logic pps_failed_r;
+  logic ref_failed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pps_failed_r <= 1'b0;
+      ref_failed_r <= 1'b0;
+    end else if (o_pair_boundary) begin
+      pps_failed_r <= lock_event_r;
+      ref_failed_r <= ref_event_r;
+    end else begin
+      pps_failed_r <= pps_failed_r || lock_event_r;
+      ref_failed_r <= ref_failed_r || ref_event_r;
+    end
+  end
 
   // code generator, one chip per 8 clocks from the launch clock
   logic                         code_on_r;
@@ -390,20 +423,6 @@ module mth_timebase
 
   assign o_code_bit = bit_r && code_on_r && i_rst_n;
   assign o_ao_gate  = code_on_r && i_rst_n;
-
-  // events
-  logic ref_event_r;
-  logic lock_event_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_event_r  <= 1'b0;
-      lock_event_r <= 1'b0;
-    end else begin
-      ref_event_r  <= ref_fault_event;
-      lock_event_r <= lock_fail;
-    end
-  end
 
   always_comb begin
     o_events = '0;

@@ -234,8 +234,8 @@ is valid in that clock.
    * - ``pair``
      - Pair number of the B record.
    * - ``flags``
-     - [0] initialization pair, [3] ``ACCUMULATE``, [4] ``HIGHPASS``. Bits
-       1 and 2 are 0 from this unit.
+     - [0] initialization pair, [1] and [2] the failed-check bits of the B
+       record, [3] ``ACCUMULATE``, [4] ``HIGHPASS``.
    * - ``outputs``
      - (number of enabled fibers) * (``BINS`` - ``GAUGE``).
    * - ``launch_time``

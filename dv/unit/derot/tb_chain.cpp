@@ -24,7 +24,7 @@ constexpr int FIRST_BIN_CLOCKS = 104;
 constexpr int CORR_BITS = 25;
 
 // shot_t, lsb of each field used here
-constexpr int SHOT_BITS = 382;
+constexpr int SHOT_BITS = 384;
 constexpr int SHOT_NUMBER_LSB = 350;
 constexpr int HELD_FREQ_LSB = 213;
 constexpr int CODE_LOG2_LSB = 192;

@@ -32,7 +32,7 @@ constexpr int FIRST_BIN_CLOCKS = 104;
 constexpr int BURST_LATENCY = 96;
 
 // shot_t, lsb of each field used here
-constexpr int SHOT_BITS = 382;
+constexpr int SHOT_BITS = 384;
 constexpr int SHOT_NUMBER_LSB = 350;
 constexpr int HELD_FREQ_LSB = 213;
 

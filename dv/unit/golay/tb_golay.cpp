@@ -28,7 +28,7 @@ constexpr int CHIP_CLOCKS = 8;
 constexpr int CORR_BITS = 25;
 
 // shot_t, lsb of each field used here
-constexpr int SHOT_BITS = 382;
+constexpr int SHOT_BITS = 384;
 constexpr int SHOT_NUMBER_LSB = 350;
 constexpr int CODE_LOG2_LSB = 192;
 

@@ -97,6 +97,8 @@ struct Shot {
   uint16_t held_delay = 0;
   uint32_t held_freq = 0;
   bool unlocked = false;
+  bool pps_failed = false;
+  bool ref_failed = false;
   Config cfg;
   Burst burst;
   int lags = 0;
@@ -106,6 +108,8 @@ struct Shot {
 };
 
 void pack_shot(const Shot &shot, Packer &packer) {
+  packer.add(1, shot.pps_failed);
+  packer.add(1, shot.ref_failed);
   packer.add(32, shot.shot);
   packer.add(32, shot.pair);
   packer.add(1, shot.code_b);
@@ -316,7 +320,8 @@ struct PairModel {
     layout_seen = true;
     layout = shot.cfg.layout;
     int fibers = (shot.cfg.fibers & 1) + ((shot.cfg.fibers >> 1) & 1);
-    frame.flags = (initial ? 1 : 0) | (shot.cfg.accumulate ? 8 : 0) | (shot.cfg.highpass ? 16 : 0);
+    frame.flags = (initial ? 1 : 0) | (shot.pps_failed ? 2 : 0) | (shot.ref_failed ? 4 : 0) |
+                  (shot.cfg.accumulate ? 8 : 0) | (shot.cfg.highpass ? 16 : 0);
     frame.outputs = uint16_t(fibers * uint16_t(shot.cfg.bins - shot.cfg.gauge));
     frame.time = held_time;
     frame.epoch = shot.cfg.epoch;
@@ -530,7 +535,7 @@ struct Bench {
     idle(1 + int(random() % 8));
     Packer packer;
     pack_shot(shot, packer);
-    if (packer.width() != 382) check(false, "shot_t width %d", packer.width());
+    if (packer.width() != 384) check(false, "shot_t width %d", packer.width());
     window_offset = shot.cfg.offset;
     model.on_shot(shot);
     bool kept = !model.frames.empty();
@@ -601,6 +606,8 @@ struct Sequence {
     time += 7777;
     shot.held_delay = 321;
     shot.held_freq = 0x123456;
+    shot.pps_failed = (random() % 4) == 0;
+    shot.ref_failed = (random() % 4) == 0;
     shot.cfg = cfg;
     shot.burst.tag = shot.shot;
     shot.burst.phase = uint16_t(random());

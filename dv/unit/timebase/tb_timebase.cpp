@@ -35,7 +35,7 @@ const std::vector<Field> CFG_FIELDS = {
     {"clip_max", 10},      {"carrier_kp", 4},     {"carrier_ki", 4},     {"timing_gain", 4},
     {"timing_hysteresis", 3}};
 constexpr int CFG_BITS = 212;
-constexpr int SHOT_BITS = 32 + 32 + 1 + 64 + 16 + 24 + 1 + CFG_BITS;
+constexpr int SHOT_BITS = 2 + 32 + 32 + 1 + 64 + 16 + 24 + 1 + CFG_BITS;
 
 template <class Words>
 void put_bits(Words &words, int lsb, int width, uint64_t value) {
@@ -127,6 +127,7 @@ struct Record {
   uint32_t seconds, ticks;
   uint32_t held_delay, held_freq;
   bool unlocked;
+  bool pps_failed, ref_failed;
   Cfg cfg;
 };
 
@@ -291,6 +292,8 @@ class Model {
       record.seconds = time_seconds;
       record.ticks = time_ticks;
       record.cfg = before.cfg;
+      record.pps_failed = pps_failed;
+      record.ref_failed = ref_failed;
       if (!record.code_b) {
         record.held_delay = before.track_delay;
         record.held_freq = before.track_freq;
@@ -307,6 +310,11 @@ class Model {
 
     // registered status and events
     events = event_reg;
+    // failed checks seen at the outputs from the pair boundary on
+    bool pps_now = events & (1u << EV_LOST_LOCK);
+    bool ref_now = events & (1u << EV_REF_FAULT);
+    pps_failed = boundary ? pps_now : (pps_failed || pps_now);
+    ref_failed = boundary ? ref_now : (ref_failed || ref_now);
     event_reg = event_next;
     event_next = 0;
     lost_lock = lost_reg;
@@ -326,6 +334,7 @@ class Model {
 
   // outputs of the clock
   bool launch = false, boundary = false, running_out = false;
+  bool pps_failed = false, ref_failed = false;
   bool gate = false, code_bit = false;
   bool lost_lock = false, ref_fault = false;
   uint32_t events = 0;
@@ -537,6 +546,8 @@ class Bench {
       return get_bits(shot, lsb, width);
     };
     Record got;
+    got.pps_failed = take(1);
+    got.ref_failed = take(1);
     got.shot = (uint32_t)take(32);
     got.pair = (uint32_t)take(32);
     got.code_b = take(1);
@@ -558,6 +569,9 @@ class Bench {
           want.held_freq);
     check(got.unlocked == want.unlocked, "record unlocked %d, expected %d", got.unlocked,
           want.unlocked);
+    check(got.pps_failed == want.pps_failed && got.ref_failed == want.ref_failed,
+          "record failed checks %d %d, expected %d %d", got.pps_failed, got.ref_failed,
+          want.pps_failed, want.ref_failed);
     check(got.cfg == want.cfg, "record bank differs from the bank at the launch");
   }
 };
