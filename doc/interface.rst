@@ -568,7 +568,9 @@ the lower word of a beat first.
      - Seconds of the A launch.
    * - 2
      - [31:0]
-     - Frequency estimate after the B burst, sign-extended.
+     - Frequency held for the pair and used to derotate it, NCO increment
+       per chip, sign-extended. The estimate after the B burst is in
+       ``LOOP_FREQ``.
    * - 2
      - [47:32]
      - Held delay of the pair, samples.

@@ -201,7 +201,7 @@ module mth_pair_rules
     o_header.epoch = i_ctx.cfg.epoch;
     o_header.layout_epoch = i_ctx.cfg.layout_epoch;
     o_header.held_delay = i_ctx.held_delay;
-    o_header.freq = 32'($signed(i_burst.freq));
+    o_header.freq = 32'($signed(i_ctx.held_freq));
     o_header.phase_a = held_phase_r;
     o_header.phase_b = i_burst.launch_phase;
     o_header.phasor_re = i_burst.phasor_re;
@@ -209,7 +209,7 @@ module mth_pair_rules
   end
 
   logic unused_ctx;
-  assign unused_ctx = ^{i_ctx.held_freq, i_ctx.cfg};
+  assign unused_ctx = ^{i_burst.freq, i_ctx.cfg};
 
   assign o_keep = keep_r;
   assign o_header_valid = header_valid_r;
@@ -222,6 +222,30 @@ module mth_pair_rules
   else $error("mth_pair_rules: more than one count in one clock");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |=> !o_header_valid)
   else $error("mth_pair_rules: header longer than one clock");
+
+  // cover points
+  cover_drop_missing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_MISSING]);
+  cover_drop_clipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_CLIPPED]);
+  cover_drop_jump :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_JUMP]);
+  cover_drop_unlocked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_UNLOCKED]);
+  cover_drop_b_without_a :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_B_WITHOUT_A]);
+  cover_drop_a_without_b :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_A_WITHOUT_B]);
+  cover_b_with_nothing_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_b && !held_r);
+  cover_b_after_epoch_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_b && same_pair && (held_next_shot_r == i_ctx.shot) && (held_epoch_r != i_ctx.cfg.epoch));
+  cover_several_causes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_b && same_pair && both.missing && (both.clipped || both.jump || held_unlocked_r));
+  cover_initial_pair :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) header_valid_r && initial_pair);
 `endif
 
 endmodule

@@ -245,7 +245,8 @@ is valid in that clock.
    * - ``held_delay``
      - From the B record.
    * - ``freq``
-     - Frequency of the B burst, sign-extended to 32 bits.
+     - Held frequency of the B record (the frequency the pair was derotated
+       with), sign-extended to 32 bits.
    * - ``phase_a``, ``phase_b``
      - Launch phases of the A and B bursts.
    * - ``phasor_re``, ``phasor_im``

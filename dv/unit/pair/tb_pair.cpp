@@ -327,7 +327,7 @@ struct PairModel {
     frame.epoch = shot.cfg.epoch;
     frame.layout = shot.cfg.layout;
     frame.held_delay = shot.held_delay;
-    frame.freq = uint32_t(burst.freq);
+    frame.freq = shot.held_freq;
     frame.phase_a = held_phase;
     frame.phase_b = burst.phase;
     frame.phasor_re = burst.phasor_re;
@@ -584,6 +584,7 @@ struct Sequence {
   std::mt19937_64 &random;
   uint32_t next_shot = 0;
   uint32_t next_pair = 0;
+  uint32_t held_freq = 0;
   uint64_t time = 1000;
   Config cfg;
 
@@ -605,7 +606,8 @@ struct Sequence {
     shot.time = time;
     time += 7777;
     shot.held_delay = 321;
-    shot.held_freq = 0x123456;
+    if (!code_b) held_freq = uint32_t(random()) & 0xffffff;
+    shot.held_freq = held_freq;
     shot.pps_failed = (random() % 4) == 0;
     shot.ref_failed = (random() % 4) == 0;
     shot.cfg = cfg;
