@@ -1,0 +1,348 @@
+#pragma once
+
+#include <array>
+#include <complex>
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+namespace mth {
+
+enum class Variant { D = 0, S = 1 };
+
+constexpr int LANE_COUNT = 9;
+constexpr int SAMPLE_W = 14;
+constexpr int CHIP_SAMPLES = 8;
+constexpr int IF_PERIOD = 6;
+constexpr int CODE_LOG2_MIN = 6;
+constexpr int CODE_LOG2_MAX = 9;
+constexpr int CHIP_W = 16;
+constexpr int CORR_W = CHIP_W + CODE_LOG2_MAX;
+constexpr int MANT_W = 10;
+constexpr int EXP_W = 4;
+constexpr int SUM_W = 26;
+constexpr int PHASE_W = 14;
+constexpr int MAG_W = 16;
+constexpr int ACC_W = 24;
+constexpr int FREQ_W = 24;
+constexpr int NCO_W = 24;
+constexpr int ANGLE_W = 16;
+constexpr int PHASOR_FRAC = 14;
+constexpr int GAUGE_MAX = 16;
+constexpr int FIBER_MAX = 8;
+constexpr int HEADER_BEATS = 4;
+constexpr int BURST_BYTES = 256;
+constexpr int EV_COUNT = 13;
+
+enum Event {
+  EV_FRAME = 0,
+  EV_REF_FAULT = 1,
+  EV_LOST_LOCK = 2,
+  EV_LAUNCH_SKIP = 3,
+  EV_MISSING = 4,
+  EV_CLIPPED = 5,
+  EV_JUMP = 6,
+  EV_UNLOCKED = 7,
+  EV_B_WITHOUT_A = 8,
+  EV_A_WITHOUT_B = 9,
+  EV_RING_FULL = 10,
+  EV_OVERFLOW = 11,
+  EV_WRITE_ERROR = 12
+};
+
+int sense_lanes(Variant variant);
+int fiber_count(Variant variant);
+int lanes_per_fiber(Variant variant);
+
+// model stages, in stream order
+enum Stage {
+  STAGE_DDC = 0,
+  STAGE_DEROT,
+  STAGE_GOLAY,
+  STAGE_PAIR,
+  STAGE_PHASE,
+  STAGE_UNWRAP,
+  STAGE_FRAME,
+  STAGE_COUNT
+};
+
+// A stage is bit-true when its unit page fixes every rounding the model
+// needs. Otherwise the model uses its own rule there and the words it
+// predicts downstream are only approximate.
+bool stage_bit_true(Stage stage);
+bool stage_bit_true(Stage stage, Variant variant);
+const char *stage_name(Stage stage);
+std::string stage_note(Stage stage);
+
+using Cplx = std::complex<int64_t>;
+using CplxD = std::complex<double>;
+
+// active bank, field for field as in the register map
+struct Config {
+  unsigned epoch = 0;
+  unsigned layout_epoch = 0;
+  unsigned code_log2 = 6;
+  unsigned bins = 64;
+  unsigned bin_offset = 0;
+  unsigned round_trip = 64;
+  unsigned guard = 16;
+  unsigned gauge = 1;
+  unsigned fiber_enable = 0x3;
+  unsigned fade = 0;
+  bool accumulate = false;
+  bool highpass = false;
+  unsigned highpass_shift = 0;
+  unsigned mod_delay = 64;
+  uint32_t search = 0x04020810;
+  uint32_t burst_energy = 0x100;
+  uint32_t burst_peak = 0x100;
+  uint32_t clip = 16;
+  uint32_t loop = 0x2644;
+
+  static Config reset_value(Variant variant);
+  unsigned code_length() const { return 1u << code_log2; }
+
+  // bank image at byte offsets 0x00 to 0x38
+  uint32_t read(unsigned offset) const;
+  void write(unsigned offset, uint32_t value);
+};
+
+// what the harness knows of one launch
+struct ShotControl {
+  uint64_t launch_clock = 0;  // clock count of the launch, see SampleSource
+  bool code_b = false;
+  unsigned held_delay = 0;     // samples
+  int32_t held_freq = 0;       // NCO increment per chip, sign-extended
+  unsigned launch_phase = 0;   // turns * 2^16
+  bool pps_failed = false;     // failed checks of the shot record
+  bool ref_failed = false;
+};
+
+struct Header;
+
+// one pair as seen in its frame header, plus the launch clocks
+struct PairControl {
+  uint32_t pair = 0;
+  ShotControl a;
+  ShotControl b;
+  int phasor_re = 1 << PHASOR_FRAC;  // Q2.14, exp(j(phi_A - phi_B))
+  int phasor_im = 0;
+  uint16_t flags = 0;
+  uint32_t launch_ticks = 0;
+  uint32_t launch_seconds = 0;
+  int32_t freq = 0;  // held frequency after the B burst
+  unsigned epoch = 0;
+  unsigned layout_epoch = 0;
+
+  // fields of a frame header; the launch clocks and the held frequency
+  // are not in the header and stay for the caller to fill
+  static PairControl from_header(const Header &header);
+};
+
+// Sample seen on i_lane[lane] in a clock. Clock 0 is the first clock in
+// which i_rst_n is sampled high. The DDC mixer phase and the launch clocks
+// use the same count.
+using SampleSource = std::function<int(uint64_t clock, int lane)>;
+
+// frame header, beat order of the interface
+struct Header {
+  uint32_t pair = 0;
+  unsigned outputs = 0;
+  uint16_t flags = 0;
+  uint32_t ticks = 0;
+  uint32_t seconds = 0;
+  int32_t freq = 0;
+  unsigned held_delay = 0;
+  unsigned epoch = 0;
+  unsigned layout_epoch = 0;
+  unsigned phase_a = 0;
+  unsigned phase_b = 0;
+  int phasor_re = 0;
+  int phasor_im = 0;
+
+  std::array<uint64_t, HEADER_BEATS> pack() const;
+  static Header unpack(const std::array<uint64_t, HEADER_BEATS> &beats);
+};
+
+enum HeaderFlag {
+  FLAG_INIT = 1 << 0,
+  FLAG_LOST_LOCK = 1 << 1,
+  FLAG_REF_FAULT = 1 << 2,
+  FLAG_ACCUMULATE = 1 << 3,
+  FLAG_HIGHPASS = 1 << 4
+};
+
+struct Frame {
+  Header header;
+  std::vector<uint32_t> body;  // one word per output, no padding
+  bool body_known = true;      // false when bits [23:0] depend on lost state
+
+  // header, body and zero padding as 64-bit beats, lower word first
+  std::vector<uint64_t> beats() const;
+};
+
+// per-output result of mth_phase
+struct PhaseOut {
+  unsigned phase = 0;      // PHASE_W bits, turns * 2^14
+  unsigned magnitude = 0;  // MAG_W bits
+  bool fade = false;
+};
+
+// intermediate streams of one shot, for unit-level checks
+struct ShotTrace {
+  std::vector<std::vector<Cplx>> chips;   // [lane][chip] DDC output
+  std::vector<std::vector<Cplx>> derot;   // [lane][chip] after derotation
+  std::vector<std::vector<Cplx>> corr_a;  // [lane][lag] correlation with A
+  std::vector<std::vector<Cplx>> corr_b;  // [lane][lag] correlation with B
+  std::vector<std::vector<Cplx>> bins;    // [lane][bin] own code, bin window
+};
+
+// golay codes, chip value +1 or -1, own recursion
+int golay_chip(bool code_b, unsigned code_log2, unsigned index);
+std::vector<int> golay_code(bool code_b, unsigned code_log2);
+inline int code_bit_of_chip(int chip) { return chip < 0 ? 1 : 0; }
+
+// out[lag] = sum over i of code[i] * x[lag + i], for lag 0 to x.size() - 1
+std::vector<Cplx> correlate(const std::vector<Cplx> &x, const std::vector<int> &code);
+std::vector<CplxD> correlate(const std::vector<CplxD> &x, const std::vector<int> &code);
+
+// rounding helpers, symmetric about zero
+int64_t shift_round_half_away(int64_t value, int shift);
+int64_t saturate(int64_t value, int width);
+int64_t sign_extend(uint64_t value, int width);
+
+// pair block floating point, bfp_encode is the A path (phasor 1)
+struct Bfp {
+  int mant_re = 0;  // MANT_W bits, two's complement
+  int mant_im = 0;
+  unsigned exp = 0;
+};
+Bfp bfp_encode(Cplx value);
+Cplx bfp_decode(const Bfp &value);
+uint32_t bfp_pack(const Bfp &value);
+Bfp bfp_unpack(uint32_t word);
+
+// unwrap arithmetic
+int unwrap_increment(unsigned previous, unsigned current);
+unsigned accumulate(unsigned accumulator, int increment);
+unsigned highpass(unsigned accumulator, int increment, unsigned shift, unsigned dither = 0);
+unsigned highpass_dither(unsigned frame_count, unsigned shift);
+unsigned leading_one(unsigned magnitude);
+uint32_t body_word(unsigned value24, bool fade, unsigned magnitude);
+
+// transaction-level model, bit-true where stage_bit_true() says so
+class BitModel {
+ public:
+  explicit BitModel(Variant variant);
+
+  Variant variant() const { return variant_; }
+
+  // DDC to bin window of one shot
+  ShotTrace shot(const SampleSource &source, const ShotControl &control,
+                 const Config &config) const;
+
+  // A plus rotated B, [lane][bin]
+  std::vector<std::vector<Cplx>> pair_bins(const ShotTrace &a, const ShotTrace &b,
+                                           const PairControl &control,
+                                           const Config &config) const;
+
+  // gauge products and vectoring, D order: bin-major, enabled fibers
+  std::vector<PhaseOut> phase(const std::vector<std::vector<Cplx>> &bins,
+                              const Config &config) const;
+
+  // whole chain of one pair that reaches mth_unwrap, updating the
+  // unwrap state
+  Frame frame(const SampleSource &source, const PairControl &control, const Config &config);
+
+  // unwrap and packing of phase outputs, updating the unwrap state
+  Frame pack(const std::vector<PhaseOut> &outputs, const PairControl &control,
+             const Config &config);
+
+  // A frame reached mth_unwrap that the harness cannot predict (dropped
+  // later by the DMA). The next frame's increments and every accumulator
+  // until the next initialization are then unknown.
+  void lose_unwrap_state();
+  void reset();
+
+ private:
+  Variant variant_;
+  bool unwrap_valid_ = false;
+  bool phase_known_ = true;
+  bool accumulator_known_ = true;
+  unsigned unwrap_layout_ = 0;
+  unsigned frame_count_ = 0;
+  std::vector<unsigned> previous_phase_;
+  std::vector<unsigned> accumulator_;
+};
+
+// double-precision model of the same chain, same control values
+struct DoubleOut {
+  double phase = 0.0;  // radians
+  double magnitude = 0.0;
+};
+
+class DoubleModel {
+ public:
+  explicit DoubleModel(Variant variant);
+
+  std::vector<std::vector<CplxD>> shot_bins(const SampleSource &source,
+                                            const ShotControl &control,
+                                            const Config &config) const;
+  std::vector<std::vector<CplxD>> pair_bins(const SampleSource &source,
+                                            const PairControl &control,
+                                            const Config &config) const;
+  std::vector<DoubleOut> phase(const std::vector<std::vector<CplxD>> &bins,
+                               const Config &config) const;
+  std::vector<DoubleOut> outputs(const SampleSource &source, const PairControl &control,
+                                 const Config &config) const;
+
+ private:
+  Variant variant_;
+};
+
+// phase error of bit-true outputs against the double model, rms over
+// outputs whose double magnitude is above fraction times the mean
+struct Accuracy {
+  double rms_rad = 0.0;
+  double max_rad = 0.0;
+  unsigned used = 0;
+  unsigned total = 0;
+  double mean_magnitude = 0.0;
+};
+Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
+                        const std::vector<DoubleOut> &reference, double fraction = 0.1);
+
+// pairing rules and the event each launch sequence counts
+struct LaunchInfo {
+  uint32_t shot = 0;
+  uint32_t pair = 0;
+  bool code_b = false;
+  unsigned epoch = 0;
+  bool unlocked = false;  // A launched while timing unlocked
+  bool missing = false;   // burst verdicts of this shot
+  bool clipped = false;
+  bool jump = false;
+};
+
+class PairTracker {
+ public:
+  struct Outcome {
+    std::vector<int> events;  // counted at this launch, in order
+    bool complete = false;    // a pair to publish or drop under 10 to 12
+    uint32_t pair = 0;
+  };
+
+  // shot starts in launch order
+  Outcome launch(const LaunchInfo &info);
+  // forget a held A without counting it (an A never followed by a shot)
+  void flush();
+  const std::array<uint64_t, EV_COUNT> &counts() const { return counts_; }
+
+ private:
+  bool waiting_ = false;
+  LaunchInfo a_;
+  std::array<uint64_t, EV_COUNT> counts_{};
+};
+
+}  // namespace mth

@@ -1,0 +1,288 @@
+#include <cmath>
+#include <stdexcept>
+
+#include "mth_model.h"
+#include "mth_model_stage.h"
+
+namespace mth {
+
+namespace {
+
+struct StageStatus {
+  const char *name;
+  bool bit_true;
+  const char *note;
+};
+
+const StageStatus stage_status[STAGE_COUNT] = {
+    {"ddc", true, "unit page"},
+    {"derot", true, "unit page; arctangent table taken as round(2^32 atan(2^-k) / 2pi)"},
+    {"golay", true, "unit page, exact integer correlation"},
+    {"pair", true, "unit page; D only, S is not specified"},
+    {"phase", true, "unit page; D only, S is not specified"},
+    {"unwrap", true, "unit page"},
+    {"frame", true, "interface frame format; flags 1 and 2 from the B record given by the caller"},
+};
+
+}  // namespace
+
+bool stage_bit_true(Stage stage) { return stage_status[stage].bit_true; }
+
+bool stage_bit_true(Stage stage, Variant variant) {
+  if (variant == Variant::S && stage >= STAGE_PAIR) return false;
+  return stage_bit_true(stage);
+}
+
+PairControl PairControl::from_header(const Header &header) {
+  PairControl control;
+  control.pair = header.pair;
+  control.a.held_delay = header.held_delay;
+  control.b.held_delay = header.held_delay;
+  control.a.launch_phase = header.phase_a;
+  control.b.launch_phase = header.phase_b;
+  control.b.code_b = true;
+  control.phasor_re = header.phasor_re;
+  control.phasor_im = header.phasor_im;
+  control.flags = header.flags;
+  control.b.pps_failed = header.flags & FLAG_LOST_LOCK;
+  control.b.ref_failed = header.flags & FLAG_REF_FAULT;
+  control.launch_ticks = header.ticks;
+  control.launch_seconds = header.seconds;
+  control.freq = header.freq;
+  control.epoch = header.epoch;
+  control.layout_epoch = header.layout_epoch;
+  return control;
+}
+
+const char *stage_name(Stage stage) { return stage_status[stage].name; }
+
+std::string stage_note(Stage stage) { return stage_status[stage].note; }
+
+unsigned shot_chips(const Config &config) {
+  return config.bin_offset + config.bins + config.code_length() - 1;
+}
+
+// bit-true model
+
+BitModel::BitModel(Variant variant) : variant_(variant) {}
+
+void BitModel::reset() {
+  unwrap_valid_ = false;
+  phase_known_ = true;
+  accumulator_known_ = true;
+  frame_count_ = 0;
+  previous_phase_.clear();
+  accumulator_.clear();
+}
+
+void BitModel::lose_unwrap_state() {
+  phase_known_ = false;
+  accumulator_known_ = false;
+  frame_count_ = (frame_count_ + 1) & 0x7fff;
+}
+
+ShotTrace BitModel::shot(const SampleSource &source, const ShotControl &control,
+                         const Config &config) const {
+  ShotTrace trace;
+  int lanes = sense_lanes(variant_);
+  unsigned chips = shot_chips(config);
+  trace.chips.resize(lanes);
+  trace.derot.resize(lanes);
+  trace.corr_a.resize(lanes);
+  trace.corr_b.resize(lanes);
+  trace.bins.resize(lanes);
+  for (int lane = 0; lane < lanes; lane++) {
+    trace.chips[lane] =
+        ddc_chips(source, lane + 1, control.launch_clock, control.held_delay, chips);
+    trace.derot[lane] = derotate(trace.chips[lane], control.held_freq);
+    golay_lattice(trace.derot[lane], config.code_log2, trace.corr_a[lane], trace.corr_b[lane]);
+    const std::vector<Cplx> &own = control.code_b ? trace.corr_b[lane] : trace.corr_a[lane];
+    trace.bins[lane].assign(own.begin() + config.bin_offset,
+                            own.begin() + config.bin_offset + config.bins);
+  }
+  return trace;
+}
+
+std::vector<std::vector<Cplx>> BitModel::pair_bins(const ShotTrace &a, const ShotTrace &b,
+                                                   const PairControl &control,
+                                                   const Config &config) const {
+  std::vector<std::vector<Cplx>> sum(a.bins.size());
+  for (size_t lane = 0; lane < a.bins.size(); lane++) {
+    sum[lane].resize(config.bins);
+    for (unsigned bin = 0; bin < config.bins; bin++)
+      sum[lane][bin] =
+          pair_add(a.bins[lane][bin], b.bins[lane][bin], control.phasor_re, control.phasor_im);
+  }
+  return sum;
+}
+
+std::vector<PhaseOut> BitModel::phase(const std::vector<std::vector<Cplx>> &bins,
+                                      const Config &config) const {
+  if (variant_ != Variant::D) throw std::runtime_error("S sensor outputs are not modelled");
+  std::vector<PhaseOut> outputs;
+  int fibers = fiber_count(variant_);
+  int per_fiber = lanes_per_fiber(variant_);
+  for (unsigned bin = 0; bin + config.gauge < config.bins; bin++) {
+    for (int fiber = 0; fiber < fibers; fiber++) {
+      if (!((config.fiber_enable >> fiber) & 1)) continue;
+      std::vector<Cplx> first;
+      std::vector<Cplx> second;
+      for (int pol = 0; pol < per_fiber; pol++) {
+        first.push_back(bins[fiber * per_fiber + pol][bin]);
+        second.push_back(bins[fiber * per_fiber + pol][bin + config.gauge]);
+      }
+      outputs.push_back(phase_vector(first, second, config.fade));
+    }
+  }
+  return outputs;
+}
+
+Frame BitModel::pack(const std::vector<PhaseOut> &outputs, const PairControl &control,
+                     const Config &config) {
+  Frame frame;
+  bool init = !unwrap_valid_ || control.layout_epoch != unwrap_layout_;
+  if (init) {
+    previous_phase_.assign(outputs.size(), 0);
+    accumulator_.assign(outputs.size(), 0);
+    phase_known_ = true;
+    accumulator_known_ = true;
+    frame_count_ = 0;
+  } else {
+    frame_count_ = (frame_count_ + 1) & 0x7fff;
+  }
+  previous_phase_.resize(outputs.size(), 0);
+  accumulator_.resize(outputs.size(), 0);
+  unsigned dither = highpass_dither(frame_count_, config.highpass_shift);
+  frame.body_known = phase_known_ && (accumulator_known_ || !config.accumulate);
+  for (size_t index = 0; index < outputs.size(); index++) {
+    const PhaseOut &out = outputs[index];
+    int increment = init ? 0 : unwrap_increment(previous_phase_[index], out.phase);
+    if (init)
+      accumulator_[index] = 0;
+    else if (config.highpass)
+      accumulator_[index] =
+          highpass(accumulator_[index], increment, config.highpass_shift, dither);
+    else
+      accumulator_[index] = accumulate(accumulator_[index], increment);
+    unsigned value = static_cast<unsigned>(increment) & ((1u << ACC_W) - 1);
+    if (config.accumulate) value = accumulator_[index];
+    previous_phase_[index] = out.phase;
+    frame.body.push_back(body_word(value, out.fade, out.magnitude));
+  }
+  unwrap_valid_ = true;
+  unwrap_layout_ = control.layout_epoch;
+  phase_known_ = true;
+
+  Header &header = frame.header;
+  header.pair = control.pair;
+  header.outputs = static_cast<unsigned>(outputs.size());
+  header.flags = control.flags & (FLAG_LOST_LOCK | FLAG_REF_FAULT);
+  if (control.b.pps_failed) header.flags |= FLAG_LOST_LOCK;
+  if (control.b.ref_failed) header.flags |= FLAG_REF_FAULT;
+  if (init) header.flags |= FLAG_INIT;
+  if (config.accumulate) header.flags |= FLAG_ACCUMULATE;
+  if (config.highpass) header.flags |= FLAG_HIGHPASS;
+  header.ticks = control.launch_ticks;
+  header.seconds = control.launch_seconds;
+  header.freq = control.freq;
+  header.held_delay = control.b.held_delay;
+  header.epoch = control.epoch;
+  header.layout_epoch = control.layout_epoch;
+  header.phase_a = control.a.launch_phase;
+  header.phase_b = control.b.launch_phase;
+  header.phasor_re = control.phasor_re;
+  header.phasor_im = control.phasor_im;
+  return frame;
+}
+
+Frame BitModel::frame(const SampleSource &source, const PairControl &control,
+                      const Config &config) {
+  ShotTrace a = shot(source, control.a, config);
+  ShotTrace b = shot(source, control.b, config);
+  return pack(phase(pair_bins(a, b, control, config), config), control, config);
+}
+
+// double model
+
+DoubleModel::DoubleModel(Variant variant) : variant_(variant) {}
+
+std::vector<std::vector<CplxD>> DoubleModel::shot_bins(const SampleSource &source,
+                                                       const ShotControl &control,
+                                                       const Config &config) const {
+  int lanes = sense_lanes(variant_);
+  unsigned chips = shot_chips(config);
+  std::vector<std::vector<CplxD>> bins(lanes);
+  for (int lane = 0; lane < lanes; lane++) {
+    std::vector<CplxD> derot = derotate_double(
+        ddc_chips_double(source, lane + 1, control.launch_clock, control.held_delay, chips),
+        control.held_freq);
+    std::vector<CplxD> corr_a;
+    std::vector<CplxD> corr_b;
+    golay_lattice(derot, config.code_log2, corr_a, corr_b);
+    const std::vector<CplxD> &own = control.code_b ? corr_b : corr_a;
+    bins[lane].assign(own.begin() + config.bin_offset,
+                      own.begin() + config.bin_offset + config.bins);
+  }
+  return bins;
+}
+
+std::vector<std::vector<CplxD>> DoubleModel::pair_bins(const SampleSource &source,
+                                                       const PairControl &control,
+                                                       const Config &config) const {
+  std::vector<std::vector<CplxD>> a = shot_bins(source, control.a, config);
+  std::vector<std::vector<CplxD>> b = shot_bins(source, control.b, config);
+  for (size_t lane = 0; lane < a.size(); lane++)
+    for (unsigned bin = 0; bin < config.bins; bin++)
+      a[lane][bin] =
+          pair_add_double(a[lane][bin], b[lane][bin], control.phasor_re, control.phasor_im);
+  return a;
+}
+
+std::vector<DoubleOut> DoubleModel::phase(const std::vector<std::vector<CplxD>> &bins,
+                                          const Config &config) const {
+  if (variant_ != Variant::D) throw std::runtime_error("S sensor outputs are not modelled");
+  std::vector<DoubleOut> outputs;
+  int fibers = fiber_count(variant_);
+  int per_fiber = lanes_per_fiber(variant_);
+  for (unsigned bin = 0; bin + config.gauge < config.bins; bin++) {
+    for (int fiber = 0; fiber < fibers; fiber++) {
+      if (!((config.fiber_enable >> fiber) & 1)) continue;
+      CplxD product = 0.0;
+      for (int pol = 0; pol < per_fiber; pol++) {
+        int lane = fiber * per_fiber + pol;
+        product += std::conj(bins[lane][bin]) * bins[lane][bin + config.gauge];
+      }
+      outputs.push_back({std::arg(product), std::abs(product)});
+    }
+  }
+  return outputs;
+}
+
+std::vector<DoubleOut> DoubleModel::outputs(const SampleSource &source,
+                                            const PairControl &control,
+                                            const Config &config) const {
+  return phase(pair_bins(source, control, config), config);
+}
+
+Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
+                        const std::vector<DoubleOut> &reference, double fraction) {
+  Accuracy result;
+  result.total = static_cast<unsigned>(reference.size());
+  if (reference.empty() || bit_true.size() != reference.size()) return result;
+  double sum = 0.0;
+  for (const DoubleOut &out : reference) sum += out.magnitude;
+  result.mean_magnitude = sum / reference.size();
+  double square = 0.0;
+  for (size_t index = 0; index < reference.size(); index++) {
+    if (reference[index].magnitude <= fraction * result.mean_magnitude) continue;
+    double measured = bit_true[index].phase * 2.0 * M_PI / (1 << PHASE_W);
+    double error = std::remainder(measured - reference[index].phase, 2.0 * M_PI);
+    square += error * error;
+    result.max_rad = std::max(result.max_rad, std::fabs(error));
+    result.used++;
+  }
+  if (result.used) result.rms_rad = std::sqrt(square / result.used);
+  return result;
+}
+
+}  // namespace mth

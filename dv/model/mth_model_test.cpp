@@ -1,0 +1,749 @@
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <string>
+
+#include "mth_model.h"
+#include "mth_model_stage.h"
+
+using namespace mth;
+
+namespace {
+
+int failures = 0;
+int checks = 0;
+
+void check(bool condition, const char *what) {
+  checks++;
+  if (!condition) {
+    failures++;
+    std::printf("FAIL: %s\n", what);
+  }
+}
+
+// one sensing-lane scatterer, lag in samples after launch
+struct Scatterer {
+  double delay;
+  CplxD amplitude;
+};
+
+// optics: every launch sends its code on every sensing lane, the reference
+// lane is left at zero
+struct Optics {
+  struct Launch {
+    uint64_t clock;
+    bool code_b;
+    unsigned code_log2;
+    double phase;
+    double strain = 0.0;  // extra phase of scatterers at or beyond strain_delay
+  };
+  double strain_delay = 1e30;
+  std::vector<Launch> launches;
+  std::vector<std::vector<Scatterer>> lanes;  // per sensing lane
+  double noise = 0.0;
+  uint32_t noise_seed = 1;
+  double if_offset = 0.0;  // cycles per sample above fs/6
+
+  int sample(uint64_t clock, int lane) const {
+    if (lane < 1 || lane > static_cast<int>(lanes.size())) return 0;
+    double value = 0.0;
+    for (const Launch &launch : launches) {
+      unsigned chips = 1u << launch.code_log2;
+      for (const Scatterer &scatterer : lanes[lane - 1]) {
+        double since = static_cast<double>(clock) - static_cast<double>(launch.clock) -
+                       scatterer.delay;
+        if (since < 0 || since >= chips * CHIP_SAMPLES) continue;
+        unsigned chip = static_cast<unsigned>(since) / CHIP_SAMPLES;
+        int sign = golay_chip(launch.code_b, launch.code_log2, chip);
+        double carrier = 2.0 * M_PI * static_cast<double>(clock % IF_PERIOD) / IF_PERIOD +
+                         2.0 * M_PI * if_offset * static_cast<double>(clock);
+        double extra = scatterer.delay >= strain_delay ? launch.strain : 0.0;
+        value += sign * std::real(scatterer.amplitude *
+                                  std::polar(1.0, carrier + launch.phase + extra));
+      }
+    }
+    if (noise > 0.0) {
+      std::mt19937 generator(noise_seed ^ static_cast<uint32_t>(clock * 2654435761u) ^
+                             static_cast<uint32_t>(lane * 40503u));
+      std::normal_distribution<double> normal(0.0, noise);
+      value += normal(generator);
+    }
+    long rounded = std::lround(value);
+    long limit = (1L << (SAMPLE_W - 1)) - 1;
+    if (rounded > limit) rounded = limit;
+    if (rounded < -limit - 1) rounded = -limit - 1;
+    return static_cast<int>(rounded);
+  }
+};
+
+void test_golay() {
+  for (unsigned log2 = CODE_LOG2_MIN; log2 <= CODE_LOG2_MAX; log2++) {
+    std::vector<int> a = golay_code(false, log2);
+    std::vector<int> b = golay_code(true, log2);
+    unsigned length = 1u << log2;
+    bool same = a.size() == length && b.size() == length;
+    for (unsigned index = 0; index < length && same; index++)
+      same = a[index] == golay_chip(false, log2, index) &&
+             b[index] == golay_chip(true, log2, index);
+    check(same, "golay recursion and chip function agree");
+
+    bool complementary = true;
+    for (unsigned shift = 0; shift < length; shift++) {
+      long sum = 0;
+      for (unsigned index = 0; index + shift < length; index++)
+        sum += a[index] * a[index + shift] + b[index] * b[index + shift];
+      complementary = complementary && sum == (shift == 0 ? 2L * length : 0L);
+    }
+    check(complementary, "A and B autocorrelations sum to 2N at lag 0 only");
+  }
+  std::vector<int> a = golay_code(false, 2);
+  std::vector<int> b = golay_code(true, 2);
+  check(a == std::vector<int>({1, 1, 1, -1}) && b == std::vector<int>({1, 1, -1, 1}),
+        "four-chip A and B from the recursion text");
+  std::printf("golay: codes of 64 to 512 chips complementary\n");
+}
+
+void test_lattice(std::mt19937 &generator) {
+  std::uniform_int_distribution<int> value(-30000, 30000);
+  for (unsigned log2 = CODE_LOG2_MIN; log2 <= 7; log2++) {
+    std::vector<Cplx> x(300);
+    for (Cplx &sample : x) sample = Cplx(value(generator), value(generator));
+    std::vector<Cplx> corr_a;
+    std::vector<Cplx> corr_b;
+    golay_lattice(x, log2, corr_a, corr_b);
+    check(corr_a == correlate(x, golay_code(false, log2)), "lattice A matches direct correlation");
+    check(corr_b == correlate(x, golay_code(true, log2)), "lattice B matches direct correlation");
+  }
+  std::printf("lattice: matches direct chip correlation for 64 and 128 chips\n");
+}
+
+void test_bfp(std::mt19937 &generator) {
+  std::uniform_int_distribution<int> exponent(0, CORR_W - 2);
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+  double worst = 0.0;
+  bool symmetric = true;
+  bool packed = true;
+  for (int trial = 0; trial < 100000; trial++) {
+    double scale = std::ldexp(1.0, exponent(generator));
+    Cplx value(std::llround(unit(generator) * scale), std::llround(unit(generator) * scale));
+    Bfp code = bfp_encode(value);
+    Bfp negative = bfp_encode(-value);
+    symmetric = symmetric && negative.mant_re == -code.mant_re &&
+                negative.mant_im == -code.mant_im && negative.exp == code.exp;
+    Bfp back = bfp_unpack(bfp_pack(code));
+    packed = packed && back.mant_re == code.mant_re && back.mant_im == code.mant_im &&
+             back.exp == code.exp;
+    Cplx decoded = bfp_decode(code);
+    double step = std::ldexp(1.0, static_cast<int>(code.exp));
+    double error = std::max(std::fabs(static_cast<double>(decoded.real() - value.real())),
+                            std::fabs(static_cast<double>(decoded.imag() - value.imag())));
+    worst = std::max(worst, error / step);
+  }
+  check(symmetric, "block floating point is odd-symmetric");
+  check(packed, "block floating point packs into 24 bits and back");
+  // the clamp at 511 after a rounding carry can add half a step
+  check(worst <= 1.0, "block floating point error within one step");
+  std::printf("bfp: worst error %.3f of a mantissa step over 100000 values\n", worst);
+}
+
+void test_unwrap() {
+  check(unwrap_increment(0, 1 << (PHASE_W - 1)) == -(1 << (PHASE_W - 1)),
+        "a step of exactly pi reads as -pi");
+  check(unwrap_increment(100, 99) == -1, "small negative step");
+  check(unwrap_increment((1 << PHASE_W) - 1, 0) == 1, "step across the wrap");
+  check(accumulate((1u << ACC_W) - 1, 1) == 0, "accumulator wraps at 24 bits");
+  check(accumulate(0, -1) == (1u << ACC_W) - 1, "accumulator wraps below zero");
+  unsigned acc = 0;
+  for (int step = 0; step < 2000; step++) acc = highpass(acc, 100, 4);
+  check(sign_extend(acc, ACC_W) >= 1600 && sign_extend(acc, ACC_W) < 1616,
+        "high-pass settles at increment times 2^K");
+  check(body_word(0x00abcd, true, 0x0d00) == (0x00abcdu | (1u << 24) | (5u << 25) | (11u << 28)),
+        "body word fields");
+  check(body_word(0xffffff, false, 0) == 0x00ffffffu && body_word(0, false, 1) == 0,
+        "magnitude 0 and 1 give position 0");
+  check(body_word(0, false, 3) == ((4u << 25) | (1u << 28)), "magnitude 3 gives e 1 and m 4");
+  check(highpass_dither(1, 3) == 4 && highpass_dither(6, 3) == 3 && highpass_dither(5, 0) == 0,
+        "dither is the bit-reversed frame count");
+  bool decays = true;
+  for (int start : {1000, -1000, 7, -7, 1, -1}) {
+    unsigned value = static_cast<unsigned>(start) & ((1u << ACC_W) - 1);
+    for (unsigned frame = 1; frame < 4000; frame++)
+      value = highpass(value, 0, 4, highpass_dither(frame, 4));
+    decays = decays && value == 0;
+  }
+  check(decays, "high-pass with zero input decays to exactly zero for either sign");
+  std::printf("unwrap: increment, accumulator, high-pass and body word fields checked, "
+              "high-pass settles at %lld\n",
+              static_cast<long long>(sign_extend(acc, ACC_W)));
+}
+
+void test_derot(std::mt19937 &generator) {
+  std::uniform_int_distribution<int> value(-32767, 32767);
+  std::uniform_int_distribution<unsigned> angle(0, (1u << 18) - 1);
+  bool odd = true;
+  bool exact = true;
+  double worst = 0.0;
+  for (int trial = 0; trial < 200000; trial++) {
+    Cplx sample(value(generator), value(generator));
+    if (std::abs(CplxD(sample.real(), sample.imag())) > 32700.0) continue;
+    unsigned turn = angle(generator);
+    bool in_range = true;
+    Cplx out = rotate(sample, turn, &in_range);
+    Cplx negated = rotate(-sample, turn, nullptr);
+    odd = odd && negated == -out;
+    exact = exact && in_range;
+    CplxD ideal = CplxD(sample.real(), sample.imag()) * 1.000278 *
+                  std::polar(1.0, 2.0 * M_PI * turn / (1 << 18));
+    worst = std::max(worst, std::abs(CplxD(out.real(), out.imag()) - ideal));
+  }
+  check(odd, "rotator is odd-symmetric");
+  check(exact, "rotator adds stay within 22 bits");
+  // 16 arctangents rounded to 2^-18 turn can add up to 1.9e-4 rad
+  check(worst < 6.5, "rotator within its angle-table error of an exact rotation");
+  check(derot_angle(0, 12345) == 0 && derot_angle(1, 1 << 6) == (1u << 18) - 1 + 1 - 1 &&
+            derot_angle(1, 96) == ((1u << 24) - 64) >> 6,
+        "NCO angle rounds to nearest");
+  check(atan_turns(0) == (int64_t{1} << 29), "arctangent of 1 is an eighth of a turn");
+  std::printf("derot: worst %.3f LSB against an exact rotation, odd-symmetric\n", worst);
+}
+
+void test_ddc(std::mt19937 &generator) {
+  std::uniform_real_distribution<double> fraction(0.0, 1.0);
+  double worst = 0.0;
+  for (int trial = 0; trial < 200; trial++) {
+    double amplitude = 8000.0 * fraction(generator);
+    double phase = 2.0 * M_PI * fraction(generator);
+    SampleSource tone = [&](uint64_t clock, int) {
+      return static_cast<int>(
+          std::lround(amplitude * std::cos(M_PI * static_cast<double>(clock % 6) / 3.0 + phase)));
+    };
+    Cplx out = ddc_window(tone, 1, 1000 + trial, nullptr);
+    CplxD expected = std::polar(3.0 * amplitude, phase);
+    // input rounding reaches the output as up to 3 LSB per rail
+    worst = std::max(worst, std::abs(CplxD(out.real(), out.imag()) - expected) /
+                                (4.5 + 3e-4 * amplitude));
+  }
+  check(worst <= 1.0, "tone at fs/6 comes out as 3A exp(j phi)");
+
+  bool same = true;
+  bool odd = true;
+  for (int trial = 0; trial < 100; trial++) {
+    double amplitude = 9000.0 * fraction(generator);
+    double phase = 2.0 * M_PI * fraction(generator);
+    int sign = trial % 2 ? -1 : 1;
+    Cplx first;
+    for (uint64_t start = 600; start < 606; start++) {
+      SampleSource chip = [&](uint64_t clock, int) {
+        if (clock < start || clock >= start + CHIP_SAMPLES) return 0;
+        double value =
+            sign * amplitude * std::cos(M_PI * static_cast<double>(clock % 6) / 3.0 + phase);
+        long rounded = std::lround(value);
+        return static_cast<int>(std::max(-8192L, std::min(8191L, rounded)));
+      };
+      SampleSource negated = [&](uint64_t clock, int lane) { return -chip(clock, lane); };
+      Cplx out = ddc_window(chip, 1, start, nullptr);
+      if (start == 600) first = out;
+      same = same && out == first;
+      if (amplitude < 8191.0) odd = odd && ddc_window(negated, 1, start, nullptr) == -out;
+    }
+  }
+  check(same, "a quantized chip gives the same dump at every LO phase");
+
+  // square waves on the signs of the kernel and LO give the largest outputs
+  static const int kernel[CHIP_SAMPLES] = {1, 3, 4, 4, 4, 4, 3, 1};
+  static const int lo_i[IF_PERIOD] = {2, 1, -1, -2, -1, 1};
+  static const int lo_q[IF_PERIOD] = {0, -1, -1, 0, 1, 1};
+  int64_t largest_i = 0;
+  int64_t largest_q = 0;
+  for (uint64_t start = 600; start < 606; start++) {
+    for (int rail = 0; rail < 2; rail++) {
+      SampleSource square = [&](uint64_t clock, int) {
+        int weight = kernel[(clock - start) % CHIP_SAMPLES] *
+                     (rail ? lo_q[clock % IF_PERIOD] : lo_i[clock % IF_PERIOD]);
+        return weight > 0 ? 8191 : (weight < 0 ? -8192 : 0);
+      };
+      Cplx out = ddc_window(square, 1, start, nullptr);
+      largest_i = std::max<int64_t>(largest_i, std::abs(out.real()));
+      largest_q = std::max<int64_t>(largest_q, std::abs(out.imag()));
+    }
+  }
+  check(largest_i == 32766 && largest_q == 28382, "largest outputs as specified");
+  check(odd, "ddc is odd-symmetric");
+  std::printf("ddc: worst tone error %.2f of its bound, dump independent of the LO phase, "
+              "largest outputs %lld and %lld\n",
+              worst, static_cast<long long>(largest_i), static_cast<long long>(largest_q));
+}
+
+void test_vector(std::mt19937 &generator) {
+  std::uniform_int_distribution<int> value(-16384, 16384);
+  double worst_phase = 0.0;
+  double worst_gain = 0.0;
+  bool exact = true;
+  for (int trial = 0; trial < 100000; trial++) {
+    Cplx z(value(generator), value(generator));
+    bool in_range = true;
+    vectoring(z, 26, &in_range);
+    exact = exact && in_range;
+    if (std::abs(CplxD(z.real(), z.imag())) < 4096.0) continue;
+    PhaseOut out = vectoring(z, 26, nullptr);
+    double turns = static_cast<double>(sign_extend(out.phase, PHASE_W)) / (1 << PHASE_W);
+    double error = std::remainder(2.0 * M_PI * turns - std::arg(CplxD(z.real(), z.imag())),
+                                  2.0 * M_PI);
+    worst_phase = std::max(worst_phase, std::fabs(error));
+    double gain = out.magnitude / (1.6467603 * std::abs(CplxD(z.real(), z.imag())));
+    worst_gain = std::max(worst_gain, std::fabs(gain - 1.0));
+  }
+  for (int corner = 0; corner < 4; corner++) {
+    bool in_range = true;
+    vectoring(Cplx(corner & 1 ? 16384 : -16384, corner & 2 ? 16384 : -16384), 26, &in_range);
+    exact = exact && in_range;
+  }
+  check(exact, "vectoring stays within 18 bits");
+  PhaseOut negative_axis = vectoring(Cplx(-10000, 0), 27, nullptr);
+  check(negative_axis.phase == (1u << (PHASE_W - 1)), "negative real axis gives -8192");
+  check(worst_phase < 1.5 * 2.0 * M_PI / (1 << PHASE_W), "vectoring phase within 1.5 LSB");
+  check(worst_gain < 1e-3, "vectoring magnitude carries the CORDIC gain");
+  std::printf("vector: worst phase error %.3f mrad, worst gain error %.2e\n", worst_phase * 1e3,
+              worst_gain);
+}
+
+void test_pair_quantize(std::mt19937 &generator) {
+  std::uniform_int_distribution<int> exponent(0, CORR_W - 2);
+  std::uniform_real_distribution<double> unit(-1.0, 1.0);
+  bool odd = true;
+  bool in_range = true;
+  double worst = 0.0;
+  for (int trial = 0; trial < 100000; trial++) {
+    double scale = std::ldexp(1.0, exponent(generator));
+    Cplx value(std::llround(unit(generator) * scale), std::llround(unit(generator) * scale));
+    double angle = M_PI * unit(generator);
+    int c = static_cast<int>(std::lround(std::cos(angle) * 16384));
+    int d = static_cast<int>(std::lround(std::sin(angle) * 16384));
+    Bfp code = pair_quantize(value, c, d);
+    Bfp negated = pair_quantize(-value, c, d);
+    odd = odd && negated.mant_re == -code.mant_re && negated.mant_im == -code.mant_im &&
+          negated.exp == code.exp;
+    in_range = in_range && std::abs(code.mant_re) <= 511 && std::abs(code.mant_im) <= 511 &&
+               code.exp <= 15;
+    CplxD exact = CplxD(value.real(), value.imag()) * CplxD(c, d) / 16384.0;
+    Cplx decoded = bfp_decode(code);
+    double error = std::abs(CplxD(decoded.real(), decoded.imag()) - exact);
+    // one mantissa step of 2^-9 of full scale per component, or 1 at E = 0
+    worst = std::max(worst, error / std::max(1.0, std::ldexp(std::abs(exact), -8)));
+  }
+  check(odd, "rotated quantization is odd-symmetric");
+  check(in_range, "mantissas within 511 and exponent within 15");
+  check(worst <= 1.0, "rotated quantization within 2^-8 of the exact product");
+  std::printf("pair quantize: worst error %.2f of its bound\n", worst);
+}
+
+void test_header() {
+  Header header;
+  header.pair = 0x89abcdef;
+  header.outputs = 126;
+  header.flags = FLAG_INIT | FLAG_HIGHPASS;
+  header.ticks = 123456789;
+  header.seconds = 42;
+  header.freq = -12345;
+  header.held_delay = 0x1234;
+  header.epoch = 7;
+  header.layout_epoch = 3;
+  header.phase_a = 0xfedc;
+  header.phase_b = 0x0123;
+  header.phasor_re = 16384;
+  header.phasor_im = -16384;
+  Header back = Header::unpack(header.pack());
+  check(back.pair == header.pair && back.outputs == header.outputs &&
+            back.flags == header.flags && back.ticks == header.ticks &&
+            back.seconds == header.seconds && back.freq == header.freq &&
+            back.held_delay == header.held_delay && back.epoch == header.epoch &&
+            back.layout_epoch == header.layout_epoch && back.phase_a == header.phase_a &&
+            back.phase_b == header.phase_b && back.phasor_re == header.phasor_re &&
+            back.phasor_im == header.phasor_im,
+        "header packs and unpacks");
+  check(header.pack()[2] >> 32 == 0x0307'1234ull && static_cast<uint32_t>(header.pack()[2]) ==
+                                                         static_cast<uint32_t>(-12345),
+        "beat 2 layout");
+  Frame frame;
+  frame.header = header;
+  frame.body.assign(56, 0x11111111);
+  check(frame.beats().size() == 32, "32 + 4 * 56 bytes pad to one burst");
+  frame.body.assign(57, 0x11111111);
+  std::vector<uint64_t> beats = frame.beats();
+  check(beats.size() == 64 && beats[32] == 0x0000000011111111ull && beats[33] == 0,
+        "57 words pad to two bursts, odd word in the lower half");
+  std::printf("header: fields and padding checked\n");
+}
+
+void test_pairing() {
+  PairTracker tracker;
+  uint32_t shot = 0;
+  auto launch = [&](uint32_t pair, bool code_b, unsigned epoch = 0, bool missing = false,
+                    bool clipped = false, bool unlocked = false, uint32_t skip = 0) {
+    LaunchInfo info;
+    shot += 1 + skip;
+    info.shot = shot;
+    info.pair = pair;
+    info.code_b = code_b;
+    info.epoch = epoch;
+    info.missing = missing;
+    info.clipped = clipped;
+    info.unlocked = unlocked;
+    return tracker.launch(info);
+  };
+  using Events = std::vector<int>;
+  check(launch(0, true).events == Events{EV_B_WITHOUT_A}, "B first after reset");
+  check(launch(1, false).events.empty(), "A is held");
+  check(launch(1, true).complete, "A then B completes");
+  launch(2, false);
+  check(launch(3, false).events == Events{EV_A_WITHOUT_B}, "A followed by A");
+  check(launch(4, true).events == Events({EV_A_WITHOUT_B, EV_B_WITHOUT_A}),
+        "B of another pair: A and B counted apart");
+  launch(5, false, 0, false, true, true);
+  check(launch(5, true, 0, true).events == Events{EV_MISSING}, "lowest cause counted once");
+  launch(6, false, 0, false, false, true);
+  check(launch(6, true).events == Events{EV_UNLOCKED}, "A launched unlocked");
+  launch(7, false, 1, false, true);
+  check(launch(8, false, 1).events == Events{EV_CLIPPED}, "clipped A followed by A");
+  check(launch(8, true, 2).events == Events{EV_B_WITHOUT_A}, "epoch differs within a pair");
+  launch(9, false, 2, false, false, true);
+  check(launch(9, true, 3, false, true).events == Events{EV_CLIPPED},
+        "epoch differs, lowest cause of both shots");
+  launch(10, false, 3);
+  check(launch(10, true, 3, false, false, false, 1).events == Events{EV_B_WITHOUT_A},
+        "shot number not consecutive");
+  check(launch(11, true, 3, false, false, true).events == Events{EV_B_WITHOUT_A},
+        "unlocked is not a cause of a lone B");
+  launch(12, false, 3);
+  tracker.flush();
+  check(launch(12, true, 3).events == Events{EV_B_WITHOUT_A}, "flushed A is not counted");
+  const std::array<uint64_t, EV_COUNT> &counts = tracker.counts();
+  check(counts[EV_B_WITHOUT_A] == 6 && counts[EV_A_WITHOUT_B] == 2 && counts[EV_MISSING] == 1 &&
+            counts[EV_CLIPPED] == 2 && counts[EV_UNLOCKED] == 1,
+        "pairing counters");
+  std::printf("pairing: %llu B without A, %llu A without B, %llu clipped\n",
+              static_cast<unsigned long long>(counts[EV_B_WITHOUT_A]),
+              static_cast<unsigned long long>(counts[EV_A_WITHOUT_B]),
+              static_cast<unsigned long long>(counts[EV_CLIPPED]));
+}
+
+// pair of launches with the same IF phase at the launch, so the phasor is 1
+PairControl make_pair(uint64_t clock_a, uint64_t spacing, unsigned held_delay) {
+  PairControl control;
+  control.a.launch_clock = clock_a;
+  control.a.held_delay = held_delay;
+  control.b = control.a;
+  control.b.launch_clock = clock_a + spacing;
+  control.b.code_b = true;
+  return control;
+}
+
+void test_single_bin(std::mt19937 &generator) {
+  std::uniform_real_distribution<double> fraction(0.0, 1.0);
+  unsigned worst_nonzero = 0;
+  unsigned cases = 0;
+  long sidelobes = 0;
+  for (unsigned code_log2 = CODE_LOG2_MIN; code_log2 <= CODE_LOG2_MIN + 1; code_log2++) {
+    for (unsigned offset = 0; offset < IF_PERIOD; offset++) {
+      Config config = Config::reset_value(Variant::D);
+      config.code_log2 = code_log2;
+      config.bins = 96;
+      config.round_trip = 256;
+      Optics optics;
+      optics.lanes.resize(sense_lanes(Variant::D));
+      unsigned held_delay = 61 + offset;
+      unsigned lag = 5 + 13 * offset;
+      for (auto &lane : optics.lanes)
+        lane.push_back({static_cast<double>(held_delay + CHIP_SAMPLES * lag),
+                        std::polar(500.0 + 7000.0 * fraction(generator),
+                                   2.0 * M_PI * fraction(generator))});
+      PairControl control = make_pair(600 + offset, 6 * 500 + offset, held_delay);
+      optics.launches.push_back({control.a.launch_clock, false, code_log2, 0.0});
+      optics.launches.push_back({control.b.launch_clock, true, code_log2, 0.0});
+      SampleSource source = [&](uint64_t clock, int lane) { return optics.sample(clock, lane); };
+
+      BitModel model(Variant::D);
+      ShotTrace a = model.shot(source, control.a, config);
+      ShotTrace b = model.shot(source, control.b, config);
+      std::vector<std::vector<Cplx>> bins = model.pair_bins(a, b, control, config);
+      unsigned nonzero = 0;
+      bool at_lag = true;
+      for (size_t lane = 0; lane < bins.size(); lane++) {
+        for (unsigned bin = 0; bin < config.bins; bin++) {
+          if (bins[lane][bin] != Cplx(0, 0)) {
+            nonzero++;
+            at_lag = at_lag && bin == lag;
+          }
+          if (bin != lag && a.bins[lane][bin] != Cplx(0, 0)) sidelobes++;
+        }
+      }
+      check(nonzero == bins.size() && at_lag, "isolated reflector gives one nonzero bin per lane");
+      worst_nonzero = std::max(worst_nonzero, nonzero);
+      cases++;
+    }
+  }
+  check(sidelobes > 0, "A alone has sidelobes");
+  std::printf("single bin: at most %u nonzero lane bins over 4 lanes after A plus B in %u cases, "
+              "%ld nonzero sidelobe bins in A alone\n",
+              worst_nonzero, cases, sidelobes);
+}
+
+void test_accuracy(std::mt19937 &generator, int trial, double &worst_rms) {
+  std::uniform_real_distribution<double> fraction(0.0, 1.0);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  Config config = Config::reset_value(Variant::D);
+  config.code_log2 = CODE_LOG2_MIN + trial % 2;
+  config.bins = 200;
+  config.round_trip = 512;
+  const unsigned gauges[] = {1, 4, 16};
+  config.gauge = gauges[trial % 3];
+  Optics optics;
+  optics.lanes.resize(sense_lanes(Variant::D));
+  optics.noise = 4.0;
+  optics.noise_seed = static_cast<uint32_t>(generator());
+  optics.if_offset = (2.0 * fraction(generator) - 1.0) * 100e3 / 480e6;
+  unsigned held_delay = 60 + trial;
+  double scale = 100.0;
+  for (auto &lane : optics.lanes)
+    for (unsigned lag = 0; lag < config.bins + 20; lag++)
+      lane.push_back({held_delay + CHIP_SAMPLES * (lag + fraction(generator)),
+                      CplxD(normal(generator), normal(generator)) * scale});
+
+  PairControl control = make_pair(900 + trial, 4100 + 7 * trial, held_delay);
+  double phase_a = 2.0 * M_PI * fraction(generator);
+  double phase_b = 2.0 * M_PI * fraction(generator);
+  int32_t held_freq =
+      static_cast<int32_t>(std::lround(optics.if_offset * CHIP_SAMPLES * (1 << NCO_W)));
+  control.a.held_freq = held_freq;
+  control.b.held_freq = held_freq;
+  double difference = phase_a - phase_b +
+                      2.0 * M_PI * optics.if_offset *
+                          (static_cast<double>(control.a.launch_clock) -
+                           static_cast<double>(control.b.launch_clock));
+  control.phasor_re = static_cast<int>(std::lround(std::cos(difference) * (1 << PHASOR_FRAC)));
+  control.phasor_im = static_cast<int>(std::lround(std::sin(difference) * (1 << PHASOR_FRAC)));
+  optics.launches.push_back({control.a.launch_clock, false, config.code_log2, phase_a});
+  optics.launches.push_back({control.b.launch_clock, true, config.code_log2, phase_b});
+  SampleSource source = [&](uint64_t clock, int lane) { return optics.sample(clock, lane); };
+
+  BitModel model(Variant::D);
+  DoubleModel reference(Variant::D);
+  ShotTrace a = model.shot(source, control.a, config);
+  ShotTrace b = model.shot(source, control.b, config);
+  std::vector<PhaseOut> bit_true = model.phase(model.pair_bins(a, b, control, config), config);
+  std::vector<DoubleOut> exact = reference.outputs(source, control, config);
+  Accuracy accuracy = phase_accuracy(bit_true, exact);
+  Accuracy weak = phase_accuracy(bit_true, exact, 0.01);
+  worst_rms = std::max(worst_rms, accuracy.rms_rad);
+  check(accuracy.used > accuracy.total / 2, "most outputs above a tenth of the mean");
+  check(accuracy.rms_rad < 2e-3, "bit-true phase within 2 mrad rms of the double model");
+  std::printf("accuracy: %u chips, gauge %2u, offset %+6.1f kHz: %.3f mrad rms, %.3f mrad max "
+              "over %u of %u outputs (%.3f mrad rms above a hundredth of the mean)\n",
+              config.code_length(), config.gauge, optics.if_offset * 480e3,
+              accuracy.rms_rad * 1e3, accuracy.max_rad * 1e3, accuracy.used, accuracy.total,
+              weak.rms_rad * 1e3);
+}
+
+void test_frame_flow() {
+  Config config = Config::reset_value(Variant::D);
+  config.bins = 40;
+  config.gauge = 2;
+  config.layout_epoch = 1;
+  Optics optics;
+  optics.lanes.resize(sense_lanes(Variant::D));
+  for (auto &lane : optics.lanes) lane.push_back({64.0 + 8 * 10, std::polar(2000.0, 0.3)});
+  BitModel model(Variant::D);
+  std::vector<Frame> frames;
+  for (unsigned pair = 0; pair < 3; pair++) {
+    PairControl control = make_pair(1200 + 6000 * pair, 3000, 64);
+    control.pair = pair;
+    control.layout_epoch = config.layout_epoch;
+    control.b.ref_failed = pair == 2;
+    optics.launches.push_back({control.a.launch_clock, false, config.code_log2, 0.0});
+    optics.launches.push_back({control.b.launch_clock, true, config.code_log2, 0.0});
+    SampleSource source = [&](uint64_t clock, int lane) { return optics.sample(clock, lane); };
+    frames.push_back(model.frame(source, control, config));
+  }
+  unsigned outputs = 2 * (config.bins - config.gauge);
+  check(frames[0].body.size() == outputs && frames[0].header.outputs == outputs,
+        "D output count is fibers times bins minus gauge");
+  check((frames[0].header.flags & FLAG_INIT) && !(frames[1].header.flags & FLAG_INIT),
+        "first pair of a layout initializes");
+  Header back = Header::unpack(frames[2].header.pack());
+  check(back.outputs == outputs && back.pair == 2 && back.layout_epoch == 1 &&
+            back.phasor_re == (1 << PHASOR_FRAC) && (back.flags & FLAG_REF_FAULT) &&
+            !(back.flags & FLAG_LOST_LOCK),
+        "frame header from the pair control");
+  bool zero = true;
+  for (const Frame &frame : frames)
+    for (uint32_t word : frame.body) zero = zero && (word & 0xffffff) == 0;
+  check(zero, "static scene gives zero increments");
+  std::printf("frames: %zu frames of %u words, first marked as initialization\n", frames.size(),
+              outputs);
+
+  // a frame lost after unwrap: increments unknown once, accumulators until
+  // the next initialization
+  std::vector<PhaseOut> phases(4);
+  PairControl control;
+  control.layout_epoch = 9;
+  Config increments = config;
+  Config accumulated = config;
+  accumulated.accumulate = true;
+  BitModel lost(Variant::D);
+  bool first_init = lost.pack(phases, control, increments).body_known;
+  lost.lose_unwrap_state();
+  bool after_loss = lost.pack(phases, control, increments).body_known;
+  bool recovered = lost.pack(phases, control, increments).body_known;
+  lost.lose_unwrap_state();
+  lost.pack(phases, control, accumulated);
+  bool accumulator_lost = lost.pack(phases, control, accumulated).body_known;
+  control.layout_epoch = 10;
+  bool reinitialized = lost.pack(phases, control, accumulated).body_known;
+  check(first_init && !after_loss && recovered && !accumulator_lost && reinitialized,
+        "lost frames mark exactly the words that depend on them");
+}
+
+// pairs a multiple of 6 clocks apart, strained scatterers from one lag on
+struct StrainRun {
+  double rms = 0.0;         // accumulated phase against the strain
+  double double_rms = 0.0;  // same for the double model
+  double worst = 0.0;
+  unsigned used = 0;
+  bool exact_step = true;
+};
+
+StrainRun run_strain(std::mt19937 &generator, int scene) {
+  std::normal_distribution<double> normal(0.0, 1.0);
+  std::uniform_real_distribution<double> fraction(0.0, 1.0);
+  Config config = Config::reset_value(Variant::D);
+  config.bins = 160;
+  config.round_trip = 256;
+  config.gauge = scene == 0 ? 10 : 8;
+  config.accumulate = true;
+  config.layout_epoch = 5;
+  Optics optics;
+  optics.lanes.resize(sense_lanes(Variant::D));
+  unsigned held_delay = 64;
+  unsigned strain_lag = 80;
+  optics.strain_delay = held_delay + CHIP_SAMPLES * strain_lag;
+  if (scene == 0) {
+    for (auto &lane : optics.lanes) {
+      for (double lag : {70.0, 80.0})
+        lane.push_back({held_delay + CHIP_SAMPLES * lag,
+                        CplxD(normal(generator), normal(generator)) * 900.0});
+    }
+  } else {
+    optics.noise = 3.0;
+    optics.noise_seed = static_cast<uint32_t>(generator());
+    for (auto &lane : optics.lanes)
+      for (unsigned lag = 0; lag < config.bins + 10; lag++)
+        lane.push_back({held_delay + CHIP_SAMPLES * (lag + (scene == 2 ? fraction(generator) : 0)),
+                        CplxD(normal(generator), normal(generator)) * 80.0});
+  }
+  BitModel model(Variant::D);
+  DoubleModel reference(Variant::D);
+  StrainRun run;
+  double square = 0.0;
+  double double_square = 0.0;
+  std::vector<double> double_start;
+  const unsigned pairs = 12;
+  for (unsigned pair = 0; pair < pairs; pair++) {
+    double strain = scene == 0 ? (pair >= 6 ? M_PI : 0.0) : 1.5 * std::sin(2.0 * M_PI * pair / 7.0);
+    PairControl control = make_pair(1200 + 6 * 2000 * pair, 6 * 1000, held_delay);
+    control.pair = pair;
+    control.layout_epoch = config.layout_epoch;
+    optics.launches.push_back({control.a.launch_clock, false, config.code_log2, 0.0, strain});
+    optics.launches.push_back({control.b.launch_clock, true, config.code_log2, 0.0, strain});
+    SampleSource source = [&](uint64_t clock, int lane) { return optics.sample(clock, lane); };
+    Frame frame = model.frame(source, control, config);
+    std::vector<DoubleOut> exact = reference.outputs(source, control, config);
+    if (pair == 0)
+      for (const DoubleOut &out : exact) double_start.push_back(out.phase);
+    double mean = 0.0;
+    for (const DoubleOut &out : exact) mean += out.magnitude / exact.size();
+    for (size_t index = 0; index < frame.body.size(); index++) {
+      unsigned bin = static_cast<unsigned>(index / 2);
+      int64_t value = sign_extend(frame.body[index] & 0xffffff, ACC_W);
+      if (scene == 0) {
+        bool across = bin == 70;
+        int64_t expected = (across && pair >= 6) ? -(1 << (PHASE_W - 1)) : 0;
+        if (across) run.exact_step = run.exact_step && value == expected;
+        continue;
+      }
+      // with scatterers between chips bin strain_lag is partly strained
+      bool across = bin < strain_lag && bin + config.gauge > strain_lag;
+      if (!across || exact[index].magnitude < 0.1 * mean) continue;
+      double measured = value * 2.0 * M_PI / (1 << PHASE_W);
+      double error = std::remainder(measured - strain, 2.0 * M_PI);
+      double double_error =
+          std::remainder(exact[index].phase - double_start[index] - strain, 2.0 * M_PI);
+      run.worst = std::max(run.worst, std::fabs(error));
+      square += error * error;
+      double_square += double_error * double_error;
+      run.used++;
+    }
+  }
+  if (run.used) {
+    run.rms = std::sqrt(square / run.used);
+    run.double_rms = std::sqrt(double_square / run.used);
+  }
+  return run;
+}
+
+void test_strain(std::mt19937 &generator) {
+  StrainRun step = run_strain(generator, 0);
+  check(step.exact_step, "a pi step reads exactly -8192 and accumulates to -8192");
+  std::printf("strain: pi step between two isolated reflectors exact over 12 pairs\n");
+
+  StrainRun aligned = run_strain(generator, 1);
+  check(aligned.used > 50, "strained outputs above a tenth of the mean");
+  check(aligned.rms < 10e-3, "accumulated phase tracks the strain within 10 mrad rms");
+  std::printf("strain: scatterers on chip boundaries, 1.5 rad strain over %u outputs, "
+              "%.3f mrad rms (double model %.3f), %.3f mrad worst\n",
+              aligned.used, aligned.rms * 1e3, aligned.double_rms * 1e3, aligned.worst * 1e3);
+
+  // Scatterers between chip boundaries leave an fs/3 image term in every
+  // bin. No bound is specified for them, so only the two models are compared.
+  StrainRun rayleigh = run_strain(generator, 2);
+  check(std::fabs(rayleigh.rms - rayleigh.double_rms) < 2e-3,
+        "bit-true and double strain errors agree within 2 mrad rms");
+  std::printf("strain: scatterers between chip boundaries, 1.5 rad strain over %u outputs, "
+              "%.3f mrad rms (double model %.3f), %.3f mrad worst\n",
+              rayleigh.used, rayleigh.rms * 1e3, rayleigh.double_rms * 1e3, rayleigh.worst * 1e3);
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  unsigned seed = 1;
+  for (int index = 1; index < argc; index++)
+    if (std::strncmp(argv[index], "+seed=", 6) == 0) seed = std::atoi(argv[index] + 6);
+  std::mt19937 generator(seed);
+
+  for (int stage = 0; stage < STAGE_COUNT; stage++)
+    std::printf("stage %-7s %s (%s)\n", stage_name(static_cast<Stage>(stage)),
+                stage_bit_true(static_cast<Stage>(stage)) ? "bit-true" : "approximate",
+                stage_note(static_cast<Stage>(stage)).c_str());
+
+  test_golay();
+  test_lattice(generator);
+  test_bfp(generator);
+  test_unwrap();
+  test_ddc(generator);
+  test_derot(generator);
+  test_pair_quantize(generator);
+  test_vector(generator);
+  test_header();
+  test_pairing();
+  test_single_bin(generator);
+  double worst_rms = 0.0;
+  for (int trial = 0; trial < 6; trial++) test_accuracy(generator, trial, worst_rms);
+  test_frame_flow();
+  test_strain(generator);
+
+  std::printf("worst phase error %.3f mrad rms\n", worst_rms * 1e3);
+  std::printf("%d checks, %d failed\n", checks, failures);
+  return failures ? 1 : 0;
+}
