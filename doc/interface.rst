@@ -513,7 +513,9 @@ Each event increments its counter and sets its ``IRQ_STATUS`` bit.
 A discarded pair is counted exactly once. Where several causes hold, the one
 with the lowest event number among 4 to 9 is counted. Every complete pair that
 is not discarded yields exactly one published frame, in pair order, or
-increments exactly one of the counters 10 to 12.
+increments exactly one of the counters 10 to 12. An A is counted as abandoned
+(event 9) when the next shot is not its B. An A after which no shot is
+launched at all, because ENABLE was cleared, is not counted.
 
 Frame ring
 ----------
