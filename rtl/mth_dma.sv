@@ -504,7 +504,7 @@ module mth_dma
   end
 
   // reset
-  assert property (@(posedge i_clk) !$past(i_rst_n) |-> !awvalid_r && !skid_valid && !bready_r)
+  assert property (@(posedge i_clk) i_rst_n && !$past(i_rst_n) |-> !awvalid_r && !skid_valid && !bready_r)
   else $error("mth_dma: transfer possible in the clock after reset");
 
   // write address channel
@@ -567,6 +567,24 @@ module mth_dma
   else $error("mth_dma: body word before the header is written");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_first == expect_first))
   else $error("mth_dma: first flag out of place");
+
+  // cover points
+  cover_ring_full_at_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refuse && ring_full);
+  cover_previous_frame_waiting :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) refuse && !ring_full && frame_active_r);
+  cover_overflow_mid_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) overflow && (intake_r == INTAKE_BODY));
+  cover_write_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) b_done && (i_mem_bresp != RESP_OKAY));
+  cover_eight_outstanding :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    outstanding_r == OUTSTANDING_W'(OUTSTANDING_MAX));
+  cover_producer_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    publish && (producer_r == INDEX_W'({i_ring_slots, 1'b0} - 1'b1)));
+  cover_restart_waits_for_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) restart_r && frame_active_r);
 `endif
 
 endmodule
