@@ -1,0 +1,199 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <unordered_map>
+#include <vector>
+
+#include "axi_lite_host.h"
+#include "sim_check.h"
+
+struct MemBurst {
+  uint64_t index = 0;
+  uint64_t addr = 0;
+  std::vector<uint64_t> data;
+  uint64_t aw_cycle = 0;
+  uint64_t data_cycle = 0;
+  uint64_t due_cycle = 0;
+  uint32_t resp = AXI_OKAY;
+};
+
+struct MemSlaveConfig {
+  int aw_ready_percent = 100;
+  int w_ready_percent = 100;
+  int b_delay_min = 2;
+  int b_delay_max = 6;
+  unsigned max_outstanding = 8;
+  unsigned beats = 32;
+};
+
+// AXI4 write slave on the i_mem_* / o_mem_* ports: random back-pressure on
+// AW and W, delayed responses on B, injected error responses, and a sparse
+// memory of 64-bit beats that keeps every write
+template <class Top>
+class AxiMemSlave {
+ public:
+  AxiMemSlave(Top *top, uint64_t seed) : top_(top), random_(seed) { reset(); }
+
+  void reset() {
+    bursts_.clear();
+    orphan_beats_.clear();
+    aw_seen_valid_ = w_seen_valid_ = false;
+    top_->i_mem_awready = 0;
+    top_->i_mem_wready = 0;
+    top_->i_mem_bvalid = 0;
+    top_->i_mem_bid = 0;
+    top_->i_mem_bresp = 0;
+  }
+
+  void sample(bool in_reset, uint64_t cycle) {
+    if (in_reset) {
+      check(!top_->o_mem_awvalid && !top_->o_mem_wvalid && !top_->o_mem_bready,
+            "mem: awvalid %d wvalid %d bready %d in reset", top_->o_mem_awvalid,
+            top_->o_mem_wvalid, top_->o_mem_bready);
+      return;
+    }
+
+    // held requests must not change
+    if (aw_seen_valid_) {
+      check(top_->o_mem_awvalid, "mem: awvalid dropped before awready");
+      check(top_->o_mem_awaddr == aw_held_addr_, "mem: awaddr changed while waiting");
+    }
+    if (w_seen_valid_) {
+      check(top_->o_mem_wvalid, "mem: wvalid dropped before wready");
+      check(top_->o_mem_wdata == w_held_data_ && top_->o_mem_wlast == w_held_last_,
+            "mem: wdata or wlast changed while waiting");
+    }
+    aw_seen_valid_ = top_->o_mem_awvalid && !top_->i_mem_awready;
+    aw_held_addr_ = top_->o_mem_awaddr;
+    w_seen_valid_ = top_->o_mem_wvalid && !top_->i_mem_wready;
+    w_held_data_ = top_->o_mem_wdata;
+    w_held_last_ = top_->o_mem_wlast;
+
+    // address channel
+    if (top_->o_mem_awvalid && top_->i_mem_awready) {
+      uint64_t addr = top_->o_mem_awaddr;
+      check(top_->o_mem_awlen == config.beats - 1, "mem: awlen %u", top_->o_mem_awlen);
+      check(top_->o_mem_awsize == 3, "mem: awsize %u", top_->o_mem_awsize);
+      check(top_->o_mem_awburst == 1, "mem: awburst %u", top_->o_mem_awburst);
+      check(top_->o_mem_awid == 0, "mem: awid %u", top_->o_mem_awid);
+      check(top_->o_mem_awcache == 3, "mem: awcache %u", top_->o_mem_awcache);
+      check(top_->o_mem_awprot == 0, "mem: awprot %u", top_->o_mem_awprot);
+      check(top_->o_mem_awlock == 0, "mem: awlock %u", top_->o_mem_awlock);
+      check(top_->o_mem_awqos == 0, "mem: awqos %u", top_->o_mem_awqos);
+      check((addr & 0xFF) == 0, "mem: burst address 0x%llx not 256-byte aligned",
+            (unsigned long long)addr);
+      check(outstanding() < config.max_outstanding, "mem: more than %u bursts outstanding",
+            config.max_outstanding);
+      MemBurst burst;
+      burst.index = burst_count_++;
+      burst.addr = addr;
+      burst.aw_cycle = cycle;
+      last_address = addr;
+      bursts_.push_back(burst);
+      while (!orphan_beats_.empty() && !complete(bursts_.back())) {
+        take_beat(bursts_.back(), orphan_beats_.front().first, orphan_beats_.front().second, cycle);
+        orphan_beats_.pop_front();
+      }
+    }
+
+    // data channel
+    if (top_->o_mem_wvalid && top_->i_mem_wready) {
+      check(top_->o_mem_wstrb == 0xFF, "mem: wstrb 0x%02x", top_->o_mem_wstrb);
+      MemBurst *target = nullptr;
+      for (auto &burst : bursts_) {
+        if (!complete(burst)) {
+          target = &burst;
+          break;
+        }
+      }
+      if (target) {
+        take_beat(*target, top_->o_mem_wdata, top_->o_mem_wlast, cycle);
+      } else {
+        orphan_beats_.push_back({top_->o_mem_wdata, top_->o_mem_wlast});
+        check(orphan_beats_.size() <= config.beats, "mem: data run ahead of every address");
+      }
+    }
+
+    // response channel
+    if (top_->i_mem_bvalid && top_->o_mem_bready) {
+      check(!bursts_.empty(), "mem: response without burst");
+      if (!bursts_.empty()) {
+        responses_++;
+        if (on_response) on_response(bursts_.front());
+        bursts_.pop_front();
+      }
+    }
+  }
+
+  void drive(uint64_t cycle) {
+    top_->i_mem_awready = percent(config.aw_ready_percent);
+    top_->i_mem_wready = percent(config.w_ready_percent);
+    top_->i_mem_bvalid = 0;
+    top_->i_mem_bresp = 0;
+    top_->i_mem_bid = 0;
+    if (!bursts_.empty() && complete(bursts_.front()) && cycle >= bursts_.front().due_cycle) {
+      top_->i_mem_bvalid = 1;
+      top_->i_mem_bresp = bursts_.front().resp;
+    }
+  }
+
+  unsigned outstanding() const { return bursts_.size(); }
+  uint64_t burst_count() const { return burst_count_; }
+  uint64_t response_count() const { return responses_; }
+
+  uint64_t read64(uint64_t addr) const {
+    auto found = memory.find(addr & ~7ull);
+    return found == memory.end() ? 0 : found->second;
+  }
+
+  uint32_t read32(uint64_t addr) const {
+    uint64_t beat = read64(addr);
+    return (addr & 4) ? uint32_t(beat >> 32) : uint32_t(beat);
+  }
+
+  MemSlaveConfig config;
+  uint64_t last_address = 0;
+  std::unordered_map<uint64_t, uint64_t> memory;
+  std::vector<MemBurst> history;
+  // resp for a burst by its index and address, OKAY unless a test says so
+  std::function<uint32_t(const MemBurst &)> response_for;
+  // every burst once its last beat has arrived, before it is written
+  std::function<void(const MemBurst &)> on_burst;
+  std::function<void(const MemBurst &)> on_response;
+
+ private:
+  bool complete(const MemBurst &burst) const { return burst.data.size() == config.beats; }
+
+  bool percent(int value) {
+    if (value >= 100) return true;
+    if (value <= 0) return false;
+    return int(random_() % 100) < value;
+  }
+
+  void take_beat(MemBurst &burst, uint64_t data, bool last, uint64_t cycle) {
+    burst.data.push_back(data);
+    check(last == complete(burst), "mem: wlast %d on beat %zu of burst 0x%llx", last,
+          burst.data.size(), (unsigned long long)burst.addr);
+    if (!complete(burst)) return;
+    burst.data_cycle = cycle;
+    int span = config.b_delay_max - config.b_delay_min + 1;
+    burst.due_cycle = cycle + config.b_delay_min + (span > 0 ? random_() % span : 0);
+    burst.resp = response_for ? response_for(burst) : AXI_OKAY;
+    if (on_burst) on_burst(burst);
+    for (unsigned beat = 0; beat < config.beats; beat++)
+      memory[burst.addr + 8ull * beat] = burst.data[beat];
+    history.push_back(burst);
+  }
+
+  Top *top_;
+  std::mt19937_64 random_;
+  std::deque<MemBurst> bursts_;
+  std::deque<std::pair<uint64_t, bool>> orphan_beats_;
+  bool aw_seen_valid_ = false, w_seen_valid_ = false;
+  uint64_t aw_held_addr_ = 0, w_held_data_ = 0;
+  bool w_held_last_ = false;
+  uint64_t burst_count_ = 0, responses_ = 0;
+};

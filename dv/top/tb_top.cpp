@@ -1,0 +1,1571 @@
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <set>
+#include <string>
+
+#include "mth_model.h"
+#include "tb_env.h"
+
+namespace {
+
+// grid used by the datapath cases: at least 8 * (64 + 64 + 16) clocks
+constexpr uint32_t PERIOD = 1203;
+constexpr uint32_t OFFSET = 517;
+constexpr uint32_t LAUNCH_DELAY = 40;
+constexpr uint64_t RING_BASE = 0x1234500000ull;
+
+struct Bank {
+  uint32_t code = 6;
+  uint32_t bins = 64;
+  uint32_t bin_offset = 0;
+  uint32_t round_trip = 64;
+  uint32_t guard = 16;
+  uint32_t gauge = 1;
+  uint32_t fibers = 0x3;
+  uint32_t fade = 0;
+  uint32_t unwrap = 0;
+  uint32_t mod_delay = 64;
+
+  uint32_t outputs() const {
+    uint32_t fibers_on = __builtin_popcount(fibers & 0x3);
+    return fibers_on * (bins - gauge);
+  }
+};
+
+struct Setup {
+  uint32_t period = PERIOD;
+  uint32_t offset = OFFSET;
+  uint32_t launch_delay = LAUNCH_DELAY;
+  uint32_t slots = 8;
+  uint32_t pages = 1;
+  uint32_t irq_enable = 0x1FFF;
+  Bank bank;
+};
+
+void program_bank(Env &env, const Bank &bank) {
+  env.stage(reg::CODE, bank.code);
+  env.stage(reg::BINS, bank.bins);
+  env.stage(reg::BIN_OFFSET, bank.bin_offset);
+  env.stage(reg::ROUND_TRIP, bank.round_trip);
+  env.stage(reg::GUARD, bank.guard);
+  env.stage(reg::GAUGE, bank.gauge);
+  env.stage(reg::FIBERS, bank.fibers);
+  env.stage(reg::FADE, bank.fade);
+  env.stage(reg::UNWRAP, bank.unwrap);
+  env.stage(reg::MOD_DELAY, bank.mod_delay);
+}
+
+std::vector<uint32_t> account_pairs(Env &env);
+
+// header fields the harness can predict without the datapath
+void install_frame_check(Env &env, const Bank &bank) {
+  auto seconds_offset = std::make_shared<int64_t>(INT64_MIN);
+  auto offset_origin = std::make_shared<uint64_t>(0);
+  env.on_frame = [&env, bank, seconds_offset, offset_origin](const Frame &frame) {
+    check(frame.outputs == bank.outputs(), "pair %u: %u outputs, expected %u", frame.pair,
+          frame.outputs, bank.outputs());
+    uint32_t mode = (bank.unwrap & 1 ? 1u << 3 : 0) | (bank.unwrap & 2 ? 1u << 4 : 0);
+    check((frame.flags & 0x18) == mode, "pair %u: flags 0x%04x, unwrap mode 0x%02x", frame.pair,
+          frame.flags, bank.unwrap);
+    check((frame.flags & ~0x1Fu) == 0, "pair %u: reserved flags 0x%04x", frame.pair, frame.flags);
+    uint64_t launch = env.grid_point(2ull * frame.pair) + env.launch_delay;
+    uint64_t since = launch - env.origin;
+    check(frame.ticks == since % CLOCKS_PER_SECOND, "pair %u: A launch ticks %u, expected %llu",
+          frame.pair, frame.ticks, (unsigned long long)(since % CLOCKS_PER_SECOND));
+    if (launch >= env.seconds_set_clock) {
+      uint64_t expected =
+          env.seconds_set_value + (launch - env.seconds_set_clock) / CLOCKS_PER_SECOND;
+      check(frame.seconds == expected, "pair %u: seconds %u, set to %llu", frame.pair,
+            frame.seconds, (unsigned long long)expected);
+    } else {
+      int64_t offset = int64_t(frame.seconds) - int64_t(since / CLOCKS_PER_SECOND);
+      if (*seconds_offset == INT64_MIN || *offset_origin != env.origin) {
+        *seconds_offset = offset;
+        *offset_origin = env.origin;
+      }
+      check(offset == *seconds_offset, "pair %u: seconds %u off the PPS count", frame.pair,
+            frame.seconds);
+    }
+
+    // held delay as recorded at the A launch
+    for (const ShotRecord &record : env.shot_records) {
+      if (record.pair != frame.pair || record.code_b || record.cycle < env.origin) continue;
+      check(record.held_delay == frame.held_delay, "pair %u: held delay %u, A record %u",
+            frame.pair, frame.held_delay, record.held_delay);
+    }
+
+    // phasor against the two launch phases, to within the rotator rounding
+    double turn = 2 * M_PI * double(uint16_t(frame.phase_a - frame.phase_b)) / 65536.0;
+    double re = 16384 * std::cos(turn), im = 16384 * std::sin(turn);
+    check(std::fabs(frame.phasor_re - re) <= 4 && std::fabs(frame.phasor_im - im) <= 4,
+          "pair %u: phasor (%d, %d) for phases %u and %u", frame.pair, frame.phasor_re,
+          frame.phasor_im, frame.phase_a, frame.phase_b);
+
+    if (env.epoch_expected >= 0) {
+      uint32_t epoch = uint32_t(env.epoch_expected);
+      check(frame.epoch == (epoch & 0xFF) && frame.layout_epoch == (epoch >> 8),
+            "pair %u: epochs %u/%u, EPOCH 0x%04x", frame.pair, frame.epoch, frame.layout_epoch,
+            epoch);
+    }
+  };
+}
+
+// reset, ring, grid and bank; ENABLE stays 0
+void bring_up(Env &env, const Setup &setup) {
+  install_frame_check(env, setup.bank);
+  env.reset(16);
+  env.run(4);
+  env.write_ok(reg::IRQ_ENABLE, setup.irq_enable);
+  env.ring_setup(RING_BASE, setup.slots, setup.pages);
+  env.guard_ring();
+  env.write_ok(reg::GRID_PERIOD, setup.period);
+  env.write_ok(reg::GRID_OFFSET, setup.offset);
+  env.write_ok(reg::GRID_LAUNCH_DELAY, setup.launch_delay);
+  env.grid_period = setup.period;
+  env.grid_offset = setup.offset;
+  env.launch_delay = setup.launch_delay;
+  program_bank(env, setup.bank);
+  bool applied = env.commit();
+  check(applied, "commit of the test bank refused, cause %u", env.read(reg::COMMIT) >> 8 & 0xFF);
+}
+
+// grid index of a launch cycle, -1 when it is not on the grid
+int64_t grid_index(const Env &env, uint64_t launch_cycle) {
+  uint64_t first = env.origin + env.grid_offset + env.launch_delay;
+  if (launch_cycle < first) return -1;
+  uint64_t distance = launch_cycle - first;
+  if (distance % env.grid_period) return -1;
+  return int64_t(distance / env.grid_period);
+}
+
+// every launch against the grid and its code, chip by chip
+void check_launches(Env &env, uint64_t from, uint64_t until, uint32_t code_log2,
+                    bool expect_every_point) {
+  std::vector<int> code_a, code_b;
+  golay_pair(code_log2, code_a, code_b);
+  uint64_t clocks = 8ull << code_log2;
+  int64_t previous = -1;
+  int64_t offset_min = INT64_MAX, offset_max = INT64_MIN;
+  unsigned checked = 0;
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < from || launch.cycle + clocks >= until) continue;
+    int64_t k = grid_index(env, launch.cycle);
+    int64_t nominal_k = int64_t(launch.cycle - env.origin - env.grid_offset) /
+                        int64_t(env.grid_period);
+    int64_t offset = int64_t(launch.cycle) - int64_t(env.grid_point(nominal_k));
+    offset_min = std::min(offset_min, offset);
+    offset_max = std::max(offset_max, offset);
+    check(k >= 0, "launch at %" PRIu64 " is %" PRId64 " clocks after grid point %" PRId64
+          ", expected %" PRIu64, launch.cycle, offset, nominal_k, env.launch_delay);
+    if (k < 0) continue;
+    if (expect_every_point && previous >= 0)
+      check(k == previous + 1, "grid point %" PRId64 " follows %" PRId64 ": launch missing",
+            k, previous);
+    previous = k;
+    check(launch.finished && launch.clocks == clocks, "launch %" PRId64 ": gate high %" PRIu64
+          " clocks, expected %" PRIu64, k, launch.clocks, clocks);
+    const std::vector<int> &code = (k & 1) ? code_b : code_a;
+    unsigned bad = 0;
+    for (uint64_t clock = 0; clock < launch.bits.size() && clock < clocks; clock++) {
+      int chip = code[clock / 8];
+      if (launch.bits[clock] != (chip < 0 ? 1 : 0)) bad++;
+    }
+    check(bad == 0, "launch %" PRId64 " (%c): %u clocks with a wrong code bit", k,
+          (k & 1) ? 'B' : 'A', bad);
+    checked++;
+  }
+  note("launches checked %u, offset from grid point min %" PRId64 " max %" PRId64
+       " (programmed %" PRIu64 ")",
+       checked, offset_min, offset_max, env.launch_delay);
+  check(checked > 0, "no launch seen");
+  if (expect_every_point) {
+    uint64_t expected = 0;
+    for (uint64_t k = 0;; k++) {
+      uint64_t launch = env.grid_point(k) + env.launch_delay;
+      if (launch + clocks >= until) break;
+      if (launch >= from) expected++;
+    }
+    check(checked == expected, "%u launches for %" PRIu64 " grid points", checked, expected);
+  }
+}
+
+void test_launch_grid(Env &env) {
+  Setup setup;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  uint64_t start = env.cycle;
+  uint64_t end = env.origin + 3 * CLOCKS_PER_SECOND + 50000;
+  env.run_polling(end - env.cycle);
+  check_launches(env, start, env.cycle, 6, true);
+  note("points per second %.3f, period mod 8 = %u", double(CLOCKS_PER_SECOND) / PERIOD,
+       PERIOD % 8);
+  check(env.count(EV_LAUNCH_SKIP) == 0, "grid points skipped");
+  check(env.count(EV_LOST_LOCK) == 0, "lost lock with a clean PPS");
+  check(env.read(reg::STATUS) & reg::STATUS_RUNNING, "STATUS.RUNNING low after the origin");
+
+  // launches stop once enable is cleared
+  env.write_ok(reg::CONTROL, 0);
+  size_t launched = env.launches.size();
+  env.run(3 * PERIOD);
+  check(env.launches.size() <= launched + 1, "launches after enable cleared");
+  check(!(env.read(reg::STATUS) & reg::STATUS_RUNNING), "STATUS.RUNNING high after disable");
+  env.print_counts("end");
+}
+
+void test_pps_fault(Env &env) {
+  Setup setup;
+  setup.irq_enable = 1u << EV_LOST_LOCK;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  uint64_t origin_index = env.sources.next_pps_index(env.origin);
+  uint64_t start = env.cycle;
+
+  struct Fault {
+    uint64_t index;
+    int64_t shift;
+    bool missing;
+    uint32_t failed_checks;
+    const char *name;
+  };
+  // one failed check per PPS, a missing one seen by the middle of the second
+  Fault faults[] = {{origin_index + 1, -1, false, 1, "one clock early"},
+                    {origin_index + 3, +1, false, 1, "one clock late"},
+                    {origin_index + 5, 0, true, 1, "missing"}};
+  for (const Fault &fault : faults) {
+    if (fault.missing)
+      env.sources.pps_missing[fault.index] = true;
+    else
+      env.sources.pps_shift[fault.index] = fault.shift;
+  }
+
+  uint32_t lost = 0;
+  for (const Fault &fault : faults) {
+    uint64_t nominal = env.sources.pps_first + fault.index * env.sources.pps_period;
+    env.run_polling_until(nominal - 2000);
+    check(!(env.read(reg::STATUS) & reg::STATUS_LOST_LOCK), "%s: LOST_LOCK set before",
+          fault.name);
+    check(!env.top->o_irq, "%s: irq high before", fault.name);
+    // find the clock of each count, to within a register read
+    uint64_t first_count = 0;
+    uint64_t deadline = nominal + (fault.missing ? env.sources.pps_period / 2 : 0) + 200;
+    while (env.cycle < deadline) {
+      uint32_t value = env.count(EV_LOST_LOCK);
+      if (value != lost && !first_count) first_count = env.cycle;
+    }
+    if (first_count)
+      note("PPS %s: first count read %" PRId64 " clocks after the nominal edge", fault.name,
+           int64_t(first_count) - int64_t(nominal));
+    uint32_t counted = env.count(EV_LOST_LOCK);
+    note("PPS %s: lost-lock counter %u -> %u (expected +%u)", fault.name, lost, counted,
+         fault.failed_checks);
+    check(counted == lost + fault.failed_checks, "PPS %s: counter %u, expected %u", fault.name,
+          counted, lost + fault.failed_checks);
+    lost = counted;
+    check(env.read(reg::STATUS) & reg::STATUS_LOST_LOCK, "PPS %s: LOST_LOCK not set",
+          fault.name);
+    check(env.read(reg::IRQ_STATUS) & (1u << EV_LOST_LOCK), "PPS %s: IRQ_STATUS bit 2 not set",
+          fault.name);
+    check(env.top->o_irq, "PPS %s: irq low", fault.name);
+
+    // next good PPS clears the status, the event stays until written
+    env.run_polling_until(nominal + env.sources.pps_period + 200);
+    if (env.count(EV_LOST_LOCK) != lost) {
+      note("PPS %s: counter %u one second later", fault.name, env.count(EV_LOST_LOCK));
+      lost = env.count(EV_LOST_LOCK);
+    }
+    check(!(env.read(reg::STATUS) & reg::STATUS_LOST_LOCK),
+          "PPS %s: LOST_LOCK still set after a good PPS", fault.name);
+    check(env.top->o_irq, "PPS %s: irq dropped before the W1C write", fault.name);
+    env.write_ok(reg::IRQ_STATUS, 1u << EV_LOST_LOCK);
+    env.run(2);
+    check(!(env.read(reg::IRQ_STATUS) & (1u << EV_LOST_LOCK)), "PPS %s: W1C did not clear",
+          fault.name);
+    check(!env.top->o_irq, "PPS %s: irq high after clear", fault.name);
+  }
+  check_launches(env, start, env.cycle, 6, true);
+  check(env.read(reg::STATUS) & reg::STATUS_RUNNING, "RUNNING dropped by PPS faults");
+
+  // frames of pairs spanning a failed check carry flag 1, the others do not
+  unsigned flagged = 0, spanning = 0;
+  for (const Frame &frame : env.frames) {
+    uint64_t from = env.grid_point(2ull * frame.pair);
+    uint64_t to = env.grid_point(2ull * frame.pair + 2);
+    bool spans = false;
+    for (const Fault &fault : faults) {
+      uint64_t nominal = env.sources.pps_first + fault.index * env.sources.pps_period;
+      uint64_t late = nominal + (fault.missing ? env.sources.pps_period / 2 : 0) + 2;
+      spans = spans || (late >= from && nominal - 2 < to);
+    }
+    bool flag = frame.flags & 2;
+    flagged += flag;
+    spanning += spans;
+    if (!spans) check(!flag, "pair %u: lost-lock flag without a failed check", frame.pair);
+  }
+  note("frames %zu, spanning a failed check %u, with the lost-lock flag %u", env.frames.size(),
+       spanning, flagged);
+  check(flagged >= 1, "no frame carries the lost-lock flag");
+  env.print_counts("end");
+}
+
+// 10 MHz faults: a missing edge and an edge one clock early
+void test_ref_fault(Env &env) {
+  Setup setup;
+  setup.irq_enable = 1u << EV_REF_FAULT;
+  env.optics.rayleigh(0, 63, 300);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.run_polling(10 * 2 * PERIOD);
+  env.write_ok(reg::IRQ_STATUS, 0x1FFF);
+  uint32_t before = env.count(EV_REF_FAULT);
+  check(!(env.read(reg::STATUS) & reg::STATUS_REF_FAULT), "REF_FAULT set with a clean tick");
+
+  struct Fault {
+    int64_t shift;
+    bool missing;
+    uint32_t faults;
+    const char *name;
+  };
+  // an early edge fails twice: its own spacing and the one after it
+  Fault faults[] = {{0, true, 1, "missing edge"}, {-1, false, 2, "edge one clock early"}};
+  uint32_t counted = before;
+  std::vector<uint64_t> fault_cycles;
+  for (const Fault &fault : faults) {
+    uint64_t index = (env.cycle + 3000 - env.sources.tick_phase) / REFERENCE_PERIOD;
+    if (fault.missing)
+      env.sources.tick_missing[index] = true;
+    else
+      env.sources.tick_shift[index] = fault.shift;
+    uint64_t edge = env.sources.tick_edge(index);
+    fault_cycles.push_back(edge);
+    env.run_until(edge + 3 * REFERENCE_PERIOD);
+    uint32_t now = env.count(EV_REF_FAULT);
+    note("%s at %" PRIu64 ": reference-fault counter %u -> %u (expected +%u)", fault.name, edge,
+         counted, now, fault.faults);
+    check(now == counted + fault.faults, "%s: counter %u, expected %u", fault.name, now,
+          counted + fault.faults);
+    counted = now;
+    check(env.read(reg::IRQ_STATUS) & (1u << EV_REF_FAULT), "%s: event not raised", fault.name);
+    check(env.top->o_irq, "%s: irq low", fault.name);
+    env.run(4 * REFERENCE_PERIOD);
+    check(!(env.read(reg::STATUS) & reg::STATUS_REF_FAULT), "%s: REF_FAULT kept after good edges",
+          fault.name);
+    env.write_ok(reg::IRQ_STATUS, 1u << EV_REF_FAULT);
+    env.run_polling(2 * 2 * PERIOD);
+  }
+  env.run_polling(4 * 2 * PERIOD);
+
+  // frames of pairs spanning a fault carry flag 2, the others do not
+  unsigned flagged = 0;
+  for (const Frame &frame : env.frames) {
+    uint64_t start = env.grid_point(2ull * frame.pair);
+    uint64_t end = env.grid_point(2ull * frame.pair + 2);
+    bool spans = false;
+    for (uint64_t fault : fault_cycles) spans = spans || (fault + 60 >= start && fault < end);
+    bool flag = frame.flags & 4;
+    if (flag) flagged++;
+    if (!spans) check(!flag, "pair %u: reference-fault flag without a fault", frame.pair);
+  }
+  note("frames %zu, with the reference-fault flag %u", env.frames.size(), flagged);
+  check(flagged >= 1, "no frame carries the reference-fault flag");
+  env.print_counts("end");
+}
+
+struct RegReset {
+  uint32_t addr;
+  uint32_t value;
+  const char *name;
+};
+
+void test_registers(Env &env) {
+  env.reset(16);
+  env.run(2);
+
+  // the register header against the register table
+  const uint32_t header_offsets[][2] = {
+      {reg::ID, 0x0000},           {reg::CAPS, 0x0004},          {reg::CONTROL, 0x0008},
+      {reg::COMMIT, 0x000C},       {reg::STATUS, 0x0010},        {reg::IRQ_STATUS, 0x0014},
+      {reg::IRQ_ENABLE, 0x0018},   {reg::TIME_SECONDS_SET, 0x001C}, {reg::TIME_TICKS, 0x0020},
+      {reg::TIME_SECONDS, 0x0024}, {reg::LOOP_FREQ, 0x0028},     {reg::LOOP_DELAY, 0x002C},
+      {reg::GRID_PERIOD, 0x0040},  {reg::GRID_OFFSET, 0x0044},   {reg::GRID_LAUNCH_DELAY, 0x0048},
+      {reg::RING_BASE_LO, 0x0050}, {reg::RING_BASE_HI, 0x0054},  {reg::RING_SLOTS, 0x0058},
+      {reg::RING_SLOT_PAGES, 0x005C}, {reg::RING_PRODUCER, 0x0060}, {reg::RING_CONSUMER, 0x0064},
+      {reg::COUNT, 0x0080},        {MTH_COUNT(12), 0x00B0},      {reg::STAGING, 0x0100},
+      {reg::ACTIVE, 0x0200},       {reg::EPOCH, 0x0240},         {reg::LOOP, 0x38},
+      {reg::CLIP, 0x34},           {reg::MOD_DELAY, 0x24},       {reg::FIBERS, 0x18}};
+  for (const auto &pair : header_offsets)
+    check(pair[0] == pair[1], "register header offset 0x%04x, table 0x%04x", pair[0], pair[1]);
+
+  const uint32_t caps = 0u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
+  RegReset resets[] = {
+      {reg::ID, 0x4D544844, "ID"},
+      {reg::CAPS, caps, "CAPS"},
+      {reg::CONTROL, 0, "CONTROL"},
+      {reg::COMMIT, 0, "COMMIT"},
+      {reg::IRQ_STATUS, 0, "IRQ_STATUS"},
+      {reg::IRQ_ENABLE, 0, "IRQ_ENABLE"},
+      {reg::TIME_SECONDS_SET, 0, "TIME_SECONDS_SET"},
+      {reg::TIME_SECONDS, 0, "TIME_SECONDS"},
+      {reg::LOOP_FREQ, 0, "LOOP_FREQ"},
+      {reg::GRID_PERIOD, 0, "GRID_PERIOD"},
+      {reg::GRID_OFFSET, 0, "GRID_OFFSET"},
+      {reg::GRID_LAUNCH_DELAY, 8, "GRID_LAUNCH_DELAY"},
+      {reg::RING_BASE_LO, 0, "RING_BASE_LO"},
+      {reg::RING_BASE_HI, 0, "RING_BASE_HI"},
+      {reg::RING_SLOTS, 1, "RING_SLOTS"},
+      {reg::RING_SLOT_PAGES, 1, "RING_SLOT_PAGES"},
+      {reg::RING_PRODUCER, 0, "RING_PRODUCER"},
+      {reg::RING_CONSUMER, 0, "RING_CONSUMER"},
+      {reg::EPOCH, 0, "EPOCH"},
+  };
+  for (const RegReset &entry : resets) {
+    uint32_t value = env.read(entry.addr);
+    check(value == entry.value, "reset %s = 0x%08x, expected 0x%08x", entry.name, value,
+          entry.value);
+  }
+  // the held delay is 0 in reset and takes the prediction, MOD_DELAY, right after
+  uint32_t loop_delay = env.read(reg::LOOP_DELAY);
+  check(loop_delay == 0 || loop_delay == 64, "reset LOOP_DELAY = 0x%08x, expected 0 or 64",
+        loop_delay);
+  uint32_t status = env.read(reg::STATUS);
+  check((status & 0xF) == 0, "reset STATUS = 0x%08x, bits 3:0 expected 0", status);
+  check(status & reg::STATUS_DMA_IDLE, "STATUS.DMA_IDLE low after reset with no traffic");
+  check((status & ~0x1Fu) == 0, "STATUS reserved bits 0x%08x", status);
+  for (int event = 0; event < EV_COUNT; event++)
+    check(env.count(event) == 0, "reset COUNT[%d] = %u", event, env.count(event));
+
+  // staging and active banks
+  const uint32_t bank_reset[reg::BANK_WORDS] = {6,     64,    0,     64, 16,    1,
+                                                0x3,   0,     0,     64, 0x04020810,
+                                                0x100, 0x100, 16,    0x2644};
+  const uint32_t bank_mask[reg::BANK_WORDS] = {0xF,        0xFFFF, 0xFFFF, 0xFFFF, 0xFF,
+                                               0x1F,       0xFF,   0xFFFF, 0xF3,   0xFFFF,
+                                               0x0FFFFFFF, 0xFFFF, 0xFFFF, 0x3FF,  0x7FFF};
+  for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
+    uint32_t staging = env.read(reg::STAGING + 4 * word);
+    uint32_t active = env.read(reg::ACTIVE + 4 * word);
+    check(staging == bank_reset[word], "reset staging +0x%02x = 0x%08x, expected 0x%08x",
+          4 * word, staging, bank_reset[word]);
+    check(active == bank_reset[word], "reset active +0x%02x = 0x%08x, expected 0x%08x",
+          4 * word, active, bank_reset[word]);
+  }
+
+  // unmapped addresses
+  uint32_t unmapped[] = {0x0030, 0x003C, 0x004C, 0x0068, 0x00B4, 0x013C, 0x0244, 0x1000, 0xFFFC};
+  for (uint32_t addr : unmapped) {
+    CsrResult result = env.host.read_full(addr);
+    check(result.data == 0 && result.resp == AXI_OKAY, "unmapped read 0x%04x = 0x%08x resp %u",
+          addr, result.data, result.resp);
+    uint32_t resp = env.write(addr, 0xFFFFFFFF);
+    check(resp == AXI_OKAY, "unmapped write 0x%04x resp %u", addr, resp);
+  }
+
+  // read-only registers ignore writes with OKAY
+  uint32_t read_only[] = {reg::ID, reg::CAPS, reg::STATUS, reg::TIME_TICKS, reg::TIME_SECONDS,
+                          reg::LOOP_FREQ, reg::LOOP_DELAY, reg::RING_PRODUCER, reg::COUNT,
+                          reg::ACTIVE, reg::EPOCH};
+  for (uint32_t addr : read_only) {
+    uint32_t before = env.read(addr);
+    uint32_t resp = env.write(addr, ~before);
+    check(resp == AXI_OKAY, "RO write 0x%04x resp %u", addr, resp);
+    if (addr != reg::TIME_TICKS) {
+      uint32_t after = env.read(addr);
+      check(after == before, "RO 0x%04x changed by a write: 0x%08x -> 0x%08x", addr, before,
+            after);
+    }
+  }
+
+  // reserved bits and strobes
+  env.write_ok(reg::GRID_LAUNCH_DELAY, 0xFFFFFFFF);
+  check(env.read(reg::GRID_LAUNCH_DELAY) == 0xFFFF, "GRID_LAUNCH_DELAY reserved bits");
+  env.write_ok(reg::RING_BASE_LO, 0xFFFFFFFF);
+  check(env.read(reg::RING_BASE_LO) == 0xFFFFF000, "RING_BASE_LO = 0x%08x",
+        env.read(reg::RING_BASE_LO));
+  env.write_ok(reg::RING_BASE_HI, 0xFFFFFFFF);
+  check(env.read(reg::RING_BASE_HI) == 0xFF, "RING_BASE_HI = 0x%08x", env.read(reg::RING_BASE_HI));
+  env.host.write(reg::GRID_OFFSET, 0x12345678, 0x1);
+  check(env.read(reg::GRID_OFFSET) == 0x12345678, "write strobes not ignored");
+  env.write_ok(reg::IRQ_ENABLE, 0xFFFFFFFF);
+  check(env.read(reg::IRQ_ENABLE) == 0x1FFF, "IRQ_ENABLE = 0x%08x", env.read(reg::IRQ_ENABLE));
+  env.write_ok(reg::IRQ_ENABLE, 0);
+  for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
+    env.stage(4 * word, 0xFFFFFFFF);
+    uint32_t value = env.read(reg::STAGING + 4 * word);
+    check(value == bank_mask[word], "staging +0x%02x all ones reads 0x%08x, expected 0x%08x",
+          4 * word, value, bank_mask[word]);
+  }
+
+  // launch delay floor
+  env.write_ok(reg::GRID_LAUNCH_DELAY, 40);
+  check(env.write(reg::GRID_LAUNCH_DELAY, 7) == AXI_SLVERR, "launch delay 7 not refused");
+  check(env.read(reg::GRID_LAUNCH_DELAY) == 40, "refused launch delay changed the register");
+  env.write_ok(reg::GRID_LAUNCH_DELAY, 8);
+
+  // ring registers and their ranges
+  env.write_ok(reg::RING_BASE_LO, 0);
+  env.write_ok(reg::RING_BASE_HI, 0);
+  check(env.write(reg::RING_SLOTS, 0) == AXI_SLVERR, "RING_SLOTS 0 not refused");
+  check(env.write(reg::RING_SLOTS, 65537) == AXI_SLVERR, "RING_SLOTS above max not refused");
+  check(env.read(reg::RING_SLOTS) == 1, "refused RING_SLOTS changed the register");
+  env.write_ok(reg::RING_SLOTS, 65536);
+  check(env.read(reg::RING_SLOTS) == 65536, "RING_SLOTS 65536 reads 0x%x",
+        env.read(reg::RING_SLOTS));
+  env.write_ok(reg::RING_SLOTS, 4);
+  check(env.write(reg::RING_SLOT_PAGES, 0) == AXI_SLVERR, "RING_SLOT_PAGES 0 not refused");
+  check(env.read(reg::RING_SLOT_PAGES) == 1, "refused RING_SLOT_PAGES changed");
+  check(env.write(reg::RING_CONSUMER, 8) == AXI_SLVERR, "RING_CONSUMER 2S not refused");
+  env.write_ok(reg::RING_CONSUMER, 7);
+  check(env.read(reg::RING_CONSUMER) == 7, "RING_CONSUMER 7 not taken");
+  env.write_ok(reg::RING_CONSUMER, 0);
+
+  // every commit check, in order of its cause
+  env.write_ok(reg::GRID_PERIOD, 4000);
+  Bank good;
+  program_bank(env, good);
+  check(env.commit(), "default bank with period 4000 refused");
+  uint32_t epoch_before = env.read(reg::EPOCH);
+  struct Refusal {
+    uint32_t offset;
+    uint32_t value;
+    uint32_t cause;
+  };
+  Refusal refusals[] = {
+      {reg::CODE, 5, 1},         {reg::CODE, 10, 1},        {reg::BINS, 0, 2},
+      {reg::BINS, 513, 2},       {reg::GAUGE, 0, 3},        {reg::GAUGE, 17, 3},
+      {reg::GAUGE, 16, 0},       {reg::ROUND_TRIP, 63, 4},  {reg::ROUND_TRIP, 500, 5},
+      {reg::FIBERS, 0, 6},       {reg::FIBERS, 0x4, 6},     {reg::UNWRAP, 0x02, 7},
+      {reg::MOD_DELAY, 1152, 9}, {reg::MOD_DELAY, 1151, 0},
+  };
+  for (const Refusal &refusal : refusals) {
+    program_bank(env, good);
+    env.stage(refusal.offset, refusal.value);
+    bool applied = env.commit();
+    uint32_t commit = env.read(reg::COMMIT);
+    if (refusal.cause == 0) {
+      check(applied && !(commit & 2), "bank +0x%02x = %u refused, cause %u", refusal.offset,
+            refusal.value, commit >> 8 & 0xFF);
+    } else {
+      check(!applied && (commit & 3) == 2 && (commit >> 8 & 0xFF) == refusal.cause,
+            "bank +0x%02x = %u: COMMIT 0x%08x, expected ERROR with cause %u", refusal.offset,
+            refusal.value, commit, refusal.cause);
+    }
+  }
+  // bins above gauge, and the frame that must fit one slot
+  program_bank(env, good);
+  env.stage(reg::GAUGE, 16);
+  env.stage(reg::BINS, 16);
+  env.stage(reg::ROUND_TRIP, 64);
+  check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 3, "bins 16 gauge 16 not cause 3");
+  program_bank(env, good);
+  env.stage(reg::BINS, 512);
+  env.stage(reg::ROUND_TRIP, 512);
+  env.write_ok(reg::GRID_PERIOD, 8 * (512 + 64 + 16));
+  check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 8,
+        "512 bins on one page not cause 8 (COMMIT 0x%08x)", env.read(reg::COMMIT));
+  env.write_ok(reg::RING_SLOT_PAGES, 2);
+  check(env.commit(), "512 bins on two pages refused");
+  env.write_ok(reg::GRID_PERIOD, 4000);
+  // first failed check wins
+  program_bank(env, good);
+  env.stage(reg::FIBERS, 0);
+  env.stage(reg::BINS, 0);
+  env.stage(reg::CODE, 12);
+  check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 1, "several failures not cause 1");
+  program_bank(env, good);
+  check(env.commit(), "good bank refused after errors");
+  check(!(env.read(reg::COMMIT) & 2), "ERROR not cleared by a good commit");
+
+  // epochs: the layout epoch moves only with bins, offset, gauge or fibers
+  uint32_t epoch = env.read(reg::EPOCH);
+  note("EPOCH 0x%04x before, 0x%04x after the commit sequence", epoch_before, epoch);
+  env.stage(reg::GUARD, 20);
+  check(env.commit(), "guard commit refused");
+  uint32_t next = env.read(reg::EPOCH);
+  check((next & 0xFF) == ((epoch + 1) & 0xFF) && (next >> 8) == (epoch >> 8),
+        "EPOCH after guard change 0x%04x from 0x%04x", next, epoch);
+  env.stage(reg::BIN_OFFSET, 3);
+  env.stage(reg::ROUND_TRIP, 67);
+  check(env.commit(), "offset commit refused");
+  uint32_t third = env.read(reg::EPOCH);
+  check((third & 0xFF) == ((next + 1) & 0xFF) && (third >> 8) == (((next >> 8) + 1) & 0xFF),
+        "EPOCH after offset change 0x%04x from 0x%04x", third, next);
+  check(env.read(reg::ACTIVE + reg::BIN_OFFSET) == 3, "active bank not updated");
+
+  // commit while running waits for the pair boundary
+  Setup setup;
+  setup.period = 2003;
+  setup.irq_enable = 0;
+  bring_up(env, setup);
+  env.write_ok(reg::GRID_PERIOD, 2003);
+  env.enable_at_next_pps();
+  env.run_polling(6 * setup.period);
+  env.stage(reg::CODE, 7);
+  // issue the commit half a period after an odd grid point
+  uint64_t k = (env.cycle - env.origin - OFFSET) / setup.period + 1;
+  if (k % 2 == 0) k++;
+  env.run_until(env.grid_point(k) + setup.period / 2);
+  env.epoch_expected = -1;
+  env.write_ok(reg::COMMIT, 1);
+  uint64_t commit_cycle = env.cycle;
+  check(env.read(reg::COMMIT) & 1, "PENDING not set while running");
+  check(env.write(reg::STAGING + reg::BINS, 100) == AXI_SLVERR,
+        "staging write while PENDING not refused");
+  check(env.read(reg::STAGING + reg::BINS) == 64, "refused staging write changed the bank");
+  check(env.read(reg::ACTIVE + reg::CODE) == 6, "commit applied before the boundary");
+  uint64_t pending_until = 0;
+  while (env.cycle < commit_cycle + 6 * setup.period) {
+    if (!(env.read(reg::COMMIT) & 1)) {
+      pending_until = env.cycle;
+      break;
+    }
+  }
+  check(pending_until > env.grid_point(k + 1), "PENDING cleared at %" PRIu64
+        " before the boundary at %" PRIu64, pending_until, env.grid_point(k + 1));
+  note("commit at %" PRIu64 ", boundary at %" PRIu64 ", PENDING read 0 at %" PRIu64,
+       commit_cycle, env.grid_point(k + 1), pending_until);
+  env.run_polling(4 * setup.period);
+  check(env.read(reg::ACTIVE + reg::CODE) == 7, "CODE 7 not active");
+  // launches before the boundary use 64 chips, from it 128, A first
+  for (const Launch &launch : env.launches) {
+    int64_t index = grid_index(env, launch.cycle);
+    if (index < int64_t(k) - 3 || !launch.finished) continue;
+    uint64_t expected = index <= int64_t(k) ? 512 : 1024;
+    check(launch.clocks == expected, "grid point %" PRId64 ": %" PRIu64
+          " gate clocks, expected %" PRIu64, index, launch.clocks, expected);
+  }
+  check_launches(env, env.grid_point(k + 1), env.cycle, 7, true);
+
+  // a commit written in the boundary clock itself waits for the next boundary
+  env.stage(reg::CODE, 6);
+  uint64_t boundary = (env.cycle - env.origin - OFFSET) / setup.period + 2;
+  if (boundary % 2) boundary++;
+  env.run_until(env.grid_point(boundary));
+  env.host.start_write(reg::COMMIT, 1);
+  while (env.host.write_busy()) env.run(1);
+  uint64_t boundary_clock = env.grid_point(boundary);
+  check(env.host.aw_cycle == boundary_clock && env.host.w_cycle == boundary_clock,
+        "commit write taken at %" PRIu64 "/%" PRIu64 ", not in the boundary clock %" PRIu64,
+        env.host.aw_cycle, env.host.w_cycle, env.grid_point(boundary));
+  env.run_polling(5 * setup.period);
+  for (const Launch &launch : env.launches) {
+    int64_t index = grid_index(env, launch.cycle);
+    if (index < int64_t(boundary) || index > int64_t(boundary) + 3 || !launch.finished) continue;
+    uint64_t expected = index < int64_t(boundary) + 2 ? 1024 : 512;
+    check(launch.clocks == expected, "grid point %" PRId64 " after a commit in the boundary "
+          "clock %" PRIu64 ": %" PRIu64 " gate clocks, expected %" PRIu64, index, boundary,
+          launch.clocks, expected);
+  }
+  note("commit written in the boundary clock of point %" PRIu64 ", applied two points later",
+       boundary);
+
+  // seconds set at the next wrap, time read back with the seconds latched
+  uint64_t seconds_since = (env.cycle - env.origin) / CLOCKS_PER_SECOND;
+  uint64_t wrap = env.origin + CLOCKS_PER_SECOND * (seconds_since + 1);
+  env.write_ok(reg::TIME_SECONDS_SET, 1000);
+  env.seconds_set_clock = wrap;
+  env.seconds_set_value = 1000;
+  uint64_t asked = env.cycle;
+  uint32_t ticks = env.read(reg::TIME_TICKS);
+  uint64_t answered = env.cycle;
+  uint32_t seconds = env.read(reg::TIME_SECONDS);
+  check(ticks >= (asked - env.origin) % CLOCKS_PER_SECOND &&
+            ticks <= (answered - env.origin) % CLOCKS_PER_SECOND,
+        "TIME_TICKS %u read between clocks %" PRIu64 " and %" PRIu64, ticks,
+        (asked - env.origin) % CLOCKS_PER_SECOND, (answered - env.origin) % CLOCKS_PER_SECOND);
+  check(seconds != 1000, "seconds loaded before the wrap");
+  env.run_polling_until(wrap + 100);
+  ticks = env.read(reg::TIME_TICKS);
+  seconds = env.read(reg::TIME_SECONDS);
+  check(seconds == 1000 && ticks >= 100 && ticks < 200, "after the wrap: seconds %u ticks %u",
+        seconds, ticks);
+  env.run_polling_until(wrap + CLOCKS_PER_SECOND + 100);
+  seconds = env.read(reg::TIME_SECONDS);
+  env.run(4);
+  check(env.read(reg::TIME_SECONDS) == seconds, "TIME_SECONDS moved without a TIME_TICKS read");
+  env.read(reg::TIME_TICKS);
+  seconds = env.read(reg::TIME_SECONDS);
+  check(seconds == 1001, "one second after the set: seconds %u", seconds);
+  note("seconds set to 1000 at the wrap at %" PRIu64 ", read back 1000 and then 1001", wrap);
+  env.print_counts("end");
+}
+
+void test_reflector(Env &env) {
+  // conditions: reflector at a whole chip, modulator delay of whole chips, IF
+  // exactly fs/6, the same launch phase for A and B, no noise, and a grid
+  // period that is a multiple of 24 so every launch sees the same IF phase
+  Setup setup;
+  setup.period = 1200;
+  env.optics.config.reference_amplitude = 4000;
+  env.optics.config.modulator_delay = 64;
+  env.optics.config.initial_phase = 0;
+  env.optics.reflector(20, Complex(2000, 0));
+  env.record_bins = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  for (int step = 0; step < 8; step++) {
+    env.run_polling(5 * 2 * setup.period);
+    env.print_loops("loops");
+  }
+
+  // group bins by frame
+  unsigned frames_checked = 0, frames_bad = 0;
+  std::vector<BinSample> frame;
+  for (const BinSample &sample : env.bins) {
+    if (sample.first) frame.clear();
+    frame.push_back(sample);
+    if (!sample.last) continue;
+    std::vector<unsigned> nonzero(SENSE_LANES, 0);
+    std::vector<int> where(SENSE_LANES, -1);
+    std::vector<unsigned> per_lane(SENSE_LANES, 0);
+    for (const BinSample &bin : frame) {
+      if (bin.lane >= SENSE_LANES) continue;
+      if (bin.re != 0 || bin.im != 0) {
+        nonzero[bin.lane]++;
+        where[bin.lane] = per_lane[bin.lane];
+      }
+      per_lane[bin.lane]++;
+    }
+    bool good = true;
+    for (int lane = 0; lane < SENSE_LANES; lane++)
+      good = good && nonzero[lane] == 1 && where[lane] == 20 && per_lane[lane] == 64;
+    if (!good && frames_bad < 5) {
+      note("frame at %" PRIu64 ": nonzero bins per lane %u %u %u %u, bins %u", sample.cycle,
+           nonzero[0], nonzero[1], nonzero[2], nonzero[3], per_lane[0]);
+    }
+    frames_checked++;
+    if (!good) frames_bad++;
+    frame.clear();
+  }
+  note("frames at the pair output %u, with other than one nonzero bin per lane %u",
+       frames_checked, frames_bad);
+  check(frames_checked >= 10, "only %u frames reached the pair output", frames_checked);
+  check(frames_bad == 0, "%u frames with sidelobes", frames_bad);
+  unsigned phasor_bad = 0;
+  for (const Frame &frame_seen : env.frames) {
+    if (frame_seen.phasor_re != 16384 || frame_seen.phasor_im != 0) phasor_bad++;
+    for (uint32_t word : frame_seen.body)
+      check((word >> 25) == 0, "pair %u: nonzero magnitude word 0x%08x", frame_seen.pair, word);
+  }
+  note("published frames %zu, phasor not exactly 1 in %u", env.frames.size(), phasor_bad);
+  if (!env.frames.empty())
+    note("first phasor %d %d, phases A %u B %u", env.frames[0].phasor_re,
+         env.frames[0].phasor_im, env.frames[0].phase_a, env.frames[0].phase_b);
+  check(env.frames.size() >= 10, "only %zu frames published", env.frames.size());
+  env.print_counts("end");
+}
+
+// magnitude from the leading-one code of a body word
+double word_magnitude(uint32_t word) {
+  uint32_t position = word >> 28;
+  uint32_t below = word >> 25 & 7;
+  return std::ldexp(1.0 + below / 8.0, int(position));
+}
+
+// injected strain at lag 30, gauge 4, accumulated phase against the truth
+void test_strain(Env &env) {
+  Setup setup;
+  setup.bank.gauge = 4;
+  setup.bank.unwrap = 1;
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.sense_noise_rms = 1.0;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  env.optics.config.strain_lag = 30;
+  // the phase runs past half a turn within the test, so the accumulator must
+  // unwrap. The slope (4,000 rad/s) is kept low because the change between A
+  // and B leaves a Golay sidelobe residue of about that change in every bin.
+  env.optics.config.strain_amplitude = 20.0;
+  env.optics.config.strain_hz = 32;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.run_polling(170 * 2 * PERIOD);
+
+  // truth at the echo of lag 30, mean of the A and B shots
+  auto truth = [&](uint32_t pair) {
+    uint64_t a_launch = env.grid_point(2 * uint64_t(pair)) + LAUNCH_DELAY;
+    uint64_t b_launch = a_launch + PERIOD;
+    uint64_t echo = 64 + 8 * 30;
+    return 0.5 * (env.optics.strain_phase(a_launch + echo) +
+                  env.optics.strain_phase(b_launch + echo));
+  };
+  const double lsb = 2 * M_PI / 16384;
+  double sum_square = 0, worst = 0, largest = 0;
+  unsigned used = 0;
+  const Frame *init = nullptr;
+  for (const Frame &frame : env.frames) {
+    if (frame.flags & 1) init = &frame;
+    if (!init || frame.outputs != 2 * 60 || frame.body.size() != 120) continue;
+    double expected = truth(frame.pair) - truth(init->pair);
+    largest = std::max(largest, std::fabs(expected));
+    double mean_magnitude = 0;
+    for (uint32_t word : frame.body) mean_magnitude += word_magnitude(word);
+    mean_magnitude /= frame.body.size();
+    for (uint32_t bin = 26; bin < 30; bin++) {
+      for (uint32_t fiber = 0; fiber < 2; fiber++) {
+        uint32_t word = frame.body[bin * 2 + fiber];
+        if (word_magnitude(word) < 0.1 * mean_magnitude) continue;
+        double measured = double(sign_extend(word & 0xFFFFFF, 24)) * lsb;
+        double error = measured - expected;
+        sum_square += error * error;
+        worst = std::max(worst, std::fabs(error));
+        used++;
+      }
+    }
+    // bins away from the strain stay still
+    for (uint32_t bin = 0; bin < 20; bin++) {
+      uint32_t word = frame.body[bin * 2];
+      double measured = double(sign_extend(word & 0xFFFFFF, 24)) * lsb;
+      check(std::fabs(measured) < 0.3, "pair %u bin %u away from the strain moved %.3f rad",
+            frame.pair, bin, measured);
+    }
+  }
+  double rms = used ? std::sqrt(sum_square / used) : 0;
+  note("strain tracking over %u outputs: rms %.2f mrad, worst %.2f mrad, largest phase %.2f rad",
+       used, rms * 1e3, worst * 1e3, largest);
+  check(used >= 100, "only %u tracking outputs", used);
+  check(largest > M_PI, "strain phase stayed within half a turn (%.2f rad)", largest);
+  check(rms < 0.020, "tracking error %.2f mrad rms above 20 mrad", rms * 1e3);
+  env.print_counts("end");
+}
+
+mth::Config model_config(const Bank &bank) {
+  mth::Config config = mth::Config::reset_value(mth::Variant::D);
+  config.code_log2 = bank.code;
+  config.bins = bank.bins;
+  config.bin_offset = bank.bin_offset;
+  config.round_trip = bank.round_trip;
+  config.guard = bank.guard;
+  config.gauge = bank.gauge;
+  config.fiber_enable = bank.fibers;
+  config.fade = bank.fade;
+  config.accumulate = bank.unwrap & 1;
+  config.highpass = bank.unwrap >> 1 & 1;
+  config.highpass_shift = bank.unwrap >> 4 & 0xF;
+  config.mod_delay = bank.mod_delay;
+  return config;
+}
+
+// control values of a pair as the block reported them: shot records and header
+bool pair_control(const Env &env, const Frame &header, mth::PairControl &control) {
+  const ShotRecord *record_a = nullptr;
+  const ShotRecord *record_b = nullptr;
+  for (const ShotRecord &record : env.shot_records) {
+    if (record.pair != header.pair || record.cycle < env.origin) continue;
+    (record.code_b ? record_b : record_a) = &record;
+  }
+  if (!record_a || !record_b) return false;
+  control.pair = header.pair;
+  control.a.launch_clock = record_a->cycle - env.release_cycle;
+  control.b.launch_clock = record_b->cycle - env.release_cycle;
+  control.a.code_b = false;
+  control.b.code_b = true;
+  control.a.held_delay = record_a->held_delay;
+  control.b.held_delay = record_b->held_delay;
+  control.a.held_freq = record_a->held_freq;
+  control.b.held_freq = record_b->held_freq;
+  control.a.launch_phase = header.phase_a;
+  control.b.launch_phase = header.phase_b;
+  control.phasor_re = header.phasor_re;
+  control.phasor_im = header.phasor_im;
+  control.flags = uint16_t(header.flags);
+  control.launch_ticks = header.ticks;
+  control.launch_seconds = header.seconds;
+  control.freq = header.freq;
+  control.epoch = header.epoch;
+  control.layout_epoch = header.layout_epoch;
+  return true;
+}
+
+// every frame that reached the DMA, published or not, against the bit-true
+// model, with the control values from the shot records and its header
+struct ModelResult {
+  unsigned compared = 0;
+  unsigned matched = 0;
+  unsigned words = 0;
+  unsigned wrong_words = 0;
+};
+
+ModelResult compare_with_model(Env &env, const Bank &bank) {
+  mth::BitModel model(mth::Variant::D);
+  mth::Config config = model_config(bank);
+  uint64_t clock_zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + clock_zero;
+    if (index >= env.samples.size()) return 0;
+    return env.samples[index][lane];
+  };
+  ModelResult result;
+  for (const auto &entry : env.dma_words) {
+    auto header = env.dma_header_fields.find(entry.first);
+    mth::PairControl control;
+    if (header == env.dma_header_fields.end() || !pair_control(env, header->second, control)) {
+      check(false, "pair %u: no header or shot records for the model", entry.first);
+      model.lose_unwrap_state();
+      continue;
+    }
+    mth::Frame predicted = model.frame(source, control, config);
+    result.compared++;
+    unsigned wrong = 0;
+    for (size_t index = 0; index < entry.second.size(); index++) {
+      uint32_t expected = index < predicted.body.size() ? predicted.body[index] : 0;
+      if (entry.second[index] != expected) {
+        if (result.wrong_words + wrong < 5)
+          note("pair %u output %zu: 0x%08x, model 0x%08x", entry.first, index,
+               entry.second[index], expected);
+        wrong++;
+      }
+    }
+    check(predicted.body_known, "pair %u: the model lost the unwrap state", entry.first);
+    check(predicted.body.size() == entry.second.size(), "pair %u: %zu words, model %zu",
+          entry.first, entry.second.size(), predicted.body.size());
+    check(predicted.header.flags == header->second.flags, "pair %u: flags 0x%x, model 0x%x",
+          entry.first, header->second.flags, predicted.header.flags);
+    result.words += entry.second.size();
+    result.wrong_words += wrong;
+    if (wrong == 0) result.matched++;
+  }
+  note("frames compared with the bit-true model %u, matching %u, words %u, wrong %u",
+       result.compared, result.matched, result.words, result.wrong_words);
+  check(result.wrong_words == 0, "%u body words differ from the model", result.wrong_words);
+  return result;
+}
+
+void test_frames(Env &env) {
+  Setup setup;
+  setup.bank.gauge = 3;
+  setup.bank.unwrap = 1;
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 30;
+  env.optics.config.sense_noise_rms = 4.0;
+  env.optics.config.if_offset_hz = -60e3;
+  env.optics.config.linewidth_hz = 2000;
+  env.optics.config.strain_lag = 33;
+  env.optics.config.strain_amplitude = 2.0;
+  env.optics.config.strain_hz = 300;
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.run_polling(30 * 2 * PERIOD);
+  ModelResult result = compare_with_model(env, setup.bank);
+  check(result.compared >= 20, "only %u frames compared", result.compared);
+  env.print_counts("end");
+}
+
+// Random traffic on a fixed seed: back-pressure that changes every few
+// pairs, slow responses, rare error responses, a host that releases late,
+// rare missing or clipped bursts, high-pass unwrapping. Every frame is checked
+// against the model and every pair is accounted for.
+void test_random(Env &env) {
+  std::mt19937_64 random(env.seed * 31 + 7);
+  Setup setup;
+  setup.slots = 3;
+  setup.bank.gauge = 2;
+  setup.bank.bins = 80;
+  setup.bank.round_trip = 90;
+  setup.bank.unwrap = 0x33;
+  setup.period = 8 * (90 + 64 + 16) + 11;
+  env.optics.rayleigh(0, 95, 250);
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 35;
+  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.if_offset_hz = 25e3;
+  env.optics.config.linewidth_hz = 500;
+  env.optics.config.strain_lag = 41;
+  env.optics.config.strain_amplitude = 1.5;
+  env.optics.config.strain_hz = 500;
+  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
+    if (shot > 20 && random() % 40 == 0) optics.reference_gain = 0.0;
+    if (shot > 20 && random() % 40 == 1) optics.reference_gain = 3.5;
+  };
+  env.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
+    return burst.index > 40 && random() % 60 == 0 ? AXI_SLVERR : AXI_OKAY;
+  };
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  for (int step = 0; step < 40; step++) {
+    env.mem.config.aw_ready_percent = 20 + int(random() % 81);
+    env.mem.config.w_ready_percent = 10 + int(random() % 91);
+    env.mem.config.b_delay_max = 2 + int(random() % 80);
+    env.release_frames = random() % 3 != 0;
+    env.run_polling(4 * setup.period);
+  }
+  env.release_frames = true;
+  env.mem.config.aw_ready_percent = env.mem.config.w_ready_percent = 100;
+  env.run_polling(4 * setup.period);
+  std::vector<uint32_t> end = account_pairs(env);
+  ModelResult result = compare_with_model(env, setup.bank);
+  check(result.compared >= 30, "only %u frames compared", result.compared);
+  note("bursts %" PRIu64 ", host frames %zu", env.mem.burst_count(), env.frames.size());
+  check(env.frames.size() == end[EV_FRAME], "host read %zu frames, counter %u",
+        env.frames.size(), end[EV_FRAME]);
+  env.print_counts("end");
+}
+
+// block phases at the mth_phase output against the double model
+void test_phase_error(Env &env) {
+  Setup setup;
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 30;
+  env.optics.config.if_offset_hz = 40e3;
+  env.optics.config.linewidth_hz = 1000;
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+
+  // phase outputs by frame, from the wires between mth_phase and mth_unwrap
+  std::vector<std::vector<mth::PhaseOut>> phase_frames;
+  env.on_clock = [&] {
+    auto *root = env.top->rootp;
+    if (!root->mth_top__DOT__phase_valid) return;
+    if (root->mth_top__DOT__phase_first || phase_frames.empty()) phase_frames.emplace_back();
+    mth::PhaseOut out;
+    out.phase = root->mth_top__DOT__phase_value & 0x3FFF;
+    out.magnitude = root->mth_top__DOT__phase_mag & 0xFFFF;
+    out.fade = root->mth_top__DOT__phase_fade;
+    phase_frames.back().push_back(out);
+  };
+  env.run_polling(30 * 2 * PERIOD);
+  env.on_clock = nullptr;
+
+  mth::DoubleModel model(mth::Variant::D);
+  mth::Config config = model_config(setup.bank);
+  uint64_t clock_zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + clock_zero;
+    if (index >= env.samples.size()) return 0;
+    return env.samples[index][lane];
+  };
+
+  // mth_unwrap passes every frame, so the phase frames come in the order of
+  // the frames at the DMA input
+  std::map<uint32_t, const Frame *> published;
+  for (const Frame &frame : env.frames) published[frame.pair] = &frame;
+  double sum_square = 0;
+  unsigned used = 0, compared = 0;
+  size_t index = 0;
+  check(env.frames.size() >= 10, "only %zu frames", env.frames.size());
+  for (const auto &entry : env.dma_words) {
+    if (index >= phase_frames.size()) break;
+    const std::vector<mth::PhaseOut> &dut = phase_frames[index++];
+    auto header = published.find(entry.first);
+    mth::PairControl control;
+    if (header == published.end() || !pair_control(env, *header->second, control)) continue;
+    check(dut.size() == header->second->outputs, "pair %u: %zu phase outputs, header %u",
+          entry.first, dut.size(), header->second->outputs);
+    std::vector<mth::DoubleOut> reference = model.outputs(source, control, config);
+    mth::Accuracy accuracy = mth::phase_accuracy(dut, reference);
+    sum_square += accuracy.rms_rad * accuracy.rms_rad * accuracy.used;
+    used += accuracy.used;
+    compared++;
+  }
+  double rms = used ? std::sqrt(sum_square / used) : 0;
+  note("phase error against the double model: %.3f mrad rms over %u outputs in %u frames",
+       rms * 1e3, used, compared);
+  check(compared >= 5, "only %u frames compared", compared);
+  check(rms < 0.002, "phase error %.3f mrad rms, bound 2 mrad", rms * 1e3);
+  env.print_counts("end");
+}
+
+// stop launching, drain, and check that every complete pair was published
+// or counted once. A pair is complete when both of its grid points launched.
+std::vector<uint32_t> account_pairs(Env &env) {
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * env.grid_period);
+  std::vector<uint32_t> end = env.counts();
+  std::map<int64_t, unsigned> points;
+  for (const Launch &launch : env.launches) {
+    int64_t k = grid_index(env, launch.cycle);
+    if (k >= 0) points[k / 2] |= 1u << (k & 1);
+  }
+  uint64_t complete = 0;
+  std::string silent;
+  std::set<uint32_t> published;
+  for (const Frame &frame : env.frames) published.insert(frame.pair);
+  for (const auto &entry : points) {
+    if (entry.second != 3) continue;
+    complete++;
+    if (!published.count(uint32_t(entry.first)) && !env.dma_words.count(uint32_t(entry.first)))
+      silent += " " + std::to_string(entry.first);
+  }
+  uint64_t discarded =
+      uint64_t(end[EV_MISSING]) + end[EV_CLIPPED] + end[EV_JUMP] + end[EV_UNLOCKED];
+  uint64_t dropped = uint64_t(end[EV_RING_FULL]) + end[EV_OVERFLOW] + end[EV_WRITE_ERROR];
+  note("complete pairs %" PRIu64 ": published %u, dropped %" PRIu64 ", discarded %" PRIu64,
+       complete, end[EV_FRAME], dropped, discarded);
+  note("pairs that never reached the DMA:%s", silent.empty() ? " none" : silent.c_str());
+  for (const ShotRecord &record : env.shot_records) {
+    if (record.pair != 0 || record.cycle < env.origin) continue;
+    note("pair 0 shot %u (%c): launched at %" PRIu64 ", unlocked %d, held delay %u", record.shot,
+         record.code_b ? 'B' : 'A', record.cycle, record.unlocked, record.held_delay);
+  }
+  check(end[EV_FRAME] + dropped + discarded == complete,
+        "%" PRIu64 " complete pairs, %" PRIu64 " accounted for", complete,
+        end[EV_FRAME] + dropped + discarded);
+  return end;
+}
+
+// bad reference bursts: every discarded pair counted once, loops held
+void test_bad_burst(Env &env) {
+  Setup setup;
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  const uint64_t missing_shot = 40, clipped_shot = 61;
+  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
+    if (shot == missing_shot) optics.reference_gain = 0.0;
+    if (shot == clipped_shot) optics.reference_gain = 4.0;
+  };
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.run_polling(15 * 2 * PERIOD);
+  std::vector<uint32_t> before = env.counts();
+  check(env.read(reg::STATUS) & reg::STATUS_TIMING_LOCKED, "timing not locked after 15 pairs");
+  uint32_t freq_before = env.read(reg::LOOP_FREQ);
+  uint32_t delay_before = env.read(reg::LOOP_DELAY);
+  note("loops before the bad bursts: freq 0x%08x delay %u", freq_before, delay_before);
+
+  // loops read after the burst before the bad one and after the bad one
+  for (uint64_t shot : {missing_shot, clipped_shot}) {
+    uint64_t launch = env.grid_point(shot) + LAUNCH_DELAY;
+    env.run_polling_until(launch - 60);
+    uint32_t freq = env.read(reg::LOOP_FREQ);
+    uint32_t delay = env.read(reg::LOOP_DELAY);
+    env.run_until(launch + PERIOD + 100);
+    uint32_t freq_after = env.read(reg::LOOP_FREQ);
+    uint32_t delay_after = env.read(reg::LOOP_DELAY);
+    note("shot %" PRIu64 ": LOOP_FREQ %d -> %d, LOOP_DELAY %u -> %u across the bad burst", shot,
+         int32_t(sign_extend(freq, 24)), int32_t(sign_extend(freq_after, 24)), delay, delay_after);
+    check(freq == freq_after && delay == delay_after,
+          "shot %" PRIu64 ": loops moved on a bad burst", shot);
+  }
+  env.run_polling(25 * 2 * PERIOD);
+  std::vector<uint32_t> after = env.counts();
+  check(after[EV_MISSING] - before[EV_MISSING] == 1, "missing bursts counted %u, expected 1",
+        after[EV_MISSING] - before[EV_MISSING]);
+  check(after[EV_CLIPPED] - before[EV_CLIPPED] == 1, "clipped bursts counted %u, expected 1",
+        after[EV_CLIPPED] - before[EV_CLIPPED]);
+  check(after[EV_JUMP] == before[EV_JUMP], "timing jump counted after a missing burst");
+  bool seen20 = false, seen30 = false;
+  for (const Frame &frame : env.frames) {
+    seen20 = seen20 || frame.pair == missing_shot / 2;
+    seen30 = seen30 || frame.pair == clipped_shot / 2;
+  }
+  check(!seen20, "pair %" PRIu64 " with a missing burst was published", missing_shot / 2);
+  check(!seen30, "pair %" PRIu64 " with a clipped burst was published", clipped_shot / 2);
+  note("reference samples clipped by the optics %" PRIu64, env.optics.reference_clipped);
+  account_pairs(env);
+  env.print_counts("end");
+}
+
+// An A left without its B by clearing enable, then skipped A points after a
+// commit that leave B shots without their A. The grid in use keeps its period
+// until the next origin, so a wider spacing committed later makes it skip.
+void test_b_without_a(Env &env) {
+  Setup setup;
+  env.optics.rayleigh(0, 63, 300);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.run_polling(12 * 2 * PERIOD);
+  std::vector<uint32_t> start = env.counts();
+  check(start[EV_B_WITHOUT_A] == 0, "B without A counted %u times from reset",
+        start[EV_B_WITHOUT_A]);
+
+  // enable cleared between an A and its B
+  uint64_t point = (env.cycle - env.origin - OFFSET) / PERIOD + 1;
+  if (point % 2) point++;
+  uint64_t a_launch = env.grid_point(point) + LAUNCH_DELAY;
+  env.run_polling_until(a_launch + 20);
+  env.write_ok(reg::CONTROL, 0);
+  uint64_t b_launch = a_launch + PERIOD;
+  env.run_polling(4 * PERIOD);
+  bool b_launched = false;
+  for (const Launch &launch : env.launches) b_launched = b_launched || launch.cycle == b_launch;
+  check(!b_launched, "B launched after enable was cleared");
+  env.enable_at_next_pps();
+  env.run_polling(12 * 2 * PERIOD);
+  std::vector<uint32_t> before = env.counts();
+  note("A without its B: counter %u -> %u", start[EV_A_WITHOUT_B], before[EV_A_WITHOUT_B]);
+  check(before[EV_A_WITHOUT_B] == start[EV_A_WITHOUT_B] + 1,
+        "A abandoned by disable counted %u times", before[EV_A_WITHOUT_B] - start[EV_A_WITHOUT_B]);
+  check(before[EV_B_WITHOUT_A] == 0, "B without A counted after re-enable");
+
+  // spacing 8 * (64 + 64 + 40) = 1344 above the grid in use
+  env.write_ok(reg::GRID_PERIOD, 4000);
+  env.stage(reg::GUARD, 40);
+  env.write_ok(reg::COMMIT, 1);
+  env.epoch_expected = -1;
+  uint64_t commit_cycle = env.cycle;
+  env.run_polling(12 * 2 * PERIOD);
+  std::vector<uint32_t> after = env.counts();
+  uint32_t skips = after[EV_LAUNCH_SKIP] - before[EV_LAUNCH_SKIP];
+  uint32_t lonely = after[EV_B_WITHOUT_A] - before[EV_B_WITHOUT_A];
+  note("after the commit: skipped points %u, B without A %u, frames %u", skips, lonely,
+       after[EV_FRAME] - before[EV_FRAME]);
+  check(skips >= 10, "only %u skipped points", skips);
+  check(lonely + 1 >= skips && lonely <= skips, "B without A %u against %u skipped A", lonely,
+        skips);
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < commit_cycle + 4 * PERIOD) continue;
+    int64_t k = grid_index(env, launch.cycle);
+    check(k % 2 == 1, "launch at even point %" PRId64 " under the wider spacing", k);
+  }
+  env.print_counts("end");
+}
+
+// half-turn steps: every B launched half a turn from its A (the phasor must
+// be exactly -1), and the reflector at lag 24 turned by half a turn between
+// two pairs (the gauge output across it must read exactly -8192 once).
+void test_pi_step(Env &env) {
+  Setup setup;
+  setup.period = 1200;
+  setup.bank.gauge = 4;
+  env.optics.reflector(20, Complex(2000, 0));
+  env.optics.reflector(24, Complex(2000, 0));
+  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
+    optics.probe_phase = (shot & 1) ? M_PI : 0.0;
+  };
+  env.optics.config.strain_lag = 24;
+  env.optics.config.strain_step = M_PI;
+  env.record_bins = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  const uint32_t step_pair = 16;
+  env.optics.config.strain_step_cycle = env.grid_point(2 * step_pair - 1) + LAUNCH_DELAY + 1000;
+  env.run_polling(30 * 2 * setup.period);
+
+  unsigned exact = 0;
+  for (const Frame &frame : env.frames) {
+    int difference = int(frame.phase_a) - int(frame.phase_b);
+    difference = ((difference % 65536) + 65536) % 65536;
+    if (frame.phasor_re == -16384 && frame.phasor_im == 0) exact++;
+    if (frame.pair < 3) {
+      note("pair %u: phase A %u B %u (difference %d), phasor %d %d", frame.pair, frame.phase_a,
+           frame.phase_b, difference, frame.phasor_re, frame.phasor_im);
+    }
+  }
+  note("frames %zu, phasor exactly -1 in %u", env.frames.size(), exact);
+  check(env.frames.size() >= 10, "only %zu frames", env.frames.size());
+  check(exact == env.frames.size(), "phasor not -1 in %zu frames", env.frames.size() - exact);
+
+  // the two echoes overlap, so the DDC output rounding (half an LSB per chip
+  // sample) no longer cancels exactly between A and B. Bins 20 and 24 must
+  // hold the echoes, and every other bin at most the rounding residue of two
+  // 64-chip codes.
+  unsigned bad = 0, total = 0;
+  int64_t residue = 0, peak = INT64_MAX;
+  std::vector<int> position(SENSE_LANES, 0);
+  for (const BinSample &sample : env.bins) {
+    if (sample.first) std::fill(position.begin(), position.end(), 0);
+    if (sample.lane >= SENSE_LANES) continue;
+    int64_t size = std::max(std::llabs(sample.re), std::llabs(sample.im));
+    int bin = position[sample.lane]++;
+    if (bin == 20 || bin == 24)
+      peak = std::min(peak, size);
+    else
+      residue = std::max(residue, size);
+    if (sample.last) total++;
+  }
+  bad = residue > 64 || peak < 1000;
+  note("pair outputs %u: smallest echo bin %" PRId64 ", largest other bin %" PRId64, total, peak,
+       residue);
+  check(total >= 10 && !bad, "echo bins %" PRId64 ", residue up to %" PRId64, peak, residue);
+
+  // increments across the step: bin 20 of both fibers, every other output 0
+  unsigned stepped = 0;
+  for (const Frame &frame : env.frames) {
+    if (frame.body.size() != 2 * 60) continue;
+    for (uint32_t index = 0; index < frame.body.size(); index++) {
+      int32_t increment = int32_t(sign_extend(frame.body[index] & 0xFFFFFF, 24));
+      bool gauge_bin = index / 2 == 20;
+      int32_t expected = (gauge_bin && frame.pair == step_pair && !(frame.flags & 1)) ? -8192 : 0;
+      if (gauge_bin && increment == -8192) stepped++;
+      check(increment == expected, "pair %u output %u: increment %d, expected %d", frame.pair,
+            index, increment, expected);
+      if (!gauge_bin) check(frame.body[index] >> 25 == 0, "pair %u output %u: magnitude code 0x%x",
+                            frame.pair, index, frame.body[index] >> 25);
+    }
+  }
+  note("outputs with an increment of exactly -8192: %u (expected 2, pair %u)", stepped,
+       step_pair);
+  env.print_counts("end");
+}
+
+// modulator delay ramp over more than a chip: the reflector stays in its bin
+void test_delay_drift(Env &env) {
+  Setup setup;
+  env.optics.reflector(20, Complex(2000, 0));
+  env.optics.reflector(45, Complex(0, 1500));
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  env.optics.config.sense_noise_rms = 2.0;
+  env.record_bins = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  // 12 samples over 100 pairs, starting once the loops have settled
+  uint64_t ramp_start = env.cycle + 10 * 2 * PERIOD;
+  double rate = 12.0 / (100.0 * 2 * PERIOD / SAMPLE_RATE);
+  env.run_polling_until(ramp_start);
+  env.optics.config.modulator_delay = 64 - rate * double(ramp_start) / SAMPLE_RATE;
+  env.optics.config.delay_drift_per_second = rate;
+  env.run_polling(110 * 2 * PERIOD);
+
+  // strongest bin of lane 0 per frame at the pair output
+  unsigned frames = 0, moved = 0;
+  int64_t best_power = -1;
+  int best_bin = -1, index = 0;
+  for (const BinSample &sample : env.bins) {
+    if (sample.first) {
+      best_power = -1;
+      index = 0;
+    }
+    if (sample.lane == 0) {
+      int64_t power = sample.re * sample.re + sample.im * sample.im;
+      if (power > best_power) {
+        best_power = power;
+        best_bin = index;
+      }
+      index++;
+    }
+    if (sample.last) {
+      frames++;
+      if (best_bin != 20) moved++;
+    }
+  }
+  double worst = 0;
+  for (const Frame &frame : env.frames) {
+    uint64_t launch = env.grid_point(2ull * frame.pair) + LAUNCH_DELAY;
+    double truth = env.optics.delay_at(launch);
+    worst = std::max(worst, std::fabs(double(frame.held_delay) - truth));
+  }
+  note("true delay %.2f to %.2f samples, frames %u, reflector out of bin 20 in %u, worst held "
+       "delay error %.2f samples",
+       env.optics.delay_at(ramp_start), env.optics.delay_at(env.cycle), frames, moved, worst);
+  check(frames >= 50, "only %u frames", frames);
+  check(moved == 0, "reflector left its bin in %u frames", moved);
+  check(worst <= 1.0 + ((0x2644 >> 12) & 7), "held delay off by %.2f samples", worst);
+  env.print_counts("end");
+}
+
+// slow write channel, host holding frames: drops at frame start, no overwrite
+void test_ring_full(Env &env) {
+  Setup setup;
+  setup.slots = 4;
+  env.optics.rayleigh(0, 63, 300);
+  bring_up(env, setup);
+  env.mem.config.w_ready_percent = 30;
+  env.mem.config.aw_ready_percent = 50;
+  env.mem.config.b_delay_max = 40;
+  env.release_frames = false;
+  env.enable_at_next_pps();
+  env.run_polling(40 * 2 * PERIOD);
+  uint32_t held = env.read(reg::RING_PRODUCER);
+  check(held == 4, "producer %u with the host holding 4 slots", held);
+  std::vector<uint32_t> middle = env.counts();
+  check(middle[EV_RING_FULL] > 0, "no ring-full drop");
+  check(middle[EV_FRAME] == 4, "%u frames published into a 4-slot ring", middle[EV_FRAME]);
+
+  // release and let it flow
+  env.release_frames = true;
+  env.run_polling(40 * 2 * PERIOD);
+  std::vector<uint32_t> end = account_pairs(env);
+  check(env.frames.size() == end[EV_FRAME], "host read %zu frames, counter %u",
+        env.frames.size(), end[EV_FRAME]);
+  env.print_counts("end");
+}
+
+// a stalled write channel fills the DMA FIFO in mid-frame: the largest
+// frame of this build (1022 outputs, 17 bursts) against a stall on AW and W
+void test_fifo_overflow(Env &env) {
+  Setup setup;
+  setup.bank.bins = MAX_BINS;
+  setup.bank.round_trip = MAX_BINS;
+  setup.period = 8 * (MAX_BINS + 64 + 16) + 5;
+  setup.pages = 2;
+  env.optics.rayleigh(0, MAX_BINS - 1, 150);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.run_polling(8 * 2 * setup.period);
+  std::vector<uint32_t> before = env.counts();
+
+  // stall once the header burst of a frame has been accepted
+  uint64_t slot_bytes = uint64_t(setup.pages) * 4096;
+  uint64_t bursts = env.mem.burst_count();
+  while (env.mem.burst_count() == bursts || (env.mem.last_address - RING_BASE) % slot_bytes)
+    env.run(1);
+  env.mem.config.aw_ready_percent = 0;
+  env.mem.config.w_ready_percent = 0;
+  note("channel stalled at %" PRIu64 " after the burst at 0x%llx", env.cycle,
+       (unsigned long long)env.mem.last_address);
+  env.run_polling(3 * 2 * setup.period);
+  env.mem.config.aw_ready_percent = 100;
+  env.mem.config.w_ready_percent = 100;
+  env.run_polling(8 * 2 * setup.period);
+  std::vector<uint32_t> after = env.counts();
+  note("overflow drops %u, ring-full drops %u, frames %u around the stall",
+       after[EV_OVERFLOW] - before[EV_OVERFLOW], after[EV_RING_FULL] - before[EV_RING_FULL],
+       after[EV_FRAME] - before[EV_FRAME]);
+  check(after[EV_OVERFLOW] > before[EV_OVERFLOW], "no mid-frame drop with the channel stalled");
+  check(after[EV_FRAME] - before[EV_FRAME] >= 4, "traffic did not resume after the stall");
+  // bodies were compared word for word with the DMA input as they were read
+  note("frame bodies compared with the DMA input %" PRIu64, env.bodies_compared);
+  account_pairs(env);
+  env.print_counts("end");
+}
+
+// one burst answered SLVERR: its frame is not published and is counted
+void test_write_error(Env &env) {
+  Setup setup;
+  env.optics.rayleigh(0, 63, 300);
+  bring_up(env, setup);
+  uint64_t bad_burst = 0;
+  bool armed = false;
+  env.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
+    if (armed && burst.index == bad_burst) return AXI_SLVERR;
+    return AXI_OKAY;
+  };
+  env.enable_at_next_pps();
+  env.run_polling(20 * 2 * PERIOD);
+  std::vector<uint32_t> before = env.counts();
+  check(before[EV_FRAME] > 0, "no frame before the error");
+  bad_burst = env.mem.burst_count() + 4;
+  armed = true;
+  size_t frames_before = env.frames.size();
+  env.run_polling(10 * 2 * PERIOD);
+  std::vector<uint32_t> after = env.counts();
+  note("write errors %u, frames %u during the window",
+       after[EV_WRITE_ERROR] - before[EV_WRITE_ERROR], after[EV_FRAME] - before[EV_FRAME]);
+  check(after[EV_WRITE_ERROR] - before[EV_WRITE_ERROR] == 1, "write error counted %u times",
+        after[EV_WRITE_ERROR] - before[EV_WRITE_ERROR]);
+  check(env.read(reg::IRQ_STATUS) & (1u << EV_WRITE_ERROR), "write error event not raised");
+  // the pair numbers skip exactly one pair
+  unsigned gaps = 0;
+  for (size_t index = frames_before + 1; index < env.frames.size(); index++)
+    gaps += env.frames[index].pair - env.frames[index - 1].pair - 1;
+  check(gaps == 1, "%u pairs missing after one error response", gaps);
+  account_pairs(env);
+  env.print_counts("end");
+}
+
+// reset in mid-traffic, then a host access in the first clock after it
+void test_reset(Env &env) {
+  Setup setup;
+  env.optics.rayleigh(0, 63, 300);
+  bring_up(env, setup);
+  env.mem.config.w_ready_percent = 60;
+  env.enable_at_next_pps();
+  env.run_polling(12 * 2 * PERIOD);
+
+  // reset with a burst in flight
+  while (!(env.top->o_mem_wvalid && env.mem.outstanding() > 0)) env.run(1);
+  env.run(3);
+  env.top->i_rst_n = 0;
+  env.reset(5);
+
+  // the release clock itself is checked by tick(); now the first clock after
+  env.host.start_write(reg::GRID_PERIOD, 1234);
+  env.host.start_read(reg::ID);
+  env.run(1);
+  uint64_t waited = 0;
+  while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
+  check(!env.host.write_busy() && !env.host.read_busy(), "first accesses after reset hang");
+  note("first accesses after reset: AW taken %" PRId64 ", W %" PRId64
+       " clocks after the release clock",
+       int64_t(env.host.aw_cycle - env.release_cycle),
+       int64_t(env.host.w_cycle - env.release_cycle));
+  check(env.host.write_resp() == AXI_OKAY, "first write after reset resp %u",
+        env.host.write_resp());
+  check(env.host.read_result().data == 0x4D544844, "first read after reset 0x%08x",
+        env.host.read_result().data);
+  check(env.read(reg::GRID_PERIOD) == 1234, "first write after reset lost");
+  for (int event = 0; event < EV_COUNT; event++)
+    check(env.count(event) == 0, "COUNT[%d] = %u after reset", event, env.count(event));
+  check(env.read(reg::RING_PRODUCER) == 0, "producer not reset");
+  check(env.read(reg::CONTROL) == 0, "CONTROL not reset");
+
+  // traffic again from a clean start
+  env.launches.clear();
+  env.frames.clear();
+  install_frame_check(env, setup.bank);
+  env.write_ok(reg::IRQ_ENABLE, 0x1FFF);
+  env.ring_setup(RING_BASE, setup.slots, setup.pages);
+  env.write_ok(reg::GRID_PERIOD, PERIOD);
+  env.write_ok(reg::GRID_OFFSET, OFFSET);
+  env.write_ok(reg::GRID_LAUNCH_DELAY, LAUNCH_DELAY);
+  program_bank(env, setup.bank);
+  check(env.commit(), "commit after reset refused");
+  env.enable_at_next_pps();
+  uint64_t start = env.cycle;
+  env.run_polling(20 * 2 * PERIOD);
+  check_launches(env, start, env.cycle, 6, true);
+  check(!env.frames.empty(), "no frame after reset");
+  if (!env.frames.empty()) note("first frame after reset: pair %u", env.frames[0].pair);
+  check(env.count(EV_B_WITHOUT_A) == 0, "B without A after a reset");
+  account_pairs(env);
+  env.print_counts("end");
+}
+
+struct TestCase {
+  const char *name;
+  void (*run)(Env &);
+};
+
+const TestCase tests[] = {
+    {"launch_grid", test_launch_grid},
+    {"pps_fault", test_pps_fault},
+    {"ref_fault", test_ref_fault},
+    {"registers", test_registers},
+    {"reflector", test_reflector},
+    {"strain", test_strain},
+    {"phase_error", test_phase_error},
+    {"frames", test_frames},
+    {"random", test_random},
+    {"bad_burst", test_bad_burst},
+    {"b_without_a", test_b_without_a},
+    {"pi_step", test_pi_step},
+    {"delay_drift", test_delay_drift},
+    {"ring_full", test_ring_full},
+    {"fifo_overflow", test_fifo_overflow},
+    {"write_error", test_write_error},
+    {"reset", test_reset},
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+
+  std::string name;
+  uint64_t seed = 1;
+  for (int index = 1; index < argc; index++) {
+    if (!std::strncmp(argv[index], "+test=", 6)) name = argv[index] + 6;
+    if (!std::strncmp(argv[index], "+seed=", 6)) seed = std::strtoull(argv[index] + 6, nullptr, 0);
+  }
+  const TestCase *selected = nullptr;
+  for (const TestCase &test : tests)
+    if (name == test.name) selected = &test;
+  if (!selected) {
+    std::printf("FAIL: unknown test '%s'\n", name.c_str());
+    return 1;
+  }
+
+  std::printf("test %s seed %" PRIu64 "\n", name.c_str(), seed);
+  {
+    Env env(context.get(), seed);
+    selected->run(env);
+    std::printf("clocks %" PRIu64 "\n", env.cycle);
+  }
+  if (sim_errors().count) {
+    std::printf("FAIL: %s, %" PRIu64 " errors\n", name.c_str(), sim_errors().count);
+    return 1;
+  }
+  std::printf("PASS: %s\n", name.c_str());
+  return 0;
+}

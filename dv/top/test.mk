@@ -1,0 +1,24 @@
+TOP_CPP := dv/top/tb_top.cpp $(filter-out dv/model/mth_model_test.cpp,$(wildcard dv/model/*.cpp))
+TOP_FLAGS := -GVARIANT=0 -GMAX_BINS=512 -GCLOCKS_PER_SECOND=200000 \
+  -CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/rtl
+
+$(eval $(call sim_build,top_d,mth_top,$(RTL_FILES) $(MACRO_FILES) dv/top/tb_top.vlt,$(TOP_CPP),$(TOP_FLAGS)))
+$(BUILD)/top_d/Vmth_top: $(wildcard dv/top/*.h dv/model/*.h)
+
+$(eval $(call sim_case,top_launch_grid,top_d,mth_top,+test=launch_grid +seed=1))
+$(eval $(call sim_case,top_pps_fault,top_d,mth_top,+test=pps_fault +seed=2))
+$(eval $(call sim_case,top_ref_fault,top_d,mth_top,+test=ref_fault +seed=14))
+$(eval $(call sim_case,top_registers,top_d,mth_top,+test=registers +seed=3))
+$(eval $(call sim_case,top_reflector,top_d,mth_top,+test=reflector +seed=4))
+$(eval $(call sim_case,top_strain,top_d,mth_top,+test=strain +seed=5))
+$(eval $(call sim_case,top_phase_error,top_d,mth_top,+test=phase_error +seed=6))
+$(eval $(call sim_case,top_frames,top_d,mth_top,+test=frames +seed=16))
+$(eval $(call sim_case,top_random,top_d,mth_top,+test=random +seed=17))
+$(eval $(call sim_case,top_bad_burst,top_d,mth_top,+test=bad_burst +seed=7))
+$(eval $(call sim_case,top_b_without_a,top_d,mth_top,+test=b_without_a +seed=8))
+$(eval $(call sim_case,top_pi_step,top_d,mth_top,+test=pi_step +seed=9))
+$(eval $(call sim_case,top_delay_drift,top_d,mth_top,+test=delay_drift +seed=15))
+$(eval $(call sim_case,top_ring_full,top_d,mth_top,+test=ring_full +seed=10))
+$(eval $(call sim_case,top_fifo_overflow,top_d,mth_top,+test=fifo_overflow +seed=11))
+$(eval $(call sim_case,top_write_error,top_d,mth_top,+test=write_error +seed=12))
+$(eval $(call sim_case,top_reset,top_d,mth_top,+test=reset +seed=13))
