@@ -216,7 +216,7 @@ to clear), W1S (write 1 to start, reads as described).
    * - 0x0010
      - ``STATUS``
      - RO
-     - 0
+     - 0x10
      - [0] RUNNING, [1] LOST_LOCK, [2] REF_FAULT, [3] TIMING_LOCKED,
        [4] DMA_IDLE.
    * - 0x0014
@@ -523,7 +523,9 @@ Frame ring
 The ring is S slots of ``RING_SLOT_PAGES`` pages of 4 KB from the ring base,
 which is 4 KB aligned. The producer index P and consumer index C run from 0
 to 2S - 1 and wrap to 0. Slot P mod S is the next one written. The ring holds
-(P - C) mod 2S frames and is full when that is S.
+(P - C) mod 2S frames and is full when that is S. When ENABLE rises, P
+returns to 0 and the next frame goes to the first slot, so the host writes
+``RING_CONSUMER`` to 0 before it sets ENABLE.
 
 A frame starts when its header arrives from the datapath. It is dropped at its
 start, and counted as event 10, when the ring is full or the previous frame
@@ -643,6 +645,41 @@ Meeting requests
      - Returns the ticks and latches the seconds of one and the same clock.
    * - Host and datapath on an S table RAM.
      - The datapath has priority. The host access waits for a free clock.
+
+Invariants and accuracy
+-----------------------
+
+These figures are measured at the ports with the testbench's optics model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Conditions
+     - Bound
+   * - An isolated reflector gives exactly one nonzero bin per lane after A
+       plus B.
+     - No noise, IF exactly fs/6, modulator delay and reflector lag whole
+       numbers of chips, equal launch phases of A and B, converter samples
+       quantized with rounding symmetric about zero and no clipping.
+     - Exactly one nonzero bin, at the reflector's lag.
+   * - Datapath phase error against a double-precision model of the same
+       chain, driven with the held delay, held frequency and phasor that the
+       frame header reports.
+     - Outputs whose two bins both have an amplitude above one tenth of the
+       mean amplitude of that fiber's bins in the frame. The amplitude of a
+       bin is the magnitude of the double-precision pair sum, X and Y
+       polarizations added in power.
+     - Under 2 mrad rms.
+   * - Unwrapped phase tracks an injected sinusoidal strain.
+     - Rayleigh scatterers at whole-chip lags, gauge 4, accumulated output,
+       strain slope up to 4,000 rad/s, 40 dB reference SNR, outputs above
+       one tenth of the frame's mean magnitude.
+     - Under 20 mrad rms.
+
+Scatterers between chip boundaries pass part of the fs/3 image of the
+converter lane, which the strain bound above does not cover. The unit page of
+mth_ddc gives the figures.
 
 Reference SNR
 -------------
