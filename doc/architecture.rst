@@ -189,6 +189,25 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
      - Each unit drives only its own bits of a ``logic [EV_COUNT-1:0]`` event
        vector, one clock per event. mth_top ORs them.
 
+S back end
+----------
+
+Variant S elaborates from the same source, but its reflector selection,
+sensor pairing and tables are not built yet. The plan below is the rule they
+will follow.
+
+A fiber carries up to 256 sensors, and a sensor is any pair of reflector bins
+of that fiber. A lag field per reflector, with only the last 16 reflectors
+kept, cannot express a common reference reflector paired with 40 others, nor
+two sensors that end on one reflector, so the S tables are a reflector bitmap
+(one bit per fiber bin) and a sensor table holding two reflector indices per
+sensor. During the B shot mth_pair writes each fiber's summed reflector
+samples into a reflector store in SRAM. During the following A shot mth_phase
+walks the sensor table in order, reads both reflectors of each sensor from the
+store and forms conj(x(first)) * x(second). With 8 fibers of 256 sensors this
+is at most 4,096 pairs of reads in one shot, and the output order is fiber,
+then sensor index.
+
 Shared blocks
 -------------
 
