@@ -1,22 +1,42 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run.sh [--check] [OUT]   (OUT defaults to build/mutants)
-# --check copies the tree and finds every row's line, but changes, builds and
-# runs nothing.
+# usage: dv/mutants/run.sh [--check] [--units "UNIT ..." | --ci] [OUT]
+# OUT defaults to build/mutants. --check copies the tree and finds every row's
+# line, but changes, builds and runs nothing. --units runs the rows of the
+# named units only, and --ci those of CI_UNITS.
 set -u
 # the copies are built by their own make, not by the one that called this script
 unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# units whose share of the table runs in CI: their own tests pass
+CI_UNITS="timebase regs ddc derot golay unwrap dma"
+
 check=0
-if [ "${1:-}" = --check ]; then
-  check=1
+units=""
+while [ $# -gt 0 ]; do
+  case $1 in
+    --check) check=1 ;;
+    --units) units=$2; shift ;;
+    --ci) units=$CI_UNITS ;;
+    -*) echo "unknown option $1" >&2; exit 2 ;;
+    *) break ;;
+  esac
   shift
-fi
+done
 out=${1:-build/mutants}
+for unit in $units; do
+  [ -f "dv/unit/$unit/test.mk" ] || { echo "no unit $unit" >&2; exit 2; }
+done
 table=dv/mutants/mutants.tsv
 jobs=${JOBS:-4}
+eqy_jobs=${EQY_JOBS:-2}
 # the case template stops a run after 900 s; such a run is a time-out, not a kill
 limit=900
 
-rows() { grep -v -e '^#' -e '^id	' "$table"; }
+# rows of the table, of the selected units only when there is a selection
+rows() {
+  grep -v -e '^#' -e '^id	' "$table" |
+    awk -F'\t' -v units=" $units " 'units == "  " || index(units, " " $7 " ")'
+}
 
 # line of FILE that holds OLD, by its code without comment and indentation;
 # a text found more than once must sit at the hinted LINE
@@ -45,7 +65,7 @@ unit_cases() {
 
 mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/$id at binary start elapsed result
+  local dir=$out/$id at binary start elapsed result proofs proof equivalent
   copy_tree "$dir"
   at=$(locate "$dir/$file" "$line" "$old")
   binary=$(case_binary "$test")
@@ -63,9 +83,18 @@ mutant() {
     return
   fi
 
+  # a survivor with an equivalence proof in dv/mutants/eqy/ is proved on the unit
+  # with and without the change
+  proofs=$(ls dv/mutants/eqy/"$id".eqy dv/mutants/eqy/"$id"_*.eqy 2>/dev/null)
+  if [ -n "$proofs" ]; then
+    mkdir -p "$dir/eqy"
+    cp -r "$dir/rtl" "$dir/eqy/gold"
+  fi
+
   NEW=$new awk -v at="$at" 'NR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$dir/$file" > "$dir/mutated.sv"
   mv "$dir/mutated.sv" "$dir/$file"
+  [ -z "$proofs" ] || cp -r "$dir/rtl" "$dir/eqy/gate"
   if ! make -C "$dir" BUILD=build "$binary" > "$dir/make.log" 2>&1; then
     echo "no-build" > "$dir/status"
     return
@@ -74,7 +103,22 @@ mutant() {
   make -C "$dir" BUILD=build "build/results/$test" >> "$dir/make.log" 2>&1
   elapsed=$(($(date +%s) - start))
   result=$(cat "$dir/build/results/$test" 2>/dev/null)
-  if [ "$result" = pass ]; then
+  if [ "$result" = pass ] && [ -n "$proofs" ]; then
+    for proof in $proofs; do
+      cp "$proof" "$dir/eqy/"
+      (cd "$dir/eqy" && eqy -f -j "$eqy_jobs" "$(basename "$proof")") > "$dir/eqy/$(basename "$proof" .eqy).log" 2>&1 &
+    done
+    wait
+    equivalent=1
+    for proof in $proofs; do
+      grep -q 'DONE (PASS, rc=0)' "$dir/eqy/$(basename "$proof" .eqy).log" || equivalent=0
+    done
+    if [ $equivalent = 1 ]; then
+      echo "equivalent" > "$dir/status"
+    else
+      echo "survived, no proof" > "$dir/status"
+    fi
+  elif [ "$result" = pass ]; then
     echo "survived" > "$dir/status"
   elif [ "$elapsed" -ge "$limit" ]; then
     echo "time-out" > "$dir/status"
@@ -85,7 +129,7 @@ mutant() {
   fi
 }
 export -f mutant locate copy_tree case_binary
-export out check limit
+export out check limit eqy_jobs
 
 for id in $(rows | cut -f1); do
   rm -f "$out/$id/status" "$out/$id/at"
@@ -122,7 +166,7 @@ while IFS=$'\t' read -r id file line class old new unit test waiver; do
   at=$(cat "$out/$id/at" 2>/dev/null)
   count[$status]=$((${count[$status]:-0} + 1))
   note=""
-  if [ "$status" = survived ] || [ "$status" = time-out ]; then
+  if [ "$status" = survived ] || [ "$status" = "survived, no proof" ] || [ "$status" = time-out ]; then
     if [ -n "$waiver" ]; then
       note=" (waived: $waiver)"
     else
@@ -130,10 +174,13 @@ while IFS=$'\t' read -r id file line class old new unit test waiver; do
     fi
   elif [ "$status" = "unknown test" ] || [ "$status" = "no result" ]; then
     bad=$((bad + 1))
+  elif [ -n "$units" ] && [ ! -f "$out/$id/status" ]; then
+    # a unit picked by name must have passing tests
+    bad=$((bad + 1))
   fi
   printf '%-4s %-9s %-28s %-24s %s%s\n' "$id" "$class" "$file:${at:-$line}" "$test" "$status" "$note"
 done < <(rows)
-if [ "$(rows | awk -F'\t' '$9 != ""' | wc -l)" -gt 2 ]; then
+if [ "$(units="" rows | awk -F'\t' '$9 != ""' | wc -l)" -gt 2 ]; then
   echo "more than two waivers in $table"
   bad=$((bad + 1))
 fi
