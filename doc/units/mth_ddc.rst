@@ -305,6 +305,193 @@ main term.
 The constants, gains, bounds and the response table are printed by
 ``rtl/gen/ddc_design.py``, which also writes ``rtl/mth_ddc_pkg.sv``.
 
+Scatterers between chip boundaries
+----------------------------------
+
+A scatterer whose delay is not a whole number of chips puts chip edges inside
+the dump windows, and the response tables then give image terms of up to 0.11
+of the main term. Rayleigh backscatter fills every bin with such scatterers.
+The image of a chip turns by 2 pi/3 from one chip to the next, so the Golay
+correlation does not compress it, and it spreads over the bins within one code
+length as a floor. The floor follows the conjugate of the scatterer phases, so
+strain turns it against the wanted term and it appears as strain error.
+
+The limit is set by the signal more than by the kernel. The converter lane
+carries Re{e(t) exp(j 2 pi 80 MHz t)}, and the spectrum of rectangular chips
+at 60 Mchip/s reaches well past 80 MHz. The part of the envelope spectrum
+160 MHz below the carrier falls at -80 MHz, and after the mixer it lies on
+the wanted band at baseband with the level of the chip spectrum sidelobes
+there. It has the same frequency as the wanted signal, so no filter after the
+converter can remove it. A low-pass ahead of the converter at 150 MHz to
+200 MHz does not act on it either, because on the converter input it sits at
+80 MHz. Band limiting of the probe envelope itself, which acts on both sides
+of the carrier, removes the overlap, and then the rejection of the kernel
+around fs/3 sets the image.
+
+The figures below come from a double-precision model of the chain, run by
+``rtl/gen/ddc_image.py`` with these conditions:
+
+* real IF at fs/6 and at fs/6 + 20 kHz, rectangular BPSK chips at fs/8,
+  Golay A and B of 64 chips;
+* two scatterers per chip at uniformly random continuous delays, with complex
+  Gaussian amplitudes, on each of two polarization lanes;
+* LO alignment and launch phase random for each shot, B rotated by the exact
+  launch-phase difference, IF offset removed exactly;
+* gauge 8, strain 1.5 sin(2 pi n/7) rad on every scatterer beyond one bin,
+  12 pairs, accumulated against pair 0;
+* gauge outputs across the strain bin with both bins at least 2 bins clear of
+  it, above a tenth of the mean magnitude of the gauge product, 48 scenes;
+* image power is the image part against the wanted part of the A plus B
+  output over all bins.
+
+The band limits are a 4th-order Butterworth low-pass at 150 MHz and a
+2nd-order one at 200 MHz on the converter input, and a 4th-order Butterworth
+at 90 MHz on the probe envelope. The low-pass kernel is a Kaiser-windowed
+72-tap low-pass at 30 MHz over 9 chips with none of the exact constraints. It
+shows what any kernel can reach, and its strain error was not measured
+because its response spans several bins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delays
+     - Band limit
+     - Kernel
+     - Image power
+     - Strain error, rms
+     - Strain error, median
+   * - Continuous
+     - Unlimited
+     - Boxcar (1, 1, 1, 1, 1, 1, 1, 1)
+     - -16.9 dB
+     - 377.7 mrad
+     - 123.9 mrad
+   * - Continuous
+     - Unlimited
+     - (1, 3, 4, 4, 4, 4, 3, 1)
+     - -19.1 dB
+     - 411.5 mrad
+     - 105.6 mrad
+   * - Continuous
+     - Unlimited
+     - (3, 5, 8, 8, 8, 8, 5, 3)
+     - -19.4 dB
+     - 420.9 mrad
+     - 100.4 mrad
+   * - Continuous
+     - Unlimited
+     - Low-pass, 72 taps
+     - -20.3 dB
+     - not measured
+     - not measured
+   * - Continuous
+     - Receiver, 4th order, 150 MHz
+     - Boxcar (1, 1, 1, 1, 1, 1, 1, 1)
+     - -17.6 dB
+     - 376.9 mrad
+     - 120.2 mrad
+   * - Continuous
+     - Receiver, 4th order, 150 MHz
+     - (1, 3, 4, 4, 4, 4, 3, 1)
+     - -20.5 dB
+     - 276.3 mrad
+     - 85.8 mrad
+   * - Continuous
+     - Receiver, 4th order, 150 MHz
+     - (3, 5, 8, 8, 8, 8, 5, 3)
+     - -21.0 dB
+     - 261.8 mrad
+     - 83.0 mrad
+   * - Continuous
+     - Receiver, 4th order, 150 MHz
+     - Low-pass, 72 taps
+     - -21.8 dB
+     - not measured
+     - not measured
+   * - Continuous
+     - Receiver, 2nd order, 200 MHz
+     - Boxcar (1, 1, 1, 1, 1, 1, 1, 1)
+     - -17.6 dB
+     - 386.2 mrad
+     - 128.1 mrad
+   * - Continuous
+     - Receiver, 2nd order, 200 MHz
+     - (1, 3, 4, 4, 4, 4, 3, 1)
+     - -20.4 dB
+     - 304.2 mrad
+     - 90.1 mrad
+   * - Continuous
+     - Receiver, 2nd order, 200 MHz
+     - (3, 5, 8, 8, 8, 8, 5, 3)
+     - -20.9 dB
+     - 313.8 mrad
+     - 80.3 mrad
+   * - Continuous
+     - Receiver, 2nd order, 200 MHz
+     - Low-pass, 72 taps
+     - -21.8 dB
+     - not measured
+     - not measured
+   * - Continuous
+     - Probe, 4th order, 90 MHz
+     - Boxcar (1, 1, 1, 1, 1, 1, 1, 1)
+     - -19.8 dB
+     - 302.3 mrad
+     - 91.1 mrad
+   * - Continuous
+     - Probe, 4th order, 90 MHz
+     - (1, 3, 4, 4, 4, 4, 3, 1)
+     - -27.7 dB
+     - 109.8 mrad
+     - 40.0 mrad
+   * - Continuous
+     - Probe, 4th order, 90 MHz
+     - (3, 5, 8, 8, 8, 8, 5, 3)
+     - -30.2 dB
+     - 75.3 mrad
+     - 26.1 mrad
+   * - Continuous
+     - Probe, 4th order, 90 MHz
+     - Low-pass, 72 taps
+     - -39.2 dB
+     - not measured
+     - not measured
+   * - Whole chips
+     - Unlimited
+     - Boxcar (1, 1, 1, 1, 1, 1, 1, 1)
+     - -19.9 dB
+     - 448.9 mrad
+     - 73.8 mrad
+   * - Whole chips
+     - Unlimited
+     - (1, 3, 4, 4, 4, 4, 3, 1)
+     - -93.4 dB
+     - 0.1 mrad
+     - 0.0 mrad
+   * - Whole chips
+     - Unlimited
+     - (3, 5, 8, 8, 8, 8, 5, 3)
+     - -99.4 dB
+     - 0.1 mrad
+     - 0.0 mrad
+
+The rms is dominated by outputs close to a fade, so the median is given as
+well. At whole-chip delays the image power left is that of the 20 kHz IF
+offset in half of the scenes.
+
+With unlimited chips or a low-pass receiver, every kernel stays within about
+1 dB of the floor set by the chip spectrum sidelobes, the low-pass kernel
+included. With the probe envelope band-limited, the one-chip kernel
+(3, 5, 8, 8, 8, 8, 5, 3), a (1, 1, 1) prefilter with dump weights
+(3, 2, 3, 3, 2, 3), lowers the image by 2.5 dB against the kernel of this
+unit, and the low-pass kernel shows that 9 dB more would need a kernel longer
+than one chip, which the exact constraints rule out. The unit keeps the
+half-band (1, 2, 1) with (1, 3, 4, 4, 4, 4, 3, 1) on every lane, because the
+other kernel costs about 10 um^2 per lane and gains nothing without a
+band-limited probe. The strain bound of the interface specification holds for
+scatterers at whole-chip delays, and the figures above are the bound for
+Rayleigh scatterers at continuous delays under the stated conditions.
+
 Implementation
 --------------
 
