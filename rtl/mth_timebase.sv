@@ -316,8 +316,7 @@ module mth_timebase
   assign o_launch  = launch_r;
   assign o_running = running_r || origin;
 
-  // shot record
-  // events
+  // events and the shot record
   logic ref_event_r;
   logic lock_event_r;
 
@@ -328,6 +327,23 @@ module mth_timebase
     end else begin
       ref_event_r  <= ref_fault_event;
       lock_event_r <= lock_fail;
+    end
+  end
+
+  // failed checks from the pair boundary up to a launch, for the frame flags
+  logic pps_failed_r;
+  logic ref_failed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pps_failed_r <= 1'b0;
+      ref_failed_r <= 1'b0;
+    end else if (o_pair_boundary) begin
+      pps_failed_r <= lock_event_r;
+      ref_failed_r <= ref_event_r;
+    end else begin
+      pps_failed_r <= pps_failed_r || lock_event_r;
+      ref_failed_r <= ref_failed_r || ref_event_r;
     end
   end
 
@@ -361,23 +377,6 @@ module mth_timebase
   end
 
   assign o_shot = shot_r;
-
-  // failed checks from the pair boundary up to a launch, for the frame flags
-  logic pps_failed_r;
-  logic ref_failed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pps_failed_r <= 1'b0;
-      ref_failed_r <= 1'b0;
-    end else if (o_pair_boundary) begin
-      pps_failed_r <= lock_event_r;
-      ref_failed_r <= ref_event_r;
-    end else begin
-      pps_failed_r <= pps_failed_r || lock_event_r;
-      ref_failed_r <= ref_failed_r || ref_event_r;
-    end
-  end
 
   // code generator, one chip per 8 clocks from the launch clock
   logic                         code_on_r;
@@ -456,6 +455,65 @@ module mth_timebase
       shot_count_r
   ))
   else $error("mth_timebase: shot number out of order");
+
+  // cover points, registered first since the simulator samples input terms late
+  logic cover_pps_one_early_r;
+  logic cover_pps_one_late_r;
+  logic cover_pps_missing_r;
+  logic cover_lock_regained_r;
+  logic cover_ref_bad_spacing_r;
+  logic cover_ref_missing_r;
+  logic cover_launch_skipped_spacing_r;
+  logic cover_launch_skipped_pending_r;
+  logic cover_launch_cancelled_r;
+  logic cover_seconds_set_at_wrap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_pps_one_early_r <= 1'b0;
+      cover_pps_one_late_r <= 1'b0;
+      cover_pps_missing_r <= 1'b0;
+      cover_lock_regained_r <= 1'b0;
+      cover_ref_bad_spacing_r <= 1'b0;
+      cover_ref_missing_r <= 1'b0;
+      cover_launch_skipped_spacing_r <= 1'b0;
+      cover_launch_skipped_pending_r <= 1'b0;
+      cover_launch_cancelled_r <= 1'b0;
+      cover_seconds_set_at_wrap_r <= 1'b0;
+    end else begin
+      cover_pps_one_early_r <= lock_fail && pps_edge && tick_last;
+      cover_pps_one_late_r <= lock_fail && pps_edge && (ticks_r == TICKS_W'(1));
+      cover_pps_missing_r <= lock_fail && !pps_edge;
+      cover_lock_regained_r <= lock_pass && lost_lock_r;
+      cover_ref_bad_spacing_r <= ref_bad_spacing;
+      cover_ref_missing_r <= ref_missing;
+      cover_launch_skipped_spacing_r <= skip && !cancel && !launch_armed_r;
+      cover_launch_skipped_pending_r <= skip && !cancel && launch_armed_r;
+      cover_launch_cancelled_r <= launch_armed_r && cancel;
+      cover_seconds_set_at_wrap_r <= tick_last && seconds_load && !origin;
+    end
+  end
+
+  cover_pps_one_early :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_pps_one_early_r);
+  cover_pps_one_late :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_pps_one_late_r);
+  cover_pps_missing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_pps_missing_r);
+  cover_lock_regained :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_lock_regained_r);
+  cover_ref_bad_spacing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_ref_bad_spacing_r);
+  cover_ref_missing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_ref_missing_r);
+  cover_launch_skipped_spacing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_launch_skipped_spacing_r);
+  cover_launch_skipped_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_launch_skipped_pending_r);
+  cover_launch_cancelled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_launch_cancelled_r);
+  cover_seconds_set_at_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_seconds_set_at_wrap_r);
 `endif
 
 endmodule
