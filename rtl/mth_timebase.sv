@@ -330,7 +330,8 @@ module mth_timebase
     end
   end
 
-  // failed checks from the pair boundary up to a launch, for the frame flags
+  // failed checks from the pair boundary to the clock before a launch, for
+  // the frame flags
   logic pps_failed_r;
   logic ref_failed_r;
 
@@ -339,11 +340,11 @@ module mth_timebase
       pps_failed_r <= 1'b0;
       ref_failed_r <= 1'b0;
     end else if (o_pair_boundary) begin
-      pps_failed_r <= lock_event_r;
-      ref_failed_r <= ref_event_r;
+      pps_failed_r <= lock_fail;
+      ref_failed_r <= ref_fault_event;
     end else begin
-      pps_failed_r <= pps_failed_r || lock_event_r;
-      ref_failed_r <= ref_failed_r || ref_event_r;
+      pps_failed_r <= pps_failed_r || lock_fail;
+      ref_failed_r <= ref_failed_r || ref_fault_event;
     end
   end
 
@@ -366,8 +367,8 @@ module mth_timebase
       shot_r.launch_time.seconds <= seconds_nxt;
       shot_r.launch_time.ticks <= ticks_nxt;
       shot_r.cfg <= i_cfg;
-      shot_r.pps_failed <= pps_failed_r || lock_event_r;
-      shot_r.ref_failed <= ref_failed_r || ref_event_r;
+      shot_r.pps_failed <= pps_failed_r || lock_fail;
+      shot_r.ref_failed <= ref_failed_r || ref_fault_event;
       if (!launch_index_r[0]) begin
         shot_r.held_delay <= i_track_delay;
         shot_r.held_freq  <= i_track_freq;

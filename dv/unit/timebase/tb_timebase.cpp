@@ -281,6 +281,14 @@ class Model {
       if (have_launch && last_launch_clock > now) have_launch = false;
     }
 
+    // failed checks from the pair boundary on: a check made in clock c shows
+    // at the event outputs in clock c + 1
+    bool pps_now = event_reg & (1u << EV_LOST_LOCK);
+    bool ref_now = event_reg & (1u << EV_REF_FAULT);
+    pps_failed = (boundary_before ? false : pps_failed) || pps_now;
+    ref_failed = (boundary_before ? false : ref_failed) || ref_now;
+    boundary_before = boundary;
+
     // launch of this clock
     if (!launches.empty() && launches.front().clock == now) {
       PendingLaunch fired = launches.front();
@@ -310,11 +318,6 @@ class Model {
 
     // registered status and events
     events = event_reg;
-    // failed checks seen at the outputs from the pair boundary on
-    bool pps_now = events & (1u << EV_LOST_LOCK);
-    bool ref_now = events & (1u << EV_REF_FAULT);
-    pps_failed = boundary ? pps_now : (pps_failed || pps_now);
-    ref_failed = boundary ? ref_now : (ref_failed || ref_now);
     event_reg = event_next;
     event_next = 0;
     lost_lock = lost_reg;
@@ -334,7 +337,7 @@ class Model {
 
   // outputs of the clock
   bool launch = false, boundary = false, running_out = false;
-  bool pps_failed = false, ref_failed = false;
+  bool pps_failed = false, ref_failed = false, boundary_before = false;
   bool gate = false, code_bit = false;
   bool lost_lock = false, ref_fault = false;
   uint32_t events = 0;
@@ -783,6 +786,41 @@ void test_skip(Bench &bench) {
       changes++;
     }
   }
+
+  // launch delay above the period: every second point finds the launch of the
+  // one before still pending
+  bench.in.cfg.at("round_trip") = 7;
+  bench.in.cfg.at("guard") = 16;
+  bench.in.launch_delay = 1000;
+  bench.in.resync = true;
+  bench.run(CLOCKS_PER_SECOND);
+  launches = bench.launches;
+  skips = bench.skips;
+  bench.run(CLOCKS_PER_SECOND / 2);
+  run_launches = bench.launches - launches;
+  run_skips = bench.skips - skips;
+  note("launch delay 1000, period 696: %llu launches, %llu skips", (unsigned long long)run_launches,
+       (unsigned long long)run_skips);
+  check(run_launches > 5 && (run_skips + 1 >= run_launches) && (run_skips <= run_launches + 1),
+        "pending launch: %llu launches and %llu skips, expected alternate",
+        (unsigned long long)run_launches, (unsigned long long)run_skips);
+
+  // a resync after a launch is decided and before it fires: that launch never
+  // comes, and the next origin is at least offset plus delay away
+  bool boundary = false;
+  while (!boundary) {
+    bench.pps_and_tick();
+    boundary = bench.top->o_pair_boundary;
+    bench.clock();
+  }
+  bench.run(10);
+  bench.in.resync = true;
+  bench.run(1);
+  launches = bench.launches;
+  bench.run(1000);
+  check(bench.launches == launches, "resync: %llu launches after it, expected none",
+        (unsigned long long)(bench.launches - launches));
+  bench.run(2 * CLOCKS_PER_SECOND);
 }
 
 // resync moves the origin to the next pps, seconds set takes effect at the wrap
