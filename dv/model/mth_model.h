@@ -131,12 +131,12 @@ struct PairControl {
   uint16_t flags = 0;
   uint32_t launch_ticks = 0;
   uint32_t launch_seconds = 0;
-  int32_t freq = 0;  // held frequency after the B burst
+  int32_t freq = 0;  // held frequency of the pair, as in the header
   unsigned epoch = 0;
   unsigned layout_epoch = 0;
 
-  // fields of a frame header; the launch clocks and the held frequency
-  // are not in the header and stay for the caller to fill
+  // fields of a frame header; the launch clocks are not in the header and
+  // stay for the caller to fill
   static PairControl from_header(const Header &header);
 };
 
@@ -294,6 +294,9 @@ class DoubleModel {
                                             const Config &config) const;
   std::vector<DoubleOut> phase(const std::vector<std::vector<CplxD>> &bins,
                                const Config &config) const;
+  // [fiber][bin] magnitude of the pair sum, polarizations added in power
+  std::vector<std::vector<double>> amplitudes(const std::vector<std::vector<CplxD>> &bins,
+                                              const Config &config) const;
   std::vector<DoubleOut> outputs(const SampleSource &source, const PairControl &control,
                                  const Config &config) const;
 
@@ -312,6 +315,13 @@ struct Accuracy {
 };
 Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
                         const std::vector<DoubleOut> &reference, double fraction = 0.1);
+
+// the same error over outputs whose two bins both have an amplitude above
+// fraction times the mean amplitude of their fiber's bins in the frame
+Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
+                        const std::vector<DoubleOut> &reference,
+                        const std::vector<std::vector<double>> &amplitudes, const Config &config,
+                        Variant variant, double fraction = 0.1);
 
 // pairing rules and the event each launch sequence counts
 struct LaunchInfo {

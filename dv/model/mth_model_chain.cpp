@@ -38,6 +38,8 @@ PairControl PairControl::from_header(const Header &header) {
   control.pair = header.pair;
   control.a.held_delay = header.held_delay;
   control.b.held_delay = header.held_delay;
+  control.a.held_freq = header.freq;
+  control.b.held_freq = header.freq;
   control.a.launch_phase = header.phase_a;
   control.b.launch_phase = header.phase_b;
   control.b.code_b = true;
@@ -258,6 +260,22 @@ std::vector<DoubleOut> DoubleModel::phase(const std::vector<std::vector<CplxD>> 
   return outputs;
 }
 
+std::vector<std::vector<double>> DoubleModel::amplitudes(
+    const std::vector<std::vector<CplxD>> &bins, const Config &config) const {
+  int fibers = fiber_count(variant_);
+  int per_fiber = lanes_per_fiber(variant_);
+  std::vector<std::vector<double>> result(fibers, std::vector<double>(config.bins, 0.0));
+  for (int fiber = 0; fiber < fibers; fiber++) {
+    for (unsigned bin = 0; bin < config.bins; bin++) {
+      double power = 0.0;
+      for (int pol = 0; pol < per_fiber; pol++)
+        power += std::norm(bins[fiber * per_fiber + pol][bin]);
+      result[fiber][bin] = std::sqrt(power);
+    }
+  }
+  return result;
+}
+
 std::vector<DoubleOut> DoubleModel::outputs(const SampleSource &source,
                                             const PairControl &control,
                                             const Config &config) const {
@@ -281,6 +299,52 @@ Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
     result.max_rad = std::max(result.max_rad, std::fabs(error));
     result.used++;
   }
+  if (result.used) result.rms_rad = std::sqrt(square / result.used);
+  return result;
+}
+
+Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
+                        const std::vector<DoubleOut> &reference,
+                        const std::vector<std::vector<double>> &amplitudes, const Config &config,
+                        Variant variant, double fraction) {
+  Accuracy result;
+  result.total = static_cast<unsigned>(reference.size());
+  if (reference.empty() || bit_true.size() != reference.size()) return result;
+  int fibers = fiber_count(variant);
+  if (static_cast<int>(amplitudes.size()) < fibers) return result;
+
+  // per-fiber mean over every bin of the frame
+  std::vector<double> mean(fibers, 0.0);
+  unsigned enabled = 0;
+  for (int fiber = 0; fiber < fibers; fiber++) {
+    if (!((config.fiber_enable >> fiber) & 1) || amplitudes[fiber].size() < config.bins) continue;
+    for (unsigned bin = 0; bin < config.bins; bin++) mean[fiber] += amplitudes[fiber][bin];
+    mean[fiber] /= config.bins;
+    result.mean_magnitude += mean[fiber];
+    enabled++;
+  }
+  if (enabled) result.mean_magnitude /= enabled;
+
+  // outputs in D order: bin-major, enabled fibers ascending
+  double square = 0.0;
+  size_t index = 0;
+  for (unsigned bin = 0; bin + config.gauge < config.bins; bin++) {
+    for (int fiber = 0; fiber < fibers; fiber++) {
+      if (!((config.fiber_enable >> fiber) & 1)) continue;
+      if (index >= reference.size()) return Accuracy{};
+      size_t output = index++;
+      if (amplitudes[fiber].size() < config.bins) continue;
+      double limit = fraction * mean[fiber];
+      if (amplitudes[fiber][bin] <= limit || amplitudes[fiber][bin + config.gauge] <= limit)
+        continue;
+      double measured = bit_true[output].phase * 2.0 * M_PI / (1 << PHASE_W);
+      double error = std::remainder(measured - reference[output].phase, 2.0 * M_PI);
+      square += error * error;
+      result.max_rad = std::max(result.max_rad, std::fabs(error));
+      result.used++;
+    }
+  }
+  if (index != reference.size()) return Accuracy{};
   if (result.used) result.rms_rad = std::sqrt(square / result.used);
   return result;
 }

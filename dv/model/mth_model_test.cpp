@@ -14,11 +14,16 @@ namespace {
 
 int failures = 0;
 int checks = 0;
+// failures of the accuracy scenes are kept apart, so that +part=core and
+// +part=accuracy can pass or fail on their own
+int accuracy_failures = 0;
+bool in_accuracy = false;
 
 void check(bool condition, const char *what) {
   checks++;
   if (!condition) {
     failures++;
+    if (in_accuracy) accuracy_failures++;
     std::printf("FAIL: %s\n", what);
   }
 }
@@ -533,17 +538,22 @@ void test_accuracy(std::mt19937 &generator, int trial, double &worst_rms) {
   ShotTrace a = model.shot(source, control.a, config);
   ShotTrace b = model.shot(source, control.b, config);
   std::vector<PhaseOut> bit_true = model.phase(model.pair_bins(a, b, control, config), config);
-  std::vector<DoubleOut> exact = reference.outputs(source, control, config);
-  Accuracy accuracy = phase_accuracy(bit_true, exact);
+  std::vector<std::vector<CplxD>> sums = reference.pair_bins(source, control, config);
+  std::vector<DoubleOut> exact = reference.phase(sums, config);
+  std::vector<std::vector<double>> amplitudes = reference.amplitudes(sums, config);
+  Accuracy accuracy = phase_accuracy(bit_true, exact, amplitudes, config, Variant::D);
+  Accuracy product = phase_accuracy(bit_true, exact);
   Accuracy weak = phase_accuracy(bit_true, exact, 0.01);
   worst_rms = std::max(worst_rms, accuracy.rms_rad);
-  check(accuracy.used > accuracy.total / 2, "most outputs above a tenth of the mean");
+  check(accuracy.used > accuracy.total / 2,
+        "most outputs with both bins above a tenth of the fiber mean");
   check(accuracy.rms_rad < 2e-3, "bit-true phase within 2 mrad rms of the double model");
   std::printf("accuracy: %u chips, gauge %2u, offset %+6.1f kHz: %.3f mrad rms, %.3f mrad max "
-              "over %u of %u outputs (%.3f mrad rms above a hundredth of the mean)\n",
+              "over %u of %u outputs (by gauge product %.3f mrad rms over %u, above a "
+              "hundredth %.3f)\n",
               config.code_length(), config.gauge, optics.if_offset * 480e3,
               accuracy.rms_rad * 1e3, accuracy.max_rad * 1e3, accuracy.used, accuracy.total,
-              weak.rms_rad * 1e3);
+              product.rms_rad * 1e3, product.used, weak.rms_rad * 1e3);
 }
 
 void test_frame_flow() {
@@ -718,8 +728,11 @@ void test_strain(std::mt19937 &generator) {
 
 int main(int argc, char **argv) {
   unsigned seed = 1;
-  for (int index = 1; index < argc; index++)
+  std::string part = "all";
+  for (int index = 1; index < argc; index++) {
     if (std::strncmp(argv[index], "+seed=", 6) == 0) seed = std::atoi(argv[index] + 6);
+    if (std::strncmp(argv[index], "+part=", 6) == 0) part = argv[index] + 6;
+  }
   std::mt19937 generator(seed);
 
   for (int stage = 0; stage < STAGE_COUNT; stage++)
@@ -739,11 +752,16 @@ int main(int argc, char **argv) {
   test_pairing();
   test_single_bin(generator);
   double worst_rms = 0.0;
+  in_accuracy = true;
   for (int trial = 0; trial < 6; trial++) test_accuracy(generator, trial, worst_rms);
+  in_accuracy = false;
   test_frame_flow();
   test_strain(generator);
 
   std::printf("worst phase error %.3f mrad rms\n", worst_rms * 1e3);
-  std::printf("%d checks, %d failed\n", checks, failures);
+  std::printf("%d checks, %d failed, %d of them in the accuracy scenes\n", checks, failures,
+              accuracy_failures);
+  if (part == "core") return (failures - accuracy_failures) ? 1 : 0;
+  if (part == "accuracy") return accuracy_failures ? 1 : 0;
   return failures ? 1 : 0;
 }

@@ -4,4 +4,5 @@ $(BUILD)/model/Vmth_model_test: $(MODEL_SOURCES) dv/model/mth_model.h dv/model/m
 	@mkdir -p $(BUILD)/model
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -o $@ $(MODEL_SOURCES)
 
-$(eval $(call sim_case,model_selftest,model,mth_model_test,+seed=1))
+$(eval $(call sim_case,model_selftest,model,mth_model_test,+seed=1 +part=core))
+$(eval $(call sim_case,model_accuracy,model,mth_model_test,+seed=1 +part=accuracy))

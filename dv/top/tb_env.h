@@ -176,17 +176,6 @@ struct Frame {
   std::array<uint64_t, 4> header_beats{};
 };
 
-// shot record at its launch, from the timebase output
-struct ShotRecord {
-  uint64_t cycle = 0;
-  uint32_t shot = 0;
-  uint32_t pair = 0;
-  bool code_b = false;
-  uint32_t held_delay = 0;
-  int32_t held_freq = 0;
-  bool unlocked = false;
-};
-
 template <size_t WORDS>
 uint64_t wide_bits(const VlWide<WORDS> &wide, unsigned lsb, unsigned width) {
   uint64_t value = 0;
@@ -252,7 +241,6 @@ class Env {
     // internal streams carry nothing defined until reset has been applied
     if (!rst_low_) {
       monitor_bins();
-      monitor_shot();
       monitor_dma_input();
     }
     if (!top->o_ao_gate) check(!top->o_code_bit, "code bit high with the gate low");
@@ -373,9 +361,15 @@ class Env {
     dma_words.clear();
     dma_header_fields.clear();
     run_until(edge - 100);
+    uint32_t producer_before = read(reg::RING_PRODUCER);
+    expect_first_slot = ring_slots != 0;
     write_ok(reg::CONTROL, 1);
     check(cycle < edge - 10, "enable write too close to the PPS edge");
     uint64_t written = cycle;
+    uint32_t producer_after = read(reg::RING_PRODUCER);
+    check(producer_after == 0, "RING_PRODUCER %u after ENABLE rose (%u before)", producer_after,
+          producer_before);
+    if (producer_before != 0) enables_from_nonzero++;
     run_until(edge + 1);
     auto seen = std::lower_bound(sources.pps_edges.begin(), sources.pps_edges.end(), written);
     check(seen != sources.pps_edges.end() && *seen == edge, "no PPS edge driven at %llu",
@@ -501,6 +495,11 @@ class Env {
   void guard_ring() {
     mem.on_burst = [this](const MemBurst &burst) {
       if (ring_slots == 0) return;
+      if (expect_first_slot) {
+        check(burst.addr == ring_base, "first burst after ENABLE rose at 0x%llx, slot 0 at 0x%llx",
+              (unsigned long long)burst.addr, (unsigned long long)ring_base);
+        expect_first_slot = false;
+      }
       uint64_t slot_bytes = uint64_t(ring_pages) * 4096;
       check(burst.addr >= ring_base && burst.addr < ring_base + slot_bytes * ring_slots,
             "burst 0x%llx outside the ring", (unsigned long long)burst.addr);
@@ -540,13 +539,17 @@ class Env {
   uint32_t consumer = 0;
   uint32_t producer_seen = 0;
   bool release_frames = true;
+  bool expect_first_slot = false;
+  unsigned enables_from_nonzero = 0;
   std::vector<Frame> frames;
   size_t first_frame_of_origin = 0;
   std::function<void(const Frame &)> on_frame;
 
   std::vector<Launch> launches;
   std::vector<BinSample> bins;
-  std::vector<ShotRecord> shot_records;
+  std::map<uint32_t, std::pair<int32_t, uint32_t>> loops_before_a;
+  unsigned loops_compared = 0;
+  unsigned loops_unsettled = 0;
   std::map<uint32_t, std::vector<uint32_t>> dma_words;
   std::map<uint32_t, Frame> dma_header_fields;
   uint64_t bodies_compared = 0;
@@ -604,23 +607,6 @@ class Env {
         launch_active_ = false;
       }
     }
-  }
-
-  // shot_t from the LSB: cfg_t 212, unlocked 1, held_freq 24, held_delay 16,
-  // launch_time 64, code_b 1, pair 32, shot 32
-  void monitor_shot() {
-    auto *root = top->rootp;
-    if (!root->mth_top__DOT__launch) return;
-    const auto &wide = root->mth_top__DOT__shot;
-    ShotRecord record;
-    record.cycle = cycle;
-    record.unlocked = wide_bits(wide, 212, 1);
-    record.held_freq = int32_t(sign_extend(wide_bits(wide, 213, 24), 24));
-    record.held_delay = uint32_t(wide_bits(wide, 237, 16));
-    record.code_b = wide_bits(wide, 317, 1);
-    record.pair = uint32_t(wide_bits(wide, 318, 32));
-    record.shot = uint32_t(wide_bits(wide, 350, 32));
-    shot_records.push_back(record);
   }
 
   void monitor_bins() {

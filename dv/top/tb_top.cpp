@@ -91,11 +91,14 @@ void install_frame_check(Env &env, const Bank &bank) {
             frame.seconds);
     }
 
-    // held delay as recorded at the A launch
-    for (const ShotRecord &record : env.shot_records) {
-      if (record.pair != frame.pair || record.code_b || record.cycle < env.origin) continue;
-      check(record.held_delay == frame.held_delay, "pair %u: held delay %u, A record %u",
-            frame.pair, frame.held_delay, record.held_delay);
+    // held values against the loop registers read just before the A launch
+    auto loops = env.loops_before_a.find(frame.pair);
+    if (loops != env.loops_before_a.end()) {
+      check(frame.freq == loops->second.first, "pair %u: held frequency %d, LOOP_FREQ %d",
+            frame.pair, frame.freq, loops->second.first);
+      check(frame.held_delay == loops->second.second, "pair %u: held delay %u, LOOP_DELAY %u",
+            frame.pair, frame.held_delay, loops->second.second);
+      env.loops_compared++;
     }
 
     // phasor against the two launch phases, to within the rotator rounding
@@ -216,6 +219,42 @@ void test_launch_grid(Env &env) {
   env.print_counts("end");
 }
 
+bool frame_seen(const Env &env, uint32_t pair) {
+  for (const Frame &frame : env.frames)
+    if (frame.pair == pair) return true;
+  return false;
+}
+
+// Flags 1 and 2 of a pair cover the clocks from its boundary up to the clock
+// before its B launch. A flag must be set exactly when an event falls there.
+unsigned check_flag_spans(Env &env, const std::vector<uint64_t> &events, uint32_t bit,
+                          const char *name) {
+  unsigned flagged = 0;
+  for (const Frame &frame : env.frames) {
+    uint64_t from = env.grid_point(2ull * frame.pair);
+    uint64_t to = env.grid_point(2ull * frame.pair + 1) + env.launch_delay;
+    bool expected = false;
+    for (uint64_t event : events) expected = expected || (event >= from && event < to);
+    bool flag = frame.flags & bit;
+    flagged += flag;
+    check(flag == expected, "pair %u, clocks %" PRIu64 " to %" PRIu64 ": %s flag %d, expected %d",
+          frame.pair, from, to - 1, name, flag, expected);
+  }
+  note("frames %zu, with the %s flag %u, events %zu", env.frames.size(), name, flagged,
+       events.size());
+
+  // the pair whose span holds an event must have been published
+  for (uint64_t event : events) {
+    uint64_t first = env.grid_point(0);
+    if (event < first) continue;
+    uint64_t pair = (event - first) / (2 * env.grid_period);
+    if (event >= env.grid_point(2 * pair + 1) + env.launch_delay) continue;
+    check(frame_seen(env, uint32_t(pair)), "%s event at %" PRIu64 ": frame of pair %" PRIu64
+          " not published", name, event, pair);
+  }
+  return flagged;
+}
+
 void test_pps_fault(Env &env) {
   Setup setup;
   setup.irq_enable = 1u << EV_LOST_LOCK;
@@ -289,24 +328,17 @@ void test_pps_fault(Env &env) {
   check_launches(env, start, env.cycle, 6, true);
   check(env.read(reg::STATUS) & reg::STATUS_RUNNING, "RUNNING dropped by PPS faults");
 
-  // frames of pairs spanning a failed check carry flag 1, the others do not
-  unsigned flagged = 0, spanning = 0;
-  for (const Frame &frame : env.frames) {
-    uint64_t from = env.grid_point(2ull * frame.pair);
-    uint64_t to = env.grid_point(2ull * frame.pair + 2);
-    bool spans = false;
-    for (const Fault &fault : faults) {
-      uint64_t nominal = env.sources.pps_first + fault.index * env.sources.pps_period;
-      uint64_t late = nominal + (fault.missing ? env.sources.pps_period / 2 : 0) + 2;
-      spans = spans || (late >= from && nominal - 2 < to);
-    }
-    bool flag = frame.flags & 2;
-    flagged += flag;
-    spanning += spans;
-    if (!spans) check(!flag, "pair %u: lost-lock flag without a failed check", frame.pair);
+  // failed-check clocks, at the offending edge or at the last clock of a
+  // window without an edge
+  std::vector<uint64_t> events;
+  for (const Fault &fault : faults) {
+    uint64_t nominal = env.sources.pps_first + fault.index * env.sources.pps_period;
+    uint64_t event = fault.missing ? nominal + CLOCKS_PER_SECOND / 2 - 1 : nominal + fault.shift;
+    note("PPS %s: failed check at clock %" PRIu64 ", tick %" PRIu64, fault.name, event,
+         (event - env.origin) % CLOCKS_PER_SECOND);
+    events.push_back(event);
   }
-  note("frames %zu, spanning a failed check %u, with the lost-lock flag %u", env.frames.size(),
-       spanning, flagged);
+  unsigned flagged = check_flag_spans(env, events, 2, "lost-lock");
   check(flagged >= 1, "no frame carries the lost-lock flag");
   env.print_counts("end");
 }
@@ -329,10 +361,11 @@ void test_ref_fault(Env &env) {
     uint32_t faults;
     const char *name;
   };
-  // an early edge fails twice: its own spacing and the one after it
+  // An early edge fails twice, at its own spacing and 49 clocks later. A
+  // missing edge fails once, 49 clocks after the edge before it.
   Fault faults[] = {{0, true, 1, "missing edge"}, {-1, false, 2, "edge one clock early"}};
   uint32_t counted = before;
-  std::vector<uint64_t> fault_cycles;
+  std::vector<uint64_t> events;
   for (const Fault &fault : faults) {
     uint64_t index = (env.cycle + 3000 - env.sources.tick_phase) / REFERENCE_PERIOD;
     if (fault.missing)
@@ -340,7 +373,12 @@ void test_ref_fault(Env &env) {
     else
       env.sources.tick_shift[index] = fault.shift;
     uint64_t edge = env.sources.tick_edge(index);
-    fault_cycles.push_back(edge);
+    if (fault.missing) {
+      events.push_back(edge + 1);
+    } else {
+      events.push_back(edge);
+      events.push_back(edge + 49);
+    }
     env.run_until(edge + 3 * REFERENCE_PERIOD);
     uint32_t now = env.count(EV_REF_FAULT);
     note("%s at %" PRIu64 ": reference-fault counter %u -> %u (expected +%u)", fault.name, edge,
@@ -356,21 +394,49 @@ void test_ref_fault(Env &env) {
     env.write_ok(reg::IRQ_STATUS, 1u << EV_REF_FAULT);
     env.run_polling(2 * 2 * PERIOD);
   }
+
+  // Early edges are placed at the ends of a span. Each fails at the edge and
+  // 49 clocks later, so only the second event of the boundary probe is inside.
+  struct Probe {
+    const char *name;
+    int64_t first_from_boundary;  // first event from the pair boundary
+    bool from_b_launch;           // offset from the B launch instead
+    bool flag;
+  };
+  const Probe probes[] = {{"second event at the boundary clock", -49, false, true},
+                          {"second event one clock before the boundary", -50, false, false},
+                          {"first event one clock before the B launch", -1, true, true},
+                          {"first event at the B launch", 0, true, false}};
+  std::vector<uint32_t> probe_pairs;
+  for (const Probe &probe : probes) {
+    uint64_t pair = (env.cycle + 3000 - env.origin - OFFSET) / (2 * PERIOD) + 1;
+    uint64_t first = 0, index = 0;
+    for (;; pair++) {
+      uint64_t anchor = probe.from_b_launch ? env.grid_point(2 * pair + 1) + LAUNCH_DELAY
+                                            : env.grid_point(2 * pair);
+      first = uint64_t(int64_t(anchor) + probe.first_from_boundary);
+      index = (first + 2 - env.sources.tick_phase + REFERENCE_PERIOD - 1) / REFERENCE_PERIOD;
+      if (env.sources.tick_edge(index) - first <= 20) break;
+    }
+    env.sources.tick_shift[index] = int64_t(first) - int64_t(env.sources.tick_edge(index));
+    events.push_back(first);
+    events.push_back(first + 49);
+    probe_pairs.push_back(uint32_t(pair));
+    env.run_polling_until(first + 3 * REFERENCE_PERIOD);
+    uint32_t now = env.count(EV_REF_FAULT);
+    note("%s: pair %" PRIu64 ", edge %" PRIu64 " moved to %" PRIu64 ", counter %u -> %u, flag "
+         "expected %d", probe.name, pair, index, first, counted, now, probe.flag);
+    check(now == counted + 2, "%s: counter %u, expected %u", probe.name, now, counted + 2);
+    counted = now;
+    env.run_polling(2 * 2 * PERIOD);
+  }
   env.run_polling(4 * 2 * PERIOD);
 
-  // frames of pairs spanning a fault carry flag 2, the others do not
-  unsigned flagged = 0;
-  for (const Frame &frame : env.frames) {
-    uint64_t start = env.grid_point(2ull * frame.pair);
-    uint64_t end = env.grid_point(2ull * frame.pair + 2);
-    bool spans = false;
-    for (uint64_t fault : fault_cycles) spans = spans || (fault + 60 >= start && fault < end);
-    bool flag = frame.flags & 4;
-    if (flag) flagged++;
-    if (!spans) check(!flag, "pair %u: reference-fault flag without a fault", frame.pair);
-  }
-  note("frames %zu, with the reference-fault flag %u", env.frames.size(), flagged);
+  unsigned flagged = check_flag_spans(env, events, 4, "reference-fault");
   check(flagged >= 1, "no frame carries the reference-fault flag");
+  for (size_t probe = 0; probe < probe_pairs.size(); probe++)
+    check(frame_seen(env, probe_pairs[probe]), "%s: frame of pair %u not published",
+          probes[probe].name, probe_pairs[probe]);
   env.print_counts("end");
 }
 
@@ -431,9 +497,7 @@ void test_registers(Env &env) {
   check(loop_delay == 0 || loop_delay == 64, "reset LOOP_DELAY = 0x%08x, expected 0 or 64",
         loop_delay);
   uint32_t status = env.read(reg::STATUS);
-  check((status & 0xF) == 0, "reset STATUS = 0x%08x, bits 3:0 expected 0", status);
-  check(status & reg::STATUS_DMA_IDLE, "STATUS.DMA_IDLE low after reset with no traffic");
-  check((status & ~0x1Fu) == 0, "STATUS reserved bits 0x%08x", status);
+  check(status == 0x10, "reset STATUS = 0x%08x, expected 0x10", status);
   for (int event = 0; event < EV_COUNT; event++)
     check(env.count(event) == 0, "reset COUNT[%d] = %u", event, env.count(event));
 
@@ -848,24 +912,26 @@ mth::Config model_config(const Bank &bank) {
   return config;
 }
 
-// control values of a pair as the block reported them: shot records and header
+// control values of a pair from its header and the launches seen at the ports
 bool pair_control(const Env &env, const Frame &header, mth::PairControl &control) {
-  const ShotRecord *record_a = nullptr;
-  const ShotRecord *record_b = nullptr;
-  for (const ShotRecord &record : env.shot_records) {
-    if (record.pair != header.pair || record.cycle < env.origin) continue;
-    (record.code_b ? record_b : record_a) = &record;
+  const Launch *launch_a = nullptr;
+  const Launch *launch_b = nullptr;
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < env.origin) continue;
+    int64_t k = grid_index(env, launch.cycle);
+    if (k == 2 * int64_t(header.pair)) launch_a = &launch;
+    if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
   }
-  if (!record_a || !record_b) return false;
+  if (!launch_a || !launch_b) return false;
   control.pair = header.pair;
-  control.a.launch_clock = record_a->cycle - env.release_cycle;
-  control.b.launch_clock = record_b->cycle - env.release_cycle;
+  control.a.launch_clock = launch_a->cycle - env.release_cycle;
+  control.b.launch_clock = launch_b->cycle - env.release_cycle;
   control.a.code_b = false;
   control.b.code_b = true;
-  control.a.held_delay = record_a->held_delay;
-  control.b.held_delay = record_b->held_delay;
-  control.a.held_freq = record_a->held_freq;
-  control.b.held_freq = record_b->held_freq;
+  control.a.held_delay = header.held_delay;
+  control.b.held_delay = header.held_delay;
+  control.a.held_freq = header.freq;
+  control.b.held_freq = header.freq;
   control.a.launch_phase = header.phase_a;
   control.b.launch_phase = header.phase_b;
   control.phasor_re = header.phasor_re;
@@ -877,6 +943,31 @@ bool pair_control(const Env &env, const Frame &header, mth::PairControl &control
   control.epoch = header.epoch;
   control.layout_epoch = header.layout_epoch;
   return true;
+}
+
+// LOOP_FREQ and LOOP_DELAY are read twice shortly before each A launch. When
+// both reads agree they are the values that launch holds, and the header of
+// the pair must carry them.
+void run_sampling_loops(Env &env, uint64_t clocks) {
+  uint64_t end = env.cycle + clocks;
+  for (;;) {
+    uint64_t k = (env.cycle + 400 - env.origin - env.grid_offset) / env.grid_period + 1;
+    if (k % 2) k++;
+    uint64_t launch = env.grid_point(k) + env.launch_delay;
+    if (launch + 200 > end) break;
+    env.run_polling_until(launch - 300);
+    uint32_t freq = env.read(reg::LOOP_FREQ);
+    uint32_t delay = env.read(reg::LOOP_DELAY);
+    env.run_until(launch - 40);
+    uint32_t freq_again = env.read(reg::LOOP_FREQ);
+    uint32_t delay_again = env.read(reg::LOOP_DELAY);
+    check(env.cycle < launch, "loop reads ran into the launch");
+    if (freq == freq_again && delay == delay_again)
+      env.loops_before_a[uint32_t(k / 2)] = {int32_t(freq), delay & 0xFFFF};
+    else
+      env.loops_unsettled++;
+  }
+  env.run_polling_until(end);
 }
 
 // every frame that reached the DMA, published or not, against the bit-true
@@ -949,9 +1040,13 @@ void test_frames(Env &env) {
   env.record_samples = true;
   bring_up(env, setup);
   env.enable_at_next_pps();
-  env.run_polling(30 * 2 * PERIOD);
+  run_sampling_loops(env, 30 * 2 * PERIOD);
+  env.run_polling(2 * PERIOD);
   ModelResult result = compare_with_model(env, setup.bank);
   check(result.compared >= 20, "only %u frames compared", result.compared);
+  note("header held values compared with the loop registers in %u frames, loops moving "
+       "before %u launches", env.loops_compared, env.loops_unsettled);
+  check(env.loops_compared >= 20, "held values compared in only %u frames", env.loops_compared);
   env.print_counts("end");
 }
 
@@ -1046,8 +1141,8 @@ void test_phase_error(Env &env) {
   // the frames at the DMA input
   std::map<uint32_t, const Frame *> published;
   for (const Frame &frame : env.frames) published[frame.pair] = &frame;
-  double sum_square = 0;
-  unsigned used = 0, compared = 0;
+  double sum_square = 0, product_square = 0, worst = 0;
+  unsigned used = 0, total = 0, product_used = 0, compared = 0;
   size_t index = 0;
   check(env.frames.size() >= 10, "only %zu frames", env.frames.size());
   for (const auto &entry : env.dma_words) {
@@ -1058,16 +1153,33 @@ void test_phase_error(Env &env) {
     if (header == published.end() || !pair_control(env, *header->second, control)) continue;
     check(dut.size() == header->second->outputs, "pair %u: %zu phase outputs, header %u",
           entry.first, dut.size(), header->second->outputs);
-    std::vector<mth::DoubleOut> reference = model.outputs(source, control, config);
-    mth::Accuracy accuracy = mth::phase_accuracy(dut, reference);
+    std::vector<std::vector<mth::CplxD>> sums = model.pair_bins(source, control, config);
+    std::vector<mth::DoubleOut> reference = model.phase(sums, config);
+    std::vector<std::vector<double>> amplitudes = model.amplitudes(sums, config);
+    mth::Accuracy accuracy =
+        mth::phase_accuracy(dut, reference, amplitudes, config, mth::Variant::D);
+    check(accuracy.total == dut.size() && accuracy.total > 0,
+          "pair %u: %zu phase outputs, model %u", entry.first, dut.size(), accuracy.total);
     sum_square += accuracy.rms_rad * accuracy.rms_rad * accuracy.used;
     used += accuracy.used;
+    total += accuracy.total;
+    worst = std::max(worst, accuracy.max_rad);
+
+    // earlier selection by the gauge product, printed only
+    mth::Accuracy by_product = mth::phase_accuracy(dut, reference);
+    product_square += by_product.rms_rad * by_product.rms_rad * by_product.used;
+    product_used += by_product.used;
     compared++;
   }
   double rms = used ? std::sqrt(sum_square / used) : 0;
-  note("phase error against the double model: %.3f mrad rms over %u outputs in %u frames",
-       rms * 1e3, used, compared);
+  double product_rms = product_used ? std::sqrt(product_square / product_used) : 0;
+  note("phase error against the double model: %.3f mrad rms, worst %.3f mrad, over %u of %u "
+       "outputs in %u frames (both bin amplitudes above a tenth of the fiber mean)",
+       rms * 1e3, worst * 1e3, used, total, compared);
+  note("by gauge product above a tenth of its mean: %.3f mrad rms over %u outputs",
+       product_rms * 1e3, product_used);
   check(compared >= 5, "only %u frames compared", compared);
+  check(used >= total / 2, "only %u of %u outputs selected", used, total);
   check(rms < 0.002, "phase error %.3f mrad rms, bound 2 mrad", rms * 1e3);
   env.print_counts("end");
 }
@@ -1099,11 +1211,6 @@ std::vector<uint32_t> account_pairs(Env &env) {
   note("complete pairs %" PRIu64 ": published %u, dropped %" PRIu64 ", discarded %" PRIu64,
        complete, end[EV_FRAME], dropped, discarded);
   note("pairs that never reached the DMA:%s", silent.empty() ? " none" : silent.c_str());
-  for (const ShotRecord &record : env.shot_records) {
-    if (record.pair != 0 || record.cycle < env.origin) continue;
-    note("pair 0 shot %u (%c): launched at %" PRIu64 ", unlocked %d, held delay %u", record.shot,
-         record.code_b ? 'B' : 'A', record.cycle, record.unlocked, record.held_delay);
-  }
   check(end[EV_FRAME] + dropped + discarded == complete,
         "%" PRIu64 " complete pairs, %" PRIu64 " accounted for", complete,
         end[EV_FRAME] + dropped + discarded);
@@ -1187,7 +1294,11 @@ void test_b_without_a(Env &env) {
   bool b_launched = false;
   for (const Launch &launch : env.launches) b_launched = b_launched || launch.cycle == b_launch;
   check(!b_launched, "B launched after enable was cleared");
+  uint32_t producer = env.read(reg::RING_PRODUCER);
   env.enable_at_next_pps();
+  note("ENABLE rose again with RING_PRODUCER %u", producer);
+  check(env.enables_from_nonzero == 1, "ring restart not exercised (producer %u before ENABLE)",
+        producer);
   env.run_polling(12 * 2 * PERIOD);
   std::vector<uint32_t> before = env.counts();
   note("A without its B: counter %u -> %u", start[EV_A_WITHOUT_B], before[EV_A_WITHOUT_B]);
@@ -1487,6 +1598,9 @@ void test_reset(Env &env) {
     check(env.count(event) == 0, "COUNT[%d] = %u after reset", event, env.count(event));
   check(env.read(reg::RING_PRODUCER) == 0, "producer not reset");
   check(env.read(reg::CONTROL) == 0, "CONTROL not reset");
+  uint32_t status = env.read(reg::STATUS);
+  note("STATUS after the reset 0x%02x", status);
+  check(status == 0x10, "STATUS 0x%08x after reset, expected 0x10", status);
 
   // traffic again from a clean start
   env.launches.clear();
