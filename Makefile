@@ -34,7 +34,7 @@ TEST_CASES :=
 define sim_build
 $(BUILD)/$(1)/V$(2): $(3) $(4) $(RTL_FILES) $(wildcard dv/common/*.h)
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) $(5) \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) $(5) $$(call COVERAGE_FLAGS,$(2)) \
 	  $(3) $(4) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; false)
 endef
 
@@ -68,9 +68,52 @@ clean:
 	rm -rf $(BUILD)
 
 # mutants: deliberate one-line faults from dv/mutants/mutants.tsv, each in its own copy
-.PHONY: mutants
+.PHONY: mutants mutants-ci
 mutants:
 	JOBS=$(JOBS) dv/mutants/run.sh $(BUILD)/mutants
+
+# the rows of the units whose own tests pass
+mutants-ci:
+	JOBS=$(JOBS) dv/mutants/run.sh --ci $(BUILD)/mutants-ci
+
+# coverage: every test binary rebuilt in its own folder with line, branch and
+# user coverage, every case run, the data merged and reported per RTL file
+COVERAGE_BUILD ?= $(BUILD)/cov
+# a bound module writes the data from its final block, so no harness needs a
+# coverage call of its own
+COVERAGE_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user \
+  +define+COVERAGE_TOP=$(1) dv/coverage_final.sv dv/coverage_write.cpp)
+
+coverage:
+	rm -rf $(COVERAGE_BUILD)
+	@mkdir -p $(COVERAGE_BUILD)/data
+	COVERAGE_DATA=$(COVERAGE_BUILD)/data $(MAKE) --no-print-directory -j $(JOBS) \
+	  BUILD=$(COVERAGE_BUILD) COVERAGE=1 $(addprefix $(COVERAGE_BUILD)/results/,$(TEST_CASES))
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat
+	verilator_coverage --annotate $(COVERAGE_BUILD)/annotated $(COVERAGE_BUILD)/merged.dat > /dev/null
+	python3 dv/coverage_report.py $(COVERAGE_BUILD)
+
+.PHONY: formal
+
+# formal: one SymbiYosys run per task of formal/*.sby; a failed or undecided
+# proof fails the target
+SBY ?= sby
+FORMAL_RUNS := dma_ring.pointers dma_ring.start dma_ring.burst dma_ring.alone dma_ring.count \
+  dma_ring.address dma_ring.outcome dma_ring.advance dma_ring.progress dma_ring.drop dma_ring.cover \
+  pair_rules.prove pair_rules.cover pair_frame.frame pair_frame.cover
+
+formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_RUNS)))
+	@failed=0; for run in $(FORMAL_RUNS); do \
+	  result=$$(cat $(BUILD)/formal/$$run.result); echo "$$run: $$result"; \
+	  [ "$$result" = pass ] || failed=$$((failed+1)); \
+	done; \
+	[ $$failed -eq 0 ]
+
+$(BUILD)/formal/%.result: $(wildcard formal/*) $(RTL_FILES)
+	@mkdir -p $(BUILD)/formal
+	@if $(SBY) -f -d $(BUILD)/formal/$* formal/$(basename $*).sby $(subst .,,$(suffix $*)) \
+	    > $(BUILD)/formal/$*.log 2>&1; then echo pass > $@; else echo fail > $@; fi
+	@echo "$*: $$(cat $@) ($$(grep -o 'DONE (.*' $(BUILD)/formal/$*.log | tail -1))"
 
 # elab, synth and pnr call the team's tools
 include tools/tools.mk

@@ -618,6 +618,30 @@ module mth_carrier
   ) |-> $past(
       i_verdict_valid && i_verdict_update
   ));
+
+  // cover points, registered first since the simulator samples input terms late
+  logic cover_burst_missing_r;
+  logic cover_burst_clipped_r;
+  logic cover_frequency_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_burst_missing_r  <= 1'b0;
+      cover_burst_clipped_r  <= 1'b0;
+      cover_frequency_held_r <= 1'b0;
+    end else begin
+      cover_burst_missing_r  <= i_verdict_valid && i_verdict_missing;
+      cover_burst_clipped_r  <= i_verdict_valid && clipped;
+      cover_frequency_held_r <= i_verdict_valid && !i_verdict_update;
+    end
+  end
+
+  cover_burst_missing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_burst_missing_r);
+  cover_burst_clipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_burst_clipped_r);
+  cover_frequency_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_frequency_held_r);
 `endif
 
 endmodule

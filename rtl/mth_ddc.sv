@@ -332,6 +332,25 @@ module mth_ddc
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_mid)
     else $error("mth_ddc: mid-chip dump on a sensing lane");
   end
+
+  // cover points, registered first since the simulator samples input terms late
+  logic cover_realign_in_dump_r;
+  logic cover_launch_without_delay_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_realign_in_dump_r <= 1'b0;
+      cover_launch_without_delay_r <= 1'b0;
+    end else begin
+      cover_realign_in_dump_r <= half_band_mark_r && running_r && (position_r != '0);
+      cover_launch_without_delay_r <= i_launch && (i_delay == '0);
+    end
+  end
+
+  cover_realign_in_dump :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_realign_in_dump_r);
+  cover_launch_without_delay :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_launch_without_delay_r);
 `endif
 
 endmodule

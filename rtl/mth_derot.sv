@@ -425,6 +425,12 @@ module mth_derot
       o_q
   ) != -(2 ** (CHIP_W - 1))))
   else $error("mth_derot: output outside the symmetric range");
+
+  // cover points
+  cover_output_limited :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    rounded_valid_r && (rounded_x_r > OUT_MAX || rounded_x_r < -OUT_MAX
+                        || rounded_y_r > OUT_MAX || rounded_y_r < -OUT_MAX));
 `endif
 
 endmodule

@@ -504,7 +504,9 @@ module mth_dma
   end
 
   // reset
-  assert property (@(posedge i_clk) i_rst_n && !$past(i_rst_n) |-> !awvalid_r && !skid_valid && !bready_r)
+  assert property (@(posedge i_clk) i_rst_n && !$past(
+      i_rst_n
+  ) |-> !awvalid_r && !skid_valid && !bready_r)
   else $error("mth_dma: transfer possible in the clock after reset");
 
   // write address channel
@@ -568,23 +570,49 @@ module mth_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_first == expect_first))
   else $error("mth_dma: first flag out of place");
 
-  // cover points
+  // cover points, registered first since the simulator samples input terms late
+  logic cover_ring_full_at_start_r;
+  logic cover_previous_frame_waiting_r;
+  logic cover_overflow_mid_frame_r;
+  logic cover_write_error_r;
+  logic cover_eight_outstanding_r;
+  logic cover_producer_wrap_r;
+  logic cover_restart_waits_for_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_ring_full_at_start_r <= 1'b0;
+      cover_previous_frame_waiting_r <= 1'b0;
+      cover_overflow_mid_frame_r <= 1'b0;
+      cover_write_error_r <= 1'b0;
+      cover_eight_outstanding_r <= 1'b0;
+      cover_producer_wrap_r <= 1'b0;
+      cover_restart_waits_for_frame_r <= 1'b0;
+    end else begin
+      cover_ring_full_at_start_r <= refuse && ring_full;
+      cover_previous_frame_waiting_r <= refuse && !ring_full && frame_active_r;
+      cover_overflow_mid_frame_r <= overflow && (intake_r == INTAKE_BODY);
+      cover_write_error_r <= b_done && (i_mem_bresp != RESP_OKAY);
+      cover_eight_outstanding_r <= outstanding_r == OUTSTANDING_W'(OUTSTANDING_MAX);
+      cover_producer_wrap_r <= publish && (producer_r == INDEX_W'({i_ring_slots, 1'b0} - 1'b1));
+      cover_restart_waits_for_frame_r <= restart_r && frame_active_r;
+    end
+  end
+
   cover_ring_full_at_start :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) refuse && ring_full);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_ring_full_at_start_r);
   cover_previous_frame_waiting :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) refuse && !ring_full && frame_active_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_previous_frame_waiting_r);
   cover_overflow_mid_frame :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) overflow && (intake_r == INTAKE_BODY));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_overflow_mid_frame_r);
   cover_write_error :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) b_done && (i_mem_bresp != RESP_OKAY));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_write_error_r);
   cover_eight_outstanding :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    outstanding_r == OUTSTANDING_W'(OUTSTANDING_MAX));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_eight_outstanding_r);
   cover_producer_wrap :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    publish && (producer_r == INDEX_W'({i_ring_slots, 1'b0} - 1'b1)));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_producer_wrap_r);
   cover_restart_waits_for_frame :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) restart_r && frame_active_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_restart_waits_for_frame_r);
 `endif
 
 endmodule

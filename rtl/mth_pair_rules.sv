@@ -223,29 +223,64 @@ module mth_pair_rules
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |=> !o_header_valid)
   else $error("mth_pair_rules: header longer than one clock");
 
-  // cover points
+  // cover points, registered first since the simulator samples input terms late
+  logic cover_drop_missing_r;
+  logic cover_drop_clipped_r;
+  logic cover_drop_jump_r;
+  logic cover_drop_unlocked_r;
+  logic cover_drop_b_without_a_r;
+  logic cover_drop_a_without_b_r;
+  logic cover_b_with_nothing_held_r;
+  logic cover_b_after_epoch_change_r;
+  logic cover_several_causes_r;
+  logic cover_initial_pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_drop_missing_r <= 1'b0;
+      cover_drop_clipped_r <= 1'b0;
+      cover_drop_jump_r <= 1'b0;
+      cover_drop_unlocked_r <= 1'b0;
+      cover_drop_b_without_a_r <= 1'b0;
+      cover_drop_a_without_b_r <= 1'b0;
+      cover_b_with_nothing_held_r <= 1'b0;
+      cover_b_after_epoch_change_r <= 1'b0;
+      cover_several_causes_r <= 1'b0;
+      cover_initial_pair_r <= 1'b0;
+    end else begin
+      cover_drop_missing_r <= o_events[EV_MISSING];
+      cover_drop_clipped_r <= o_events[EV_CLIPPED];
+      cover_drop_jump_r <= o_events[EV_JUMP];
+      cover_drop_unlocked_r <= o_events[EV_UNLOCKED];
+      cover_drop_b_without_a_r <= o_events[EV_B_WITHOUT_A];
+      cover_drop_a_without_b_r <= o_events[EV_A_WITHOUT_B];
+      cover_b_with_nothing_held_r <= start_b && !held_r;
+      cover_b_after_epoch_change_r <= start_b && same_pair && (held_next_shot_r == i_ctx.shot) && (held_epoch_r != i_ctx.cfg.epoch);
+      cover_several_causes_r <= start_b && same_pair && both.missing && (both.clipped || both.jump || held_unlocked_r);
+      cover_initial_pair_r <= header_valid_r && initial_pair;
+    end
+  end
+
   cover_drop_missing :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_MISSING]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_drop_missing_r);
   cover_drop_clipped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_CLIPPED]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_drop_clipped_r);
   cover_drop_jump :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_JUMP]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_drop_jump_r);
   cover_drop_unlocked :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_UNLOCKED]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_drop_unlocked_r);
   cover_drop_b_without_a :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_B_WITHOUT_A]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_drop_b_without_a_r);
   cover_drop_a_without_b :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_events[EV_A_WITHOUT_B]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_drop_a_without_b_r);
   cover_b_with_nothing_held :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_b && !held_r);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_with_nothing_held_r);
   cover_b_after_epoch_change :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_b && same_pair && (held_next_shot_r == i_ctx.shot) && (held_epoch_r != i_ctx.cfg.epoch));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_after_epoch_change_r);
   cover_several_causes :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    start_b && same_pair && both.missing && (both.clipped || both.jump || held_unlocked_r));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_several_causes_r);
   cover_initial_pair :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) header_valid_r && initial_pair);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_initial_pair_r);
 `endif
 
 endmodule

@@ -386,6 +386,35 @@ module mth_phase_d
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid |-> (pos == (i_first ? POS_W'(0) : expect_pos_r)))
   else $error("mth_phase: lane bins out of order");
+
+  // cover points, registered first since the simulator samples input terms late
+  logic cover_gauge_16_r;
+  logic cover_gauge_1_r;
+  logic cover_one_fiber_r;
+  logic cover_faded_output_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_gauge_16_r <= 1'b0;
+      cover_gauge_1_r <= 1'b0;
+      cover_one_fiber_r <= 1'b0;
+      cover_faded_output_r <= 1'b0;
+    end else begin
+      cover_gauge_16_r <= i_valid && i_first && (i_ctx.gauge == GAUGE_W'(GAUGE_MAX));
+      cover_gauge_1_r <= i_valid && i_first && (i_ctx.gauge == GAUGE_W'(1));
+      cover_one_fiber_r <= i_valid && i_first && (fiber_enable != '1);
+      cover_faded_output_r <= o_valid && o_fade;
+    end
+  end
+
+  cover_gauge_16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_gauge_16_r);
+  cover_gauge_1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_gauge_1_r);
+  cover_one_fiber :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_one_fiber_r);
+  cover_faded_output :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_faded_output_r);
 `endif
 
 endmodule

@@ -43,6 +43,7 @@ module mth_ram_1r1w #(
   localparam int ROWS = (WORDS + DEPTH - 1) / DEPTH;
   localparam int COLS = (WIDTH + MWIDTH - 1) / MWIDTH;
   localparam int ROW_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
+  localparam int ROW_SLOTS = (ROWS <= 1) ? 1 : (1 << ROW_W);
 
   logic [WIDTH-1:0] rdata_r;
 
@@ -66,7 +67,7 @@ module mth_ram_1r1w #(
       rdata_r <= read_r;
     end
   end else begin : g_macros
-    logic [ROWS-1:0][COLS*MWIDTH-1:0] row_data;
+    logic [ROW_SLOTS-1:0][COLS*MWIDTH-1:0] row_data;
     logic [COLS*MWIDTH-1:0]           write_word;
     logic [ROW_W-1:0]                 write_row;
     logic [ROW_W-1:0]                 read_row;
@@ -78,6 +79,11 @@ module mth_ram_1r1w #(
     end else begin : g_single_row
       assign write_row = '0;
       assign read_row = '0;
+    end
+
+    // rows past the last macro read zero, so every row select is defined
+    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_pad
+      assign row_data[row] = '0;
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -45,6 +45,7 @@ module mth_ram_sp #(
   localparam int ROWS = (WORDS + DEPTH - 1) / DEPTH;
   localparam int COLS = (WIDTH + MWIDTH - 1) / MWIDTH;
   localparam int ROW_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
+  localparam int ROW_SLOTS = (ROWS <= 1) ? 1 : (1 << ROW_W);
 
   logic [WIDTH-1:0] rdata_r;
 
@@ -66,7 +67,7 @@ module mth_ram_sp #(
       rdata_r <= read_r;
     end
   end else begin : g_macros
-    logic [ROWS-1:0][COLS*MWIDTH-1:0] row_data;
+    logic [ROW_SLOTS-1:0][COLS*MWIDTH-1:0] row_data;
     logic [COLS*MWIDTH-1:0]           write_word;
     logic [ROW_W-1:0]                 row_select;
     logic [MADDR_W-1:0]               macro_addr;
@@ -77,6 +78,11 @@ module mth_ram_sp #(
       assign row_select = ROW_W'(i_addr >> MADDR_W);
     end else begin : g_single_row
       assign row_select = '0;
+    end
+
+    // rows past the last macro read zero, so every row select is defined
+    for (genvar row = ROWS; row < ROW_SLOTS; row++) begin : g_pad
+      assign row_data[row] = '0;
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -656,6 +656,80 @@ module mth_regs
       i_rst_n
   ))
   else $error("mth_regs: active bank changed outside an apply");
+
+  // cover points, registered first since the simulator samples input terms late
+  logic cover_commit_at_boundary_r;
+  logic cover_commit_while_stopped_r;
+  logic cover_commit_refused_r;
+  logic cover_commit_meets_boundary_r;
+  logic cover_drain_by_shot_done_r;
+  logic cover_staging_write_refused_r;
+  logic cover_enable_meets_apply_r;
+  logic cover_irq_clear_meets_event_r;
+  logic cover_count_read_meets_increment_r;
+  logic cover_ticks_read_at_wrap_r;
+  logic cover_read_waits_for_write_r;
+  logic consumer_write_r;
+  logic cover_consumer_meets_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_commit_at_boundary_r <= 1'b0;
+      cover_commit_while_stopped_r <= 1'b0;
+      cover_commit_refused_r <= 1'b0;
+      cover_commit_meets_boundary_r <= 1'b0;
+      cover_drain_by_shot_done_r <= 1'b0;
+      cover_staging_write_refused_r <= 1'b0;
+      cover_enable_meets_apply_r <= 1'b0;
+      cover_irq_clear_meets_event_r <= 1'b0;
+      cover_count_read_meets_increment_r <= 1'b0;
+      cover_ticks_read_at_wrap_r <= 1'b0;
+      cover_read_waits_for_write_r <= 1'b0;
+      consumer_write_r <= 1'b0;
+      cover_consumer_meets_frame_r <= 1'b0;
+    end else begin
+      cover_commit_at_boundary_r <= apply && i_running && i_pair_boundary;
+      cover_commit_while_stopped_r <= apply && !i_running;
+      cover_commit_refused_r <= write_go && commit_request && check_fail_r;
+      cover_commit_meets_boundary_r <= write_go && commit_request && !check_fail_r && i_running && i_pair_boundary;
+      cover_drain_by_shot_done_r <= drain_end && !drain_idle_r;
+      cover_staging_write_refused_r <= write_go && staging_write && pending_r;
+      cover_enable_meets_apply_r <= enable_rise && apply;
+      cover_irq_clear_meets_event_r <= write_go && (waddr == ADDR_IRQ_STATUS) && |(wdata[EV_COUNT-1:0] & i_events);
+      cover_count_read_meets_increment_r <= read_go && is_count(
+          raddr
+      ) && i_events[4'(raddr-ADDR_COUNT)];
+      cover_ticks_read_at_wrap_r <= read_go && (raddr == ADDR_TICKS) && (i_time.ticks == '0);
+      cover_read_waits_for_write_r <= write_go && ar_held_r && !rvalid_r;
+      consumer_write_r <= write_go && !write_error && (waddr == ADDR_CONSUMER);
+      cover_consumer_meets_frame_r <= consumer_write_r && i_events[EV_FRAME];
+    end
+  end
+
+  cover_commit_at_boundary :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_commit_at_boundary_r);
+  cover_commit_while_stopped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_commit_while_stopped_r);
+  cover_commit_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_commit_refused_r);
+  cover_commit_meets_boundary :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_commit_meets_boundary_r);
+  cover_drain_by_shot_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_drain_by_shot_done_r);
+  cover_staging_write_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_staging_write_refused_r);
+  cover_enable_meets_apply :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_enable_meets_apply_r);
+  cover_irq_clear_meets_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_irq_clear_meets_event_r);
+  cover_count_read_meets_increment :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_count_read_meets_increment_r);
+  cover_ticks_read_at_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_ticks_read_at_wrap_r);
+  cover_read_waits_for_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_read_waits_for_write_r);
+  cover_consumer_meets_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_consumer_meets_frame_r);
 `endif
 
 endmodule

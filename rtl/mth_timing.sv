@@ -627,6 +627,30 @@ module mth_timing
   ) |-> $past(
       held_diff_r > hysteresis_pos || held_diff_r < -hysteresis_pos
   ));
+
+  // cover points
+  cover_timing_jump :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) apply && good_r && jump_r);
+  cover_miss_limit_unlock :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    apply && no_peak_r && locked_r && !locked_nxt);
+  cover_reacquire_after_miss_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (apply && no_peak_r && locked_r && !locked_nxt) ##1 !locked_r [* 1: $] ##1 locked_r);
+  cover_reacquire_after_jump :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (apply && good_r && jump_r) ##1 !locked_r [* 1: $] ##1 locked_r);
+  cover_step_not_aligned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    apply && good_r && locked_r && !jump_r && !aligned_r);
+  cover_half_chip_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) decide && half_step);
+  cover_held_delay_moves :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
+      held_r
+  ) != '0) && $changed(
+      held_r
+  ));
 `endif
 
 endmodule

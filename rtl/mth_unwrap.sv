@@ -358,6 +358,35 @@ module mth_unwrap
                      !(hold_valid_r[bank] && bank_read[bank] && bank_write_direct[bank]))
     else $error("mth_unwrap: write back lost");
   end
+
+  // cover points, registered first since the simulator samples input terms late
+  logic cover_pi_step_r;
+  logic cover_highpass_accumulate_r;
+  logic cover_layout_restart_r;
+  logic cover_write_back_deferred_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cover_pi_step_r <= 1'b0;
+      cover_highpass_accumulate_r <= 1'b0;
+      cover_layout_restart_r <= 1'b0;
+      cover_write_back_deferred_r <= 1'b0;
+    end else begin
+      cover_pi_step_r <= s3_valid_r && !init_r && (s3_delta_r == PHASE_W'(1 << (PHASE_W - 1)));
+      cover_highpass_accumulate_r <= s4_valid_r && accumulate_r && highpass_r;
+      cover_layout_restart_r <= i_valid && i_first && primed_r && frame_init;
+      cover_write_back_deferred_r <= |(hold_valid_r & ~bank_read);
+    end
+  end
+
+  cover_pi_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_pi_step_r);
+  cover_highpass_accumulate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_highpass_accumulate_r);
+  cover_layout_restart :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_layout_restart_r);
+  cover_write_back_deferred :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_write_back_deferred_r);
 `endif
 
 endmodule

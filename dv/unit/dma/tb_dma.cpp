@@ -204,6 +204,31 @@ class Bench {
   }
 
   // run until every frame has its outcome and the host has caught up
+  // ENABLE cleared and raised again, with the host holding no frame and C
+  // written to 0 as the unit page asks
+  void restart_ring() {
+    top_->i_enable = 0;
+    step();
+    step();
+    host_queue_.clear();
+    host_slots_.clear();
+    consumer_ = 0;
+    top_->i_consumer = 0;
+    top_->i_enable = 1;
+    step();
+  }
+
+  // once no frame is in flight the ring has restarted at slot 0. The frame
+  // that closed in the meantime is left in the old ring, never released.
+  void restart_done() {
+    check(uint32_t(top_->o_producer) == 0, "producer %u after the ring restart", uint32_t(top_->o_producer));
+    published_producer_ = 0;
+    host_queue_.clear();
+    host_slots_.clear();
+    consumer_ = 0;
+    top_->i_consumer = 0;
+  }
+
   void drain(uint64_t limit) {
     uint64_t start = cycle_now;
     while (cycle_now - start < limit) {
@@ -402,8 +427,9 @@ class Bench {
     handshake_b();
     update_overflow_close();
 
+    // a burst whose address was taken in this clock is in the list already
     int outstanding = int(bursts_.size());
-    if (top_->o_mem_awvalid) outstanding++;
+    if (top_->o_mem_awvalid && !top_->i_mem_awready) outstanding++;
     if (outstanding > peak_outstanding_) peak_outstanding_ = outstanding;
     check(outstanding <= 8, "%d bursts outstanding", outstanding);
   }
@@ -598,13 +624,14 @@ void test_sizes(Bench &bench) {
     bench.drain(200000);
   }
 
-  // slow responses keep eight bursts outstanding
+  // slow responses keep eight bursts outstanding: frames of eight or nine
+  // bursts all issued before the first response returns
   bench.settings.aw_ready_percent = 100;
   bench.settings.w_ready_percent = 100;
-  bench.settings.b_delay_min = 150;
-  bench.settings.b_delay_max = 400;
+  bench.settings.b_delay_min = 600;
+  bench.settings.b_delay_max = 700;
   for (int frame = 0; frame < 6; frame++) {
-    bench.send_frame(bench.make_frame(3000 + uint32_t(bench.random()() % 1000)), 0);
+    bench.send_frame(bench.make_frame(500 + uint32_t(bench.random()() % 40)), 0);
     bench.drain(200000);
   }
   bench.report("sizes");
@@ -692,6 +719,26 @@ void test_reset(Bench &bench) {
   bench.report("reset");
   check(bench.count(Fate::PUBLISHED) == 27, "frames around the resets not all published");
   check(bench.count(Fate::RESET) == 8, "frames cut by reset: %d", bench.count(Fate::RESET));
+
+  // ENABLE raised again while a frame is in flight: a header in the meantime
+  // is dropped, and the ring restarts at slot 0 once the frame has closed
+  bench.settings.b_delay_min = 300;
+  bench.settings.b_delay_max = 400;
+  bench.send_frame(bench.make_frame(600), 0);
+  bench.restart_ring();
+  int refused = bench.count(Fate::RING_FULL);
+  bench.send_frame(bench.make_frame(100), 0);
+  check(bench.count(Fate::RING_FULL) == refused + 1, "header during the restart not dropped");
+  bench.drain(100000);
+  bench.restart_done();
+  bench.settings.b_delay_min = 10;
+  bench.settings.b_delay_max = 60;
+  for (int frame = 0; frame < 3; frame++) {
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 1500)), 1);
+    bench.drain(100000);
+  }
+  bench.report("restart");
+  check(bench.count(Fate::PUBLISHED) == 31, "frames around the ring restart not all published");
 }
 
 // everything at once, at random

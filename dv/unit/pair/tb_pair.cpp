@@ -359,6 +359,7 @@ struct Bench {
   uint64_t cycle = 0;
   uint64_t dut_counts[16] = {};
   std::vector<uint32_t> shot_ends;
+  int shots_open = 0;
   bool in_frame = false;
   bool header_pending = false;
   uint64_t header_cycle = 0;
@@ -407,7 +408,11 @@ struct Bench {
       if ((top->o_events >> event) & 1) dut_counts[event]++;
     }
     check((top->o_events & ~0x3f0u) == 0, "event outside bits 4 to 9");
-    if (top->o_shot_end) shot_ends.push_back(top->o_shot_end_num);
+    if (top->o_shot_end) {
+      check(shots_open > 0, "shot end %u without a shot", top->o_shot_end_num);
+      if (shots_open > 0) shots_open--;
+      shot_ends.push_back(top->o_shot_end_num);
+    }
     if (top->o_header_valid) {
       check(!header_pending, "second header before the frame");
       check(!model.frames.empty(), "header without an expected frame");
@@ -519,6 +524,7 @@ struct Bench {
     model.reset();
     header_pending = false;
     in_frame = false;
+    shots_open = 0;
   }
 
   void run_shot(const Shot &shot) {
@@ -543,7 +549,10 @@ struct Bench {
     for (int lag = 0; lag < shot.lags; lag++) {
       for (int lane = 0; lane < LANES; lane++) {
         int index = lag * LANES + lane;
-        if (lag == 0 && lane == 0) packer.write(top->i_ctx, 12);
+        if (lag == 0 && lane == 0) {
+          packer.write(top->i_ctx, 12);
+          shots_open++;
+        }
         top->i_valid = 1;
         top->i_first = lag == 0;
         top->i_lane = lane;
@@ -734,6 +743,8 @@ int case_random(Bench &bench, Sequence &sequence, int pairs) {
     }
     Shot a = sequence.make(false);
     Shot b = sequence.make(true);
+    // a reset between pairs, after the last bin has left the pipeline
+    a.reset_before = pair % 50 == 49;
     int kind = pair % 6;
     // extreme phasors, including non-unit ones that saturate
     if (kind == 1) { b.burst.phasor_re = -16384; b.burst.phasor_im = 0; }
@@ -848,6 +859,20 @@ int case_rules(Bench &bench, Sequence &sequence) {
     expected_counts[EV_CLIPPED]++;
     expected_counts[EV_MISSING]++;
   }
+  // an A shot running past 2^17 lags: the lag count holds at its end, so no
+  // later sample falls into the window again
+  pair(
+      [&](Shot &a) {
+        a.lags = (1 << 17) + 300;
+        size_t samples = size_t(a.lags) * LANES;
+        for (auto *lane : {&a.a_re, &a.a_im, &a.b_re, &a.b_im}) {
+          size_t filled = lane->size();
+          lane->resize(samples);
+          for (size_t index = filled; index < samples; index++) (*lane)[index] = sequence.random_corr();
+        }
+      },
+      none);
+  expected_frames++;
   // a commit between A and B
   pair(none, [](Shot &b) { b.cfg.epoch++; });
   expected_counts[EV_B_WITHOUT_A]++;

@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <climits>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -66,6 +68,9 @@ struct Shot {
   int32_t track_freq_after = 0;
   int track_delay_after = 0;
   bool locked_after = false;
+  int64_t energy_sum = 0;
+  int energy_dumps = 0;
+  int fits = 0;
 };
 
 int32_t sign_extend(uint32_t value, int bits) {
@@ -84,6 +89,7 @@ struct Bench {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vtb_refpath> top;
   std::mt19937_64 random;
+  std::mt19937 scramble{0x5eedu};
   std::normal_distribution<double> gauss{0.0, 1.0};
   Setup setup;
   std::vector<int> code_a[10];
@@ -97,6 +103,9 @@ struct Bench {
   std::vector<Shot> shots;
   size_t result_shot = 0;
   size_t publish_shot = 0;
+  size_t dump_shot = 0;
+  size_t ref_bursts = 0;
+  int dump_index = -1;
   int override_shot = -1;
 
   Bench(int argc, char **argv, uint64_t seed) : random(seed) {
@@ -162,10 +171,28 @@ struct Bench {
     top->i_loop = setup.loop;
   }
 
+  // the units take the shot record in the launch clock only, so it holds
+  // noise in every other clock
+  void scramble_record() {
+    top->i_shot_num = scramble();
+    top->i_code_b = scramble() & 1;
+    top->i_code_log2 = scramble() & 0xf;
+    top->i_mod_delay = scramble() & 0xffff;
+    top->i_search = scramble() & 0xfffffff;
+    top->i_energy_min = scramble() & 0xffff;
+    top->i_peak_min = scramble() & 0xffff;
+    top->i_clip_max = scramble() & 0x3ff;
+    top->i_loop = scramble() & 0x7fff;
+  }
+
   // one clock: inputs of clock c, outputs of clock c, then edge c
   void step(bool launch) {
     sim_errors().cycle = cycle;
-    drive_config();
+    if (launch) {
+      drive_config();
+    } else {
+      scramble_record();
+    }
     top->i_launch = launch;
     top->i_lane0 = (uint16_t)lane_sample() & 0x3fff;
     top->i_clk = 0;
@@ -190,6 +217,25 @@ struct Bench {
         shot.held = shots[shots.size() - 2].held;
       }
     }
+    // energy model: magnitudes of the on-time dumps W' to W' + 63
+    if (top->o_ref_valid) {
+      if (top->o_ref_first) {
+        dump_index = 0;
+        dump_shot = ref_bursts++;
+      } else if (dump_index >= 0) {
+        dump_index++;
+      }
+      if (dump_index >= 0 && dump_shot < shots.size()) {
+        Shot &shot = shots[dump_shot];
+        if (dump_index >= shot.window && dump_index < shot.window + 64) {
+          int magnitude_i = std::abs((int)(int16_t)top->o_ref_i);
+          int magnitude_q = std::abs((int)(int16_t)top->o_ref_q);
+          shot.energy_sum += std::max(magnitude_i, magnitude_q) + (std::min(magnitude_i, magnitude_q) >> 1);
+          shot.energy_dumps++;
+        }
+      }
+    }
+    if (top->o_fit_done && dump_index >= 0 && dump_shot < shots.size()) shots[dump_shot].fits++;
     if (top->o_result_valid) {
       check(result_shot < shots.size(), "result without a shot");
       if (result_shot < shots.size()) {
@@ -222,17 +268,19 @@ struct Bench {
     }
   }
 
-  void reset(double offset, double phase) {
+  void reset(double offset, double phase, int settle = 32) {
     shots.clear();
     result_shot = 0;
     publish_shot = 0;
+    ref_bursts = 0;
+    dump_index = -1;
     offset_hz = offset;
     phase0 = phase;
     top->i_rst_n = 0;
     for (int k = 0; k < 8; k++) step(false);
     top->i_rst_n = 1;
     reset_end = cycle;
-    for (int k = 0; k < 32; k++) step(false);
+    for (int k = 0; k < settle; k++) step(false);
   }
 
   // a launch whose burst is cut by a reset after the given clocks
@@ -288,6 +336,7 @@ void check_publications(Bench &bench, int &latency_worst) {
     const Shot &shot = bench.shots[k];
     check(shot.published, "shot %zu not published", k);
     if (!shot.published) continue;
+    check(shot.fits == 1, "shot %zu: %d line fits of the segment phases", k, shot.fits);
     if (verbose) {
       std::printf("shot %zu: delay %d window %d held %d start %.2f est %.2f miss %d clip %d jump %d "
                   "upd %d phase %d (truth %.0f) freq %.0f Hz after %.0f Hz locked %d\n",
@@ -511,6 +560,99 @@ int case_ramp(Bench &bench, int shots, double rate) {
   return 0;
 }
 
+// code start moves by one chip inside the jump tolerance: the peak is found
+// one chip off the prediction and the loop takes the whole error at once
+int case_step(Bench &bench) {
+  bench.reset(-21e3, 2.0);
+  double start = bench.setup.mod_delay + 2.4;
+  int tolerance = (bench.setup.search >> 16) & 0xff;
+  int latency_worst = -1000;
+  const int moved = 12;
+  const int shots = 24;
+  for (int k = 0; k < shots; k++) bench.shot(start + (k >= moved ? 8.0 : 0.0), bench.setup.amplitude);
+  check_publications(bench, latency_worst);
+  check(bench.shots[moved - 1].locked_after, "not locked before the step");
+  check(std::fabs(bench.shots[moved - 1].track_delay_after - start) <= 2.5,
+        "held delay %d before the step, start %.2f", bench.shots[moved - 1].track_delay_after, start);
+  for (int k = moved; k + 1 < shots; k++) {
+    const Shot &shot = bench.shots[k];
+    check(!shot.missing && !shot.jump, "shot %d missing %d jump %d", k, shot.missing, shot.jump);
+    check(shot.locked_after, "shot %d unlocked", k);
+    check(std::fabs(shot.track_delay_after - (start + 8.0)) <= 2.5,
+          "shot %d held delay %d, start %.2f", k, shot.track_delay_after, start + 8.0);
+  }
+  std::printf("start moved one chip at shot %d with a jump tolerance of %d samples: no jump, "
+              "held delay %d at once\n",
+              moved, tolerance, bench.shots[moved].track_delay_after);
+  return 0;
+}
+
+// energy check against its model, with bursts from below to above the
+// threshold; the peak threshold is 0, so a missing burst is one that fails
+// the energy check
+int case_energy(Bench &bench) {
+  bench.reset(23e3, 0.3);
+  double start = bench.setup.mod_delay + 1.7;
+  int latency_worst = -1000;
+  const int shots = 60;
+  for (int k = 0; k < shots; k++) {
+    double scale = 0.5 + 0.05 * ((k * 7) % 20);
+    bench.shot(start, bench.setup.amplitude * scale);
+  }
+  check_publications(bench, latency_worst);
+  int passed = 0;
+  int failed = 0;
+  int64_t lowest = INT64_MAX;
+  int64_t highest = 0;
+  for (int k = 0; k + 1 < shots; k++) {
+    const Shot &shot = bench.shots[k];
+    check(shot.energy_dumps == 64, "shot %d: %d dumps in the energy window", k, shot.energy_dumps);
+    int64_t energy = shot.energy_sum >> 6;
+    bool enough = energy >= bench.setup.energy_min;
+    check(shot.missing == !enough, "shot %d: energy %lld, threshold %d, missing %d", k,
+          (long long)energy, bench.setup.energy_min, shot.missing);
+    if (enough) passed++; else failed++;
+    lowest = std::min(lowest, energy);
+    highest = std::max(highest, energy);
+  }
+  std::printf("energy check: %d bursts passed and %d failed a threshold of %d, model energies "
+              "%lld to %lld\n",
+              passed, failed, bench.setup.energy_min, (long long)lowest, (long long)highest);
+  check(passed > 0 && failed > 0, "both outcomes of the energy check were not exercised");
+  return 0;
+}
+
+// a launch as soon as the reference delay has left its reset value, three
+// clocks after a reset that follows locked shots, so the timing detector
+// registers still hold the last burst
+int case_first(Bench &bench, int trials) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  double worst = 0.0;
+  for (int trial = 0; trial < trials; trial++) {
+    double before = bench.setup.mod_delay + 4.0 * (unit(bench.random) - 0.5);
+    double start = bench.setup.mod_delay + 4.0 * (unit(bench.random) - 0.5);
+    bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
+    for (int k = 0; k < 4; k++) bench.shot(before, bench.setup.amplitude);
+    bench.reset(offset(bench.random), TWO_PI * unit(bench.random), 3);
+    for (int k = 0; k < 6; k++) bench.shot(start, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    const Shot &first = bench.shots[0];
+    check(!first.missing && !first.clipped, "trial %d: first shot flagged missing %d clipped %d",
+          trial, first.missing, first.clipped);
+    check(first.result_seen, "trial %d: no timing result for the first shot", trial);
+    double error = std::fabs(first.estimate - start);
+    if (error > worst) worst = error;
+    check(error <= 1.0, "trial %d: first shot code start %.2f, truth %.2f", trial, first.estimate,
+          start);
+  }
+  std::printf("launch three clocks after reset, %d trials: first code start at most %.3f "
+              "samples off, latency at most %d clocks\n",
+              trials, worst, latency_worst);
+  return 0;
+}
+
 // code start leaves the locked window, then a jump inside it
 int case_reacquire(Bench &bench) {
   bench.reset(12e3, 0.5);
@@ -633,6 +775,15 @@ int main(int argc, char **argv) {
     bench.setup.snr_db = 200.0;
     bench.setup.linewidth_hz = 0.0;
     case_phasor(bench);
+  } else if (test_case == "energy") {
+    bench.setup.peak_min = 0;
+    bench.setup.energy_min = 8000;
+    case_energy(bench);
+  } else if (test_case == "first") {
+    case_first(bench, trials);
+  } else if (test_case == "step") {
+    bench.setup.search = 0x04100810;
+    case_step(bench);
   } else if (test_case == "reacquire") {
     bench.setup.search = 0x04020210;
     case_reacquire(bench);

@@ -16,6 +16,9 @@ module tb_refpath
     input  logic [   SAMPLE_W-1:0] i_lane0,
     output logic                   o_ref_valid,
     output logic                   o_ref_first,
+    output logic [     CHIP_W-1:0] o_ref_i,
+    output logic [     CHIP_W-1:0] o_ref_q,
+    output logic                   o_fit_done,
     output logic [    DELAY_W-1:0] o_ref_delay,
     output logic [            7:0] o_window,
     output logic [    DELAY_W-1:0] o_track_delay,
@@ -133,6 +136,8 @@ module tb_refpath
 
   assign o_ref_valid = ref_valid && !ref_mid;
   assign o_ref_first = ref_first;
+  assign o_ref_i = ref_i;
+  assign o_ref_q = ref_q;
   assign o_verdict_valid = verdict_valid;
   assign o_verdict_update = verdict_update;
   assign o_burst_shot = burst.shot;
@@ -143,5 +148,8 @@ module tb_refpath
   assign o_burst_freq = burst.freq;
   assign o_burst_re = burst.phasor_re;
   assign o_burst_im = burst.phasor_im;
+
+  // white-box probe, so the harness can count line fits per burst
+  assign o_fit_done = u_carrier.fit_done;
 
 endmodule

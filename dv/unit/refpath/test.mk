@@ -11,5 +11,8 @@ $(eval $(call sim_case,refpath_acquire_512,refpath,tb_refpath,+case=acquire +cod
 $(eval $(call sim_case,refpath_bad_bursts,refpath,tb_refpath,+case=bad +seed=23))
 $(eval $(call sim_case,refpath_ramp,refpath,tb_refpath,+case=ramp +seed=24))
 $(eval $(call sim_case,refpath_reacquire,refpath,tb_refpath,+case=reacquire +seed=25))
+$(eval $(call sim_case,refpath_step,refpath,tb_refpath,+case=step +seed=28))
 $(eval $(call sim_case,refpath_phasor,refpath,tb_refpath,+case=phasor +seed=26))
+$(eval $(call sim_case,refpath_first,refpath,tb_refpath,+case=first +trials=20 +seed=29))
+$(eval $(call sim_case,refpath_energy,refpath,tb_refpath,+case=energy +seed=30))
 $(eval $(call sim_case,refpath_acquire_64_half,refpath,tb_refpath,+case=acquire +code_log2=6 +trials=200 +fraction=0.5 +seed=27))
