@@ -525,7 +525,10 @@ which is 4 KB aligned. The producer index P and consumer index C run from 0
 to 2S - 1 and wrap to 0. Slot P mod S is the next one written. The ring holds
 (P - C) mod 2S frames and is full when that is S. When ENABLE rises, P
 returns to 0 and the next frame goes to the first slot, so the host writes
-``RING_CONSUMER`` to 0 before it sets ENABLE.
+``RING_CONSUMER`` to 0 before it sets ENABLE. A frame still in flight when
+ENABLE rises completes and is published first, and P returns to 0 after it,
+so the host should clear ENABLE and wait for ``STATUS.DMA_IDLE`` before it
+sets ENABLE again.
 
 A frame starts when its header arrives from the datapath. It is dropped at its
 start, and counted as event 10, when the ring is full or the previous frame
