@@ -8,7 +8,7 @@ set -u
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
 # units whose share of the table runs in CI: their own tests pass
-CI_UNITS="timebase regs ddc derot golay unwrap dma"
+CI_UNITS="timebase regs ddc derot golay unwrap dma refpath pair phase"
 
 check=0
 units=""
