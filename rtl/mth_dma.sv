@@ -353,9 +353,8 @@ module mth_dma
       slot_page_r <= '0;
     end else begin
       enable_r <= i_enable;
-      if (i_enable && !enable_r) begin
-        restart_r <= 1'b1;
-      end else if (restart_r && !frame_active_r) begin
+      // a publication in the clock in which enable rises still counts
+      if (restart_r && !frame_active_r) begin
         restart_r <= 1'b0;
         producer_r <= '0;
         slot_r <= '0;
@@ -373,6 +372,9 @@ module mth_dma
           slot_r <= slot_r + 1'b1;
           slot_page_r <= slot_page_r + PAGE_W'(i_slot_pages);
         end
+      end
+      if (i_enable && !enable_r) begin
+        restart_r <= 1'b1;
       end
     end
   end

@@ -1,0 +1,551 @@
+module mth_dma_ring_props
+  import mth_pkg::*;
+#(
+    parameter int RING_SLOTS_MAX  = 4,
+    parameter int SLOT_PAGES_MAX  = 65535,
+    parameter int PROGRESS_CLOCKS = 1024
+) (
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic                               i_enable,
+    input logic    [          MEM_ADDR_W-1:0] i_ring_base,
+    input logic    [$clog2(RING_SLOTS_MAX):0] i_ring_slots,
+    input logic    [                    15:0] i_slot_pages,
+    input logic    [$clog2(RING_SLOTS_MAX):0] i_consumer,
+    input logic    [$clog2(RING_SLOTS_MAX):0] o_producer,
+    input logic                               o_idle,
+    input logic                               i_header_valid,
+    input header_t                            i_header,
+    input logic                               i_valid,
+    input logic                               i_first,
+    input logic                               i_last,
+    input logic                               o_mem_awvalid,
+    input logic                               i_mem_awready,
+    input logic    [          MEM_ADDR_W-1:0] o_mem_awaddr,
+    input logic    [                     7:0] o_mem_awlen,
+    input logic    [                     2:0] o_mem_awsize,
+    input logic    [                     1:0] o_mem_awburst,
+    input logic                               o_mem_wvalid,
+    input logic                               i_mem_wready,
+    input logic                               o_mem_wlast,
+    input logic                               i_mem_bvalid,
+    input logic                               o_mem_bready,
+    input logic    [            MEM_ID_W-1:0] i_mem_bid,
+    input logic    [                     1:0] i_mem_bresp,
+    input logic    [            EV_COUNT-1:0] o_events
+);
+
+  localparam int SLOT_W = $clog2(RING_SLOTS_MAX);
+  localparam int INDEX_W = SLOT_W + 1;
+  localparam int FILL_W = INDEX_W + 1;
+  localparam int PAGE_SHIFT = 12;
+  localparam int PAGE_W = MEM_ADDR_W - PAGE_SHIFT;
+  localparam int BURST_SHIFT = $clog2(BURST_BYTES);
+  localparam int BURSTS_W = 12;
+  localparam int OUTSTANDING_MAX = 8;
+  localparam int COUNT_W = 5;
+  localparam int GAP_W = 3;
+  localparam int HEADER_GAP = HEADER_BEATS + 1;
+  localparam int PROGRESS_W = $clog2(PROGRESS_CLOCKS + 2);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // (P - C) mod 2S
+  function automatic logic [FILL_W-1:0] ring_fill(
+      logic [INDEX_W-1:0] producer, logic [INDEX_W-1:0] consumer, logic [INDEX_W-1:0] slots);
+    if (producer >= consumer) begin
+      return FILL_W'(producer) - FILL_W'(consumer);
+    end
+    return FILL_W'(producer) + FILL_W'({slots, 1'b0}) - FILL_W'(consumer);
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] index_next(logic [INDEX_W-1:0] index,
+                                                    logic [INDEX_W-1:0] slots);
+    if (FILL_W'(index) + 1'b1 == FILL_W'({slots, 1'b0})) begin
+      return '0;
+    end
+    return index + 1'b1;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] index_slot(logic [INDEX_W-1:0] index,
+                                                   logic [INDEX_W-1:0] slots);
+    if (index >= slots) begin
+      return SLOT_W'(index - slots);
+    end
+    return SLOT_W'(index);
+  endfunction
+
+  // 256-byte bursts of a frame of 32 + 4 * outputs bytes
+  function automatic logic [BURSTS_W-1:0] frame_bursts(logic [15:0] outputs);
+    logic [31:0] bytes;
+    bytes = 32'(HEADER_BEATS * MEM_STRB_W) + (32'(outputs) << 2) + 32'(BURST_BYTES - 1);
+    return BURSTS_W'(bytes >> BURST_SHIFT);
+  endfunction
+
+  logic [INDEX_W-1:0] slots;
+  logic [FILL_W-1:0] fill;
+  logic stall_now;
+  logic outcome_now;
+  logic rise;
+  logic restart_now;
+  logic accept;
+  logic aw_done;
+  logic w_last_done;
+  logic b_done;
+  logic [PAGE_W-1:0] slot_page;
+  logic [MEM_ADDR_W-1:0] expected_addr;
+
+  assign slots = INDEX_W'(i_ring_slots);
+  assign fill = ring_fill(o_producer, i_consumer, slots);
+  assign aw_done = o_mem_awvalid && i_mem_awready;
+  assign w_last_done = o_mem_wvalid && i_mem_wready && o_mem_wlast;
+  assign b_done = i_mem_bvalid && o_mem_bready;
+  assign outcome_now = o_events[EV_FRAME] || o_events[EV_OVERFLOW] || o_events[EV_WRITE_ERROR];
+
+  // restart and start decision as the unit page gives them
+  logic valid_r;
+  logic enable_prev_r;
+  logic restart_pending_r;
+  logic restart_prev_r;
+  logic header_prev_r;
+  logic accept_prev_r;
+  logic [INDEX_W-1:0] producer_prev_r;
+
+  assign rise = i_enable && !enable_prev_r;
+  assign restart_now = restart_pending_r && o_idle;
+  assign accept = i_header_valid && o_idle && !restart_pending_r && (fill < FILL_W'(slots));
+
+  always_ff @(posedge i_clk) begin
+    valid_r <= i_rst_n;
+    if (!i_rst_n) begin
+      enable_prev_r <= 1'b0;
+      restart_pending_r <= 1'b1;
+      restart_prev_r <= 1'b0;
+      header_prev_r <= 1'b0;
+      accept_prev_r <= 1'b0;
+      producer_prev_r <= '0;
+    end else begin
+      enable_prev_r <= i_enable;
+      restart_pending_r <= rise || (restart_pending_r && !o_idle);
+      restart_prev_r <= restart_now;
+      header_prev_r <= i_header_valid;
+      accept_prev_r <= accept;
+      producer_prev_r <= o_producer;
+    end
+  end
+
+  // bursts on the bus
+  logic [COUNT_W-1:0] aw_open_r;
+  logic [COUNT_W-1:0] w_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_open_r <= '0;
+      w_open_r  <= '0;
+    end else begin
+      aw_open_r <= aw_open_r + COUNT_W'(aw_done) - COUNT_W'(b_done);
+      w_open_r  <= w_open_r + COUNT_W'(w_last_done) - COUNT_W'(b_done);
+    end
+  end
+
+  // frame in flight
+  logic frame_seen_r;
+  logic frame_open_r;
+  logic [BURSTS_W-1:0] frame_bursts_r;
+  logic [BURSTS_W-1:0] frame_aw_r;
+  logic [BURSTS_W-1:0] frame_b_r;
+  logic frame_error_r;
+  logic frame_overflow_r;
+  logic frame_body_done_r;
+  logic frame_stalled_r;
+  logic [1:0] frame_outcomes_r;
+  logic [PROGRESS_W-1:0] progress_r;
+
+  assign stall_now = (o_mem_awvalid && !i_mem_awready) || (o_mem_wvalid && !i_mem_wready)
+                   || ((w_open_r != '0) && !i_mem_bvalid)
+                   || (i_mem_bvalid && (i_mem_bresp != RESP_OKAY));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_seen_r <= 1'b0;
+      frame_open_r <= 1'b0;
+      frame_bursts_r <= '0;
+      frame_aw_r <= '0;
+      frame_b_r <= '0;
+      frame_error_r <= 1'b0;
+      frame_overflow_r <= 1'b0;
+      frame_body_done_r <= 1'b0;
+      frame_stalled_r <= 1'b0;
+      frame_outcomes_r <= '0;
+      progress_r <= '0;
+    end else if (accept) begin
+      frame_seen_r <= 1'b1;
+      frame_open_r <= 1'b1;
+      frame_bursts_r <= frame_bursts(i_header.outputs);
+      frame_aw_r <= '0;
+      frame_b_r <= '0;
+      frame_error_r <= 1'b0;
+      frame_overflow_r <= 1'b0;
+      frame_body_done_r <= (i_header.outputs == '0);
+      frame_stalled_r <= 1'b0;
+      frame_outcomes_r <= '0;
+      progress_r <= '0;
+    end else begin
+      if (o_idle) begin
+        frame_open_r <= 1'b0;
+      end
+      if (aw_done) begin
+        frame_aw_r <= frame_aw_r + 1'b1;
+      end
+      if (b_done) begin
+        frame_b_r <= frame_b_r + 1'b1;
+      end
+      if (b_done && (i_mem_bresp != RESP_OKAY)) begin
+        frame_error_r <= 1'b1;
+      end
+      if (o_events[EV_OVERFLOW]) begin
+        frame_overflow_r <= 1'b1;
+      end
+      if (frame_open_r && i_valid && i_last) begin
+        frame_body_done_r <= 1'b1;
+      end
+      if (frame_open_r && stall_now) begin
+        frame_stalled_r <= 1'b1;
+      end
+      if (outcome_now && (frame_outcomes_r != '1)) begin
+        frame_outcomes_r <= frame_outcomes_r + 1'b1;
+      end
+      if (frame_open_r && frame_body_done_r && (progress_r != '1)) begin
+        progress_r <= progress_r + 1'b1;
+      end
+    end
+  end
+
+  // the burst address a frame in slot P mod S must use next
+  assign slot_page = PAGE_W'(i_ring_base[MEM_ADDR_W-1:PAGE_SHIFT]) + PAGE_W'(index_slot(
+      o_producer, slots
+  )) * PAGE_W'(i_slot_pages);
+  assign expected_addr = {slot_page, {PAGE_SHIFT{1'b0}}} + (MEM_ADDR_W'(frame_aw_r) << BURST_SHIFT);
+
+  // body stream seen from the datapath
+  logic             in_body_r;
+  logic [     15:0] words_r;
+  logic [     15:0] outputs_r;
+  logic [GAP_W-1:0] gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_body_r <= 1'b0;
+      words_r <= '0;
+      outputs_r <= '0;
+      gap_r <= '0;
+    end else if (i_header_valid) begin
+      in_body_r <= (i_header.outputs != '0);
+      words_r <= '0;
+      outputs_r <= i_header.outputs;
+      gap_r <= GAP_W'(1);
+    end else begin
+      if (gap_r != '1) begin
+        gap_r <= gap_r + 1'b1;
+      end
+      if (i_valid) begin
+        in_body_r <= !i_last;
+        words_r   <= words_r + 1'b1;
+      end
+    end
+  end
+
+  // ring configuration, seen again one clock later
+  logic [          MEM_ADDR_W-1:0] ring_base_prev_r;
+  logic [$clog2(RING_SLOTS_MAX):0] ring_slots_prev_r;
+  logic [                    15:0] slot_pages_prev_r;
+  logic [$clog2(RING_SLOTS_MAX):0] consumer_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    ring_base_prev_r  <= i_ring_base;
+    ring_slots_prev_r <= i_ring_slots;
+    slot_pages_prev_r <= i_slot_pages;
+    consumer_prev_r   <= i_consumer;
+  end
+
+  logic config_stable;
+  logic consumer_legal;
+  logic consumer_forward;
+  logic rewind_now;
+  logic ring_rewound;
+  logic rewound_r;
+  logic header_fits;
+
+  assign config_stable = (i_ring_base == ring_base_prev_r) && (i_ring_slots == ring_slots_prev_r)
+                       && (i_slot_pages == slot_pages_prev_r);
+  // the host releases published frames, and rewinds C to 0 only around a
+  // ring restart, while ENABLE is low or the restart waits
+  assign consumer_forward = ring_fill(
+      o_producer, i_consumer, slots
+  ) <= ring_fill(
+      o_producer, INDEX_W'(consumer_prev_r), slots
+  );
+  assign rewind_now = valid_r && !restart_prev_r && !consumer_forward;
+  assign ring_rewound = rewind_now || rewound_r;
+  assign consumer_legal = restart_prev_r ? (i_consumer == '0)
+                        : (consumer_forward || ((i_consumer == '0)
+                                                && (!i_enable || !enable_prev_r || restart_pending_r)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || restart_prev_r) begin
+      rewound_r <= 1'b0;
+    end else if (rewind_now) begin
+      rewound_r <= 1'b1;
+    end
+  end
+
+  // the commit check of the frame size against the slot
+  assign header_fits = (32'(i_header.outputs) + 32'(HEADER_BEATS * 2))
+                    <= (32'(i_slot_pages) << (PAGE_SHIFT - 2));
+
+`ifdef FORMAL
+  // environment, one expression each for the proof
+
+  env_config :
+  assume property (@(posedge i_clk) !i_rst_n || !valid_r || config_stable);
+  env_slots :
+  assume property (@(posedge i_clk) (i_ring_slots != '0) && (i_ring_slots <= ($clog2(
+      RING_SLOTS_MAX
+  ) + 1)'(RING_SLOTS_MAX)));
+  env_pages :
+  assume property (@(posedge i_clk) (i_slot_pages != '0) && (32'(i_slot_pages) <= SLOT_PAGES_MAX));
+  env_consumer_range :
+  assume property (@(posedge i_clk) FILL_W'(i_consumer) < FILL_W'({slots, 1'b0}));
+  env_consumer_reset :
+  assume property (@(posedge i_clk) !i_rst_n || valid_r || (i_consumer == '0));
+  env_consumer_move :
+  assume property (@(posedge i_clk) !i_rst_n || !valid_r || consumer_legal);
+
+  env_header :
+  assume property (@(posedge i_clk) !i_header_valid || (!in_body_r && header_fits));
+  env_body_place :
+  assume property (@(posedge i_clk) !i_valid || (in_body_r && !i_header_valid
+                                                 && (gap_r >= GAP_W'(HEADER_GAP))));
+  env_body_first :
+  assume property (@(posedge i_clk) !i_valid || (i_first == (words_r == '0)));
+  env_body_last :
+  assume property (@(posedge i_clk) !i_valid || (i_last == (words_r + 1'b1 == outputs_r)));
+
+  env_response :
+  assume property (@(posedge i_clk) !i_mem_bvalid || (w_open_r != '0));
+  env_response_address :
+  assume property (@(posedge i_clk) !i_mem_bvalid || (aw_open_r != '0));
+  env_response_id :
+  assume property (@(posedge i_clk) !i_mem_bvalid || (i_mem_bid == '0));
+
+  // ring pointers
+  pointers_fill :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || (((fill <= FILL_W'(slots)) || ring_rewound)
+                       && (FILL_W'(o_producer) < FILL_W'({slots, 1'b0}))));
+  pointers_reset :
+  assert property (@(posedge i_clk) !i_rst_n || valid_r || (o_producer == '0));
+  pointers_restart :
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r || !restart_prev_r || (o_producer == '0));
+  pointers_advance :
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r || restart_prev_r || !o_events[EV_FRAME]
+                   || (o_producer == index_next(
+      producer_prev_r, slots
+  )));
+  pointers_hold :
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r || restart_prev_r || o_events[EV_FRAME]
+                   || (o_producer == producer_prev_r));
+
+  // start decision, one frame in flight
+  start_decision :
+  assert property (@(posedge i_clk) !i_rst_n || !header_prev_r
+                   || (o_events[EV_RING_FULL] == !accept_prev_r));
+  start_no_header :
+  assert property (@(posedge i_clk) !i_rst_n || header_prev_r || !o_events[EV_RING_FULL]);
+  start_alone :
+  assert property (@(posedge i_clk) !i_rst_n || !accept
+                   || ((aw_open_r == '0) && (w_open_r == '0) && !o_mem_awvalid && !o_mem_wvalid));
+  start_idle :
+  assert property (@(posedge i_clk) !i_rst_n || frame_open_r || o_idle);
+
+  // bursts of the frame in flight
+  burst_free :
+  assert property (@(posedge i_clk) !i_rst_n || !o_mem_awvalid
+                   || (frame_open_r && ((fill < FILL_W'(slots)) || ring_rewound)));
+  burst_address :
+  assert property (@(posedge i_clk) !i_rst_n || !o_mem_awvalid || (o_mem_awaddr == expected_addr));
+  burst_count :
+  assert property (@(posedge i_clk) !i_rst_n || !o_mem_awvalid || (frame_aw_r < frame_bursts_r));
+  burst_shape :
+  assert property (@(posedge i_clk) !i_rst_n || !o_mem_awvalid
+                   || ((o_mem_awaddr[BURST_SHIFT-1:0] == '0) && (o_mem_awlen == 8'(BURST_BEATS - 1))
+                       && (o_mem_awsize == 3'($clog2(
+      MEM_STRB_W
+  ))) && (o_mem_awburst == BURST_INCR)));
+  burst_outstanding :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || (32'(aw_open_r) + 32'(o_mem_awvalid) <= OUTSTANDING_MAX));
+  burst_response :
+  assert property (@(posedge i_clk) !i_rst_n || !b_done || frame_open_r);
+
+  // outcome of every frame
+  outcome_publish :
+  assert property (@(posedge i_clk) !i_rst_n || !o_events[EV_FRAME]
+                   || (frame_open_r && frame_body_done_r && !frame_error_r && !frame_overflow_r
+                       && (frame_aw_r == frame_bursts_r) && (frame_b_r == frame_bursts_r)));
+  outcome_error :
+  assert property (@(posedge i_clk) !i_rst_n || !o_events[EV_WRITE_ERROR]
+                   || (frame_open_r && frame_error_r && !frame_overflow_r
+                       && (frame_aw_r == frame_bursts_r) && (frame_b_r == frame_bursts_r)));
+  outcome_once :
+  assert property (@(posedge i_clk) !i_rst_n || !outcome_now || (frame_open_r && (frame_outcomes_r == '0)));
+  outcome_closed :
+  assert property (@(posedge i_clk) !i_rst_n || !accept || !frame_seen_r
+                   || (32'(frame_outcomes_r) + 32'(outcome_now) == 1));
+
+  // progress with a slave that never stalls
+  progress_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !frame_open_r || frame_stalled_r
+                   || (32'(progress_r) <= PROGRESS_CLOCKS));
+  progress_no_drop :
+  assert property (@(posedge i_clk) !i_rst_n || !(o_events[EV_OVERFLOW] || o_events[EV_WRITE_ERROR])
+                   || frame_stalled_r);
+
+  // reachability
+  cover_publish :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_FRAME]);
+  cover_drop_full :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_RING_FULL] && (fill == FILL_W'(slots)));
+  cover_write_error :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_WRITE_ERROR]);
+  cover_restart :
+  cover property (@(posedge i_clk) i_rst_n && restart_prev_r && (producer_prev_r != '0));
+`else
+  // environment of the unit testbench
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> config_stable)
+  else $error("mth_dma_ring_props: ring configuration changed out of reset");
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r |-> (i_consumer == '0))
+  else $error("mth_dma_ring_props: consumer index not 0 after reset");
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r |-> consumer_legal && (FILL_W'(i_consumer) < FILL_W'({slots, 1'b0})))
+  else $error("mth_dma_ring_props: consumer index moved past the producer");
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_header_valid |-> !in_body_r && header_fits)
+  else $error("mth_dma_ring_props: header inside a frame body or larger than a slot");
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> in_body_r && (gap_r >= GAP_W'(HEADER_GAP))
+                               && (i_first == (words_r == '0))
+                               && (i_last == (words_r + 1'b1 == outputs_r)))
+  else $error("mth_dma_ring_props: body word out of place");
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_mem_bvalid |-> (w_open_r != '0) && (i_mem_bid == '0))
+  else $error("mth_dma_ring_props: response without a burst");
+
+  // ring pointers
+  pointers_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ((fill <= FILL_W'(slots)) || ring_rewound)
+                   && (FILL_W'(o_producer) < FILL_W'({slots, 1'b0})))
+  else $error("mth_dma_ring_props: producer more than S ahead of the consumer");
+  pointers_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r |-> (o_producer == '0))
+  else $error("mth_dma_ring_props: producer not 0 after reset");
+  pointers_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_now |=> (o_producer == '0))
+  else $error("mth_dma_ring_props: producer not restarted");
+  pointers_advance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !restart_now ##1 o_events[EV_FRAME]
+                   |-> (o_producer == index_next(
+      $past(o_producer), slots
+  )))
+  else $error("mth_dma_ring_props: publication did not advance the producer by one");
+  pointers_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !restart_now ##1 !o_events[EV_FRAME] |-> $stable(
+      o_producer
+  ))
+  else $error("mth_dma_ring_props: producer moved without a publication");
+
+  // start decision, one frame in flight
+  start_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_header_valid |=> (o_events[EV_RING_FULL] == !$past(
+      accept
+  )))
+  else $error("mth_dma_ring_props: wrong start decision");
+  start_no_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !header_prev_r |-> !o_events[EV_RING_FULL])
+  else $error("mth_dma_ring_props: drop without a header");
+  start_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept |-> (aw_open_r == '0) && (w_open_r == '0) && !o_mem_awvalid && !o_mem_wvalid)
+  else $error("mth_dma_ring_props: frame started with bursts of the previous one open");
+  start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_open_r |-> o_idle)
+  else $error("mth_dma_ring_props: busy without a frame in flight");
+
+  // bursts of the frame in flight
+  burst_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_awvalid |-> frame_open_r && ((fill < FILL_W'(slots)) || ring_rewound))
+  else $error("mth_dma_ring_props: burst into a slot that holds an unreleased frame");
+  burst_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_awvalid |-> (o_mem_awaddr == expected_addr))
+  else $error("mth_dma_ring_props: burst address not the next one of slot P mod S");
+  burst_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_awvalid |-> (frame_aw_r < frame_bursts_r))
+  else $error("mth_dma_ring_props: more bursts than the frame needs");
+  burst_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_awvalid |-> (o_mem_awaddr[BURST_SHIFT-1:0] == '0)
+                                     && (o_mem_awlen == 8'(BURST_BEATS - 1))
+                                     && (o_mem_awsize == 3'($clog2(
+      MEM_STRB_W
+  ))) && (o_mem_awburst == BURST_INCR))
+  else $error("mth_dma_ring_props: burst crosses 4 KB");
+  burst_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(aw_open_r) + 32'(o_mem_awvalid) <= OUTSTANDING_MAX)
+  else $error("mth_dma_ring_props: more than eight bursts outstanding");
+  burst_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> frame_open_r)
+  else $error("mth_dma_ring_props: response outside a frame");
+
+  // outcome of every frame
+  outcome_publish :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_events[EV_FRAME] |-> frame_open_r && frame_body_done_r && !frame_error_r
+                                          && !frame_overflow_r && (frame_aw_r == frame_bursts_r)
+                                          && (frame_b_r == frame_bursts_r))
+  else $error("mth_dma_ring_props: frame published before all its responses were OKAY");
+  outcome_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_events[EV_WRITE_ERROR] |-> frame_open_r && frame_error_r && !frame_overflow_r
+                                                && (frame_aw_r == frame_bursts_r)
+                                                && (frame_b_r == frame_bursts_r))
+  else $error("mth_dma_ring_props: write error raised for the wrong frame");
+  outcome_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   outcome_now |-> frame_open_r && (frame_outcomes_r == '0))
+  else $error("mth_dma_ring_props: second outcome for one frame");
+  outcome_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   accept && frame_seen_r |-> (32'(frame_outcomes_r) + 32'(outcome_now) == 1))
+  else $error("mth_dma_ring_props: frame closed without an outcome");
+
+  // progress with a slave that never stalls
+  progress_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   frame_open_r && !frame_stalled_r |-> (32'(progress_r) <= PROGRESS_CLOCKS))
+  else $error("mth_dma_ring_props: frame not published within the bound");
+  progress_no_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_events[EV_OVERFLOW] || o_events[EV_WRITE_ERROR] |-> frame_stalled_r)
+  else $error("mth_dma_ring_props: frame dropped with a slave that never stalls");
+`endif
+
+endmodule

@@ -1,0 +1,56 @@
+module mth_pair_rules_formal
+  import mth_pkg::*;
+#(
+    parameter int SHOT_GAP_MIN = 3
+) (
+    input logic   i_clk,
+    input logic   i_rst_n,
+    input logic   i_shot_start,
+    input shot_t  i_ctx,
+    input logic   i_burst_seen,
+    input burst_t i_burst
+);
+
+  logic                   o_keep;
+  logic                   o_header_valid;
+  header_t                o_header;
+  logic    [EV_COUNT-1:0] o_events;
+
+  // the proof starts in reset
+  logic                   initial_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    initial_r <= 1'b0;
+  end
+
+  assume property (@(posedge i_clk) !initial_r || !i_rst_n);
+
+  mth_pair_rules u_rules (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_shot_start(i_shot_start),
+      .i_ctx(i_ctx),
+      .i_burst_seen(i_burst_seen),
+      .i_burst(i_burst),
+      .o_keep(o_keep),
+      .o_header_valid(o_header_valid),
+      .o_header(o_header),
+      .o_events(o_events)
+  );
+
+  mth_pair_rules_props #(
+      .SHOT_GAP_MIN(SHOT_GAP_MIN)
+  ) u_props (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_shot_start(i_shot_start),
+      .i_ctx(i_ctx),
+      .i_burst_seen(i_burst_seen),
+      .i_burst(i_burst),
+      .o_keep(o_keep),
+      .o_header_valid(o_header_valid),
+      .o_header(o_header),
+      .o_events(o_events)
+  );
+
+endmodule

@@ -1,0 +1,305 @@
+module mth_pair_rules_props
+  import mth_pkg::*;
+#(
+    parameter int SHOT_GAP_MIN = 3
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_shot_start,
+    input shot_t                  i_ctx,
+    input logic                   i_burst_seen,
+    input burst_t                 i_burst,
+    input logic                   o_keep,
+    input logic                   o_header_valid,
+    input header_t                o_header,
+    input logic    [EV_COUNT-1:0] o_events
+);
+
+  localparam int GAP_W = $clog2(SHOT_GAP_MIN + 1);
+  localparam logic [EV_COUNT-1:0] PAIR_EVENTS = EV_COUNT'(10'b11_1111_0000);
+
+  typedef struct packed {
+    logic missing;
+    logic clipped;
+    logic jump;
+  } checks_t;
+
+  // lowest event among 4 to 7, else the given one, else none
+  function automatic logic [EV_COUNT-1:0] lowest_cause(checks_t checks, logic unlocked,
+                                                       logic fallback, int fallback_event);
+    logic [EV_COUNT-1:0] cause;
+    cause = '0;
+    if (checks.missing) begin
+      cause[EV_MISSING] = 1'b1;
+    end else if (checks.clipped) begin
+      cause[EV_CLIPPED] = 1'b1;
+    end else if (checks.jump) begin
+      cause[EV_JUMP] = 1'b1;
+    end else if (unlocked) begin
+      cause[EV_UNLOCKED] = 1'b1;
+    end else if (fallback) begin
+      cause[fallback_event] = 1'b1;
+    end
+    return cause;
+  endfunction
+
+  // the burst result looked up at this shot start
+  logic    burst_own;
+  checks_t own;
+
+  assign burst_own = i_burst_seen && (i_burst.shot == i_ctx.shot);
+  assign own.missing = !burst_own || i_burst.missing;
+  assign own.clipped = burst_own && i_burst.clipped;
+  assign own.jump = burst_own && i_burst.jump;
+
+  // the previous launch, and whether it is an A still held
+  logic                   held_r;
+  logic    [  SHOT_W-1:0] held_shot_r;
+  logic    [  SHOT_W-1:0] held_pair_r;
+  logic    [ EPOCH_W-1:0] held_epoch_r;
+  logic                   held_unlocked_r;
+  checks_t                held_checks_r;
+  time_t                  held_time_r;
+
+  logic                   start_a;
+  logic                   start_b;
+  logic                   held_same_pair;
+  logic                   matching;
+  logic                   good_pair;
+  logic    [EV_COUNT-1:0] expect_now;
+  logic    [EV_COUNT-1:0] expect_later;
+
+  assign start_a = i_shot_start && !i_ctx.code_b;
+  assign start_b = i_shot_start && i_ctx.code_b;
+  assign held_same_pair = held_r && (held_pair_r == i_ctx.pair);
+  assign matching = held_same_pair && (held_shot_r + 1'b1 == i_ctx.shot)
+                  && (held_epoch_r == i_ctx.cfg.epoch);
+  assign good_pair = start_b && matching && !held_unlocked_r && (held_checks_r == '0)
+                   && (own == '0);
+
+  // counts of the shot start table
+  always_comb begin
+    expect_now   = '0;
+    expect_later = '0;
+    if (start_a && held_r) begin
+      expect_now = lowest_cause(held_checks_r, held_unlocked_r, 1'b1, EV_A_WITHOUT_B);
+    end
+    if (start_b) begin
+      if (held_same_pair) begin
+        expect_later =
+            lowest_cause(held_checks_r | own, held_unlocked_r, !matching, EV_B_WITHOUT_A);
+      end else begin
+        if (held_r) begin
+          expect_now = lowest_cause(held_checks_r, held_unlocked_r, 1'b1, EV_A_WITHOUT_B);
+        end
+        expect_later = lowest_cause(own, 1'b0, 1'b1, EV_B_WITHOUT_A);
+      end
+    end
+  end
+
+  logic                 valid_r;
+  logic  [EV_COUNT-1:0] expect_now_r;
+  logic  [EV_COUNT-1:0] expect_later_r;
+  logic  [EV_COUNT-1:0] expect_later_2_r;
+  logic                 expect_header_r;
+  logic                 complete_r;
+  logic                 complete_2_r;
+  logic                 header_prev_r;
+  logic  [  SHOT_W-1:0] pair_r;
+  time_t                a_time_r;
+  logic  [ EPOCH_W-1:0] epoch_r;
+  logic  [   GAP_W-1:0] gap_r;
+
+  always_ff @(posedge i_clk) begin
+    valid_r <= i_rst_n;
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+      expect_now_r <= '0;
+      expect_later_r <= '0;
+      expect_later_2_r <= '0;
+      expect_header_r <= 1'b0;
+      complete_r <= 1'b0;
+      complete_2_r <= 1'b0;
+      header_prev_r <= 1'b0;
+      gap_r <= GAP_W'(SHOT_GAP_MIN);
+    end else begin
+      if (i_shot_start) begin
+        held_r <= start_a;
+      end
+      expect_now_r <= expect_now;
+      expect_later_r <= expect_later;
+      expect_later_2_r <= expect_later_r;
+      expect_header_r <= good_pair;
+      complete_r <= start_b && matching;
+      complete_2_r <= complete_r;
+      header_prev_r <= o_header_valid;
+      if (i_shot_start) begin
+        gap_r <= GAP_W'(1);
+      end else if (gap_r != GAP_W'(SHOT_GAP_MIN)) begin
+        gap_r <= gap_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_a) begin
+      held_shot_r <= i_ctx.shot;
+      held_pair_r <= i_ctx.pair;
+      held_epoch_r <= i_ctx.cfg.epoch;
+      held_unlocked_r <= i_ctx.unlocked;
+      held_checks_r <= own;
+      held_time_r <= i_ctx.launch_time;
+    end
+    if (i_shot_start) begin
+      pair_r   <= i_ctx.pair;
+      epoch_r  <= i_ctx.cfg.epoch;
+      a_time_r <= held_time_r;
+    end
+  end
+
+  // record and burst result as mth_pair_d keeps them
+  shot_t  ctx_prev_r;
+  burst_t burst_prev_r;
+  logic   burst_seen_prev_r;
+  logic   start_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx_prev_r <= i_ctx;
+    burst_prev_r <= i_burst;
+    burst_seen_prev_r <= i_burst_seen;
+    start_prev_r <= i_shot_start;
+  end
+
+  logic [EV_COUNT-1:0] pair_events;
+  logic                one_event;
+
+  assign pair_events = o_events & PAIR_EVENTS;
+  assign one_event   = (pair_events != '0) && ((pair_events & (pair_events - 1'b1)) == '0);
+
+`ifdef FORMAL
+  // environment, one expression each for the proof
+  assume property (@(posedge i_clk) !i_rst_n || !i_shot_start || (gap_r == GAP_W'(SHOT_GAP_MIN)));
+  assume property (@(posedge i_clk) !valid_r || i_shot_start || (i_ctx == ctx_prev_r));
+  assume property (@(posedge i_clk) !valid_r || !start_prev_r
+                   || ((i_burst == burst_prev_r) && (i_burst_seen == burst_seen_prev_r)));
+
+  // a header only for a B whose A is the launch just before it
+  header_pair :
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r || !o_header_valid || ($past(
+      start_b
+  ) && $past(
+      held_r
+  ) && ($past(
+      held_shot_r
+  ) + 1'b1 == $past(
+      i_ctx.shot
+  )) && ($past(
+      held_pair_r
+  ) == $past(
+      i_ctx.pair
+  )) && ($past(
+      held_epoch_r
+  ) == $past(
+      i_ctx.cfg.epoch
+  )) && !$past(
+      held_unlocked_r
+  ) && ($past(
+      held_checks_r
+  ) == '0) && ($past(
+      own
+  ) == '0)));
+  header_fields :
+  assert property (@(posedge i_clk) !i_rst_n || !o_header_valid
+                   || ((o_header.pair == pair_r) && (o_header.epoch == epoch_r)
+                       && (o_header.launch_time == a_time_r)));
+  header_one_clock :
+  assert property (@(posedge i_clk) !i_rst_n || !o_header_valid || !header_prev_r);
+
+  // every complete pair gives one frame or one count
+  pair_once :
+  assert property (@(posedge i_clk) !i_rst_n || !complete_2_r || (header_prev_r != one_event));
+
+  // every count as the shot start table gives it
+  pair_counts :
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r
+                   || (o_events == (expect_now_r | expect_later_2_r)));
+  pair_header :
+  assert property (@(posedge i_clk) !i_rst_n || !valid_r || (o_header_valid == expect_header_r));
+  pair_one_count :
+  assert property (@(posedge i_clk) !i_rst_n || (pair_events == '0) || one_event);
+
+  // reachability
+  cover_kept :
+  cover property (@(posedge i_clk) i_rst_n && o_header_valid);
+  cover_missing :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_MISSING]);
+  cover_clipped :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_CLIPPED]);
+  cover_jump :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_JUMP]);
+  cover_unlocked :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_UNLOCKED]);
+  cover_b_without_a :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_B_WITHOUT_A]);
+  cover_a_without_b :
+  cover property (@(posedge i_clk) i_rst_n && o_events[EV_A_WITHOUT_B]);
+`else
+  // environment in the pair testbench
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_shot_start |-> (gap_r == GAP_W'(SHOT_GAP_MIN)))
+  else $error("mth_pair_rules_props: shot starts too close");
+
+  // a header only for a B whose A is the launch just before it
+  header_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |-> $past(
+      start_b
+  ) && $past(
+      held_r
+  ) && ($past(
+      held_shot_r
+  ) + 1'b1 == $past(
+      i_ctx.shot
+  )) && ($past(
+      held_pair_r
+  ) == $past(
+      i_ctx.pair
+  )) && ($past(
+      held_epoch_r
+  ) == $past(
+      i_ctx.cfg.epoch
+  )) && !$past(
+      held_unlocked_r
+  ) && ($past(
+      held_checks_r
+  ) == '0) && ($past(
+      own
+  ) == '0))
+  else $error("mth_pair_rules_props: header for a pair that is not kept");
+  header_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_header_valid |-> (o_header.pair == pair_r) && (o_header.epoch == epoch_r)
+                                      && (o_header.launch_time == a_time_r))
+  else $error("mth_pair_rules_props: header fields not those of the pair");
+  header_one_clock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |=> !o_header_valid)
+  else $error("mth_pair_rules_props: header longer than one clock");
+
+  // every complete pair gives one frame or one count
+  pair_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_b && matching |=> ##1 (header_prev_r != one_event))
+  else $error("mth_pair_rules_props: complete pair without exactly one frame or count");
+
+  // every count as the shot start table gives it
+  pair_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r |-> (o_events == (expect_now_r | expect_later_2_r)))
+  else $error("mth_pair_rules_props: count differs from the shot start table");
+  pair_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) good_pair |=> o_header_valid)
+  else $error("mth_pair_rules_props: kept pair without a header");
+  pair_one_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pair_events != '0) |-> one_event)
+  else $error("mth_pair_rules_props: two counts in one clock");
+`endif
+
+endmodule

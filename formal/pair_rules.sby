@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 16
+timeout 2400
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL mth_pkg.sv mth_pair_rules.sv mth_pair_rules_props.sv mth_pair_rules_formal.sv --top mth_pair_rules_formal
+prep -top mth_pair_rules_formal
+flatten
+
+[files]
+rtl/mth_pkg.sv
+rtl/mth_pair_rules.sv
+formal/mth_pair_rules_props.sv
+formal/mth_pair_rules_formal.sv
