@@ -1,5 +1,5 @@
-# synthesis of mth_top at the slow corner; words: variant max_bins out_dir
-lassign $argv variant max_bins out_dir threads
+# synthesis of mth_top at the slow corner; words: variant max_bins out_dir threads [max_code_log2]
+lassign $argv variant max_bins out_dir threads code_log2
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
 file mkdir $out_dir
@@ -26,11 +26,16 @@ close $list
 # units stay apart so that each one's cell area can be reported
 set_keep_hierarchy -across {mth_regs mth_timebase mth_ddc mth_timing mth_carrier mth_derot mth_golay
                             mth_pair mth_phase mth_unwrap mth_dma}
-read_rtl -top mth_top -parameter VARIANT=$variant -parameter MAX_BINS=$max_bins $sources
+set parameters [list -parameter VARIANT=$variant -parameter MAX_BINS=$max_bins]
+if {$code_log2 ne ""} { lappend parameters -parameter MAX_CODE_LOG2=$code_log2 }
+read_rtl -top mth_top {*}$parameters $sources
 read_sdc syn/mth.sdc
 set_thread_count $threads
-synthesize
+
+# stages and reference for the equivalence check
+synthesize -stages $out_dir/stages
 write_verilog $out_dir/mth_top.v
+write_reference -findings $out_dir/ref_findings.txt $out_dir/ref.v
 report_design_area > $out_dir/area.txt
 stat > $out_dir/stat.txt
 report_memories > $out_dir/memories.txt

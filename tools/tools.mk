@@ -12,11 +12,67 @@ elab:
 
 # every tool that CI calls must be present; a missing one fails the run
 tools-check:
-	@for tool in verilator slang $(GATESYN); do \
+	@for tool in verilator slang $(GATESYN) $(EQCHECK); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set, so the platform libraries cannot be found"; exit 1; }
 
 # synth: D at full size; cell area per unit, macro count and timing in build/synth_d
 synth:
 	$(GATESYN) tools/synth.tcl 0 32768 $(BUILD)/synth_d $(JOBS) > $(BUILD)/synth_d.log 2>&1 || (tail -30 $(BUILD)/synth_d.log; false)
 	@grep -E 'FLOW-04[01]' $(BUILD)/synth_d.log; cat $(BUILD)/synth_d/area.txt
+
+# pnr: each variant at 2,048 bins and 64-chip codes in its own folder
+# (pnr_d, pnr_s): synthesis, the stock flow under laypnr, eqcheck of the
+# routed netlist and a gate-level run of the synthesized netlist from X
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+POPPY ?= poppy
+PNR_BINS := 2048
+PNR_CODE_LOG2 := 6
+PNR_CORES ?= 4
+PNR_VARIANTS := d s
+PNR_DIR = $(BUILD)/pnr_$*
+PNR_TIME = /usr/bin/time -f "$$step %e s" -a -o $(PNR_DIR)/times.txt
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk WORK_HOME=$(abspath $(PNR_DIR))/layout \
+  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/synth/mth_top.v
+CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: $(addprefix pnr-,$(PNR_VARIANTS))
+PNR_SUMMARIES = $(foreach variant,$(PNR_VARIANTS),$(BUILD)/pnr_$(variant)/summary.txt)
+pnr: $(addprefix pnr-,$(PNR_VARIANTS))
+	@cat $(PNR_SUMMARIES)
+	@if grep -hE 'slack -|[1-9][0-9]* (unrouted|router DRC)|endpoints: [1-9]|: fail' $(PNR_SUMMARIES); then \
+	  echo "pnr: failed on the lines above"; false; else echo "pnr: clean"; fi
+
+pnr-d: PNR_VARIANT := 0
+pnr-s: PNR_VARIANT := 1
+$(addprefix pnr-,$(PNR_VARIANTS)): pnr-%:
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	step=synthesis; $(PNR_TIME) $(GATESYN) tools/synth.tcl $(PNR_VARIANT) $(PNR_BINS) $(PNR_DIR)/synth \
+	  $(PNR_CORES) $(PNR_CODE_LOG2) > $(PNR_DIR)/synth.log 2>&1 || (tail -30 $(PNR_DIR)/synth.log; false)
+	step=layout; $(PNR_TIME) $(PNR_FLOW) > $(PNR_DIR)/layout.log 2>&1 || (tail -30 $(PNR_DIR)/layout.log; false)
+	step=signoff; $(PNR_TIME) $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl run > $(PNR_DIR)/signoff.log 2>&1
+	step=eqcheck; EQCHECK=$(EQCHECK) $(PNR_TIME) tools/pnr_eqcheck.sh $(PNR_DIR) && echo pass > $(PNR_DIR)/eqcheck.txt \
+	  || echo "fail, exit $$? (see $(PNR_DIR)/eqcheck)" > $(PNR_DIR)/eqcheck.txt
+	step=gate; $(PNR_TIME) $(POPPY) sim -nospecify --top tb_gate --seed $(SEED) -GEXPECTED_VARIANT=$(PNR_VARIANT) \
+	  -GEXPECTED_BINS=$(PNR_BINS) -GEXPECTED_CODE_LOG2=$(PNR_CODE_LOG2) $(CELL_MODELS) $(MACRO_FILES) \
+	  rtl/mth_pkg.sv $(PNR_DIR)/synth/mth_top.v dv/gate/tb_gate.sv > $(PNR_DIR)/gate.log 2>&1 \
+	  && echo pass > $(PNR_DIR)/gate.txt || echo "fail (see $(PNR_DIR)/gate.log)" > $(PNR_DIR)/gate.txt
+	{ echo "variant $* ($(PNR_BINS) bins, $$((1 << $(PNR_CODE_LOG2)))-chip codes)"; \
+	  grep -h FLOW-040 $(PNR_DIR)/synth.log; cat $(PNR_DIR)/layout/reports/asap7/*/base/signoff.txt; \
+	  echo "ports without delays, untimed endpoints: $$(grep -c "^Warning" $(PNR_DIR)/layout/reports/asap7/*/base/constraint_gaps.txt)"; \
+	  echo "equivalence: $$(cat $(PNR_DIR)/eqcheck.txt)"; echo "gate level from X: $$(cat $(PNR_DIR)/gate.txt)"; \
+	  cat $(PNR_DIR)/times.txt; } > $(PNR_DIR)/summary.txt
+
+# mutant-proof: the proof MUTANT_PROOF of dv/mutants/proofs.tsv, run by the
+# mutant runner in a row's copy of the tree, the unchanged RTL in gold/
+# against rtl/
+MUTANT_PROOF_BUDGET ?= 300
+.PHONY: mutant-proof
+mutant-proof:
+	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) MUTANT_PROOF_BUDGET=$(MUTANT_PROOF_BUDGET) \
+	  tools/mutant_eqcheck.sh $(MUTANT_PROOF) gold rtl $(BUILD)/proofs/$(MUTANT_PROOF)
