@@ -34,7 +34,7 @@ TEST_CASES :=
 define sim_build
 $(BUILD)/$(1)/V$(2): $(3) $(4) $(RTL_FILES) $(wildcard dv/common/*.h)
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) $(5) $$(call COVERAGE_FLAGS,$(2)) \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) $(5) $$(call COVERAGE_FLAGS,$(2)) \
 	  $(3) $(4) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; false)
 endef
 

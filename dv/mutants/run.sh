@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run.sh [--check] [--units "UNIT ..." | --ci] [OUT]
+# usage: dv/mutants/run.sh [--check | --wrong] [--units "UNIT ..." | --ci] [OUT]
 # OUT defaults to build/mutants. --check copies the tree and finds every row's
-# line, but changes, builds and runs nothing. --units runs the rows of the
-# named units only, and --ci those of CI_UNITS.
+# line, but changes, builds and runs nothing. --wrong applies the wrong text of
+# each row with a proof and runs only the proof, which must fail. --units runs
+# the rows of the named units only, and --ci those of CI_UNITS.
 set -u
 # the copies are built by their own make, not by the one that called this script
 unset MAKEFLAGS MFLAGS MAKELEVEL
@@ -11,12 +12,14 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 CI_UNITS="timebase regs ddc derot golay unwrap dma refpath pair phase"
 
 check=0
+wrong=0
 units=""
 while [ $# -gt 0 ]; do
   case $1 in
     --check) check=1 ;;
     --units) units=$2; shift ;;
     --ci) units=$CI_UNITS ;;
+    --wrong) wrong=1 ;;
     -*) echo "unknown option $1" >&2; exit 2 ;;
     *) break ;;
   esac
@@ -28,14 +31,14 @@ for unit in $units; do
 done
 table=dv/mutants/mutants.tsv
 jobs=${JOBS:-4}
-eqy_jobs=${EQY_JOBS:-2}
 # the case template stops a run after 900 s; such a run is a time-out, not a kill
 limit=900
 
 # rows of the table, of the selected units only when there is a selection
 rows() {
   grep -v -e '^#' -e '^id	' "$table" |
-    awk -F'\t' -v units=" $units " 'units == "  " || index(units, " " $7 " ")'
+    awk -F'\t' -v units=" $units " 'units == "  " || index(units, " " $7 " ")' |
+    awk -F'\t' -v wrong="$wrong" 'NR == FNR { proved[$1] = 1; next } wrong == 0 || proved[$1]' dv/mutants/proofs.tsv -
 }
 
 # line of FILE that holds OLD, by its code without comment and indentation;
@@ -63,9 +66,23 @@ unit_cases() {
   sed -n 's/.*sim_case,\([a-z0-9_]*\),.*/\1/p' "dv/unit/$1/test.mk"
 }
 
+# every proof of a row at once; true when each one is proved equivalent
+prove() {
+  local dir=$1 proof equivalent=1
+  shift
+  for proof in "$@"; do
+    make -C "$dir" BUILD=build MUTANT_PROOF="$proof" mutant-proof > "$dir/proof_$proof.log" 2>&1 &
+  done
+  wait
+  for proof in "$@"; do
+    [ "$(cat "$dir/build/proofs/$proof/result" 2>/dev/null)" = equivalent ] || equivalent=0
+  done
+  [ $equivalent = 1 ]
+}
+
 mutant() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
-  local dir=$out/$id at binary start elapsed result proofs proof equivalent
+  local dir=$out/$id at binary start elapsed result proofs proof
   copy_tree "$dir"
   at=$(locate "$dir/$file" "$line" "$old")
   binary=$(case_binary "$test")
@@ -83,18 +100,26 @@ mutant() {
     return
   fi
 
-  # a survivor with an equivalence proof in dv/mutants/eqy/ is proved on the unit
-  # with and without the change
-  proofs=$(ls dv/mutants/eqy/"$id".eqy dv/mutants/eqy/"$id"_*.eqy 2>/dev/null)
-  if [ -n "$proofs" ]; then
-    mkdir -p "$dir/eqy"
-    cp -r "$dir/rtl" "$dir/eqy/gold"
+  # a survivor with an equivalence proof in dv/mutants/proofs.tsv is proved on
+  # the unit with and without the change
+  proofs=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/proofs.tsv)
+  [ -z "$proofs" ] || cp -r "$dir/rtl" "$dir/gold"
+  if [ "$wrong" = 1 ]; then
+    new=$(awk -F'\t' -v id="$id" '$1 == id { print $7; exit }' dv/mutants/proofs.tsv)
   fi
 
   NEW=$new awk -v at="$at" 'NR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$dir/$file" > "$dir/mutated.sv"
   mv "$dir/mutated.sv" "$dir/$file"
-  [ -z "$proofs" ] || cp -r "$dir/rtl" "$dir/eqy/gate"
+  if [ "$wrong" = 1 ]; then
+    prove "$dir" $proofs
+    echo "proof fails as it should" > "$dir/status"
+    for proof in $proofs; do
+      [ "$(cat "$dir/build/proofs/$proof/result" 2>/dev/null)" = "not equivalent" ] ||
+        echo "proof cannot fail" > "$dir/status"
+    done
+    return
+  fi
   if ! make -C "$dir" BUILD=build "$binary" > "$dir/make.log" 2>&1; then
     echo "no-build" > "$dir/status"
     return
@@ -104,16 +129,7 @@ mutant() {
   elapsed=$(($(date +%s) - start))
   result=$(cat "$dir/build/results/$test" 2>/dev/null)
   if [ "$result" = pass ] && [ -n "$proofs" ]; then
-    for proof in $proofs; do
-      cp "$proof" "$dir/eqy/"
-      (cd "$dir/eqy" && eqy -f -j "$eqy_jobs" "$(basename "$proof")") > "$dir/eqy/$(basename "$proof" .eqy).log" 2>&1 &
-    done
-    wait
-    equivalent=1
-    for proof in $proofs; do
-      grep -q 'DONE (PASS, rc=0)' "$dir/eqy/$(basename "$proof" .eqy).log" || equivalent=0
-    done
-    if [ $equivalent = 1 ]; then
+    if prove "$dir" $proofs; then
       echo "equivalent" > "$dir/status"
     else
       echo "survived, no proof" > "$dir/status"
@@ -128,8 +144,8 @@ mutant() {
     echo "no result" > "$dir/status"
   fi
 }
-export -f mutant locate copy_tree case_binary
-export out check limit eqy_jobs
+export -f mutant prove locate copy_tree case_binary
+export out check wrong limit
 
 for id in $(rows | cut -f1); do
   rm -f "$out/$id/status" "$out/$id/at"
@@ -137,7 +153,7 @@ done
 
 # units whose own tests pass on the unchanged tree
 passing=" "
-if [ "$check" = 0 ]; then
+if [ "$check" = 0 ] && [ "$wrong" = 0 ]; then
   copy_tree "$out/base"
   cases=$(rows | cut -f7 | sort -u | while read -r unit; do unit_cases "$unit"; done)
   make -C "$out/base" BUILD=build -k -j "$jobs" $(printf 'build/results/%s ' $cases) > "$out/base/make.log" 2>&1
@@ -152,7 +168,7 @@ if [ "$check" = 0 ]; then
 fi
 
 rows | while IFS=$'\t' read -r id file line class old new unit test waiver; do
-  if [ "$check" = 1 ] || [[ "$passing" == *" $unit "* ]]; then
+  if [ "$check" = 1 ] || [ "$wrong" = 1 ] || [[ "$passing" == *" $unit "* ]]; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
 done | xargs -0 -n 6 -P "$jobs" bash -c 'mutant "$@"' mutant
@@ -172,7 +188,7 @@ while IFS=$'\t' read -r id file line class old new unit test waiver; do
     else
       bad=$((bad + 1))
     fi
-  elif [ "$status" = "unknown test" ] || [ "$status" = "no result" ]; then
+  elif [ "$status" = "unknown test" ] || [ "$status" = "no result" ] || [ "$status" = "proof cannot fail" ]; then
     bad=$((bad + 1))
   elif [ -n "$units" ] && [ ! -f "$out/$id/status" ]; then
     # a unit picked by name must have passing tests
