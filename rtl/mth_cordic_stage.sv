@@ -1,24 +1,24 @@
 module mth_cordic_stage
   import mth_cordic_pkg::*;
 #(
-  parameter int XY_W = 18,
-  parameter int Z_W = 18,
-  parameter int SHIFT = 0,
-  parameter bit VECTOR = 1'b0,
-  parameter int TAG_W = 1
+    parameter int XY_W = 18,
+    parameter int Z_W = 18,
+    parameter int SHIFT = 0,
+    parameter bit VECTOR = 1'b0,
+    parameter int TAG_W = 1
 ) (
-  input  logic                    i_clk,
-  input  logic                    i_rst_n,
-  input  logic                    i_valid,
-  input  logic signed [XY_W-1:0]  i_x,
-  input  logic signed [XY_W-1:0]  i_y,
-  input  logic signed [Z_W-1:0]   i_z,
-  input  logic [TAG_W-1:0]        i_tag,
-  output logic                    o_valid,
-  output logic signed [XY_W-1:0]  o_x,
-  output logic signed [XY_W-1:0]  o_y,
-  output logic signed [Z_W-1:0]   o_z,
-  output logic [TAG_W-1:0]        o_tag
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_valid,
+    input  logic signed [ XY_W-1:0] i_x,
+    input  logic signed [ XY_W-1:0] i_y,
+    input  logic signed [  Z_W-1:0] i_z,
+    input  logic        [TAG_W-1:0] i_tag,
+    output logic                    o_valid,
+    output logic signed [ XY_W-1:0] o_x,
+    output logic signed [ XY_W-1:0] o_y,
+    output logic signed [  Z_W-1:0] o_z,
+    output logic        [TAG_W-1:0] o_tag
 );
 
   localparam logic [ATAN_W:0] ATAN_ROUNDED =
@@ -37,25 +37,25 @@ module mth_cordic_stage
     return value[ROUND_BIT] && (!value[XY_W-1] || ((value & BELOW_HALF) != '0));
   endfunction
 
-  logic                   turn_up;
-  logic signed [XY_W-1:0] x_shifted;
-  logic signed [XY_W-1:0] y_shifted;
-  logic                   x_round;
-  logic                   y_round;
-  logic signed [XY_W-1:0] x_nxt;
-  logic signed [XY_W-1:0] y_nxt;
-  logic signed [Z_W-1:0]  z_nxt;
-  logic                   valid_r;
-  logic signed [XY_W-1:0] x_r;
-  logic signed [XY_W-1:0] y_r;
-  logic signed [Z_W-1:0]  z_r;
-  logic [TAG_W-1:0]       tag_r;
+  logic                    turn_up;
+  logic signed [ XY_W-1:0] x_shifted;
+  logic signed [ XY_W-1:0] y_shifted;
+  logic                    x_round;
+  logic                    y_round;
+  logic signed [ XY_W-1:0] x_nxt;
+  logic signed [ XY_W-1:0] y_nxt;
+  logic signed [  Z_W-1:0] z_nxt;
+  logic                    valid_r;
+  logic signed [ XY_W-1:0] x_r;
+  logic signed [ XY_W-1:0] y_r;
+  logic signed [  Z_W-1:0] z_r;
+  logic        [TAG_W-1:0] tag_r;
 
-  assign turn_up = VECTOR ? i_y[XY_W-1] : !i_z[Z_W-1];
+  assign turn_up   = VECTOR ? i_y[XY_W-1] : !i_z[Z_W-1];
   assign x_shifted = i_x >>> SHIFT;
   assign y_shifted = i_y >>> SHIFT;
-  assign x_round = round_up(i_x);
-  assign y_round = round_up(i_y);
+  assign x_round   = round_up(i_x);
+  assign y_round   = round_up(i_y);
 
   always_comb begin
     if (turn_up) begin
@@ -79,9 +79,9 @@ module mth_cordic_stage
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      x_r <= x_nxt;
-      y_r <= y_nxt;
-      z_r <= z_nxt;
+      x_r   <= x_nxt;
+      y_r   <= y_nxt;
+      z_r   <= z_nxt;
       tag_r <= i_tag;
     end
   end

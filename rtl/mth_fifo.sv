@@ -1,24 +1,24 @@
 module mth_fifo #(
-  parameter int WIDTH = 8,
-  parameter int DEPTH = 4
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 4
 ) (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
-  input  logic                       i_valid,
-  output logic                       o_ready,
-  input  logic [WIDTH-1:0]           i_data,
-  output logic                       o_valid,
-  input  logic                       i_ready,
-  output logic [WIDTH-1:0]           o_data,
-  output logic [$clog2(DEPTH+1)-1:0] o_count
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_valid,
+    output logic                       o_ready,
+    input  logic [          WIDTH-1:0] i_data,
+    output logic                       o_valid,
+    input  logic                       i_ready,
+    output logic [          WIDTH-1:0] o_data,
+    output logic [$clog2(DEPTH+1)-1:0] o_count
 );
 
   localparam int PTR_W = (DEPTH <= 2) ? 1 : $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
 
-  logic [WIDTH-1:0]   store [DEPTH];
-  logic [PTR_W-1:0]   write_ptr_r;
-  logic [PTR_W-1:0]   read_ptr_r;
+  logic [  WIDTH-1:0] store       [DEPTH];
+  logic [  PTR_W-1:0] write_ptr_r;
+  logic [  PTR_W-1:0] read_ptr_r;
   logic [COUNT_W-1:0] count_r;
   logic               push;
   logic               pop;
@@ -59,7 +59,9 @@ module mth_fifo #(
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
   else $error("mth_fifo: count beyond depth");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(o_data))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ))
   else $error("mth_fifo: head changed while stalled");
 `endif
 

@@ -226,20 +226,20 @@ package mth_pkg;
 
   // counted events, one counter and one interrupt bit each
   typedef enum int {
-    EV_FRAME        = 0,
-    EV_REF_FAULT    = 1,
-    EV_LOST_LOCK    = 2,
-    EV_LAUNCH_SKIP  = 3,
-    EV_MISSING      = 4,
-    EV_CLIPPED      = 5,
-    EV_JUMP         = 6,
-    EV_UNLOCKED     = 7,
-    EV_B_WITHOUT_A  = 8,
-    EV_A_WITHOUT_B  = 9,
-    EV_RING_FULL    = 10,
-    EV_OVERFLOW     = 11,
-    EV_WRITE_ERROR  = 12,
-    EV_COUNT        = 13
+    EV_FRAME       = 0,
+    EV_REF_FAULT   = 1,
+    EV_LOST_LOCK   = 2,
+    EV_LAUNCH_SKIP = 3,
+    EV_MISSING     = 4,
+    EV_CLIPPED     = 5,
+    EV_JUMP        = 6,
+    EV_UNLOCKED    = 7,
+    EV_B_WITHOUT_A = 8,
+    EV_A_WITHOUT_B = 9,
+    EV_RING_FULL   = 10,
+    EV_OVERFLOW    = 11,
+    EV_WRITE_ERROR = 12,
+    EV_COUNT       = 13
   } event_e;
 
 endpackage

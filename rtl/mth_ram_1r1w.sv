@@ -1,22 +1,22 @@
 module mth_ram_1r1w #(
-  parameter int WORDS = 64,
-  parameter int WIDTH = 64
+    parameter int WORDS = 64,
+    parameter int WIDTH = 64
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_we,
-  input  logic [$clog2(WORDS)-1:0] i_waddr,
-  input  logic [WIDTH-1:0]         i_wdata,
-  input  logic                     i_re,
-  input  logic [$clog2(WORDS)-1:0] i_raddr,
-  output logic [WIDTH-1:0]         o_rdata
+    input  logic                     i_clk,
+    input  logic                     i_we,
+    input  logic [$clog2(WORDS)-1:0] i_waddr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    input  logic                     i_re,
+    input  logic [$clog2(WORDS)-1:0] i_raddr,
+    output logic [        WIDTH-1:0] o_rdata
 );
 
   // read data appear two clocks after the request, and a read of the entry
   // written in the same clock is not allowed
   localparam int FLOP_BITS_MAX = 4096;
   localparam int MACRO_KINDS = 3;
-  localparam int MACRO_DEPTH [MACRO_KINDS] = '{64, 128, 32};
-  localparam int MACRO_WIDTH [MACRO_KINDS] = '{64, 64, 46};
+  localparam int MACRO_DEPTH[MACRO_KINDS] = '{64, 128, 32};
+  localparam int MACRO_WIDTH[MACRO_KINDS] = '{64, 64, 46};
 
   function automatic int pick_macro();
     int best = 0;
@@ -48,7 +48,7 @@ module mth_ram_1r1w #(
   logic [WIDTH-1:0] rdata_r;
 
   if (!USE_MACRO) begin : g_flops
-    logic [WIDTH-1:0] store [WORDS];
+    logic [WIDTH-1:0] store  [WORDS];
     logic [WIDTH-1:0] read_r;
 
     always_ff @(posedge i_clk) begin
@@ -67,18 +67,18 @@ module mth_ram_1r1w #(
       rdata_r <= read_r;
     end
   end else begin : g_macros
-    logic [ROW_SLOTS-1:0][COLS*MWIDTH-1:0] row_data;
-    logic [COLS*MWIDTH-1:0]           write_word;
-    logic [ROW_W-1:0]                 write_row;
-    logic [ROW_W-1:0]                 read_row;
+    logic [  ROW_SLOTS-1:0][COLS*MWIDTH-1:0] row_data;
+    logic [COLS*MWIDTH-1:0]                  write_word;
+    logic [      ROW_W-1:0]                  write_row;
+    logic [      ROW_W-1:0]                  read_row;
 
     assign write_word = (COLS * MWIDTH)'(i_wdata);
     if (ROWS > 1) begin : g_row_select
       assign write_row = ROW_W'(i_waddr >> MADDR_W);
-      assign read_row = ROW_W'(i_raddr >> MADDR_W);
+      assign read_row  = ROW_W'(i_raddr >> MADDR_W);
     end else begin : g_single_row
       assign write_row = '0;
-      assign read_row = '0;
+      assign read_row  = '0;
     end
 
     // rows past the last macro read zero, so every row select is defined
@@ -90,7 +90,7 @@ module mth_ram_1r1w #(
       logic write_enable;
       logic read_enable;
       assign write_enable = i_we && (write_row == ROW_W'(row));
-      assign read_enable = i_re && (read_row == ROW_W'(row));
+      assign read_enable  = i_re && (read_row == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         logic [MWIDTH-1:0] rd;
@@ -98,39 +98,39 @@ module mth_ram_1r1w #(
 
         if (KIND == 0) begin : g_64x64
           fakeregfile_64x64 u_macro (
-            .wclk(i_clk),
-            .wen_in(write_enable),
-            .waddr_in(i_waddr[MADDR_W-1:0]),
-            .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
-            .wmask_in({MWIDTH{1'b1}}),
-            .rclk(i_clk),
-            .ren_in(read_enable),
-            .raddr_in(i_raddr[MADDR_W-1:0]),
-            .rdata_out(rd)
+              .wclk(i_clk),
+              .wen_in(write_enable),
+              .waddr_in(i_waddr[MADDR_W-1:0]),
+              .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
+              .wmask_in({MWIDTH{1'b1}}),
+              .rclk(i_clk),
+              .ren_in(read_enable),
+              .raddr_in(i_raddr[MADDR_W-1:0]),
+              .rdata_out(rd)
           );
         end else if (KIND == 1) begin : g_128x64
           fakeregfile_128x64 u_macro (
-            .wclk(i_clk),
-            .wen_in(write_enable),
-            .waddr_in(i_waddr[MADDR_W-1:0]),
-            .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
-            .wmask_in({MWIDTH{1'b1}}),
-            .rclk(i_clk),
-            .ren_in(read_enable),
-            .raddr_in(i_raddr[MADDR_W-1:0]),
-            .rdata_out(rd)
+              .wclk(i_clk),
+              .wen_in(write_enable),
+              .waddr_in(i_waddr[MADDR_W-1:0]),
+              .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
+              .wmask_in({MWIDTH{1'b1}}),
+              .rclk(i_clk),
+              .ren_in(read_enable),
+              .raddr_in(i_raddr[MADDR_W-1:0]),
+              .rdata_out(rd)
           );
         end else begin : g_32x46
           fakeregfile_32x46 u_macro (
-            .wclk(i_clk),
-            .wen_in(write_enable),
-            .waddr_in(i_waddr[MADDR_W-1:0]),
-            .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
-            .wmask_in({MWIDTH{1'b1}}),
-            .rclk(i_clk),
-            .ren_in(read_enable),
-            .raddr_in(i_raddr[MADDR_W-1:0]),
-            .rdata_out(rd)
+              .wclk(i_clk),
+              .wen_in(write_enable),
+              .waddr_in(i_waddr[MADDR_W-1:0]),
+              .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
+              .wmask_in({MWIDTH{1'b1}}),
+              .rclk(i_clk),
+              .ren_in(read_enable),
+              .raddr_in(i_raddr[MADDR_W-1:0]),
+              .rdata_out(rd)
           );
         end
       end

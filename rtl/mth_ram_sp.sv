@@ -1,13 +1,13 @@
 module mth_ram_sp #(
-  parameter int WORDS = 64,
-  parameter int WIDTH = 32
+    parameter int WORDS = 64,
+    parameter int WIDTH = 32
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_en,
-  input  logic                     i_we,
-  input  logic [$clog2(WORDS)-1:0] i_addr,
-  input  logic [WIDTH-1:0]         i_wdata,
-  output logic [WIDTH-1:0]         o_rdata
+    input  logic                     i_clk,
+    input  logic                     i_en,
+    input  logic                     i_we,
+    input  logic [$clog2(WORDS)-1:0] i_addr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
 );
 
   // read data appear two clocks after the request: array, then output register
@@ -16,8 +16,8 @@ module mth_ram_sp #(
   localparam int MACRO_KINDS = 7;
 
   // platform single-port macros as depth and width
-  localparam int MACRO_DEPTH [MACRO_KINDS] = '{2048, 256, 256, 128, 64, 256, 256};
-  localparam int MACRO_WIDTH [MACRO_KINDS] = '{39, 256, 32, 64, 256, 128, 64};
+  localparam int MACRO_DEPTH[MACRO_KINDS] = '{2048, 256, 256, 128, 64, 256, 256};
+  localparam int MACRO_WIDTH[MACRO_KINDS] = '{39, 256, 32, 64, 256, 128, 64};
 
   // least macro bits wins, then fewest macros
   function automatic int pick_macro();
@@ -50,7 +50,7 @@ module mth_ram_sp #(
   logic [WIDTH-1:0] rdata_r;
 
   if (!USE_MACRO) begin : g_flops
-    logic [WIDTH-1:0] store [WORDS];
+    logic [WIDTH-1:0] store  [WORDS];
     logic [WIDTH-1:0] read_r;
 
     always_ff @(posedge i_clk) begin
@@ -67,10 +67,10 @@ module mth_ram_sp #(
       rdata_r <= read_r;
     end
   end else begin : g_macros
-    logic [ROW_SLOTS-1:0][COLS*MWIDTH-1:0] row_data;
-    logic [COLS*MWIDTH-1:0]           write_word;
-    logic [ROW_W-1:0]                 row_select;
-    logic [MADDR_W-1:0]               macro_addr;
+    logic [  ROW_SLOTS-1:0][COLS*MWIDTH-1:0] row_data;
+    logic [COLS*MWIDTH-1:0]                  write_word;
+    logic [      ROW_W-1:0]                  row_select;
+    logic [    MADDR_W-1:0]                  macro_addr;
 
     assign write_word = (COLS * MWIDTH)'(i_wdata);
     assign macro_addr = i_addr[MADDR_W-1:0];
@@ -97,66 +97,66 @@ module mth_ram_sp #(
 
         if (KIND == 0) begin : g_2048x39
           fakeram7_2048x39 u_macro (
-            .clk(i_clk),
-            .ce_in(row_enable),
-            .we_in(i_we),
-            .addr_in(macro_addr),
-            .wd_in(wd),
-            .rd_out(rd)
+              .clk(i_clk),
+              .ce_in(row_enable),
+              .we_in(i_we),
+              .addr_in(macro_addr),
+              .wd_in(wd),
+              .rd_out(rd)
           );
         end else if (KIND == 1) begin : g_256x256
           fakeram7_256x256 u_macro (
-            .clk(i_clk),
-            .ce_in(row_enable),
-            .we_in(i_we),
-            .addr_in(macro_addr),
-            .wd_in(wd),
-            .rd_out(rd)
+              .clk(i_clk),
+              .ce_in(row_enable),
+              .we_in(i_we),
+              .addr_in(macro_addr),
+              .wd_in(wd),
+              .rd_out(rd)
           );
         end else if (KIND == 2) begin : g_256x32
           fakeram7_256x32 u_macro (
-            .clk(i_clk),
-            .ce_in(row_enable),
-            .we_in(i_we),
-            .addr_in(macro_addr),
-            .wd_in(wd),
-            .rd_out(rd)
+              .clk(i_clk),
+              .ce_in(row_enable),
+              .we_in(i_we),
+              .addr_in(macro_addr),
+              .wd_in(wd),
+              .rd_out(rd)
           );
         end else if (KIND == 3) begin : g_128x64
           fakeram7_128x64 u_macro (
-            .clk(i_clk),
-            .ce_in(row_enable),
-            .we_in(i_we),
-            .addr_in(macro_addr),
-            .wd_in(wd),
-            .rd_out(rd)
+              .clk(i_clk),
+              .ce_in(row_enable),
+              .we_in(i_we),
+              .addr_in(macro_addr),
+              .wd_in(wd),
+              .rd_out(rd)
           );
         end else if (KIND == 4) begin : g_64x256
           fakeram7_64x256 u_macro (
-            .clk(i_clk),
-            .ce_in(row_enable),
-            .we_in(i_we),
-            .addr_in(macro_addr),
-            .wd_in(wd),
-            .rd_out(rd)
+              .clk(i_clk),
+              .ce_in(row_enable),
+              .we_in(i_we),
+              .addr_in(macro_addr),
+              .wd_in(wd),
+              .rd_out(rd)
           );
         end else if (KIND == 5) begin : g_256x128
           fakeram_256x128 u_macro (
-            .clk(i_clk),
-            .ce_in(row_enable),
-            .we_in(i_we),
-            .addr_in(macro_addr),
-            .wd_in(wd),
-            .rd_out(rd)
+              .clk(i_clk),
+              .ce_in(row_enable),
+              .we_in(i_we),
+              .addr_in(macro_addr),
+              .wd_in(wd),
+              .rd_out(rd)
           );
         end else begin : g_256x64
           fakeram_256x64 u_macro (
-            .clk(i_clk),
-            .ce_in(row_enable),
-            .we_in(i_we),
-            .addr_in(macro_addr),
-            .wd_in(wd),
-            .rd_out(rd)
+              .clk(i_clk),
+              .ce_in(row_enable),
+              .we_in(i_we),
+              .addr_in(macro_addr),
+              .wd_in(wd),
+              .rd_out(rd)
           );
         end
       end
