@@ -5,9 +5,9 @@ Methone-DAS is one synchronous block clocked by the converter sample clock
 (480 MHz, fs). Every port is synchronous to it and there is one synchronous
 active-low reset, so the block has no clock crossing and no synchronizer.
 What is seen at the ports and registers is specified in the interface
-specification (doc/interface.rst). This page sets the units, what passes
-between them, the rates and the rules that tie them together. The arithmetic
-of each unit is fixed in its own page under doc/units/.
+specification. This page sets the units, what passes between them, the rates
+and the rules that tie them together. The arithmetic of each unit is fixed in
+the unit's own page.
 
 Variants and parameters
 -----------------------

@@ -2,7 +2,7 @@ Interface specification
 =======================
 
 This is what the block shows at its ports and registers. A testbench built
-from this page, the unit pages under doc/units/ and the port list of
+from this page, the unit pages and the port list of
 ``mth_top`` must be able to predict every port value that the page fixes.
 Numbers in ``UPPER_CASE`` are parameters or constants of ``mth_pkg``.
 
