@@ -281,6 +281,31 @@ after it: ``timebase_reset``, ``regs_reset``, ``ddc_reset``,
 ``golay_s_reset``, ``dma_reset`` and ``top_reset``. The reset checks are
 made by the cases and by the assertions, and have no cover points.
 
+Not built yet
+-------------
+
+The S back end is not built, so these cases have no test yet. Each will get
+one with the S reflector selection and sensor table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Planned check
+   * - A fiber with a common reference reflector paired with 40 others, and
+       two sensors that end on one reflector (design review S6).
+     - Every sensor of the table gives its conj(x(first)) * x(second), in
+       fiber and sensor order, against the model.
+   * - A host rewrites the tables of a fiber right after a commit that
+       disables it, at minimum launch spacing (design review R6).
+     - The previous B is processed with the old tables, and ``PENDING``
+       clears only after its last bin left mth_phase.
+   * - A host write to the tables of a fiber enabled in the active bank.
+     - SLVERR and no change.
+   * - Host and datapath on one table RAM in the same clock.
+     - The datapath wins and the host access completes in a later free
+       clock.
+
 Open cover points
 -----------------
 
