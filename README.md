@@ -72,7 +72,7 @@ that run each step, and their versions, are listed in `tools/README.rst`.
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
 | Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 8 ps to spare | `make synth` |
-| Clock after layout, D at 2,048 bins | no negative slack | WC setup +198.9 ps, WC hold +41.0 ps, BC setup +542.8 ps, BC hold +11.4 ps | `make pnr` |
+| Clock after layout, D at 2,048 bins | no negative slack | WC setup +198.9 ps, WC hold +41.0 ps, BC setup +542.8 ps, BC hold +11.4 ps, on the RTL before the last two fixes (see known issues) | `make pnr` |
 | Datapath phase error against the double-precision model | under 2 mrad rms | 1.769 mrad rms (`top_phase_error`); 2.356 mrad in the worst of six model scenes (`model_accuracy`, a known issue) | `make test` |
 | Residual frequency error after the first burst, ±100 kHz, 30 dB | under 2 kHz | 1429 Hz rms at 64 chips, 38 Hz at 512 (`refpath_acquire_64`, `_512`) | `make test` |
 | Launch-phase error | under 10 mrad rms | 4.55 mrad at 64 chips, 1.34 at 512 | `make test` |
@@ -105,10 +105,12 @@ um^2, logic without macros):
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
 the WC and BC corners, equivalence of the synthesized and routed netlists
-with the RTL, and a gate-level reset test from unknown state. D: 112,024
+with the RTL, and a gate-level reset test from unknown state. On the RTL as
+it stood before the last two small fixes (the frame-flag timing in
+mth_timebase and a publication at an enable edge in mth_dma), D gave 112,024
 cells and 29 macros, 34,196 um^2, 120,583 nets routed with no router DRC
-violation, every check passed. S routes and meets timing, but see the known
-issues.
+violation, and passed every check. S routes and meets timing, but see the
+known issues.
 
 ## Known issues
 
@@ -130,5 +132,8 @@ issues.
 - The synthesized netlist has passed the gate-level reset test, but not a
   top-level test: the top-level harness reads internal wires and runs at
   512 bins.
-- The router left shorts beside the pins of the DMA register-file macro in
-  some layouts of both variants; the final layouts were clean.
+- `make pnr` fails on the current RTL: the D layout ends with 39 shorts
+  beside the pins of the DMA's register-file macro (fakeregfile_128x64),
+  which the router leaves in some layouts of both variants and not in
+  others. Utilization, a row halo, via-in-pin, off-track spreading and hand
+  placement of the macro did not remove them reliably.
