@@ -192,21 +192,80 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
 S back end
 ----------
 
-Variant S elaborates from the same source, but its reflector selection,
-sensor pairing and tables are not built yet. The plan below is the rule they
-will follow.
+A fiber of S carries a discrete reflector array. The S tables (bitmap,
+sensor table, sensor counts) are defined in the interface specification and
+held in mth_regs, the bitmap and sensor table in RAM behind the
+single-port wrapper. mth_regs serves the datapath in every clock it asks
+and lets a host access through only in a clock the datapath leaves free.
 
-A fiber carries up to 256 sensors, and a sensor is any pair of reflector bins
-of that fiber. A lag field per reflector, with only the last 16 reflectors
-kept, cannot express a common reference reflector paired with 40 others, nor
-two sensors that end on one reflector, so the S tables are a reflector bitmap
-(one bit per fiber bin) and a sensor table holding two reflector indices per
-sensor. During the B shot mth_pair writes each fiber's summed reflector
-samples into a reflector store in SRAM. During the following A shot mth_phase
-walks the sensor table in order, reads both reflectors of each sensor from the
-store and forms conj(x(first)) * x(second). With 8 fibers of 256 sensors this
-is at most 4,096 pairs of reads in one shot, and the output order is fiber,
-then sensor index.
+In the A shot mth_pair reads each enabled fiber's bitmap in step with the
+bins, passes on only marked bins and counts the marks of each fiber,
+saturating at ``REFLECTOR_MAX``. The marked samples enter the A store in
+stream order in the 24-bit format. In the B shot the same bitmap and window
+give the same sequence, so the store is read back in order. Each B sample
+is rotated and requantized, added to its A sample, and handed to mth_phase
+with its fiber and reflector index. Reflector samples can come one per
+clock for as long as every fiber has adjacent marks, so this path accepts a
+sample in every clock. mth_phase normalizes each sum as it does a D lane
+bin and writes it to the reflector store at fiber * 512 + index. The store
+keeps the 36-bit (n, s) pair of the D delay store, because the S products
+then carry the same arithmetic as the D gauge products, whose error is
+measured against the double-precision model.
+
+When a kept B shot's window ends, mth_pair raises ``o_walk`` with the frame
+context and the mark counts of the A shot, whether or not any bin was
+marked. mth_phase then walks the sensor tables of the enabled fibers, fibers
+ascending and sensors in table order. For each sensor it reads the table
+entry, reads both sums from the single-port store in two clocks, forms
+conj(x(first)) * x(second) on its complex multiplier and vectors it on the
+shared CORDIC. An index not below the fiber's mark count gives the invalid
+word and no store read of it counts. The walk of 2,048 sensors takes about
+4,100 clocks and ends within ``WALK_CLOCKS`` of the end of the B window.
+The next write to the reflector store comes from the next pair's B, two
+grid periods later, and commit check 10 keeps the grid period at least
+``WALK_CLOCKS``. mth_phase reports the B shot done only when the walk's last
+output has left, so a commit completes after the walk of the old epoch.
+
+mth_unwrap indexes its state by fiber * 256 + sensor, which mth_phase
+hands on with every output. A pair with no sensors yields a frame of its
+header alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Contract (S only)
+   * - mth_pair
+     - mth_regs
+     - ``o_bitmap_read`` with ``o_bitmap_addr`` = {fiber, word} asks for
+       bitmap word w (bins 32w to 32w + 31 of the window) of a fiber. The
+       word is on ``o_bitmap_data`` exactly ``TABLE_READ_LATENCY`` clocks
+       later. Every request is served.
+   * - mth_phase
+     - mth_regs
+     - ``o_sensor_read`` with ``o_sensor_addr`` = {fiber, sensor} asks for
+       a sensor entry, on ``o_sensor_data`` exactly ``TABLE_READ_LATENCY``
+       clocks later. Every request is served.
+   * - mth_regs
+     - mth_pair, mth_phase
+     - ``o_sensor_count`` holds ``SENSORS[f]``. It cannot change for a
+       fiber enabled in the active bank, nor while a commit is pending for
+       a fiber the staging bank enables.
+   * - mth_pair
+     - mth_phase
+     - During a kept B shot, one sum per marked bin on ``o_valid``, with
+       the fiber on ``o_lane``, the reflector index on ``o_index`` and the
+       sum on ``o_i`` and ``o_q``. ``o_first`` and ``o_last`` stay low.
+       ``o_walk`` is high together with the ``o_shot_end`` of a kept B,
+       after its last sum, and ``o_ctx`` and ``o_marks`` (M(f) per fiber,
+       0 for a fiber the pair does not enable) are valid in that clock.
+   * - mth_phase
+     - mth_unwrap
+     - One output per sensor, ``o_index`` = fiber * 256 + sensor,
+       ``o_invalid`` for a sensor with an index not below its mark count,
+       ``o_first`` on the walk's first output and ``o_last`` on its final
+       one, ``o_ctx`` the walk's context, carried with the data.
 
 Shared blocks
 -------------
@@ -256,7 +315,8 @@ Budgets
      - One complex multiplier in mth_pair, one in mth_phase, small ones in
        mth_carrier, none in mth_ddc, mth_golay or mth_derot.
    * - AXI write bandwidth
-     - D peak 480 MB/s during a B window, S peak 1.92 GB/s, against 3.84 GB/s.
+     - D peak 480 MB/s during a B window, S peak 960 MB/s during a walk,
+       against 3.84 GB/s.
    * - Launch-phase latency
      - Estimation ends about 65 clocks after the last reference chip. The
        sensing path is delayed in mth_derot to match, never stalled.

@@ -320,6 +320,27 @@ to clear), W1S (write 1 to start, reads as described).
      - RO
      - 0
      - [7:0] active epoch, [15:8] layout epoch.
+   * - 0x0300 + 4f
+     - ``SENSORS[f]``
+     - RW, S only
+     - 0
+     - [8:0] sensor count of fiber f, 0 to 256. A write above 256 is
+       refused with SLVERR.
+   * - 0x4000 + 512f + 4w
+     - ``BITMAP[f][w]``
+     - RW, S only
+     - none
+     - Reflector marks of fiber f. Bit j marks bin 32w + j of the window,
+       w = 0 to ``MAX_BINS`` / 32 - 1.
+   * - 0x8000 + 1024f + 4s
+     - ``SENSOR[f][s]``
+     - RW, S only
+     - none
+     - Sensor s of fiber f, s = 0 to 255. [8:0] FIRST and [24:16] SECOND,
+       reflector indices 0 to 511. Other bits are ignored and read 0.
+
+In D the S table addresses are unmapped. The S tables are described in
+their own section below.
 
 Writes of the four ring registers other than ``RING_CONSUMER`` are refused
 with SLVERR while ENABLE is 1 or ``STATUS.DMA_IDLE`` is 0. Writes of values
@@ -367,7 +388,7 @@ offset for active).
      - [4:0] gauge g in bins, 1 to 16.
    * - 0x18
      - ``FIBERS``
-     - all fibers
+     - D 0x03, S 0x00
      - [7:0] fiber enable, one bit per fiber of the variant.
    * - 0x1C
      - ``FADE``
@@ -438,10 +459,14 @@ and ``PENDING`` is set. A write of 1 while ``PENDING`` reads 1 has no effect.
    * - 7
      - ``UNWRAP.SHIFT`` in range when HIGHPASS is set.
    * - 8
-     - The frame of the largest output count fits one slot:
-       32 + 4 * outputs at most 4096 * ``RING_SLOT_PAGES`` bytes.
+     - The frame fits one slot: 32 + 4 * outputs at most
+       4096 * ``RING_SLOT_PAGES`` bytes. In D the outputs are
+       fibers * (``BINS`` - ``GAUGE``). In S they are the sum of
+       ``SENSORS[f]`` over the fibers that the staging bank enables.
    * - 9
      - ``MOD_DELAY`` below 8 * (``ROUND_TRIP`` + N + ``GUARD``).
+   * - 10
+     - In S, ``GRID_PERIOD`` at least ``WALK_CLOCKS`` (4,224).
 
 A pending commit is applied at the next pair boundary, or at once while
 ``STATUS.RUNNING`` is 0. No shot is launched while RUNNING is 0 (ENABLE is 0,
@@ -451,7 +476,8 @@ flight. Applying copies the staging bank into the active bank
 and increments the epoch. It also increments the layout epoch when ``BINS``,
 ``BIN_OFFSET``, ``GAUGE`` or ``FIBERS`` differ from the previous active value.
 ``PENDING`` then reads 1 until the last shot launched under the previous epoch
-has left mth_phase, and reads 0 from the clock after that, at the earliest
+has left mth_phase (in S, until the sensor walk of its pair has ended), and
+reads 0 from the clock after that, at the earliest
 in the clock after the one in which the new bank is first active. If no shot
 of the previous epoch is in flight it clears in that clock.
 
@@ -618,10 +644,60 @@ is:
    * - [31:28]
      - Position of the leading one of the 16-bit magnitude (0 for 0 and 1).
 
+Flag bit [5] of the header is set in S when a fiber of the pair has more
+than ``REFLECTOR_MAX`` (512) marks in the window. In D it is 0.
+
+In S the body holds one word per sensor, fibers ascending over the fibers
+that the pair's bank enables, sensors 0 to ``SENSORS[f]`` - 1 of each, so
+the header's output count is the sum of those ``SENSORS[f]``. A pair with
+no sensors gives a frame of its header alone, padded to 256 bytes. A sensor
+word has the layout of a D body word. A sensor whose FIRST or SECOND index is
+not below the fiber's mark count (see S tables) has the word ``0x0100_0000``
+whatever the unwrap mode.
+
 Each burst is 256 bytes: 32 beats, INCR, size 8 bytes, ID 0, all strobes
 set, ``AWCACHE`` 0011, ``AWPROT`` 000, ``AWLOCK`` 0, ``AWQOS`` 0. At most
 eight bursts are outstanding. A burst's address is issued only once all its
 data are in the FIFO, and its data follow the address order.
+
+S tables
+--------
+
+Variant S has eight single-lane fibers, lane k + 1 carrying fiber k. Each
+fiber has a reflector bitmap, a sensor table and a sensor count
+(``SENSORS[f]``). The bitmap and the sensor table are RAM and are not
+reset, so the host writes every bitmap word of a fiber's window and every
+sensor entry below its count before it enables the fiber. ``SENSORS[f]``
+resets to 0.
+
+Reflector r of a fiber is its r-th marked bin of the window, counted from
+0 at bin 0 of the window. Marks of words beyond the window are ignored. The
+A shot of a pair counts the marks of each enabled fiber up to
+``REFLECTOR_MAX`` (512). Marks past the 512th are ignored and set flag bit 5
+of the frame. That count M(f) is the mark count of the pair. A sensor with
+FIRST < M(f) and SECOND < M(f) gives the phase of
+conj(x(FIRST)) * x(SECOND), where x(r) is the sum of A and rotated B at
+reflector r. Any two reflectors may form a sensor, in either order, a
+reflector may serve any number of sensors, and FIRST may equal SECOND. A
+sensor with an index not below M(f) gives the invalid word of the frame
+format, and never reads the sum of another fiber or of another pair.
+
+The sensor outputs of a pair are formed after the B shot's bin window ends
+(the walk), fibers ascending and sensors in table order, at one sensor
+every two clocks at most. The walk of a pair ends within ``WALK_CLOCKS``
+(4,224) clocks of the end of its B window, which is why a commit in S
+refuses a ``GRID_PERIOD`` below ``WALK_CLOCKS`` (check 10).
+
+A write to ``BITMAP[f]``, ``SENSOR[f]`` or ``SENSORS[f]`` is refused with
+SLVERR, and changes nothing, when fiber f is enabled in the active bank, or
+when ``COMMIT.PENDING`` reads 1 and fiber f is enabled in the staging bank.
+So a host changes the tables of a fiber in three steps: commit a bank that
+disables the fiber and wait until ``PENDING`` reads 0, write the tables, and
+commit a bank that enables it again. Both commits change ``FIBERS`` and so
+the layout epoch, and the first pair after the second one is an
+initialization pair. Reads of the tables are always accepted. A read
+returns what the latest accepted write left, and undefined data for a word
+never written since reset.
 
 Meeting requests
 ----------------
@@ -648,6 +724,12 @@ Meeting requests
      - Returns the ticks and latches the seconds of one and the same clock.
    * - Host and datapath on an S table RAM.
      - The datapath has priority. The host access waits for a free clock.
+   * - S table write to a fiber enabled in the active bank, or, while
+       ``PENDING`` reads 1, in the staging bank.
+     - SLVERR, no change.
+   * - ``BITMAP`` or ``SENSORS`` write in the clock in which a commit
+       completes.
+     - Judged against the banks as they are before that clock's change.
 
 Invariants and accuracy
 -----------------------
@@ -673,6 +755,11 @@ These figures are measured at the ports with the testbench's optics model.
        mean amplitude of that fiber's bins in the frame. The amplitude of a
        bin is the magnitude of the double-precision pair sum, X and Y
        polarizations added in power.
+     - Under 2 mrad rms.
+   * - In S, datapath phase error against the double-precision model.
+     - Sensors whose two reflector sums both have an amplitude above one
+       tenth of the mean amplitude of that fiber's reflector sums in the
+       frame.
      - Under 2 mrad rms.
    * - Unwrapped phase tracks an injected sinusoidal strain.
      - Rayleigh scatterers at whole-chip lags, gauge 4, accumulated output,

@@ -21,14 +21,23 @@ module mth_pair
     input logic   i_burst_valid,
     input burst_t i_burst,
 
+    // S tables
+    input  logic [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] i_sensor_count,
+    output logic                                            o_bitmap_read,
+    output logic [   BITMAP_ADDR_W-1:0]                     o_bitmap_addr,
+    input  logic [BITMAP_WORD_BINS-1:0]                     i_bitmap_data,
+
     // bin stream
-    output logic                    o_valid,
-    output logic                    o_first,
-    output logic                    o_last,
-    output logic       [LANE_W-1:0] o_lane,
-    output logic       [ SUM_W-1:0] o_i,
-    output logic       [ SUM_W-1:0] o_q,
-    output frame_ctx_t              o_ctx,
+    output logic                                     o_valid,
+    output logic                                     o_first,
+    output logic                                     o_last,
+    output logic       [     LANE_W-1:0]             o_lane,
+    output logic       [      SUM_W-1:0]             o_i,
+    output logic       [      SUM_W-1:0]             o_q,
+    output frame_ctx_t                               o_ctx,
+    output logic       [REFLECTOR_W-1:0]             o_index,
+    output logic                                     o_walk,
+    output logic       [  FIBER_MAX-1:0][MARK_W-1:0] o_marks,
 
     // frame header
     output logic    o_header_valid,
@@ -69,6 +78,15 @@ module mth_pair
         .o_shot_end_num(o_shot_end_num),
         .o_events(o_events)
     );
+
+    assign o_bitmap_read = 1'b0;
+    assign o_bitmap_addr = '0;
+    assign o_index = '0;
+    assign o_walk = 1'b0;
+    assign o_marks = '0;
+
+    logic unused_tables;
+    assign unused_tables = ^{i_sensor_count, i_bitmap_data};
   end else begin : g_s
     // reflector selection is not built yet, so S passes nothing on
     assign o_valid = 1'b0;
@@ -83,10 +101,15 @@ module mth_pair
     assign o_shot_end = 1'b0;
     assign o_shot_end_num = '0;
     assign o_events = '0;
+    assign o_bitmap_read = 1'b0;
+    assign o_bitmap_addr = '0;
+    assign o_index = '0;
+    assign o_walk = 1'b0;
+    assign o_marks = '0;
 
     logic unused_inputs;
     assign unused_inputs = ^{i_clk, i_rst_n, i_valid, i_first, i_lane, i_a_i, i_a_q, i_b_i, i_b_q,
-                             i_ctx, i_burst_valid, i_burst};
+                             i_ctx, i_burst_valid, i_burst, i_sensor_count, i_bitmap_data};
   end
 
 endmodule

@@ -18,16 +18,27 @@ module mth_phase
     input logic                    i_shot_end,
     input logic       [SHOT_W-1:0] i_shot_end_num,
 
+    // S reflector sums and walk
+    input  logic    [  REFLECTOR_W-1:0]                     i_index,
+    input  logic                                            i_walk,
+    input  logic    [    FIBER_MAX-1:0][        MARK_W-1:0] i_marks,
+    input  logic    [    FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] i_sensor_count,
+    output logic                                            o_sensor_read,
+    output logic    [SENSOR_ADDR_W-1:0]                     o_sensor_addr,
+    input  sensor_t                                         i_sensor_data,
+
     // outputs
-    output logic                     o_valid,
-    output logic                     o_first,
-    output logic                     o_last,
-    output logic       [PHASE_W-1:0] o_phase,
-    output logic       [  MAG_W-1:0] o_mag,
-    output logic                     o_fade,
-    output frame_ctx_t               o_ctx,
-    output logic                     o_shot_done,
-    output logic       [ SHOT_W-1:0] o_shot_done_num
+    output logic                            o_valid,
+    output logic                            o_first,
+    output logic                            o_last,
+    output logic       [       PHASE_W-1:0] o_phase,
+    output logic       [         MAG_W-1:0] o_mag,
+    output logic                            o_fade,
+    output frame_ctx_t                      o_ctx,
+    output logic       [SENSOR_INDEX_W-1:0] o_index,
+    output logic                            o_invalid,
+    output logic                            o_shot_done,
+    output logic       [        SHOT_W-1:0] o_shot_done_num
 );
 
   // a shot is done once its last output has passed the whole pipeline
@@ -68,6 +79,15 @@ module mth_phase
   end
 
   assign o_ctx = i_ctx;
+
+  // the S walk is not built yet
+  assign o_sensor_read = 1'b0;
+  assign o_sensor_addr = '0;
+  assign o_index = '0;
+  assign o_invalid = 1'b0;
+
+  logic unused_walk;
+  assign unused_walk = ^{i_index, i_walk, i_marks, i_sensor_count, i_sensor_data};
 
   // shot done
   logic              done_pending_r;

@@ -56,6 +56,20 @@ package mth_pkg;
   localparam int FIBER_W = 3;
   localparam int REF_CLOCKS = 48;
 
+  // S tables and reflector store
+  localparam int REFLECTOR_MAX = 512;
+  localparam int REFLECTOR_W = 9;
+  localparam int MARK_W = REFLECTOR_W + 1;
+  localparam int SENSOR_MAX = 256;
+  localparam int SENSOR_COUNT_W = 9;
+  localparam int SENSOR_INDEX_W = FIBER_W + 8;
+  localparam int BITMAP_WORD_BINS = 32;
+  localparam int BITMAP_ADDR_W = 10;
+  localparam int SENSOR_ADDR_W = SENSOR_INDEX_W;
+  localparam int TABLE_READ_LATENCY = 3;
+  localparam int WALK_CLOCKS = 4224;
+  localparam logic [WORD_W-1:0] INVALID_SENSOR_WORD = 32'h0100_0000;
+
   // buses
   localparam int CSR_ADDR_W = 16;
   localparam int CSR_DATA_W = 32;
@@ -126,6 +140,12 @@ package mth_pkg;
     end
     return clocks;
   endfunction
+
+  // one sensor table entry, both indices counted in the fiber's reflectors
+  typedef struct packed {
+    logic [REFLECTOR_W-1:0] second;
+    logic [REFLECTOR_W-1:0] first;
+  } sensor_t;
 
   // banked configuration, applied at a pair boundary
   typedef struct packed {

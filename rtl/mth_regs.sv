@@ -54,6 +54,15 @@ module mth_regs
     input logic              i_shot_done,
     input logic [SHOT_W-1:0] i_shot_done_num,
 
+    // S tables, datapath side
+    input  logic                                               i_bitmap_read,
+    input  logic    [   BITMAP_ADDR_W-1:0]                     i_bitmap_addr,
+    output logic    [BITMAP_WORD_BINS-1:0]                     o_bitmap_data,
+    input  logic                                               i_sensor_read,
+    input  logic    [   SENSOR_ADDR_W-1:0]                     i_sensor_addr,
+    output sensor_t                                            o_sensor_data,
+    output logic    [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] o_sensor_count,
+
     // status
     input  time_t                i_time,
     input  logic                 i_lost_lock,
@@ -630,6 +639,14 @@ module mth_regs
   // protection and write strobes are not used by this slave
   logic unused_inputs;
   assign unused_inputs = ^{i_csr_awprot, i_csr_arprot, i_csr_wstrb, i_csr_awaddr[1:0], i_csr_araddr[1:0]};
+
+  // the S tables are not built yet
+  assign o_bitmap_data = '0;
+  assign o_sensor_data = '0;
+  assign o_sensor_count = '0;
+
+  logic unused_tables;
+  assign unused_tables = ^{i_bitmap_read, i_bitmap_addr, i_sensor_read, i_sensor_addr};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(

@@ -71,104 +71,118 @@ module mth_top
   localparam int SLOT_W = $clog2(RING_SLOTS_MAX);
 
   // control
-  cfg_t                                     cfg;
-  grid_t                                    grid;
-  logic                                     enable;
-  logic                                     resync;
-  logic                                     seconds_set;
-  logic        [ SECONDS_W-1:0]             seconds_value;
-  logic        [MEM_ADDR_W-1:0]             ring_base;
-  logic        [      SLOT_W:0]             ring_slots;
-  logic        [          15:0]             slot_pages;
-  logic        [      SLOT_W:0]             consumer;
-  logic        [      SLOT_W:0]             producer;
-  logic                                     dma_idle;
-  logic        [  EV_COUNT-1:0]             events;
+  cfg_t                                                   cfg;
+  grid_t                                                  grid;
+  logic                                                   enable;
+  logic                                                   resync;
+  logic                                                   seconds_set;
+  logic        [       SECONDS_W-1:0]                     seconds_value;
+  logic        [      MEM_ADDR_W-1:0]                     ring_base;
+  logic        [            SLOT_W:0]                     ring_slots;
+  logic        [                15:0]                     slot_pages;
+  logic        [            SLOT_W:0]                     consumer;
+  logic        [            SLOT_W:0]                     producer;
+  logic                                                   dma_idle;
+  logic        [        EV_COUNT-1:0]                     events;
+
+  // S tables
+  logic                                                   bitmap_read;
+  logic        [   BITMAP_ADDR_W-1:0]                     bitmap_addr;
+  logic        [BITMAP_WORD_BINS-1:0]                     bitmap_data;
+  logic                                                   sensor_read;
+  logic        [   SENSOR_ADDR_W-1:0]                     sensor_addr;
+  sensor_t                                                sensor_data;
+  logic        [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] sensor_count;
 
   // timebase
-  logic                                     launch;
-  shot_t                                    shot;
-  logic                                     pair_boundary;
-  logic                                     running;
-  time_t                                    now;
-  logic                                     lost_lock;
-  logic                                     ref_fault;
-  logic        [  EV_COUNT-1:0]             timebase_events;
+  logic                                                   launch;
+  shot_t                                                  shot;
+  logic                                                   pair_boundary;
+  logic                                                   running;
+  time_t                                                  now;
+  logic                                                   lost_lock;
+  logic                                                   ref_fault;
+  logic        [        EV_COUNT-1:0]                     timebase_events;
 
   // reference path
-  logic        [   DELAY_W-1:0]             ref_delay;
-  logic                                     ref_valid;
-  logic                                     ref_first;
-  logic                                     ref_mid;
-  logic        [    CHIP_W-1:0]             ref_i;
-  logic        [    CHIP_W-1:0]             ref_q;
-  logic        [   DELAY_W-1:0]             track_delay;
-  logic        [    FREQ_W-1:0]             track_freq;
-  logic                                     timing_locked;
-  logic                                     burst_valid;
-  burst_t                                   burst;
-  logic        [           7:0]             ref_window;
-  logic                                     verdict_valid;
-  logic                                     verdict_missing;
-  logic                                     verdict_jump;
-  logic                                     verdict_update;
-  logic                                     result_valid;
-  logic                                     result_clipped;
-  logic signed [          11:0]             result_offset;
+  logic        [         DELAY_W-1:0]                     ref_delay;
+  logic                                                   ref_valid;
+  logic                                                   ref_first;
+  logic                                                   ref_mid;
+  logic        [          CHIP_W-1:0]                     ref_i;
+  logic        [          CHIP_W-1:0]                     ref_q;
+  logic        [         DELAY_W-1:0]                     track_delay;
+  logic        [          FREQ_W-1:0]                     track_freq;
+  logic                                                   timing_locked;
+  logic                                                   burst_valid;
+  burst_t                                                 burst;
+  logic        [                 7:0]                     ref_window;
+  logic                                                   verdict_valid;
+  logic                                                   verdict_missing;
+  logic                                                   verdict_jump;
+  logic                                                   verdict_update;
+  logic                                                   result_valid;
+  logic                                                   result_clipped;
+  logic signed [                11:0]                     result_offset;
 
   // sensing lanes
-  logic        [     LANES-1:0]             chip_valid;
-  logic        [     LANES-1:0]             chip_first;
-  logic        [     LANES-1:0][CHIP_W-1:0] chip_i;
-  logic        [     LANES-1:0][CHIP_W-1:0] chip_q;
+  logic        [           LANES-1:0]                     chip_valid;
+  logic        [           LANES-1:0]                     chip_first;
+  logic        [           LANES-1:0][        CHIP_W-1:0] chip_i;
+  logic        [           LANES-1:0][        CHIP_W-1:0] chip_q;
 
   // slot stream
-  logic                                     derot_valid;
-  logic                                     derot_first;
-  logic        [    LANE_W-1:0]             derot_lane;
-  logic        [    CHIP_W-1:0]             derot_i;
-  logic        [    CHIP_W-1:0]             derot_q;
-  shot_t                                    derot_ctx;
+  logic                                                   derot_valid;
+  logic                                                   derot_first;
+  logic        [          LANE_W-1:0]                     derot_lane;
+  logic        [          CHIP_W-1:0]                     derot_i;
+  logic        [          CHIP_W-1:0]                     derot_q;
+  shot_t                                                  derot_ctx;
 
-  logic                                     corr_valid;
-  logic                                     corr_first;
-  logic        [    LANE_W-1:0]             corr_lane;
-  logic        [    CORR_W-1:0]             corr_a_i;
-  logic        [    CORR_W-1:0]             corr_a_q;
-  logic        [    CORR_W-1:0]             corr_b_i;
-  logic        [    CORR_W-1:0]             corr_b_q;
-  shot_t                                    corr_ctx;
+  logic                                                   corr_valid;
+  logic                                                   corr_first;
+  logic        [          LANE_W-1:0]                     corr_lane;
+  logic        [          CORR_W-1:0]                     corr_a_i;
+  logic        [          CORR_W-1:0]                     corr_a_q;
+  logic        [          CORR_W-1:0]                     corr_b_i;
+  logic        [          CORR_W-1:0]                     corr_b_q;
+  shot_t                                                  corr_ctx;
 
   // bin stream
-  logic                                     bin_valid;
-  logic                                     bin_first;
-  logic                                     bin_last;
-  logic        [    LANE_W-1:0]             bin_lane;
-  logic        [     SUM_W-1:0]             bin_i;
-  logic        [     SUM_W-1:0]             bin_q;
-  frame_ctx_t                               bin_ctx;
-  logic                                     header_valid;
-  header_t                                  header;
-  logic                                     shot_end;
-  logic        [    SHOT_W-1:0]             shot_end_num;
-  logic        [  EV_COUNT-1:0]             pair_events;
+  logic                                                   bin_valid;
+  logic                                                   bin_first;
+  logic                                                   bin_last;
+  logic        [          LANE_W-1:0]                     bin_lane;
+  logic        [           SUM_W-1:0]                     bin_i;
+  logic        [           SUM_W-1:0]                     bin_q;
+  frame_ctx_t                                             bin_ctx;
+  logic        [     REFLECTOR_W-1:0]                     bin_index;
+  logic                                                   walk;
+  logic        [       FIBER_MAX-1:0][        MARK_W-1:0] marks;
+  logic                                                   header_valid;
+  header_t                                                header;
+  logic                                                   shot_end;
+  logic        [          SHOT_W-1:0]                     shot_end_num;
+  logic        [        EV_COUNT-1:0]                     pair_events;
 
-  logic                                     phase_valid;
-  logic                                     phase_first;
-  logic                                     phase_last;
-  logic        [   PHASE_W-1:0]             phase_value;
-  logic        [     MAG_W-1:0]             phase_mag;
-  logic                                     phase_fade;
-  frame_ctx_t                               phase_ctx;
-  logic                                     shot_done;
-  logic        [    SHOT_W-1:0]             shot_done_num;
+  logic                                                   phase_valid;
+  logic                                                   phase_first;
+  logic                                                   phase_last;
+  logic        [         PHASE_W-1:0]                     phase_value;
+  logic        [           MAG_W-1:0]                     phase_mag;
+  logic                                                   phase_fade;
+  frame_ctx_t                                             phase_ctx;
+  logic        [  SENSOR_INDEX_W-1:0]                     phase_index;
+  logic                                                   phase_invalid;
+  logic                                                   shot_done;
+  logic        [          SHOT_W-1:0]                     shot_done_num;
 
-  logic                                     word_valid;
-  logic                                     word_first;
-  logic                                     word_last;
-  logic        [    WORD_W-1:0]             word;
+  logic                                                   word_valid;
+  logic                                                   word_first;
+  logic                                                   word_last;
+  logic        [          WORD_W-1:0]                     word;
 
-  logic        [  EV_COUNT-1:0]             dma_events;
+  logic        [        EV_COUNT-1:0]                     dma_events;
 
   // registers
   mth_regs #(
@@ -216,6 +230,13 @@ module mth_top
       .i_launch_shot(shot.shot),
       .i_shot_done(shot_done),
       .i_shot_done_num(shot_done_num),
+      .i_bitmap_read(bitmap_read),
+      .i_bitmap_addr(bitmap_addr),
+      .o_bitmap_data(bitmap_data),
+      .i_sensor_read(sensor_read),
+      .i_sensor_addr(sensor_addr),
+      .o_sensor_data(sensor_data),
+      .o_sensor_count(sensor_count),
       .i_time(now),
       .i_lost_lock(lost_lock),
       .i_ref_fault(ref_fault),
@@ -397,6 +418,10 @@ module mth_top
       .i_ctx(corr_ctx),
       .i_burst_valid(burst_valid),
       .i_burst(burst),
+      .i_sensor_count(sensor_count),
+      .o_bitmap_read(bitmap_read),
+      .o_bitmap_addr(bitmap_addr),
+      .i_bitmap_data(bitmap_data),
       .o_valid(bin_valid),
       .o_first(bin_first),
       .o_last(bin_last),
@@ -404,6 +429,9 @@ module mth_top
       .o_i(bin_i),
       .o_q(bin_q),
       .o_ctx(bin_ctx),
+      .o_index(bin_index),
+      .o_walk(walk),
+      .o_marks(marks),
       .o_header_valid(header_valid),
       .o_header(header),
       .o_shot_end(shot_end),
@@ -426,6 +454,13 @@ module mth_top
       .i_ctx(bin_ctx),
       .i_shot_end(shot_end),
       .i_shot_end_num(shot_end_num),
+      .i_index(bin_index),
+      .i_walk(walk),
+      .i_marks(marks),
+      .i_sensor_count(sensor_count),
+      .o_sensor_read(sensor_read),
+      .o_sensor_addr(sensor_addr),
+      .i_sensor_data(sensor_data),
       .o_valid(phase_valid),
       .o_first(phase_first),
       .o_last(phase_last),
@@ -433,6 +468,8 @@ module mth_top
       .o_mag(phase_mag),
       .o_fade(phase_fade),
       .o_ctx(phase_ctx),
+      .o_index(phase_index),
+      .o_invalid(phase_invalid),
       .o_shot_done(shot_done),
       .o_shot_done_num(shot_done_num)
   );
@@ -441,19 +478,21 @@ module mth_top
       .VARIANT (VARIANT),
       .MAX_BINS(MAX_BINS)
   ) u_unwrap (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(phase_valid),
       .i_first(phase_first),
-      .i_last (phase_last),
+      .i_last(phase_last),
       .i_phase(phase_value),
-      .i_mag  (phase_mag),
-      .i_fade (phase_fade),
-      .i_ctx  (phase_ctx),
+      .i_mag(phase_mag),
+      .i_fade(phase_fade),
+      .i_ctx(phase_ctx),
+      .i_index(phase_index),
+      .i_invalid(phase_invalid),
       .o_valid(word_valid),
       .o_first(word_first),
-      .o_last (word_last),
-      .o_word (word)
+      .o_last(word_last),
+      .o_word(word)
   );
 
   mth_dma #(

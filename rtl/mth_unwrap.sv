@@ -4,22 +4,23 @@ module mth_unwrap
     parameter variant_e VARIANT = VARIANT_D,
     parameter int MAX_BINS = 32768
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_valid,
-    input  logic                     i_first,
-    input  logic                     i_last,
-    input  logic       [PHASE_W-1:0] i_phase,
-    input  logic       [  MAG_W-1:0] i_mag,
-    input  logic                     i_fade,
-    input  frame_ctx_t               i_ctx,
-    output logic                     o_valid,
-    output logic                     o_first,
-    output logic                     o_last,
-    output logic       [ WORD_W-1:0] o_word
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_valid,
+    input  logic                            i_first,
+    input  logic                            i_last,
+    input  logic       [       PHASE_W-1:0] i_phase,
+    input  logic       [         MAG_W-1:0] i_mag,
+    input  logic                            i_fade,
+    input  frame_ctx_t                      i_ctx,
+    input  logic       [SENSOR_INDEX_W-1:0] i_index,
+    input  logic                            i_invalid,
+    output logic                            o_valid,
+    output logic                            o_first,
+    output logic                            o_last,
+    output logic       [        WORD_W-1:0] o_word
 );
 
-  localparam int SENSOR_MAX = 256;
   localparam int INDEXES_PER_FIBER = (VARIANT == VARIANT_D) ? MAX_BINS : SENSOR_MAX;
   localparam int INDEXES = fiber_count(VARIANT) * INDEXES_PER_FIBER;
   localparam int INDEX_W = $clog2(INDEXES);
@@ -333,7 +334,7 @@ module mth_unwrap
 
   // context fields used elsewhere
   logic unused_ctx;
-  assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.bin_count, i_ctx.gauge,
+  assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.bin_count, i_ctx.gauge, i_index, i_invalid,
                         i_ctx.fiber_enable, i_ctx.fade_threshold};
 
 `ifndef SYNTHESIS
