@@ -307,12 +307,23 @@ written out for each case.
 Variant S
 ---------
 
-S elaborates, but its logic is not built yet. In S the outputs are held at
-zero and no events are raised. Not built in S:
+In S a lane sample arrives in every clock, lanes 0 to 7 in ascending order
+within a chip period, and lane position p carries fiber p. The bin window,
+the quantization, the rotation, the sum and the pairing rules are those of
+D. Window bin b of a sample is its lag minus ``BIN_OFFSET``.
 
-* reflector bitmap lookup and the burst output of reflector bins only;
-* a sample in every clock, which needs a row buffer for reading and a
-  multiplier that accepts every clock;
-* the S store size and header output count;
-* ``o_shot_end`` in S, which stays low, so a commit in S is not released by
-  this unit yet.
+A window sample of fiber f is marked when fiber f is enabled in the shot's
+record and bit b mod 32 of bitmap word b / 32 of fiber f is 1. Only marked
+samples go on. In the A shot the unit counts the marks of each fiber. The
+first 512 marked samples of a fiber are its reflectors 0 to 511 and enter
+the A store. Later marks of that fiber are ignored in both shots and set flag
+bit 5 of the pair's header. The count reached, M(f), is 0 for a fiber that
+the record does not enable.
+
+In a kept B shot the marked samples are quantized and rotated exactly as in
+D, and each sum is put on ``o_valid`` with the fiber on ``o_lane``, its
+reflector index on ``o_index`` and the 26-bit sum on ``o_i`` and ``o_q``.
+``o_first`` and ``o_last`` stay low in S. ``o_walk`` is high with the
+``o_shot_end`` of a kept B, and ``o_ctx`` and ``o_marks`` hold the B's
+frame context and M(f) in that clock. The header's output count is the sum
+of ``SENSORS[f]`` over the fibers that the B record enables.

@@ -208,10 +208,24 @@ output, its flags, its latency and every shot done pulse against it.
 Variant S
 ---------
 
-S elaborates, but its logic is not built yet. In S the outputs are held at
-zero, except that ``o_shot_done`` still repeats ``i_shot_end``. Not built in
-S:
+In S the unit keeps a reflector store of 4,096 entries. Every sum that
+mth_pair hands on is normalized as a lane bin, and (n, s) is written at
+fiber * 512 + reflector index. When ``i_walk`` is high the unit walks the
+sensors of the fibers that the context enables, fibers ascending and sensors
+0 to ``SENSORS[f]`` - 1, and emits one output per sensor with ``o_index`` =
+fiber * 256 + sensor.
 
-* the per-fiber running reflector index and the lag field lookup;
-* the 128-entry delay store of reflector samples;
-* an input in every clock.
+A sensor (FIRST, SECOND) of fiber f is valid when both indices are below the
+mark count M(f) of ``i_marks``. With (a, sa) the stored value of FIRST and
+(n, s) that of SECOND, the product and its exponent are those of a D lane:
+
+.. code-block:: text
+
+   Q.re = a.re * n.re + a.im * n.im
+   Q.im = a.re * n.im - a.im * n.re
+   e    = sa + s
+
+There is no second polarization, so z = Q and E0 = e, and the normalization,
+CORDIC, phase, magnitude and fade flag follow as in D. An invalid sensor
+reads nothing of the store, and has ``o_invalid`` set, ``o_phase`` 0,
+``o_mag`` 0 and ``o_fade`` 1.
