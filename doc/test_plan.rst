@@ -264,6 +264,13 @@ Frame ring
    * - DMA FIFO full in mid-frame.
      - ``dma_overflow``, ``top_fifo_overflow``
      - ``cover_overflow_mid_frame`` (mth_dma)
+   * - W channel stopped and released while beats are written, on the
+       single-port FIFO.
+     - ``dma_w_stall``
+     - (measured by the case)
+   * - Header-only frames (0 outputs) back to back.
+     - ``dma_empty_frames``
+     - (checked by the case)
    * - Write error response, frame not published.
      - ``dma_error``, ``top_write_error``
      - ``cover_write_error`` (mth_dma)

@@ -58,8 +58,8 @@ module mth_dma
   localparam int FIFO_BEATS = 128;
   localparam int FIFO_ADDR_W = $clog2(FIFO_BEATS);
   localparam int FIFO_PTR_W = FIFO_ADDR_W + 1;
-  localparam int SKID_DEPTH = 4;
-  localparam int SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int PREFETCH_DEPTH = 3;
+  localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int OUTSTANDING_MAX = 8;
   localparam int OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -127,10 +127,11 @@ module mth_dma
   logic                                               b_done;
   logic                                               read_go;
   logic    [                     1:0]                 read_pending_r;
+  logic    [         FIFO_ADDR_W-1:0]                 ram_addr;
   logic    [          MEM_DATA_W-1:0]                 ram_rdata;
-  logic                                               skid_ready;
-  logic                                               skid_valid;
-  logic    [        SKID_COUNT_W-1:0]                 skid_count;
+  logic                                               prefetch_ready;
+  logic                                               prefetch_valid;
+  logic    [    PREFETCH_COUNT_W-1:0]                 prefetch_count;
   logic    [              BEAT_W-1:0]                 w_beat_r;
   logic                                               w_done;
   logic    [            EV_COUNT-1:0]                 events_r;
@@ -379,24 +380,23 @@ module mth_dma
     end
   end
 
-  // fifo store
-  mth_ram_1r1w #(
+  // fifo store on one port: a beat write takes the port, reads use the other clocks
+  assign read_go = !beat_write && (read_ptr_r != grant_ptr_r)
+                   && ((32'(prefetch_count) - 32'(w_done) + 32'(read_pending_r[0])
+                        + 32'(read_pending_r[1])) < PREFETCH_DEPTH);
+  assign ram_addr = beat_write ? write_ptr_r[FIFO_ADDR_W-1:0] : read_ptr_r[FIFO_ADDR_W-1:0];
+
+  mth_ram_sp #(
       .WORDS(FIFO_BEATS),
       .WIDTH(MEM_DATA_W)
   ) u_fifo_ram (
-      .i_clk(i_clk),
-      .i_we(beat_write),
-      .i_waddr(write_ptr_r[FIFO_ADDR_W-1:0]),
+      .i_clk  (i_clk),
+      .i_en   (beat_write || read_go),
+      .i_we   (beat_write),
+      .i_addr (ram_addr),
       .i_wdata(beat),
-      .i_re(read_go),
-      .i_raddr(read_ptr_r[FIFO_ADDR_W-1:0]),
       .o_rdata(ram_rdata)
   );
-
-  // reads run ahead into a small skid buffer so that wvalid can hold
-  assign read_go = (read_ptr_r != grant_ptr_r)
-                   && ((32'(skid_count) + 32'(read_pending_r[0]) + 32'(read_pending_r[1]))
-                       < SKID_DEPTH);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -410,22 +410,24 @@ module mth_dma
     end
   end
 
+  // prefetch, counting the beat that leaves in this clock, so that three
+  // beats keep the channel at one beat per clock
   mth_fifo #(
       .WIDTH(MEM_DATA_W),
-      .DEPTH(SKID_DEPTH)
-  ) u_skid (
+      .DEPTH(PREFETCH_DEPTH)
+  ) u_prefetch (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(read_pending_r[1]),
-      .o_ready(skid_ready),
+      .o_ready(prefetch_ready),
       .i_data (ram_rdata),
-      .o_valid(skid_valid),
+      .o_valid(prefetch_valid),
       .i_ready(i_mem_wready),
       .o_data (o_mem_wdata),
-      .o_count(skid_count)
+      .o_count(prefetch_count)
   );
 
-  assign w_done = skid_valid && i_mem_wready;
+  assign w_done = prefetch_valid && i_mem_wready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -455,7 +457,7 @@ module mth_dma
 
   // valids and bready are forced low in the first clock of a reset too
   assign o_mem_awvalid = awvalid_r && i_rst_n;
-  assign o_mem_wvalid = skid_valid && i_rst_n;
+  assign o_mem_wvalid = prefetch_valid && i_rst_n;
   assign o_mem_awid = '0;
   assign o_mem_awaddr = {burst_addr_r, {BURST_SHIFT{1'b0}}};
   assign o_mem_awlen = 8'(BURST_BEATS - 1);
@@ -508,7 +510,7 @@ module mth_dma
   // reset
   assert property (@(posedge i_clk) i_rst_n && !$past(
       i_rst_n
-  ) |-> !awvalid_r && !skid_valid && !bready_r)
+  ) |-> !awvalid_r && !prefetch_valid && !bready_r)
   else $error("mth_dma: transfer possible in the clock after reset");
 
   // write address channel
@@ -556,8 +558,8 @@ module mth_dma
                    FIFO_PTR_W'(issue_ptr_r - read_ptr_r) <= used
                    && FIFO_PTR_W'(grant_ptr_r - read_ptr_r) <= FIFO_PTR_W'(issue_ptr_r - read_ptr_r))
   else $error("mth_dma: fifo pointers out of order");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r[1] |-> skid_ready)
-  else $error("mth_dma: skid buffer overrun");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r[1] |-> prefetch_ready)
+  else $error("mth_dma: prefetch overrun");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (used == '0))
   else $error("mth_dma: frame starts with beats left in the fifo");
 

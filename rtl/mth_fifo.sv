@@ -27,7 +27,8 @@ module mth_fifo #(
   assign pop = o_valid && i_ready;
   assign o_ready = (count_r != COUNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
-  assign o_data = store[read_ptr_r];
+  // the read index is clamped so that a depth below 2^n reads no missing entry
+  assign o_data = store[(read_ptr_r>PTR_W'(DEPTH-1))?PTR_W'(DEPTH-1) : read_ptr_r];
   assign o_count = count_r;
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] pointer);
@@ -57,8 +58,11 @@ module mth_fifo #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
-  else $error("mth_fifo: count beyond depth");
+  // a depth of 2^n - 1 fills the count, so there is nothing to check
+  if (DEPTH + 1 != (1 << COUNT_W)) begin : g_count_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+    else $error("mth_fifo: count beyond depth");
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ))

@@ -78,10 +78,14 @@ and zero beats to a multiple of 32 beats.
 FIFO and bursts
 ---------------
 
-The FIFO holds 128 beats of 64 bits (four bursts) in ``mth_ram_1r1w``, with a
-4-beat flop buffer in front of the W channel so that ``wvalid`` can be held
-through the RAM's two-clock read. Four pointers run over it, all counted in
-beats:
+The FIFO holds 128 beats of 64 bits (four bursts) in the single-port RAM
+``mth_ram_sp``. A beat write always takes the port, and reads towards the W
+channel use the clocks without a write. A 3-beat flop prefetch sits in front of
+the W channel, so that ``wvalid`` can be held through the RAM's two-clock
+read. A read is started when the prefetch, less the beat that leaves in that
+clock, and the reads in flight hold fewer than three beats, which keeps the W
+channel at one beat per clock while no beat is written. Four pointers run over
+the FIFO, all counted in beats:
 
 .. list-table::
    :header-rows: 1
@@ -112,12 +116,14 @@ waiting for an outstanding slot), and the rest of the frame's body is ignored.
 Bursts already raised still complete. Nothing of the dropped frame is written
 after the rewind, so the next frame starts on a clean burst.
 
-At the S peak the body fills the FIFO at half a beat per clock (1.92 GB/s)
-and the W channel drains it at up to one beat per clock (3.84 GB/s). From
-empty, the FIFO absorbs 256 clocks (533 ns) of a stopped W channel at that
-rate, and the D peak of 480 MB/s fills it four times slower. Eight bursts
-outstanding carry 2 KB, so the S peak is sustained while write responses
-return within about 1 us.
+The body fills the FIFO at one beat every eight clocks in D (480 MB/s) and
+at most one beat every four clocks in S, where the sensor walk gives one word
+every two clocks (960 MB/s). While the W channel is ready it takes every clock
+without a write, so three beats in four at the S peak (2.88 GB/s) and one beat
+per clock after the body ends. From empty, the FIFO absorbs 512 clocks
+(1.07 us) of a stopped W channel at the S peak and twice that in D. Eight
+bursts outstanding carry 2 KB, so the S peak is sustained while write
+responses return within about 2 us.
 
 Responses and publication
 -------------------------
@@ -197,5 +203,14 @@ against the frame built from the input, at publication and again at release.
    * - ``dma_reset``
      - Eight resets in mid-frame with bursts outstanding, each followed by
        frames checked word for word.
+   * - ``dma_w_stall``
+     - W channel stopped while a long body streams in at one word every two
+       clocks and every clock, then released. In the 80 clocks after the
+       release the W channel must carry a beat in every clock without a beat
+       write, less three.
+   * - ``dma_empty_frames``
+     - Frames of 0 outputs, each header in the first clock after the
+       previous frame closes, then mixed with short frames at random
+       spacing, slots reused so that stale data would show.
    * - ``dma_random``
      - Everything above at random.

@@ -96,6 +96,8 @@ struct Settings {
   int b_delay_max = 4;
   uint64_t w_stall_from = 0;
   uint64_t w_stall_until = 0;
+  uint64_t window_from = 0;
+  uint64_t window_until = 0;
   std::vector<uint64_t> error_bursts;
   int host_delay_min = 10;
   int host_delay_max = 50;
@@ -164,7 +166,7 @@ class Bench {
   }
 
   // header, then the body words at random spacing, or a reset after some words
-  void send_frame(const Frame &frame, int word_gap_max, long reset_at = -1) {
+  void send_frame(const Frame &frame, int word_gap_max, long reset_at = -1, int word_gap_min = 0) {
     records_.push_back({});
     Record &record = records_.back();
     record.frame = frame;
@@ -193,7 +195,7 @@ class Bench {
       top_->i_valid = 0;
       top_->i_first = 0;
       top_->i_last = 0;
-      int gap = int(random_() % unsigned(word_gap_max + 1));
+      int gap = word_gap_min + int(random_() % unsigned(word_gap_max - word_gap_min + 1));
       for (int idle = 0; idle < gap; idle++) step();
     }
     records_[index].last_sent = true;
@@ -201,6 +203,13 @@ class Bench {
 
   void idle(int cycles) {
     for (int cycle = 0; cycle < cycles; cycle++) step();
+  }
+
+  // until no frame is in flight, so that the next header is in the first clock it can start
+  void wait_idle(uint64_t limit) {
+    uint64_t start = cycle_now;
+    while (!top_->o_idle && cycle_now - start < limit) step();
+    check(top_->o_idle, "unit not idle after %llu cycles", (unsigned long long)limit);
   }
 
   // run until every frame has its outcome and the host has caught up
@@ -307,6 +316,10 @@ class Bench {
   }
 
   uint64_t cycles() const { return cycle_now; }
+  uint64_t window_w_beats() const { return window_w_beats_; }
+  uint64_t window_body_beats() const { return window_body_beats_; }
+  const Record &record(size_t index) const { return records_[index]; }
+  size_t record_count() const { return records_.size(); }
   int peak_outstanding() const { return peak_outstanding_; }
   bool failed() const { return context_->gotError(); }
   void finish() { top_->final(); }
@@ -421,6 +434,15 @@ class Bench {
       pending_start_ = -1;
     }
     if (header_index_ >= 0) predict_start(size_t(header_index_));
+
+    // body beats complete on the upper word or on the last one
+    bool body_beat = top_->i_valid && (odd_word_ || top_->i_last);
+    if (top_->i_header_valid) odd_word_ = false;
+    if (top_->i_valid) odd_word_ = !odd_word_ && !top_->i_last;
+    if (cycle_now >= settings.window_from && cycle_now < settings.window_until) {
+      window_body_beats_ += body_beat;
+      window_w_beats_ += top_->o_mem_wvalid && top_->i_mem_wready;
+    }
 
     handshake_aw();
     handshake_w();
@@ -606,6 +628,9 @@ class Bench {
   uint64_t abandoned_ = 0;
   int resets_ = 0;
   int peak_outstanding_ = 0;
+  bool odd_word_ = false;
+  uint64_t window_w_beats_ = 0;
+  uint64_t window_body_beats_ = 0;
 };
 
 // frames of several sizes under random back-pressure
@@ -741,6 +766,77 @@ void test_reset(Bench &bench) {
   check(bench.count(Fate::PUBLISHED) == 31, "frames around the ring restart not all published");
 }
 
+// the write channel stops while a long body streams in, then runs again with
+// beats still being written. The fifo has one port and writes come first, so
+// once released the channel must take every clock that no beat is written in,
+// less the three clocks of the read pipeline.
+void test_w_stall(Bench &bench) {
+  bench.settings.b_delay_max = 10;
+  bench.reset();
+  const struct {
+    int gap;
+    int stall;
+  } runs[] = {{1, 400}, {0, 150}, {1, 400}, {0, 150}};
+  for (const auto &run : runs) {
+    uint64_t start = bench.cycles();
+    bench.settings.w_stall_from = start + 200;
+    bench.settings.w_stall_until = start + 200 + uint64_t(run.stall);
+    bench.settings.window_from = bench.settings.w_stall_until + 4;
+    bench.settings.window_until = bench.settings.window_from + 80;
+    uint64_t w_before = bench.window_w_beats();
+    uint64_t body_before = bench.window_body_beats();
+    bench.send_frame(bench.make_frame(3000), run.gap, -1, run.gap);
+    bench.drain(100000);
+    uint64_t w_beats = bench.window_w_beats() - w_before;
+    uint64_t body_beats = bench.window_body_beats() - body_before;
+    uint64_t expected = 80 - body_beats - 3;
+    std::printf("w_stall: gap %d, stall %d: %llu W beats and %llu body beats in 80 clocks after release\n",
+                run.gap, run.stall, (unsigned long long)w_beats, (unsigned long long)body_beats);
+    check(body_beats > 0, "no body beat written while the channel drained");
+    check(w_beats >= expected, "%llu W beats after release, expected at least %llu", (unsigned long long)w_beats,
+          (unsigned long long)expected);
+  }
+  bench.report("w_stall");
+  check(bench.count(Fate::PUBLISHED) == 4, "frames with the stalled channel not all published");
+}
+
+// frames with no outputs, each header in the first clock after the previous
+// frame closes, then at random spacing among short frames
+void test_empty_frames(Bench &bench) {
+  bench.settings.host_delay_min = 1;
+  bench.settings.host_delay_max = 20;
+  bench.reset();
+  for (int frame = 0; frame < 40; frame++) {
+    bench.wait_idle(10000);
+    bench.send_frame(bench.make_frame(0), 0);
+  }
+  bench.drain(100000);
+  check(bench.count(Fate::PUBLISHED) == 40, "header-only frames back to back: %d of 40 published",
+        bench.count(Fate::PUBLISHED));
+
+  bench.settings.aw_ready_percent = 70;
+  bench.settings.w_ready_percent = 70;
+  bench.settings.b_delay_max = 30;
+  for (int frame = 0; frame < 200; frame++) {
+    uint32_t outputs = bench.random()() % 3 ? 0 : 1 + uint32_t(bench.random()() % 200);
+    bench.send_frame(bench.make_frame(outputs), 1);
+    bench.idle(int(bench.random()() % 40));
+  }
+  bench.drain(100000);
+  bench.report("empty_frames");
+  int empty_published = 0;
+  int empty_refused = 0;
+  for (size_t index = 0; index < bench.record_count(); index++) {
+    const Record &record = bench.record(index);
+    if (record.frame.body.empty()) {
+      empty_published += record.fate == Fate::PUBLISHED;
+      empty_refused += record.fate == Fate::RING_FULL;
+    }
+  }
+  check(empty_published > 40 && empty_refused > 10, "%d header-only frames published and %d refused",
+        empty_published, empty_refused);
+}
+
 // everything at once, at random
 void test_random(Bench &bench) {
   bench.slots = 5;
@@ -779,6 +875,10 @@ int main(int argc, char **argv) {
     test_error(bench);
   } else if (test == "reset") {
     test_reset(bench);
+  } else if (test == "w_stall") {
+    test_w_stall(bench);
+  } else if (test == "empty_frames") {
+    test_empty_frames(bench);
   } else if (test == "random") {
     test_random(bench);
   } else {

@@ -1,4 +1,4 @@
-DMA_FILES := rtl/mth_pkg.sv rtl/mth_ram_1r1w.sv rtl/mth_fifo.sv $(MACRO_FILES) rtl/mth_dma.sv
+DMA_FILES := rtl/mth_pkg.sv rtl/mth_ram_sp.sv rtl/mth_fifo.sv $(MACRO_FILES) rtl/mth_dma.sv
 
 $(eval $(call sim_build,dma,mth_dma,$(DMA_FILES),dv/unit/dma/tb_dma.cpp,-GRING_SLOTS_MAX=16))
 $(eval $(call sim_case,dma_sizes,dma,mth_dma,+test=sizes +seed=21))
@@ -7,3 +7,5 @@ $(eval $(call sim_case,dma_overflow,dma,mth_dma,+test=overflow +seed=23))
 $(eval $(call sim_case,dma_error,dma,mth_dma,+test=error +seed=24))
 $(eval $(call sim_case,dma_random,dma,mth_dma,+test=random +seed=25))
 $(eval $(call sim_case,dma_reset,dma,mth_dma,+test=reset +seed=26))
+$(eval $(call sim_case,dma_w_stall,dma,mth_dma,+test=w_stall +seed=27))
+$(eval $(call sim_case,dma_empty_frames,dma,mth_dma,+test=empty_frames +seed=28))
