@@ -19,6 +19,7 @@ module mth_fifo #(
   logic [  WIDTH-1:0] store       [DEPTH];
   logic [  PTR_W-1:0] write_ptr_r;
   logic [  PTR_W-1:0] read_ptr_r;
+  logic [  PTR_W-1:0] read_index;
   logic [COUNT_W-1:0] count_r;
   logic               push;
   logic               pop;
@@ -27,8 +28,11 @@ module mth_fifo #(
   assign pop = o_valid && i_ready;
   assign o_ready = (count_r != COUNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
+
   // the read index is clamped so that a depth below 2^n reads no missing entry
-  assign o_data = store[(read_ptr_r>PTR_W'(DEPTH-1))?PTR_W'(DEPTH-1) : read_ptr_r];
+  assign read_index = (read_ptr_r > PTR_W'(DEPTH - 1)) ? PTR_W'(DEPTH - 1) : read_ptr_r;
+  assign o_data = store[read_index];
+
   assign o_count = count_r;
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] pointer);
