@@ -93,7 +93,7 @@ module mth_dma_ring_formal
   logic [9:0] open_data;
 
   assign granted_unsent = 10'(8'(u_dma.grant_ptr_r - u_dma.read_ptr_r)) + 10'(u_dma.read_pending_r[0])
-                        + 10'(u_dma.read_pending_r[1]) + 10'(u_dma.skid_count) + 10'(u_dma.w_beat_r);
+                        + 10'(u_dma.read_pending_r[1]) + 10'(u_dma.prefetch_count) + 10'(u_dma.w_beat_r);
   assign open_data = 10'(u_props.aw_open_r - u_props.w_open_r) << 5;
 
   lemma_w_order :
@@ -102,10 +102,10 @@ module mth_dma_ring_formal
   lemma_w_issue :
   assert property (@(posedge i_clk) !i_rst_n
                    || (8'(u_dma.issue_ptr_r - u_dma.grant_ptr_r) == (u_dma.awvalid_r ? 8'd32 : 8'd0)));
-  lemma_w_skid :
+  lemma_w_prefetch :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (32'(u_dma.skid_count) + 32'(u_dma.read_pending_r[0]) + 32'(u_dma.read_pending_r[1])
-                       <= 4));
+                   || (32'(u_dma.prefetch_count) + 32'(u_dma.read_pending_r[0]) + 32'(u_dma.read_pending_r[1])
+                       <= 3));
 
   // beats of the frame in flight against the bursts it needs
   logic [23:0] issued;
@@ -187,7 +187,7 @@ module mth_dma_ring_formal
   assign work_left = 7 * pad_left + 6 * 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r))
                    + 161 * 32'(u_dma.awvalid_r) + 5 * 32'(8'(u_dma.grant_ptr_r - u_dma.read_ptr_r))
                    + 4 * 32'(u_dma.read_pending_r[0]) + 3 * 32'(u_dma.read_pending_r[1])
-                   + 2 * 32'(u_dma.skid_count) + 32'(u_props.w_open_r);
+                   + 2 * 32'(u_dma.prefetch_count) + 32'(u_props.w_open_r);
 
   lemma_p_room :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
@@ -196,6 +196,25 @@ module mth_dma_ring_formal
   lemma_p_clean :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
                    || (!u_dma.frame_error_r && !dropped));
+  // one port: the body writes a beat at most every other clock and the reads
+  // take the clocks between, so the fifo level only rises while nothing is
+  // granted, and the pad then adds at most 31 beats
+  logic [31:0] level;
+  logic [31:0] unissued_raised;
+
+  assign level = 32'(8'(u_dma.write_ptr_r - u_dma.read_ptr_r));
+  assign unissued_raised = 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r)) + (32'(u_dma.awvalid_r) << 5);
+
+  lemma_p_prefetch :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
+                   || (u_dma.prefetch_count <= 2'd1));
+  lemma_p_body :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
+                   || (u_dma.intake_r != 3'd2)
+                   || ((level + 32'(u_dma.word_half_r) <= 40) && (unissued_raised <= 34)));
+  lemma_p_pad :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
+                   || (u_dma.intake_r != 3'd3) || (level + pad_left <= 80));
   lemma_p_work :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
                    || (u_props.frame_body_done_r
