@@ -1,4 +1,4 @@
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export DESIGN_NICKNAME = mth_top_d
-MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_64x256 fakeregfile_128x64
+MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_64x256
 include $(SYN_DIR)/common.mk
