@@ -1,0 +1,484 @@
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <string>
+
+#include "golay.h"
+#include "port_bench.h"
+
+namespace {
+
+constexpr uint32_t PERIOD = 1031;
+constexpr uint32_t OFFSET = 517;
+constexpr uint32_t LAUNCH_DELAY = 40;
+constexpr uint64_t RING_BASE = 0x2345600000ull;
+constexpr uint32_t RING_SLOTS = 4;
+constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
+
+struct Bank {
+  uint32_t code = 6;
+  uint32_t bins = 40;
+  uint32_t bin_offset = 0;
+  uint32_t round_trip = 48;
+  uint32_t guard = 16;
+  uint32_t gauge = 2;
+  uint32_t fibers = 0x3;
+  uint32_t fade = 0;
+  uint32_t unwrap = MTH_UNWRAP_ACCUMULATE;
+  uint32_t mod_delay = 64;
+
+  uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }
+
+  mth::Config model() const {
+    mth::Config config = mth::Config::reset_value(mth::Variant::D);
+    config.write(MTH_BANK_CODE, code);
+    config.write(MTH_BANK_BINS, bins);
+    config.write(MTH_BANK_BIN_OFFSET, bin_offset);
+    config.write(MTH_BANK_ROUND_TRIP, round_trip);
+    config.write(MTH_BANK_GUARD, guard);
+    config.write(MTH_BANK_GAUGE, gauge);
+    config.write(MTH_BANK_FIBERS, fibers);
+    config.write(MTH_BANK_FADE, fade);
+    config.write(MTH_BANK_UNWRAP, unwrap);
+    config.write(MTH_BANK_MOD_DELAY, mod_delay);
+    return config;
+  }
+};
+
+// what the case knows of the run, from the ports and registers only
+struct Run {
+  Bank bank;
+  uint64_t origin = 0;
+  uint32_t epoch = 0;
+  uint32_t pairs = 0;
+  std::map<uint32_t, std::pair<int32_t, uint32_t>> loops_before_a;
+  unsigned loops_unsettled = 0;
+  std::vector<uint64_t> pps_events;
+  std::vector<uint64_t> ref_events;
+
+  uint64_t grid_point(uint64_t k) const { return origin + OFFSET + k * PERIOD; }
+  uint64_t launch(uint64_t k) const { return grid_point(k) + LAUNCH_DELAY; }
+};
+
+// the host answers o_irq whenever it has time before the next deadline
+void run_serviced(Bench &bench, uint64_t target) {
+  while (bench.cycle < target) {
+    if (bench.top->o_irq && bench.cycle + 80 < target) {
+      size_t published = bench.publications.size();
+      bench.service_ring();
+      if (bench.publications.size() == published)
+        check(!bench.top->o_irq, "o_irq high after IRQ_STATUS was cleared");
+    } else {
+      bench.tick();
+    }
+  }
+}
+
+void bring_up(Bench &bench, const Bank &bank) {
+  bench.reset(16);
+  bench.run_until(bench.cycle + 4);
+
+  uint32_t id = bench.read(MTH_ID);
+  check(id == MTH_ID_VALUE, "ID 0x%08x", id);
+  uint32_t caps = bench.read(MTH_CAPS);
+  uint32_t caps_expected = (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT) |
+                           (std::min<uint32_t>(MAX_BINS, 65535) << MTH_CAPS_BINS_SHIFT);
+  check(caps == caps_expected, "CAPS 0x%08x, build expects 0x%08x", caps, caps_expected);
+  uint32_t status = bench.read(MTH_STATUS);
+  check(status == MTH_STATUS_DMA_IDLE, "STATUS 0x%02x after reset", status);
+
+  bench.write_ok(MTH_IRQ_ENABLE, 1u << MTH_EV_FRAME);
+  bench.ring_setup(RING_BASE, RING_SLOTS, 1);
+  bench.write_ok(MTH_GRID_PERIOD, PERIOD);
+  bench.write_ok(MTH_GRID_OFFSET, OFFSET);
+  bench.write_ok(MTH_GRID_LAUNCH_DELAY, LAUNCH_DELAY);
+
+  const std::pair<uint32_t, uint32_t> words[] = {
+      {MTH_BANK_CODE, bank.code},         {MTH_BANK_BINS, bank.bins},
+      {MTH_BANK_BIN_OFFSET, bank.bin_offset}, {MTH_BANK_ROUND_TRIP, bank.round_trip},
+      {MTH_BANK_GUARD, bank.guard},       {MTH_BANK_GAUGE, bank.gauge},
+      {MTH_BANK_FIBERS, bank.fibers},     {MTH_BANK_FADE, bank.fade},
+      {MTH_BANK_UNWRAP, bank.unwrap},     {MTH_BANK_MOD_DELAY, bank.mod_delay}};
+  for (const auto &word : words) bench.write_ok(MTH_STAGING + word.first, word.second);
+
+  // stopped, so the commit applies at once
+  bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+  uint32_t commit = MTH_COMMIT_PENDING;
+  for (int poll = 0; poll < 50 && (commit & MTH_COMMIT_PENDING); poll++)
+    commit = bench.read(MTH_COMMIT);
+  check(commit == 0, "COMMIT 0x%08x after the commit of the test bank", commit);
+  mth::Config expected = bank.model();
+  for (uint32_t offset = 0; offset < 4 * MTH_BANK_WORDS; offset += 4) {
+    uint32_t active = bench.read(MTH_ACTIVE + offset);
+    check(active == expected.read(offset), "active bank word 0x%02x reads 0x%08x, expected 0x%08x",
+          offset, active, expected.read(offset));
+  }
+
+  bench.write_ok(MTH_TIME_SECONDS_SET, SECONDS_AT_ORIGIN);
+  bench.write_ok(MTH_RING_CONSUMER, 0);
+}
+
+// ENABLE, then the origin PPS a little later
+void enable(Bench &bench, Run &run) {
+  bench.write_ok(MTH_CONTROL, MTH_CONTROL_ENABLE);
+  run.origin = bench.cycle + 64;
+  bench.sources.pps_edges.push_back(run.origin);
+  bench.run_until(run.origin + 4);
+  uint32_t status = bench.read(MTH_STATUS);
+  check(status & MTH_STATUS_RUNNING, "STATUS 0x%02x after the origin, RUNNING low", status);
+  run.epoch = bench.read(MTH_EPOCH);
+  check(bench.read(MTH_RING_PRODUCER) == 0, "RING_PRODUCER not 0 after ENABLE rose");
+}
+
+// LOOP_FREQ and LOOP_DELAY twice before an A launch; equal reads are the
+// values that the launch holds
+void sample_loops(Bench &bench, Run &run, uint32_t pair) {
+  uint64_t launch = run.launch(2ull * pair);
+  run_serviced(bench, launch - 300);
+  uint32_t freq = bench.read(MTH_LOOP_FREQ);
+  uint32_t delay = bench.read(MTH_LOOP_DELAY);
+  bench.run_until(launch - 40);
+  uint32_t freq_again = bench.read(MTH_LOOP_FREQ);
+  uint32_t delay_again = bench.read(MTH_LOOP_DELAY);
+  check(bench.cycle < launch, "loop reads ran into the launch of pair %u", pair);
+  if (freq == freq_again && delay == delay_again)
+    run.loops_before_a[pair] = {int32_t(mth::sign_extend(freq, mth::FREQ_W)), delay & 0xFFFF};
+  else
+    run.loops_unsettled++;
+}
+
+void check_launches(Bench &bench, const Run &run, unsigned expected) {
+  std::vector<int> code_a, code_b;
+  golay_pair(run.bank.code, code_a, code_b);
+  uint64_t clocks = 8ull << run.bank.code;
+  check(bench.launches.size() == expected, "%zu launches, expected %u", bench.launches.size(),
+        expected);
+  for (size_t k = 0; k < bench.launches.size(); k++) {
+    const Launch &launch = bench.launches[k];
+    check(launch.cycle == run.launch(k), "launch %zu at %" PRIu64 ", grid expects %" PRIu64, k,
+          launch.cycle, run.launch(k));
+    check(launch.finished && launch.bits.size() == clocks,
+          "launch %zu: gate high %zu clocks, expected %" PRIu64, k, launch.bits.size(), clocks);
+    const std::vector<int> &code = (k & 1) ? code_b : code_a;
+    unsigned wrong = 0;
+    for (size_t clock = 0; clock < launch.bits.size() && clock < clocks; clock++)
+      wrong += launch.bits[clock] != (code[clock / 8] < 0 ? 1 : 0);
+    check(wrong == 0, "launch %zu (%c): %u clocks with a wrong code bit", k, (k & 1) ? 'B' : 'A',
+          wrong);
+  }
+}
+
+bool in_span(const std::vector<uint64_t> &events, uint64_t from, uint64_t to) {
+  for (uint64_t event : events)
+    if (event >= from && event < to) return true;
+  return false;
+}
+
+// header fields against the registers and the launches
+void check_header(const Run &run, const BusFrame &frame, bool first) {
+  const mth::Header &header = frame.header;
+  uint32_t pair = header.pair;
+  check(header.outputs == run.bank.outputs(), "pair %u: %u outputs, expected %u", pair,
+        header.outputs, run.bank.outputs());
+  uint64_t launch_a = run.launch(2ull * pair);
+  uint64_t ticks = (launch_a - run.origin) % CLOCKS_PER_SECOND;
+  check(header.ticks == ticks, "pair %u: ticks %u, A launch at tick %" PRIu64, pair, header.ticks,
+        ticks);
+  check(header.seconds == SECONDS_AT_ORIGIN, "pair %u: seconds %u, set to %u", pair,
+        header.seconds, SECONDS_AT_ORIGIN);
+  check(header.epoch == (run.epoch & 0xFF) && header.layout_epoch == (run.epoch >> 8 & 0xFF),
+        "pair %u: epochs %u and %u, EPOCH 0x%04x", pair, header.epoch, header.layout_epoch,
+        run.epoch);
+
+  auto loops = run.loops_before_a.find(pair);
+  check(loops != run.loops_before_a.end(), "pair %u: loop registers moving before its A", pair);
+  if (loops != run.loops_before_a.end()) {
+    check(header.freq == loops->second.first, "pair %u: held frequency %d, LOOP_FREQ %d", pair,
+          header.freq, loops->second.first);
+    check(header.held_delay == loops->second.second, "pair %u: held delay %u, LOOP_DELAY %u",
+          pair, header.held_delay, loops->second.second);
+  }
+
+  double angle = 2 * M_PI * double(uint16_t(header.phase_a - header.phase_b)) / 65536.0;
+  double re = 16384 * std::cos(angle), im = 16384 * std::sin(angle);
+  check(std::fabs(header.phasor_re - re) <= 4 && std::fabs(header.phasor_im - im) <= 4,
+        "pair %u: phasor (%d, %d) for launch phases %u and %u", pair, header.phasor_re,
+        header.phasor_im, header.phase_a, header.phase_b);
+
+  uint64_t from = run.grid_point(2ull * pair);
+  uint64_t to = run.launch(2ull * pair + 1);
+  uint32_t flags = (first ? mth::FLAG_INIT : 0) |
+                   (in_span(run.pps_events, from, to) ? mth::FLAG_LOST_LOCK : 0) |
+                   (in_span(run.ref_events, from, to) ? mth::FLAG_REF_FAULT : 0) |
+                   (run.bank.unwrap & MTH_UNWRAP_ACCUMULATE ? mth::FLAG_ACCUMULATE : 0) |
+                   (run.bank.unwrap & MTH_UNWRAP_HIGHPASS ? mth::FLAG_HIGHPASS : 0);
+  check(header.flags == flags, "pair %u: flags 0x%04x, expected 0x%04x", pair, header.flags,
+        flags);
+}
+
+// every frame on the bus, published or not, against the bit-true model
+unsigned compare_with_model(Bench &bench, const Run &run) {
+  mth::BitModel model(mth::Variant::D);
+  mth::Config config = run.bank.model();
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + bench.release_cycle;
+    return index < bench.samples.size() ? bench.samples[index][lane] : 0;
+  };
+  unsigned matched_published = 0, wrong_words = 0;
+  for (const BusFrame &frame : bench.bus_frames) {
+    const mth::Header &header = frame.header;
+    mth::PairControl control = mth::PairControl::from_header(header);
+    control.a.launch_clock = run.launch(2ull * header.pair) - bench.release_cycle;
+    control.b.launch_clock = run.launch(2ull * header.pair + 1) - bench.release_cycle;
+    control.a.code_b = false;
+    control.b.code_b = true;
+    mth::Frame predicted = model.frame(source, control, config);
+    check(predicted.body_known, "pair %u: the model lost the unwrap state", header.pair);
+    check(predicted.header.flags == header.flags, "pair %u: flags 0x%04x, model 0x%04x",
+          header.pair, header.flags, predicted.header.flags);
+
+    std::vector<uint64_t> beats = predicted.beats();
+    check(beats.size() == frame.beats.size(), "pair %u: %zu beats, model %zu", header.pair,
+          frame.beats.size(), beats.size());
+    unsigned wrong = 0;
+    for (size_t beat = mth::HEADER_BEATS; beat < std::min(beats.size(), frame.beats.size());
+         beat++) {
+      for (int half = 0; half < 2; half++) {
+        uint32_t seen = uint32_t(frame.beats[beat] >> (32 * half));
+        uint32_t model_word = uint32_t(beats[beat] >> (32 * half));
+        if (seen == model_word) continue;
+        if (wrong_words + wrong < 8)
+          note("pair %u word %zu: 0x%08x, model 0x%08x", header.pair,
+               2 * (beat - mth::HEADER_BEATS) + half, seen, model_word);
+        wrong++;
+      }
+    }
+    unsigned lit = 0;
+    for (uint32_t word : predicted.body) lit += (word >> 25) != 0;
+    check(2 * lit > predicted.body.size(), "pair %u: only %u of %zu outputs with a magnitude",
+          header.pair, lit, predicted.body.size());
+    wrong_words += wrong;
+    check(wrong == 0, "pair %u: %u body or padding words differ from the model", header.pair,
+          wrong);
+    note("pair %u: %s, %u outputs, held delay %u, frequency %d, %u words differ", header.pair,
+         frame.published ? "published" : "not published", header.outputs, header.held_delay,
+         header.freq, wrong);
+    if (wrong == 0 && frame.published && beats.size() == frame.beats.size()) matched_published++;
+  }
+  note("frames on the bus %zu, published and equal to the model %u, wrong words %u",
+       bench.bus_frames.size(), matched_published, wrong_words);
+  return matched_published;
+}
+
+// Lock, kept pairs against the model, and one of each fault the ports can
+// cause: an extra PPS edge, a missing 10 MHz edge, a reference burst without
+// light, a write error response.
+void test_frames(Bench &bench) {
+  Run run;
+  run.pairs = 9;
+  const uint32_t pps_pair = 2, ref_pair = 3, dark_pair = 5, error_pair = 6, time_pair = 4;
+
+  bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
+  bench.optics.config.reference_noise = true;
+  bench.optics.config.reference_snr_db = 30;
+  bench.optics.config.sense_noise_rms = 4.0;
+  bench.optics.config.if_offset_hz = -60e3;
+  bench.optics.config.linewidth_hz = 2000;
+  bench.optics.config.modulator_delay = run.bank.mod_delay;
+  bench.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
+    if (shot == 2 * dark_pair) optics.reference_gain = 0.0;
+  };
+  bench.mem.config.aw_ready_percent = 70;
+  bench.mem.config.w_ready_percent = 80;
+  bench.mem.config.b_delay_max = 24;
+  bench.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
+    bool header = (burst.addr - RING_BASE) % 4096 == 0;
+    return header && uint32_t(burst.data[0]) == error_pair ? AXI_SLVERR : AXI_OKAY;
+  };
+
+  bring_up(bench, run.bank);
+  enable(bench, run);
+
+  for (uint32_t pair = 0; pair < run.pairs; pair++) {
+    sample_loops(bench, run, pair);
+    uint64_t middle = run.grid_point(2ull * pair) + PERIOD / 2;
+
+    if (pair == pps_pair) {
+      bench.sources.pps_edges.push_back(middle);
+      run.pps_events.push_back(middle);
+      run_serviced(bench, middle + 8);
+      uint32_t status = bench.read(MTH_STATUS);
+      check(status & MTH_STATUS_LOST_LOCK, "STATUS 0x%02x after a PPS at tick %" PRIu64, status,
+            middle - run.origin);
+    }
+
+    if (pair == ref_pair) {
+      // a missing edge fails 49 clocks after the edge before it
+      uint64_t index = (middle - bench.sources.tick_phase) / REFERENCE_PERIOD;
+      bench.sources.tick_missing.insert(index);
+      uint64_t event = bench.sources.tick_edge(index) + 1;
+      run.ref_events.push_back(event);
+      run_serviced(bench, event + 8);
+      uint32_t status = bench.read(MTH_STATUS);
+      check(status & MTH_STATUS_REF_FAULT, "STATUS 0x%02x after a missing 10 MHz edge", status);
+      run_serviced(bench, event + 3 * REFERENCE_PERIOD);
+      status = bench.read(MTH_STATUS);
+      check(!(status & MTH_STATUS_REF_FAULT), "STATUS 0x%02x two good edges after the fault",
+            status);
+    }
+
+    if (pair == time_pair) {
+      run_serviced(bench, middle);
+      uint64_t start = bench.cycle;
+      uint32_t ticks = bench.read(MTH_TIME_TICKS);
+      uint64_t end = bench.cycle;
+      uint32_t seconds = bench.read(MTH_TIME_SECONDS);
+      check(ticks >= start - run.origin && ticks <= end - run.origin,
+            "TIME_TICKS %u read between ticks %" PRIu64 " and %" PRIu64, ticks,
+            start - run.origin, end - run.origin);
+      check(seconds == SECONDS_AT_ORIGIN, "TIME_SECONDS %u, set to %u", seconds,
+            SECONDS_AT_ORIGIN);
+      uint32_t status = bench.read(MTH_STATUS);
+      check(status & MTH_STATUS_TIMING_LOCKED, "STATUS 0x%02x, timing not locked", status);
+    }
+  }
+
+  // stop between the last B and the next A, then let the last frame out
+  uint64_t last_b = run.launch(2ull * run.pairs - 1);
+  run_serviced(bench, last_b + 200);
+  bench.write_ok(MTH_CONTROL, 0);
+  check(bench.cycle < run.launch(2ull * run.pairs), "ENABLE cleared too late");
+  run_serviced(bench, last_b + 3 * PERIOD);
+  bench.service_ring();
+  uint32_t status = bench.read(MTH_STATUS);
+  check((status & (MTH_STATUS_RUNNING | MTH_STATUS_DMA_IDLE)) == MTH_STATUS_DMA_IDLE,
+        "STATUS 0x%02x after ENABLE cleared", status);
+
+  check_launches(bench, run, 2 * run.pairs);
+
+  // frames on the bus, in pair order, every kept pair once
+  uint32_t first_kept = bench.bus_frames.empty() ? run.pairs : bench.bus_frames[0].header.pair;
+  std::vector<uint32_t> expected_pairs;
+  for (uint32_t pair = first_kept; pair < run.pairs; pair++)
+    if (pair != dark_pair) expected_pairs.push_back(pair);
+  std::vector<uint32_t> seen_pairs;
+  for (const BusFrame &frame : bench.bus_frames) seen_pairs.push_back(frame.header.pair);
+  check(seen_pairs == expected_pairs, "pairs on the bus from %u: %zu frames, expected %zu",
+        first_kept, seen_pairs.size(), expected_pairs.size());
+  for (size_t index = 0; index < bench.bus_frames.size(); index++) {
+    const BusFrame &frame = bench.bus_frames[index];
+    check(frame.closed, "frame of pair %u never closed", frame.header.pair);
+    check(frame.published == (frame.header.pair != error_pair),
+          "frame of pair %u published %d", frame.header.pair, frame.published);
+    check_header(run, frame, index == 0);
+  }
+
+  // the host's copies against the bus
+  std::vector<const BusFrame *> published;
+  for (const BusFrame &frame : bench.bus_frames)
+    if (frame.published) published.push_back(&frame);
+  check(bench.host_frames.size() == published.size(), "host took %zu frames, %zu published",
+        bench.host_frames.size(), published.size());
+  for (size_t index = 0; index < std::min(published.size(), bench.host_frames.size()); index++)
+    check(bench.host_frames[index] == published[index]->beats,
+          "frame %zu read by the host differs from the one written (pair %u)", index,
+          published[index]->header.pair);
+
+  unsigned matched = compare_with_model(bench, run);
+  check(matched >= 3, "only %u published frames equal to the model", matched);
+
+  // counters of every event, and the pair accounting
+  uint32_t expected_counts[mth::EV_COUNT] = {};
+  expected_counts[MTH_EV_FRAME] = uint32_t(published.size());
+  expected_counts[MTH_EV_REF_FAULT] = 1;
+  expected_counts[MTH_EV_LOST_LOCK] = 1;
+  expected_counts[MTH_EV_MISSING] = 1;
+  expected_counts[MTH_EV_UNLOCKED] = first_kept;
+  expected_counts[MTH_EV_WRITE_ERROR] = 1;
+  uint32_t counts[mth::EV_COUNT];
+  std::string line;
+  for (int event = 0; event < mth::EV_COUNT; event++) {
+    counts[event] = bench.count(event);
+    line += " " + std::to_string(counts[event]);
+    check(counts[event] == expected_counts[event], "COUNT[%d] %u, expected %u", event,
+          counts[event], expected_counts[event]);
+  }
+  note("counters%s", line.c_str());
+  check(first_kept >= 1, "pair 0 kept although its A launched before timing could lock");
+  uint32_t accounted = counts[MTH_EV_FRAME];
+  for (int event = MTH_EV_MISSING; event <= MTH_EV_WRITE_ERROR; event++)
+    if (event != MTH_EV_B_WITHOUT_A && event != MTH_EV_A_WITHOUT_B) accounted += counts[event];
+  check(accounted == run.pairs, "%u pairs accounted for, %u launched", accounted, run.pairs);
+  uint32_t producer = bench.read(MTH_RING_PRODUCER);
+  check(producer == published.size() % (2 * RING_SLOTS), "RING_PRODUCER %u after %zu frames",
+        producer, published.size());
+  check(bench.irq_rises.size() >= 1 && bench.irq_late == 0, "o_irq rose %zu times, %u late",
+        bench.irq_rises.size(), bench.irq_late);
+
+  // status bits of every event; only the frame bit is enabled and cleared
+  uint32_t irq_status = bench.read(MTH_IRQ_STATUS);
+  uint32_t irq_expected = 0;
+  for (int event = 1; event < mth::EV_COUNT; event++)
+    if (expected_counts[event]) irq_expected |= 1u << event;
+  check(irq_status == irq_expected, "IRQ_STATUS 0x%04x, expected 0x%04x", irq_status,
+        irq_expected);
+  check(!bench.top->o_irq, "o_irq high with only disabled bits set");
+  bench.irq_latency = UINT64_MAX;
+  bench.write_ok(MTH_IRQ_ENABLE, 1u << MTH_EV_WRITE_ERROR);
+  bench.run_until(bench.cycle + 2);
+  check(bench.top->o_irq, "o_irq low with IRQ_STATUS 0x%04x and bit 12 enabled", irq_status);
+  bench.write_ok(MTH_IRQ_STATUS, irq_status);
+  bench.run_until(bench.cycle + 2);
+  check(bench.read(MTH_IRQ_STATUS) == 0 && !bench.top->o_irq, "IRQ_STATUS not cleared");
+  note("pairs %u, first kept %u, frames on the bus %zu, published %zu, held values read %zu "
+       "(%u moving)",
+       run.pairs, first_kept, bench.bus_frames.size(), published.size(),
+       run.loops_before_a.size(), run.loops_unsettled);
+}
+
+struct TestCase {
+  const char *name;
+  void (*run)(Bench &);
+};
+
+const TestCase tests[] = {{"frames", test_frames}};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+
+  std::string name;
+  uint64_t seed = 1;
+  for (int index = 1; index < argc; index++) {
+    if (!std::strncmp(argv[index], "+test=", 6)) name = argv[index] + 6;
+    if (!std::strncmp(argv[index], "+seed=", 6)) seed = std::strtoull(argv[index] + 6, nullptr, 0);
+  }
+  const TestCase *selected = nullptr;
+  for (const TestCase &test : tests)
+    if (name == test.name) selected = &test;
+  if (!selected) {
+    std::printf("FAIL: unknown test '%s'\n", name.c_str());
+    return 1;
+  }
+
+  std::printf("test %s seed %" PRIu64 ", %u bins, %u-chip codes\n", name.c_str(), seed, MAX_BINS,
+              1u << MAX_CODE_LOG2);
+  {
+    Bench bench(context.get(), seed);
+    selected->run(bench);
+    std::printf("clocks %" PRIu64 "\n", bench.cycle);
+  }
+  if (sim_errors().count) {
+    std::printf("FAIL: %s, %" PRIu64 " errors\n", name.c_str(), sim_errors().count);
+    return 1;
+  }
+  std::printf("PASS: %s\n", name.c_str());
+  return 0;
+}
