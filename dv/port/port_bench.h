@@ -112,6 +112,10 @@ class Bench {
     top->i_clk = 1;
     top->eval();
     check(!context_->gotError(), "simulator reported an error");
+    if (!stop_on_error) {
+      context_->gotError(false);
+      context_->gotFinish(false);
+    }
     if (context_->gotError() || context_->gotFinish()) abort_run("simulator error or $finish");
     cycle++;
     if (cycle >= watchdog) {
@@ -209,6 +213,7 @@ class Bench {
 
   uint64_t cycle = 0;
   uint64_t watchdog = 200000;
+  bool stop_on_error = true;
   uint64_t release_cycle = 0;
 
   uint64_t ring_base = 0;

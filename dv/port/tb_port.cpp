@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <map>
+#include <set>
 #include <memory>
 #include <string>
 
@@ -440,12 +441,63 @@ void test_frames(Bench &bench) {
        run.loops_before_a.size(), run.loops_unsettled);
 }
 
+// Reset from many power-up states: each instance starts from its own random
+// register values, is held in reset for 16 clocks and must then keep every
+// control output quiet, answer ID and CAPS, and stay quiet for 64 clocks.
+void test_reset_states(VerilatedContext *context, uint64_t seed) {
+  const int states = 32;
+  unsigned failed = 0;
+  std::set<std::string> signatures;
+  context->randReset(2);
+  for (int state = 0; state < states; state++) {
+    uint64_t errors = sim_errors().count;
+    context->randSeed(int(seed * 1000 + state));
+    context->gotError(false);
+    {
+      Bench bench(context, seed + state);
+      bench.stop_on_error = false;
+
+      // outputs before the first edge tell whether the states differ
+      bench.top->eval();
+      char signature[96];
+      std::snprintf(signature, sizeof signature, "%08x %010llx %016llx", bench.top->o_csr_rdata,
+                    (unsigned long long)bench.top->o_mem_awaddr,
+                    (unsigned long long)bench.top->o_mem_wdata);
+      signatures.insert(signature);
+
+      bench.reset(16);
+      uint32_t id = bench.read(MTH_ID);
+      check(id == MTH_ID_VALUE, "state %d: ID 0x%08x", state, id);
+      uint32_t caps = bench.read(MTH_CAPS);
+      check((caps >> MTH_CAPS_CODE_LOG2_SHIFT & 0xF) == MAX_CODE_LOG2, "state %d: CAPS 0x%08x",
+            state, caps);
+      uint32_t status = bench.read(MTH_STATUS);
+      check(status == MTH_STATUS_DMA_IDLE, "state %d: STATUS 0x%02x after reset", state, status);
+      for (int clock = 0; clock < 64; clock++) {
+        check(!bench.top->o_ao_gate && !bench.top->o_code_bit && !bench.top->o_irq &&
+                  !bench.top->o_mem_awvalid && !bench.top->o_mem_wvalid,
+              "state %d: control output high after reset", state);
+        bench.tick();
+      }
+    }
+    if (sim_errors().count != errors) {
+      failed++;
+      note("power-up state %d (seed %llu) failed", state, (unsigned long long)(seed * 1000 + state));
+    }
+  }
+  note("power-up states %d, failed %u, distinct outputs before reset %zu", states, failed,
+       signatures.size());
+  check(signatures.size() > 1, "every power-up state showed the same outputs");
+}
+
 struct TestCase {
   const char *name;
   void (*run)(Bench &);
+  void (*run_states)(VerilatedContext *, uint64_t);
 };
 
-const TestCase tests[] = {{"frames", test_frames}};
+const TestCase tests[] = {{"frames", test_frames, nullptr},
+                          {"reset_states", nullptr, test_reset_states}};
 
 }  // namespace
 
@@ -470,7 +522,9 @@ int main(int argc, char **argv) {
 
   std::printf("test %s seed %" PRIu64 ", %u bins, %u-chip codes\n", name.c_str(), seed, MAX_BINS,
               1u << MAX_CODE_LOG2);
-  {
+  if (selected->run_states) {
+    selected->run_states(context.get(), seed);
+  } else {
     Bench bench(context.get(), seed);
     selected->run(bench);
     std::printf("clocks %" PRIu64 "\n", bench.cycle);

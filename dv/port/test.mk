@@ -13,3 +13,4 @@ $(eval $(call sim_build,port_d,mth_top,$(RTL_FILES) $(MACRO_FILES),$(PORT_CPP),$
 $(BUILD)/port_d/Vmth_top: $(wildcard dv/port/*.h dv/model/*.h) dv/top/optics.h
 
 $(eval $(call sim_case,port_frames,port_d,mth_top,+test=frames +seed=1))
+$(eval $(call sim_case,port_reset_states,port_d,mth_top,+test=reset_states +seed=1))
