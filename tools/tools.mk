@@ -76,3 +76,33 @@ MUTANT_PROOF_BUDGET ?= 300
 mutant-proof:
 	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) MUTANT_PROOF_BUDGET=$(MUTANT_PROOF_BUDGET) \
 	  tools/mutant_eqcheck.sh $(MUTANT_PROOF) gold rtl $(BUILD)/proofs/$(MUTANT_PROOF)
+
+# gate-top: the port-only top-level test (dv/port) on the synthesized netlist
+# of variant D at the layout's sizes, built by poppy verilate with the
+# platform's cell models; synthesis runs first when the netlist is missing
+GATE_TOP_DIR = $(BUILD)/gate_top
+GATE_TOP_NETLIST = $(BUILD)/pnr_d/synth/mth_top.v
+GATE_TOP_DEFINES := -DPORT_MAX_BINS=$(PNR_BINS) -DPORT_MAX_CODE_LOG2=$(PNR_CODE_LOG2) \
+  -DPORT_CLOCKS_PER_SECOND=480000000
+.PHONY: gate-top
+
+$(GATE_TOP_NETLIST): $(RTL_FILES) tools/synth.tcl syn/mth.sdc
+	@mkdir -p $(BUILD)/pnr_d
+	$(GATESYN) tools/synth.tcl 0 $(PNR_BINS) $(BUILD)/pnr_d/synth $(PNR_CORES) $(PNR_CODE_LOG2) \
+	  > $(BUILD)/pnr_d/synth.log 2>&1 || (tail -30 $(BUILD)/pnr_d/synth.log; false)
+
+$(GATE_TOP_DIR)/Vmth_top: $(GATE_TOP_NETLIST) $(PORT_CPP) $(wildcard dv/port/*.h dv/model/*.h dv/common/*.h) \
+    dv/top/optics.h rtl/mth_regs.h $(MACRO_FILES)
+	@mkdir -p $(GATE_TOP_DIR)
+	@$(POPPY) verilate $(VERILATOR_SIM_FLAGS) --top-module mth_top -Mdir $(GATE_TOP_DIR) \
+	  -CFLAGS "$(PORT_INCLUDES) $(GATE_TOP_DEFINES)" $(CELL_MODELS) $(MACRO_FILES) $(GATE_TOP_NETLIST) \
+	  $(PORT_CPP) -o Vmth_top > $(GATE_TOP_DIR)/build.log 2>&1 || (tail -40 $(GATE_TOP_DIR)/build.log; false)
+
+GATE_TOP_CASES := frames reset_states
+gate-top: $(GATE_TOP_DIR)/Vmth_top
+	@failed=0; for case in $(GATE_TOP_CASES); do \
+	  /usr/bin/time -f "%e s" -o $(GATE_TOP_DIR)/$$case.time timeout 3600 $(GATE_TOP_DIR)/Vmth_top \
+	    +test=$$case +seed=1 +verilator+rand+reset+2 +verilator+seed+$(SEED) > $(GATE_TOP_DIR)/$$case.log 2>&1 \
+	    && result=pass || { result=fail; failed=$$((failed+1)); }; \
+	  echo "gate_top_$$case: $$result ($$(tail -1 $(GATE_TOP_DIR)/$$case.time), see $(GATE_TOP_DIR)/$$case.log)"; \
+	done; [ $$failed -eq 0 ]
