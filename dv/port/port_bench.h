@@ -313,6 +313,9 @@ class Bench {
       }
       check(slot == producer_model % ring_slots, "frame written to slot %llu, P is %u",
             (unsigned long long)slot, producer_model);
+      uint32_t held = (producer_model + 2 * ring_slots - consumer) % (2 * ring_slots);
+      check(held < ring_slots, "frame written to a full ring (P %u, C %u)", producer_model,
+            consumer);
       BusFrame frame;
       frame.slot_address = burst.addr;
       for (int beat = 0; beat < mth::HEADER_BEATS; beat++) frame.header_beats[beat] = burst.data[beat];

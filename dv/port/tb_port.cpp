@@ -222,7 +222,8 @@ void check_header(const Run &run, const BusFrame &frame, bool first) {
 }
 
 // every frame on the bus, published or not, against the bit-true model
-unsigned compare_with_model(Bench &bench, const Run &run) {
+unsigned compare_with_model(Bench &bench, const Run &run,
+                            const std::set<uint32_t> &unseen = std::set<uint32_t>()) {
   mth::BitModel model(mth::Variant::D);
   mth::Config config = run.bank.model();
   mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
@@ -230,15 +231,22 @@ unsigned compare_with_model(Bench &bench, const Run &run) {
     return index < bench.samples.size() ? bench.samples[index][lane] : 0;
   };
   unsigned matched_published = 0, wrong_words = 0;
+  uint32_t next_pair = 0;
   for (const BusFrame &frame : bench.bus_frames) {
     const mth::Header &header = frame.header;
+    for (uint32_t pair = next_pair; pair < header.pair; pair++)
+      if (unseen.count(pair)) model.lose_unwrap_state();
+    next_pair = header.pair + 1;
     mth::PairControl control = mth::PairControl::from_header(header);
     control.a.launch_clock = run.launch(2ull * header.pair) - bench.release_cycle;
     control.b.launch_clock = run.launch(2ull * header.pair + 1) - bench.release_cycle;
     control.a.code_b = false;
     control.b.code_b = true;
     mth::Frame predicted = model.frame(source, control, config);
-    check(predicted.body_known, "pair %u: the model lost the unwrap state", header.pair);
+    check(predicted.body_known || !unseen.empty(), "pair %u: the model lost the unwrap state",
+          header.pair);
+    // without the unwrap state only the fade and magnitude bits are known
+    uint32_t mask = predicted.body_known ? 0xFFFFFFFFu : 0xFF000000u;
     check(predicted.header.flags == header.flags, "pair %u: flags 0x%04x, model 0x%04x",
           header.pair, header.flags, predicted.header.flags);
 
@@ -249,8 +257,8 @@ unsigned compare_with_model(Bench &bench, const Run &run) {
     for (size_t beat = mth::HEADER_BEATS; beat < std::min(beats.size(), frame.beats.size());
          beat++) {
       for (int half = 0; half < 2; half++) {
-        uint32_t seen = uint32_t(frame.beats[beat] >> (32 * half));
-        uint32_t model_word = uint32_t(beats[beat] >> (32 * half));
+        uint32_t seen = uint32_t(frame.beats[beat] >> (32 * half)) & mask;
+        uint32_t model_word = uint32_t(beats[beat] >> (32 * half)) & mask;
         if (seen == model_word) continue;
         if (wrong_words + wrong < 8)
           note("pair %u word %zu: 0x%08x, model 0x%08x", header.pair,
@@ -265,10 +273,11 @@ unsigned compare_with_model(Bench &bench, const Run &run) {
     wrong_words += wrong;
     check(wrong == 0, "pair %u: %u body or padding words differ from the model", header.pair,
           wrong);
-    note("pair %u: %s, %u outputs, held delay %u, frequency %d, %u words differ", header.pair,
+    note("pair %u: %s, %u outputs, held delay %u, frequency %d, %u words differ%s", header.pair,
          frame.published ? "published" : "not published", header.outputs, header.held_delay,
-         header.freq, wrong);
-    if (wrong == 0 && frame.published && beats.size() == frame.beats.size()) matched_published++;
+         header.freq, wrong, predicted.body_known ? "" : " in bits 31:24");
+    if (wrong == 0 && frame.published && predicted.body_known && beats.size() == frame.beats.size())
+      matched_published++;
   }
   note("frames on the bus %zu, published and equal to the model %u, wrong words %u",
        bench.bus_frames.size(), matched_published, wrong_words);
@@ -441,6 +450,100 @@ void test_frames(Bench &bench) {
        run.loops_before_a.size(), run.loops_unsettled);
 }
 
+// A host that stops releasing: two slots fill, the next frames are dropped
+// at their start, and frames resume once the host takes the ring back.
+void test_ring_full(Bench &bench) {
+  Run run;
+  run.pairs = 8;
+  run.bank.unwrap = 0;
+  const uint32_t slots = 2, release_pair = 5;
+
+  bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
+  bench.optics.config.reference_noise = true;
+  bench.optics.config.reference_snr_db = 35;
+  bench.optics.config.sense_noise_rms = 3.0;
+  bench.optics.config.if_offset_hz = 30e3;
+  bench.optics.config.modulator_delay = run.bank.mod_delay;
+  bench.mem.config.aw_ready_percent = 60;
+  bench.mem.config.w_ready_percent = 60;
+  bench.mem.config.b_delay_max = 40;
+
+  bring_up(bench, run.bank);
+  bench.ring_setup(RING_BASE, slots, 1);
+  enable(bench, run);
+
+  for (uint32_t pair = 0; pair < run.pairs; pair++) {
+    uint64_t launch = run.launch(2ull * pair);
+    if (pair <= release_pair) {
+      // nobody answers o_irq yet
+      bench.run_until(launch - 300);
+      uint32_t freq = bench.read(MTH_LOOP_FREQ), delay = bench.read(MTH_LOOP_DELAY);
+      bench.run_until(launch - 40);
+      if (freq == bench.read(MTH_LOOP_FREQ) && delay == bench.read(MTH_LOOP_DELAY))
+        run.loops_before_a[pair] = {int32_t(mth::sign_extend(freq, mth::FREQ_W)), delay & 0xFFFF};
+      else
+        run.loops_unsettled++;
+    } else {
+      sample_loops(bench, run, pair);
+    }
+    if (pair == release_pair) {
+      bench.run_until(launch + 500);
+      uint32_t held = (bench.read(MTH_RING_PRODUCER) + 2 * slots - bench.consumer) % (2 * slots);
+      check(held == slots, "%u frames held before the release, ring of %u", held, slots);
+      check(bench.top->o_irq, "o_irq low with published frames unanswered");
+      bench.service_ring();
+    }
+  }
+  uint64_t last_b = run.launch(2ull * run.pairs - 1);
+  run_serviced(bench, last_b + 200);
+  bench.write_ok(MTH_CONTROL, 0);
+  run_serviced(bench, last_b + 3 * PERIOD);
+  bench.service_ring();
+  check_launches(bench, run, 2 * run.pairs);
+
+  uint32_t first_kept = bench.bus_frames.empty() ? run.pairs : bench.bus_frames[0].header.pair;
+  std::set<uint32_t> dropped;
+  for (uint32_t pair = first_kept + slots; pair < release_pair; pair++) dropped.insert(pair);
+  std::vector<uint32_t> expected_pairs, seen_pairs;
+  for (uint32_t pair = first_kept; pair < run.pairs; pair++)
+    if (!dropped.count(pair)) expected_pairs.push_back(pair);
+  for (const BusFrame &frame : bench.bus_frames) {
+    seen_pairs.push_back(frame.header.pair);
+    check(frame.published, "frame of pair %u not published", frame.header.pair);
+  }
+  check(seen_pairs == expected_pairs, "pairs on the bus from %u: %zu frames, expected %zu",
+        first_kept, seen_pairs.size(), expected_pairs.size());
+  for (size_t index = 0; index < bench.bus_frames.size(); index++)
+    check_header(run, bench.bus_frames[index], index == 0);
+  check(bench.host_frames.size() == bench.bus_frames.size(), "host took %zu frames, %zu published",
+        bench.host_frames.size(), bench.bus_frames.size());
+  for (size_t index = 0; index < std::min(bench.host_frames.size(), bench.bus_frames.size());
+       index++)
+    check(bench.host_frames[index] == bench.bus_frames[index].beats,
+          "frame %zu read by the host differs from the one written", index);
+
+  unsigned matched = compare_with_model(bench, run, dropped);
+  check(matched >= 3, "only %u published frames equal to the model", matched);
+
+  uint32_t expected_counts[mth::EV_COUNT] = {};
+  expected_counts[MTH_EV_FRAME] = uint32_t(bench.bus_frames.size());
+  expected_counts[MTH_EV_UNLOCKED] = first_kept;
+  expected_counts[MTH_EV_RING_FULL] = uint32_t(dropped.size());
+  std::string line;
+  for (int event = 0; event < mth::EV_COUNT; event++) {
+    uint32_t value = bench.count(event);
+    line += " " + std::to_string(value);
+    check(value == expected_counts[event], "COUNT[%d] %u, expected %u", event, value,
+          expected_counts[event]);
+  }
+  note("counters%s, dropped pairs %zu", line.c_str(), dropped.size());
+  check(first_kept >= 1 && !dropped.empty(), "first kept pair %u, %zu dropped", first_kept,
+        dropped.size());
+  uint32_t producer = bench.read(MTH_RING_PRODUCER);
+  check(producer == bench.bus_frames.size() % (2 * slots), "RING_PRODUCER %u after %zu frames",
+        producer, bench.bus_frames.size());
+}
+
 // Reset from many power-up states: each instance starts from its own random
 // register values, is held in reset for 16 clocks and must then keep every
 // control output quiet, answer ID and CAPS, and stay quiet for 64 clocks.
@@ -497,6 +600,7 @@ struct TestCase {
 };
 
 const TestCase tests[] = {{"frames", test_frames, nullptr},
+                          {"ring_full", test_ring_full, nullptr},
                           {"reset_states", nullptr, test_reset_states}};
 
 }  // namespace

@@ -14,3 +14,4 @@ $(BUILD)/port_d/Vmth_top: $(wildcard dv/port/*.h dv/model/*.h) dv/top/optics.h
 
 $(eval $(call sim_case,port_frames,port_d,mth_top,+test=frames +seed=1))
 $(eval $(call sim_case,port_reset_states,port_d,mth_top,+test=reset_states +seed=1))
+$(eval $(call sim_case,port_ring_full,port_d,mth_top,+test=ring_full +seed=3))
