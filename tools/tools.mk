@@ -98,7 +98,7 @@ $(GATE_TOP_DIR)/Vmth_top: $(GATE_TOP_NETLIST) $(PORT_CPP) $(wildcard dv/port/*.h
 	  -CFLAGS "$(PORT_INCLUDES) $(GATE_TOP_DEFINES)" $(CELL_MODELS) $(MACRO_FILES) $(GATE_TOP_NETLIST) \
 	  $(PORT_CPP) -o Vmth_top > $(GATE_TOP_DIR)/build.log 2>&1 || (tail -40 $(GATE_TOP_DIR)/build.log; false)
 
-GATE_TOP_CASES := frames reset_states
+GATE_TOP_CASES := frames ring_full reset_states
 gate-top: $(GATE_TOP_DIR)/Vmth_top
 	@failed=0; for case in $(GATE_TOP_CASES); do \
 	  /usr/bin/time -f "%e s" -o $(GATE_TOP_DIR)/$$case.time timeout 3600 $(GATE_TOP_DIR)/Vmth_top \
