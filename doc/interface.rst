@@ -324,8 +324,8 @@ to clear), W1S (write 1 to start, reads as described).
      - ``SENSORS[f]``
      - RW, S only
      - 0
-     - [8:0] sensor count of fiber f, 0 to 256. A write above 256 is
-       refused with SLVERR.
+     - [8:0] sensor count of fiber f, 0 to 256. A write whose [8:0] is
+       above 256 is refused with SLVERR.
    * - 0x4000 + 512f + 4w
      - ``BITMAP[f][w]``
      - RW, S only
@@ -743,7 +743,8 @@ These figures are measured at the ports with the testbench's optics model.
      - Conditions
      - Bound
    * - An isolated reflector gives exactly one nonzero bin per lane after A
-       plus B.
+       plus B (in S, one nonzero reflector sum per fiber over its marked
+       bins).
      - No noise, IF exactly fs/6, modulator delay and reflector lag whole
        numbers of chips, equal launch phases of A and B, converter samples
        quantized with rounding symmetric about zero and no clipping.
@@ -757,9 +758,9 @@ These figures are measured at the ports with the testbench's optics model.
        polarizations added in power.
      - Under 2 mrad rms.
    * - In S, datapath phase error against the double-precision model.
-     - Sensors whose two reflector sums both have an amplitude above one
-       tenth of the mean amplitude of that fiber's reflector sums in the
-       frame.
+     - Valid sensors whose two reflector sums both have an amplitude above
+       one tenth of the mean amplitude of the M(f) reflector sums of that
+       fiber in the frame.
      - Under 2 mrad rms.
    * - Unwrapped phase tracks an injected sinusoidal strain.
      - Rayleigh scatterers at whole-chip lags, gauge 4, accumulated output,

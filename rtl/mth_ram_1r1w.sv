@@ -159,7 +159,13 @@ module mth_ram_1r1w #(
   assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) !(i_we && i_re && (i_waddr == i_raddr)))
+  // the controls come from registers that hold power-up values until the
+  // first clock edge of reset, so the check starts after that edge
+  bit checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge i_clk) checks_on <= 1'b1;
+
+  assert property (@(posedge i_clk) checks_on |-> !(i_we && i_re && (i_waddr == i_raddr)))
   else $error("mth_ram_1r1w: read and write of one entry in one clock");
 `endif
 

@@ -185,10 +185,16 @@ module mth_ram_sp #(
   assign o_rdata = rdata_r;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}))
+  // the controls come from registers that hold power-up values until the
+  // first clock edge of reset, so the checks start after that edge
+  bit checks_on;
+  initial checks_on = 1'b0;
+  always @(posedge i_clk) checks_on <= 1'b1;
+
+  assert property (@(posedge i_clk) checks_on && i_en |-> !$isunknown({i_we, i_addr}))
   else $error("mth_ram_sp: unknown control");
   if (WORDS != (1 << ADDR_W)) begin : g_depth_check
-    assert property (@(posedge i_clk) i_en |-> (i_addr < ADDR_W'(WORDS)))
+    assert property (@(posedge i_clk) checks_on && i_en |-> (i_addr < ADDR_W'(WORDS)))
     else $error("mth_ram_sp: address beyond depth");
   end
 `endif
