@@ -34,6 +34,11 @@ constexpr int FIBER_MAX = 8;
 constexpr int HEADER_BEATS = 4;
 constexpr int BURST_BYTES = 256;
 constexpr int EV_COUNT = 13;
+constexpr int S_MAX_BINS = 4096;
+constexpr int BITMAP_WORD_BINS = 32;
+constexpr int REFLECTOR_MAX = 512;
+constexpr int SENSOR_MAX = 256;
+constexpr uint32_t INVALID_SENSOR_WORD = 0x01000000;
 
 enum Event {
   EV_FRAME = 0,
@@ -170,7 +175,8 @@ enum HeaderFlag {
   FLAG_LOST_LOCK = 1 << 1,
   FLAG_REF_FAULT = 1 << 2,
   FLAG_ACCUMULATE = 1 << 3,
-  FLAG_HIGHPASS = 1 << 4
+  FLAG_HIGHPASS = 1 << 4,
+  FLAG_REFLECTOR_OVERFLOW = 1 << 5
 };
 
 struct Frame {
@@ -189,6 +195,58 @@ struct PhaseOut {
   bool fade = false;
 };
 
+// S tables as the host left them: bitmaps, sensor entries and counts
+struct STables {
+  struct Sensor {
+    unsigned first = 0;
+    unsigned second = 0;
+  };
+  std::array<std::array<uint32_t, S_MAX_BINS / BITMAP_WORD_BINS>, FIBER_MAX> bitmap{};
+  std::array<std::array<Sensor, SENSOR_MAX>, FIBER_MAX> sensor{};
+  std::array<unsigned, FIBER_MAX> sensors{};  // SENSORS[f]
+
+  // register writes; SENSORS above 256 is refused and returns false
+  void write_bitmap(unsigned fiber, unsigned word, uint32_t value);
+  void write_sensor(unsigned fiber, unsigned index, uint32_t value);
+  bool write_sensors(unsigned fiber, uint32_t value);
+  uint32_t sensor_word(unsigned fiber, unsigned index) const;
+
+  bool marked(unsigned fiber, unsigned bin) const;
+  void mark(unsigned fiber, unsigned bin, bool on = true);
+  void set_sensor(unsigned fiber, unsigned index, unsigned first, unsigned second);
+
+  // body words of a bank: SENSORS[f] summed over its enabled fibers
+  unsigned outputs(const Config &config) const;
+};
+
+// reflectors of a pair: marked window bins, the first 512 of each fiber
+struct Reflectors {
+  std::array<unsigned, FIBER_MAX> marks{};            // M(f), 0 when not enabled
+  std::array<std::vector<unsigned>, FIBER_MAX> bins;  // window bin of reflector r
+  bool overflow = false;                               // header flag bit 5
+};
+Reflectors select_reflectors(const STables &tables, const Config &config);
+
+// one sum on the S output of mth_pair
+struct ReflectorSum {
+  unsigned fiber = 0;
+  unsigned index = 0;  // reflector r
+  unsigned bin = 0;    // window bin
+  Cplx sum;            // 26 bits
+};
+
+// one output of the sensor walk; an invalid one has phase 0, magnitude 0
+// and the fade flag set
+struct SensorOut {
+  unsigned fiber = 0;
+  unsigned sensor = 0;
+  unsigned first = 0;
+  unsigned second = 0;
+  bool invalid = false;
+  PhaseOut out;
+  unsigned index() const { return fiber * SENSOR_MAX + sensor; }
+};
+
 // intermediate streams of one shot, for unit-level checks
 struct ShotTrace {
   std::vector<std::vector<Cplx>> chips;   // [lane][chip] DDC output
@@ -196,6 +254,15 @@ struct ShotTrace {
   std::vector<std::vector<Cplx>> corr_a;  // [lane][lag] correlation with A
   std::vector<std::vector<Cplx>> corr_b;  // [lane][lag] correlation with B
   std::vector<std::vector<Cplx>> bins;    // [lane][bin] own code, bin window
+};
+
+// intermediate results of one S pair
+struct SensorTrace {
+  ShotTrace a;
+  ShotTrace b;
+  Reflectors reflectors;
+  std::vector<ReflectorSum> sums;  // stream order: window bins ascending, fibers ascending
+  std::vector<SensorOut> sensors;  // walk order
 };
 
 // golay codes, chip value +1 or -1, own recursion
@@ -259,6 +326,26 @@ class BitModel {
   Frame pack(const std::vector<PhaseOut> &outputs, const PairControl &control,
              const Config &config);
 
+  // S: A plus rotated B of the reflectors, in stream order
+  std::vector<ReflectorSum> reflector_sums(const ShotTrace &a, const ShotTrace &b,
+                                           const Reflectors &reflectors,
+                                           const PairControl &control,
+                                           const Config &config) const;
+
+  // S: the sensor walk, enabled fibers ascending, sensors in table order
+  std::vector<SensorOut> walk(const std::vector<ReflectorSum> &sums,
+                              const Reflectors &reflectors, const STables &tables,
+                              const Config &config) const;
+
+  // S: whole chain of one pair, updating the unwrap state
+  Frame sensor_frame(const SampleSource &source, const PairControl &control,
+                     const Config &config, const STables &tables, SensorTrace *trace = nullptr);
+
+  // S: unwrap by fiber * 256 + sensor and packing; a pair without sensors
+  // gives its header alone
+  Frame pack_sensors(const std::vector<SensorOut> &outputs, const PairControl &control,
+                     const Config &config, bool overflow);
+
   // A frame reached mth_unwrap that the harness cannot predict (dropped
   // later by the DMA). The next frame's increments and every accumulator
   // until the next initialization are then unknown.
@@ -282,6 +369,21 @@ struct DoubleOut {
   double magnitude = 0.0;
 };
 
+struct SensorDouble {
+  unsigned fiber = 0;
+  unsigned sensor = 0;
+  bool invalid = false;
+  DoubleOut out;  // arg and modulus of conj(x(first)) * x(second)
+  double amplitude_first = 0.0;
+  double amplitude_second = 0.0;
+};
+
+struct SensorReference {
+  std::array<std::vector<CplxD>, FIBER_MAX> sums;  // [fiber][reflector]
+  std::array<double, FIBER_MAX> mean_amplitude{};  // over the fiber's reflectors
+  std::vector<SensorDouble> sensors;               // walk order
+};
+
 class DoubleModel {
  public:
   explicit DoubleModel(Variant variant);
@@ -299,6 +401,13 @@ class DoubleModel {
                                               const Config &config) const;
   std::vector<DoubleOut> outputs(const SampleSource &source, const PairControl &control,
                                  const Config &config) const;
+
+  // S: reflector sums, sensor products and amplitudes of one pair
+  SensorReference sensors(const std::vector<std::vector<CplxD>> &bins,
+                          const Reflectors &reflectors, const STables &tables,
+                          const Config &config) const;
+  SensorReference sensors(const SampleSource &source, const PairControl &control,
+                          const Config &config, const STables &tables) const;
 
  private:
   Variant variant_;
@@ -322,6 +431,13 @@ Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
                         const std::vector<DoubleOut> &reference,
                         const std::vector<std::vector<double>> &amplitudes, const Config &config,
                         Variant variant, double fraction = 0.1);
+
+// S: the same error over valid sensors whose two reflector sums both have
+// an amplitude above fraction times the mean of their fiber's reflector sums
+Accuracy sensor_accuracy(const std::vector<PhaseOut> &bit_true,
+                         const SensorReference &reference, double fraction = 0.1);
+Accuracy sensor_accuracy(const std::vector<SensorOut> &bit_true,
+                         const SensorReference &reference, double fraction = 0.1);
 
 // pairing rules and the event each launch sequence counts
 struct LaunchInfo {
