@@ -18,8 +18,8 @@ const StageStatus stage_status[STAGE_COUNT] = {
     {"ddc", true, "unit page"},
     {"derot", true, "unit page; arctangent table taken as round(2^32 atan(2^-k) / 2pi)"},
     {"golay", true, "unit page, exact integer correlation"},
-    {"pair", true, "unit page; D only, S is not specified"},
-    {"phase", true, "unit page; D only, S is not specified"},
+    {"pair", true, "unit page; in S reflector selection by the bitmaps"},
+    {"phase", true, "unit page; in S the sensor walk over the reflector store"},
     {"unwrap", true, "unit page"},
     {"frame", true, "interface frame format; flags 1 and 2 from the B record given by the caller"},
 };
@@ -28,10 +28,7 @@ const StageStatus stage_status[STAGE_COUNT] = {
 
 bool stage_bit_true(Stage stage) { return stage_status[stage].bit_true; }
 
-bool stage_bit_true(Stage stage, Variant variant) {
-  if (variant == Variant::S && stage >= STAGE_PAIR) return false;
-  return stage_bit_true(stage);
-}
+bool stage_bit_true(Stage stage, Variant) { return stage_bit_true(stage); }
 
 PairControl PairControl::from_header(const Header &header) {
   PairControl control;
@@ -62,6 +59,30 @@ std::string stage_note(Stage stage) { return stage_status[stage].note; }
 
 unsigned shot_chips(const Config &config) {
   return config.bin_offset + config.bins + config.code_length() - 1;
+}
+
+Header frame_header(const PairControl &control, const Config &config, bool init,
+                    unsigned outputs) {
+  Header header;
+  header.pair = control.pair;
+  header.outputs = outputs;
+  header.flags = control.flags & (FLAG_LOST_LOCK | FLAG_REF_FAULT);
+  if (control.b.pps_failed) header.flags |= FLAG_LOST_LOCK;
+  if (control.b.ref_failed) header.flags |= FLAG_REF_FAULT;
+  if (init) header.flags |= FLAG_INIT;
+  if (config.accumulate) header.flags |= FLAG_ACCUMULATE;
+  if (config.highpass) header.flags |= FLAG_HIGHPASS;
+  header.ticks = control.launch_ticks;
+  header.seconds = control.launch_seconds;
+  header.freq = control.freq;
+  header.held_delay = control.b.held_delay;
+  header.epoch = control.epoch;
+  header.layout_epoch = control.layout_epoch;
+  header.phase_a = control.a.launch_phase;
+  header.phase_b = control.b.launch_phase;
+  header.phasor_re = control.phasor_re;
+  header.phasor_im = control.phasor_im;
+  return header;
 }
 
 // bit-true model
@@ -175,25 +196,7 @@ Frame BitModel::pack(const std::vector<PhaseOut> &outputs, const PairControl &co
   unwrap_layout_ = control.layout_epoch;
   phase_known_ = true;
 
-  Header &header = frame.header;
-  header.pair = control.pair;
-  header.outputs = static_cast<unsigned>(outputs.size());
-  header.flags = control.flags & (FLAG_LOST_LOCK | FLAG_REF_FAULT);
-  if (control.b.pps_failed) header.flags |= FLAG_LOST_LOCK;
-  if (control.b.ref_failed) header.flags |= FLAG_REF_FAULT;
-  if (init) header.flags |= FLAG_INIT;
-  if (config.accumulate) header.flags |= FLAG_ACCUMULATE;
-  if (config.highpass) header.flags |= FLAG_HIGHPASS;
-  header.ticks = control.launch_ticks;
-  header.seconds = control.launch_seconds;
-  header.freq = control.freq;
-  header.held_delay = control.b.held_delay;
-  header.epoch = control.epoch;
-  header.layout_epoch = control.layout_epoch;
-  header.phase_a = control.a.launch_phase;
-  header.phase_b = control.b.launch_phase;
-  header.phasor_re = control.phasor_re;
-  header.phasor_im = control.phasor_im;
+  frame.header = frame_header(control, config, init, static_cast<unsigned>(outputs.size()));
   return frame;
 }
 

@@ -45,4 +45,8 @@ PhaseOut phase_vector(const std::vector<Cplx> &first, const std::vector<Cplx> &s
 // chips a shot needs for its bin window
 unsigned shot_chips(const Config &config);
 
+// frame header of a pair, flags 1 and 2 from the B record
+Header frame_header(const PairControl &control, const Config &config, bool init,
+                    unsigned outputs);
+
 }  // namespace mth

@@ -15,7 +15,7 @@ int lanes_per_fiber(Variant variant) { return variant == Variant::D ? 2 : 1; }
 
 Config Config::reset_value(Variant variant) {
   Config config;
-  config.fiber_enable = (1u << fiber_count(variant)) - 1;
+  config.fiber_enable = variant == Variant::D ? 0x3 : 0x0;
   return config;
 }
 
