@@ -726,6 +726,8 @@ void test_strain(std::mt19937 &generator) {
 
 }  // namespace
 
+int sensor_tests(unsigned seed, const std::string &part);
+
 int main(int argc, char **argv) {
   unsigned seed = 1;
   std::string part = "all";
@@ -733,6 +735,7 @@ int main(int argc, char **argv) {
     if (std::strncmp(argv[index], "+seed=", 6) == 0) seed = std::atoi(argv[index] + 6);
     if (std::strncmp(argv[index], "+part=", 6) == 0) part = argv[index] + 6;
   }
+  if (part.compare(0, 2, "s_") == 0) return sensor_tests(seed, part);
   std::mt19937 generator(seed);
 
   for (int stage = 0; stage < STAGE_COUNT; stage++)
