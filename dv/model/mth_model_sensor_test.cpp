@@ -532,7 +532,26 @@ void test_frame_sizes(std::mt19937 &generator) {
         "256 sensors on eight fibers give 2048 outputs");
   check(full.beats().size() == (32 + 8192 + 255) / 256 * 32, "2048 outputs pad to 33 bursts");
   check(trace.sensors[2047].index() == 7 * 256 + 255, "last output index is 7 * 256 + 255");
-  std::printf("frames: header-only frame of 256 bytes, 2048 outputs in %zu beats\n",
+
+  // every bin of a 600-bin window marked on fiber 0
+  Config wide = s_config(CODE_LOG2_MIN, 600, 0x01);
+  wide.round_trip = 700;
+  wide.layout_epoch = 3;
+  array.control.layout_epoch = 3;
+  STables marked;
+  for (unsigned bin = 0; bin < wide.bins; bin++) marked.mark(0, bin);
+  marked.set_sensor(0, 0, 2, 511);
+  marked.set_sensor(0, 1, 511, 0);
+  marked.write_sensors(0, 2);
+  Frame overflow = model.sensor_frame(source, array.control, wide, marked, &trace);
+  check((overflow.header.flags & FLAG_REFLECTOR_OVERFLOW) && trace.sums.size() == 512 &&
+            trace.sums.back().bin == 511,
+        "more than 512 marks set flag bit 5 and only the first 512 are summed");
+  check(overflow.body.size() == 2 && !trace.sensors[0].invalid && !trace.sensors[1].invalid,
+        "with 512 reflectors every 9-bit index is valid");
+  check(!(full.header.flags & FLAG_REFLECTOR_OVERFLOW), "no flag bit 5 below the limit");
+  std::printf("frames: header-only frame of 256 bytes, 2048 outputs in %zu beats, "
+              "flag bit 5 past 512 marks\n",
               full.beats().size());
 }
 
