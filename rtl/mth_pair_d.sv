@@ -383,6 +383,8 @@ module mth_pair_d
       .i_ctx(i_ctx),
       .i_burst_seen(burst_seen_r),
       .i_burst(burst_r),
+      .i_sensor_count('0),
+      .i_overflow(1'b0),
       .o_keep(keep_r),
       .o_header_valid(o_header_valid),
       .o_header(o_header),

@@ -1,7 +1,8 @@
 module mth_pair_quant
   import mth_pkg::*;
 #(
-    parameter int TAG_W = 1
+    parameter int TAG_W = 1,
+    parameter bit FULL_RATE = 1'b0
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -68,66 +69,135 @@ module mth_pair_quant
       .o_tag(norm_tag)
   );
 
-  // two multipliers over two clocks: real part, then imaginary part
-  logic                          second_r;
-  logic signed [   PHASOR_W-1:0] factor_re;
-  logic signed [   PHASOR_W-1:0] factor_im;
-  logic                          imag_valid_r;
-  logic signed [  PRODUCT_W-1:0] product_re_r;
-  logic signed [  PRODUCT_W-1:0] product_im_r;
-  logic        [INNER_TAG_W-1:0] product_tag_r;
-
-  assign factor_re = second_r ? i_phasor_im : i_phasor_re;
-  assign factor_im = second_r ? i_phasor_re : i_phasor_im;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      second_r <= 1'b0;
-      imag_valid_r <= 1'b0;
-    end else begin
-      second_r <= norm_valid;
-      imag_valid_r <= second_r;
-    end
-  end
-
-  // the normalized sample holds for two clocks, since samples come every second clock
-  always_ff @(posedge i_clk) begin
-    if (norm_valid || second_r) begin
-      product_re_r <= norm_re * factor_re;
-      product_im_r <= norm_im * factor_im;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (norm_valid) begin
-      product_tag_r <= {norm_shift, norm_tag};
-    end
-  end
-
   // rotated sample, exact
   logic                          rotated_valid_r;
   logic signed [  ROTATED_W-1:0] rotated_re_r;
   logic signed [  ROTATED_W-1:0] rotated_im_r;
   logic        [INNER_TAG_W-1:0] rotated_tag_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rotated_valid_r <= 1'b0;
-    end else begin
-      rotated_valid_r <= imag_valid_r;
-    end
-  end
+  if (!FULL_RATE) begin : g_shared
+    // two multipliers over two clocks: real part, then imaginary part
+    logic                          second_r;
+    logic signed [   PHASOR_W-1:0] factor_re;
+    logic signed [   PHASOR_W-1:0] factor_im;
+    logic                          imag_valid_r;
+    logic signed [  PRODUCT_W-1:0] product_re_r;
+    logic signed [  PRODUCT_W-1:0] product_im_r;
+    logic        [INNER_TAG_W-1:0] product_tag_r;
 
-  always_ff @(posedge i_clk) begin
-    if (second_r) begin
-      rotated_re_r <= product_re_r - product_im_r;
-    end
-  end
+    assign factor_re = second_r ? i_phasor_im : i_phasor_re;
+    assign factor_im = second_r ? i_phasor_re : i_phasor_im;
 
-  always_ff @(posedge i_clk) begin
-    if (imag_valid_r) begin
-      rotated_im_r  <= product_re_r + product_im_r;
-      rotated_tag_r <= product_tag_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        second_r <= 1'b0;
+        imag_valid_r <= 1'b0;
+      end else begin
+        second_r <= norm_valid;
+        imag_valid_r <= second_r;
+      end
+    end
+
+    // the normalized sample holds for two clocks, since samples come every second clock
+    always_ff @(posedge i_clk) begin
+      if (norm_valid || second_r) begin
+        product_re_r <= norm_re * factor_re;
+        product_im_r <= norm_im * factor_im;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (norm_valid) begin
+        product_tag_r <= {norm_shift, norm_tag};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rotated_valid_r <= 1'b0;
+      end else begin
+        rotated_valid_r <= imag_valid_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (second_r) begin
+        rotated_re_r <= product_re_r - product_im_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (imag_valid_r) begin
+        rotated_im_r  <= product_re_r + product_im_r;
+        rotated_tag_r <= product_tag_r;
+      end
+    end
+
+`ifndef SYNTHESIS
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid)
+    else $error("mth_pair_quant: samples in two consecutive clocks");
+`endif
+  end else begin : g_full
+    // three multipliers, one sample per clock:
+    // re = c(a + b) - b(c + d), im = c(a + b) + a(d - c)
+    localparam int WIDE_W = PHASOR_W + 1;
+
+    logic signed [     WIDE_W-1:0] phasor_sum_r;
+    logic signed [     WIDE_W-1:0] phasor_diff_r;
+    logic                          factor_valid_r;
+    logic signed [     WIDE_W-1:0] factor_sum_r;
+    logic signed [     NORM_W-1:0] factor_re_r;
+    logic signed [     NORM_W-1:0] factor_im_r;
+    logic        [INNER_TAG_W-1:0] factor_tag_r;
+    logic                          product_valid_r;
+    logic signed [  PRODUCT_W-1:0] product_common_r;
+    logic signed [  PRODUCT_W-1:0] product_re_r;
+    logic signed [  PRODUCT_W-1:0] product_im_r;
+    logic        [INNER_TAG_W-1:0] product_tag_r;
+
+    // the phasor holds for a shot, so its sums are formed once
+    always_ff @(posedge i_clk) begin
+      phasor_sum_r  <= WIDE_W'(i_phasor_re) + WIDE_W'(i_phasor_im);
+      phasor_diff_r <= WIDE_W'(i_phasor_im) - WIDE_W'(i_phasor_re);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        factor_valid_r  <= 1'b0;
+        product_valid_r <= 1'b0;
+        rotated_valid_r <= 1'b0;
+      end else begin
+        factor_valid_r  <= norm_valid;
+        product_valid_r <= factor_valid_r;
+        rotated_valid_r <= product_valid_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (norm_valid) begin
+        factor_sum_r <= WIDE_W'(norm_re) + WIDE_W'(norm_im);
+        factor_re_r  <= norm_re;
+        factor_im_r  <= norm_im;
+        factor_tag_r <= {norm_shift, norm_tag};
+      end
+    end
+
+    // every product stays within 2**30, so it fits its register
+    always_ff @(posedge i_clk) begin
+      if (factor_valid_r) begin
+        product_common_r <= PRODUCT_W'(factor_sum_r * i_phasor_re);
+        product_re_r <= PRODUCT_W'(factor_im_r * phasor_sum_r);
+        product_im_r <= PRODUCT_W'(factor_re_r * phasor_diff_r);
+        product_tag_r <= factor_tag_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (product_valid_r) begin
+        rotated_re_r  <= product_common_r - product_re_r;
+        rotated_im_r  <= product_common_r + product_im_r;
+        rotated_tag_r <= product_tag_r;
+      end
     end
   end
 
@@ -288,8 +358,6 @@ module mth_pair_quant
   assign unused_lift = ^norm_lift;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid)
-  else $error("mth_pair_quant: samples in two consecutive clocks");
   // the scaled magnitudes fit their register
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    exp_valid_r |-> (half_re_full < (MAG_W_ROT + 1)'(1 << HALF_W))

@@ -1,19 +1,23 @@
 module mth_pair_rules
   import mth_pkg::*;
-(
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_shot_start,
-    input  shot_t                  i_ctx,
-    input  logic                   i_burst_seen,
-    input  burst_t                 i_burst,
-    output logic                   o_keep,
-    output logic                   o_header_valid,
-    output header_t                o_header,
-    output logic    [EV_COUNT-1:0] o_events
+#(
+    parameter variant_e VARIANT = VARIANT_D
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_shot_start,
+    input  shot_t                                       i_ctx,
+    input  logic                                        i_burst_seen,
+    input  burst_t                                      i_burst,
+    input  logic    [FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] i_sensor_count,
+    input  logic                                        i_overflow,
+    output logic                                        o_keep,
+    output logic                                        o_header_valid,
+    output header_t                                     o_header,
+    output logic    [ EV_COUNT-1:0]                     o_events
 );
 
-  localparam int FIBERS = fiber_count(VARIANT_D);
+  localparam int FIBERS = fiber_count(VARIANT);
   localparam int FIBER_COUNT_W = $clog2(FIBERS + 1);
 
   // burst checks, in event order
@@ -166,26 +170,55 @@ module mth_pair_rules
   end
 
   // header of the kept pair
-  logic [FIBER_COUNT_W-1:0] fibers_enabled;
-  logic [             15:0] outputs_per_fiber;
-  logic [             15:0] outputs;
+  logic [15:0] outputs;
 
-  always_comb begin
-    fibers_enabled = '0;
-    for (int fiber = 0; fiber < FIBERS; fiber++) begin
-      fibers_enabled = fibers_enabled + FIBER_COUNT_W'(i_ctx.cfg.fiber_enable[fiber]);
-    end
-  end
+  if (VARIANT == VARIANT_D) begin : g_bins
+    logic [FIBER_COUNT_W-1:0] fibers_enabled;
+    logic [             15:0] outputs_per_fiber;
 
-  assign outputs_per_fiber = i_ctx.cfg.bin_count - 16'(i_ctx.cfg.gauge);
-
-  always_comb begin
-    outputs = '0;
-    for (int fiber = 1; fiber <= FIBERS; fiber++) begin
-      if (fibers_enabled >= FIBER_COUNT_W'(fiber)) begin
-        outputs = outputs + outputs_per_fiber;
+    always_comb begin
+      fibers_enabled = '0;
+      for (int fiber = 0; fiber < FIBERS; fiber++) begin
+        fibers_enabled = fibers_enabled + FIBER_COUNT_W'(i_ctx.cfg.fiber_enable[fiber]);
       end
     end
+
+    assign outputs_per_fiber = i_ctx.cfg.bin_count - 16'(i_ctx.cfg.gauge);
+
+    always_comb begin
+      outputs = '0;
+      for (int fiber = 1; fiber <= FIBERS; fiber++) begin
+        if (fibers_enabled >= FIBER_COUNT_W'(fiber)) begin
+          outputs = outputs + outputs_per_fiber;
+        end
+      end
+    end
+
+    logic unused_s_inputs;
+    assign unused_s_inputs = ^i_sensor_count;
+  end else begin : g_sensors
+    // the sum is taken at the B start, a clock ahead of the header
+    localparam int SENSOR_SUM_W = SENSOR_COUNT_W + $clog2(FIBERS);
+
+    logic [SENSOR_SUM_W-1:0] sensor_sum;
+    logic [SENSOR_SUM_W-1:0] sensor_sum_r;
+
+    always_comb begin
+      sensor_sum = '0;
+      for (int fiber = 0; fiber < FIBERS; fiber++) begin
+        if (i_ctx.cfg.fiber_enable[fiber]) begin
+          sensor_sum = sensor_sum + SENSOR_SUM_W'(i_sensor_count[fiber]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (start_b) begin
+        sensor_sum_r <= sensor_sum;
+      end
+    end
+
+    assign outputs = 16'(sensor_sum_r);
   end
 
   always_comb begin
@@ -196,6 +229,7 @@ module mth_pair_rules
     o_header.flags[2] = i_ctx.ref_failed;
     o_header.flags[3] = i_ctx.cfg.accumulate;
     o_header.flags[4] = i_ctx.cfg.highpass;
+    o_header.flags[5] = (VARIANT == VARIANT_S) && i_overflow;
     o_header.outputs = outputs;
     o_header.launch_time = held_time_r;
     o_header.epoch = i_ctx.cfg.epoch;
