@@ -20,6 +20,7 @@ rtl/mth_pair_norm.sv
 rtl/mth_pair_quant.sv
 rtl/mth_pair_rules.sv
 rtl/mth_pair_d.sv
+rtl/mth_pair_s.sv
 rtl/mth_pair.sv
 rtl/mth_phase_vector.sv
 rtl/mth_phase_d.sv

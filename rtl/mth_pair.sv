@@ -88,28 +88,43 @@ module mth_pair
     logic unused_tables;
     assign unused_tables = ^{i_sensor_count, i_bitmap_data};
   end else begin : g_s
-    // reflector selection is not built yet, so S passes nothing on
-    assign o_valid = 1'b0;
-    assign o_first = 1'b0;
-    assign o_last = 1'b0;
-    assign o_lane = '0;
-    assign o_i = '0;
-    assign o_q = '0;
-    assign o_ctx = '0;
-    assign o_header_valid = 1'b0;
-    assign o_header = '0;
-    assign o_shot_end = 1'b0;
-    assign o_shot_end_num = '0;
-    assign o_events = '0;
-    assign o_bitmap_read = 1'b0;
-    assign o_bitmap_addr = '0;
-    assign o_index = '0;
-    assign o_walk = 1'b0;
-    assign o_marks = '0;
+    mth_pair_s #(
+        .MAX_BINS(MAX_BINS)
+    ) u_pair_s (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_valid),
+        .i_first(i_first),
+        .i_lane(i_lane),
+        .i_a_i(i_a_i),
+        .i_a_q(i_a_q),
+        .i_b_i(i_b_i),
+        .i_b_q(i_b_q),
+        .i_ctx(i_ctx),
+        .i_burst_valid(i_burst_valid),
+        .i_burst(i_burst),
+        .i_sensor_count(i_sensor_count),
+        .o_bitmap_read(o_bitmap_read),
+        .o_bitmap_addr(o_bitmap_addr),
+        .i_bitmap_data(i_bitmap_data),
+        .o_valid(o_valid),
+        .o_lane(o_lane),
+        .o_i(o_i),
+        .o_q(o_q),
+        .o_ctx(o_ctx),
+        .o_index(o_index),
+        .o_walk(o_walk),
+        .o_marks(o_marks),
+        .o_header_valid(o_header_valid),
+        .o_header(o_header),
+        .o_shot_end(o_shot_end),
+        .o_shot_end_num(o_shot_end_num),
+        .o_events(o_events)
+    );
 
-    logic unused_inputs;
-    assign unused_inputs = ^{i_clk, i_rst_n, i_valid, i_first, i_lane, i_a_i, i_a_q, i_b_i, i_b_q,
-                             i_ctx, i_burst_valid, i_burst, i_sensor_count, i_bitmap_data};
+    // reflector sums carry no frame flags
+    assign o_first = 1'b0;
+    assign o_last  = 1'b0;
   end
 
 endmodule
