@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -20,9 +21,20 @@
 
 namespace {
 
-constexpr int LANES = 4;
+#ifdef TB_VARIANT_S
+constexpr bool VARIANT_S = true;
+#else
+constexpr bool VARIANT_S = false;
+#endif
+
+// in S lane position p carries fiber p
+constexpr int LANES = VARIANT_S ? 8 : 4;
+constexpr int FIBERS = VARIANT_S ? 8 : 2;
 constexpr int MAX_BINS = TB_MAX_BINS;
 constexpr int LATENCY = 13;
+constexpr int REFLECTOR_MAX = 512;
+constexpr int BITMAP_WORDS = 128;
+constexpr int TABLE_READ_LATENCY = 3;
 constexpr int CORR_BITS = 25;
 constexpr uint64_t WATCHDOG_CYCLES = 20'000'000;
 
@@ -70,7 +82,7 @@ struct Config {
   uint16_t bins = 16;
   uint16_t offset = 0;
   uint8_t gauge = 1;
-  uint8_t fibers = 3;
+  uint8_t fibers = VARIANT_S ? 0xff : 3;
   uint16_t fade = 0;
   bool accumulate = false;
   bool highpass = false;
@@ -201,7 +213,51 @@ Bfp quantize(int64_t re, int64_t im, int phasor_re, int phasor_im) {
 struct ExpectedBin {
   int lane;
   int64_t re, im;
+  int index = 0;
+  size_t sample = 0;
 };
+
+// S tables as mth_regs holds them
+struct Tables {
+  uint32_t bitmap[8][BITMAP_WORDS] = {};
+  uint16_t sensors[8] = {};
+};
+
+// marked samples of a shot in stream order, with the mark counts
+struct Reflector {
+  int fiber;
+  int index;
+  size_t sample;
+  Bfp value;
+};
+
+struct Reflectors {
+  std::vector<Reflector> list;
+  int marks[8] = {};
+  bool overflow = false;
+};
+
+Reflectors reflectors(const Shot &shot, const Tables &tables, int phasor_re, int phasor_im) {
+  Reflectors out;
+  int seen[8] = {};
+  for (int bin = 0; bin < shot.cfg.bins; bin++) {
+    for (int fiber = 0; fiber < FIBERS; fiber++) {
+      if (!((shot.cfg.fibers >> fiber) & 1)) continue;
+      if (!((tables.bitmap[fiber][bin / 32] >> (bin % 32)) & 1)) continue;
+      if (seen[fiber] == REFLECTOR_MAX) {
+        out.overflow = true;
+        continue;
+      }
+      size_t sample = size_t(shot.cfg.offset + bin) * LANES + fiber;
+      int64_t re = shot.code_b ? shot.b_re[sample] : shot.a_re[sample];
+      int64_t im = shot.code_b ? shot.b_im[sample] : shot.a_im[sample];
+      out.list.push_back({fiber, seen[fiber], sample, quantize(re, im, phasor_re, phasor_im)});
+      seen[fiber]++;
+    }
+  }
+  for (int fiber = 0; fiber < FIBERS; fiber++) out.marks[fiber] = seen[fiber];
+  return out;
+}
 
 struct ExpectedFrame {
   uint32_t b_shot = 0;
@@ -216,6 +272,7 @@ struct ExpectedFrame {
   int16_t phasor_re = 0, phasor_im = 0;
   Config cfg;
   std::vector<ExpectedBin> bins;
+  int marks[8] = {};
 };
 
 struct Checks {
@@ -243,6 +300,8 @@ struct PairModel {
   uint64_t held_time = 0;
   uint16_t held_phase = 0;
   std::vector<Bfp> held_store;
+  Reflectors held_reflectors;
+  const Tables *tables = nullptr;
   bool layout_seen = false;
   uint8_t layout = 0;
   uint64_t counts[16] = {};
@@ -292,7 +351,11 @@ struct PairModel {
       held_checks = own;
       held_time = shot.time;
       held_phase = burst.phase;
-      held_store = window(shot, 16384, 0);
+      if (VARIANT_S) {
+        held_reflectors = reflectors(shot, *tables, 16384, 0);
+      } else {
+        held_store = window(shot, 16384, 0);
+      }
       return;
     }
     bool same_pair = held && held_pair == shot.pair;
@@ -323,6 +386,14 @@ struct PairModel {
     frame.flags = (initial ? 1 : 0) | (shot.pps_failed ? 2 : 0) | (shot.ref_failed ? 4 : 0) |
                   (shot.cfg.accumulate ? 8 : 0) | (shot.cfg.highpass ? 16 : 0);
     frame.outputs = uint16_t(fibers * uint16_t(shot.cfg.bins - shot.cfg.gauge));
+    if (VARIANT_S) {
+      int outputs = 0;
+      for (int fiber = 0; fiber < FIBERS; fiber++) {
+        if ((shot.cfg.fibers >> fiber) & 1) outputs += tables->sensors[fiber];
+      }
+      frame.outputs = uint16_t(outputs);
+      if (held_reflectors.overflow) frame.flags |= 32;
+    }
     frame.time = held_time;
     frame.epoch = shot.cfg.epoch;
     frame.layout = shot.cfg.layout;
@@ -333,6 +404,10 @@ struct PairModel {
     frame.phasor_re = burst.phasor_re;
     frame.phasor_im = burst.phasor_im;
     frame.cfg = shot.cfg;
+    if (VARIANT_S) {
+      keep_reflectors(shot, frame);
+      return;
+    }
     std::vector<Bfp> b = window(shot, burst.phasor_re, burst.phasor_im);
     check(b.size() == held_store.size(), "model window sizes differ");
     for (size_t index = 0; index < b.size(); index++) {
@@ -342,6 +417,31 @@ struct PairModel {
       bin.im = held_store[index].value_im() + b[index].value_im();
       frame.bins.push_back(bin);
     }
+    frames.push_back(frame);
+  }
+
+  // each B reflector is summed with the A reflector of the same fiber and index
+  void keep_reflectors(const Shot &shot, ExpectedFrame &frame) {
+    std::map<std::pair<int, int>, Bfp> held;
+    for (const Reflector &a : held_reflectors.list) held[{a.fiber, a.index}] = a.value;
+    Reflectors b = reflectors(shot, *tables, burst.phasor_re, burst.phasor_im);
+    check(b.list.size() == held_reflectors.list.size(), "model: B has %zu reflectors, A %zu",
+          b.list.size(), held_reflectors.list.size());
+    for (const Reflector &reflector : b.list) {
+      auto found = held.find({reflector.fiber, reflector.index});
+      if (found == held.end()) {
+        check(false, "model: B reflector %d of fiber %d not in A", reflector.index, reflector.fiber);
+        continue;
+      }
+      ExpectedBin bin;
+      bin.lane = reflector.fiber;
+      bin.index = reflector.index;
+      bin.sample = reflector.sample;
+      bin.re = found->second.value_re() + reflector.value.value_re();
+      bin.im = found->second.value_im() + reflector.value.value_im();
+      frame.bins.push_back(bin);
+    }
+    for (int fiber = 0; fiber < FIBERS; fiber++) frame.marks[fiber] = held_reflectors.marks[fiber];
     frames.push_back(frame);
   }
 };
@@ -372,6 +472,16 @@ struct Bench {
   std::deque<ExpectedFrame> pending;
   std::deque<uint64_t> input_cycles;
   uint16_t window_offset = 0;
+  // S: tables, bitmap requests in flight, and the sum stream's runs
+  Tables tables;
+  Config current_cfg;
+  std::deque<std::pair<uint64_t, uint16_t>> bitmap_requests;
+  uint64_t bitmap_reads = 0;
+  std::vector<std::pair<int, int>> nonzero_reflectors;
+  uint64_t last_sum_period = 0;
+  size_t sum_run = 0;
+  size_t longest_run = 0;
+  size_t flagged_headers = 0;
 
   explicit Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -382,6 +492,9 @@ struct Bench {
     top->i_valid = 0;
     top->i_first = 0;
     top->i_burst_valid = 0;
+    top->i_bitmap_data = 0;
+    model.tables = &tables;
+    drive_sensor_counts();
     top->eval();
     for (int step = 0; step < 8; step++) tick();
     top->i_rst_n = 1;
@@ -408,10 +521,15 @@ struct Bench {
       if ((top->o_events >> event) & 1) dut_counts[event]++;
     }
     check((top->o_events & ~0x3f0u) == 0, "event outside bits 4 to 9");
+    if (VARIANT_S) serve_bitmap();
     if (top->o_shot_end) {
       check(shots_open > 0, "shot end %u without a shot", top->o_shot_end_num);
       if (shots_open > 0) shots_open--;
       shot_ends.push_back(top->o_shot_end_num);
+    }
+    if (VARIANT_S) {
+      monitor_s();
+      return;
     }
     if (top->o_header_valid) {
       check(!header_pending, "second header before the frame");
@@ -475,6 +593,112 @@ struct Bench {
     }
   }
 
+  void drive_sensor_counts() {
+    Packer packer;
+    for (int fiber = 7; fiber >= 0; fiber--) packer.add(9, tables.sensors[fiber]);
+    packer.write(top->i_sensor_count, 3);
+  }
+
+  // the bitmap RAM of mth_regs: a word exactly three clocks after its request,
+  // junk in every other clock
+  void serve_bitmap() {
+    uint64_t period = cycle + 1;
+    if (top->o_bitmap_read) {
+      int address = top->o_bitmap_addr;
+      int fiber = address >> 7;
+      int word = address & (BITMAP_WORDS - 1);
+      bitmap_reads++;
+      check((current_cfg.fibers >> fiber) & 1, "bitmap read of disabled fiber %d", fiber);
+      check(word * 32 < current_cfg.bins, "bitmap word %d beyond a window of %d bins", word,
+            current_cfg.bins);
+      check(word < (MAX_BINS + 31) / 32, "bitmap word %d beyond MAX_BINS", word);
+      bitmap_requests.push_back({period + TABLE_READ_LATENCY, uint16_t(address)});
+    }
+    if (!bitmap_requests.empty() && bitmap_requests.front().first == period) {
+      int address = bitmap_requests.front().second;
+      top->i_bitmap_data = tables.bitmap[address >> 7][address & (BITMAP_WORDS - 1)];
+      bitmap_requests.pop_front();
+    } else {
+      top->i_bitmap_data = uint32_t(random());
+    }
+  }
+
+  void monitor_s() {
+    uint64_t period = cycle + 1;
+    check(!top->o_first && !top->o_last, "first or last flag in S");
+    if (top->o_header_valid) {
+      check(!in_frame, "header inside a frame");
+      if (model.frames.empty()) {
+        check(false, "header without an expected frame");
+      } else {
+        pending.push_back(model.frames.front());
+        model.frames.pop_front();
+        check_header(pending.back());
+        flagged_headers += read_bits(top->o_header, 213, 1);
+        in_frame = true;
+        bins_checked = 0;
+      }
+    }
+    if (top->o_valid) {
+      if (!in_frame || pending.empty()) {
+        check(false, "sum outside a kept B");
+        return;
+      }
+      ExpectedFrame &frame = pending.back();
+      if (bins_checked >= frame.bins.size()) {
+        check(false, "more sums than reflectors");
+        return;
+      }
+      const ExpectedBin &bin = frame.bins[bins_checked];
+      if (input_cycles.empty()) {
+        check(false, "sum without a marked input");
+      } else {
+        check(period - input_cycles.front() == LATENCY, "latency %llu, expected %d",
+              (unsigned long long)(period - input_cycles.front()), LATENCY);
+        input_cycles.pop_front();
+      }
+      int64_t re = sign_extend(top->o_i, 26);
+      int64_t im = sign_extend(top->o_q, 26);
+      check(re == bin.re && im == bin.im && int(top->o_lane) == bin.lane &&
+                int(top->o_index) == bin.index,
+            "pair %u sum %zu: got (%lld, %lld) fiber %d index %d, expected (%lld, %lld) fiber %d "
+            "index %d",
+            frame.pair, bins_checked, (long long)re, (long long)im, int(top->o_lane),
+            int(top->o_index), (long long)bin.re, (long long)bin.im, bin.lane, bin.index);
+      if (re != 0 || im != 0) {
+        nonzero_bins++;
+        nonzero_reflectors.push_back({int(top->o_lane), int(top->o_index)});
+      }
+      sum_run = (sum_run > 0 && last_sum_period + 1 == period) ? sum_run + 1 : 1;
+      longest_run = std::max(longest_run, sum_run);
+      last_sum_period = period;
+      bins_checked++;
+    }
+    if (top->o_walk) {
+      check(top->o_shot_end, "walk without a shot end");
+      if (!in_frame || pending.empty()) {
+        check(false, "walk outside a kept B");
+      } else {
+        const ExpectedFrame &frame = pending.back();
+        check(bins_checked == frame.bins.size(), "walk after %zu of %zu sums", bins_checked,
+              frame.bins.size());
+        check(top->o_shot_end_num == frame.b_shot, "walk of shot %u, expected %u",
+              top->o_shot_end_num, frame.b_shot);
+        for (int fiber = 0; fiber < FIBERS; fiber++) {
+          int marks = int(read_bits(top->o_marks, 10 * fiber, 10));
+          check(marks == frame.marks[fiber], "pair %u fiber %d: %d marks, expected %d", frame.pair,
+                fiber, marks, frame.marks[fiber]);
+        }
+        check_ctx(frame);
+        in_frame = false;
+        frames_seen++;
+      }
+    } else if (top->o_shot_end && in_frame) {
+      check(false, "kept B ended without a walk");
+      in_frame = false;
+    }
+  }
+
   void check_header(const ExpectedFrame &frame) {
     const auto &h = top->o_header;
     // header_t from bit 255 down
@@ -503,7 +727,7 @@ struct Bench {
     check(read_bits(c, 59, 8) == frame.cfg.epoch && read_bits(c, 51, 8) == frame.cfg.layout, "ctx epochs");
     check(read_bits(c, 35, 16) == frame.cfg.bins, "ctx bins");
     check(read_bits(c, 30, 5) == frame.cfg.gauge, "ctx gauge");
-    check(read_bits(c, 22, 8) == (frame.cfg.fibers & 3u), "ctx fibers");
+    check(read_bits(c, 22, 8) == (frame.cfg.fibers & (VARIANT_S ? 0xffu : 3u)), "ctx fibers");
     check(read_bits(c, 6, 16) == frame.cfg.fade, "ctx fade");
     check(read_bits(c, 5, 1) == frame.cfg.accumulate && read_bits(c, 4, 1) == frame.cfg.highpass &&
               read_bits(c, 0, 4) == frame.cfg.highpass_shift,
@@ -522,6 +746,7 @@ struct Bench {
     top->i_rst_n = 1;
     idle(1);
     model.reset();
+    bitmap_requests.clear();
     header_pending = false;
     in_frame = false;
     shots_open = 0;
@@ -543,8 +768,16 @@ struct Bench {
     pack_shot(shot, packer);
     if (packer.width() != 384) check(false, "shot_t width %d", packer.width());
     window_offset = shot.cfg.offset;
+    current_cfg = shot.cfg;
+    drive_sensor_counts();
     model.on_shot(shot);
     bool kept = !model.frames.empty();
+    // S: only the reflectors of a kept B reach the output
+    std::vector<size_t> output_samples;
+    size_t next_output = 0;
+    if (VARIANT_S && kept) {
+      for (const ExpectedBin &bin : model.frames.back().bins) output_samples.push_back(bin.sample);
+    }
     size_t shot_ends_before = shot_ends.size();
     for (int lag = 0; lag < shot.lags; lag++) {
       for (int lane = 0; lane < LANES; lane++) {
@@ -560,11 +793,17 @@ struct Bench {
         top->i_a_q = uint32_t(shot.a_im[index]) & 0x1ffffff;
         top->i_b_i = uint32_t(shot.b_re[index]) & 0x1ffffff;
         top->i_b_q = uint32_t(shot.b_im[index]) & 0x1ffffff;
-        if (kept && lag >= shot.cfg.offset && lag < shot.cfg.offset + shot.cfg.bins) {
+        if (VARIANT_S) {
+          if (next_output < output_samples.size() && output_samples[next_output] == size_t(index)) {
+            input_cycles.push_back(cycle);
+            next_output++;
+          }
+        } else if (kept && lag >= shot.cfg.offset && lag < shot.cfg.offset + shot.cfg.bins) {
           input_cycles.push_back(cycle);
         }
         tick();
-        idle((random() % 8 == 0) ? 2 : 1);
+        // a lane sample every clock in S, at most every second clock in D
+        if (!VARIANT_S) idle((random() % 8 == 0) ? 2 : 1);
       }
     }
     idle(LATENCY + 8);
@@ -585,6 +824,11 @@ struct Bench {
     check(input_cycles.empty(), "after shot %u: %zu window samples not output", shot.shot,
           input_cycles.size());
     input_cycles.clear();
+    if (VARIANT_S) {
+      check(!in_frame, "after shot %u: no walk", shot.shot);
+      in_frame = false;
+      check(bitmap_requests.empty(), "after shot %u: bitmap requests unanswered", shot.shot);
+    }
   }
 };
 
@@ -671,12 +915,41 @@ void reflector(Shot &a, Shot &b, int log2_length, int lag, const std::vector<std
   }
 }
 
+// S tables: each bit of an enabled fiber set with the given probability, a
+// disabled fiber's words left as junk
+void fill_bitmap(Bench &bench, int fiber, double density) {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  for (int word = 0; word < BITMAP_WORDS; word++) {
+    uint32_t value = 0;
+    for (int bit = 0; bit < 32; bit++) {
+      if (uniform(bench.random) < density) value |= 1u << bit;
+    }
+    bench.tables.bitmap[fiber][word] = value;
+  }
+}
+
+void random_tables(Bench &bench, uint8_t fibers) {
+  static const double densities[] = {0.0, 0.02, 0.1, 0.5, 0.9, 1.0};
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    if ((fibers >> fiber) & 1) {
+      fill_bitmap(bench, fiber, densities[bench.random() % 6]);
+    } else {
+      for (int word = 0; word < BITMAP_WORDS; word++) bench.tables.bitmap[fiber][word] = uint32_t(bench.random());
+    }
+    bench.tables.sensors[fiber] = uint16_t(bench.random() % 257);
+  }
+}
+
 int finish(Bench &bench, const char *name) {
   std::printf("%s: %zu frames checked, events 4..9 = %llu %llu %llu %llu %llu %llu, %zu shot ends\n",
               name, bench.frames_seen, (unsigned long long)bench.dut_counts[4],
               (unsigned long long)bench.dut_counts[5], (unsigned long long)bench.dut_counts[6],
               (unsigned long long)bench.dut_counts[7], (unsigned long long)bench.dut_counts[8],
               (unsigned long long)bench.dut_counts[9], bench.shot_ends.size());
+  if (VARIANT_S) {
+    std::printf("%s: %llu bitmap reads, longest run of sums %zu clocks\n", name,
+                (unsigned long long)bench.bitmap_reads, bench.longest_run);
+  }
   bench.top->final();
 #if VM_COVERAGE
   bench.context->coveragep()->write();
@@ -689,7 +962,60 @@ int finish(Bench &bench, const char *name) {
   return 0;
 }
 
+// S: every fiber carries a reflector, and its bin is marked among random others;
+// the sums of the other marks cancel
+int case_cancel_s(Bench &bench, Sequence &sequence) {
+  int log2_length = 6;
+  int kept = 0;
+  for (int trial = 0; trial < 8; trial++) {
+    sequence.cfg.bins = uint16_t(std::min(MAX_BINS, 40 + 8 * trial));
+    sequence.cfg.offset = uint16_t(trial * 3);
+    sequence.cfg.fibers = 0xff;
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    b.lags = a.lags;
+    for (auto *values : {&b.a_re, &b.a_im, &b.b_re, &b.b_im}) values->resize(size_t(a.lags) * LANES, 0);
+    b.burst.phasor_re = 16384;
+    b.burst.phasor_im = 0;
+    int lag = sequence.cfg.offset + 5 + int(bench.random() % (sequence.cfg.bins - 10));
+    int bin = lag - sequence.cfg.offset;
+    std::vector<std::pair<int, int>> amplitude;
+    for (int lane = 0; lane < LANES; lane++) {
+      int scale = 1 << (2 + (trial * 3 + lane) % 15);
+      amplitude.push_back({int(bench.random() % (2 * scale)) - scale, int(bench.random() % (2 * scale)) - scale});
+      if (amplitude.back().first == 0 && amplitude.back().second == 0) amplitude.back().first = 1;
+    }
+    reflector(a, b, log2_length, lag, amplitude);
+    // even trials mark every bin, odd ones a random half
+    int expected_index[8];
+    for (int fiber = 0; fiber < FIBERS; fiber++) {
+      fill_bitmap(bench, fiber, (trial % 2 == 0) ? 1.0 : 0.5);
+      bench.tables.bitmap[fiber][bin / 32] |= 1u << (bin % 32);
+      expected_index[fiber] = 0;
+      for (int earlier = 0; earlier < bin; earlier++) {
+        expected_index[fiber] += (bench.tables.bitmap[fiber][earlier / 32] >> (earlier % 32)) & 1;
+      }
+    }
+    size_t nonzero_before = bench.nonzero_bins;
+    bench.nonzero_reflectors.clear();
+    bench.run_shot(a);
+    bench.run_shot(b);
+    size_t nonzero = bench.nonzero_bins - nonzero_before;
+    bool at_reflector = true;
+    for (auto &seen : bench.nonzero_reflectors) {
+      at_reflector = at_reflector && seen.second == expected_index[seen.first];
+    }
+    check(nonzero == FIBERS && at_reflector, "reflector at lag %d: %zu nonzero sums", lag, nonzero);
+    std::printf("reflector at lag %d, %s bins marked: %zu nonzero sums\n", lag,
+                (trial % 2 == 0) ? "all" : "half the", nonzero);
+    kept++;
+  }
+  check(bench.frames_seen == size_t(kept), "%zu frames, expected %d", bench.frames_seen, kept);
+  return finish(bench, "cancel");
+}
+
 int case_cancel(Bench &bench, Sequence &sequence) {
+  if (VARIANT_S) return case_cancel_s(bench, sequence);
   // equal launch phases: the phasor is exactly one
   int log2_length = 6;
   int kept = 0;
@@ -732,7 +1058,7 @@ int case_random(Bench &bench, Sequence &sequence, int pairs) {
     sequence.cfg.offset = uint16_t(bench.random() % 20);
     sequence.cfg.gauge = uint8_t(1 + bench.random() % 16);
     if (sequence.cfg.bins <= sequence.cfg.gauge) sequence.cfg.gauge = 1;
-    sequence.cfg.fibers = uint8_t(1 + bench.random() % 3);
+    sequence.cfg.fibers = uint8_t(1 + bench.random() % (VARIANT_S ? 255 : 3));
     sequence.cfg.fade = uint16_t(bench.random());
     sequence.cfg.accumulate = bench.random() & 1;
     sequence.cfg.highpass = bench.random() & 1;
@@ -741,6 +1067,7 @@ int case_random(Bench &bench, Sequence &sequence, int pairs) {
       sequence.cfg.epoch++;
       if (bench.random() & 1) sequence.cfg.layout++;
     }
+    if (VARIANT_S) random_tables(bench, sequence.cfg.fibers);
     Shot a = sequence.make(false);
     Shot b = sequence.make(true);
     // a reset between pairs, after the last bin has left the pipeline
@@ -780,6 +1107,10 @@ void check_counts(Bench &bench, const std::vector<int> &expected, const char *wh
 int case_rules(Bench &bench, Sequence &sequence) {
   sequence.cfg.bins = uint16_t(std::min(12, MAX_BINS));
   sequence.cfg.offset = 3;
+  if (VARIANT_S) {
+    sequence.cfg.fibers = 0xa7;
+    random_tables(bench, sequence.cfg.fibers);
+  }
   std::vector<int> expected_counts(16, 0);
   size_t expected_frames = 0;
 
@@ -909,6 +1240,134 @@ int case_rules(Bench &bench, Sequence &sequence) {
   return finish(bench, "rules");
 }
 
+// S corner cases, each a kept pair
+int case_edges(Bench &bench, Sequence &sequence) {
+  size_t expected_frames = 0;
+  auto pair = [&](const char *what) {
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    size_t frames_before = bench.frames_seen;
+    bench.longest_run = 0;
+    bench.run_shot(a);
+    bench.run_shot(b);
+    expected_frames++;
+    std::printf("%s: %zu frames, longest run of sums %zu clocks\n", what,
+                bench.frames_seen - frames_before, bench.longest_run);
+  };
+
+  // adjacent marks on all eight fibers: one sum in every clock of the window
+  sequence.cfg.bins = uint16_t(MAX_BINS);
+  sequence.cfg.offset = 7;
+  sequence.cfg.fibers = 0xff;
+  for (int fiber = 0; fiber < FIBERS; fiber++) fill_bitmap(bench, fiber, 1.0);
+  pair("every bin marked");
+  check(bench.longest_run == size_t(FIBERS) * MAX_BINS, "longest run of sums %zu, expected %d",
+        bench.longest_run, FIBERS * MAX_BINS);
+
+  // no marks: the walk still comes, with no sums and M = 0
+  for (int fiber = 0; fiber < FIBERS; fiber++) fill_bitmap(bench, fiber, 0.0);
+  pair("no bin marked");
+
+  // disabled fibers hold junk, here every bit set
+  sequence.cfg.fibers = 0x5a;
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    fill_bitmap(bench, fiber, ((sequence.cfg.fibers >> fiber) & 1) ? 0.3 : 1.0);
+  }
+  pair("disabled fibers with junk");
+
+  // mark counts of 1, 2, 3, 5, ... leave the last row part filled, one mark
+  // on the last bin of the window
+  sequence.cfg.fibers = 0xff;
+  sequence.cfg.bins = uint16_t(std::min(MAX_BINS, 37));
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    fill_bitmap(bench, fiber, 0.0);
+    for (int mark = 0; mark < fiber + 1; mark++) {
+      int bin = sequence.cfg.bins - 1 - 3 * mark;
+      if (bin >= 0) bench.tables.bitmap[fiber][bin / 32] |= 1u << (bin % 32);
+    }
+  }
+  pair("marks at the window end");
+
+  // window from lag 0, marks from bin 0, and a window of one bin
+  sequence.cfg.offset = 0;
+  for (int fiber = 0; fiber < FIBERS; fiber++) fill_bitmap(bench, fiber, 0.6);
+  for (int fiber = 0; fiber < FIBERS; fiber++) bench.tables.bitmap[fiber][0] |= 1;
+  pair("window from lag 0");
+  sequence.cfg.bins = 1;
+  pair("one bin");
+
+  // one fiber alone, the last one
+  sequence.cfg.bins = uint16_t(MAX_BINS);
+  sequence.cfg.offset = 2;
+  sequence.cfg.fibers = 0x80;
+  random_tables(bench, sequence.cfg.fibers);
+  pair("fiber 7 alone");
+
+  check(bench.frames_seen == expected_frames, "%zu frames, expected %zu", bench.frames_seen,
+        expected_frames);
+  return finish(bench, "edges");
+}
+
+// more than 512 marks on a fiber, at MAX_BINS of 1,024 or more
+int case_overflow(Bench &bench, Sequence &sequence) {
+  if (MAX_BINS < 1024) {
+    check(false, "the overflow case needs MAX_BINS of 1,024 or more, not %d", MAX_BINS);
+    return finish(bench, "overflow");
+  }
+  size_t expected_frames = 0;
+  int expected_flags = 0;
+  auto pair = [&](const char *what, bool flag) {
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    bench.longest_run = 0;
+    bench.run_shot(a);
+    bench.run_shot(b);
+    expected_frames++;
+    expected_flags += flag;
+    std::printf("%s: longest run of sums %zu clocks\n", what, bench.longest_run);
+  };
+  auto first_marks = [&](int fiber, int marks) {
+    fill_bitmap(bench, fiber, 0.0);
+    for (int bin = 0; bin < marks; bin++) bench.tables.bitmap[fiber][bin / 32] |= 1u << (bin % 32);
+  };
+
+  // the whole store: 512 reflectors on each of the eight fibers, later marks dropped
+  sequence.cfg.bins = uint16_t(MAX_BINS);
+  sequence.cfg.offset = 1;
+  sequence.cfg.fibers = 0xff;
+  for (int fiber = 0; fiber < FIBERS; fiber++) fill_bitmap(bench, fiber, 1.0);
+  pair("every bin marked", true);
+  check(bench.longest_run == size_t(FIBERS) * REFLECTOR_MAX, "longest run %zu, expected %d",
+        bench.longest_run, FIBERS * REFLECTOR_MAX);
+
+  // exactly 512 marks sets no flag, 513 does
+  sequence.cfg.bins = 700;
+  for (int fiber = 0; fiber < FIBERS; fiber++) fill_bitmap(bench, fiber, 0.2);
+  first_marks(2, 512);
+  pair("512 marks", false);
+  first_marks(5, 513);
+  pair("513 marks", true);
+
+  // a dense fiber past 512 beside sparse ones, random phasor
+  sequence.cfg.bins = uint16_t(MAX_BINS);
+  sequence.cfg.fibers = 0x3c;
+  random_tables(bench, sequence.cfg.fibers);
+  fill_bitmap(bench, 3, 0.4);
+  pair("one dense fiber", true);
+
+  // the flag is the A's: a following pair without overflow is clear
+  for (int fiber = 0; fiber < FIBERS; fiber++) fill_bitmap(bench, fiber, 0.05);
+  pair("sparse again", false);
+
+  check(bench.frames_seen == expected_frames, "%zu frames, expected %zu", bench.frames_seen,
+        expected_frames);
+  check(bench.flagged_headers == size_t(expected_flags), "%zu headers with flag bit 5, expected %d",
+        bench.flagged_headers, expected_flags);
+  std::printf("overflow: %zu headers with flag bit 5, expected %d\n", bench.flagged_headers,
+              expected_flags);
+  return finish(bench, "overflow");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -927,6 +1386,8 @@ int main(int argc, char **argv) {
   if (name == "cancel") return case_cancel(bench, sequence);
   if (name == "random") return case_random(bench, sequence, pairs);
   if (name == "rules") return case_rules(bench, sequence);
+  if (VARIANT_S && name == "edges") return case_edges(bench, sequence);
+  if (VARIANT_S && name == "overflow") return case_overflow(bench, sequence);
   std::printf("unknown case %s\nFAIL\n", name.c_str());
   return 1;
 }
