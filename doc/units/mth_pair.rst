@@ -55,6 +55,21 @@ Ports
    * - ``o_events``
      - 13
      - Event pulses, bits 4 to 9 only.
+   * - ``i_sensor_count``
+     - 8 x 9
+     - ``SENSORS[f]`` per fiber, S only.
+   * - ``o_bitmap_read``, ``o_bitmap_addr``
+     - 1, 10
+     - Bitmap request to mth_regs, {fiber, word}, S only.
+   * - ``i_bitmap_data``
+     - 32
+     - Bitmap word, ``TABLE_READ_LATENCY`` clocks after its request, S only.
+   * - ``o_index``
+     - 9
+     - Reflector index of the sum on ``o_valid``, S only.
+   * - ``o_walk``, ``o_marks``
+     - 1, 8 x 10
+     - Walk request after a kept B, with M(f) per fiber, S only.
 
 Stream and bin window
 ---------------------
@@ -310,7 +325,8 @@ Variant S
 In S a lane sample arrives in every clock, lanes 0 to 7 in ascending order
 within a chip period, and lane position p carries fiber p. The bin window,
 the quantization, the rotation, the sum and the pairing rules are those of
-D. Window bin b of a sample is its lag minus ``BIN_OFFSET``.
+D. Window bin b of a sample is its lag minus ``BIN_OFFSET``. The S ports
+are tied to 0 in D, and ``o_first`` and ``o_last`` are tied to 0 in S.
 
 A window sample of fiber f is marked when fiber f is enabled in the shot's
 record and bit b mod 32 of bitmap word b / 32 of fiber f is 1. Only marked
@@ -327,3 +343,139 @@ reflector index on ``o_index`` and the 26-bit sum on ``o_i`` and ``o_q``.
 ``o_shot_end`` of a kept B, and ``o_ctx`` and ``o_marks`` hold the B's
 frame context and M(f) in that clock. The header's output count is the sum
 of ``SENSORS[f]`` over the fibers that the B record enables.
+
+Bitmap lookup
+~~~~~~~~~~~~~
+
+A fiber's marks are read eight bins at a time. At every window bin b with
+b mod 8 = 0 of an enabled fiber, the unit asks mth_regs for bitmap word
+b / 32 of that fiber, in the clock after the sample arrived. The word comes
+back three clocks later and meets the sample four stages into the pipeline,
+where bit b mod 32 is its mark. Bits b + 1 to b + 7 of the word are kept in
+a 7-bit register of the fiber and shifted out at the fiber's next seven
+bins. Eight fibers thus need 56 bits of mark state and one request every
+eight clocks, which leaves seven clocks in eight to host accesses of the
+tables. Fetching whole words would save three requests in four for 200 more
+bits, and a request in every clock would keep mth_regs from serving the
+host for a whole window. Disabled fibers are never read, so their words may
+hold anything. The first request of a window needs no lead, because the
+mark is joined to the sample only after the word is back.
+
+Marks and A store
+~~~~~~~~~~~~~~~~~
+
+Eight clocks after a sample has entered, its mark is decided against the
+fiber's count. A marked sample whose fiber has fewer than 512 reflectors
+is taken. It gets the count as its reflector index and the next place c of
+the store sequence, and both counts increment. A marked sample of a full
+fiber is dropped and, in an A shot, sets the overflow flag that becomes
+header flag bit 5 of the pair. The counts restart at every shot. The B
+shot meets the same bitmap and window as its A, because the tables of an
+enabled fiber cannot change within an epoch, so its counts repeat M(f) and
+``o_marks`` shows them at the walk. An assertion checks that a B takes
+exactly as many samples as its A.
+
+The store holds place c in slot c mod 4 of row c div 4, 24 bits per slot
+as in D, so a row is 96 bits wide. An A shot gathers slots 0 to 2 in flops
+and writes the row with slot 3, or with the window's last sample when the
+row is partly filled. A B shot reads a row when the sample of its slot 0 is
+decided, three clocks ahead of its use. The read data of the wrapper hold
+until the next read, and every sample of the row before has been used by
+then, so the B path takes one sample per clock without a row buffer.
+
+The store has 8 * min(``MAX_BINS``, 512) / 4 rows in ``mth_ram_sp``, 1,024
+rows at full size. The wrapper places them in twelve 256x32 macros
+(4,213 um2), 98,304 bits with none unused. Eight samples in a 192-bit row
+reach the same area in six 256x64 macros, but double the gather and read
+registers, though the twelve narrow macros take more placement halo than
+six. Other geometries cost more area:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples per row
+     - Macros
+     - Area (um2)
+     - Gather and read flops
+   * - 1
+     - 16 x 256x32
+     - 5,616
+     - 24
+   * - 4
+     - 12 x 256x32
+     - 4,213
+     - 168
+   * - 8
+     - 6 x 256x64
+     - 4,213
+     - 360
+   * - 10
+     - 2 x 256x256
+     - 5,586
+     - 456
+
+Rotation at one sample per clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In S the phasor (c, d) turns a normalized sample (a, b) on three
+multipliers, each with registered inputs and output:
+
+.. code-block:: text
+
+   k1   = (a + b) * c
+   k2   = a * (d - c)
+   k3   = b * (c + d)
+   P.re = k1 - k3
+   P.im = k1 + k2
+
+The sums c + d and d - c are formed once, since the phasor holds for a
+shot. Every product stays within 2^30. The rotation takes three clocks as
+in D, and its results are the same.
+
+S timing
+~~~~~~~~
+
+A taken sample of a kept B is on ``o_valid`` exactly 13 clocks after the
+clock in which it was on ``i_valid``. ``o_valid`` can be high in every
+clock while every enabled fiber has adjacent marks. ``o_shot_end``, and
+``o_walk`` for a kept B, come as in D, in the clock after the window's last
+sample would be on ``o_valid``. The header comes in the clock after the
+first sample of a kept B, as in D, with its output count summed at the shot
+start.
+
+S tests
+~~~~~~~
+
+The testbench models the bitmap RAM of mth_regs. It answers every request
+exactly three clocks later, drives junk in every other clock, and fails a
+request of a disabled fiber or of a word beyond the window. Every sum is
+checked against the model for its fiber, index, value and latency, and
+every walk for its marks and frame context.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Contents
+   * - ``pair_s_cancel``
+     - Eight pairs, a reflector on every fiber, phasor (16384, 0), all bins
+       or a random half marked. Exactly one nonzero sum per fiber, at the
+       index of the reflector's bin.
+   * - ``pair_s_random``
+     - 300 pairs at ``MAX_BINS`` = 128 with random bitmaps, enables, sensor
+       counts, phasors and data, as in ``pair_random``.
+   * - ``pair_s_rules``
+     - The rules case in S.
+   * - ``pair_s_edges``
+     - Every bin of every fiber marked (one sum in every clock), no bin
+       marked (walk with M = 0), disabled fibers with junk, partly filled
+       last rows, a window from lag 0, a one-bin window, one fiber alone.
+   * - ``pair_s_flops_random``
+     - 300 pairs at ``MAX_BINS`` = 8, with the store in flops.
+   * - ``pair_s_full_random``
+     - 12 pairs at ``MAX_BINS`` = 4,096.
+   * - ``pair_s_full_overflow``
+     - At 4,096 bins: every bin of every fiber marked (the whole store),
+       exactly 512 and 513 marks, one dense fiber beside sparse ones, and a
+       following pair without overflow. The number of headers with flag
+       bit 5 is checked against a value written out in the case.
