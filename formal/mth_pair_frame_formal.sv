@@ -79,7 +79,7 @@ module mth_pair_frame_formal
   assign pipe_busy = u_pair.g_d.u_pair_d.in_valid_r || u_pair.g_d.u_pair_d.u_quant.u_norm.valid_abs_r
                    || u_pair.g_d.u_pair_d.u_quant.u_norm.valid_shift_r
                    || u_pair.g_d.u_pair_d.u_quant.u_norm.valid_out_r
-                   || u_pair.g_d.u_pair_d.u_quant.second_r || u_pair.g_d.u_pair_d.u_quant.imag_valid_r
+                   || u_pair.g_d.u_pair_d.u_quant.g_shared.second_r || u_pair.g_d.u_pair_d.u_quant.g_shared.imag_valid_r
                    || u_pair.g_d.u_pair_d.u_quant.rotated_valid_r
                    || u_pair.g_d.u_pair_d.u_quant.abs_valid_r || u_pair.g_d.u_pair_d.u_quant.exp_valid_r
                    || u_pair.g_d.u_pair_d.u_quant.scale_valid_r
@@ -108,8 +108,8 @@ module mth_pair_frame_formal
     u_pair.g_d.u_pair_d.u_quant.exp_valid_r,
     u_pair.g_d.u_pair_d.u_quant.abs_valid_r,
     u_pair.g_d.u_pair_d.u_quant.rotated_valid_r,
-    u_pair.g_d.u_pair_d.u_quant.imag_valid_r,
-    u_pair.g_d.u_pair_d.u_quant.second_r,
+    u_pair.g_d.u_pair_d.u_quant.g_shared.imag_valid_r,
+    u_pair.g_d.u_pair_d.u_quant.g_shared.second_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.valid_out_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.valid_shift_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.valid_abs_r,
@@ -123,8 +123,8 @@ module mth_pair_frame_formal
     u_pair.g_d.u_pair_d.u_quant.exp_tag_r,
     TAG_W'(u_pair.g_d.u_pair_d.u_quant.abs_tag_r),
     TAG_W'(u_pair.g_d.u_pair_d.u_quant.rotated_tag_r),
-    TAG_W'(u_pair.g_d.u_pair_d.u_quant.product_tag_r),
-    TAG_W'(u_pair.g_d.u_pair_d.u_quant.product_tag_r),
+    TAG_W'(u_pair.g_d.u_pair_d.u_quant.g_shared.product_tag_r),
+    TAG_W'(u_pair.g_d.u_pair_d.u_quant.g_shared.product_tag_r),
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_out_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_shift_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_abs_r,
