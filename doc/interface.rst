@@ -690,8 +690,10 @@ refuses a ``GRID_PERIOD`` below ``WALK_CLOCKS`` (check 10).
 
 A write to ``BITMAP[f]``, ``SENSOR[f]`` or ``SENSORS[f]`` is refused with
 SLVERR, and changes nothing, when fiber f is enabled in the active bank, or
-when ``COMMIT.PENDING`` reads 1 and fiber f is enabled in the staging bank.
-So a host changes the tables of a fiber in three steps: commit a bank that
+when ``COMMIT.PENDING`` reads 1 and fiber f is enabled in the staging bank
+or in the bank that was active when the commit was written. The last
+condition matters after the new bank is applied: the walk of the old epoch
+can still read the tables of a fiber that the new bank disables. So a host changes the tables of a fiber in three steps: commit a bank that
 disables the fiber and wait until ``PENDING`` reads 0, write the tables, and
 commit a bank that enables it again. Both commits change ``FIBERS`` and so
 the layout epoch, and the first pair after the second one is an
@@ -725,7 +727,8 @@ Meeting requests
    * - Host and datapath on an S table RAM.
      - The datapath has priority. The host access waits for a free clock.
    * - S table write to a fiber enabled in the active bank, or, while
-       ``PENDING`` reads 1, in the staging bank.
+       ``PENDING`` reads 1, in the staging bank or the bank active at the
+       commit write.
      - SLVERR, no change.
    * - ``BITMAP`` or ``SENSORS`` write in the clock in which a commit
        completes.
