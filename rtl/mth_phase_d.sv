@@ -1,6 +1,9 @@
 module mth_phase_d
   import mth_pkg::*;
-(
+#(
+    parameter int LATENCY = 30,
+    parameter int VECTOR_CLOCKS = 20
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_valid,
@@ -9,6 +12,7 @@ module mth_phase_d
     input  logic       [  SUM_W-1:0] i_i,
     input  logic       [  SUM_W-1:0] i_q,
     input  frame_ctx_t               i_ctx,
+    input  logic       [  MAG_W-1:0] i_fade_threshold,
     output logic                     o_valid,
     output logic                     o_first,
     output logic                     o_last,
@@ -343,26 +347,32 @@ module mth_phase_d
   end
 
   // phase, magnitude and fade
-  mth_phase_vector u_vector (
+  logic [1:0] vector_flags;
+
+  mth_phase_vector #(
+      .FLAG_W (2),
+      .LATENCY(VECTOR_CLOCKS)
+  ) u_vector (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(sum_valid_r),
       .i_re(sum_re_r),
       .i_im(sum_im_r),
       .i_exp(sum_exp_r),
-      .i_first(sum_flags_r[1]),
-      .i_last(sum_flags_r[0]),
-      .i_fade_threshold(i_ctx.fade_threshold),
+      .i_flags(sum_flags_r),
+      .i_fade_threshold(i_fade_threshold),
       .o_valid(o_valid),
-      .o_first(o_first),
-      .o_last(o_last),
+      .o_flags(vector_flags),
       .o_phase(o_phase),
       .o_mag(o_mag),
       .o_fade(o_fade)
   );
 
+  assign o_first = o_valid && vector_flags[1];
+  assign o_last  = o_valid && vector_flags[0];
+
   logic unused_ctx;
-  assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.layout_epoch, i_ctx.accumulate,
+  assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.layout_epoch, i_ctx.accumulate, i_ctx.fade_threshold,
                         i_ctx.highpass, i_ctx.highpass_shift, i_ctx.fiber_enable[FIBER_MAX-1:FIBERS],
                         i_lane[LANE_W-1:POS_W]};
 
@@ -386,6 +396,20 @@ module mth_phase_d
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid |-> (pos == (i_first ? POS_W'(0) : expect_pos_r)))
   else $error("mth_phase: lane bins out of order");
+
+  // an output leaves exactly LATENCY clocks after the Y lane bin that makes it
+  logic [LATENCY-1:0] valid_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_history_r <= '0;
+    end else begin
+      valid_history_r <= {valid_history_r[LATENCY-2:0], i_valid && out_valid};
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == valid_history_r[LATENCY-1])
+  else $error("mth_phase: latency differs from %0d", LATENCY);
 
   // cover points, registered first since the simulator samples input terms late
   logic cover_gauge_16_r;

@@ -1,19 +1,20 @@
 module mth_phase_vector
   import mth_pkg::*;
   import mth_cordic_pkg::*;
-(
+#(
+    parameter int FLAG_W  = 2,
+    parameter int LATENCY = 20
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_valid,
     input  logic signed [       31:0] i_re,
     input  logic signed [       31:0] i_im,
     input  logic        [        4:0] i_exp,
-    input  logic                      i_first,
-    input  logic                      i_last,
+    input  logic        [ FLAG_W-1:0] i_flags,
     input  logic        [  MAG_W-1:0] i_fade_threshold,
     output logic                      o_valid,
-    output logic                      o_first,
-    output logic                      o_last,
+    output logic        [ FLAG_W-1:0] o_flags,
     output logic        [PHASE_W-1:0] o_phase,
     output logic        [  MAG_W-1:0] o_mag,
     output logic                      o_fade
@@ -25,7 +26,8 @@ module mth_phase_vector
   localparam int XY_W = 18;
   localparam int Z_W = 16;
   localparam int STAGES = 14;
-  localparam int TAG_W = SCALE_W + 2;
+  localparam int TAG_W = SCALE_W + FLAG_W;
+  localparam int NORM_TAG_W = 5 + FLAG_W;
   localparam int HALF_W = MAG_W + 1;
 
   // magnitude in units of 2**MAG_SHIFT, x carrying the CORDIC gain and one bit
@@ -34,21 +36,20 @@ module mth_phase_vector
   localparam int MAG_MAX = (1 << MAG_W) - 1;
 
   // normalize
-  logic                      norm_valid;
-  logic signed [ NORM_W-1:0] norm_re;
-  logic signed [ NORM_W-1:0] norm_im;
-  logic        [SHIFT_W-1:0] norm_shift;
-  logic        [SHIFT_W-1:0] norm_lift;
-  logic        [        6:0] norm_tag;
-  logic        [        4:0] norm_exp;
-  logic                      norm_first;
-  logic                      norm_last;
+  logic                         norm_valid;
+  logic signed [    NORM_W-1:0] norm_re;
+  logic signed [    NORM_W-1:0] norm_im;
+  logic        [   SHIFT_W-1:0] norm_shift;
+  logic        [   SHIFT_W-1:0] norm_lift;
+  logic        [NORM_TAG_W-1:0] norm_tag;
+  logic        [           4:0] norm_exp;
+  logic        [    FLAG_W-1:0] norm_flags;
 
   mth_pair_norm #(
       .IN_W(IN_W),
       .OUT_W(NORM_W),
       .SHIFT_W(SHIFT_W),
-      .TAG_W(7),
+      .TAG_W(NORM_TAG_W),
       .LIFT(1'b1)
   ) u_norm (
       .i_clk(i_clk),
@@ -56,7 +57,7 @@ module mth_phase_vector
       .i_valid(i_valid),
       .i_re(i_re),
       .i_im(i_im),
-      .i_tag({i_exp, i_first, i_last}),
+      .i_tag({i_exp, i_flags}),
       .o_valid(norm_valid),
       .o_re(norm_re),
       .o_im(norm_im),
@@ -65,7 +66,7 @@ module mth_phase_vector
       .o_tag(norm_tag)
   );
 
-  assign {norm_exp, norm_first, norm_last} = norm_tag;
+  assign {norm_exp, norm_flags} = norm_tag;
 
   // left half plane turns by half a turn first
   logic                    start_valid_r;
@@ -93,9 +94,7 @@ module mth_phase_vector
         start_y_r <= XY_W'(norm_im) <<< 1;
         start_z_r <= '0;
       end
-      start_tag_r <= {
-        SCALE_W'(norm_exp) + SCALE_W'(norm_shift) - SCALE_W'(norm_lift), norm_first, norm_last
-      };
+      start_tag_r <= {SCALE_W'(norm_exp) + SCALE_W'(norm_shift) - SCALE_W'(norm_lift), norm_flags};
     end
   end
 
@@ -139,8 +138,7 @@ module mth_phase_vector
   logic signed [    XY_W-1:0] final_x;
   logic signed [     Z_W-1:0] final_z;
   logic signed [ SCALE_W-1:0] final_scale;
-  logic                       final_first;
-  logic                       final_last;
+  logic        [  FLAG_W-1:0] final_flags;
   logic signed [   SCALE_W:0] mag_shift;
   logic        [XY_W+MAG_W:0] widened;
   logic        [  HALF_W-1:0] half_nxt;
@@ -148,7 +146,7 @@ module mth_phase_vector
 
   assign final_x = stage_x[STAGES];
   assign final_z = stage_z[STAGES];
-  assign {final_scale, final_first, final_last} = stage_tag[STAGES];
+  assign {final_scale, final_flags} = stage_tag[STAGES];
   assign mag_shift = (SCALE_W + 1)'(final_scale) - (SCALE_W + 1)'(MAG_BIAS);
   assign phase_biased = final_z + Z_W'(2) - Z_W'(final_z[Z_W-1]);
 
@@ -166,7 +164,7 @@ module mth_phase_vector
   logic               scale_valid_r;
   logic [ HALF_W-1:0] half_r;
   logic [PHASE_W-1:0] phase_r;
-  logic [        1:0] scale_flags_r;
+  logic [ FLAG_W-1:0] scale_flags_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -180,7 +178,7 @@ module mth_phase_vector
     if (stage_valid[STAGES]) begin
       half_r <= half_nxt;
       phase_r <= phase_biased[Z_W-1:Z_W-PHASE_W];
-      scale_flags_r <= {final_first, final_last};
+      scale_flags_r <= final_flags;
     end
   end
 
@@ -191,7 +189,7 @@ module mth_phase_vector
   logic [PHASE_W-1:0] out_phase_r;
   logic [  MAG_W-1:0] out_mag_r;
   logic               out_fade_r;
-  logic [        1:0] out_flags_r;
+  logic [ FLAG_W-1:0] out_flags_r;
 
   assign mag_rounded = HALF_W'(({1'b0, half_r} + 1'b1) >> 1);
   assign mag_nxt = (mag_rounded > HALF_W'(MAG_MAX)) ? MAG_W'(MAG_MAX) : MAG_W'(mag_rounded);
@@ -214,8 +212,7 @@ module mth_phase_vector
   end
 
   assign o_valid = out_valid_r;
-  assign o_first = out_valid_r && out_flags_r[1];
-  assign o_last  = out_valid_r && out_flags_r[0];
+  assign o_flags = out_flags_r;
   assign o_phase = out_phase_r;
   assign o_mag   = out_mag_r;
   assign o_fade  = out_fade_r;
@@ -226,6 +223,20 @@ module mth_phase_vector
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid[STAGES] |-> !final_x[XY_W-1])
   else $error("mth_phase_vector: negative magnitude");
+
+  // the unit's latency figures are summed from LATENCY
+  logic [LATENCY-1:0] valid_history_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_history_r <= '0;
+    end else begin
+      valid_history_r <= {valid_history_r[LATENCY-2:0], i_valid};
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == valid_history_r[LATENCY-1])
+  else $error("mth_phase_vector: latency differs from %0d", LATENCY);
 `endif
 
 endmodule

@@ -27,7 +27,7 @@ Ports
      - Lane bin, two's complement.
    * - ``i_ctx``
      - ``frame_ctx_t``
-     - Frame context, stable from ``i_first`` until the frame has left.
+     - Frame context, stable from ``i_first`` to the frame's last bin.
    * - ``i_shot_end``, ``i_shot_end_num``
      - 1, 32
      - End of a shot in mth_pair.
@@ -45,7 +45,7 @@ Ports
      - Magnitude below ``FADE``.
    * - ``o_ctx``
      - ``frame_ctx_t``
-     - ``i_ctx`` handed on.
+     - Context of the frame on the output, carried with its data.
    * - ``o_shot_done``, ``o_shot_done_num``
      - 1, 32
      - ``i_shot_end`` repeated once the shot's last output has left.
@@ -172,19 +172,45 @@ Timing
 ------
 
 An output is on ``o_valid`` exactly 30 clocks after the clock in which the Y
-lane bin of its fiber was on ``i_valid``. ``o_shot_done`` is high for one
-clock, exactly 31 clocks after the clock of ``i_shot_end``. mth_pair raises
-``i_shot_end`` in the clock after the last lane bin of the shot, so the done
-pulse comes 2 clocks after the last output. Shot ends must be at least 31
-clocks apart, and an assertion checks it. ``o_ctx`` is ``i_ctx`` passed
-through, which holds for the whole frame because the next shot reaches
-mth_pair at least N chips after the end of the current window.
+lane bin of its fiber was on ``i_valid``. The figure is the sum of the
+pipeline's stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Clocks
+   * - Input register
+     - 1
+   * - Normalization of the lane bin
+     - 3
+   * - Complex product (real part, imaginary part, last sum)
+     - 3
+   * - Polarization sum (align, shift, add)
+     - 3
+   * - Vectoring (normalization 3, start 1, CORDIC 14, scale and round 2)
+     - 20
+
+``o_shot_done`` is high for one clock, exactly 31 clocks (the pipeline and
+one) after the clock of ``i_shot_end``. mth_pair raises ``i_shot_end`` in the
+clock after the last lane bin of the shot, so the done pulse comes 2 clocks
+after the last output. Shot ends must be at least 31 clocks apart. The delay
+is derived from the stage counts, and each stage group asserts its own share.
+
+The unit takes the context of each frame at ``i_first`` and keeps it until
+the frame's last output has left. ``o_ctx`` is that context from the clock
+after the previous frame's last output, so it holds for every output of the
+frame, and the fade level applied to an output is the one of its own frame.
+Because shot ends are at least 31 clocks apart, at most two frames are in
+flight, and an assertion checks it. A frame may follow the shot end of the
+previous one at once.
 
 Tests
 -----
 
 The testbench in dv/unit/phase holds a model of this page and checks every
-output, its flags, its latency and every shot done pulse against it.
+output, its flags, its context, its latency and every shot done pulse
+against it.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +230,11 @@ output, its flags, its latency and every shot done pulse against it.
    * - ``phase_random``
      - 500 frames of random gauge, bins, fiber selection and data of every
        magnitude, with a reset between two frames.
+   * - ``phase_context``
+     - A frame of g + 1 bins followed from the clock after its shot end by a
+       frame of at least 5 bins, sometimes a third at once, with other
+       contexts and fade levels. Every output must carry its own frame's
+       context, and ``i_ctx`` is random outside the frames.
 
 Variant S
 ---------

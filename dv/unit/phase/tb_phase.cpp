@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vmth_phase.h"
+#include "phase_model.h"
 #include "sim_check.h"
 #include "verilated.h"
 
@@ -21,116 +22,6 @@ constexpr int LATENCY = 30;
 constexpr int DONE_DELAY = 31;
 constexpr int SUM_BITS = 26;
 constexpr uint64_t WATCHDOG_CYCLES = 2'000'000;
-
-struct FrameCtx {
-  uint32_t shot = 0;
-  uint8_t epoch = 0, layout = 0;
-  uint16_t bins = 2;
-  uint8_t gauge = 1;
-  uint8_t fibers = 3;
-  uint16_t fade = 0;
-};
-
-template <typename W>
-void write_ctx(W &wide, const FrameCtx &ctx) {
-  // frame_ctx_t, 99 bits from the most significant field
-  std::vector<std::pair<int, uint64_t>> fields = {
-      {32, ctx.shot}, {8, ctx.epoch}, {8, ctx.layout}, {16, ctx.bins}, {5, ctx.gauge},
-      {8, ctx.fibers}, {16, ctx.fade}, {1, 0}, {1, 0}, {4, 0}};
-  for (int word = 0; word < 4; word++) wide[word] = 0;
-  int position = 99;
-  for (auto &field : fields) {
-    position -= field.first;
-    for (int bit = 0; bit < field.first; bit++) {
-      if ((field.second >> bit) & 1) wide[(position + bit) / 32] |= 1u << ((position + bit) % 32);
-    }
-  }
-}
-
-// model of the unit page
-int bit_length(uint64_t value) {
-  int length = 0;
-  while (value) {
-    length++;
-    value >>= 1;
-  }
-  return length;
-}
-
-int64_t rnd(int64_t magnitude, int shift) { return ((2 * magnitude >> shift) + 1) >> 1; }
-int64_t signed_rnd(int64_t value, int shift) {
-  return value < 0 ? -rnd(-value, shift) : rnd(value, shift);
-}
-
-struct Normalized {
-  int64_t re = 0, im = 0;
-  int shift = 0;
-};
-
-Normalized normalize(int64_t re, int64_t im) {
-  Normalized out;
-  out.shift = std::max(0, bit_length(std::llabs(re) | std::llabs(im)) - 14);
-  out.re = signed_rnd(re, out.shift);
-  out.im = signed_rnd(im, out.shift);
-  return out;
-}
-
-struct Output {
-  int phase = 0;
-  int mag = 0;
-  bool fade = false;
-  bool first = false;
-  bool last = false;
-};
-
-Output vector_out(int64_t z_re, int64_t z_im, int exponent, uint16_t fade) {
-  Normalized zn = normalize(z_re, z_im);
-  int scale = exponent + zn.shift;
-  int length = bit_length(std::llabs(zn.re) | std::llabs(zn.im));
-  if (length > 0 && length < 14) {
-    zn.re *= int64_t(1) << (14 - length);
-    zn.im *= int64_t(1) << (14 - length);
-    scale -= 14 - length;
-  }
-  int64_t x = 2 * zn.re, y = 2 * zn.im;
-  int64_t w = 0;
-  if (zn.re < 0) {
-    x = -x;
-    y = -y;
-    w = -32768;
-  }
-  for (int k = 0; k < 14; k++) {
-    double turns = std::atan(std::ldexp(1.0, -k)) / (2.0 * M_PI);
-    int64_t table = std::llround(turns * 4294967296.0);
-    int64_t angle = (table + 32768) >> 16;
-    int64_t xs = k ? signed_rnd(x, k) : x;
-    int64_t ys = k ? signed_rnd(y, k) : y;
-    if (y < 0) {
-      x = x - ys;
-      y = y + xs;
-      w -= angle;
-    } else {
-      x = x + ys;
-      y = y - xs;
-      w += angle;
-    }
-    check(x >= -(1 << 17) && x < (1 << 17) && y >= -(1 << 17) && y < (1 << 17), "model CORDIC range");
-    w = ((w + 32768) & 0xffff) - 32768;
-  }
-  Output out;
-  int64_t biased = (w + 2 - (w < 0 ? 1 : 0)) & 0xffff;
-  out.phase = int((biased >> 2) & 0x3fff);
-  int shift = scale - 27;
-  int64_t mag;
-  if (shift >= 0) {
-    mag = std::min<int64_t>(65535, x << shift);
-  } else {
-    mag = std::min<int64_t>(65535, rnd(x, -shift));
-  }
-  out.mag = int(mag);
-  out.fade = mag < fade;
-  return out;
-}
 
 struct Frame {
   FrameCtx ctx;
@@ -182,14 +73,17 @@ struct Bench {
   uint64_t cycle = 0;
   std::deque<Output> expected;
   std::deque<uint64_t> y_cycles;
+  std::deque<std::pair<uint32_t, uint64_t>> expected_dones;
   size_t outputs_checked = 0;
+  size_t ctx_changes = 0;
   size_t fades = 0;
   size_t frames = 0;
   int pi_outputs = 0;
-  bool frame_open = false;
   uint64_t last_output_cycle = 0;
   std::vector<std::pair<uint32_t, uint64_t>> dones;
-  FrameCtx current_ctx;
+  size_t dones_checked = 0;
+  bool have_ctx = false;
+  FrameCtx previous_ctx;
 
   explicit Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -199,6 +93,7 @@ struct Bench {
     top->i_rst_n = 0;
     top->i_valid = 0;
     top->i_shot_end = 0;
+    top->i_walk = 0;
     top->eval();
     for (int step = 0; step < 8; step++) tick();
     top->i_rst_n = 1;
@@ -224,6 +119,7 @@ struct Bench {
     // outputs seen after an edge belong to the next clock
     uint64_t now = cycle + 1;
     if (top->o_shot_done) dones.push_back({top->o_shot_done_num, now});
+    check(!top->o_sensor_read, "sensor table request in D");
     if (!top->o_valid) return;
     if (expected.empty()) {
       check(false, "output that the model does not expect");
@@ -241,10 +137,33 @@ struct Bench {
     check(bool(top->o_first) == want.first && bool(top->o_last) == want.last,
           "output %zu: first %d last %d, expected %d %d", outputs_checked, int(top->o_first),
           int(top->o_last), int(want.first), int(want.last));
+    FrameCtx seen = read_ctx(top->o_ctx);
+    check(seen == want.ctx, "output %zu: context of shot %u, expected shot %u (fade %u, expected %u)",
+          outputs_checked, seen.shot, want.ctx.shot, seen.fade, want.ctx.fade);
+    check(!top->o_invalid && top->o_index == 0, "output %zu: S flags in D", outputs_checked);
+    if (have_ctx && !(seen == previous_ctx)) ctx_changes++;
+    previous_ctx = seen;
+    have_ctx = true;
     if (want.fade) fades++;
     if (want.phase == 8192) pi_outputs++;
     outputs_checked++;
     last_output_cycle = now;
+  }
+
+  // the context holds from the first bin to the last one only
+  void junk_ctx() {
+    FrameCtx junk;
+    junk.shot = uint32_t(random());
+    junk.epoch = uint8_t(random());
+    junk.layout = uint8_t(random());
+    junk.bins = uint16_t(random());
+    junk.gauge = uint8_t(random() % 32);
+    junk.fibers = uint8_t(random());
+    junk.fade = uint16_t(random());
+    junk.accumulate = random() & 1;
+    junk.highpass = random() & 1;
+    junk.highpass_shift = uint8_t(random() % 16);
+    write_ctx(top->i_ctx, junk);
   }
 
   void idle(int clocks) {
@@ -254,14 +173,18 @@ struct Bench {
     for (int step = 0; step < clocks; step++) tick();
   }
 
-  void run(const Frame &frame) {
-    std::vector<Output> outs = model(frame);
-    for (auto &out : outs) expected.push_back(out);
+  // bins of one frame, then its shot end in the clock after the last bin
+  void send(const Frame &frame) {
     const FrameCtx &ctx = frame.ctx;
+    for (auto out : model(frame)) {
+      out.ctx = ctx;
+      expected.push_back(out);
+    }
     write_ctx(top->i_ctx, ctx);
     for (int bin = 0; bin < ctx.bins; bin++) {
       for (int lane = 0; lane < LANES; lane++) {
         int index = bin * LANES + lane;
+        if (index) idle((random() % 6 == 0) ? 2 : 1);
         top->i_valid = 1;
         top->i_first = index == 0;
         top->i_last = index == ctx.bins * LANES - 1;
@@ -271,25 +194,44 @@ struct Bench {
         int fiber = lane / 2;
         if ((lane & 1) && bin >= ctx.gauge && ((ctx.fibers >> fiber) & 1)) y_cycles.push_back(cycle);
         tick();
-        idle((random() % 6 == 0) ? 2 : 1);
       }
     }
-    // the shot end follows the last bin, as mth_pair sends it
+    top->i_valid = 0;
+    top->i_first = 0;
+    top->i_last = 0;
+    junk_ctx();
     top->i_shot_end = 1;
     top->i_shot_end_num = ctx.shot;
-    uint64_t end_cycle = cycle;
+    expected_dones.push_back({ctx.shot, cycle + DONE_DELAY});
     tick();
     top->i_shot_end = 0;
-    idle(DONE_DELAY + 4);
-    check(expected.empty(), "frame of shot %u: %zu outputs missing", ctx.shot, expected.size());
-    check(dones.size() == frames + 1, "shot %u: %zu shot done pulses", ctx.shot, dones.size() - frames);
-    if (dones.size() == frames + 1) {
-      check(dones.back().first == ctx.shot, "shot done number %u, expected %u", dones.back().first, ctx.shot);
-      check(dones.back().second == end_cycle + DONE_DELAY, "shot done %llu clocks after the end",
-            (unsigned long long)(dones.back().second - end_cycle));
-      check(outs.empty() || dones.back().second > last_output_cycle, "shot done before the last output");
-    }
     frames++;
+  }
+
+  void drain() {
+    idle(DONE_DELAY + 4);
+    check(expected.empty(), "%zu outputs missing", expected.size());
+    check(dones.size() == expected_dones.size(), "%zu shot done pulses, expected %zu", dones.size(),
+          expected_dones.size());
+    for (size_t index = 0; index < std::min(dones.size(), expected_dones.size()); index++) {
+      check(dones[index].first == expected_dones[index].first, "shot done number %u, expected %u",
+            dones[index].first, expected_dones[index].first);
+      check(dones[index].second == expected_dones[index].second, "shot done of shot %u at %llu, expected %llu",
+            dones[index].first, (unsigned long long)dones[index].second,
+            (unsigned long long)expected_dones[index].second);
+    }
+    check(dones.empty() || dones.back().second > last_output_cycle, "shot done before the last output");
+    dones_checked += dones.size();
+    dones.clear();
+    expected_dones.clear();
+    expected.clear();
+    y_cycles.clear();
+  }
+
+  void run(const Frame &frame) {
+    idle((random() % 6 == 0) ? 2 : 1);
+    send(frame);
+    drain();
   }
 };
 
@@ -307,6 +249,11 @@ Frame random_frame(std::mt19937_64 &random, uint32_t shot, int bins, int gauge, 
   frame.ctx.gauge = uint8_t(gauge);
   frame.ctx.fibers = uint8_t(fibers);
   frame.ctx.fade = uint16_t(random() % 4096);
+  frame.ctx.epoch = uint8_t(random());
+  frame.ctx.layout = uint8_t(random());
+  frame.ctx.accumulate = random() & 1;
+  frame.ctx.highpass = random() & 1;
+  frame.ctx.highpass_shift = uint8_t(1 + random() % 15);
   for (int index = 0; index < bins * LANES; index++) {
     frame.re.push_back(random_value(random));
     frame.im.push_back(random_value(random));
@@ -315,8 +262,10 @@ Frame random_frame(std::mt19937_64 &random, uint32_t shot, int bins, int gauge, 
 }
 
 int finish(Bench &bench, const char *name) {
-  std::printf("%s: %zu frames, %zu outputs checked, %zu faded, %d at half a turn, %zu shot done pulses\n",
-              name, bench.frames, bench.outputs_checked, bench.fades, bench.pi_outputs, bench.dones.size());
+  std::printf("%s: %zu frames, %zu outputs checked, %zu faded, %d at half a turn, %zu shot done pulses, "
+              "%zu context changes\n",
+              name, bench.frames, bench.outputs_checked, bench.fades, bench.pi_outputs, bench.dones_checked,
+              bench.ctx_changes);
   bench.top->final();
 #if VM_COVERAGE
   bench.context->coveragep()->write();
@@ -392,6 +341,29 @@ int main(int argc, char **argv) {
     check(bench.fades > 0 && bench.fades < bench.outputs_checked, "fade flags %zu of %zu", bench.fades,
           bench.outputs_checked);
     return finish(bench, "fade");
+  }
+
+  if (name == "context") {
+    // a short frame, and from the clock after its shot end the next frame,
+    // while the outputs of the short one are still in flight
+    for (int trial = 0; trial < 60; trial++) {
+      int gauge = 1 + int(bench.random() % 16);
+      Frame short_frame = random_frame(bench.random, shot++, gauge + 1, gauge, 1 + int(bench.random() % 3));
+      int next_gauge = 1 + int(bench.random() % 16);
+      int next_bins = std::max(next_gauge + 1, 5) + int(bench.random() % 8);
+      Frame next = random_frame(bench.random, shot++, next_bins, next_gauge, 1 + int(bench.random() % 3));
+      bench.idle(DONE_DELAY + 1);
+      bench.send(short_frame);
+      bench.send(next);
+      if (trial % 3 == 0) {
+        int third_gauge = 1 + int(bench.random() % 16);
+        bench.send(random_frame(bench.random, shot++, std::max(third_gauge + 1, 5), third_gauge,
+                                1 + int(bench.random() % 3)));
+      }
+      bench.drain();
+    }
+    check(bench.ctx_changes >= 120, "%zu context changes on the outputs", bench.ctx_changes);
+    return finish(bench, "context");
   }
 
   if (name == "random") {
