@@ -23,6 +23,7 @@ rtl/mth_pair_d.sv
 rtl/mth_pair.sv
 rtl/mth_phase_vector.sv
 rtl/mth_phase_d.sv
+rtl/mth_phase_s.sv
 rtl/mth_phase.sv
 rtl/mth_unwrap.sv
 rtl/mth_dma.sv

@@ -143,23 +143,38 @@ module mth_phase
     else $error("mth_phase: frame without outputs");
 `endif
   end else begin : g_s
-    // reflector pairs are not built yet, so S emits nothing
-    assign o_valid = 1'b0;
-    assign o_first = 1'b0;
-    assign o_last = 1'b0;
-    assign o_phase = '0;
-    assign o_mag = '0;
-    assign o_fade = 1'b0;
-    assign o_ctx = i_ctx;
-    assign o_sensor_read = 1'b0;
-    assign o_sensor_addr = '0;
-    assign o_index = '0;
-    assign o_invalid = 1'b0;
-    assign walk_busy = 1'b0;
+    mth_phase_s #(
+        .LATENCY(S_CLOCKS),
+        .VECTOR_CLOCKS(VECTOR_CLOCKS)
+    ) u_phase_s (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_valid),
+        .i_lane(i_lane),
+        .i_index(i_index),
+        .i_i(i_i),
+        .i_q(i_q),
+        .i_walk(i_walk),
+        .i_ctx(i_ctx),
+        .i_marks(i_marks),
+        .i_sensor_count(i_sensor_count),
+        .o_sensor_read(o_sensor_read),
+        .o_sensor_addr(o_sensor_addr),
+        .i_sensor_data(i_sensor_data),
+        .o_valid(o_valid),
+        .o_first(o_first),
+        .o_last(o_last),
+        .o_phase(o_phase),
+        .o_mag(o_mag),
+        .o_fade(o_fade),
+        .o_ctx(o_ctx),
+        .o_index(o_index),
+        .o_invalid(o_invalid),
+        .o_walk_busy(walk_busy)
+    );
 
-    logic unused_inputs;
-    assign unused_inputs = ^{i_valid, i_first, i_last, i_lane, i_i, i_q, i_index, i_walk, i_marks,
-                             i_sensor_count, i_sensor_data};
+    logic unused_frame;
+    assign unused_frame = ^{i_first, i_last};
   end
 
   // shot done, held back while the walk still requests sensors

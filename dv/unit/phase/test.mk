@@ -1,6 +1,6 @@
 PHASE_FILES := rtl/mth_pkg.sv rtl/mth_cordic_pkg.sv rtl/mth_ram_sp.sv rtl/mth_ram_1r1w.sv $(MACRO_FILES) \
   rtl/mth_fifo.sv rtl/mth_cordic_stage.sv rtl/mth_pair_norm.sv rtl/mth_phase_vector.sv rtl/mth_phase_d.sv \
-  rtl/mth_phase.sv
+  rtl/mth_phase_s.sv rtl/mth_phase.sv
 
 $(eval $(call sim_build,phase,mth_phase,$(PHASE_FILES),dv/unit/phase/tb_phase.cpp,-CFLAGS -I$(CURDIR)/dv/common))
 $(BUILD)/phase/Vmth_phase: dv/unit/phase/phase_model.h
@@ -10,3 +10,16 @@ $(eval $(call sim_case,phase_pi,phase,mth_phase,+case=pi +seed=42))
 $(eval $(call sim_case,phase_fade,phase,mth_phase,+case=fade +seed=43))
 $(eval $(call sim_case,phase_random,phase,mth_phase,+case=random +seed=44 +frames=500))
 $(eval $(call sim_case,phase_context,phase,mth_phase,+case=context +seed=45))
+
+# S: reflector store in two 2048x39 macros, sensor table modelled by the testbench
+$(eval $(call sim_build,phase_s,mth_phase,$(PHASE_FILES),dv/unit/phase/tb_phase_s.cpp,-GVARIANT=1 -CFLAGS -I$(CURDIR)/dv/common))
+$(BUILD)/phase_s/Vmth_phase: dv/unit/phase/phase_model.h
+
+$(eval $(call sim_case,phase_s_random,phase_s,mth_phase,+case=s_random +seed=51 +pairs=40))
+$(eval $(call sim_case,phase_s_reference,phase_s,mth_phase,+case=s_reference +seed=52))
+$(eval $(call sim_case,phase_s_order,phase_s,mth_phase,+case=s_order +seed=53))
+$(eval $(call sim_case,phase_s_marks,phase_s,mth_phase,+case=s_marks +seed=54))
+$(eval $(call sim_case,phase_s_counts,phase_s,mth_phase,+case=s_counts +seed=55))
+$(eval $(call sim_case,phase_s_full,phase_s,mth_phase,+case=s_full +seed=56))
+$(eval $(call sim_case,phase_s_stream,phase_s,mth_phase,+case=s_stream +seed=57))
+$(eval $(call sim_case,phase_s_reset,phase_s,mth_phase,+case=s_reset +seed=58))
