@@ -31,6 +31,24 @@ Ports
    * - ``i_shot_end``, ``i_shot_end_num``
      - 1, 32
      - End of a shot in mth_pair.
+   * - ``i_index``
+     - 9
+     - S, reflector index of the sum on ``i_valid``.
+   * - ``i_walk``
+     - 1
+     - S, high with the ``i_shot_end`` of a kept B. Starts the walk.
+   * - ``i_marks``
+     - 8 x 10
+     - S, mark count M(f) of each fiber, valid with ``i_walk``.
+   * - ``i_sensor_count``
+     - 8 x 9
+     - S, ``SENSORS[f]`` of mth_regs.
+   * - ``o_sensor_read``, ``o_sensor_addr``
+     - 1, 11
+     - S, request of sensor entry {fiber, sensor}.
+   * - ``i_sensor_data``
+     - ``sensor_t``
+     - S, the entry, 3 clocks after its request.
    * - ``o_valid``, ``o_first``, ``o_last``
      - 1
      - One output, first and last of its frame.
@@ -46,6 +64,12 @@ Ports
    * - ``o_ctx``
      - ``frame_ctx_t``
      - Context of the frame on the output, carried with its data.
+   * - ``o_index``
+     - 11
+     - S, fiber * 256 + sensor. 0 in D.
+   * - ``o_invalid``
+     - 1
+     - S, a sensor index not below its mark count. 0 in D.
    * - ``o_shot_done``, ``o_shot_done_num``
      - 1, 32
      - ``i_shot_end`` repeated once the shot's last output has left.
@@ -260,3 +284,105 @@ There is no second polarization, so z = Q and E0 = e, and the normalization,
 CORDIC, phase, magnitude and fade flag follow as in D. An invalid sensor
 reads nothing of the store, and has ``o_invalid`` set, ``o_phase`` 0,
 ``o_mag`` 0 and ``o_fade`` 1.
+
+Reflector store
+~~~~~~~~~~~~~~~
+
+The store holds 4,096 words of 36 bits (two 16-bit mantissas and the 4-bit
+exponent) in ``mth_ram_sp``, which places it in two 2048x39 macros. A sum on
+``i_valid`` (fiber on ``i_lane``, reflector on ``i_index``) is normalized in
+3 clocks and then written, so the store takes a sum in every clock. The
+store is not reset. The S build has no delay store and the D build no
+reflector store.
+
+Sums must not arrive during a walk. The last sum of a pair is written at most
+2 clocks after ``i_walk`` and the walk's first store read comes 5 clocks
+after it, so a walk reads the sums of its own pair. A write and a read never
+meet on the single port, and an assertion checks it.
+
+Walk
+~~~~
+
+In the clock of ``i_walk`` the unit takes ``i_ctx``, the mark counts and the
+fibers to walk, those that the context enables with a nonzero
+``SENSORS[f]``. From the next clock it requests one entry every second clock,
+with no clock lost between fibers. ``SENSORS[f]`` of a walked fiber must not
+change during the walk. The entry arrives 3 clocks after its request and is
+checked against M(f) in that clock. A valid sensor reads FIRST from the store
+in the next clock and SECOND in the one after. The two real multipliers of
+the unit form the real part of Q in the clock in which SECOND leaves the
+store and the imaginary part in the next, as in D, and Q goes with e to the
+vectoring path of D. An invalid sensor takes its two clocks like any other.
+
+The output side counts fiber and sensor again from the same fibers, so the
+index does not travel with the data. ``o_first`` is set on the walk's first
+output and ``o_last`` on its final one. ``o_ctx`` is the context taken at
+``i_walk`` and holds until the next walk, and its fade level applies.
+
+S timing
+~~~~~~~~
+
+The output of a sensor is on ``o_valid`` exactly 30 clocks after its request:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Clocks
+   * - Sensor table (``TABLE_READ_LATENCY``)
+     - 3
+   * - Mark check
+     - 1
+   * - Store reads, FIRST and SECOND
+     - 3
+   * - Complex product
+     - 3
+   * - Vectoring
+     - 20
+
+With T the clock of ``i_walk`` and n sensors in the walk, sensor k is
+requested at T + 1 + 2k and leaves at T + 31 + 2k. ``o_shot_done`` comes at
+T + 31 + 2n, 2 clocks after the last output, or at T + 31 for a walk with no
+sensors. Every other shot end is done 31 clocks later, as in D. A walk of
+2,048 sensors is done 4,127 clocks after ``i_walk``, and an assertion checks
+on every walk that the done comes within ``WALK_CLOCKS`` (4,224). A shot end
+must not come while the previous one is pending, which after a walk means
+until its done pulse.
+
+S tests
+~~~~~~~
+
+The testbench models the sensor table of mth_regs, answering every request
+exactly 3 clocks later and driving random data in every other clock, as it
+does on ``i_ctx`` and ``i_marks`` outside the clock of ``i_walk``. It checks
+every request, output, flag, index, context, latency and done pulse against
+its model of this page. Counts of fibers outside a walk change during it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Contents
+   * - ``phase_s_random``
+     - 40 pairs of random fiber enables, mark counts, tables, counts and sums.
+   * - ``phase_s_reference``
+     - One reference reflector paired with 40 others, and two sensors that end
+       on one reflector.
+   * - ``phase_s_order``
+     - Triples (a, b), (b, a) and (a, a). Apart from the model, the reversed
+       phases must cancel within 2 and the magnitudes agree within 1, and
+       FIRST = SECOND must give a phase within 1 of zero.
+   * - ``phase_s_marks``
+     - Mark counts of 0, 1, 2, 511 and 512, with indices at, below and beyond
+       them.
+   * - ``phase_s_counts``
+     - 0 and 256 sensors per fiber, one fiber alone, and a walk with no
+       sensors.
+   * - ``phase_s_full``
+     - Two walks of 2,048 sensors, done within ``WALK_CLOCKS``.
+   * - ``phase_s_stream``
+     - 4,096 sums in consecutive clocks, the walk in the clock after the last
+       one, and a walk of 2,048 sensors.
+   * - ``phase_s_reset``
+     - A reset in mid-walk, the same walk again on the store as it was, and a
+       new pair.
