@@ -110,9 +110,9 @@ unsigned derot_angle(unsigned chip, int32_t held_freq) {
   return acc >> (NCO_W - ROTATOR_Z_W);
 }
 
-Cplx rotate(Cplx sample, unsigned angle, bool *exact) {
-  int64_t x = sample.real() * (1 << ROTATOR_FRACTION);
-  int64_t y = sample.imag() * (1 << ROTATOR_FRACTION);
+Cplx rotate(Cplx sample, unsigned angle, bool *exact, int input_fraction) {
+  int64_t x = sample.real() * (1 << (ROTATOR_FRACTION - input_fraction));
+  int64_t y = sample.imag() * (1 << (ROTATOR_FRACTION - input_fraction));
   unsigned quadrant = (((angle >> 16) & 3) + ((angle >> 15) & 1)) & 3;
   int64_t z = sign_extend(angle & 0xffff, 16);
   int64_t x0 = x;

@@ -1,8 +1,14 @@
-MODEL_SOURCES := $(wildcard dv/model/*.cpp)
+MODEL_SOURCES := $(filter-out dv/model/mth_model_budget.cpp,$(wildcard dv/model/*.cpp))
+BUDGET_SOURCES := $(filter-out dv/model/mth_model_test.cpp,$(MODEL_SOURCES)) dv/model/mth_model_budget.cpp
 
 $(BUILD)/model/Vmth_model_test: $(MODEL_SOURCES) dv/model/mth_model.h dv/model/mth_model_stage.h
 	@mkdir -p $(BUILD)/model
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -o $@ $(MODEL_SOURCES)
 
+$(BUILD)/model/Vmth_model_budget: $(BUDGET_SOURCES) dv/model/mth_model.h dv/model/mth_model_stage.h
+	@mkdir -p $(BUILD)/model
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -o $@ $(BUDGET_SOURCES)
+
 $(eval $(call sim_case,model_selftest,model,mth_model_test,+seed=1 +part=core))
 $(eval $(call sim_case,model_accuracy,model,mth_model_test,+seed=1 +part=accuracy))
+$(eval $(call sim_case,model_budget,model,mth_model_budget,+seed=1 +scenes=12 +prototypes))
