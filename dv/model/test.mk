@@ -1,5 +1,5 @@
-MODEL_SOURCES := $(filter-out dv/model/mth_model_budget.cpp,$(wildcard dv/model/*.cpp))
-BUDGET_SOURCES := $(filter-out dv/model/mth_model_test.cpp,$(MODEL_SOURCES)) dv/model/mth_model_budget.cpp
+MODEL_SOURCES := $(wildcard dv/model/*.cpp)
+BUDGET_SOURCES := $(filter-out dv/model/mth_model_test.cpp,$(MODEL_SOURCES)) dv/model/budget/mth_model_budget.cpp
 
 $(BUILD)/model/Vmth_model_test: $(MODEL_SOURCES) dv/model/mth_model.h dv/model/mth_model_stage.h
 	@mkdir -p $(BUILD)/model

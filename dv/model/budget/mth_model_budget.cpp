@@ -8,8 +8,8 @@
 #include <string>
 #include <unordered_map>
 
-#include "mth_model.h"
-#include "mth_model_stage.h"
+#include "../mth_model.h"
+#include "../mth_model_stage.h"
 
 using namespace mth;
 
