@@ -30,7 +30,11 @@ module mth_fifo #(
   assign o_valid = (count_r != '0);
 
   // the read index is clamped so that a depth below 2^n reads no missing entry
-  assign read_index = (read_ptr_r > PTR_W'(DEPTH - 1)) ? PTR_W'(DEPTH - 1) : read_ptr_r;
+  if (DEPTH < (1 << PTR_W)) begin : g_clamp
+    assign read_index = (read_ptr_r > PTR_W'(DEPTH - 1)) ? PTR_W'(DEPTH - 1) : read_ptr_r;
+  end else begin : g_full
+    assign read_index = read_ptr_r;
+  end
   assign o_data = store[read_index];
 
   assign o_count = count_r;
