@@ -6,6 +6,7 @@ rtl/mth_ram_1r1w.sv
 rtl/mth_fifo.sv
 rtl/mth_cordic_stage.sv
 rtl/mth_regs_check.sv
+rtl/mth_regs_tables.sv
 rtl/mth_regs.sv
 rtl/mth_timebase.sv
 rtl/mth_ddc.sv

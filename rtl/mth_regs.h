@@ -29,6 +29,11 @@
 #define MTH_ACTIVE                 0x0200u
 #define MTH_EPOCH                  0x0240u
 
+/* S tables, unmapped in D: sensor counts, reflector bitmaps, sensor entries */
+#define MTH_SENSORS(f)             (0x0300u + 4u * (f))
+#define MTH_BITMAP(f, w)           (0x4000u + 512u * (f) + 4u * (w))
+#define MTH_SENSOR(f, s)           (0x8000u + 1024u * (f) + 4u * (s))
+
 /* bank words, offsets within the staging or active bank */
 #define MTH_BANK_CODE              0x00u
 #define MTH_BANK_BINS              0x04u
@@ -58,6 +63,8 @@
 #define MTH_BANK_ROUND_TRIP_RESET  64u
 #define MTH_BANK_GUARD_RESET       16u
 #define MTH_BANK_GAUGE_RESET       1u
+#define MTH_BANK_FIBERS_RESET_D    0x03u
+#define MTH_BANK_FIBERS_RESET_S    0x00u
 #define MTH_BANK_FADE_RESET        0u
 #define MTH_BANK_UNWRAP_RESET      0u
 #define MTH_BANK_MOD_DELAY_RESET   64u
@@ -111,6 +118,8 @@
 #define MTH_CAUSE_SHIFT            7u
 #define MTH_CAUSE_FRAME            8u
 #define MTH_CAUSE_MOD_DELAY        9u
+#define MTH_CAUSE_WALK             10u
+#define MTH_WALK_CLOCKS            4224u
 
 /* STATUS */
 #define MTH_STATUS_RUNNING         (1u << 0)
@@ -132,6 +141,19 @@
 #define MTH_GRID_LAUNCH_DELAY_MASK 0x0000FFFFu
 #define MTH_LAUNCH_DELAY_MIN       8u
 
+/* SENSORS, BITMAP and SENSOR */
+#define MTH_SENSORS_MASK           0x000001FFu
+#define MTH_SENSORS_MAX            256u
+#define MTH_BITMAP_WORD_BINS       32u
+#define MTH_SENSOR_FIRST_SHIFT     0u
+#define MTH_SENSOR_FIRST_MASK      0x000001FFu
+#define MTH_SENSOR_SECOND_SHIFT    16u
+#define MTH_SENSOR_SECOND_MASK     (0x1FFu << 16)
+#define MTH_SENSOR_MASK            (MTH_SENSOR_FIRST_MASK | MTH_SENSOR_SECOND_MASK)
+#define MTH_SENSOR_ENTRY(first, second) \
+  ((((first) & 0x1FFu) << MTH_SENSOR_FIRST_SHIFT) | (((second) & 0x1FFu) << MTH_SENSOR_SECOND_SHIFT))
+#define MTH_REFLECTOR_MAX          512u
+
 /* EPOCH */
 #define MTH_EPOCH_ACTIVE_MASK      0x000000FFu
 #define MTH_EPOCH_LAYOUT_SHIFT     8u
@@ -152,5 +174,16 @@
 #define MTH_EV_OVERFLOW            11u
 #define MTH_EV_WRITE_ERROR         12u
 #define MTH_EV_COUNT               13u
+
+/* frame header, flags in bits [63:48] of beat 0 */
+#define MTH_FLAG_INIT              (1u << 0)
+#define MTH_FLAG_PPS_FAILED        (1u << 1)
+#define MTH_FLAG_REF_FAULT         (1u << 2)
+#define MTH_FLAG_ACCUMULATE        (1u << 3)
+#define MTH_FLAG_HIGHPASS          (1u << 4)
+#define MTH_FLAG_MARKS_CLIPPED     (1u << 5)
+
+/* body word of a sensor with an index not below its fiber's mark count */
+#define MTH_INVALID_SENSOR_WORD    0x01000000u
 
 #endif

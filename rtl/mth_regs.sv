@@ -85,6 +85,9 @@ module mth_regs
   localparam logic [15:0] CAPS_BINS = (MAX_BINS >= 65536) ? 16'hFFFF : 16'(MAX_BINS);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam bit HAS_TABLES = VARIANT == VARIANT_S;
+  localparam int FIBER_WORDS = (MAX_BINS + BITMAP_WORD_BINS - 1) / BITMAP_WORD_BINS;
+  localparam int BITMAP_WORD_W = BITMAP_ADDR_W - FIBER_W;
 
   // word addresses
   localparam logic [WORD_ADDR_W-1:0] ADDR_ID = WORD_ADDR_W'('h000 >> 2);
@@ -112,6 +115,15 @@ module mth_regs
   localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING = WORD_ADDR_W'('h100 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_ACTIVE = WORD_ADDR_W'('h200 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_EPOCH = WORD_ADDR_W'('h240 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_SENSORS = WORD_ADDR_W'('h300 >> 2);
+
+  // S tables: bitmap at 0x4000 + 512f + 4w, sensor table at 0x8000 + 1024f + 4s
+  localparam int BITMAP_SPACE_W = BITMAP_ADDR_W;
+  localparam int SENSOR_SPACE_W = SENSOR_ADDR_W;
+  localparam int BITMAP_SPACE_BITS = WORD_ADDR_W - BITMAP_SPACE_W;
+  localparam int SENSOR_SPACE_BITS = WORD_ADDR_W - SENSOR_SPACE_W;
+  localparam logic [BITMAP_SPACE_BITS-1:0] BITMAP_SPACE = BITMAP_SPACE_BITS'('h4000 >> (BITMAP_SPACE_W + 2));
+  localparam logic [SENSOR_SPACE_BITS-1:0] SENSOR_SPACE = SENSOR_SPACE_BITS'('h8000 >> (SENSOR_SPACE_W + 2));
 
   // bank words
   typedef enum logic [3:0] {
@@ -140,7 +152,7 @@ module mth_regs
     bank.round_trip = BIN_W'(64);
     bank.guard = 8'd16;
     bank.gauge = GAUGE_W'(1);
-    bank.fiber_enable = FIBER_MASK;
+    bank.fiber_enable = HAS_TABLES ? '0 : FIBER_MASK;
     bank.mod_delay = DELAY_W'(64);
     bank.search_window = 8'h10;
     bank.lock_window = 8'h08;
@@ -232,75 +244,129 @@ module mth_regs
     return (address >= ADDR_COUNT) && (address < ADDR_COUNT + WORD_ADDR_W'(EV_COUNT));
   endfunction
 
+  function automatic logic is_sensors(logic [WORD_ADDR_W-1:0] address);
+    return HAS_TABLES && (address >= ADDR_SENSORS) && (address < ADDR_SENSORS + WORD_ADDR_W'(FIBER_MAX));
+  endfunction
+
+  function automatic logic is_bitmap(logic [BITMAP_SPACE_BITS-1:0] space,
+                                     logic [BITMAP_WORD_W-1:0] word);
+    return HAS_TABLES && (space == BITMAP_SPACE) && (32'(word) < 32'(FIBER_WORDS));
+  endfunction
+
+  function automatic logic is_sensor(logic [SENSOR_SPACE_BITS-1:0] space);
+    return HAS_TABLES && (space == SENSOR_SPACE);
+  endfunction
+
   // host channels
-  logic                   alive_r;
-  logic                   aw_held_r;
-  logic [WORD_ADDR_W-1:0] aw_addr_r;
-  logic                   w_held_r;
-  logic [ CSR_DATA_W-1:0] w_data_r;
-  logic                   bvalid_r;
-  logic [            1:0] bresp_r;
-  logic                   ar_held_r;
-  logic [WORD_ADDR_W-1:0] ar_addr_r;
-  logic                   rvalid_r;
-  logic [ CSR_DATA_W-1:0] rdata_r;
-  logic                   write_go;
-  logic                   read_go;
-  logic                   write_stall;
+  logic                                          alive_r;
+  logic                                          aw_held_r;
+  logic [   WORD_ADDR_W-1:0]                     aw_addr_r;
+  logic                                          w_held_r;
+  logic [    CSR_DATA_W-1:0]                     w_data_r;
+  logic                                          bvalid_r;
+  logic [               1:0]                     bresp_r;
+  logic                                          ar_held_r;
+  logic [   WORD_ADDR_W-1:0]                     ar_addr_r;
+  logic                                          rvalid_r;
+  logic [    CSR_DATA_W-1:0]                     rdata_r;
+  logic                                          write_go;
+  logic                                          read_go;
+  logic                                          write_stall;
 
   // register state
-  logic                   enable_r;
-  logic                   resync_r;
-  logic                   pending_r;
-  logic                   error_r;
-  logic [    CAUSE_W-1:0] cause_r;
-  logic                   apply_wait_r;
-  logic                   draining_r;
-  logic                   drain_idle_r;
-  logic [     SHOT_W-1:0] drain_shot_r;
-  logic                   launched_r;
-  logic [     SHOT_W-1:0] launched_shot_r;
-  logic                   done_r;
-  logic [     SHOT_W-1:0] done_shot_r;
-  logic [   EV_COUNT-1:0] irq_status_r;
-  logic [   EV_COUNT-1:0] irq_enable_r;
-  logic                   irq_r;
-  logic [  SECONDS_W-1:0] seconds_value_r;
-  logic                   seconds_set_r;
-  logic [  SECONDS_W-1:0] seconds_latch_r;
-  logic [    TICKS_W-1:0] grid_period_r;
-  logic [    TICKS_W-1:0] grid_offset_r;
-  logic [           15:0] launch_delay_r;
-  logic [          31:12] ring_base_lo_r;
-  logic [            7:0] ring_base_hi_r;
-  logic [    INDEX_W-1:0] ring_slots_r;
-  logic [           15:0] slot_pages_r;
-  logic [    INDEX_W-1:0] consumer_r;
-  logic [ CSR_DATA_W-1:0] count_r           [EV_COUNT];
-  cfg_t                   staged_r;
-  cfg_t                   active_r;
-  logic [            1:0] check_wait_r;
+  logic                                          enable_r;
+  logic                                          resync_r;
+  logic                                          pending_r;
+  logic                                          error_r;
+  logic [       CAUSE_W-1:0]                     cause_r;
+  logic                                          apply_wait_r;
+  logic                                          draining_r;
+  logic                                          drain_idle_r;
+  logic [        SHOT_W-1:0]                     drain_shot_r;
+  logic                                          launched_r;
+  logic [        SHOT_W-1:0]                     launched_shot_r;
+  logic                                          done_r;
+  logic [        SHOT_W-1:0]                     done_shot_r;
+  logic [      EV_COUNT-1:0]                     irq_status_r;
+  logic [      EV_COUNT-1:0]                     irq_enable_r;
+  logic                                          irq_r;
+  logic [     SECONDS_W-1:0]                     seconds_value_r;
+  logic                                          seconds_set_r;
+  logic [     SECONDS_W-1:0]                     seconds_latch_r;
+  logic [       TICKS_W-1:0]                     grid_period_r;
+  logic [       TICKS_W-1:0]                     grid_offset_r;
+  logic [              15:0]                     launch_delay_r;
+  logic [             31:12]                     ring_base_lo_r;
+  logic [               7:0]                     ring_base_hi_r;
+  logic [       INDEX_W-1:0]                     ring_slots_r;
+  logic [              15:0]                     slot_pages_r;
+  logic [       INDEX_W-1:0]                     consumer_r;
+  logic [    CSR_DATA_W-1:0]                     count_r           [EV_COUNT];
+  cfg_t                                          staged_r;
+  cfg_t                                          active_r;
+  logic [               1:0]                     check_wait_r;
+  logic [     FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] sensor_count_r;
 
-  // decoded write
-  logic [WORD_ADDR_W-1:0] waddr;
-  logic [ CSR_DATA_W-1:0] wdata;
-  logic                   ring_locked;
-  logic                   write_error;
-  logic                   staging_write;
-  logic                   check_input_write;
-  logic                   commit_request;
+  // table accesses
+  logic                                          waddr_bitmap;
+  logic                                          waddr_sensor;
+  logic                                          waddr_table;
+  logic                                          raddr_bitmap;
+  logic                                          raddr_sensor;
+  logic                                          raddr_table;
+  logic [       FIBER_W-1:0]                     waddr_fiber;
+  logic                                          table_refused;
+  logic                                          table_busy;
+  logic                                          table_read_s1_r;
+  logic                                          table_read_s2_r;
+  logic                                          table_sensor_s1_r;
+  logic                                          table_sensor_s2_r;
+  logic                                          bitmap_busy;
+  logic                                          sensor_busy;
+  logic                                          host_bitmap;
+  logic                                          host_sensor;
+  logic [SENSOR_SPACE_W-1:0]                     host_addr;
+  logic [    CSR_DATA_W-1:0]                     table_word;
+
+  // decoded write and read
+  logic [   WORD_ADDR_W-1:0]                     waddr;
+  logic [   WORD_ADDR_W-1:0]                     raddr;
+  logic [    CSR_DATA_W-1:0]                     wdata;
+  logic                                          ring_locked;
+  logic                                          write_error;
+  logic                                          staging_write;
+  logic                                          check_input_write;
+  logic                                          commit_request;
 
   assign waddr = aw_addr_r;
   assign wdata = w_data_r;
+  assign raddr = ar_addr_r;
   assign ring_locked = enable_r || !i_dma_idle;
   assign staging_write = is_bank(waddr, ADDR_STAGING);
-  assign check_input_write = staging_write || (waddr == ADDR_GRID_PERIOD) || (waddr == ADDR_SLOT_PAGES);
+  assign check_input_write = staging_write || (waddr == ADDR_GRID_PERIOD) || (waddr == ADDR_SLOT_PAGES)
+      || is_sensors(
+      waddr
+  );
   assign commit_request = (waddr == ADDR_COMMIT) && wdata[0] && !pending_r;
+
+  // the guard reads the banks as they are in the clock of the write
+  assign waddr_bitmap = is_bitmap(waddr[WORD_ADDR_W-1:BITMAP_SPACE_W], waddr[BITMAP_WORD_W-1:0]);
+  assign waddr_sensor = is_sensor(waddr[WORD_ADDR_W-1:SENSOR_SPACE_W]);
+  assign waddr_table = waddr_bitmap || waddr_sensor || is_sensors(waddr);
+  assign raddr_bitmap = is_bitmap(raddr[WORD_ADDR_W-1:BITMAP_SPACE_W], raddr[BITMAP_WORD_W-1:0]);
+  assign raddr_sensor = is_sensor(raddr[WORD_ADDR_W-1:SENSOR_SPACE_W]);
+  assign raddr_table = raddr_bitmap || raddr_sensor;
+  assign waddr_fiber = waddr_sensor ? waddr[SENSOR_SPACE_W-1-:FIBER_W]
+      : (waddr_bitmap ? waddr[BITMAP_SPACE_W-1-:FIBER_W] : waddr[FIBER_W-1:0]);
+  assign table_refused = active_r.fiber_enable[waddr_fiber]
+      || (pending_r && staged_r.fiber_enable[waddr_fiber]);
 
   always_comb begin
     write_error = 1'b0;
     if (staging_write) begin
       write_error = pending_r;
+    end else if (waddr_table) begin
+      write_error = table_refused || (is_sensors(waddr) && (wdata > CSR_DATA_W'(SENSOR_MAX)));
     end else begin
       case (waddr)
         ADDR_LAUNCH_DELAY: write_error = (wdata[15:0] < 16'(LAUNCH_DELAY_MIN));
@@ -315,10 +381,15 @@ module mth_regs
     end
   end
 
-  // a commit waits for the check pipeline to see the latest staging write
-  assign write_stall = commit_request && (check_wait_r != '0);
+  // a commit waits for the check pipeline to see the latest staging write, a
+  // table access for a clock that the datapath leaves free, and a write for the
+  // end of a table read, so that the read returns the table as it was handled
+  assign table_busy = table_read_s1_r || table_read_s2_r;
+  assign write_stall = (commit_request && (check_wait_r != '0)) || table_busy
+      || (waddr_bitmap && bitmap_busy) || (waddr_sensor && sensor_busy);
   assign write_go = aw_held_r && w_held_r && !bvalid_r && !write_stall;
-  assign read_go = ar_held_r && !rvalid_r && !write_go;
+  assign read_go = ar_held_r && !rvalid_r && !write_go && !table_busy
+      && !(raddr_bitmap && bitmap_busy) && !(raddr_sensor && sensor_busy);
 
   assign o_csr_awready = alive_r && i_rst_n && !aw_held_r;
   assign o_csr_wready = alive_r && i_rst_n && !w_held_r;
@@ -331,12 +402,14 @@ module mth_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alive_r   <= 1'b0;
+      alive_r <= 1'b0;
       aw_held_r <= 1'b0;
-      w_held_r  <= 1'b0;
-      bvalid_r  <= 1'b0;
+      w_held_r <= 1'b0;
+      bvalid_r <= 1'b0;
       ar_held_r <= 1'b0;
-      rvalid_r  <= 1'b0;
+      rvalid_r <= 1'b0;
+      table_read_s1_r <= 1'b0;
+      table_read_s2_r <= 1'b0;
     end else begin
       alive_r <= 1'b1;
       if (o_csr_awready && i_csr_awvalid) begin
@@ -359,7 +432,9 @@ module mth_regs
       end else if (read_go) begin
         ar_held_r <= 1'b0;
       end
-      if (read_go) begin
+      table_read_s1_r <= read_go && raddr_table;
+      table_read_s2_r <= table_read_s1_r;
+      if ((read_go && !raddr_table) || table_read_s2_r) begin
         rvalid_r <= 1'b1;
       end else if (i_csr_rready) begin
         rvalid_r <= 1'b0;
@@ -395,6 +470,7 @@ module mth_regs
       .i_staged(staged_r),
       .i_grid_period(grid_period_r),
       .i_slot_pages(slot_pages_r),
+      .i_sensor_count(sensor_count_r),
       .o_fail(check_fail_r),
       .o_cause(check_cause_r)
   );
@@ -502,6 +578,7 @@ module mth_regs
       consumer_r <= '0;
       staged_r <= bank_reset();
       check_wait_r <= 2'(CHECK_CLOCKS);
+      sensor_count_r <= '0;
     end else begin
       resync_r <= 1'b0;
       seconds_set_r <= 1'b0;
@@ -523,6 +600,9 @@ module mth_regs
         end
         if (staging_write) begin
           staged_r <= bank_write(staged_r, 4'(waddr - ADDR_STAGING), wdata[27:0]);
+        end
+        if (is_sensors(waddr)) begin
+          sensor_count_r[waddr[FIBER_W-1:0]] <= wdata[SENSOR_COUNT_W-1:0];
         end
         case (waddr)
           ADDR_CONTROL: begin
@@ -568,10 +648,7 @@ module mth_regs
   end
 
   // read data
-  logic [ CSR_DATA_W-1:0] read_word;
-  logic [WORD_ADDR_W-1:0] raddr;
-
-  assign raddr = ar_addr_r;
+  logic [CSR_DATA_W-1:0] read_word;
 
   always_comb begin
     read_word = '0;
@@ -585,6 +662,8 @@ module mth_regs
       read_word = bank_read(staged_r, 4'(raddr - ADDR_STAGING));
     end else if (is_bank(raddr, ADDR_ACTIVE)) begin
       read_word = bank_read(active_r, 4'(raddr - ADDR_ACTIVE));
+    end else if (is_sensors(raddr)) begin
+      read_word[SENSOR_COUNT_W-1:0] = sensor_count_r[raddr[FIBER_W-1:0]];
     end else begin
       case (raddr)
         ADDR_ID: read_word = BLOCK_ID;
@@ -616,7 +695,11 @@ module mth_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_go) begin
+    table_sensor_s1_r <= raddr_sensor;
+    table_sensor_s2_r <= table_sensor_s1_r;
+    if (table_read_s2_r) begin
+      rdata_r <= table_word;
+    end else if (read_go) begin
       rdata_r <= read_word;
     end
   end
@@ -640,13 +723,60 @@ module mth_regs
   logic unused_inputs;
   assign unused_inputs = ^{i_csr_awprot, i_csr_arprot, i_csr_wstrb, i_csr_awaddr[1:0], i_csr_araddr[1:0]};
 
-  // the S tables are not built yet
-  assign o_bitmap_data = '0;
-  assign o_sensor_data = '0;
-  assign o_sensor_count = '0;
+  // S tables
+  assign host_bitmap = (write_go && waddr_bitmap && !write_error) || (read_go && raddr_bitmap);
+  assign host_sensor = (write_go && waddr_sensor && !write_error) || (read_go && raddr_sensor);
+  assign host_addr = write_go ? waddr[SENSOR_SPACE_W-1:0] : raddr[SENSOR_SPACE_W-1:0];
+  assign o_sensor_count = sensor_count_r;
 
-  logic unused_tables;
-  assign unused_tables = ^{i_bitmap_read, i_bitmap_addr, i_sensor_read, i_sensor_addr};
+  if (HAS_TABLES) begin : g_tables
+    sensor_t host_sensor_data;
+
+    assign host_sensor_data.first  = wdata[REFLECTOR_W-1:0];
+    assign host_sensor_data.second = wdata[16+:REFLECTOR_W];
+
+    mth_regs_tables #(
+        .MAX_BINS(MAX_BINS)
+    ) u_tables (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_bitmap_read(i_bitmap_read),
+        .i_bitmap_addr(i_bitmap_addr),
+        .o_bitmap_data(o_bitmap_data),
+        .i_sensor_read(i_sensor_read),
+        .i_sensor_addr(i_sensor_addr),
+        .o_sensor_data(o_sensor_data),
+        .o_bitmap_busy(bitmap_busy),
+        .o_sensor_busy(sensor_busy),
+        .i_host_bitmap(host_bitmap),
+        .i_host_sensor(host_sensor),
+        .i_host_write(write_go),
+        .i_host_bitmap_addr(host_addr[BITMAP_SPACE_W-1:0]),
+        .i_host_sensor_addr(host_addr),
+        .i_host_bitmap_data(wdata),
+        .i_host_sensor_data(host_sensor_data)
+    );
+
+    always_comb begin
+      table_word = '0;
+      if (table_sensor_s2_r) begin
+        table_word[REFLECTOR_W-1:0] = o_sensor_data.first;
+        table_word[16+:REFLECTOR_W] = o_sensor_data.second;
+      end else begin
+        table_word = o_bitmap_data;
+      end
+    end
+  end else begin : g_no_tables
+    assign o_bitmap_data = '0;
+    assign o_sensor_data = '0;
+    assign bitmap_busy = 1'b0;
+    assign sensor_busy = 1'b0;
+    assign table_word = '0;
+
+    logic unused_tables;
+    assign unused_tables = ^{i_bitmap_read, i_bitmap_addr, i_sensor_read, i_sensor_addr, host_bitmap,
+                             host_sensor, host_addr, table_sensor_s2_r};
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_csr_bvalid && !i_csr_bready |=> o_csr_bvalid && $stable(

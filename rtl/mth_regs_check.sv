@@ -5,12 +5,13 @@ module mth_regs_check
     parameter int MAX_BINS = 32768,
     parameter int MAX_CODE_LOG2 = CODE_LOG2_MAX
 ) (
-    input  logic               i_clk,
-    input  cfg_t               i_staged,
-    input  logic [TICKS_W-1:0] i_grid_period,
-    input  logic [       15:0] i_slot_pages,
-    output logic               o_fail,
-    output logic [        7:0] o_cause
+    input  logic                                     i_clk,
+    input  cfg_t                                     i_staged,
+    input  logic [  TICKS_W-1:0]                     i_grid_period,
+    input  logic [         15:0]                     i_slot_pages,
+    input  logic [FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] i_sensor_count,
+    output logic                                     o_fail,
+    output logic [          7:0]                     o_cause
 );
 
   localparam int FIBERS = fiber_count(VARIANT);
@@ -18,6 +19,9 @@ module mth_regs_check
   localparam int SPAN_W = BIN_W + 1;
   localparam int FRAME_W = 20;
   localparam int CAUSE_W = 8;
+  localparam int CHECKS = 10;
+  localparam int QUARTER_W = SENSOR_COUNT_W + 2;
+  localparam int HALF_FIBERS = FIBER_MAX / 2;
 
   // three registered stages, the first from the staging bank
   logic               check_code_r;
@@ -27,37 +31,73 @@ module mth_regs_check
   logic               check_shift_r;
   logic [ SPAN_W-1:0] window_r;
   logic [ SPAN_W-1:0] span_r;
-  logic [  BIN_W-1:0] spare_r;
-  logic [  FIBER_W:0] fiber_total_r;
   logic [        4:0] early_r;
   logic               check_window_r;
   logic               check_period_r;
   logic               check_delay_r;
   logic [FRAME_W-1:0] frame_bytes_r;
-  logic [  FIBER_W:0] fiber_total;
   logic [FRAME_W-1:0] outputs;
-  logic [        8:0] checks_ok;
+  logic               check_walk;
+  logic [ CHECKS-1:0] checks_ok;
   logic [CAUSE_W-1:0] check_cause;
 
-  always_comb begin
-    fiber_total = '0;
-    for (int fiber = 0; fiber < FIBER_MAX; fiber++) begin
-      fiber_total = fiber_total + (FIBER_W + 1)'(i_staged.fiber_enable[fiber] && (fiber < FIBERS));
-    end
-  end
-
   // two fibers at most in D, so the product is a select
-  always_comb begin
-    if (VARIANT == VARIANT_D) begin
-      outputs = fiber_total_r[1] ? FRAME_W'(spare_r) << 1 : (fiber_total_r[0] ? FRAME_W'(spare_r) : '0);
-    end else begin
-      outputs = FRAME_W'(fiber_total_r) << 8;
+  if (VARIANT == VARIANT_D) begin : g_bins_outputs
+    logic [BIN_W-1:0] spare_r;
+    logic [1:0] fiber_total;
+    logic [1:0] fiber_total_r;
+
+    always_comb begin
+      fiber_total = '0;
+      for (int fiber = 0; fiber < FIBER_MAX; fiber++) begin
+        fiber_total = fiber_total + 2'(i_staged.fiber_enable[fiber] && (fiber < FIBERS));
+      end
     end
+
+    always_ff @(posedge i_clk) begin
+      spare_r <= i_staged.bin_count - BIN_W'(i_staged.gauge);
+      fiber_total_r <= fiber_total;
+    end
+
+    assign outputs = fiber_total_r[1] ? FRAME_W'(spare_r) << 1 : (fiber_total_r[0] ? FRAME_W'(spare_r) : '0);
+    assign check_walk = 1'b1;
+
+    logic unused_counts;
+    assign unused_counts = ^i_sensor_count;
+  end else begin : g_sensor_outputs
+    logic [QUARTER_W-1:0] low_sum;
+    logic [QUARTER_W-1:0] high_sum;
+    logic [QUARTER_W-1:0] low_sum_r;
+    logic [QUARTER_W-1:0] high_sum_r;
+    logic                 walk_ok_r;
+
+    // sensor counts of the staged fibers, summed in two halves
+    always_comb begin
+      low_sum  = '0;
+      high_sum = '0;
+      for (int fiber = 0; fiber < HALF_FIBERS; fiber++) begin
+        if (i_staged.fiber_enable[fiber]) begin
+          low_sum = low_sum + QUARTER_W'(i_sensor_count[fiber]);
+        end
+        if (i_staged.fiber_enable[fiber+HALF_FIBERS]) begin
+          high_sum = high_sum + QUARTER_W'(i_sensor_count[fiber+HALF_FIBERS]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      low_sum_r  <= low_sum;
+      high_sum_r <= high_sum;
+      walk_ok_r  <= i_grid_period >= TICKS_W'(WALK_CLOCKS);
+    end
+
+    assign outputs = FRAME_W'(low_sum_r) + FRAME_W'(high_sum_r);
+    assign check_walk = walk_ok_r;
   end
 
   always_comb begin
     check_cause = '0;
-    for (int check = 8; check >= 0; check--) begin
+    for (int check = CHECKS - 1; check >= 0; check--) begin
       if (!checks_ok[check]) begin
         check_cause = CAUSE_W'(check + 1);
       end
@@ -74,8 +114,6 @@ module mth_regs_check
     check_shift_r <= !i_staged.highpass || (i_staged.highpass_shift != '0);
     window_r <= SPAN_W'(i_staged.bin_offset) + SPAN_W'(i_staged.bin_count);
     span_r <= SPAN_W'(i_staged.round_trip) + (SPAN_W'(1) << i_staged.code_log2) + SPAN_W'(i_staged.guard);
-    spare_r <= i_staged.bin_count - BIN_W'(i_staged.gauge);
-    fiber_total_r <= fiber_total;
 
     early_r <= {check_shift_r, check_fibers_r, check_gauge_r, check_bins_r, check_code_r};
     check_window_r <= SPAN_W'(i_staged.round_trip) >= window_r;
@@ -88,6 +126,7 @@ module mth_regs_check
   end
 
   assign checks_ok = {
+    check_walk,
     check_delay_r,
     32'(frame_bytes_r) <= {4'b0000, i_slot_pages, 12'h000},
     early_r[4],

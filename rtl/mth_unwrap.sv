@@ -24,10 +24,6 @@ module mth_unwrap
   localparam int INDEXES_PER_FIBER = (VARIANT == VARIANT_D) ? MAX_BINS : SENSOR_MAX;
   localparam int INDEXES = fiber_count(VARIANT) * INDEXES_PER_FIBER;
   localparam int INDEX_W = $clog2(INDEXES);
-  localparam int BANKS = (VARIANT == VARIANT_D) ? 1 : 2;
-  localparam int BANK_SHIFT = $clog2(BANKS);
-  localparam int BANK_WORDS = INDEXES / BANKS;
-  localparam int BANK_ADDR_W = $clog2(BANK_WORDS);
   localparam int STATE_W = PHASE_W + ACC_W;
   localparam int SHIFT_W = 4;
   localparam int DITHER_W = (1 << SHIFT_W) - 1;
@@ -40,14 +36,6 @@ module mth_unwrap
     logic [PHASE_W-1:0] phase;
     logic [ACC_W-1:0]   acc;
   } state_t;
-
-  function automatic logic [BANK_ADDR_W-1:0] bank_addr(logic [INDEX_W-1:0] index);
-    return BANK_ADDR_W'(index >> BANK_SHIFT);
-  endfunction
-
-  function automatic int bank_of(logic index_lsb);
-    return (BANKS == 1) ? 0 : int'(index_lsb);
-  endfunction
 
   // leading one and the three bits below it
   function automatic logic [MAG_CODE_W-1:0] mag_code(logic [MAG_W-1:0] mag);
@@ -70,90 +58,92 @@ module mth_unwrap
   endfunction
 
   // frame settings
-  logic                     primed_r;
-  logic   [    EPOCH_W-1:0] layout_r;
-  logic                     init_r;
-  logic                     accumulate_r;
-  logic                     highpass_r;
-  logic   [    SHIFT_W-1:0] shift_r;
-  logic   [   DITHER_W-1:0] frame_count_r;
-  logic   [   DITHER_W-1:0] dither_r;
-  logic                     frame_init;
-  logic   [   DITHER_W-1:0] frame_count_nxt;
-  logic   [    INDEX_W-1:0] read_count_r;
-  logic   [    INDEX_W-1:0] read_index;
+  logic                    primed_r;
+  logic   [   EPOCH_W-1:0] layout_r;
+  logic                    init_r;
+  logic                    accumulate_r;
+  logic                    highpass_r;
+  logic   [   SHIFT_W-1:0] shift_r;
+  logic   [  DITHER_W-1:0] frame_count_r;
+  logic   [  DITHER_W-1:0] dither_r;
+  logic                    frame_init;
+  logic   [  DITHER_W-1:0] frame_count_nxt;
+  logic   [   INDEX_W-1:0] read_index;
+  logic                    invalid;
 
   // pipeline
-  logic                     s1_valid_r;
-  logic                     s1_first_r;
-  logic                     s1_last_r;
-  logic   [    PHASE_W-1:0] s1_phase_r;
-  logic   [      MAG_W-1:0] s1_mag_r;
-  logic                     s1_fade_r;
-  logic                     s2_valid_r;
-  logic                     s2_first_r;
-  logic                     s2_last_r;
-  logic   [    PHASE_W-1:0] s2_phase_r;
-  logic   [ MAG_CODE_W-1:0] s2_mag_code_r;
-  logic                     s2_fade_r;
-  logic                     s3_valid_r;
-  logic                     s3_first_r;
-  logic                     s3_last_r;
-  logic   [    PHASE_W-1:0] s3_phase_r;
-  logic   [ MAG_CODE_W-1:0] s3_mag_code_r;
-  logic                     s3_fade_r;
-  logic   [    PHASE_W-1:0] s3_delta_r;
-  logic   [      ACC_W-1:0] s3_acc_r;
-  logic   [     LEAK_W-1:0] s3_biased_r;
-  logic                     s4_valid_r;
-  logic                     s4_first_r;
-  logic                     s4_last_r;
-  logic   [    PHASE_W-1:0] s4_phase_r;
-  logic   [ MAG_CODE_W-1:0] s4_mag_code_r;
-  logic                     s4_fade_r;
-  logic   [      ACC_W-1:0] s4_increment_r;
-  logic   [      ACC_W-1:0] s4_sum_r;
-  logic   [      ACC_W-1:0] s4_leak_r;
-  logic                     s5_valid_r;
-  logic                     s5_first_r;
-  logic                     s5_last_r;
-  logic   [     WORD_W-1:0] s5_word_r;
-  state_t                   s5_state_r;
+  logic                    s1_valid_r;
+  logic                    s1_first_r;
+  logic                    s1_last_r;
+  logic   [   PHASE_W-1:0] s1_phase_r;
+  logic   [     MAG_W-1:0] s1_mag_r;
+  logic                    s1_fade_r;
+  logic                    s1_invalid_r;
+  logic                    s2_valid_r;
+  logic                    s2_first_r;
+  logic                    s2_last_r;
+  logic   [   PHASE_W-1:0] s2_phase_r;
+  logic   [MAG_CODE_W-1:0] s2_mag_code_r;
+  logic                    s2_fade_r;
+  logic                    s2_invalid_r;
+  logic                    s3_valid_r;
+  logic                    s3_first_r;
+  logic                    s3_last_r;
+  logic   [   PHASE_W-1:0] s3_phase_r;
+  logic   [MAG_CODE_W-1:0] s3_mag_code_r;
+  logic                    s3_fade_r;
+  logic                    s3_invalid_r;
+  logic   [   PHASE_W-1:0] s3_delta_r;
+  logic   [     ACC_W-1:0] s3_acc_r;
+  logic   [    LEAK_W-1:0] s3_biased_r;
+  logic                    s4_valid_r;
+  logic                    s4_first_r;
+  logic                    s4_last_r;
+  logic   [   PHASE_W-1:0] s4_phase_r;
+  logic   [MAG_CODE_W-1:0] s4_mag_code_r;
+  logic                    s4_fade_r;
+  logic                    s4_invalid_r;
+  logic   [     ACC_W-1:0] s4_increment_r;
+  logic   [     ACC_W-1:0] s4_sum_r;
+  logic   [     ACC_W-1:0] s4_leak_r;
+  logic                    s5_valid_r;
+  logic                    s5_first_r;
+  logic                    s5_last_r;
+  logic                    s5_invalid_r;
+  logic   [    WORD_W-1:0] s5_word_r;
+  state_t                  s5_state_r;
 
-  state_t                   read_state;
-  logic   [    PHASE_W-1:0] delta_nxt;
-  logic   [     LEAK_W-1:0] biased_nxt;
-  logic   [      ACC_W-1:0] leak;
-  logic   [      ACC_W-1:0] acc_nxt;
-  logic   [      ACC_W-1:0] field_nxt;
+  state_t                  read_state;
+  logic   [   PHASE_W-1:0] delta_nxt;
+  logic   [    LEAK_W-1:0] biased_nxt;
+  logic   [     ACC_W-1:0] leak;
+  logic   [     ACC_W-1:0] acc_nxt;
+  logic   [     ACC_W-1:0] field_nxt;
 
   // write back
-  logic   [    INDEX_W-1:0] write_count_r;
-  logic   [    INDEX_W-1:0] write_index;
-  logic   [      BANKS-1:0] bank_read;
-  logic   [      BANKS-1:0] bank_write_direct;
-  logic   [      BANKS-1:0] hold_valid_r;
-  logic   [BANK_ADDR_W-1:0] hold_addr_r       [BANKS];
-  state_t                   hold_state_r      [BANKS];
-  logic   [      BANKS-1:0] hold_valid_nxt;
-  state_t                   bank_rdata        [BANKS];
-  logic   [      BANKS-1:0] read_bank_s1_r;
-  logic   [      BANKS-1:0] read_bank_s2_r;
+  logic   [   INDEX_W-1:0] write_index;
+  logic                    state_read;
+  logic                    state_write;
+  logic                    write_direct;
+  logic                    write_enable;
+  logic   [   INDEX_W-1:0] state_addr;
+  state_t                  state_wdata;
+  logic   [   STATE_W-1:0] state_rdata;
+  logic                    hold_valid_r;
+  logic   [   INDEX_W-1:0] hold_addr_r;
+  state_t                  hold_state_r;
+  logic                    hold_valid_nxt;
 
-  // index and frame settings at the first output
-  assign read_index = i_first ? '0 : read_count_r;
+  // an invalid sensor neither reads nor writes its state; D has none
+  assign invalid = (VARIANT == VARIANT_S) && i_invalid;
   assign frame_init = !primed_r || (i_ctx.layout_epoch != layout_r);
   assign frame_count_nxt = frame_init ? '0 : frame_count_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       primed_r <= 1'b0;
-      read_count_r <= '0;
-    end else if (i_valid) begin
-      read_count_r <= read_index + 1'b1;
-      if (i_first) begin
-        primed_r <= 1'b1;
-      end
+    end else if (i_valid && i_first) begin
+      primed_r <= 1'b1;
     end
   end
 
@@ -166,6 +156,44 @@ module mth_unwrap
       shift_r <= i_ctx.highpass_shift;
       frame_count_r <= frame_count_nxt;
       dither_r <= reverse_bits(frame_count_nxt) >> (DITHER_W - int'(i_ctx.highpass_shift));
+    end
+  end
+
+  // output index: the running count of the frame in D, the sensor index in S
+  if (VARIANT == VARIANT_D) begin : g_count_index
+    logic [INDEX_W-1:0] read_count_r;
+    logic [INDEX_W-1:0] write_count_r;
+
+    assign read_index  = i_first ? '0 : read_count_r;
+    assign write_index = s5_first_r ? '0 : write_count_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_count_r  <= '0;
+        write_count_r <= '0;
+      end else begin
+        if (i_valid) begin
+          read_count_r <= read_index + 1'b1;
+        end
+        if (s5_valid_r) begin
+          write_count_r <= write_index + 1'b1;
+        end
+      end
+    end
+
+    logic unused_index;
+    assign unused_index = ^i_index;
+  end else begin : g_sensor_index
+    logic [INDEX_W-1:0] index_r[5];
+
+    assign read_index  = i_index;
+    assign write_index = index_r[4];
+
+    always_ff @(posedge i_clk) begin
+      index_r[0] <= i_index;
+      for (int stage = 1; stage < 5; stage++) begin
+        index_r[stage] <= index_r[stage-1];
+      end
     end
   end
 
@@ -192,24 +220,18 @@ module mth_unwrap
     s1_phase_r <= i_phase;
     s1_mag_r <= i_mag;
     s1_fade_r <= i_fade;
+    s1_invalid_r <= invalid;
 
     s2_first_r <= s1_first_r;
     s2_last_r <= s1_last_r;
     s2_phase_r <= s1_phase_r;
     s2_mag_code_r <= mag_code(s1_mag_r);
     s2_fade_r <= s1_fade_r;
+    s2_invalid_r <= s1_invalid_r;
   end
 
   // increment and dithered leak operand
-  always_comb begin
-    read_state = bank_rdata[0];
-    for (int bank = 1; bank < BANKS; bank++) begin
-      if (read_bank_s2_r[bank]) begin
-        read_state = bank_rdata[bank];
-      end
-    end
-  end
-
+  assign read_state = state_rdata;
   assign delta_nxt  = s2_phase_r - read_state.phase;
   assign biased_nxt = {read_state.acc[ACC_W-1], read_state.acc} + LEAK_W'(dither_r);
 
@@ -219,6 +241,7 @@ module mth_unwrap
     s3_phase_r <= s2_phase_r;
     s3_mag_code_r <= s2_mag_code_r;
     s3_fade_r <= s2_fade_r;
+    s3_invalid_r <= s2_invalid_r;
     s3_delta_r <= delta_nxt;
     s3_acc_r <= read_state.acc;
     s3_biased_r <= biased_nxt;
@@ -233,6 +256,7 @@ module mth_unwrap
     s4_phase_r <= s3_phase_r;
     s4_mag_code_r <= s3_mag_code_r;
     s4_fade_r <= s3_fade_r;
+    s4_invalid_r <= s3_invalid_r;
     s4_increment_r <= ACC_W'($signed(s3_delta_r));
     s4_sum_r <= s3_acc_r + ACC_W'($signed(s3_delta_r));
     s4_leak_r <= leak;
@@ -244,8 +268,9 @@ module mth_unwrap
 
   always_ff @(posedge i_clk) begin
     s5_first_r <= s4_first_r;
-    s5_last_r  <= s4_last_r;
-    s5_word_r  <= {s4_mag_code_r, s4_fade_r, field_nxt};
+    s5_last_r <= s4_last_r;
+    s5_invalid_r <= s4_invalid_r;
+    s5_word_r <= s4_invalid_r ? INVALID_SENSOR_WORD : {s4_mag_code_r, s4_fade_r, field_nxt};
     s5_state_r <= '{phase: s4_phase_r, acc: acc_nxt};
   end
 
@@ -254,94 +279,67 @@ module mth_unwrap
   assign o_last = s5_last_r;
   assign o_word = s5_word_r;
 
-  // write back, deferred one clock when the bank is being read
-  assign write_index = s5_first_r ? '0 : write_count_r;
+  // write back, deferred one clock when a read takes the RAM
+  assign state_read = i_valid && !invalid;
+  assign write_direct = s5_valid_r && !s5_invalid_r;
+
+  always_comb begin
+    state_write = 1'b0;
+    state_addr = read_index;
+    state_wdata = s5_state_r;
+    hold_valid_nxt = hold_valid_r;
+    if (state_read) begin
+      hold_valid_nxt = hold_valid_r || write_direct;
+    end else if (hold_valid_r) begin
+      state_write = 1'b1;
+      state_addr = hold_addr_r;
+      state_wdata = hold_state_r;
+      hold_valid_nxt = write_direct;
+    end else if (write_direct) begin
+      state_write = 1'b1;
+      state_addr  = write_index;
+    end
+  end
+
+  assign write_enable = state_read || state_write;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_count_r <= '0;
-    end else if (s5_valid_r) begin
-      write_count_r <= write_index + 1'b1;
+      hold_valid_r <= 1'b0;
+    end else begin
+      hold_valid_r <= hold_valid_nxt;
     end
-  end
-
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    logic                     enable;
-    logic                     write;
-    logic   [BANK_ADDR_W-1:0] addr;
-    state_t                   wdata;
-    logic   [    STATE_W-1:0] rdata;
-
-    assign bank_read[bank] = i_valid && (bank_of(read_index[0]) == bank);
-    assign bank_write_direct[bank] = s5_valid_r && (bank_of(write_index[0]) == bank);
-
-    always_comb begin
-      write = 1'b0;
-      addr = bank_addr(read_index);
-      wdata = s5_state_r;
-      hold_valid_nxt[bank] = hold_valid_r[bank];
-      if (bank_read[bank]) begin
-        hold_valid_nxt[bank] = hold_valid_r[bank] || bank_write_direct[bank];
-      end else if (hold_valid_r[bank]) begin
-        write = 1'b1;
-        addr = hold_addr_r[bank];
-        wdata = hold_state_r[bank];
-        hold_valid_nxt[bank] = bank_write_direct[bank];
-      end else if (bank_write_direct[bank]) begin
-        write = 1'b1;
-        addr  = bank_addr(write_index);
-      end
-    end
-
-    assign enable = bank_read[bank] || write;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        hold_valid_r[bank] <= 1'b0;
-      end else begin
-        hold_valid_r[bank] <= hold_valid_nxt[bank];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (bank_write_direct[bank] && (bank_read[bank] || hold_valid_r[bank])) begin
-        hold_addr_r[bank]  <= bank_addr(write_index);
-        hold_state_r[bank] <= s5_state_r;
-      end
-    end
-
-    mth_ram_sp #(
-        .WORDS(BANK_WORDS),
-        .WIDTH(STATE_W)
-    ) u_state (
-        .i_clk(i_clk),
-        .i_en(enable),
-        .i_we(write),
-        .i_addr(addr),
-        .i_wdata(wdata),
-        .o_rdata(rdata)
-    );
-
-    assign bank_rdata[bank] = rdata;
   end
 
   always_ff @(posedge i_clk) begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      read_bank_s1_r[bank] <= bank_read[bank];
+    if (write_direct && (state_read || hold_valid_r)) begin
+      hold_addr_r  <= write_index;
+      hold_state_r <= s5_state_r;
     end
-    read_bank_s2_r <= read_bank_s1_r;
   end
+
+  mth_ram_sp #(
+      .WORDS(INDEXES),
+      .WIDTH(STATE_W)
+  ) u_state (
+      .i_clk(i_clk),
+      .i_en(write_enable),
+      .i_we(state_write),
+      .i_addr(state_addr),
+      .i_wdata(state_wdata),
+      .o_rdata(state_rdata)
+  );
 
   // context fields used elsewhere
   logic unused_ctx;
-  assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.bin_count, i_ctx.gauge, i_index, i_invalid,
-                        i_ctx.fiber_enable, i_ctx.fade_threshold};
+  assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.bin_count, i_ctx.gauge, i_ctx.fiber_enable,
+                        i_ctx.fade_threshold, i_invalid};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
   else $error("mth_unwrap: unknown valid");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
-      {i_first, i_last}
+      {i_first, i_last, i_invalid}
   ))
   else $error("mth_unwrap: unknown flags");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_first |-> primed_r)
@@ -352,12 +350,28 @@ module mth_unwrap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && i_first |-> !(s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r))
   else $error("mth_unwrap: frame starts before the previous one has left");
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_read[bank] |=> !bank_read[bank])
-    else $error("mth_unwrap: bank read in consecutive clocks");
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !(hold_valid_r[bank] && bank_read[bank] && bank_write_direct[bank]))
-    else $error("mth_unwrap: write back lost");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |=> !i_valid)
+  else $error("mth_unwrap: outputs in consecutive clocks");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hold_valid_r && state_read && write_direct))
+  else $error("mth_unwrap: write back lost");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (VARIANT == VARIANT_D) && i_valid |-> !i_invalid)
+  else $error("mth_unwrap: invalid output in D");
+
+  // a read must not overtake the write back of its own index
+  if (VARIANT == VARIANT_S) begin : g_overtake_check
+    logic overtake;
+
+    always_comb begin
+      overtake = (hold_valid_r && (hold_addr_r == read_index))
+          || (write_direct && (write_index == read_index));
+      if (s1_valid_r && !s1_invalid_r && (g_sensor_index.index_r[0] == read_index)) overtake = 1'b1;
+      if (s2_valid_r && !s2_invalid_r && (g_sensor_index.index_r[1] == read_index)) overtake = 1'b1;
+      if (s3_valid_r && !s3_invalid_r && (g_sensor_index.index_r[2] == read_index)) overtake = 1'b1;
+      if (s4_valid_r && !s4_invalid_r && (g_sensor_index.index_r[3] == read_index)) overtake = 1'b1;
+    end
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) state_read |-> !overtake)
+    else $error("mth_unwrap: state of index %0d read before its write back", read_index);
   end
 
   // cover points, registered first since the simulator samples input terms late
@@ -376,7 +390,7 @@ module mth_unwrap
       cover_pi_step_r <= s3_valid_r && !init_r && (s3_delta_r == PHASE_W'(1 << (PHASE_W - 1)));
       cover_highpass_accumulate_r <= s4_valid_r && accumulate_r && highpass_r;
       cover_layout_restart_r <= i_valid && i_first && primed_r && frame_init;
-      cover_write_back_deferred_r <= |(hold_valid_r & ~bank_read);
+      cover_write_back_deferred_r <= hold_valid_r && !state_read;
     end
   end
 

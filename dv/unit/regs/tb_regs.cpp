@@ -15,18 +15,29 @@
 
 namespace {
 
+#ifndef TB_VARIANT_S
+#define TB_VARIANT_S 0
+#endif
+#ifndef TB_MAX_BINS
+#define TB_MAX_BINS 32768
+#endif
+
 constexpr uint64_t WATCHDOG = 3000000;
-constexpr uint32_t MAX_BINS = 32768;
+constexpr bool VARIANT_S = TB_VARIANT_S;
+constexpr uint32_t MAX_BINS = TB_MAX_BINS;
 constexpr uint32_t MAX_CODE_LOG2 = 9;
 constexpr uint32_t RING_SLOTS_MAX = 65536;
-constexpr uint32_t FIBERS = 2;
+constexpr uint32_t FIBERS = VARIANT_S ? 8 : 2;
+constexpr uint32_t FIBER_WORDS = (MAX_BINS + MTH_BITMAP_WORD_BINS - 1) / MTH_BITMAP_WORD_BINS;
+constexpr uint32_t SENSOR_ENTRIES = 256;
+constexpr int TABLE_LATENCY = 3;
 constexpr uint32_t TICKS_PER_SECOND = 37;
 constexpr int EVENTS = MTH_EV_COUNT;
 
 const uint32_t BANK_RESET[MTH_BANK_WORDS] = {
     MTH_BANK_CODE_RESET,      MTH_BANK_BINS_RESET,         MTH_BANK_BIN_OFFSET_RESET,
     MTH_BANK_ROUND_TRIP_RESET, MTH_BANK_GUARD_RESET,       MTH_BANK_GAUGE_RESET,
-    (1u << FIBERS) - 1,       MTH_BANK_FADE_RESET,         MTH_BANK_UNWRAP_RESET,
+    VARIANT_S ? MTH_BANK_FIBERS_RESET_S : MTH_BANK_FIBERS_RESET_D, MTH_BANK_FADE_RESET,         MTH_BANK_UNWRAP_RESET,
     MTH_BANK_MOD_DELAY_RESET, MTH_BANK_SEARCH_RESET,       MTH_BANK_BURST_ENERGY_RESET,
     MTH_BANK_BURST_PEAK_RESET, MTH_BANK_CLIP_RESET,        MTH_BANK_LOOP_RESET};
 const uint32_t BANK_MASK[MTH_BANK_WORDS] = {
@@ -37,6 +48,43 @@ const uint32_t BANK_MASK[MTH_BANK_WORDS] = {
     MTH_BANK_BURST_PEAK_MASK, MTH_BANK_CLIP_MASK,        MTH_BANK_LOOP_MASK};
 
 uint32_t word_of(uint32_t bank_offset) { return bank_offset / 4; }
+
+constexpr uint32_t CAPS_VALUE = (MAX_BINS << MTH_CAPS_BINS_SHIFT) |
+                                (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT) |
+                                (VARIANT_S ? MTH_CAPS_VARIANT_S : 0);
+
+// S table address classes; fiber and index of a table address
+enum class Table { NONE, SENSORS, BITMAP, SENSOR };
+
+Table table_of(uint32_t addr) {
+  addr &= 0xFFFC;
+  if (!VARIANT_S) return Table::NONE;
+  if (addr >= MTH_SENSORS(0) && addr < MTH_SENSORS(8)) return Table::SENSORS;
+  if (addr >= MTH_BITMAP(0, 0) && addr < MTH_BITMAP(8, 0)) {
+    return ((addr & 0x1FF) / 4 < FIBER_WORDS) ? Table::BITMAP : Table::NONE;
+  }
+  if (addr >= MTH_SENSOR(0, 0) && addr < MTH_SENSOR(8, 0)) return Table::SENSOR;
+  return Table::NONE;
+}
+
+uint32_t table_fiber(uint32_t addr) {
+  addr &= 0xFFFC;
+  switch (table_of(addr)) {
+    case Table::SENSORS: return (addr - MTH_SENSORS(0)) / 4;
+    case Table::BITMAP: return (addr - MTH_BITMAP(0, 0)) / 512;
+    case Table::SENSOR: return (addr - MTH_SENSOR(0, 0)) / 1024;
+    default: return 0;
+  }
+}
+
+uint32_t table_index(uint32_t addr) {
+  addr &= 0xFFFC;
+  switch (table_of(addr)) {
+    case Table::BITMAP: return (addr & 0x1FF) / 4;
+    case Table::SENSOR: return (addr & 0x3FF) / 4;
+    default: return 0;
+  }
+}
 
 // inputs of one clock
 struct Inputs {
@@ -53,6 +101,8 @@ struct Inputs {
   bool lost_lock = false, ref_fault = false, timing_locked = false;
   uint32_t track_delay = 0, track_freq = 0;
   uint32_t events = 0;
+  bool bitmap_read = false, sensor_read = false;
+  uint32_t bitmap_addr = 0, sensor_addr = 0;
 };
 
 // register file as the interface specification and the unit page describe it
@@ -74,6 +124,14 @@ struct Model {
   uint32_t staged[MTH_BANK_WORDS], active[MTH_BANK_WORDS];
   uint32_t epoch = 0, layout_epoch = 0;
   uint64_t applies = 0, refusals = 0;
+  bool applied_now = false, drained_now = false;
+
+  // S tables; RAM words are undefined until written after reset
+  uint32_t sensors[8] = {};
+  uint32_t bitmap[8][128] = {};
+  bool bitmap_known[8][128] = {};
+  uint32_t sensor[8][256] = {};
+  bool sensor_known[8][256] = {};
 
   Model() {
     std::copy(BANK_RESET, BANK_RESET + MTH_BANK_WORDS, staged);
@@ -96,7 +154,7 @@ struct Model {
     uint64_t spacing = 8 * (round_trip + (1ull << code) + guard);
     if (code < 6 || code > MAX_CODE_LOG2) return MTH_CAUSE_CODE;
     if (bins < 1 || bins > MAX_BINS) return MTH_CAUSE_BINS;
-    if (gauge < 1 || gauge > 16 || bins <= gauge) return MTH_CAUSE_GAUGE;
+    if (gauge < 1 || gauge > 16 || (!VARIANT_S && bins <= gauge)) return MTH_CAUSE_GAUGE;
     if (round_trip < offset + bins) return MTH_CAUSE_WINDOW;
     if (spacing > grid_period) return MTH_CAUSE_SPACING;
     if (fibers == 0 || (fibers >> FIBERS) != 0) return MTH_CAUSE_FIBERS;
@@ -104,8 +162,15 @@ struct Model {
       return MTH_CAUSE_SHIFT;
     }
     uint64_t outputs = popcount(fibers) * (bins - gauge);
+    if (VARIANT_S) {
+      outputs = 0;
+      for (uint32_t fiber = 0; fiber < FIBERS; fiber++) {
+        if (fibers >> fiber & 1) outputs += sensors[fiber];
+      }
+    }
     if (32 + 4 * outputs > 4096ull * slot_pages) return MTH_CAUSE_FRAME;
     if (mod_delay >= spacing) return MTH_CAUSE_MOD_DELAY;
+    if (VARIANT_S && grid_period < MTH_WALK_CLOCKS) return MTH_CAUSE_WALK;
     return 0;
   }
 
@@ -114,8 +179,31 @@ struct Model {
   }
   bool ring_locked(const Inputs &in) const { return enable || !in.dma_idle; }
 
+  // a table write is refused for a fiber in use or about to be
+  bool table_guarded(uint32_t fiber) const {
+    uint32_t mask = 1u << fiber;
+    return (active[word_of(MTH_BANK_FIBERS)] & mask) ||
+           (pending && (staged[word_of(MTH_BANK_FIBERS)] & mask));
+  }
+
+  // false for a RAM word not written since reset, whose read is undefined
+  bool read_known(uint32_t addr) const {
+    uint32_t fiber = table_fiber(addr), index = table_index(addr);
+    switch (table_of(addr)) {
+      case Table::BITMAP: return bitmap_known[fiber][index];
+      case Table::SENSOR: return sensor_known[fiber][index];
+      default: return true;
+    }
+  }
+
   uint32_t read(uint32_t addr, const Inputs &in) const {
     addr &= 0xFFFC;
+    switch (table_of(addr)) {
+      case Table::SENSORS: return sensors[table_fiber(addr)];
+      case Table::BITMAP: return bitmap[table_fiber(addr)][table_index(addr)];
+      case Table::SENSOR: return sensor[table_fiber(addr)][table_index(addr)];
+      default: break;
+    }
     if (addr >= MTH_COUNT(0) && addr < MTH_COUNT(EVENTS)) return count[(addr - MTH_COUNT(0)) / 4];
     if (is_staging(addr)) return staged[(addr - MTH_STAGING) / 4];
     if (addr >= MTH_ACTIVE && addr < MTH_ACTIVE + 4 * MTH_BANK_WORDS) {
@@ -123,7 +211,7 @@ struct Model {
     }
     switch (addr) {
       case MTH_ID: return MTH_ID_VALUE;
-      case MTH_CAPS: return (MAX_BINS << MTH_CAPS_BINS_SHIFT) | (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT);
+      case MTH_CAPS: return CAPS_VALUE;
       case MTH_CONTROL: return enable ? MTH_CONTROL_ENABLE : 0;
       case MTH_COMMIT:
         return (pending ? MTH_COMMIT_PENDING : 0) | (error ? MTH_COMMIT_ERROR : 0) |
@@ -159,6 +247,10 @@ struct Model {
     addr &= 0xFFFC;
     bool error_resp = false;
     if (is_staging(addr)) error_resp = pending;
+    Table table = table_of(addr);
+    if (table != Table::NONE) {
+      error_resp = table_guarded(table_fiber(addr)) || (table == Table::SENSORS && data > MTH_SENSORS_MAX);
+    }
     switch (addr) {
       case MTH_GRID_LAUNCH_DELAY: error_resp = (data & 0xFFFF) < MTH_LAUNCH_DELAY_MIN; break;
       case MTH_RING_BASE_LO:
@@ -179,6 +271,8 @@ struct Model {
     bool write_ok = write && write_resp(waddr, wdata, in) == 0;
     resync = false;
     seconds_set = false;
+    applied_now = false;
+    drained_now = false;
 
     // apply, with the launch and done of this clock counted in
     bool apply = apply_wait && (!in.running || in.boundary);
@@ -191,6 +285,7 @@ struct Model {
     if (drain_end) {
       draining = false;
       pending = false;
+      drained_now = true;
     }
     if (apply) {
       bool layout = false;
@@ -205,6 +300,7 @@ struct Model {
       drain_shot = launched_last;
       drain_idle = !launched_any || (done_any && done_last == launched_last);
       applies++;
+      applied_now = true;
     } else if (enable_rise) {
       layout_epoch = (layout_epoch + 1) & 0xFF;
     }
@@ -227,6 +323,19 @@ struct Model {
     if (read && raddr == MTH_TIME_TICKS) seconds_latch = in.seconds;
 
     if (!write_ok) return;
+    uint32_t fiber = table_fiber(waddr), index = table_index(waddr);
+    switch (table_of(waddr)) {
+      case Table::SENSORS: sensors[fiber] = wdata & MTH_SENSORS_MASK; break;
+      case Table::BITMAP:
+        bitmap[fiber][index] = wdata;
+        bitmap_known[fiber][index] = true;
+        break;
+      case Table::SENSOR:
+        sensor[fiber][index] = wdata & MTH_SENSOR_MASK;
+        sensor_known[fiber][index] = true;
+        break;
+      default: break;
+    }
     if (is_staging(waddr)) {
       uint32_t word = (waddr - MTH_STAGING) / 4;
       staged[word] = wdata & BANK_MASK[word];
@@ -357,6 +466,8 @@ class Bench {
     in.shot_done = false;
     in.boundary = false;
     in.events = 0;
+    in.bitmap_read = false;
+    in.sensor_read = false;
   }
 
   void reset(int clocks) {
@@ -370,16 +481,19 @@ class Bench {
     aw_done = w_done = b_seen = ar_done = r_seen = false;
     writes.clear();
     reads.clear();
+    table_due.clear();
   }
 
   void finish(int code) {
     top->final();
     std::printf("%s: %llu clocks, %llu writes, %llu reads, %llu slverr, %llu commits applied, "
-                "%llu refused, %llu errors\n",
+                "%llu refused, %llu datapath table reads checked, %llu host table accesses, "
+                "%llu errors\n",
                 code ? "FAIL" : "done", (unsigned long long)cycle,
                 (unsigned long long)writes_done, (unsigned long long)reads_done,
                 (unsigned long long)slverrs, (unsigned long long)model.applies,
-                (unsigned long long)model.refusals, (unsigned long long)sim_errors().count);
+                (unsigned long long)model.refusals, (unsigned long long)table_checks,
+                (unsigned long long)host_table_accesses, (unsigned long long)sim_errors().count);
     std::exit(code);
   }
 
@@ -392,6 +506,10 @@ class Bench {
   std::function<void(Bench &)> environment;
   std::function<void(uint64_t clock, bool write)> on_handshake;
   uint64_t writes_done = 0, reads_done = 0, slverrs = 0;
+  uint64_t table_checks = 0, table_unknown = 0, host_table_accesses = 0;
+  uint64_t table_writes_in_apply = 0, table_writes_in_drain = 0;
+  uint64_t table_writes_refused_in_apply = 0;
+  std::vector<uint8_t> datapath_requests;
   uint64_t last_write_exec = 0, last_read_exec = 0;
   uint32_t last_epoch = 0;
   std::vector<uint64_t> epoch_changes;
@@ -447,6 +565,57 @@ class Bench {
     top->i_track_delay = in.track_delay;
     top->i_track_freq = in.track_freq;
     top->i_events = in.events;
+    top->i_bitmap_read = in.bitmap_read;
+    top->i_bitmap_addr = in.bitmap_addr;
+    top->i_sensor_read = in.sensor_read;
+    top->i_sensor_addr = in.sensor_addr;
+    datapath_requests.push_back(in.rst_n ? (in.bitmap_read ? 1 : 0) | (in.sensor_read ? 2 : 0) : 0);
+  }
+
+  struct TableRead {
+    uint64_t due;
+    bool sensor;
+    uint32_t addr;
+    uint32_t data;
+    bool known;
+  };
+
+  // the RAM of a host access in clock c is free when no request was made in c - 1
+  bool ram_free(uint64_t clock, bool sensor) const {
+    if (clock == 0 || clock - 1 >= datapath_requests.size()) return true;
+    return !(datapath_requests[clock - 1] & (sensor ? 2 : 1));
+  }
+
+  void check_datapath() {
+    while (!table_due.empty() && table_due.front().due <= cycle) {
+      TableRead want = table_due.front();
+      table_due.pop_front();
+      check(want.due == cycle, "table read due at %llu missed", (unsigned long long)want.due);
+      uint32_t got = want.sensor ? top->o_sensor_data : top->o_bitmap_data;
+      if (!want.known) {
+        table_unknown++;
+        continue;
+      }
+      table_checks++;
+      check(got == want.data, "%s read of 0x%03x: 0x%08x, expected 0x%08x", want.sensor ? "sensor" : "bitmap",
+            want.addr, got, want.data);
+    }
+  }
+
+  // datapath request of the clock just modelled, answered TABLE_LATENCY clocks after it
+  void expect_datapath() {
+    uint64_t due = cycle - 1 + TABLE_LATENCY;
+    if (before.bitmap_read) {
+      uint32_t fiber = before.bitmap_addr >> 7, word = before.bitmap_addr & 0x7F;
+      uint32_t data = VARIANT_S ? model.bitmap[fiber][word] : 0;
+      table_due.push_back({due, false, before.bitmap_addr, data, !VARIANT_S || model.bitmap_known[fiber][word]});
+    }
+    if (before.sensor_read) {
+      uint32_t fiber = before.sensor_addr >> 8, index = before.sensor_addr & 0xFF;
+      uint32_t entry = model.sensor[fiber][index];
+      uint32_t data = VARIANT_S ? (entry & 0x1FF) | ((entry >> 16 & 0x1FF) << 9) : 0;
+      table_due.push_back({due, true, before.sensor_addr, data, !VARIANT_S || model.sensor_known[fiber][index]});
+    }
   }
 
   void sample() {
@@ -471,12 +640,28 @@ class Bench {
     bool write_exec = b_rise;
     bool read_exec = r_rise;
     if (write_exec && read_exec) check(false, "write and read handled in one clock");
+    Table read_table = table_of(current_read.addr);
+    bool read_ram = read_table == Table::BITMAP || read_table == Table::SENSOR;
+    Table write_table = table_of(current_write.addr);
+    bool write_ram = write_table == Table::BITMAP || write_table == Table::SENSOR;
     if (modelled) {
       if (read_exec) {
         uint32_t want = model.read(current_read.addr, before);
-        check(top->o_csr_rdata == want, "read 0x%04x: 0x%08x, expected 0x%08x", current_read.addr,
-              top->o_csr_rdata, want);
+        if (model.read_known(current_read.addr)) {
+          check(top->o_csr_rdata == want, "read 0x%04x: 0x%08x, expected 0x%08x", current_read.addr,
+                top->o_csr_rdata, want);
+        }
         check(top->o_csr_rresp == 0, "read 0x%04x: resp %u", current_read.addr, top->o_csr_rresp);
+        if (read_ram) {
+          host_table_accesses++;
+          check(ram_free(cycle - 3, read_table == Table::SENSOR), "host read 0x%04x in a datapath clock",
+                current_read.addr);
+        }
+      }
+      if (write_exec && write_ram) {
+        host_table_accesses++;
+        check(ram_free(cycle - 1, write_table == Table::SENSOR), "host write 0x%04x in a datapath clock",
+              current_write.addr);
       }
       if (write_exec) {
         uint32_t want = model.write_resp(current_write.addr, current_write.data, before);
@@ -484,9 +669,16 @@ class Bench {
               current_write.addr, current_write.data, top->o_csr_bresp, want);
       }
       // the first clock after reset starts from the reset state
+      check_datapath();
       if (before.rst_n) {
         model.step(before, write_exec, current_write.addr, current_write.data, read_exec,
                    current_read.addr);
+        expect_datapath();
+        if (write_exec && write_table != Table::NONE) {
+          if (model.applied_now) table_writes_in_apply++;
+          if (model.applied_now && top->o_csr_bresp == 2) table_writes_refused_in_apply++;
+          if (model.drained_now) table_writes_in_drain++;
+        }
       }
       compare_outputs();
       uint32_t epoch = (uint32_t)get_bits(top->o_cfg, 204, 8);
@@ -494,7 +686,7 @@ class Bench {
       last_epoch = epoch;
     }
     if (write_exec) last_write_exec = cycle - 1;
-    if (read_exec) last_read_exec = cycle - 1;
+    if (read_exec) last_read_exec = cycle - (read_ram ? 3 : 1);
 
     // handshakes
     if (top->i_csr_awvalid && top->o_csr_awready) {
@@ -541,6 +733,10 @@ class Bench {
     check(top->o_slot_pages == m.slot_pages, "o_slot_pages");
     check(top->o_consumer == m.consumer, "o_consumer %u, expected %u", top->o_consumer,
           m.consumer);
+    for (uint32_t fiber = 0; fiber < 8; fiber++) {
+      uint32_t got = (uint32_t)(get_bits(top->o_sensor_count, 9 * fiber, 9));
+      check(got == m.sensors[fiber], "o_sensor_count[%u] %u, expected %u", fiber, got, m.sensors[fiber]);
+    }
     uint64_t grid_want[3] = {m.launch_delay | (m.grid_offset << 16),
                              (m.grid_offset >> 16) | ((uint64_t)m.grid_period << 16),
                              m.grid_period >> 16};
@@ -569,6 +765,7 @@ class Bench {
   bool write_open = false, read_open = false;
   bool aw_done = false, w_done = false, b_seen = false, ar_done = false, r_seen = false;
   uint32_t b_resp = 0, r_data = 0;
+  std::deque<TableRead> table_due;
 };
 
 uint32_t arg_value(const char *name, uint32_t fallback) {
@@ -678,7 +875,7 @@ void test_access(Bench &bench) {
   };
   const Expect resets[] = {
       {MTH_ID, MTH_ID_VALUE},
-      {MTH_CAPS, (MAX_BINS << MTH_CAPS_BINS_SHIFT) | (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT)},
+      {MTH_CAPS, CAPS_VALUE},
       {MTH_CONTROL, 0},
       {MTH_COMMIT, 0},
       {MTH_STATUS, MTH_STATUS_DMA_IDLE},
@@ -1156,6 +1353,520 @@ void test_reset(Bench &bench) {
   }
 }
 
+// S tables
+
+uint32_t random_table_addr(Bench &bench, bool sensor) {
+  uint32_t fiber = bench.random(8);
+  return sensor ? MTH_SENSOR(fiber, bench.random(SENSOR_ENTRIES)) : MTH_BITMAP(fiber, bench.random(FIBER_WORDS));
+}
+
+uint32_t random_table_data(Bench &bench, bool sensor) {
+  uint32_t data = bench.rng();
+  return sensor && bench.chance(50) ? MTH_SENSOR_ENTRY(data, data >> 16) : data;
+}
+
+// every bitmap word and sensor entry of the fibers in the mask
+void fill_tables(Bench &bench, uint32_t fibers) {
+  for (uint32_t fiber = 0; fiber < 8; fiber++) {
+    if (!(fibers >> fiber & 1)) continue;
+    for (uint32_t word = 0; word < FIBER_WORDS; word++) bench.write(MTH_BITMAP(fiber, word), bench.rng());
+    for (uint32_t index = 0; index < SENSOR_ENTRIES; index++) {
+      bench.write(MTH_SENSOR(fiber, index), random_table_data(bench, true));
+    }
+    bench.drain();
+  }
+}
+
+// datapath requests of one clock, each table asked with its own chance
+struct Datapath {
+  int bitmap_percent = 0;
+  int sensor_percent = 0;
+  uint64_t bitmap_requests = 0, sensor_requests = 0;
+
+  void operator()(Bench &bench) {
+    Inputs &in = bench.in;
+    if (!in.rst_n) return;
+    if (bench.chance(bitmap_percent)) {
+      in.bitmap_read = true;
+      in.bitmap_addr = bench.random(8) << 7 | bench.random(FIBER_WORDS);
+      bitmap_requests++;
+    }
+    if (bench.chance(sensor_percent)) {
+      in.sensor_read = true;
+      in.sensor_addr = bench.random(8) << 8 | bench.random(SENSOR_ENTRIES);
+      sensor_requests++;
+    }
+  }
+};
+
+// commit the staging bank with these fibers while stopped, and wait until it is applied
+void commit_fibers(Bench &bench, uint32_t fibers) {
+  bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, fibers);
+  check(bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING) == 0, "commit of fibers 0x%02x refused", fibers);
+  for (int poll = 0; poll < 100 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
+  uint32_t active = bench.read_now(MTH_ACTIVE + MTH_BANK_FIBERS);
+  check(active == fibers, "active fibers 0x%02x, expected 0x%02x", active, fibers);
+}
+
+// reset values of S, then every register and table address with random data
+void test_s_access(Bench &bench) {
+  bench.environment = nullptr;
+  bench.reset(4);
+  check(bench.read_now(MTH_CAPS) == CAPS_VALUE, "CAPS 0x%08x", bench.read_now(MTH_CAPS));
+  uint32_t staged = bench.read_now(MTH_STAGING + MTH_BANK_FIBERS);
+  uint32_t active = bench.read_now(MTH_ACTIVE + MTH_BANK_FIBERS);
+  check(staged == MTH_BANK_FIBERS_RESET_S && active == MTH_BANK_FIBERS_RESET_S,
+        "FIBERS after reset: staging 0x%x active 0x%x, expected 0x%x", staged, active, MTH_BANK_FIBERS_RESET_S);
+  for (uint32_t fiber = 0; fiber < 8; fiber++) {
+    check(bench.read_now(MTH_SENSORS(fiber)) == 0, "SENSORS[%u] not 0 after reset", fiber);
+  }
+  note("S reset values checked");
+
+  Environment environment;
+  environment.event_percent = 1;
+  Datapath datapath;
+  datapath.bitmap_percent = 30;
+  datapath.sensor_percent = 30;
+  bench.environment = [&](Bench &b) {
+    environment(b);
+    datapath(b);
+  };
+  fill_tables(bench, 0xFF);
+  std::vector<uint32_t> addresses = mapped_addresses();
+  for (uint32_t fiber = 0; fiber < 8; fiber++) addresses.push_back(MTH_SENSORS(fiber));
+  for (int round = 0; round < 4; round++) {
+    for (uint32_t addr : addresses) {
+      uint32_t data = bench.rng();
+      if (addr == MTH_CONTROL) data &= ~MTH_CONTROL_ENABLE;
+      if (addr == MTH_COMMIT) continue;
+      if (addr == MTH_IRQ_ENABLE) data = 0;
+      if (table_of(addr) == Table::SENSORS && bench.chance(70)) data = bench.random(300);
+      bench.write(addr, data);
+      bench.read(addr);
+      bool sensor = bench.chance(50);
+      uint32_t table_addr = random_table_addr(bench, sensor);
+      bench.write(table_addr, random_table_data(bench, sensor));
+      bench.read(table_addr);
+      if (bench.chance(30)) bench.read(random_table_addr(bench, !sensor));
+    }
+    bench.drain();
+  }
+  // table space that is not mapped: bitmap words past the window, gaps between tables
+  for (int round = 0; round < 200; round++) {
+    uint32_t addr;
+    switch (round % 4) {
+      case 0: addr = MTH_BITMAP(bench.random(8), 0) + 4 * (FIBER_WORDS + bench.random(128 - FIBER_WORDS + 1)); break;
+      case 1: addr = MTH_SENSORS(8) + 4 * bench.random(56); break;
+      case 2: addr = 0x5000 + 4 * bench.random(0xC00); break;
+      default: addr = 0xA000 + 4 * bench.random(0x1800); break;
+    }
+    addr &= 0xFFFC;
+    if (table_of(addr) != Table::NONE) continue;
+    bench.write(addr, bench.rng());
+    bench.read(addr);
+  }
+  bench.drain();
+  note("S access: %llu writes, %llu reads, %llu host table accesses, %llu datapath reads checked",
+       (unsigned long long)bench.writes_done, (unsigned long long)bench.reads_done,
+       (unsigned long long)bench.host_table_accesses, (unsigned long long)bench.table_checks);
+}
+
+// host and datapath on the table RAMs
+void test_s_tables(Bench &bench) {
+  Environment environment;
+  environment.random_status = false;
+  environment.event_percent = 0;
+  Datapath datapath;
+  bench.environment = [&](Bench &b) {
+    environment(b);
+    datapath(b);
+  };
+  bench.reset(3);
+  fill_tables(bench, 0xFF);
+
+  // latency of an idle table: handshake to valid in 4 clocks for a read, 2 for a write
+  bench.back_pressure = false;
+  for (int round = 0; round < 16; round++) {
+    bool sensor = round & 1;
+    uint64_t handshake = 0;
+    bench.on_handshake = [&](uint64_t clock, bool) { handshake = clock; };
+    uint32_t addr = random_table_addr(bench, sensor);
+    uint64_t write_exec = 0, read_exec = 0;
+    bench.write(addr, random_table_data(bench, sensor), [&](uint32_t, uint64_t exec) { write_exec = exec; });
+    bench.drain();
+    check(write_exec == handshake + 1, "idle table write handled %llu clocks after its handshake",
+          (unsigned long long)(write_exec - handshake));
+    bench.read(addr, [&](uint32_t, uint64_t exec) { read_exec = exec; });
+    bench.drain();
+    check(read_exec == handshake + 1, "idle table read handled %llu clocks after its handshake",
+          (unsigned long long)(read_exec - handshake));
+    bench.on_handshake = nullptr;
+  }
+  note("idle latency checked");
+
+  // random datapath reads of both tables interleaved with host accesses
+  bench.back_pressure = true;
+  datapath.bitmap_percent = 40;
+  datapath.sensor_percent = 40;
+  for (int round = 0; round < 3000; round++) {
+    bool sensor = bench.chance(50);
+    uint32_t addr = random_table_addr(bench, sensor);
+    if (bench.chance(50)) bench.write(addr, random_table_data(bench, sensor));
+    bench.read(addr);
+    if (bench.chance(20)) bench.read(MTH_GRID_OFFSET);
+    if (bench.chance(10)) bench.write(MTH_SENSORS(bench.random(8)), bench.random(258));
+    if (round % 8 == 7) bench.drain();
+  }
+  bench.drain();
+  note("interleaved: %llu bitmap and %llu sensor requests", (unsigned long long)datapath.bitmap_requests,
+       (unsigned long long)datapath.sensor_requests);
+
+  // the datapath reads every clock for a long run: table accesses wait, then complete
+  for (int table = 0; table < 3; table++) {
+    datapath.bitmap_percent = table != 1 ? 100 : 0;
+    datapath.sensor_percent = table != 0 ? 100 : 0;
+    for (int wait = 0; wait < 4; wait++) bench.clock();
+    uint64_t run_start = bench.cycle;
+    uint64_t bitmap_write = 0, bitmap_read = 0, sensor_write = 0, sensor_read = 0;
+    bench.write(MTH_BITMAP(3, FIBER_WORDS - 1), 0xA5A50000u + table,
+                [&](uint32_t, uint64_t exec) { bitmap_write = exec; });
+    bench.read(MTH_BITMAP(3, FIBER_WORDS - 1), [&](uint32_t, uint64_t exec) { bitmap_read = exec; });
+    bench.write(MTH_SENSOR(5, 200), MTH_SENSOR_ENTRY(17 + table, 300),
+                [&](uint32_t, uint64_t exec) { sensor_write = exec; });
+    bench.read(MTH_SENSOR(5, 200), [&](uint32_t, uint64_t exec) { sensor_read = exec; });
+    for (int clock = 0; clock < 5000; clock++) bench.clock();
+    uint64_t run_end = bench.cycle;
+    datapath.bitmap_percent = 0;
+    datapath.sensor_percent = 0;
+    bench.drain();
+    note("run of %llu clocks on %s: bitmap write %llu read %llu, sensor write %llu read %llu",
+         (unsigned long long)(run_end - run_start), table == 0 ? "the bitmap" : table == 1 ? "the sensors" : "both",
+         (unsigned long long)bitmap_write, (unsigned long long)bitmap_read, (unsigned long long)sensor_write,
+         (unsigned long long)sensor_read);
+    // the host queue is in order, so the first blocked access holds back the rest
+    uint64_t first = table == 1 ? sensor_write : bitmap_write;
+    check(first >= run_end, "table access handled at %llu during the datapath run", (unsigned long long)first);
+    check(bitmap_write && bitmap_read && sensor_write && sensor_read, "table access not completed after the run");
+    check(bitmap_read < run_end + 40 && sensor_read < run_end + 40, "table accesses slow after the run");
+  }
+}
+
+// writes to the tables of a fiber in use are refused
+void test_s_guard(Bench &bench) {
+  Environment environment;
+  environment.random_status = false;
+  environment.event_percent = 0;
+  Datapath datapath;
+  datapath.bitmap_percent = 25;
+  datapath.sensor_percent = 25;
+  bench.environment = [&](Bench &b) {
+    environment(b);
+    datapath(b);
+  };
+  bench.reset(3);
+  fill_tables(bench, 0xFF);
+  bench.write_now(MTH_GRID_PERIOD, 100000);
+  write_good_bank(bench, 7, 100);
+  for (uint32_t fiber = 0; fiber < 8; fiber++) bench.write_now(MTH_SENSORS(fiber), 10 + fiber);
+
+  struct Probe {
+    uint32_t fiber;
+    bool refused;
+  };
+  uint64_t refused = 0, accepted = 0;
+  auto probe = [&](const char *when, const std::vector<Probe> &probes) {
+    for (const Probe &item : probes) {
+      uint32_t addrs[3] = {MTH_BITMAP(item.fiber, bench.random(FIBER_WORDS)),
+                           MTH_SENSOR(item.fiber, bench.random(SENSOR_ENTRIES)), MTH_SENSORS(item.fiber)};
+      for (uint32_t addr : addrs) {
+        uint32_t before = bench.read_now(addr);
+        uint32_t data = table_of(addr) == Table::SENSORS ? bench.random(257) : random_table_data(bench, true);
+        uint32_t resp = bench.write_now(addr, data);
+        uint32_t after = bench.read_now(addr);
+        check(resp == (item.refused ? 2u : 0u), "%s: write 0x%04x (fiber %u): resp %u, expected %s", when, addr,
+              item.fiber, resp, item.refused ? "SLVERR" : "OKAY");
+        if (item.refused) {
+          check(after == before, "%s: refused write 0x%04x changed it from 0x%x to 0x%x", when, addr, before, after);
+          refused++;
+        } else {
+          accepted++;
+        }
+      }
+    }
+  };
+
+  // active bank: fibers 0 and 2
+  commit_fibers(bench, 0x05);
+  probe("active 0x05", {{0, true}, {2, true}, {1, false}, {7, false}});
+
+  // pending with fibers 1 and 2 staged: running without a boundary holds the commit
+  bench.in.running = true;
+  bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0x06);
+  bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+  check(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING, "commit not pending");
+  probe("pending 0x06 over 0x05", {{0, true}, {1, true}, {2, true}, {3, false}});
+
+  // applied at the boundary: fiber 0 is free again, fiber 1 is in use
+  bench.in.boundary = true;
+  bench.clock();
+  for (int poll = 0; poll < 20 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
+  check(!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "commit still pending");
+  probe("active 0x06", {{0, false}, {1, true}, {2, true}, {3, false}});
+  bench.in.running = false;
+
+  // sensor counts from 0 to 256 only
+  commit_fibers(bench, 0x80);
+  const uint32_t counts[][2] = {{256, 0}, {257, 2}, {0, 0}, {0x10000, 2}, {0x100, 0}, {0x80000000u, 2}, {1, 0}};
+  for (const auto &item : counts) {
+    uint32_t before = bench.read_now(MTH_SENSORS(4));
+    uint32_t resp = bench.write_now(MTH_SENSORS(4), item[0]);
+    uint32_t after = bench.read_now(MTH_SENSORS(4));
+    check(resp == item[1], "SENSORS = 0x%x: resp %u, expected %u", item[0], resp, item[1]);
+    check(after == (item[1] ? before : item[0]), "SENSORS = 0x%x reads %u", item[0], after);
+  }
+  note("guard: %llu table writes refused, %llu accepted", (unsigned long long)refused,
+       (unsigned long long)accepted);
+}
+
+// checks 8 and 10 in S, gauge without the D bin rule, then random banks
+uint32_t commit_cause_now(Bench &bench) {
+  bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+  uint32_t commit = bench.read_now(MTH_COMMIT);
+  return (commit & MTH_COMMIT_ERROR) ? (commit & MTH_COMMIT_CAUSE_MASK) >> MTH_COMMIT_CAUSE_SHIFT : 0;
+}
+
+void test_s_commit(Bench &bench) {
+  Environment environment;
+  environment.event_percent = 0;
+  environment.random_status = false;
+  bench.environment = std::ref(environment);
+  auto restart = [&](uint32_t period) {
+    bench.reset(3);
+    bench.write_now(MTH_GRID_PERIOD, period);
+    write_good_bank(bench, 7, 100);
+  };
+  struct Case {
+    uint32_t offset, value, cause;
+  };
+  // no bin rule on the gauge in S; fibers up to eight
+  const Case cases[] = {{MTH_BANK_GAUGE, 16, 0},  {MTH_BANK_BINS, 2, 0},       {MTH_BANK_GAUGE, 17, 3},
+                        {MTH_BANK_FIBERS, 0, 6},  {MTH_BANK_FIBERS, 0xFF, 0},  {MTH_BANK_FIBERS, 0x80, 0},
+                        {MTH_BANK_BINS, MAX_BINS, 0}, {MTH_BANK_BINS, MAX_BINS + 1, 2}};
+  for (const Case &item : cases) {
+    restart(5000);
+    bench.write_now(MTH_STAGING + MTH_BANK_GAUGE, 16);
+    bench.write_now(MTH_STAGING + MTH_BANK_ROUND_TRIP, MAX_BINS + 3);
+    bench.write_now(MTH_STAGING + item.offset, item.value);
+    uint32_t cause = commit_cause_now(bench);
+    check(cause == item.cause, "bank word 0x%02x = %u with gauge 16: cause %u, expected %u", item.offset,
+          item.value, cause, item.cause);
+  }
+
+  // check 10: the grid period must cover the walk
+  const uint32_t periods[][2] = {{MTH_WALK_CLOCKS - 1, MTH_CAUSE_WALK}, {MTH_WALK_CLOCKS, 0},
+                                 {MTH_WALK_CLOCKS + 1, 0}, {2000, MTH_CAUSE_WALK}, {1879, MTH_CAUSE_SPACING},
+                                 {0, MTH_CAUSE_SPACING}};
+  for (const auto &item : periods) {
+    restart(100000);
+    // the period written right before the commit, which waits for the checks
+    bench.back_pressure = false;
+    bench.write(MTH_GRID_PERIOD, item[0]);
+    bench.write(MTH_COMMIT, MTH_COMMIT_PENDING);
+    bench.drain();
+    bench.back_pressure = true;
+    uint32_t commit = bench.read_now(MTH_COMMIT);
+    uint32_t cause = (commit & MTH_COMMIT_ERROR) ? (commit & MTH_COMMIT_CAUSE_MASK) >> MTH_COMMIT_CAUSE_SHIFT : 0;
+    check(cause == item[1], "grid period %u: cause %u, expected %u", item[0], cause, item[1]);
+  }
+
+  // check 8: 32 + 4 * sum of SENSORS over the staged fibers, against the slot
+  struct FrameCase {
+    uint32_t base, extra, fibers, pages, cause;
+    bool back_to_back;
+  };
+  const FrameCase frames[] = {{127, 127, 0xFF, 1, 0, false}, {127, 128, 0xFF, 1, 8, false},
+                              {127, 128, 0xF7, 1, 0, false}, {127, 128, 0xFF, 1, 8, true},
+                              {256, 256, 0x0F, 1, 8, false}, {256, 256, 0x0F, 2, 0, false},
+                              {256, 256, 0xFF, 2, 8, false}, {256, 256, 0xFF, 3, 0, false},
+                              {0, 0, 0xFF, 1, 0, false},     {0, 256, 0x08, 1, 0, true}};
+  for (const FrameCase &item : frames) {
+    restart(100000);
+    bench.write_now(MTH_RING_SLOT_PAGES, item.pages);
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, item.fibers);
+    for (uint32_t fiber = 0; fiber < 8; fiber++) bench.write_now(MTH_SENSORS(fiber), item.base);
+    // fiber 3 changed last, right before the commit when back to back
+    bench.back_pressure = !item.back_to_back;
+    bench.write(MTH_SENSORS(3), item.extra);
+    bench.write(MTH_COMMIT, MTH_COMMIT_PENDING);
+    bench.drain();
+    bench.back_pressure = true;
+    uint32_t commit = bench.read_now(MTH_COMMIT);
+    uint32_t cause = (commit & MTH_COMMIT_ERROR) ? (commit & MTH_COMMIT_CAUSE_MASK) >> MTH_COMMIT_CAUSE_SHIFT : 0;
+    check(cause == item.cause, "sensors %u and %u, fibers 0x%02x, %u pages: cause %u, expected %u", item.base,
+          item.extra, item.fibers, item.pages, cause, item.cause);
+  }
+  note("S checks: %llu commits applied, %llu refused", (unsigned long long)bench.model.applies,
+       (unsigned long long)bench.model.refusals);
+
+  // random banks and sensor counts, the model names the cause
+  restart(5000);
+  uint64_t applies = bench.model.applies, refusals = bench.model.refusals;
+  for (int round = 0; round < 300; round++) {
+    if (bench.chance(30)) bench.write(MTH_STAGING + MTH_BANK_FIBERS, bench.random(256));
+    if (bench.chance(40)) bench.write(MTH_SENSORS(bench.random(8)), bench.random(260));
+    if (bench.chance(20)) bench.write(MTH_STAGING + MTH_BANK_GAUGE, bench.random(20));
+    if (bench.chance(20)) bench.write(MTH_STAGING + MTH_BANK_BINS, 1 + bench.random(MAX_BINS + 1));
+    if (bench.chance(20)) bench.write(MTH_STAGING + MTH_BANK_ROUND_TRIP, MAX_BINS + bench.random(200));
+    if (bench.chance(15)) bench.write(MTH_GRID_PERIOD, MTH_WALK_CLOCKS - 50 + bench.random(100));
+    if (bench.chance(10)) bench.write(MTH_GRID_PERIOD, 30000 + bench.random(10000));
+    if (bench.chance(10)) bench.write(MTH_RING_SLOT_PAGES, 1 + bench.random(3));
+    if (bench.chance(70)) bench.write(MTH_COMMIT, MTH_COMMIT_PENDING);
+    bench.read(MTH_COMMIT);
+    bench.read(MTH_EPOCH);
+    bench.drain();
+  }
+  note("S random: %llu applied, %llu refused", (unsigned long long)(bench.model.applies - applies),
+       (unsigned long long)(bench.model.refusals - refusals));
+  check(bench.model.applies - applies > 20 && bench.model.refusals - refusals > 20, "too few of either kind");
+}
+
+// table writes in the clock of an apply and in the clock in which pending clears
+void test_s_meet(Bench &bench) {
+  Environment environment;
+  environment.grid = true;
+  environment.period = 400;
+  environment.done_latency = 900;
+  environment.event_percent = 0;
+  environment.random_status = false;
+  Datapath datapath;
+  datapath.bitmap_percent = 20;
+  datapath.sensor_percent = 20;
+  bench.environment = [&](Bench &b) {
+    environment(b);
+    datapath(b);
+  };
+  bench.reset(3);
+  fill_tables(bench, 0x03);
+  bench.write_now(MTH_GRID_PERIOD, 100000);
+  write_good_bank(bench, 6, 60);
+  commit_fibers(bench, 0x01);
+  bench.in.running = true;
+  uint32_t fibers = 0x01;
+  bench.back_pressure = false;
+  for (int round = 0; round < 40; round++) {
+    fibers ^= 0x02;
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, fibers);
+    bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+    // writes of fiber 1 back to back until the commit has completed, starting at a
+    // different clock each round
+    for (int wait = round % 3; wait > 0; wait--) bench.clock();
+    int count = 0;
+    while (bench.model.pending || bench.model.apply_wait) {
+      uint32_t addr = (count++ % 2) ? MTH_BITMAP(1, bench.random(FIBER_WORDS)) : MTH_SENSORS(1);
+      bench.write(addr, table_of(addr) == Table::SENSORS ? bench.random(257) : bench.rng());
+      bench.drain();
+    }
+    for (int extra = 0; extra < 3; extra++) {
+      bench.write(MTH_BITMAP(1, bench.random(FIBER_WORDS)), bench.rng());
+      bench.drain();
+    }
+  }
+  bench.back_pressure = true;
+  note("meet: %llu table writes in the clock of an apply (%llu refused), %llu in the clock pending clears",
+       (unsigned long long)bench.table_writes_in_apply, (unsigned long long)bench.table_writes_refused_in_apply,
+       (unsigned long long)bench.table_writes_in_drain);
+  check(bench.table_writes_in_apply >= 4 && bench.table_writes_refused_in_apply >= 2 &&
+            bench.table_writes_in_drain >= 4,
+        "meetings not reached");
+}
+
+// reset with a table access open, then table accesses in the first clocks after it
+void test_s_reset(Bench &bench) {
+  Environment environment;
+  environment.random_status = false;
+  environment.event_percent = 0;
+  Datapath datapath;
+  bench.environment = [&](Bench &b) {
+    environment(b);
+    datapath(b);
+  };
+  bench.reset(3);
+  uint64_t cut_reads = 0, cut_writes = 0;
+  for (int round = 0; round < 12; round++) {
+    fill_tables(bench, 1u << (round % 8));
+    datapath.bitmap_percent = 50;
+    datapath.sensor_percent = 50;
+    // a table read in the RAM or a table write waiting for the datapath when reset comes
+    bool sensor = round & 1;
+    uint32_t addr = MTH_BITMAP(round % 8, 0);
+    if (sensor) addr = MTH_SENSOR(round % 8, 0);
+    bench.back_pressure = false;
+    if (round % 4 < 2) {
+      bench.read(addr);
+      cut_reads++;
+    } else {
+      bench.write(addr, random_table_data(bench, sensor));
+      cut_writes++;
+    }
+    for (int wait = 1 + (int)bench.random(3); wait > 0; wait--) bench.clock();
+    datapath.bitmap_percent = 0;
+    datapath.sensor_percent = 0;
+    bench.reset(1 + bench.random(3));
+    uint64_t reset_end = bench.cycle;
+
+    // held through the end of reset: a table write, then a read of it
+    uint64_t write_exec = 0;
+    uint32_t value = 0;
+    uint32_t data = random_table_data(bench, sensor);
+    bench.in.bitmap_read = true;
+    bench.in.bitmap_addr = (round % 8) << 7;
+    bench.write(addr, data, [&](uint32_t, uint64_t when) { write_exec = when; });
+    bench.read(addr, [&](uint32_t got, uint64_t) { value = got; });
+    bench.drain();
+    bench.back_pressure = true;
+    check(write_exec == reset_end + 2, "first table write after reset handled at %llu, expected %llu",
+          (unsigned long long)write_exec, (unsigned long long)(reset_end + 2));
+    uint32_t want = sensor ? data & MTH_SENSOR_MASK : data;
+    check(value == want, "table write after reset: read 0x%08x, expected 0x%08x", value, want);
+    // the datapath sees it too
+    bench.in.bitmap_read = !sensor;
+    bench.in.bitmap_addr = (round % 8) << 7;
+    bench.in.sensor_read = sensor;
+    bench.in.sensor_addr = (round % 8) << 8;
+    for (int wait = 0; wait < 5; wait++) bench.clock();
+  }
+  note("reset: %llu table reads and %llu table writes cut by reset, %llu datapath reads checked",
+       (unsigned long long)cut_reads, (unsigned long long)cut_writes, (unsigned long long)bench.table_checks);
+}
+
+// in D the table space is unmapped and the datapath ports read zero
+void test_d_tables(Bench &bench) {
+  Environment environment;
+  environment.event_percent = 0;
+  Datapath datapath;
+  datapath.bitmap_percent = 50;
+  datapath.sensor_percent = 50;
+  bench.environment = [&](Bench &b) {
+    environment(b);
+    datapath(b);
+  };
+  bench.reset(3);
+  check(bench.read_now(MTH_STAGING + MTH_BANK_FIBERS) == MTH_BANK_FIBERS_RESET_D, "D fibers after reset");
+  for (int round = 0; round < 300; round++) {
+    uint32_t addr;
+    switch (round % 3) {
+      case 0: addr = MTH_SENSORS(bench.random(8)); break;
+      case 1: addr = MTH_BITMAP(bench.random(8), bench.random(128)); break;
+      default: addr = MTH_SENSOR(bench.random(8), bench.random(256)); break;
+    }
+    bench.write(addr, bench.rng());
+    bench.read(addr);
+  }
+  bench.drain();
+  note("D table space: %llu writes, %llu reads, %llu datapath reads checked", (unsigned long long)bench.writes_done,
+       (unsigned long long)bench.reads_done, (unsigned long long)bench.table_checks);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1179,6 +1890,20 @@ int main(int argc, char **argv) {
     test_meet(bench);
   } else if (test == "reset") {
     test_reset(bench);
+  } else if (test == "s_access") {
+    test_s_access(bench);
+  } else if (test == "s_tables") {
+    test_s_tables(bench);
+  } else if (test == "s_guard") {
+    test_s_guard(bench);
+  } else if (test == "s_commit") {
+    test_s_commit(bench);
+  } else if (test == "s_meet") {
+    test_s_meet(bench);
+  } else if (test == "s_reset") {
+    test_s_reset(bench);
+  } else if (test == "d_tables") {
+    test_d_tables(bench);
   } else {
     check(false, "unknown test '%s'", test.c_str());
   }

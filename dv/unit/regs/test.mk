@@ -1,4 +1,5 @@
-REGS_SV := rtl/mth_pkg.sv rtl/mth_regs_check.sv rtl/mth_regs.sv
+REGS_SV := rtl/mth_pkg.sv rtl/mth_ram_sp.sv $(MACRO_FILES) rtl/mth_regs_check.sv rtl/mth_regs_tables.sv \
+  rtl/mth_regs.sv
 
 $(eval $(call sim_build,regs,mth_regs,$(REGS_SV),dv/unit/regs/tb_regs.cpp))
 $(BUILD)/regs/Vmth_regs: rtl/mth_regs.h
@@ -8,3 +9,22 @@ $(eval $(call sim_case,regs_commit,regs,mth_regs,+test=commit +seed=13))
 $(eval $(call sim_case,regs_boundary,regs,mth_regs,+test=boundary +seed=14))
 $(eval $(call sim_case,regs_meet,regs,mth_regs,+test=meet +seed=15))
 $(eval $(call sim_case,regs_reset,regs,mth_regs,+test=reset +seed=16))
+$(eval $(call sim_case,regs_d_tables,regs,mth_regs,+test=d_tables +seed=17))
+
+# S with a short window, so the bitmap stays in flops
+REGS_S_FLAGS := -GVARIANT=1 -GMAX_BINS=256 -CFLAGS -DTB_VARIANT_S=1 -CFLAGS -DTB_MAX_BINS=256
+$(eval $(call sim_build,regs_s,mth_regs,$(REGS_SV),dv/unit/regs/tb_regs.cpp,$(REGS_S_FLAGS)))
+$(BUILD)/regs_s/Vmth_regs: rtl/mth_regs.h
+$(eval $(call sim_case,regs_s_access,regs_s,mth_regs,+test=s_access +seed=21))
+$(eval $(call sim_case,regs_s_tables,regs_s,mth_regs,+test=s_tables +seed=22))
+$(eval $(call sim_case,regs_s_guard,regs_s,mth_regs,+test=s_guard +seed=23))
+$(eval $(call sim_case,regs_s_commit,regs_s,mth_regs,+test=s_commit +seed=24))
+$(eval $(call sim_case,regs_s_meet,regs_s,mth_regs,+test=s_meet +seed=25))
+$(eval $(call sim_case,regs_s_reset,regs_s,mth_regs,+test=s_reset +seed=26))
+
+# S at full size, both tables on macros
+REGS_S_FULL_FLAGS := -GVARIANT=1 -GMAX_BINS=4096 -CFLAGS -DTB_VARIANT_S=1 -CFLAGS -DTB_MAX_BINS=4096
+$(eval $(call sim_build,regs_s_full,mth_regs,$(REGS_SV),dv/unit/regs/tb_regs.cpp,$(REGS_S_FULL_FLAGS)))
+$(BUILD)/regs_s_full/Vmth_regs: rtl/mth_regs.h
+$(eval $(call sim_case,regs_s_full_tables,regs_s_full,mth_regs,+test=s_tables +seed=27))
+$(eval $(call sim_case,regs_s_full_access,regs_s_full,mth_regs,+test=s_access +seed=28))
