@@ -31,6 +31,8 @@ constexpr int PHASE_BITS = 14;
 constexpr uint32_t PHASE_MASK = (1u << PHASE_BITS) - 1;
 constexpr uint32_t ACC_MASK = (1u << 24) - 1;
 constexpr uint64_t WATCHDOG_CYCLES = 20'000'000;
+constexpr uint32_t INVALID_SENSOR_WORD = 0x01000000;
+constexpr unsigned SENSORS_PER_FIBER = 256;
 
 // frame_ctx_t, lsb first
 constexpr int CTX_SHIFT_LSB = 0;
@@ -56,10 +58,13 @@ struct Context {
   uint32_t shot = 0;
 };
 
+// index is the sensor index fiber * 256 + sensor in S; in D the position in the frame is the index
 struct Output {
   uint32_t phase = 0;
   uint32_t mag = 0;
   bool fade = false;
+  uint32_t index = 0;
+  bool invalid = false;
 };
 
 int32_t sign_extend(uint32_t value, int bits) {
@@ -71,7 +76,7 @@ int32_t sign_extend(uint32_t value, int bits) {
 // bit-true model of the unit page
 class UnwrapModel {
  public:
-  explicit UnwrapModel(size_t indexes) : phase_(indexes), acc_(indexes) {}
+  UnwrapModel(size_t indexes, bool variant_s) : phase_(indexes), acc_(indexes), variant_s_(variant_s) {}
 
   std::vector<uint32_t> frame(const Context &ctx, const std::vector<Output> &outputs, bool *init_out) {
     bool init = !primed_ || ctx.layout != layout_;
@@ -83,8 +88,13 @@ class UnwrapModel {
       if (count_ >> bit & 1) dither |= 1u << (ctx.shift - 1 - bit);
     }
     std::vector<uint32_t> words;
-    for (size_t n = 0; n < outputs.size(); n++) {
-      const Output &out = outputs[n];
+    for (size_t position = 0; position < outputs.size(); position++) {
+      const Output &out = outputs[position];
+      size_t n = variant_s_ ? out.index : position;
+      if (variant_s_ && out.invalid) {
+        words.push_back(INVALID_SENSOR_WORD);
+        continue;
+      }
       int32_t delta = sign_extend(out.phase - phase_[n], PHASE_BITS);
       int32_t acc = sign_extend(acc_[n], 24);
       int64_t leak = 0;
@@ -122,6 +132,7 @@ class UnwrapModel {
  private:
   std::vector<uint32_t> phase_;
   std::vector<uint32_t> acc_;
+  bool variant_s_ = false;
   bool primed_ = false;
   unsigned layout_ = 0;
   uint32_t count_ = 0;
@@ -177,8 +188,8 @@ class Bench {
                                   bool *init) {
     std::vector<uint32_t> words = model.frame(ctx, outputs, init);
     results_.clear();
-    int gap_min = variant_s_ ? 1 : 2;
-    int gap_max = variant_s_ ? 3 : 6;
+    int gap_min = 2;
+    int gap_max = variant_s_ ? gap_max_s_ : 6;
     for (size_t n = 0; n < outputs.size(); n++) {
       set_ctx(ctx);
       top_->i_valid = 1;
@@ -187,9 +198,13 @@ class Bench {
       top_->i_phase = outputs[n].phase;
       top_->i_mag = outputs[n].mag;
       top_->i_fade = outputs[n].fade;
+      top_->i_index = variant_s_ ? outputs[n].index : uint32_t(random_() & 0x7FF);
+      top_->i_invalid = variant_s_ && outputs[n].invalid;
       expected_.push_back({words[n], n == 0, n + 1 == outputs.size(), edge_ + 1});
       step();
       top_->i_valid = 0;
+      top_->i_invalid = random_() & 1;
+      top_->i_index = random_() & 0x7FF;
       int gap = gap_min + int(random_() % unsigned(gap_max - gap_min + 1));
       // vary the ctx between outputs to show it is read at the first only
       Context noise = ctx;
@@ -205,6 +220,7 @@ class Bench {
   }
 
   uint64_t edges() const { return edge_; }
+  void set_gap_max_s(int gap) { gap_max_s_ = gap; }
   bool failed() const { return context_->gotError(); }
 
   void finish() { top_->final(); }
@@ -253,6 +269,7 @@ class Bench {
   std::unique_ptr<Vmth_unwrap> top_;
   std::mt19937_64 random_{1};
   bool variant_s_ = false;
+  int gap_max_s_ = 4;
   size_t indexes_ = 0;
   uint64_t edge_ = 0;
   std::deque<Expected> expected_;
@@ -280,19 +297,68 @@ std::vector<Output> random_outputs(std::mt19937_64 &random, const std::vector<ui
   return outputs;
 }
 
+// S outputs of a frame: enabled fibers ascending, sensors 0 to the fiber's count - 1,
+// some of them invalid; both stay the same for as long as the layout does
+struct Layout {
+  std::vector<uint32_t> indexes;
+  std::vector<bool> invalid;
+};
+
+Layout position_layout(size_t count) {
+  Layout layout;
+  for (size_t n = 0; n < count; n++) {
+    layout.indexes.push_back(uint32_t(n));
+    layout.invalid.push_back(false);
+  }
+  return layout;
+}
+
+Layout random_layout(std::mt19937_64 &random, size_t most, int invalid_percent) {
+  Layout layout;
+  while (layout.indexes.empty()) {
+    unsigned fibers = unsigned(random() % 255) + 1;
+    for (unsigned fiber = 0; fiber < 8; fiber++) {
+      if (!(fibers >> fiber & 1)) continue;
+      unsigned roll = unsigned(random() % 8);
+      unsigned count = roll == 0 ? 0 : roll == 1 ? SENSORS_PER_FIBER : unsigned(random() % SENSORS_PER_FIBER);
+      for (unsigned sensor = 0; sensor < count && layout.indexes.size() < most; sensor++) {
+        layout.indexes.push_back(fiber * SENSORS_PER_FIBER + sensor);
+        layout.invalid.push_back(int(random() % 100) < invalid_percent);
+      }
+    }
+  }
+  return layout;
+}
+
+void apply_layout(std::vector<Output> &outputs, const Layout &layout) {
+  for (size_t n = 0; n < outputs.size(); n++) {
+    outputs[n].index = layout.indexes[n];
+    outputs[n].invalid = layout.invalid[n];
+  }
+}
+
 std::vector<uint32_t> phases_of(const std::vector<Output> &outputs) {
   std::vector<uint32_t> phases;
   for (const Output &out : outputs) phases.push_back(out.phase);
   return phases;
 }
 
+// eight sensors on four fibers with gaps between them
+Layout sparse_layout() {
+  Layout layout;
+  layout.indexes = {3, 260, 261, 700, 1030, 1535, 1800, 2047};
+  layout.invalid.assign(layout.indexes.size(), false);
+  return layout;
+}
+
 // many pairs with random modes, steps of exactly pi, and layout changes
 void test_random(Bench &bench, int frames) {
-  UnwrapModel model(bench.indexes());
+  UnwrapModel model(bench.indexes(), bench.variant_s());
   std::vector<uint32_t> phases;
   Context ctx;
-  size_t count = bench.variant_s() ? 300 : 100;
+  Layout layout = bench.variant_s() ? random_layout(bench.random(), 2048, 12) : position_layout(100);
   int inits = 0;
+  uint64_t invalid = 0, valid = 0;
   int accumulated = 0;
   int highpass = 0;
   for (int frame = 0; frame < frames; frame++) {
@@ -303,27 +369,39 @@ void test_random(Bench &bench, int frames) {
     ctx.shot = 2 * frame;
     if (random() % 40 == 0) {
       ctx.layout = (ctx.layout + 1) & 0xFF;
-      count = bench.variant_s() ? 1 + random() % 2048 : 1 + random() % bench.indexes();
+      layout = bench.variant_s() ? random_layout(random, 2048, int(random() % 30))
+                                 : position_layout(1 + random() % bench.indexes());
     }
-    std::vector<Output> outputs = random_outputs(random, phases, count);
+    std::vector<Output> outputs = random_outputs(random, phases, layout.indexes.size());
+    apply_layout(outputs, layout);
     bool init = false;
-    bench.run_frame(model, ctx, outputs, &init);
+    std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
+    for (size_t n = 0; n < words.size(); n++) {
+      if (outputs[n].invalid) {
+        check(words[n] == INVALID_SENSOR_WORD, "invalid sensor %u: word %08x", outputs[n].index, words[n]);
+        invalid++;
+      } else {
+        valid++;
+      }
+    }
     phases = phases_of(outputs);
     inits += init;
     accumulated += ctx.accumulate;
     highpass += ctx.highpass;
   }
   check(inits >= 2, "only %d initialization frames", inits);
-  std::printf("random: %d frames, %d initialization, %d accumulated, %d high-pass\n", frames, inits,
-              accumulated, highpass);
+  std::printf("random: %d frames, %d initialization, %d accumulated, %d high-pass, %llu outputs, %llu invalid\n",
+              frames, inits, accumulated, highpass, (unsigned long long)valid, (unsigned long long)invalid);
+  if (bench.variant_s()) check(invalid > 1000, "only %llu invalid outputs", (unsigned long long)invalid);
 }
 
 // a step of exactly half a turn reads as -8192 in both modes
 void test_pi(Bench &bench) {
-  UnwrapModel model(bench.indexes());
+  UnwrapModel model(bench.indexes(), bench.variant_s());
   Context ctx;
   std::vector<Output> outputs(8);
   for (size_t n = 0; n < outputs.size(); n++) outputs[n] = {uint32_t(n * 1000), 1000, false};
+  apply_layout(outputs, bench.variant_s() ? sparse_layout() : position_layout(8));
   bool init = false;
   std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
   check(init, "first frame after reset is not an initialization frame");
@@ -344,13 +422,14 @@ void test_pi(Bench &bench) {
 
 // build +A and -A accumulators, then let the high-pass take them to zero
 void test_highpass(Bench &bench, unsigned shift, int amplitude, int frames) {
-  UnwrapModel model(bench.indexes());
+  UnwrapModel model(bench.indexes(), bench.variant_s());
   Context ctx;
   ctx.accumulate = true;
   const int sizes[] = {amplitude, -amplitude, 1, -1, 3, -3, (1 << shift) - 1, -(1 << shift)};
   const size_t count = sizeof(sizes) / sizeof(sizes[0]);
   std::vector<Output> outputs(count);
   for (size_t n = 0; n < count; n++) outputs[n] = {uint32_t(n * 2000) & PHASE_MASK, 300, false};
+  apply_layout(outputs, bench.variant_s() ? sparse_layout() : position_layout(count));
   bool init = false;
   bench.run_frame(model, ctx, outputs, &init);
   for (int step = 0; step < 4; step++) {
@@ -389,16 +468,20 @@ void test_highpass(Bench &bench, unsigned shift, int amplitude, int frames) {
 
 // a new layout epoch alone (as from BIN_OFFSET) re-initializes every index
 void test_layout(Bench &bench) {
-  UnwrapModel model(bench.indexes());
+  UnwrapModel model(bench.indexes(), bench.variant_s());
   Context ctx;
   ctx.accumulate = true;
   std::vector<uint32_t> phases;
   std::vector<Output> outputs;
   bool init = false;
   int checked = 0;
+  Layout layout = position_layout(40);
   for (int round = 0; round < 4; round++) {
+    // in S every round has other fibers and sensors
+    if (bench.variant_s()) layout = random_layout(bench.random(), 40, 15);
     for (int frame = 0; frame < 5; frame++) {
-      outputs = random_outputs(bench.random(), phases, 40);
+      outputs = random_outputs(bench.random(), phases, layout.indexes.size());
+      apply_layout(outputs, layout);
       std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
       phases = phases_of(outputs);
       check(init == (frame == 0), "round %d frame %d: initialization %d", round, frame, init);
@@ -413,6 +496,58 @@ void test_layout(Bench &bench) {
   }
   check(checked == 4, "%d initialization frames checked", checked);
   std::printf("layout: %d re-initializations on a layout epoch change alone\n", checked);
+}
+
+// an invalid output leaves its state alone: valid in the initialization frame, then
+// invalid in random frames, the next valid output continues from the last valid one
+void test_invalid(Bench &bench) {
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  Layout layout = random_layout(bench.random(), 300, 0);
+  std::vector<uint32_t> phases;
+  Context ctx;
+  uint64_t invalid = 0, resumed = 0;
+  std::vector<bool> skipped(layout.indexes.size(), false);
+  for (int frame = 0; frame < 60; frame++) {
+    ctx.accumulate = frame % 3 != 0;
+    ctx.highpass = frame % 5 == 4;
+    ctx.shift = 6;
+    std::vector<Output> outputs = random_outputs(bench.random(), phases, layout.indexes.size());
+    apply_layout(outputs, layout);
+    for (size_t n = 0; n < outputs.size() && frame > 0; n++) {
+      outputs[n].invalid = bench.random()() % 3 == 0;
+      if (outputs[n].invalid) invalid++;
+      if (!outputs[n].invalid && skipped[n]) resumed++;
+      skipped[n] = outputs[n].invalid;
+    }
+    bool init = false;
+    bench.run_frame(model, ctx, outputs, &init);
+    check(init == (frame == 0), "frame %d: initialization %d", frame, init);
+    phases = phases_of(outputs);
+  }
+  std::printf("invalid: %llu invalid outputs, %llu valid outputs right after invalid ones\n",
+              (unsigned long long)invalid, (unsigned long long)resumed);
+}
+
+// S at the highest rate: every sensor of all eight fibers, one output every two clocks
+void test_rate(Bench &bench) {
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  bench.set_gap_max_s(2);
+  Layout layout = position_layout(2048);
+  for (size_t n = 0; n < layout.invalid.size(); n++) layout.invalid[n] = bench.random()() % 10 == 0;
+  std::vector<uint32_t> phases;
+  Context ctx;
+  ctx.accumulate = true;
+  uint64_t start = bench.edges();
+  for (int frame = 0; frame < 12; frame++) {
+    ctx.highpass = frame >= 6;
+    ctx.shift = 4;
+    std::vector<Output> outputs = random_outputs(bench.random(), phases, layout.indexes.size());
+    apply_layout(outputs, layout);
+    bool init = false;
+    bench.run_frame(model, ctx, outputs, &init);
+    phases = phases_of(outputs);
+  }
+  std::printf("rate: 12 frames of 2048 outputs in %llu clocks\n", (unsigned long long)(bench.edges() - start));
 }
 
 }  // namespace
@@ -434,6 +569,10 @@ int main(int argc, char **argv) {
     test_highpass(bench, 3, 5000, 300);
   } else if (test == "layout") {
     test_layout(bench);
+  } else if (test == "invalid" && bench.variant_s()) {
+    test_invalid(bench);
+  } else if (test == "rate" && bench.variant_s()) {
+    test_rate(bench);
   } else {
     check(false, "unknown test %s", test.c_str());
   }
