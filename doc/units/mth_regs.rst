@@ -7,8 +7,8 @@ and the interrupt. The register map and its rules are those of the Registers,
 Configuration bank, Commit, Events, Meeting requests and Reset sections of the
 interface specification. Software sees the block through ``rtl/mth_regs.h``,
 which gives every offset, field, reset value, commit cause and event index of
-that map. The commit checks sit in their own module, ``mth_regs_check``. This
-page covers the variant D scope. The S tables are not built yet.
+that map. The commit checks sit in their own module, ``mth_regs_check``, and
+the S table RAMs in ``mth_regs_tables``, which is built in S only.
 
 Host channels
 -------------
@@ -27,6 +27,12 @@ read accepted in the same clock are therefore handled in consecutive clocks,
 write first. With no back-pressure a transfer takes two clocks from its
 handshake to its response, and the slave handles at most one write every two
 clocks. Reads never return an error.
+
+A read of ``BITMAP`` or ``SENSOR`` goes through the table RAM, so
+``o_csr_rvalid`` rises three clocks after the read is handled instead of one.
+No other read and no write is handled in the two clocks between, so the read
+returns the table as it was in the clock it was handled. An access to a table
+RAM is handled only in a clock that the datapath leaves free (see S tables).
 
 Every ready and valid is forced low while ``i_rst_n`` is low. They come from
 registers that leave reset one clock after ``i_rst_n`` returns high, so a
@@ -59,16 +65,65 @@ the largest S.
    * - Staging write with ``PENDING`` 1 in C
      - SLVERR, nothing changes.
 
+S tables
+--------
+
+The bitmap and the sensor table are single-port RAMs behind ``mth_ram_sp``,
+without reset. Each serves two requesters, the datapath and the host.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Words
+     - Content
+     - At ``MAX_BINS`` = 4096
+   * - Bitmap
+     - 8 x ``MAX_BINS`` / 32, address {fiber, word}
+     - 32 marks
+     - 1,024 x 32, four 256x32 macros
+   * - Sensor table
+     - 2,048, address {fiber, sensor}
+     - ``sensor_t`` (FIRST, SECOND), 18 bits
+     - 2,048 x 18, eight 256x32 macros
+
+The wrapper picks the macros with the fewest bits, and eight 256x32 macros
+take less area than one 2048x39 macro. A build with fewer than 4,096 bits in
+a table keeps it in flops.
+
+A datapath request (``i_bitmap_read`` or ``i_sensor_read``) is registered and
+reaches the RAM in the next clock, and its word is on ``o_bitmap_data`` or
+``o_sensor_data`` exactly ``TABLE_READ_LATENCY`` (3) clocks after the request.
+Every request is served. A host access to a table RAM waits while the
+datapath's registered request holds that RAM, and is handled in the first
+clock it leaves free, so a request in clock t blocks the host in t + 1 only.
+A datapath read in clock t returns every host write handled up to clock t.
+
+A write to ``BITMAP[f]``, ``SENSOR[f]`` or ``SENSORS[f]`` is refused with
+SLVERR when bit f of ``FIBERS`` is set in the active bank, or when
+``PENDING`` is 1 and bit f is set in the staging bank. The guard reads the
+registered banks and ``PENDING`` of the clock in which the write is handled,
+so a write in the clock of an apply, or in the clock in which ``PENDING``
+clears, is judged against the banks before that clock's change. A
+``SENSORS`` write whose whole 32-bit value is above 256 is refused too. A
+refused table write does not reach the RAM. ``o_sensor_count`` carries the
+nine-bit ``SENSORS`` registers, which reset to 0. ``FIBERS`` resets to 0x00
+in both banks in S and to 0x03 in D. In D the table addresses and
+``SENSORS`` are unmapped, no table RAM is built and the datapath ports read 0.
+
 Commit
 ------
 
-The nine checks of the interface specification are computed all the time
-from the staging bank, ``GRID_PERIOD`` and ``RING_SLOT_PAGES`` in three
-registered stages, one add or compare per stage. After a write of any of
-these, a commit write is held, without a response, until three clocks have
-passed, so a commit always sees the latest staging bank. For check 8 the
-largest output count is the number of enabled fibers times (``BINS`` -
-``GAUGE``) in D, and times 256 in S.
+The ten checks of the interface specification are computed all the time
+from the staging bank, ``GRID_PERIOD``, ``RING_SLOT_PAGES`` and, in S, the
+``SENSORS`` registers in three registered stages, one add or compare per
+stage. After a write of any of these, a commit write is held, without a
+response, until three clocks have passed, so a commit always sees the latest
+values. For check 8 the output count is the number of enabled fibers times
+(``BINS`` - ``GAUGE``) in D. In S it is the sum of ``SENSORS[f]`` over the
+fibers that the staging bank enables, added as two sums of four in the first
+stage and one add in the second. Check 10 compares ``GRID_PERIOD`` with
+``WALK_CLOCKS`` in S and always passes in D.
 
 A passing commit sets ``PENDING`` in the clock after it is handled. The apply
 follows the Meeting requests rule, so it takes a pair boundary only when
@@ -94,7 +149,8 @@ follows the Meeting requests rule, so it takes a pair boundary only when
 Only the numbers of the latest launch and the latest done shot are kept.
 Shots leave mth_phase in launch order, so the drain ends when the done
 number equals the drain shot. An enable rise in clock A raises the layout
-epoch once, like a layout change.
+epoch once, like a layout change. In S, mth_phase reports a B shot done only
+after the last output of its sensor walk, so the same drain covers the walk.
 
 Verification
 ------------
@@ -104,8 +160,13 @@ AW, W and AR and a ready of 50 % on B and R, and checks that B and R hold
 until accepted. A clock-by-clock model of the register map, written from the
 interface specification and this page, predicts every read and every write
 response, and every clock it compares ``o_cfg``, ``o_grid``, the ring
-outputs, the pulses and ``o_irq``. Expected reset values and field masks come
-from ``rtl/mth_regs.h``.
+outputs, the pulses, ``o_irq`` and ``o_sensor_count``. Expected reset values
+and field masks come from ``rtl/mth_regs.h``. The model keeps the tables with
+a written flag per word, checks every datapath read three clocks after its
+request and every host table read, and checks that no host table access is
+handled in a clock the datapath holds. Words not written since reset are not
+compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
+4,096 (tables on macros).
 
 .. list-table::
    :header-rows: 1
@@ -138,3 +199,34 @@ from ``rtl/mth_regs.h``.
    * - ``regs_reset``
      - reset with transfers open, transfers held through the end of reset
      - first write handled two clocks after the clock in which reset ends
+   * - ``regs_d_tables``
+     - D: 300 writes and reads of the S table space, datapath requests
+     - every access OKAY with read data 0, datapath ports 0
+   * - ``regs_s_access``, ``regs_s_full_access``
+     - S reset values (``FIBERS`` 0x00, ``SENSORS`` 0), every register and
+       random table words with random data, datapath reads on 30 % of
+       clocks, unmapped bitmap words and gaps
+     - 2,888 writes, 889 reads, 7,985 datapath reads, no mismatch (256 bins)
+   * - ``regs_s_tables``, ``regs_s_full_tables``
+     - tables filled, idle latency, 3,000 host accesses against datapath
+       reads on 40 % of clocks per table, runs of 5,000 clocks with datapath
+       reads in every clock on one table or both
+     - host waits to the end of each run and then completes, 42,622 datapath
+       reads checked (256 bins)
+   * - ``regs_s_guard``
+     - table writes with fibers in the active bank, a pending commit over
+       the staging bank, after the apply, ``SENSORS`` values around 256
+     - 21 writes refused and unchanged, 15 accepted
+   * - ``regs_s_commit``
+     - checks 2, 3, 6, 8 and 10 at their limits, a ``SENSORS`` or
+       ``GRID_PERIOD`` write right before the commit, 300 random rounds
+     - each cause as the model names it, 85 applied and 116 refused at random
+   * - ``regs_s_meet``
+     - table writes back to back through 40 commits that toggle a fiber
+     - 17 writes in the clock of an apply (all refused), 14 in the clock in
+       which ``PENDING`` clears
+   * - ``regs_s_reset``
+     - reset with a table read in the RAM or a table write waiting for the
+       datapath, a table write and read held through the end of reset
+     - first table write handled two clocks after the clock in which reset
+       ends, and read back

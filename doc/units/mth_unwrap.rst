@@ -30,6 +30,12 @@ Ports
    * - ``i_ctx``
      - ``frame_ctx_t``
      - Frame context, read with the first output of a frame.
+   * - ``i_index``
+     - 11
+     - S: sensor index, fiber * 256 + sensor. Ignored in D.
+   * - ``i_invalid``
+     - 1
+     - S: the sensor has an index not below its fiber's mark count. Low in D.
    * - ``o_valid``, ``o_first``, ``o_last``
      - 1
      - Body word and its frame flags.
@@ -43,14 +49,22 @@ the same flags. Nothing is dropped or added.
 Output index and state
 ----------------------
 
-The output index n counts the outputs of a frame from 0 at ``i_first``. In D
-it is the fiber bin in stream order (bin-major, enabled fibers ascending), in
-S the sensor in stream order. Index n holds a 38-bit state word: the phase
-p[n] of its latest output (14 bits) and an accumulator a[n] (24 bits, two's
-complement). The state sits in single-port RAM, read when the output arrives
-and written back 5 clocks later (6 when the bank is being read in that
-clock). D keeps 2 * ``MAX_BINS`` words in one bank. S keeps 2,048 words in two
-banks by index parity, so an output can arrive in every clock.
+In D the output index n counts the outputs of a frame from 0 at
+``i_first``, so it is the fiber bin in stream order (bin-major, enabled
+fibers ascending). In S it is ``i_index``, so a sensor keeps its state when
+other fibers or sensors are missing from the frame. Index n holds a 38-bit
+state word: the phase p[n] of its latest output (14 bits) and an accumulator
+a[n] (24 bits, two's complement). The state sits in one single-port RAM, read
+when the output arrives and written back 5 clocks later (6 when a read takes
+the RAM in that clock). D keeps 2 * ``MAX_BINS`` words, S keeps 2,048 words
+in one 2048x39 macro.
+
+An output with ``i_invalid`` gives the word ``INVALID_SENSOR_WORD``
+(0x0100_0000) whatever the mode and the initialization, and its state is
+neither read nor written. The mark counts and sensor tables can change only
+with ``FIBERS``, so a sensor keeps its validity for as long as the layout
+epoch stays. A sensor that is invalid in an initialization frame therefore
+stays invalid until the next one.
 
 Arithmetic
 ----------
@@ -130,17 +144,21 @@ Timing and limits
 The frame settings (``ACCUMULATE``, ``HIGHPASS``, ``SHIFT``, the
 initialization decision and r) are taken at ``i_first`` and hold for the
 frame, so at least 4 clocks without output must separate the last output of
-a frame from the first of the next. Consecutive outputs of one bank must be at
-least 2 clocks apart, which the stream rates of both variants give. Both rules
-carry assertions.
+a frame from the first of the next. Consecutive outputs must be at least 2
+clocks apart, which the stream rates of both variants give. An index must
+not arrive again before its state is written back. Frames of more than one
+output, or frames more than 5 clocks apart, always meet this rule. Each rule
+carries an assertion, the last one in S only.
 
 Verification
 ------------
 
 The testbench (dv/unit/unwrap) holds a model of the arithmetic above and
 checks every body word, its flags and its latency. It runs D with
-``MAX_BINS`` of 64 and outputs 2 to 6 clocks apart, and S with outputs 1 to 3
-clocks apart, so that write-backs meet reads of the same bank.
+``MAX_BINS`` of 64 and outputs 2 to 6 clocks apart, and S at full size with
+outputs 2 to 4 clocks apart, so that write-backs meet reads. The S layouts
+take random fibers with 0 to 256 sensors each, so indices skip, and mark a
+share of the sensors invalid, fixed for the layout epoch.
 
 .. list-table::
    :header-rows: 1
@@ -158,4 +176,13 @@ clocks apart, so that write-backs meet reads of the same bank.
    * - ``unwrap_layout``
      - A layout epoch change alone (as from ``BIN_OFFSET``) re-initializes.
    * - ``unwrap_s_random``
-     - The random case in S, up to one output per clock.
+     - The random case in S with a new layout at every layout change, 146,916
+       outputs of which 15,721 invalid.
+   * - ``unwrap_s_pi``, ``unwrap_s_highpass``, ``unwrap_s_layout``
+     - The D cases on sparse sensor indices (3, 260, 261, 700, 1030, 1535,
+       1800, 2047), and a new layout with invalid sensors each round.
+   * - ``unwrap_s_invalid``
+     - Sensors valid in the initialization frame and invalid in one frame of
+       three at random, so a valid output follows an invalid one 3,913 times.
+   * - ``unwrap_s_rate``
+     - All 2,048 sensors, one output every two clocks, 12 frames.
