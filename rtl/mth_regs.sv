@@ -818,6 +818,9 @@ module mth_regs
   logic cover_read_waits_for_write_r;
   logic consumer_write_r;
   logic cover_consumer_meets_frame_r;
+  logic cover_table_waits_for_datapath_r;
+  logic cover_table_write_refused_by_staging_r;
+  logic cover_table_write_meets_apply_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -834,6 +837,9 @@ module mth_regs
       cover_read_waits_for_write_r <= 1'b0;
       consumer_write_r <= 1'b0;
       cover_consumer_meets_frame_r <= 1'b0;
+      cover_table_waits_for_datapath_r <= 1'b0;
+      cover_table_write_refused_by_staging_r <= 1'b0;
+      cover_table_write_meets_apply_r <= 1'b0;
     end else begin
       cover_commit_at_boundary_r <= apply && i_running && i_pair_boundary;
       cover_commit_while_stopped_r <= apply && !i_running;
@@ -850,6 +856,13 @@ module mth_regs
       cover_read_waits_for_write_r <= write_go && ar_held_r && !rvalid_r;
       consumer_write_r <= write_go && !write_error && (waddr == ADDR_CONSUMER);
       cover_consumer_meets_frame_r <= consumer_write_r && i_events[EV_FRAME];
+      cover_table_waits_for_datapath_r <= (ar_held_r && !rvalid_r && !table_busy
+          && ((raddr_bitmap && bitmap_busy) || (raddr_sensor && sensor_busy)))
+          || (aw_held_r && w_held_r && !bvalid_r
+          && ((waddr_bitmap && bitmap_busy) || (waddr_sensor && sensor_busy)));
+      cover_table_write_refused_by_staging_r <= write_go && waddr_table
+          && !active_r.fiber_enable[waddr_fiber] && pending_r && staged_r.fiber_enable[waddr_fiber];
+      cover_table_write_meets_apply_r <= write_go && waddr_table && apply;
     end
   end
 
@@ -877,6 +890,12 @@ module mth_regs
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_read_waits_for_write_r);
   cover_consumer_meets_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_consumer_meets_frame_r);
+  cover_table_waits_for_datapath :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_table_waits_for_datapath_r);
+  cover_table_write_refused_by_staging :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_table_write_refused_by_staging_r);
+  cover_table_write_meets_apply :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_table_write_meets_apply_r);
 `endif
 
 endmodule

@@ -379,6 +379,7 @@ module mth_unwrap
   logic cover_highpass_accumulate_r;
   logic cover_layout_restart_r;
   logic cover_write_back_deferred_r;
+  logic cover_invalid_output_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -386,11 +387,13 @@ module mth_unwrap
       cover_highpass_accumulate_r <= 1'b0;
       cover_layout_restart_r <= 1'b0;
       cover_write_back_deferred_r <= 1'b0;
+      cover_invalid_output_r <= 1'b0;
     end else begin
       cover_pi_step_r <= s3_valid_r && !init_r && (s3_delta_r == PHASE_W'(1 << (PHASE_W - 1)));
       cover_highpass_accumulate_r <= s4_valid_r && accumulate_r && highpass_r;
       cover_layout_restart_r <= i_valid && i_first && primed_r && frame_init;
       cover_write_back_deferred_r <= hold_valid_r && !state_read;
+      cover_invalid_output_r <= s5_valid_r && s5_invalid_r;
     end
   end
 
@@ -402,6 +405,8 @@ module mth_unwrap
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_layout_restart_r);
   cover_write_back_deferred :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_write_back_deferred_r);
+  cover_invalid_output :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_invalid_output_r);
 `endif
 
 endmodule
