@@ -314,6 +314,7 @@ module mth_regs
   logic                                          raddr_bitmap;
   logic                                          raddr_sensor;
   logic                                          raddr_table;
+  logic                                          waddr_sensors;
   logic [       FIBER_W-1:0]                     waddr_fiber;
   logic                                          table_refused;
   logic                                          table_busy;
@@ -343,16 +344,15 @@ module mth_regs
   assign raddr = ar_addr_r;
   assign ring_locked = enable_r || !i_dma_idle;
   assign staging_write = is_bank(waddr, ADDR_STAGING);
+  assign waddr_sensors = is_sensors(waddr);
   assign check_input_write = staging_write || (waddr == ADDR_GRID_PERIOD) || (waddr == ADDR_SLOT_PAGES)
-      || is_sensors(
-      waddr
-  );
+      || waddr_sensors;
   assign commit_request = (waddr == ADDR_COMMIT) && wdata[0] && !pending_r;
 
   // the guard reads the banks as they are in the clock of the write
   assign waddr_bitmap = is_bitmap(waddr[WORD_ADDR_W-1:BITMAP_SPACE_W], waddr[BITMAP_WORD_W-1:0]);
   assign waddr_sensor = is_sensor(waddr[WORD_ADDR_W-1:SENSOR_SPACE_W]);
-  assign waddr_table = waddr_bitmap || waddr_sensor || is_sensors(waddr);
+  assign waddr_table = waddr_bitmap || waddr_sensor || waddr_sensors;
   assign raddr_bitmap = is_bitmap(raddr[WORD_ADDR_W-1:BITMAP_SPACE_W], raddr[BITMAP_WORD_W-1:0]);
   assign raddr_sensor = is_sensor(raddr[WORD_ADDR_W-1:SENSOR_SPACE_W]);
   assign raddr_table = raddr_bitmap || raddr_sensor;
@@ -366,7 +366,7 @@ module mth_regs
     if (staging_write) begin
       write_error = pending_r;
     end else if (waddr_table) begin
-      write_error = table_refused || (is_sensors(waddr) && (wdata > CSR_DATA_W'(SENSOR_MAX)));
+      write_error = table_refused || (waddr_sensors && (wdata > CSR_DATA_W'(SENSOR_MAX)));
     end else begin
       case (waddr)
         ADDR_LAUNCH_DELAY: write_error = (wdata[15:0] < 16'(LAUNCH_DELAY_MIN));
@@ -601,7 +601,7 @@ module mth_regs
         if (staging_write) begin
           staged_r <= bank_write(staged_r, 4'(waddr - ADDR_STAGING), wdata[27:0]);
         end
-        if (is_sensors(waddr)) begin
+        if (waddr_sensors) begin
           sensor_count_r[waddr[FIBER_W-1:0]] <= wdata[SENSOR_COUNT_W-1:0];
         end
         case (waddr)
