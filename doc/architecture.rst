@@ -81,7 +81,7 @@ Rates
      - reflector bins only, bursts of 1 per clock
    * - Phase, unwrap and DMA input
      - 1 fiber bin per 4 clocks
-     - 1 sensor per clock at most
+     - 1 sensor per 2 clocks at most
 
 Shots, pairs and held values
 ----------------------------

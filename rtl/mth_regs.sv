@@ -277,6 +277,7 @@ module mth_regs
   logic                                          enable_r;
   logic                                          resync_r;
   logic                                          pending_r;
+  logic [     FIBER_MAX-1:0]                     replaced_fibers_r;
   logic                                          error_r;
   logic [       CAUSE_W-1:0]                     cause_r;
   logic                                          apply_wait_r;
@@ -358,15 +359,17 @@ module mth_regs
   assign raddr_table = raddr_bitmap || raddr_sensor;
   assign waddr_fiber = waddr_sensor ? waddr[SENSOR_SPACE_W-1-:FIBER_W]
       : (waddr_bitmap ? waddr[BITMAP_SPACE_W-1-:FIBER_W] : waddr[FIBER_W-1:0]);
+  // the walk of the replaced bank can run after the new bank is applied
   assign table_refused = active_r.fiber_enable[waddr_fiber]
-      || (pending_r && staged_r.fiber_enable[waddr_fiber]);
+      || (pending_r && (staged_r.fiber_enable[waddr_fiber] || replaced_fibers_r[waddr_fiber]));
 
   always_comb begin
     write_error = 1'b0;
     if (staging_write) begin
       write_error = pending_r;
     end else if (waddr_table) begin
-      write_error = table_refused || (waddr_sensors && (wdata > CSR_DATA_W'(SENSOR_MAX)));
+      write_error = table_refused
+          || (waddr_sensors && (wdata[SENSOR_COUNT_W-1:0] > SENSOR_COUNT_W'(SENSOR_MAX)));
     end else begin
       case (waddr)
         ADDR_LAUNCH_DELAY: write_error = (wdata[15:0] < 16'(LAUNCH_DELAY_MIN));
@@ -560,6 +563,7 @@ module mth_regs
       enable_r <= 1'b0;
       resync_r <= 1'b0;
       pending_r <= 1'b0;
+      replaced_fibers_r <= '0;
       error_r <= 1'b0;
       cause_r <= '0;
       irq_status_r <= '0;
@@ -612,7 +616,8 @@ module mth_regs
           ADDR_COMMIT: begin
             if (commit_request) begin
               pending_r <= !check_fail_r;
-              error_r   <= check_fail_r;
+              replaced_fibers_r <= active_r.fiber_enable;
+              error_r <= check_fail_r;
               if (check_fail_r) begin
                 cause_r <= check_cause_r;
               end

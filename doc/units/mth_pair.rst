@@ -252,7 +252,8 @@ is valid in that clock.
      - [0] initialization pair, [1] and [2] the failed-check bits of the B
        record, [3] ``ACCUMULATE``, [4] ``HIGHPASS``.
    * - ``outputs``
-     - (number of enabled fibers) * (``BINS`` - ``GAUGE``).
+     - In D (number of enabled fibers) * (``BINS`` - ``GAUGE``). In S the
+       sum of ``SENSORS[f]`` over the enabled fibers.
    * - ``launch_time``
      - Launch time of the A.
    * - ``epoch``, ``layout_epoch``

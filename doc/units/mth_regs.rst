@@ -101,11 +101,14 @@ A datapath read in clock t returns every host write handled up to clock t.
 
 A write to ``BITMAP[f]``, ``SENSOR[f]`` or ``SENSORS[f]`` is refused with
 SLVERR when bit f of ``FIBERS`` is set in the active bank, or when
-``PENDING`` is 1 and bit f is set in the staging bank. The guard reads the
+``PENDING`` is 1 and bit f is set in the staging bank or in the bank that
+was active when the commit was accepted. That last mask is kept in eight
+flops at the commit write, because the walk of the replaced bank can still
+read the tables after the new bank is applied. The guard reads the
 registered banks and ``PENDING`` of the clock in which the write is handled,
 so a write in the clock of an apply, or in the clock in which ``PENDING``
 clears, is judged against the banks before that clock's change. A
-``SENSORS`` write whose whole 32-bit value is above 256 is refused too. A
+``SENSORS`` write whose [8:0] is above 256 is refused too. A
 refused table write does not reach the RAM. ``o_sensor_count`` carries the
 nine-bit ``SENSORS`` registers, which reset to 0. ``FIBERS`` resets to 0x00
 in both banks in S and to 0x03 in D. In D the table addresses and

@@ -108,6 +108,7 @@ struct Inputs {
 // register file as the interface specification and the unit page describe it
 struct Model {
   bool enable = false, pending = false, error = false;
+  uint32_t replaced_fibers = 0;
   uint32_t cause = 0;
   bool apply_wait = false, draining = false, drain_idle = false;
   uint32_t drain_shot = 0;
@@ -183,7 +184,7 @@ struct Model {
   bool table_guarded(uint32_t fiber) const {
     uint32_t mask = 1u << fiber;
     return (active[word_of(MTH_BANK_FIBERS)] & mask) ||
-           (pending && (staged[word_of(MTH_BANK_FIBERS)] & mask));
+           (pending && ((staged[word_of(MTH_BANK_FIBERS)] | replaced_fibers) & mask));
   }
 
   // false for a RAM word not written since reset, whose read is undefined
@@ -249,7 +250,7 @@ struct Model {
     if (is_staging(addr)) error_resp = pending;
     Table table = table_of(addr);
     if (table != Table::NONE) {
-      error_resp = table_guarded(table_fiber(addr)) || (table == Table::SENSORS && data > MTH_SENSORS_MAX);
+      error_resp = table_guarded(table_fiber(addr)) || (table == Table::SENSORS && (data & 0x1FF) > MTH_SENSORS_MAX);
     }
     switch (addr) {
       case MTH_GRID_LAUNCH_DELAY: error_resp = (data & 0xFFFF) < MTH_LAUNCH_DELAY_MIN; break;
@@ -355,6 +356,7 @@ struct Model {
           } else {
             error = false;
             pending = true;
+            replaced_fibers = active[word_of(MTH_BANK_FIBERS)];
             apply_wait = true;
           }
         }
@@ -1606,8 +1608,21 @@ void test_s_guard(Bench &bench) {
   check(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING, "commit not pending");
   probe("pending 0x06 over 0x05", {{0, true}, {1, true}, {2, true}, {3, false}});
 
-  // applied at the boundary: fiber 0 is free again, fiber 1 is in use
+  // a shot of the old epoch is in flight, so the apply leaves the commit
+  // pending and the replaced bank still guards fiber 0
+  bench.in.launch = true;
+  bench.in.launch_shot = 41;
+  bench.clock();
   bench.in.boundary = true;
+  bench.clock();
+  for (int wait = 0; wait < 4; wait++) bench.clock();
+  check(bench.read_now(MTH_ACTIVE + MTH_BANK_FIBERS) == 0x06, "bank 0x06 not applied");
+  check(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING, "commit not pending while its old shot drains");
+  probe("draining 0x05 into 0x06", {{0, true}, {1, true}, {2, true}, {3, false}});
+
+  // applied and drained: fiber 0 is free again, fiber 1 is in use
+  bench.in.shot_done = true;
+  bench.in.shot_done_num = 41;
   bench.clock();
   for (int poll = 0; poll < 20 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
   check(!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "commit still pending");
@@ -1616,13 +1631,15 @@ void test_s_guard(Bench &bench) {
 
   // sensor counts from 0 to 256 only
   commit_fibers(bench, 0x80);
-  const uint32_t counts[][2] = {{256, 0}, {257, 2}, {0, 0}, {0x10000, 2}, {0x100, 0}, {0x80000000u, 2}, {1, 0}};
+  // the count is judged on its own field, [8:0]
+  const uint32_t counts[][2] = {{256, 0}, {257, 2}, {0, 0}, {0x10000, 0}, {0x100, 0}, {0x80000000u, 0},
+                                {0x3FF, 2}, {0x301, 2}, {1, 0}};
   for (const auto &item : counts) {
     uint32_t before = bench.read_now(MTH_SENSORS(4));
     uint32_t resp = bench.write_now(MTH_SENSORS(4), item[0]);
     uint32_t after = bench.read_now(MTH_SENSORS(4));
     check(resp == item[1], "SENSORS = 0x%x: resp %u, expected %u", item[0], resp, item[1]);
-    check(after == (item[1] ? before : item[0]), "SENSORS = 0x%x reads %u", item[0], after);
+    check(after == (item[1] ? before : (item[0] & 0x1FF)), "SENSORS = 0x%x reads %u", item[0], after);
   }
   note("guard: %llu table writes refused, %llu accepted", (unsigned long long)refused,
        (unsigned long long)accepted);
