@@ -1,18 +1,21 @@
 module mth_pair_rules_props
   import mth_pkg::*;
 #(
+    parameter variant_e VARIANT = VARIANT_D,
     parameter int SHOT_GAP_MIN = 3
 ) (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_shot_start,
-    input shot_t                  i_ctx,
-    input logic                   i_burst_seen,
-    input burst_t                 i_burst,
-    input logic                   o_keep,
-    input logic                   o_header_valid,
-    input header_t                o_header,
-    input logic    [EV_COUNT-1:0] o_events
+    input logic                                        i_clk,
+    input logic                                        i_rst_n,
+    input logic                                        i_shot_start,
+    input shot_t                                       i_ctx,
+    input logic                                        i_burst_seen,
+    input burst_t                                      i_burst,
+    input logic    [FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] i_sensor_count,
+    input logic                                        i_overflow,
+    input logic                                        o_keep,
+    input logic                                        o_header_valid,
+    input header_t                                     o_header,
+    input logic    [ EV_COUNT-1:0]                     o_events
 );
 
   localparam int GAP_W = $clog2(SHOT_GAP_MIN + 1);
@@ -170,63 +173,99 @@ module mth_pair_rules_props
     start_prev_r <= i_shot_start;
   end
 
+  // S output count: SENSORS[f] summed over the fibers of the B record, at its start
+  localparam int SENSOR_SUM_W = SENSOR_COUNT_W + FIBER_W;
+
+  logic [SENSOR_SUM_W-1:0] sensor_sum;
+  logic [            15:0] outputs_r;
+  logic                    header_variant;
+
+  always_comb begin
+    sensor_sum = '0;
+    for (int fiber = 0; fiber < FIBER_MAX; fiber++) begin
+      if (i_ctx.cfg.fiber_enable[fiber]) begin
+        sensor_sum = sensor_sum + SENSOR_SUM_W'(i_sensor_count[fiber]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_b) begin
+      outputs_r <= 16'(sensor_sum);
+    end
+  end
+
+  assign header_variant = (o_header.flags[5] == ((VARIANT == VARIANT_S) && i_overflow))
+                       && ((VARIANT != VARIANT_S) || (o_header.outputs == outputs_r));
+
   logic [EV_COUNT-1:0] pair_events;
   logic                one_event;
 
   assign pair_events = o_events & PAIR_EVENTS;
   assign one_event   = (pair_events != '0) && ((pair_events & (pair_events - 1'b1)) == '0);
 
-`ifdef FORMAL
-  // environment, one expression each for the proof
-  assume property (@(posedge i_clk) !i_rst_n || !i_shot_start || (gap_r == GAP_W'(SHOT_GAP_MIN)));
-  assume property (@(posedge i_clk) !valid_r || i_shot_start || (i_ctx == ctx_prev_r));
-  assume property (@(posedge i_clk) !valid_r || !start_prev_r
-                   || ((i_burst == burst_prev_r) && (i_burst_seen == burst_seen_prev_r)));
+  // environment and properties, one term each
+  typedef enum int {
+    ENV_GAP,
+    ENV_RECORD,
+    ENV_BURST,
+    ENV_COUNT
+  } env_e;
+
+  typedef enum int {
+    HEADER_PAIR,
+    HEADER_FIELDS,
+    HEADER_ONE_CLOCK,
+    HEADER_OUTPUTS,
+    PAIR_ONCE,
+    PAIR_COUNTS,
+    PAIR_HEADER,
+    PAIR_ONE_COUNT,
+    CHECK_COUNT
+  } check_e;
+
+  logic [  ENV_COUNT-1:0] env;
+  logic [CHECK_COUNT-1:0] check;
+
+  assign env[ENV_GAP] = !i_shot_start || (gap_r == GAP_W'(SHOT_GAP_MIN));
+  assign env[ENV_RECORD] = !valid_r || i_shot_start || (i_ctx == ctx_prev_r);
+  assign env[ENV_BURST] = !valid_r || !start_prev_r
+                       || ((i_burst == burst_prev_r) && (i_burst_seen == burst_seen_prev_r));
 
   // a header only for a B whose A is the launch just before it
-  header_pair :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r || !o_header_valid || ($past(
-      start_b
-  ) && $past(
-      held_r
-  ) && ($past(
-      held_shot_r
-  ) + 1'b1 == $past(
-      i_ctx.shot
-  )) && ($past(
-      held_pair_r
-  ) == $past(
-      i_ctx.pair
-  )) && ($past(
-      held_epoch_r
-  ) == $past(
-      i_ctx.cfg.epoch
-  )) && !$past(
-      held_unlocked_r
-  ) && ($past(
-      held_checks_r
-  ) == '0) && ($past(
-      own
-  ) == '0)));
-  header_fields :
-  assert property (@(posedge i_clk) !i_rst_n || !o_header_valid
-                   || ((o_header.pair == pair_r) && (o_header.epoch == epoch_r)
-                       && (o_header.launch_time == a_time_r)));
-  header_one_clock :
-  assert property (@(posedge i_clk) !i_rst_n || !o_header_valid || !header_prev_r);
+  assign check[HEADER_PAIR] = !o_header_valid || expect_header_r;
+  assign check[HEADER_FIELDS] = !o_header_valid || ((o_header.pair == pair_r)
+                             && (o_header.epoch == epoch_r) && (o_header.launch_time == a_time_r));
+  assign check[HEADER_ONE_CLOCK] = !o_header_valid || !header_prev_r;
+  assign check[HEADER_OUTPUTS] = !o_header_valid || header_variant;
 
   // every complete pair gives one frame or one count
-  pair_once :
-  assert property (@(posedge i_clk) !i_rst_n || !complete_2_r || (header_prev_r != one_event));
+  assign check[PAIR_ONCE] = !complete_2_r || (header_prev_r != one_event);
 
   // every count as the shot start table gives it
+  assign check[PAIR_COUNTS] = !valid_r || (o_events == (expect_now_r | expect_later_2_r));
+  assign check[PAIR_HEADER] = !valid_r || (o_header_valid == expect_header_r);
+  assign check[PAIR_ONE_COUNT] = (pair_events == '0) || one_event;
+
+`ifdef FORMAL
+  assume property (@(posedge i_clk) !i_rst_n || (env == '1));
+
+  header_pair :
+  assert property (@(posedge i_clk) !i_rst_n || check[HEADER_PAIR]);
+  header_fields :
+  assert property (@(posedge i_clk) !i_rst_n || check[HEADER_FIELDS]);
+  header_one_clock :
+  assert property (@(posedge i_clk) !i_rst_n || check[HEADER_ONE_CLOCK]);
+  header_outputs :
+  assert property (@(posedge i_clk) !i_rst_n || check[HEADER_OUTPUTS]);
+  pair_once :
+  assert property (@(posedge i_clk) !i_rst_n || check[PAIR_ONCE]);
   pair_counts :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r
-                   || (o_events == (expect_now_r | expect_later_2_r)));
+  assert property (@(posedge i_clk) !i_rst_n || check[PAIR_COUNTS]);
   pair_header :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r || (o_header_valid == expect_header_r));
+  assert property (@(posedge i_clk) !i_rst_n || check[PAIR_HEADER]);
   pair_one_count :
-  assert property (@(posedge i_clk) !i_rst_n || (pair_events == '0) || one_event);
+  assert property (@(posedge i_clk) !i_rst_n || check[PAIR_ONE_COUNT]);
 
   // reachability
   cover_kept :
@@ -243,62 +282,52 @@ module mth_pair_rules_props
   cover property (@(posedge i_clk) i_rst_n && o_events[EV_B_WITHOUT_A]);
   cover_a_without_b :
   cover property (@(posedge i_clk) i_rst_n && o_events[EV_A_WITHOUT_B]);
+  cover_outputs :
+  cover property (@(posedge i_clk) i_rst_n && o_header_valid && ((VARIANT == VARIANT_D)
+                  || ((o_header.outputs > 16'd256) && o_header.flags[5])));
 `else
-  // environment in the pair testbench
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_shot_start |-> (gap_r == GAP_W'(SHOT_GAP_MIN)))
-  else $error("mth_pair_rules_props: shot starts too close");
+  // the simulator samples input terms late, so every term is registered first
+  logic [  ENV_COUNT-1:0] env_r;
+  logic [CHECK_COUNT-1:0] check_r;
 
-  // a header only for a B whose A is the launch just before it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      env_r   <= '1;
+      check_r <= '1;
+    end else begin
+      env_r   <= env;
+      check_r <= check;
+    end
+  end
+
+  for (genvar term = 0; term < ENV_COUNT; term++) begin : g_env
+    assume property (@(posedge i_clk) disable iff (!i_rst_n) env_r[term])
+    else $error("mth_pair_rules_props: environment rule %0d broken", term);
+  end
+
   header_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |-> $past(
-      start_b
-  ) && $past(
-      held_r
-  ) && ($past(
-      held_shot_r
-  ) + 1'b1 == $past(
-      i_ctx.shot
-  )) && ($past(
-      held_pair_r
-  ) == $past(
-      i_ctx.pair
-  )) && ($past(
-      held_epoch_r
-  ) == $past(
-      i_ctx.cfg.epoch
-  )) && !$past(
-      held_unlocked_r
-  ) && ($past(
-      held_checks_r
-  ) == '0) && ($past(
-      own
-  ) == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[HEADER_PAIR])
   else $error("mth_pair_rules_props: header for a pair that is not kept");
   header_fields :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_header_valid |-> (o_header.pair == pair_r) && (o_header.epoch == epoch_r)
-                                      && (o_header.launch_time == a_time_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[HEADER_FIELDS])
   else $error("mth_pair_rules_props: header fields not those of the pair");
   header_one_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |=> !o_header_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[HEADER_ONE_CLOCK])
   else $error("mth_pair_rules_props: header longer than one clock");
-
-  // every complete pair gives one frame or one count
+  header_outputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[HEADER_OUTPUTS])
+  else $error("mth_pair_rules_props: header output count or overflow flag wrong");
   pair_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   start_b && matching |=> ##1 (header_prev_r != one_event))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[PAIR_ONCE])
   else $error("mth_pair_rules_props: complete pair without exactly one frame or count");
-
-  // every count as the shot start table gives it
   pair_counts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r |-> (o_events == (expect_now_r | expect_later_2_r)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[PAIR_COUNTS])
   else $error("mth_pair_rules_props: count differs from the shot start table");
   pair_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) good_pair |=> o_header_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[PAIR_HEADER])
   else $error("mth_pair_rules_props: kept pair without a header");
   pair_one_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pair_events != '0) |-> one_event)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[PAIR_ONE_COUNT])
   else $error("mth_pair_rules_props: two counts in one clock");
 `endif
 

@@ -1,6 +1,8 @@
 [tasks]
 prove
 cover
+s_prove prove variant_s
+s_cover cover variant_s
 
 [options]
 prove: mode prove
@@ -13,7 +15,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL mth_pkg.sv mth_pair_rules.sv mth_pair_rules_props.sv mth_pair_rules_formal.sv --top mth_pair_rules_formal
+~variant_s: read_slang -D FORMAL mth_pkg.sv mth_pair_rules.sv mth_pair_rules_props.sv mth_pair_rules_formal.sv --top mth_pair_rules_formal
+variant_s: read_slang -D FORMAL mth_pkg.sv mth_pair_rules.sv mth_pair_rules_props.sv mth_pair_rules_formal.sv --top mth_pair_rules_formal -G VARIANT=mth_pkg::VARIANT_S
 prep -top mth_pair_rules_formal
 flatten
 
