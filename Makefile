@@ -100,7 +100,9 @@ coverage:
 SBY ?= sby
 FORMAL_RUNS := dma_ring.pointers dma_ring.start dma_ring.burst dma_ring.alone dma_ring.count \
   dma_ring.address dma_ring.outcome dma_ring.advance dma_ring.progress dma_ring.drop dma_ring.cover \
-  pair_rules.prove pair_rules.cover pair_frame.frame pair_frame.cover
+  pair_rules.prove pair_rules.cover pair_frame.frame pair_frame.cover \
+  pair_rules.s_prove pair_rules.s_cover phase_walk.prove phase_walk.cover \
+  pair_marks.prove pair_marks.cover pair_marks.limit
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_RUNS)))
 	@failed=0; for run in $(FORMAL_RUNS); do \
