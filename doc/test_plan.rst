@@ -288,6 +288,82 @@ after it: ``timebase_reset``, ``regs_reset``, ``ddc_reset``,
 ``golay_s_reset``, ``dma_reset`` and ``top_reset``. The reset checks are
 made by the cases and by the assertions, and have no cover points.
 
+Proofs
+------
+
+``make formal`` runs every task of ``FORMAL_RUNS`` in the Makefile with
+SymbiYosys and fails on a failed or undecided proof. The properties of a
+proof are written in its ``formal/*_props.sv`` twice, as one-expression
+assertions for the proof and as concurrent assertions that the S unit
+testbenches bind into the RTL (``formal/*_bind.sv``). An induction proof is
+unbounded, and its depth is the induction length. The invariants it needs
+are proved with it as the ``lemma_*`` assertions of its harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Properties
+     - Method
+     - Size
+   * - ``dma_ring.*``
+     - Ring pointers, frame start, burst shape and count, addresses,
+       outcomes, progress (mth_dma).
+     - Induction, depth 8. ``dma_ring.advance`` is a BMC of depth 100.
+     - Four ring slots of one page
+   * - ``pair_rules.prove``, ``pair_rules.s_prove``
+     - Headers only for a B whose A is the launch before it, header fields,
+       every count of the shot start table, one frame or one count per
+       complete pair. In S also the header's output count, the sum of
+       ``SENSORS[f]`` over the fibers of the B record, and flag bit 5.
+     - PDR
+     - D and S builds
+   * - ``pair_frame.frame``
+     - Bins only of a kept pair, under its own shot record, first and last
+       flags once per frame, every kept frame complete at its shot end
+       (mth_pair, D).
+     - Induction, depth 20
+     - ``MAX_BINS`` = 8
+   * - ``phase_walk.prove``
+     - The S walk of mth_phase. One sensor request every second clock from
+       the clock after ``i_walk``, fibers ascending and sensors in table
+       order. FIRST and SECOND of a valid sensor read from the store in
+       the two clocks after its entry, no read for an invalid one and no
+       store write once the walk reads. One output per request 30 clocks
+       later, with its index, ``o_first``, ``o_last`` and ``o_invalid``.
+       ``o_shot_done`` 31 clocks after a shot end, or 32 after the last
+       request of a walk (T + 31 + 2n), with every output out. A walk with
+       no sensors gives no request and no output.
+     - Induction, depth 4
+     - Two walked fibers of up to two sensors each
+   * - ``pair_marks.prove``
+     - Mark counts and sums of S (mth_pair). Bitmap reads only of enabled
+       fibers and window words. Sums only in a kept B after its A, each
+       fiber's in reflector order below M(f). ``o_shot_end`` 14 clocks after
+       the window's last sample. ``o_walk`` exactly at the end of a kept B,
+       after its last sum, with the sums and ``o_marks`` of every fiber
+       equal to the marks of its A and to the marked window bins.
+     - Induction, depth 6
+     - ``MAX_BINS`` = 4, ``BIN_OFFSET`` up to 1, eight fibers
+   * - ``pair_marks.limit``
+     - M(f) never above 512, with any bitmap.
+     - Induction, depth 2
+     - ``MAX_BINS`` = 1,024
+   * - ``*.cover``
+     - Reachability of kept pairs, counts, walks over several fibers, empty
+       walks, invalid outputs and dropped B shots.
+     - Cover, depth 16 to 80
+     -
+
+The environment of the walk proof is that of the mth_phase page: table data
+exactly three clocks after each request and free in every other clock, no
+sum and no shot end during a walk, walked sensor counts held, mark counts
+up to 512. The mark proof takes a sample in any clock, lanes ascending, one
+configuration and one bitmap per epoch, and the bitmap word three clocks
+after its request. The walk proof also passed once with every fiber walked
+and up to 256 sensors each, which takes 7.5 minutes and is not in
+``FORMAL_RUNS``.
+
 Not built yet
 -------------
 
