@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants with shuf and add them to mutants.tsv.
 
-Usage: dv/mutants/draw.py [CONTROL DATAPATH]   (15 of each by default)
+Usage: dv/mutants/draw.py [CONTROL DATAPATH] [--files FILE[:FIRST-LAST] ...] [--variant s]
+(15 of each by default)
 
 A line is control when it holds an if, else if or case condition, or when it
 assigns a signal that is reset under i_rst_n in its file (a _nxt signal counts
@@ -11,7 +12,12 @@ so a later draw only adds rows. A condition that names no signal (a generate
 choice), an assignment to an upper-case constant and a cast width are never
 drawn. A file belongs to the test unit whose test.mk lists it, the unit named
 by its prefix when several do.
+
+--files draws only from the files named, or from the lines FIRST to LAST of a
+file (a file may be named more than once). The candidates are shuffled with the
+same seed as a full draw. --variant s gives each row the unit's default S case.
 """
+import argparse
 import glob
 import os
 import re
@@ -40,6 +46,11 @@ DEFAULT_CASE = {
     "regs": "regs_access",
     "timebase": "timebase_grid",
     "unwrap": "unwrap_random",
+}
+DEFAULT_CASE_S = {
+    "pair": "pair_s_random",
+    "phase": "phase_s_random",
+    "unwrap": "unwrap_s_random",
 }
 
 TOKEN = re.compile(
@@ -205,7 +216,30 @@ def read_table():
     return rows
 
 
+def selection(files):
+    """Map each named file to its line ranges, None for the whole file."""
+    chosen = {}
+    for item in files:
+        match = re.fullmatch(r"([^:]+)(?::(\d+)(?:-(\d+))?)?", item)
+        if not match or not os.path.exists(match.group(1)):
+            sys.exit(f"no file {item}")
+        path, first, last = match.groups()
+        if first is None:
+            chosen[path] = None
+        elif chosen.get(path, []) is not None:
+            chosen.setdefault(path, []).append((int(first), int(last or first)))
+    return chosen
+
+
 def main():
+    parser = argparse.ArgumentParser(description="draw one-line RTL mutants")
+    parser.add_argument("counts", nargs="*", type=int, metavar="CONTROL DATAPATH")
+    parser.add_argument("--files", nargs="+", default=[], metavar="FILE[:FIRST-LAST]")
+    parser.add_argument("--variant", choices=["d", "s"], default="d")
+    arguments = parser.parse_args()
+    chosen = selection(arguments.files)
+    cases = DEFAULT_CASE_S if arguments.variant == "s" else DEFAULT_CASE
+
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     units = test_units()
@@ -214,12 +248,19 @@ def main():
     for path in sorted(glob.glob("rtl/mth_*.sv")):
         if SKIPPED_FILES.search(path) or path not in units:
             continue
+        if chosen and path not in chosen:
+            continue
         lines = open(path).read().splitlines()
         reset, one_bit, drawable = scan(lines)
         facts[path] = (lines, reset, one_bit, drawable)
-        candidates += [f"{path}:{number}" for number in drawable]
+        ranges = chosen.get(path)
+        candidates += [f"{path}:{number}" for number in drawable
+                       if not ranges or any(first <= number <= last for first, last in ranges)]
+    missing = [path for path in chosen if path not in facts]
+    if missing:
+        sys.exit(f"not drawable: {' '.join(missing)}")
 
-    counts = [int(count) for count in sys.argv[1:3]] or [15, 15]
+    counts = arguments.counts[:2] or [15, 15]
     wanted = {"control": counts[0], "datapath": counts[-1]}
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     added = []
@@ -238,7 +279,7 @@ def main():
         taken.add((path, old))
         unit = units[path]
         added.append({"id": f"m{next_id:02d}", "file": path, "line": number, "class": line_class,
-                      "old": old, "new": new, "unit": unit, "test": DEFAULT_CASE[unit], "waiver": ""})
+                      "old": old, "new": new, "unit": unit, "test": cases[unit], "waiver": ""})
         next_id += 1
         if not any(wanted.values()):
             break
