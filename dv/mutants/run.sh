@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run.sh [--check | --wrong] [--units "UNIT ..." | --ci] [OUT]
+# usage: dv/mutants/run.sh [--check | --wrong] [--units "UNIT ..." | --ci] [--rows "ID ..."] [OUT]
 # OUT defaults to build/mutants. --check copies the tree and finds every row's
 # line, but changes, builds and runs nothing. --wrong applies the wrong text of
 # each row with a proof and runs only the proof, which must fail. --units runs
-# the rows of the named units only, and --ci those of CI_UNITS.
+# the rows of the named units only, and --ci those of CI_UNITS. --rows keeps
+# only the rows named.
 set -u
 # the copies are built by their own make, not by the one that called this script
 unset MAKEFLAGS MFLAGS MAKELEVEL
@@ -14,11 +15,13 @@ CI_UNITS="timebase regs ddc derot golay unwrap dma refpath pair phase"
 check=0
 wrong=0
 units=""
+ids=""
 while [ $# -gt 0 ]; do
   case $1 in
     --check) check=1 ;;
     --units) units=$2; shift ;;
     --ci) units=$CI_UNITS ;;
+    --rows) ids=$2; shift ;;
     --wrong) wrong=1 ;;
     -*) echo "unknown option $1" >&2; exit 2 ;;
     *) break ;;
@@ -34,10 +37,11 @@ jobs=${JOBS:-4}
 # the case template stops a run after 900 s; such a run is a time-out, not a kill
 limit=900
 
-# rows of the table, of the selected units only when there is a selection
+# rows of the table, of the selected units and rows only when there is a selection
 rows() {
   grep -v -e '^#' -e '^id	' "$table" |
     awk -F'\t' -v units=" $units " 'units == "  " || index(units, " " $7 " ")' |
+    awk -F'\t' -v ids=" $ids " 'ids == "  " || index(ids, " " $1 " ")' |
     awk -F'\t' -v wrong="$wrong" 'NR == FNR { proved[$1] = 1; next } wrong == 0 || proved[$1]' dv/mutants/proofs.tsv -
 }
 
@@ -196,7 +200,7 @@ while IFS=$'\t' read -r id file line class old new unit test waiver; do
   fi
   printf '%-4s %-9s %-28s %-24s %s%s\n' "$id" "$class" "$file:${at:-$line}" "$test" "$status" "$note"
 done < <(rows)
-if [ "$(units="" rows | awk -F'\t' '$9 != ""' | wc -l)" -gt 2 ]; then
+if [ "$(units="" ids="" rows | awk -F'\t' '$9 != ""' | wc -l)" -gt 2 ]; then
   echo "more than two waivers in $table"
   bad=$((bad + 1))
 fi
