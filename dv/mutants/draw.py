@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants with shuf and add them to mutants.tsv.
 
-Usage: dv/mutants/draw.py [CONTROL DATAPATH] [--files FILE[:FIRST-LAST] ...] [--variant s]
+Usage: dv/mutants/draw.py [CONTROL DATAPATH] [--files FILE[:FIRST-LAST] ...]
+                         [--since REV] [--variant s]
 (15 of each by default)
 
 A line is control when it holds an if, else if or case condition, or when it
@@ -14,7 +15,8 @@ drawn. A file belongs to the test unit whose test.mk lists it, the unit named
 by its prefix when several do.
 
 --files draws only from the files named, or from the lines FIRST to LAST of a
-file (a file may be named more than once). The candidates are shuffled with the
+file (a file may be named more than once). --since keeps only the lines that
+git blame gives to commits after REV. The candidates are shuffled with the
 same seed as a full draw. --variant s gives each row the unit's default S case.
 """
 import argparse
@@ -50,6 +52,7 @@ DEFAULT_CASE = {
 DEFAULT_CASE_S = {
     "pair": "pair_s_random",
     "phase": "phase_s_random",
+    "regs": "regs_s_access",
     "unwrap": "unwrap_s_random",
 }
 
@@ -231,10 +234,20 @@ def selection(files):
     return chosen
 
 
+def changed_lines(path, since):
+    """Numbers of the lines of PATH that commits after SINCE last changed."""
+    if subprocess.run(["git", "diff", "--quiet", "HEAD", "--", path]).returncode != 0:
+        sys.exit(f"{path} differs from HEAD, commit it before a draw with --since")
+    blame = subprocess.run(["git", "blame", "-s", f"{since}..HEAD", "--", path],
+                           capture_output=True, text=True, check=True).stdout
+    return {number for number, line in enumerate(blame.splitlines(), 1) if not line.startswith("^")}
+
+
 def main():
     parser = argparse.ArgumentParser(description="draw one-line RTL mutants")
     parser.add_argument("counts", nargs="*", type=int, metavar="CONTROL DATAPATH")
     parser.add_argument("--files", nargs="+", default=[], metavar="FILE[:FIRST-LAST]")
+    parser.add_argument("--since", metavar="REV")
     parser.add_argument("--variant", choices=["d", "s"], default="d")
     arguments = parser.parse_args()
     chosen = selection(arguments.files)
@@ -254,8 +267,10 @@ def main():
         reset, one_bit, drawable = scan(lines)
         facts[path] = (lines, reset, one_bit, drawable)
         ranges = chosen.get(path)
+        changed = changed_lines(path, arguments.since) if arguments.since else None
         candidates += [f"{path}:{number}" for number in drawable
-                       if not ranges or any(first <= number <= last for first, last in ranges)]
+                       if (not ranges or any(first <= number <= last for first, last in ranges))
+                       and (changed is None or number in changed)]
     missing = [path for path in chosen if path not in facts]
     if missing:
         sys.exit(f"not drawable: {' '.join(missing)}")
