@@ -1,0 +1,1210 @@
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <set>
+#include <string>
+
+#include "golay.h"
+#include "tables_s.h"
+
+namespace {
+
+std::vector<uint32_t> empty_bitmap() { return std::vector<uint32_t>(BITMAP_WORDS, 0); }
+
+void mark(std::vector<uint32_t> &bitmap, uint32_t bin) { bitmap[bin / 32] |= 1u << (bin % 32); }
+
+// a reflector at a window bin, marked unless told otherwise
+void place(Env &env, std::vector<uint32_t> &bitmap, int fiber, uint32_t bin, Complex value,
+           const Bank &bank, double fraction = 0.0, bool marked = true) {
+  env.optics.add(fiber, double(bin + bank.bin_offset) + fraction, value);
+  if (marked) mark(bitmap, bin);
+}
+
+Complex random_reflector(std::mt19937_64 &random, double low, double high) {
+  std::uniform_real_distribution<double> size(low, high), angle(-M_PI, M_PI);
+  return std::polar(size(random), angle(random));
+}
+
+// amplitude of reflector r of a fiber: its value at a whole-chip lag, 0 when
+// nothing lies within two chips, -1 when a reflector between chips is near
+double reflector_amplitude(const Env &env, const Snapshot &snapshot, int fiber, uint32_t bin) {
+  double lag = double(bin + snapshot.bank.bin_offset);
+  double result = 0.0;
+  for (const Reflector &reflector : env.optics.reflectors[fiber]) {
+    double distance = std::fabs(reflector.lag - lag);
+    if (distance == 0.0) result = std::abs(reflector.value);
+    else if (distance < 2.0 && reflector.lag != std::floor(reflector.lag)) return -1.0;
+  }
+  return result;
+}
+
+struct MagnitudeStats {
+  unsigned frames = 0;
+  unsigned compared = 0;
+  unsigned empty = 0;
+  unsigned bad = 0;
+  double worst = 0.0;
+};
+
+// Sensor magnitudes against the product of the two reflectivities, with one
+// scale per frame taken as the median ratio. A sensor on a marked bin
+// without a reflector must read close to nothing.
+void check_magnitudes(const Env &env, const Frame &frame, const Snapshot &snapshot,
+                      MagnitudeStats &stats, double tolerance = 0.2) {
+  std::vector<Snapshot::Output> layout = snapshot.layout();
+  if (layout.size() != frame.body.size()) return;
+  std::array<std::vector<uint32_t>, FIBERS> bins;
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    bins[fiber] = snapshot.tables.mark_bins(fiber, snapshot.bank.bins);
+    if (bins[fiber].size() > REFLECTOR_MAX) bins[fiber].resize(REFLECTOR_MAX);
+  }
+  std::vector<double> product(layout.size(), -1.0), ratios;
+  double largest = 0.0;
+  for (size_t index = 0; index < layout.size(); index++) {
+    const Snapshot::Output &out = layout[index];
+    if (!out.valid) continue;
+    double first = reflector_amplitude(env, snapshot, out.fiber, bins[out.fiber][out.first]);
+    double second = reflector_amplitude(env, snapshot, out.fiber, bins[out.fiber][out.second]);
+    if (first < 0 || second < 0) continue;
+    product[index] = first * second;
+    largest = std::max(largest, product[index]);
+    if (product[index] > 0) ratios.push_back(word_magnitude(frame.body[index]) / product[index]);
+  }
+  if (ratios.empty()) return;
+  std::nth_element(ratios.begin(), ratios.begin() + ratios.size() / 2, ratios.end());
+  double scale = ratios[ratios.size() / 2];
+  stats.frames++;
+  for (size_t index = 0; index < layout.size(); index++) {
+    if (product[index] < 0) continue;
+    double measured = word_magnitude(frame.body[index]);
+    bool good;
+    if (product[index] == 0) {
+      good = measured <= 0.02 * scale * largest + 2;
+      stats.empty++;
+    } else {
+      double error = std::fabs(measured / (scale * product[index]) - 1.0);
+      stats.worst = std::max(stats.worst, error);
+      good = error < tolerance;
+      stats.compared++;
+    }
+    if (!good && stats.bad < 8)
+      note("pair %u fiber %d sensor %u (%u, %u): magnitude %.1f, expected %.1f", frame.pair,
+           layout[index].fiber, layout[index].sensor, layout[index].first, layout[index].second,
+           measured, scale * product[index]);
+    stats.bad += !good;
+  }
+}
+
+void report_magnitudes(const MagnitudeStats &stats, unsigned least_frames) {
+  note("magnitudes in %u frames: %u sensors compared (worst relative error %.3f), %u on empty "
+       "marks, %u off",
+       stats.frames, stats.compared, stats.worst, stats.empty, stats.bad);
+  check(stats.frames >= least_frames, "magnitudes compared in only %u frames", stats.frames);
+  check(stats.bad == 0, "%u sensor magnitudes off the reflectivity product", stats.bad);
+}
+
+// every launch on the grid, with its code chip by chip
+void check_launches(Env &env, uint64_t from, uint64_t until, uint32_t code_log2) {
+  uint64_t clocks = 8ull << code_log2;
+  std::vector<int> code_a, code_b;
+  golay_pair(int(code_log2), code_a, code_b);
+  unsigned checked = 0, bad = 0;
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < from || launch.cycle + clocks >= until) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    if ((k < 0 || launch.clocks != clocks) && bad < 3)
+      note("launch at %" PRIu64 " (grid point 0 at %" PRIu64 "), gate %" PRIu64 " clocks",
+           launch.cycle, env.grid_point(0), launch.clocks);
+    if (k < 0) {
+      bad++;
+      continue;
+    }
+    const std::vector<int> &code = (k & 1) ? code_b : code_a;
+    unsigned wrong = launch.clocks != clocks;
+    for (uint64_t clock = 0; clock < launch.bits.size() && clock < clocks; clock++)
+      if (launch.bits[clock] != (code[clock / 8] < 0)) wrong++;
+    bad += wrong != 0;
+    checked++;
+  }
+  note("launches checked %u, off the grid or with a wrong code %u", checked, bad);
+  check(checked > 0 && bad == 0, "%u of %u launches off the grid or with a wrong code", bad,
+        checked);
+}
+
+// start running and wait for the loops to settle
+void start(Host &host, unsigned settle_pairs = 6) {
+  host.mark_base();
+  host.env.enable_at_next_pps();
+  host.env.run_polling(settle_pairs * 2 * host.env.grid_period);
+}
+
+const Snapshot *snapshot_of(const Host &host, const Frame &frame) {
+  auto found = host.epochs.find(frame.epoch);
+  return found == host.epochs.end() ? nullptr : &found->second;
+}
+
+// ---------------------------------------------------------------- tables
+
+void test_tables(Env &env) {
+  Host host(env);
+  env.reset(16);
+  env.run(2);
+
+  uint32_t caps = env.read(MTH_CAPS);
+  uint32_t expected_caps = 1u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
+  check(caps == expected_caps, "CAPS 0x%08x, expected 0x%08x", caps, expected_caps);
+  check(env.read(MTH_STAGING + MTH_BANK_FIBERS) == 0, "staging FIBERS not 0 after reset in S");
+  check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0, "active FIBERS not 0 after reset in S");
+  for (int fiber = 0; fiber < FIBERS; fiber++)
+    check(env.read(sensors_addr(fiber)) == 0, "SENSORS[%d] not 0 after reset", fiber);
+
+  // never-written words are readable
+  CsrResult unwritten = env.host.read_full(bitmap_addr(5, 3));
+  check(unwritten.resp == AXI_OKAY, "read of a never-written bitmap word answered %u",
+        unwritten.resp);
+  unwritten = env.host.read_full(sensor_addr(6, 200));
+  check(unwritten.resp == AXI_OKAY, "read of a never-written sensor answered %u", unwritten.resp);
+
+  // range and reserved bits
+  host.table_write(sensors_addr(2), 256, Expect::OKAY);
+  host.table_write(sensors_addr(2), 257, Expect::SLVERR);
+  host.table_write(sensors_addr(2), 0x1FF, Expect::SLVERR);
+  check(env.read(sensors_addr(2)) == 256, "SENSORS[2] changed by a refused write");
+  host.table_write(sensors_addr(2), 0xFFFF0005, Expect::EITHER);
+  uint32_t count = env.read(sensors_addr(2));
+  check(count == 5 || count == 256, "SENSORS[2] reads 0x%08x after a write with high bits", count);
+  host.table_write(sensor_addr(1, 7), 0xFFFFFFFF, Expect::OKAY);
+  uint32_t entry = env.read(sensor_addr(1, 7));
+  check(entry == 0x01FF01FF, "SENSOR[1][7] reads 0x%08x after writing all ones", entry);
+  host.table_write(bitmap_addr(7, BITMAP_WORDS - 1), 0xA5A5F00F, Expect::OKAY);
+  check(env.read(bitmap_addr(7, BITMAP_WORDS - 1)) == 0xA5A5F00F, "last bitmap word of fiber 7");
+
+  // random contents of every fiber, read back
+  std::mt19937_64 random(env.seed);
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap(BITMAP_WORDS);
+    for (auto &word : bitmap) word = uint32_t(random());
+    std::vector<std::pair<uint32_t, uint32_t>> sensors(fiber == 0 ? 256 : 1 + random() % 256);
+    for (auto &sensor : sensors) sensor = {uint32_t(random() % 512), uint32_t(random() % 512)};
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  for (int fiber = 0; fiber < FIBERS; fiber++) host.verify_fiber(fiber);
+
+  // check 8 counts the sensors of the enabled fibers: 1,016 outputs fill a page
+  env.write_ok(MTH_GRID_PERIOD, WALK_CLOCKS);
+  for (int fiber = 0; fiber < FIBERS; fiber++) host.table_write(sensors_addr(fiber), 0, Expect::OKAY);
+  host.table_write(sensors_addr(0), 256, Expect::OKAY);
+  host.table_write(sensors_addr(1), 256, Expect::OKAY);
+  host.table_write(sensors_addr(2), 256, Expect::OKAY);
+  host.table_write(sensors_addr(3), 249, Expect::OKAY);
+  host.table_write(sensors_addr(4), 256, Expect::OKAY);
+  Bank bank;
+  bank.fibers = 0x0F;
+  host.program(bank);
+  env.write_ok(MTH_COMMIT, 1);
+  uint32_t commit = env.read(MTH_COMMIT);
+  check(commit == (MTH_COMMIT_ERROR | 8u << 8), "COMMIT 0x%08x for 1,017 outputs, expected cause 8",
+        commit);
+  host.table_write(sensors_addr(3), 248, Expect::OKAY);
+  check(host.commit_bank(bank), "commit of 1,016 outputs refused");
+  check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0x0F, "active FIBERS not taken");
+
+  // enabled fibers refuse table writes, others take them, reads always work
+  Tables before = host.shadow;
+  host.table_write(sensors_addr(0), 3, Expect::SLVERR);
+  host.table_write(bitmap_addr(1, 0), 0x1234, Expect::SLVERR);
+  host.table_write(sensor_addr(2, 5), sensor_entry(1, 2), Expect::SLVERR);
+  host.table_write(sensor_addr(3, 255), sensor_entry(3, 4), Expect::SLVERR);
+  host.table_write(bitmap_addr(4, 2), 0x00FF00FF, Expect::OKAY);
+  host.table_write(sensor_addr(7, 0), sensor_entry(9, 10), Expect::OKAY);
+  for (int fiber = 0; fiber < FIBERS; fiber++) host.verify_fiber(fiber);
+  check(host.shadow.count[0] == before.count[0], "SENSORS[0] taken while enabled");
+
+  // check 10: the walk needs WALK_CLOCKS between grid points
+  env.write_ok(MTH_GRID_PERIOD, WALK_CLOCKS - 1);
+  bank.fibers = 0x03;
+  host.program(bank);
+  env.write_ok(MTH_COMMIT, 1);
+  commit = env.read(MTH_COMMIT);
+  check(commit == (MTH_COMMIT_ERROR | CAUSE_WALK << 8),
+        "COMMIT 0x%08x with GRID_PERIOD %u, expected cause 10", commit, WALK_CLOCKS - 1);
+  check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0x0F, "refused commit changed the active bank");
+  env.write_ok(MTH_GRID_PERIOD, WALK_CLOCKS);
+  check(host.commit_bank(bank), "commit at GRID_PERIOD %u refused", WALK_CLOCKS);
+  host.table_write(sensors_addr(3), 17, Expect::OKAY);
+  host.table_write(sensors_addr(1), 17, Expect::SLVERR);
+
+  // reset with the tables loaded: counts and banks return, the RAM is
+  // rewritten by the host, and the first clock after reset takes an access
+  env.run(3);
+  env.top->i_rst_n = 0;
+  env.reset(5);
+  env.host.start_write(sensor_addr(0, 0), sensor_entry(11, 12));
+  env.host.start_read(sensors_addr(1));
+  env.run(1);
+  uint64_t waited = 0;
+  while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
+  check(!env.host.write_busy() && !env.host.read_busy(), "first accesses after reset hang");
+  check(env.host.write_resp() == AXI_OKAY, "first table write after reset answered %u",
+        env.host.write_resp());
+  check(env.host.read_result().data == 0, "SENSORS[1] reads %u right after reset",
+        env.host.read_result().data);
+  note("first accesses after reset: AW taken %" PRId64 " clocks after the release clock",
+       int64_t(env.host.aw_cycle - env.release_cycle));
+  check(env.read(sensor_addr(0, 0)) == sensor_entry(11, 12), "first write after reset lost");
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    check(env.read(sensors_addr(fiber)) == 0, "SENSORS[%d] not 0 after reset", fiber);
+    host.shadow.count[fiber] = 0;
+  }
+  host.shadow.sensor[0][0] = sensor_entry(11, 12);
+  check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0, "active FIBERS survived reset");
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap(BITMAP_WORDS);
+    for (auto &word : bitmap) word = uint32_t(random());
+    std::vector<std::pair<uint32_t, uint32_t>> sensors(1 + random() % 256);
+    for (auto &sensor : sensors) sensor = {uint32_t(random() % 512), uint32_t(random() % 512)};
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  for (int fiber = 0; fiber < FIBERS; fiber++) host.verify_fiber(fiber);
+}
+
+// ---------------------------------------------------------------- sensors
+
+// Directed sensor tables on six fibers: shared reflectors, reversed order,
+// FIRST equal to SECOND, indices at and past the mark count, marks past the
+// window, a fiber with no marks, one with no sensors and one with 256.
+void test_sensors(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4300;
+  setup.pages = 1;
+  Bank &bank = setup.bank;
+  bank.code = 7;
+  bank.bins = 200;
+  bank.bin_offset = 10;
+  bank.round_trip = 220;
+  bank.guard = 16;
+  bank.unwrap = 0;
+  bank.fibers = 0xEF;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.if_offset_hz = 30e3;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 3 + 1);
+
+  // fiber 0: seven marks, one reflector between chips, marks past the window
+  std::vector<uint32_t> bitmap = empty_bitmap();
+  const uint32_t bins0[] = {5, 20, 21, 77, 150, 199};
+  for (uint32_t bin : bins0) place(env, bitmap, 0, bin, random_reflector(random, 60, 200), bank);
+  place(env, bitmap, 0, 40, Complex(120, 50), bank, 0.5);
+  for (uint32_t bin = 200; bin < 300; bin += 3) mark(bitmap, bin);
+  bitmap[BITMAP_WORDS - 1] = 0xFFFFFFFF;
+  host.load_fiber(0, bitmap,
+                  {{0, 1}, {1, 0}, {2, 2}, {0, 3}, {0, 4}, {4, 0}, {5, 6}, {6, 7}, {300, 1},
+                   {1, 511}, {6, 6}, {1, 2}, {2, 1}, {7, 7}});
+
+  // fiber 1: no marks, so every sensor is invalid
+  host.load_fiber(1, empty_bitmap(), {{0, 0}, {0, 1}, {1, 0}});
+
+  // fiber 2: 60 random reflectors, 100 random sensors reaching past the marks
+  bitmap = empty_bitmap();
+  std::set<uint32_t> used;
+  while (used.size() < 60) used.insert(uint32_t(random() % bank.bins));
+  for (uint32_t bin : used) place(env, bitmap, 2, bin, random_reflector(random, 40, 120), bank);
+  std::vector<std::pair<uint32_t, uint32_t>> sensors;
+  for (int index = 0; index < 100; index++)
+    sensors.push_back({uint32_t(random() % 66), uint32_t(random() % 66)});
+  host.load_fiber(2, bitmap, sensors);
+
+  // fiber 3: marks on bins without a reflector between real ones
+  bitmap = empty_bitmap();
+  place(env, bitmap, 3, 30, Complex(150, 0), bank);
+  mark(bitmap, 60);
+  place(env, bitmap, 3, 90, Complex(0, 150), bank);
+  mark(bitmap, 120);
+  host.load_fiber(3, bitmap, {{0, 2}, {0, 1}, {1, 2}, {3, 0}, {1, 3}, {2, 0}});
+
+  // fiber 4: loaded but not enabled
+  bitmap = empty_bitmap();
+  place(env, bitmap, 4, 50, Complex(150, 0), bank);
+  host.load_fiber(4, bitmap, {{0, 0}});
+
+  // fiber 5: 32 adjacent reflectors, neighbours as sensors
+  bitmap = empty_bitmap();
+  for (uint32_t bin = 100; bin < 132; bin++)
+    place(env, bitmap, 5, bin, random_reflector(random, 40, 120), bank);
+  sensors.clear();
+  for (uint32_t index = 0; index + 1 < 32; index++) sensors.push_back({index, index + 1});
+  host.load_fiber(5, bitmap, sensors);
+
+  // fiber 6: reflectors, no sensors
+  bitmap = empty_bitmap();
+  place(env, bitmap, 6, 70, Complex(150, 0), bank);
+  host.load_fiber(6, bitmap, {});
+
+  // fiber 7: 256 sensors over 20 reflectors
+  bitmap = empty_bitmap();
+  for (uint32_t index = 0; index < 20; index++)
+    place(env, bitmap, 7, 3 + 9 * index, random_reflector(random, 40, 120), bank);
+  sensors.clear();
+  for (uint32_t index = 0; index < 256; index++) sensors.push_back({index % 20, (index / 20) % 21});
+  host.load_fiber(7, bitmap, sensors);
+
+  for (int fiber = 0; fiber < FIBERS; fiber++) host.verify_fiber(fiber);
+  check(host.commit_bank(bank), "commit refused");
+  start(host);
+  env.run_polling(30 * 2 * setup.period);
+  std::vector<uint32_t> end = host.account_pairs();
+  check_launches(env, env.origin, env.cycle, bank.code);
+
+  // magnitudes, and static increments: reversed twins exactly opposite,
+  // a reflector with itself exactly 0
+  MagnitudeStats stats;
+  unsigned twins = 0, twins_bad = 0, still_bad = 0, self_bad = 0;
+  for (const Frame &frame : env.frames) {
+    const Snapshot *snapshot = snapshot_of(host, frame);
+    if (!snapshot || frame.body.size() != snapshot->outputs()) continue;
+    check_magnitudes(env, frame, *snapshot, stats);
+    if (frame.flags & 1) continue;
+    const std::vector<uint32_t> &body = frame.body;
+    // fiber 0 occupies words 0 to 13
+    auto increment = [&](unsigned index) { return int32_t(sign_extend(body[index] & 0xFFFFFF, 24)); };
+    const unsigned pairs[][2] = {{0, 1}, {4, 5}, {11, 12}};
+    for (const auto &pair : pairs) {
+      twins++;
+      int32_t sum = increment(pair[0]) + increment(pair[1]);
+      bool magnitude_equal = (body[pair[0]] >> 25) == (body[pair[1]] >> 25);
+      if (std::abs(sum) > 1 || !magnitude_equal) {
+        if (twins_bad++ < 4)
+          note("pair %u: reversed sensors 0x%08x and 0x%08x", frame.pair, body[pair[0]],
+               body[pair[1]]);
+      }
+    }
+    for (unsigned index : {2u, 10u}) {
+      if ((body[index] & 0xFFFFFF) != 0 && self_bad++ < 4)
+        note("pair %u: sensor %u on one reflector moved by %d", frame.pair, index,
+             increment(index));
+    }
+    for (size_t index = 0; index < body.size(); index++) {
+      if (body[index] == INVALID_WORD || word_magnitude(body[index]) < 64) continue;
+      if (std::fabs(word_phase(body[index])) > 0.05) still_bad++;
+    }
+  }
+  report_magnitudes(stats, 15);
+  note("reversed twins %u, off %u; sensors on one reflector moving %u; static sensors moving %u",
+       twins, twins_bad, self_bad, still_bad);
+  check(twins >= 30 && twins_bad == 0, "%u of %u reversed twins not exactly opposite", twins_bad,
+        twins);
+  check(self_bad == 0, "%u increments of a reflector with itself", self_bad);
+  check(still_bad == 0, "%u increments of a still scene above 50 mrad", still_bad);
+  check(env.frames.size() >= 20, "only %zu frames", env.frames.size());
+  check(end[EV_B_WITHOUT_A] == 0, "B without A counted %u times", end[EV_B_WITHOUT_A]);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- marks
+
+// 512 marks on one fiber, 513 on another (flag bit 5), 512 in the window with
+// more beyond it on a third; then the fiber with too many marks is disabled
+void test_marks(Env &env) {
+  Host host(env);
+  Setup setup;
+  Bank &bank = setup.bank;
+  bank.code = 6;
+  bank.bins = 600;
+  bank.round_trip = 600;
+  bank.guard = 16;
+  bank.fibers = 0x07;
+  setup.period = bank.spacing();
+  env.optics.config.sense_noise_rms = 1.0;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 5 + 2);
+
+  // fiber 0: bins 0 to 511; fiber 1: bins 0 to 512; fiber 2: 512 spread
+  // marks in the window and more past it
+  std::vector<uint32_t> bitmap[3] = {empty_bitmap(), empty_bitmap(), empty_bitmap()};
+  for (uint32_t bin = 0; bin < 512; bin++) mark(bitmap[0], bin);
+  for (uint32_t bin = 0; bin < 513; bin++) mark(bitmap[1], bin);
+  std::vector<uint32_t> spread;
+  for (uint32_t bin = 0; bin < bank.bins && spread.size() < 512; bin++)
+    if (bin % 7 != 3) spread.push_back(bin);
+  for (uint32_t bin : spread) mark(bitmap[2], bin);
+  for (uint32_t bin = bank.bins; bin < MAX_BINS; bin += 2) mark(bitmap[2], bin);
+
+  // reflectors at a few of the marks, the last index included
+  for (int fiber = 0; fiber < 2; fiber++)
+    for (uint32_t bin : {0u, 100u, 255u, 256u, 400u, 511u})
+      place(env, bitmap[fiber], fiber, bin, random_reflector(random, 300, 900), bank);
+  place(env, bitmap[1], 1, 512, Complex(900, 0), bank);
+  for (uint32_t index : {0u, 200u, 511u})
+    place(env, bitmap[2], 2, spread[index], random_reflector(random, 300, 900), bank);
+
+  std::vector<std::pair<uint32_t, uint32_t>> sensors = {
+      {0, 511}, {511, 0}, {100, 255}, {255, 256}, {400, 511}, {511, 512}, {512, 0}, {0, 400}};
+  host.load_fiber(0, bitmap[0], sensors);
+  host.load_fiber(1, bitmap[1], sensors);
+  host.load_fiber(2, bitmap[2], {{0, 200}, {200, 511}, {511, 511}, {0, 512}});
+  check(host.commit_bank(bank), "commit refused");
+  start(host);
+  env.run_polling(12 * 2 * setup.period);
+
+  // without fiber 1 the flag goes
+  env.write_ok(MTH_GRID_PERIOD, setup.period);
+  Bank second = bank;
+  second.fibers = 0x05;
+  check(host.commit_bank(second), "second commit refused");
+  env.run_polling(8 * 2 * setup.period);
+  host.account_pairs();
+
+  unsigned flagged = 0, clear = 0;
+  MagnitudeStats stats;
+  for (const Frame &frame : env.frames) {
+    const Snapshot *snapshot = snapshot_of(host, frame);
+    if (!snapshot) continue;
+    if (frame.flags & FLAG_OVER_MARKS) flagged++;
+    else clear++;
+    check_magnitudes(env, frame, *snapshot, stats);
+  }
+  note("frames with flag bit 5: %u, without: %u", flagged, clear);
+  check(flagged >= 5 && clear >= 4, "flag bit 5 in %u frames and clear in %u", flagged, clear);
+  report_magnitudes(stats, 8);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- adjacent
+
+// every bin of 128 marked on all eight fibers, so reflector sums come one
+// per clock for the whole window
+void test_adjacent(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4300;
+  Bank &bank = setup.bank;
+  bank.code = 7;
+  bank.bins = 128;
+  bank.bin_offset = 4;
+  bank.round_trip = 140;
+  bank.fibers = 0xFF;
+  setup.pages = 2;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  env.optics.config.sense_noise_rms = 2.0;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 7 + 3);
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 0; bin < bank.bins; bin++)
+      place(env, bitmap, fiber, bin, random_reflector(random, 60, 180), bank);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors;
+    for (uint32_t index = 0; index + 1 < 128; index++) sensors.push_back({index, index + 1});
+    for (uint32_t index = 0; sensors.size() < 200; index += 3) sensors.push_back({index + 2, index});
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  check(host.commit_bank(bank), "commit refused");
+  start(host);
+  env.run_polling(20 * 2 * setup.period);
+  host.account_pairs();
+  MagnitudeStats stats;
+  for (const Frame &frame : env.frames) {
+    const Snapshot *snapshot = snapshot_of(host, frame);
+    if (snapshot) check_magnitudes(env, frame, *snapshot, stats);
+  }
+  report_magnitudes(stats, 12);
+  note("sense samples clipped by the optics %" PRIu64, env.optics.sense_clipped);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- strain
+
+// Design review S6: a common reference reflector paired with 40 others, two
+// sensors ending on one reflector, and a sinusoidal strain from bin 50 on.
+// Accumulated sensor phase against the injected strain.
+void test_strain(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4300;
+  Bank &bank = setup.bank;
+  bank.code = 7;
+  bank.bins = 100;
+  bank.bin_offset = 4;
+  bank.round_trip = 110;
+  bank.unwrap = 1;
+  bank.fibers = 0x06;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  env.optics.config.sense_noise_rms = 1.0;
+  env.optics.config.strain_amplitude = 8.0;
+  env.optics.config.strain_hz = 60;
+  const uint32_t strain_bin = 50;
+  env.optics.strain_fiber = 2;
+  env.optics.config.strain_lag = strain_bin + bank.bin_offset;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 11 + 5);
+
+  std::vector<uint32_t> bitmap = empty_bitmap();
+  place(env, bitmap, 2, 3, Complex(150, 40), bank);
+  std::vector<uint32_t> bins = {3};
+  for (uint32_t bin = 10; bins.size() < 41; bin += 2) {
+    place(env, bitmap, 2, bin, random_reflector(random, 80, 160), bank);
+    bins.push_back(bin);
+  }
+  std::vector<std::pair<uint32_t, uint32_t>> sensors;
+  for (uint32_t index = 1; index <= 40; index++) sensors.push_back({0, index});
+  sensors.push_back({10, 30});
+  sensors.push_back({20, 30});
+  sensors.push_back({30, 0});
+  host.load_fiber(2, bitmap, sensors);
+  std::vector<uint32_t> plain = empty_bitmap();
+  place(env, plain, 1, 20, Complex(150, 0), bank);
+  place(env, plain, 1, 60, Complex(0, 150), bank);
+  host.load_fiber(1, plain, {{0, 1}});
+  check(host.commit_bank(bank), "commit refused");
+  start(host, 4);
+  env.run_polling(50 * 2 * setup.period);
+  host.account_pairs();
+
+  // strain seen by a reflector: the mean over A and B at the middle of its echo
+  uint32_t chips = 1u << bank.code;
+  auto strain_at = [&](uint32_t pair, uint32_t bin) {
+    if (bin + bank.bin_offset < uint32_t(env.optics.config.strain_lag)) return 0.0;
+    uint64_t a_launch = env.grid_point(2 * uint64_t(pair)) + setup.launch_delay;
+    uint64_t echo = uint64_t(env.optics.config.modulator_delay) + 8 * (bin + bank.bin_offset) +
+                    4 * chips;
+    return 0.5 * (env.optics.strain_phase(a_launch + echo) +
+                  env.optics.strain_phase(a_launch + setup.period + echo));
+  };
+  const Frame *init = nullptr;
+  double sum_square = 0, worst = 0, largest = 0;
+  unsigned used = 0, still = 0, still_bad = 0;
+  for (const Frame &frame : env.frames) {
+    if (frame.flags & 1) init = &frame;
+    if (!init || frame.body.size() != sensors.size() + 1) continue;
+    for (size_t index = 0; index < sensors.size(); index++) {
+      uint32_t first = bins[sensors[index].first], second = bins[sensors[index].second];
+      double truth = strain_at(frame.pair, second) - strain_at(frame.pair, first) -
+                     (strain_at(init->pair, second) - strain_at(init->pair, first));
+      double measured = word_phase(frame.body[1 + index]);
+      if (strain_at(frame.pair, second) == strain_at(frame.pair, first)) {
+        still++;
+        if (std::fabs(measured) > 0.05) still_bad++;
+        continue;
+      }
+      double error = measured - truth;
+      sum_square += error * error;
+      worst = std::max(worst, std::fabs(error));
+      largest = std::max(largest, std::fabs(truth));
+      used++;
+    }
+  }
+  double rms = used ? std::sqrt(sum_square / used) : 0.0;
+  note("strain tracking over %u sensor outputs: rms %.2f mrad, worst %.2f mrad, largest phase "
+       "%.2f rad; sensors off the strain %u, moving %u",
+       used, rms * 1e3, worst * 1e3, largest, still, still_bad);
+  check(used >= 400, "only %u tracking outputs", used);
+  check(largest > 1.0, "strain phase stayed small (%.2f rad)", largest);
+  check(rms < 0.020, "tracking error %.2f mrad rms above 20 mrad", rms * 1e3);
+  check(still_bad == 0, "%u sensors off the strain moved by over 50 mrad", still_bad);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- commit
+
+// Design review R6 at the fastest grid that 512-chip codes allow: a commit
+// that disables fiber 3 and 7, the host rewriting fiber 3 as soon as it can,
+// then enabling fiber 3 again with its new tables.
+void test_commit(Env &env) {
+  Host host(env);
+  Setup setup;
+  Bank &bank = setup.bank;
+  bank.code = 9;
+  bank.bins = 12;
+  bank.bin_offset = 2;
+  bank.round_trip = 14;
+  bank.guard = 2;
+  bank.fibers = 0xFF;
+  setup.period = WALK_CLOCKS;
+  check(bank.spacing() == WALK_CLOCKS, "spacing %u", bank.spacing());
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  env.optics.config.sense_noise_rms = 2.0;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 13 + 7);
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin : {0u, 2u, 3u, 6u, 9u, 11u})
+      place(env, bitmap, fiber, bin, random_reflector(random, 20, 50), bank);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors;
+    for (uint32_t index = 0; index < 40; index++)
+      sensors.push_back({index % 6, (index / 6 + index % 6 + 1) % 7});
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  check(host.commit_bank(bank), "commit refused");
+  start(host, 8);
+  env.run_polling(6 * 2 * setup.period);
+
+  // disabling commit at a random point of a pair, then write attempts on
+  // fiber 3 interleaved with reads of COMMIT
+  env.run(random() % (2 * setup.period));
+  Bank off = bank;
+  off.fibers = 0x77;
+  host.program(off);
+  host.remember(off, (env.read(MTH_EPOCH) + 1) & 0xFF);
+  uint32_t old_epoch = env.read(MTH_EPOCH) & 0xFF;
+  uint64_t commit_cycle = env.cycle;
+  env.write_ok(MTH_COMMIT, 1);
+  uint32_t refused = 0, order_bad = 0;
+  bool pending_seen_clear = false;
+  uint64_t clear_cycle = 0;
+  for (int attempt = 0; attempt < 4000; attempt++) {
+    uint32_t resp = env.write(sensor_addr(3, 0), sensor_entry(300, 1));
+    uint32_t commit = env.read(MTH_COMMIT);
+    bool pending = commit & MTH_COMMIT_PENDING;
+    if (resp == AXI_OKAY) {
+      if (pending) order_bad++;
+      host.shadow.sensor[3][0] = sensor_entry(300, 1);
+      break;
+    }
+    refused++;
+    if (pending_seen_clear) order_bad++;
+    if (!pending && !pending_seen_clear) {
+      pending_seen_clear = true;
+      clear_cycle = env.cycle;
+    }
+    check(resp == AXI_SLVERR, "table write during the commit answered %u", resp);
+  }
+  host.active = off;
+  uint32_t new_epoch = env.read(MTH_EPOCH) & 0xFF;
+  note("disabling commit written at %" PRIu64 ": %u table writes refused, first accepted at %"
+       PRIu64 ", epoch %u -> %u",
+       commit_cycle, refused, env.cycle, old_epoch, new_epoch);
+  check(refused > 0, "no table write refused while the commit was pending");
+  check(order_bad == 0, "%u table writes answered against the PENDING bit", order_bad);
+  check(new_epoch == ((old_epoch + 1) & 0xFF), "epoch %u after the commit", new_epoch);
+  (void)clear_cycle;
+
+  // the rest of fiber 3 rewritten at once: new marks, two of them on bins
+  // without a reflector, new sensors, half past the new mark count. Fiber 7
+  // stays off and is rewritten too.
+  std::vector<uint32_t> bitmap = empty_bitmap();
+  for (uint32_t bin : {0u, 3u, 5u, 10u}) mark(bitmap, bin);
+  std::vector<std::pair<uint32_t, uint32_t>> sensors;
+  for (uint32_t index = 0; index < 60; index++) sensors.push_back({index % 8, (index + 1) % 4});
+  host.load_fiber(3, bitmap, sensors);
+  host.load_fiber(7, bitmap, {{0, 1}, {2, 3}});
+  host.verify_fiber(3);
+  env.run_polling(4 * 2 * setup.period);
+
+  // enabling fiber 3 again: while pending, fiber 3 refuses and fiber 7 takes
+  Bank on = bank;
+  on.fibers = 0x7F;
+  host.program(on);
+  host.remember(on, (env.read(MTH_EPOCH) + 1) & 0xFF);
+  env.write_ok(MTH_COMMIT, 1);
+  uint32_t resp3 = env.write(sensor_addr(3, 1), sensor_entry(2, 2));
+  uint32_t resp7 = env.write(sensor_addr(7, 0), sensor_entry(5, 5));
+  uint32_t staging = env.write(MTH_STAGING + MTH_BANK_GUARD, 3);
+  bool still_pending = env.read(MTH_COMMIT) & MTH_COMMIT_PENDING;
+  check(still_pending, "enabling commit no longer pending after three writes");
+  if (still_pending) {
+    check(resp3 == AXI_SLVERR, "fiber 3 table write answered %u while it waits to be enabled",
+          resp3);
+    check(resp7 == AXI_OKAY, "fiber 7 table write answered %u during the commit", resp7);
+    check(staging == AXI_SLVERR, "staging write answered %u while PENDING", staging);
+  }
+  if (resp7 == AXI_OKAY) host.shadow.sensor[7][0] = sensor_entry(5, 5);
+  uint64_t waited = 0;
+  while ((env.read(MTH_COMMIT) & MTH_COMMIT_PENDING) && waited++ < 20000) env.poll_ring();
+  check(!(env.read(MTH_COMMIT) & MTH_COMMIT_PENDING), "enabling commit never completed");
+  host.active = on;
+  host.table_write(sensor_addr(3, 1), sensor_entry(2, 2), Expect::SLVERR);
+  host.table_write(sensor_addr(7, 1), sensor_entry(6, 6), Expect::OKAY);
+  host.verify_fiber(3);
+  host.verify_fiber(7);
+  env.run_polling(8 * 2 * setup.period);
+  host.account_pairs();
+
+  // frames of each epoch, and the last frame of the first epoch whole
+  std::map<uint32_t, unsigned> per_epoch;
+  uint32_t last_old = 0;
+  for (const Frame &frame : env.frames) {
+    per_epoch[frame.epoch]++;
+    if (frame.epoch == old_epoch) last_old = std::max(last_old, frame.pair);
+  }
+  for (const auto &entry : per_epoch) note("epoch %u: %u frames", entry.first, entry.second);
+  note("last frame of the first epoch: pair %u", last_old);
+  check(per_epoch.size() == 3, "frames of %zu epochs, expected 3", per_epoch.size());
+  MagnitudeStats stats;
+  for (const Frame &frame : env.frames) {
+    const Snapshot *snapshot = snapshot_of(host, frame);
+    if (snapshot) check_magnitudes(env, frame, *snapshot, stats, 0.3);
+  }
+  report_magnitudes(stats, 12);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- empty
+
+// enabled fibers with empty bitmaps and no sensors: header-only frames, and
+// commits into and out of that state complete
+void test_empty(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = WALK_CLOCKS + 100;
+  Bank &bank = setup.bank;
+  bank.fibers = 0x81;
+  host.bring_up(setup);
+  host.load_fiber(0, empty_bitmap(), {});
+  std::vector<uint32_t> bitmap = empty_bitmap();
+  place(env, bitmap, 7, 20, Complex(200, 0), bank);
+  host.load_fiber(7, bitmap, {});
+  check(host.commit_bank(bank), "commit refused");
+  start(host);
+  env.run_polling(12 * 2 * setup.period);
+  size_t empty_frames = env.frames.size();
+
+  // into a bank with sensors on fiber 7 and out again
+  Bank with = bank;
+  with.fibers = 0x01;
+  uint64_t before = env.cycle;
+  check(host.commit_bank(with, 8 * setup.period), "commit disabling fiber 7 did not complete");
+  note("commit completed after %" PRIu64 " clocks", env.cycle - before);
+  host.load_fiber(7, bitmap, {{0, 0}, {0, 1}});
+  with.fibers = 0x81;
+  check(host.commit_bank(with, 8 * setup.period), "commit enabling fiber 7 did not complete");
+  env.run_polling(6 * 2 * setup.period);
+  with.fibers = 0x01;
+  check(host.commit_bank(with, 8 * setup.period), "commit back to empty fibers did not complete");
+  env.run_polling(6 * 2 * setup.period);
+  std::vector<uint32_t> end = host.account_pairs();
+
+  // one frame per kept pair, pairs without gaps once locked
+  unsigned headers_only = 0, gaps = 0;
+  for (size_t index = 0; index < env.frames.size(); index++) {
+    headers_only += env.frames[index].outputs == 0;
+    if (index > 0) gaps += env.frames[index].pair - env.frames[index - 1].pair - 1;
+  }
+  note("frames %zu (%zu before the first commit), header only %u, pairs missing %u",
+       env.frames.size(), empty_frames, headers_only, gaps);
+  check(empty_frames >= 8, "only %zu header-only frames", empty_frames);
+  check(gaps == 0, "%u pairs missing between frames", gaps);
+  uint32_t header_bursts = 0, longer = 0;
+  for (const BurstRun &run : env.burst_runs) {
+    if (run.expected == 1) header_bursts += run.bursts == 1;
+    else longer++;
+  }
+  note("frames of one burst %u, longer %u", header_bursts, longer);
+  check(header_bursts >= headers_only, "header-only frames took more than one burst");
+  check(end[EV_FRAME] == env.frames.size(), "%u published, %zu read", end[EV_FRAME],
+        env.frames.size());
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- full load
+
+// 2,048 sensors, 512-chip codes, the shortest grid for a 64-bin window, and
+// a write channel slowed until the DMA FIFO fills in the middle of a walk
+void test_full_load(Env &env) {
+  Host host(env);
+  Setup setup;
+  Bank &bank = setup.bank;
+  bank.code = 9;
+  bank.bins = 64;
+  bank.round_trip = 64;
+  bank.guard = 0;
+  bank.fibers = 0xFF;
+  bank.unwrap = 1;
+  setup.period = bank.spacing();
+  setup.pages = 3;
+  setup.slots = 6;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.linewidth_hz = 1000;
+  env.optics.config.if_offset_hz = -20e3;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 17 + 11);
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 0; bin < bank.bins; bin += 2)
+      place(env, bitmap, fiber, bin + (fiber & 1), random_reflector(random, 15, 40), bank);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors;
+    for (uint32_t index = 0; index < SENSOR_MAX; index++)
+      sensors.push_back({uint32_t(random() % 34), uint32_t(random() % 32)});
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  check(host.commit_bank(bank), "commit refused");
+  start(host, 6);
+  env.run_polling(6 * 2 * setup.period);
+  std::vector<uint32_t> before = env.counts();
+  size_t frames_before = env.frames.size();
+  check(frames_before >= 4, "only %zu frames at full load", frames_before);
+
+  // slow W from the header burst of a frame until the overflow is seen
+  uint64_t slot_bytes = uint64_t(setup.pages) * 4096;
+  uint64_t bursts = env.mem.burst_count();
+  while (env.mem.burst_count() == bursts || (env.mem.last_address - RING_BASE) % slot_bytes)
+    env.run(1);
+  env.mem.config.w_ready_percent = 8;
+  uint64_t slowed = env.cycle;
+  while (!(env.read(MTH_IRQ_STATUS) & (1u << EV_OVERFLOW)) && env.cycle < slowed + 3 * setup.period)
+    env.run(20);
+  uint64_t overflow_seen = env.cycle;
+  env.mem.config.w_ready_percent = 100;
+  note("write channel slowed at %" PRIu64 ", overflow seen %" PRIu64 " clocks later", slowed,
+       overflow_seen - slowed);
+  env.run_polling(8 * 2 * setup.period);
+  std::vector<uint32_t> after = host.account_pairs();
+  uint32_t overflows = after[EV_OVERFLOW] - before[EV_OVERFLOW];
+  note("overflow drops %u, ring-full drops %u, frames %u around the slow channel", overflows,
+       after[EV_RING_FULL] - before[EV_RING_FULL], after[EV_FRAME] - before[EV_FRAME]);
+  check(overflows >= 1, "no mid-frame drop with the write channel slowed");
+
+  // the cut-off frame at memory and the frames after it
+  unsigned cut = 0;
+  for (const BurstRun &run : env.burst_runs) {
+    if (run.bursts != run.expected) {
+      cut++;
+      note("frame of pair %u cut after %u of %u bursts", run.pair, run.bursts, run.expected);
+    }
+  }
+  check(cut == overflows, "%u frames cut off at memory, %u overflow drops", cut, overflows);
+  unsigned after_drop = 0;
+  for (size_t index = frames_before; index < env.frames.size(); index++)
+    after_drop += env.frames[index].seen_cycle > overflow_seen;
+  check(after_drop >= 4, "only %u frames after the drop", after_drop);
+  check(env.frames.size() == after[EV_FRAME], "host read %zu frames, counter %u",
+        env.frames.size(), after[EV_FRAME]);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- pairing
+
+// B without its A from reset and after a commit, a missing and a clipped
+// reference burst, a PPS one clock late
+void test_pairing(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4300;
+  Bank &bank = setup.bank;
+  bank.fibers = 0x24;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  const uint64_t missing_shot = 30, clipped_shot = 45;
+  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
+    if (shot == missing_shot) optics.reference_gain = 0.0;
+    if (shot == clipped_shot) optics.reference_gain = 4.0;
+  };
+  host.bring_up(setup);
+  host.fault_flags_free = true;
+  for (int fiber : {2, 5}) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    place(env, bitmap, fiber, 10, Complex(300, 0), bank);
+    place(env, bitmap, fiber, 40, Complex(0, 300), bank);
+    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 0}, {1, 2}});
+  }
+  check(host.commit_bank(bank), "commit refused");
+  start(host, 4);
+  uint64_t late_index = env.sources.next_pps_index(env.origin) + 1;
+  env.sources.pps_shift[late_index] = 1;
+  uint64_t late_edge = env.sources.pps_edge(late_index);
+  env.run_polling_until(late_edge + 2 * setup.period);
+  std::vector<uint32_t> middle = env.counts();
+  check(middle[EV_B_WITHOUT_A] == 0, "B without A counted %u times from reset",
+        middle[EV_B_WITHOUT_A]);
+  check(middle[EV_MISSING] == 1, "missing bursts counted %u", middle[EV_MISSING]);
+  check(middle[EV_CLIPPED] == 1, "clipped bursts counted %u", middle[EV_CLIPPED]);
+  check(middle[EV_LOST_LOCK] == 1, "PPS one clock late counted %u", middle[EV_LOST_LOCK]);
+
+  // a wider spacing committed under the running grid skips every A
+  size_t frames_before = env.frames.size();
+  env.write_ok(MTH_GRID_PERIOD, 4 * setup.period);
+  Bank wide = bank;
+  wide.round_trip = 420;
+  wide.guard = 60;
+  check(wide.spacing() > setup.period && wide.spacing() < 2 * setup.period, "spacing %u",
+        wide.spacing());
+  host.program(wide);
+  host.remember(wide, (env.read(MTH_EPOCH) + 1) & 0xFF);
+  env.write_ok(MTH_COMMIT, 1);
+  uint64_t commit_cycle = env.cycle;
+  env.run_polling(12 * 2 * setup.period);
+  std::vector<uint32_t> after = env.counts();
+  uint32_t skips = after[EV_LAUNCH_SKIP] - middle[EV_LAUNCH_SKIP];
+  uint32_t lonely = after[EV_B_WITHOUT_A] - middle[EV_B_WITHOUT_A];
+  note("after the commit: skipped points %u, B without A %u", skips, lonely);
+  check(skips >= 10, "only %u skipped points", skips);
+  check(lonely + 1 >= skips && lonely <= skips, "B without A %u against %u skipped A", lonely,
+        skips);
+  for (size_t index = frames_before; index < env.frames.size(); index++)
+    check(env.frames[index].seen_cycle < commit_cycle + 4 * setup.period,
+          "frame of pair %u published under the skipping grid", env.frames[index].pair);
+  env.write_ok(MTH_CONTROL, 0);
+  env.run_polling(4 * setup.period);
+  // the frame whose span holds the late edge carries flag 1, no other does
+  unsigned flagged = 0;
+  for (const Frame &frame : env.frames) {
+    uint64_t from = env.grid_point(2ull * frame.pair);
+    uint64_t to = env.grid_point(2ull * frame.pair + 1) + env.launch_delay;
+    bool expected = late_edge >= from && late_edge < to;
+    bool flag = frame.flags & 2;
+    flagged += flag;
+    check(flag == expected, "pair %u: lost-lock flag %d, expected %d", frame.pair, flag, expected);
+    check(!(frame.flags & 4), "pair %u: reference-fault flag", frame.pair);
+    check(frame.pair != missing_shot / 2 && frame.pair != clipped_shot / 2,
+          "pair %u with a bad burst published", frame.pair);
+  }
+  note("PPS late at %" PRIu64 ", frames with the lost-lock flag %u", late_edge, flagged);
+
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- pi step
+
+// B launched half a turn from its A (phasor exactly -1), and the far
+// reflectors turned by half a turn between two pairs: every sensor across
+// the step reads exactly -8192 once
+void test_pi_step(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4320;
+  Bank &bank = setup.bank;
+  bank.bins = 200;
+  bank.round_trip = 200;
+  bank.fibers = 0x11;
+  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
+    optics.probe_phase = (shot & 1) ? M_PI : 0.0;
+  };
+  env.optics.strain_fiber = 4;
+  env.optics.config.strain_lag = 100;
+  env.optics.config.strain_step = M_PI;
+  host.bring_up(setup);
+  for (int fiber : {0, 4}) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    place(env, bitmap, fiber, 10, Complex(1500, 0), bank);
+    place(env, bitmap, fiber, 90, Complex(0, 1200), bank);
+    place(env, bitmap, fiber, 170, Complex(-900, 900), bank);
+    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 2}, {2, 1}, {0, 2}, {1, 1}});
+  }
+  check(host.commit_bank(bank), "commit refused");
+  host.mark_base();
+  env.enable_at_next_pps();
+  const uint32_t step_pair = 14;
+  env.optics.config.strain_step_cycle =
+      env.grid_point(2 * step_pair - 1) + setup.launch_delay + setup.period / 2;
+  env.run_polling(26 * 2 * setup.period);
+  host.account_pairs();
+
+  unsigned exact = 0, stepped = 0, wrong = 0;
+  // fiber 4 sensors 1, 2 and 3 cross the step, 2 in reverse
+  const int expected_step[10] = {0, 0, 0, 0, 0, 0, -8192, -8192, -8192, 0};
+  for (const Frame &frame : env.frames) {
+    if (frame.phasor_re == -16384 && frame.phasor_im == 0) exact++;
+    if (frame.body.size() != 10 || (frame.flags & 1)) continue;
+    for (unsigned index = 0; index < 10; index++) {
+      int32_t increment = int32_t(sign_extend(frame.body[index] & 0xFFFFFF, 24));
+      int32_t expected = frame.pair == step_pair ? expected_step[index] : 0;
+      if (increment == -8192) stepped++;
+      if (increment != expected && wrong++ < 8)
+        note("pair %u sensor %u: increment %d, expected %d", frame.pair, index, increment,
+             expected);
+    }
+  }
+  note("frames %zu, phasor exactly -1 in %u, increments of exactly -8192 %u (expected 3)",
+       env.frames.size(), exact, stepped);
+  check(env.frames.size() >= 10, "only %zu frames", env.frames.size());
+  check(exact == env.frames.size(), "phasor not -1 in %zu frames", env.frames.size() - exact);
+  check(wrong == 0 && stepped == 3, "%u increments off, %u half turns", wrong, stepped);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- ring full
+
+// host holding every frame under a slow write channel: drops at frame start,
+// no overwrite, and the flow resumes once frames are released
+void test_ring_full(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4300;
+  setup.slots = 4;
+  setup.pages = 1;
+  Bank &bank = setup.bank;
+  bank.code = 7;
+  bank.bins = 120;
+  bank.round_trip = 120;
+  bank.fibers = 0xFF;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 19 + 1);
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 5; bin < bank.bins; bin += 11)
+      place(env, bitmap, fiber, bin, random_reflector(random, 50, 150), bank);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors;
+    for (uint32_t index = 0; index < 100; index++)
+      sensors.push_back({uint32_t(random() % 11), uint32_t(random() % 12)});
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  check(host.commit_bank(bank), "commit refused");
+  env.mem.config.w_ready_percent = 30;
+  env.mem.config.aw_ready_percent = 50;
+  env.mem.config.b_delay_max = 60;
+  env.release_frames = false;
+  start(host, 0);
+  env.run_polling(20 * 2 * setup.period);
+  uint32_t held = env.read(MTH_RING_PRODUCER);
+  std::vector<uint32_t> middle = env.counts();
+  check(held == setup.slots, "producer %u with the host holding %u slots", held, setup.slots);
+  check(middle[EV_RING_FULL] > 0, "no ring-full drop");
+  check(middle[EV_FRAME] == setup.slots, "%u frames published into a %u-slot ring",
+        middle[EV_FRAME], setup.slots);
+  env.release_frames = true;
+  env.run_polling(20 * 2 * setup.period);
+  std::vector<uint32_t> end = host.account_pairs();
+  check(env.frames.size() == end[EV_FRAME], "host read %zu frames, counter %u",
+        env.frames.size(), end[EV_FRAME]);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- reset
+
+// reset in the middle of a walk and in the middle of a burst; after each the
+// tables are written anew and the frames follow them
+void test_reset(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = WALK_CLOCKS + 300;
+  setup.pages = 3;
+  Bank &bank = setup.bank;
+  bank.code = 8;
+  bank.bins = 40;
+  bank.round_trip = 40;
+  bank.fibers = 0xFF;
+  std::mt19937_64 random(env.seed * 23 + 9);
+  auto load = [&](uint32_t sensors_per_fiber) {
+    for (int fiber = 0; fiber < FIBERS; fiber++) {
+      std::vector<uint32_t> bitmap = empty_bitmap();
+      for (uint32_t bin = 1 + fiber; bin < bank.bins; bin += 5) mark(bitmap, bin);
+      std::vector<std::pair<uint32_t, uint32_t>> sensors;
+      for (uint32_t index = 0; index < sensors_per_fiber; index++)
+        sensors.push_back({uint32_t(random() % 9), uint32_t(random() % 8)});
+      host.load_fiber(fiber, bitmap, sensors);
+    }
+  };
+  for (int fiber = 0; fiber < FIBERS; fiber++)
+    for (uint32_t bin = 1 + fiber; bin < bank.bins; bin += 5)
+      env.optics.add(fiber, bin + bank.bin_offset, random_reflector(random, 20, 60));
+  env.mem.config.w_ready_percent = 60;
+
+  for (int round = 0; round < 3; round++) {
+    host.bring_up(setup, round == 0);
+    env.launches.clear();
+    env.frames.clear();
+    env.burst_runs.clear();
+    host.forget_previous();
+    host.epochs.clear();
+    host.shadow = Tables();
+    load(round == 0 ? 200 : round == 1 ? 120 : 256);
+    check(host.commit_bank(bank), "commit refused in round %d", round);
+    start(host, 6);
+    env.run_polling(6 * 2 * setup.period);
+    check(env.frames.size() >= 3, "round %d: only %zu frames", round, env.frames.size());
+    if (round == 2) break;
+
+    if (round == 0) {
+      // the walk follows the end of a B window: reset some way into it
+      uint64_t k = (env.cycle - env.origin - setup.offset) / setup.period + 2;
+      if (k % 2 == 0) k++;
+      uint64_t b_launch = env.grid_point(k) + setup.launch_delay;
+      env.run_polling_until(b_launch + 8 * (bank.round_trip + 256) + 1500);
+      note("reset at %" PRIu64 ", %" PRIu64 " clocks after a B launch", env.cycle,
+           env.cycle - b_launch);
+    } else {
+      while (!(env.top->o_mem_wvalid && env.mem.outstanding() > 0)) env.run(1);
+      env.run(3);
+      note("reset at %" PRIu64 " with %u bursts outstanding", env.cycle, env.mem.outstanding());
+    }
+    env.top->i_rst_n = 0;
+    env.reset(5);
+
+    // a table access in the first clock after reset
+    env.host.start_write(sensor_addr(2, 3), sensor_entry(4, 5));
+    env.host.start_read(MTH_COUNT(EV_FRAME));
+    env.run(1);
+    uint64_t waited = 0;
+    while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
+    check(env.host.write_resp() == AXI_OKAY, "table write right after reset answered %u",
+          env.host.write_resp());
+    check(env.host.read_result().data == 0, "frame counter %u right after reset",
+          env.host.read_result().data);
+    for (int event = 0; event < EV_COUNT; event++)
+      check(env.count(event) == 0, "COUNT[%d] = %u after reset", event, env.count(event));
+    check(env.read(MTH_STATUS) == MTH_STATUS_DMA_IDLE, "STATUS 0x%08x after reset",
+          env.read(MTH_STATUS));
+    for (int fiber = 0; fiber < FIBERS; fiber++)
+      check(env.read(sensors_addr(fiber)) == 0, "SENSORS[%d] after reset", fiber);
+  }
+  std::vector<uint32_t> end = host.account_pairs();
+  check(end[EV_B_WITHOUT_A] == 0, "B without A after reset");
+  host.summary();
+  env.print_counts("end");
+}
+
+struct TestCase {
+  const char *name;
+  void (*run)(Env &);
+};
+
+const TestCase tests[] = {
+    {"tables", test_tables},       {"sensors", test_sensors},   {"marks", test_marks},
+    {"adjacent", test_adjacent},   {"strain", test_strain},     {"commit", test_commit},
+    {"empty", test_empty},         {"full_load", test_full_load}, {"pairing", test_pairing},
+    {"pi_step", test_pi_step},     {"ring_full", test_ring_full}, {"reset", test_reset},
+};
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+
+  std::string name;
+  uint64_t seed = 1;
+  for (int index = 1; index < argc; index++) {
+    if (!std::strncmp(argv[index], "+test=", 6)) name = argv[index] + 6;
+    if (!std::strncmp(argv[index], "+seed=", 6)) seed = std::strtoull(argv[index] + 6, nullptr, 0);
+  }
+  const TestCase *selected = nullptr;
+  for (const TestCase &test : tests)
+    if (name == test.name) selected = &test;
+  if (!selected) {
+    std::printf("FAIL: unknown test '%s'\n", name.c_str());
+    return 1;
+  }
+
+  std::printf("test %s seed %" PRIu64 "\n", name.c_str(), seed);
+  {
+    Env env(context.get(), seed);
+    selected->run(env);
+    std::printf("clocks %" PRIu64 "\n", env.cycle);
+  }
+  if (sim_errors().count) {
+    std::printf("FAIL: %s, %" PRIu64 " errors\n", name.c_str(), sim_errors().count);
+    return 1;
+  }
+  std::printf("PASS: %s\n", name.c_str());
+  return 0;
+}
