@@ -8,6 +8,7 @@
 #include <string>
 
 #include "golay.h"
+#include "mth_model.h"
 #include "tables_s.h"
 
 namespace {
@@ -144,6 +145,179 @@ void start(Host &host, unsigned settle_pairs = 6) {
 const Snapshot *snapshot_of(const Host &host, const Frame &frame) {
   auto found = host.epochs.find(frame.epoch);
   return found == host.epochs.end() ? nullptr : &found->second;
+}
+
+// ---------------------------------------------------------------- model
+
+mth::Config model_config(const Snapshot &snapshot, uint32_t epoch, uint32_t layout_epoch) {
+  const Bank &bank = snapshot.bank;
+  mth::Config config = mth::Config::reset_value(mth::Variant::S);
+  config.epoch = epoch;
+  config.layout_epoch = layout_epoch;
+  config.code_log2 = bank.code;
+  config.bins = bank.bins;
+  config.bin_offset = bank.bin_offset;
+  config.round_trip = bank.round_trip;
+  config.guard = bank.guard;
+  config.gauge = bank.gauge;
+  config.fiber_enable = bank.fibers;
+  config.fade = bank.fade;
+  config.accumulate = bank.unwrap & 1;
+  config.highpass = bank.unwrap >> 1 & 1;
+  config.highpass_shift = bank.unwrap >> 4 & 0xF;
+  config.mod_delay = bank.mod_delay;
+  return config;
+}
+
+mth::STables model_tables(const Tables &tables) {
+  mth::STables result;
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    for (uint32_t word = 0; word < BITMAP_WORDS; word++)
+      result.write_bitmap(fiber, word, tables.bitmap[fiber][word]);
+    for (uint32_t sensor = 0; sensor < SENSOR_MAX; sensor++)
+      result.write_sensor(fiber, sensor, tables.sensor[fiber][sensor]);
+    result.write_sensors(fiber, tables.count[fiber]);
+  }
+  return result;
+}
+
+// control values of a pair from its header and the launches seen at the ports
+bool pair_control(const Env &env, const Frame &header, mth::PairControl &control) {
+  const Launch *launch_a = nullptr;
+  const Launch *launch_b = nullptr;
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < env.origin) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    if (k == 2 * int64_t(header.pair)) launch_a = &launch;
+    if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
+  }
+  if (!launch_a || !launch_b) return false;
+  control.pair = header.pair;
+  control.a.launch_clock = launch_a->cycle - env.release_cycle;
+  control.b.launch_clock = launch_b->cycle - env.release_cycle;
+  control.a.code_b = false;
+  control.b.code_b = true;
+  control.a.held_delay = control.b.held_delay = header.held_delay;
+  control.a.held_freq = control.b.held_freq = header.freq;
+  control.a.launch_phase = header.phase_a;
+  control.b.launch_phase = header.phase_b;
+  control.phasor_re = header.phasor_re;
+  control.phasor_im = header.phasor_im;
+  control.flags = uint16_t(header.flags);
+  control.launch_ticks = header.ticks;
+  control.launch_seconds = header.seconds;
+  control.freq = header.freq;
+  control.epoch = header.epoch;
+  control.layout_epoch = header.layout_epoch;
+  return true;
+}
+
+struct ModelResult {
+  unsigned compared = 0;
+  unsigned matched = 0;
+  uint64_t words = 0;
+  uint64_t wrong = 0;
+  // accumulated phase against the double model, per-sensor mean removed
+  double phase_rms = 0.0;
+  unsigned phase_used = 0;
+  double model_rms = 0.0;
+};
+
+// Every published frame against the bit-true model, in pair order. Where a
+// pair may have reached the unwrap stage and then been dropped, the model's
+// unwrap state is given up until the next initialization.
+ModelResult compare_with_model(Env &env, const Host &host, bool drops, bool phase_error) {
+  mth::BitModel model(mth::Variant::S);
+  mth::DoubleModel reference(mth::Variant::S);
+  uint64_t clock_zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + clock_zero;
+    if (index >= env.samples.size()) return 0;
+    return env.samples[index][lane];
+  };
+  ModelResult result;
+  std::map<unsigned, std::vector<double>> errors;
+  std::map<unsigned, double> init_error;
+  double model_square = 0;
+  unsigned model_used = 0;
+  const Frame *previous = nullptr;
+  for (const Frame &frame : env.frames) {
+    const Snapshot *snapshot = snapshot_of(host, frame);
+    mth::PairControl control;
+    if (!snapshot || !pair_control(env, frame, control)) {
+      check(false, "pair %u: no bank or launches for the model", frame.pair);
+      model.lose_unwrap_state();
+      continue;
+    }
+    if (drops && previous && frame.pair != previous->pair + 1) model.lose_unwrap_state();
+    previous = &frame;
+    mth::Config config = model_config(*snapshot, frame.epoch, frame.layout_epoch);
+    mth::STables tables = model_tables(snapshot->tables);
+    mth::SensorTrace trace;
+    mth::Frame predicted = model.sensor_frame(source, control, config, tables, &trace);
+    result.compared++;
+    unsigned wrong = 0;
+    for (size_t index = 0; index < frame.body.size(); index++) {
+      uint32_t expected = index < predicted.body.size() ? predicted.body[index] : 0;
+      bool known = predicted.body_known || (frame.body[index] & 0xFFFFFF) == (expected & 0xFFFFFF);
+      if (frame.body[index] != expected && known) {
+        if (result.wrong + wrong < 6)
+          note("pair %u output %zu: 0x%08x, model 0x%08x", frame.pair, index, frame.body[index],
+               expected);
+        wrong++;
+      }
+    }
+    check(predicted.body.size() == frame.body.size(), "pair %u: %zu words, model %zu",
+          frame.pair, frame.body.size(), predicted.body.size());
+    check(predicted.header.flags == frame.flags, "pair %u: flags 0x%x, model 0x%x", frame.pair,
+          frame.flags, predicted.header.flags);
+    check(predicted.header.outputs == frame.outputs, "pair %u: outputs %u, model %u", frame.pair,
+          frame.outputs, predicted.header.outputs);
+    result.words += frame.body.size();
+    result.wrong += wrong;
+    result.matched += wrong == 0;
+
+    if (!phase_error) continue;
+    mth::SensorReference exact = reference.sensors(source, control, config, tables);
+    mth::Accuracy own = mth::sensor_accuracy(trace.sensors, exact);
+    model_square += own.rms_rad * own.rms_rad * own.used;
+    model_used += own.used;
+    if (exact.sensors.size() != frame.body.size()) continue;
+    for (size_t index = 0; index < exact.sensors.size(); index++) {
+      const mth::SensorDouble &sensor = exact.sensors[index];
+      double limit = 0.1 * exact.mean_amplitude[sensor.fiber];
+      if (sensor.invalid || sensor.amplitude_first <= limit || sensor.amplitude_second <= limit)
+        continue;
+      unsigned key = sensor.fiber * SENSOR_MAX + sensor.sensor;
+      if (frame.flags & 1) {
+        init_error[key] = sensor.out.phase;
+        errors[key].clear();
+        continue;
+      }
+      auto init = init_error.find(key);
+      if (init == init_error.end()) continue;
+      double error = std::remainder(word_phase(frame.body[index]) -
+                                        (sensor.out.phase - init->second), 2 * M_PI);
+      errors[key].push_back(error);
+    }
+  }
+  double square = 0;
+  unsigned used = 0;
+  for (const auto &entry : errors) {
+    if (entry.second.size() < 4) continue;
+    double mean = 0;
+    for (double error : entry.second) mean += error;
+    mean /= entry.second.size();
+    for (double error : entry.second) square += (error - mean) * (error - mean);
+    used += entry.second.size();
+  }
+  result.phase_used = used;
+  result.phase_rms = used ? std::sqrt(square / used) : 0.0;
+  result.model_rms = model_used ? std::sqrt(model_square / model_used) : 0.0;
+  note("frames against the bit-true model %u, matching %u, words %" PRIu64 ", wrong %" PRIu64,
+       result.compared, result.matched, result.words, result.wrong);
+  check(result.wrong == 0, "%" PRIu64 " body words differ from the model", result.wrong);
+  return result;
 }
 
 // ---------------------------------------------------------------- tables
@@ -403,6 +577,70 @@ void test_sensors(Env &env) {
   check(still_bad == 0, "%u increments of a still scene above 50 mrad", still_bad);
   check(env.frames.size() >= 20, "only %zu frames", env.frames.size());
   check(end[EV_B_WITHOUT_A] == 0, "B without A counted %u times", end[EV_B_WITHOUT_A]);
+  host.summary();
+  env.print_counts("end");
+}
+
+// ---------------------------------------------------------------- frames
+
+// Random reflector arrays on all fibers with noise, IF offset, laser phase
+// noise, strain, clipping on one lane and random sensor tables: every frame
+// word for word against the bit-true model, and the accumulated sensor
+// phase against the double-precision model
+void test_frames(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4400;
+  setup.pages = 2;
+  Bank &bank = setup.bank;
+  bank.code = 8;
+  bank.bins = 96;
+  bank.bin_offset = 6;
+  bank.round_trip = 110;
+  bank.unwrap = 1;
+  bank.fibers = 0xFF;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 35;
+  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.if_offset_hz = -45e3;
+  env.optics.config.linewidth_hz = 500;
+  env.optics.config.strain_amplitude = 2.0;
+  env.optics.config.strain_hz = 400;
+  env.optics.config.strain_lag = 50 + bank.bin_offset;
+  env.optics.strain_fiber = 5;
+  env.record_samples = true;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 29 + 3);
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    double strong = fiber == 6 ? 900 : 150;
+    for (uint32_t bin = random() % 4; bin < bank.bins; bin += 2 + random() % 5) {
+      double fraction = random() % 6 == 0 ? 0.5 : 0.0;
+      place(env, bitmap, fiber, bin, random_reflector(random, 30, strong), bank, fraction);
+    }
+    for (int extra = 0; extra < 3; extra++) mark(bitmap, random() % bank.bins);
+    uint32_t marks = 0;
+    for (uint32_t word : bitmap) marks += __builtin_popcount(word);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors(40 + random() % 60);
+    for (auto &sensor : sensors)
+      sensor = {uint32_t(random() % (marks + 2)), uint32_t(random() % (marks + 2))};
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  check(host.commit_bank(bank), "commit refused");
+  start(host, 6);
+  env.run_polling(30 * 2 * setup.period);
+  std::vector<uint32_t> end = host.account_pairs();
+  bool drops = end[EV_RING_FULL] + end[EV_OVERFLOW] + end[EV_WRITE_ERROR] > 0;
+  ModelResult result = compare_with_model(env, host, drops, true);
+  note("sense samples clipped %" PRIu64 ", reference samples clipped %" PRIu64,
+       env.optics.sense_clipped, env.optics.reference_clipped);
+  note("accumulated sensor phase against the double model: %.3f mrad rms over %u outputs "
+       "(per-sensor mean removed); model's own phase error %.3f mrad rms",
+       result.phase_rms * 1e3, result.phase_used, result.model_rms * 1e3);
+  check(result.compared >= 20, "only %u frames compared", result.compared);
+  check(result.phase_used >= 1000, "only %u outputs for the phase error", result.phase_used);
+  check(result.phase_rms < 0.002, "sensor phase error %.3f mrad rms, bound 2 mrad",
+        result.phase_rms * 1e3);
   host.summary();
   env.print_counts("end");
 }
@@ -1168,7 +1406,7 @@ struct TestCase {
 };
 
 const TestCase tests[] = {
-    {"tables", test_tables},       {"sensors", test_sensors},   {"marks", test_marks},
+    {"tables", test_tables},       {"sensors", test_sensors},   {"frames", test_frames},   {"marks", test_marks},
     {"adjacent", test_adjacent},   {"strain", test_strain},     {"commit", test_commit},
     {"empty", test_empty},         {"full_load", test_full_load}, {"pairing", test_pairing},
     {"pi_step", test_pi_step},     {"ring_full", test_ring_full}, {"reset", test_reset},

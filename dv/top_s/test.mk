@@ -1,13 +1,16 @@
-TOP_S_CPP := dv/top_s/tb_top_s.cpp
+TOP_S_CPP := dv/top_s/tb_top_s.cpp \
+  $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
 TOP_S_FLAGS := -GVARIANT=1 -GMAX_BINS=1024 -GCLOCKS_PER_SECOND=200000 \
   -CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/top -CFLAGS -I$(CURDIR)/dv/top_s \
+  -CFLAGS -I$(CURDIR)/dv/model \
   -CFLAGS -I$(CURDIR)/rtl
 
 $(eval $(call sim_build,top_s,mth_top,$(RTL_FILES) $(MACRO_FILES),$(TOP_S_CPP),$(TOP_S_FLAGS)))
-$(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/optics.h)
+$(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/optics.h dv/model/*.h)
 
 $(eval $(call sim_case,top_s_tables,top_s,mth_top,+test=tables +seed=1))
 $(eval $(call sim_case,top_s_sensors,top_s,mth_top,+test=sensors +seed=2))
+$(eval $(call sim_case,top_s_frames,top_s,mth_top,+test=frames +seed=13))
 $(eval $(call sim_case,top_s_marks,top_s,mth_top,+test=marks +seed=3))
 $(eval $(call sim_case,top_s_adjacent,top_s,mth_top,+test=adjacent +seed=4))
 $(eval $(call sim_case,top_s_strain,top_s,mth_top,+test=strain +seed=5))
