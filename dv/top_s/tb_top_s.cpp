@@ -347,9 +347,11 @@ void test_tables(Env &env) {
   host.table_write(sensors_addr(2), 257, Expect::SLVERR);
   host.table_write(sensors_addr(2), 0x1FF, Expect::SLVERR);
   check(env.read(sensors_addr(2)) == 256, "SENSORS[2] changed by a refused write");
-  host.table_write(sensors_addr(2), 0xFFFF0005, Expect::EITHER);
+  host.table_write(sensors_addr(2), 0xFFFF0005, Expect::OKAY);
   uint32_t count = env.read(sensors_addr(2));
-  check(count == 5 || count == 256, "SENSORS[2] reads 0x%08x after a write with high bits", count);
+  check(count == 5, "SENSORS[2] reads 0x%08x after writing 0xFFFF0005", count);
+  host.table_write(sensors_addr(2), 0x00000301, Expect::SLVERR);
+  check(env.read(sensors_addr(2)) == 5, "SENSORS[2] changed by a refused write");
   host.table_write(sensor_addr(1, 7), 0xFFFFFFFF, Expect::OKAY);
   uint32_t entry = env.read(sensor_addr(1, 7));
   check(entry == 0x01FF01FF, "SENSOR[1][7] reads 0x%08x after writing all ones", entry);
@@ -1268,6 +1270,56 @@ void test_pi_step(Env &env) {
   env.print_counts("end");
 }
 
+// ---------------------------------------------------------------- reflector
+
+// An isolated reflector per fiber under the exact conditions: every sensor
+// that pairs it with an empty marked bin reads a magnitude of exactly 0, and
+// the reflector with itself never moves
+void test_reflector(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4320;
+  Bank &bank = setup.bank;
+  bank.bins = 150;
+  bank.round_trip = 150;
+  bank.fibers = 0xFF;
+  host.bring_up(setup);
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    uint32_t bin = 20 + 13 * fiber;
+    place(env, bitmap, fiber, bin, std::polar(1500.0, 0.7 * fiber), bank);
+    for (uint32_t empty : {bin - 2, bin - 1, bin + 1, bin + 2, bin + 64, 149u}) mark(bitmap, empty);
+    // reflector r = 2 is the echo, the others are empty
+    host.load_fiber(fiber, bitmap, {{2, 2}, {2, 0}, {1, 2}, {2, 3}, {4, 2}, {2, 5}, {6, 2}, {0, 1}});
+  }
+  check(host.commit_bank(bank), "commit refused");
+  start(host, 6);
+  env.run_polling(16 * 2 * setup.period);
+  host.account_pairs();
+  unsigned frames = 0, leaks = 0;
+  for (const Frame &frame : env.frames) {
+    if (frame.body.size() != 8 * FIBERS) continue;
+    frames++;
+    for (int fiber = 0; fiber < FIBERS; fiber++) {
+      const uint32_t *words = &frame.body[8 * fiber];
+      check(word_magnitude(words[0]) > 1000 && (words[0] & 0xFFFFFF) == 0,
+            "pair %u fiber %d: the reflector with itself reads 0x%08x", frame.pair, fiber,
+            words[0]);
+      for (int sensor = 1; sensor < 8; sensor++) {
+        if (words[sensor] >> 25 == 0) continue;
+        if (leaks++ < 6)
+          note("pair %u fiber %d sensor %d: 0x%08x on an empty mark", frame.pair, fiber, sensor,
+               words[sensor]);
+      }
+    }
+  }
+  note("frames %u, sensors on empty marks with a nonzero magnitude %u", frames, leaks);
+  check(frames >= 10, "only %u frames", frames);
+  check(leaks == 0, "%u sensors on an empty mark with a nonzero magnitude", leaks);
+  host.summary();
+  env.print_counts("end");
+}
+
 // ---------------------------------------------------------------- ring full
 
 // host holding every frame under a slow write channel: drops at frame start,
@@ -1409,7 +1461,7 @@ const TestCase tests[] = {
     {"tables", test_tables},       {"sensors", test_sensors},   {"frames", test_frames},   {"marks", test_marks},
     {"adjacent", test_adjacent},   {"strain", test_strain},     {"commit", test_commit},
     {"empty", test_empty},         {"full_load", test_full_load}, {"pairing", test_pairing},
-    {"pi_step", test_pi_step},     {"ring_full", test_ring_full}, {"reset", test_reset},
+    {"pi_step", test_pi_step},     {"reflector", test_reflector},     {"ring_full", test_ring_full}, {"reset", test_reset},
 };
 
 }  // namespace
