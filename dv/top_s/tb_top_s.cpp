@@ -857,10 +857,14 @@ void test_strain(Env &env) {
 
 // ---------------------------------------------------------------- commit
 
-// Design review R6 at the fastest grid that 512-chip codes allow: a commit
-// that disables fiber 3 and 7, the host rewriting fiber 3 as soon as it can,
-// then enabling fiber 3 again with its new tables.
-void test_commit(Env &env) {
+// Design review R6 with 512-chip codes: a commit that disables fibers 3 and
+// 7, the host rewriting fiber 3 as soon as the specification lets it, then
+// enabling fiber 3 again with its new tables. The host writes only while the
+// next pair boundary is some way off, so each write is judged against a known
+// bank: refused while fiber 3 is active, and, once EPOCH shows the new bank,
+// either held back until PENDING reads 0 or, with drain_writes, written while
+// the old epoch is still draining (the rule lets that through).
+void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
@@ -868,10 +872,10 @@ void test_commit(Env &env) {
   bank.bins = 12;
   bank.bin_offset = 2;
   bank.round_trip = 14;
-  bank.guard = 2;
+  bank.guard = uint32_t(period / 8 - 526);
   bank.fibers = 0xFF;
-  setup.period = WALK_CLOCKS;
-  check(bank.spacing() == WALK_CLOCKS, "spacing %u", bank.spacing());
+  setup.period = period;
+  check(bank.spacing() <= period && bank.spacing() + 8 > period, "spacing %u", bank.spacing());
   env.optics.config.reference_noise = true;
   env.optics.config.reference_snr_db = 40;
   env.optics.config.sense_noise_rms = 2.0;
@@ -890,45 +894,68 @@ void test_commit(Env &env) {
   start(host, 8);
   env.run_polling(6 * 2 * setup.period);
 
-  // disabling commit at a random point of a pair, then write attempts on
-  // fiber 3 interleaved with reads of COMMIT
+  // no write within 60 clocks ahead of a pair boundary
+  auto clear_of_boundary = [&]() {
+    uint64_t since = (env.cycle - env.grid_point(0)) % (2 * setup.period);
+    return since + 60 < 2 * setup.period;
+  };
+
+  // disabling commit at a random point of a pair
   env.run(random() % (2 * setup.period));
   Bank off = bank;
   off.fibers = 0x77;
   host.program(off);
-  host.remember(off, (env.read(MTH_EPOCH) + 1) & 0xFF);
   uint32_t old_epoch = env.read(MTH_EPOCH) & 0xFF;
+  host.remember(off, old_epoch + 1);
   uint64_t commit_cycle = env.cycle;
   env.write_ok(MTH_COMMIT, 1);
-  uint32_t refused = 0, order_bad = 0;
-  bool pending_seen_clear = false;
-  uint64_t clear_cycle = 0;
-  for (int attempt = 0; attempt < 4000; attempt++) {
+  unsigned refused = 0, accepted_active = 0;
+  while ((env.read(MTH_EPOCH) & 0xFF) == old_epoch && env.cycle < commit_cycle + 4 * setup.period) {
+    if (!clear_of_boundary()) {
+      env.run(8);
+      continue;
+    }
     uint32_t resp = env.write(sensor_addr(3, 0), sensor_entry(300, 1));
-    uint32_t commit = env.read(MTH_COMMIT);
-    bool pending = commit & MTH_COMMIT_PENDING;
-    if (resp == AXI_OKAY) {
-      if (pending) order_bad++;
-      host.shadow.sensor[3][0] = sensor_entry(300, 1);
-      break;
-    }
-    refused++;
-    if (pending_seen_clear) order_bad++;
-    if (!pending && !pending_seen_clear) {
-      pending_seen_clear = true;
-      clear_cycle = env.cycle;
-    }
-    check(resp == AXI_SLVERR, "table write during the commit answered %u", resp);
+    if (resp == AXI_OKAY) accepted_active++;
+    else refused++;
   }
+  uint64_t applied_cycle = env.cycle;
+  check(applied_cycle < commit_cycle + 4 * setup.period, "disabling commit never applied");
+  check(refused > 0 && accepted_active == 0,
+        "%u table writes accepted and %u refused while fiber 3 was active", accepted_active,
+        refused);
+
+  // the old epoch drains; the host waits for PENDING 0 or writes into it
+  unsigned drain_writes_ok = 0, drain_writes_refused = 0, polls = 0;
+  while (env.read(MTH_COMMIT) & MTH_COMMIT_PENDING) {
+    polls++;
+    if (drain_writes) {
+      uint32_t resp = env.write(sensor_addr(3, 1 + polls % 39), sensor_entry(300, 2));
+      if (resp == AXI_OKAY) {
+        drain_writes_ok++;
+        host.shadow.sensor[3][1 + polls % 39] = sensor_entry(300, 2);
+      } else {
+        drain_writes_refused++;
+      }
+    }
+    if (env.cycle > applied_cycle + 3 * setup.period + WALK_CLOCKS) break;
+  }
+  uint64_t clear_cycle = env.cycle;
+  uint32_t resp = env.write(sensor_addr(3, 0), sensor_entry(300, 1));
+  check(resp == AXI_OKAY, "table write right after PENDING read 0 answered %u", resp);
+  if (resp == AXI_OKAY) host.shadow.sensor[3][0] = sensor_entry(300, 1);
   host.active = off;
-  uint32_t new_epoch = env.read(MTH_EPOCH) & 0xFF;
-  note("disabling commit written at %" PRIu64 ": %u table writes refused, first accepted at %"
-       PRIu64 ", epoch %u -> %u",
-       commit_cycle, refused, env.cycle, old_epoch, new_epoch);
-  check(refused > 0, "no table write refused while the commit was pending");
-  check(order_bad == 0, "%u table writes answered against the PENDING bit", order_bad);
-  check(new_epoch == ((old_epoch + 1) & 0xFF), "epoch %u after the commit", new_epoch);
-  (void)clear_cycle;
+  note("disabling commit written at %" PRIu64 ", applied by %" PRIu64 ", PENDING 0 by %" PRIu64
+       ": %u writes refused before the apply, %u COMMIT polls in the drain",
+       commit_cycle, applied_cycle, clear_cycle, refused, polls);
+  check(clear_cycle <= applied_cycle + 2 * setup.period + WALK_CLOCKS,
+        "PENDING cleared %" PRIu64 " clocks after the apply", clear_cycle - applied_cycle);
+  if (drain_writes) {
+    note("table writes in the drain: %u accepted, %u refused", drain_writes_ok,
+         drain_writes_refused);
+    check(drain_writes_refused == 0, "%u table writes for a disabled fiber refused in the drain",
+          drain_writes_refused);
+  }
 
   // the rest of fiber 3 rewritten at once: new marks, two of them on bins
   // without a reflector, new sensors, half past the new mark count. Fiber 7
@@ -947,6 +974,7 @@ void test_commit(Env &env) {
   on.fibers = 0x7F;
   host.program(on);
   host.remember(on, (env.read(MTH_EPOCH) + 1) & 0xFF);
+  while (!clear_of_boundary()) env.run(8);
   env.write_ok(MTH_COMMIT, 1);
   uint32_t resp3 = env.write(sensor_addr(3, 1), sensor_entry(2, 2));
   uint32_t resp7 = env.write(sensor_addr(7, 0), sensor_entry(5, 5));
@@ -971,7 +999,7 @@ void test_commit(Env &env) {
   env.run_polling(8 * 2 * setup.period);
   host.account_pairs();
 
-  // frames of each epoch, and the last frame of the first epoch whole
+  // frames of each epoch, the last of the first epoch made with its tables
   std::map<uint32_t, unsigned> per_epoch;
   uint32_t last_old = 0;
   for (const Frame &frame : env.frames) {
@@ -990,6 +1018,11 @@ void test_commit(Env &env) {
   host.summary();
   env.print_counts("end");
 }
+
+// the fastest grid of the specification, and one 24 clocks longer
+void test_commit(Env &env) { commit_flow(env, WALK_CLOCKS, false); }
+void test_commit_slack(Env &env) { commit_flow(env, WALK_CLOCKS + 24, false); }
+void test_drain_write(Env &env) { commit_flow(env, WALK_CLOCKS + 24, true); }
 
 // ---------------------------------------------------------------- empty
 
@@ -1460,6 +1493,7 @@ struct TestCase {
 const TestCase tests[] = {
     {"tables", test_tables},       {"sensors", test_sensors},   {"frames", test_frames},   {"marks", test_marks},
     {"adjacent", test_adjacent},   {"strain", test_strain},     {"commit", test_commit},
+    {"commit_slack", test_commit_slack}, {"drain_write", test_drain_write},
     {"empty", test_empty},         {"full_load", test_full_load}, {"pairing", test_pairing},
     {"pi_step", test_pi_step},     {"reflector", test_reflector},     {"ring_full", test_ring_full}, {"reset", test_reset},
 };
