@@ -915,9 +915,18 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
       env.run(8);
       continue;
     }
+    uint64_t before = env.cycle;
     uint32_t resp = env.write(sensor_addr(3, 0), sensor_entry(300, 1));
-    if (resp == AXI_OKAY) accepted_active++;
-    else refused++;
+    if (resp == AXI_OKAY) {
+      accepted_active++;
+      host.shadow.sensor[3][0] = sensor_entry(300, 1);
+      uint64_t since = (before - env.grid_point(0)) % (2 * setup.period);
+      note("table write from %" PRIu64 " to %" PRIu64 " accepted, %" PRIu64
+           " clocks after a pair boundary, EPOCH %u",
+           before, env.cycle, since, env.read(MTH_EPOCH) & 0xFF);
+    } else {
+      refused++;
+    }
   }
   uint64_t applied_cycle = env.cycle;
   check(applied_cycle < commit_cycle + 4 * setup.period, "disabling commit never applied");
@@ -948,6 +957,11 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   note("disabling commit written at %" PRIu64 ", applied by %" PRIu64 ", PENDING 0 by %" PRIu64
        ": %u writes refused before the apply, %u COMMIT polls in the drain",
        commit_cycle, applied_cycle, clear_cycle, refused, polls);
+  uint64_t last_boundary = applied_cycle - (applied_cycle - env.grid_point(0)) % (2 * setup.period);
+  uint64_t last_b = last_boundary - setup.period + setup.launch_delay;
+  note("last B launch of the old epoch at %" PRIu64 ", PENDING read 0 %" PRIu64
+       " clocks after it (its window ends about %u clocks after the launch)",
+       last_b, clear_cycle - last_b, 8 * (bank.round_trip + (1u << bank.code)));
   check(clear_cycle <= applied_cycle + 2 * setup.period + WALK_CLOCKS,
         "PENDING cleared %" PRIu64 " clocks after the apply", clear_cycle - applied_cycle);
   if (drain_writes) {
