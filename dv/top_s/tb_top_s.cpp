@@ -894,10 +894,10 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   start(host, 8);
   env.run_polling(6 * 2 * setup.period);
 
-  // no write within 60 clocks ahead of a pair boundary
+  // no write from 60 clocks ahead of a pair boundary to 16 clocks after it
   auto clear_of_boundary = [&]() {
     uint64_t since = (env.cycle - env.grid_point(0)) % (2 * setup.period);
-    return since + 60 < 2 * setup.period;
+    return since >= 16 && since + 60 < 2 * setup.period;
   };
 
   // disabling commit at a random point of a pair
