@@ -939,13 +939,13 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   while (env.read(MTH_COMMIT) & MTH_COMMIT_PENDING) {
     polls++;
     if (drain_writes) {
-      uint32_t resp = env.write(sensor_addr(3, 1 + polls % 39), sensor_entry(300, 2));
-      if (resp == AXI_OKAY) {
-        drain_writes_ok++;
-        host.shadow.sensor[3][1 + polls % 39] = sensor_entry(300, 2);
-      } else {
-        drain_writes_refused++;
-      }
+      // sensor entries, a bitmap word and the count, in turn
+      uint32_t addr = sensor_addr(3, 1 + polls % 39), value = sensor_entry(300, 2);
+      if (polls % 8 == 3) addr = bitmap_addr(3, 0), value = 0x0000FFFF;
+      if (polls % 8 == 7) addr = sensors_addr(3), value = 20 + polls % 16;
+      uint32_t resp = host.table_write(addr, value, Expect::EITHER);
+      if (resp == AXI_OKAY) drain_writes_ok++;
+      else drain_writes_refused++;
     }
     if (env.cycle > applied_cycle + 3 * setup.period + WALK_CLOCKS) break;
   }
@@ -965,6 +965,9 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   check(clear_cycle <= applied_cycle + 2 * setup.period + WALK_CLOCKS,
         "PENDING cleared %" PRIu64 " clocks after the apply", clear_cycle - applied_cycle);
   if (drain_writes) {
+    // what the old epoch's last walk makes of tables changed under it is not
+    // fixed, so its frames are only counted
+    host.loose_epoch = old_epoch;
     note("table writes in the drain: %u accepted, %u refused", drain_writes_ok,
          drain_writes_refused);
     check(drain_writes_refused == 0, "%u table writes for a disabled fiber refused in the drain",
@@ -1026,7 +1029,8 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   MagnitudeStats stats;
   for (const Frame &frame : env.frames) {
     const Snapshot *snapshot = snapshot_of(host, frame);
-    if (snapshot) check_magnitudes(env, frame, *snapshot, stats, 0.3);
+    if (snapshot && int(frame.epoch) != host.loose_epoch)
+      check_magnitudes(env, frame, *snapshot, stats, 0.3);
   }
   report_magnitudes(stats, 12);
   host.summary();
