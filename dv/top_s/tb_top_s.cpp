@@ -259,8 +259,8 @@ ModelResult compare_with_model(Env &env, const Host &host, bool drops, bool phas
     unsigned wrong = 0;
     for (size_t index = 0; index < frame.body.size(); index++) {
       uint32_t expected = index < predicted.body.size() ? predicted.body[index] : 0;
-      bool known = predicted.body_known || (frame.body[index] & 0xFFFFFF) == (expected & 0xFFFFFF);
-      if (frame.body[index] != expected && known) {
+      uint32_t mask = predicted.body_known ? 0xFFFFFFFF : 0xFF000000;
+      if ((frame.body[index] ^ expected) & mask) {
         if (result.wrong + wrong < 6)
           note("pair %u output %zu: 0x%08x, model 0x%08x", frame.pair, index, frame.body[index],
                expected);
@@ -469,6 +469,7 @@ void test_sensors(Env &env) {
   env.optics.config.reference_snr_db = 40;
   env.optics.config.sense_noise_rms = 2.0;
   env.optics.config.if_offset_hz = 30e3;
+  env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 3 + 1);
 
@@ -536,6 +537,7 @@ void test_sensors(Env &env) {
   env.run_polling(30 * 2 * setup.period);
   std::vector<uint32_t> end = host.account_pairs();
   check_launches(env, env.origin, env.cycle, bank.code);
+  compare_with_model(env, host, false, false);
 
   // magnitudes, and static increments: reversed twins exactly opposite,
   // a reflector with itself exactly 0
@@ -662,6 +664,7 @@ void test_marks(Env &env) {
   bank.fibers = 0x07;
   setup.period = bank.spacing();
   env.optics.config.sense_noise_rms = 1.0;
+  env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 5 + 2);
 
@@ -702,6 +705,7 @@ void test_marks(Env &env) {
   host.account_pairs();
 
   unsigned flagged = 0, clear = 0;
+  compare_with_model(env, host, false, false);
   MagnitudeStats stats;
   for (const Frame &frame : env.frames) {
     const Snapshot *snapshot = snapshot_of(host, frame);
@@ -735,6 +739,7 @@ void test_adjacent(Env &env) {
   env.optics.config.reference_noise = true;
   env.optics.config.reference_snr_db = 40;
   env.optics.config.sense_noise_rms = 2.0;
+  env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 7 + 3);
   for (int fiber = 0; fiber < FIBERS; fiber++) {
@@ -751,6 +756,7 @@ void test_adjacent(Env &env) {
   env.run_polling(20 * 2 * setup.period);
   host.account_pairs();
   MagnitudeStats stats;
+  compare_with_model(env, host, false, false);
   for (const Frame &frame : env.frames) {
     const Snapshot *snapshot = snapshot_of(host, frame);
     if (snapshot) check_magnitudes(env, frame, *snapshot, stats);
@@ -785,6 +791,7 @@ void test_strain(Env &env) {
   const uint32_t strain_bin = 50;
   env.optics.strain_fiber = 2;
   env.optics.config.strain_lag = strain_bin + bank.bin_offset;
+  env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 11 + 5);
 
@@ -809,6 +816,7 @@ void test_strain(Env &env) {
   start(host, 4);
   env.run_polling(50 * 2 * setup.period);
   host.account_pairs();
+  compare_with_model(env, host, false, false);
 
   // strain seen by a reflector: the mean over A and B at the middle of its echo
   uint32_t chips = 1u << bank.code;
@@ -1122,6 +1130,7 @@ void test_full_load(Env &env) {
   env.optics.config.sense_noise_rms = 2.0;
   env.optics.config.linewidth_hz = 1000;
   env.optics.config.if_offset_hz = -20e3;
+  env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 17 + 11);
   for (int fiber = 0; fiber < FIBERS; fiber++) {
@@ -1155,6 +1164,7 @@ void test_full_load(Env &env) {
        overflow_seen - slowed);
   env.run_polling(8 * 2 * setup.period);
   std::vector<uint32_t> after = host.account_pairs();
+  compare_with_model(env, host, true, false);
   uint32_t overflows = after[EV_OVERFLOW] - before[EV_OVERFLOW];
   note("overflow drops %u, ring-full drops %u, frames %u around the slow channel", overflows,
        after[EV_RING_FULL] - before[EV_RING_FULL], after[EV_FRAME] - before[EV_FRAME]);
@@ -1196,6 +1206,7 @@ void test_pairing(Env &env) {
     if (shot == missing_shot) optics.reference_gain = 0.0;
     if (shot == clipped_shot) optics.reference_gain = 4.0;
   };
+  env.record_samples = true;
   host.bring_up(setup);
   host.fault_flags_free = true;
   for (int fiber : {2, 5}) {
@@ -1242,6 +1253,8 @@ void test_pairing(Env &env) {
           "frame of pair %u published under the skipping grid", env.frames[index].pair);
   env.write_ok(MTH_CONTROL, 0);
   env.run_polling(4 * setup.period);
+  compare_with_model(env, host, false, false);
+
   // the frame whose span holds the late edge carries flag 1, no other does
   unsigned flagged = 0;
   for (const Frame &frame : env.frames) {
