@@ -161,16 +161,16 @@ class Host {
   // read back every table word of a fiber against the shadow
   unsigned verify_fiber(int fiber) {
     unsigned wrong = 0;
-    for (uint32_t word = 0; word < BITMAP_WORDS; word++) {
-      uint32_t value = env.read(bitmap_addr(fiber, word));
-      if (value != shadow.bitmap[fiber][word]) wrong++;
-    }
-    for (uint32_t sensor = 0; sensor < shadow.count[fiber]; sensor++) {
-      uint32_t value = env.read(sensor_addr(fiber, sensor));
-      if (value != shadow.sensor[fiber][sensor]) wrong++;
-    }
-    uint32_t count = env.read(sensors_addr(fiber));
-    if (count != shadow.count[fiber]) wrong++;
+    auto compare = [&](uint32_t addr, uint32_t expected) {
+      uint32_t value = env.read(addr);
+      if (value != expected && wrong++ < 3)
+        note("fiber %d: 0x%04x reads 0x%08x, written 0x%08x", fiber, addr, value, expected);
+    };
+    for (uint32_t word = 0; word < BITMAP_WORDS; word++)
+      compare(bitmap_addr(fiber, word), shadow.bitmap[fiber][word]);
+    for (uint32_t sensor = 0; sensor < shadow.count[fiber]; sensor++)
+      compare(sensor_addr(fiber, sensor), shadow.sensor[fiber][sensor]);
+    compare(sensors_addr(fiber), shadow.count[fiber]);
     check(wrong == 0, "fiber %d: %u table words differ from what the host wrote", fiber, wrong);
     return wrong;
   }
