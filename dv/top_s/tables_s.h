@@ -29,11 +29,25 @@ struct Tables {
   std::array<std::vector<uint32_t>, FIBERS> bitmap;
   std::array<std::vector<uint32_t>, FIBERS> sensor;
   std::array<uint32_t, FIBERS> count{};
+  // words written since reset; the others read back undefined data
+  std::array<std::vector<bool>, FIBERS> bitmap_written;
+  std::array<std::vector<bool>, FIBERS> sensor_written;
 
   Tables() {
     for (int fiber = 0; fiber < FIBERS; fiber++) {
       bitmap[fiber].assign(BITMAP_WORDS, 0);
       sensor[fiber].assign(SENSOR_MAX, 0);
+      bitmap_written[fiber].assign(BITMAP_WORDS, false);
+      sensor_written[fiber].assign(SENSOR_MAX, false);
+    }
+  }
+
+  // reset: counts return to 0 and the RAM keeps nothing defined
+  void reset() {
+    for (int fiber = 0; fiber < FIBERS; fiber++) {
+      count[fiber] = 0;
+      bitmap_written[fiber].assign(BITMAP_WORDS, false);
+      sensor_written[fiber].assign(SENSOR_MAX, false);
     }
   }
 
@@ -137,9 +151,13 @@ class Host {
     if (addr >= 0x8000) {
       uint32_t fiber = (addr - 0x8000) / 1024, sensor = (addr - 0x8000) % 1024 / 4;
       shadow.sensor[fiber][sensor] = value & 0x01FF01FF;
+      shadow.sensor_written[fiber][sensor] = true;
     } else if (addr >= 0x4000) {
       uint32_t fiber = (addr - 0x4000) / 512, word = (addr - 0x4000) % 512 / 4;
-      if (word < BITMAP_WORDS) shadow.bitmap[fiber][word] = value;
+      if (word < BITMAP_WORDS) {
+        shadow.bitmap[fiber][word] = value;
+        shadow.bitmap_written[fiber][word] = true;
+      }
     } else {
       shadow.count[(addr - 0x0300) / 4] = value & 0x1FF;
     }
@@ -167,9 +185,11 @@ class Host {
         note("fiber %d: 0x%04x reads 0x%08x, written 0x%08x", fiber, addr, value, expected);
     };
     for (uint32_t word = 0; word < BITMAP_WORDS; word++)
-      compare(bitmap_addr(fiber, word), shadow.bitmap[fiber][word]);
-    for (uint32_t sensor = 0; sensor < shadow.count[fiber]; sensor++)
-      compare(sensor_addr(fiber, sensor), shadow.sensor[fiber][sensor]);
+      if (shadow.bitmap_written[fiber][word])
+        compare(bitmap_addr(fiber, word), shadow.bitmap[fiber][word]);
+    for (uint32_t sensor = 0; sensor < SENSOR_MAX; sensor++)
+      if (shadow.sensor_written[fiber][sensor])
+        compare(sensor_addr(fiber, sensor), shadow.sensor[fiber][sensor]);
     compare(sensors_addr(fiber), shadow.count[fiber]);
     check(wrong == 0, "fiber %d: %u table words differ from what the host wrote", fiber, wrong);
     return wrong;

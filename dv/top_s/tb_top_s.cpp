@@ -431,11 +431,11 @@ void test_tables(Env &env) {
   note("first accesses after reset: AW taken %" PRId64 " clocks after the release clock",
        int64_t(env.host.aw_cycle - env.release_cycle));
   check(env.read(sensor_addr(0, 0)) == sensor_entry(11, 12), "first write after reset lost");
-  for (int fiber = 0; fiber < FIBERS; fiber++) {
+  host.shadow.reset();
+  for (int fiber = 0; fiber < FIBERS; fiber++)
     check(env.read(sensors_addr(fiber)) == 0, "SENSORS[%d] not 0 after reset", fiber);
-    host.shadow.count[fiber] = 0;
-  }
   host.shadow.sensor[0][0] = sensor_entry(11, 12);
+  host.shadow.sensor_written[0][0] = true;
   check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0, "active FIBERS survived reset");
   for (int fiber = 0; fiber < FIBERS; fiber++) {
     std::vector<uint32_t> bitmap(BITMAP_WORDS);
@@ -651,8 +651,9 @@ void test_frames(Env &env) {
 
 // ---------------------------------------------------------------- marks
 
-// 512 marks on one fiber, 513 on another (flag bit 5), 512 in the window with
-// more beyond it on a third; then the fiber with too many marks is disabled
+// 512 marks on one fiber, 513 on another (flag bit 5), 511 in the window with
+// more beyond it on a third, where index 511 is past the count; then the
+// fiber with too many marks is disabled
 void test_marks(Env &env) {
   Host host(env);
   Setup setup;
@@ -668,13 +669,13 @@ void test_marks(Env &env) {
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 5 + 2);
 
-  // fiber 0: bins 0 to 511; fiber 1: bins 0 to 512; fiber 2: 512 spread
+  // fiber 0: bins 0 to 511; fiber 1: bins 0 to 512; fiber 2: 511 spread
   // marks in the window and more past it
   std::vector<uint32_t> bitmap[3] = {empty_bitmap(), empty_bitmap(), empty_bitmap()};
   for (uint32_t bin = 0; bin < 512; bin++) mark(bitmap[0], bin);
   for (uint32_t bin = 0; bin < 513; bin++) mark(bitmap[1], bin);
   std::vector<uint32_t> spread;
-  for (uint32_t bin = 0; bin < bank.bins && spread.size() < 512; bin++)
+  for (uint32_t bin = 0; bin < bank.bins && spread.size() < 511; bin++)
     if (bin % 7 != 3) spread.push_back(bin);
   for (uint32_t bin : spread) mark(bitmap[2], bin);
   for (uint32_t bin = bank.bins; bin < MAX_BINS; bin += 2) mark(bitmap[2], bin);
@@ -684,14 +685,14 @@ void test_marks(Env &env) {
     for (uint32_t bin : {0u, 100u, 255u, 256u, 400u, 511u})
       place(env, bitmap[fiber], fiber, bin, random_reflector(random, 300, 900), bank);
   place(env, bitmap[1], 1, 512, Complex(900, 0), bank);
-  for (uint32_t index : {0u, 200u, 511u})
+  for (uint32_t index : {0u, 200u, 510u})
     place(env, bitmap[2], 2, spread[index], random_reflector(random, 300, 900), bank);
 
   std::vector<std::pair<uint32_t, uint32_t>> sensors = {
-      {0, 511}, {511, 0}, {100, 255}, {255, 256}, {400, 511}, {511, 512}, {512, 0}, {0, 400}};
+      {0, 511}, {511, 0}, {100, 255}, {255, 256}, {400, 511}, {511, 511}, {256, 0}, {0, 400}};
   host.load_fiber(0, bitmap[0], sensors);
   host.load_fiber(1, bitmap[1], sensors);
-  host.load_fiber(2, bitmap[2], {{0, 200}, {200, 511}, {511, 511}, {0, 512}});
+  host.load_fiber(2, bitmap[2], {{0, 200}, {200, 510}, {510, 510}, {0, 511}, {511, 3}});
   check(host.commit_bank(bank), "commit refused");
   start(host);
   env.run_polling(12 * 2 * setup.period);
@@ -714,7 +715,9 @@ void test_marks(Env &env) {
     else clear++;
     check_magnitudes(env, frame, *snapshot, stats);
   }
-  note("frames with flag bit 5: %u, without: %u", flagged, clear);
+  note("frames with flag bit 5: %u, without: %u, invalid words %" PRIu64, flagged, clear,
+       host.invalid_words);
+  check(host.invalid_words >= 2 * env.frames.size(), "index 511 of fiber 2 not taken as invalid");
   check(flagged >= 5 && clear >= 4, "flag bit 5 in %u frames and clear in %u", flagged, clear);
   report_magnitudes(stats, 8);
   host.summary();
