@@ -6,6 +6,7 @@ rtl/mth_ram_1r1w.sv
 rtl/mth_fifo.sv
 rtl/mth_cordic_stage.sv
 rtl/mth_regs_check.sv
+rtl/mth_regs_tables.sv
 rtl/mth_regs.sv
 rtl/mth_timebase.sv
 rtl/mth_ddc.sv
@@ -20,9 +21,11 @@ rtl/mth_pair_norm.sv
 rtl/mth_pair_quant.sv
 rtl/mth_pair_rules.sv
 rtl/mth_pair_d.sv
+rtl/mth_pair_s.sv
 rtl/mth_pair.sv
 rtl/mth_phase_vector.sv
 rtl/mth_phase_d.sv
+rtl/mth_phase_s.sv
 rtl/mth_phase.sv
 rtl/mth_unwrap.sv
 rtl/mth_dma.sv

@@ -19,6 +19,7 @@ module mth_fifo #(
   logic [  WIDTH-1:0] store       [DEPTH];
   logic [  PTR_W-1:0] write_ptr_r;
   logic [  PTR_W-1:0] read_ptr_r;
+  logic [  PTR_W-1:0] read_index;
   logic [COUNT_W-1:0] count_r;
   logic               push;
   logic               pop;
@@ -27,7 +28,15 @@ module mth_fifo #(
   assign pop = o_valid && i_ready;
   assign o_ready = (count_r != COUNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
-  assign o_data = store[read_ptr_r];
+
+  // the read index is clamped so that a depth below 2^n reads no missing entry
+  if (DEPTH < (1 << PTR_W)) begin : g_clamp
+    assign read_index = (read_ptr_r > PTR_W'(DEPTH - 1)) ? PTR_W'(DEPTH - 1) : read_ptr_r;
+  end else begin : g_full
+    assign read_index = read_ptr_r;
+  end
+  assign o_data = store[read_index];
+
   assign o_count = count_r;
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] pointer);
@@ -57,8 +66,11 @@ module mth_fifo #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
-  else $error("mth_fifo: count beyond depth");
+  // a depth of 2^n - 1 fills the count, so there is nothing to check
+  if (DEPTH + 1 != (1 << COUNT_W)) begin : g_count_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
+    else $error("mth_fifo: count beyond depth");
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ))
