@@ -320,6 +320,51 @@ ModelResult compare_with_model(Env &env, const Host &host, bool drops, bool phas
   return result;
 }
 
+// Host table traffic while the datapath reads the same RAM: reads of any
+// written word must return it, and writes to a fiber that no bank in use
+// enables must land, whatever the walk or the bitmap lookups are doing
+void run_with_table_traffic(Host &host, uint64_t clocks, int write_fiber,
+                            std::mt19937_64 &random) {
+  Env &env = host.env;
+  uint64_t end = env.cycle + clocks;
+  uint64_t next_poll = env.cycle;
+  unsigned reads = 0, writes = 0, wrong = 0;
+  while (env.cycle + 40 < end) {
+    if (env.cycle >= next_poll) {
+      env.poll_ring();
+      next_poll = env.cycle + 300;
+    }
+    int fiber = int(random() % FIBERS);
+    uint32_t addr, expected;
+    if (random() % 2) {
+      uint32_t word = uint32_t(random() % BITMAP_WORDS);
+      if (!host.shadow.bitmap_written[fiber][word]) continue;
+      addr = bitmap_addr(fiber, word);
+      expected = host.shadow.bitmap[fiber][word];
+    } else {
+      uint32_t sensor = uint32_t(random() % SENSOR_MAX);
+      if (!host.shadow.sensor_written[fiber][sensor]) continue;
+      addr = sensor_addr(fiber, sensor);
+      expected = host.shadow.sensor[fiber][sensor];
+    }
+    uint32_t value = env.read(addr);
+    reads++;
+    if (value != expected && wrong++ < 4)
+      note("table read 0x%04x: 0x%08x, written 0x%08x", addr, value, expected);
+    if (write_fiber >= 0 && random() % 3 == 0) {
+      uint32_t sensor = uint32_t(random() % SENSOR_MAX);
+      uint32_t entry = sensor_entry(uint32_t(random() % 512), uint32_t(random() % 512));
+      host.table_write(sensor_addr(write_fiber, sensor), entry, Expect::OKAY);
+      uint32_t word = uint32_t(random() % BITMAP_WORDS);
+      host.table_write(bitmap_addr(write_fiber, word), uint32_t(random()), Expect::OKAY);
+      writes += 2;
+    }
+  }
+  env.run_until(end);
+  note("table traffic: %u reads, %u writes, %u reads wrong", reads, writes, wrong);
+  check(reads > 100 && wrong == 0, "%u of %u table reads wrong during traffic", wrong, reads);
+}
+
 // ---------------------------------------------------------------- tables
 
 void test_tables(Env &env) {
@@ -534,7 +579,7 @@ void test_sensors(Env &env) {
   for (int fiber = 0; fiber < FIBERS; fiber++) host.verify_fiber(fiber);
   check(host.commit_bank(bank), "commit refused");
   start(host);
-  env.run_polling(30 * 2 * setup.period);
+  run_with_table_traffic(host, 30 * 2 * setup.period, 4, random);
   std::vector<uint32_t> end = host.account_pairs();
   check_launches(env, env.origin, env.cycle, bank.code);
   compare_with_model(env, host, false, false);
@@ -756,7 +801,7 @@ void test_adjacent(Env &env) {
   }
   check(host.commit_bank(bank), "commit refused");
   start(host);
-  env.run_polling(20 * 2 * setup.period);
+  run_with_table_traffic(host, 20 * 2 * setup.period, -1, random);
   host.account_pairs();
   MagnitudeStats stats;
   compare_with_model(env, host, false, false);
