@@ -694,6 +694,95 @@ void test_frames(Env &env) {
   env.print_counts("end");
 }
 
+// ---------------------------------------------------------------- random
+
+// Random traffic on a fixed seed: changing back-pressure, slow and rare error
+// responses, a host that releases late, rare missing or clipped bursts, the
+// high-pass unwrap, and fibers taken out, rewritten and put back while running
+void test_random(Env &env) {
+  Host host(env);
+  std::mt19937_64 random(env.seed * 31 + 7);
+  Setup setup;
+  setup.period = 4400;
+  setup.slots = 3;
+  setup.pages = 2;
+  Bank &bank = setup.bank;
+  bank.code = 7;
+  bank.bins = 100;
+  bank.bin_offset = 3;
+  bank.round_trip = 110;
+  bank.unwrap = 0x33;
+  bank.fibers = 0xDB;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 35;
+  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.if_offset_hz = 25e3;
+  env.optics.config.linewidth_hz = 300;
+  env.optics.config.strain_amplitude = 1.5;
+  env.optics.config.strain_hz = 500;
+  env.optics.config.strain_lag = 40;
+  env.optics.strain_fiber = 3;
+  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
+    if (shot > 20 && random() % 50 == 0) optics.reference_gain = 0.0;
+    if (shot > 20 && random() % 50 == 1) optics.reference_gain = 3.5;
+  };
+  env.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
+    return burst.index > 30 && random() % 80 == 0 ? AXI_SLVERR : AXI_OKAY;
+  };
+  env.record_samples = true;
+  host.bring_up(setup);
+  for (int fiber = 0; fiber < FIBERS; fiber++)
+    for (uint32_t bin = random() % 3; bin < bank.bins; bin += 3 + random() % 6)
+      env.optics.add(fiber, bin + bank.bin_offset, random_reflector(random, 40, 200));
+  auto tables_for = [&](int fiber) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (const Reflector &reflector : env.optics.reflectors[fiber])
+      if (random() % 5) mark(bitmap, uint32_t(reflector.lag) - bank.bin_offset);
+    for (int extra = 0; extra < 4; extra++) mark(bitmap, random() % (bank.bins + 40));
+    std::vector<std::pair<uint32_t, uint32_t>> sensors(random() % 120);
+    for (auto &sensor : sensors) sensor = {uint32_t(random() % 24), uint32_t(random() % 24)};
+    host.load_fiber(fiber, bitmap, sensors);
+  };
+  for (int fiber = 0; fiber < FIBERS; fiber++) tables_for(fiber);
+  check(host.commit_bank(bank), "commit refused");
+  start(host, 4);
+
+  Bank current = bank;
+  for (int step = 0; step < 24; step++) {
+    env.mem.config.aw_ready_percent = 20 + int(random() % 81);
+    env.mem.config.w_ready_percent = 10 + int(random() % 91);
+    env.mem.config.b_delay_max = 2 + int(random() % 120);
+    env.release_frames = random() % 4 != 0;
+    env.run_polling(3 * setup.period);
+    if (step % 8 != 5) continue;
+
+    // a fiber out, rewritten and back
+    int fiber;
+    do fiber = int(random() % FIBERS);
+    while (!(current.fibers >> fiber & 1));
+    Bank off = current;
+    off.fibers &= ~(1u << fiber);
+    if (off.fibers == 0) continue;
+    check(host.commit_bank(off), "commit without fiber %d refused", fiber);
+    tables_for(fiber);
+    current = off;
+    current.fibers |= 1u << fiber;
+    current.unwrap = random() % 2 ? 0x33 : 0x01;
+    check(host.commit_bank(current), "commit with fiber %d refused", fiber);
+  }
+  env.release_frames = true;
+  env.mem.config.aw_ready_percent = env.mem.config.w_ready_percent = 100;
+  env.run_polling(4 * setup.period);
+  std::vector<uint32_t> end = host.account_pairs();
+  compare_with_model(env, host, true, false);
+  note("bursts %" PRIu64 ", host frames %zu", env.mem.burst_count(), env.frames.size());
+  check(env.frames.size() == end[EV_FRAME], "host read %zu frames, counter %u", env.frames.size(),
+        end[EV_FRAME]);
+  check(end[EV_WRITE_ERROR] + end[EV_RING_FULL] > 0, "no frame dropped by the ring or a response");
+  host.summary();
+  env.print_counts("end");
+}
+
 // ---------------------------------------------------------------- marks
 
 // 512 marks on one fiber, 513 on another (flag bit 5), 511 in the window with
@@ -1570,7 +1659,8 @@ struct TestCase {
 };
 
 const TestCase tests[] = {
-    {"tables", test_tables},       {"sensors", test_sensors},   {"frames", test_frames},   {"marks", test_marks},
+    {"tables", test_tables},       {"sensors", test_sensors},   {"frames", test_frames},
+    {"random", test_random},   {"marks", test_marks},
     {"adjacent", test_adjacent},   {"strain", test_strain},     {"commit", test_commit},
     {"commit_slack", test_commit_slack}, {"drain_write", test_drain_write},
     {"empty", test_empty},         {"full_load", test_full_load}, {"pairing", test_pairing},
