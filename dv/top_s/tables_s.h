@@ -308,13 +308,7 @@ class Host {
              out.fiber, out.sensor, out.first, out.second, snapshot.marks(out.fiber), word);
       wrong += !good;
     }
-    if (int(frame.epoch) == loose_epoch) {
-      if (wrong) note("pair %u: %u body words follow other tables than its epoch's", frame.pair,
-                      wrong);
-      loose_words += wrong;
-    } else {
-      check(wrong == 0, "pair %u: %u body words break the invalid-word rule", frame.pair, wrong);
-    }
+    check(wrong == 0, "pair %u: %u body words break the invalid-word rule", frame.pair, wrong);
     previous_ = frame;
     previous_origin_ = env.origin;
     have_previous_ = true;
@@ -367,8 +361,6 @@ class Host {
   Bank active;
   std::map<uint32_t, Snapshot> epochs;
   bool fault_flags_free = false;
-  int loose_epoch = -1;
-  uint64_t loose_words = 0;
   unsigned frames_checked = 0;
   uint64_t valid_words = 0, invalid_words = 0;
   std::vector<uint32_t> base = std::vector<uint32_t>(EV_COUNT, 0);

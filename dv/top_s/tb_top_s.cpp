@@ -1008,7 +1008,8 @@ void test_strain(Env &env) {
 // next pair boundary is some way off, so each write is judged against a known
 // bank: refused while fiber 3 is active, and, once EPOCH shows the new bank,
 // either held back until PENDING reads 0 or, with drain_writes, written while
-// the old epoch is still draining (the rule lets that through).
+// the old epoch drains, where fiber 3 belongs to the replaced bank and every
+// write must be refused.
 void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   Host host(env);
   Setup setup;
@@ -1021,6 +1022,7 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   bank.fibers = 0xFF;
   setup.period = period;
   check(bank.spacing() <= period && bank.spacing() + 8 > period, "spacing %u", bank.spacing());
+  env.record_samples = true;
   env.optics.config.reference_noise = true;
   env.optics.config.reference_snr_db = 40;
   env.optics.config.sense_noise_rms = 2.0;
@@ -1038,6 +1040,10 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   check(host.commit_bank(bank), "commit refused");
   start(host, 8);
   env.run_polling(6 * 2 * setup.period);
+  uint32_t status = env.read(MTH_STATUS);
+  note("after %" PRIu64 " pairs: STATUS 0x%02x, LOOP_DELAY %u, missing bursts %u, frames %u",
+       (env.cycle - env.origin) / (2 * setup.period), status, env.read(MTH_LOOP_DELAY),
+       env.count(EV_MISSING), env.count(EV_FRAME));
 
   // no write from 60 clocks ahead of a pair boundary to 16 clocks after it
   auto clear_of_boundary = [&]() {
@@ -1088,7 +1094,7 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
       uint32_t addr = sensor_addr(3, 1 + polls % 39), value = sensor_entry(300, 2);
       if (polls % 8 == 3) addr = bitmap_addr(3, 0), value = 0x0000FFFF;
       if (polls % 8 == 7) addr = sensors_addr(3), value = 20 + polls % 16;
-      uint32_t resp = host.table_write(addr, value, Expect::EITHER);
+      uint32_t resp = host.table_write(addr, value, Expect::SLVERR);
       if (resp == AXI_OKAY) drain_writes_ok++;
       else drain_writes_refused++;
     }
@@ -1110,13 +1116,10 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   check(clear_cycle <= applied_cycle + 2 * setup.period + WALK_CLOCKS,
         "PENDING cleared %" PRIu64 " clocks after the apply", clear_cycle - applied_cycle);
   if (drain_writes) {
-    // what the old epoch's last walk makes of tables changed under it is not
-    // fixed, so its frames are only counted
-    host.loose_epoch = old_epoch;
     note("table writes in the drain: %u accepted, %u refused", drain_writes_ok,
          drain_writes_refused);
-    check(drain_writes_refused == 0, "%u table writes for a disabled fiber refused in the drain",
-          drain_writes_refused);
+    check(drain_writes_refused > 0 && drain_writes_ok == 0,
+          "%u table writes of the replaced bank's fiber accepted in the drain", drain_writes_ok);
   }
 
   // the rest of fiber 3 rewritten at once: new marks, two of them on bins
@@ -1168,14 +1171,14 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
     per_epoch[frame.epoch]++;
     if (frame.epoch == old_epoch) last_old = std::max(last_old, frame.pair);
   }
+  compare_with_model(env, host, false, false);
   for (const auto &entry : per_epoch) note("epoch %u: %u frames", entry.first, entry.second);
   note("last frame of the first epoch: pair %u", last_old);
   check(per_epoch.size() == 3, "frames of %zu epochs, expected 3", per_epoch.size());
   MagnitudeStats stats;
   for (const Frame &frame : env.frames) {
     const Snapshot *snapshot = snapshot_of(host, frame);
-    if (snapshot && int(frame.epoch) != host.loose_epoch)
-      check_magnitudes(env, frame, *snapshot, stats, 0.3);
+    if (snapshot) check_magnitudes(env, frame, *snapshot, stats, 0.3);
   }
   report_magnitudes(stats, 12);
   host.summary();
