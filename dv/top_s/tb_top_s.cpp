@@ -1094,9 +1094,11 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
       uint32_t addr = sensor_addr(3, 1 + polls % 39), value = sensor_entry(300, 2);
       if (polls % 8 == 3) addr = bitmap_addr(3, 0), value = 0x0000FFFF;
       if (polls % 8 == 7) addr = sensors_addr(3), value = 20 + polls % 16;
-      uint32_t resp = host.table_write(addr, value, Expect::SLVERR);
-      if (resp == AXI_OKAY) drain_writes_ok++;
-      else drain_writes_refused++;
+      // a write that meets the clock in which PENDING clears may pass, so an
+      // accepted one is wrong only while PENDING still reads 1 after it
+      uint32_t resp = host.table_write(addr, value, Expect::EITHER);
+      if (resp != AXI_OKAY) drain_writes_refused++;
+      else if (env.read(MTH_COMMIT) & MTH_COMMIT_PENDING) drain_writes_ok++;
     }
     if (env.cycle > applied_cycle + 3 * setup.period + WALK_CLOCKS) break;
   }
@@ -1116,10 +1118,11 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   check(clear_cycle <= applied_cycle + 2 * setup.period + WALK_CLOCKS,
         "PENDING cleared %" PRIu64 " clocks after the apply", clear_cycle - applied_cycle);
   if (drain_writes) {
-    note("table writes in the drain: %u accepted, %u refused", drain_writes_ok,
+    note("table writes in the drain: %u accepted while pending, %u refused", drain_writes_ok,
          drain_writes_refused);
     check(drain_writes_refused > 0 && drain_writes_ok == 0,
-          "%u table writes of the replaced bank's fiber accepted in the drain", drain_writes_ok);
+          "%u table writes of the replaced bank's fiber accepted while PENDING read 1",
+          drain_writes_ok);
   }
 
   // the rest of fiber 3 rewritten at once: new marks, two of them on bins
