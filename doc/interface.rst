@@ -464,7 +464,10 @@ and ``PENDING`` is set. A write of 1 while ``PENDING`` reads 1 has no effect.
        fibers * (``BINS`` - ``GAUGE``). In S they are the sum of
        ``SENSORS[f]`` over the fibers that the staging bank enables.
    * - 9
-     - ``MOD_DELAY`` below 8 * (``ROUND_TRIP`` + N + ``GUARD``).
+     - ``MOD_DELAY`` + 8 * W + ``BURST_LATENCY`` (96) at most
+       8 * (``ROUND_TRIP`` + ``GUARD``), where W is the larger of the two
+       search half-widths of ``SEARCH``. The reference burst, its search
+       and its estimate then end before the next launch.
    * - 10
      - In S, ``GRID_PERIOD`` at least ``WALK_CLOCKS`` (4,224).
 

@@ -120,6 +120,7 @@
 #define MTH_CAUSE_MOD_DELAY        9u
 #define MTH_CAUSE_WALK             10u
 #define MTH_WALK_CLOCKS            4224u
+#define MTH_BURST_LATENCY          96u
 
 /* STATUS */
 #define MTH_STATUS_RUNNING         (1u << 0)

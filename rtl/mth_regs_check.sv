@@ -22,6 +22,8 @@ module mth_regs_check
   localparam int CHECKS = 10;
   localparam int QUARTER_W = SENSOR_COUNT_W + 2;
   localparam int HALF_FIBERS = FIBER_MAX / 2;
+  localparam int BURST_W = DELAY_W + 2;
+  localparam int GAP_W = SPAN_W + 3;
 
   // three registered stages, the first from the staging bank
   logic               check_code_r;
@@ -35,6 +37,9 @@ module mth_regs_check
   logic               check_window_r;
   logic               check_period_r;
   logic               check_delay_r;
+  logic [        7:0] search_widest;
+  logic [BURST_W-1:0] burst_end_r;
+  logic [  GAP_W-1:0] gap_r;
   logic [FRAME_W-1:0] frame_bytes_r;
   logic [FRAME_W-1:0] outputs;
   logic               check_walk;
@@ -95,6 +100,11 @@ module mth_regs_check
     assign check_walk = walk_ok_r;
   end
 
+  // the reference burst, its search and its estimate must end before the
+  // next launch, so they must fit the round trip and the guard
+  assign search_widest = (i_staged.search_window > i_staged.lock_window)
+      ? i_staged.search_window : i_staged.lock_window;
+
   always_comb begin
     check_cause = '0;
     for (int check = CHECKS - 1; check >= 0; check--) begin
@@ -118,7 +128,10 @@ module mth_regs_check
     early_r <= {check_shift_r, check_fibers_r, check_gauge_r, check_bins_r, check_code_r};
     check_window_r <= SPAN_W'(i_staged.round_trip) >= window_r;
     check_period_r <= TICKS_W'({span_r, 3'b000}) <= i_grid_period;
-    check_delay_r <= (SPAN_W + 3)'(i_staged.mod_delay) < {span_r, 3'b000};
+    burst_end_r <= BURST_W'(i_staged.mod_delay) + BURST_W'({search_widest, 3'b000})
+        + BURST_W'(BURST_LATENCY);
+    gap_r <= {SPAN_W'(i_staged.round_trip) + SPAN_W'(i_staged.guard), 3'b000};
+    check_delay_r <= GAP_W'(burst_end_r) <= gap_r;
     frame_bytes_r <= (outputs << 2) + FRAME_W'(32);
 
     o_fail <= (checks_ok != '1);

@@ -170,7 +170,9 @@ struct Model {
       }
     }
     if (32 + 4 * outputs > 4096ull * slot_pages) return MTH_CAUSE_FRAME;
-    if (mod_delay >= spacing) return MTH_CAUSE_MOD_DELAY;
+    uint64_t search = staged[word_of(MTH_BANK_SEARCH)];
+    uint64_t widest = std::max(search & 0xFF, (search >> 8) & 0xFF);
+    if (mod_delay + 8 * widest + MTH_BURST_LATENCY > 8 * (round_trip + guard)) return MTH_CAUSE_MOD_DELAY;
     if (VARIANT_S && grid_period < MTH_WALK_CLOCKS) return MTH_CAUSE_WALK;
     return 0;
   }
@@ -865,6 +867,7 @@ void write_good_bank(Bench &bench, uint32_t code, uint32_t bins) {
   bench.write(MTH_STAGING + MTH_BANK_GAUGE, 2);
   bench.write(MTH_STAGING + MTH_BANK_FIBERS, 3);
   bench.write(MTH_STAGING + MTH_BANK_MOD_DELAY, 20);
+  bench.write(MTH_STAGING + MTH_BANK_SEARCH, MTH_BANK_SEARCH_RESET);
   bench.drain();
 }
 
@@ -1016,7 +1019,9 @@ void test_commit(Bench &bench) {
                         {MTH_BANK_CODE, 9, 0},          {MTH_BANK_FIBERS, 0, 6},
                         {MTH_BANK_FIBERS, 4, 6},        {MTH_BANK_FIBERS, 1, 0},
                         {MTH_BANK_UNWRAP, 0x02, 7},     {MTH_BANK_UNWRAP, 0x13, 0},
-                        {MTH_BANK_MOD_DELAY, 1879, 0},  {MTH_BANK_MOD_DELAY, 1880, 9}};
+                        {MTH_BANK_MOD_DELAY, 632, 0},   {MTH_BANK_MOD_DELAY, 633, 9},
+                        {MTH_BANK_SEARCH, 0x0402085C, 0}, {MTH_BANK_SEARCH, 0x0402085D, 9},
+                        {MTH_BANK_SEARCH, 0x04025C10, 0}, {MTH_BANK_SEARCH, 0x04025D10, 9}};
   for (const Case &item : cases) {
     write_good_bank(bench, 7, 100);
     bench.write_now(MTH_STAGING + MTH_BANK_UNWRAP, 0);
