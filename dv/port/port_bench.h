@@ -73,9 +73,12 @@ struct TimingSources {
   }
 };
 
-class Bench {
+// Light is the optics model: emit() takes the probe outputs of a clock and
+// sample() gives the nine converter lanes of the next
+template <class Light>
+class BenchOf {
  public:
-  Bench(VerilatedContext *context, uint64_t seed)
+  BenchOf(VerilatedContext *context, uint64_t seed)
       : seed(seed),
         context_(context),
         top(new Vmth_top(context, "top")),
@@ -91,7 +94,7 @@ class Bench {
     mem.on_response = [this](const MemBurst &burst) { take_response(burst); };
   }
 
-  ~Bench() { top->final(); }
+  ~BenchOf() { top->final(); }
 
   void tick() {
     sim_errors().cycle = cycle;
@@ -208,7 +211,7 @@ class Bench {
   std::unique_ptr<Vmth_top> top;
   AxiLiteHost<Vmth_top> host;
   AxiMemSlave<Vmth_top> mem;
-  Optics optics;
+  Light optics;
   TimingSources sources;
 
   uint64_t cycle = 0;
@@ -232,7 +235,7 @@ class Bench {
   unsigned irq_late = 0;
 
   // converter samples by clock
-  std::vector<std::array<int16_t, SENSE_LANES + 1>> samples;
+  std::vector<std::array<int16_t, mth::LANE_COUNT>> samples;
 
  private:
   [[noreturn]] void abort_run(const char *why) {
@@ -254,7 +257,7 @@ class Bench {
       if (bit % 32 > 32 - 14) top->i_lane[bit / 32 + 1] |= value >> (32 - bit % 32);
     }
     samples.resize(cycle + 1);
-    for (int lane = 0; lane <= SENSE_LANES; lane++) samples[cycle][lane] = lanes[lane];
+    for (int lane = 0; lane < mth::LANE_COUNT; lane++) samples[cycle][lane] = lanes[lane];
   }
 
   void monitor_launch() {
@@ -365,3 +368,5 @@ class Bench {
   bool irq_previous_ = false;
   bool irq_waiting_ = false;
 };
+
+using Bench = BenchOf<Optics>;

@@ -8,103 +8,16 @@
 #include <memory>
 #include <string>
 
-#include "golay.h"
-#include "port_bench.h"
+#include "port_run.h"
 
 namespace {
 
-constexpr uint32_t PERIOD = 1031;
-constexpr uint32_t OFFSET = 517;
-constexpr uint32_t LAUNCH_DELAY = 40;
-constexpr uint64_t RING_BASE = 0x2345600000ull;
-constexpr uint32_t RING_SLOTS = 4;
-constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
-
-struct Bank {
-  uint32_t code = 6;
-  uint32_t bins = 40;
-  uint32_t bin_offset = 0;
-  uint32_t round_trip = 48;
-  uint32_t guard = 16;
-  uint32_t gauge = 2;
-  uint32_t fibers = 0x3;
-  uint32_t fade = 0;
-  uint32_t unwrap = MTH_UNWRAP_ACCUMULATE;
-  uint32_t mod_delay = 64;
-
-  uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }
-
-  mth::Config model() const {
-    mth::Config config = mth::Config::reset_value(mth::Variant::D);
-    config.write(MTH_BANK_CODE, code);
-    config.write(MTH_BANK_BINS, bins);
-    config.write(MTH_BANK_BIN_OFFSET, bin_offset);
-    config.write(MTH_BANK_ROUND_TRIP, round_trip);
-    config.write(MTH_BANK_GUARD, guard);
-    config.write(MTH_BANK_GAUGE, gauge);
-    config.write(MTH_BANK_FIBERS, fibers);
-    config.write(MTH_BANK_FADE, fade);
-    config.write(MTH_BANK_UNWRAP, unwrap);
-    config.write(MTH_BANK_MOD_DELAY, mod_delay);
-    return config;
-  }
-};
-
-// what the case knows of the run, from the ports and registers only
-struct Run {
-  Bank bank;
-  uint64_t origin = 0;
-  uint32_t epoch = 0;
-  uint32_t pairs = 0;
-  std::map<uint32_t, std::pair<int32_t, uint32_t>> loops_before_a;
-  unsigned loops_unsettled = 0;
-  std::vector<uint64_t> pps_events;
-  std::vector<uint64_t> ref_events;
-
-  uint64_t grid_point(uint64_t k) const { return origin + OFFSET + k * PERIOD; }
-  uint64_t launch(uint64_t k) const { return grid_point(k) + LAUNCH_DELAY; }
-};
-
-// the host answers o_irq whenever it has time before the next deadline
-void run_serviced(Bench &bench, uint64_t target) {
-  while (bench.cycle < target) {
-    if (bench.top->o_irq && bench.cycle + 80 < target) {
-      size_t published = bench.publications.size();
-      bench.service_ring();
-      if (bench.publications.size() == published)
-        check(!bench.top->o_irq, "o_irq high after IRQ_STATUS was cleared");
-    } else {
-      bench.tick();
-    }
-  }
-}
-
-void bring_up(Bench &bench, const Bank &bank) {
+void bring_up(Bench &bench, const Run &run) {
   bench.reset(16);
   bench.run_until(bench.cycle + 4);
-
-  uint32_t id = bench.read(MTH_ID);
-  check(id == MTH_ID_VALUE, "ID 0x%08x", id);
-  uint32_t caps = bench.read(MTH_CAPS);
-  uint32_t caps_expected = (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT) |
-                           (std::min<uint32_t>(MAX_BINS, 65535) << MTH_CAPS_BINS_SHIFT);
-  check(caps == caps_expected, "CAPS 0x%08x, build expects 0x%08x", caps, caps_expected);
-  uint32_t status = bench.read(MTH_STATUS);
-  check(status == MTH_STATUS_DMA_IDLE, "STATUS 0x%02x after reset", status);
-
-  bench.write_ok(MTH_IRQ_ENABLE, 1u << MTH_EV_FRAME);
-  bench.ring_setup(RING_BASE, RING_SLOTS, 1);
-  bench.write_ok(MTH_GRID_PERIOD, PERIOD);
-  bench.write_ok(MTH_GRID_OFFSET, OFFSET);
-  bench.write_ok(MTH_GRID_LAUNCH_DELAY, LAUNCH_DELAY);
-
-  const std::pair<uint32_t, uint32_t> words[] = {
-      {MTH_BANK_CODE, bank.code},         {MTH_BANK_BINS, bank.bins},
-      {MTH_BANK_BIN_OFFSET, bank.bin_offset}, {MTH_BANK_ROUND_TRIP, bank.round_trip},
-      {MTH_BANK_GUARD, bank.guard},       {MTH_BANK_GAUGE, bank.gauge},
-      {MTH_BANK_FIBERS, bank.fibers},     {MTH_BANK_FADE, bank.fade},
-      {MTH_BANK_UNWRAP, bank.unwrap},     {MTH_BANK_MOD_DELAY, bank.mod_delay}};
-  for (const auto &word : words) bench.write_ok(MTH_STAGING + word.first, word.second);
+  check_identity(bench, mth::Variant::D);
+  setup_host(bench, run);
+  write_staging(bench, run.bank);
 
   // stopped, so the commit applies at once
   bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
@@ -112,71 +25,10 @@ void bring_up(Bench &bench, const Bank &bank) {
   for (int poll = 0; poll < 50 && (commit & MTH_COMMIT_PENDING); poll++)
     commit = bench.read(MTH_COMMIT);
   check(commit == 0, "COMMIT 0x%08x after the commit of the test bank", commit);
-  mth::Config expected = bank.model();
-  for (uint32_t offset = 0; offset < 4 * MTH_BANK_WORDS; offset += 4) {
-    uint32_t active = bench.read(MTH_ACTIVE + offset);
-    check(active == expected.read(offset), "active bank word 0x%02x reads 0x%08x, expected 0x%08x",
-          offset, active, expected.read(offset));
-  }
+  check_active(bench, run.bank);
 
   bench.write_ok(MTH_TIME_SECONDS_SET, SECONDS_AT_ORIGIN);
   bench.write_ok(MTH_RING_CONSUMER, 0);
-}
-
-// ENABLE, then the origin PPS a little later
-void enable(Bench &bench, Run &run) {
-  bench.write_ok(MTH_CONTROL, MTH_CONTROL_ENABLE);
-  run.origin = bench.cycle + 64;
-  bench.sources.pps_edges.push_back(run.origin);
-  bench.run_until(run.origin + 4);
-  uint32_t status = bench.read(MTH_STATUS);
-  check(status & MTH_STATUS_RUNNING, "STATUS 0x%02x after the origin, RUNNING low", status);
-  run.epoch = bench.read(MTH_EPOCH);
-  check(bench.read(MTH_RING_PRODUCER) == 0, "RING_PRODUCER not 0 after ENABLE rose");
-}
-
-// LOOP_FREQ and LOOP_DELAY twice before an A launch; equal reads are the
-// values that the launch holds
-void sample_loops(Bench &bench, Run &run, uint32_t pair) {
-  uint64_t launch = run.launch(2ull * pair);
-  run_serviced(bench, launch - 300);
-  uint32_t freq = bench.read(MTH_LOOP_FREQ);
-  uint32_t delay = bench.read(MTH_LOOP_DELAY);
-  bench.run_until(launch - 40);
-  uint32_t freq_again = bench.read(MTH_LOOP_FREQ);
-  uint32_t delay_again = bench.read(MTH_LOOP_DELAY);
-  check(bench.cycle < launch, "loop reads ran into the launch of pair %u", pair);
-  if (freq == freq_again && delay == delay_again)
-    run.loops_before_a[pair] = {int32_t(mth::sign_extend(freq, mth::FREQ_W)), delay & 0xFFFF};
-  else
-    run.loops_unsettled++;
-}
-
-void check_launches(Bench &bench, const Run &run, unsigned expected) {
-  std::vector<int> code_a, code_b;
-  golay_pair(run.bank.code, code_a, code_b);
-  uint64_t clocks = 8ull << run.bank.code;
-  check(bench.launches.size() == expected, "%zu launches, expected %u", bench.launches.size(),
-        expected);
-  for (size_t k = 0; k < bench.launches.size(); k++) {
-    const Launch &launch = bench.launches[k];
-    check(launch.cycle == run.launch(k), "launch %zu at %" PRIu64 ", grid expects %" PRIu64, k,
-          launch.cycle, run.launch(k));
-    check(launch.finished && launch.bits.size() == clocks,
-          "launch %zu: gate high %zu clocks, expected %" PRIu64, k, launch.bits.size(), clocks);
-    const std::vector<int> &code = (k & 1) ? code_b : code_a;
-    unsigned wrong = 0;
-    for (size_t clock = 0; clock < launch.bits.size() && clock < clocks; clock++)
-      wrong += launch.bits[clock] != (code[clock / 8] < 0 ? 1 : 0);
-    check(wrong == 0, "launch %zu (%c): %u clocks with a wrong code bit", k, (k & 1) ? 'B' : 'A',
-          wrong);
-  }
-}
-
-bool in_span(const std::vector<uint64_t> &events, uint64_t from, uint64_t to) {
-  for (uint64_t event : events)
-    if (event >= from && event < to) return true;
-  return false;
 }
 
 // header fields against the registers and the launches
@@ -310,12 +162,12 @@ void test_frames(Bench &bench) {
     return header && uint32_t(burst.data[0]) == error_pair ? AXI_SLVERR : AXI_OKAY;
   };
 
-  bring_up(bench, run.bank);
+  bring_up(bench, run);
   enable(bench, run);
 
   for (uint32_t pair = 0; pair < run.pairs; pair++) {
     sample_loops(bench, run, pair);
-    uint64_t middle = run.grid_point(2ull * pair) + PERIOD / 2;
+    uint64_t middle = run.grid_point(2ull * pair) + run.period / 2;
 
     if (pair == pps_pair) {
       bench.sources.pps_edges.push_back(middle);
@@ -362,7 +214,7 @@ void test_frames(Bench &bench) {
   run_serviced(bench, last_b + 200);
   bench.write_ok(MTH_CONTROL, 0);
   check(bench.cycle < run.launch(2ull * run.pairs), "ENABLE cleared too late");
-  run_serviced(bench, last_b + 3 * PERIOD);
+  run_serviced(bench, last_b + 3 * run.period);
   bench.service_ring();
   uint32_t status = bench.read(MTH_STATUS);
   check((status & (MTH_STATUS_RUNNING | MTH_STATUS_DMA_IDLE)) == MTH_STATUS_DMA_IDLE,
@@ -468,7 +320,7 @@ void test_ring_full(Bench &bench) {
   bench.mem.config.w_ready_percent = 60;
   bench.mem.config.b_delay_max = 40;
 
-  bring_up(bench, run.bank);
+  bring_up(bench, run);
   bench.ring_setup(RING_BASE, slots, 1);
   enable(bench, run);
 
@@ -497,7 +349,7 @@ void test_ring_full(Bench &bench) {
   uint64_t last_b = run.launch(2ull * run.pairs - 1);
   run_serviced(bench, last_b + 200);
   bench.write_ok(MTH_CONTROL, 0);
-  run_serviced(bench, last_b + 3 * PERIOD);
+  run_serviced(bench, last_b + 3 * run.period);
   bench.service_ring();
   check_launches(bench, run, 2 * run.pairs);
 
@@ -601,7 +453,9 @@ struct TestCase {
 
 const TestCase tests[] = {{"frames", test_frames, nullptr},
                           {"ring_full", test_ring_full, nullptr},
-                          {"reset_states", nullptr, test_reset_states}};
+                          {"reset_states", nullptr, test_reset_states},
+                          {"s_frames", nullptr, test_s_frames},
+                          {"s_tables", nullptr, test_s_tables}};
 
 }  // namespace
 

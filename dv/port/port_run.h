@@ -1,0 +1,190 @@
+#pragma once
+
+#include <cinttypes>
+#include <cstdint>
+#include <map>
+#include <vector>
+
+#include "golay.h"
+#include "port_bench.h"
+
+constexpr uint64_t RING_BASE = 0x2345600000ull;
+constexpr uint32_t RING_SLOTS = 4;
+constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
+
+struct Bank {
+  mth::Variant variant = mth::Variant::D;
+  uint32_t code = 6;
+  uint32_t bins = 40;
+  uint32_t bin_offset = 0;
+  uint32_t round_trip = 48;
+  uint32_t guard = 16;
+  uint32_t gauge = 2;
+  uint32_t fibers = 0x3;
+  uint32_t fade = 0;
+  uint32_t unwrap = MTH_UNWRAP_ACCUMULATE;
+  uint32_t mod_delay = 64;
+
+  // D frames only
+  uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }
+
+  mth::Config model() const {
+    mth::Config config = mth::Config::reset_value(variant);
+    for (const auto &word : words()) config.write(word.first, word.second);
+    return config;
+  }
+
+  std::vector<std::pair<uint32_t, uint32_t>> words() const {
+    return {{MTH_BANK_CODE, code},         {MTH_BANK_BINS, bins},
+            {MTH_BANK_BIN_OFFSET, bin_offset}, {MTH_BANK_ROUND_TRIP, round_trip},
+            {MTH_BANK_GUARD, guard},       {MTH_BANK_GAUGE, gauge},
+            {MTH_BANK_FIBERS, fibers},     {MTH_BANK_FADE, fade},
+            {MTH_BANK_UNWRAP, unwrap},     {MTH_BANK_MOD_DELAY, mod_delay}};
+  }
+};
+
+// what the case knows of the run, from the ports and registers only, with
+// the grid of the D cases unless a case sets its own
+struct Run {
+  Bank bank;
+  uint32_t period = 1031;
+  uint32_t offset = 517;
+  uint32_t launch_delay = 40;
+  uint64_t origin = 0;
+  uint32_t epoch = 0;
+  uint32_t pairs = 0;
+  std::map<uint32_t, std::pair<int32_t, uint32_t>> loops_before_a;
+  unsigned loops_unsettled = 0;
+  std::vector<uint64_t> pps_events;
+  std::vector<uint64_t> ref_events;
+
+  uint64_t grid_point(uint64_t k) const { return origin + offset + k * period; }
+  uint64_t launch(uint64_t k) const { return grid_point(k) + launch_delay; }
+};
+
+// the host answers o_irq whenever it has time before the next deadline
+template <class B>
+void run_serviced(B &bench, uint64_t target) {
+  while (bench.cycle < target) {
+    if (bench.top->o_irq && bench.cycle + 80 < target) {
+      size_t published = bench.publications.size();
+      bench.service_ring();
+      if (bench.publications.size() == published)
+        check(!bench.top->o_irq, "o_irq high after IRQ_STATUS was cleared");
+    } else {
+      bench.tick();
+    }
+  }
+}
+
+// ID, CAPS and STATUS right after reset
+template <class B>
+void check_identity(B &bench, mth::Variant variant) {
+  uint32_t id = bench.read(MTH_ID);
+  check(id == MTH_ID_VALUE, "ID 0x%08x", id);
+  uint32_t caps = bench.read(MTH_CAPS);
+  uint32_t caps_expected = (variant == mth::Variant::S ? MTH_CAPS_VARIANT_S : 0) |
+                           (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT) |
+                           (std::min<uint32_t>(MAX_BINS, 65535) << MTH_CAPS_BINS_SHIFT);
+  check(caps == caps_expected, "CAPS 0x%08x, build expects 0x%08x", caps, caps_expected);
+  uint32_t status = bench.read(MTH_STATUS);
+  check(status == MTH_STATUS_DMA_IDLE, "STATUS 0x%02x after reset", status);
+}
+
+template <class B>
+void setup_host(B &bench, const Run &run) {
+  bench.write_ok(MTH_IRQ_ENABLE, 1u << MTH_EV_FRAME);
+  bench.ring_setup(RING_BASE, RING_SLOTS, 1);
+  bench.write_ok(MTH_GRID_PERIOD, run.period);
+  bench.write_ok(MTH_GRID_OFFSET, run.offset);
+  bench.write_ok(MTH_GRID_LAUNCH_DELAY, run.launch_delay);
+}
+
+template <class B>
+void write_staging(B &bench, const Bank &bank) {
+  for (const auto &word : bank.words()) bench.write_ok(MTH_STAGING + word.first, word.second);
+}
+
+// COMMIT polled until PENDING clears or the deadline passes
+template <class B>
+uint32_t wait_commit(B &bench, uint64_t deadline) {
+  uint32_t commit = bench.read(MTH_COMMIT);
+  while ((commit & MTH_COMMIT_PENDING) && bench.cycle < deadline) {
+    run_serviced(bench, bench.cycle + 16);
+    commit = bench.read(MTH_COMMIT);
+  }
+  return commit;
+}
+
+template <class B>
+void check_active(B &bench, const Bank &bank) {
+  mth::Config expected = bank.model();
+  for (uint32_t offset = 0; offset < 4 * MTH_BANK_WORDS; offset += 4) {
+    uint32_t active = bench.read(MTH_ACTIVE + offset);
+    check(active == expected.read(offset), "active bank word 0x%02x reads 0x%08x, expected 0x%08x",
+          offset, active, expected.read(offset));
+  }
+}
+
+// ENABLE, then the origin PPS a little later
+template <class B>
+void enable(B &bench, Run &run) {
+  bench.write_ok(MTH_CONTROL, MTH_CONTROL_ENABLE);
+  run.origin = bench.cycle + 64;
+  bench.sources.pps_edges.push_back(run.origin);
+  bench.run_until(run.origin + 4);
+  uint32_t status = bench.read(MTH_STATUS);
+  check(status & MTH_STATUS_RUNNING, "STATUS 0x%02x after the origin, RUNNING low", status);
+  run.epoch = bench.read(MTH_EPOCH);
+  check(bench.read(MTH_RING_PRODUCER) == 0, "RING_PRODUCER not 0 after ENABLE rose");
+}
+
+// LOOP_FREQ and LOOP_DELAY twice before an A launch; equal reads are the
+// values that the launch holds
+template <class B>
+void sample_loops(B &bench, Run &run, uint32_t pair) {
+  uint64_t launch = run.launch(2ull * pair);
+  run_serviced(bench, launch - 300);
+  uint32_t freq = bench.read(MTH_LOOP_FREQ);
+  uint32_t delay = bench.read(MTH_LOOP_DELAY);
+  bench.run_until(launch - 40);
+  uint32_t freq_again = bench.read(MTH_LOOP_FREQ);
+  uint32_t delay_again = bench.read(MTH_LOOP_DELAY);
+  check(bench.cycle < launch, "loop reads ran into the launch of pair %u", pair);
+  if (freq == freq_again && delay == delay_again)
+    run.loops_before_a[pair] = {int32_t(mth::sign_extend(freq, mth::FREQ_W)), delay & 0xFFFF};
+  else
+    run.loops_unsettled++;
+}
+
+template <class B>
+void check_launches(B &bench, const Run &run, unsigned expected) {
+  std::vector<int> code_a, code_b;
+  golay_pair(run.bank.code, code_a, code_b);
+  uint64_t clocks = 8ull << run.bank.code;
+  check(bench.launches.size() == expected, "%zu launches, expected %u", bench.launches.size(),
+        expected);
+  for (size_t k = 0; k < bench.launches.size(); k++) {
+    const Launch &launch = bench.launches[k];
+    check(launch.cycle == run.launch(k), "launch %zu at %" PRIu64 ", grid expects %" PRIu64, k,
+          launch.cycle, run.launch(k));
+    check(launch.finished && launch.bits.size() == clocks,
+          "launch %zu: gate high %zu clocks, expected %" PRIu64, k, launch.bits.size(), clocks);
+    const std::vector<int> &code = (k & 1) ? code_b : code_a;
+    unsigned wrong = 0;
+    for (size_t clock = 0; clock < launch.bits.size() && clock < clocks; clock++)
+      wrong += launch.bits[clock] != (code[clock / 8] < 0 ? 1 : 0);
+    check(wrong == 0, "launch %zu (%c): %u clocks with a wrong code bit", k, (k & 1) ? 'B' : 'A',
+          wrong);
+  }
+}
+
+inline bool in_span(const std::vector<uint64_t> &events, uint64_t from, uint64_t to) {
+  for (uint64_t event : events)
+    if (event >= from && event < to) return true;
+  return false;
+}
+
+// cases of variant S
+void test_s_frames(VerilatedContext *context, uint64_t seed);
+void test_s_tables(VerilatedContext *context, uint64_t seed);
