@@ -77,32 +77,38 @@ mutant-proof:
 	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) MUTANT_PROOF_BUDGET=$(MUTANT_PROOF_BUDGET) \
 	  tools/mutant_eqcheck.sh $(MUTANT_PROOF) gold rtl $(BUILD)/proofs/$(MUTANT_PROOF)
 
-# gate-top: the port-only top-level test (dv/port) on the synthesized netlist
-# of variant D at the layout's sizes, built by poppy verilate with the
-# platform's cell models; synthesis runs first when the netlist is missing
-GATE_TOP_DIR = $(BUILD)/gate_top
-GATE_TOP_NETLIST = $(BUILD)/pnr_d/synth/mth_top.v
+# gate-top, gate-top-s: the port-only top-level test (dv/port) on the
+# synthesized netlist of variant D or S at the layout's sizes, built by poppy
+# verilate with the platform's cell models; synthesis runs first when the
+# netlist is missing. Cases are given as name:seed.
 GATE_TOP_DEFINES := -DPORT_MAX_BINS=$(PNR_BINS) -DPORT_MAX_CODE_LOG2=$(PNR_CODE_LOG2) \
   -DPORT_CLOCKS_PER_SECOND=480000000
-.PHONY: gate-top
+.PHONY: gate-top gate-top-s
 
-$(GATE_TOP_NETLIST): $(RTL_FILES) tools/synth.tcl syn/mth.sdc
-	@mkdir -p $(BUILD)/pnr_d
-	$(GATESYN) tools/synth.tcl 0 $(PNR_BINS) $(BUILD)/pnr_d/synth $(PNR_CORES) $(PNR_CODE_LOG2) \
-	  > $(BUILD)/pnr_d/synth.log 2>&1 || (tail -30 $(BUILD)/pnr_d/synth.log; false)
+# $(call gate_top,TARGET,DIR,VARIANT_LETTER,VARIANT,CASES)
+define gate_top
+$(BUILD)/pnr_$(3)/synth/mth_top.v: $(RTL_FILES) tools/synth.tcl syn/mth.sdc
+	@mkdir -p $(BUILD)/pnr_$(3)
+	$(GATESYN) tools/synth.tcl $(4) $(PNR_BINS) $(BUILD)/pnr_$(3)/synth $(PNR_CORES) $(PNR_CODE_LOG2) \
+	  > $(BUILD)/pnr_$(3)/synth.log 2>&1 || (tail -30 $(BUILD)/pnr_$(3)/synth.log; false)
 
-$(GATE_TOP_DIR)/Vmth_top: $(GATE_TOP_NETLIST) $(PORT_CPP) $(wildcard dv/port/*.h dv/model/*.h dv/common/*.h) \
-    dv/top/optics.h rtl/mth_regs.h $(MACRO_FILES)
-	@mkdir -p $(GATE_TOP_DIR)
-	@$(POPPY) verilate $(VERILATOR_SIM_FLAGS) --top-module mth_top -Mdir $(GATE_TOP_DIR) \
-	  -CFLAGS "$(PORT_INCLUDES) $(GATE_TOP_DEFINES)" $(CELL_MODELS) $(MACRO_FILES) $(GATE_TOP_NETLIST) \
-	  $(PORT_CPP) -o Vmth_top > $(GATE_TOP_DIR)/build.log 2>&1 || (tail -40 $(GATE_TOP_DIR)/build.log; false)
+$(BUILD)/$(2)/Vmth_top: $(BUILD)/pnr_$(3)/synth/mth_top.v $(PORT_CPP) \
+    $(wildcard dv/port/*.h dv/model/*.h dv/common/*.h) dv/top/optics.h rtl/mth_regs.h $(MACRO_FILES)
+	@mkdir -p $(BUILD)/$(2)
+	@$(POPPY) verilate $(VERILATOR_SIM_FLAGS) --top-module mth_top -Mdir $(BUILD)/$(2) \
+	  -CFLAGS "$(PORT_INCLUDES) $(GATE_TOP_DEFINES)" $(CELL_MODELS) $(MACRO_FILES) \
+	  $(BUILD)/pnr_$(3)/synth/mth_top.v $(PORT_CPP) -o Vmth_top > $(BUILD)/$(2)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/$(2)/build.log; false)
 
-GATE_TOP_CASES := frames ring_full reset_states
-gate-top: $(GATE_TOP_DIR)/Vmth_top
-	@failed=0; for case in $(GATE_TOP_CASES); do \
-	  /usr/bin/time -f "%e s" -o $(GATE_TOP_DIR)/$$case.time timeout 3600 $(GATE_TOP_DIR)/Vmth_top \
-	    +test=$$case +seed=1 +verilator+rand+reset+2 +verilator+seed+$(SEED) > $(GATE_TOP_DIR)/$$case.log 2>&1 \
-	    && result=pass || { result=fail; failed=$$((failed+1)); }; \
-	  echo "gate_top_$$case: $$result ($$(tail -1 $(GATE_TOP_DIR)/$$case.time), see $(GATE_TOP_DIR)/$$case.log)"; \
-	done; [ $$failed -eq 0 ]
+$(1): $(BUILD)/$(2)/Vmth_top
+	@failed=0; for entry in $(5); do \
+	  name=$$$${entry%%:*}; seed=$$$${entry##*:}; \
+	  /usr/bin/time -f "%e s" -o $(BUILD)/$(2)/$$$$name.time timeout 3600 $(BUILD)/$(2)/Vmth_top \
+	    +test=$$$$name +seed=$$$$seed +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	    > $(BUILD)/$(2)/$$$$name.log 2>&1 && result=pass || { result=fail; failed=$$$$((failed+1)); }; \
+	  echo "gate_top_$$$$name: $$$$result ($$$$(tail -1 $(BUILD)/$(2)/$$$$name.time), see $(BUILD)/$(2)/$$$$name.log)"; \
+	done; [ $$$$failed -eq 0 ]
+endef
+
+$(eval $(call gate_top,gate-top,gate_top,d,0,frames:1 ring_full:1 reset_states:1))
+$(eval $(call gate_top,gate-top-s,gate_top_s,s,1,s_frames:1 s_tables:2))
