@@ -437,7 +437,8 @@ Commit
 A write of 1 to ``COMMIT.PENDING`` while it reads 0 checks the staging bank.
 If a check fails, nothing is applied, ``ERROR`` is set, ``CAUSE`` names the
 first failed check and ``PENDING`` stays 0. Otherwise ``ERROR`` is cleared
-and ``PENDING`` is set. A write of 1 while ``PENDING`` reads 1 has no effect.
+and ``PENDING`` is set, and ``CAUSE`` keeps the cause of the latest refused
+commit. A write of 1 while ``PENDING`` reads 1 has no effect.
 
 .. list-table::
    :header-rows: 1
@@ -674,7 +675,8 @@ sensor entry below its count before it enables the fiber. ``SENSORS[f]``
 resets to 0.
 
 Reflector r of a fiber is its r-th marked bin of the window, counted from
-0 at bin 0 of the window. Marks of words beyond the window are ignored. The
+0 at bin 0 of the window. Marks beyond the window are ignored, in the
+window's last word too. The
 A shot of a pair counts the marks of each enabled fiber up to
 ``REFLECTOR_MAX`` (512). Marks past the 512th are ignored and set flag bit 5
 of the frame. That count M(f) is the mark count of the pair. A sensor with
