@@ -29,6 +29,7 @@ struct Bank {
   uint32_t fade = 0;
   uint32_t unwrap = 0;
   uint32_t mod_delay = 64;
+  uint32_t search = MTH_BANK_SEARCH_RESET;
 
   uint32_t outputs() const {
     uint32_t fibers_on = __builtin_popcount(fibers & 0x3);
@@ -57,6 +58,7 @@ void program_bank(Env &env, const Bank &bank) {
   env.stage(reg::FADE, bank.fade);
   env.stage(reg::UNWRAP, bank.unwrap);
   env.stage(reg::MOD_DELAY, bank.mod_delay);
+  env.stage(reg::SEARCH, bank.search);
 }
 
 std::vector<uint32_t> account_pairs(Env &env);
@@ -601,7 +603,8 @@ void test_registers(Env &env) {
       {reg::BINS, 513, 2},       {reg::GAUGE, 0, 3},        {reg::GAUGE, 17, 3},
       {reg::GAUGE, 16, 0},       {reg::ROUND_TRIP, 63, 4},  {reg::ROUND_TRIP, 500, 5},
       {reg::FIBERS, 0, 6},       {reg::FIBERS, 0x4, 6},     {reg::UNWRAP, 0x02, 7},
-      {reg::MOD_DELAY, 1152, 9}, {reg::MOD_DELAY, 1151, 0},
+      {reg::MOD_DELAY, 417, 9},  {reg::MOD_DELAY, 416, 0},  {reg::SEARCH, 0x04023D10, 9},
+      {reg::SEARCH, 0x04023C10, 0},
   };
   for (const Refusal &refusal : refusals) {
     program_bank(env, good);

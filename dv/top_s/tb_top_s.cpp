@@ -1189,9 +1189,15 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
 }
 
 // the fastest grid of the specification, and one 24 clocks longer
-void test_commit(Env &env) { commit_flow(env, WALK_CLOCKS, false); }
-void test_commit_slack(Env &env) { commit_flow(env, WALK_CLOCKS + 24, false); }
-void test_drain_write(Env &env) { commit_flow(env, WALK_CLOCKS + 24, true); }
+// the fastest grid the commit checks allow for this bank: check 9 wants
+// MOD_DELAY + 8 * 16 + BURST_LATENCY within 8 * (ROUND_TRIP + GUARD), and
+// check 10 wants WALK_CLOCKS
+constexpr uint32_t REFERENCE_GAP_CHIPS = (64 + 8 * 16 + MTH_BURST_LATENCY + 7) / 8;
+constexpr uint32_t FASTEST_PERIOD = std::max<uint32_t>(WALK_CLOCKS, 8 * (512 + REFERENCE_GAP_CHIPS));
+
+void test_commit(Env &env) { commit_flow(env, FASTEST_PERIOD, false); }
+void test_commit_slack(Env &env) { commit_flow(env, FASTEST_PERIOD + 24, false); }
+void test_drain_write(Env &env) { commit_flow(env, FASTEST_PERIOD + 24, true); }
 
 // ---------------------------------------------------------------- empty
 
