@@ -1199,6 +1199,163 @@ void test_commit(Env &env) { commit_flow(env, FASTEST_PERIOD, false); }
 void test_commit_slack(Env &env) { commit_flow(env, FASTEST_PERIOD + 24, false); }
 void test_drain_write(Env &env) { commit_flow(env, FASTEST_PERIOD + 24, true); }
 
+// ---------------------------------------------------------------- window
+
+// Design review R19 scaled to this build: fiber 0 has 300 marks, 50 of them
+// at bins 400 to 479. While running, a commit shortens BINS from 480 to 400
+// and a second one lengthens it again. Fiber 1 keeps all its marks in both
+// windows.
+void test_window(Env &env) {
+  Host host(env);
+  Setup setup;
+  Bank &bank = setup.bank;
+  bank.code = 6;
+  bank.bins = 480;
+  bank.bin_offset = 2;
+  bank.round_trip = 482;
+  bank.guard = 16;
+  bank.unwrap = 1;
+  bank.fibers = 0x03;
+  setup.period = bank.spacing() + 4;
+  env.optics.config.reference_noise = true;
+  env.optics.config.reference_snr_db = 40;
+  env.optics.config.sense_noise_rms = 2.0;
+  env.record_samples = true;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 19 + 4);
+  const uint32_t short_bins = 400, kept = 250, marks = 300;
+
+  // fiber 0: five bins in every eight; the short window ends in the middle
+  // of bitmap word 12, so marks 250 to 254 share a word with kept ones.
+  // Stray marks past the long window have no reflector.
+  std::vector<uint32_t> bitmap = empty_bitmap();
+  std::vector<uint32_t> marked;
+  for (uint32_t bin = 0; bin < bank.bins; bin++) {
+    if (bin % 8 == 2 || bin % 8 == 5 || bin % 8 == 7) continue;
+    place(env, bitmap, 0, bin, random_reflector(random, 30, 90), bank);
+    marked.push_back(bin);
+  }
+  for (uint32_t bin = bank.bins + 5; bin < MAX_BINS; bin += 9) mark(bitmap, bin);
+  check(marked.size() == marks && marked[kept] == short_bins && marked[kept - 1] < short_bins,
+        "fiber 0 set up with %zu marks", marked.size());
+
+  std::vector<std::pair<uint32_t, uint32_t>> sensors = {
+      {0, 1},     {1, 0},     {10, 249},  {249, 10},  {248, 249}, {249, 249}, {249, 250},
+      {250, 249}, {250, 250}, {0, 250},   {260, 270}, {270, 260}, {100, 200}, {251, 299},
+      {299, 0},   {299, 299}, {5, 300},   {300, 5},   {125, 125}, {200, 280}, {50, 150}};
+  while (sensors.size() < 64)
+    sensors.push_back({uint32_t(random() % 310), uint32_t(random() % 310)});
+  host.load_fiber(0, bitmap, sensors);
+
+  // fiber 1: 24 reflectors below bin 400
+  std::vector<uint32_t> control = empty_bitmap();
+  for (uint32_t index = 0; index < 24; index++)
+    place(env, control, 1, 3 + 15 * index, random_reflector(random, 40, 120), bank);
+  std::vector<std::pair<uint32_t, uint32_t>> control_sensors;
+  for (uint32_t index = 0; index < 30; index++)
+    control_sensors.push_back({uint32_t(random() % 26), uint32_t(random() % 26)});
+  host.load_fiber(1, control, control_sensors);
+  host.verify_fiber(0);
+  host.verify_fiber(1);
+
+  check(host.commit_bank(bank), "commit refused");
+  uint32_t long_epoch = env.read(MTH_EPOCH) & 0xFF;
+  start(host, 6);
+  env.run_polling(8 * 2 * setup.period);
+
+  // a window change committed at a random point of a pair
+  auto commit_window = [&](uint32_t bins) {
+    uint32_t before = env.read(MTH_EPOCH);
+    env.run(random() % (2 * setup.period));
+    Bank next = host.active;
+    next.bins = bins;
+    uint64_t written = env.cycle;
+    check(host.commit_bank(next), "commit of BINS %u refused, COMMIT 0x%08x", bins,
+          env.commit_value);
+    uint32_t after = env.read(MTH_EPOCH);
+    note("BINS %u committed at %" PRIu64 ", PENDING read 0 after %" PRIu64 " clocks, EPOCH 0x%04x",
+         bins, written, env.cycle - written, after);
+    check((after >> 8 & 0xFF) == (((before >> 8 & 0xFF) + 1) & 0xFF),
+          "layout epoch %u after BINS changed, was %u", after >> 8 & 0xFF, before >> 8 & 0xFF);
+    uint32_t active_bins = env.read(MTH_ACTIVE + MTH_BANK_BINS);
+    check(active_bins == bins, "active BINS reads %u, committed %u", active_bins, bins);
+    env.run_polling(8 * 2 * setup.period);
+  };
+  uint32_t long_layout = env.read(MTH_EPOCH) >> 8 & 0xFF;
+  commit_window(short_bins);
+  commit_window(bank.bins);
+  host.account_pairs();
+  compare_with_model(env, host, false, false);
+
+  // per epoch: layout epoch, initialization pairs and the words of the
+  // sensors that reach marks 250 to 299
+  const uint32_t order[3] = {long_epoch, (long_epoch + 1) & 0xFF, (long_epoch + 2) & 0xFF};
+  unsigned frames[3] = {}, lost_invalid[3] = {}, lost_valid[3] = {};
+  unsigned gaps = 0, stray = 0;
+  const Frame *previous = nullptr;
+  for (const Frame &frame : env.frames) {
+    int stage = -1;
+    for (int index = 0; index < 3; index++)
+      if (frame.epoch == order[index]) stage = index;
+    if (stage < 0) {
+      stray++;
+      continue;
+    }
+    bool first_of_epoch = frames[stage] == 0;
+    frames[stage]++;
+    uint32_t layout = (long_layout + stage) & 0xFF;
+    check(frame.layout_epoch == layout, "pair %u of epoch %u: layout epoch %u, expected %u",
+          frame.pair, frame.epoch, frame.layout_epoch, layout);
+    if (previous) {
+      gaps += frame.pair != previous->pair + 1;
+      if (stage > 0) {
+        bool init = frame.flags & 1;
+        check(init == first_of_epoch, "pair %u, %s frame of epoch %u: initialization flag %d",
+              frame.pair, first_of_epoch ? "first" : "later", frame.epoch, init);
+      }
+      if (stage > 0 && first_of_epoch)
+        check(previous->epoch == order[stage - 1], "pair %u opens epoch %u after epoch %u",
+              frame.pair, frame.epoch, previous->epoch);
+    }
+    previous = &frame;
+    if (frame.body.size() < sensors.size()) continue;
+    for (size_t index = 0; index < sensors.size(); index++) {
+      uint32_t highest = std::max(sensors[index].first, sensors[index].second);
+      if (highest < kept || highest >= marks) continue;
+      if (frame.body[index] == INVALID_WORD) lost_invalid[stage]++;
+      else lost_valid[stage]++;
+    }
+  }
+  unsigned lost = 0;
+  for (const auto &sensor : sensors) {
+    uint32_t highest = std::max(sensor.first, sensor.second);
+    lost += highest >= kept && highest < marks;
+  }
+  note("frames per window (480, 400, 480): %u, %u, %u; %u sensors on marks 250 to 299; "
+       "invalid words on them %u, %u, %u; pairs missing %u",
+       frames[0], frames[1], frames[2], lost, lost_invalid[0], lost_invalid[1], lost_invalid[2],
+       gaps);
+  check(stray == 0, "%u frames of an epoch never committed here", stray);
+  check(frames[0] >= 8 && frames[1] >= 6 && frames[2] >= 6, "frames per window %u, %u, %u",
+        frames[0], frames[1], frames[2]);
+  check(gaps == 0, "%u pairs missing between frames", gaps);
+  check(lost_invalid[1] == lost * frames[1] && lost_valid[1] == 0,
+        "short window: %u of %u words on the lost marks invalid", lost_invalid[1],
+        lost * frames[1]);
+  check(lost_invalid[0] == 0 && lost_invalid[2] == 0,
+        "long window: %u and %u words on marks 250 to 299 invalid", lost_invalid[0],
+        lost_invalid[2]);
+
+  MagnitudeStats stats;
+  for (const Frame &frame : env.frames) {
+    const Snapshot *snapshot = snapshot_of(host, frame);
+    if (snapshot) check_magnitudes(env, frame, *snapshot, stats);
+  }
+  report_magnitudes(stats, 20);
+  host.summary();
+  env.print_counts("end");
+}
+
 // ---------------------------------------------------------------- empty
 
 // enabled fibers with empty bitmaps and no sensors: header-only frames, and
@@ -1677,6 +1834,7 @@ const TestCase tests[] = {
     {"commit_slack", test_commit_slack}, {"drain_write", test_drain_write},
     {"empty", test_empty},         {"full_load", test_full_load}, {"pairing", test_pairing},
     {"pi_step", test_pi_step},     {"reflector", test_reflector},     {"ring_full", test_ring_full}, {"reset", test_reset},
+    {"window", test_window},
 };
 
 }  // namespace
