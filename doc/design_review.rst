@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and who were given only the requirements and the plan. Each finding below was
 shown with a failing case. A second review of the plan added the cases S1 to
-S6. The last column names the test or run that covers the finding.
+S6, and a review of the S back-end plan added R19 to R22. The last column
+names the test or run that covers the finding.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +172,41 @@ S6. The last column names the test or run that covers the finding.
        one reflector).
      - Serious
      - A sensor table with two reflector indices per sensor. The summed
-       reflectors of a B shot are stored, and the table is walked in the
-       following A shot.
-     - Not written: the S back end is not built. The rule is in
-       the architecture page, S back end.
+       reflectors of a B shot are stored, and the table is walked when the
+       B window ends.
+     - ``phase_s_reference`` (unit), ``top_s_strain`` (top)
+   * - R19
+     - A mark count kept from bitmap writes disagrees with a window that a
+       commit shortens, so sensors past the new window read sums of an older
+       pair with no flag.
+     - Serious
+     - mth_pair counts the marks of each fiber as the A shot streams,
+       saturating at 512, and that count bounds the walk. An index not
+       below it gives the invalid word.
+     - ``pair_s_edges``, ``phase_s_marks`` (unit), ``top_s_marks``,
+       ``top_s_sensors``, ``top_s_window`` (top)
+   * - R20
+     - A running mark count over a bitmap RAM that is not reset depends on
+       what the RAM held before reset.
+     - Serious
+     - No mark count is kept in mth_regs. The bitmap is undefined after
+       reset and the host writes the whole window.
+     - ``regs_s_reset`` (unit), ``top_s_tables``, ``top_s_reset`` (top)
+   * - R21
+     - At 20 kHz with 512 chips the walk of a pair runs past the next A
+       launch, where a disabling commit makes the fiber inactive, so a
+       table rewrite lands mid-walk. A staged fiber can also be written past
+       512 marks while its commit is pending.
+     - Serious
+     - While a commit is pending, table writes are refused for fibers of
+       the staging bank and of the bank it replaces, and marks saturate in
+       mth_pair.
+     - ``regs_s_guard`` (unit), ``top_s_commit``, ``top_s_drain_write``,
+       ``port_s_tables`` (top)
+   * - R22
+     - Enabled fibers with empty bitmaps give no reflector sum, so no walk,
+       no frame and no drop, and a commit waits for ever.
+     - Serious
+     - The walk starts when the B window ends, whether or not a bin was
+       marked, and a frame with no sensors is its header.
+     - ``pair_s_edges``, ``phase_s_counts`` (unit), ``top_s_empty`` (top)
