@@ -66,8 +66,9 @@ case_binary() {
     awk -F, '{ gsub(/ /, ""); print "build/" $3 "/V" $4 }'
 }
 
-unit_cases() {
-  sed -n 's/.*sim_case,\([a-z0-9_]*\),.*/\1/p' "dv/unit/$1/test.mk"
+# cases that the selected rows of a unit name; the unit's own tests run in CI
+row_cases() {
+  rows | awk -F'\t' -v unit="$1" '$7 == unit { print $8 }' | sort -u
 }
 
 # every proof of a row at once; true when each one is proved equivalent
@@ -155,20 +156,20 @@ for id in $(rows | cut -f1); do
   rm -f "$out/$id/status" "$out/$id/at"
 done
 
-# units whose own tests pass on the unchanged tree
+# units whose named cases pass on the unchanged tree
 passing=" "
 if [ "$check" = 0 ] && [ "$wrong" = 0 ]; then
   copy_tree "$out/base"
-  cases=$(rows | cut -f7 | sort -u | while read -r unit; do unit_cases "$unit"; done)
+  cases=$(rows | cut -f7 | sort -u | while read -r unit; do row_cases "$unit"; done)
   make -C "$out/base" BUILD=build -k -j "$jobs" $(printf 'build/results/%s ' $cases) > "$out/base/make.log" 2>&1
   for unit in $(rows | cut -f7 | sort -u); do
     failed=0
-    for test in $(unit_cases "$unit"); do
+    for test in $(row_cases "$unit"); do
       [ "$(cat "$out/base/build/results/$test" 2>/dev/null)" = pass ] || failed=1
     done
     [ $failed = 1 ] || passing="$passing$unit "
   done
-  echo "units with passing tests:$passing"
+  echo "units whose named cases pass:$passing"
 fi
 
 rows | while IFS=$'\t' read -r id file line class old new unit test waiver; do
