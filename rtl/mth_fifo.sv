@@ -19,7 +19,6 @@ module mth_fifo #(
   logic [  WIDTH-1:0] store       [DEPTH];
   logic [  PTR_W-1:0] write_ptr_r;
   logic [  PTR_W-1:0] read_ptr_r;
-  logic [  PTR_W-1:0] read_index;
   logic [COUNT_W-1:0] count_r;
   logic               push;
   logic               pop;
@@ -29,9 +28,13 @@ module mth_fifo #(
   assign o_ready = (count_r != COUNT_W'(DEPTH));
   assign o_valid = (count_r != '0);
 
-  // the read index is clamped so that a depth below 2^n reads no missing entry
-  assign read_index = (read_ptr_r > PTR_W'(DEPTH - 1)) ? PTR_W'(DEPTH - 1) : read_ptr_r;
-  assign o_data = store[read_index];
+  // below 2^n entries the read index is clamped, so that no missing entry is read
+  if (DEPTH == (1 << PTR_W)) begin : g_full_index
+    assign o_data = store[read_ptr_r];
+  end else begin : g_clamped_index
+    localparam logic [PTR_W-1:0] LAST = PTR_W'(DEPTH - 1);
+    assign o_data = store[(read_ptr_r>LAST)?LAST : read_ptr_r];
+  end
 
   assign o_count = count_r;
 
