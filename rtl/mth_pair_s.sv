@@ -471,15 +471,20 @@ module mth_pair_s
   // busy from a shot start until its end is reported
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r   <= 1'b0;
-      shot_b_r <= 1'b0;
+      busy_r <= 1'b0;
     end else begin
       if (shot_start) begin
-        busy_r   <= 1'b1;
-        shot_b_r <= i_ctx.code_b;
+        busy_r <= 1'b1;
       end else if (shot_end_r) begin
         busy_r <= 1'b0;
       end
+    end
+  end
+
+  // shot context, read only from the shot start on, so it needs no reset
+  always_ff @(posedge i_clk) begin
+    if (shot_start) begin
+      shot_b_r <= i_ctx.code_b;
     end
   end
 
