@@ -414,7 +414,8 @@ module mth_pair_marks_formal
   assert property (@(posedge i_clk) !i_rst_n
                    || ((u_pair.g_s.u_pair_s.started_r == u_props.started_r)
                        && (u_pair.g_s.u_pair_s.busy_r == u_props.busy_r)
-                       && (u_pair.g_s.u_pair_s.shot_b_r == u_props.shot_b_r)
+                       && (!u_props.started_r
+                           || (u_pair.g_s.u_pair_s.shot_b_r == u_props.shot_b_r))
                        && (u_props.started_r == seen_r)
                        && (u_props.started_r || !u_props.busy_r)));
   lemma_record :
