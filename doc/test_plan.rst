@@ -26,28 +26,22 @@ cover point that none of the cases listed with it has hit.
 Code between ```ifndef SYNTHESIS`` and its ```endif`` holds only assertions
 and cover points and is excluded. Every other exclusion is listed with its
 reason in ``dv/coverage_waivers.txt``. Code that no test build elaborates
-(the parts of variant S that are not built yet) has no coverage points and is
-not counted.
+has no coverage points and is not counted.
 
-The latest run of ``make coverage`` measured 100.0% of lines (976 of 976)
-and 99.8% of branches (888 of 890), and hit every cover point on this page.
-Every file under ``rtl/`` with coverage points reached 100% of its lines.
-These branches were not reached:
+Each model writes its data to a file of its own when its final block runs,
+and the points are then cleared, so that a case that builds the design
+several times (``port_reset_states`` builds it 32 times) never reads the
+counters of a deleted model. Cover points are judged by name and module,
+because two units may use the same name (``cover_empty_walk`` in mth_pair_s
+and mth_phase_s).
 
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Branch
-     - Status
-   * - ``mth_phase_vector.sv``
-     - The magnitude held at its 16-bit maximum, which needs a magnitude that
-       rounds up to 2^16.
-     - Not reached by full-scale bins in the phase testbench either. No case
-       is known that reaches it.
-   * - ``mth_regs_check.sv``
-     - The frame size of variant S.
-     - Needs a build of the register testbench for variant S.
+The latest run of ``make coverage`` measured 100.0% of lines (1,148 of
+1,148) and 100.0% of branches (1,040 of 1,040), and hit every cover point on
+this page. It took 12 minutes on four jobs of a shared machine. The coverage
+builds of ``top_d``, ``top_s``, ``port_d`` and ``port_s`` took 4.5 to 6
+minutes each, and the cases ran for 7.5 minutes in all. The magnitude clamp of
+``mth_phase_vector.sv`` is excluded, because the rounded magnitude cannot
+exceed 65535 (the reason is in the waiver).
 
 Timebase and launch grid
 ------------------------
@@ -129,6 +123,44 @@ Registers and commit
      - ``cover_count_read_meets_increment``, ``cover_irq_clear_meets_event``,
        ``cover_read_waits_for_write``, ``cover_consumer_meets_frame``
        (mth_regs)
+   * - D: the S table space reads 0 and takes writes without effect, the
+       datapath table ports read 0.
+     - ``regs_d_tables``
+     - (checked by the case)
+   * - S reset values (``FIBERS`` 0x00, ``SENSORS`` 0), bitmap and sensor
+       words written and read back, with the tables in flops and on macros.
+     - ``regs_s_access``, ``regs_s_full_access``, ``top_s_tables``,
+       ``port_s_tables``
+     - (checked by the cases)
+   * - Host and datapath on one table RAM in the same clock: the datapath
+       wins and the host access completes in a later free clock, also during
+       runs of datapath reads in every clock.
+     - ``regs_s_tables``, ``regs_s_full_tables``, ``top_s_tables``
+     - ``cover_table_waits_for_datapath`` (mth_regs)
+   * - S table writes refused with SLVERR and no change: a fiber enabled in
+       the active bank, in the staging bank while ``PENDING`` is 1, or in the
+       bank being replaced while the old epoch drains, and ``SENSORS`` above
+       256.
+     - ``regs_s_guard``, ``regs_s_meet``, ``top_s_tables``,
+       ``top_s_drain_write``, ``port_s_tables``
+     - ``cover_table_write_refused_by_staging`` (mth_regs)
+   * - S table write in the clock of an apply, judged against the banks
+       before it.
+     - ``regs_s_meet``
+     - ``cover_table_write_meets_apply`` (mth_regs)
+   * - S commit checks: the output count as the sum of ``SENSORS`` over the
+       enabled fibers (check 8) and ``GRID_PERIOD`` against ``WALK_CLOCKS``
+       (check 10), a ``SENSORS`` or ``GRID_PERIOD`` write just before the
+       commit.
+     - ``regs_s_commit``, ``top_s_tables``
+     - (checked by both cases)
+   * - A host rewrites the tables of a fiber right after a commit that
+       disables it, at minimum launch spacing (design review R6). The
+       previous B is processed with the old tables, and ``PENDING`` clears
+       only after its last sensor left mth_phase.
+     - ``regs_s_meet``, ``top_s_commit``, ``top_s_commit_slack``,
+       ``top_s_drain_write``
+     - ``cover_drain_by_shot_done`` (mth_regs)
 
 Reference path and loops
 ------------------------
@@ -185,6 +217,13 @@ Reference path and loops
    * - Launch phases and the pair phasor.
      - ``refpath_phasor``, ``top_pi_step``
      - (checked by both cases)
+   * - First launch three clocks after a reset that follows locked shots.
+     - ``refpath_first``
+     - (checked by the case)
+   * - Missing flag of each burst against the energy of its on-time dumps,
+       on both sides of the threshold.
+     - ``refpath_energy``
+     - (checked by the case)
 
 Sensing path
 ------------
@@ -213,28 +252,89 @@ Sensing path
    * - A B shot without its A, after reset and after a configuration
        change, an A without its B, a pair launched unlocked, and the lowest
        cause counted when several hold.
-     - ``pair_rules``, ``pair_flops_rules``, ``top_b_without_a``
+     - ``pair_rules``, ``pair_flops_rules``, ``pair_s_rules``,
+       ``top_b_without_a``, ``top_s_pairing``
      - ``cover_drop_b_without_a``, ``cover_b_with_nothing_held``,
        ``cover_b_after_epoch_change``, ``cover_drop_a_without_b``,
        ``cover_drop_unlocked``, ``cover_several_causes`` (mth_pair_rules)
+   * - S bitmap lookup and marks: a word request at every eighth window bin
+       of an enabled fiber only, each sum with its fiber, reflector index and
+       latency against the model, the A store written with a partly filled
+       last row, store in flops, in 256x32 macros and at full size.
+     - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_edges``,
+       ``pair_s_flops_random``, ``pair_s_full_random``
+     - (checked sum by sum)
+   * - S sums in every clock while every enabled fiber has adjacent marks.
+     - ``pair_s_edges``, ``pair_s_full_overflow``, ``top_s_adjacent``
+     - ``cover_full_rate`` (mth_pair_s)
+   * - More than 512 marks on a fiber: later marks dropped in both shots,
+       header flag bit 5 set for that pair only, exactly 512 marks without
+       the flag.
+     - ``pair_s_full_overflow``, ``top_s_marks``
+     - ``cover_overflow`` (mth_pair_s)
+   * - A kept B with no marked bin: the walk comes with M = 0 and no sums
+       (design review R22).
+     - ``pair_s_edges``
+     - ``cover_empty_walk`` (mth_pair_s)
    * - Gauge of 1 to 16 bins, fibers disabled, fading flag.
      - ``phase_gauge``, ``phase_fade``, ``phase_random``
      - ``cover_gauge_16``, ``cover_gauge_1``, ``cover_one_fiber``,
        ``cover_faded_output`` (mth_phase_d)
+   * - Frames back to back from the clock after a shot end, each output with
+       its own frame's context and fade level.
+     - ``phase_context``
+     - (checked output by output)
+   * - S reflector store written in every clock, sensors walked fibers
+       ascending with no clock lost between fibers, every output, index,
+       flag, latency and done pulse against the model, walks of 2,048
+       sensors within ``WALK_CLOCKS``.
+     - ``phase_s_random``, ``phase_s_order``, ``phase_s_full``,
+       ``phase_s_stream``
+     - ``cover_every_clock``, ``cover_fiber_change`` (mth_phase_s)
+   * - A fiber with a common reference reflector paired with 40 others, and
+       two sensors that end on one reflector (design review S6). Every sensor
+       gives its conj(x(first)) * x(second), in fiber and sensor order.
+     - ``phase_s_reference``, ``top_s_strain``, ``top_s_sensors``
+     - (checked against the model by every case)
+   * - Sensor indices at and past the mark count: output invalid, phase and
+       magnitude 0, fade set, the unwrap state kept. A window shortened and
+       lengthened under a running bitmap gives the invalid word for the lost
+       marks, and the next pair initializes (design review R19).
+     - ``phase_s_marks``, ``unwrap_s_invalid``, ``top_s_sensors``,
+       ``top_s_marks``, ``top_s_window``
+     - ``cover_invalid`` (mth_phase_s), ``cover_invalid_output``
+       (mth_unwrap)
+   * - 0 and 256 sensors per fiber, one fiber alone, a walk with no sensors
+       and header-only frames.
+     - ``phase_s_counts``, ``top_s_empty``, ``port_s_frames``
+     - ``cover_empty_walk`` (mth_phase_s)
    * - A phase step of exactly pi between shots.
-     - ``phase_pi``, ``unwrap_pi``, ``top_pi_step``
+     - ``phase_pi``, ``unwrap_pi``, ``unwrap_s_pi``, ``top_pi_step``,
+       ``top_s_pi_step``
      - ``cover_pi_step`` (mth_unwrap)
    * - Increments and the accumulated phase, the leaky high-pass, a new
        layout epoch restarting every bin, write-back deferred by a read.
      - ``unwrap_random``, ``unwrap_highpass``, ``unwrap_layout``,
-       ``unwrap_s_random``
+       ``unwrap_s_random``, ``unwrap_s_highpass``, ``unwrap_s_layout``,
+       ``unwrap_s_rate``
      - ``cover_highpass_accumulate``, ``cover_layout_restart``,
        ``cover_write_back_deferred`` (mth_unwrap)
    * - Unwrapped phase tracking an injected strain, datapath phase error
        against the double-precision model, frames word for word against the
        bit-true model.
-     - ``top_strain``, ``top_phase_error``, ``top_frames``
+     - ``top_strain``, ``top_phase_error``, ``top_frames``, ``top_s_strain``,
+       ``top_s_frames``, ``top_s_random``
      - (measured by the cases)
+   * - An isolated reflector per lane or fiber under exact conditions: a
+       sensor that pairs it with an empty marked bin reads a magnitude of
+       exactly 0.
+     - ``top_reflector``, ``top_s_reflector``
+     - (checked by both cases)
+   * - Frames, header fields, counters and the interrupt judged from the
+       ports and registers alone, against the bit-true model, at the layout
+       sizes.
+     - ``port_frames``, ``port_s_frames``
+     - (checked by both cases)
 
 Frame ring
 ----------
@@ -252,25 +352,29 @@ Frame ring
    * - Every complete pair gives exactly one published frame, in pair order,
        or exactly one count of events 10 to 12.
      - ``top_random``, ``top_bad_burst``, ``top_ring_full``,
-       ``top_fifo_overflow``, ``top_write_error``, ``top_reset``
+       ``top_fifo_overflow``, ``top_write_error``, ``top_reset``,
+       ``top_s_random``, ``port_frames``
      - (checked by the cases)
    * - The ring never overwrites a frame the host has not released.
-     - ``dma_ring_full``, ``dma_random``, ``top_ring_full``
+     - ``dma_ring_full``, ``dma_random``, ``top_ring_full``,
+       ``top_s_ring_full``, ``port_ring_full``
      - (checked at every burst address)
    * - Ring full, or the previous frame awaiting responses, at frame start.
-     - ``dma_ring_full``, ``top_ring_full``
+     - ``dma_ring_full``, ``top_ring_full``, ``top_s_ring_full``,
+       ``port_ring_full``
      - ``cover_ring_full_at_start``, ``cover_previous_frame_waiting``
        (mth_dma)
-   * - DMA FIFO full in mid-frame.
-     - ``dma_overflow``, ``top_fifo_overflow``
+   * - DMA FIFO full in mid-frame, also in the middle of an S walk of
+       2,048 sensors.
+     - ``dma_overflow``, ``top_fifo_overflow``, ``top_s_full_load``
      - ``cover_overflow_mid_frame`` (mth_dma)
    * - W channel stopped and released while beats are written, on the
        single-port FIFO.
      - ``dma_w_stall``
      - (measured by the case)
    * - Header-only frames (0 outputs) back to back.
-     - ``dma_empty_frames``
-     - (checked by the case)
+     - ``dma_empty_frames``, ``top_s_empty``
+     - (checked by both cases)
    * - Write error response, frame not published.
      - ``dma_error``, ``top_write_error``
      - ``cover_write_error`` (mth_dma)
@@ -283,10 +387,14 @@ Reset
 -----
 
 Each reset is tested alone, in mid-traffic, with an access in the first clock
-after it: ``timebase_reset``, ``regs_reset``, ``ddc_reset``,
-``ddc_ref_reset``, ``derot_d_reset``, ``derot_s_reset``, ``golay_d_reset``,
-``golay_s_reset``, ``dma_reset`` and ``top_reset``. The reset checks are
-made by the cases and by the assertions, and have no cover points.
+after it: ``timebase_reset``, ``regs_reset``, ``regs_s_reset``,
+``ddc_reset``, ``ddc_ref_reset``, ``derot_d_reset``, ``derot_s_reset``,
+``golay_d_reset``, ``golay_s_reset``, ``dma_reset``, ``top_reset`` and
+``top_s_reset``. ``phase_s_reset`` resets mth_phase in mid-walk and walks
+the store again as it was. ``port_reset_states`` starts the whole design from
+32 random power-up states and checks that every control output stays quiet
+after reset. The reset checks are made by the cases and by the assertions,
+and have no cover points.
 
 Proofs
 ------
@@ -363,31 +471,6 @@ configuration and one bitmap per epoch, and the bitmap word three clocks
 after its request. The walk proof also passed once with every fiber walked
 and up to 256 sensors each, which takes 7.5 minutes and is not in
 ``FORMAL_RUNS``.
-
-Not built yet
--------------
-
-The S back end is not built, so these cases have no test yet. Each will get
-one with the S reflector selection and sensor table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Planned check
-   * - A fiber with a common reference reflector paired with 40 others, and
-       two sensors that end on one reflector (design review S6).
-     - Every sensor of the table gives its conj(x(first)) * x(second), in
-       fiber and sensor order, against the model.
-   * - A host rewrites the tables of a fiber right after a commit that
-       disables it, at minimum launch spacing (design review R6).
-     - The previous B is processed with the old tables, and ``PENDING``
-       clears only after its last bin left mth_phase.
-   * - A host write to the tables of a fiber enabled in the active bank.
-     - SLVERR and no change.
-   * - Host and datapath on one table RAM in the same clock.
-     - The datapath wins and the host access completes in a later free
-       clock.
 
 Open cover points
 -----------------

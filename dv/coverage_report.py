@@ -11,6 +11,8 @@ LIMIT = 90.0
 WAIVERS = "dv/coverage_waivers.txt"
 TEST_PLAN = "doc/test_plan.rst"
 COVER_NAME = re.compile(r"\bcover_[a-z0-9_]+\b")
+# a cover point, or the module after a list of them, in the plan's tables
+COVER_OR_MODULE = re.compile(r"\b(cover_[a-z0-9_]+)\b|\((mth_[a-z0-9_]+)\)")
 
 
 def read_points(path):
@@ -123,8 +125,25 @@ def plan_rows():
                 cells[-1] += text
             elif not text.strip():
                 cells = []
-    return [(set(re.findall(r"``([a-z0-9_]+)``", row[1])), COVER_NAME.findall(row[2]))
+    return [(set(re.findall(r"``([a-z0-9_]+)``", row[1])), row_points(row[2]))
             for row in rows if len(row) == 3]
+
+
+# (name, module) of each cover point of a cell, the module being the one in
+# parentheses after it, or None when the cell names none
+def row_points(cell):
+    points, waiting = [], []
+    for name, module in COVER_OR_MODULE.findall(cell):
+        if name:
+            waiting.append(name)
+        else:
+            points += [(point, module) for point in waiting]
+            waiting = []
+    return points + [(point, None) for point in waiting]
+
+
+def module_of(path):
+    return os.path.splitext(os.path.basename(path))[0]
 
 
 def case_of_runs(build):
@@ -155,8 +174,9 @@ def main():
     for fields, count in read_points(os.path.join(build, "merged.dat")):
         path = fields.get("f", "")
         kind = fields.get("t", "")
-        if kind == "user":
-            cover_hits[fields.get("o", "")] += count
+        # the proofs' own cover statements, bound into some builds, are not the plan's
+        if kind == "user" and path.startswith("rtl/"):
+            cover_hits[(fields.get("o", ""), module_of(path))] += count
         if not path.startswith("rtl/") or kind not in ("line", "branch"):
             continue
         if path not in excluded:
@@ -203,25 +223,30 @@ def main():
     for data in glob.glob(os.path.join(build, "data", "*.dat")):
         case = cases.get(os.path.normpath(data), os.path.basename(data))
         for fields, count in read_points(data):
-            if fields.get("t") == "user" and count:
-                hit_by[fields.get("o", "")].add(case)
+            if fields.get("t") == "user" and fields.get("f", "").startswith("rtl/") and count:
+                hit_by[(fields.get("o", ""), module_of(fields.get("f", "")))].add(case)
     named, open_points = plan_cover_points()
+    in_rtl = {name for name, _ in cover_hits}
+    points = set(cover_hits) | {(name, "") for name in named if name not in in_rtl}
     failed = []
     print("cover points:")
-    for name in sorted(set(cover_hits) | set(named)):
-        count = cover_hits.get(name, 0)
-        where = ", ".join(sorted(hit_by[name])[:4]) + (" ..." if len(hit_by[name]) > 4 else "")
+    for name, module in sorted(points):
+        count = cover_hits.get((name, module), 0)
+        cases = hit_by[(name, module)]
+        where = ", ".join(sorted(cases)[:4]) + (" ..." if len(cases) > 4 else "")
         state = "open" if name in open_points else ("" if name in named else "not in plan")
-        if name not in cover_hits:
+        if name not in in_rtl:
             state = "missing from the RTL"
-        print(f"  {name:40} {count:10} {state:12} {where}")
+        print(f"  {name:34} {module:18} {count:10} {state:12} {where}")
         if name in named and name not in open_points and count == 0:
-            failed.append(name)
+            failed.append(f"{name} ({module})" if module else name)
 
     # a cover point should be hit by one of the cases named with it
-    for plan_cases, names in plan_rows():
-        for name in names:
-            if name in hit_by and not hit_by[name] & plan_cases:
+    for plan_cases, row in plan_rows():
+        for name, module in row:
+            cases = set().union(*(hit_by[point] for point in cover_hits
+                                  if point[0] == name and module in (None, point[1])))
+            if cases and not cases & plan_cases:
                 print(f"plan: {name} is not hit by its cases {' '.join(sorted(plan_cases))}")
 
     # failed cases still count, and make test is the gate for them
