@@ -59,8 +59,9 @@ names the test or run that covers the finding.
      - S table writes race the previous B still in mth_pair and mth_phase.
      - Serious
      - Commit reads 1 until the bank is active and the old epoch's last shot
-       has left mth_phase.
-     - ``regs_boundary`` (unit). The S table race is not built yet.
+       has left mth_phase, in S until its sensor walk has ended.
+     - ``regs_boundary``, ``regs_s_meet`` (unit), ``top_s_commit``,
+       ``top_s_drain_write`` (top)
    * - R7
      - A staging write after commit bypasses the range check.
      - Serious
