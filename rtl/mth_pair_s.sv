@@ -522,19 +522,7 @@ module mth_pair_s
   );
 
   // frame context of the B record
-  always_comb begin
-    o_ctx = '0;
-    o_ctx.shot = i_ctx.shot;
-    o_ctx.epoch = i_ctx.cfg.epoch;
-    o_ctx.layout_epoch = i_ctx.cfg.layout_epoch;
-    o_ctx.bin_count = i_ctx.cfg.bin_count;
-    o_ctx.gauge = i_ctx.cfg.gauge;
-    o_ctx.fiber_enable = i_ctx.cfg.fiber_enable & FIBER_MAX'((1 << FIBERS) - 1);
-    o_ctx.fade_threshold = i_ctx.cfg.fade_threshold;
-    o_ctx.accumulate = i_ctx.cfg.accumulate;
-    o_ctx.highpass = i_ctx.cfg.highpass;
-    o_ctx.highpass_shift = i_ctx.cfg.highpass_shift;
-  end
+  assign o_ctx = frame_context(i_ctx, FIBER_MAX'((1 << FIBERS) - 1));
 
   logic unused_lane;
   assign unused_lane = ^i_lane[LANE_W-1:POS_W];

@@ -216,6 +216,23 @@ package mth_pkg;
     logic [3:0]           highpass_shift;
   } frame_ctx_t;
 
+  // frame context of a record, limited to the fibers of the variant
+  function automatic frame_ctx_t frame_context(shot_t record, logic [FIBER_MAX-1:0] fiber_mask);
+    frame_ctx_t frame;
+    frame = '0;
+    frame.shot = record.shot;
+    frame.epoch = record.cfg.epoch;
+    frame.layout_epoch = record.cfg.layout_epoch;
+    frame.bin_count = record.cfg.bin_count;
+    frame.gauge = record.cfg.gauge;
+    frame.fiber_enable = record.cfg.fiber_enable & fiber_mask;
+    frame.fade_threshold = record.cfg.fade_threshold;
+    frame.accumulate = record.cfg.accumulate;
+    frame.highpass = record.cfg.highpass;
+    frame.highpass_shift = record.cfg.highpass_shift;
+    return frame;
+  endfunction
+
   // per-shot result of the reference path
   typedef struct packed {
     logic [SHOT_W-1:0]   shot;
