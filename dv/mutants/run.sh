@@ -57,7 +57,7 @@ locate() {
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r rtl dv tools Makefile "$1"/
+  cp -r rtl dv formal tools Makefile "$1"/
 }
 
 # binary of a case, from its sim_case line: build/<build>/V<top>
