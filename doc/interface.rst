@@ -760,21 +760,41 @@ These figures are measured at the ports with the testbench's optics model.
    * - Datapath phase error against a double-precision model of the same
        chain, driven with the held delay, held frequency and phasor that the
        frame header reports.
-     - Outputs whose two bins both have an amplitude above one tenth of the
-       mean amplitude of that fiber's bins in the frame. The amplitude of a
-       bin is the magnitude of the double-precision pair sum, X and Y
-       polarizations added in power.
+     - Outputs whose magnitude is above one tenth of the mean magnitude of
+       that fiber's outputs in the frame. The magnitude of an output is the
+       modulus of the double-precision model's sum of the X and Y gauge
+       products, the value whose argument is the output's phase.
      - Under 2 mrad rms.
    * - In S, datapath phase error against the double-precision model.
-     - Valid sensors whose two reflector sums both have an amplitude above
-       one tenth of the mean amplitude of the M(f) reflector sums of that
-       fiber in the frame.
+     - Valid sensors whose magnitude, the modulus of conj(x(FIRST)) *
+       x(SECOND) in the double-precision model, is above one tenth of the
+       mean magnitude of that fiber's valid sensors in the frame.
      - Under 2 mrad rms.
    * - Unwrapped phase tracks an injected sinusoidal strain.
      - Rayleigh scatterers at whole-chip lags, gauge 4, accumulated output,
        strain slope up to 4,000 rad/s, 40 dB reference SNR, outputs above
        one tenth of the frame's mean magnitude.
      - Under 20 mrad rms.
+
+The phase of an output is defined only to the precision of its own
+magnitude, so the accuracy rows select outputs by that magnitude, as the
+strain row does. This is the magnitude of the vectoring, before the frame
+format compresses it. It is taken from the double-precision model because
+that model is the reference of the measurement. The selected outputs then do
+not depend on the design under test, and a wrong magnitude in the design can
+neither remove an output from the measurement nor add one. The design's own
+16-bit magnitude has a fixed scale and resolves weak outputs only coarsely.
+
+The testbenches also report the phase error over a second selection, which
+makes a stricter measurement and has no bound. It keeps the outputs whose two bins both have an amplitude
+above one tenth of the mean amplitude of that fiber's bins in the frame (in
+S, the valid sensors whose two reflector sums both have an amplitude above
+one tenth of the mean amplitude of the M(f) reflector sums of that fiber).
+The amplitude of a D bin is the magnitude of the double-precision pair sum,
+X and Y polarizations added in power. This selection keeps outputs whose X
+and Y gauge products nearly cancel. The phase error of such an output is the
+bin error divided by the ratio of its magnitude to the sum of the magnitudes
+of its X and Y products (Architecture, "Error budget").
 
 Scatterers between chip boundaries pass part of the fs/3 image of the
 converter lane, which the strain bound above does not cover. The unit page of
