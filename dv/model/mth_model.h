@@ -413,31 +413,52 @@ class DoubleModel {
   Variant variant_;
 };
 
-// phase error of bit-true outputs against the double model, rms over
-// outputs whose double magnitude is above fraction times the mean
+// Outputs a phase error is measured over. OUTPUTS is the selection of the
+// accuracy bound: the double model's output magnitude above fraction times
+// the mean output magnitude of the fiber in the frame (in S over its valid
+// sensors). BINS keeps outputs whose two bins (in S reflector sums) both
+// have an amplitude above fraction times the mean amplitude of the fiber's
+// bins (reflector sums), and is the stricter of the two.
+enum class Selection { OUTPUTS, BINS };
+const char *selection_name(Selection selection);
+
+// rms and worst phase error over the selected outputs
 struct Accuracy {
   double rms_rad = 0.0;
   double max_rad = 0.0;
   unsigned used = 0;
   unsigned total = 0;
-  double mean_magnitude = 0.0;
 };
-Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
-                        const std::vector<DoubleOut> &reference, double fraction = 0.1);
 
-// the same error over outputs whose two bins both have an amplitude above
-// fraction times the mean amplitude of their fiber's bins in the frame
+// D: selected outputs of a frame, in D order; empty when the sizes do not
+// fit the configuration
+std::vector<bool> select_outputs(const std::vector<DoubleOut> &reference,
+                                 const std::vector<std::vector<double>> &amplitudes,
+                                 const Config &config, Variant variant, Selection selection,
+                                 double fraction = 0.1);
+
+// S: selected sensors of a frame, in walk order, never an invalid one
+std::vector<bool> select_sensors(const SensorReference &reference, Selection selection,
+                                 double fraction = 0.1);
+
+// measured phases in radians against the reference; a size mismatch gives
+// a total of 0
+Accuracy phase_accuracy(const std::vector<double> &measured,
+                        const std::vector<DoubleOut> &reference,
+                        const std::vector<bool> &selected);
+
 Accuracy phase_accuracy(const std::vector<PhaseOut> &bit_true,
                         const std::vector<DoubleOut> &reference,
                         const std::vector<std::vector<double>> &amplitudes, const Config &config,
-                        Variant variant, double fraction = 0.1);
+                        Variant variant, Selection selection = Selection::BINS,
+                        double fraction = 0.1);
 
-// S: the same error over valid sensors whose two reflector sums both have
-// an amplitude above fraction times the mean of their fiber's reflector sums
 Accuracy sensor_accuracy(const std::vector<PhaseOut> &bit_true,
-                         const SensorReference &reference, double fraction = 0.1);
+                         const SensorReference &reference, Selection selection = Selection::BINS,
+                         double fraction = 0.1);
 Accuracy sensor_accuracy(const std::vector<SensorOut> &bit_true,
-                         const SensorReference &reference, double fraction = 0.1);
+                         const SensorReference &reference, Selection selection = Selection::BINS,
+                         double fraction = 0.1);
 
 // pairing rules and the event each launch sequence counts
 struct LaunchInfo {

@@ -5,6 +5,7 @@
 #include <string>
 
 #include "mth_model.h"
+#include "mth_model_scene.h"
 #include "mth_model_stage.h"
 
 using namespace mth;
@@ -106,18 +107,6 @@ struct FiberOptics {
     return [this](uint64_t clock, int lane) { return sample(clock, lane); };
   }
 };
-
-// A and B launched a multiple of 6 clocks apart, so the phasor is 1 when
-// both launch phases are equal and the IF is exactly fs/6
-PairControl make_pair(uint64_t clock_a, uint64_t spacing, unsigned held_delay) {
-  PairControl control;
-  control.a.launch_clock = clock_a;
-  control.a.held_delay = held_delay;
-  control.b = control.a;
-  control.b.launch_clock = clock_a + spacing;
-  control.b.code_b = true;
-  return control;
-}
 
 Config s_config(unsigned code_log2, unsigned bins, unsigned fibers) {
   Config config = Config::reset_value(Variant::S);
@@ -693,7 +682,8 @@ void test_unwrap(std::mt19937 &generator) {
 
 // bit-true against double over random scenes
 
-bool test_accuracy(std::mt19937 &generator, int trial, double &worst_rms) {
+bool test_accuracy(std::mt19937 &generator, int trial, Selection selection, double &worst_rms,
+                   double &other_worst_rms) {
   std::uniform_real_distribution<double> fraction(0.0, 1.0);
   std::normal_distribution<double> normal(0.0, 1.0);
   unsigned code_log2 = trial % 2 ? CODE_LOG2_MAX : CODE_LOG2_MIN;
@@ -737,17 +727,7 @@ bool test_accuracy(std::mt19937 &generator, int trial, double &worst_rms) {
   control.layout_epoch = config.layout_epoch;
   double phase_a = 2.0 * M_PI * fraction(generator);
   double phase_b = 2.0 * M_PI * fraction(generator);
-  int32_t held_freq =
-      static_cast<int32_t>(std::lround(optics.if_offset * CHIP_SAMPLES * (1 << NCO_W)));
-  control.a.held_freq = held_freq;
-  control.b.held_freq = held_freq;
-  control.freq = held_freq;
-  double difference = phase_a - phase_b +
-                      2.0 * M_PI * optics.if_offset *
-                          (static_cast<double>(control.a.launch_clock) -
-                           static_cast<double>(control.b.launch_clock));
-  control.phasor_re = static_cast<int>(std::lround(std::cos(difference) * (1 << PHASOR_FRAC)));
-  control.phasor_im = static_cast<int>(std::lround(std::sin(difference) * (1 << PHASOR_FRAC)));
+  set_held_values(control, optics.if_offset, phase_a, phase_b);
   optics.launch(control.a.launch_clock, false, code_log2, phase_a);
   optics.launch(control.b.launch_clock, true, code_log2, phase_b);
   SampleSource source = optics.source();
@@ -757,26 +737,31 @@ bool test_accuracy(std::mt19937 &generator, int trial, double &worst_rms) {
   SensorTrace trace;
   Frame frame = model.sensor_frame(source, control, config, tables, &trace);
   SensorReference exact = reference.sensors(source, control, config, tables);
-  Accuracy accuracy = sensor_accuracy(trace.sensors, exact);
-  Accuracy weak = sensor_accuracy(trace.sensors, exact, 0.01);
+  Selection other = selection == Selection::BINS ? Selection::OUTPUTS : Selection::BINS;
+  Accuracy accuracy = sensor_accuracy(trace.sensors, exact, selection);
+  Accuracy second = sensor_accuracy(trace.sensors, exact, other);
   worst_rms = std::max(worst_rms, accuracy.rms_rad);
+  other_worst_rms = std::max(other_worst_rms, second.rms_rad);
   check(frame.body.size() == accuracy.total && accuracy.total == tables.outputs(config),
         "every sensor measured");
-  check(accuracy.used > accuracy.total / 2, "most sensors above a tenth of the fiber mean");
+  check(accuracy.used > accuracy.total / 2,
+        selection == Selection::BINS
+            ? "most sensors above a tenth of the fiber mean"
+            : "most sensors above a tenth of the fiber's mean sensor magnitude");
   bool within = accuracy.rms_rad < 2e-3;
   check(within, "bit-true sensor phase within 2 mrad rms of the double model");
   std::printf("accuracy: %3u chips, offset %+6.1f kHz, reflectors %s: %.3f mrad rms, %.3f mrad "
-              "max over %u of %u sensors (above a hundredth %.3f mrad over %u)\n",
+              "max over %u of %u sensors by %s (by %s %.3f mrad rms over %u)\n",
               config.code_length(), optics.if_offset * 480e3,
               between ? "between chips" : "on chips   ", accuracy.rms_rad * 1e3,
-              accuracy.max_rad * 1e3, accuracy.used, accuracy.total, weak.rms_rad * 1e3,
-              weak.used);
+              accuracy.max_rad * 1e3, accuracy.used, accuracy.total, selection_name(selection),
+              selection_name(other), second.rms_rad * 1e3, second.used);
   return within;
 }
 
 }  // namespace
 
-int sensor_tests(unsigned seed, const std::string &part) {
+int sensor_tests(unsigned seed, const std::string &part, Selection selection) {
   std::mt19937 generator(seed);
   if (part == "s_core") {
     test_selection(generator);
@@ -786,12 +771,15 @@ int sensor_tests(unsigned seed, const std::string &part) {
     test_unwrap(generator);
   } else if (part == "s_accuracy") {
     double worst_rms = 0.0;
+    double other_worst_rms = 0.0;
     unsigned passed = 0;
     const int scenes = 8;
     for (int trial = 0; trial < scenes; trial++)
-      if (test_accuracy(generator, trial, worst_rms)) passed++;
-    std::printf("S accuracy: %u of %d scenes under 2 mrad rms, worst %.3f mrad rms\n", passed,
-                scenes, worst_rms * 1e3);
+      if (test_accuracy(generator, trial, selection, worst_rms, other_worst_rms)) passed++;
+    std::printf("S accuracy: %u of %d scenes under 2 mrad rms by %s, worst %.3f mrad rms, "
+                "%.3f by the other selection\n",
+                passed, scenes, selection_name(selection), worst_rms * 1e3,
+                other_worst_rms * 1e3);
   } else {
     std::printf("FAIL: unknown part %s\n", part.c_str());
     return 1;

@@ -6,6 +6,7 @@
 #include <string>
 
 #include "mth_model.h"
+#include "mth_model_scene.h"
 #include "mth_model_stage.h"
 
 using namespace mth;
@@ -27,61 +28,6 @@ void check(bool condition, const char *what) {
     std::printf("FAIL: %s\n", what);
   }
 }
-
-// one sensing-lane scatterer, lag in samples after launch
-struct Scatterer {
-  double delay;
-  CplxD amplitude;
-};
-
-// optics: every launch sends its code on every sensing lane, the reference
-// lane is left at zero
-struct Optics {
-  struct Launch {
-    uint64_t clock;
-    bool code_b;
-    unsigned code_log2;
-    double phase;
-    double strain = 0.0;  // extra phase of scatterers at or beyond strain_delay
-  };
-  double strain_delay = 1e30;
-  std::vector<Launch> launches;
-  std::vector<std::vector<Scatterer>> lanes;  // per sensing lane
-  double noise = 0.0;
-  uint32_t noise_seed = 1;
-  double if_offset = 0.0;  // cycles per sample above fs/6
-
-  int sample(uint64_t clock, int lane) const {
-    if (lane < 1 || lane > static_cast<int>(lanes.size())) return 0;
-    double value = 0.0;
-    for (const Launch &launch : launches) {
-      unsigned chips = 1u << launch.code_log2;
-      for (const Scatterer &scatterer : lanes[lane - 1]) {
-        double since = static_cast<double>(clock) - static_cast<double>(launch.clock) -
-                       scatterer.delay;
-        if (since < 0 || since >= chips * CHIP_SAMPLES) continue;
-        unsigned chip = static_cast<unsigned>(since) / CHIP_SAMPLES;
-        int sign = golay_chip(launch.code_b, launch.code_log2, chip);
-        double carrier = 2.0 * M_PI * static_cast<double>(clock % IF_PERIOD) / IF_PERIOD +
-                         2.0 * M_PI * if_offset * static_cast<double>(clock);
-        double extra = scatterer.delay >= strain_delay ? launch.strain : 0.0;
-        value += sign * std::real(scatterer.amplitude *
-                                  std::polar(1.0, carrier + launch.phase + extra));
-      }
-    }
-    if (noise > 0.0) {
-      std::mt19937 generator(noise_seed ^ static_cast<uint32_t>(clock * 2654435761u) ^
-                             static_cast<uint32_t>(lane * 40503u));
-      std::normal_distribution<double> normal(0.0, noise);
-      value += normal(generator);
-    }
-    long rounded = std::lround(value);
-    long limit = (1L << (SAMPLE_W - 1)) - 1;
-    if (rounded > limit) rounded = limit;
-    if (rounded < -limit - 1) rounded = -limit - 1;
-    return static_cast<int>(rounded);
-  }
-};
 
 void test_golay() {
   for (unsigned log2 = CODE_LOG2_MIN; log2 <= CODE_LOG2_MAX; log2++) {
@@ -434,17 +380,6 @@ void test_pairing() {
               static_cast<unsigned long long>(counts[EV_CLIPPED]));
 }
 
-// pair of launches with the same IF phase at the launch, so the phasor is 1
-PairControl make_pair(uint64_t clock_a, uint64_t spacing, unsigned held_delay) {
-  PairControl control;
-  control.a.launch_clock = clock_a;
-  control.a.held_delay = held_delay;
-  control.b = control.a;
-  control.b.launch_clock = clock_a + spacing;
-  control.b.code_b = true;
-  return control;
-}
-
 void test_single_bin(std::mt19937 &generator) {
   std::uniform_real_distribution<double> fraction(0.0, 1.0);
   unsigned worst_nonzero = 0;
@@ -495,42 +430,13 @@ void test_single_bin(std::mt19937 &generator) {
               worst_nonzero, cases, sidelobes);
 }
 
-void test_accuracy(std::mt19937 &generator, int trial, double &worst_rms) {
-  std::uniform_real_distribution<double> fraction(0.0, 1.0);
-  std::normal_distribution<double> normal(0.0, 1.0);
-  Config config = Config::reset_value(Variant::D);
-  config.code_log2 = CODE_LOG2_MIN + trial % 2;
-  config.bins = 200;
-  config.round_trip = 512;
-  const unsigned gauges[] = {1, 4, 16};
-  config.gauge = gauges[trial % 3];
-  Optics optics;
-  optics.lanes.resize(sense_lanes(Variant::D));
-  optics.noise = 4.0;
-  optics.noise_seed = static_cast<uint32_t>(generator());
-  optics.if_offset = (2.0 * fraction(generator) - 1.0) * 100e3 / 480e6;
-  unsigned held_delay = 60 + trial;
-  double scale = 100.0;
-  for (auto &lane : optics.lanes)
-    for (unsigned lag = 0; lag < config.bins + 20; lag++)
-      lane.push_back({held_delay + CHIP_SAMPLES * (lag + fraction(generator)),
-                      CplxD(normal(generator), normal(generator)) * scale});
-
-  PairControl control = make_pair(900 + trial, 4100 + 7 * trial, held_delay);
-  double phase_a = 2.0 * M_PI * fraction(generator);
-  double phase_b = 2.0 * M_PI * fraction(generator);
-  int32_t held_freq =
-      static_cast<int32_t>(std::lround(optics.if_offset * CHIP_SAMPLES * (1 << NCO_W)));
-  control.a.held_freq = held_freq;
-  control.b.held_freq = held_freq;
-  double difference = phase_a - phase_b +
-                      2.0 * M_PI * optics.if_offset *
-                          (static_cast<double>(control.a.launch_clock) -
-                           static_cast<double>(control.b.launch_clock));
-  control.phasor_re = static_cast<int>(std::lround(std::cos(difference) * (1 << PHASOR_FRAC)));
-  control.phasor_im = static_cast<int>(std::lround(std::sin(difference) * (1 << PHASOR_FRAC)));
-  optics.launches.push_back({control.a.launch_clock, false, config.code_log2, phase_a});
-  optics.launches.push_back({control.b.launch_clock, true, config.code_log2, phase_b});
+void test_accuracy(std::mt19937 &generator, int trial, Selection selection,
+                   double &worst_rms, double &other_worst_rms) {
+  AccuracyScene scene;
+  draw_accuracy_scene(generator, trial, scene);
+  const Config &config = scene.config;
+  const PairControl &control = scene.control;
+  const Optics &optics = scene.optics;
   SampleSource source = [&](uint64_t clock, int lane) { return optics.sample(clock, lane); };
 
   BitModel model(Variant::D);
@@ -541,19 +447,22 @@ void test_accuracy(std::mt19937 &generator, int trial, double &worst_rms) {
   std::vector<std::vector<CplxD>> sums = reference.pair_bins(source, control, config);
   std::vector<DoubleOut> exact = reference.phase(sums, config);
   std::vector<std::vector<double>> amplitudes = reference.amplitudes(sums, config);
-  Accuracy accuracy = phase_accuracy(bit_true, exact, amplitudes, config, Variant::D);
-  Accuracy product = phase_accuracy(bit_true, exact);
-  Accuracy weak = phase_accuracy(bit_true, exact, 0.01);
+  Selection other = selection == Selection::BINS ? Selection::OUTPUTS : Selection::BINS;
+  Accuracy accuracy = phase_accuracy(bit_true, exact, amplitudes, config, Variant::D, selection);
+  Accuracy second = phase_accuracy(bit_true, exact, amplitudes, config, Variant::D, other);
   worst_rms = std::max(worst_rms, accuracy.rms_rad);
+  other_worst_rms = std::max(other_worst_rms, second.rms_rad);
   check(accuracy.used > accuracy.total / 2,
-        "most outputs with both bins above a tenth of the fiber mean");
+        selection == Selection::BINS
+            ? "most outputs with both bins above a tenth of the fiber mean"
+            : "most outputs above a tenth of the fiber's mean output magnitude");
   check(accuracy.rms_rad < 2e-3, "bit-true phase within 2 mrad rms of the double model");
   std::printf("accuracy: %u chips, gauge %2u, offset %+6.1f kHz: %.3f mrad rms, %.3f mrad max "
-              "over %u of %u outputs (by gauge product %.3f mrad rms over %u, above a "
-              "hundredth %.3f)\n",
+              "over %u of %u outputs by %s (by %s %.3f mrad rms, %.3f max over %u)\n",
               config.code_length(), config.gauge, optics.if_offset * 480e3,
               accuracy.rms_rad * 1e3, accuracy.max_rad * 1e3, accuracy.used, accuracy.total,
-              product.rms_rad * 1e3, product.used, weak.rms_rad * 1e3);
+              selection_name(selection), selection_name(other), second.rms_rad * 1e3,
+              second.max_rad * 1e3, second.used);
 }
 
 void test_frame_flow() {
@@ -726,16 +635,23 @@ void test_strain(std::mt19937 &generator) {
 
 }  // namespace
 
-int sensor_tests(unsigned seed, const std::string &part);
+int sensor_tests(unsigned seed, const std::string &part, Selection selection);
 
 int main(int argc, char **argv) {
   unsigned seed = 1;
   std::string part = "all";
+  std::string selection_arg = "bins";
   for (int index = 1; index < argc; index++) {
     if (std::strncmp(argv[index], "+seed=", 6) == 0) seed = std::atoi(argv[index] + 6);
     if (std::strncmp(argv[index], "+part=", 6) == 0) part = argv[index] + 6;
+    if (std::strncmp(argv[index], "+selection=", 11) == 0) selection_arg = argv[index] + 11;
   }
-  if (part.compare(0, 2, "s_") == 0) return sensor_tests(seed, part);
+  if (selection_arg != "bins" && selection_arg != "output") {
+    std::printf("FAIL: unknown selection %s\n", selection_arg.c_str());
+    return 1;
+  }
+  Selection selection = selection_arg == "output" ? Selection::OUTPUTS : Selection::BINS;
+  if (part.compare(0, 2, "s_") == 0) return sensor_tests(seed, part, selection);
   std::mt19937 generator(seed);
 
   for (int stage = 0; stage < STAGE_COUNT; stage++)
@@ -755,13 +671,16 @@ int main(int argc, char **argv) {
   test_pairing();
   test_single_bin(generator);
   double worst_rms = 0.0;
+  double other_worst_rms = 0.0;
   in_accuracy = true;
-  for (int trial = 0; trial < 6; trial++) test_accuracy(generator, trial, worst_rms);
+  for (int trial = 0; trial < 6; trial++)
+    test_accuracy(generator, trial, selection, worst_rms, other_worst_rms);
   in_accuracy = false;
   test_frame_flow();
   test_strain(generator);
 
-  std::printf("worst phase error %.3f mrad rms\n", worst_rms * 1e3);
+  std::printf("worst phase error %.3f mrad rms by %s, %.3f by the other selection\n",
+              worst_rms * 1e3, selection_name(selection), other_worst_rms * 1e3);
   std::printf("%d checks, %d failed, %d of them in the accuracy scenes\n", checks, failures,
               accuracy_failures);
   if (part == "core") return (failures - accuracy_failures) ? 1 : 0;

@@ -1,16 +1,21 @@
 MODEL_SOURCES := $(wildcard dv/model/*.cpp)
+MODEL_HEADERS := $(wildcard dv/model/*.h)
 BUDGET_SOURCES := $(filter-out %_test.cpp,$(MODEL_SOURCES)) dv/model/budget/mth_model_budget.cpp
 
-$(BUILD)/model/Vmth_model_test: $(MODEL_SOURCES) dv/model/mth_model.h dv/model/mth_model_stage.h
+$(BUILD)/model/Vmth_model_test: $(MODEL_SOURCES) $(MODEL_HEADERS)
 	@mkdir -p $(BUILD)/model
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -o $@ $(MODEL_SOURCES)
 
-$(BUILD)/model/Vmth_model_budget: $(BUDGET_SOURCES) dv/model/mth_model.h dv/model/mth_model_stage.h
+$(BUILD)/model/Vmth_model_budget: $(BUDGET_SOURCES) $(MODEL_HEADERS)
 	@mkdir -p $(BUILD)/model
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -o $@ $(BUDGET_SOURCES)
 
 $(eval $(call sim_case,model_selftest,model,mth_model_test,+seed=1 +part=core))
 $(eval $(call sim_case,model_accuracy,model,mth_model_test,+seed=1 +part=accuracy))
+$(eval $(call sim_case,model_accuracy_output,model,mth_model_test,+seed=1 +part=accuracy +selection=output))
 $(eval $(call sim_case,model_s_selftest,model,mth_model_test,+seed=1 +part=s_core))
 $(eval $(call sim_case,model_s_accuracy,model,mth_model_test,+seed=1 +part=s_accuracy))
+$(eval $(call sim_case,model_s_accuracy_output,model,mth_model_test,+seed=1 +part=s_accuracy +selection=output))
 $(eval $(call sim_case,model_budget,model,mth_model_budget,+seed=1 +scenes=12 +prototypes))
+$(eval $(call sim_case,model_budget_output,model,mth_model_budget,+seed=1 +scenes=12 +prototypes +selection=output))
+$(eval $(call sim_case,model_budget_output_60,model,mth_model_budget,+seed=7 +scenes=60 +prototypes +selection=output))

@@ -1144,8 +1144,8 @@ void test_phase_error(Env &env) {
   // the frames at the DMA input
   std::map<uint32_t, const Frame *> published;
   for (const Frame &frame : env.frames) published[frame.pair] = &frame;
-  double sum_square = 0, product_square = 0, worst = 0;
-  unsigned used = 0, total = 0, product_used = 0, compared = 0;
+  double sum_square = 0, output_square = 0, worst = 0, output_worst = 0;
+  unsigned used = 0, total = 0, output_used = 0, compared = 0;
   size_t index = 0;
   check(env.frames.size() >= 10, "only %zu frames", env.frames.size());
   for (const auto &entry : env.dma_words) {
@@ -1168,22 +1168,29 @@ void test_phase_error(Env &env) {
     total += accuracy.total;
     worst = std::max(worst, accuracy.max_rad);
 
-    // earlier selection by the gauge product, printed only
-    mth::Accuracy by_product = mth::phase_accuracy(dut, reference);
-    product_square += by_product.rms_rad * by_product.rms_rad * by_product.used;
-    product_used += by_product.used;
+    // selection of the bound, by the output's own magnitude
+    mth::Accuracy by_output = mth::phase_accuracy(dut, reference, amplitudes, config,
+                                                  mth::Variant::D, mth::Selection::OUTPUTS);
+    check(by_output.total == dut.size(), "pair %u: no output selection", entry.first);
+    output_square += by_output.rms_rad * by_output.rms_rad * by_output.used;
+    output_used += by_output.used;
+    output_worst = std::max(output_worst, by_output.max_rad);
     compared++;
   }
   double rms = used ? std::sqrt(sum_square / used) : 0;
-  double product_rms = product_used ? std::sqrt(product_square / product_used) : 0;
+  double output_rms = output_used ? std::sqrt(output_square / output_used) : 0;
   note("phase error against the double model: %.3f mrad rms, worst %.3f mrad, over %u of %u "
-       "outputs in %u frames (both bin amplitudes above a tenth of the fiber mean)",
-       rms * 1e3, worst * 1e3, used, total, compared);
-  note("by gauge product above a tenth of its mean: %.3f mrad rms over %u outputs",
-       product_rms * 1e3, product_used);
+       "outputs in %u frames (output magnitude above a tenth of the fiber mean)",
+       output_rms * 1e3, output_worst * 1e3, output_used, total, compared);
+  note("by bin amplitudes (both bins above a tenth of the fiber mean): %.3f mrad rms, worst "
+       "%.3f mrad, over %u outputs",
+       rms * 1e3, worst * 1e3, used);
   check(compared >= 5, "only %u frames compared", compared);
-  check(used >= total / 2, "only %u of %u outputs selected", used, total);
-  check(rms < 0.002, "phase error %.3f mrad rms, bound 2 mrad", rms * 1e3);
+  check(output_used >= total / 2, "only %u of %u outputs selected by magnitude", output_used,
+        total);
+  check(output_rms < 0.002, "phase error %.3f mrad rms, bound 2 mrad", output_rms * 1e3);
+  check(used >= total / 2, "only %u of %u outputs selected by bin amplitudes", used, total);
+  check(rms < 0.002, "phase error by bin amplitudes %.3f mrad rms, 2 mrad", rms * 1e3);
   env.print_counts("end");
 }
 

@@ -9,6 +9,7 @@
 #include <unordered_map>
 
 #include "../mth_model.h"
+#include "../mth_model_scene.h"
 #include "../mth_model_stage.h"
 
 using namespace mth;
@@ -39,111 +40,22 @@ void flush_failures() {
   pending.clear();
 }
 
-// Rayleigh scatterers on every sensing lane, samples kept once computed
-struct Optics {
-  struct Launch {
-    uint64_t clock;
-    bool code_b;
-    unsigned code_log2;
-    double phase;
-  };
-  struct Scatterer {
-    double delay;
-    CplxD amplitude;
-  };
-  std::vector<Launch> launches;
-  std::vector<std::vector<Scatterer>> lanes;
-  double noise = 0.0;
-  uint32_t noise_seed = 1;
-  double if_offset = 0.0;
-  mutable std::unordered_map<uint64_t, int> cache;
-
-  int sample(uint64_t clock, int lane) const {
-    if (lane < 1 || lane > static_cast<int>(lanes.size())) return 0;
-    uint64_t key = clock * 16 + static_cast<uint64_t>(lane);
-    auto found = cache.find(key);
-    if (found != cache.end()) return found->second;
-    double value = 0.0;
-    for (const Launch &launch : launches) {
-      unsigned chips = 1u << launch.code_log2;
-      for (const Scatterer &scatterer : lanes[lane - 1]) {
-        double since = static_cast<double>(clock) - static_cast<double>(launch.clock) -
-                       scatterer.delay;
-        if (since < 0 || since >= chips * CHIP_SAMPLES) continue;
-        unsigned chip = static_cast<unsigned>(since) / CHIP_SAMPLES;
-        int sign = golay_chip(launch.code_b, launch.code_log2, chip);
-        double carrier = 2.0 * M_PI * static_cast<double>(clock % IF_PERIOD) / IF_PERIOD +
-                         2.0 * M_PI * if_offset * static_cast<double>(clock);
-        value += sign * std::real(scatterer.amplitude * std::polar(1.0, carrier + launch.phase));
-      }
-    }
-    if (noise > 0.0) {
-      std::mt19937 generator(noise_seed ^ static_cast<uint32_t>(clock * 2654435761u) ^
-                             static_cast<uint32_t>(lane * 40503u));
-      std::normal_distribution<double> normal(0.0, noise);
-      value += normal(generator);
-    }
-    long rounded = std::lround(value);
-    long limit = (1L << (SAMPLE_W - 1)) - 1;
-    rounded = std::max(-limit - 1, std::min(limit, rounded));
-    cache[key] = static_cast<int>(rounded);
-    return static_cast<int>(rounded);
-  }
-};
-
-// scene as drawn for the accuracy scenes of the model test
-struct Scene {
-  Config config;
-  PairControl control;
-  Optics optics;
+// a scene of the model's accuracy test, its samples kept once computed
+struct Scene : AccuracyScene {
+  std::unordered_map<uint64_t, int> cache;
   SampleSource source;
 };
 
 void draw_scene(std::mt19937 &generator, int trial, Scene &scene) {
-  std::uniform_real_distribution<double> fraction(0.0, 1.0);
-  std::normal_distribution<double> normal(0.0, 1.0);
-  Config &config = scene.config;
-  config = Config::reset_value(Variant::D);
-  config.code_log2 = CODE_LOG2_MIN + trial % 2;
-  config.bins = 200;
-  config.round_trip = 512;
-  const unsigned gauges[] = {1, 4, 16};
-  config.gauge = gauges[trial % 3];
-
-  Optics &optics = scene.optics;
-  optics.lanes.resize(sense_lanes(Variant::D));
-  optics.noise = 4.0;
-  optics.noise_seed = static_cast<uint32_t>(generator());
-  optics.if_offset = (2.0 * fraction(generator) - 1.0) * 100e3 / 480e6;
-  unsigned held_delay = 60 + trial;
-  for (auto &lane : optics.lanes)
-    for (unsigned lag = 0; lag < config.bins + 20; lag++)
-      lane.push_back({held_delay + CHIP_SAMPLES * (lag + fraction(generator)),
-                      CplxD(normal(generator), normal(generator)) * 100.0});
-
-  PairControl &control = scene.control;
-  control.a.launch_clock = 900 + trial;
-  control.a.held_delay = held_delay;
-  control.b = control.a;
-  control.b.launch_clock = control.a.launch_clock + 4100 + 7 * trial;
-  control.b.code_b = true;
-  double phase_a = 2.0 * M_PI * fraction(generator);
-  double phase_b = 2.0 * M_PI * fraction(generator);
-  int32_t held_freq =
-      static_cast<int32_t>(std::lround(optics.if_offset * CHIP_SAMPLES * (1 << NCO_W)));
-  control.a.held_freq = held_freq;
-  control.b.held_freq = held_freq;
-  double difference = phase_a - phase_b +
-                      2.0 * M_PI * optics.if_offset *
-                          (static_cast<double>(control.a.launch_clock) -
-                           static_cast<double>(control.b.launch_clock));
-  control.phasor_re = static_cast<int>(std::lround(std::cos(difference) * (1 << PHASOR_FRAC)));
-  control.phasor_im = static_cast<int>(std::lround(std::sin(difference) * (1 << PHASOR_FRAC)));
-  optics.launches.push_back({control.a.launch_clock, false, config.code_log2, phase_a});
-  optics.launches.push_back({control.b.launch_clock, true, config.code_log2, phase_b});
-  const Optics *source_optics = &optics;
-  scene.source = [source_optics](uint64_t clock, int lane) {
-    return source_optics->sample(clock, lane);
+  draw_accuracy_scene(generator, trial, scene);
+  Scene *self = &scene;
+  scene.source = [self](uint64_t clock, int lane) {
+    uint64_t key = clock * 16 + static_cast<uint64_t>(lane);
+    auto found = self->cache.find(key);
+    if (found != self->cache.end()) return found->second;
+    int value = self->optics.sample(clock, lane);
+    self->cache[key] = value;
+    return value;
   };
 }
 
@@ -384,57 +296,34 @@ std::vector<double> phases(const Scene &scene, const Lanes &sums, unsigned mask,
   return out;
 }
 
-struct Error {
-  double rms = 0.0;
-  double worst = 0.0;
-  unsigned used = 0;
+// the selection the bound is checked on, and the other one, reported
+Selection selection = Selection::BINS;
+Selection other_selection = Selection::OUTPUTS;
+
+struct Prepared {
+  std::unique_ptr<Scene> scene;
+  Lanes sums;
+  std::vector<DoubleOut> reference;
+  std::vector<std::vector<double>> amplitudes;
+  std::vector<bool> selected;
+  std::vector<bool> other;
+  std::string label;
 };
 
-// outputs whose two bins are both above a tenth of their fiber's mean
-// amplitude, as the interface selects them
-Error phase_error(const Scene &scene, const std::vector<double> &measured,
-                  const std::vector<DoubleOut> &reference,
-                  const std::vector<std::vector<double>> &amplitudes) {
-  const Config &config = scene.config;
-  int fibers = fiber_count(Variant::D);
-  std::vector<double> mean(fibers, 0.0);
-  for (int fiber = 0; fiber < fibers; fiber++) {
-    for (unsigned bin = 0; bin < config.bins; bin++) mean[fiber] += amplitudes[fiber][bin];
-    mean[fiber] /= config.bins;
-  }
-  Error error;
-  double square = 0.0;
-  size_t index = 0;
-  for (unsigned bin = 0; bin + config.gauge < config.bins; bin++) {
-    for (int fiber = 0; fiber < fibers; fiber++) {
-      if (!((config.fiber_enable >> fiber) & 1)) continue;
-      size_t output = index++;
-      double limit = 0.1 * mean[fiber];
-      if (amplitudes[fiber][bin] <= limit || amplitudes[fiber][bin + config.gauge] <= limit)
-        continue;
-      double difference = std::remainder(measured[output] - reference[output].phase, 2.0 * M_PI);
-      square += difference * difference;
-      error.worst = std::max(error.worst, std::fabs(difference));
-      error.used++;
-    }
-  }
-  if (error.used) error.rms = std::sqrt(square / error.used);
-  return error;
-}
-
 struct Run {
-  Error error;
-  Error bins;
+  Accuracy error;
+  Accuracy other;
+  Accuracy bins;
   std::vector<double> measured;
 };
 
 // phase error of the pair sums themselves, over bins above a tenth of
 // their fiber's mean amplitude; no gauge product amplifies it
-Error bin_error(const Scene &scene, const Lanes &sums, const Lanes &reference,
-                const std::vector<std::vector<double>> &amplitudes) {
+Accuracy bin_error(const Scene &scene, const Lanes &sums, const Lanes &reference,
+                   const std::vector<std::vector<double>> &amplitudes) {
   const Config &config = scene.config;
   int per_fiber = lanes_per_fiber(Variant::D);
-  Error error;
+  Accuracy error;
   double square = 0.0;
   for (int fiber = 0; fiber < fiber_count(Variant::D); fiber++) {
     double mean = 0.0;
@@ -448,18 +337,17 @@ Error bin_error(const Scene &scene, const Lanes &sums, const Lanes &reference,
         double weight = std::abs(reference[lane][bin]) / amplitudes[fiber][bin];
         double difference = std::arg(sums[lane][bin] / reference[lane][bin]) * weight;
         square += difference * difference;
-        error.worst = std::max(error.worst, std::fabs(difference));
+        error.max_rad = std::max(error.max_rad, std::fabs(difference));
         error.used++;
       }
     }
   }
-  if (error.used) error.rms = std::sqrt(square / error.used);
+  if (error.used) error.rms_rad = std::sqrt(square / error.used);
   return error;
 }
 
-Run run_chain(const Scene &scene, const Column &column, const Lanes &reference_sums,
-              const std::vector<DoubleOut> &reference,
-              const std::vector<std::vector<double>> &amplitudes) {
+Run run_chain(const Prepared &prepared, const Column &column) {
+  const Scene &scene = *prepared.scene;
   unsigned mask = column.mask;
   bool fractional_a = false;
   bool fractional_b = false;
@@ -470,19 +358,12 @@ Run run_chain(const Scene &scene, const Column &column, const Lanes &reference_s
   fractional = fractional || is_exact(mask, STAGE_PAIR) || column.pair == PAIR_A_STORE_ONLY ||
                column.pair == PAIR_B_UNROUNDED;
   Run run;
-  run.bins = bin_error(scene, sums, reference_sums, amplitudes);
+  run.bins = bin_error(scene, sums, prepared.sums, prepared.amplitudes);
   run.measured = phases(scene, sums, mask, fractional);
-  run.error = phase_error(scene, run.measured, reference, amplitudes);
+  run.error = phase_accuracy(run.measured, prepared.reference, prepared.selected);
+  run.other = phase_accuracy(run.measured, prepared.reference, prepared.other);
   return run;
 }
-
-struct Prepared {
-  std::unique_ptr<Scene> scene;
-  Lanes sums;
-  std::vector<DoubleOut> reference;
-  std::vector<std::vector<double>> amplitudes;
-  std::string label;
-};
 
 // Error of the bit-true chain by conditioning of the gauge product, the
 // magnitude of the X plus Y product over the sum of the products' magnitudes
@@ -494,24 +375,14 @@ void conditioning(const std::vector<Prepared> &scenes) {
   std::vector<double> worst(groups, 0.0);
   int per_fiber = lanes_per_fiber(Variant::D);
   for (const Prepared &prepared : scenes) {
-    const Scene &scene = *prepared.scene;
-    const Config &config = scene.config;
-    Run run = run_chain(scene, budget_columns[0], prepared.sums, prepared.reference,
-                        prepared.amplitudes);
-    std::vector<double> mean(fiber_count(Variant::D), 0.0);
-    for (int fiber = 0; fiber < fiber_count(Variant::D); fiber++) {
-      for (unsigned bin = 0; bin < config.bins; bin++) mean[fiber] += prepared.amplitudes[fiber][bin];
-      mean[fiber] /= config.bins;
-    }
+    const Config &config = prepared.scene->config;
+    Run run = run_chain(prepared, budget_columns[0]);
     size_t index = 0;
     for (unsigned bin = 0; bin + config.gauge < config.bins; bin++) {
       for (int fiber = 0; fiber < fiber_count(Variant::D); fiber++) {
         if (!((config.fiber_enable >> fiber) & 1)) continue;
         size_t output = index++;
-        double limit = 0.1 * mean[fiber];
-        if (prepared.amplitudes[fiber][bin] <= limit ||
-            prepared.amplitudes[fiber][bin + config.gauge] <= limit)
-          continue;
+        if (!prepared.selected[output]) continue;
         double spread = 0.0;
         for (int pol = 0; pol < per_fiber; pol++) {
           int lane = fiber * per_fiber + pol;
@@ -529,7 +400,8 @@ void conditioning(const std::vector<Prepared> &scenes) {
       }
     }
   }
-  std::printf("\nbit-true error by conditioning of the gauge product\n");
+  std::printf("\nbit-true error by conditioning of the gauge product, by %s\n",
+              selection_name(selection));
   const char *names[] = {"0.5 to 1", "0.2 to 0.5", "0.05 to 0.2", "below 0.05"};
   unsigned total = 0;
   for (int group = 0; group < groups; group++) total += used[group];
@@ -542,17 +414,61 @@ void conditioning(const std::vector<Prepared> &scenes) {
                 100.0 * square[group] / (square[0] + square[1] + square[2] + square[3]));
 }
 
-// one table: scene by scene, each column's rms and worst error in mrad;
-// returns the largest scene rms of every column
-std::vector<double> table(const char *title, const std::vector<Prepared> &scenes,
-                          const std::vector<Column> &columns, bool budget) {
-  std::printf("\n%s, mrad rms / worst\n%-28s", title, "scene");
+double median(std::vector<double> values) {
+  if (values.empty()) return 0.0;
+  std::sort(values.begin(), values.end());
+  size_t middle = values.size() / 2;
+  return values.size() % 2 ? values[middle] : (values[middle - 1] + values[middle]) / 2.0;
+}
+
+// scene rms of one column under one selection
+struct Summary {
+  double square = 0.0;
+  unsigned used = 0;
+  double worst = 0.0;
+  std::vector<double> scene_rms;
+
+  void add(const Accuracy &accuracy) {
+    square += accuracy.rms_rad * accuracy.rms_rad * accuracy.used;
+    used += accuracy.used;
+    worst = std::max(worst, accuracy.max_rad);
+    scene_rms.push_back(accuracy.rms_rad);
+  }
+  double rms() const { return used ? std::sqrt(square / used) : 0.0; }
+  double largest() const {
+    return scene_rms.empty() ? 0.0 : *std::max_element(scene_rms.begin(), scene_rms.end());
+  }
+  unsigned above_bound() const {
+    unsigned count = 0;
+    for (double value : scene_rms) count += !(value < 2e-3);
+    return count;
+  }
+};
+
+void print_summary(const std::vector<Summary> &summaries, unsigned scenes) {
+  std::printf("%-28s", "all scenes, rms");
+  for (const Summary &summary : summaries) std::printf("   %5.3f         ", summary.rms() * 1e3);
+  std::printf("\n%-28s", "largest scene rms / worst");
+  for (const Summary &summary : summaries)
+    std::printf("   %5.3f / %6.3f", summary.largest() * 1e3, summary.worst * 1e3);
+  std::printf("\n%-28s", "median scene rms");
+  for (const Summary &summary : summaries)
+    std::printf("   %5.3f         ", median(summary.scene_rms) * 1e3);
+  std::printf("\n%-28s", "scenes at 2 mrad or above");
+  for (const Summary &summary : summaries)
+    std::printf("   %3u of %-3u     ", summary.above_bound(), scenes);
+  std::printf("\n");
+}
+
+// one table: scene by scene, each column's rms and worst error in mrad,
+// and the summary of the other selection below it
+void table(const char *title, const std::vector<Prepared> &scenes,
+           const std::vector<Column> &columns, bool budget) {
+  std::printf("\n%s, by %s, mrad rms / worst\n%-28s", title, selection_name(selection), "scene");
   for (const Column &column : columns) std::printf(" %15s", column.name);
   std::printf("\n");
-  std::vector<double> pooled(columns.size(), 0.0);
-  std::vector<double> worst_rms(columns.size(), 0.0);
-  std::vector<double> worst(columns.size(), 0.0);
-  unsigned pooled_count = 0;
+  std::vector<Summary> checked(columns.size());
+  std::vector<Summary> other(columns.size());
   std::vector<double> bin_square(columns.size(), 0.0);
   unsigned bin_count = 0;
   for (const Prepared &prepared : scenes) {
@@ -560,14 +476,12 @@ std::vector<double> table(const char *title, const std::vector<Prepared> &scenes
     std::printf("%-28s", prepared.label.c_str());
     for (size_t index = 0; index < columns.size(); index++) {
       const Column &column = columns[index];
-      Run run = run_chain(scene, column, prepared.sums, prepared.reference, prepared.amplitudes);
-      bin_square[index] += run.bins.rms * run.bins.rms * run.bins.used;
+      Run run = run_chain(prepared, column);
+      bin_square[index] += run.bins.rms_rad * run.bins.rms_rad * run.bins.used;
       if (index == 0) bin_count += run.bins.used;
-      std::printf("   %5.3f / %6.3f", run.error.rms * 1e3, run.error.worst * 1e3);
-      pooled[index] += run.error.rms * run.error.rms * run.error.used;
-      worst_rms[index] = std::max(worst_rms[index], run.error.rms);
-      worst[index] = std::max(worst[index], run.error.worst);
-      if (index == 0) pooled_count += run.error.used;
+      std::printf("   %5.3f / %6.3f", run.error.rms_rad * 1e3, run.error.max_rad * 1e3);
+      checked[index].add(run.error);
+      other[index].add(run.other);
       if (!budget) continue;
       if (column.mask == 0) {
         // the selection here and the model's own accuracy function agree
@@ -579,30 +493,27 @@ std::vector<double> table(const char *title, const std::vector<Prepared> &scenes
           outputs.push_back(out);
         }
         Accuracy model = phase_accuracy(outputs, prepared.reference, prepared.amplitudes,
-                                        scene.config, Variant::D);
-        check(model.used == run.error.used && std::fabs(model.rms_rad - run.error.rms) < 1e-12,
+                                        scene.config, Variant::D, selection);
+        check(model.used == run.error.used &&
+                  std::fabs(model.rms_rad - run.error.rms_rad) < 1e-12,
               "selection agrees with the model's accuracy function");
         check(run.error.used > prepared.reference.size() / 2, "most outputs selected");
-        check(run.error.rms < 2e-3,
+        check(run.error.rms_rad < 2e-3,
               prepared.label + ": bit-true phase within 2 mrad rms of the double model");
       }
       if (column.mask == EVERY_STAGE)
-        check(run.error.worst < 1e-9, "the chain with every stage exact is the double model");
+        check(run.error.max_rad < 1e-9, "the chain with every stage exact is the double model");
     }
     std::printf("\n");
     flush_failures();
   }
-  std::printf("%-28s", "all scenes, rms");
-  for (size_t index = 0; index < columns.size(); index++)
-    std::printf("   %5.3f         ", std::sqrt(pooled[index] / pooled_count) * 1e3);
-  std::printf("\n%-28s", "largest scene rms / worst");
-  for (size_t index = 0; index < columns.size(); index++)
-    std::printf("   %5.3f / %6.3f", worst_rms[index] * 1e3, worst[index] * 1e3);
-  std::printf("\n%-28s", "pair sums, bin phase rms");
+  unsigned count = static_cast<unsigned>(scenes.size());
+  print_summary(checked, count);
+  std::printf("%-28s", "pair sums, bin phase rms");
   for (size_t index = 0; index < columns.size(); index++)
     std::printf("   %5.3f         ", std::sqrt(bin_square[index] / bin_count) * 1e3);
-  std::printf("\n");
-  return worst_rms;
+  std::printf("\nby %s, not checked\n", selection_name(other_selection));
+  print_summary(other, count);
 }
 
 }  // namespace
@@ -615,7 +526,16 @@ int main(int argc, char **argv) {
     if (std::strncmp(argv[index], "+seed=", 6) == 0) seed = std::atoi(argv[index] + 6);
     if (std::strncmp(argv[index], "+scenes=", 8) == 0) count = std::atoi(argv[index] + 8);
     if (std::strcmp(argv[index], "+prototypes") == 0) prototypes = true;
+    if (std::strncmp(argv[index], "+selection=", 11) == 0) {
+      std::string name = argv[index] + 11;
+      if (name != "output" && name != "bins") {
+        std::printf("FAIL: unknown selection %s\n", name.c_str());
+        return 1;
+      }
+      selection = name == "output" ? Selection::OUTPUTS : Selection::BINS;
+    }
   }
+  other_selection = selection == Selection::BINS ? Selection::OUTPUTS : Selection::BINS;
   std::mt19937 generator(seed);
 
   std::vector<Prepared> scenes(count);
@@ -628,10 +548,22 @@ int main(int argc, char **argv) {
     prepared.sums = reference.pair_bins(scene.source, scene.control, scene.config);
     prepared.reference = reference.phase(prepared.sums, scene.config);
     prepared.amplitudes = reference.amplitudes(prepared.sums, scene.config);
+    prepared.selected = select_outputs(prepared.reference, prepared.amplitudes, scene.config,
+                                       Variant::D, selection);
+    prepared.other = select_outputs(prepared.reference, prepared.amplitudes, scene.config,
+                                    Variant::D, other_selection);
+    check(prepared.selected.size() == prepared.reference.size() &&
+              prepared.other.size() == prepared.reference.size(),
+          "a selection for every output");
     char label[64];
     std::snprintf(label, sizeof label, "%u chips, g %2u, %+6.1f kHz", scene.config.code_length(),
                   scene.config.gauge, scene.optics.if_offset * 480e3);
     prepared.label = label;
+  }
+  flush_failures();
+  if (failures) {
+    std::printf("%d failed checks\n", failures);
+    return 1;
   }
 
   table("phase error against the double model, the stage of each column exact", scenes,
