@@ -217,10 +217,14 @@ struct ModelResult {
   unsigned matched = 0;
   uint64_t words = 0;
   uint64_t wrong = 0;
-  // accumulated phase against the double model, per-sensor mean removed
+  // accumulated phase against the double model, per-sensor mean removed,
+  // sensors selected by bin amplitudes and by output magnitude
   double phase_rms = 0.0;
   unsigned phase_used = 0;
   double model_rms = 0.0;
+  double output_rms = 0.0;
+  unsigned output_used = 0;
+  double model_output_rms = 0.0;
 };
 
 // Every published frame against the bit-true model, in pair order. Where a
@@ -236,10 +240,11 @@ ModelResult compare_with_model(Env &env, const Host &host, bool drops, bool phas
     return env.samples[index][lane];
   };
   ModelResult result;
-  std::map<unsigned, std::vector<double>> errors;
-  std::map<unsigned, double> init_error;
-  double model_square = 0;
-  unsigned model_used = 0;
+  const mth::Selection selections[2] = {mth::Selection::BINS, mth::Selection::OUTPUTS};
+  std::map<unsigned, std::vector<double>> errors[2];
+  std::map<unsigned, double> init_error[2];
+  double model_square[2] = {0, 0};
+  unsigned model_used[2] = {0, 0};
   const Frame *previous = nullptr;
   for (const Frame &frame : env.frames) {
     const Snapshot *snapshot = snapshot_of(host, frame);
@@ -279,41 +284,49 @@ ModelResult compare_with_model(Env &env, const Host &host, bool drops, bool phas
 
     if (!phase_error) continue;
     mth::SensorReference exact = reference.sensors(source, control, config, tables);
-    mth::Accuracy own = mth::sensor_accuracy(trace.sensors, exact);
-    model_square += own.rms_rad * own.rms_rad * own.used;
-    model_used += own.used;
-    if (exact.sensors.size() != frame.body.size()) continue;
-    for (size_t index = 0; index < exact.sensors.size(); index++) {
-      const mth::SensorDouble &sensor = exact.sensors[index];
-      double limit = 0.1 * exact.mean_amplitude[sensor.fiber];
-      if (sensor.invalid || sensor.amplitude_first <= limit || sensor.amplitude_second <= limit)
-        continue;
-      unsigned key = sensor.fiber * SENSOR_MAX + sensor.sensor;
-      if (frame.flags & 1) {
-        init_error[key] = sensor.out.phase;
-        errors[key].clear();
-        continue;
+    for (int kind = 0; kind < 2; kind++) {
+      mth::Accuracy own = mth::sensor_accuracy(trace.sensors, exact, selections[kind]);
+      model_square[kind] += own.rms_rad * own.rms_rad * own.used;
+      model_used[kind] += own.used;
+      if (exact.sensors.size() != frame.body.size()) continue;
+      std::vector<bool> selected = mth::select_sensors(exact, selections[kind]);
+      for (size_t index = 0; index < exact.sensors.size(); index++) {
+        const mth::SensorDouble &sensor = exact.sensors[index];
+        if (!selected[index]) continue;
+        unsigned key = sensor.fiber * SENSOR_MAX + sensor.sensor;
+        if (frame.flags & 1) {
+          init_error[kind][key] = sensor.out.phase;
+          errors[kind][key].clear();
+          continue;
+        }
+        auto init = init_error[kind].find(key);
+        if (init == init_error[kind].end()) continue;
+        double error = std::remainder(word_phase(frame.body[index]) -
+                                          (sensor.out.phase - init->second), 2 * M_PI);
+        errors[kind][key].push_back(error);
       }
-      auto init = init_error.find(key);
-      if (init == init_error.end()) continue;
-      double error = std::remainder(word_phase(frame.body[index]) -
-                                        (sensor.out.phase - init->second), 2 * M_PI);
-      errors[key].push_back(error);
     }
   }
-  double square = 0;
-  unsigned used = 0;
-  for (const auto &entry : errors) {
-    if (entry.second.size() < 4) continue;
-    double mean = 0;
-    for (double error : entry.second) mean += error;
-    mean /= entry.second.size();
-    for (double error : entry.second) square += (error - mean) * (error - mean);
-    used += entry.second.size();
+  double rms[2] = {0, 0};
+  unsigned used[2] = {0, 0};
+  for (int kind = 0; kind < 2; kind++) {
+    double square = 0;
+    for (const auto &entry : errors[kind]) {
+      if (entry.second.size() < 4) continue;
+      double mean = 0;
+      for (double error : entry.second) mean += error;
+      mean /= entry.second.size();
+      for (double error : entry.second) square += (error - mean) * (error - mean);
+      used[kind] += entry.second.size();
+    }
+    rms[kind] = used[kind] ? std::sqrt(square / used[kind]) : 0.0;
   }
-  result.phase_used = used;
-  result.phase_rms = used ? std::sqrt(square / used) : 0.0;
-  result.model_rms = model_used ? std::sqrt(model_square / model_used) : 0.0;
+  result.phase_rms = rms[0];
+  result.phase_used = used[0];
+  result.output_rms = rms[1];
+  result.output_used = used[1];
+  result.model_rms = model_used[0] ? std::sqrt(model_square[0] / model_used[0]) : 0.0;
+  result.model_output_rms = model_used[1] ? std::sqrt(model_square[1] / model_used[1]) : 0.0;
   note("frames against the bit-true model %u, matching %u, words %" PRIu64 ", wrong %" PRIu64,
        result.compared, result.matched, result.words, result.wrong);
   check(result.wrong == 0, "%" PRIu64 " body words differ from the model", result.wrong);
@@ -684,11 +697,19 @@ void test_frames(Env &env) {
   note("sense samples clipped %" PRIu64 ", reference samples clipped %" PRIu64,
        env.optics.sense_clipped, env.optics.reference_clipped);
   note("accumulated sensor phase against the double model: %.3f mrad rms over %u outputs "
-       "(per-sensor mean removed); model's own phase error %.3f mrad rms",
+       "(output magnitude above a tenth of the fiber mean, per-sensor mean removed); model's "
+       "own phase error %.3f mrad rms",
+       result.output_rms * 1e3, result.output_used, result.model_output_rms * 1e3);
+  note("by bin amplitudes (both reflector sums above a tenth of the fiber mean): %.3f mrad rms "
+       "over %u outputs; model's own phase error %.3f mrad rms",
        result.phase_rms * 1e3, result.phase_used, result.model_rms * 1e3);
   check(result.compared >= 20, "only %u frames compared", result.compared);
+  check(result.output_used >= 1000, "only %u outputs for the phase error by magnitude",
+        result.output_used);
+  check(result.output_rms < 0.002, "sensor phase error %.3f mrad rms, bound 2 mrad",
+        result.output_rms * 1e3);
   check(result.phase_used >= 1000, "only %u outputs for the phase error", result.phase_used);
-  check(result.phase_rms < 0.002, "sensor phase error %.3f mrad rms, bound 2 mrad",
+  check(result.phase_rms < 0.002, "sensor phase error by bin amplitudes %.3f mrad rms, 2 mrad",
         result.phase_rms * 1e3);
   host.summary();
   env.print_counts("end");
