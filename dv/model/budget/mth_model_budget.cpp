@@ -366,13 +366,14 @@ Run run_chain(const Prepared &prepared, const Column &column) {
 }
 
 // Error of the bit-true chain by conditioning of the gauge product, the
-// magnitude of the X plus Y product over the sum of the products' magnitudes
+// magnitude of the X plus Y product over the sum of the products' magnitudes,
+// under both selections
 void conditioning(const std::vector<Prepared> &scenes) {
   const double edges[] = {0.5, 0.2, 0.05, 0.0};
   const int groups = 4;
-  std::vector<double> square(groups, 0.0);
-  std::vector<unsigned> used(groups, 0);
-  std::vector<double> worst(groups, 0.0);
+  std::vector<std::vector<double>> square(2, std::vector<double>(groups, 0.0));
+  std::vector<std::vector<unsigned>> used(2, std::vector<unsigned>(groups, 0));
+  std::vector<std::vector<double>> worst(2, std::vector<double>(groups, 0.0));
   int per_fiber = lanes_per_fiber(Variant::D);
   for (const Prepared &prepared : scenes) {
     const Config &config = prepared.scene->config;
@@ -382,7 +383,6 @@ void conditioning(const std::vector<Prepared> &scenes) {
       for (int fiber = 0; fiber < fiber_count(Variant::D); fiber++) {
         if (!((config.fiber_enable >> fiber) & 1)) continue;
         size_t output = index++;
-        if (!prepared.selected[output]) continue;
         double spread = 0.0;
         for (int pol = 0; pol < per_fiber; pol++) {
           int lane = fiber * per_fiber + pol;
@@ -394,24 +394,34 @@ void conditioning(const std::vector<Prepared> &scenes) {
         while (ratio < edges[group]) group++;
         double difference = std::remainder(
             run.measured[output] - prepared.reference[output].phase, 2.0 * M_PI);
-        square[group] += difference * difference;
-        worst[group] = std::max(worst[group], std::fabs(difference));
-        used[group]++;
+        for (int kind = 0; kind < 2; kind++) {
+          if (!(kind == 0 ? prepared.selected : prepared.other)[output]) continue;
+          square[kind][group] += difference * difference;
+          worst[kind][group] = std::max(worst[kind][group], std::fabs(difference));
+          used[kind][group]++;
+        }
       }
     }
   }
-  std::printf("\nbit-true error by conditioning of the gauge product, by %s\n",
-              selection_name(selection));
   const char *names[] = {"0.5 to 1", "0.2 to 0.5", "0.05 to 0.2", "below 0.05"};
-  unsigned total = 0;
-  for (int group = 0; group < groups; group++) total += used[group];
-  for (int group = 0; group < groups; group++)
-    std::printf("%-12s %6u outputs (%5.2f %%), %6.3f mrad rms, %7.3f worst, share of the "
-                "square sum %5.1f %%\n",
-                names[group], used[group], 100.0 * used[group] / total,
-                used[group] ? std::sqrt(square[group] / used[group]) * 1e3 : 0.0,
-                worst[group] * 1e3,
-                100.0 * square[group] / (square[0] + square[1] + square[2] + square[3]));
+  for (int kind = 0; kind < 2; kind++) {
+    std::printf("\nbit-true error by conditioning of the gauge product, by %s\n",
+                selection_name(kind == 0 ? selection : other_selection));
+    unsigned total = 0;
+    double sum = 0.0;
+    for (int group = 0; group < groups; group++) {
+      total += used[kind][group];
+      sum += square[kind][group];
+    }
+    for (int group = 0; group < groups; group++)
+      std::printf("%-12s %6u outputs (%5.2f %%), %6.3f mrad rms, %7.3f worst, share of the "
+                  "square sum %5.1f %%\n",
+                  names[group], used[kind][group], 100.0 * used[kind][group] / total,
+                  used[kind][group]
+                      ? std::sqrt(square[kind][group] / used[kind][group]) * 1e3
+                      : 0.0,
+                  worst[kind][group] * 1e3, 100.0 * square[kind][group] / sum);
+  }
 }
 
 double median(std::vector<double> values) {
