@@ -430,6 +430,20 @@ struct Accuracy {
   unsigned total = 0;
 };
 
+// several frames or scenes taken together
+struct AccuracyTally {
+  double square = 0.0;
+  unsigned used = 0;
+  double max_rad = 0.0;
+  std::vector<double> rms_rad;  // of each frame or scene
+
+  void add(const Accuracy &accuracy);
+  double rms() const;  // over every selected output
+  double largest() const;
+  double median() const;
+  unsigned at_or_above(double bound) const;
+};
+
 // D: selected outputs of a frame, in D order; empty when the sizes do not
 // fit the configuration
 std::vector<bool> select_outputs(const std::vector<DoubleOut> &reference,

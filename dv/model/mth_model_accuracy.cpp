@@ -19,6 +19,33 @@ const char *selection_name(Selection selection) {
   return selection == Selection::OUTPUTS ? "output magnitude" : "bin amplitudes";
 }
 
+void AccuracyTally::add(const Accuracy &accuracy) {
+  square += accuracy.rms_rad * accuracy.rms_rad * accuracy.used;
+  used += accuracy.used;
+  max_rad = std::max(max_rad, accuracy.max_rad);
+  rms_rad.push_back(accuracy.rms_rad);
+}
+
+double AccuracyTally::rms() const { return used ? std::sqrt(square / used) : 0.0; }
+
+double AccuracyTally::largest() const {
+  return rms_rad.empty() ? 0.0 : *std::max_element(rms_rad.begin(), rms_rad.end());
+}
+
+double AccuracyTally::median() const {
+  if (rms_rad.empty()) return 0.0;
+  std::vector<double> sorted = rms_rad;
+  std::sort(sorted.begin(), sorted.end());
+  size_t middle = sorted.size() / 2;
+  return sorted.size() % 2 ? sorted[middle] : (sorted[middle - 1] + sorted[middle]) / 2.0;
+}
+
+unsigned AccuracyTally::at_or_above(double bound) const {
+  unsigned count = 0;
+  for (double value : rms_rad) count += !(value < bound);
+  return count;
+}
+
 std::vector<bool> select_outputs(const std::vector<DoubleOut> &reference,
                                  const std::vector<std::vector<double>> &amplitudes,
                                  const Config &config, Variant variant, Selection selection,

@@ -682,8 +682,8 @@ void test_unwrap(std::mt19937 &generator) {
 
 // bit-true against double over random scenes
 
-bool test_accuracy(std::mt19937 &generator, int trial, Selection selection, double &worst_rms,
-                   double &other_worst_rms) {
+bool test_accuracy(std::mt19937 &generator, int trial, Selection selection,
+                   AccuracyTally &checked, AccuracyTally &reported) {
   std::uniform_real_distribution<double> fraction(0.0, 1.0);
   std::normal_distribution<double> normal(0.0, 1.0);
   unsigned code_log2 = trial % 2 ? CODE_LOG2_MAX : CODE_LOG2_MIN;
@@ -740,8 +740,8 @@ bool test_accuracy(std::mt19937 &generator, int trial, Selection selection, doub
   Selection other = selection == Selection::BINS ? Selection::OUTPUTS : Selection::BINS;
   Accuracy accuracy = sensor_accuracy(trace.sensors, exact, selection);
   Accuracy second = sensor_accuracy(trace.sensors, exact, other);
-  worst_rms = std::max(worst_rms, accuracy.rms_rad);
-  other_worst_rms = std::max(other_worst_rms, second.rms_rad);
+  checked.add(accuracy);
+  reported.add(second);
   check(frame.body.size() == accuracy.total && accuracy.total == tables.outputs(config),
         "every sensor measured");
   check(accuracy.used > accuracy.total / 2,
@@ -770,16 +770,19 @@ int sensor_tests(unsigned seed, const std::string &part, Selection selection) {
     test_frame_sizes(generator);
     test_unwrap(generator);
   } else if (part == "s_accuracy") {
-    double worst_rms = 0.0;
-    double other_worst_rms = 0.0;
+    AccuracyTally checked;
+    AccuracyTally reported;
     unsigned passed = 0;
     const int scenes = 8;
     for (int trial = 0; trial < scenes; trial++)
-      if (test_accuracy(generator, trial, selection, worst_rms, other_worst_rms)) passed++;
-    std::printf("S accuracy: %u of %d scenes under 2 mrad rms by %s, worst %.3f mrad rms, "
-                "%.3f by the other selection\n",
-                passed, scenes, selection_name(selection), worst_rms * 1e3,
-                other_worst_rms * 1e3);
+      if (test_accuracy(generator, trial, selection, checked, reported)) passed++;
+    Selection other = selection == Selection::BINS ? Selection::OUTPUTS : Selection::BINS;
+    std::printf("S accuracy by %s: %u of %d scenes under 2 mrad rms, worst scene %.3f mrad rms, "
+                "all scenes %.3f mrad rms (checked)\n",
+                selection_name(selection), passed, scenes, checked.largest() * 1e3,
+                checked.rms() * 1e3);
+    std::printf("S accuracy by %s: worst scene %.3f mrad rms, all scenes %.3f mrad rms\n",
+                selection_name(other), reported.largest() * 1e3, reported.rms() * 1e3);
   } else {
     std::printf("FAIL: unknown part %s\n", part.c_str());
     return 1;

@@ -431,7 +431,7 @@ void test_single_bin(std::mt19937 &generator) {
 }
 
 void test_accuracy(std::mt19937 &generator, int trial, Selection selection,
-                   double &worst_rms, double &other_worst_rms) {
+                   AccuracyTally &checked, AccuracyTally &reported) {
   AccuracyScene scene;
   draw_accuracy_scene(generator, trial, scene);
   const Config &config = scene.config;
@@ -450,8 +450,8 @@ void test_accuracy(std::mt19937 &generator, int trial, Selection selection,
   Selection other = selection == Selection::BINS ? Selection::OUTPUTS : Selection::BINS;
   Accuracy accuracy = phase_accuracy(bit_true, exact, amplitudes, config, Variant::D, selection);
   Accuracy second = phase_accuracy(bit_true, exact, amplitudes, config, Variant::D, other);
-  worst_rms = std::max(worst_rms, accuracy.rms_rad);
-  other_worst_rms = std::max(other_worst_rms, second.rms_rad);
+  checked.add(accuracy);
+  reported.add(second);
   check(accuracy.used > accuracy.total / 2,
         selection == Selection::BINS
             ? "most outputs with both bins above a tenth of the fiber mean"
@@ -670,17 +670,20 @@ int main(int argc, char **argv) {
   test_header();
   test_pairing();
   test_single_bin(generator);
-  double worst_rms = 0.0;
-  double other_worst_rms = 0.0;
+  AccuracyTally checked;
+  AccuracyTally reported;
   in_accuracy = true;
   for (int trial = 0; trial < 6; trial++)
-    test_accuracy(generator, trial, selection, worst_rms, other_worst_rms);
+    test_accuracy(generator, trial, selection, checked, reported);
   in_accuracy = false;
   test_frame_flow();
   test_strain(generator);
 
-  std::printf("worst phase error %.3f mrad rms by %s, %.3f by the other selection\n",
-              worst_rms * 1e3, selection_name(selection), other_worst_rms * 1e3);
+  Selection other = selection == Selection::BINS ? Selection::OUTPUTS : Selection::BINS;
+  std::printf("by %s: worst scene %.3f mrad rms, all scenes %.3f mrad rms (checked)\n",
+              selection_name(selection), checked.largest() * 1e3, checked.rms() * 1e3);
+  std::printf("by %s: worst scene %.3f mrad rms, all scenes %.3f mrad rms\n",
+              selection_name(other), reported.largest() * 1e3, reported.rms() * 1e3);
   std::printf("%d checks, %d failed, %d of them in the accuracy scenes\n", checks, failures,
               accuracy_failures);
   if (part == "core") return (failures - accuracy_failures) ? 1 : 0;

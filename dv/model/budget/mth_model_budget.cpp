@@ -424,49 +424,17 @@ void conditioning(const std::vector<Prepared> &scenes) {
   }
 }
 
-double median(std::vector<double> values) {
-  if (values.empty()) return 0.0;
-  std::sort(values.begin(), values.end());
-  size_t middle = values.size() / 2;
-  return values.size() % 2 ? values[middle] : (values[middle - 1] + values[middle]) / 2.0;
-}
-
-// scene rms of one column under one selection
-struct Summary {
-  double square = 0.0;
-  unsigned used = 0;
-  double worst = 0.0;
-  std::vector<double> scene_rms;
-
-  void add(const Accuracy &accuracy) {
-    square += accuracy.rms_rad * accuracy.rms_rad * accuracy.used;
-    used += accuracy.used;
-    worst = std::max(worst, accuracy.max_rad);
-    scene_rms.push_back(accuracy.rms_rad);
-  }
-  double rms() const { return used ? std::sqrt(square / used) : 0.0; }
-  double largest() const {
-    return scene_rms.empty() ? 0.0 : *std::max_element(scene_rms.begin(), scene_rms.end());
-  }
-  unsigned above_bound() const {
-    unsigned count = 0;
-    for (double value : scene_rms) count += !(value < 2e-3);
-    return count;
-  }
-};
-
-void print_summary(const std::vector<Summary> &summaries, unsigned scenes) {
+void print_summary(const std::vector<AccuracyTally> &tallies, unsigned scenes) {
   std::printf("%-28s", "all scenes, rms");
-  for (const Summary &summary : summaries) std::printf("   %5.3f         ", summary.rms() * 1e3);
+  for (const AccuracyTally &tally : tallies) std::printf("   %5.3f         ", tally.rms() * 1e3);
   std::printf("\n%-28s", "largest scene rms / worst");
-  for (const Summary &summary : summaries)
-    std::printf("   %5.3f / %6.3f", summary.largest() * 1e3, summary.worst * 1e3);
+  for (const AccuracyTally &tally : tallies)
+    std::printf("   %5.3f / %6.3f", tally.largest() * 1e3, tally.max_rad * 1e3);
   std::printf("\n%-28s", "median scene rms");
-  for (const Summary &summary : summaries)
-    std::printf("   %5.3f         ", median(summary.scene_rms) * 1e3);
+  for (const AccuracyTally &tally : tallies) std::printf("   %5.3f         ", tally.median() * 1e3);
   std::printf("\n%-28s", "scenes at 2 mrad or above");
-  for (const Summary &summary : summaries)
-    std::printf("   %3u of %-3u     ", summary.above_bound(), scenes);
+  for (const AccuracyTally &tally : tallies)
+    std::printf("   %3u of %-3u     ", tally.at_or_above(2e-3), scenes);
   std::printf("\n");
 }
 
@@ -477,8 +445,8 @@ void table(const char *title, const std::vector<Prepared> &scenes,
   std::printf("\n%s, by %s, mrad rms / worst\n%-28s", title, selection_name(selection), "scene");
   for (const Column &column : columns) std::printf(" %15s", column.name);
   std::printf("\n");
-  std::vector<Summary> checked(columns.size());
-  std::vector<Summary> other(columns.size());
+  std::vector<AccuracyTally> checked(columns.size());
+  std::vector<AccuracyTally> other(columns.size());
   std::vector<double> bin_square(columns.size(), 0.0);
   unsigned bin_count = 0;
   for (const Prepared &prepared : scenes) {
