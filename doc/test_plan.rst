@@ -325,6 +325,19 @@ Sensing path
      - ``top_strain``, ``top_phase_error``, ``top_frames``, ``top_s_strain``,
        ``top_s_frames``, ``top_s_random``
      - (measured by the cases)
+   * - Datapath phase error against the double-precision model over the
+       outputs above a tenth of their fiber's mean output magnitude, the
+       selection of the bound, in D and S.
+     - ``model_accuracy_output``, ``model_s_accuracy_output``,
+       ``model_budget_output``, ``model_budget_output_60``,
+       ``top_phase_error``, ``top_s_frames``
+     - (measured by the cases)
+   * - The same error over outputs whose two bins (in S, reflector sums)
+       are both above a tenth of their fiber's mean amplitude, a stricter
+       measurement without a bound.
+     - ``model_accuracy``, ``model_s_accuracy``, ``model_budget``, and
+       reported by the cases of the row above
+     - (measured by the cases)
    * - An isolated reflector per lane or fiber under exact conditions: a
        sensor that pairs it with an empty marked bin reads a magnitude of
        exactly 0.
@@ -335,6 +348,58 @@ Sensing path
        sizes.
      - ``port_frames``, ``port_s_frames``
      - (checked by both cases)
+
+Every accuracy case prints the phase error over both selections of the
+interface specification ("Invariants and accuracy") and checks the 2 mrad
+rms bound on one of them, in every model scene and over all frames of a
+top-level case. The two top-level cases check 2 mrad rms on both selections.
+The model scenes come from fixed seeds, and the top-level cases compare the
+outputs of the design with the double-precision model driven by the frame
+headers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Scenes or frames
+     - Bound checked on
+     - Runtime
+   * - ``model_accuracy``
+     - 6 D scenes, seed 1
+     - Bin amplitudes (a known failure)
+     - 21 s with the model self-test
+   * - ``model_accuracy_output``
+     - 6 D scenes, seed 1
+     - Output magnitude
+     - 21 s with the model self-test
+   * - ``model_s_accuracy``
+     - 8 S scenes, seed 1
+     - Bin amplitudes
+     - 3 s
+   * - ``model_s_accuracy_output``
+     - 8 S scenes, seed 1
+     - Output magnitude
+     - 3 s
+   * - ``model_budget``
+     - 12 D scenes, seed 1
+     - Bin amplitudes (a known failure)
+     - 5 s
+   * - ``model_budget_output``
+     - 12 D scenes, seed 1
+     - Output magnitude
+     - 5 s
+   * - ``model_budget_output_60``
+     - 60 D scenes, seed 7
+     - Output magnitude (a known failure)
+     - 25 s
+   * - ``top_phase_error``
+     - 28 D frames
+     - Both
+     - 3 s
+   * - ``top_s_frames``
+     - 35 S frames of eight fibers, accumulated phase
+     - Both
+     - 7 s
 
 Frame ring
 ----------
