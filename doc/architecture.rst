@@ -327,23 +327,48 @@ Error budget
 The phase error of the D chain is split by stage in the bit-true model.
 Each column of the table below computes one stage in double precision and
 keeps every other stage bit-true, and the outputs are compared with the
-double-precision model over the selection of the interface specification
-("Invariants and accuracy"). A value with fraction bits that enters a
-bit-true stage is rounded on that stage's own first grid, which is the 4
-fraction bits of the rotator or the 14-bit normalization of mth_pair and
-mth_phase, so the stage rounds as it would with a wider input. The scenes
-are drawn like the accuracy scenes of the model test (a Rayleigh scatterer
-per chip at a random fraction of a chip on each of four lanes, converter
-noise of 4 LSB, an IF offset of up to 100 kHz, 200 bins), twelve of them
-from seed 1. ``make build/results/model_budget`` prints the table and fails
-when a bit-true scene is above 2 mrad rms. It also checks that the chain
-with every stage exact gives the double model within 1e-9 rad, and that its
-selection agrees with the model's accuracy function.
+double-precision model over the selection of the accuracy bound, the outputs
+above one tenth of their fiber's mean output magnitude (Interface
+specification, "Invariants and accuracy"). A value with fraction bits that
+enters a bit-true stage is rounded on that stage's own first grid, which is
+the 4 fraction bits of the rotator or the 14-bit normalization of mth_pair
+and mth_phase, so the stage rounds as it would with a wider input. The
+scenes are those of the model's accuracy test (a Rayleigh scatterer per chip
+at a random fraction of a chip on each of four lanes, converter noise of 4
+LSB, an IF offset of up to 100 kHz, 200 bins), drawn by the same code.
 
-Each entry is the rms and the worst error over the selected outputs, in
-mrad. The bin phase row is the phase error of the pair sums themselves over
-bins above a tenth of their fiber's mean amplitude, each polarization
-weighted by its share of the bin, with no gauge product involved.
+The budget program checks the bound on every bit-true scene, that the chain
+with every stage exact gives the double model within 1e-9 rad, and that its
+phases give the same figure through the model's accuracy function. It prints
+every table under both selections and checks the bound on one of them. Each
+case runs in ``make test`` and alone as ``make build/results/<case>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Scenes
+     - Bound checked on
+     - Runtime
+   * - ``model_budget_output``
+     - 12 from seed 1
+     - Output magnitude
+     - 5 s
+   * - ``model_budget``
+     - 12 from seed 1
+     - Bin amplitudes
+     - 5 s
+   * - ``model_budget_output_60``
+     - 60 from seed 7
+     - Output magnitude
+     - 25 s
+
+The table below is from ``model_budget_output``. Each entry is the rms and
+the worst error over the selected outputs, in mrad. The bin phase row is the
+phase error of the pair sums themselves over bins above a tenth of their
+fiber's mean amplitude, each polarization weighted by its share of the bin,
+with no gauge product involved, and does not depend on the selection. The
+last two rows give the same scenes over the bin-amplitude selection.
 
 .. list-table::
    :header-rows: 1
@@ -356,96 +381,96 @@ weighted by its share of the bin, with no gauge product involved.
      - pair exact
      - phase exact
    * - 64 chips, gauge 1, +44.1 kHz
-     - 1.892 / 17.9
-     - 1.992 / 20.5
-     - 1.983 / 19.0
-     - 1.892 / 17.9
-     - 0.552 / 4.2
-     - 1.888 / 17.8
+     - 1.297 / 6.7
+     - 1.363 / 7.4
+     - 1.345 / 7.7
+     - 1.297 / 6.7
+     - 0.365 / 2.4
+     - 1.291 / 6.6
    * - 128 chips, gauge 4, +50.1 kHz
-     - 1.310 / 6.2
-     - 1.327 / 5.8
-     - 1.261 / 6.6
-     - 1.310 / 6.2
-     - 0.349 / 2.0
-     - 1.299 / 6.2
+     - 1.227 / 6.2
+     - 1.231 / 5.8
+     - 1.193 / 6.6
+     - 1.227 / 6.2
+     - 0.308 / 1.3
+     - 1.218 / 6.2
    * - 64 chips, gauge 16, +78.0 kHz
-     - 1.633 / 10.6
-     - 1.696 / 9.5
-     - 1.449 / 7.3
-     - 1.633 / 10.6
-     - 0.706 / 9.7
-     - 1.624 / 10.7
+     - 1.494 / 10.0
+     - 1.605 / 8.9
+     - 1.399 / 7.3
+     - 1.494 / 10.0
+     - 0.447 / 3.1
+     - 1.485 / 9.9
    * - 128 chips, gauge 1, -95.9 kHz
-     - 1.729 / 15.9
-     - 2.052 / 22.3
-     - 1.722 / 15.9
-     - 1.729 / 15.9
-     - 0.492 / 4.0
-     - 1.718 / 16.0
+     - 1.276 / 6.1
+     - 1.407 / 6.7
+     - 1.402 / 6.7
+     - 1.276 / 6.1
+     - 0.317 / 1.7
+     - 1.258 / 6.3
    * - 64 chips, gauge 4, -54.4 kHz
-     - 1.912 / 22.5
-     - 2.015 / 22.5
-     - 2.001 / 24.5
-     - 1.912 / 22.5
-     - 0.511 / 5.3
-     - 1.922 / 22.8
+     - 1.387 / 7.0
+     - 1.581 / 10.7
+     - 1.494 / 14.1
+     - 1.387 / 7.0
+     - 0.386 / 1.6
+     - 1.385 / 7.3
    * - 128 chips, gauge 16, -56.3 kHz
-     - 1.434 / 7.9
-     - 1.415 / 7.0
-     - 1.555 / 10.4
-     - 1.434 / 7.9
-     - 0.418 / 2.9
-     - 1.433 / 7.7
+     - 1.398 / 7.9
+     - 1.367 / 7.0
+     - 1.425 / 7.9
+     - 1.398 / 7.9
+     - 0.346 / 2.6
+     - 1.396 / 7.7
    * - 64 chips, gauge 1, +71.9 kHz
-     - 1.526 / 9.8
-     - 1.486 / 10.1
-     - 1.454 / 7.6
-     - 1.526 / 9.8
-     - 0.418 / 2.4
-     - 1.524 / 9.8
+     - 1.402 / 8.7
+     - 1.347 / 7.6
+     - 1.395 / 7.6
+     - 1.402 / 8.7
+     - 0.389 / 1.8
+     - 1.402 / 8.7
    * - 128 chips, gauge 4, -58.1 kHz
-     - 1.406 / 7.4
-     - 1.429 / 9.6
-     - 1.397 / 9.5
-     - 1.406 / 7.4
-     - 0.392 / 2.1
-     - 1.377 / 7.4
+     - 1.239 / 7.4
+     - 1.235 / 9.6
+     - 1.050 / 4.6
+     - 1.239 / 7.4
+     - 0.317 / 1.4
+     - 1.217 / 7.4
    * - 64 chips, gauge 16, +63.9 kHz
-     - 2.405 / 31.1
-     - 2.285 / 31.1
-     - 1.928 / 24.6
-     - 2.405 / 31.1
-     - 0.565 / 5.7
-     - 2.395 / 31.0
+     - 1.451 / 8.8
+     - 1.378 / 8.8
+     - 1.243 / 5.6
+     - 1.451 / 8.8
+     - 0.410 / 2.4
+     - 1.431 / 8.6
    * - 128 chips, gauge 1, -14.4 kHz
-     - 2.234 / 30.7
-     - 1.947 / 14.6
-     - 1.623 / 11.6
-     - 2.234 / 30.7
-     - 0.564 / 7.7
-     - 2.235 / 30.6
+     - 1.449 / 12.0
+     - 1.457 / 14.3
+     - 1.409 / 11.6
+     - 1.449 / 12.0
+     - 0.344 / 2.7
+     - 1.451 / 12.1
    * - 64 chips, gauge 4, -24.3 kHz
-     - 2.408 / 31.6
-     - 2.590 / 39.2
-     - 1.953 / 17.4
-     - 2.408 / 31.6
-     - 0.571 / 5.1
-     - 2.413 / 31.8
+     - 1.560 / 8.3
+     - 1.449 / 6.7
+     - 1.429 / 7.9
+     - 1.560 / 8.3
+     - 0.425 / 1.9
+     - 1.553 / 8.1
    * - 128 chips, gauge 16, -38.6 kHz
-     - 1.645 / 13.8
-     - 1.328 / 9.9
-     - 1.556 / 11.5
-     - 1.645 / 13.8
-     - 0.369 / 2.8
-     - 1.651 / 13.9
+     - 1.175 / 6.6
+     - 1.207 / 8.9
+     - 1.256 / 6.6
+     - 1.175 / 6.6
+     - 0.294 / 1.4
+     - 1.180 / 6.7
    * - All scenes, rms
-     - 1.832
-     - 1.842
-     - 1.676
-     - 1.832
-     - 0.502
-     - 1.828
+     - 1.368
+     - 1.391
+     - 1.343
+     - 1.368
+     - 0.365
+     - 1.360
    * - Pair sums, bin phase rms
      - 0.544
      - 0.526
@@ -453,82 +478,135 @@ weighted by its share of the bin, with no gauge product involved.
      - 0.544
      - 0.125
      - 0.544
+   * - By bin amplitudes, all scenes rms
+     - 1.832
+     - 1.842
+     - 1.676
+     - 1.832
+     - 0.502
+     - 1.828
+   * - By bin amplitudes, scenes at 2 mrad or above
+     - 3 of 12
+     - 4 of 12
+     - 1 of 12
+     - 3 of 12
+     - 0 of 12
+     - 3 of 12
 
-The two 10-bit quantizations in mth_pair, of the stored A and of the rotated
-B, set the error. Making mth_pair exact lowers the bin error from 0.544 to
-0.125 mrad, while an exact mth_ddc or mth_derot lowers it by 0.018 and
-0.016 mrad (0.14 and 0.13 mrad in quadrature). mth_golay is exact and mth_phase
-adds nothing measurable. The output error of the other columns moves up or
-down by up to 0.6 mrad from scene to scene, because a change anywhere moves
-the pair roundings of the few outputs that dominate the rms.
+Every scene is within the bound, the largest at 1.560 mrad rms. The two
+10-bit quantizations in mth_pair, of the stored A and of the rotated B, set
+the error. Making mth_pair exact lowers the bin error from 0.544 to 0.125
+mrad and the output error from 1.368 to 0.365 mrad, while an exact mth_ddc
+or mth_derot lowers the bin error by 0.018 and 0.016 mrad (0.14 and 0.13
+mrad in quadrature). mth_golay is exact and mth_phase adds nothing
+measurable. The output error of the other columns moves up or down by up to
+0.21 mrad from scene to scene, because a change anywhere moves the pair
+roundings of the outputs that dominate the rms.
 
 Those outputs are the ones whose X and Y gauge products nearly cancel. The
-selection looks at bin amplitudes, so a gauge product can be far smaller
-than its two bins, and its phase error is the bin error divided by the ratio
-of the product's magnitude to the sum of the magnitudes of the X and Y
-products. Over 60 scenes (``+seed=7 +scenes=60 +prototypes``) the bit-true
-errors fall as follows:
+phase error of such an output is the bin error divided by the ratio of the
+output's magnitude to the sum of the magnitudes of its X and Y products. The
+bin-amplitude selection keeps outputs with a small ratio, because their bins
+are strong, and its scene rms is then set by its one or two worst-conditioned
+outputs. Over the 60 scenes of ``model_budget_output_60`` the selection by output
+magnitude takes no output below a ratio of 0.05 and 249 between 0.05 and 0.2,
+against 30 and 409 by bin amplitudes, and the bit-true errors fall as
+follows:
 
 .. list-table::
    :header-rows: 1
 
    * - Ratio
-     - Outputs
+     - Outputs by magnitude
+     - Rms error
+     - Share of the squared error
+     - Outputs by bin amplitudes
      - Rms error
      - Share of the squared error
    * - 0.5 to 1
+     - 88.69 %
+     - 1.171 mrad
+     - 58.5 %
      - 87.15 %
      - 1.242 mrad
      - 24.3 %
    * - 0.2 to 0.5
+     - 10.19 %
+     - 2.338 mrad
+     - 26.8 %
      - 10.95 %
      - 3.217 mrad
      - 20.5 %
    * - 0.05 to 0.2
+     - 1.11 %
+     - 5.248 mrad
+     - 14.7 %
      - 1.77 %
      - 8.710 mrad
      - 24.4 %
    * - Below 0.05
+     - none
+     -
+     -
      - 0.13 %
      - 36.177 mrad
      - 30.8 %
 
-The rms of a scene is therefore set by its one or two worst-conditioned
-outputs, and 21 of the 60 scenes are above 2 mrad (median 1.809 mrad). The
-prototypes of mth_pair below change only that unit and keep the other
-stages bit-true. They are held in the budget program, apart from the model.
+By output magnitude the 60 scenes give 1.442 mrad rms over all outputs, a
+median scene rms of 1.405 mrad, and one scene above the bound (64 chips,
+gauge 1, +41.7 kHz, 2.087 mrad rms, a known failure of
+``model_budget_output_60``). That scene is at 0.470 mrad with an exact
+mth_pair and at 1.552 mrad with an exact mth_ddc. By bin amplitudes 21 of
+the 60 scenes are above 2 mrad (median 1.809 mrad, 2.351 mrad rms over all
+outputs). The prototypes of mth_pair below change only that unit and keep the
+other stages bit-true. They are held in the budget program, apart from the
+model, and the figures are from ``model_budget_output_60``.
 
 .. list-table::
    :header-rows: 1
 
    * - mth_pair arithmetic
      - Bin phase rms
-     - Scenes above 2 mrad
-     - Median scene rms
+     - Scenes above 2 mrad, by magnitude
+     - Median scene rms, by magnitude
+     - Scenes above 2 mrad, by bin amplitudes
+     - Median scene rms, by bin amplitudes
    * - As specified
      - 0.544 mrad
+     - 1 of 60
+     - 1.405 mrad
      - 21 of 60
      - 1.809 mrad
    * - B rotated and not requantized
      - 0.394 mrad
+     - 0 of 60
+     - 1.025 mrad
      - 10 of 60
-     - 1.373 mrad
+     - 1.374 mrad
    * - 11-bit mantissas in A and B
      - 0.294 mrad
+     - 0 of 60
+     - 0.784 mrad
      - 4 of 60
-     - 1.026 mrad
+     - 1.027 mrad
    * - 12-bit mantissas in A and B
      - 0.185 mrad
+     - 0 of 60
+     - 0.505 mrad
      - 1 of 60
      - 0.662 mrad
    * - As specified, mth_ddc and mth_derot exact
      - 0.531 mrad
+     - 0 of 60
+     - 1.409 mrad
      - 24 of 60
      - 1.909 mrad
 
 An unrounded B breaks the isolated-reflector invariant, because an A
 sidelobe and its B sidelobe then no longer round to opposite values. Wider
 mantissas change the A store format, which takes 52 bits per fiber bin at 11
-bits and 56 at 12. No change to mth_ddc, mth_derot or mth_golay reaches the
-bound, since making both of the first two exact leaves the bin error at
-0.531 mrad.
+bits and 56 at 12. No change to mth_ddc, mth_derot or mth_golay lowers the bin
+error much, since making both of the first two exact leaves it at 0.531
+mrad. With both exact every scene is under the bound by output magnitude
+(largest 1.803 mrad) although the bin error is nearly unchanged, so the one
+scene above the bound is set by the roundings of a few of its outputs.
