@@ -93,7 +93,7 @@ $(BUILD)/pnr_$(3)/synth/mth_top.v: $(RTL_FILES) tools/synth.tcl syn/mth.sdc
 	  > $(BUILD)/pnr_$(3)/synth.log 2>&1 || (tail -30 $(BUILD)/pnr_$(3)/synth.log; false)
 
 $(BUILD)/$(2)/Vmth_top: $(BUILD)/pnr_$(3)/synth/mth_top.v $(PORT_CPP) \
-    $(wildcard dv/port/*.h dv/model/*.h dv/common/*.h) dv/top/optics.h rtl/mth_regs.h $(MACRO_FILES)
+    $(wildcard dv/port/*.h dv/model/*.h dv/common/*.h) rtl/mth_regs.h $(MACRO_FILES)
 	@mkdir -p $(BUILD)/$(2)
 	@$(POPPY) verilate $(VERILATOR_SIM_FLAGS) --top-module mth_top -Mdir $(BUILD)/$(2) \
 	  -CFLAGS "$(PORT_INCLUDES) $(GATE_TOP_DEFINES)" $(CELL_MODELS) $(MACRO_FILES) \
