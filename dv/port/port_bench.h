@@ -9,14 +9,8 @@
 #include <set>
 #include <vector>
 
-#include "Vmth_top.h"
-#include "axi_lite_host.h"
-#include "axi_mem_slave.h"
+#include "env_base.h"
 #include "mth_model.h"
-#include "mth_regs.h"
-#include "optics.h"
-#include "sim_check.h"
-#include "verilated.h"
 
 // Build parameters come from the make rule, because a synthesized netlist
 // has no parameters left to read back. CAPS is checked against them.
@@ -26,14 +20,6 @@
 constexpr uint32_t MAX_BINS = PORT_MAX_BINS;
 constexpr uint32_t MAX_CODE_LOG2 = PORT_MAX_CODE_LOG2;
 constexpr uint64_t CLOCKS_PER_SECOND = PORT_CLOCKS_PER_SECOND;
-constexpr uint64_t REFERENCE_PERIOD = 48;
-
-// launch as seen on o_ao_gate and o_code_bit
-struct Launch {
-  uint64_t cycle = 0;
-  std::vector<uint8_t> bits;
-  bool finished = false;
-};
 
 // frame as it crossed the write channels
 struct BusFrame {
@@ -50,133 +36,19 @@ struct BusFrame {
   uint64_t closed_cycle = 0;
 };
 
-// PPS and 10 MHz sources; edges are scheduled by the case
-struct TimingSources {
-  uint64_t tick_phase = 7;
-  std::set<uint64_t> tick_missing;
-  std::vector<uint64_t> pps_edges;
-  uint64_t pps_width = 20;
-
-  uint64_t tick_edge(uint64_t index) const { return tick_phase + index * REFERENCE_PERIOD; }
-
-  bool tick_level(uint64_t cycle) const {
-    if (cycle < tick_phase) return false;
-    uint64_t index = (cycle - tick_phase) / REFERENCE_PERIOD;
-    if (tick_missing.count(index)) return false;
-    return cycle - tick_edge(index) < REFERENCE_PERIOD / 2;
-  }
-
-  bool pps_level(uint64_t cycle) const {
-    for (uint64_t edge : pps_edges)
-      if (cycle >= edge && cycle < edge + pps_width) return true;
-    return false;
-  }
-};
-
-// Light is the optics model: emit() takes the probe outputs of a clock and
-// sample() gives the nine converter lanes of the next
-template <class Light>
-class BenchOf {
+// The port-only bench: the case schedules every PPS edge itself, every
+// converter sample is kept for the model, and frames are followed on the
+// write channels and in memory from the ports alone
+class Bench : public EnvBase {
  public:
-  BenchOf(VerilatedContext *context, uint64_t seed)
-      : seed(seed),
-        context_(context),
-        top(new Vmth_top(context, "top")),
-        host(top.get(), [this] { tick(); }),
-        mem(top.get(), seed * 7 + 1),
-        optics(seed * 13 + 5) {
-    top->i_rst_n = 0;
-    top->i_clk = 0;
-    top->i_pps = 0;
-    top->i_ref_tick = 0;
-    for (int word = 0; word < 4; word++) top->i_lane[word] = 0;
+  Bench(VerilatedContext *context, uint64_t seed, Layout layout = Layout::D)
+      : EnvBase(context, seed, layout, 0) {
+    watchdog = 200000;
+    record_samples = true;
+    ring_slots = 1;
     mem.on_burst = [this](const MemBurst &burst) { take_burst(burst); };
     mem.on_response = [this](const MemBurst &burst) { take_response(burst); };
   }
-
-  ~BenchOf() { top->final(); }
-
-  void tick() {
-    sim_errors().cycle = cycle;
-    top->i_clk = 0;
-    top->eval();
-
-    // reset quiet rule, every clock with i_rst_n low and the release clock
-    bool quiet = rst_low_ || rst_low_previous_;
-    if (quiet)
-      check(!top->o_code_bit && !top->o_ao_gate && !top->o_irq,
-            "reset: code_bit %d ao_gate %d irq %d", top->o_code_bit, top->o_ao_gate, top->o_irq);
-    host.sample(quiet);
-    mem.sample(quiet, cycle);
-    monitor_launch();
-    monitor_irq();
-    if (!top->o_ao_gate) check(!top->o_code_bit, "code bit high with the gate low");
-
-    top->i_clk = 1;
-    top->eval();
-    check(!context_->gotError(), "simulator reported an error");
-    if (!stop_on_error) {
-      context_->gotError(false);
-      context_->gotFinish(false);
-    }
-    if (context_->gotError() || context_->gotFinish()) abort_run("simulator error or $finish");
-    cycle++;
-    if (cycle >= watchdog) {
-      check(false, "watchdog: %llu clocks", (unsigned long long)watchdog);
-      abort_run("watchdog");
-    }
-
-    // inputs of the next clock
-    rst_low_previous_ = rst_low_;
-    if (rst_low_) {
-      host.reset();
-      mem.reset();
-    } else {
-      host.drive();
-      mem.drive(cycle);
-    }
-    top->i_pps = sources.pps_level(cycle);
-    top->i_ref_tick = sources.tick_level(cycle);
-    drive_lanes();
-  }
-
-  void run_until(uint64_t target) {
-    while (cycle < target) tick();
-  }
-
-  void reset(uint64_t clocks) {
-    rst_low_ = true;
-    top->i_rst_n = 0;
-    host.reset();
-    mem.reset();
-    for (uint64_t index = 0; index < clocks; index++) tick();
-    rst_low_ = false;
-    top->i_rst_n = 1;
-    release_cycle = cycle;
-    tick();
-  }
-
-  uint32_t read(uint32_t addr) { return host.read(addr); }
-
-  void write_ok(uint32_t addr, uint32_t data) {
-    uint32_t resp = host.write(addr, data);
-    check(resp == AXI_OKAY, "write 0x%04x = 0x%08x answered %u", addr, data, resp);
-  }
-
-  uint32_t count(int event) { return read(MTH_COUNT(event)); }
-
-  // ring
-  void ring_setup(uint64_t base, uint32_t slots, uint32_t pages) {
-    ring_base = base;
-    ring_slots = slots;
-    ring_pages = pages;
-    write_ok(MTH_RING_BASE_LO, uint32_t(base));
-    write_ok(MTH_RING_BASE_HI, uint32_t(base >> 32));
-    write_ok(MTH_RING_SLOTS, slots);
-    write_ok(MTH_RING_SLOT_PAGES, pages);
-  }
-
-  uint64_t slot_bytes() const { return uint64_t(ring_pages) * 4096; }
 
   // host side: take published frames from memory and release them
   void service_ring() {
@@ -188,7 +60,7 @@ class BenchOf {
     for (uint32_t index = 0; index < fresh; index++) {
       uint32_t slot = (consumer + index) % ring_slots;
       std::vector<uint64_t> beats;
-      uint64_t base = ring_base + slot * slot_bytes();
+      uint64_t base = slot_address(slot);
       mth::Header header;
       std::array<uint64_t, mth::HEADER_BEATS> head;
       for (int beat = 0; beat < mth::HEADER_BEATS; beat++) head[beat] = mem.read64(base + 8 * beat);
@@ -206,27 +78,9 @@ class BenchOf {
     }
   }
 
-  uint64_t seed;
-  VerilatedContext *context_;
-  std::unique_ptr<Vmth_top> top;
-  AxiLiteHost<Vmth_top> host;
-  AxiMemSlave<Vmth_top> mem;
-  Light optics;
-  TimingSources sources;
-
-  uint64_t cycle = 0;
-  uint64_t watchdog = 200000;
-  bool stop_on_error = true;
-  uint64_t release_cycle = 0;
-
-  uint64_t ring_base = 0;
-  uint32_t ring_slots = 1;
-  uint32_t ring_pages = 1;
-  uint32_t consumer = 0;
   uint32_t producer_model = 0;
   std::vector<std::vector<uint64_t>> host_frames;
 
-  std::vector<Launch> launches;
   std::vector<BusFrame> bus_frames;
   std::vector<uint64_t> publications;
   std::vector<uint64_t> irq_rises;
@@ -234,50 +88,13 @@ class BenchOf {
   uint64_t irq_latency = 16;
   unsigned irq_late = 0;
 
-  // converter samples by clock
-  std::vector<std::array<int16_t, mth::LANE_COUNT>> samples;
+ protected:
+  void monitor(bool in_reset) override {
+    (void)in_reset;
+    monitor_irq();
+  }
 
  private:
-  [[noreturn]] void abort_run(const char *why) {
-    std::printf("FAIL: run stopped (%s) after %llu errors\n", why,
-                (unsigned long long)sim_errors().count);
-    std::fflush(stdout);
-    top->final();
-    std::exit(1);
-  }
-
-  void drive_lanes() {
-    int16_t lanes[9];
-    optics.sample(cycle, lanes);
-    for (int word = 0; word < 4; word++) top->i_lane[word] = 0;
-    for (int lane = 0; lane < 9; lane++) {
-      uint32_t value = uint32_t(lanes[lane]) & 0x3FFF;
-      int bit = 14 * lane;
-      top->i_lane[bit / 32] |= value << (bit % 32);
-      if (bit % 32 > 32 - 14) top->i_lane[bit / 32 + 1] |= value >> (32 - bit % 32);
-    }
-    samples.resize(cycle + 1);
-    for (int lane = 0; lane < mth::LANE_COUNT; lane++) samples[cycle][lane] = lanes[lane];
-  }
-
-  void monitor_launch() {
-    bool gate = top->o_ao_gate;
-    bool bit = top->o_code_bit;
-    optics.emit(cycle, bit, gate);
-    if (gate && !launch_active_) {
-      launches.push_back(Launch());
-      launches.back().cycle = cycle;
-      launch_active_ = true;
-    }
-    if (!launch_active_) return;
-    if (gate) {
-      launches.back().bits.push_back(bit);
-    } else {
-      launches.back().finished = true;
-      launch_active_ = false;
-    }
-  }
-
   // o_irq enables only the frame event: it must rise after every
   // publication and never without one
   void monitor_irq() {
@@ -362,11 +179,6 @@ class BenchOf {
     check(false, "response to burst %llu of no frame", (unsigned long long)burst.index);
   }
 
-  bool rst_low_ = true;
-  bool rst_low_previous_ = false;
-  bool launch_active_ = false;
   bool irq_previous_ = false;
   bool irq_waiting_ = false;
 };
-
-using Bench = BenchOf<Optics>;

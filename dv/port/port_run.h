@@ -11,6 +11,7 @@
 constexpr uint64_t RING_BASE = 0x2345600000ull;
 constexpr uint32_t RING_SLOTS = 4;
 constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
+constexpr int S_FIBERS = 8;
 
 struct Bank {
   mth::Variant variant = mth::Variant::D;
@@ -63,8 +64,7 @@ struct Run {
 };
 
 // the host answers o_irq whenever it has time before the next deadline
-template <class B>
-void run_serviced(B &bench, uint64_t target) {
+inline void run_serviced(Bench &bench, uint64_t target) {
   while (bench.cycle < target) {
     if (bench.top->o_irq && bench.cycle + 80 < target) {
       size_t published = bench.publications.size();
@@ -78,8 +78,7 @@ void run_serviced(B &bench, uint64_t target) {
 }
 
 // ID, CAPS and STATUS right after reset
-template <class B>
-void check_identity(B &bench, mth::Variant variant) {
+inline void check_identity(Bench &bench, mth::Variant variant) {
   uint32_t id = bench.read(MTH_ID);
   check(id == MTH_ID_VALUE, "ID 0x%08x", id);
   uint32_t caps = bench.read(MTH_CAPS);
@@ -91,8 +90,7 @@ void check_identity(B &bench, mth::Variant variant) {
   check(status == MTH_STATUS_DMA_IDLE, "STATUS 0x%02x after reset", status);
 }
 
-template <class B>
-void setup_host(B &bench, const Run &run) {
+inline void setup_host(Bench &bench, const Run &run) {
   bench.write_ok(MTH_IRQ_ENABLE, 1u << MTH_EV_FRAME);
   bench.ring_setup(RING_BASE, RING_SLOTS, 1);
   bench.write_ok(MTH_GRID_PERIOD, run.period);
@@ -100,14 +98,12 @@ void setup_host(B &bench, const Run &run) {
   bench.write_ok(MTH_GRID_LAUNCH_DELAY, run.launch_delay);
 }
 
-template <class B>
-void write_staging(B &bench, const Bank &bank) {
+inline void write_staging(Bench &bench, const Bank &bank) {
   for (const auto &word : bank.words()) bench.write_ok(MTH_STAGING + word.first, word.second);
 }
 
 // COMMIT polled until PENDING clears or the deadline passes
-template <class B>
-uint32_t wait_commit(B &bench, uint64_t deadline) {
+inline uint32_t wait_commit(Bench &bench, uint64_t deadline) {
   uint32_t commit = bench.read(MTH_COMMIT);
   while ((commit & MTH_COMMIT_PENDING) && bench.cycle < deadline) {
     run_serviced(bench, bench.cycle + 16);
@@ -116,8 +112,7 @@ uint32_t wait_commit(B &bench, uint64_t deadline) {
   return commit;
 }
 
-template <class B>
-void check_active(B &bench, const Bank &bank) {
+inline void check_active(Bench &bench, const Bank &bank) {
   mth::Config expected = bank.model();
   for (uint32_t offset = 0; offset < 4 * MTH_BANK_WORDS; offset += 4) {
     uint32_t active = bench.read(MTH_ACTIVE + offset);
@@ -127,11 +122,10 @@ void check_active(B &bench, const Bank &bank) {
 }
 
 // ENABLE, then the origin PPS a little later
-template <class B>
-void enable(B &bench, Run &run) {
+inline void enable(Bench &bench, Run &run) {
   bench.write_ok(MTH_CONTROL, MTH_CONTROL_ENABLE);
   run.origin = bench.cycle + 64;
-  bench.sources.pps_edges.push_back(run.origin);
+  bench.sources.pps_scheduled.push_back(run.origin);
   bench.run_until(run.origin + 4);
   uint32_t status = bench.read(MTH_STATUS);
   check(status & MTH_STATUS_RUNNING, "STATUS 0x%02x after the origin, RUNNING low", status);
@@ -141,8 +135,7 @@ void enable(B &bench, Run &run) {
 
 // LOOP_FREQ and LOOP_DELAY twice before an A launch; equal reads are the
 // values that the launch holds
-template <class B>
-void sample_loops(B &bench, Run &run, uint32_t pair) {
+inline void sample_loops(Bench &bench, Run &run, uint32_t pair) {
   uint64_t launch = run.launch(2ull * pair);
   run_serviced(bench, launch - 300);
   uint32_t freq = bench.read(MTH_LOOP_FREQ);
@@ -157,8 +150,7 @@ void sample_loops(B &bench, Run &run, uint32_t pair) {
     run.loops_unsettled++;
 }
 
-template <class B>
-void check_launches(B &bench, const Run &run, unsigned expected) {
+inline void check_launches(Bench &bench, const Run &run, unsigned expected) {
   std::vector<int> code_a, code_b;
   golay_pair(run.bank.code, code_a, code_b);
   uint64_t clocks = 8ull << run.bank.code;

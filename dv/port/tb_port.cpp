@@ -170,7 +170,7 @@ void test_frames(Bench &bench) {
     uint64_t middle = run.grid_point(2ull * pair) + run.period / 2;
 
     if (pair == pps_pair) {
-      bench.sources.pps_edges.push_back(middle);
+      bench.sources.pps_scheduled.push_back(middle);
       run.pps_events.push_back(middle);
       run_serviced(bench, middle + 8);
       uint32_t status = bench.read(MTH_STATUS);
@@ -445,52 +445,16 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
   check(signatures.size() > 1, "every power-up state showed the same outputs");
 }
 
-struct TestCase {
-  const char *name;
-  void (*run)(Bench &);
-  void (*run_states)(VerilatedContext *, uint64_t);
-};
-
-const TestCase tests[] = {{"frames", test_frames, nullptr},
-                          {"ring_full", test_ring_full, nullptr},
-                          {"reset_states", nullptr, test_reset_states},
-                          {"s_frames", nullptr, test_s_frames},
-                          {"s_tables", nullptr, test_s_tables}};
+const TestCase<Bench> tests[] = {{"frames", test_frames, nullptr},
+                                  {"ring_full", test_ring_full, nullptr},
+                                  {"reset_states", nullptr, test_reset_states},
+                                  {"s_frames", nullptr, test_s_frames},
+                                  {"s_tables", nullptr, test_s_tables}};
 
 }  // namespace
 
 int main(int argc, char **argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->fatalOnError(false);
-
-  std::string name;
-  uint64_t seed = 1;
-  for (int index = 1; index < argc; index++) {
-    if (!std::strncmp(argv[index], "+test=", 6)) name = argv[index] + 6;
-    if (!std::strncmp(argv[index], "+seed=", 6)) seed = std::strtoull(argv[index] + 6, nullptr, 0);
-  }
-  const TestCase *selected = nullptr;
-  for (const TestCase &test : tests)
-    if (name == test.name) selected = &test;
-  if (!selected) {
-    std::printf("FAIL: unknown test '%s'\n", name.c_str());
-    return 1;
-  }
-
-  std::printf("test %s seed %" PRIu64 ", %u bins, %u-chip codes\n", name.c_str(), seed, MAX_BINS,
-              1u << MAX_CODE_LOG2);
-  if (selected->run_states) {
-    selected->run_states(context.get(), seed);
-  } else {
-    Bench bench(context.get(), seed);
-    selected->run(bench);
-    std::printf("clocks %" PRIu64 "\n", bench.cycle);
-  }
-  if (sim_errors().count) {
-    std::printf("FAIL: %s, %" PRIu64 " errors\n", name.c_str(), sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS: %s\n", name.c_str());
-  return 0;
+  char build[64];
+  std::snprintf(build, sizeof build, ", %u bins, %u-chip codes", MAX_BINS, 1u << MAX_CODE_LOG2);
+  return run_case(argc, argv, tests, build);
 }

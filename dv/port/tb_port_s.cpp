@@ -5,12 +5,9 @@
 #include <random>
 #include <string>
 
-#include "fiber_optics.h"
 #include "port_run.h"
 
 namespace {
-
-using BenchS = BenchOf<FiberOptics>;
 
 constexpr uint32_t S_PERIOD = 4400;
 
@@ -58,7 +55,7 @@ Bank s_bank() {
 }
 
 // table writes, copied into the model tables only when accepted
-void write_bitmap(BenchS &bench, RunS &s, unsigned fiber, unsigned word, uint32_t value,
+void write_bitmap(Bench &bench, RunS &s, unsigned fiber, unsigned word, uint32_t value,
                   bool accepted = true) {
   uint32_t resp = bench.host.write(MTH_BITMAP(fiber, word), value);
   check(resp == (accepted ? AXI_OKAY : AXI_SLVERR), "BITMAP[%u][%u] write answered %u", fiber,
@@ -66,7 +63,7 @@ void write_bitmap(BenchS &bench, RunS &s, unsigned fiber, unsigned word, uint32_
   if (accepted) s.tables.write_bitmap(fiber, word, value);
 }
 
-void write_sensor(BenchS &bench, RunS &s, unsigned fiber, unsigned index, uint32_t value,
+void write_sensor(Bench &bench, RunS &s, unsigned fiber, unsigned index, uint32_t value,
                   bool accepted = true) {
   uint32_t resp = bench.host.write(MTH_SENSOR(fiber, index), value);
   check(resp == (accepted ? AXI_OKAY : AXI_SLVERR), "SENSOR[%u][%u] write answered %u", fiber,
@@ -74,7 +71,7 @@ void write_sensor(BenchS &bench, RunS &s, unsigned fiber, unsigned index, uint32
   if (accepted) s.tables.write_sensor(fiber, index, value);
 }
 
-void write_count(BenchS &bench, RunS &s, unsigned fiber, uint32_t value, bool accepted = true) {
+void write_count(Bench &bench, RunS &s, unsigned fiber, uint32_t value, bool accepted = true) {
   uint32_t resp = bench.host.write(MTH_SENSORS(fiber), value);
   check(resp == (accepted ? AXI_OKAY : AXI_SLVERR), "SENSORS[%u] = 0x%x answered %u", fiber,
         value, resp);
@@ -82,7 +79,7 @@ void write_count(BenchS &bench, RunS &s, unsigned fiber, uint32_t value, bool ac
 }
 
 // every table word of a fiber read back against the host's copy
-void check_tables(BenchS &bench, const RunS &s, unsigned fiber) {
+void check_tables(Bench &bench, const RunS &s, unsigned fiber) {
   unsigned wrong = 0;
   for (unsigned word = 0; word < s.bitmap_words[fiber]; word++) {
     uint32_t value = bench.read(MTH_BITMAP(fiber, word));
@@ -107,7 +104,7 @@ void check_tables(BenchS &bench, const RunS &s, unsigned fiber) {
 // hold a reflector. Some fibers also get a mark on bare backscatter, a
 // reflector left unmarked, or adjacent marks. Marks beyond the window sit
 // in the last window word and in the word after it.
-void load_fiber(BenchS &bench, RunS &s, std::mt19937_64 &random, unsigned fiber,
+void load_fiber(Bench &bench, RunS &s, std::mt19937_64 &random, unsigned fiber,
                 unsigned sensors) {
   const Bank &bank = s.run.bank;
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
@@ -119,10 +116,10 @@ void load_fiber(BenchS &bench, RunS &s, std::mt19937_64 &random, unsigned fiber,
   }
   while (bins.size() < marks) bins.insert(1 + random() % (bank.bins - 2));
 
-  for (int lag : s.lags[fiber]) bench.optics.reflector(int(fiber), lag, Complex(0, 0));
+  for (int lag : s.lags[fiber]) bench.optics.set(int(fiber), lag, Complex(0, 0));
   s.lags[fiber].clear();
   auto place = [&](int lag, Complex value) {
-    bench.optics.reflector(int(fiber), lag, value);
+    bench.optics.set(int(fiber), lag, value);
     s.lags[fiber].push_back(lag);
   };
 
@@ -164,17 +161,17 @@ void load_fiber(BenchS &bench, RunS &s, std::mt19937_64 &random, unsigned fiber,
   write_count(bench, s, fiber, sensors);
 }
 
-void setup_optics(BenchS &bench, const Bank &bank) {
+void setup_optics(Bench &bench, const Bank &bank) {
   bench.optics.config.reference_noise = true;
   bench.optics.config.reference_snr_db = 30;
   bench.optics.config.sense_noise_rms = 3.0;
   bench.optics.config.if_offset_hz = -60e3;
   bench.optics.config.modulator_delay = bank.mod_delay;
-  bench.optics.floor(int(bank.round_trip - 1), 12);
+  bench.optics.rayleigh(0, int(bank.round_trip - 1), 12);
 }
 
 // reset values of S, the tables of every fiber, and the first commit
-void bring_up_s(BenchS &bench, RunS &s, std::mt19937_64 &random, const unsigned sensors[S_FIBERS]) {
+void bring_up_s(Bench &bench, RunS &s, std::mt19937_64 &random, const unsigned sensors[S_FIBERS]) {
   bench.reset(16);
   bench.run_until(bench.cycle + 4);
   check_identity(bench, mth::Variant::S);
@@ -194,7 +191,7 @@ void bring_up_s(BenchS &bench, RunS &s, std::mt19937_64 &random, const unsigned 
 }
 
 // stopped, so the commit applies at once
-void commit_stopped(BenchS &bench, RunS &s, uint32_t expected_epoch) {
+void commit_stopped(Bench &bench, RunS &s, uint32_t expected_epoch) {
   write_staging(bench, s.run.bank);
   bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
   uint32_t commit = wait_commit(bench, bench.cycle + 400);
@@ -207,7 +204,7 @@ void commit_stopped(BenchS &bench, RunS &s, uint32_t expected_epoch) {
   bench.write_ok(MTH_RING_CONSUMER, 0);
 }
 
-void start(BenchS &bench, RunS &s) {
+void start(Bench &bench, RunS &s) {
   enable(bench, s.run);
   uint32_t expected = s.epochs.back().number | (s.epochs.back().layout + 1) << 8;
   check(s.run.epoch == expected, "EPOCH 0x%04x after ENABLE rose, expected 0x%04x", s.run.epoch,
@@ -217,7 +214,7 @@ void start(BenchS &bench, RunS &s) {
 
 // a commit while running, written between the B launch of pair and the
 // next boundary, so it applies at pair + 1
-void commit_running(BenchS &bench, RunS &s, const Bank &bank, uint32_t pair) {
+void commit_running(Bench &bench, RunS &s, const Bank &bank, uint32_t pair) {
   uint64_t boundary = s.run.grid_point(2ull * pair + 2);
   check(bench.cycle > s.run.launch(2ull * pair + 1) && bench.cycle + 400 < boundary,
         "commit of pair %u outside its B period", pair);
@@ -240,7 +237,7 @@ void commit_running(BenchS &bench, RunS &s, const Bank &bank, uint32_t pair) {
 }
 
 // the latest commit has completed by now, and EPOCH shows it
-void check_applied(BenchS &bench, RunS &s) {
+void check_applied(Bench &bench, RunS &s) {
   uint32_t commit = bench.read(MTH_COMMIT);
   check(commit == s.commit_done(), "COMMIT 0x%08x one pair after a commit", commit);
   const Epoch &epoch = s.epochs.back();
@@ -299,7 +296,7 @@ struct Tally {
 };
 
 // every frame on the bus against the bit-true model of its epoch
-Tally compare_with_model(BenchS &bench, const RunS &s) {
+Tally compare_with_model(Bench &bench, const RunS &s) {
   mth::BitModel model(mth::Variant::S);
   mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
     uint64_t index = clock + bench.release_cycle;
@@ -374,7 +371,7 @@ Tally compare_with_model(BenchS &bench, const RunS &s) {
 }
 
 // stop after the last B, then the frames, headers, host copies and counters
-void finish(BenchS &bench, RunS &s, unsigned min_matched) {
+void finish(Bench &bench, RunS &s, unsigned min_matched) {
   Run &run = s.run;
   uint64_t last_b = run.launch(2ull * run.pairs - 1);
   run_serviced(bench, last_b + 200);
@@ -447,7 +444,7 @@ void finish(BenchS &bench, RunS &s, unsigned min_matched) {
 // count, a pair in reversed order and one reflector used twice, in frames of
 // two bursts. Then fiber 7 alone with no sensors gives header-only frames.
 void test_s_frames(VerilatedContext *context, uint64_t seed) {
-  BenchS bench(context, seed);
+  Bench bench(context, seed, Layout::S);
   bench.watchdog = 150000;
   std::mt19937_64 random(seed * 101 + 7);
   RunS s;
@@ -489,7 +486,7 @@ void test_s_frames(VerilatedContext *context, uint64_t seed) {
 // the walk time, and a fiber taken out, rewritten and put back while
 // running, with its initialization pair.
 void test_s_tables(VerilatedContext *context, uint64_t seed) {
-  BenchS bench(context, seed);
+  Bench bench(context, seed, Layout::S);
   bench.watchdog = 150000;
   std::mt19937_64 random(seed * 211 + 3);
   RunS s;

@@ -126,7 +126,6 @@ void bring_up(Env &env, const Setup &setup) {
   env.run(4);
   env.write_ok(reg::IRQ_ENABLE, setup.irq_enable);
   env.ring_setup(RING_BASE, setup.slots, setup.pages);
-  env.guard_ring();
   env.write_ok(reg::GRID_PERIOD, setup.period);
   env.write_ok(reg::GRID_OFFSET, setup.offset);
   env.write_ok(reg::GRID_LAUNCH_DELAY, setup.launch_delay);
@@ -136,15 +135,6 @@ void bring_up(Env &env, const Setup &setup) {
   program_bank(env, setup.bank);
   bool applied = env.commit();
   check(applied, "commit of the test bank refused, cause %u", env.read(reg::COMMIT) >> 8 & 0xFF);
-}
-
-// grid index of a launch cycle, -1 when it is not on the grid
-int64_t grid_index(const Env &env, uint64_t launch_cycle) {
-  uint64_t first = env.origin + env.grid_offset + env.launch_delay;
-  if (launch_cycle < first) return -1;
-  uint64_t distance = launch_cycle - first;
-  if (distance % env.grid_period) return -1;
-  return int64_t(distance / env.grid_period);
 }
 
 // every launch against the grid and its code, chip by chip
@@ -158,7 +148,7 @@ void check_launches(Env &env, uint64_t from, uint64_t until, uint32_t code_log2,
   unsigned checked = 0;
   for (const Launch &launch : env.launches) {
     if (launch.cycle < from || launch.cycle + clocks >= until) continue;
-    int64_t k = grid_index(env, launch.cycle);
+    int64_t k = env.grid_index(launch.cycle);
     int64_t nominal_k = int64_t(launch.cycle - env.origin - env.grid_offset) /
                         int64_t(env.grid_period);
     int64_t offset = int64_t(launch.cycle) - int64_t(env.grid_point(nominal_k));
@@ -278,7 +268,7 @@ void test_pps_fault(Env &env) {
                     {origin_index + 5, 0, true, 1, "missing"}};
   for (const Fault &fault : faults) {
     if (fault.missing)
-      env.sources.pps_missing[fault.index] = true;
+      env.sources.pps_missing.insert(fault.index);
     else
       env.sources.pps_shift[fault.index] = fault.shift;
   }
@@ -371,7 +361,7 @@ void test_ref_fault(Env &env) {
   for (const Fault &fault : faults) {
     uint64_t index = (env.cycle + 3000 - env.sources.tick_phase) / REFERENCE_PERIOD;
     if (fault.missing)
-      env.sources.tick_missing[index] = true;
+      env.sources.tick_missing.insert(index);
     else
       env.sources.tick_shift[index] = fault.shift;
     uint64_t edge = env.sources.tick_edge(index);
@@ -697,7 +687,7 @@ void test_registers(Env &env) {
   check(env.read(reg::ACTIVE + reg::CODE) == 7, "CODE 7 not active");
   // launches before the boundary use 64 chips, from it 128, A first
   for (const Launch &launch : env.launches) {
-    int64_t index = grid_index(env, launch.cycle);
+    int64_t index = env.grid_index(launch.cycle);
     if (index < int64_t(k) - 3 || !launch.finished) continue;
     uint64_t expected = index <= int64_t(k) ? 512 : 1024;
     check(launch.clocks == expected, "grid point %" PRId64 ": %" PRIu64
@@ -718,7 +708,7 @@ void test_registers(Env &env) {
         env.host.aw_cycle, env.host.w_cycle, env.grid_point(boundary));
   env.run_polling(5 * setup.period);
   for (const Launch &launch : env.launches) {
-    int64_t index = grid_index(env, launch.cycle);
+    int64_t index = env.grid_index(launch.cycle);
     if (index < int64_t(boundary) || index > int64_t(boundary) + 3 || !launch.finished) continue;
     uint64_t expected = index < int64_t(boundary) + 2 ? 1024 : 512;
     check(launch.clocks == expected, "grid point %" PRId64 " after a commit in the boundary "
@@ -921,7 +911,7 @@ bool pair_control(const Env &env, const Frame &header, mth::PairControl &control
   const Launch *launch_b = nullptr;
   for (const Launch &launch : env.launches) {
     if (launch.cycle < env.origin) continue;
-    int64_t k = grid_index(env, launch.cycle);
+    int64_t k = env.grid_index(launch.cycle);
     if (k == 2 * int64_t(header.pair)) launch_a = &launch;
     if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
   }
@@ -1195,7 +1185,7 @@ std::vector<uint32_t> account_pairs(Env &env) {
   std::vector<uint32_t> end = env.counts();
   std::map<int64_t, unsigned> points;
   for (const Launch &launch : env.launches) {
-    int64_t k = grid_index(env, launch.cycle);
+    int64_t k = env.grid_index(launch.cycle);
     if (k >= 0) points[k / 2] |= 1u << (k & 1);
   }
   uint64_t complete = 0;
@@ -1326,7 +1316,7 @@ void test_b_without_a(Env &env) {
         skips);
   for (const Launch &launch : env.launches) {
     if (launch.cycle < commit_cycle + 4 * PERIOD) continue;
-    int64_t k = grid_index(env, launch.cycle);
+    int64_t k = env.grid_index(launch.cycle);
     check(k % 2 == 1, "launch at even point %" PRId64 " under the wider spacing", k);
   }
   env.print_counts("end");
@@ -1627,62 +1617,26 @@ void test_reset(Env &env) {
   env.print_counts("end");
 }
 
-struct TestCase {
-  const char *name;
-  void (*run)(Env &);
-};
-
-const TestCase tests[] = {
-    {"launch_grid", test_launch_grid},
-    {"pps_fault", test_pps_fault},
-    {"ref_fault", test_ref_fault},
-    {"registers", test_registers},
-    {"reflector", test_reflector},
-    {"strain", test_strain},
-    {"phase_error", test_phase_error},
-    {"frames", test_frames},
-    {"random", test_random},
-    {"bad_burst", test_bad_burst},
-    {"b_without_a", test_b_without_a},
-    {"pi_step", test_pi_step},
-    {"delay_drift", test_delay_drift},
-    {"ring_full", test_ring_full},
-    {"fifo_overflow", test_fifo_overflow},
-    {"write_error", test_write_error},
-    {"reset", test_reset},
+const TestCase<Env> tests[] = {
+    {"launch_grid", test_launch_grid, nullptr},
+    {"pps_fault", test_pps_fault, nullptr},
+    {"ref_fault", test_ref_fault, nullptr},
+    {"registers", test_registers, nullptr},
+    {"reflector", test_reflector, nullptr},
+    {"strain", test_strain, nullptr},
+    {"phase_error", test_phase_error, nullptr},
+    {"frames", test_frames, nullptr},
+    {"random", test_random, nullptr},
+    {"bad_burst", test_bad_burst, nullptr},
+    {"b_without_a", test_b_without_a, nullptr},
+    {"pi_step", test_pi_step, nullptr},
+    {"delay_drift", test_delay_drift, nullptr},
+    {"ring_full", test_ring_full, nullptr},
+    {"fifo_overflow", test_fifo_overflow, nullptr},
+    {"write_error", test_write_error, nullptr},
+    {"reset", test_reset, nullptr},
 };
 
 }  // namespace
 
-int main(int argc, char **argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->fatalOnError(false);
-
-  std::string name;
-  uint64_t seed = 1;
-  for (int index = 1; index < argc; index++) {
-    if (!std::strncmp(argv[index], "+test=", 6)) name = argv[index] + 6;
-    if (!std::strncmp(argv[index], "+seed=", 6)) seed = std::strtoull(argv[index] + 6, nullptr, 0);
-  }
-  const TestCase *selected = nullptr;
-  for (const TestCase &test : tests)
-    if (name == test.name) selected = &test;
-  if (!selected) {
-    std::printf("FAIL: unknown test '%s'\n", name.c_str());
-    return 1;
-  }
-
-  std::printf("test %s seed %" PRIu64 "\n", name.c_str(), seed);
-  {
-    Env env(context.get(), seed);
-    selected->run(env);
-    std::printf("clocks %" PRIu64 "\n", env.cycle);
-  }
-  if (sim_errors().count) {
-    std::printf("FAIL: %s, %" PRIu64 " errors\n", name.c_str(), sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS: %s\n", name.c_str());
-  return 0;
-}
+int main(int argc, char **argv) { return run_case(argc, argv, tests); }

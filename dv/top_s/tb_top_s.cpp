@@ -34,7 +34,7 @@ Complex random_reflector(std::mt19937_64 &random, double low, double high) {
 double reflector_amplitude(const Env &env, const Snapshot &snapshot, int fiber, uint32_t bin) {
   double lag = double(bin + snapshot.bank.bin_offset);
   double result = 0.0;
-  for (const Reflector &reflector : env.optics.reflectors[fiber]) {
+  for (const Reflector &reflector : env.optics.reflectors(fiber)) {
     double distance = std::fabs(reflector.lag - lag);
     if (distance == 0.0) result = std::abs(reflector.value);
     else if (distance < 2.0 && reflector.lag != std::floor(reflector.lag)) return -1.0;
@@ -656,7 +656,7 @@ void test_frames(Env &env) {
   env.optics.config.strain_amplitude = 2.0;
   env.optics.config.strain_hz = 400;
   env.optics.config.strain_lag = 50 + bank.bin_offset;
-  env.optics.strain_fiber = 5;
+  env.optics.config.strain_fiber = 5;
   env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 29 + 3);
@@ -721,7 +721,7 @@ void test_random(Env &env) {
   env.optics.config.strain_amplitude = 1.5;
   env.optics.config.strain_hz = 500;
   env.optics.config.strain_lag = 40;
-  env.optics.strain_fiber = 3;
+  env.optics.config.strain_fiber = 3;
   env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
     if (shot > 20 && random() % 50 == 0) optics.reference_gain = 0.0;
     if (shot > 20 && random() % 50 == 1) optics.reference_gain = 3.5;
@@ -736,7 +736,7 @@ void test_random(Env &env) {
       env.optics.add(fiber, bin + bank.bin_offset, random_reflector(random, 40, 200));
   auto tables_for = [&](int fiber) {
     std::vector<uint32_t> bitmap = empty_bitmap();
-    for (const Reflector &reflector : env.optics.reflectors[fiber])
+    for (const Reflector &reflector : env.optics.reflectors(fiber))
       if (random() % 5) mark(bitmap, uint32_t(reflector.lag) - bank.bin_offset);
     for (int extra = 0; extra < 4; extra++) mark(bitmap, random() % (bank.bins + 40));
     std::vector<std::pair<uint32_t, uint32_t>> sensors(random() % 120);
@@ -926,7 +926,7 @@ void test_strain(Env &env) {
   env.optics.config.strain_amplitude = 8.0;
   env.optics.config.strain_hz = 60;
   const uint32_t strain_bin = 50;
-  env.optics.strain_fiber = 2;
+  env.optics.config.strain_fiber = 2;
   env.optics.config.strain_lag = strain_bin + bank.bin_offset;
   env.record_samples = true;
   host.bring_up(setup);
@@ -1596,7 +1596,7 @@ void test_pi_step(Env &env) {
   env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
     optics.probe_phase = (shot & 1) ? M_PI : 0.0;
   };
-  env.optics.strain_fiber = 4;
+  env.optics.config.strain_fiber = 4;
   env.optics.config.strain_lag = 100;
   env.optics.config.strain_step = M_PI;
   host.bring_up(setup);
@@ -1822,52 +1822,27 @@ void test_reset(Env &env) {
   env.print_counts("end");
 }
 
-struct TestCase {
-  const char *name;
-  void (*run)(Env &);
-};
-
-const TestCase tests[] = {
-    {"tables", test_tables},       {"sensors", test_sensors},   {"frames", test_frames},
-    {"random", test_random},   {"marks", test_marks},
-    {"adjacent", test_adjacent},   {"strain", test_strain},     {"commit", test_commit},
-    {"commit_slack", test_commit_slack}, {"drain_write", test_drain_write},
-    {"empty", test_empty},         {"full_load", test_full_load}, {"pairing", test_pairing},
-    {"pi_step", test_pi_step},     {"reflector", test_reflector},     {"ring_full", test_ring_full}, {"reset", test_reset},
-    {"window", test_window},
+const TestCase<Env> tests[] = {
+    {"tables", test_tables, nullptr},
+    {"sensors", test_sensors, nullptr},
+    {"frames", test_frames, nullptr},
+    {"random", test_random, nullptr},
+    {"marks", test_marks, nullptr},
+    {"adjacent", test_adjacent, nullptr},
+    {"strain", test_strain, nullptr},
+    {"commit", test_commit, nullptr},
+    {"commit_slack", test_commit_slack, nullptr},
+    {"drain_write", test_drain_write, nullptr},
+    {"empty", test_empty, nullptr},
+    {"full_load", test_full_load, nullptr},
+    {"pairing", test_pairing, nullptr},
+    {"pi_step", test_pi_step, nullptr},
+    {"reflector", test_reflector, nullptr},
+    {"ring_full", test_ring_full, nullptr},
+    {"reset", test_reset, nullptr},
+    {"window", test_window, nullptr},
 };
 
 }  // namespace
 
-int main(int argc, char **argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->fatalOnError(false);
-
-  std::string name;
-  uint64_t seed = 1;
-  for (int index = 1; index < argc; index++) {
-    if (!std::strncmp(argv[index], "+test=", 6)) name = argv[index] + 6;
-    if (!std::strncmp(argv[index], "+seed=", 6)) seed = std::strtoull(argv[index] + 6, nullptr, 0);
-  }
-  const TestCase *selected = nullptr;
-  for (const TestCase &test : tests)
-    if (name == test.name) selected = &test;
-  if (!selected) {
-    std::printf("FAIL: unknown test '%s'\n", name.c_str());
-    return 1;
-  }
-
-  std::printf("test %s seed %" PRIu64 "\n", name.c_str(), seed);
-  {
-    Env env(context.get(), seed);
-    selected->run(env);
-    std::printf("clocks %" PRIu64 "\n", env.cycle);
-  }
-  if (sim_errors().count) {
-    std::printf("FAIL: %s, %" PRIu64 " errors\n", name.c_str(), sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS: %s\n", name.c_str());
-  return 0;
-}
+int main(int argc, char **argv) { return run_case(argc, argv, tests); }

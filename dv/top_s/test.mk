@@ -6,7 +6,7 @@ TOP_S_FLAGS := -GVARIANT=1 -GMAX_BINS=1024 -GCLOCKS_PER_SECOND=200000 \
   -CFLAGS -I$(CURDIR)/rtl
 
 $(eval $(call sim_build,top_s,mth_top,$(RTL_FILES) $(MACRO_FILES),$(TOP_S_CPP),$(TOP_S_FLAGS)))
-$(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/optics.h dv/model/*.h)
+$(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/*.h dv/model/*.h)
 
 $(eval $(call sim_case,top_s_tables,top_s,mth_top,+test=tables +seed=1))
 $(eval $(call sim_case,top_s_sensors,top_s,mth_top,+test=sensors +seed=2))

@@ -1,0 +1,304 @@
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <random>
+#include <utility>
+#include <vector>
+
+#include "sim_check.h"
+
+using Complex = std::complex<double>;
+
+constexpr double SAMPLE_RATE = 480e6;
+constexpr int LANES = 9;
+constexpr int SENSE_LANES_MAX = LANES - 1;
+constexpr int SAMPLE_MAX = 8191;
+constexpr int SAMPLE_MIN = -8192;
+
+// D: lanes 1 and 2 carry fiber 0 X and Y, lanes 3 and 4 fiber 1.
+// S: lane k carries fiber k - 1. Lane 0 is the reference tap in both.
+enum class Layout { D, S };
+
+// per-shot settings, picked when the gate rises
+struct ShotOptics {
+  double reference_gain = 1.0;
+  double probe_phase = 0.0;
+};
+
+struct OpticsConfig {
+  double if_offset_hz = 0.0;
+  double reference_amplitude = 4000.0;
+  double reference_snr_db = 200.0;
+  bool reference_noise = false;
+  double sense_noise_rms = 0.0;
+  double linewidth_hz = 0.0;
+  double modulator_delay = 64.0;
+  double delay_drift_per_second = 0.0;
+  double initial_phase = 0.0;
+
+  // sinusoidal strain, added to every lag at or beyond strain_lag of the
+  // strained fiber (every fiber when strain_fiber is negative)
+  int strain_lag = -1;
+  int strain_fiber = -1;
+  double strain_amplitude = 0.0;
+  double strain_hz = 0.0;
+  double strain_step = 0.0;
+  uint64_t strain_step_cycle = UINT64_MAX;
+
+  // white noise on the reference tap at an SNR, and on every sensing lane
+  void noise(double snr_db, double sense_rms) {
+    reference_noise = true;
+    reference_snr_db = snr_db;
+    sense_noise_rms = sense_rms;
+  }
+};
+
+struct Reflector {
+  double lag = 0.0;  // chips after the code start, may lie between chips
+  Complex value;
+};
+
+// Converter lanes synthesized from the block's own code bit and gate. The
+// probe q(e) = gate(e) chip(e) exp(j theta(e)) leaves the modulator at clock
+// e. Lane 0 sees it after the modulator delay, a sensing lane sees a
+// scatterer at lag L 8L clocks later again.
+class Optics {
+ public:
+  Optics(uint64_t seed, Layout layout)
+      : layout(layout), random_(seed), probe_(HISTORY_MIN) {}
+
+  int sense_lanes() const { return layout == Layout::D ? 4 : 8; }
+  int fiber_of(int lane) const { return layout == Layout::D ? lane / 2 : lane; }
+
+  // scatterers of a sensing lane (0 is converter lane 1), sorted by lag
+  const std::vector<Reflector> &reflectors(int lane) const { return lanes_[lane]; }
+
+  void clear() {
+    for (auto &lane : lanes_) lane.clear();
+  }
+
+  // Rayleigh backscatter at every whole lag of every sensing lane, in place
+  // of what the lane held
+  void rayleigh(int first_lag, int last_lag, double rms) {
+    std::normal_distribution<double> gauss(0.0, rms / std::sqrt(2.0));
+    for (int lane = 0; lane < sense_lanes(); lane++) {
+      lanes_[lane].clear();
+      // the imaginary part is drawn first, which keeps the scenes of
+      // earlier runs
+      for (int lag = first_lag; lag <= last_lag; lag++) {
+        double im = gauss(random_);
+        double re = gauss(random_);
+        add(lane, lag, Complex(re, im));
+      }
+    }
+  }
+
+  void add(int lane, double lag, Complex value) {
+    auto &list = lanes_[lane];
+    auto place = std::upper_bound(list.begin(), list.end(), lag,
+                                  [](double key, const Reflector &r) { return key < r.lag; });
+    list.insert(place, {lag, value});
+    longest_lag_ = std::max(longest_lag_, lag);
+  }
+
+  // the scatterer at exactly this lag takes the value, or one is added
+  void set(int lane, double lag, Complex value) {
+    for (Reflector &reflector : lanes_[lane]) {
+      if (reflector.lag != lag) continue;
+      reflector.value = value;
+      return;
+    }
+    add(lane, lag, value);
+  }
+
+  void reflector(double lag, Complex value, unsigned lane_mask = 0xFF) {
+    for (int lane = 0; lane < sense_lanes(); lane++)
+      if (lane_mask >> lane & 1) set(lane, lag, value);
+  }
+
+  double strain_phase(uint64_t cycle) const {
+    double phase = config.strain_amplitude *
+                   std::sin(2 * M_PI * config.strain_hz * double(cycle) / SAMPLE_RATE);
+    if (cycle >= config.strain_step_cycle) phase += config.strain_step;
+    return phase;
+  }
+
+  double delay_at(uint64_t cycle) const {
+    return config.modulator_delay +
+           config.delay_drift_per_second * double(cycle) / SAMPLE_RATE;
+  }
+
+  // laser phase at a clock; the walk is drawn forward only
+  double laser_phase(uint64_t cycle) {
+    check(cycle + 1 >= laser_next_, "optics: laser phase of clock %llu asked after %llu",
+          (unsigned long long)cycle, (unsigned long long)laser_next_);
+    if (config.linewidth_hz > 0) {
+      std::normal_distribution<double> gauss(
+          0.0, std::sqrt(2 * M_PI * config.linewidth_hz / SAMPLE_RATE));
+      for (; laser_next_ <= cycle; laser_next_++) laser_ += gauss(random_);
+    }
+    laser_next_ = std::max(laser_next_, cycle + 1);
+    return laser_;
+  }
+
+  // light leaving the modulator in this clock
+  void emit(uint64_t cycle, bool code_bit, bool gate) {
+    if (gate && !last_gate_) {
+      shot_count++;
+      shot = ShotOptics();
+      if (on_launch) on_launch(shot_count - 1, shot);
+      gates_.push_back({cycle, UINT64_MAX});
+      while (gates_.size() > GATES) gates_.pop_front();
+    }
+    if (!gate && last_gate_ && !gates_.empty()) gates_.back().second = cycle;
+    last_gate_ = gate;
+
+    double phase = laser_phase(cycle);
+    Complex probe(0, 0);
+    if (gate)
+      probe = std::polar(code_bit ? -1.0 : 1.0, phase + shot.probe_phase + config.initial_phase);
+    probe_[cycle % probe_.size()] = {probe, shot.reference_gain};
+    emitted_ = cycle;
+  }
+
+  // converter samples of a clock after the latest emit
+  void sample(uint64_t cycle, int16_t lanes[LANES]) {
+    double omega = 2 * M_PI * (1.0 / 6.0 + config.if_offset_hz / SAMPLE_RATE);
+    double carrier_phase = std::fmod(omega * double(cycle), 2 * M_PI);
+    if (config.if_offset_hz == 0.0) carrier_phase = M_PI / 3.0 * double(cycle % 6);
+    Complex carrier = std::polar(1.0, carrier_phase);
+    double delay = delay_at(cycle);
+    keep_history(delay + 8.0 * longest_lag_ + 2.0);
+
+    // reference tap
+    double gain = 0.0;
+    Complex reference = delayed(cycle, delay, &gain);
+    double value = config.reference_amplitude * gain * (reference * carrier).real();
+    // SNR per converter sample: beat power A^2 / 2 over the white noise variance
+    if (config.reference_noise) {
+      double snr = std::pow(10.0, config.reference_snr_db / 10.0);
+      double sigma = config.reference_amplitude / std::sqrt(2.0 * snr);
+      value += std::normal_distribution<double>(0.0, sigma)(random_);
+    }
+    lanes[0] = quantize(value, &reference_clipped);
+
+    // only lags whose echo falls in a recent gate can be lit
+    std::vector<std::pair<double, double>> windows = lit_lags(cycle, delay);
+    Complex strain = std::polar(1.0, strain_phase(cycle));
+    for (int lane = 0; lane < sense_lanes(); lane++) {
+      const auto &list = lanes_[lane];
+      bool strained = config.strain_lag >= 0 &&
+                      (config.strain_fiber < 0 || config.strain_fiber == fiber_of(lane));
+      Complex sum(0, 0);
+      for (const auto &window : windows) {
+        auto from = std::lower_bound(list.begin(), list.end(), window.first,
+                                     [](const Reflector &r, double lag) { return r.lag < lag; });
+        for (auto it = from; it != list.end() && it->lag <= window.second; ++it) {
+          if (it->value == Complex(0, 0)) continue;
+          Complex echo = delayed(cycle, delay + 8.0 * it->lag, nullptr);
+          if (echo == Complex(0, 0)) continue;
+          if (strained && it->lag >= config.strain_lag) echo *= strain;
+          sum += it->value * echo;
+        }
+      }
+      double sample = (sum * carrier).real();
+      if (config.sense_noise_rms > 0)
+        sample += std::normal_distribution<double>(0.0, config.sense_noise_rms)(random_);
+      lanes[lane + 1] = quantize(sample, &sense_clipped);
+    }
+    for (int lane = sense_lanes() + 1; lane < LANES; lane++) lanes[lane] = 0;
+  }
+
+  const Layout layout;
+  OpticsConfig config;
+  ShotOptics shot;
+  uint64_t shot_count = 0;
+  uint64_t reference_clipped = 0;
+  uint64_t sense_clipped = 0;
+  std::function<void(uint64_t, ShotOptics &)> on_launch;
+
+ private:
+  static constexpr size_t HISTORY_MIN = 1 << 16;
+  static constexpr size_t GATES = 8;
+
+  struct ProbeSample {
+    Complex probe;
+    double reference_gain;
+  };
+
+  // the history grows before a lookup would reach past it
+  void keep_history(double longest_delay) {
+    size_t needed = size_t(std::ceil(longest_delay)) + 2;
+    if (needed < probe_.size()) return;
+    size_t size = probe_.size();
+    while (size <= needed) size *= 2;
+    std::vector<ProbeSample> grown(size, ProbeSample{Complex(0, 0), 0.0});
+    uint64_t oldest = emitted_ + 1 > probe_.size() ? emitted_ + 1 - probe_.size() : 0;
+    for (uint64_t clock = oldest; clock <= emitted_; clock++)
+      grown[clock % size] = probe_[clock % probe_.size()];
+    probe_.swap(grown);
+  }
+
+  // lag spans, merged, whose echo lies within a gate of the recent shots
+  std::vector<std::pair<double, double>> lit_lags(uint64_t cycle, double delay) const {
+    std::vector<std::pair<double, double>> spans;
+    for (const auto &gate : gates_) {
+      double newest = double(cycle) - delay - double(gate.first) + 1.0;
+      double end = gate.second == UINT64_MAX ? double(cycle) : double(gate.second);
+      double oldest = double(cycle) - delay - end - 1.0;
+      if (newest < 0) continue;
+      spans.push_back({oldest / 8.0, newest / 8.0});
+    }
+    std::sort(spans.begin(), spans.end());
+    std::vector<std::pair<double, double>> merged;
+    for (const auto &span : spans) {
+      if (!merged.empty() && span.first <= merged.back().second)
+        merged.back().second = std::max(merged.back().second, span.second);
+      else
+        merged.push_back(span);
+    }
+    return merged;
+  }
+
+  // linear between clocks, so a fractional delay gives one-sample chip edges
+  Complex delayed(uint64_t cycle, double delay, double *gain) const {
+    double position = double(cycle) - delay;
+    if (position < 0) return Complex(0, 0);
+    uint64_t whole = uint64_t(std::floor(position));
+    double fraction = position - double(whole);
+    if (whole + 1 > emitted_ + 1) return Complex(0, 0);
+    if (fraction > 0 && whole + 1 > emitted_) fraction = 0.0;
+    const ProbeSample &early = probe_[whole % probe_.size()];
+    if (fraction == 0.0) {
+      if (gain) *gain = early.reference_gain;
+      return early.probe;
+    }
+    const ProbeSample &late = probe_[(whole + 1) % probe_.size()];
+    if (gain) *gain = early.reference_gain * (1 - fraction) + late.reference_gain * fraction;
+    return early.probe * (1 - fraction) + late.probe * fraction;
+  }
+
+  static int16_t quantize(double value, uint64_t *clipped) {
+    double rounded = std::round(value);
+    if (rounded > SAMPLE_MAX || rounded < SAMPLE_MIN) {
+      if (clipped) (*clipped)++;
+      rounded = rounded > 0 ? SAMPLE_MAX : SAMPLE_MIN;
+    }
+    return int16_t(rounded);
+  }
+
+  std::mt19937_64 random_;
+  std::vector<Reflector> lanes_[SENSE_LANES_MAX];
+  std::vector<ProbeSample> probe_;
+  std::deque<std::pair<uint64_t, uint64_t>> gates_;
+  double longest_lag_ = 0.0;
+  double laser_ = 0.0;
+  uint64_t laser_next_ = 0;
+  bool last_gate_ = false;
+  uint64_t emitted_ = 0;
+};

@@ -1,0 +1,225 @@
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <vector>
+
+#include "env_base.h"
+
+struct Frame {
+  uint64_t seen_cycle = 0;
+  uint32_t slot = 0;
+  uint32_t pair = 0;
+  uint32_t outputs = 0;
+  uint32_t flags = 0;
+  uint32_t ticks = 0;
+  uint32_t seconds = 0;
+  int32_t freq = 0;
+  uint32_t held_delay = 0;
+  uint32_t epoch = 0;
+  uint32_t layout_epoch = 0;
+  uint32_t phase_a = 0;
+  uint32_t phase_b = 0;
+  int32_t phasor_re = 0;
+  int32_t phasor_im = 0;
+  std::vector<uint32_t> body;
+  std::array<uint64_t, 4> header_beats{};
+};
+
+// The host of the top-level cases: it commits banks, takes an origin at a
+// PPS edge, and polls the frame ring, reading and releasing frames as they
+// are published. Bursts are watched against the ring the host holds.
+class TopEnv : public EnvBase {
+ public:
+  TopEnv(VerilatedContext *context, uint64_t seed, Layout layout, uint64_t clocks_per_second)
+      : EnvBase(context, seed, layout, clocks_per_second),
+        clocks_per_second_(clocks_per_second) {
+    mem.on_burst = [this](const MemBurst &burst) { watch_burst(burst); };
+  }
+
+  // commit and wait until PENDING reads 0; false when refused
+  bool commit(uint64_t limit = 400000) {
+    write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+    uint64_t start = cycle;
+    for (;;) {
+      uint32_t value = read(MTH_COMMIT);
+      commit_value = value;
+      if (value & MTH_COMMIT_ERROR) return false;
+      if (!(value & MTH_COMMIT_PENDING)) return true;
+      if (cycle - start > limit) {
+        check(false, "commit still pending after %llu clocks", (unsigned long long)limit);
+        return false;
+      }
+    }
+  }
+
+  // origin: enable just before a PPS edge far enough from the write. The ring
+  // position restarts when ENABLE rises, so the host takes C back to 0 first,
+  // and pair numbers restart at the origin.
+  uint64_t enable_at_next_pps() {
+    uint64_t index = sources.next_pps_index(cycle + 200);
+    while (sources.pps_missing.count(index)) index++;
+    uint64_t edge = sources.pps_edge(index);
+    run_until(edge - 300);
+    if (ring_slots) {
+      consumer = 0;
+      producer_seen = 0;
+      write_ok(MTH_RING_CONSUMER, 0);
+    }
+    first_frame_of_origin = frames.size();
+    origin_cleared();
+    run_until(edge - 100);
+    uint32_t producer_before = read(MTH_RING_PRODUCER);
+    expect_first_slot = ring_slots != 0;
+    write_ok(MTH_CONTROL, MTH_CONTROL_ENABLE);
+    check(cycle < edge - 10, "enable write too close to the PPS edge");
+    uint64_t written = cycle;
+    uint32_t producer_after = read(MTH_RING_PRODUCER);
+    check(producer_after == 0, "RING_PRODUCER %u after ENABLE rose (%u before)", producer_after,
+          producer_before);
+    if (producer_before != 0) enables_from_nonzero++;
+    run_until(edge + 1);
+    auto seen = std::lower_bound(sources.pps_edges.begin(), sources.pps_edges.end(), written);
+    check(seen != sources.pps_edges.end() && *seen == edge, "no PPS edge driven at %llu",
+          (unsigned long long)edge);
+    origin = edge;
+    return edge;
+  }
+
+  void ring_setup(uint64_t base, uint32_t slots, uint32_t pages) {
+    EnvBase::ring_setup(base, slots, pages);
+    producer_seen = 0;
+  }
+
+  Frame read_frame(uint32_t slot) {
+    Frame frame;
+    frame.slot = slot;
+    frame.seen_cycle = cycle;
+    uint64_t base = slot_address(slot);
+    for (int beat = 0; beat < 4; beat++) frame.header_beats[beat] = mem.read64(base + 8 * beat);
+    uint64_t beat0 = frame.header_beats[0], beat1 = frame.header_beats[1];
+    uint64_t beat2 = frame.header_beats[2], beat3 = frame.header_beats[3];
+    frame.pair = uint32_t(beat0);
+    frame.outputs = uint32_t(beat0 >> 32) & 0xFFFF;
+    frame.flags = uint32_t(beat0 >> 48);
+    frame.ticks = uint32_t(beat1);
+    frame.seconds = uint32_t(beat1 >> 32);
+    frame.freq = int32_t(uint32_t(beat2));
+    frame.held_delay = uint32_t(beat2 >> 32) & 0xFFFF;
+    frame.epoch = uint32_t(beat2 >> 48) & 0xFF;
+    frame.layout_epoch = uint32_t(beat2 >> 56);
+    frame.phase_a = uint32_t(beat3) & 0xFFFF;
+    frame.phase_b = uint32_t(beat3 >> 16) & 0xFFFF;
+    frame.phasor_re = int32_t(sign_extend(beat3 >> 32, 16));
+    frame.phasor_im = int32_t(sign_extend(beat3 >> 48, 16));
+    uint64_t bytes = 32 + 4ull * frame.outputs;
+    uint64_t padded = (bytes + 255) / 256 * 256;
+    check(padded <= slot_bytes(), "frame of %u outputs larger than its slot", frame.outputs);
+    padded = std::min<uint64_t>(padded, slot_bytes());
+    for (uint64_t offset = 32; offset < padded; offset += 4) {
+      uint32_t word = mem.read32(base + offset);
+      if (offset < bytes)
+        frame.body.push_back(word);
+      else
+        check(word == 0, "frame pair %u: padding word at byte %llu is 0x%08x", frame.pair,
+              (unsigned long long)offset, word);
+    }
+    return frame;
+  }
+
+  // host side of the ring: read P, take new frames, release per policy
+  void poll_ring() {
+    uint32_t producer = read(MTH_RING_PRODUCER);
+    uint32_t wrap = 2 * ring_slots;
+    check(producer < wrap, "producer %u out of range", producer);
+    uint32_t fresh = (producer + wrap - producer_seen) % wrap;
+    uint32_t held = (producer + wrap - consumer) % wrap;
+    check(held <= ring_slots, "ring holds %u frames in %u slots (P %u C %u)", held, ring_slots,
+          producer, consumer);
+    for (uint32_t index = 0; index < fresh && held <= ring_slots; index++) {
+      Frame frame = read_frame((producer_seen + index) % ring_slots);
+      if (frames.size() > first_frame_of_origin)
+        check(frame.pair > frames.back().pair, "frame order: pair %u after %u", frame.pair,
+              frames.back().pair);
+      frame_read(frame);
+      if (on_frame) on_frame(frame);
+      frames.push_back(frame);
+    }
+    producer_seen = producer;
+    if (release_frames) release((producer + wrap - consumer) % wrap);
+  }
+
+  void release(uint32_t count_frames) {
+    if (count_frames == 0) return;
+    consumer = (consumer + count_frames) % (2 * ring_slots);
+    write_ok(MTH_RING_CONSUMER, consumer);
+  }
+
+  void run_polling(uint64_t clocks) { run_polling_until(cycle + clocks); }
+
+  // polls stop short of the target so that it is not overshot
+  void run_polling_until(uint64_t target) {
+    while (cycle + 40 < target) poll_ring();
+    run_until(target);
+  }
+
+  // grid point k of the current origin
+  uint64_t grid_point(uint64_t k) const { return origin + grid_offset + k * grid_period; }
+
+  // grid index of a launch, -1 when it is off the grid
+  int64_t grid_index(uint64_t launch_cycle) const {
+    uint64_t first = origin + grid_offset + launch_delay;
+    if (launch_cycle < first || grid_period == 0) return -1;
+    uint64_t distance = launch_cycle - first;
+    if (distance % grid_period) return -1;
+    return int64_t(distance / grid_period);
+  }
+
+  uint64_t clocks_per_second() const { return clocks_per_second_; }
+
+  uint32_t commit_value = 0;
+  uint64_t origin = 0;
+  uint64_t grid_period = 0;
+  uint64_t grid_offset = 0;
+  uint64_t launch_delay = 8;
+
+  uint32_t producer_seen = 0;
+  bool release_frames = true;
+  bool expect_first_slot = false;
+  unsigned enables_from_nonzero = 0;
+  std::vector<Frame> frames;
+  size_t first_frame_of_origin = 0;
+  std::function<void(const Frame &)> on_frame;
+
+ protected:
+  // a frame taken from the ring, before the case sees it
+  virtual void frame_read(const Frame &frame) { (void)frame; }
+
+  // state that a new origin starts afresh
+  virtual void origin_cleared() {}
+
+  // the first burst after ENABLE rose goes to slot 0, and no burst lands on
+  // a published slot the host has not released
+  virtual void watch_burst(const MemBurst &burst) {
+    if (ring_slots == 0) return;
+    if (expect_first_slot) {
+      check(burst.addr == ring_base, "first burst after ENABLE rose at 0x%llx, slot 0 at 0x%llx",
+            (unsigned long long)burst.addr, (unsigned long long)ring_base);
+      expect_first_slot = false;
+    }
+    check(burst.addr >= ring_base && burst.addr < ring_base + slot_bytes() * ring_slots,
+          "burst 0x%llx outside the ring", (unsigned long long)burst.addr);
+    uint32_t slot = uint32_t((burst.addr - ring_base) / slot_bytes());
+    uint32_t wrap = 2 * ring_slots;
+    uint32_t held = (producer_seen + wrap - consumer) % wrap;
+    for (uint32_t index = 0; index < held; index++)
+      check(slot != (consumer + index) % ring_slots,
+            "burst 0x%llx overwrites slot %u, published and not released (P %u C %u)",
+            (unsigned long long)burst.addr, slot, producer_seen, consumer);
+  }
+
+ private:
+  uint64_t clocks_per_second_;
+};
