@@ -1,8 +1,11 @@
 #pragma once
 
 #include <cinttypes>
+#include <cmath>
 #include <cstdint>
+#include <functional>
 #include <map>
+#include <string>
 #include <vector>
 
 #include "golay.h"
@@ -169,6 +172,88 @@ inline void check_launches(Bench &bench, const Run &run, unsigned expected) {
     check(wrong == 0, "launch %zu (%c): %u clocks with a wrong code bit", k, (k & 1) ? 'B' : 'A',
           wrong);
   }
+}
+
+// stop between the last B and the next A, then let the last frame out
+inline void stop_and_drain(Bench &bench, const Run &run, uint64_t periods) {
+  uint64_t last_b = run.launch(2ull * run.pairs - 1);
+  run_serviced(bench, last_b + 200);
+  bench.write_ok(MTH_CONTROL, 0);
+  check(bench.cycle < run.launch(2ull * run.pairs), "ENABLE cleared too late");
+  run_serviced(bench, last_b + periods * run.period);
+  bench.service_ring();
+  uint32_t status = bench.read(MTH_STATUS);
+  check((status & (MTH_STATUS_RUNNING | MTH_STATUS_DMA_IDLE)) == MTH_STATUS_DMA_IDLE,
+        "STATUS 0x%02x after ENABLE cleared", status);
+  check_launches(bench, run, 2 * run.pairs);
+}
+
+// the host's copies against the frames published on the bus
+inline void check_host_copies(const Bench &bench) {
+  std::vector<const BusFrame *> published;
+  for (const BusFrame &frame : bench.bus_frames)
+    if (frame.published) published.push_back(&frame);
+  check(bench.host_frames.size() == published.size(), "host took %zu frames, %zu published",
+        bench.host_frames.size(), published.size());
+  for (size_t index = 0; index < std::min(published.size(), bench.host_frames.size()); index++)
+    check(bench.host_frames[index] == published[index]->beats,
+          "frame %zu read by the host differs from the one written (pair %u)", index,
+          published[index]->header.pair);
+}
+
+// every counter against its expected value; the counts in a line of text
+inline std::string check_counts(Bench &bench, const uint32_t expected[mth::EV_COUNT],
+                                uint32_t counts[mth::EV_COUNT]) {
+  std::string line;
+  for (int event = 0; event < mth::EV_COUNT; event++) {
+    counts[event] = bench.count(event);
+    line += " " + std::to_string(counts[event]);
+    check(counts[event] == expected[event], "COUNT[%d] %u, expected %u", event, counts[event],
+          expected[event]);
+  }
+  return line;
+}
+
+// held values against the loop registers read before the A launch, and the
+// phasor against the two launch phases
+inline void check_held(const Run &run, const mth::Header &header) {
+  uint32_t pair = header.pair;
+  auto loops = run.loops_before_a.find(pair);
+  check(loops != run.loops_before_a.end(), "pair %u: loop registers moving before its A", pair);
+  if (loops != run.loops_before_a.end()) {
+    check(header.freq == loops->second.first, "pair %u: held frequency %d, LOOP_FREQ %d", pair,
+          header.freq, loops->second.first);
+    check(header.held_delay == loops->second.second, "pair %u: held delay %u, LOOP_DELAY %u",
+          pair, header.held_delay, loops->second.second);
+  }
+  double angle = 2 * M_PI * double(uint16_t(header.phase_a - header.phase_b)) / 65536.0;
+  double re = 16384 * std::cos(angle), im = 16384 * std::sin(angle);
+  check(std::fabs(header.phasor_re - re) <= 4 && std::fabs(header.phasor_im - im) <= 4,
+        "pair %u: phasor (%d, %d) for launch phases %u and %u", pair, header.phasor_re,
+        header.phasor_im, header.phase_a, header.phase_b);
+}
+
+// body and padding words of a bus frame against the model's beats under a
+// mask; report is called with each differing word
+inline unsigned words_differing(const BusFrame &frame, const std::vector<uint64_t> &beats,
+                               uint32_t mask,
+                               const std::function<void(size_t, uint32_t, uint32_t)> &report) {
+  check(beats.size() == frame.beats.size(), "pair %u: %zu beats, model %zu", frame.header.pair,
+        frame.beats.size(), beats.size());
+  unsigned wrong = 0;
+  for (size_t beat = mth::HEADER_BEATS; beat < std::min(beats.size(), frame.beats.size());
+       beat++) {
+    for (int half = 0; half < 2; half++) {
+      uint32_t seen = uint32_t(frame.beats[beat] >> (32 * half)) & mask;
+      uint32_t model_word = uint32_t(beats[beat] >> (32 * half)) & mask;
+      if (seen == model_word) continue;
+      report(2 * (beat - mth::HEADER_BEATS) + half, seen, model_word);
+      wrong++;
+    }
+  }
+  check(wrong == 0, "pair %u: %u body or padding words differ from the model", frame.header.pair,
+        wrong);
+  return wrong;
 }
 
 inline bool in_span(const std::vector<uint64_t> &events, uint64_t from, uint64_t to) {

@@ -47,20 +47,7 @@ void check_header(const Run &run, const BusFrame &frame, bool first) {
         "pair %u: epochs %u and %u, EPOCH 0x%04x", pair, header.epoch, header.layout_epoch,
         run.epoch);
 
-  auto loops = run.loops_before_a.find(pair);
-  check(loops != run.loops_before_a.end(), "pair %u: loop registers moving before its A", pair);
-  if (loops != run.loops_before_a.end()) {
-    check(header.freq == loops->second.first, "pair %u: held frequency %d, LOOP_FREQ %d", pair,
-          header.freq, loops->second.first);
-    check(header.held_delay == loops->second.second, "pair %u: held delay %u, LOOP_DELAY %u",
-          pair, header.held_delay, loops->second.second);
-  }
-
-  double angle = 2 * M_PI * double(uint16_t(header.phase_a - header.phase_b)) / 65536.0;
-  double re = 16384 * std::cos(angle), im = 16384 * std::sin(angle);
-  check(std::fabs(header.phasor_re - re) <= 4 && std::fabs(header.phasor_im - im) <= 4,
-        "pair %u: phasor (%d, %d) for launch phases %u and %u", pair, header.phasor_re,
-        header.phasor_im, header.phase_a, header.phase_b);
+  check_held(run, header);
 
   uint64_t from = run.grid_point(2ull * pair);
   uint64_t to = run.launch(2ull * pair + 1);
@@ -103,28 +90,15 @@ unsigned compare_with_model(Bench &bench, const Run &run,
           header.pair, header.flags, predicted.header.flags);
 
     std::vector<uint64_t> beats = predicted.beats();
-    check(beats.size() == frame.beats.size(), "pair %u: %zu beats, model %zu", header.pair,
-          frame.beats.size(), beats.size());
-    unsigned wrong = 0;
-    for (size_t beat = mth::HEADER_BEATS; beat < std::min(beats.size(), frame.beats.size());
-         beat++) {
-      for (int half = 0; half < 2; half++) {
-        uint32_t seen = uint32_t(frame.beats[beat] >> (32 * half)) & mask;
-        uint32_t model_word = uint32_t(beats[beat] >> (32 * half)) & mask;
-        if (seen == model_word) continue;
-        if (wrong_words + wrong < 8)
-          note("pair %u word %zu: 0x%08x, model 0x%08x", header.pair,
-               2 * (beat - mth::HEADER_BEATS) + half, seen, model_word);
-        wrong++;
-      }
-    }
+    unsigned wrong =
+        words_differing(frame, beats, mask, [&](size_t word, uint32_t seen, uint32_t model_word) {
+          if (wrong_words++ < 8)
+            note("pair %u word %zu: 0x%08x, model 0x%08x", header.pair, word, seen, model_word);
+        });
     unsigned lit = 0;
     for (uint32_t word : predicted.body) lit += (word >> 25) != 0;
     check(2 * lit > predicted.body.size(), "pair %u: only %u of %zu outputs with a magnitude",
           header.pair, lit, predicted.body.size());
-    wrong_words += wrong;
-    check(wrong == 0, "pair %u: %u body or padding words differ from the model", header.pair,
-          wrong);
     note("pair %u: %s, %u outputs, held delay %u, frequency %d, %u words differ%s", header.pair,
          frame.published ? "published" : "not published", header.outputs, header.held_delay,
          header.freq, wrong, predicted.body_known ? "" : " in bits 31:24");
@@ -145,9 +119,7 @@ void test_frames(Bench &bench) {
   const uint32_t pps_pair = 2, ref_pair = 3, dark_pair = 5, error_pair = 6, time_pair = 4;
 
   bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
-  bench.optics.config.reference_noise = true;
-  bench.optics.config.reference_snr_db = 30;
-  bench.optics.config.sense_noise_rms = 4.0;
+  bench.optics.config.noise(30, 4.0);
   bench.optics.config.if_offset_hz = -60e3;
   bench.optics.config.linewidth_hz = 2000;
   bench.optics.config.modulator_delay = run.bank.mod_delay;
@@ -209,18 +181,7 @@ void test_frames(Bench &bench) {
     }
   }
 
-  // stop between the last B and the next A, then let the last frame out
-  uint64_t last_b = run.launch(2ull * run.pairs - 1);
-  run_serviced(bench, last_b + 200);
-  bench.write_ok(MTH_CONTROL, 0);
-  check(bench.cycle < run.launch(2ull * run.pairs), "ENABLE cleared too late");
-  run_serviced(bench, last_b + 3 * run.period);
-  bench.service_ring();
-  uint32_t status = bench.read(MTH_STATUS);
-  check((status & (MTH_STATUS_RUNNING | MTH_STATUS_DMA_IDLE)) == MTH_STATUS_DMA_IDLE,
-        "STATUS 0x%02x after ENABLE cleared", status);
-
-  check_launches(bench, run, 2 * run.pairs);
+  stop_and_drain(bench, run, 3);
 
   // frames on the bus, in pair order, every kept pair once
   uint32_t first_kept = bench.bus_frames.empty() ? run.pairs : bench.bus_frames[0].header.pair;
@@ -239,45 +200,31 @@ void test_frames(Bench &bench) {
     check_header(run, frame, index == 0);
   }
 
-  // the host's copies against the bus
-  std::vector<const BusFrame *> published;
-  for (const BusFrame &frame : bench.bus_frames)
-    if (frame.published) published.push_back(&frame);
-  check(bench.host_frames.size() == published.size(), "host took %zu frames, %zu published",
-        bench.host_frames.size(), published.size());
-  for (size_t index = 0; index < std::min(published.size(), bench.host_frames.size()); index++)
-    check(bench.host_frames[index] == published[index]->beats,
-          "frame %zu read by the host differs from the one written (pair %u)", index,
-          published[index]->header.pair);
+  check_host_copies(bench);
+  unsigned published = 0;
+  for (const BusFrame &frame : bench.bus_frames) published += frame.published;
 
   unsigned matched = compare_with_model(bench, run);
   check(matched >= 3, "only %u published frames equal to the model", matched);
 
   // counters of every event, and the pair accounting
   uint32_t expected_counts[mth::EV_COUNT] = {};
-  expected_counts[MTH_EV_FRAME] = uint32_t(published.size());
+  expected_counts[MTH_EV_FRAME] = published;
   expected_counts[MTH_EV_REF_FAULT] = 1;
   expected_counts[MTH_EV_LOST_LOCK] = 1;
   expected_counts[MTH_EV_MISSING] = 1;
   expected_counts[MTH_EV_UNLOCKED] = first_kept;
   expected_counts[MTH_EV_WRITE_ERROR] = 1;
   uint32_t counts[mth::EV_COUNT];
-  std::string line;
-  for (int event = 0; event < mth::EV_COUNT; event++) {
-    counts[event] = bench.count(event);
-    line += " " + std::to_string(counts[event]);
-    check(counts[event] == expected_counts[event], "COUNT[%d] %u, expected %u", event,
-          counts[event], expected_counts[event]);
-  }
-  note("counters%s", line.c_str());
+  note("counters%s", check_counts(bench, expected_counts, counts).c_str());
   check(first_kept >= 1, "pair 0 kept although its A launched before timing could lock");
   uint32_t accounted = counts[MTH_EV_FRAME];
   for (int event = MTH_EV_MISSING; event <= MTH_EV_WRITE_ERROR; event++)
     if (event != MTH_EV_B_WITHOUT_A && event != MTH_EV_A_WITHOUT_B) accounted += counts[event];
   check(accounted == run.pairs, "%u pairs accounted for, %u launched", accounted, run.pairs);
   uint32_t producer = bench.read(MTH_RING_PRODUCER);
-  check(producer == published.size() % (2 * RING_SLOTS), "RING_PRODUCER %u after %zu frames",
-        producer, published.size());
+  check(producer == published % (2 * RING_SLOTS), "RING_PRODUCER %u after %u frames", producer,
+        published);
   check(bench.irq_rises.size() >= 1 && bench.irq_late == 0, "o_irq rose %zu times, %u late",
         bench.irq_rises.size(), bench.irq_late);
 
@@ -296,9 +243,9 @@ void test_frames(Bench &bench) {
   bench.write_ok(MTH_IRQ_STATUS, irq_status);
   bench.run_until(bench.cycle + 2);
   check(bench.read(MTH_IRQ_STATUS) == 0 && !bench.top->o_irq, "IRQ_STATUS not cleared");
-  note("pairs %u, first kept %u, frames on the bus %zu, published %zu, held values read %zu "
+  note("pairs %u, first kept %u, frames on the bus %zu, published %u, held values read %zu "
        "(%u moving)",
-       run.pairs, first_kept, bench.bus_frames.size(), published.size(),
+       run.pairs, first_kept, bench.bus_frames.size(), published,
        run.loops_before_a.size(), run.loops_unsettled);
 }
 
@@ -311,9 +258,7 @@ void test_ring_full(Bench &bench) {
   const uint32_t slots = 2, release_pair = 5;
 
   bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
-  bench.optics.config.reference_noise = true;
-  bench.optics.config.reference_snr_db = 35;
-  bench.optics.config.sense_noise_rms = 3.0;
+  bench.optics.config.noise(35, 3.0);
   bench.optics.config.if_offset_hz = 30e3;
   bench.optics.config.modulator_delay = run.bank.mod_delay;
   bench.mem.config.aw_ready_percent = 60;
@@ -346,12 +291,7 @@ void test_ring_full(Bench &bench) {
       bench.service_ring();
     }
   }
-  uint64_t last_b = run.launch(2ull * run.pairs - 1);
-  run_serviced(bench, last_b + 200);
-  bench.write_ok(MTH_CONTROL, 0);
-  run_serviced(bench, last_b + 3 * run.period);
-  bench.service_ring();
-  check_launches(bench, run, 2 * run.pairs);
+  stop_and_drain(bench, run, 3);
 
   uint32_t first_kept = bench.bus_frames.empty() ? run.pairs : bench.bus_frames[0].header.pair;
   std::set<uint32_t> dropped;
@@ -367,12 +307,7 @@ void test_ring_full(Bench &bench) {
         first_kept, seen_pairs.size(), expected_pairs.size());
   for (size_t index = 0; index < bench.bus_frames.size(); index++)
     check_header(run, bench.bus_frames[index], index == 0);
-  check(bench.host_frames.size() == bench.bus_frames.size(), "host took %zu frames, %zu published",
-        bench.host_frames.size(), bench.bus_frames.size());
-  for (size_t index = 0; index < std::min(bench.host_frames.size(), bench.bus_frames.size());
-       index++)
-    check(bench.host_frames[index] == bench.bus_frames[index].beats,
-          "frame %zu read by the host differs from the one written", index);
+  check_host_copies(bench);
 
   unsigned matched = compare_with_model(bench, run, dropped);
   check(matched >= 3, "only %u published frames equal to the model", matched);
@@ -381,13 +316,8 @@ void test_ring_full(Bench &bench) {
   expected_counts[MTH_EV_FRAME] = uint32_t(bench.bus_frames.size());
   expected_counts[MTH_EV_UNLOCKED] = first_kept;
   expected_counts[MTH_EV_RING_FULL] = uint32_t(dropped.size());
-  std::string line;
-  for (int event = 0; event < mth::EV_COUNT; event++) {
-    uint32_t value = bench.count(event);
-    line += " " + std::to_string(value);
-    check(value == expected_counts[event], "COUNT[%d] %u, expected %u", event, value,
-          expected_counts[event]);
-  }
+  uint32_t counts[mth::EV_COUNT];
+  std::string line = check_counts(bench, expected_counts, counts);
   note("counters%s, dropped pairs %zu", line.c_str(), dropped.size());
   check(first_kept >= 1 && !dropped.empty(), "first kept pair %u, %zu dropped", first_kept,
         dropped.size());

@@ -162,9 +162,7 @@ void load_fiber(Bench &bench, RunS &s, std::mt19937_64 &random, unsigned fiber,
 }
 
 void setup_optics(Bench &bench, const Bank &bank) {
-  bench.optics.config.reference_noise = true;
-  bench.optics.config.reference_snr_db = 30;
-  bench.optics.config.sense_noise_rms = 3.0;
+  bench.optics.config.noise(30, 3.0);
   bench.optics.config.if_offset_hz = -60e3;
   bench.optics.config.modulator_delay = bank.mod_delay;
   bench.optics.rayleigh(0, int(bank.round_trip - 1), 12);
@@ -264,20 +262,7 @@ void check_header_s(const RunS &s, const BusFrame &frame) {
         "pair %u: epochs %u and %u, expected %u and %u", pair, header.epoch, header.layout_epoch,
         epoch.number, epoch.layout);
 
-  auto loops = run.loops_before_a.find(pair);
-  check(loops != run.loops_before_a.end(), "pair %u: loop registers moving before its A", pair);
-  if (loops != run.loops_before_a.end()) {
-    check(header.freq == loops->second.first, "pair %u: held frequency %d, LOOP_FREQ %d", pair,
-          header.freq, loops->second.first);
-    check(header.held_delay == loops->second.second, "pair %u: held delay %u, LOOP_DELAY %u",
-          pair, header.held_delay, loops->second.second);
-  }
-
-  double angle = 2 * M_PI * double(uint16_t(header.phase_a - header.phase_b)) / 65536.0;
-  double re = 16384 * std::cos(angle), im = 16384 * std::sin(angle);
-  check(std::fabs(header.phasor_re - re) <= 4 && std::fabs(header.phasor_im - im) <= 4,
-        "pair %u: phasor (%d, %d) for launch phases %u and %u", pair, header.phasor_re,
-        header.phasor_im, header.phase_a, header.phase_b);
+  check_held(run, header);
 
   uint32_t unwrap = epoch.bank.unwrap;
   uint32_t flags = (s.init_pairs.count(pair) ? mth::FLAG_INIT : 0) |
@@ -322,32 +307,18 @@ Tally compare_with_model(Bench &bench, const RunS &s) {
           header.pair, header.outputs, predicted.header.outputs);
 
     std::vector<uint64_t> beats = predicted.beats();
-    check(beats.size() == frame.beats.size(), "pair %u: %zu beats, model %zu", header.pair,
-          frame.beats.size(), beats.size());
-    unsigned wrong = 0;
-    for (size_t beat = mth::HEADER_BEATS; beat < std::min(beats.size(), frame.beats.size());
-         beat++) {
-      for (int half = 0; half < 2; half++) {
-        uint32_t seen = uint32_t(frame.beats[beat] >> (32 * half));
-        uint32_t model_word = uint32_t(beats[beat] >> (32 * half));
-        if (seen == model_word) continue;
-        size_t word = 2 * (beat - mth::HEADER_BEATS) + half;
-        if (wrong_words + wrong < 12) {
-          if (word < trace.sensors.size()) {
-            const mth::SensorOut &out = trace.sensors[word];
-            note("pair %u word %zu (fiber %u sensor %u, %u-%u%s): 0x%08x, model 0x%08x",
-                 header.pair, word, out.fiber, out.sensor, out.first, out.second,
-                 out.invalid ? ", invalid" : "", seen, model_word);
-          } else {
-            note("pair %u padding word %zu: 0x%08x", header.pair, word, seen);
-          }
-        }
-        wrong++;
+    auto report = [&](size_t word, uint32_t seen, uint32_t model_word) {
+      if (wrong_words++ >= 12) return;
+      if (word >= trace.sensors.size()) {
+        note("pair %u padding word %zu: 0x%08x", header.pair, word, seen);
+        return;
       }
-    }
-    wrong_words += wrong;
-    check(wrong == 0, "pair %u: %u body or padding words differ from the model", header.pair,
-          wrong);
+      const mth::SensorOut &out = trace.sensors[word];
+      note("pair %u word %zu (fiber %u sensor %u, %u-%u%s): 0x%08x, model 0x%08x", header.pair,
+           word, out.fiber, out.sensor, out.first, out.second, out.invalid ? ", invalid" : "",
+           seen, model_word);
+    };
+    unsigned wrong = words_differing(frame, beats, 0xFFFFFFFFu, report);
 
     unsigned invalid = 0, lit = 0;
     for (const mth::SensorOut &out : trace.sensors) {
@@ -373,16 +344,7 @@ Tally compare_with_model(Bench &bench, const RunS &s) {
 // stop after the last B, then the frames, headers, host copies and counters
 void finish(Bench &bench, RunS &s, unsigned min_matched) {
   Run &run = s.run;
-  uint64_t last_b = run.launch(2ull * run.pairs - 1);
-  run_serviced(bench, last_b + 200);
-  bench.write_ok(MTH_CONTROL, 0);
-  check(bench.cycle < run.launch(2ull * run.pairs), "ENABLE cleared too late");
-  run_serviced(bench, last_b + 2 * run.period);
-  bench.service_ring();
-  uint32_t status = bench.read(MTH_STATUS);
-  check((status & (MTH_STATUS_RUNNING | MTH_STATUS_DMA_IDLE)) == MTH_STATUS_DMA_IDLE,
-        "STATUS 0x%02x after ENABLE cleared", status);
-  check_launches(bench, run, 2 * run.pairs);
+  stop_and_drain(bench, run, 2);
 
   uint32_t first_kept = bench.bus_frames.empty() ? run.pairs : bench.bus_frames[0].header.pair;
   std::vector<uint32_t> expected_pairs, seen_pairs;
@@ -403,12 +365,7 @@ void finish(Bench &bench, RunS &s, unsigned min_matched) {
       s.init_pairs.insert(std::max(epoch.first_pair, first_kept));
   for (const BusFrame &frame : bench.bus_frames) check_header_s(s, frame);
 
-  check(bench.host_frames.size() == bench.bus_frames.size(), "host took %zu frames, %zu published",
-        bench.host_frames.size(), bench.bus_frames.size());
-  for (size_t index = 0; index < std::min(bench.host_frames.size(), bench.bus_frames.size());
-       index++)
-    check(bench.host_frames[index] == bench.bus_frames[index].beats,
-          "frame %zu read by the host differs from the one written", index);
+  check_host_copies(bench);
 
   Tally tally = compare_with_model(bench, s);
   check(tally.matched >= min_matched, "only %u published frames equal to the model, %u needed",
@@ -420,13 +377,8 @@ void finish(Bench &bench, RunS &s, unsigned min_matched) {
   uint32_t expected_counts[mth::EV_COUNT] = {};
   expected_counts[MTH_EV_FRAME] = uint32_t(bench.bus_frames.size());
   expected_counts[MTH_EV_UNLOCKED] = first_kept;
-  std::string line;
-  for (int event = 0; event < mth::EV_COUNT; event++) {
-    uint32_t value = bench.count(event);
-    line += " " + std::to_string(value);
-    check(value == expected_counts[event], "COUNT[%d] %u, expected %u", event, value,
-          expected_counts[event]);
-  }
+  uint32_t counts[mth::EV_COUNT];
+  std::string line = check_counts(bench, expected_counts, counts);
   uint32_t producer = bench.read(MTH_RING_PRODUCER);
   check(producer == bench.bus_frames.size() % (2 * RING_SLOTS), "RING_PRODUCER %u after %zu frames",
         producer, bench.bus_frames.size());

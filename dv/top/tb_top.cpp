@@ -18,24 +18,6 @@ constexpr uint32_t OFFSET = 517;
 constexpr uint32_t LAUNCH_DELAY = 40;
 constexpr uint64_t RING_BASE = 0x1234500000ull;
 
-struct Bank {
-  uint32_t code = 6;
-  uint32_t bins = 64;
-  uint32_t bin_offset = 0;
-  uint32_t round_trip = 64;
-  uint32_t guard = 16;
-  uint32_t gauge = 1;
-  uint32_t fibers = 0x3;
-  uint32_t fade = 0;
-  uint32_t unwrap = 0;
-  uint32_t mod_delay = 64;
-  uint32_t search = MTH_BANK_SEARCH_RESET;
-
-  uint32_t outputs() const {
-    uint32_t fibers_on = __builtin_popcount(fibers & 0x3);
-    return fibers_on * (bins - gauge);
-  }
-};
 
 struct Setup {
   uint32_t period = PERIOD;
@@ -47,18 +29,10 @@ struct Setup {
   Bank bank;
 };
 
-void program_bank(Env &env, const Bank &bank) {
-  env.stage(reg::CODE, bank.code);
-  env.stage(reg::BINS, bank.bins);
-  env.stage(reg::BIN_OFFSET, bank.bin_offset);
-  env.stage(reg::ROUND_TRIP, bank.round_trip);
-  env.stage(reg::GUARD, bank.guard);
-  env.stage(reg::GAUGE, bank.gauge);
-  env.stage(reg::FIBERS, bank.fibers);
-  env.stage(reg::FADE, bank.fade);
-  env.stage(reg::UNWRAP, bank.unwrap);
-  env.stage(reg::MOD_DELAY, bank.mod_delay);
-  env.stage(reg::SEARCH, bank.search);
+
+// D frames hold one output per enabled fiber and bin pair of the gauge
+uint32_t d_outputs(const Bank &bank) {
+  return __builtin_popcount(bank.fibers & 0x3) * (bank.bins - bank.gauge);
 }
 
 std::vector<uint32_t> account_pairs(Env &env);
@@ -68,8 +42,8 @@ void install_frame_check(Env &env, const Bank &bank) {
   auto seconds_offset = std::make_shared<int64_t>(INT64_MIN);
   auto offset_origin = std::make_shared<uint64_t>(0);
   env.on_frame = [&env, bank, seconds_offset, offset_origin](const Frame &frame) {
-    check(frame.outputs == bank.outputs(), "pair %u: %u outputs, expected %u", frame.pair,
-          frame.outputs, bank.outputs());
+    check(frame.outputs == d_outputs(bank), "pair %u: %u outputs, expected %u", frame.pair,
+          frame.outputs, d_outputs(bank));
     uint32_t mode = (bank.unwrap & 1 ? 1u << 3 : 0) | (bank.unwrap & 2 ? 1u << 4 : 0);
     check((frame.flags & 0x18) == mode, "pair %u: flags 0x%04x, unwrap mode 0x%02x", frame.pair,
           frame.flags, bank.unwrap);
@@ -132,7 +106,7 @@ void bring_up(Env &env, const Setup &setup) {
   env.grid_period = setup.period;
   env.grid_offset = setup.offset;
   env.launch_delay = setup.launch_delay;
-  program_bank(env, setup.bank);
+  env.stage_bank(setup.bank);
   bool applied = env.commit();
   check(applied, "commit of the test bank refused, cause %u", env.read(reg::COMMIT) >> 8 & 0xFF);
 }
@@ -580,7 +554,7 @@ void test_registers(Env &env) {
   // every commit check, in order of its cause
   env.write_ok(reg::GRID_PERIOD, 4000);
   Bank good;
-  program_bank(env, good);
+  env.stage_bank(good);
   check(env.commit(), "default bank with period 4000 refused");
   uint32_t epoch_before = env.read(reg::EPOCH);
   struct Refusal {
@@ -597,7 +571,7 @@ void test_registers(Env &env) {
       {reg::SEARCH, 0x04023C10, 0},
   };
   for (const Refusal &refusal : refusals) {
-    program_bank(env, good);
+    env.stage_bank(good);
     env.stage(refusal.offset, refusal.value);
     bool applied = env.commit();
     uint32_t commit = env.read(reg::COMMIT);
@@ -611,12 +585,12 @@ void test_registers(Env &env) {
     }
   }
   // bins above gauge, and the frame that must fit one slot
-  program_bank(env, good);
+  env.stage_bank(good);
   env.stage(reg::GAUGE, 16);
   env.stage(reg::BINS, 16);
   env.stage(reg::ROUND_TRIP, 64);
   check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 3, "bins 16 gauge 16 not cause 3");
-  program_bank(env, good);
+  env.stage_bank(good);
   env.stage(reg::BINS, 512);
   env.stage(reg::ROUND_TRIP, 512);
   env.write_ok(reg::GRID_PERIOD, 8 * (512 + 64 + 16));
@@ -626,12 +600,12 @@ void test_registers(Env &env) {
   check(env.commit(), "512 bins on two pages refused");
   env.write_ok(reg::GRID_PERIOD, 4000);
   // first failed check wins
-  program_bank(env, good);
+  env.stage_bank(good);
   env.stage(reg::FIBERS, 0);
   env.stage(reg::BINS, 0);
   env.stage(reg::CODE, 12);
   check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 1, "several failures not cause 1");
-  program_bank(env, good);
+  env.stage_bank(good);
   check(env.commit(), "good bank refused after errors");
   check(!(env.read(reg::COMMIT) & 2), "ERROR not cleared by a good commit");
 
@@ -827,9 +801,7 @@ void test_strain(Env &env) {
   setup.bank.gauge = 4;
   setup.bank.unwrap = 1;
   env.optics.rayleigh(0, 63, 300);
-  env.optics.config.sense_noise_rms = 1.0;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
+  env.optics.config.noise(40, 1.0);
   env.optics.config.strain_lag = 30;
   // the phase runs past half a turn within the test, so the accumulator must
   // unwrap. The slope (4,000 rad/s) is kept low because the change between A
@@ -888,55 +860,7 @@ void test_strain(Env &env) {
   env.print_counts("end");
 }
 
-mth::Config model_config(const Bank &bank) {
-  mth::Config config = mth::Config::reset_value(mth::Variant::D);
-  config.code_log2 = bank.code;
-  config.bins = bank.bins;
-  config.bin_offset = bank.bin_offset;
-  config.round_trip = bank.round_trip;
-  config.guard = bank.guard;
-  config.gauge = bank.gauge;
-  config.fiber_enable = bank.fibers;
-  config.fade = bank.fade;
-  config.accumulate = bank.unwrap & 1;
-  config.highpass = bank.unwrap >> 1 & 1;
-  config.highpass_shift = bank.unwrap >> 4 & 0xF;
-  config.mod_delay = bank.mod_delay;
-  return config;
-}
-
-// control values of a pair from its header and the launches seen at the ports
-bool pair_control(const Env &env, const Frame &header, mth::PairControl &control) {
-  const Launch *launch_a = nullptr;
-  const Launch *launch_b = nullptr;
-  for (const Launch &launch : env.launches) {
-    if (launch.cycle < env.origin) continue;
-    int64_t k = env.grid_index(launch.cycle);
-    if (k == 2 * int64_t(header.pair)) launch_a = &launch;
-    if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
-  }
-  if (!launch_a || !launch_b) return false;
-  control.pair = header.pair;
-  control.a.launch_clock = launch_a->cycle - env.release_cycle;
-  control.b.launch_clock = launch_b->cycle - env.release_cycle;
-  control.a.code_b = false;
-  control.b.code_b = true;
-  control.a.held_delay = header.held_delay;
-  control.b.held_delay = header.held_delay;
-  control.a.held_freq = header.freq;
-  control.b.held_freq = header.freq;
-  control.a.launch_phase = header.phase_a;
-  control.b.launch_phase = header.phase_b;
-  control.phasor_re = header.phasor_re;
-  control.phasor_im = header.phasor_im;
-  control.flags = uint16_t(header.flags);
-  control.launch_ticks = header.ticks;
-  control.launch_seconds = header.seconds;
-  control.freq = header.freq;
-  control.epoch = header.epoch;
-  control.layout_epoch = header.layout_epoch;
-  return true;
-}
+mth::Config model_config(const Bank &bank) { return bank_config(bank, mth::Variant::D); }
 
 // LOOP_FREQ and LOOP_DELAY are read twice shortly before each A launch. When
 // both reads agree they are the values that launch holds, and the header of
@@ -1022,9 +946,7 @@ void test_frames(Env &env) {
   setup.bank.gauge = 3;
   setup.bank.unwrap = 1;
   env.optics.rayleigh(0, 70, 300);
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 30;
-  env.optics.config.sense_noise_rms = 4.0;
+  env.optics.config.noise(30, 4.0);
   env.optics.config.if_offset_hz = -60e3;
   env.optics.config.linewidth_hz = 2000;
   env.optics.config.strain_lag = 33;
@@ -1057,21 +979,14 @@ void test_random(Env &env) {
   setup.bank.unwrap = 0x33;
   setup.period = 8 * (90 + 64 + 16) + 11;
   env.optics.rayleigh(0, 95, 250);
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 35;
-  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.noise(35, 3.0);
   env.optics.config.if_offset_hz = 25e3;
   env.optics.config.linewidth_hz = 500;
   env.optics.config.strain_lag = 41;
   env.optics.config.strain_amplitude = 1.5;
   env.optics.config.strain_hz = 500;
-  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
-    if (shot > 20 && random() % 40 == 0) optics.reference_gain = 0.0;
-    if (shot > 20 && random() % 40 == 1) optics.reference_gain = 3.5;
-  };
-  env.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
-    return burst.index > 40 && random() % 60 == 0 ? AXI_SLVERR : AXI_OKAY;
-  };
+  rare_bad_bursts(env.optics, random, 40);
+  rare_write_errors(env.mem, random, 40, 60);
   env.record_samples = true;
   bring_up(env, setup);
   env.enable_at_next_pps();
@@ -1098,8 +1013,7 @@ void test_random(Env &env) {
 void test_phase_error(Env &env) {
   Setup setup;
   env.optics.rayleigh(0, 63, 300);
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 30;
+  env.optics.config.noise(30, 0.0);
   env.optics.config.if_offset_hz = 40e3;
   env.optics.config.linewidth_hz = 1000;
   env.record_samples = true;
@@ -1214,8 +1128,7 @@ std::vector<uint32_t> account_pairs(Env &env) {
 void test_bad_burst(Env &env) {
   Setup setup;
   env.optics.rayleigh(0, 63, 300);
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
+  env.optics.config.noise(40, 0.0);
   const uint64_t missing_shot = 40, clipped_shot = 61;
   env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
     if (shot == missing_shot) optics.reference_gain = 0.0;
@@ -1405,9 +1318,7 @@ void test_delay_drift(Env &env) {
   Setup setup;
   env.optics.reflector(20, Complex(2000, 0));
   env.optics.reflector(45, Complex(0, 1500));
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.record_bins = true;
   bring_up(env, setup);
   env.enable_at_next_pps();
@@ -1604,7 +1515,7 @@ void test_reset(Env &env) {
   env.write_ok(reg::GRID_PERIOD, PERIOD);
   env.write_ok(reg::GRID_OFFSET, OFFSET);
   env.write_ok(reg::GRID_LAUNCH_DELAY, LAUNCH_DELAY);
-  program_bank(env, setup.bank);
+  env.stage_bank(setup.bank);
   check(env.commit(), "commit after reset refused");
   env.enable_at_next_pps();
   uint64_t start = env.cycle;

@@ -4,9 +4,11 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <random>
 #include <vector>
 
 #include "env_base.h"
+#include "mth_model.h"
 
 struct Frame {
   uint64_t seen_cycle = 0;
@@ -27,6 +29,65 @@ struct Frame {
   std::vector<uint32_t> body;
   std::array<uint64_t, 4> header_beats{};
 };
+
+// one configuration bank, field by field
+struct Bank {
+  uint32_t code = 6;
+  uint32_t bins = 64;
+  uint32_t bin_offset = 0;
+  uint32_t round_trip = 64;
+  uint32_t guard = 16;
+  uint32_t gauge = 1;
+  uint32_t fibers = 0x3;
+  uint32_t fade = 0;
+  uint32_t unwrap = 0;
+  uint32_t mod_delay = 64;
+  uint32_t search = MTH_BANK_SEARCH_RESET;
+
+  // code length as log2, bins, lag of bin 0 and round trip in chips
+  void window(uint32_t code_log2, uint32_t bin_count, uint32_t offset, uint32_t trip) {
+    code = code_log2;
+    bins = bin_count;
+    bin_offset = offset;
+    round_trip = trip;
+  }
+
+  // least launch spacing of the grid
+  uint32_t spacing() const { return 8 * (round_trip + (1u << code) + guard); }
+};
+
+inline mth::Config bank_config(const Bank &bank, mth::Variant variant) {
+  mth::Config config = mth::Config::reset_value(variant);
+  config.code_log2 = bank.code;
+  config.bins = bank.bins;
+  config.bin_offset = bank.bin_offset;
+  config.round_trip = bank.round_trip;
+  config.guard = bank.guard;
+  config.gauge = bank.gauge;
+  config.fiber_enable = bank.fibers;
+  config.fade = bank.fade;
+  config.accumulate = bank.unwrap & 1;
+  config.highpass = bank.unwrap >> 1 & 1;
+  config.highpass_shift = bank.unwrap >> 4 & 0xF;
+  config.mod_delay = bank.mod_delay;
+  return config;
+}
+
+// rare reference bursts without light or clipped, from shot 21 on
+inline void rare_bad_bursts(Optics &optics, std::mt19937_64 &random, unsigned one_in) {
+  optics.on_launch = [&random, one_in](uint64_t shot, ShotOptics &light) {
+    if (shot > 20 && random() % one_in == 0) light.reference_gain = 0.0;
+    if (shot > 20 && random() % one_in == 1) light.reference_gain = 3.5;
+  };
+}
+
+// rare error responses once the first bursts have gone through
+inline void rare_write_errors(AxiMemSlave<Vmth_top> &mem, std::mt19937_64 &random, uint64_t after,
+                              unsigned one_in) {
+  mem.response_for = [&random, after, one_in](const MemBurst &burst) -> uint32_t {
+    return burst.index > after && random() % one_in == 0 ? AXI_SLVERR : AXI_OKAY;
+  };
+}
 
 // The host of the top-level cases: it commits banks, takes an origin at a
 // PPS edge, and polls the frame ring, reading and releasing frames as they
@@ -179,6 +240,20 @@ class TopEnv : public EnvBase {
 
   uint64_t clocks_per_second() const { return clocks_per_second_; }
 
+  void stage_bank(const Bank &bank) {
+    stage(MTH_BANK_CODE, bank.code);
+    stage(MTH_BANK_BINS, bank.bins);
+    stage(MTH_BANK_BIN_OFFSET, bank.bin_offset);
+    stage(MTH_BANK_ROUND_TRIP, bank.round_trip);
+    stage(MTH_BANK_GUARD, bank.guard);
+    stage(MTH_BANK_GAUGE, bank.gauge);
+    stage(MTH_BANK_FIBERS, bank.fibers);
+    stage(MTH_BANK_FADE, bank.fade);
+    stage(MTH_BANK_UNWRAP, bank.unwrap);
+    stage(MTH_BANK_MOD_DELAY, bank.mod_delay);
+    stage(MTH_BANK_SEARCH, bank.search);
+  }
+
   uint32_t commit_value = 0;
   uint64_t origin = 0;
   uint64_t grid_period = 0;
@@ -223,3 +298,34 @@ class TopEnv : public EnvBase {
  private:
   uint64_t clocks_per_second_;
 };
+
+// control values of a pair from its header and the launches seen at the ports
+inline bool pair_control(const TopEnv &env, const Frame &header, mth::PairControl &control) {
+  const Launch *launch_a = nullptr;
+  const Launch *launch_b = nullptr;
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < env.origin) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    if (k == 2 * int64_t(header.pair)) launch_a = &launch;
+    if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
+  }
+  if (!launch_a || !launch_b) return false;
+  control.pair = header.pair;
+  control.a.launch_clock = launch_a->cycle - env.release_cycle;
+  control.b.launch_clock = launch_b->cycle - env.release_cycle;
+  control.a.code_b = false;
+  control.b.code_b = true;
+  control.a.held_delay = control.b.held_delay = header.held_delay;
+  control.a.held_freq = control.b.held_freq = header.freq;
+  control.a.launch_phase = header.phase_a;
+  control.b.launch_phase = header.phase_b;
+  control.phasor_re = header.phasor_re;
+  control.phasor_im = header.phasor_im;
+  control.flags = uint16_t(header.flags);
+  control.launch_ticks = header.ticks;
+  control.launch_seconds = header.seconds;
+  control.freq = header.freq;
+  control.epoch = header.epoch;
+  control.layout_epoch = header.layout_epoch;
+  return true;
+}

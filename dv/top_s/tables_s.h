@@ -9,21 +9,6 @@
 
 #include "env_s.h"
 
-struct Bank {
-  uint32_t code = 6;
-  uint32_t bins = 64;
-  uint32_t bin_offset = 0;
-  uint32_t round_trip = 64;
-  uint32_t guard = 16;
-  uint32_t gauge = 1;
-  uint32_t fibers = 0;
-  uint32_t fade = 0;
-  uint32_t unwrap = 0;
-  uint32_t mod_delay = 64;
-
-  uint32_t spacing() const { return 8 * (round_trip + (1u << code) + guard); }
-};
-
 // what the host has written into the S tables
 struct Tables {
   std::array<std::vector<uint32_t>, FIBERS> bitmap;
@@ -196,16 +181,7 @@ class Host {
   }
 
   void program(const Bank &bank) {
-    env.stage(MTH_BANK_CODE, bank.code);
-    env.stage(MTH_BANK_BINS, bank.bins);
-    env.stage(MTH_BANK_BIN_OFFSET, bank.bin_offset);
-    env.stage(MTH_BANK_ROUND_TRIP, bank.round_trip);
-    env.stage(MTH_BANK_GUARD, bank.guard);
-    env.stage(MTH_BANK_GAUGE, bank.gauge);
-    env.stage(MTH_BANK_FIBERS, bank.fibers);
-    env.stage(MTH_BANK_FADE, bank.fade);
-    env.stage(MTH_BANK_UNWRAP, bank.unwrap);
-    env.stage(MTH_BANK_MOD_DELAY, bank.mod_delay);
+    env.stage_bank(bank);
     staged = bank;
   }
 

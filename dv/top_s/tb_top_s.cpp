@@ -150,22 +150,9 @@ const Snapshot *snapshot_of(const Host &host, const Frame &frame) {
 // ---------------------------------------------------------------- model
 
 mth::Config model_config(const Snapshot &snapshot, uint32_t epoch, uint32_t layout_epoch) {
-  const Bank &bank = snapshot.bank;
-  mth::Config config = mth::Config::reset_value(mth::Variant::S);
+  mth::Config config = bank_config(snapshot.bank, mth::Variant::S);
   config.epoch = epoch;
   config.layout_epoch = layout_epoch;
-  config.code_log2 = bank.code;
-  config.bins = bank.bins;
-  config.bin_offset = bank.bin_offset;
-  config.round_trip = bank.round_trip;
-  config.guard = bank.guard;
-  config.gauge = bank.gauge;
-  config.fiber_enable = bank.fibers;
-  config.fade = bank.fade;
-  config.accumulate = bank.unwrap & 1;
-  config.highpass = bank.unwrap >> 1 & 1;
-  config.highpass_shift = bank.unwrap >> 4 & 0xF;
-  config.mod_delay = bank.mod_delay;
   return config;
 }
 
@@ -179,37 +166,6 @@ mth::STables model_tables(const Tables &tables) {
     result.write_sensors(fiber, tables.count[fiber]);
   }
   return result;
-}
-
-// control values of a pair from its header and the launches seen at the ports
-bool pair_control(const Env &env, const Frame &header, mth::PairControl &control) {
-  const Launch *launch_a = nullptr;
-  const Launch *launch_b = nullptr;
-  for (const Launch &launch : env.launches) {
-    if (launch.cycle < env.origin) continue;
-    int64_t k = env.grid_index(launch.cycle);
-    if (k == 2 * int64_t(header.pair)) launch_a = &launch;
-    if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
-  }
-  if (!launch_a || !launch_b) return false;
-  control.pair = header.pair;
-  control.a.launch_clock = launch_a->cycle - env.release_cycle;
-  control.b.launch_clock = launch_b->cycle - env.release_cycle;
-  control.a.code_b = false;
-  control.b.code_b = true;
-  control.a.held_delay = control.b.held_delay = header.held_delay;
-  control.a.held_freq = control.b.held_freq = header.freq;
-  control.a.launch_phase = header.phase_a;
-  control.b.launch_phase = header.phase_b;
-  control.phasor_re = header.phasor_re;
-  control.phasor_im = header.phasor_im;
-  control.flags = uint16_t(header.flags);
-  control.launch_ticks = header.ticks;
-  control.launch_seconds = header.seconds;
-  control.freq = header.freq;
-  control.epoch = header.epoch;
-  control.layout_epoch = header.layout_epoch;
-  return true;
 }
 
 struct ModelResult {
@@ -503,16 +459,11 @@ void test_sensors(Env &env) {
   setup.period = 4300;
   setup.pages = 1;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 200;
-  bank.bin_offset = 10;
-  bank.round_trip = 220;
+  bank.window(7, 200, 10, 220);
   bank.guard = 16;
   bank.unwrap = 0;
   bank.fibers = 0xEF;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.optics.config.if_offset_hz = 30e3;
   env.record_samples = true;
   host.bring_up(setup);
@@ -642,15 +593,10 @@ void test_frames(Env &env) {
   setup.period = 4400;
   setup.pages = 2;
   Bank &bank = setup.bank;
-  bank.code = 8;
-  bank.bins = 96;
-  bank.bin_offset = 6;
-  bank.round_trip = 110;
+  bank.window(8, 96, 6, 110);
   bank.unwrap = 1;
   bank.fibers = 0xFF;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 35;
-  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.noise(35, 3.0);
   env.optics.config.if_offset_hz = -45e3;
   env.optics.config.linewidth_hz = 500;
   env.optics.config.strain_amplitude = 2.0;
@@ -707,28 +653,18 @@ void test_random(Env &env) {
   setup.slots = 3;
   setup.pages = 2;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 100;
-  bank.bin_offset = 3;
-  bank.round_trip = 110;
+  bank.window(7, 100, 3, 110);
   bank.unwrap = 0x33;
   bank.fibers = 0xDB;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 35;
-  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.noise(35, 3.0);
   env.optics.config.if_offset_hz = 25e3;
   env.optics.config.linewidth_hz = 300;
   env.optics.config.strain_amplitude = 1.5;
   env.optics.config.strain_hz = 500;
   env.optics.config.strain_lag = 40;
   env.optics.config.strain_fiber = 3;
-  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
-    if (shot > 20 && random() % 50 == 0) optics.reference_gain = 0.0;
-    if (shot > 20 && random() % 50 == 1) optics.reference_gain = 3.5;
-  };
-  env.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
-    return burst.index > 30 && random() % 80 == 0 ? AXI_SLVERR : AXI_OKAY;
-  };
+  rare_bad_bursts(env.optics, random, 50);
+  rare_write_errors(env.mem, random, 30, 80);
   env.record_samples = true;
   host.bring_up(setup);
   for (int fiber = 0; fiber < FIBERS; fiber++)
@@ -792,9 +728,7 @@ void test_marks(Env &env) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
-  bank.code = 6;
-  bank.bins = 600;
-  bank.round_trip = 600;
+  bank.window(6, 600, 0, 600);
   bank.guard = 16;
   bank.fibers = 0x07;
   setup.period = bank.spacing();
@@ -867,15 +801,10 @@ void test_adjacent(Env &env) {
   Setup setup;
   setup.period = 4300;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 128;
-  bank.bin_offset = 4;
-  bank.round_trip = 140;
+  bank.window(7, 128, 4, 140);
   bank.fibers = 0xFF;
   setup.pages = 2;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 7 + 3);
@@ -914,15 +843,10 @@ void test_strain(Env &env) {
   Setup setup;
   setup.period = 4300;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 100;
-  bank.bin_offset = 4;
-  bank.round_trip = 110;
+  bank.window(7, 100, 4, 110);
   bank.unwrap = 1;
   bank.fibers = 0x06;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 1.0;
+  env.optics.config.noise(40, 1.0);
   env.optics.config.strain_amplitude = 8.0;
   env.optics.config.strain_hz = 60;
   const uint32_t strain_bin = 50;
@@ -1014,18 +938,13 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
-  bank.code = 9;
-  bank.bins = 12;
-  bank.bin_offset = 2;
-  bank.round_trip = 14;
+  bank.window(9, 12, 2, 14);
   bank.guard = uint32_t(period / 8 - 526);
   bank.fibers = 0xFF;
   setup.period = period;
   check(bank.spacing() <= period && bank.spacing() + 8 > period, "spacing %u", bank.spacing());
   env.record_samples = true;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 13 + 7);
   for (int fiber = 0; fiber < FIBERS; fiber++) {
@@ -1209,17 +1128,12 @@ void test_window(Env &env) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
-  bank.code = 6;
-  bank.bins = 480;
-  bank.bin_offset = 2;
-  bank.round_trip = 482;
+  bank.window(6, 480, 2, 482);
   bank.guard = 16;
   bank.unwrap = 1;
   bank.fibers = 0x03;
   setup.period = bank.spacing() + 4;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 19 + 4);
@@ -1422,18 +1336,14 @@ void test_full_load(Env &env) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
-  bank.code = 9;
-  bank.bins = 64;
-  bank.round_trip = 64;
+  bank.window(9, 64, 0, 64);
   bank.guard = 0;
   bank.fibers = 0xFF;
   bank.unwrap = 1;
   setup.period = bank.spacing();
   setup.pages = 3;
   setup.slots = 6;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.optics.config.linewidth_hz = 1000;
   env.optics.config.if_offset_hz = -20e3;
   env.record_samples = true;
@@ -1505,8 +1415,7 @@ void test_pairing(Env &env) {
   setup.period = 4300;
   Bank &bank = setup.bank;
   bank.fibers = 0x24;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
+  env.optics.config.noise(40, 0.0);
   const uint64_t missing_shot = 30, clipped_shot = 45;
   env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
     if (shot == missing_shot) optics.reference_gain = 0.0;
@@ -1701,9 +1610,7 @@ void test_ring_full(Env &env) {
   setup.slots = 4;
   setup.pages = 1;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 120;
-  bank.round_trip = 120;
+  bank.window(7, 120, 0, 120);
   bank.fibers = 0xFF;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 19 + 1);
@@ -1748,9 +1655,7 @@ void test_reset(Env &env) {
   setup.period = WALK_CLOCKS + 300;
   setup.pages = 3;
   Bank &bank = setup.bank;
-  bank.code = 8;
-  bank.bins = 40;
-  bank.round_trip = 40;
+  bank.window(8, 40, 0, 40);
   bank.fibers = 0xFF;
   std::mt19937_64 random(env.seed * 23 + 9);
   auto load = [&](uint32_t sensors_per_fiber) {
