@@ -325,7 +325,8 @@ class EnvBase {
 };
 
 // cases of a harness, each run on its own environment or, for a case that
-// builds its own, with the simulator context alone
+// builds its own, with the simulator context alone. +linewidth sets the
+// laser linewidth of a whole run, in place of the one the case sets.
 template <class Env>
 struct TestCase {
   const char *name;
@@ -341,9 +342,11 @@ int run_case(int argc, char **argv, const TestCase<Env> (&cases)[N], const char 
 
   std::string name;
   uint64_t seed = 1;
+  double linewidth = -1.0;
   for (int index = 1; index < argc; index++) {
     if (!std::strncmp(argv[index], "+test=", 6)) name = argv[index] + 6;
     if (!std::strncmp(argv[index], "+seed=", 6)) seed = std::strtoull(argv[index] + 6, nullptr, 0);
+    if (!std::strncmp(argv[index], "+linewidth=", 11)) linewidth = std::atof(argv[index] + 11);
   }
   const TestCase<Env> *selected = nullptr;
   for (const TestCase<Env> &test : cases)
@@ -355,9 +358,12 @@ int run_case(int argc, char **argv, const TestCase<Env> (&cases)[N], const char 
 
   std::printf("test %s seed %" PRIu64 "%s\n", name.c_str(), seed, build);
   if (selected->run_alone) {
+    check(linewidth < 0, "case %s takes no +linewidth", name.c_str());
     selected->run_alone(context.get(), seed);
   } else {
     Env env(context.get(), seed);
+    env.optics.linewidth_override = linewidth;
+    if (linewidth >= 0) std::printf("laser linewidth %.0f Hz for the whole run\n", linewidth);
     selected->run(env);
     std::printf("clocks %" PRIu64 "\n", env.cycle);
   }

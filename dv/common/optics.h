@@ -63,14 +63,17 @@ struct Reflector {
   Complex value;
 };
 
-// Converter lanes synthesized from the block's own code bit and gate. The
-// probe q(e) = gate(e) chip(e) exp(j theta(e)) leaves the modulator at clock
-// e. Lane 0 sees it after the modulator delay, a sensing lane sees a
-// scatterer at lag L 8L clocks later again.
+// Converter lanes synthesized from the block's own code bit and gate. One
+// laser feeds both the probe and the local oscillator. Its phase phi(t) is a
+// Wiener phase whose step in each clock has a variance of 2 pi linewidth / fs.
+// The probe leaves the modulator at clock e as gate(e) chip(e) exp(j phi(e)).
+// Lane 0 sees it after the modulator delay, a sensing lane sees a scatterer
+// at lag L 8L clocks later again, and every lane beats what arrives at clock
+// t against the local oscillator exp(-j phi(t)).
 class Optics {
  public:
   Optics(uint64_t seed, Layout layout)
-      : layout(layout), random_(seed), probe_(HISTORY_MIN) {}
+      : layout(layout), random_(seed), laser_random_(seed * 7919 + 11), probe_(HISTORY_MIN) {}
 
   int sense_lanes() const { return layout == Layout::D ? 4 : 8; }
   int fiber_of(int lane) const { return layout == Layout::D ? lane / 2 : lane; }
@@ -133,14 +136,18 @@ class Optics {
            config.delay_drift_per_second * double(cycle) / SAMPLE_RATE;
   }
 
-  // laser phase at a clock; the walk is drawn forward only
+  double linewidth() const {
+    return linewidth_override >= 0 ? linewidth_override : config.linewidth_hz;
+  }
+
+  // laser phase at a clock; the walk is drawn forward only, from its own
+  // generator, so the noise of a scene does not depend on the linewidth
   double laser_phase(uint64_t cycle) {
     check(cycle + 1 >= laser_next_, "optics: laser phase of clock %llu asked after %llu",
           (unsigned long long)cycle, (unsigned long long)laser_next_);
-    if (config.linewidth_hz > 0) {
-      std::normal_distribution<double> gauss(
-          0.0, std::sqrt(2 * M_PI * config.linewidth_hz / SAMPLE_RATE));
-      for (; laser_next_ <= cycle; laser_next_++) laser_ += gauss(random_);
+    if (linewidth() > 0) {
+      std::normal_distribution<double> gauss(0.0, std::sqrt(2 * M_PI * linewidth() / SAMPLE_RATE));
+      for (; laser_next_ <= cycle; laser_next_++) laser_ += gauss(laser_random_);
     }
     laser_next_ = std::max(laser_next_, cycle + 1);
     return laser_;
@@ -172,6 +179,7 @@ class Optics {
     double carrier_phase = std::fmod(omega * double(cycle), 2 * M_PI);
     if (config.if_offset_hz == 0.0) carrier_phase = M_PI / 3.0 * double(cycle % 6);
     Complex carrier = std::polar(1.0, carrier_phase);
+    if (linewidth() > 0) carrier *= std::polar(1.0, -laser_phase(cycle));
     double delay = delay_at(cycle);
     keep_history(delay + 8.0 * longest_lag_ + 2.0);
 
@@ -222,6 +230,10 @@ class Optics {
   uint64_t sense_clipped = 0;
   std::function<void(uint64_t, ShotOptics &)> on_launch;
 
+  // a linewidth for the whole run in place of the one the case sets, when
+  // not negative
+  double linewidth_override = -1.0;
+
  private:
   static constexpr size_t HISTORY_MIN = 1 << 16;
   static constexpr size_t GATES = 8;
@@ -231,7 +243,9 @@ class Optics {
     double reference_gain;
   };
 
-  // the history grows before a lookup would reach past it
+  // The probe history is also the laser history, since every probe sample
+  // carries the laser phase of its clock. It grows before a lookup would
+  // reach past it.
   void keep_history(double longest_delay) {
     size_t needed = size_t(std::ceil(longest_delay)) + 2;
     if (needed < probe_.size()) return;
@@ -293,6 +307,7 @@ class Optics {
   }
 
   std::mt19937_64 random_;
+  std::mt19937_64 laser_random_;
   std::vector<Reflector> lanes_[SENSE_LANES_MAX];
   std::vector<ProbeSample> probe_;
   std::deque<std::pair<uint64_t, uint64_t>> gates_;
