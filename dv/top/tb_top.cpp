@@ -796,12 +796,13 @@ double word_magnitude(uint32_t word) {
 }
 
 // injected strain at lag 30, gauge 4, accumulated phase against the truth
-void test_strain(Env &env) {
+void strain_scene(Env &env, double linewidth_hz) {
   Setup setup;
   setup.bank.gauge = 4;
   setup.bank.unwrap = 1;
   env.optics.rayleigh(0, 63, 300);
   env.optics.config.noise(40, 1.0);
+  env.optics.config.linewidth_hz = linewidth_hz;
   env.optics.config.strain_lag = 30;
   // the phase runs past half a turn within the test, so the accumulator must
   // unwrap. The slope (4,000 rad/s) is kept low because the change between A
@@ -852,13 +853,19 @@ void test_strain(Env &env) {
     }
   }
   double rms = used ? std::sqrt(sum_square / used) : 0;
-  note("strain tracking over %u outputs: rms %.2f mrad, worst %.2f mrad, largest phase %.2f rad",
-       used, rms * 1e3, worst * 1e3, largest);
+  note("strain tracking at a laser linewidth of %.0f Hz over %u outputs: rms %.2f mrad, worst "
+       "%.2f mrad, largest phase %.2f rad",
+       env.optics.linewidth(), used, rms * 1e3, worst * 1e3, largest);
   check(used >= 100, "only %u tracking outputs", used);
   check(largest > M_PI, "strain phase stayed within half a turn (%.2f rad)", largest);
   check(rms < 0.020, "tracking error %.2f mrad rms above 20 mrad", rms * 1e3);
   env.print_counts("end");
 }
+
+void test_strain(Env &env) { strain_scene(env, 0.0); }
+
+// the same scene with a laser of 100 Hz linewidth
+void test_strain_laser(Env &env) { strain_scene(env, 100.0); }
 
 mth::Config model_config(const Bank &bank) { return bank_config(bank, mth::Variant::D); }
 
@@ -1535,6 +1542,7 @@ const TestCase<Env> tests[] = {
     {"registers", test_registers, nullptr},
     {"reflector", test_reflector, nullptr},
     {"strain", test_strain, nullptr},
+    {"strain_laser", test_strain_laser, nullptr},
     {"phase_error", test_phase_error, nullptr},
     {"frames", test_frames, nullptr},
     {"random", test_random, nullptr},

@@ -838,7 +838,7 @@ void test_adjacent(Env &env) {
 // Design review S6: a common reference reflector paired with 40 others, two
 // sensors ending on one reflector, and a sinusoidal strain from bin 50 on.
 // Accumulated sensor phase against the injected strain.
-void test_strain(Env &env) {
+void strain_scene(Env &env, double linewidth_hz) {
   Host host(env);
   Setup setup;
   setup.period = 4300;
@@ -847,6 +847,7 @@ void test_strain(Env &env) {
   bank.unwrap = 1;
   bank.fibers = 0x06;
   env.optics.config.noise(40, 1.0);
+  env.optics.config.linewidth_hz = linewidth_hz;
   env.optics.config.strain_amplitude = 8.0;
   env.optics.config.strain_hz = 60;
   const uint32_t strain_bin = 50;
@@ -913,9 +914,9 @@ void test_strain(Env &env) {
     }
   }
   double rms = used ? std::sqrt(sum_square / used) : 0.0;
-  note("strain tracking over %u sensor outputs: rms %.2f mrad, worst %.2f mrad, largest phase "
-       "%.2f rad; sensors off the strain %u, moving %u",
-       used, rms * 1e3, worst * 1e3, largest, still, still_bad);
+  note("strain tracking at a laser linewidth of %.0f Hz over %u sensor outputs: rms %.2f mrad, "
+       "worst %.2f mrad, largest phase %.2f rad; sensors off the strain %u, moving %u",
+       env.optics.linewidth(), used, rms * 1e3, worst * 1e3, largest, still, still_bad);
   check(used >= 400, "only %u tracking outputs", used);
   check(largest > 1.0, "strain phase stayed small (%.2f rad)", largest);
   check(rms < 0.020, "tracking error %.2f mrad rms above 20 mrad", rms * 1e3);
@@ -923,6 +924,11 @@ void test_strain(Env &env) {
   host.summary();
   env.print_counts("end");
 }
+
+void test_strain(Env &env) { strain_scene(env, 0.0); }
+
+// the same scene with a laser of 100 Hz linewidth
+void test_strain_laser(Env &env) { strain_scene(env, 100.0); }
 
 // ---------------------------------------------------------------- commit
 
@@ -1735,6 +1741,7 @@ const TestCase<Env> tests[] = {
     {"marks", test_marks, nullptr},
     {"adjacent", test_adjacent, nullptr},
     {"strain", test_strain, nullptr},
+    {"strain_laser", test_strain_laser, nullptr},
     {"commit", test_commit, nullptr},
     {"commit_slack", test_commit_slack, nullptr},
     {"drain_write", test_drain_write, nullptr},
