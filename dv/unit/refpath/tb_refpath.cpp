@@ -452,8 +452,9 @@ int case_acquire(Bench &bench, int trials, int shots_per_trial) {
   }
   int chips = 1 << bench.setup.code_log2;
   std::printf("measured %d chips, %d trials of %d shots, SNR %.1f dB per converter sample, "
-              "laser linewidth %.0f Hz\n",
-              chips, trials, shots_per_trial, bench.setup.snr_db, bench.setup.linewidth_hz);
+              "laser linewidth %.0f Hz over a %d-sample tap delay\n",
+              chips, trials, shots_per_trial, bench.setup.snr_db, bench.setup.linewidth_hz,
+              bench.setup.tap_delay);
   if (fraction >= 0.0) std::printf("  code start fixed at %.2f samples past a whole sample\n", fraction);
   std::printf("  frequency error after the first burst: %.0f Hz rms (mean %.0f Hz, %d trials)\n",
               freq_first.rms(), freq_first.mean(), freq_first.count);
@@ -747,6 +748,7 @@ int main(int argc, char **argv) {
   int trials = 40;
   double snr_db = 30.0;
   double linewidth = 100.0;
+  int tap_delay = 20;
   for (int k = 1; k < argc; k++) {
     if (!std::strncmp(argv[k], "+case=", 6)) test_case = argv[k] + 6;
     if (!std::strncmp(argv[k], "+seed=", 6)) seed = std::strtoull(argv[k] + 6, nullptr, 10);
@@ -756,11 +758,13 @@ int main(int argc, char **argv) {
     if (!std::strncmp(argv[k], "+fraction=", 10)) fraction = std::atof(argv[k] + 10);
     if (!std::strncmp(argv[k], "+snr=", 5)) snr_db = std::atof(argv[k] + 5);
     if (!std::strncmp(argv[k], "+linewidth=", 11)) linewidth = std::atof(argv[k] + 11);
+    if (!std::strncmp(argv[k], "+tap_delay=", 11)) tap_delay = std::atoi(argv[k] + 11);
   }
   Bench bench(argc, argv, seed);
   bench.setup.code_log2 = code_log2;
   bench.setup.snr_db = snr_db;
   bench.setup.linewidth_hz = linewidth;
+  bench.setup.tap_delay = tap_delay;
   bench.setup.period = 8 * (64 + (1 << code_log2) + 16);
   std::printf("case %s, seed %llu, code of %d chips\n", test_case.c_str(),
               (unsigned long long)seed, 1 << code_log2);
