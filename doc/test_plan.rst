@@ -12,6 +12,68 @@ that involves module inputs is registered before it is covered, because the
 simulator samples such terms after the clock edge when a harness changes the
 inputs without evaluating the model first.
 
+Top-level testbenches
+---------------------
+
+The top-level cases of D (``dv/top``) and S (``dv/top_s``) and the
+port-only cases (``dv/port``) share one environment
+(``dv/common/env_base.h``). It holds the clock loop and reset, the PPS and
+10 MHz sources with their faults, the converter lanes from the optics model,
+the AXI4-Lite host, the write memory with its back-pressure and error
+responses, and the choice of case by ``+test`` and ``+seed``. The D and S
+cases add a host that commits banks, takes an origin at a PPS edge and polls
+the frame ring (``dv/top/top_env.h``). The port-only cases judge every frame
+from the write channels and the memory alone, so they also run on the
+synthesized netlist.
+
+The optics model (``dv/common/optics.h``) follows the block's own code bit
+and acousto-optic gate. In the D layout lane 0 is the reference tap, lanes 1
+and 2 carry fiber 0 (X and Y) and lanes 3 and 4 fiber 1. In the S layout
+lane k carries fiber k - 1. Each sensing lane holds scatterers at whole or
+fractional lags, either Rayleigh backscatter at every whole lag or discrete
+reflectors, and a strain phase turns the scatterers of one fiber, or of all,
+from a given lag on. The reference tap has white noise at the stated SNR per
+converter sample and each sensing lane white noise of a stated rms. Samples
+are rounded symmetrically about zero to 14 bits and clipped.
+
+One laser feeds the probe and the local oscillator. Its phase phi is a
+Wiener phase, and each clock adds a Gaussian step of variance
+2 pi linewidth / fs. A lane sample at clock t beats the light that arrives
+then against the local oscillator at t. The reference tap therefore sees
+phi(t - D) - phi(t), with D the modulator delay (``MOD_DELAY``), and a
+scatterer at lag L adds phi(t - D - 8L) - phi(t). The probe history holds the
+laser phase of every clock and grows with the longest delay in use. Each case
+sets its own linewidth, and ``+linewidth=N`` sets it for a whole run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Laser linewidth
+   * - ``top_strain_laser``, ``top_s_strain_laser``
+     - 100 Hz
+   * - ``top_s_random``
+     - 300 Hz
+   * - ``top_random``, ``top_s_frames``
+     - 500 Hz
+   * - ``top_phase_error``, ``top_s_full_load``
+     - 1 kHz
+   * - ``top_frames``, ``port_frames``
+     - 2 kHz
+   * - Every other top-level and port-only case
+     - 0
+   * - ``refpath_*``
+     - 100 Hz, seen by the tap over 20 samples (``+linewidth`` and
+       ``+tap_delay`` of the unit testbench give other values)
+
+Cases that compare frames with the bit-true model, or phases with the
+double-precision model, give both the converter samples that the block saw,
+so the linewidth only changes the scene they judge. Strain tracking is judged
+against the injected strain. At a nonzero linewidth it therefore also
+measures the laser phase noise over the lags of each output, and the A and B
+shots of a pair no longer see the same laser phase, so part of the Golay
+sidelobes stays in every bin.
+
 Coverage
 --------
 
@@ -181,9 +243,9 @@ Reference path and loops
        and with no delay.
      - ``ddc_realign``, ``ddc_ref_realign``, ``ddc_random``
      - ``cover_realign_in_dump``, ``cover_launch_without_delay`` (mth_ddc)
-   * - Acquisition from IF offsets within 100 kHz at 30 dB, residual
-       frequency, launch phase and code start within the targets, every code
-       length.
+   * - Acquisition from IF offsets within 100 kHz at 30 dB and a 100 Hz
+       laser seen over a 20-sample tap delay, residual frequency, launch
+       phase and code start within the targets, every code length.
      - ``refpath_acquire_64``, ``refpath_acquire_128``,
        ``refpath_acquire_256``, ``refpath_acquire_512``,
        ``refpath_acquire_64_half``
@@ -319,10 +381,12 @@ Sensing path
        ``unwrap_s_rate``
      - ``cover_highpass_accumulate``, ``cover_layout_restart``,
        ``cover_write_back_deferred`` (mth_unwrap)
-   * - Unwrapped phase tracking an injected strain, datapath phase error
-       against the double-precision model, frames word for word against the
-       bit-true model.
-     - ``top_strain``, ``top_phase_error``, ``top_frames``, ``top_s_strain``,
+   * - Unwrapped phase tracking an injected strain, without laser phase
+       noise and with a 100 Hz laser, datapath phase error against the
+       double-precision model, frames word for word against the bit-true
+       model.
+     - ``top_strain``, ``top_strain_laser``, ``top_phase_error``,
+       ``top_frames``, ``top_s_strain``, ``top_s_strain_laser``,
        ``top_s_frames``, ``top_s_random``
      - (measured by the cases)
    * - An isolated reflector per lane or fiber under exact conditions: a
