@@ -131,8 +131,18 @@ as it stands.
   budget (architecture page, "Error budget") shows that the two 10-bit
   quantizations of the pair store set it, and that no change to the DDC,
   derotator or correlator helps. The store format is fixed by the D state
-  budget: 11-bit mantissas would take 97.5 macro bits per fiber bin. The
-  top-level measurement (`top_phase_error`, 1.769 mrad) is within the bound.
+  budget: 11-bit mantissas would take 97.5 macro bits per fiber bin.
+- Laser phase noise. The testbench laser feeds both the probe and the local
+  oscillator. Strain tracking against the injected strain is above the 20 mrad
+  bound at a 100 Hz linewidth: 28.9 mrad rms in D (`top_strain_laser`) and
+  25.8 mrad in S (`top_s_strain_laser`). Each output then also carries the
+  laser phase noise over its lags, and the A and B shots of a pair see
+  different laser phases, so part of the Golay sidelobes stays. At its 1 kHz
+  linewidth `top_phase_error` reads 3.64 mrad rms with the bin-amplitude
+  selection, set by a few outputs whose X and Y gauge products cancel (1.21
+  mrad over the outputs whose gauge product is above a tenth of its mean).
+  The three cases are listed known failures. The interface states no
+  linewidth for either bound.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
