@@ -1,8 +1,11 @@
 #pragma once
 
 #include <cinttypes>
+#include <cmath>
 #include <cstdint>
+#include <functional>
 #include <map>
+#include <string>
 #include <vector>
 
 #include "golay.h"
@@ -11,6 +14,7 @@
 constexpr uint64_t RING_BASE = 0x2345600000ull;
 constexpr uint32_t RING_SLOTS = 4;
 constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
+constexpr int S_FIBERS = 8;
 
 struct Bank {
   mth::Variant variant = mth::Variant::D;
@@ -63,8 +67,7 @@ struct Run {
 };
 
 // the host answers o_irq whenever it has time before the next deadline
-template <class B>
-void run_serviced(B &bench, uint64_t target) {
+inline void run_serviced(Bench &bench, uint64_t target) {
   while (bench.cycle < target) {
     if (bench.top->o_irq && bench.cycle + 80 < target) {
       size_t published = bench.publications.size();
@@ -78,8 +81,7 @@ void run_serviced(B &bench, uint64_t target) {
 }
 
 // ID, CAPS and STATUS right after reset
-template <class B>
-void check_identity(B &bench, mth::Variant variant) {
+inline void check_identity(Bench &bench, mth::Variant variant) {
   uint32_t id = bench.read(MTH_ID);
   check(id == MTH_ID_VALUE, "ID 0x%08x", id);
   uint32_t caps = bench.read(MTH_CAPS);
@@ -91,8 +93,7 @@ void check_identity(B &bench, mth::Variant variant) {
   check(status == MTH_STATUS_DMA_IDLE, "STATUS 0x%02x after reset", status);
 }
 
-template <class B>
-void setup_host(B &bench, const Run &run) {
+inline void setup_host(Bench &bench, const Run &run) {
   bench.write_ok(MTH_IRQ_ENABLE, 1u << MTH_EV_FRAME);
   bench.ring_setup(RING_BASE, RING_SLOTS, 1);
   bench.write_ok(MTH_GRID_PERIOD, run.period);
@@ -100,14 +101,12 @@ void setup_host(B &bench, const Run &run) {
   bench.write_ok(MTH_GRID_LAUNCH_DELAY, run.launch_delay);
 }
 
-template <class B>
-void write_staging(B &bench, const Bank &bank) {
+inline void write_staging(Bench &bench, const Bank &bank) {
   for (const auto &word : bank.words()) bench.write_ok(MTH_STAGING + word.first, word.second);
 }
 
 // COMMIT polled until PENDING clears or the deadline passes
-template <class B>
-uint32_t wait_commit(B &bench, uint64_t deadline) {
+inline uint32_t wait_commit(Bench &bench, uint64_t deadline) {
   uint32_t commit = bench.read(MTH_COMMIT);
   while ((commit & MTH_COMMIT_PENDING) && bench.cycle < deadline) {
     run_serviced(bench, bench.cycle + 16);
@@ -116,8 +115,7 @@ uint32_t wait_commit(B &bench, uint64_t deadline) {
   return commit;
 }
 
-template <class B>
-void check_active(B &bench, const Bank &bank) {
+inline void check_active(Bench &bench, const Bank &bank) {
   mth::Config expected = bank.model();
   for (uint32_t offset = 0; offset < 4 * MTH_BANK_WORDS; offset += 4) {
     uint32_t active = bench.read(MTH_ACTIVE + offset);
@@ -127,11 +125,10 @@ void check_active(B &bench, const Bank &bank) {
 }
 
 // ENABLE, then the origin PPS a little later
-template <class B>
-void enable(B &bench, Run &run) {
+inline void enable(Bench &bench, Run &run) {
   bench.write_ok(MTH_CONTROL, MTH_CONTROL_ENABLE);
   run.origin = bench.cycle + 64;
-  bench.sources.pps_edges.push_back(run.origin);
+  bench.sources.pps_scheduled.push_back(run.origin);
   bench.run_until(run.origin + 4);
   uint32_t status = bench.read(MTH_STATUS);
   check(status & MTH_STATUS_RUNNING, "STATUS 0x%02x after the origin, RUNNING low", status);
@@ -141,8 +138,7 @@ void enable(B &bench, Run &run) {
 
 // LOOP_FREQ and LOOP_DELAY twice before an A launch; equal reads are the
 // values that the launch holds
-template <class B>
-void sample_loops(B &bench, Run &run, uint32_t pair) {
+inline void sample_loops(Bench &bench, Run &run, uint32_t pair) {
   uint64_t launch = run.launch(2ull * pair);
   run_serviced(bench, launch - 300);
   uint32_t freq = bench.read(MTH_LOOP_FREQ);
@@ -157,8 +153,7 @@ void sample_loops(B &bench, Run &run, uint32_t pair) {
     run.loops_unsettled++;
 }
 
-template <class B>
-void check_launches(B &bench, const Run &run, unsigned expected) {
+inline void check_launches(Bench &bench, const Run &run, unsigned expected) {
   std::vector<int> code_a, code_b;
   golay_pair(run.bank.code, code_a, code_b);
   uint64_t clocks = 8ull << run.bank.code;
@@ -177,6 +172,88 @@ void check_launches(B &bench, const Run &run, unsigned expected) {
     check(wrong == 0, "launch %zu (%c): %u clocks with a wrong code bit", k, (k & 1) ? 'B' : 'A',
           wrong);
   }
+}
+
+// stop between the last B and the next A, then let the last frame out
+inline void stop_and_drain(Bench &bench, const Run &run, uint64_t periods) {
+  uint64_t last_b = run.launch(2ull * run.pairs - 1);
+  run_serviced(bench, last_b + 200);
+  bench.write_ok(MTH_CONTROL, 0);
+  check(bench.cycle < run.launch(2ull * run.pairs), "ENABLE cleared too late");
+  run_serviced(bench, last_b + periods * run.period);
+  bench.service_ring();
+  uint32_t status = bench.read(MTH_STATUS);
+  check((status & (MTH_STATUS_RUNNING | MTH_STATUS_DMA_IDLE)) == MTH_STATUS_DMA_IDLE,
+        "STATUS 0x%02x after ENABLE cleared", status);
+  check_launches(bench, run, 2 * run.pairs);
+}
+
+// the host's copies against the frames published on the bus
+inline void check_host_copies(const Bench &bench) {
+  std::vector<const BusFrame *> published;
+  for (const BusFrame &frame : bench.bus_frames)
+    if (frame.published) published.push_back(&frame);
+  check(bench.host_frames.size() == published.size(), "host took %zu frames, %zu published",
+        bench.host_frames.size(), published.size());
+  for (size_t index = 0; index < std::min(published.size(), bench.host_frames.size()); index++)
+    check(bench.host_frames[index] == published[index]->beats,
+          "frame %zu read by the host differs from the one written (pair %u)", index,
+          published[index]->header.pair);
+}
+
+// every counter against its expected value; the counts in a line of text
+inline std::string check_counts(Bench &bench, const uint32_t expected[mth::EV_COUNT],
+                                uint32_t counts[mth::EV_COUNT]) {
+  std::string line;
+  for (int event = 0; event < mth::EV_COUNT; event++) {
+    counts[event] = bench.count(event);
+    line += " " + std::to_string(counts[event]);
+    check(counts[event] == expected[event], "COUNT[%d] %u, expected %u", event, counts[event],
+          expected[event]);
+  }
+  return line;
+}
+
+// held values against the loop registers read before the A launch, and the
+// phasor against the two launch phases
+inline void check_held(const Run &run, const mth::Header &header) {
+  uint32_t pair = header.pair;
+  auto loops = run.loops_before_a.find(pair);
+  check(loops != run.loops_before_a.end(), "pair %u: loop registers moving before its A", pair);
+  if (loops != run.loops_before_a.end()) {
+    check(header.freq == loops->second.first, "pair %u: held frequency %d, LOOP_FREQ %d", pair,
+          header.freq, loops->second.first);
+    check(header.held_delay == loops->second.second, "pair %u: held delay %u, LOOP_DELAY %u",
+          pair, header.held_delay, loops->second.second);
+  }
+  double angle = 2 * M_PI * double(uint16_t(header.phase_a - header.phase_b)) / 65536.0;
+  double re = 16384 * std::cos(angle), im = 16384 * std::sin(angle);
+  check(std::fabs(header.phasor_re - re) <= 4 && std::fabs(header.phasor_im - im) <= 4,
+        "pair %u: phasor (%d, %d) for launch phases %u and %u", pair, header.phasor_re,
+        header.phasor_im, header.phase_a, header.phase_b);
+}
+
+// body and padding words of a bus frame against the model's beats under a
+// mask; report is called with each differing word
+inline unsigned words_differing(const BusFrame &frame, const std::vector<uint64_t> &beats,
+                               uint32_t mask,
+                               const std::function<void(size_t, uint32_t, uint32_t)> &report) {
+  check(beats.size() == frame.beats.size(), "pair %u: %zu beats, model %zu", frame.header.pair,
+        frame.beats.size(), beats.size());
+  unsigned wrong = 0;
+  for (size_t beat = mth::HEADER_BEATS; beat < std::min(beats.size(), frame.beats.size());
+       beat++) {
+    for (int half = 0; half < 2; half++) {
+      uint32_t seen = uint32_t(frame.beats[beat] >> (32 * half)) & mask;
+      uint32_t model_word = uint32_t(beats[beat] >> (32 * half)) & mask;
+      if (seen == model_word) continue;
+      report(2 * (beat - mth::HEADER_BEATS) + half, seen, model_word);
+      wrong++;
+    }
+  }
+  check(wrong == 0, "pair %u: %u body or padding words differ from the model", frame.header.pair,
+        wrong);
+  return wrong;
 }
 
 inline bool in_span(const std::vector<uint64_t> &events, uint64_t from, uint64_t to) {

@@ -34,7 +34,7 @@ Complex random_reflector(std::mt19937_64 &random, double low, double high) {
 double reflector_amplitude(const Env &env, const Snapshot &snapshot, int fiber, uint32_t bin) {
   double lag = double(bin + snapshot.bank.bin_offset);
   double result = 0.0;
-  for (const Reflector &reflector : env.optics.reflectors[fiber]) {
+  for (const Reflector &reflector : env.optics.reflectors(fiber)) {
     double distance = std::fabs(reflector.lag - lag);
     if (distance == 0.0) result = std::abs(reflector.value);
     else if (distance < 2.0 && reflector.lag != std::floor(reflector.lag)) return -1.0;
@@ -150,22 +150,9 @@ const Snapshot *snapshot_of(const Host &host, const Frame &frame) {
 // ---------------------------------------------------------------- model
 
 mth::Config model_config(const Snapshot &snapshot, uint32_t epoch, uint32_t layout_epoch) {
-  const Bank &bank = snapshot.bank;
-  mth::Config config = mth::Config::reset_value(mth::Variant::S);
+  mth::Config config = bank_config(snapshot.bank, mth::Variant::S);
   config.epoch = epoch;
   config.layout_epoch = layout_epoch;
-  config.code_log2 = bank.code;
-  config.bins = bank.bins;
-  config.bin_offset = bank.bin_offset;
-  config.round_trip = bank.round_trip;
-  config.guard = bank.guard;
-  config.gauge = bank.gauge;
-  config.fiber_enable = bank.fibers;
-  config.fade = bank.fade;
-  config.accumulate = bank.unwrap & 1;
-  config.highpass = bank.unwrap >> 1 & 1;
-  config.highpass_shift = bank.unwrap >> 4 & 0xF;
-  config.mod_delay = bank.mod_delay;
   return config;
 }
 
@@ -179,37 +166,6 @@ mth::STables model_tables(const Tables &tables) {
     result.write_sensors(fiber, tables.count[fiber]);
   }
   return result;
-}
-
-// control values of a pair from its header and the launches seen at the ports
-bool pair_control(const Env &env, const Frame &header, mth::PairControl &control) {
-  const Launch *launch_a = nullptr;
-  const Launch *launch_b = nullptr;
-  for (const Launch &launch : env.launches) {
-    if (launch.cycle < env.origin) continue;
-    int64_t k = env.grid_index(launch.cycle);
-    if (k == 2 * int64_t(header.pair)) launch_a = &launch;
-    if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
-  }
-  if (!launch_a || !launch_b) return false;
-  control.pair = header.pair;
-  control.a.launch_clock = launch_a->cycle - env.release_cycle;
-  control.b.launch_clock = launch_b->cycle - env.release_cycle;
-  control.a.code_b = false;
-  control.b.code_b = true;
-  control.a.held_delay = control.b.held_delay = header.held_delay;
-  control.a.held_freq = control.b.held_freq = header.freq;
-  control.a.launch_phase = header.phase_a;
-  control.b.launch_phase = header.phase_b;
-  control.phasor_re = header.phasor_re;
-  control.phasor_im = header.phasor_im;
-  control.flags = uint16_t(header.flags);
-  control.launch_ticks = header.ticks;
-  control.launch_seconds = header.seconds;
-  control.freq = header.freq;
-  control.epoch = header.epoch;
-  control.layout_epoch = header.layout_epoch;
-  return true;
 }
 
 struct ModelResult {
@@ -516,16 +472,11 @@ void test_sensors(Env &env) {
   setup.period = 4300;
   setup.pages = 1;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 200;
-  bank.bin_offset = 10;
-  bank.round_trip = 220;
+  bank.window(7, 200, 10, 220);
   bank.guard = 16;
   bank.unwrap = 0;
   bank.fibers = 0xEF;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.optics.config.if_offset_hz = 30e3;
   env.record_samples = true;
   host.bring_up(setup);
@@ -655,21 +606,16 @@ void test_frames(Env &env) {
   setup.period = 4400;
   setup.pages = 2;
   Bank &bank = setup.bank;
-  bank.code = 8;
-  bank.bins = 96;
-  bank.bin_offset = 6;
-  bank.round_trip = 110;
+  bank.window(8, 96, 6, 110);
   bank.unwrap = 1;
   bank.fibers = 0xFF;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 35;
-  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.noise(35, 3.0);
   env.optics.config.if_offset_hz = -45e3;
   env.optics.config.linewidth_hz = 500;
   env.optics.config.strain_amplitude = 2.0;
   env.optics.config.strain_hz = 400;
   env.optics.config.strain_lag = 50 + bank.bin_offset;
-  env.optics.strain_fiber = 5;
+  env.optics.config.strain_fiber = 5;
   env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 29 + 3);
@@ -728,28 +674,18 @@ void test_random(Env &env) {
   setup.slots = 3;
   setup.pages = 2;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 100;
-  bank.bin_offset = 3;
-  bank.round_trip = 110;
+  bank.window(7, 100, 3, 110);
   bank.unwrap = 0x33;
   bank.fibers = 0xDB;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 35;
-  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.noise(35, 3.0);
   env.optics.config.if_offset_hz = 25e3;
   env.optics.config.linewidth_hz = 300;
   env.optics.config.strain_amplitude = 1.5;
   env.optics.config.strain_hz = 500;
   env.optics.config.strain_lag = 40;
-  env.optics.strain_fiber = 3;
-  env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
-    if (shot > 20 && random() % 50 == 0) optics.reference_gain = 0.0;
-    if (shot > 20 && random() % 50 == 1) optics.reference_gain = 3.5;
-  };
-  env.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
-    return burst.index > 30 && random() % 80 == 0 ? AXI_SLVERR : AXI_OKAY;
-  };
+  env.optics.config.strain_fiber = 3;
+  rare_bad_bursts(env.optics, random, 50);
+  rare_write_errors(env.mem, random, 30, 80);
   env.record_samples = true;
   host.bring_up(setup);
   for (int fiber = 0; fiber < FIBERS; fiber++)
@@ -757,7 +693,7 @@ void test_random(Env &env) {
       env.optics.add(fiber, bin + bank.bin_offset, random_reflector(random, 40, 200));
   auto tables_for = [&](int fiber) {
     std::vector<uint32_t> bitmap = empty_bitmap();
-    for (const Reflector &reflector : env.optics.reflectors[fiber])
+    for (const Reflector &reflector : env.optics.reflectors(fiber))
       if (random() % 5) mark(bitmap, uint32_t(reflector.lag) - bank.bin_offset);
     for (int extra = 0; extra < 4; extra++) mark(bitmap, random() % (bank.bins + 40));
     std::vector<std::pair<uint32_t, uint32_t>> sensors(random() % 120);
@@ -813,9 +749,7 @@ void test_marks(Env &env) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
-  bank.code = 6;
-  bank.bins = 600;
-  bank.round_trip = 600;
+  bank.window(6, 600, 0, 600);
   bank.guard = 16;
   bank.fibers = 0x07;
   setup.period = bank.spacing();
@@ -888,15 +822,10 @@ void test_adjacent(Env &env) {
   Setup setup;
   setup.period = 4300;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 128;
-  bank.bin_offset = 4;
-  bank.round_trip = 140;
+  bank.window(7, 128, 4, 140);
   bank.fibers = 0xFF;
   setup.pages = 2;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 7 + 3);
@@ -930,24 +859,20 @@ void test_adjacent(Env &env) {
 // Design review S6: a common reference reflector paired with 40 others, two
 // sensors ending on one reflector, and a sinusoidal strain from bin 50 on.
 // Accumulated sensor phase against the injected strain.
-void test_strain(Env &env) {
+void strain_scene(Env &env, double linewidth_hz) {
   Host host(env);
   Setup setup;
   setup.period = 4300;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 100;
-  bank.bin_offset = 4;
-  bank.round_trip = 110;
+  bank.window(7, 100, 4, 110);
   bank.unwrap = 1;
   bank.fibers = 0x06;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 1.0;
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.linewidth_hz = linewidth_hz;
   env.optics.config.strain_amplitude = 8.0;
   env.optics.config.strain_hz = 60;
   const uint32_t strain_bin = 50;
-  env.optics.strain_fiber = 2;
+  env.optics.config.strain_fiber = 2;
   env.optics.config.strain_lag = strain_bin + bank.bin_offset;
   env.record_samples = true;
   host.bring_up(setup);
@@ -1010,9 +935,9 @@ void test_strain(Env &env) {
     }
   }
   double rms = used ? std::sqrt(sum_square / used) : 0.0;
-  note("strain tracking over %u sensor outputs: rms %.2f mrad, worst %.2f mrad, largest phase "
-       "%.2f rad; sensors off the strain %u, moving %u",
-       used, rms * 1e3, worst * 1e3, largest, still, still_bad);
+  note("strain tracking at a laser linewidth of %.0f Hz over %u sensor outputs: rms %.2f mrad, "
+       "worst %.2f mrad, largest phase %.2f rad; sensors off the strain %u, moving %u",
+       env.optics.linewidth(), used, rms * 1e3, worst * 1e3, largest, still, still_bad);
   check(used >= 400, "only %u tracking outputs", used);
   check(largest > 1.0, "strain phase stayed small (%.2f rad)", largest);
   check(rms < 0.020, "tracking error %.2f mrad rms above 20 mrad", rms * 1e3);
@@ -1020,6 +945,11 @@ void test_strain(Env &env) {
   host.summary();
   env.print_counts("end");
 }
+
+void test_strain(Env &env) { strain_scene(env, 0.0); }
+
+// the same scene with a laser of 100 Hz linewidth
+void test_strain_laser(Env &env) { strain_scene(env, 100.0); }
 
 // ---------------------------------------------------------------- commit
 
@@ -1035,18 +965,13 @@ void commit_flow(Env &env, uint32_t period, bool drain_writes) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
-  bank.code = 9;
-  bank.bins = 12;
-  bank.bin_offset = 2;
-  bank.round_trip = 14;
+  bank.window(9, 12, 2, 14);
   bank.guard = uint32_t(period / 8 - 526);
   bank.fibers = 0xFF;
   setup.period = period;
   check(bank.spacing() <= period && bank.spacing() + 8 > period, "spacing %u", bank.spacing());
   env.record_samples = true;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 13 + 7);
   for (int fiber = 0; fiber < FIBERS; fiber++) {
@@ -1230,17 +1155,12 @@ void test_window(Env &env) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
-  bank.code = 6;
-  bank.bins = 480;
-  bank.bin_offset = 2;
-  bank.round_trip = 482;
+  bank.window(6, 480, 2, 482);
   bank.guard = 16;
   bank.unwrap = 1;
   bank.fibers = 0x03;
   setup.period = bank.spacing() + 4;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.record_samples = true;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 19 + 4);
@@ -1443,18 +1363,14 @@ void test_full_load(Env &env) {
   Host host(env);
   Setup setup;
   Bank &bank = setup.bank;
-  bank.code = 9;
-  bank.bins = 64;
-  bank.round_trip = 64;
+  bank.window(9, 64, 0, 64);
   bank.guard = 0;
   bank.fibers = 0xFF;
   bank.unwrap = 1;
   setup.period = bank.spacing();
   setup.pages = 3;
   setup.slots = 6;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
-  env.optics.config.sense_noise_rms = 2.0;
+  env.optics.config.noise(40, 2.0);
   env.optics.config.linewidth_hz = 1000;
   env.optics.config.if_offset_hz = -20e3;
   env.record_samples = true;
@@ -1526,8 +1442,7 @@ void test_pairing(Env &env) {
   setup.period = 4300;
   Bank &bank = setup.bank;
   bank.fibers = 0x24;
-  env.optics.config.reference_noise = true;
-  env.optics.config.reference_snr_db = 40;
+  env.optics.config.noise(40, 0.0);
   const uint64_t missing_shot = 30, clipped_shot = 45;
   env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
     if (shot == missing_shot) optics.reference_gain = 0.0;
@@ -1617,7 +1532,7 @@ void test_pi_step(Env &env) {
   env.optics.on_launch = [&](uint64_t shot, ShotOptics &optics) {
     optics.probe_phase = (shot & 1) ? M_PI : 0.0;
   };
-  env.optics.strain_fiber = 4;
+  env.optics.config.strain_fiber = 4;
   env.optics.config.strain_lag = 100;
   env.optics.config.strain_step = M_PI;
   host.bring_up(setup);
@@ -1722,9 +1637,7 @@ void test_ring_full(Env &env) {
   setup.slots = 4;
   setup.pages = 1;
   Bank &bank = setup.bank;
-  bank.code = 7;
-  bank.bins = 120;
-  bank.round_trip = 120;
+  bank.window(7, 120, 0, 120);
   bank.fibers = 0xFF;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 19 + 1);
@@ -1769,9 +1682,7 @@ void test_reset(Env &env) {
   setup.period = WALK_CLOCKS + 300;
   setup.pages = 3;
   Bank &bank = setup.bank;
-  bank.code = 8;
-  bank.bins = 40;
-  bank.round_trip = 40;
+  bank.window(8, 40, 0, 40);
   bank.fibers = 0xFF;
   std::mt19937_64 random(env.seed * 23 + 9);
   auto load = [&](uint32_t sensors_per_fiber) {
@@ -1843,52 +1754,28 @@ void test_reset(Env &env) {
   env.print_counts("end");
 }
 
-struct TestCase {
-  const char *name;
-  void (*run)(Env &);
-};
-
-const TestCase tests[] = {
-    {"tables", test_tables},       {"sensors", test_sensors},   {"frames", test_frames},
-    {"random", test_random},   {"marks", test_marks},
-    {"adjacent", test_adjacent},   {"strain", test_strain},     {"commit", test_commit},
-    {"commit_slack", test_commit_slack}, {"drain_write", test_drain_write},
-    {"empty", test_empty},         {"full_load", test_full_load}, {"pairing", test_pairing},
-    {"pi_step", test_pi_step},     {"reflector", test_reflector},     {"ring_full", test_ring_full}, {"reset", test_reset},
-    {"window", test_window},
+const TestCase<Env> tests[] = {
+    {"tables", test_tables, nullptr},
+    {"sensors", test_sensors, nullptr},
+    {"frames", test_frames, nullptr},
+    {"random", test_random, nullptr},
+    {"marks", test_marks, nullptr},
+    {"adjacent", test_adjacent, nullptr},
+    {"strain", test_strain, nullptr},
+    {"strain_laser", test_strain_laser, nullptr},
+    {"commit", test_commit, nullptr},
+    {"commit_slack", test_commit_slack, nullptr},
+    {"drain_write", test_drain_write, nullptr},
+    {"empty", test_empty, nullptr},
+    {"full_load", test_full_load, nullptr},
+    {"pairing", test_pairing, nullptr},
+    {"pi_step", test_pi_step, nullptr},
+    {"reflector", test_reflector, nullptr},
+    {"ring_full", test_ring_full, nullptr},
+    {"reset", test_reset, nullptr},
+    {"window", test_window, nullptr},
 };
 
 }  // namespace
 
-int main(int argc, char **argv) {
-  auto context = std::make_unique<VerilatedContext>();
-  context->commandArgs(argc, argv);
-  context->fatalOnError(false);
-
-  std::string name;
-  uint64_t seed = 1;
-  for (int index = 1; index < argc; index++) {
-    if (!std::strncmp(argv[index], "+test=", 6)) name = argv[index] + 6;
-    if (!std::strncmp(argv[index], "+seed=", 6)) seed = std::strtoull(argv[index] + 6, nullptr, 0);
-  }
-  const TestCase *selected = nullptr;
-  for (const TestCase &test : tests)
-    if (name == test.name) selected = &test;
-  if (!selected) {
-    std::printf("FAIL: unknown test '%s'\n", name.c_str());
-    return 1;
-  }
-
-  std::printf("test %s seed %" PRIu64 "\n", name.c_str(), seed);
-  {
-    Env env(context.get(), seed);
-    selected->run(env);
-    std::printf("clocks %" PRIu64 "\n", env.cycle);
-  }
-  if (sim_errors().count) {
-    std::printf("FAIL: %s, %" PRIu64 " errors\n", name.c_str(), sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS: %s\n", name.c_str());
-  return 0;
-}
+int main(int argc, char **argv) { return run_case(argc, argv, tests); }

@@ -6,7 +6,7 @@ TOP_S_FLAGS := -GVARIANT=1 -GMAX_BINS=1024 -GCLOCKS_PER_SECOND=200000 \
   -CFLAGS -I$(CURDIR)/rtl
 
 $(eval $(call sim_build,top_s,mth_top,$(RTL_FILES) $(MACRO_FILES),$(TOP_S_CPP),$(TOP_S_FLAGS)))
-$(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/optics.h dv/model/*.h)
+$(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/*.h dv/model/*.h)
 
 $(eval $(call sim_case,top_s_tables,top_s,mth_top,+test=tables +seed=1))
 $(eval $(call sim_case,top_s_sensors,top_s,mth_top,+test=sensors +seed=2))
@@ -15,6 +15,7 @@ $(eval $(call sim_case,top_s_random,top_s,mth_top,+test=random +seed=16))
 $(eval $(call sim_case,top_s_marks,top_s,mth_top,+test=marks +seed=3))
 $(eval $(call sim_case,top_s_adjacent,top_s,mth_top,+test=adjacent +seed=4))
 $(eval $(call sim_case,top_s_strain,top_s,mth_top,+test=strain +seed=5))
+$(eval $(call sim_case,top_s_strain_laser,top_s,mth_top,+test=strain_laser +seed=5))
 $(eval $(call sim_case,top_s_commit,top_s,mth_top,+test=commit +seed=6))
 $(eval $(call sim_case,top_s_commit_slack,top_s,mth_top,+test=commit_slack +seed=6))
 $(eval $(call sim_case,top_s_drain_write,top_s,mth_top,+test=drain_write +seed=15))

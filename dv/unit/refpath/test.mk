@@ -16,3 +16,7 @@ $(eval $(call sim_case,refpath_phasor,refpath,tb_refpath,+case=phasor +seed=26))
 $(eval $(call sim_case,refpath_first,refpath,tb_refpath,+case=first +trials=20 +seed=29))
 $(eval $(call sim_case,refpath_energy,refpath,tb_refpath,+case=energy +seed=30))
 $(eval $(call sim_case,refpath_acquire_64_half,refpath,tb_refpath,+case=acquire +code_log2=6 +trials=200 +fraction=0.5 +seed=27))
+
+# the laser seen over a tap path as long as the modulator delay (64 samples)
+$(eval $(call sim_case,refpath_acquire_64_tap,refpath,tb_refpath,+case=acquire +code_log2=6 +trials=200 +tap_delay=64 +seed=21))
+$(eval $(call sim_case,refpath_acquire_512_tap,refpath,tb_refpath,+case=acquire +code_log2=9 +trials=60 +tap_delay=64 +seed=22))
