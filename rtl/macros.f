@@ -1,3 +1,5 @@
+dv/models/mth_macro_ram.sv
+dv/models/mth_macro_regfile.sv
 dv/models/fakeram7_2048x39.sv
 dv/models/fakeram7_256x256.sv
 dv/models/fakeram7_256x32.sv

@@ -7,16 +7,16 @@ module fakeram7_2048x39 (
     output logic [38:0] rd_out
 );
 
-  logic [38:0] store[2048];
-
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        store[addr_in] <= wd_in;
-      end else begin
-        rd_out <= store[addr_in];
-      end
-    end
-  end
+  mth_macro_ram #(
+      .ADDR_W(11),
+      .DATA_W(39)
+  ) u_model (
+      .i_clk(clk),
+      .i_enable(ce_in),
+      .i_write(we_in),
+      .i_addr(addr_in),
+      .i_data(wd_in),
+      .o_data(rd_out)
+  );
 
 endmodule

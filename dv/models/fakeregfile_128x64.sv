@@ -10,19 +10,19 @@ module fakeregfile_128x64 (
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] store[128];
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      store[waddr_in] <= (store[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // a read of the entry written in the same clock returns the old word
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= store[raddr_in];
-    end
-  end
+  mth_macro_regfile #(
+      .ADDR_W(7),
+      .DATA_W(64)
+  ) u_model (
+      .i_write_clk(wclk),
+      .i_write(wen_in),
+      .i_write_addr(waddr_in),
+      .i_write_data(wdata_in),
+      .i_write_mask(wmask_in),
+      .i_read_clk(rclk),
+      .i_read(ren_in),
+      .i_read_addr(raddr_in),
+      .o_read_data(rdata_out)
+  );
 
 endmodule
