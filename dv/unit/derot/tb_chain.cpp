@@ -1,15 +1,15 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
-#include <cstring>
 #include <memory>
 #include <random>
 #include <vector>
 
 #include "Vtb_derot_golay.h"
+#include "chip_stream.h"
 #include "golay.h"
 #include "sim_check.h"
+#include "unit_case.h"
 #include "verilated.h"
 
 #ifndef TB_LANES
@@ -21,54 +21,8 @@ namespace {
 constexpr int LANES = TB_LANES;
 constexpr int CHIP_CLOCKS = 8;
 constexpr int FIRST_BIN_CLOCKS = 104;
-constexpr int CORR_BITS = 25;
-
-// shot_t, lsb of each field used here
-constexpr int SHOT_BITS = 384;
-constexpr int SHOT_NUMBER_LSB = 350;
-constexpr int HELD_FREQ_LSB = 213;
-constexpr int CODE_LOG2_LSB = 192;
 
 constexpr uint64_t WATCHDOG_CYCLES = 1'000'000;
-
-template <size_t WORDS>
-void set_bits(VlWide<WORDS> &wide, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; bit++) {
-    int index = lsb + bit;
-    uint32_t mask = 1u << (index % 32);
-    if ((value >> bit) & 1) {
-      wide[index / 32] |= mask;
-    } else {
-      wide[index / 32] &= ~mask;
-    }
-  }
-}
-
-template <size_t WORDS>
-uint64_t get_bits(const VlWide<WORDS> &wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; bit++) {
-    int index = lsb + bit;
-    value |= uint64_t((wide[index / 32] >> (index % 32)) & 1) << bit;
-  }
-  return value;
-}
-
-void set_lane(uint64_t &port, int lane, int value) {
-  uint64_t mask = uint64_t(0xFFFF) << (16 * lane);
-  port = (port & ~mask) | (uint64_t(uint16_t(value)) << (16 * lane));
-}
-
-template <size_t WORDS>
-void set_lane(VlWide<WORDS> &port, int lane, int value) {
-  set_bits(port, 16 * lane, 16, uint16_t(value));
-}
-
-int64_t signed_corr(uint32_t value) {
-  int64_t wide = value & ((1u << CORR_BITS) - 1);
-  if (wide >= (int64_t(1) << (CORR_BITS - 1))) wide -= int64_t(1) << CORR_BITS;
-  return wide;
-}
 
 struct Shot {
   int log2 = 6;
@@ -90,16 +44,8 @@ int main(int argc, char **argv) {
   context->fatalOnError(false);
   auto top = std::make_unique<Vtb_derot_golay>(context.get());
 
-  unsigned seed = 1;
-  const char *arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = unsigned(std::atoi(std::strchr(arg, '=') + 1));
-  std::mt19937_64 rng(seed);
-
-  if (sizeof(top->i_shot) * 8 < size_t(SHOT_BITS) || sizeof(top->i_shot) * 8 >= size_t(SHOT_BITS) + 32) {
-    std::printf("FAIL: shot_t is %zu words, the testbench expects %d bits\n", sizeof(top->i_shot) / 4,
-                SHOT_BITS);
-    return 1;
-  }
+  std::mt19937_64 rng(plusarg_number(argc, argv, "seed", 1));
+  if (!shot_port_fits(top->i_shot)) return 1;
 
   // shots of every code length, each on its own carrier offset
   std::vector<Shot> shots;
@@ -118,17 +64,8 @@ int main(int argc, char **argv) {
   uint64_t end = clock + 400;
   constexpr int AMPLITUDE = 12000;
 
-  top->i_rst_n = 0;
-  top->i_valid = 0;
-  top->i_first = 0;
   top->i_launch = 0;
-  for (int cycle = 0; cycle < 5; cycle++) {
-    top->i_clk = 0;
-    top->eval();
-    top->i_clk = 1;
-    top->eval();
-  }
-  top->i_rst_n = 1;
+  reset_stream(*top);
 
   size_t shot_index = 0;
   int current = -1;
@@ -141,11 +78,6 @@ int main(int argc, char **argv) {
   uint64_t ctx_checks = 0;
 
   for (uint64_t cycle = 0; cycle < end; cycle++) {
-    sim_errors().cycle = cycle;
-    if (cycle > WATCHDOG_CYCLES) {
-      std::printf("FAIL: watchdog\n");
-      return 1;
-    }
     top->i_launch = 0;
     top->i_valid = 0;
     top->i_first = 0;
@@ -153,9 +85,9 @@ int main(int argc, char **argv) {
       const Shot &shot = shots[shot_index];
       top->i_launch = 1;
       for (size_t word = 0; word < sizeof(top->i_shot) / 4; word++) top->i_shot[word] = uint32_t(rng());
-      set_bits(top->i_shot, SHOT_NUMBER_LSB, 32, 700 + shot_index);
-      set_bits(top->i_shot, HELD_FREQ_LSB, 24, shot.freq);
-      set_bits(top->i_shot, CODE_LOG2_LSB, 4, uint64_t(shot.log2));
+      put_bits(top->i_shot, SHOT_NUMBER_LSB, 32, 700 + shot_index);
+      put_bits(top->i_shot, HELD_FREQ_LSB, 24, shot.freq);
+      put_bits(top->i_shot, CODE_LOG2_LSB, 4, uint64_t(shot.log2));
       current = int(shot_index);
       golay_pair(shot.log2, code_a, code_b);
       shot_index++;
@@ -178,14 +110,7 @@ int main(int argc, char **argv) {
       }
     }
 
-    top->i_clk = 0;
-    top->eval();
-    top->i_clk = 1;
-    top->eval();
-    if (context->gotFinish() || context->gotError()) {
-      std::printf("FAIL: assertion or $finish at clock %llu\n", (unsigned long long)cycle);
-      return 1;
-    }
+    if (!stream_clock(*context, *top, cycle, WATCHDOG_CYCLES)) return 1;
 
     if (top->o_valid && top->o_first && top->o_lane == 0) {
       output_shot++;
@@ -206,7 +131,7 @@ int main(int argc, char **argv) {
     if (top->o_valid && output_shot >= 0) {
       auto &lanes = corr[size_t(output_shot)];
       if (!lanes.empty()) {
-        lanes[top->o_lane].push_back({signed_corr(top->o_a_i), signed_corr(top->o_a_q)});
+        lanes[top->o_lane].push_back({corr_value(top->o_a_i), corr_value(top->o_a_q)});
       }
     }
   }
@@ -248,11 +173,5 @@ int main(int argc, char **argv) {
   note("lanes %d, %zu shots: peaks at their bins, largest phase %.2e rad, largest gain error %.2e", LANES,
        shots.size(), worst_phase, worst_gain);
 
-  top->final();
-  if (sim_errors().count) {
-    std::printf("FAIL: %llu errors\n", (unsigned long long)sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  return end_case(*top);
 }

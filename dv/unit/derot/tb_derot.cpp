@@ -2,15 +2,15 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <deque>
 #include <memory>
 #include <random>
-#include <string>
 #include <vector>
 
 #include "Vmth_derot.h"
+#include "chip_stream.h"
 #include "sim_check.h"
+#include "unit_case.h"
 #include "verilated.h"
 
 #ifndef TB_LANES
@@ -30,11 +30,6 @@ constexpr int CHIP_TO_OUTPUT = (LANES == 4) ? 87 : 85;
 constexpr int GOLAY_LATENCY = (LANES == 4) ? 17 : 19;
 constexpr int FIRST_BIN_CLOCKS = 104;
 constexpr int BURST_LATENCY = 96;
-
-// shot_t, lsb of each field used here
-constexpr int SHOT_BITS = 384;
-constexpr int SHOT_NUMBER_LSB = 350;
-constexpr int HELD_FREQ_LSB = 213;
 
 constexpr uint64_t WATCHDOG_CYCLES = 2'000'000;
 
@@ -127,41 +122,6 @@ void rotate(int in_i, int in_q, uint32_t acc, int &out_i, int &out_q) {
   out_i = limit(round_shift(311 * x, 13));
   out_q = limit(round_shift(311 * y, 13));
 }
-
-template <size_t WORDS>
-void set_bits(VlWide<WORDS> &wide, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; bit++) {
-    int index = lsb + bit;
-    uint32_t mask = 1u << (index % 32);
-    if ((value >> bit) & 1) {
-      wide[index / 32] |= mask;
-    } else {
-      wide[index / 32] &= ~mask;
-    }
-  }
-}
-
-template <size_t WORDS>
-uint64_t get_bits(const VlWide<WORDS> &wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; bit++) {
-    int index = lsb + bit;
-    value |= uint64_t((wide[index / 32] >> (index % 32)) & 1) << bit;
-  }
-  return value;
-}
-
-void set_lane(uint64_t &port, int lane, int value) {
-  uint64_t mask = uint64_t(0xFFFF) << (16 * lane);
-  port = (port & ~mask) | (uint64_t(uint16_t(value)) << (16 * lane));
-}
-
-template <size_t WORDS>
-void set_lane(VlWide<WORDS> &port, int lane, int value) {
-  set_bits(port, 16 * lane, 16, uint16_t(value));
-}
-
-int signed16(uint32_t value) { return int(int16_t(uint16_t(value))); }
 
 struct Plan {
   std::vector<Chip> chips;
@@ -291,25 +251,13 @@ int main(int argc, char **argv) {
   context->fatalOnError(false);
   auto top = std::make_unique<Vmth_derot>(context.get());
 
-  unsigned seed = 1;
-  int shots = 24;
-  const char *arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = unsigned(std::atoi(std::strchr(arg, '=') + 1));
-  arg = context->commandArgsPlusMatch("shots=");
-  if (arg && *arg) shots = std::atoi(std::strchr(arg, '=') + 1);
+  int shots = int(plusarg_number(argc, argv, "shots", 24));
   // optional reset in mid-traffic, clocks [reset_at, reset_at + RESET_CLOCKS)
   constexpr uint64_t RESET_CLOCKS = 4;
-  uint64_t reset_at = UINT64_MAX;
-  arg = context->commandArgsPlusMatch("reset_at=");
-  if (arg && *arg) reset_at = uint64_t(std::atoll(std::strchr(arg, '=') + 1));
+  uint64_t reset_at = plusarg_number(argc, argv, "reset_at", UINT64_MAX);
   uint64_t reset_end = (reset_at == UINT64_MAX) ? UINT64_MAX : reset_at + RESET_CLOCKS;
-  std::mt19937_64 rng(seed);
-
-  if (sizeof(top->i_shot) * 8 < size_t(SHOT_BITS) || sizeof(top->i_shot) * 8 >= size_t(SHOT_BITS) + 32) {
-    std::printf("FAIL: shot_t is %zu words, the testbench expects %d bits\n",
-                sizeof(top->i_shot) / 4, SHOT_BITS);
-    return 1;
-  }
+  std::mt19937_64 rng(plusarg_number(argc, argv, "seed", 1));
+  if (!shot_port_fits(top->i_shot)) return 1;
 
   Plan plan = make_plan(rng, shots);
   std::vector<Sample> issued;
@@ -339,18 +287,8 @@ int main(int argc, char **argv) {
   check(model_overflows == 0, "model exceeded 22-bit rotator range %llu times",
         (unsigned long long)model_overflows);
 
-  // reset
-  top->i_rst_n = 0;
-  top->i_valid = 0;
-  top->i_first = 0;
   top->i_launch = 0;
-  for (int cycle = 0; cycle < 5; cycle++) {
-    top->i_clk = 0;
-    top->eval();
-    top->i_clk = 1;
-    top->eval();
-  }
-  top->i_rst_n = 1;
+  reset_stream(*top);
 
   size_t chip_index = 0;
   size_t launch_index = 0;
@@ -361,12 +299,6 @@ int main(int argc, char **argv) {
   uint64_t ctx_checks = 0;
 
   for (uint64_t clock = 0; clock < plan.end; clock++) {
-    sim_errors().cycle = clock;
-    if (clock > WATCHDOG_CYCLES) {
-      std::printf("FAIL: watchdog\n");
-      return 1;
-    }
-
     top->i_rst_n = (clock >= reset_at && clock < reset_end) ? 0 : 1;
     top->i_valid = 0;
     top->i_first = 0;
@@ -375,8 +307,8 @@ int main(int argc, char **argv) {
       const Launch &launch = plan.launches[launch_index];
       top->i_launch = 1;
       for (size_t word = 0; word < sizeof(top->i_shot) / 4; word++) top->i_shot[word] = uint32_t(rng());
-      set_bits(top->i_shot, SHOT_NUMBER_LSB, 32, launch.shot);
-      set_bits(top->i_shot, HELD_FREQ_LSB, 24, launch.freq);
+      put_bits(top->i_shot, SHOT_NUMBER_LSB, 32, launch.shot);
+      put_bits(top->i_shot, HELD_FREQ_LSB, 24, launch.freq);
       launch_index++;
     }
     if (chip_index < plan.chips.size() && plan.chips[chip_index].clock == clock) {
@@ -395,14 +327,7 @@ int main(int argc, char **argv) {
       }
     }
 
-    top->i_clk = 0;
-    top->eval();
-    top->i_clk = 1;
-    top->eval();
-    if (context->gotFinish() || context->gotError()) {
-      std::printf("FAIL: assertion or $finish at clock %llu\n", (unsigned long long)clock);
-      return 1;
-    }
+    if (!stream_clock(*context, *top, clock, WATCHDOG_CYCLES)) return 1;
 
     // outputs registered at this edge belong to clock + 1
     uint64_t out_clock = clock + 1;
@@ -414,8 +339,8 @@ int main(int argc, char **argv) {
       got.clock = out_clock;
       got.lane = top->o_lane;
       got.first = top->o_first;
-      got.i = signed16(top->o_i);
-      got.q = signed16(top->o_q);
+      got.i = int(sign_extend(top->o_i, 16));
+      got.q = int(sign_extend(top->o_q, 16));
       if (out_index < expected.size()) {
         const Sample &want = expected[out_index];
         check(got.clock == want.clock && got.lane == want.lane && got.first == want.first &&
@@ -527,11 +452,5 @@ int main(int argc, char **argv) {
        CHIP_TO_OUTPUT + GOLAY_LATENCY - BURST_LATENCY);
   check(CHIP_TO_OUTPUT + GOLAY_LATENCY == FIRST_BIN_CLOCKS, "latency sum differs from the page");
 
-  top->final();
-  if (sim_errors().count) {
-    std::printf("FAIL: %llu errors\n", (unsigned long long)sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  return end_case(*top);
 }

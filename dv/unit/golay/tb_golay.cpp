@@ -2,14 +2,15 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
-#include <cstring>
 #include <memory>
 #include <random>
-#include <string>
 #include <vector>
 
 #include "Vmth_golay.h"
+#include "chip_stream.h"
+#include "golay.h"
 #include "sim_check.h"
+#include "unit_case.h"
 #include "verilated.h"
 
 #ifndef TB_LANES
@@ -25,12 +26,6 @@ constexpr int LANES = TB_LANES;
 constexpr int STEP = (LANES == 4) ? 2 : 1;
 constexpr int MAX_LOG2 = TB_MAX_CODE_LOG2;
 constexpr int CHIP_CLOCKS = 8;
-constexpr int CORR_BITS = 25;
-
-// shot_t, lsb of each field used here
-constexpr int SHOT_BITS = 384;
-constexpr int SHOT_NUMBER_LSB = 350;
-constexpr int CODE_LOG2_LSB = 192;
 
 constexpr uint64_t WATCHDOG_CYCLES = 3'000'000;
 
@@ -42,20 +37,6 @@ int page_latency() {
     clocks += (bits > 4096) ? 3 : 1;
   }
   return clocks;
-}
-
-// own construction: a(k+1) = a(k) then b(k), b(k+1) = a(k) then -b(k)
-void make_codes(int log2_length, std::vector<int> &a, std::vector<int> &b) {
-  a.assign(1, 1);
-  b.assign(1, 1);
-  for (int step = 0; step < log2_length; step++) {
-    std::vector<int> next_a(a);
-    std::vector<int> next_b(a);
-    next_a.insert(next_a.end(), b.begin(), b.end());
-    for (int chip : b) next_b.push_back(-chip);
-    a.swap(next_a);
-    b.swap(next_b);
-  }
 }
 
 enum class Fill { kRandom, kImpulse, kCodeA, kCodeB };
@@ -79,35 +60,6 @@ struct Input {
   int chip = 0;
 };
 
-template <size_t WORDS>
-void set_bits(VlWide<WORDS> &wide, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; bit++) {
-    int index = lsb + bit;
-    uint32_t mask = 1u << (index % 32);
-    if ((value >> bit) & 1) {
-      wide[index / 32] |= mask;
-    } else {
-      wide[index / 32] &= ~mask;
-    }
-  }
-}
-
-template <size_t WORDS>
-uint64_t get_bits(const VlWide<WORDS> &wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; bit++) {
-    int index = lsb + bit;
-    value |= uint64_t((wide[index / 32] >> (index % 32)) & 1) << bit;
-  }
-  return value;
-}
-
-int64_t signed_corr(uint32_t value) {
-  int64_t wide = value & ((1u << CORR_BITS) - 1);
-  if (wide >= (int64_t(1) << (CORR_BITS - 1))) wide -= int64_t(1) << CORR_BITS;
-  return wide;
-}
-
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -116,17 +68,9 @@ int main(int argc, char **argv) {
   context->fatalOnError(false);
   auto top = std::make_unique<Vmth_golay>(context.get());
 
-  unsigned seed = 1;
-  const char *arg = context->commandArgsPlusMatch("seed=");
-  if (arg && *arg) seed = unsigned(std::atoi(std::strchr(arg, '=') + 1));
-  std::mt19937_64 rng(seed);
+  std::mt19937_64 rng(plusarg_number(argc, argv, "seed", 1));
   std::uniform_int_distribution<int> any16(-32768, 32767);
-
-  if (sizeof(top->i_ctx) * 8 < size_t(SHOT_BITS) || sizeof(top->i_ctx) * 8 >= size_t(SHOT_BITS) + 32) {
-    std::printf("FAIL: shot_t is %zu words, the testbench expects %d bits\n", sizeof(top->i_ctx) / 4,
-                SHOT_BITS);
-    return 1;
-  }
+  if (!shot_port_fits(top->i_ctx)) return 1;
   const int latency = page_latency();
 
   // shots: every code length, then changes between shots, an A and B
@@ -167,7 +111,7 @@ int main(int argc, char **argv) {
     const Shot &shot = shots[index];
     std::vector<int> code_a;
     std::vector<int> code_b;
-    make_codes(shot.log2, code_a, code_b);
+    golay_pair(shot.log2, code_a, code_b);
     int length = 1 << shot.log2;
     if (shot.glitch) {
       int kept = 1 + int(rng() % (LANES - 1));
@@ -225,7 +169,7 @@ int main(int argc, char **argv) {
   for (const Input &input : inputs) {
     if (input.first && input.lane == 0) shot_start[size_t(input.shot)] = input.clock;
   }
-  if (context->commandArgsPlusMatch("reset")[0]) {
+  if (plusarg_flag(argc, argv, "reset")) {
     for (const Input &input : inputs) {
       if (input.shot == 0 && input.chip == 20 && input.lane == 0) reset_at = input.clock;
     }
@@ -271,7 +215,7 @@ int main(int argc, char **argv) {
     }
     std::vector<int> code_a;
     std::vector<int> code_b;
-    make_codes(shot.log2, code_a, code_b);
+    golay_pair(shot.log2, code_a, code_b);
     Expect &want = expected[index];
     want.defined = true;
     want.first = (input.chip == length - 1);
@@ -285,17 +229,7 @@ int main(int argc, char **argv) {
     defined_count++;
   }
 
-  // reset
-  top->i_rst_n = 0;
-  top->i_valid = 0;
-  top->i_first = 0;
-  for (int cycle = 0; cycle < 5; cycle++) {
-    top->i_clk = 0;
-    top->eval();
-    top->i_clk = 1;
-    top->eval();
-  }
-  top->i_rst_n = 1;
+  reset_stream(*top);
 
   // inputs whose outputs must appear, in order
   std::vector<size_t> out_list;
@@ -317,11 +251,6 @@ int main(int argc, char **argv) {
   std::vector<std::vector<std::vector<int64_t>>> reflector_b(shots.size());
 
   for (uint64_t cycle = 0; cycle < end; cycle++) {
-    sim_errors().cycle = cycle;
-    if (cycle > WATCHDOG_CYCLES) {
-      std::printf("FAIL: watchdog\n");
-      return 1;
-    }
     top->i_rst_n = (cycle >= reset_at && cycle < reset_end) ? 0 : 1;
     top->i_valid = 0;
     top->i_first = 0;
@@ -338,20 +267,13 @@ int main(int argc, char **argv) {
       if (input.first && input.lane == 0) {
         current_shot = input.shot;
         for (size_t word = 0; word < sizeof(top->i_ctx) / 4; word++) top->i_ctx[word] = uint32_t(rng());
-        set_bits(top->i_ctx, SHOT_NUMBER_LSB, 32, uint64_t(500 + current_shot));
-        set_bits(top->i_ctx, CODE_LOG2_LSB, 4, uint64_t(shots[size_t(current_shot)].log2));
+        put_bits(top->i_ctx, SHOT_NUMBER_LSB, 32, uint64_t(500 + current_shot));
+        put_bits(top->i_ctx, CODE_LOG2_LSB, 4, uint64_t(shots[size_t(current_shot)].log2));
       }
       next_input++;
     }
 
-    top->i_clk = 0;
-    top->eval();
-    top->i_clk = 1;
-    top->eval();
-    if (context->gotFinish() || context->gotError()) {
-      std::printf("FAIL: assertion or $finish at clock %llu\n", (unsigned long long)cycle);
-      return 1;
-    }
+    if (!stream_clock(*context, *top, cycle, WATCHDOG_CYCLES)) return 1;
 
     // outputs of this edge are seen in clock cycle + 1
     if (cycle + 1 > reset_at && cycle + 1 <= reset_end) check(!top->o_valid, "output valid in reset");
@@ -367,10 +289,10 @@ int main(int argc, char **argv) {
       check(top->o_lane == input.lane, "output %zu lane %d, expected %d", next_output, top->o_lane, input.lane);
       check(bool(top->o_first) == want.first, "output %zu first %d, expected %d (shot %d chip %d lane %d)",
             next_output, top->o_first, want.first, input.shot, input.chip, input.lane);
-      int64_t a_i = signed_corr(top->o_a_i);
-      int64_t a_q = signed_corr(top->o_a_q);
-      int64_t b_i = signed_corr(top->o_b_i);
-      int64_t b_q = signed_corr(top->o_b_q);
+      int64_t a_i = corr_value(top->o_a_i);
+      int64_t a_q = corr_value(top->o_a_q);
+      int64_t b_i = corr_value(top->o_b_i);
+      int64_t b_q = corr_value(top->o_b_q);
       if (want.defined) {
         check(a_i == want.a_i && a_q == want.a_q && b_i == want.b_i && b_q == want.b_q,
               "shot %d log2 %d chip %d lane %d: A (%lld, %lld) B (%lld, %lld), expected A (%lld, %lld) "
@@ -448,11 +370,5 @@ int main(int argc, char **argv) {
        LANES, MAX_LOG2, latency, shots.size(), inputs.size(), (unsigned long long)compared,
        (unsigned long long)defined_count, (unsigned long long)late_lags, (unsigned long long)glitches, (unsigned long long)ctx_checks);
 
-  top->final();
-  if (sim_errors().count) {
-    std::printf("FAIL: %llu errors\n", (unsigned long long)sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  return end_case(*top);
 }

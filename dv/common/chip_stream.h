@@ -1,0 +1,72 @@
+#pragma once
+
+#include <cstddef>
+#include <cstdint>
+#include <cstdio>
+
+#include "bits.h"
+#include "sim_check.h"
+#include "verilated.h"
+
+// shot_t, lsb of each field that the benches drive or read
+constexpr int SHOT_BITS = 384;
+constexpr int SHOT_NUMBER_LSB = 350;
+constexpr int HELD_FREQ_LSB = 213;
+constexpr int CODE_LOG2_LSB = 192;
+
+constexpr int CORR_BITS = 25;
+
+// the field positions above hold only for a port of SHOT_BITS
+template <class Port>
+bool shot_port_fits(const Port &port) {
+  size_t bits = sizeof(port) * 8;
+  if (bits >= size_t(SHOT_BITS) && bits < size_t(SHOT_BITS) + 32) return true;
+  std::printf("FAIL: shot_t is %zu words, the testbench expects %d bits\n", sizeof(port) / 4, SHOT_BITS);
+  return false;
+}
+
+// 16-bit lanes of a packed chip port, in one word of up to four lanes or in a wide one
+inline void set_lane(uint64_t &port, int lane, int value) {
+  uint64_t mask = uint64_t(0xFFFF) << (16 * lane);
+  port = (port & ~mask) | (uint64_t(uint16_t(value)) << (16 * lane));
+}
+
+template <size_t WORDS>
+void set_lane(VlWide<WORDS> &port, int lane, int value) {
+  put_bits(port, 16 * lane, 16, uint16_t(value));
+}
+
+inline int64_t corr_value(uint32_t word) { return sign_extend(word, CORR_BITS); }
+
+template <class Top>
+void clock_edge(Top &top) {
+  top.i_clk = 0;
+  top.eval();
+  top.i_clk = 1;
+  top.eval();
+}
+
+// five clocks of reset with no chip
+template <class Top>
+void reset_stream(Top &top) {
+  top.i_rst_n = 0;
+  top.i_valid = 0;
+  top.i_first = 0;
+  for (int clock = 0; clock < 5; clock++) clock_edge(top);
+  top.i_rst_n = 1;
+}
+
+// one clock of the stream; false once the case has failed, because an
+// assertion or $finish stopped the model or the watchdog ran out
+template <class Top>
+bool stream_clock(VerilatedContext &context, Top &top, uint64_t clock, uint64_t watchdog) {
+  sim_errors().cycle = clock;
+  if (clock > watchdog) {
+    std::printf("FAIL: watchdog\n");
+    return false;
+  }
+  clock_edge(top);
+  if (!context.gotFinish() && !context.gotError()) return true;
+  std::printf("FAIL: assertion or $finish at clock %llu\n", (unsigned long long)clock);
+  return false;
+}
