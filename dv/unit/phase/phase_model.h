@@ -4,9 +4,11 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdlib>
+#include <random>
 #include <utility>
 #include <vector>
 
+#include "bits.h"
 #include "sim_check.h"
 
 // model of the mth_phase page, shared by the D and S benches
@@ -41,9 +43,7 @@ void write_ctx(W &wide, const FrameCtx &ctx) {
   int position = 99;
   for (auto &field : ctx_fields(ctx)) {
     position -= field.first;
-    for (int bit = 0; bit < field.first; bit++) {
-      if ((field.second >> bit) & 1) wide[(position + bit) / 32] |= 1u << ((position + bit) % 32);
-    }
+    put_bits(wide, position, field.first, field.second);
   }
 }
 
@@ -53,11 +53,7 @@ FrameCtx read_ctx(const W &wide) {
   int position = 99;
   for (auto &field : ctx_fields(FrameCtx())) {
     position -= field.first;
-    uint64_t value = 0;
-    for (int bit = 0; bit < field.first; bit++) {
-      value |= uint64_t((wide[(position + bit) / 32] >> ((position + bit) % 32)) & 1) << bit;
-    }
-    values.push_back(value);
+    values.push_back(get_bits(wide, position, field.first));
   }
   FrameCtx ctx;
   ctx.shot = uint32_t(values[0]);
@@ -172,4 +168,29 @@ inline Output vector_out(int64_t z_re, int64_t z_im, int exponent, uint16_t fade
   out.mag = int(mag);
   out.fade = mag < fade;
   return out;
+}
+
+// stimulus of both benches
+
+constexpr int SUM_BITS = 26;
+
+// a sum of any size up to SUM_BITS, zero included
+inline int64_t random_value(std::mt19937_64 &random) {
+  int bits = int(random() % (SUM_BITS + 1));
+  if (bits == 0) return 0;
+  int64_t limit = int64_t(1) << (bits - 1);
+  return int64_t(random() % uint64_t(2 * limit)) - limit;
+}
+
+// context fields for the clocks in which the context has no meaning
+inline FrameCtx noise_ctx(std::mt19937_64 &random) {
+  FrameCtx noise;
+  noise.shot = uint32_t(random());
+  noise.epoch = uint8_t(random());
+  noise.layout = uint8_t(random());
+  noise.bins = uint16_t(random());
+  noise.gauge = uint8_t(random() % 32);
+  noise.fibers = uint8_t(random());
+  noise.fade = uint16_t(random());
+  return noise;
 }

@@ -2,7 +2,6 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <memory>
 #include <random>
@@ -12,6 +11,7 @@
 #include "Vmth_phase.h"
 #include "phase_model.h"
 #include "sim_check.h"
+#include "unit_case.h"
 #include "verilated.h"
 
 namespace {
@@ -20,7 +20,6 @@ constexpr int LANES = 4;
 constexpr int FIBERS = 2;
 constexpr int LATENCY = 30;
 constexpr int DONE_DELAY = 31;
-constexpr int SUM_BITS = 26;
 constexpr uint64_t WATCHDOG_CYCLES = 2'000'000;
 
 struct Frame {
@@ -41,23 +40,20 @@ std::vector<Output> model(const Frame &frame) {
   for (int bin = ctx.gauge; bin < ctx.bins; bin++) {
     for (int fiber = 0; fiber < FIBERS; fiber++) {
       if (!((ctx.fibers >> fiber) & 1)) continue;
-      int64_t q_re[2], q_im[2];
-      int q_exp[2];
+      Quad q[2];
       for (int pol = 0; pol < 2; pol++) {
         int lane = 2 * fiber + pol;
         Normalized a = normalize(frame.re[(bin - ctx.gauge) * LANES + lane],
                                  frame.im[(bin - ctx.gauge) * LANES + lane]);
         Normalized n = normalize(frame.re[bin * LANES + lane], frame.im[bin * LANES + lane]);
-        q_re[pol] = a.re * n.re + a.im * n.im;
-        q_im[pol] = a.re * n.im - a.im * n.re;
-        q_exp[pol] = a.shift + n.shift;
+        q[pol] = conj_product(a, n);
       }
-      int big = (q_exp[0] >= q_exp[1]) ? 0 : 1;
-      int small = 1 - big;
-      int align = q_exp[big] - q_exp[small];
-      int64_t z_re = q_re[big] + (align ? signed_rnd(q_re[small], align) : q_re[small]);
-      int64_t z_im = q_im[big] + (align ? signed_rnd(q_im[small], align) : q_im[small]);
-      Output out = vector_out(z_re, z_im, q_exp[big], ctx.fade);
+      const Quad &big = q[0].exponent >= q[1].exponent ? q[0] : q[1];
+      const Quad &small = q[0].exponent >= q[1].exponent ? q[1] : q[0];
+      int align = big.exponent - small.exponent;
+      int64_t z_re = big.re + (align ? signed_rnd(small.re, align) : small.re);
+      int64_t z_im = big.im + (align ? signed_rnd(small.im, align) : small.im);
+      Output out = vector_out(z_re, z_im, big.exponent, ctx.fade);
       out.first = bin == ctx.gauge && fiber == first_fiber;
       out.last = bin == ctx.bins - 1 && fiber == last_fiber;
       outs.push_back(out);
@@ -94,25 +90,11 @@ struct Bench {
     top->i_valid = 0;
     top->i_shot_end = 0;
     top->i_walk = 0;
-    top->eval();
-    for (int step = 0; step < 8; step++) tick();
-    top->i_rst_n = 1;
-    tick();
+    leave_reset(*top, [this] { tick(); });
   }
 
   void tick() {
-    top->i_clk = 1;
-    top->eval();
-    monitor();
-    top->i_clk = 0;
-    top->eval();
-    cycle++;
-    sim_errors().cycle = cycle;
-    if (cycle > WATCHDOG_CYCLES) {
-      check(false, "watchdog");
-      std::printf("FAIL\n");
-      std::exit(1);
-    }
+    clock_and_read(*top, [this] { monitor(); }, cycle, WATCHDOG_CYCLES);
   }
 
   void monitor() {
@@ -152,14 +134,7 @@ struct Bench {
 
   // the context holds from the first bin to the last one only
   void junk_ctx() {
-    FrameCtx junk;
-    junk.shot = uint32_t(random());
-    junk.epoch = uint8_t(random());
-    junk.layout = uint8_t(random());
-    junk.bins = uint16_t(random());
-    junk.gauge = uint8_t(random() % 32);
-    junk.fibers = uint8_t(random());
-    junk.fade = uint16_t(random());
+    FrameCtx junk = noise_ctx(random);
     junk.accumulate = random() & 1;
     junk.highpass = random() & 1;
     junk.highpass_shift = uint8_t(random() % 16);
@@ -235,13 +210,6 @@ struct Bench {
   }
 };
 
-int64_t random_value(std::mt19937_64 &random) {
-  int bits = int(random() % (SUM_BITS + 1));
-  if (bits == 0) return 0;
-  int64_t limit = int64_t(1) << (bits - 1);
-  return int64_t(random() % uint64_t(2 * limit)) - limit;
-}
-
 Frame random_frame(std::mt19937_64 &random, uint32_t shot, int bins, int gauge, int fibers) {
   Frame frame;
   frame.ctx.shot = shot;
@@ -266,30 +234,15 @@ int finish(Bench &bench, const char *name) {
               "%zu context changes\n",
               name, bench.frames, bench.outputs_checked, bench.fades, bench.pi_outputs, bench.dones_checked,
               bench.ctx_changes);
-  bench.top->final();
-#if VM_COVERAGE
-  bench.context->coveragep()->write();
-#endif
-  if (sim_errors().count) {
-    std::printf("FAIL: %llu errors\n", (unsigned long long)sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  return end_case(*bench.top);
 }
 
 }  // namespace
 
 int main(int argc, char **argv) {
-  std::string name = "random";
-  uint64_t seed = 1;
-  int frames = 40;
-  for (int index = 1; index < argc; index++) {
-    std::string arg = argv[index];
-    if (arg.rfind("+case=", 0) == 0) name = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
-    if (arg.rfind("+frames=", 0) == 0) frames = std::stoi(arg.substr(8));
-  }
+  std::string name = plusarg_text(argc, argv, "case", "random");
+  uint64_t seed = plusarg_number(argc, argv, "seed", 1);
+  int frames = int(plusarg_number(argc, argv, "frames", 40));
   Bench bench(argc, argv, seed);
   std::printf("case %s, seed %llu\n", name.c_str(), (unsigned long long)seed);
   uint32_t shot = 100;

@@ -11,7 +11,9 @@
 
 #include "Vmth_phase.h"
 #include "phase_model.h"
+#include "bits.h"
 #include "sim_check.h"
+#include "unit_case.h"
 #include "verilated.h"
 
 namespace {
@@ -23,7 +25,6 @@ constexpr int TABLE_LATENCY = 3;
 constexpr int LATENCY = 30;
 constexpr int DONE_DELAY = 31;
 constexpr int WALK_CLOCKS = 4224;
-constexpr int SUM_BITS = 26;
 constexpr uint64_t WATCHDOG_CYCLES = 20'000'000;
 
 struct Sensor {
@@ -41,26 +42,6 @@ struct Pair {
   int marks[FIBERS] = {};
   std::vector<Sum> sums;
 };
-
-template <typename W>
-void put_bits(W &wide, int position, int width, uint64_t value) {
-  for (int bit = 0; bit < width; bit++) {
-    int at = position + bit;
-    uint32_t mask = 1u << (at % 32);
-    if ((value >> bit) & 1) {
-      wide[at / 32] |= mask;
-    } else {
-      wide[at / 32] &= ~mask;
-    }
-  }
-}
-
-int64_t random_value(std::mt19937_64 &random) {
-  int bits = int(random() % (SUM_BITS + 1));
-  if (bits == 0) return 0;
-  int64_t limit = int64_t(1) << (bits - 1);
-  return int64_t(random() % uint64_t(2 * limit)) - limit;
-}
 
 struct Bench {
   std::unique_ptr<VerilatedContext> context;
@@ -106,10 +87,7 @@ struct Bench {
     top->i_shot_end = 0;
     top->i_walk = 0;
     drive_counts();
-    top->eval();
-    for (int step = 0; step < 8; step++) tick();
-    top->i_rst_n = 1;
-    tick();
+    leave_reset(*top, [this] { tick(); });
   }
 
   void drive_counts() {
@@ -118,15 +96,7 @@ struct Bench {
 
   // the walk context and mark counts hold only in the clock of the walk
   void junk_walk_inputs() {
-    FrameCtx junk;
-    junk.shot = uint32_t(random());
-    junk.epoch = uint8_t(random());
-    junk.layout = uint8_t(random());
-    junk.bins = uint16_t(random());
-    junk.gauge = uint8_t(random() % 32);
-    junk.fibers = uint8_t(random());
-    junk.fade = uint16_t(random());
-    write_ctx(top->i_ctx, junk);
+    write_ctx(top->i_ctx, noise_ctx(random));
     for (int fiber = 0; fiber < FIBERS; fiber++) put_bits(top->i_marks, 10 * fiber, 10, random() % 1024);
   }
 
@@ -154,18 +124,7 @@ struct Bench {
         drive_counts();
       }
     }
-    top->i_clk = 1;
-    top->eval();
-    monitor();
-    top->i_clk = 0;
-    top->eval();
-    cycle++;
-    sim_errors().cycle = cycle;
-    if (cycle > WATCHDOG_CYCLES) {
-      check(false, "watchdog");
-      std::printf("FAIL\n");
-      std::exit(1);
-    }
+    clock_and_read(*top, [this] { monitor(); }, cycle, WATCHDOG_CYCLES);
   }
 
   void monitor() {
@@ -424,30 +383,15 @@ int finish(Bench &bench, const char *name) {
               "%zu shot done pulses, longest walk %llu clocks\n",
               name, bench.walks, bench.sensors_walked, bench.outputs_checked, bench.invalid_outputs, bench.faded,
               bench.requests_seen, bench.dones_checked, (unsigned long long)bench.longest_walk);
-  bench.top->final();
-#if VM_COVERAGE
-  bench.context->coveragep()->write();
-#endif
-  if (sim_errors().count) {
-    std::printf("FAIL: %llu errors\n", (unsigned long long)sim_errors().count);
-    return 1;
-  }
-  std::printf("PASS\n");
-  return 0;
+  return end_case(*bench.top);
 }
 
 }  // namespace
 
 int main(int argc, char **argv) {
-  std::string name = "s_random";
-  uint64_t seed = 1;
-  int pairs = 30;
-  for (int index = 1; index < argc; index++) {
-    std::string arg = argv[index];
-    if (arg.rfind("+case=", 0) == 0) name = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
-    if (arg.rfind("+pairs=", 0) == 0) pairs = std::stoi(arg.substr(7));
-  }
+  std::string name = plusarg_text(argc, argv, "case", "s_random");
+  uint64_t seed = plusarg_number(argc, argv, "seed", 1);
+  int pairs = int(plusarg_number(argc, argv, "pairs", 30));
   Bench bench(argc, argv, seed);
   std::printf("case %s, seed %llu\n", name.c_str(), (unsigned long long)seed);
   std::mt19937_64 &random = bench.random;
