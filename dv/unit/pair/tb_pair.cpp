@@ -11,8 +11,10 @@
 #include <vector>
 
 #include "Vmth_pair.h"
+#include "bits.h"
 #include "golay.h"
 #include "sim_check.h"
+#include "unit_case.h"
 #include "verilated.h"
 
 #ifndef TB_MAX_BINS
@@ -56,25 +58,10 @@ struct Packer {
     int position = width();
     for (auto &field : fields) {
       position -= field.first;
-      for (int bit = 0; bit < field.first; bit++) {
-        if ((field.second >> bit) & 1) {
-          int index = position + bit;
-          wide[index / 32] |= 1u << (index % 32);
-        }
-      }
+      put_bits(wide, position, field.first, field.second);
     }
   }
 };
-
-template <typename W>
-uint64_t read_bits(const W &wide, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; bit++) {
-    int index = lsb + bit;
-    value |= uint64_t((wide[index / 32] >> (index % 32)) & 1) << bit;
-  }
-  return value;
-}
 
 struct Config {
   uint8_t epoch = 1;
@@ -446,11 +433,6 @@ struct PairModel {
   }
 };
 
-int64_t sign_extend(uint64_t value, int width) {
-  uint64_t sign = uint64_t(1) << (width - 1);
-  return int64_t((value ^ sign) - sign);
-}
-
 struct Bench {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vmth_pair> top;
@@ -495,25 +477,11 @@ struct Bench {
     top->i_bitmap_data = 0;
     model.tables = &tables;
     drive_sensor_counts();
-    top->eval();
-    for (int step = 0; step < 8; step++) tick();
-    top->i_rst_n = 1;
-    tick();
+    leave_reset(*top, [this] { tick(); });
   }
 
   void tick() {
-    top->i_clk = 1;
-    top->eval();
-    monitor();
-    top->i_clk = 0;
-    top->eval();
-    cycle++;
-    sim_errors().cycle = cycle;
-    if (cycle > WATCHDOG_CYCLES) {
-      check(false, "watchdog: %llu cycles", (unsigned long long)cycle);
-      std::printf("FAIL\n");
-      std::exit(1);
-    }
+    clock_and_read(*top, [this] { monitor(); }, cycle, WATCHDOG_CYCLES);
   }
 
   void monitor() {
@@ -554,24 +522,10 @@ struct Bench {
         model.frames.pop_front();
         check_ctx(pending.back());
       }
-      if (!in_frame || pending.empty()) {
-        check(false, "bin outside a frame");
-        return;
-      }
-      ExpectedFrame &frame = pending.back();
-      if (bins_checked >= frame.bins.size()) {
-        check(false, "more bins than the window");
-        return;
-      }
+      ExpectedFrame *open = open_frame("bin");
+      if (!open) return;
+      const ExpectedFrame &frame = *open;
       const ExpectedBin &bin = frame.bins[bins_checked];
-      // outputs seen after an edge belong to the next clock
-      if (input_cycles.empty()) {
-        check(false, "bin without a window input");
-      } else {
-        check(cycle + 1 - input_cycles.front() == LATENCY, "latency %llu, expected %d",
-              (unsigned long long)(cycle + 1 - input_cycles.front()), LATENCY);
-        input_cycles.pop_front();
-      }
       int64_t re = sign_extend(top->o_i, 26);
       int64_t im = sign_extend(top->o_q, 26);
       check(re == bin.re && im == bin.im && int(top->o_lane) == bin.lane,
@@ -591,6 +545,30 @@ struct Bench {
         frames_seen++;
       }
     }
+  }
+
+  // the frame that a bin or sum belongs to, its latency from the input checked;
+  // null outside a frame and past its last bin
+  ExpectedFrame *open_frame(const char *what) {
+    if (!in_frame || pending.empty()) {
+      check(false, "%s outside a frame", what);
+      return nullptr;
+    }
+    ExpectedFrame &frame = pending.back();
+    if (bins_checked >= frame.bins.size()) {
+      check(false, "%s past the last of the frame", what);
+      return nullptr;
+    }
+    // outputs seen after an edge belong to the next clock
+    uint64_t period = cycle + 1;
+    if (input_cycles.empty()) {
+      check(false, "%s without an input", what);
+    } else {
+      check(period - input_cycles.front() == LATENCY, "latency %llu, expected %d",
+            (unsigned long long)(period - input_cycles.front()), LATENCY);
+      input_cycles.pop_front();
+    }
+    return &frame;
   }
 
   void drive_sensor_counts() {
@@ -634,29 +612,16 @@ struct Bench {
         pending.push_back(model.frames.front());
         model.frames.pop_front();
         check_header(pending.back());
-        flagged_headers += read_bits(top->o_header, 213, 1);
+        flagged_headers += get_bits(top->o_header, 213, 1);
         in_frame = true;
         bins_checked = 0;
       }
     }
     if (top->o_valid) {
-      if (!in_frame || pending.empty()) {
-        check(false, "sum outside a kept B");
-        return;
-      }
-      ExpectedFrame &frame = pending.back();
-      if (bins_checked >= frame.bins.size()) {
-        check(false, "more sums than reflectors");
-        return;
-      }
+      ExpectedFrame *open = open_frame("sum");
+      if (!open) return;
+      const ExpectedFrame &frame = *open;
       const ExpectedBin &bin = frame.bins[bins_checked];
-      if (input_cycles.empty()) {
-        check(false, "sum without a marked input");
-      } else {
-        check(period - input_cycles.front() == LATENCY, "latency %llu, expected %d",
-              (unsigned long long)(period - input_cycles.front()), LATENCY);
-        input_cycles.pop_front();
-      }
       int64_t re = sign_extend(top->o_i, 26);
       int64_t im = sign_extend(top->o_q, 26);
       check(re == bin.re && im == bin.im && int(top->o_lane) == bin.lane &&
@@ -685,7 +650,7 @@ struct Bench {
         check(top->o_shot_end_num == frame.b_shot, "walk of shot %u, expected %u",
               top->o_shot_end_num, frame.b_shot);
         for (int fiber = 0; fiber < FIBERS; fiber++) {
-          int marks = int(read_bits(top->o_marks, 10 * fiber, 10));
+          int marks = int(get_bits(top->o_marks, 10 * fiber, 10));
           check(marks == frame.marks[fiber], "pair %u fiber %d: %d marks, expected %d", frame.pair,
                 fiber, marks, frame.marks[fiber]);
         }
@@ -702,35 +667,35 @@ struct Bench {
   void check_header(const ExpectedFrame &frame) {
     const auto &h = top->o_header;
     // header_t from bit 255 down
-    check(read_bits(h, 224, 32) == frame.pair, "header pair %llu, expected %u",
-          (unsigned long long)read_bits(h, 224, 32), frame.pair);
-    check(read_bits(h, 208, 16) == frame.flags, "header flags %llx, expected %x",
-          (unsigned long long)read_bits(h, 208, 16), frame.flags);
-    check(read_bits(h, 192, 16) == frame.outputs, "header outputs %llu, expected %u",
-          (unsigned long long)read_bits(h, 192, 16), frame.outputs);
-    check(read_bits(h, 160, 32) == (frame.time >> 32) && read_bits(h, 128, 32) == (frame.time & 0xffffffffu),
+    check(get_bits(h, 224, 32) == frame.pair, "header pair %llu, expected %u",
+          (unsigned long long)get_bits(h, 224, 32), frame.pair);
+    check(get_bits(h, 208, 16) == frame.flags, "header flags %llx, expected %x",
+          (unsigned long long)get_bits(h, 208, 16), frame.flags);
+    check(get_bits(h, 192, 16) == frame.outputs, "header outputs %llu, expected %u",
+          (unsigned long long)get_bits(h, 192, 16), frame.outputs);
+    check(get_bits(h, 160, 32) == (frame.time >> 32) && get_bits(h, 128, 32) == (frame.time & 0xffffffffu),
           "header launch time");
-    check(read_bits(h, 120, 8) == frame.epoch && read_bits(h, 112, 8) == frame.layout, "header epochs");
-    check(read_bits(h, 96, 16) == frame.held_delay, "header held delay");
-    check(read_bits(h, 64, 32) == uint32_t(sign_extend(frame.freq & 0xffffff, 24)), "header frequency");
-    check(read_bits(h, 48, 16) == frame.phase_a && read_bits(h, 32, 16) == frame.phase_b,
+    check(get_bits(h, 120, 8) == frame.epoch && get_bits(h, 112, 8) == frame.layout, "header epochs");
+    check(get_bits(h, 96, 16) == frame.held_delay, "header held delay");
+    check(get_bits(h, 64, 32) == uint32_t(sign_extend(frame.freq & 0xffffff, 24)), "header frequency");
+    check(get_bits(h, 48, 16) == frame.phase_a && get_bits(h, 32, 16) == frame.phase_b,
           "header launch phases");
-    check(read_bits(h, 16, 16) == uint16_t(frame.phasor_re) &&
-              read_bits(h, 0, 16) == uint16_t(frame.phasor_im),
+    check(get_bits(h, 16, 16) == uint16_t(frame.phasor_re) &&
+              get_bits(h, 0, 16) == uint16_t(frame.phasor_im),
           "header phasor");
   }
 
   void check_ctx(const ExpectedFrame &frame) {
     const auto &c = top->o_ctx;
     // frame_ctx_t, 99 bits
-    check(read_bits(c, 67, 32) == frame.b_shot, "ctx shot");
-    check(read_bits(c, 59, 8) == frame.cfg.epoch && read_bits(c, 51, 8) == frame.cfg.layout, "ctx epochs");
-    check(read_bits(c, 35, 16) == frame.cfg.bins, "ctx bins");
-    check(read_bits(c, 30, 5) == frame.cfg.gauge, "ctx gauge");
-    check(read_bits(c, 22, 8) == (frame.cfg.fibers & (VARIANT_S ? 0xffu : 3u)), "ctx fibers");
-    check(read_bits(c, 6, 16) == frame.cfg.fade, "ctx fade");
-    check(read_bits(c, 5, 1) == frame.cfg.accumulate && read_bits(c, 4, 1) == frame.cfg.highpass &&
-              read_bits(c, 0, 4) == frame.cfg.highpass_shift,
+    check(get_bits(c, 67, 32) == frame.b_shot, "ctx shot");
+    check(get_bits(c, 59, 8) == frame.cfg.epoch && get_bits(c, 51, 8) == frame.cfg.layout, "ctx epochs");
+    check(get_bits(c, 35, 16) == frame.cfg.bins, "ctx bins");
+    check(get_bits(c, 30, 5) == frame.cfg.gauge, "ctx gauge");
+    check(get_bits(c, 22, 8) == (frame.cfg.fibers & (VARIANT_S ? 0xffu : 3u)), "ctx fibers");
+    check(get_bits(c, 6, 16) == frame.cfg.fade, "ctx fade");
+    check(get_bits(c, 5, 1) == frame.cfg.accumulate && get_bits(c, 4, 1) == frame.cfg.highpass &&
+              get_bits(c, 0, 4) == frame.cfg.highpass_shift,
           "ctx unwrap fields");
   }
 
@@ -950,42 +915,41 @@ int finish(Bench &bench, const char *name) {
     std::printf("%s: %llu bitmap reads, longest run of sums %zu clocks\n", name,
                 (unsigned long long)bench.bitmap_reads, bench.longest_run);
   }
-  bench.top->final();
-#if VM_COVERAGE
-  bench.context->coveragep()->write();
-#endif
-  if (sim_errors().count) {
-    std::printf("FAIL: %llu errors\n", (unsigned long long)sim_errors().count);
-    return 1;
+  return end_case(*bench.top);
+}
+
+// an A and a B with a reflector of 64-chip codes on every lane at a random lag
+// of the window, amplitudes scaled by the trial; equal launch phases, so the
+// phasor is exactly one. Gives the lag.
+int reflector_pair(Bench &bench, Sequence &sequence, int trial, Shot &a, Shot &b) {
+  a = sequence.make(false);
+  b = sequence.make(true);
+  b.lags = a.lags;
+  for (auto *values : {&b.a_re, &b.a_im, &b.b_re, &b.b_im}) values->resize(size_t(a.lags) * LANES, 0);
+  b.burst.phasor_re = 16384;
+  b.burst.phasor_im = 0;
+  int lag = sequence.cfg.offset + 5 + int(bench.random() % (sequence.cfg.bins - 10));
+  std::vector<std::pair<int, int>> amplitude;
+  for (int lane = 0; lane < LANES; lane++) {
+    int scale = 1 << (2 + (trial * 3 + lane) % 15);
+    amplitude.push_back({int(bench.random() % (2 * scale)) - scale, int(bench.random() % (2 * scale)) - scale});
+    if (amplitude.back().first == 0 && amplitude.back().second == 0) amplitude.back().first = 1;
   }
-  std::printf("PASS\n");
-  return 0;
+  reflector(a, b, 6, lag, amplitude);
+  return lag;
 }
 
 // S: every fiber carries a reflector, and its bin is marked among random others;
 // the sums of the other marks cancel
 int case_cancel_s(Bench &bench, Sequence &sequence) {
-  int log2_length = 6;
   int kept = 0;
   for (int trial = 0; trial < 8; trial++) {
     sequence.cfg.bins = uint16_t(std::min(MAX_BINS, 40 + 8 * trial));
     sequence.cfg.offset = uint16_t(trial * 3);
     sequence.cfg.fibers = 0xff;
-    Shot a = sequence.make(false);
-    Shot b = sequence.make(true);
-    b.lags = a.lags;
-    for (auto *values : {&b.a_re, &b.a_im, &b.b_re, &b.b_im}) values->resize(size_t(a.lags) * LANES, 0);
-    b.burst.phasor_re = 16384;
-    b.burst.phasor_im = 0;
-    int lag = sequence.cfg.offset + 5 + int(bench.random() % (sequence.cfg.bins - 10));
+    Shot a, b;
+    int lag = reflector_pair(bench, sequence, trial, a, b);
     int bin = lag - sequence.cfg.offset;
-    std::vector<std::pair<int, int>> amplitude;
-    for (int lane = 0; lane < LANES; lane++) {
-      int scale = 1 << (2 + (trial * 3 + lane) % 15);
-      amplitude.push_back({int(bench.random() % (2 * scale)) - scale, int(bench.random() % (2 * scale)) - scale});
-      if (amplitude.back().first == 0 && amplitude.back().second == 0) amplitude.back().first = 1;
-    }
-    reflector(a, b, log2_length, lag, amplitude);
     // even trials mark every bin, odd ones a random half
     int expected_index[8];
     for (int fiber = 0; fiber < FIBERS; fiber++) {
@@ -1016,26 +980,12 @@ int case_cancel_s(Bench &bench, Sequence &sequence) {
 
 int case_cancel(Bench &bench, Sequence &sequence) {
   if (VARIANT_S) return case_cancel_s(bench, sequence);
-  // equal launch phases: the phasor is exactly one
-  int log2_length = 6;
   int kept = 0;
   for (int trial = 0; trial < 6; trial++) {
     sequence.cfg.bins = uint16_t(std::min(MAX_BINS, 40 + 8 * trial));
     sequence.cfg.offset = uint16_t(trial * 3);
-    Shot a = sequence.make(false);
-    Shot b = sequence.make(true);
-    b.lags = a.lags;
-    for (auto *values : {&b.a_re, &b.a_im, &b.b_re, &b.b_im}) values->resize(size_t(a.lags) * LANES, 0);
-    b.burst.phasor_re = 16384;
-    b.burst.phasor_im = 0;
-    int lag = sequence.cfg.offset + 5 + int(bench.random() % (sequence.cfg.bins - 10));
-    std::vector<std::pair<int, int>> amplitude;
-    for (int lane = 0; lane < LANES; lane++) {
-      int scale = 1 << (2 + (trial * 3 + lane) % 15);
-      amplitude.push_back({int(bench.random() % (2 * scale)) - scale, int(bench.random() % (2 * scale)) - scale});
-      if (amplitude.back().first == 0 && amplitude.back().second == 0) amplitude.back().first = 1;
-    }
-    reflector(a, b, log2_length, lag, amplitude);
+    Shot a, b;
+    int lag = reflector_pair(bench, sequence, trial, a, b);
     size_t nonzero_before = bench.nonzero_bins;
     bench.nonzero_lags.clear();
     bench.run_shot(a);
@@ -1371,15 +1321,9 @@ int case_overflow(Bench &bench, Sequence &sequence) {
 }  // namespace
 
 int main(int argc, char **argv) {
-  std::string name = "random";
-  uint64_t seed = 1;
-  int pairs = 40;
-  for (int index = 1; index < argc; index++) {
-    std::string arg = argv[index];
-    if (arg.rfind("+case=", 0) == 0) name = arg.substr(6);
-    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
-    if (arg.rfind("+pairs=", 0) == 0) pairs = std::stoi(arg.substr(7));
-  }
+  std::string name = plusarg_text(argc, argv, "case", "random");
+  uint64_t seed = plusarg_number(argc, argv, "seed", 1);
+  int pairs = int(plusarg_number(argc, argv, "pairs", 40));
   Bench bench(argc, argv, seed);
   Sequence sequence{bench.random};
   std::printf("case %s, seed %llu, MAX_BINS %d\n", name.c_str(), (unsigned long long)seed, MAX_BINS);
