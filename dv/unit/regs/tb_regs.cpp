@@ -3,13 +3,16 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
 #include <vector>
 
 #include "../../../rtl/mth_regs.h"
+#include "../../common/bits.h"
 #include "../../common/sim_check.h"
+#include "../../common/unit_case.h"
 #include "Vmth_regs.h"
 #include "verilated.h"
 
@@ -392,16 +395,6 @@ const std::vector<CfgField> CFG_LAYOUT = {
     {8, 10, 0}, {8, 10, 8}, {8, 10, 16}, {4, 10, 24}, {16, 11, 0}, {16, 12, 0}, {10, 13, 0},
     {4, 14, 0}, {4, 14, 4}, {4, 14, 8},  {3, 14, 12}};
 
-template <class Words>
-uint64_t get_bits(const Words &words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; bit++) {
-    int position = lsb + bit;
-    value |= (uint64_t)((words[position / 32] >> (position % 32)) & 1) << bit;
-  }
-  return value;
-}
-
 struct WriteOp {
   uint32_t addr, data;
   int aw_delay, w_delay;
@@ -772,22 +765,6 @@ class Bench {
   std::deque<TableRead> table_due;
 };
 
-uint32_t arg_value(const char *name, uint32_t fallback) {
-  const char *text = Verilated::commandArgsPlusMatch(name);
-  std::string match(text ? text : "");
-  std::string key = std::string("+") + name + "=";
-  if (match.rfind(key, 0) == 0) return (uint32_t)std::stoul(match.substr(key.size()));
-  return fallback;
-}
-
-std::string arg_text(const char *name) {
-  const char *text = Verilated::commandArgsPlusMatch(name);
-  std::string match(text ? text : "");
-  std::string key = std::string("+") + name + "=";
-  if (match.rfind(key, 0) == 0) return match.substr(key.size());
-  return "";
-}
-
 // time, status and loop inputs keep moving; launches and drains follow a simple grid
 struct Environment {
   uint32_t period = 400;
@@ -798,6 +775,14 @@ struct Environment {
   bool grid = false;
   bool random_status = true;
   std::deque<std::pair<uint64_t, uint32_t>> in_flight;
+
+  // status inputs held and no events
+  static Environment quiet() {
+    Environment environment;
+    environment.random_status = false;
+    environment.event_percent = 0;
+    return environment;
+  }
 
   void operator()(Bench &bench) {
     Inputs &in = bench.in;
@@ -955,9 +940,7 @@ void test_access(Bench &bench) {
 
 // refused writes change nothing
 void test_slverr(Bench &bench) {
-  Environment environment;
-  environment.random_status = false;
-  environment.event_percent = 0;
+  Environment environment = Environment::quiet();
   bench.environment = std::ref(environment);
   bench.reset(3);
   struct Case {
@@ -1001,9 +984,7 @@ void test_slverr(Bench &bench) {
 
 // each commit check alone, then random banks against the model
 void test_commit(Bench &bench) {
-  Environment environment;
-  environment.event_percent = 0;
-  environment.random_status = false;
+  Environment environment = Environment::quiet();
   bench.environment = std::ref(environment);
   bench.reset(3);
   bench.write_now(MTH_GRID_PERIOD, 5000);
@@ -1406,6 +1387,14 @@ struct Datapath {
   }
 };
 
+// the environment and then the datapath drive the inputs of every clock
+void drive_with(Bench &bench, Environment &environment, Datapath &datapath) {
+  bench.environment = [&environment, &datapath](Bench &b) {
+    environment(b);
+    datapath(b);
+  };
+}
+
 // commit the staging bank with these fibers while stopped, and wait until it is applied
 void commit_fibers(Bench &bench, uint32_t fibers) {
   bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, fibers);
@@ -1431,13 +1420,8 @@ void test_s_access(Bench &bench) {
 
   Environment environment;
   environment.event_percent = 1;
-  Datapath datapath;
-  datapath.bitmap_percent = 30;
-  datapath.sensor_percent = 30;
-  bench.environment = [&](Bench &b) {
-    environment(b);
-    datapath(b);
-  };
+  Datapath datapath{30, 30};
+  drive_with(bench, environment, datapath);
   fill_tables(bench, 0xFF);
   std::vector<uint32_t> addresses = mapped_addresses();
   for (uint32_t fiber = 0; fiber < 8; fiber++) addresses.push_back(MTH_SENSORS(fiber));
@@ -1480,14 +1464,9 @@ void test_s_access(Bench &bench) {
 
 // host and datapath on the table RAMs
 void test_s_tables(Bench &bench) {
-  Environment environment;
-  environment.random_status = false;
-  environment.event_percent = 0;
+  Environment environment = Environment::quiet();
   Datapath datapath;
-  bench.environment = [&](Bench &b) {
-    environment(b);
-    datapath(b);
-  };
+  drive_with(bench, environment, datapath);
   bench.reset(3);
   fill_tables(bench, 0xFF);
 
@@ -1560,16 +1539,9 @@ void test_s_tables(Bench &bench) {
 
 // writes to the tables of a fiber in use are refused
 void test_s_guard(Bench &bench) {
-  Environment environment;
-  environment.random_status = false;
-  environment.event_percent = 0;
-  Datapath datapath;
-  datapath.bitmap_percent = 25;
-  datapath.sensor_percent = 25;
-  bench.environment = [&](Bench &b) {
-    environment(b);
-    datapath(b);
-  };
+  Environment environment = Environment::quiet();
+  Datapath datapath{25, 25};
+  drive_with(bench, environment, datapath);
   bench.reset(3);
   fill_tables(bench, 0xFF);
   bench.write_now(MTH_GRID_PERIOD, 100000);
@@ -1658,9 +1630,7 @@ uint32_t commit_cause_now(Bench &bench) {
 }
 
 void test_s_commit(Bench &bench) {
-  Environment environment;
-  environment.event_percent = 0;
-  environment.random_status = false;
+  Environment environment = Environment::quiet();
   bench.environment = std::ref(environment);
   auto restart = [&](uint32_t period) {
     bench.reset(3);
@@ -1754,19 +1724,12 @@ void test_s_commit(Bench &bench) {
 
 // table writes in the clock of an apply and in the clock in which pending clears
 void test_s_meet(Bench &bench) {
-  Environment environment;
+  Environment environment = Environment::quiet();
   environment.grid = true;
   environment.period = 400;
   environment.done_latency = 900;
-  environment.event_percent = 0;
-  environment.random_status = false;
-  Datapath datapath;
-  datapath.bitmap_percent = 20;
-  datapath.sensor_percent = 20;
-  bench.environment = [&](Bench &b) {
-    environment(b);
-    datapath(b);
-  };
+  Datapath datapath{20, 20};
+  drive_with(bench, environment, datapath);
   bench.reset(3);
   fill_tables(bench, 0x03);
   bench.write_now(MTH_GRID_PERIOD, 100000);
@@ -1804,14 +1767,9 @@ void test_s_meet(Bench &bench) {
 
 // reset with a table access open, then table accesses in the first clocks after it
 void test_s_reset(Bench &bench) {
-  Environment environment;
-  environment.random_status = false;
-  environment.event_percent = 0;
+  Environment environment = Environment::quiet();
   Datapath datapath;
-  bench.environment = [&](Bench &b) {
-    environment(b);
-    datapath(b);
-  };
+  drive_with(bench, environment, datapath);
   bench.reset(3);
   uint64_t cut_reads = 0, cut_writes = 0;
   for (int round = 0; round < 12; round++) {
@@ -1865,13 +1823,8 @@ void test_s_reset(Bench &bench) {
 void test_d_tables(Bench &bench) {
   Environment environment;
   environment.event_percent = 0;
-  Datapath datapath;
-  datapath.bitmap_percent = 50;
-  datapath.sensor_percent = 50;
-  bench.environment = [&](Bench &b) {
-    environment(b);
-    datapath(b);
-  };
+  Datapath datapath{50, 50};
+  drive_with(bench, environment, datapath);
   bench.reset(3);
   check(bench.read_now(MTH_STAGING + MTH_BANK_FIBERS) == MTH_BANK_FIBERS_RESET_D, "D fibers after reset");
   for (int round = 0; round < 300; round++) {
@@ -1893,42 +1846,20 @@ void test_d_tables(Bench &bench) {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = arg_value("seed", 1);
-  std::string test = arg_text("test");
+  uint32_t seed = (uint32_t)plusarg_number(argc, argv, "seed", 1);
+  std::string test = plusarg_text(argc, argv, "test");
   Bench bench(seed);
   bench.context->commandArgs(argc, argv);
   note("test %s, seed %u", test.c_str(), seed);
   bench.in.rst_n = false;
   bench.clock();
-  if (test == "access") {
-    test_access(bench);
-  } else if (test == "slverr") {
-    test_slverr(bench);
-  } else if (test == "commit") {
-    test_commit(bench);
-  } else if (test == "boundary") {
-    test_boundary(bench);
-  } else if (test == "meet") {
-    test_meet(bench);
-  } else if (test == "reset") {
-    test_reset(bench);
-  } else if (test == "s_access") {
-    test_s_access(bench);
-  } else if (test == "s_tables") {
-    test_s_tables(bench);
-  } else if (test == "s_guard") {
-    test_s_guard(bench);
-  } else if (test == "s_commit") {
-    test_s_commit(bench);
-  } else if (test == "s_meet") {
-    test_s_meet(bench);
-  } else if (test == "s_reset") {
-    test_s_reset(bench);
-  } else if (test == "d_tables") {
-    test_d_tables(bench);
-  } else {
-    check(false, "unknown test '%s'", test.c_str());
-  }
+  const std::map<std::string, void (*)(Bench &)> tests = {
+      {"access", test_access},     {"slverr", test_slverr},     {"commit", test_commit},
+      {"boundary", test_boundary}, {"meet", test_meet},         {"reset", test_reset},
+      {"s_access", test_s_access}, {"s_tables", test_s_tables}, {"s_guard", test_s_guard},
+      {"s_commit", test_s_commit}, {"s_meet", test_s_meet},     {"s_reset", test_s_reset},
+      {"d_tables", test_d_tables}};
+  run_test(tests, test, bench);
   bench.finish(sim_errors().count ? 1 : 0);
   return 0;
 }

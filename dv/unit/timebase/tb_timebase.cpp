@@ -2,13 +2,17 @@
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
 #include <vector>
 
 #include "Vmth_timebase.h"
+#include "../../common/bits.h"
+#include "../../common/golay.h"
 #include "../../common/sim_check.h"
+#include "../../common/unit_case.h"
 #include "verilated.h"
 
 namespace {
@@ -36,29 +40,6 @@ const std::vector<Field> CFG_FIELDS = {
     {"timing_hysteresis", 3}};
 constexpr int CFG_BITS = 212;
 constexpr int SHOT_BITS = 2 + 32 + 32 + 1 + 64 + 16 + 24 + 1 + CFG_BITS;
-
-template <class Words>
-void put_bits(Words &words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; bit++) {
-    int position = lsb + bit;
-    uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1) {
-      words[position / 32] |= mask;
-    } else {
-      words[position / 32] &= ~mask;
-    }
-  }
-}
-
-template <class Words>
-uint64_t get_bits(const Words &words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; bit++) {
-    int position = lsb + bit;
-    value |= (uint64_t)((words[position / 32] >> (position % 32)) & 1) << bit;
-  }
-  return value;
-}
 
 struct Cfg {
   std::vector<uint64_t> field;  // in CFG_FIELDS order
@@ -90,21 +71,6 @@ struct Cfg {
     return cfg;
   }
 };
-
-// chips of the complementary pair by concatenation, 1 for chip value -1
-void golay_codes(int log2_length, std::vector<int> &a, std::vector<int> &b) {
-  if (log2_length == 0) {
-    a = {0};
-    b = {0};
-    return;
-  }
-  std::vector<int> half_a, half_b;
-  golay_codes(log2_length - 1, half_a, half_b);
-  a = half_a;
-  a.insert(a.end(), half_b.begin(), half_b.end());
-  b = half_a;
-  for (int chip : half_b) b.push_back(chip ^ 1);
-}
 
 struct Inputs {
   bool rst_n = true;
@@ -310,11 +276,12 @@ class Model {
       code_on = true;
       code_start = now;
       code_b = record.code_b;
-      golay_codes((int)before.cfg.field[2], code_a_chips, code_b_chips);
+      golay_pair((int)before.cfg.field[2], code_a_chips, code_b_chips);
     }
     if (code_on && now >= code_start + 8 * code_a_chips.size()) code_on = false;
     gate = code_on;
-    code_bit = code_on && (code_b ? code_b_chips : code_a_chips)[(now - code_start) / 8];
+    // the code bit is high for a chip of -1
+    code_bit = code_on && (code_b ? code_b_chips : code_a_chips)[(now - code_start) / 8] < 0;
 
     // registered status and events
     events = event_reg;
@@ -578,22 +545,6 @@ class Bench {
     check(got.cfg == want.cfg, "record bank differs from the bank at the launch");
   }
 };
-
-uint32_t arg_value(const char *name, uint32_t fallback) {
-  const char *text = Verilated::commandArgsPlusMatch(name);
-  std::string match(text ? text : "");
-  std::string key = std::string("+") + name + "=";
-  if (match.rfind(key, 0) == 0) return (uint32_t)std::stoul(match.substr(key.size()));
-  return fallback;
-}
-
-std::string arg_text(const char *name) {
-  const char *text = Verilated::commandArgsPlusMatch(name);
-  std::string match(text ? text : "");
-  std::string key = std::string("+") + name + "=";
-  if (match.rfind(key, 0) == 0) return match.substr(key.size());
-  return "";
-}
 
 // grid points computed here from the pps clock, apart from the model
 void expect_grid(Bench &bench, uint64_t origin, uint32_t offset, uint32_t period, uint32_t delay,
@@ -900,28 +851,17 @@ void test_reset(Bench &bench) {
 
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
-  uint32_t seed = arg_value("seed", 1);
-  std::string test = arg_text("test");
+  uint32_t seed = (uint32_t)plusarg_number(argc, argv, "seed", 1);
+  std::string test = plusarg_text(argc, argv, "test");
   Bench bench(seed);
   bench.context->commandArgs(argc, argv);
   note("test %s, seed %u", test.c_str(), seed);
   bench.in.rst_n = false;
   bench.clock();
-  if (test == "grid") {
-    test_grid(bench);
-  } else if (test == "pps") {
-    test_pps(bench);
-  } else if (test == "ref") {
-    test_ref(bench);
-  } else if (test == "skip") {
-    test_skip(bench);
-  } else if (test == "resync") {
-    test_resync(bench);
-  } else if (test == "reset") {
-    test_reset(bench);
-  } else {
-    check(false, "unknown test '%s'", test.c_str());
-  }
+  const std::map<std::string, void (*)(Bench &)> tests = {
+      {"grid", test_grid},     {"pps", test_pps},       {"ref", test_ref},
+      {"skip", test_skip},     {"resync", test_resync}, {"reset", test_reset}};
+  run_test(tests, test, bench);
   note("%llu launches, %llu boundaries, %llu skips, %llu lost-lock, %llu ref faults",
        (unsigned long long)bench.launches, (unsigned long long)bench.boundaries,
        (unsigned long long)bench.skips, (unsigned long long)bench.lost_events,
