@@ -409,8 +409,11 @@ struct ReadOp {
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng(seed) {
+  // the context takes the arguments before the model exists, so that the
+  // random reset values apply to it
+  Bench(uint32_t seed, int argc, char **argv) : rng(seed) {
     context.reset(new VerilatedContext);
+    context->commandArgs(argc, argv);
     top.reset(new Vmth_regs(context.get()));
   }
 
@@ -1848,8 +1851,7 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = (uint32_t)plusarg_number(argc, argv, "seed", 1);
   std::string test = plusarg_text(argc, argv, "test");
-  Bench bench(seed);
-  bench.context->commandArgs(argc, argv);
+  Bench bench(seed, argc, argv);
   note("test %s, seed %u", test.c_str(), seed);
   bench.in.rst_n = false;
   bench.clock();
