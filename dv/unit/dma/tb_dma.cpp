@@ -224,6 +224,7 @@ class Bench {
     consumer_ = 0;
     top_->i_consumer = 0;
     top_->i_enable = 1;
+    restarting_ = true;
     step();
   }
 
@@ -231,6 +232,7 @@ class Bench {
   // that closed in the meantime is left in the old ring, never released.
   void restart_done() {
     check(uint32_t(top_->o_producer) == 0, "producer %u after the ring restart", uint32_t(top_->o_producer));
+    restarting_ = false;
     published_producer_ = 0;
     host_queue_.clear();
     host_slots_.clear();
@@ -487,7 +489,13 @@ class Bench {
       host_slots_[record.slot] = current_;
       uint64_t delay = settings.host_delay_min +
                        random_() % uint64_t(settings.host_delay_max - settings.host_delay_min + 1);
-      host_queue_.push_back({size_t(current_), cycle_now + delay});
+      // a frame published while the ring restarts stays in the old ring, so the
+      // host never releases it and C never passes P
+      if (restarting_) {
+        abandoned_++;
+      } else {
+        host_queue_.push_back({size_t(current_), cycle_now + delay});
+      }
     } else {
       check(record.error_seen, "frame %u reported a write error without one", record.frame.header.pair);
       check(uint32_t(top_->o_producer) == published_producer_, "producer moved on an unpublished frame");
@@ -611,6 +619,7 @@ class Bench {
   std::map<uint32_t, int> host_slots_;
   uint32_t consumer_ = 0;
   uint32_t published_producer_ = 0;
+  bool restarting_ = false;
   uint32_t last_published_pair_ = 0;
   bool any_published_ = false;
   int current_ = -1;
