@@ -303,113 +303,196 @@ module mth_dma_ring_props
   assign header_fits = (32'(i_header.outputs) + 32'(HEADER_BEATS * 2))
                     <= (32'(i_slot_pages) << (PAGE_SHIFT - 2));
 
-`ifdef FORMAL
-  // environment, one expression each for the proof
+  // environment and properties, one term each
+  typedef enum int {
+    ENV_CONFIG,
+    ENV_SLOTS,
+    ENV_PAGES,
+    ENV_CONSUMER_RANGE,
+    ENV_CONSUMER_RESET,
+    ENV_CONSUMER_MOVE,
+    ENV_HEADER,
+    ENV_BODY_PLACE,
+    ENV_BODY_FIRST,
+    ENV_BODY_LAST,
+    ENV_RESPONSE,
+    ENV_RESPONSE_ADDRESS,
+    ENV_RESPONSE_ID,
+    ENV_COUNT
+  } env_e;
 
-  env_config :
-  assume property (@(posedge i_clk) !i_rst_n || !valid_r || config_stable);
-  env_slots :
-  assume property (@(posedge i_clk) (i_ring_slots != '0) && (i_ring_slots <= ($clog2(
+  typedef enum int {
+    POINTERS_FILL,
+    POINTERS_RESET,
+    POINTERS_RESTART,
+    POINTERS_ADVANCE,
+    POINTERS_HOLD,
+    START_DECISION,
+    START_NO_HEADER,
+    START_ALONE,
+    START_IDLE,
+    BURST_FREE,
+    BURST_ADDRESS,
+    BURST_COUNT,
+    BURST_SHAPE,
+    BURST_OUTSTANDING,
+    BURST_RESPONSE,
+    OUTCOME_PUBLISH,
+    OUTCOME_ERROR,
+    OUTCOME_ONCE,
+    OUTCOME_CLOSED,
+    PROGRESS_BOUND,
+    PROGRESS_NO_DROP,
+    CHECK_COUNT
+  } check_e;
+
+  logic [  ENV_COUNT-1:0] env;
+  logic [CHECK_COUNT-1:0] check;
+
+  // ring configuration and consumer index from the host
+  assign env[ENV_CONFIG] = !valid_r || config_stable;
+  assign env[ENV_SLOTS] = (i_ring_slots != '0) && (i_ring_slots <= ($clog2(
       RING_SLOTS_MAX
-  ) + 1)'(RING_SLOTS_MAX)));
-  env_pages :
-  assume property (@(posedge i_clk) (i_slot_pages != '0) && (32'(i_slot_pages) <= SLOT_PAGES_MAX));
-  env_consumer_range :
-  assume property (@(posedge i_clk) FILL_W'(i_consumer) < FILL_W'({slots, 1'b0}));
-  env_consumer_reset :
-  assume property (@(posedge i_clk) !i_rst_n || valid_r || (i_consumer == '0));
-  env_consumer_move :
-  assume property (@(posedge i_clk) !i_rst_n || !valid_r || consumer_legal);
+  ) + 1)'(RING_SLOTS_MAX));
+  assign env[ENV_PAGES] = (i_slot_pages != '0) && (32'(i_slot_pages) <= SLOT_PAGES_MAX);
+  assign env[ENV_CONSUMER_RANGE] = FILL_W'(i_consumer) < FILL_W'({slots, 1'b0});
+  assign env[ENV_CONSUMER_RESET] = valid_r || (i_consumer == '0);
+  assign env[ENV_CONSUMER_MOVE] = !valid_r || consumer_legal;
 
-  env_header :
-  assume property (@(posedge i_clk) !i_header_valid || (!in_body_r && header_fits));
-  env_body_place :
-  assume property (@(posedge i_clk) !i_valid || (in_body_r && !i_header_valid
-                                                 && (gap_r >= GAP_W'(HEADER_GAP))));
-  env_body_first :
-  assume property (@(posedge i_clk) !i_valid || (i_first == (words_r == '0)));
-  env_body_last :
-  assume property (@(posedge i_clk) !i_valid || (i_last == (words_r + 1'b1 == outputs_r)));
+  // header and body from the datapath
+  assign env[ENV_HEADER] = !i_header_valid || (!in_body_r && header_fits);
+  assign env[ENV_BODY_PLACE] = !i_valid || (in_body_r && !i_header_valid
+                                            && (gap_r >= GAP_W'(HEADER_GAP)));
+  assign env[ENV_BODY_FIRST] = !i_valid || (i_first == (words_r == '0));
+  assign env[ENV_BODY_LAST] = !i_valid || (i_last == (words_r + 1'b1 == outputs_r));
 
-  env_response :
-  assume property (@(posedge i_clk) !i_mem_bvalid || (w_open_r != '0));
-  env_response_address :
-  assume property (@(posedge i_clk) !i_mem_bvalid || (aw_open_r != '0));
-  env_response_id :
-  assume property (@(posedge i_clk) !i_mem_bvalid || (i_mem_bid == '0));
+  // responses only to bursts on the bus
+  assign env[ENV_RESPONSE] = !i_mem_bvalid || (w_open_r != '0);
+  assign env[ENV_RESPONSE_ADDRESS] = !i_mem_bvalid || (aw_open_r != '0);
+  assign env[ENV_RESPONSE_ID] = !i_mem_bvalid || (i_mem_bid == '0);
 
   // ring pointers
-  pointers_fill :
-  assert property (@(posedge i_clk) !i_rst_n
-                   || (((fill <= FILL_W'(slots)) || ring_rewound)
-                       && (FILL_W'(o_producer) < FILL_W'({slots, 1'b0}))));
-  pointers_reset :
-  assert property (@(posedge i_clk) !i_rst_n || valid_r || (o_producer == '0));
-  pointers_restart :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r || !restart_prev_r || (o_producer == '0));
-  pointers_advance :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r || restart_prev_r || !o_events[EV_FRAME]
-                   || (o_producer == index_next(
+  assign check[POINTERS_FILL] = ((fill <= FILL_W'(slots)) || ring_rewound)
+                             && (FILL_W'(o_producer) < FILL_W'({slots, 1'b0}));
+  assign check[POINTERS_RESET] = valid_r || (o_producer == '0);
+  assign check[POINTERS_RESTART] = !valid_r || !restart_prev_r || (o_producer == '0);
+  assign check[POINTERS_ADVANCE] = !valid_r || restart_prev_r || !o_events[EV_FRAME]
+                                || (o_producer == index_next(
       producer_prev_r, slots
-  )));
-  pointers_hold :
-  assert property (@(posedge i_clk) !i_rst_n || !valid_r || restart_prev_r || o_events[EV_FRAME]
-                   || (o_producer == producer_prev_r));
+  ));
+  assign check[POINTERS_HOLD] = !valid_r || restart_prev_r || o_events[EV_FRAME]
+                             || (o_producer == producer_prev_r);
 
   // start decision, one frame in flight
-  start_decision :
-  assert property (@(posedge i_clk) !i_rst_n || !header_prev_r
-                   || (o_events[EV_RING_FULL] == !accept_prev_r));
-  start_no_header :
-  assert property (@(posedge i_clk) !i_rst_n || header_prev_r || !o_events[EV_RING_FULL]);
-  start_alone :
-  assert property (@(posedge i_clk) !i_rst_n || !accept
-                   || ((aw_open_r == '0) && (w_open_r == '0) && !o_mem_awvalid && !o_mem_wvalid));
-  start_idle :
-  assert property (@(posedge i_clk) !i_rst_n || frame_open_r || o_idle);
+  assign check[START_DECISION] = !header_prev_r || (o_events[EV_RING_FULL] == !accept_prev_r);
+  assign check[START_NO_HEADER] = header_prev_r || !o_events[EV_RING_FULL];
+  assign check[START_ALONE] = !accept || ((aw_open_r == '0) && (w_open_r == '0)
+                                          && !o_mem_awvalid && !o_mem_wvalid);
+  assign check[START_IDLE] = frame_open_r || o_idle;
 
   // bursts of the frame in flight
-  burst_free :
-  assert property (@(posedge i_clk) !i_rst_n || !o_mem_awvalid
-                   || (frame_open_r && ((fill < FILL_W'(slots)) || ring_rewound)));
-  burst_address :
-  assert property (@(posedge i_clk) !i_rst_n || !o_mem_awvalid || (o_mem_awaddr == expected_addr));
-  burst_count :
-  assert property (@(posedge i_clk) !i_rst_n || !o_mem_awvalid || (frame_aw_r < frame_bursts_r));
-  burst_shape :
-  assert property (@(posedge i_clk) !i_rst_n || !o_mem_awvalid
-                   || ((o_mem_awaddr[BURST_SHIFT-1:0] == '0) && (o_mem_awlen == 8'(BURST_BEATS - 1))
-                       && (o_mem_awsize == 3'($clog2(
+  assign check[BURST_FREE] = !o_mem_awvalid
+                          || (frame_open_r && ((fill < FILL_W'(slots)) || ring_rewound));
+  assign check[BURST_ADDRESS] = !o_mem_awvalid || (o_mem_awaddr == expected_addr);
+  assign check[BURST_COUNT] = !o_mem_awvalid || (frame_aw_r < frame_bursts_r);
+  assign check[BURST_SHAPE] = !o_mem_awvalid
+                           || ((o_mem_awaddr[BURST_SHIFT-1:0] == '0)
+                               && (o_mem_awlen == 8'(BURST_BEATS - 1))
+                               && (o_mem_awsize == 3'($clog2(
       MEM_STRB_W
-  ))) && (o_mem_awburst == BURST_INCR)));
-  burst_outstanding :
-  assert property (@(posedge i_clk) !i_rst_n
-                   || (32'(aw_open_r) + 32'(o_mem_awvalid) <= OUTSTANDING_MAX));
-  burst_response :
-  assert property (@(posedge i_clk) !i_rst_n || !b_done || frame_open_r);
+  ))) && (o_mem_awburst == BURST_INCR));
+  assign check[BURST_OUTSTANDING] = 32'(aw_open_r) + 32'(o_mem_awvalid) <= OUTSTANDING_MAX;
+  assign check[BURST_RESPONSE] = !b_done || frame_open_r;
 
   // outcome of every frame
-  outcome_publish :
-  assert property (@(posedge i_clk) !i_rst_n || !o_events[EV_FRAME]
-                   || (frame_open_r && frame_body_done_r && !frame_error_r && !frame_overflow_r
-                       && (frame_aw_r == frame_bursts_r) && (frame_b_r == frame_bursts_r)));
-  outcome_error :
-  assert property (@(posedge i_clk) !i_rst_n || !o_events[EV_WRITE_ERROR]
-                   || (frame_open_r && frame_error_r && !frame_overflow_r
-                       && (frame_aw_r == frame_bursts_r) && (frame_b_r == frame_bursts_r)));
-  outcome_once :
-  assert property (@(posedge i_clk) !i_rst_n || !outcome_now || (frame_open_r && (frame_outcomes_r == '0)));
-  outcome_closed :
-  assert property (@(posedge i_clk) !i_rst_n || !accept || !frame_seen_r
-                   || (32'(frame_outcomes_r) + 32'(outcome_now) == 1));
+  assign check[OUTCOME_PUBLISH] = !o_events[EV_FRAME]
+                               || (frame_open_r && frame_body_done_r && !frame_error_r
+                                   && !frame_overflow_r && (frame_aw_r == frame_bursts_r)
+                                   && (frame_b_r == frame_bursts_r));
+  assign check[OUTCOME_ERROR] = !o_events[EV_WRITE_ERROR]
+                             || (frame_open_r && frame_error_r && !frame_overflow_r
+                                 && (frame_aw_r == frame_bursts_r) && (frame_b_r == frame_bursts_r));
+  assign check[OUTCOME_ONCE] = !outcome_now || (frame_open_r && (frame_outcomes_r == '0));
+  assign check[OUTCOME_CLOSED] = !accept || !frame_seen_r
+                              || (32'(frame_outcomes_r) + 32'(outcome_now) == 1);
 
   // progress with a slave that never stalls
+  assign check[PROGRESS_BOUND] = !frame_open_r || frame_stalled_r
+                              || (32'(progress_r) <= PROGRESS_CLOCKS);
+  assign check[PROGRESS_NO_DROP] = !(o_events[EV_OVERFLOW] || o_events[EV_WRITE_ERROR])
+                                || frame_stalled_r;
+
+`ifdef FORMAL
+  // environment, one assumption a term, so that a run can leave some out
+  env_config :
+  assume property (@(posedge i_clk) !i_rst_n || env[ENV_CONFIG]);
+  env_slots :
+  assume property (@(posedge i_clk) env[ENV_SLOTS]);
+  env_pages :
+  assume property (@(posedge i_clk) env[ENV_PAGES]);
+  env_consumer_range :
+  assume property (@(posedge i_clk) env[ENV_CONSUMER_RANGE]);
+  env_consumer_reset :
+  assume property (@(posedge i_clk) !i_rst_n || env[ENV_CONSUMER_RESET]);
+  env_consumer_move :
+  assume property (@(posedge i_clk) !i_rst_n || env[ENV_CONSUMER_MOVE]);
+  env_header :
+  assume property (@(posedge i_clk) env[ENV_HEADER]);
+  env_body_place :
+  assume property (@(posedge i_clk) env[ENV_BODY_PLACE]);
+  env_body_first :
+  assume property (@(posedge i_clk) env[ENV_BODY_FIRST]);
+  env_body_last :
+  assume property (@(posedge i_clk) env[ENV_BODY_LAST]);
+  env_response :
+  assume property (@(posedge i_clk) env[ENV_RESPONSE]);
+  env_response_address :
+  assume property (@(posedge i_clk) env[ENV_RESPONSE_ADDRESS]);
+  env_response_id :
+  assume property (@(posedge i_clk) env[ENV_RESPONSE_ID]);
+
+  pointers_fill :
+  assert property (@(posedge i_clk) !i_rst_n || check[POINTERS_FILL]);
+  pointers_reset :
+  assert property (@(posedge i_clk) !i_rst_n || check[POINTERS_RESET]);
+  pointers_restart :
+  assert property (@(posedge i_clk) !i_rst_n || check[POINTERS_RESTART]);
+  pointers_advance :
+  assert property (@(posedge i_clk) !i_rst_n || check[POINTERS_ADVANCE]);
+  pointers_hold :
+  assert property (@(posedge i_clk) !i_rst_n || check[POINTERS_HOLD]);
+  start_decision :
+  assert property (@(posedge i_clk) !i_rst_n || check[START_DECISION]);
+  start_no_header :
+  assert property (@(posedge i_clk) !i_rst_n || check[START_NO_HEADER]);
+  start_alone :
+  assert property (@(posedge i_clk) !i_rst_n || check[START_ALONE]);
+  start_idle :
+  assert property (@(posedge i_clk) !i_rst_n || check[START_IDLE]);
+  burst_free :
+  assert property (@(posedge i_clk) !i_rst_n || check[BURST_FREE]);
+  burst_address :
+  assert property (@(posedge i_clk) !i_rst_n || check[BURST_ADDRESS]);
+  burst_count :
+  assert property (@(posedge i_clk) !i_rst_n || check[BURST_COUNT]);
+  burst_shape :
+  assert property (@(posedge i_clk) !i_rst_n || check[BURST_SHAPE]);
+  burst_outstanding :
+  assert property (@(posedge i_clk) !i_rst_n || check[BURST_OUTSTANDING]);
+  burst_response :
+  assert property (@(posedge i_clk) !i_rst_n || check[BURST_RESPONSE]);
+  outcome_publish :
+  assert property (@(posedge i_clk) !i_rst_n || check[OUTCOME_PUBLISH]);
+  outcome_error :
+  assert property (@(posedge i_clk) !i_rst_n || check[OUTCOME_ERROR]);
+  outcome_once :
+  assert property (@(posedge i_clk) !i_rst_n || check[OUTCOME_ONCE]);
+  outcome_closed :
+  assert property (@(posedge i_clk) !i_rst_n || check[OUTCOME_CLOSED]);
   progress_bound :
-  assert property (@(posedge i_clk) !i_rst_n || !frame_open_r || frame_stalled_r
-                   || (32'(progress_r) <= PROGRESS_CLOCKS));
+  assert property (@(posedge i_clk) !i_rst_n || check[PROGRESS_BOUND]);
   progress_no_drop :
-  assert property (@(posedge i_clk) !i_rst_n || !(o_events[EV_OVERFLOW] || o_events[EV_WRITE_ERROR])
-                   || frame_stalled_r);
+  assert property (@(posedge i_clk) !i_rst_n || check[PROGRESS_NO_DROP]);
 
   // reachability
   cover_publish :
@@ -421,130 +504,82 @@ module mth_dma_ring_props
   cover_restart :
   cover property (@(posedge i_clk) i_rst_n && restart_prev_r && (producer_prev_r != '0));
 `else
-  // environment of the unit testbench
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> config_stable)
-  else $error("mth_dma_ring_props: ring configuration changed out of reset");
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r |-> (i_consumer == '0))
-  else $error("mth_dma_ring_props: consumer index not 0 after reset");
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-                   valid_r |-> consumer_legal && (FILL_W'(i_consumer) < FILL_W'({slots, 1'b0})))
-  else $error("mth_dma_ring_props: consumer index moved past the producer");
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_header_valid |-> !in_body_r && header_fits)
-  else $error("mth_dma_ring_props: header inside a frame body or larger than a slot");
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> in_body_r && (gap_r >= GAP_W'(HEADER_GAP))
-                               && (i_first == (words_r == '0))
-                               && (i_last == (words_r + 1'b1 == outputs_r)))
-  else $error("mth_dma_ring_props: body word out of place");
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_mem_bvalid |-> (w_open_r != '0) && (i_mem_bid == '0))
-  else $error("mth_dma_ring_props: response without a burst");
+  logic [CHECK_COUNT-1:0] check_r;
 
-  // ring pointers
+  mth_props_terms #(
+      .NAME("mth_dma_ring_props"),
+      .ENV_COUNT(ENV_COUNT),
+      .CHECK_COUNT(CHECK_COUNT)
+  ) u_terms (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_env  (env),
+      .i_check(check),
+      .o_check(check_r)
+  );
+
   pointers_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ((fill <= FILL_W'(slots)) || ring_rewound)
-                   && (FILL_W'(o_producer) < FILL_W'({slots, 1'b0})))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[POINTERS_FILL])
   else $error("mth_dma_ring_props: producer more than S ahead of the consumer");
   pointers_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !valid_r |-> (o_producer == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[POINTERS_RESET])
   else $error("mth_dma_ring_props: producer not 0 after reset");
   pointers_restart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_now |=> (o_producer == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[POINTERS_RESTART])
   else $error("mth_dma_ring_props: producer not restarted");
   pointers_advance :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !restart_now ##1 o_events[EV_FRAME]
-                   |-> (o_producer == index_next(
-      $past(o_producer), slots
-  )))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[POINTERS_ADVANCE])
   else $error("mth_dma_ring_props: publication did not advance the producer by one");
   pointers_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !restart_now ##1 !o_events[EV_FRAME] |-> $stable(
-      o_producer
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[POINTERS_HOLD])
   else $error("mth_dma_ring_props: producer moved without a publication");
-
-  // start decision, one frame in flight
   start_decision :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_header_valid |=> (o_events[EV_RING_FULL] == !$past(
-      accept
-  )))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[START_DECISION])
   else $error("mth_dma_ring_props: wrong start decision");
   start_no_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !header_prev_r |-> !o_events[EV_RING_FULL])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[START_NO_HEADER])
   else $error("mth_dma_ring_props: drop without a header");
   start_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept |-> (aw_open_r == '0) && (w_open_r == '0) && !o_mem_awvalid && !o_mem_wvalid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[START_ALONE])
   else $error("mth_dma_ring_props: frame started with bursts of the previous one open");
   start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_open_r |-> o_idle)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[START_IDLE])
   else $error("mth_dma_ring_props: busy without a frame in flight");
-
-  // bursts of the frame in flight
   burst_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_mem_awvalid |-> frame_open_r && ((fill < FILL_W'(slots)) || ring_rewound))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_FREE])
   else $error("mth_dma_ring_props: burst into a slot that holds an unreleased frame");
   burst_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_mem_awvalid |-> (o_mem_awaddr == expected_addr))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_ADDRESS])
   else $error("mth_dma_ring_props: burst address not the next one of slot P mod S");
   burst_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_mem_awvalid |-> (frame_aw_r < frame_bursts_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_COUNT])
   else $error("mth_dma_ring_props: more bursts than the frame needs");
   burst_shape :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_mem_awvalid |-> (o_mem_awaddr[BURST_SHIFT-1:0] == '0)
-                                     && (o_mem_awlen == 8'(BURST_BEATS - 1))
-                                     && (o_mem_awsize == 3'($clog2(
-      MEM_STRB_W
-  ))) && (o_mem_awburst == BURST_INCR))
-  else $error("mth_dma_ring_props: burst crosses 4 KB");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_SHAPE])
+  else $error("mth_dma_ring_props: burst not 32 beats of 8 bytes at a 256-byte boundary");
   burst_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   32'(aw_open_r) + 32'(o_mem_awvalid) <= OUTSTANDING_MAX)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_OUTSTANDING])
   else $error("mth_dma_ring_props: more than eight bursts outstanding");
   burst_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> frame_open_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_RESPONSE])
   else $error("mth_dma_ring_props: response outside a frame");
-
-  // outcome of every frame
   outcome_publish :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_events[EV_FRAME] |-> frame_open_r && frame_body_done_r && !frame_error_r
-                                          && !frame_overflow_r && (frame_aw_r == frame_bursts_r)
-                                          && (frame_b_r == frame_bursts_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[OUTCOME_PUBLISH])
   else $error("mth_dma_ring_props: frame published before all its responses were OKAY");
   outcome_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_events[EV_WRITE_ERROR] |-> frame_open_r && frame_error_r && !frame_overflow_r
-                                                && (frame_aw_r == frame_bursts_r)
-                                                && (frame_b_r == frame_bursts_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[OUTCOME_ERROR])
   else $error("mth_dma_ring_props: write error raised for the wrong frame");
   outcome_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   outcome_now |-> frame_open_r && (frame_outcomes_r == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[OUTCOME_ONCE])
   else $error("mth_dma_ring_props: second outcome for one frame");
   outcome_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accept && frame_seen_r |-> (32'(frame_outcomes_r) + 32'(outcome_now) == 1))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[OUTCOME_CLOSED])
   else $error("mth_dma_ring_props: frame closed without an outcome");
-
-  // progress with a slave that never stalls
   progress_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   frame_open_r && !frame_stalled_r |-> (32'(progress_r) <= PROGRESS_CLOCKS))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[PROGRESS_BOUND])
   else $error("mth_dma_ring_props: frame not published within the bound");
   progress_no_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_events[EV_OVERFLOW] || o_events[EV_WRITE_ERROR] |-> frame_stalled_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[PROGRESS_NO_DROP])
   else $error("mth_dma_ring_props: frame dropped with a slave that never stalls");
 `endif
 

@@ -286,24 +286,19 @@ module mth_pair_rules_props
   cover property (@(posedge i_clk) i_rst_n && o_header_valid && ((VARIANT == VARIANT_D)
                   || ((o_header.outputs > 16'd256) && o_header.flags[5])));
 `else
-  // the simulator samples input terms late, so every term is registered first
-  logic [  ENV_COUNT-1:0] env_r;
   logic [CHECK_COUNT-1:0] check_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      env_r   <= '1;
-      check_r <= '1;
-    end else begin
-      env_r   <= env;
-      check_r <= check;
-    end
-  end
-
-  for (genvar term = 0; term < ENV_COUNT; term++) begin : g_env
-    assume property (@(posedge i_clk) disable iff (!i_rst_n) env_r[term])
-    else $error("mth_pair_rules_props: environment rule %0d broken", term);
-  end
+  mth_props_terms #(
+      .NAME("mth_pair_rules_props"),
+      .ENV_COUNT(ENV_COUNT),
+      .CHECK_COUNT(CHECK_COUNT)
+  ) u_terms (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_env  (env),
+      .i_check(check),
+      .o_check(check_r)
+  );
 
   header_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[HEADER_PAIR])

@@ -1,6 +1,8 @@
 DMA_FILES := rtl/mth_pkg.sv rtl/mth_ram_sp.sv rtl/mth_fifo.sv $(MACRO_FILES) rtl/mth_dma.sv
 
-$(eval $(call sim_build,dma,mth_dma,$(DMA_FILES),dv/unit/dma/tb_dma.cpp,-GRING_SLOTS_MAX=16))
+# ring properties of the proofs bound in
+DMA_PROPS := formal/mth_props_terms.sv formal/mth_dma_ring_props.sv formal/mth_dma_ring_bind.sv
+$(eval $(call sim_build,dma,mth_dma,$(DMA_FILES) $(DMA_PROPS),dv/unit/dma/tb_dma.cpp,-GRING_SLOTS_MAX=16))
 $(eval $(call sim_case,dma_sizes,dma,mth_dma,+test=sizes +seed=21))
 $(eval $(call sim_case,dma_ring_full,dma,mth_dma,+test=ring_full +seed=22))
 $(eval $(call sim_case,dma_overflow,dma,mth_dma,+test=overflow +seed=23))

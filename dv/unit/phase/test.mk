@@ -13,7 +13,7 @@ $(eval $(call sim_case,phase_context,phase,mth_phase,+case=context +seed=45))
 
 # S: reflector store in two 2048x39 macros, sensor table modelled by the testbench,
 # walk properties of the proofs bound in
-PHASE_WALK_PROPS := formal/mth_phase_walk_props.sv formal/mth_phase_walk_bind.sv
+PHASE_WALK_PROPS := formal/mth_props_terms.sv formal/mth_phase_walk_props.sv formal/mth_phase_walk_bind.sv
 $(eval $(call sim_build,phase_s,mth_phase,$(PHASE_FILES) $(PHASE_WALK_PROPS),dv/unit/phase/tb_phase_s.cpp,-GVARIANT=1 -CFLAGS -I$(CURDIR)/dv/common))
 $(BUILD)/phase_s/Vmth_phase: dv/unit/phase/phase_model.h
 
