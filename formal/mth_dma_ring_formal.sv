@@ -44,14 +44,10 @@ module mth_dma_ring_formal
   logic                            o_mem_bready;
   logic [            EV_COUNT-1:0] o_events;
 
-  // the proof starts in reset
-  logic                            initial_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    initial_r <= 1'b0;
-  end
-
-  assume property (@(posedge i_clk) !initial_r || !i_rst_n);
+  mth_formal_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   // unit invariants, proved with the ring properties to make them inductive
   lemma_restart :
@@ -267,34 +263,7 @@ module mth_dma_ring_formal
       .SLOT_PAGES_MAX (SLOT_PAGES_MAX),
       .PROGRESS_CLOCKS(PROGRESS_CLOCKS)
   ) u_props (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_enable(i_enable),
-      .i_ring_base(i_ring_base),
-      .i_ring_slots(i_ring_slots),
-      .i_slot_pages(i_slot_pages),
-      .i_consumer(i_consumer),
-      .o_producer(o_producer),
-      .o_idle(o_idle),
-      .i_header_valid(i_header_valid),
-      .i_header(i_header),
-      .i_valid(i_valid),
-      .i_first(i_first),
-      .i_last(i_last),
-      .o_mem_awvalid(o_mem_awvalid),
-      .i_mem_awready(i_mem_awready),
-      .o_mem_awaddr(o_mem_awaddr),
-      .o_mem_awlen(o_mem_awlen),
-      .o_mem_awsize(o_mem_awsize),
-      .o_mem_awburst(o_mem_awburst),
-      .o_mem_wvalid(o_mem_wvalid),
-      .i_mem_wready(i_mem_wready),
-      .o_mem_wlast(o_mem_wlast),
-      .i_mem_bvalid(i_mem_bvalid),
-      .o_mem_bready(o_mem_bready),
-      .i_mem_bid(i_mem_bid),
-      .i_mem_bresp(i_mem_bresp),
-      .o_events(o_events)
+      .*
   );
 
 endmodule

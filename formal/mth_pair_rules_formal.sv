@@ -19,14 +19,10 @@ module mth_pair_rules_formal
   header_t                o_header;
   logic    [EV_COUNT-1:0] o_events;
 
-  // the proof starts in reset
-  logic                   initial_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    initial_r <= 1'b0;
-  end
-
-  assume property (@(posedge i_clk) !initial_r || !i_rst_n);
+  mth_formal_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   mth_pair_rules #(
       .VARIANT(VARIANT)
@@ -49,18 +45,7 @@ module mth_pair_rules_formal
       .VARIANT(VARIANT),
       .SHOT_GAP_MIN(SHOT_GAP_MIN)
   ) u_props (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_shot_start(i_shot_start),
-      .i_ctx(i_ctx),
-      .i_burst_seen(i_burst_seen),
-      .i_burst(i_burst),
-      .i_sensor_count(i_sensor_count),
-      .i_overflow(i_overflow),
-      .o_keep(o_keep),
-      .o_header_valid(o_header_valid),
-      .o_header(o_header),
-      .o_events(o_events)
+      .*
   );
 
 endmodule

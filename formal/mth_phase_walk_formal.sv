@@ -35,14 +35,10 @@ module mth_phase_walk_formal
   logic                            o_shot_done;
   logic       [        SHOT_W-1:0] o_shot_done_num;
 
-  // the proof starts in reset
-  logic                            initial_r = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    initial_r <= 1'b0;
-  end
-
-  assume property (@(posedge i_clk) !initial_r || !i_rst_n);
+  mth_formal_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
   // a few fibers' worth of sensors in a walk
   localparam int FIBER_COUNT_W = $clog2(FIBER_MAX + 1);
@@ -258,30 +254,30 @@ module mth_phase_walk_formal
         && (SENSOR_COUNT_W'(index[7:0]) < u_props.walk_count_r[fiber]);
   endfunction
 
-  function automatic logic is_last(logic [SENSOR_INDEX_W-1:0] index);
-    logic [FIBER_W-1:0] fiber;
-    logic               above;
-    fiber = index[SENSOR_INDEX_W-1-:FIBER_W];
-    above = 1'b0;
+  // a walked fiber above the given one, or below it
+  function automatic logic walked_beyond(logic [FIBER_W-1:0] fiber, logic above);
+    logic found;
+    found = 1'b0;
     for (int next = 0; next < FIBER_MAX; next++) begin
-      if (u_props.walk_mask_r[next] && (FIBER_W'(next) > fiber)) begin
-        above = 1'b1;
+      if (u_props.walk_mask_r[next] && (above ? (FIBER_W'(next) > fiber) : (FIBER_W'(next) < fiber))) begin
+        found = 1'b1;
       end
     end
-    return !above && ((SENSOR_COUNT_W'(index[7:0]) + 1'b1) == u_props.walk_count_r[fiber]);
+    return found;
+  endfunction
+
+  function automatic logic is_last(logic [SENSOR_INDEX_W-1:0] index);
+    logic [FIBER_W-1:0] fiber;
+    fiber = index[SENSOR_INDEX_W-1-:FIBER_W];
+    return !walked_beyond(
+        fiber, 1'b1
+    ) && ((SENSOR_COUNT_W'(index[7:0]) + 1'b1) == u_props.walk_count_r[fiber]);
   endfunction
 
   function automatic logic is_first(logic [SENSOR_INDEX_W-1:0] index);
     logic [FIBER_W-1:0] fiber;
-    logic               below;
     fiber = index[SENSOR_INDEX_W-1-:FIBER_W];
-    below = 1'b0;
-    for (int next = 0; next < FIBER_MAX; next++) begin
-      if (u_props.walk_mask_r[next] && (FIBER_W'(next) < fiber)) begin
-        below = 1'b1;
-      end
-    end
-    return !below && (index[7:0] == '0);
+    return !walked_beyond(fiber, 1'b0) && (index[7:0] == '0);
   endfunction
 
   logic [FIBER_MAX-1:0] counted;
@@ -395,26 +391,9 @@ module mth_phase_walk_formal
   mth_phase_walk_props #(
       .SENSOR_LIMIT(SENSOR_LIMIT)
   ) u_props (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid),
-      .i_lane(i_lane),
-      .i_ctx(i_ctx),
-      .i_shot_end(i_shot_end),
-      .i_walk(i_walk),
-      .i_marks(i_marks),
-      .i_sensor_count(i_sensor_count),
-      .o_sensor_read(o_sensor_read),
-      .o_sensor_addr(o_sensor_addr),
-      .i_sensor_data(i_sensor_data),
-      .o_valid(o_valid),
-      .o_first(o_first),
-      .o_last(o_last),
-      .o_index(o_index),
-      .o_invalid(o_invalid),
-      .o_shot_done(o_shot_done),
-      .i_store_en(u_phase.g_s.u_phase_s.u_store.i_en),
-      .i_store_we(u_phase.g_s.u_phase_s.u_store.i_we),
+      .*,
+      .i_store_en  (u_phase.g_s.u_phase_s.u_store.i_en),
+      .i_store_we  (u_phase.g_s.u_phase_s.u_store.i_we),
       .i_store_addr(u_phase.g_s.u_phase_s.u_store.i_addr)
   );
 

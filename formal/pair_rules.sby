@@ -15,8 +15,8 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-~variant_s: read_slang -D FORMAL mth_pkg.sv mth_pair_rules.sv mth_pair_rules_props.sv mth_pair_rules_formal.sv --top mth_pair_rules_formal
-variant_s: read_slang -D FORMAL mth_pkg.sv mth_pair_rules.sv mth_pair_rules_props.sv mth_pair_rules_formal.sv --top mth_pair_rules_formal -G VARIANT=mth_pkg::VARIANT_S
+~variant_s: read_slang -D FORMAL mth_pkg.sv mth_pair_rules.sv mth_pair_rules_props.sv mth_formal_start.sv mth_pair_rules_formal.sv --top mth_pair_rules_formal
+variant_s: read_slang -D FORMAL mth_pkg.sv mth_pair_rules.sv mth_pair_rules_props.sv mth_formal_start.sv mth_pair_rules_formal.sv --top mth_pair_rules_formal -G VARIANT=mth_pkg::VARIANT_S
 prep -top mth_pair_rules_formal
 flatten
 
@@ -24,4 +24,5 @@ flatten
 rtl/mth_pkg.sv
 rtl/mth_pair_rules.sv
 formal/mth_pair_rules_props.sv
+formal/mth_formal_start.sv
 formal/mth_pair_rules_formal.sv
