@@ -1,3 +1,3 @@
 bind mth_pair_rules mth_pair_rules_props u_rules_props (.*);
 
-bind mth_pair mth_pair_frame_props #(.MAX_BINS(MAX_BINS)) u_frame_props (.*);
+bind mth_pair mth_pair_frame_props u_frame_props (.*);

@@ -31,21 +31,31 @@ module mth_pair_frame_formal
   logic       [  SHOT_W-1:0] o_shot_end_num;
   logic       [EV_COUNT-1:0] o_events;
 
-  // the proof starts in reset
-  logic                      initial_r = 1'b1;
+  mth_formal_start u_start (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n)
+  );
 
-  always_ff @(posedge i_clk) begin
-    initial_r <= 1'b0;
-  end
+  // windows of the proof's size
+  function automatic logic window_small(cfg_t cfg);
+    return (cfg.bin_count != '0) && (32'(cfg.bin_count) <= MAX_BINS)
+        && (32'(cfg.bin_offset) <= BIN_OFFSET_MAX);
+  endfunction
 
-  assume property (@(posedge i_clk) !initial_r || !i_rst_n);
+  assume property (@(posedge i_clk) !u_props.shot_start || window_small(i_ctx.cfg));
 
   // unit invariants, proved with the frame properties to make them inductive
   lemma_busy :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((u_props.busy_r == u_pair.g_d.u_pair_d.busy_r)
+                   || ((u_props.started_r == u_pair.g_d.u_pair_d.started_r)
+                       && (u_props.lag_r == u_pair.g_d.u_pair_d.lag_r)
+                       && (u_props.busy_r == u_pair.g_d.u_pair_d.busy_r)
                        && (u_props.shot_b_r == u_pair.g_d.u_pair_d.shot_b_r)
                        && (!u_props.busy_r || u_pair.g_d.u_pair_d.started_r)));
+  lemma_config :
+  assert property (@(posedge i_clk) !i_rst_n || !u_props.started_r || window_small(
+      u_props.ctx_r.cfg
+  ));
   lemma_keep :
   assert property (@(posedge i_clk) !i_rst_n
                    || (u_pair.g_d.u_pair_d.u_rules.keep_r == (u_props.kept_r || o_header_valid)));
@@ -191,23 +201,6 @@ module mth_pair_frame_formal
       .o_events(o_events)
   );
 
-  mth_pair_frame_props #(
-      .MAX_BINS(MAX_BINS),
-      .BIN_OFFSET_MAX(BIN_OFFSET_MAX)
-  ) u_props (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(i_valid),
-      .i_first(i_first),
-      .i_lane(i_lane),
-      .i_ctx(i_ctx),
-      .i_burst_valid(i_burst_valid),
-      .o_valid(o_valid),
-      .o_first(o_first),
-      .o_last(o_last),
-      .o_ctx(o_ctx),
-      .o_header_valid(o_header_valid),
-      .o_shot_end(o_shot_end)
-  );
+  mth_pair_frame_props u_props (.*);
 
 endmodule

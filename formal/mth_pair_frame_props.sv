@@ -1,9 +1,6 @@
 module mth_pair_frame_props
   import mth_pkg::*;
-#(
-    parameter int MAX_BINS = 8,
-    parameter int BIN_OFFSET_MAX = 2
-) (
+(
     input logic                    i_clk,
     input logic                    i_rst_n,
     input logic                    i_valid,
@@ -19,47 +16,50 @@ module mth_pair_frame_props
     input logic                    o_shot_end
 );
 
-  localparam int LANES = sense_lanes(VARIANT_D);
-  localparam int POS_W = clog2_min1(LANES);
+  localparam int POS_W = clog2_min1(sense_lanes(VARIANT_D));
 
-  logic shot_start;
+  // the correlator stream and the shot in progress
+  logic              shot_start;
+  logic              started_r;
+  logic  [POS_W-1:0] lane_r;
+  logic  [  BIN_W:0] lag_r;
+  shot_t             ctx_r;
+  logic              busy_r;
+  logic              shot_b_r;
+  logic              env_lane;
+  logic              env_first;
+  logic              env_gap;
+  logic              env_spacing;
+  logic              env_record;
+  logic              env_burst;
 
-  assign shot_start = i_valid && i_first && (i_lane == '0);
-
-  // stream order seen from the correlator
-  logic             valid_r;
-  logic             valid_prev_r;
-  logic [POS_W-1:0] lane_r;
-  logic             lag_zero_r;
-  logic             busy_r;
-  logic             shot_b_r;
-
-  always_ff @(posedge i_clk) begin
-    valid_r <= i_rst_n;
-    if (!i_rst_n) begin
-      valid_prev_r <= 1'b0;
-      lane_r <= '0;
-      lag_zero_r <= 1'b0;
-      busy_r <= 1'b0;
-      shot_b_r <= 1'b0;
-    end else begin
-      valid_prev_r <= i_valid;
-      if (i_valid) begin
-        lane_r <= lane_r + 1'b1;
-        if (shot_start) begin
-          lag_zero_r <= 1'b1;
-        end else if (lane_r == POS_W'(LANES - 1)) begin
-          lag_zero_r <= 1'b0;
-        end
-      end
-      if (shot_start) begin
-        busy_r   <= 1'b1;
-        shot_b_r <= i_ctx.code_b;
-      end else if (o_shot_end) begin
-        busy_r <= 1'b0;
-      end
-    end
-  end
+  mth_pair_stream_props #(
+      .VARIANT(VARIANT_D)
+  ) u_stream (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_first(i_first),
+      .i_lane(i_lane),
+      .i_ctx(i_ctx),
+      .i_burst_valid(i_burst_valid),
+      .i_shot_end(o_shot_end),
+      .o_shot_start(shot_start),
+      .o_started(started_r),
+      .o_lane(lane_r),
+      .o_lag(lag_r),
+      .o_lag_now(),
+      .o_lag_last(),
+      .o_ctx(ctx_r),
+      .o_busy(busy_r),
+      .o_shot_b(shot_b_r),
+      .o_env_lane(env_lane),
+      .o_env_first(env_first),
+      .o_env_gap(env_gap),
+      .o_env_spacing(env_spacing),
+      .o_env_record(env_record),
+      .o_env_burst(env_burst)
+  );
 
   // frame of the current shot
   logic kept_r;
@@ -88,70 +88,88 @@ module mth_pair_frame_props
     end
   end
 
-  shot_t ctx_prev_r;
+  // environment and properties, one term each
+  typedef enum int {
+    ENV_LANE,
+    ENV_FIRST,
+    ENV_GAP,
+    ENV_SPACING,
+    ENV_RECORD,
+    ENV_BURST,
+    ENV_COUNT
+  } env_e;
 
-  always_ff @(posedge i_clk) begin
-    ctx_prev_r <= i_ctx;
-  end
+  typedef enum int {
+    FRAME_VALID,
+    FRAME_FIRST,
+    FRAME_LAST,
+    FRAME_SHOT,
+    FRAME_COMPLETE,
+    CHECK_COUNT
+  } check_e;
 
-  logic stream_legal;
-  logic window_small;
+  logic [  ENV_COUNT-1:0] env;
+  logic [CHECK_COUNT-1:0] check;
 
-  assign stream_legal = !i_valid
-                      || (!valid_prev_r && (i_lane == LANE_W'(lane_r))
-                          && (i_first == (shot_start || lag_zero_r)) && !(shot_start && busy_r));
-  assign window_small = (i_ctx.cfg.bin_count != '0) && (32'(i_ctx.cfg.bin_count) <= MAX_BINS)
-                      && (32'(i_ctx.cfg.bin_offset) <= BIN_OFFSET_MAX);
-
-`ifdef FORMAL
-  // environment, one expression each for the proof
-  env_stream :
-  assume property (@(posedge i_clk) !i_rst_n || stream_legal);
-  env_record :
-  assume property (@(posedge i_clk) !valid_r || shot_start || (i_ctx == ctx_prev_r));
-  env_window :
-  assume property (@(posedge i_clk) window_small);
-  env_burst :
-  assume property (@(posedge i_clk) !i_rst_n || !i_burst_valid || !(busy_r && shot_b_r));
+  assign env[ENV_LANE] = env_lane;
+  assign env[ENV_FIRST] = env_first;
+  assign env[ENV_GAP] = env_gap;
+  assign env[ENV_SPACING] = env_spacing;
+  assign env[ENV_RECORD] = env_record;
+  assign env[ENV_BURST] = env_burst;
 
   // bins only for a shot with a header, one first and one last each
+  assign check[FRAME_VALID] = !o_valid || kept_r;
+  assign check[FRAME_FIRST] = !o_first || (kept_r && !first_seen_r);
+  assign check[FRAME_LAST] = !o_last || (kept_r && first_seen_r && !last_seen_r);
+  assign check[FRAME_SHOT] = !o_valid || (o_ctx.shot == i_ctx.shot);
+  assign check[FRAME_COMPLETE] = !o_shot_end || !kept_r || (first_seen_r && last_seen_r);
+
+`ifdef FORMAL
+  assume property (@(posedge i_clk) !i_rst_n || (env == '1));
+
   frame_valid :
-  assert property (@(posedge i_clk) !i_rst_n || !o_valid || kept_r);
+  assert property (@(posedge i_clk) !i_rst_n || check[FRAME_VALID]);
   frame_first :
-  assert property (@(posedge i_clk) !i_rst_n || !o_first || (kept_r && !first_seen_r));
+  assert property (@(posedge i_clk) !i_rst_n || check[FRAME_FIRST]);
   frame_last :
-  assert property (@(posedge i_clk) !i_rst_n || !o_last || (kept_r && first_seen_r && !last_seen_r));
+  assert property (@(posedge i_clk) !i_rst_n || check[FRAME_LAST]);
   frame_shot :
-  assert property (@(posedge i_clk) !i_rst_n || !o_valid || (o_ctx.shot == i_ctx.shot));
+  assert property (@(posedge i_clk) !i_rst_n || check[FRAME_SHOT]);
   frame_complete :
-  assert property (@(posedge i_clk) !i_rst_n || !o_shot_end || !kept_r || (first_seen_r && last_seen_r));
+  assert property (@(posedge i_clk) !i_rst_n || check[FRAME_COMPLETE]);
 
   cover_frame :
   cover property (@(posedge i_clk) i_rst_n && o_last);
 `else
-  // environment of the pair testbench
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) stream_legal)
-  else $error("mth_pair_frame_props: correlator stream out of order");
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_valid |-> !(busy_r && shot_b_r))
-  else $error("mth_pair_frame_props: burst result during a B shot");
+  logic [CHECK_COUNT-1:0] check_r;
 
-  // bins only for a shot with a header, one first and one last each
+  mth_props_terms #(
+      .NAME("mth_pair_frame_props"),
+      .ENV_COUNT(ENV_COUNT),
+      .CHECK_COUNT(CHECK_COUNT)
+  ) u_terms (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_env  (env),
+      .i_check(check),
+      .o_check(check_r)
+  );
+
   frame_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> kept_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[FRAME_VALID])
   else $error("mth_pair_frame_props: bin of a shot without a header");
   frame_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_first |-> kept_r && !first_seen_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[FRAME_FIRST])
   else $error("mth_pair_frame_props: second first bin in one shot");
   frame_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_last |-> kept_r && first_seen_r && !last_seen_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[FRAME_LAST])
   else $error("mth_pair_frame_props: last bin out of place");
   frame_shot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_ctx.shot == i_ctx.shot))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[FRAME_SHOT])
   else $error("mth_pair_frame_props: bin under another shot record");
   frame_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_shot_end && kept_r |-> first_seen_r && last_seen_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[FRAME_COMPLETE])
   else $error("mth_pair_frame_props: kept shot ended without its first and last bin");
 `endif
 
