@@ -1,3 +1,3 @@
 bind mth_pair_rules mth_pair_rules_props #(.VARIANT(VARIANT)) u_rules_props (.*);
 
-bind mth_pair mth_pair_marks_props u_marks_props (.*);
+bind mth_pair mth_pair_marks_props #(.MAX_BINS(MAX_BINS)) u_marks_props (.*);

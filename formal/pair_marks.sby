@@ -18,10 +18,9 @@ cover: smtbmc yices
 limit: smtbmc yices
 
 [script]
-~limit: read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_256x32.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_d.sv mth_pair_s.sv mth_pair.sv mth_pair_marks_props.sv mth_pair_marks_formal.sv --top mth_pair_marks_formal
-limit: read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_256x32.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_d.sv mth_pair_s.sv mth_pair.sv mth_pair_marks_props.sv mth_pair_limit_formal.sv --top mth_pair_limit_formal
-~limit: prep -top mth_pair_marks_formal
-limit: prep -top mth_pair_limit_formal
+~limit: read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_256x32.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_d.sv mth_pair_s.sv mth_pair.sv mth_pair_stream_props.sv mth_pair_marks_props.sv mth_formal_start.sv mth_pair_marks_formal.sv --top mth_pair_marks_formal
+limit: read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_256x32.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_d.sv mth_pair_s.sv mth_pair.sv mth_pair_stream_props.sv mth_pair_marks_props.sv mth_formal_start.sv mth_pair_marks_formal.sv --top mth_pair_marks_formal -G LIMIT=1 -G MAX_BINS=1024
+prep -top mth_pair_marks_formal
 flatten
 splitcells
 opt_clean
@@ -39,6 +38,7 @@ rtl/mth_pair_rules.sv
 rtl/mth_pair_d.sv
 rtl/mth_pair_s.sv
 rtl/mth_pair.sv
+formal/mth_pair_stream_props.sv
 formal/mth_pair_marks_props.sv
+formal/mth_formal_start.sv
 formal/mth_pair_marks_formal.sv
-formal/mth_pair_limit_formal.sv

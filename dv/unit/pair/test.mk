@@ -20,7 +20,7 @@ $(eval $(call sim_case,pair_full_random,pair_full,mth_pair,+case=random +seed=36
 
 # S at 128 bins (store in three 256x32 macros), at 8 bins (store in flops) and at full size
 # with the pairing and mark properties of the proofs bound in
-PAIR_S_PROPS := formal/mth_props_terms.sv formal/mth_pair_rules_props.sv \
+PAIR_S_PROPS := formal/mth_props_terms.sv formal/mth_pair_stream_props.sv formal/mth_pair_rules_props.sv \
   formal/mth_pair_marks_props.sv formal/mth_pair_s_bind.sv
 PAIR_S_FLAGS := -GVARIANT=1 -CFLAGS -DTB_VARIANT_S -CFLAGS -I$(CURDIR)/dv/common
 $(eval $(call sim_build,pair_s,mth_pair,$(PAIR_FILES) $(PAIR_S_PROPS),dv/unit/pair/tb_pair.cpp,-GMAX_BINS=128 -CFLAGS -DTB_MAX_BINS=128 $(PAIR_S_FLAGS)))
