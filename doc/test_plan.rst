@@ -402,10 +402,17 @@ Proofs
 ``make formal`` runs every task of ``FORMAL_RUNS`` in the Makefile with
 SymbiYosys and fails on a failed or undecided proof. The properties of a
 proof are written in its ``formal/*_props.sv`` twice, as one-expression
-assertions for the proof and as concurrent assertions that the S unit
-testbenches bind into the RTL (``formal/*_bind.sv``). An induction proof is
-unbounded, and its depth is the induction length. The invariants it needs
-are proved with it as the ``lemma_*`` assertions of its harness.
+assertions for the proof and as concurrent assertions that the unit and
+top-level testbenches bind into the RTL (``formal/*_bind.sv``). Both forms
+assert the same terms. In simulation each term is registered before it is
+asserted, for the reason given for the cover points, so a concurrent
+assertion fails one clock after the clock it judges. The environment rules of
+a proof are checked in simulation as well, and a testbench that breaks one
+fails its case. The harness of a proof (``formal/*_formal.sv``) holds the
+unit, the start in reset, the size of the proof and the invariants that an
+induction proof needs, which are proved with it as the ``lemma_*``
+assertions. An induction proof is unbounded, and its depth is the induction
+length.
 
 .. list-table::
    :header-rows: 1
@@ -431,7 +438,7 @@ are proved with it as the ``lemma_*`` assertions of its harness.
        flags once per frame, every kept frame complete at its shot end
        (mth_pair, D).
      - Induction, depth 20
-     - ``MAX_BINS`` = 8
+     - ``MAX_BINS`` = 8, ``BIN_OFFSET`` up to 2
    * - ``phase_walk.prove``
      - The S walk of mth_phase. One sensor request every second clock from
        the clock after ``i_walk``, fibers ascending and sensors in table
@@ -446,15 +453,18 @@ are proved with it as the ``lemma_*`` assertions of its harness.
      - Two walked fibers of up to two sensors each
    * - ``pair_marks.prove``
      - Mark counts and sums of S (mth_pair). Bitmap reads only of enabled
-       fibers and window words. Sums only in a kept B after its A, each
-       fiber's in reflector order below M(f). ``o_shot_end`` 14 clocks after
-       the window's last sample. ``o_walk`` exactly at the end of a kept B,
+       fibers and window words, each chunk of 8 window bins read once and
+       in order. Sums only in a kept B after its A, each fiber's in
+       reflector order below M(f). ``o_shot_end`` 14 clocks after the
+       window's last sample. ``o_walk`` exactly at the end of a kept B,
        after its last sum, with the sums and ``o_marks`` of every fiber
-       equal to the marks of its A and to the marked window bins.
+       equal to the marks of its A, to the marks of the bitmap words read
+       and to the marked window bins.
      - Induction, depth 6
      - ``MAX_BINS`` = 4, ``BIN_OFFSET`` up to 1, eight fibers
    * - ``pair_marks.limit``
-     - M(f) never above 512, with any bitmap.
+     - M(f) never above 512, with any window and any bitmap word (the mark
+       harness with ``LIMIT`` set).
      - Induction, depth 2
      - ``MAX_BINS`` = 1,024
    * - ``*.cover``
@@ -466,11 +476,63 @@ are proved with it as the ``lemma_*`` assertions of its harness.
 The environment of the walk proof is that of the mth_phase page: table data
 exactly three clocks after each request and free in every other clock, no
 sum and no shot end during a walk, walked sensor counts held, mark counts
-up to 512. The mark proof takes a sample in any clock, lanes ascending, one
-configuration and one bitmap per epoch, and the bitmap word three clocks
-after its request. The walk proof also passed once with every fiber walked
-and up to 256 sensors each, which takes 7.5 minutes and is not in
-``FORMAL_RUNS``.
+up to 512. The frame and mark proofs share the correlator stream of the
+mth_pair page: lanes ascending, one shot at a time with its record held, no
+burst result during a B shot, and in D the first flag on lag 0 and no
+samples in consecutive clocks. The mark proof also takes a sample in any
+clock, one configuration and one bitmap per epoch, and the bitmap word three
+clocks after its request. The walk proof also passed once with every fiber walked and up to
+256 sensors each, which takes 7.5 minutes and is not in ``FORMAL_RUNS``.
+
+The proof compares the mark counts of a walk with the bitmap of its harness
+(``marks_counted``). A testbench has no such bitmap, so in simulation the
+counts are compared with the bitmap words that the unit read
+(``marks_read``), and ``marks_chunk`` requires every chunk of the window to
+be read once and in order. The proof holds both.
+
+Each property set runs in these simulation cases. The D pair builds and the D
+top-level build bind the pairing and frame properties
+(``formal/mth_pair_bind.sv``). The S pair builds bind the pairing and mark
+properties (``formal/mth_pair_s_bind.sv``), and the S top-level build binds
+these and the walk properties. In a top-level case the environment rules of a
+proof are met by the neighbouring units, not by a testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Properties
+     - Proof runs
+     - Simulation cases
+   * - ``mth_dma_ring_props``
+     - ``dma_ring.*``
+     - ``dma_sizes``, ``dma_ring_full``, ``dma_overflow``, ``dma_error``,
+       ``dma_random``, ``dma_reset``, ``dma_w_stall``, ``dma_empty_frames``
+   * - ``mth_pair_rules_props``, D
+     - ``pair_rules.prove``, ``pair_rules.cover``
+     - ``pair_cancel``, ``pair_random``, ``pair_rules``,
+       ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
+       and the 17 D top-level cases (``top_*``)
+   * - ``mth_pair_rules_props``, S
+     - ``pair_rules.s_prove``, ``pair_rules.s_cover``
+     - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
+       ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
+       ``pair_s_full_overflow``, and the 18 S top-level cases (``top_s_*``)
+   * - ``mth_pair_frame_props``
+     - ``pair_frame.frame``, ``pair_frame.cover``
+     - ``pair_cancel``, ``pair_random``, ``pair_rules``,
+       ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
+       and the 17 D top-level cases (``top_*``)
+   * - ``mth_pair_marks_props``
+     - ``pair_marks.prove``, ``pair_marks.cover``, ``pair_marks.limit``
+     - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
+       ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
+       ``pair_s_full_overflow``, and the 18 S top-level cases (``top_s_*``)
+   * - ``mth_phase_walk_props``
+     - ``phase_walk.prove``, ``phase_walk.cover``
+     - ``phase_s_random``, ``phase_s_reference``, ``phase_s_order``,
+       ``phase_s_marks``, ``phase_s_counts``, ``phase_s_full``,
+       ``phase_s_stream``, ``phase_s_reset``, and the 18 S top-level cases
+       (``top_s_*``)
 
 Open cover points
 -----------------

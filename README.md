@@ -140,6 +140,4 @@ as it stands.
 - The gate-level runs of the port-only cases (`make gate-top`,
   `make gate-top-s`) start from random register values. The start from
   unknown values is covered by the reset test of `make pnr` only.
-- The D properties of the pair frame proof (`formal/mth_pair_frame_props.sv`)
-  are not bound into a simulation. A cross-check of the S mark proof with a
-  second solver was not finished.
+- A cross-check of the S mark proof with a second solver was not finished.
