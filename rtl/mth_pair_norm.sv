@@ -1,4 +1,6 @@
-module mth_pair_norm #(
+module mth_pair_norm
+  import mth_pkg::*;
+#(
     parameter int IN_W = 25,
     parameter int OUT_W = 16,
     parameter int SHIFT_W = 4,
@@ -22,18 +24,6 @@ module mth_pair_norm #(
   // the result magnitude stays at or below 2**(OUT_W-2)
   localparam int KEEP_BITS = OUT_W - 2;
   localparam int HALF_W = OUT_W - 1;
-  localparam int COUNT_W = $clog2(IN_W + 1);
-
-  function automatic logic [COUNT_W-1:0] bit_length(logic [IN_W-1:0] value);
-    logic [COUNT_W-1:0] length;
-    length = '0;
-    for (int position = 0; position < IN_W; position++) begin
-      if (value[position]) begin
-        length = COUNT_W'(position + 1);
-      end
-    end
-    return length;
-  endfunction
 
   // magnitudes
   logic             valid_abs_r;
@@ -62,27 +52,27 @@ module mth_pair_norm #(
   end
 
   // shift, keeping one bit below the result for rounding
-  logic [COUNT_W-1:0] length;
-  logic [SHIFT_W-1:0] shift_nxt;
-  logic [SHIFT_W-1:0] lift_nxt;
-  logic [ HALF_W-1:0] half_re;
-  logic [ HALF_W-1:0] half_im;
-  logic               valid_shift_r;
-  logic [ HALF_W-1:0] half_re_r;
-  logic [ HALF_W-1:0] half_im_r;
-  logic               neg_re_shift_r;
-  logic               neg_im_shift_r;
-  logic [SHIFT_W-1:0] shift_r;
-  logic [SHIFT_W-1:0] lift_r;
-  logic [  TAG_W-1:0] tag_shift_r;
+  logic [MAGNITUDE_BITS_W-1:0] length;
+  logic [         SHIFT_W-1:0] shift_nxt;
+  logic [         SHIFT_W-1:0] lift_nxt;
+  logic [          HALF_W-1:0] half_re;
+  logic [          HALF_W-1:0] half_im;
+  logic                        valid_shift_r;
+  logic [          HALF_W-1:0] half_re_r;
+  logic [          HALF_W-1:0] half_im_r;
+  logic                        neg_re_shift_r;
+  logic                        neg_im_shift_r;
+  logic [         SHIFT_W-1:0] shift_r;
+  logic [         SHIFT_W-1:0] lift_r;
+  logic [           TAG_W-1:0] tag_shift_r;
 
-  assign length = bit_length(mag_re_r | mag_im_r);
-  assign shift_nxt = (length > COUNT_W'(KEEP_BITS)) ? SHIFT_W'(length - COUNT_W'(KEEP_BITS)) : '0;
+  assign length = magnitude_bits(MAGNITUDE_MAX_W'(mag_re_r | mag_im_r));
+  assign shift_nxt = SHIFT_W'(shift_to_keep(length, MAGNITUDE_BITS_W'(KEEP_BITS)));
 
   // with LIFT, small values move up to the same range, exactly
   if (LIFT) begin : g_lift
-    assign lift_nxt = (length != '0 && length < COUNT_W'(KEEP_BITS))
-                    ? SHIFT_W'(COUNT_W'(KEEP_BITS) - length) : '0;
+    assign lift_nxt = (length != '0 && length < MAGNITUDE_BITS_W'(KEEP_BITS))
+                    ? SHIFT_W'(MAGNITUDE_BITS_W'(KEEP_BITS) - length) : '0;
   end else begin : g_no_lift
     assign lift_nxt = '0;
   end
@@ -120,8 +110,8 @@ module mth_pair_norm #(
   logic        [SHIFT_W-1:0] lift_out_r;
   logic        [  TAG_W-1:0] tag_out_r;
 
-  assign round_re = OUT_W'(({1'b0, half_re_r} + 1'b1) >> 1);
-  assign round_im = OUT_W'(({1'b0, half_im_r} + 1'b1) >> 1);
+  assign round_re = OUT_W'(round_half(MAGNITUDE_MAX_W'(half_re_r)));
+  assign round_im = OUT_W'(round_half(MAGNITUDE_MAX_W'(half_im_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,6 +143,8 @@ module mth_pair_norm #(
   initial begin
     assert ((IN_W - KEEP_BITS) < (1 << SHIFT_W))
     else $error("mth_pair_norm: shift port too narrow");
+    assert (IN_W <= MAGNITUDE_MAX_W)
+    else $error("mth_pair_norm: input wider than the rounding functions take");
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_out_r |-> (re_r <= $signed(

@@ -23,23 +23,11 @@ module mth_pair_quant
   localparam int PRODUCT_W = NORM_W + PHASOR_W;
   localparam int ROTATED_W = PRODUCT_W;
   localparam int MAG_W_ROT = ROTATED_W - 1;
-  localparam int COUNT_W = $clog2(MAG_W_ROT + 1);
   localparam int K_W = 6;
   localparam int HALF_W = MANT_W + 4;
   localparam int MANT_MAX = (1 << (MANT_W - 1)) - 1;
   localparam int EXP_MAX = (1 << EXP_W) - 1;
   localparam int INNER_TAG_W = TAG_W + SHIFT_W;
-
-  function automatic logic [COUNT_W-1:0] bit_length(logic [MAG_W_ROT-1:0] value);
-    logic [COUNT_W-1:0] length;
-    length = '0;
-    for (int position = 0; position < MAG_W_ROT; position++) begin
-      if (value[position]) begin
-        length = COUNT_W'(position + 1);
-      end
-    end
-    return length;
-  endfunction
 
   // normalize
   logic                      norm_valid;
@@ -228,37 +216,37 @@ module mth_pair_quant
   end
 
   // requantize: exponent
-  logic [  SHIFT_W-1:0] abs_shift;
-  logic [    TAG_W-1:0] abs_tag;
-  logic [  COUNT_W-1:0] length;
-  logic [      K_W-1:0] k_floor;
-  logic [      K_W-1:0] k_length;
-  logic [      K_W-1:0] k_free;
-  logic [      K_W-1:0] k_value;
-  logic [      K_W-1:0] exp_free;
-  logic [    EXP_W-1:0] exp_value;
-  logic                 exp_valid_r;
-  logic [MAG_W_ROT-1:0] exp_re_r;
-  logic [MAG_W_ROT-1:0] exp_im_r;
-  logic                 exp_neg_re_r;
-  logic                 exp_neg_im_r;
-  logic [      K_W-1:0] exp_k_r;
-  logic [    EXP_W-1:0] exp_exp_r;
-  logic [    TAG_W-1:0] exp_tag_r;
-  logic [  MAG_W_ROT:0] half_re_full;
-  logic [  MAG_W_ROT:0] half_im_full;
-  logic                 scale_valid_r;
-  logic [   HALF_W-1:0] half_re_r;
-  logic [   HALF_W-1:0] half_im_r;
-  logic                 scale_neg_re_r;
-  logic                 scale_neg_im_r;
-  logic [    EXP_W-1:0] scale_exp_r;
-  logic [    TAG_W-1:0] scale_tag_r;
+  logic [         SHIFT_W-1:0] abs_shift;
+  logic [           TAG_W-1:0] abs_tag;
+  logic [MAGNITUDE_BITS_W-1:0] length;
+  logic [             K_W-1:0] k_floor;
+  logic [             K_W-1:0] k_length;
+  logic [             K_W-1:0] k_free;
+  logic [             K_W-1:0] k_value;
+  logic [             K_W-1:0] exp_free;
+  logic [           EXP_W-1:0] exp_value;
+  logic                        exp_valid_r;
+  logic [       MAG_W_ROT-1:0] exp_re_r;
+  logic [       MAG_W_ROT-1:0] exp_im_r;
+  logic                        exp_neg_re_r;
+  logic                        exp_neg_im_r;
+  logic [             K_W-1:0] exp_k_r;
+  logic [           EXP_W-1:0] exp_exp_r;
+  logic [           TAG_W-1:0] exp_tag_r;
+  logic [         MAG_W_ROT:0] half_re_full;
+  logic [         MAG_W_ROT:0] half_im_full;
+  logic                        scale_valid_r;
+  logic [          HALF_W-1:0] half_re_r;
+  logic [          HALF_W-1:0] half_im_r;
+  logic                        scale_neg_re_r;
+  logic                        scale_neg_im_r;
+  logic [           EXP_W-1:0] scale_exp_r;
+  logic [           TAG_W-1:0] scale_tag_r;
 
   assign {abs_shift, abs_tag} = abs_tag_r;
-  assign length = bit_length(abs_re_r | abs_im_r);
+  assign length = magnitude_bits(MAGNITUDE_MAX_W'(abs_re_r | abs_im_r));
   assign k_floor = K_W'(PHASOR_FRAC) - K_W'(abs_shift);
-  assign k_length = (length > COUNT_W'(MANT_W - 1)) ? K_W'(length - COUNT_W'(MANT_W - 1)) : '0;
+  assign k_length = K_W'(shift_to_keep(length, MAGNITUDE_BITS_W'(MANT_W - 1)));
   assign k_free = (k_length > k_floor) ? k_length : k_floor;
   assign exp_free = k_free + K_W'(abs_shift) - K_W'(PHASOR_FRAC);
 
@@ -320,7 +308,7 @@ module mth_pair_quant
   function automatic logic [MANT_W-1:0] mantissa(logic [HALF_W-1:0] half, logic negative);
     logic [HALF_W-1:0] rounded;
     logic [MANT_W-1:0] limited;
-    rounded = HALF_W'(({1'b0, half} + 1'b1) >> 1);
+    rounded = HALF_W'(round_half(MAGNITUDE_MAX_W'(half)));
     limited = (rounded > HALF_W'(MANT_MAX)) ? MANT_W'(MANT_MAX) : MANT_W'(rounded);
     return negative ? -limited : limited;
   endfunction

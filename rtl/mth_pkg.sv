@@ -97,6 +97,35 @@ package mth_pkg;
     return (value <= 2) ? 1 : $clog2(value);
   endfunction
 
+  // block floating point on magnitudes of up to 32 bits: one shift serves both
+  // components of a sample, and the result is rounded half away from zero
+  localparam int MAGNITUDE_MAX_W = 32;
+  localparam int MAGNITUDE_BITS_W = 6;
+
+  // bits of a magnitude, 0 for 0
+  function automatic logic [MAGNITUDE_BITS_W-1:0] magnitude_bits(
+      logic [MAGNITUDE_MAX_W-1:0] magnitude);
+    logic [MAGNITUDE_BITS_W-1:0] bits;
+    bits = '0;
+    for (int position = 0; position < MAGNITUDE_MAX_W; position++) begin
+      if (magnitude[position]) begin
+        bits = MAGNITUDE_BITS_W'(position + 1);
+      end
+    end
+    return bits;
+  endfunction
+
+  // right shift that leaves at most keep bits
+  function automatic logic [MAGNITUDE_BITS_W-1:0] shift_to_keep(logic [MAGNITUDE_BITS_W-1:0] bits,
+                                                                logic [MAGNITUDE_BITS_W-1:0] keep);
+    return (bits > keep) ? bits - keep : '0;
+  endfunction
+
+  // rounding of a shifted magnitude that keeps one bit below its result
+  function automatic logic [MAGNITUDE_MAX_W-1:0] round_half(logic [MAGNITUDE_MAX_W-1:0] half);
+    return MAGNITUDE_MAX_W'(({1'b0, half} + 1'b1) >> 1);
+  endfunction
+
   // golay construction
   // a(k+1) = a(k) ++ b(k) and b(k+1) = a(k) ++ -b(k), so stage k of the
   // lattice delays by 2**k chips with weight +1 in both the generator and
