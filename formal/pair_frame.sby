@@ -14,7 +14,7 @@ kind: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_2048x39.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_d.sv mth_pair.sv mth_pair_frame_props.sv mth_pair_frame_formal.sv --top mth_pair_frame_formal
+read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_2048x39.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_window.sv mth_pair_store.sv mth_pair_sum.sv mth_pair_d.sv mth_pair.sv mth_pair_frame_props.sv mth_pair_frame_formal.sv --top mth_pair_frame_formal
 prep -top mth_pair_frame_formal
 flatten
 
@@ -25,6 +25,9 @@ dv/models/fakeram7_2048x39.sv
 rtl/mth_pair_norm.sv
 rtl/mth_pair_quant.sv
 rtl/mth_pair_rules.sv
+rtl/mth_pair_window.sv
+rtl/mth_pair_store.sv
+rtl/mth_pair_sum.sv
 rtl/mth_pair_d.sv
 rtl/mth_pair.sv
 formal/mth_pair_frame_props.sv

@@ -18,8 +18,8 @@ cover: smtbmc yices
 limit: smtbmc yices
 
 [script]
-~limit: read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_256x32.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_d.sv mth_pair_s.sv mth_pair.sv mth_pair_marks_props.sv mth_pair_marks_formal.sv --top mth_pair_marks_formal
-limit: read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_256x32.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_d.sv mth_pair_s.sv mth_pair.sv mth_pair_marks_props.sv mth_pair_limit_formal.sv --top mth_pair_limit_formal
+~limit: read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_256x32.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_window.sv mth_pair_store.sv mth_pair_sum.sv mth_pair_d.sv mth_pair_s.sv mth_pair.sv mth_pair_marks_props.sv mth_pair_marks_formal.sv --top mth_pair_marks_formal
+limit: read_slang -D FORMAL mth_pkg.sv mth_ram_sp.sv fakeram7_256x32.sv mth_pair_norm.sv mth_pair_quant.sv mth_pair_rules.sv mth_pair_window.sv mth_pair_store.sv mth_pair_sum.sv mth_pair_d.sv mth_pair_s.sv mth_pair.sv mth_pair_marks_props.sv mth_pair_limit_formal.sv --top mth_pair_limit_formal
 ~limit: prep -top mth_pair_marks_formal
 limit: prep -top mth_pair_limit_formal
 flatten
@@ -36,6 +36,9 @@ dv/models/fakeram7_256x32.sv
 rtl/mth_pair_norm.sv
 rtl/mth_pair_quant.sv
 rtl/mth_pair_rules.sv
+rtl/mth_pair_window.sv
+rtl/mth_pair_store.sv
+rtl/mth_pair_sum.sv
 rtl/mth_pair_d.sv
 rtl/mth_pair_s.sv
 rtl/mth_pair.sv

@@ -20,6 +20,9 @@ rtl/mth_golay.sv
 rtl/mth_pair_norm.sv
 rtl/mth_pair_quant.sv
 rtl/mth_pair_rules.sv
+rtl/mth_pair_window.sv
+rtl/mth_pair_store.sv
+rtl/mth_pair_sum.sv
 rtl/mth_pair_d.sv
 rtl/mth_pair_s.sv
 rtl/mth_pair.sv

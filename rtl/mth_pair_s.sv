@@ -37,7 +37,6 @@ module mth_pair_s
   localparam int LANES = sense_lanes(VARIANT_S);
   localparam int FIBERS = fiber_count(VARIANT_S);
   localparam int POS_W = clog2_min1(LANES);
-  localparam int LAG_W = BIN_W + 1;
 
   // bitmap words are fetched a chunk of 8 bins at a time
   localparam int WORD_INDEX_W = BITMAP_ADDR_W - FIBER_W;
@@ -60,86 +59,72 @@ module mth_pair_s
   localparam int REFLECTORS = (MAX_BINS < REFLECTOR_MAX) ? MAX_BINS : REFLECTOR_MAX;
   localparam int ROW_SLOTS = 4;
   localparam int SLOT_W = $clog2(ROW_SLOTS);
-  localparam int ROW_W = ROW_SLOTS * BFP_W;
   localparam int STORE_SAMPLES = FIBERS * REFLECTORS;
   localparam int ROWS = STORE_SAMPLES / ROW_SLOTS;
   localparam int ROW_ADDR_W = $clog2(ROWS);
   localparam int STORED_W = SLOT_W + ROW_ADDR_W;
-  localparam int EXPANDED_W = SUM_W - 1;
-  localparam logic signed [PHASOR_W-1:0] PHASOR_ONE = PHASOR_W'(1 << PHASOR_FRAC);
 
-  // shot start and lane position
-  logic                   shot_start;
-  logic                   started_r;
-  logic [      LAG_W-1:0] lag_r;
-  logic [      POS_W-1:0] pos_now;
-  logic [      LAG_W-1:0] lag_now;
-  logic [      LAG_W-1:0] lag_last_r;
-  logic [      LAG_W-1:0] window_start;
-  logic                   in_window;
-  logic                   window_last;
-  logic [BIN_INDEX_W-1:0] bin_now;
-  logic                   shot_b_r;
-  logic                   busy_r;
+  // front end
+  logic                          shot_start;
+  logic                          window_now;
+  logic        [      POS_W-1:0] pos_now;
+  logic        [      BIN_W-1:0] window_bin;
+  logic        [BIN_INDEX_W-1:0] bin_now;
+  logic                          in_valid;
+  logic signed [     CORR_W-1:0] in_re;
+  logic signed [     CORR_W-1:0] in_im;
+  logic                          in_first;
+  logic                          in_last;
+  logic        [      POS_W-1:0] in_pos;
+  logic                          busy;
+  logic                          shot_end;
+  logic                          window_done;
+  logic                          burst_seen;
+  burst_t                        burst;
+  logic signed [   PHASOR_W-1:0] phasor_re;
+  logic signed [   PHASOR_W-1:0] phasor_im;
+  logic                          shot_b_r;
 
-  assign pos_now = POS_W'(i_lane);
-  assign shot_start = i_valid && i_first && (i_lane == '0);
-  assign lag_now = shot_start ? '0 : lag_r;
-  assign window_start = LAG_W'(i_ctx.cfg.bin_offset);
-  assign bin_now = lag_now[BIN_INDEX_W-1:0] - window_start[BIN_INDEX_W-1:0];
+  mth_pair_window #(
+      .LANES(LANES)
+  ) u_window (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_first(i_first),
+      .i_lane(i_lane),
+      .i_a_i(i_a_i),
+      .i_a_q(i_a_q),
+      .i_b_i(i_b_i),
+      .i_b_q(i_b_q),
+      .i_code_b(i_ctx.code_b),
+      .i_bin_offset(i_ctx.cfg.bin_offset),
+      .i_bin_count(i_ctx.cfg.bin_count),
+      .i_burst_valid(i_burst_valid),
+      .i_burst(i_burst),
+      .i_window_done(window_done),
+      .o_shot_start(shot_start),
+      .o_window_now(window_now),
+      .o_pos_now(pos_now),
+      .o_bin_now(window_bin),
+      .o_valid(in_valid),
+      .o_re(in_re),
+      .o_im(in_im),
+      .o_first(in_first),
+      .o_last(in_last),
+      .o_pos(in_pos),
+      .o_busy(busy),
+      .o_shot_end(shot_end),
+      .o_burst_seen(burst_seen),
+      .o_burst(burst),
+      .o_phasor_re(phasor_re),
+      .o_phasor_im(phasor_im)
+  );
 
-  // the first sample of a shot is lag 0
-  always_comb begin
-    if (shot_start) begin
-      in_window = (window_start == '0);
-    end else begin
-      in_window = started_r && (lag_now >= window_start) && (lag_now <= lag_last_r);
-    end
-  end
-  assign window_last = in_window && !shot_start && (lag_now == lag_last_r)
-                    && (pos_now == POS_W'(LANES - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r <= 1'b0;
-      lag_r <= '0;
-    end else if (i_valid) begin
-      started_r <= started_r || shot_start;
-      if (pos_now == POS_W'(LANES - 1)) begin
-        lag_r <= (lag_now == '1) ? lag_now : lag_now + 1'b1;
-      end else begin
-        lag_r <= lag_now;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (shot_start) begin
-      lag_last_r <= LAG_W'(i_ctx.cfg.bin_offset) + LAG_W'(i_ctx.cfg.bin_count) - 1'b1;
-    end
-  end
-
-  // input stage
-  logic                     in_valid_r;
-  logic signed [CORR_W-1:0] in_re_r;
-  logic signed [CORR_W-1:0] in_im_r;
-  logic                     in_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-    end else begin
-      in_valid_r <= i_valid && in_window;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid && in_window) begin
-      in_re_r   <= i_ctx.code_b ? i_b_i : i_a_i;
-      in_im_r   <= i_ctx.code_b ? i_b_q : i_a_q;
-      in_last_r <= window_last;
-    end
-  end
+  // the take pipeline carries the fiber, and a window bin fits BIN_INDEX_W bits
+  logic unused_window;
+  assign unused_window = ^{in_first, in_pos, window_bin[BIN_W-1:BIN_INDEX_W]};
+  assign bin_now = window_bin[BIN_INDEX_W-1:0];
 
   // bitmap lookup: a request at the first bin of every chunk of an enabled fiber
   logic                                  live_now;
@@ -150,7 +135,7 @@ module mth_pair_s
   logic [  LOOK_STAGES-1:0][  POS_W-1:0] look_fiber_r;
   logic [BITMAP_ADDR_W-1:0]              bitmap_addr_r;
 
-  assign live_now  = i_valid && in_window && i_ctx.cfg.fiber_enable[pos_now];
+  assign live_now  = window_now && i_ctx.cfg.fiber_enable[pos_now];
   assign fetch_now = live_now && (bin_now[CHUNK_BIT_W-1:0] == '0);
 
   always_ff @(posedge i_clk) begin
@@ -284,22 +269,11 @@ module mth_pair_s
   end
 
   // quantize, with the phasor of the B burst
-  burst_t                     burst_r;
-  logic                       burst_seen_r;
-  logic signed [PHASOR_W-1:0] phasor_re_r;
-  logic signed [PHASOR_W-1:0] phasor_im_r;
-  logic                       ahead_valid;
-  logic                       ahead_last;
-  logic                       quant_valid;
-  logic        [   BFP_W-1:0] quant_sample;
-  logic                       quant_last;
-
-  always_ff @(posedge i_clk) begin
-    if (shot_start) begin
-      phasor_re_r <= i_ctx.code_b ? burst_r.phasor_re : PHASOR_ONE;
-      phasor_im_r <= i_ctx.code_b ? burst_r.phasor_im : '0;
-    end
-  end
+  logic             ahead_valid;
+  logic             ahead_last;
+  logic             quant_valid;
+  logic [BFP_W-1:0] quant_sample;
+  logic             quant_last;
 
   mth_pair_quant #(
       .TAG_W(1),
@@ -307,12 +281,12 @@ module mth_pair_s
   ) u_quant (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(in_valid_r),
-      .i_re(in_re_r),
-      .i_im(in_im_r),
-      .i_phasor_re(phasor_re_r),
-      .i_phasor_im(phasor_im_r),
-      .i_tag(in_last_r),
+      .i_valid(in_valid),
+      .i_re(in_re),
+      .i_im(in_im),
+      .i_phasor_re(phasor_re),
+      .i_phasor_im(phasor_im),
+      .i_tag(in_last),
       .o_ahead_valid(ahead_valid),
       .o_ahead_tag(ahead_last),
       .o_valid(quant_valid),
@@ -322,18 +296,13 @@ module mth_pair_s
 
   // A store: an A shot writes a row with its fourth sample or at the window end,
   // a B shot reads a row in time for its first sample
-  logic                             ahead_taken;
-  logic [    SLOT_W-1:0]            ahead_slot;
-  logic [    SLOT_W-1:0]            slot_out;
-  logic                             write_ahead;
-  logic                             read_ahead;
-  logic                             store_enable_r;
-  logic                             store_write_r;
-  logic [ROW_ADDR_W-1:0]            store_addr_r;
-  logic [ ROW_SLOTS-2:0][BFP_W-1:0] gather_r;
-  logic [ ROW_SLOTS-1:0][BFP_W-1:0] row_write;
-  logic [ ROW_SLOTS-1:0][BFP_W-1:0] row_read;
-  logic [     ROW_W-1:0]            store_rdata;
+  logic                  ahead_taken;
+  logic [    SLOT_W-1:0] ahead_slot;
+  logic [    SLOT_W-1:0] slot_out;
+  logic                  write_ahead;
+  logic                  read_ahead;
+  logic [ROW_ADDR_W-1:0] addr_ahead;
+  logic [     BFP_W-1:0] stored;
 
   assign ahead_taken = take_taken_r[1];
   assign ahead_slot = take_slot_r[1];
@@ -344,162 +313,58 @@ module mth_pair_s
                     && ((ahead_taken && (ahead_slot == SLOT_W'(ROW_SLOTS - 1)))
                      || (ahead_last && (ahead_taken || (ahead_slot != '0))));
   assign read_ahead = taken && shot_b_r && (slot_now == '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      store_enable_r <= 1'b0;
-      store_write_r  <= 1'b0;
-    end else begin
-      store_enable_r <= write_ahead || read_ahead;
-      store_write_r  <= write_ahead;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (write_ahead) begin
-      store_addr_r <= take_row_r[1];
-    end else if (read_ahead) begin
-      store_addr_r <= row_now;
-    end
-  end
+  assign addr_ahead = write_ahead ? take_row_r[1] : row_now;
 
   // an unmarked sample lands in the next free slot, which a later sample overwrites
-  always_comb begin
-    for (int slot = 0; slot < ROW_SLOTS - 1; slot++) begin
-      row_write[slot] = (slot_out == SLOT_W'(slot)) ? quant_sample : gather_r[slot];
-    end
-    row_write[ROW_SLOTS-1] = quant_sample;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (quant_valid && !shot_b_r) begin
-      gather_r <= row_write[ROW_SLOTS-2:0];
-    end
-  end
-
-  mth_ram_sp #(
-      .WORDS(ROWS),
-      .WIDTH(ROW_W)
+  mth_pair_store #(
+      .ROWS(ROWS),
+      .ROW_SLOTS(ROW_SLOTS)
   ) u_store (
       .i_clk(i_clk),
-      .i_en(store_enable_r),
-      .i_we(store_write_r),
-      .i_addr(store_addr_r),
-      .i_wdata(row_write),
-      .o_rdata(store_rdata)
+      .i_rst_n(i_rst_n),
+      .i_write(write_ahead),
+      .i_read(read_ahead),
+      .i_addr(addr_ahead),
+      .i_gather(quant_valid && !shot_b_r),
+      .i_slot(slot_out),
+      .i_sample(quant_sample),
+      .o_stored(stored)
   );
 
-  assign row_read = store_rdata;
-
-  // expand A and B
-  function automatic logic signed [EXPANDED_W-1:0] expand(logic [MANT_W-1:0] mantissa,
-                                                          logic [EXP_W-1:0] exponent);
-    return EXPANDED_W'($signed(mantissa)) <<< exponent;
-  endfunction
-
-  logic        [     BFP_W-1:0] stored;
-  logic                         expand_valid_r;
-  logic                         expand_last_r;
-  logic signed [EXPANDED_W-1:0] a_re_r;
-  logic signed [EXPANDED_W-1:0] a_im_r;
-  logic signed [EXPANDED_W-1:0] b_re_r;
-  logic signed [EXPANDED_W-1:0] b_im_r;
-
-  assign stored = row_read[slot_out];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      expand_valid_r <= 1'b0;
-    end else begin
-      expand_valid_r <= quant_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (quant_valid) begin
-      a_re_r <= expand(stored[MANT_W-1:0], stored[BFP_W-1-:EXP_W]);
-      a_im_r <= expand(stored[2*MANT_W-1:MANT_W], stored[BFP_W-1-:EXP_W]);
-      b_re_r <= expand(quant_sample[MANT_W-1:0], quant_sample[BFP_W-1-:EXP_W]);
-      b_im_r <= expand(quant_sample[2*MANT_W-1:MANT_W], quant_sample[BFP_W-1-:EXP_W]);
-      expand_last_r <= quant_last;
-    end
-  end
-
   // sum
-  logic                    sum_valid_r;
-  logic                    sum_last_r;
-  logic signed [SUM_W-1:0] sum_re_r;
-  logic signed [SUM_W-1:0] sum_im_r;
-  logic                    keep_r;
-  logic                    shot_end_r;
+  logic sum_valid;
+  logic sum_last;
+  logic keep_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sum_valid_r <= 1'b0;
-    end else begin
-      sum_valid_r <= expand_valid_r;
-    end
-  end
+  mth_pair_sum #(
+      .TAG_W(1)
+  ) u_sum (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(quant_valid),
+      .i_a(stored),
+      .i_b(quant_sample),
+      .i_tag(quant_last),
+      .o_valid(sum_valid),
+      .o_re(o_i),
+      .o_im(o_q),
+      .o_tag(sum_last)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (expand_valid_r) begin
-      sum_re_r   <= SUM_W'(a_re_r) + SUM_W'(b_re_r);
-      sum_im_r   <= SUM_W'(a_im_r) + SUM_W'(b_im_r);
-      sum_last_r <= expand_last_r;
-    end
-  end
-
-  assign o_valid = sum_valid_r && take_taken_r[TAKE_STAGES-1] && keep_r;
+  assign o_valid = sum_valid && take_taken_r[TAKE_STAGES-1] && keep_r;
   assign o_lane = LANE_W'(take_fiber_r[TAKE_STAGES-1]);
   assign o_index = take_index_r[TAKE_STAGES-1];
-  assign o_i = sum_re_r;
-  assign o_q = sum_im_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shot_end_r <= 1'b0;
-    end else begin
-      shot_end_r <= sum_valid_r && sum_last_r;
-    end
-  end
-
-  assign o_shot_end = shot_end_r;
+  assign window_done = sum_valid && sum_last;
+  assign o_shot_end = shot_end;
   assign o_shot_end_num = i_ctx.shot;
-  assign o_walk = shot_end_r && keep_r;
+  assign o_walk = shot_end && keep_r;
   assign o_marks = count_r;
-
-  // busy from a shot start until its end is reported
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r <= 1'b0;
-    end else begin
-      if (shot_start) begin
-        busy_r <= 1'b1;
-      end else if (shot_end_r) begin
-        busy_r <= 1'b0;
-      end
-    end
-  end
 
   // shot context, read only from the shot start on, so it needs no reset
   always_ff @(posedge i_clk) begin
     if (shot_start) begin
       shot_b_r <= i_ctx.code_b;
-    end
-  end
-
-  // burst results
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      burst_seen_r <= 1'b0;
-    end else if (i_burst_valid) begin
-      burst_seen_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_burst_valid) begin
-      burst_r <= i_burst;
     end
   end
 
@@ -511,8 +376,8 @@ module mth_pair_s
       .i_rst_n(i_rst_n),
       .i_shot_start(shot_start),
       .i_ctx(i_ctx),
-      .i_burst_seen(burst_seen_r),
-      .i_burst(burst_r),
+      .i_burst_seen(burst_seen),
+      .i_burst(burst),
       .i_sensor_count(i_sensor_count),
       .i_overflow(overflow_r),
       .o_keep(keep_r),
@@ -524,14 +389,9 @@ module mth_pair_s
   // frame context of the B record
   assign o_ctx = frame_context(i_ctx, FIBER_MAX'((1 << FIBERS) - 1));
 
-  logic unused_lane;
-  assign unused_lane = ^i_lane[LANE_W-1:POS_W];
-
 `ifndef SYNTHESIS
   // the simulator samples a combinational antecedent after the clock edge, so
   // checks that mix inputs and registers are registered first
-  logic                overlap_r;
-  logic                conflict_r;
   logic                walked_r;
   logic                bitmap_range_r;
   logic [STORED_W-1:0] a_stored_r;
@@ -547,13 +407,9 @@ module mth_pair_s
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      overlap_r <= 1'b0;
-      conflict_r <= 1'b0;
       walked_r <= 1'b0;
       bitmap_range_r <= 1'b1;
     end else begin
-      overlap_r <= shot_start && busy_r;
-      conflict_r <= write_ahead && read_ahead;
       bitmap_range_r <= !fetch_now || bitmap_in_range;
       if (shot_start) begin
         walked_r <= 1'b0;
@@ -577,14 +433,8 @@ module mth_pair_s
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_lane < LANE_W'(LANES)))
-  else $error("mth_pair_s: lane beyond the sensing lanes");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_valid |-> !(busy_r && shot_b_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_burst_valid |-> !(busy && shot_b_r))
   else $error("mth_pair_s: burst result during a B shot");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !overlap_r)
-  else $error("mth_pair_s: shot started before the previous window ended");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !conflict_r)
-  else $error("mth_pair_s: store read and write in one clock");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bitmap_range_r)
   else $error("mth_pair_s: bitmap word beyond the bins");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(walked_r && o_valid))
@@ -604,8 +454,6 @@ module mth_pair_s
       {o_i, o_q, o_lane, o_index}
   ))
   else $error("mth_pair_s: unknown output");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_shot_end |=> !o_shot_end)
-  else $error("mth_pair_s: shot end longer than one clock");
 
   // cover points
   logic cover_overflow_r;

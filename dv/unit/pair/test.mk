@@ -1,5 +1,6 @@
 PAIR_FILES := rtl/mth_pkg.sv rtl/mth_ram_sp.sv $(MACRO_FILES) rtl/mth_pair_norm.sv \
-  rtl/mth_pair_quant.sv rtl/mth_pair_rules.sv rtl/mth_pair_d.sv rtl/mth_pair_s.sv rtl/mth_pair.sv
+  rtl/mth_pair_quant.sv rtl/mth_pair_rules.sv rtl/mth_pair_window.sv rtl/mth_pair_store.sv \
+  rtl/mth_pair_sum.sv rtl/mth_pair_d.sv rtl/mth_pair_s.sv rtl/mth_pair.sv
 
 $(eval $(call sim_build,pair,mth_pair,$(PAIR_FILES),dv/unit/pair/tb_pair.cpp,-GMAX_BINS=128 -CFLAGS -DTB_MAX_BINS=128 -CFLAGS -I$(CURDIR)/dv/common))
 $(eval $(call sim_build,pair_flops,mth_pair,$(PAIR_FILES),dv/unit/pair/tb_pair.cpp,-GMAX_BINS=8 -CFLAGS -DTB_MAX_BINS=8 -CFLAGS -I$(CURDIR)/dv/common))
