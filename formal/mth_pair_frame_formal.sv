@@ -43,29 +43,29 @@ module mth_pair_frame_formal
   // unit invariants, proved with the frame properties to make them inductive
   lemma_busy :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((u_props.busy_r == u_pair.g_d.u_pair_d.busy_r)
+                   || ((u_props.busy_r == u_pair.g_d.u_pair_d.u_window.busy_r)
                        && (u_props.shot_b_r == u_pair.g_d.u_pair_d.shot_b_r)
-                       && (!u_props.busy_r || u_pair.g_d.u_pair_d.started_r)));
+                       && (!u_props.busy_r || u_pair.g_d.u_pair_d.u_window.started_r)));
   lemma_keep :
   assert property (@(posedge i_clk) !i_rst_n
                    || (u_pair.g_d.u_pair_d.u_rules.keep_r == (u_props.kept_r || o_header_valid)));
 
   lemma_window :
   assert property (@(posedge i_clk) !i_rst_n
-                   || !u_pair.g_d.u_pair_d.started_r || u_pair.g_d.u_pair_d.shot_start
-                   || ((32'(u_pair.g_d.u_pair_d.lag_last_r)
+                   || !u_pair.g_d.u_pair_d.u_window.started_r || u_pair.g_d.u_pair_d.shot_start
+                   || ((32'(u_pair.g_d.u_pair_d.u_window.lag_last_r)
                         == 32'(i_ctx.cfg.bin_offset) + 32'(i_ctx.cfg.bin_count) - 1)
                        && (u_props.busy_r
-                           || (u_pair.g_d.u_pair_d.lag_r > u_pair.g_d.u_pair_d.lag_last_r))));
+                           || (u_pair.g_d.u_pair_d.u_window.lag_r > u_pair.g_d.u_pair_d.u_window.lag_last_r))));
 
   // position of the next sample against the window
   logic [23:0] next_position;
   logic [23:0] first_position;
   logic [23:0] last_position;
 
-  assign next_position  = (24'(u_pair.g_d.u_pair_d.lag_r) << 2) + 24'(u_props.lane_r);
+  assign next_position  = (24'(u_pair.g_d.u_pair_d.u_window.lag_r) << 2) + 24'(u_props.lane_r);
   assign first_position = 24'(i_ctx.cfg.bin_offset) << 2;
-  assign last_position  = (24'(u_pair.g_d.u_pair_d.lag_last_r) << 2) + 24'd3;
+  assign last_position  = (24'(u_pair.g_d.u_pair_d.u_window.lag_last_r) << 2) + 24'd3;
 
   lemma_first_passed :
   assert property (@(posedge i_clk) !i_rst_n || !u_props.busy_r || !u_props.first_seen_r
@@ -76,15 +76,15 @@ module mth_pair_frame_formal
   // no window sample in flight once the shot has ended or shown its last bin
   logic pipe_busy;
 
-  assign pipe_busy = u_pair.g_d.u_pair_d.in_valid_r || u_pair.g_d.u_pair_d.u_quant.u_norm.valid_abs_r
+  assign pipe_busy = u_pair.g_d.u_pair_d.u_window.in_valid_r || u_pair.g_d.u_pair_d.u_quant.u_norm.valid_abs_r
                    || u_pair.g_d.u_pair_d.u_quant.u_norm.valid_shift_r
                    || u_pair.g_d.u_pair_d.u_quant.u_norm.valid_out_r
                    || u_pair.g_d.u_pair_d.u_quant.g_shared.second_r || u_pair.g_d.u_pair_d.u_quant.g_shared.imag_valid_r
                    || u_pair.g_d.u_pair_d.u_quant.rotated_valid_r
                    || u_pair.g_d.u_pair_d.u_quant.abs_valid_r || u_pair.g_d.u_pair_d.u_quant.exp_valid_r
                    || u_pair.g_d.u_pair_d.u_quant.scale_valid_r
-                   || u_pair.g_d.u_pair_d.u_quant.out_valid_r || u_pair.g_d.u_pair_d.expand_valid_r
-                   || u_pair.g_d.u_pair_d.sum_valid_r;
+                   || u_pair.g_d.u_pair_d.u_quant.out_valid_r || u_pair.g_d.u_pair_d.u_sum.expand_valid_r
+                   || u_pair.g_d.u_pair_d.u_sum.sum_valid_r;
 
   lemma_pipe :
   assert property (@(posedge i_clk) !i_rst_n || (u_props.busy_r && !u_props.last_seen_r)
@@ -101,8 +101,8 @@ module mth_pair_frame_formal
   logic [STAGES-1:0]            first_at_or_before;
 
   assign stage_valid = {
-    u_pair.g_d.u_pair_d.sum_valid_r,
-    u_pair.g_d.u_pair_d.expand_valid_r,
+    u_pair.g_d.u_pair_d.u_sum.sum_valid_r,
+    u_pair.g_d.u_pair_d.u_sum.expand_valid_r,
     u_pair.g_d.u_pair_d.u_quant.out_valid_r,
     u_pair.g_d.u_pair_d.u_quant.scale_valid_r,
     u_pair.g_d.u_pair_d.u_quant.exp_valid_r,
@@ -113,11 +113,11 @@ module mth_pair_frame_formal
     u_pair.g_d.u_pair_d.u_quant.u_norm.valid_out_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.valid_shift_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.valid_abs_r,
-    u_pair.g_d.u_pair_d.in_valid_r
+    u_pair.g_d.u_pair_d.u_window.in_valid_r
   };
   assign stage_tag = {
-    u_pair.g_d.u_pair_d.sum_tag_r,
-    u_pair.g_d.u_pair_d.expand_tag_r,
+    u_pair.g_d.u_pair_d.u_sum.sum_tag_r,
+    u_pair.g_d.u_pair_d.u_sum.expand_tag_r,
     u_pair.g_d.u_pair_d.u_quant.out_tag_r,
     u_pair.g_d.u_pair_d.u_quant.scale_tag_r,
     u_pair.g_d.u_pair_d.u_quant.exp_tag_r,
@@ -128,7 +128,7 @@ module mth_pair_frame_formal
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_out_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_shift_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_abs_r,
-    u_pair.g_d.u_pair_d.in_tag_r
+    {u_pair.g_d.u_pair_d.u_window.in_first_r, u_pair.g_d.u_pair_d.u_window.in_last_r, u_pair.g_d.u_pair_d.u_window.in_pos_r}
   };
 
   always_comb begin

@@ -184,8 +184,8 @@ module mth_pair_marks_formal
   logic [STAGES-2:0] unit_last;
 
   assign unit_valid = {
-    u_pair.g_s.u_pair_s.sum_valid_r,
-    u_pair.g_s.u_pair_s.expand_valid_r,
+    u_pair.g_s.u_pair_s.u_sum.sum_valid_r,
+    u_pair.g_s.u_pair_s.u_sum.expand_valid_r,
     u_pair.g_s.u_pair_s.u_quant.out_valid_r,
     u_pair.g_s.u_pair_s.u_quant.scale_valid_r,
     u_pair.g_s.u_pair_s.u_quant.exp_valid_r,
@@ -196,11 +196,11 @@ module mth_pair_marks_formal
     u_pair.g_s.u_pair_s.u_quant.u_norm.valid_out_r,
     u_pair.g_s.u_pair_s.u_quant.u_norm.valid_shift_r,
     u_pair.g_s.u_pair_s.u_quant.u_norm.valid_abs_r,
-    u_pair.g_s.u_pair_s.in_valid_r
+    u_pair.g_s.u_pair_s.u_window.in_valid_r
   };
   assign unit_last = {
-    u_pair.g_s.u_pair_s.sum_last_r,
-    u_pair.g_s.u_pair_s.expand_last_r,
+    u_pair.g_s.u_pair_s.u_sum.sum_tag_r,
+    u_pair.g_s.u_pair_s.u_sum.expand_tag_r,
     u_pair.g_s.u_pair_s.u_quant.out_tag_r[0],
     u_pair.g_s.u_pair_s.u_quant.scale_tag_r[0],
     u_pair.g_s.u_pair_s.u_quant.exp_tag_r[0],
@@ -211,14 +211,14 @@ module mth_pair_marks_formal
     u_pair.g_s.u_pair_s.u_quant.u_norm.tag_out_r[0],
     u_pair.g_s.u_pair_s.u_quant.u_norm.tag_shift_r[0],
     u_pair.g_s.u_pair_s.u_quant.u_norm.tag_abs_r[0],
-    u_pair.g_s.u_pair_s.in_last_r
+    u_pair.g_s.u_pair_s.u_window.in_last_r
   };
 
   logic stages_right;
 
   always_comb begin
     stages_right = (unit_valid == flight_valid_r[STAGES-2:0])
-                && (u_pair.g_s.u_pair_s.shot_end_r == flight_last_r[STAGES-1])
+                && (u_pair.g_s.u_pair_s.u_window.shot_end_r == flight_last_r[STAGES-1])
                 && (u_props.end_due_r == flight_last_r);
     for (int stage = 0; stage < STAGES - 1; stage++) begin
       if (flight_valid_r[stage] && (unit_last[stage] != flight_last_r[stage])) begin
@@ -412,8 +412,8 @@ module mth_pair_marks_formal
   // the shot, the pairing rules and the configuration of the pair
   lemma_shot :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((u_pair.g_s.u_pair_s.started_r == u_props.started_r)
-                       && (u_pair.g_s.u_pair_s.busy_r == u_props.busy_r)
+                   || ((u_pair.g_s.u_pair_s.u_window.started_r == u_props.started_r)
+                       && (u_pair.g_s.u_pair_s.u_window.busy_r == u_props.busy_r)
                        && (!u_props.started_r
                            || (u_pair.g_s.u_pair_s.shot_b_r == u_props.shot_b_r))
                        && (u_props.started_r == seen_r)
@@ -422,8 +422,8 @@ module mth_pair_marks_formal
   assert property (@(posedge i_clk) !i_rst_n || !seen_r || (cfg_r == u_props.ctx_r.cfg));
   lemma_lag :
   assert property (@(posedge i_clk) !i_rst_n || !u_props.started_r || shot_start
-                   || ((u_pair.g_s.u_pair_s.lag_r == u_props.lag_r)
-                       && (u_pair.g_s.u_pair_s.lag_last_r == u_props.lag_last)
+                   || ((u_pair.g_s.u_pair_s.u_window.lag_r == u_props.lag_r)
+                       && (u_pair.g_s.u_pair_s.u_window.lag_last_r == u_props.lag_last)
                        && (!u_props.busy_r || (17'(u_props.lag_r) <= u_props.lag_last)
                            || ((flight_last_r != '0) && (20'(u_props.lag_r) * 20'd8
                                + 20'(u_props.lane_r) == (20'(u_props.lag_last) + 20'd1) * 20'd8
