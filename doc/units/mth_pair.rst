@@ -289,6 +289,41 @@ The latest burst result must not change while a B shot is being processed.
 A burst result arrives at least N chips after the end of the previous
 window, and an assertion checks this.
 
+Blocks
+------
+
+mth_pair holds the body of its variant, mth_pair_d in D and mth_pair_s in
+S. Both bodies are built from the blocks below, and each adds only its own
+A store sequence, and in S the bitmap lookup and the mark counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Contents
+   * - mth_pair_window
+     - Shot start, lag count and bin window with its first and last sample.
+       The input stage registers the correlation of the shot's own code, and
+       the block keeps the latest burst result and holds the shot's phasor.
+       It raises the shot end in the clock after the last window sample has
+       left the sum, and checks that no shot starts before that.
+   * - mth_pair_quant
+     - Normalization in mth_pair_norm, rotation and requantization.
+   * - mth_pair_store
+     - The A store RAM, the flops that gather a row and the slot select of
+       the row read. Its RAM controls come from registers.
+   * - mth_pair_sum
+     - Expansion of the A and B samples and their sum.
+   * - mth_pair_rules
+     - Pairing rules, header and drop counts.
+
+The window block gives the current sample's shot start, window test, lane
+position and window bin (lag minus ``BIN_OFFSET``) in the clock of
+``i_valid``, and the input stage one clock later. mth_pair_norm and the
+requantization of mth_pair_quant take the bit length, the shift and the
+rounding half away from zero from the block floating-point functions of
+mth_pkg, which mth_phase also reaches through mth_pair_norm.
+
 Tests
 -----
 
