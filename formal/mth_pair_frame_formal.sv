@@ -128,7 +128,11 @@ module mth_pair_frame_formal
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_out_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_shift_r,
     u_pair.g_d.u_pair_d.u_quant.u_norm.tag_abs_r,
-    {u_pair.g_d.u_pair_d.u_window.in_first_r, u_pair.g_d.u_pair_d.u_window.in_last_r, u_pair.g_d.u_pair_d.u_window.in_pos_r}
+    {
+      u_pair.g_d.u_pair_d.u_window.in_first_r,
+      u_pair.g_d.u_pair_d.u_window.in_last_r,
+      u_pair.g_d.u_pair_d.u_window.in_pos_r
+    }
   };
 
   always_comb begin
