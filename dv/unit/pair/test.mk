@@ -1,5 +1,6 @@
 PAIR_FILES := rtl/mth_pkg.sv rtl/mth_ram_sp.sv $(MACRO_FILES) rtl/mth_pair_norm.sv \
-  rtl/mth_pair_quant.sv rtl/mth_pair_rules.sv rtl/mth_pair_d.sv rtl/mth_pair_s.sv rtl/mth_pair.sv
+  rtl/mth_pair_quant.sv rtl/mth_pair_rules.sv rtl/mth_pair_window.sv rtl/mth_pair_store.sv \
+  rtl/mth_pair_sum.sv rtl/mth_pair_d.sv rtl/mth_pair_s.sv rtl/mth_pair.sv
 
 # D at 128 bins, at 8 bins (store in flops) and at full size, with the pairing
 # and frame properties of the proofs bound in
