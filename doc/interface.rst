@@ -254,6 +254,11 @@ to clear), W1S (write 1 to start, reads as described).
      - RO
      - 0
      - [15:0] current held-value candidate of the code delay, in samples.
+   * - 0x0030
+     - ``VERSION``
+     - RO
+     - 0x00000100
+     - Release of the block, 1.0: [15:8] major, [7:0] minor.
    * - 0x0040
      - ``GRID_PERIOD``
      - RW

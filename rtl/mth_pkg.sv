@@ -6,6 +6,11 @@ package mth_pkg;
     VARIANT_S = 1'b1
   } variant_e;
 
+  // release 1.0, read through VERSION as a major and a minor byte
+  localparam int RELEASE_MAJOR = 1;
+  localparam int RELEASE_MINOR = 0;
+  localparam int RELEASE_FIELD_W = 8;
+
   // converter side
   localparam int LANE_COUNT = 9;
   localparam int LANE_W = 4;

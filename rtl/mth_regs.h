@@ -15,6 +15,7 @@
 #define MTH_TIME_SECONDS           0x0024u
 #define MTH_LOOP_FREQ              0x0028u
 #define MTH_LOOP_DELAY             0x002Cu
+#define MTH_VERSION                0x0030u
 #define MTH_GRID_PERIOD            0x0040u
 #define MTH_GRID_OFFSET            0x0044u
 #define MTH_GRID_LAUNCH_DELAY      0x0048u
@@ -90,6 +91,16 @@
 #define MTH_BANK_BURST_PEAK_MASK   0x0000FFFFu
 #define MTH_BANK_CLIP_MASK         0x000003FFu
 #define MTH_BANK_LOOP_MASK         0x00007FFFu
+
+/* VERSION, release 1.0 */
+#define MTH_VERSION_MAJOR_SHIFT    8u
+#define MTH_VERSION_MAJOR_MASK     (0xFFu << 8)
+#define MTH_VERSION_MINOR_SHIFT    0u
+#define MTH_VERSION_MINOR_MASK     0xFFu
+#define MTH_RELEASE_MAJOR          1u
+#define MTH_RELEASE_MINOR          0u
+#define MTH_VERSION_VALUE \
+  ((MTH_RELEASE_MAJOR << MTH_VERSION_MAJOR_SHIFT) | (MTH_RELEASE_MINOR << MTH_VERSION_MINOR_SHIFT))
 
 /* CAPS */
 #define MTH_CAPS_VARIANT_S         (1u << 0)

@@ -82,6 +82,9 @@ module mth_regs
   localparam int CAUSE_W = 8;
   localparam int CHECK_CLOCKS = 3;
   localparam logic [CSR_DATA_W-1:0] BLOCK_ID = 32'h4D54_4844;
+  localparam logic [CSR_DATA_W-1:0] VERSION = CSR_DATA_W'({
+    RELEASE_FIELD_W'(RELEASE_MAJOR), RELEASE_FIELD_W'(RELEASE_MINOR)
+  });
   localparam logic [15:0] CAPS_BINS = (MAX_BINS >= 65536) ? 16'hFFFF : 16'(MAX_BINS);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -102,6 +105,7 @@ module mth_regs
   localparam logic [WORD_ADDR_W-1:0] ADDR_SECONDS = WORD_ADDR_W'('h024 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_LOOP_FREQ = WORD_ADDR_W'('h028 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_LOOP_DELAY = WORD_ADDR_W'('h02C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_VERSION = WORD_ADDR_W'('h030 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_GRID_PERIOD = WORD_ADDR_W'('h040 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_GRID_OFFSET = WORD_ADDR_W'('h044 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_LAUNCH_DELAY = WORD_ADDR_W'('h048 >> 2);
@@ -684,6 +688,7 @@ module mth_regs
         ADDR_SECONDS: read_word = seconds_latch_r;
         ADDR_LOOP_FREQ: read_word = CSR_DATA_W'($signed(i_track_freq));
         ADDR_LOOP_DELAY: read_word[DELAY_W-1:0] = i_track_delay;
+        ADDR_VERSION: read_word = VERSION;
         ADDR_GRID_PERIOD: read_word = grid_period_r;
         ADDR_GRID_OFFSET: read_word = grid_offset_r;
         ADDR_LAUNCH_DELAY: read_word[15:0] = launch_delay_r;

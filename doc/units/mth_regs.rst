@@ -178,9 +178,10 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
      - Stimulus
      - Measured with the seed of the case
    * - ``regs_access``
-     - every reset value, six rounds of random data to every register,
-       ring registers, 200 unmapped addresses
-     - 744 writes, 849 reads, 88 SLVERR, no mismatch
+     - every reset value, the release in ``VERSION`` and a write to it,
+       six rounds of random data to every register, ring registers, 200
+       unmapped addresses
+     - 751 writes, 831 reads, 73 SLVERR, no mismatch
    * - ``regs_slverr``
      - launch delay, ring registers while enabled or DMA busy, out-of-range
        values, staging while pending
@@ -209,7 +210,7 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
      - S reset values (``FIBERS`` 0x00, ``SENSORS`` 0), every register and
        random table words with random data, datapath reads on 30 % of
        clocks, unmapped bitmap words and gaps
-     - 2,888 writes, 889 reads, 7,985 datapath reads, no mismatch (256 bins)
+     - 2,896 writes, 895 reads, 8,174 datapath reads, no mismatch (256 bins)
    * - ``regs_s_tables``, ``regs_s_full_tables``
      - tables filled, idle latency, 3,000 host accesses against datapath
        reads on 40 % of clocks per table, runs of 5,000 clocks with datapath

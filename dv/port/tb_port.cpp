@@ -398,7 +398,8 @@ void test_ring_full(Bench &bench) {
 
 // Reset from many power-up states: each instance starts from its own random
 // register values, is held in reset for 16 clocks and must then keep every
-// control output quiet, answer ID and CAPS, and stay quiet for 64 clocks.
+// control output quiet, answer ID, CAPS and VERSION, and stay quiet for 64
+// clocks.
 void test_reset_states(VerilatedContext *context, uint64_t seed) {
   const int states = 32;
   unsigned failed = 0;
@@ -426,6 +427,8 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
       uint32_t caps = bench.read(MTH_CAPS);
       check((caps >> MTH_CAPS_CODE_LOG2_SHIFT & 0xF) == MAX_CODE_LOG2, "state %d: CAPS 0x%08x",
             state, caps);
+      uint32_t version = bench.read(MTH_VERSION);
+      check(version == MTH_VERSION_VALUE, "state %d: VERSION 0x%08x", state, version);
       uint32_t status = bench.read(MTH_STATUS);
       check(status == MTH_STATUS_DMA_IDLE, "state %d: STATUS 0x%02x after reset", state, status);
       for (int clock = 0; clock < 64; clock++) {

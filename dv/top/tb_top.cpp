@@ -458,6 +458,7 @@ void test_registers(Env &env) {
       {reg::COMMIT, 0x000C},       {reg::STATUS, 0x0010},        {reg::IRQ_STATUS, 0x0014},
       {reg::IRQ_ENABLE, 0x0018},   {reg::TIME_SECONDS_SET, 0x001C}, {reg::TIME_TICKS, 0x0020},
       {reg::TIME_SECONDS, 0x0024}, {reg::LOOP_FREQ, 0x0028},     {reg::LOOP_DELAY, 0x002C},
+      {MTH_VERSION, 0x0030},
       {reg::GRID_PERIOD, 0x0040},  {reg::GRID_OFFSET, 0x0044},   {reg::GRID_LAUNCH_DELAY, 0x0048},
       {reg::RING_BASE_LO, 0x0050}, {reg::RING_BASE_HI, 0x0054},  {reg::RING_SLOTS, 0x0058},
       {reg::RING_SLOT_PAGES, 0x005C}, {reg::RING_PRODUCER, 0x0060}, {reg::RING_CONSUMER, 0x0064},
@@ -471,6 +472,7 @@ void test_registers(Env &env) {
   RegReset resets[] = {
       {reg::ID, 0x4D544844, "ID"},
       {reg::CAPS, caps, "CAPS"},
+      {MTH_VERSION, 0x00000100, "VERSION"},
       {reg::CONTROL, 0, "CONTROL"},
       {reg::COMMIT, 0, "COMMIT"},
       {reg::IRQ_STATUS, 0, "IRQ_STATUS"},
@@ -520,7 +522,7 @@ void test_registers(Env &env) {
   }
 
   // unmapped addresses
-  uint32_t unmapped[] = {0x0030, 0x003C, 0x004C, 0x0068, 0x00B4, 0x013C, 0x0244, 0x1000, 0xFFFC};
+  uint32_t unmapped[] = {0x0034, 0x003C, 0x004C, 0x0068, 0x00B4, 0x013C, 0x0244, 0x1000, 0xFFFC};
   for (uint32_t addr : unmapped) {
     CsrResult result = env.host.read_full(addr);
     check(result.data == 0 && result.resp == AXI_OKAY, "unmapped read 0x%04x = 0x%08x resp %u",
@@ -530,7 +532,7 @@ void test_registers(Env &env) {
   }
 
   // read-only registers ignore writes with OKAY
-  uint32_t read_only[] = {reg::ID, reg::CAPS, reg::STATUS, reg::TIME_TICKS, reg::TIME_SECONDS,
+  uint32_t read_only[] = {reg::ID, reg::CAPS, MTH_VERSION, reg::STATUS, reg::TIME_TICKS, reg::TIME_SECONDS,
                           reg::LOOP_FREQ, reg::LOOP_DELAY, reg::RING_PRODUCER, reg::COUNT,
                           reg::ACTIVE, reg::EPOCH};
   for (uint32_t addr : read_only) {

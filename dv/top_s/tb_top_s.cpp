@@ -375,6 +375,8 @@ void test_tables(Env &env) {
   uint32_t caps = env.read(MTH_CAPS);
   uint32_t expected_caps = 1u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
   check(caps == expected_caps, "CAPS 0x%08x, expected 0x%08x", caps, expected_caps);
+  uint32_t version = env.read(MTH_VERSION);
+  check(version == 0x00000100, "VERSION 0x%08x, expected 0x00000100 for release 1.0", version);
   check(env.read(MTH_STAGING + MTH_BANK_FIBERS) == 0, "staging FIBERS not 0 after reset in S");
   check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0, "active FIBERS not 0 after reset in S");
   for (int fiber = 0; fiber < FIBERS; fiber++)

@@ -215,6 +215,7 @@ struct Model {
     switch (addr) {
       case MTH_ID: return MTH_ID_VALUE;
       case MTH_CAPS: return CAPS_VALUE;
+      case MTH_VERSION: return MTH_VERSION_VALUE;
       case MTH_CONTROL: return enable ? MTH_CONTROL_ENABLE : 0;
       case MTH_COMMIT:
         return (pending ? MTH_COMMIT_PENDING : 0) | (error ? MTH_COMMIT_ERROR : 0) |
@@ -839,7 +840,7 @@ uint32_t all_addresses[] = {
     MTH_ID,           MTH_CAPS,         MTH_CONTROL,          MTH_COMMIT,
     MTH_STATUS,       MTH_IRQ_STATUS,   MTH_IRQ_ENABLE,       MTH_TIME_SECONDS_SET,
     MTH_TIME_TICKS,   MTH_TIME_SECONDS, MTH_LOOP_FREQ,        MTH_LOOP_DELAY,
-    MTH_GRID_PERIOD,  MTH_GRID_OFFSET,  MTH_GRID_LAUNCH_DELAY, MTH_RING_BASE_LO,
+    MTH_VERSION,      MTH_GRID_PERIOD,  MTH_GRID_OFFSET,  MTH_GRID_LAUNCH_DELAY, MTH_RING_BASE_LO,
     MTH_RING_BASE_HI, MTH_RING_SLOTS,   MTH_RING_SLOT_PAGES,  MTH_RING_PRODUCER,
     MTH_RING_CONSUMER, MTH_EPOCH};
 
@@ -913,6 +914,18 @@ void test_access(Bench &bench) {
           BANK_RESET[word]);
   }
   note("reset values checked");
+
+  // VERSION carries the release of the header and ignores a write with OKAY
+  uint32_t version = bench.read_now(MTH_VERSION);
+  uint32_t major = (version & MTH_VERSION_MAJOR_MASK) >> MTH_VERSION_MAJOR_SHIFT;
+  uint32_t minor = (version & MTH_VERSION_MINOR_MASK) >> MTH_VERSION_MINOR_SHIFT;
+  check(version == MTH_VERSION_VALUE && major == MTH_RELEASE_MAJOR && minor == MTH_RELEASE_MINOR,
+        "VERSION 0x%08x (release %u.%u), expected 0x%08x", version, major, minor,
+        MTH_VERSION_VALUE);
+  uint32_t version_resp = bench.write_now(MTH_VERSION, ~version);
+  uint32_t version_after = bench.read_now(MTH_VERSION);
+  check(version_resp == 0 && version_after == version,
+        "VERSION write: resp %u, reads 0x%08x after it", version_resp, version_after);
 
   // every mapped register written with random data and read back, checked by the model
   Environment environment;
@@ -1420,6 +1433,8 @@ void test_s_access(Bench &bench) {
   bench.environment = nullptr;
   bench.reset(4);
   check(bench.read_now(MTH_CAPS) == CAPS_VALUE, "CAPS 0x%08x", bench.read_now(MTH_CAPS));
+  check(bench.read_now(MTH_VERSION) == MTH_VERSION_VALUE, "VERSION 0x%08x",
+        bench.read_now(MTH_VERSION));
   uint32_t staged = bench.read_now(MTH_STAGING + MTH_BANK_FIBERS);
   uint32_t active = bench.read_now(MTH_ACTIVE + MTH_BANK_FIBERS);
   check(staged == MTH_BANK_FIBERS_RESET_S && active == MTH_BANK_FIBERS_RESET_S,
