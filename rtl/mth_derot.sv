@@ -33,7 +33,7 @@ module mth_derot
   localparam int DELAY_CLOCKS = FIRST_BIN_CLOCKS - 1 - ROTATOR_CLOCKS - golay_latency(
       VARIANT, MAX_CODE_LOG2
   );
-  localparam int DELAY_SAMPLES = (DELAY_CLOCKS + SLOT_STEP - 1) / SLOT_STEP;
+  localparam int DELAY_SAMPLES = ceil_div(DELAY_CLOCKS, SLOT_STEP);
   localparam int FILL_W = $clog2(DELAY_SAMPLES + 1);
 
   // rotator widths

@@ -129,12 +129,42 @@ package mth_pkg;
     return bit_value;
   endfunction
 
+  // RAM wrappers: a RAM of more than RAM_FLOP_BITS_MAX bits is built from
+  // platform macros, given as depth and width, the single-port kinds first
+  localparam int RAM_FLOP_BITS_MAX = 4096;
+  localparam int RAM_KINDS = 10;
+  localparam int RAM_SP_FIRST = 0;
+  localparam int RAM_SP_LAST = 6;
+  localparam int RAM_1R1W_FIRST = 7;
+  localparam int RAM_1R1W_LAST = 9;
+  localparam int RAM_DEPTH[RAM_KINDS] = '{2048, 256, 256, 128, 64, 256, 256, 64, 128, 32};
+  localparam int RAM_WIDTH[RAM_KINDS] = '{39, 256, 32, 64, 256, 128, 64, 64, 64, 46};
+
+  function automatic int ceil_div(int value, int step);
+    return (value + step - 1) / step;
+  endfunction
+
+  // least macro bits wins, then fewest macros
+  function automatic int ram_macro(int words, int width, int first, int last);
+    int best = first;
+    longint best_bits = 0;
+    int best_count = 0;
+    for (int kind = first; kind <= last; kind++) begin
+      int count = ceil_div(words, RAM_DEPTH[kind]) * ceil_div(width, RAM_WIDTH[kind]);
+      longint bits = longint'(count) * RAM_DEPTH[kind] * RAM_WIDTH[kind];
+      if (kind == first || bits < best_bits || (bits == best_bits && count < best_count)) begin
+        best = kind;
+        best_bits = bits;
+        best_count = count;
+      end
+    end
+    return best;
+  endfunction
+
   // a correlator stage keeps its delay in RAM above the flop limit of the
   // RAM wrapper, and then takes 3 clocks instead of 1
-  localparam int GOLAY_FLOP_BITS_MAX = 4096;
-
   function automatic bit golay_stage_in_ram(variant_e variant, int stage);
-    return sense_lanes(variant) * (1 << stage) * 2 * (CHIP_W + stage) > GOLAY_FLOP_BITS_MAX;
+    return sense_lanes(variant) * (1 << stage) * 2 * (CHIP_W + stage) > RAM_FLOP_BITS_MAX;
   endfunction
 
   function automatic int golay_latency(variant_e variant, int code_log2_max);

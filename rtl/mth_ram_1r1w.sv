@@ -1,4 +1,6 @@
-module mth_ram_1r1w #(
+module mth_ram_1r1w
+  import mth_pkg::*;
+#(
     parameter int WORDS = 64,
     parameter int WIDTH = 64
 ) (
@@ -13,36 +15,13 @@ module mth_ram_1r1w #(
 
   // read data appear two clocks after the request, and a read of the entry
   // written in the same clock is not allowed
-  localparam int FLOP_BITS_MAX = 4096;
-  localparam int MACRO_KINDS = 3;
-  localparam int MACRO_DEPTH[MACRO_KINDS] = '{64, 128, 32};
-  localparam int MACRO_WIDTH[MACRO_KINDS] = '{64, 64, 46};
-
-  function automatic int pick_macro();
-    int best = 0;
-    longint best_bits = 0;
-    int best_count = 0;
-    for (int kind = 0; kind < MACRO_KINDS; kind++) begin
-      int rows = (WORDS + MACRO_DEPTH[kind] - 1) / MACRO_DEPTH[kind];
-      int cols = (WIDTH + MACRO_WIDTH[kind] - 1) / MACRO_WIDTH[kind];
-      longint bits = longint'(rows) * cols * MACRO_DEPTH[kind] * MACRO_WIDTH[kind];
-      if (kind == 0 || bits < best_bits || (bits == best_bits && rows * cols < best_count)) begin
-        best = kind;
-        best_bits = bits;
-        best_count = rows * cols;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_MACRO = (WORDS * WIDTH) > FLOP_BITS_MAX;
-  localparam int KIND = pick_macro();
-  localparam int DEPTH = MACRO_DEPTH[KIND];
-  localparam int MWIDTH = MACRO_WIDTH[KIND];
-  localparam int MADDR_W = $clog2(DEPTH);
-  localparam int ROWS = (WORDS + DEPTH - 1) / DEPTH;
-  localparam int COLS = (WIDTH + MWIDTH - 1) / MWIDTH;
-  localparam int ROW_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
+  localparam bit USE_MACRO = (WORDS * WIDTH) > RAM_FLOP_BITS_MAX;
+  localparam int KIND = ram_macro(WORDS, WIDTH, RAM_1R1W_FIRST, RAM_1R1W_LAST);
+  localparam int MWIDTH = RAM_WIDTH[KIND];
+  localparam int MADDR_W = $clog2(RAM_DEPTH[KIND]);
+  localparam int ROWS = ceil_div(WORDS, RAM_DEPTH[KIND]);
+  localparam int COLS = ceil_div(WIDTH, MWIDTH);
+  localparam int ROW_W = clog2_min1(ROWS);
   localparam int ROW_SLOTS = (ROWS <= 1) ? 1 : (1 << ROW_W);
 
   logic [WIDTH-1:0] rdata_r;
@@ -86,6 +65,20 @@ module mth_ram_1r1w #(
       assign row_data[row] = '0;
     end
 
+    // every macro kind has the same pins
+    `define MTH_RAM_1R1W_MACRO(NAME) \
+    NAME u_macro ( \
+        .wclk(i_clk), \
+        .wen_in(write_enable), \
+        .waddr_in(i_waddr[MADDR_W-1:0]), \
+        .wdata_in(write_word[col*MWIDTH+:MWIDTH]), \
+        .wmask_in({MWIDTH{1'b1}}), \
+        .rclk(i_clk), \
+        .ren_in(read_enable), \
+        .raddr_in(i_raddr[MADDR_W-1:0]), \
+        .rdata_out(rd) \
+    );
+
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic write_enable;
       logic read_enable;
@@ -96,46 +89,17 @@ module mth_ram_1r1w #(
         logic [MWIDTH-1:0] rd;
         assign row_data[row][col*MWIDTH+:MWIDTH] = rd;
 
-        if (KIND == 0) begin : g_64x64
-          fakeregfile_64x64 u_macro (
-              .wclk(i_clk),
-              .wen_in(write_enable),
-              .waddr_in(i_waddr[MADDR_W-1:0]),
-              .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
-              .wmask_in({MWIDTH{1'b1}}),
-              .rclk(i_clk),
-              .ren_in(read_enable),
-              .raddr_in(i_raddr[MADDR_W-1:0]),
-              .rdata_out(rd)
-          );
-        end else if (KIND == 1) begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .wclk(i_clk),
-              .wen_in(write_enable),
-              .waddr_in(i_waddr[MADDR_W-1:0]),
-              .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
-              .wmask_in({MWIDTH{1'b1}}),
-              .rclk(i_clk),
-              .ren_in(read_enable),
-              .raddr_in(i_raddr[MADDR_W-1:0]),
-              .rdata_out(rd)
-          );
+        if (KIND == RAM_1R1W_FIRST) begin : g_64x64
+          `MTH_RAM_1R1W_MACRO(fakeregfile_64x64)
+        end else if (KIND == RAM_1R1W_FIRST + 1) begin : g_128x64
+          `MTH_RAM_1R1W_MACRO(fakeregfile_128x64)
         end else begin : g_32x46
-          fakeregfile_32x46 u_macro (
-              .wclk(i_clk),
-              .wen_in(write_enable),
-              .waddr_in(i_waddr[MADDR_W-1:0]),
-              .wdata_in(write_word[col*MWIDTH+:MWIDTH]),
-              .wmask_in({MWIDTH{1'b1}}),
-              .rclk(i_clk),
-              .ren_in(read_enable),
-              .raddr_in(i_raddr[MADDR_W-1:0]),
-              .rdata_out(rd)
-          );
+          `MTH_RAM_1R1W_MACRO(fakeregfile_32x46)
         end
       end
     end
 
+    `undef MTH_RAM_1R1W_MACRO
 
     if (ROWS > 1) begin : g_row_mux
       logic [ROW_W-1:0] row_r;

@@ -1,4 +1,6 @@
-module mth_ram_sp #(
+module mth_ram_sp
+  import mth_pkg::*;
+#(
     parameter int WORDS = 64,
     parameter int WIDTH = 32
 ) (
@@ -12,39 +14,13 @@ module mth_ram_sp #(
 
   // read data appear two clocks after the request: array, then output register
   localparam int ADDR_W = $clog2(WORDS);
-  localparam int FLOP_BITS_MAX = 4096;
-  localparam int MACRO_KINDS = 7;
-
-  // platform single-port macros as depth and width
-  localparam int MACRO_DEPTH[MACRO_KINDS] = '{2048, 256, 256, 128, 64, 256, 256};
-  localparam int MACRO_WIDTH[MACRO_KINDS] = '{39, 256, 32, 64, 256, 128, 64};
-
-  // least macro bits wins, then fewest macros
-  function automatic int pick_macro();
-    int best = 0;
-    longint best_bits = 0;
-    int best_count = 0;
-    for (int kind = 0; kind < MACRO_KINDS; kind++) begin
-      int rows = (WORDS + MACRO_DEPTH[kind] - 1) / MACRO_DEPTH[kind];
-      int cols = (WIDTH + MACRO_WIDTH[kind] - 1) / MACRO_WIDTH[kind];
-      longint bits = longint'(rows) * cols * MACRO_DEPTH[kind] * MACRO_WIDTH[kind];
-      if (kind == 0 || bits < best_bits || (bits == best_bits && rows * cols < best_count)) begin
-        best = kind;
-        best_bits = bits;
-        best_count = rows * cols;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam bit USE_MACRO = (WORDS * WIDTH) > FLOP_BITS_MAX;
-  localparam int KIND = pick_macro();
-  localparam int DEPTH = MACRO_DEPTH[KIND];
-  localparam int MWIDTH = MACRO_WIDTH[KIND];
-  localparam int MADDR_W = $clog2(DEPTH);
-  localparam int ROWS = (WORDS + DEPTH - 1) / DEPTH;
-  localparam int COLS = (WIDTH + MWIDTH - 1) / MWIDTH;
-  localparam int ROW_W = (ROWS <= 1) ? 1 : $clog2(ROWS);
+  localparam bit USE_MACRO = (WORDS * WIDTH) > RAM_FLOP_BITS_MAX;
+  localparam int KIND = ram_macro(WORDS, WIDTH, RAM_SP_FIRST, RAM_SP_LAST);
+  localparam int MWIDTH = RAM_WIDTH[KIND];
+  localparam int MADDR_W = $clog2(RAM_DEPTH[KIND]);
+  localparam int ROWS = ceil_div(WORDS, RAM_DEPTH[KIND]);
+  localparam int COLS = ceil_div(WIDTH, MWIDTH);
+  localparam int ROW_W = clog2_min1(ROWS);
   localparam int ROW_SLOTS = (ROWS <= 1) ? 1 : (1 << ROW_W);
 
   logic [WIDTH-1:0] rdata_r;
@@ -85,6 +61,17 @@ module mth_ram_sp #(
       assign row_data[row] = '0;
     end
 
+    // every macro kind has the same pins
+    `define MTH_RAM_SP_MACRO(NAME) \
+    NAME u_macro ( \
+        .clk(i_clk), \
+        .ce_in(row_enable), \
+        .we_in(i_we), \
+        .addr_in(macro_addr), \
+        .wd_in(wd), \
+        .rd_out(rd) \
+    );
+
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_enable;
       assign row_enable = i_en && (row_select == ROW_W'(row));
@@ -96,72 +83,24 @@ module mth_ram_sp #(
         assign row_data[row][col*MWIDTH+:MWIDTH] = rd;
 
         if (KIND == 0) begin : g_2048x39
-          fakeram7_2048x39 u_macro (
-              .clk(i_clk),
-              .ce_in(row_enable),
-              .we_in(i_we),
-              .addr_in(macro_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
+          `MTH_RAM_SP_MACRO(fakeram7_2048x39)
         end else if (KIND == 1) begin : g_256x256
-          fakeram7_256x256 u_macro (
-              .clk(i_clk),
-              .ce_in(row_enable),
-              .we_in(i_we),
-              .addr_in(macro_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
+          `MTH_RAM_SP_MACRO(fakeram7_256x256)
         end else if (KIND == 2) begin : g_256x32
-          fakeram7_256x32 u_macro (
-              .clk(i_clk),
-              .ce_in(row_enable),
-              .we_in(i_we),
-              .addr_in(macro_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
+          `MTH_RAM_SP_MACRO(fakeram7_256x32)
         end else if (KIND == 3) begin : g_128x64
-          fakeram7_128x64 u_macro (
-              .clk(i_clk),
-              .ce_in(row_enable),
-              .we_in(i_we),
-              .addr_in(macro_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
+          `MTH_RAM_SP_MACRO(fakeram7_128x64)
         end else if (KIND == 4) begin : g_64x256
-          fakeram7_64x256 u_macro (
-              .clk(i_clk),
-              .ce_in(row_enable),
-              .we_in(i_we),
-              .addr_in(macro_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
+          `MTH_RAM_SP_MACRO(fakeram7_64x256)
         end else if (KIND == 5) begin : g_256x128
-          fakeram_256x128 u_macro (
-              .clk(i_clk),
-              .ce_in(row_enable),
-              .we_in(i_we),
-              .addr_in(macro_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
+          `MTH_RAM_SP_MACRO(fakeram_256x128)
         end else begin : g_256x64
-          fakeram_256x64 u_macro (
-              .clk(i_clk),
-              .ce_in(row_enable),
-              .we_in(i_we),
-              .addr_in(macro_addr),
-              .wd_in(wd),
-              .rd_out(rd)
-          );
+          `MTH_RAM_SP_MACRO(fakeram_256x64)
         end
       end
     end
 
+    `undef MTH_RAM_SP_MACRO
 
     if (ROWS > 1) begin : g_row_mux
       logic [ROW_W-1:0] row_r;

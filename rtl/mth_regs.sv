@@ -89,7 +89,7 @@ module mth_regs
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam bit HAS_TABLES = VARIANT == VARIANT_S;
-  localparam int FIBER_WORDS = (MAX_BINS + BITMAP_WORD_BINS - 1) / BITMAP_WORD_BINS;
+  localparam int FIBER_WORDS = ceil_div(MAX_BINS, BITMAP_WORD_BINS);
   localparam int BITMAP_WORD_W = BITMAP_ADDR_W - FIBER_W;
 
   // word addresses

@@ -26,7 +26,7 @@ module mth_regs_tables
     input  sensor_t                        i_host_sensor_data
 );
 
-  localparam int FIBER_WORDS = (MAX_BINS + BITMAP_WORD_BINS - 1) / BITMAP_WORD_BINS;
+  localparam int FIBER_WORDS = ceil_div(MAX_BINS, BITMAP_WORD_BINS);
   localparam int WORD_SELECT_W = clog2_min1(FIBER_WORDS);
   localparam int BITMAP_RAM_W = FIBER_W + WORD_SELECT_W;
   localparam int BITMAP_WORD_W = BITMAP_ADDR_W - FIBER_W;
