@@ -294,6 +294,11 @@ Shared blocks
    * - ``mth_cordic_stage``
      - One registered CORDIC iteration, rotating or vectoring. The shifted
        terms are rounded half away from zero, so the stage is odd-symmetric.
+   * - ``mth_cordic``
+     - A chain of ``mth_cordic_stage``, by default after a registered
+       half-turn pre-rotation into the range the stages converge over. Used
+       by mth_carrier, by mth_derot without the pre-rotation and by the
+       vectoring path of mth_phase.
 
 Budgets
 -------

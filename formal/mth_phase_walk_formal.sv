@@ -144,12 +144,13 @@ module mth_phase_walk_formal
   assign vector_flags[VECTOR_START]   = u_phase.g_s.u_phase_s.u_vector.u_norm.tag_abs_r[1:0];
   assign vector_flags[VECTOR_START+1] = u_phase.g_s.u_phase_s.u_vector.u_norm.tag_shift_r[1:0];
   assign vector_flags[VECTOR_START+2] = u_phase.g_s.u_phase_s.u_vector.u_norm.tag_out_r[1:0];
-  assign vector_flags[VECTOR_START+3] = u_phase.g_s.u_phase_s.u_vector.start_tag_r[1:0];
+  assign vector_flags[VECTOR_START+3] =
+      u_phase.g_s.u_phase_s.u_vector.u_cordic.g_half_turn.tag_r[1:0];
   for (genvar stage = 0; stage < CORDIC_STAGES; stage++) begin : g_cordic
     assign stage_valid[VECTOR_START+NORM_STAGES+1+stage] =
-        u_phase.g_s.u_phase_s.u_vector.g_stage[stage].u_stage.valid_r;
+        u_phase.g_s.u_phase_s.u_vector.u_cordic.g_stage[stage].u_stage.valid_r;
     assign vector_flags[VECTOR_START+NORM_STAGES+1+stage] =
-        u_phase.g_s.u_phase_s.u_vector.g_stage[stage].u_stage.tag_r[1:0];
+        u_phase.g_s.u_phase_s.u_vector.u_cordic.g_stage[stage].u_stage.tag_r[1:0];
   end
   assign vector_flags[LATENCY-2] = u_phase.g_s.u_phase_s.u_vector.scale_flags_r;
   assign vector_flags[LATENCY-1] = u_phase.g_s.u_phase_s.u_vector.out_flags_r;
@@ -160,7 +161,8 @@ module mth_phase_walk_formal
   assign stage_valid[VECTOR_START] = u_phase.g_s.u_phase_s.u_vector.u_norm.valid_abs_r;
   assign stage_valid[VECTOR_START+1] = u_phase.g_s.u_phase_s.u_vector.u_norm.valid_shift_r;
   assign stage_valid[VECTOR_START+2] = u_phase.g_s.u_phase_s.u_vector.u_norm.valid_out_r;
-  assign stage_valid[VECTOR_START+3] = u_phase.g_s.u_phase_s.u_vector.start_valid_r;
+  assign stage_valid[VECTOR_START+3] =
+      u_phase.g_s.u_phase_s.u_vector.u_cordic.g_half_turn.valid_r;
   assign stage_valid[LATENCY-2] = u_phase.g_s.u_phase_s.u_vector.scale_valid_r;
   assign stage_valid[LATENCY-1] = u_phase.g_s.u_phase_s.u_vector.out_valid_r;
 

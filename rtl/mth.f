@@ -5,12 +5,12 @@ rtl/mth_ram_sp.sv
 rtl/mth_ram_1r1w.sv
 rtl/mth_fifo.sv
 rtl/mth_cordic_stage.sv
+rtl/mth_cordic.sv
 rtl/mth_regs_check.sv
 rtl/mth_regs_tables.sv
 rtl/mth_regs.sv
 rtl/mth_timebase.sv
 rtl/mth_ddc.sv
-rtl/mth_carrier_cordic.sv
 rtl/mth_carrier_fit.sv
 rtl/mth_timing.sv
 rtl/mth_carrier.sv

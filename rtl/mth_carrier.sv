@@ -349,7 +349,7 @@ module mth_carrier
     end
   end
 
-  mth_carrier_cordic #(
+  mth_cordic #(
       .XY_W(XY_W),
       .Z_W(Z_W),
       .STAGES(16),
@@ -414,7 +414,7 @@ module mth_carrier
     end
   end
 
-  mth_carrier_cordic #(
+  mth_cordic #(
       .XY_W(XY_W),
       .Z_W(Z_W),
       .STAGES(16),

@@ -193,11 +193,6 @@ module mth_derot
   logic signed [ XY_W-1:0] scaled_q;
   logic signed [ XY_W-1:0] turned_i;
   logic signed [ XY_W-1:0] turned_q;
-  logic                    stage_valid      [ITERATIONS+1];
-  logic signed [ XY_W-1:0] stage_x          [ITERATIONS+1];
-  logic signed [ XY_W-1:0] stage_y          [ITERATIONS+1];
-  logic signed [  Z_W-1:0] stage_z          [ITERATIONS+1];
-  logic        [TAG_W-1:0] stage_tag        [ITERATIONS+1];
   logic                    quadrant_valid_r;
   logic signed [ XY_W-1:0] quadrant_x_r;
   logic signed [ XY_W-1:0] quadrant_y_r;
@@ -252,34 +247,36 @@ module mth_derot
   end
 
   // iterations
-  assign stage_valid[0] = quadrant_valid_r;
-  assign stage_x[0] = quadrant_x_r;
-  assign stage_y[0] = quadrant_y_r;
-  assign stage_z[0] = quadrant_z_r;
-  assign stage_tag[0] = quadrant_tag_r;
+  logic                    cordic_valid;
+  logic signed [ XY_W-1:0] cordic_x;
+  logic signed [ XY_W-1:0] cordic_y;
+  logic signed [  Z_W-1:0] cordic_z;
+  logic        [TAG_W-1:0] cordic_tag;
 
-  for (genvar iteration = 0; iteration < ITERATIONS; iteration++) begin : g_iteration
-    mth_cordic_stage #(
-        .XY_W(XY_W),
-        .Z_W(Z_W),
-        .SHIFT(iteration),
-        .VECTOR(1'b0),
-        .TAG_W(TAG_W)
-    ) u_stage (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(stage_valid[iteration]),
-        .i_x(stage_x[iteration]),
-        .i_y(stage_y[iteration]),
-        .i_z(stage_z[iteration]),
-        .i_tag(stage_tag[iteration]),
-        .o_valid(stage_valid[iteration+1]),
-        .o_x(stage_x[iteration+1]),
-        .o_y(stage_y[iteration+1]),
-        .o_z(stage_z[iteration+1]),
-        .o_tag(stage_tag[iteration+1])
-    );
-  end
+  mth_cordic #(
+      .XY_W(XY_W),
+      .Z_W(Z_W),
+      .STAGES(ITERATIONS),
+      .VECTOR(1'b0),
+      .HALF_TURN(1'b0),
+      .TAG_W(TAG_W)
+  ) u_cordic (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(quadrant_valid_r),
+      .i_x(quadrant_x_r),
+      .i_y(quadrant_y_r),
+      .i_z(quadrant_z_r),
+      .i_tag(quadrant_tag_r),
+      .o_valid(cordic_valid),
+      .o_x(cordic_x),
+      .o_y(cordic_y),
+      .o_z(cordic_z),
+      .o_tag(cordic_tag)
+  );
+
+  logic unused_angle;
+  assign unused_angle = ^cordic_z;
 
   // gain, partial sums
   logic signed [GAIN_W-1:0] rotated_x;
@@ -291,24 +288,24 @@ module mth_derot
   logic signed [GAIN_W-1:0] partial_y_low_r;
   logic        [ TAG_W-1:0] partial_tag_r;
 
-  assign rotated_x = GAIN_W'(stage_x[ITERATIONS]);
-  assign rotated_y = GAIN_W'(stage_y[ITERATIONS]);
+  assign rotated_x = GAIN_W'(cordic_x);
+  assign rotated_y = GAIN_W'(cordic_y);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       partial_valid_r <= 1'b0;
     end else begin
-      partial_valid_r <= stage_valid[ITERATIONS];
+      partial_valid_r <= cordic_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[ITERATIONS]) begin
+    if (cordic_valid) begin
       partial_x_high_r <= (rotated_x <<< 8) + (rotated_x <<< 6);
       partial_x_low_r <= (rotated_x <<< 3) + rotated_x;
       partial_y_high_r <= (rotated_y <<< 8) + (rotated_y <<< 6);
       partial_y_low_r <= (rotated_y <<< 3) + rotated_y;
-      partial_tag_r <= stage_tag[ITERATIONS];
+      partial_tag_r <= cordic_tag;
     end
   end
 

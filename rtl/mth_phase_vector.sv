@@ -1,6 +1,5 @@
 module mth_phase_vector
   import mth_pkg::*;
-  import mth_cordic_pkg::*;
 #(
     parameter int FLAG_W  = 2,
     parameter int LATENCY = 20
@@ -68,75 +67,43 @@ module mth_phase_vector
 
   assign {norm_exp, norm_flags} = norm_tag;
 
-  // left half plane turns by half a turn first
-  logic                    start_valid_r;
-  logic signed [ XY_W-1:0] start_x_r;
-  logic signed [ XY_W-1:0] start_y_r;
-  logic signed [  Z_W-1:0] start_z_r;
-  logic        [TAG_W-1:0] start_tag_r;
+  // vectoring, the left half plane turned by half a turn first
+  logic signed [ XY_W-1:0] start_x;
+  logic signed [ XY_W-1:0] start_y;
+  logic        [TAG_W-1:0] start_tag;
+  logic                    final_valid;
+  logic signed [ XY_W-1:0] final_x;
+  logic signed [ XY_W-1:0] final_y;
+  logic signed [  Z_W-1:0] final_z;
+  logic        [TAG_W-1:0] final_tag;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_valid_r <= 1'b0;
-    end else begin
-      start_valid_r <= norm_valid;
-    end
-  end
+  assign start_x   = XY_W'(norm_re) <<< 1;
+  assign start_y   = XY_W'(norm_im) <<< 1;
+  assign start_tag = {SCALE_W'(norm_exp) + SCALE_W'(norm_shift) - SCALE_W'(norm_lift), norm_flags};
 
-  always_ff @(posedge i_clk) begin
-    if (norm_valid) begin
-      if (norm_re[NORM_W-1]) begin
-        start_x_r <= -(XY_W'(norm_re) <<< 1);
-        start_y_r <= -(XY_W'(norm_im) <<< 1);
-        start_z_r <= Z_W'(1 << (Z_W - 1));
-      end else begin
-        start_x_r <= XY_W'(norm_re) <<< 1;
-        start_y_r <= XY_W'(norm_im) <<< 1;
-        start_z_r <= '0;
-      end
-      start_tag_r <= {SCALE_W'(norm_exp) + SCALE_W'(norm_shift) - SCALE_W'(norm_lift), norm_flags};
-    end
-  end
-
-  // vectoring stages
-  logic        [STAGES:0]            stage_valid;
-  logic signed [STAGES:0][ XY_W-1:0] stage_x;
-  logic signed [STAGES:0][ XY_W-1:0] stage_y;
-  logic signed [STAGES:0][  Z_W-1:0] stage_z;
-  logic        [STAGES:0][TAG_W-1:0] stage_tag;
-
-  assign stage_valid[0] = start_valid_r;
-  assign stage_x[0] = start_x_r;
-  assign stage_y[0] = start_y_r;
-  assign stage_z[0] = start_z_r;
-  assign stage_tag[0] = start_tag_r;
-
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
-    mth_cordic_stage #(
-        .XY_W(XY_W),
-        .Z_W(Z_W),
-        .SHIFT(stage),
-        .VECTOR(1'b1),
-        .TAG_W(TAG_W)
-    ) u_stage (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(stage_valid[stage]),
-        .i_x(stage_x[stage]),
-        .i_y(stage_y[stage]),
-        .i_z(stage_z[stage]),
-        .i_tag(stage_tag[stage]),
-        .o_valid(stage_valid[stage+1]),
-        .o_x(stage_x[stage+1]),
-        .o_y(stage_y[stage+1]),
-        .o_z(stage_z[stage+1]),
-        .o_tag(stage_tag[stage+1])
-    );
-  end
+  mth_cordic #(
+      .XY_W(XY_W),
+      .Z_W(Z_W),
+      .STAGES(STAGES),
+      .VECTOR(1'b1),
+      .HALF_TURN(1'b1),
+      .TAG_W(TAG_W)
+  ) u_cordic (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(norm_valid),
+      .i_x(start_x),
+      .i_y(start_y),
+      .i_z('0),
+      .i_tag(start_tag),
+      .o_valid(final_valid),
+      .o_x(final_x),
+      .o_y(final_y),
+      .o_z(final_z),
+      .o_tag(final_tag)
+  );
 
   // scale the magnitude and round the phase
-  logic signed [    XY_W-1:0] final_x;
-  logic signed [     Z_W-1:0] final_z;
   logic signed [ SCALE_W-1:0] final_scale;
   logic        [  FLAG_W-1:0] final_flags;
   logic signed [   SCALE_W:0] mag_shift;
@@ -144,9 +111,7 @@ module mth_phase_vector
   logic        [  HALF_W-1:0] half_nxt;
   logic signed [     Z_W-1:0] phase_biased;
 
-  assign final_x = stage_x[STAGES];
-  assign final_z = stage_z[STAGES];
-  assign {final_scale, final_flags} = stage_tag[STAGES];
+  assign {final_scale, final_flags} = final_tag;
   assign mag_shift = (SCALE_W + 1)'(final_scale) - (SCALE_W + 1)'(MAG_BIAS);
   assign phase_biased = final_z + Z_W'(2) - Z_W'(final_z[Z_W-1]);
 
@@ -170,12 +135,12 @@ module mth_phase_vector
     if (!i_rst_n) begin
       scale_valid_r <= 1'b0;
     end else begin
-      scale_valid_r <= stage_valid[STAGES];
+      scale_valid_r <= final_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid[STAGES]) begin
+    if (final_valid) begin
       half_r <= half_nxt;
       phase_r <= phase_biased[Z_W-1:Z_W-PHASE_W];
       scale_flags_r <= final_flags;
@@ -218,10 +183,10 @@ module mth_phase_vector
   assign o_fade  = out_fade_r;
 
   logic unused_rest;
-  assign unused_rest = ^{stage_y[STAGES], phase_biased[Z_W-PHASE_W-1:0]};
+  assign unused_rest = ^{final_y, phase_biased[Z_W-PHASE_W-1:0]};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid[STAGES] |-> !final_x[XY_W-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) final_valid |-> !final_x[XY_W-1])
   else $error("mth_phase_vector: negative magnitude");
 
   // the unit's latency figures are summed from LATENCY

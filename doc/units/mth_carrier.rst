@@ -110,8 +110,9 @@ burst. Each segment gives three complex sums, exact in 22 bits:
 Segment phases and the burst loop
 ---------------------------------
 
-A vectoring CORDIC (a half-turn pre-rotation and 16 ``mth_cordic_stage``
-iterations, 24-bit x and y, 18-bit angle in turns * 2^18) gives the phase
+A vectoring CORDIC (``mth_cordic``, a half-turn pre-rotation and 16
+``mth_cordic_stage`` iterations, 24-bit x and y, 18-bit angle in turns *
+2^18) gives the phase
 a(m) of G(m). Segment 0 sets the reference b = a(0). The loop keeps a phase
 p and a frequency f (turns * 2^23 per chip), both 0 at segment 0. For every
 later segment it predicts q = p + f, takes the error e = a(m) - b - q wrapped

@@ -181,8 +181,9 @@ fraction bits), the quadrant step gives, exactly:
      - y
      - -x
 
-**Iterations.** Sixteen ``mth_cordic_stage`` instances in rotation mode, with
-SHIFT = 0 to 15, each one registered. Stage k computes, with z the remaining
+**Iterations.** ``mth_cordic`` in rotation mode and without its half-turn
+pre-rotation, which the quadrant step replaces: sixteen ``mth_cordic_stage``
+instances with SHIFT = 0 to 15, each one registered. Stage k computes, with z the remaining
 angle:
 
 .. code-block:: text

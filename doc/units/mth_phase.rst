@@ -142,7 +142,8 @@ times 2^16, that wraps modulo 2^16. It starts from
    zn.re >= 0:   x = 2 zn.re,   y = 2 zn.im,   w = 0
    zn.re <  0:   x = -2 zn.re,  y = -2 zn.im,  w = -32768
 
-and runs 14 stages, k = 0 to 13:
+and runs 14 stages, k = 0 to 13. The start is the half-turn pre-rotation of
+``mth_cordic``, which holds the stages too:
 
 .. code-block:: text
 
