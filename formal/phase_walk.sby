@@ -14,7 +14,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL mth_pkg.sv mth_cordic_pkg.sv mth_ram_sp.sv fakeram7_2048x39.sv mth_fifo.sv mth_cordic_stage.sv mth_cordic.sv mth_pair_norm.sv mth_phase_vector.sv mth_phase_d.sv mth_ram_1r1w.sv mth_phase_s.sv mth_phase.sv mth_phase_walk_props.sv mth_phase_walk_formal.sv --top mth_phase_walk_formal
+read_slang -D FORMAL mth_pkg.sv mth_cordic_pkg.sv mth_ram_sp.sv fakeram7_2048x39.sv mth_fifo.sv mth_cordic_stage.sv mth_cordic.sv mth_pair_norm.sv mth_phase_vector.sv mth_phase_product.sv mth_phase_d.sv mth_ram_1r1w.sv mth_phase_s.sv mth_phase.sv mth_phase_walk_props.sv mth_phase_walk_formal.sv --top mth_phase_walk_formal
 prep -top mth_phase_walk_formal
 flatten
 splitcells
@@ -30,6 +30,7 @@ rtl/mth_cordic_stage.sv
 rtl/mth_cordic.sv
 rtl/mth_pair_norm.sv
 rtl/mth_phase_vector.sv
+rtl/mth_phase_product.sv
 rtl/mth_phase_d.sv
 rtl/mth_ram_1r1w.sv
 rtl/mth_phase_s.sv

@@ -24,6 +24,7 @@ rtl/mth_pair_d.sv
 rtl/mth_pair_s.sv
 rtl/mth_pair.sv
 rtl/mth_phase_vector.sv
+rtl/mth_phase_product.sv
 rtl/mth_phase_d.sv
 rtl/mth_phase_s.sv
 rtl/mth_phase.sv

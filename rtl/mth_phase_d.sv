@@ -31,7 +31,6 @@ module mth_phase_d
   localparam int SHIFT_W = 4;
   localparam int EXP_W_SUM = 5;
   localparam int ENTRY_W = 2 * NORM_W + SHIFT_W;
-  localparam int PRODUCT_W = 2 * NORM_W;
   localparam int QUAD_W = 32;
   localparam int TAG_W = 4 + ADDR_W;
 
@@ -54,24 +53,12 @@ module mth_phase_d
   assign is_y = pos[0];
   assign fiber_enable = i_ctx.fiber_enable[FIBERS-1:0];
 
-  always_comb begin
-    first_fiber = '0;
-    last_fiber  = '0;
-    for (int index = FIBERS - 1; index >= 0; index--) begin
-      if (fiber_enable[index]) begin
-        first_fiber = FIBER_POS_W'(index);
-      end
-    end
-    for (int index = 0; index < FIBERS; index++) begin
-      if (fiber_enable[index]) begin
-        last_fiber = FIBER_POS_W'(index);
-      end
-    end
-  end
+  assign first_fiber = FIBER_POS_W'(end_fiber(FIBER_MAX'(fiber_enable), 1'b0));
+  assign last_fiber = FIBER_POS_W'(end_fiber(FIBER_MAX'(fiber_enable), 1'b1));
 
   assign out_valid = is_y && fiber_enable[fiber] && (bin_now >= BIN_W'(i_ctx.gauge));
   assign out_first = out_valid && (bin_now == BIN_W'(i_ctx.gauge)) && (fiber == first_fiber);
-  assign out_last  = out_valid && ((bin_now + 1'b1) == i_ctx.bin_count) && (fiber == last_fiber);
+  assign out_last = out_valid && ((bin_now + 1'b1) == i_ctx.bin_count) && (fiber == last_fiber);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,69 +157,56 @@ module mth_phase_d
     end
   end
 
-  // conjugate products: two multipliers, real part first, imaginary part next
+  // conjugate products, real part first, imaginary part next
   logic                        second_r;
   logic                        imag_valid_r;
-  logic signed [   NORM_W-1:0] factor_re;
-  logic signed [   NORM_W-1:0] factor_im;
-  logic signed [PRODUCT_W-1:0] product_re_r;
-  logic signed [PRODUCT_W-1:0] product_im_r;
-  logic        [EXP_W_SUM-1:0] product_exp_r;
+  logic                        quad_valid_r;
+  logic signed [   QUAD_W-1:0] quad_re;
+  logic signed [   QUAD_W-1:0] quad_im;
+  logic        [EXP_W_SUM-1:0] quad_exp;
   logic        [          3:0] product_flags_r;
-
-  assign factor_re = second_r ? norm_im : norm_re;
-  assign factor_im = second_r ? norm_re : norm_im;
+  logic        [          3:0] quad_flags_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       second_r <= 1'b0;
       imag_valid_r <= 1'b0;
+      quad_valid_r <= 1'b0;
     end else begin
       second_r <= norm_valid;
       imag_valid_r <= second_r;
+      quad_valid_r <= imag_valid_r;
     end
   end
 
   // both factors hold for two clocks: the read data until the next read, the
   // normalized bin until the next bin
-  always_ff @(posedge i_clk) begin
-    if (norm_valid || second_r) begin
-      product_re_r <= stored_re * factor_re;
-      product_im_r <= stored_im * factor_im;
-    end
-  end
+  mth_phase_product #(
+      .SHIFT_W(SHIFT_W),
+      .EXP_W_SUM(EXP_W_SUM),
+      .QUAD_W(QUAD_W)
+  ) u_product (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_real(norm_valid),
+      .i_imag(second_r),
+      .i_close(imag_valid_r),
+      .i_first_re(stored_re),
+      .i_first_im(stored_im),
+      .i_first_shift(stored_shift),
+      .i_second_re(norm_re),
+      .i_second_im(norm_im),
+      .i_second_shift(norm_shift),
+      .o_re(quad_re),
+      .o_im(quad_im),
+      .o_exp(quad_exp)
+  );
 
   always_ff @(posedge i_clk) begin
     if (norm_valid) begin
-      product_exp_r   <= EXP_W_SUM'(stored_shift) + EXP_W_SUM'(norm_shift);
       product_flags_r <= norm_tag[TAG_W-1-:4];
     end
-  end
-
-  logic                        quad_valid_r;
-  logic signed [   QUAD_W-1:0] quad_re_r;
-  logic signed [   QUAD_W-1:0] quad_im_r;
-  logic        [EXP_W_SUM-1:0] quad_exp_r;
-  logic        [          3:0] quad_flags_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quad_valid_r <= 1'b0;
-    end else begin
-      quad_valid_r <= imag_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (second_r) begin
-      quad_re_r <= QUAD_W'(product_re_r) + QUAD_W'(product_im_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (imag_valid_r) begin
-      quad_im_r <= QUAD_W'(product_re_r) - QUAD_W'(product_im_r);
-      quad_exp_r <= product_exp_r;
       quad_flags_r <= product_flags_r;
     end
   end
@@ -250,9 +224,9 @@ module mth_phase_d
 
   always_ff @(posedge i_clk) begin
     if (quad_valid_r && !quad_y) begin
-      hold_re_r  <= quad_re_r;
-      hold_im_r  <= quad_im_r;
-      hold_exp_r <= quad_exp_r;
+      hold_re_r  <= quad_re;
+      hold_im_r  <= quad_im;
+      hold_exp_r <= quad_exp;
     end
   end
 
@@ -270,10 +244,10 @@ module mth_phase_d
   logic        [EXP_W_SUM-1:0] align_exp_r;
   logic        [          1:0] align_flags_r;
 
-  assign x_larger = hold_exp_r >= quad_exp_r;
-  assign align = x_larger ? hold_exp_r - quad_exp_r : quad_exp_r - hold_exp_r;
-  assign small_re = x_larger ? quad_re_r : hold_re_r;
-  assign small_im = x_larger ? quad_im_r : hold_im_r;
+  assign x_larger = hold_exp_r >= quad_exp;
+  assign align = x_larger ? hold_exp_r - quad_exp : quad_exp - hold_exp_r;
+  assign small_re = x_larger ? quad_re : hold_re_r;
+  assign small_im = x_larger ? quad_im : hold_im_r;
   assign bias = (align == '0) ? '0 : QUAD_W'(1) << (align - 1'b1);
 
   always_ff @(posedge i_clk) begin
@@ -286,12 +260,12 @@ module mth_phase_d
 
   always_ff @(posedge i_clk) begin
     if (quad_valid_r && quad_y && quad_out) begin
-      big_re_r <= x_larger ? hold_re_r : quad_re_r;
-      big_im_r <= x_larger ? hold_im_r : quad_im_r;
+      big_re_r <= x_larger ? hold_re_r : quad_re;
+      big_im_r <= x_larger ? hold_im_r : quad_im;
       small_re_r <= small_re + $signed(bias) - QUAD_W'(small_re[QUAD_W-1] && (align != '0));
       small_im_r <= small_im + $signed(bias) - QUAD_W'(small_im[QUAD_W-1] && (align != '0));
       align_r <= align;
-      align_exp_r <= x_larger ? hold_exp_r : quad_exp_r;
+      align_exp_r <= x_larger ? hold_exp_r : quad_exp;
       align_flags_r <= {quad_first, quad_last};
     end
   end

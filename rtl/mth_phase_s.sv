@@ -42,20 +42,8 @@ module mth_phase_s
   localparam int SHIFT_W = 4;
   localparam int EXP_W_SUM = 5;
   localparam int ENTRY_W = 2 * NORM_W + SHIFT_W;
-  localparam int PRODUCT_W = 2 * NORM_W;
   localparam int QUAD_W = 32;
   localparam int SLOT_STAGES = 6;
-
-  function automatic logic [FIBER_W-1:0] lowest_fiber(logic [FIBER_MAX-1:0] mask);
-    logic [FIBER_W-1:0] fiber;
-    fiber = '0;
-    for (int index = FIBER_MAX - 1; index >= 0; index--) begin
-      if (mask[index]) begin
-        fiber = FIBER_W'(index);
-      end
-    end
-    return fiber;
-  endfunction
 
   function automatic logic [FIBER_MAX-1:0] fibers_above(logic [FIBER_MAX-1:0] mask,
                                                         logic [FIBER_W-1:0] fiber);
@@ -150,14 +138,14 @@ module mth_phase_s
       walk_active_r  <= start_mask != '0;
       walk_second_r  <= 1'b0;
       walk_closing_r <= 1'b0;
-      walk_fiber_r   <= lowest_fiber(start_mask);
+      walk_fiber_r   <= end_fiber(start_mask, 1'b0);
       walk_sensor_r  <= '0;
     end else if (walk_active_r) begin
       walk_second_r <= !walk_second_r;
       if (request) begin
         walk_closing_r <= request_walk_end;
         if (request_fiber_end) begin
-          walk_fiber_r  <= lowest_fiber(request_next_fibers);
+          walk_fiber_r  <= end_fiber(request_next_fibers, 1'b0);
           walk_sensor_r <= '0;
         end else begin
           walk_sensor_r <= walk_sensor_r + 1'b1;
@@ -290,19 +278,21 @@ module mth_phase_s
 
   assign {stored_shift, stored_im, stored_re} = stored;
 
-  // conjugate product: two multipliers, real part first, imaginary part next
+  // conjugate product, real part first, imaginary part next
   logic signed [   NORM_W-1:0] first_re_r;
   logic signed [   NORM_W-1:0] first_im_r;
   logic        [  SHIFT_W-1:0] first_shift_r;
   logic signed [   NORM_W-1:0] second_re_r;
   logic signed [   NORM_W-1:0] second_im_r;
+  logic signed [   NORM_W-1:0] second_re;
+  logic signed [   NORM_W-1:0] second_im;
   logic                        multiply_real;
   logic                        multiply_imag;
-  logic signed [   NORM_W-1:0] factor_re;
-  logic signed [   NORM_W-1:0] factor_im;
-  logic signed [PRODUCT_W-1:0] product_re_r;
-  logic signed [PRODUCT_W-1:0] product_im_r;
-  logic        [EXP_W_SUM-1:0] product_exp_r;
+  logic signed [   QUAD_W-1:0] quad_re;
+  logic signed [   QUAD_W-1:0] quad_im;
+  logic        [EXP_W_SUM-1:0] quad_exp;
+  logic                        quad_valid;
+  logic        [          1:0] quad_flags;
 
   assign multiply_real = slot_valid[3];
   assign multiply_imag = slot_valid[4];
@@ -317,41 +307,35 @@ module mth_phase_s
 
   always_ff @(posedge i_clk) begin
     if (multiply_real) begin
-      second_re_r   <= stored_re;
-      second_im_r   <= stored_im;
-      product_exp_r <= EXP_W_SUM'(first_shift_r) + EXP_W_SUM'(stored_shift);
+      second_re_r <= stored_re;
+      second_im_r <= stored_im;
     end
   end
 
   // SECOND comes straight from the store output first, then from its copy
-  assign factor_re = multiply_imag ? second_im_r : stored_re;
-  assign factor_im = multiply_imag ? second_re_r : stored_im;
+  assign second_re = multiply_imag ? second_re_r : stored_re;
+  assign second_im = multiply_imag ? second_im_r : stored_im;
 
-  always_ff @(posedge i_clk) begin
-    if (multiply_real || multiply_imag) begin
-      product_re_r <= first_re_r * factor_re;
-      product_im_r <= first_im_r * factor_im;
-    end
-  end
-
-  logic signed [   QUAD_W-1:0] quad_re_r;
-  logic signed [   QUAD_W-1:0] quad_im_r;
-  logic        [EXP_W_SUM-1:0] quad_exp_r;
-  logic                        quad_valid;
-  logic        [          1:0] quad_flags;
-
-  always_ff @(posedge i_clk) begin
-    if (multiply_imag) begin
-      quad_re_r <= QUAD_W'(product_re_r) + QUAD_W'(product_im_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (slot_valid[5]) begin
-      quad_im_r  <= QUAD_W'(product_re_r) - QUAD_W'(product_im_r);
-      quad_exp_r <= product_exp_r;
-    end
-  end
+  mth_phase_product #(
+      .SHIFT_W(SHIFT_W),
+      .EXP_W_SUM(EXP_W_SUM),
+      .QUAD_W(QUAD_W)
+  ) u_product (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_real(multiply_real),
+      .i_imag(multiply_imag),
+      .i_close(slot_valid[5]),
+      .i_first_re(first_re_r),
+      .i_first_im(first_im_r),
+      .i_first_shift(first_shift_r),
+      .i_second_re(second_re),
+      .i_second_im(second_im),
+      .i_second_shift(stored_shift),
+      .o_re(quad_re),
+      .o_im(quad_im),
+      .o_exp(quad_exp)
+  );
 
   assign quad_valid = slot_valid[SLOT_STAGES];
   assign quad_flags = {!slot_ok[SLOT_STAGES], slot_fiber_end[SLOT_STAGES]};
@@ -372,9 +356,9 @@ module mth_phase_s
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(quad_valid),
-      .i_re(quad_re_r),
-      .i_im(quad_im_r),
-      .i_exp(quad_exp_r),
+      .i_re(quad_re),
+      .i_im(quad_im),
+      .i_exp(quad_exp),
       .i_flags(quad_flags),
       .i_fade_threshold(ctx_r.fade_threshold),
       .o_valid(vector_valid),
@@ -401,12 +385,12 @@ module mth_phase_s
       out_sensor_r <= '0;
     end else if (i_walk) begin
       out_first_r  <= 1'b1;
-      out_fiber_r  <= lowest_fiber(start_mask);
+      out_fiber_r  <= end_fiber(start_mask, 1'b0);
       out_sensor_r <= '0;
     end else if (vector_valid) begin
       out_first_r <= 1'b0;
       if (vector_fiber_end) begin
-        out_fiber_r  <= lowest_fiber(out_next_fibers);
+        out_fiber_r  <= end_fiber(out_next_fibers, 1'b0);
         out_sensor_r <= '0;
       end else begin
         out_sensor_r <= out_sensor_r + 1'b1;

@@ -102,6 +102,20 @@ package mth_pkg;
     return (value <= 2) ? 1 : $clog2(value);
   endfunction
 
+  // lowest fiber of a mask, or its highest, 0 for an empty mask
+  function automatic logic [FIBER_W-1:0] end_fiber(logic [FIBER_MAX-1:0] mask, bit highest);
+    logic [FIBER_W-1:0] fiber;
+    logic [FIBER_W-1:0] index;
+    fiber = '0;
+    for (int step = 0; step < FIBER_MAX; step++) begin
+      index = FIBER_W'(highest ? step : FIBER_MAX - 1 - step);
+      if (mask[index]) begin
+        fiber = index;
+      end
+    end
+    return fiber;
+  endfunction
+
   // golay construction
   // a(k+1) = a(k) ++ b(k) and b(k+1) = a(k) ++ -b(k), so stage k of the
   // lattice delays by 2**k chips with weight +1 in both the generator and

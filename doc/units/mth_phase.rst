@@ -192,6 +192,8 @@ One complex multiplier serves all lanes. It is made of two real
 multipliers with registered inputs (the store output and the normalized
 bin) and registered products, each used twice per lane bin: for the real
 part of Q in the first clock and for the imaginary part in the second.
+The multipliers, the sum and difference of their products and the exponent
+sit in ``mth_phase_product``, which S uses as well.
 
 Timing
 ------
@@ -310,10 +312,11 @@ fibers to walk, those that the context enables with a nonzero
 with no clock lost between fibers. ``SENSORS[f]`` of a walked fiber must not
 change during the walk. The entry arrives 3 clocks after its request and is
 checked against M(f) in that clock. A valid sensor reads FIRST from the store
-in the next clock and SECOND in the one after. The two real multipliers of
-the unit form the real part of Q in the clock in which SECOND leaves the
-store and the imaginary part in the next, as in D, and Q goes with e to the
-vectoring path of D. An invalid sensor takes its two clocks like any other.
+in the next clock and SECOND in the one after. The complex multiplier of D,
+``mth_phase_product``, forms the real part of Q in the clock in which SECOND
+leaves the store and the imaginary part in the next from a copy of SECOND,
+and Q goes with e to the vectoring path of D. An invalid sensor takes its
+two clocks like any other.
 
 The output side counts fiber and sensor again from the same fibers, so the
 index does not travel with the data. ``o_first`` is set on the walk's first

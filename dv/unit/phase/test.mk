@@ -1,6 +1,6 @@
 PHASE_FILES := rtl/mth_pkg.sv rtl/mth_cordic_pkg.sv rtl/mth_ram_sp.sv rtl/mth_ram_1r1w.sv $(MACRO_FILES) \
   rtl/mth_fifo.sv rtl/mth_cordic_stage.sv rtl/mth_cordic.sv rtl/mth_pair_norm.sv rtl/mth_phase_vector.sv \
-  rtl/mth_phase_d.sv rtl/mth_phase_s.sv rtl/mth_phase.sv
+  rtl/mth_phase_product.sv rtl/mth_phase_d.sv rtl/mth_phase_s.sv rtl/mth_phase.sv
 
 $(eval $(call sim_build,phase,mth_phase,$(PHASE_FILES),dv/unit/phase/tb_phase.cpp,-CFLAGS -I$(CURDIR)/dv/common))
 $(BUILD)/phase/Vmth_phase: dv/unit/phase/phase_model.h
