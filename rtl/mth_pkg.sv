@@ -6,6 +6,11 @@ package mth_pkg;
     VARIANT_S = 1'b1
   } variant_e;
 
+  // release 1.0, read through VERSION as a major and a minor byte
+  localparam int RELEASE_MAJOR = 1;
+  localparam int RELEASE_MINOR = 0;
+  localparam int RELEASE_FIELD_W = 8;
+
   // converter side
   localparam int LANE_COUNT = 9;
   localparam int LANE_W = 4;
@@ -126,6 +131,20 @@ package mth_pkg;
     return MAGNITUDE_MAX_W'(({1'b0, half} + 1'b1) >> 1);
   endfunction
 
+  // lowest fiber of a mask, or its highest, 0 for an empty mask
+  function automatic logic [FIBER_W-1:0] end_fiber(logic [FIBER_MAX-1:0] mask, bit highest);
+    logic [FIBER_W-1:0] fiber;
+    logic [FIBER_W-1:0] index;
+    fiber = '0;
+    for (int step = 0; step < FIBER_MAX; step++) begin
+      index = FIBER_W'(highest ? step : FIBER_MAX - 1 - step);
+      if (mask[index]) begin
+        fiber = index;
+      end
+    end
+    return fiber;
+  endfunction
+
   // golay construction
   // a(k+1) = a(k) ++ b(k) and b(k+1) = a(k) ++ -b(k), so stage k of the
   // lattice delays by 2**k chips with weight +1 in both the generator and
@@ -153,12 +172,42 @@ package mth_pkg;
     return bit_value;
   endfunction
 
+  // RAM wrappers: a RAM of more than RAM_FLOP_BITS_MAX bits is built from
+  // platform macros, given as depth and width, the single-port kinds first
+  localparam int RAM_FLOP_BITS_MAX = 4096;
+  localparam int RAM_KINDS = 10;
+  localparam int RAM_SP_FIRST = 0;
+  localparam int RAM_SP_LAST = 6;
+  localparam int RAM_1R1W_FIRST = 7;
+  localparam int RAM_1R1W_LAST = 9;
+  localparam int RAM_DEPTH[RAM_KINDS] = '{2048, 256, 256, 128, 64, 256, 256, 64, 128, 32};
+  localparam int RAM_WIDTH[RAM_KINDS] = '{39, 256, 32, 64, 256, 128, 64, 64, 64, 46};
+
+  function automatic int ceil_div(int value, int step);
+    return (value + step - 1) / step;
+  endfunction
+
+  // least macro bits wins, then fewest macros
+  function automatic int ram_macro(int words, int width, int first, int last);
+    int best = first;
+    longint best_bits = 0;
+    int best_count = 0;
+    for (int kind = first; kind <= last; kind++) begin
+      int count = ceil_div(words, RAM_DEPTH[kind]) * ceil_div(width, RAM_WIDTH[kind]);
+      longint bits = longint'(count) * RAM_DEPTH[kind] * RAM_WIDTH[kind];
+      if (kind == first || bits < best_bits || (bits == best_bits && count < best_count)) begin
+        best = kind;
+        best_bits = bits;
+        best_count = count;
+      end
+    end
+    return best;
+  endfunction
+
   // a correlator stage keeps its delay in RAM above the flop limit of the
   // RAM wrapper, and then takes 3 clocks instead of 1
-  localparam int GOLAY_FLOP_BITS_MAX = 4096;
-
   function automatic bit golay_stage_in_ram(variant_e variant, int stage);
-    return sense_lanes(variant) * (1 << stage) * 2 * (CHIP_W + stage) > GOLAY_FLOP_BITS_MAX;
+    return sense_lanes(variant) * (1 << stage) * 2 * (CHIP_W + stage) > RAM_FLOP_BITS_MAX;
   endfunction
 
   function automatic int golay_latency(variant_e variant, int code_log2_max);
