@@ -13,7 +13,9 @@ module tb_gate
   localparam int WATCHDOG_CLOCKS = 100;
   localparam logic [CSR_ADDR_W-1:0] ADDR_ID = 'h0000;
   localparam logic [CSR_ADDR_W-1:0] ADDR_CAPS = 'h0004;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_VERSION = 'h0030;
   localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4D54_4844;
+  localparam logic [CSR_DATA_W-1:0] VERSION_VALUE = 32'h0000_0100;
   localparam logic [CSR_DATA_W-1:0] CAPS_VALUE = {
     16'(EXPECTED_BINS), 8'h00, 4'(EXPECTED_CODE_LOG2), 3'b000, EXPECTED_VARIANT
   };
@@ -235,6 +237,7 @@ module tb_gate
     // register file through the CSR port
     expect_register("ID", ADDR_ID, ID_VALUE);
     expect_register("CAPS", ADDR_CAPS, CAPS_VALUE);
+    expect_register("VERSION", ADDR_VERSION, VERSION_VALUE);
 
     if (errors != 0) $fatal(1, "gate-level reset test: %0d errors", errors);
     $display("gate-level reset test: pass");
