@@ -12,7 +12,7 @@ elab:
 
 # every tool that CI calls must be present; a missing one fails the run
 tools-check:
-	@for tool in verilator slang $(GATESYN) $(EQCHECK); do \
+	@for tool in $(POPPY) verilator slang $(GATESYN) $(EQCHECK); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set, so the platform libraries cannot be found"; exit 1; }
@@ -27,7 +27,6 @@ synth:
 # routed netlist and a gate-level run of the synthesized netlist from X
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
-POPPY ?= poppy
 PNR_BINS := 2048
 PNR_CODE_LOG2 := 6
 PNR_CORES ?= 4
