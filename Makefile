@@ -16,6 +16,10 @@ VERILATOR_SIM_FLAGS := --cc --exe --build -j 2 --assert --timing -O2 \
 VARIANT_D := -GVARIANT=0
 VARIANT_S := -GVARIANT=1
 
+# the simulator builds the cases from the options above and the C++ harnesses;
+# the test.mk files expand its command as they are included, so it comes first
+include tools/sim.mk
+
 .PHONY: all lint test elab synth pnr coverage clean
 all: lint test elab
 
@@ -30,20 +34,36 @@ lint:
 # tests: every dv/**/test.mk adds cases through the two templates below
 TEST_CASES :=
 
+# Verilator stands in for the simulator in coverage builds and for the builds
+# of VERILATOR_BUILDS. A case of VERILATOR_CASES runs a Verilator build of its
+# own, in BUILD_NAME-verilator. tools/README.rst gives the reason for each entry.
+sim_tool = $(if $(COVERAGE)$(filter $(1),$(VERILATOR_BUILDS)),$(VERILATOR),$(SIMULATOR))
+sim_dir = $(1)$(if $(COVERAGE),,$(if $(filter $(2),$(VERILATOR_CASES)),-verilator))
+
+# $(call sim_compile,TOOL,DIR,TOP,FILES,CPP,EXTRA_FLAGS)
+define sim_compile
+	@mkdir -p $(2)
+	@$(1) $(VERILATOR_SIM_FLAGS) --top-module $(3) -Mdir $(2) $(6) $$(call COVERAGE_FLAGS,$(3)) \
+	  $(4) $(5) -o V$(3) > $(2)/build.log 2>&1 || (tail -40 $(2)/build.log; false)
+endef
+
 # $(call sim_build,BUILD_NAME,TOP,FILES,CPP,EXTRA_FLAGS)
+# the Verilator build depends on every header, because the test.mk files add
+# theirs to the first rule only
 define sim_build
 $(BUILD)/$(1)/V$(2): $(3) $(4) $(RTL_FILES) $(wildcard dv/common/*.h)
-	@mkdir -p $(BUILD)/$(1)
-	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $(2) -Mdir $(BUILD)/$(1) $(5) $$(call COVERAGE_FLAGS,$(2)) \
-	  $(3) $(4) -o V$(2) > $(BUILD)/$(1)/build.log 2>&1 || (tail -40 $(BUILD)/$(1)/build.log; false)
+$(call sim_compile,$(call sim_tool,$(1)),$(BUILD)/$(1),$(2),$(3),$(4),$(5))
+
+$(BUILD)/$(1)-verilator/V$(2): $(3) $(4) $(RTL_FILES) $(wildcard dv/*/*.h dv/*/*/*.h rtl/*.h)
+$(call sim_compile,$(VERILATOR),$(BUILD)/$(1)-verilator,$(2),$(3),$(4),$(5))
 endef
 
 # $(call sim_case,CASE,BUILD_NAME,TOP,ARGS)
 define sim_case
 TEST_CASES += $(1)
-$(BUILD)/results/$(1): $(BUILD)/$(2)/V$(3)
+$(BUILD)/results/$(1): $(BUILD)/$(call sim_dir,$(2),$(1))/V$(3)
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
-	@if timeout 900 $(BUILD)/$(2)/V$(3) $(4) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	@if timeout 900 $(BUILD)/$(call sim_dir,$(2),$(1))/V$(3) $(4) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	    > $(BUILD)/logs/$(1).log 2>&1; then echo pass > $$@; else echo fail > $$@; fi
 	@echo "$(1): $$$$(cat $$@)"
 endef
