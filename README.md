@@ -55,10 +55,10 @@ error budget), one page per unit under `doc/units/`, `design_review.rst` and
 
 ```
 make lint        # Verilator -Wall and slang, variants D and S
-make test        # every unit and top-level case, prints "N passed, N failed"
+make test        # every unit and top-level case in the simulator, prints "N passed, N failed"
 make elab        # synthesis reads the design: no latch, loop, undriven or multiply driven net
 make synth       # D at full size: cell area per unit, macros, timing estimate
-make coverage    # line and branch coverage of all tests, and the cover points
+make coverage    # the same cases built by Verilator: line and branch coverage, and the cover points
 make formal      # ring-pointer, pair-formation, mark and sensor-walk proofs
 make mutants     # the mutant table in dv/mutants/, each mutant in its own copy
 make pnr         # layout of both variants at 2,048 bins and 64-chip codes
@@ -74,7 +74,8 @@ below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
 `VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
 macros). The tools that run each step, and their versions, are listed in
-`tools/README.rst`.
+`tools/README.rst`, with the cases that Verilator runs in place of the
+simulator and the reason for each.
 
 ## Measured results
 
