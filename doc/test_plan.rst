@@ -56,7 +56,7 @@ sets its own linewidth, and ``+linewidth=N`` sets it for a whole run.
      - 300 Hz
    * - ``top_random``, ``top_s_frames``
      - 500 Hz
-   * - ``top_phase_error``, ``top_s_full_load``
+   * - ``top_phase_error``, ``top_phase_error_bins``, ``top_s_full_load``
      - 1 kHz
    * - ``top_frames``, ``port_frames``
      - 2 kHz
@@ -250,6 +250,10 @@ Reference path and loops
        ``refpath_acquire_256``, ``refpath_acquire_512``,
        ``refpath_acquire_64_half``
      - (measured by the cases)
+   * - The same acquisition with the laser seen over a 64-sample tap path,
+       the modulator delay of the test (``+tap_delay=64``).
+     - ``refpath_acquire_64_tap`` (a known failure), ``refpath_acquire_512_tap``
+     - (measured by the cases)
    * - Missing and clipped reference burst: pair discarded, frequency held.
      - ``refpath_bad_bursts``, ``top_bad_burst``
      - ``cover_burst_missing``, ``cover_burst_clipped``,
@@ -399,7 +403,8 @@ Sensing path
    * - The same error over outputs whose two bins (in S, reflector sums)
        are both above a tenth of their fiber's mean amplitude, a stricter
        measurement without a bound.
-     - ``model_accuracy``, ``model_s_accuracy``, ``model_budget``, and
+     - ``model_accuracy``, ``model_s_accuracy``, ``model_budget``,
+       ``top_phase_error_bins``, and
        reported by the cases of the row above
      - (measured by the cases)
    * - An isolated reflector per lane or fiber under exact conditions: a
@@ -458,7 +463,11 @@ headers.
      - 25 s
    * - ``top_phase_error``
      - 28 D frames
-     - Both
+     - Output magnitude checked, bin amplitudes reported
+     - 3 s
+   * - ``top_phase_error_bins``
+     - The same 28 D frames
+     - Bin amplitudes checked (a known failure)
      - 3 s
    * - ``top_s_frames``
      - 35 S frames of eight fibers, accumulated phase

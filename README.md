@@ -1,4 +1,4 @@
-# Methone-DAS
+# Methone-DAS 1.0
 
 Methone-DAS is the digital back end of a coherent fiber-sensing (DAS)
 interrogator for Golay-coded BPSK probes, written in SystemVerilog for one
@@ -7,6 +7,8 @@ bit and acousto-optic gate, an AXI4 write master that fills a frame ring in
 DDR, and one interrupt go out, with AXI4-Lite control. Two variants build from
 one source: D (two fibers with X and Y lanes, up to 32,768 bins) and S (eight
 single-lane fibers with reflector arrays and up to 256 sensors per fiber).
+This is release 1.0, which the block reports in its read-only `VERSION`
+register (major 1, minor 0).
 
 ```
  lane 0 ──> mth_ddc (2 dumps/chip) ──> mth_timing <──> mth_carrier
@@ -44,7 +46,8 @@ single-lane fibers with reflector arrays and up to 256 sensors per fiber).
   single-port RAM macro.
 - Register file with a staging bank applied at pair boundaries, commit
   checks, table write guards, one counter per event and a maskable
-  interrupt. The C register header is `rtl/mth_regs.h`.
+  interrupt, and the `ID`, `CAPS` and `VERSION` registers. The C register
+  header is `rtl/mth_regs.h`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, S tables,
 frames, ring, events), `architecture.rst` (units, contracts, budgets and the
@@ -79,80 +82,93 @@ simulator and the reason for each.
 
 ## Measured results
 
+Every figure below was measured on the RTL of this release. Each row names
+the make target that measured it and, where the optics matter, the laser
+linewidth of the testbench model, whose laser feeds both the probe and the
+local oscillator. The model scenes of `dv/model` carry no laser phase noise.
+
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 15 ps to spare | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 110,416 cells and 29 macros, 34,196 um^2, 118,897 nets routed, 0 router DRC violations, WC setup +253.9 ps, WC hold +38.0 ps, BC setup +561.5 ps, BC hold +11.4 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 108,164 cells and 29 macros, 36,820 um^2, 116,766 nets routed, 0 router DRC violations, WC setup +201.7 ps, WC hold +38.4 ps, BC setup +547.2 ps, BC hold +12.5 ps, equivalence passed, reset from X passed | `make pnr` |
-| Synthesized netlist on a top-level test | passes | D: `port_frames`, `port_ring_full`, `port_reset_states` pass on the netlist; S: `port_s_frames`, `port_s_tables` pass | `make gate-top`, `make gate-top-s` |
-| Datapath phase error against the double-precision model, D | under 2 mrad rms over outputs above a tenth of their fiber's mean output magnitude | 1.189 mrad rms at the top level (`top_phase_error`); worst scene 1.537 of 6 (`model_accuracy_output`) and 1.560 of 12 (`model_budget_output`); 1 of 60 scenes above the bound at 2.087 (`model_budget_output_60`), a known issue. By bin amplitudes, without a bound: 1.769 at the top level, worst scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
-| Datapath phase error against the double-precision model, S | under 2 mrad rms, same selection | 0.773 mrad rms at the top level (`top_s_frames`); 1.136 mrad in the worst of 8 model scenes (`model_s_accuracy_output`). By bin amplitudes 0.774 and 1.274 (`model_s_accuracy`) | `make test` |
-| Residual frequency error after the first burst, ±100 kHz, 30 dB | under 2 kHz | 1429 Hz rms at 64 chips, 38 Hz at 512 (`refpath_acquire_64`, `_512`) | `make test` |
-| Launch-phase error | under 10 mrad rms | 4.55 mrad at 64 chips, 1.34 at 512 | `make test` |
-| Code-start standard deviation | under 1/16 chip | 0.002 chip | `make test` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 14 ps to spare | `make synth` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 110,794 cells and 29 macros, 34,234 um^2, 119,288 nets routed, 0 router DRC violations, WC setup +215.6 ps, WC hold +42.6 ps, BC setup +538.1 ps, BC hold +12.7 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 109,017 cells and 29 macros, 36,858 um^2, 117,599 nets routed, 0 router DRC violations, WC setup +154.3 ps, WC hold +37.7 ps, BC setup +519.7 ps, BC hold +4.6 ps, equivalence passed, reset from X passed | `make pnr` |
+| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states` pass on the netlist; S: `port_s_frames`, `port_s_tables` pass | `make gate-top`, `make gate-top-s` |
+| Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
+| The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
+| Datapath phase error, S (the bound, same selection) | under 2 mrad rms | 0.775 mrad rms at the top level at 500 Hz (`top_s_frames`); worst model scene 1.136 of 8 (`model_s_accuracy_output`). By bin amplitudes 0.777 and 1.274 (`model_s_accuracy`) | `make test` |
+| Residual frequency error after the first burst, ±100 kHz, 30 dB | under 2 kHz | 100 Hz laser over a 20-sample tap: 1429 Hz rms at 64 chips, 38 Hz at 512 (`refpath_acquire_64`, `_512`). Over a 64-sample tap (the modulator delay of the test): 2245 Hz at 64 chips, a known issue, and 84 Hz at 512 (`refpath_acquire_64_tap`, `_512_tap`) | `make test` |
+| Launch-phase error | under 10 mrad rms | 4.55 mrad at 64 chips and 1.34 at 512 over the 20-sample tap; 7.74 and 2.49 over the 64-sample tap (100 Hz laser) | `make test` |
+| Code-start standard deviation | under 1/16 chip | 0.002 chip at 64 chips (100 Hz laser) | `make test` |
 | Launch after its grid point | zero variation | 540 launches over 3 s, every one exactly 40 clocks (`top_launch_grid`) | `make test` |
-| Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`) | `make test` |
-| Strain tracking | under 20 mrad rms | D 6.14 mrad rms at whole-chip lags (`top_strain`); S 3.3 mrad rms (`top_s_strain`) | `make test` |
+| Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`); no laser noise, as the condition states | `make test` |
+| Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
 | S sensor walk of 2,048 sensors | within `WALK_CLOCKS` (4,224) | 4,127 clocks (`phase_s_full`) | `make test` |
-| Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,148), 100.0% of branches (1,040), one exclusion with its reason, all 70 cover points of the test plan hit | `make coverage` |
-| Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the S mark and walk proofs are by induction at small sizes (the test plan gives each depth) | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | 43 rows: 35 killed, 6 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`) | `make mutants` |
+| Line and branch coverage of rtl/ | 90% each | COVERAGE_FIGURES | `make coverage` |
+| Proofs | pass | FORMAL_FIGURES | `make formal` |
+| Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
+| Mutants | every one killed or proved equivalent, at most two waived | MUTANT_FIGURES | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
 um^2, logic without macros):
 
 | Unit | Logic area | Macros |
 |---|---|---|
-| mth_regs | 861 | |
-| mth_timebase | 464 | |
-| mth_ddc (reference lane / each sensing lane) | 191 / 150 | |
-| mth_timing | 1,605 | |
-| mth_carrier | 2,714 | |
-| mth_derot | 1,901 | |
-| mth_golay | 3,396 | 5,301 (12 macros) |
-| mth_pair | 1,224 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 2,791 | |
-| mth_unwrap | 328 | 107,323 (32 macros of 2048x39) |
+| mth_regs | 862 | |
+| mth_timebase | 465 | |
+| mth_ddc (reference lane / each sensing lane) | 192 / 149 to 152 | |
+| mth_timing | 1,606 | |
+| mth_carrier | 2,704 | |
+| mth_derot | 1,897 | |
+| mth_golay | 3,399 | 5,301 (12 macros) |
+| mth_pair | 1,222 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 2,776 | |
+| mth_unwrap | 329 | 107,323 (32 macros of 2048x39) |
 | mth_dma | 387 | 344 (FIFO, one 128x64 RAM) |
-| Total | 16,471 | 247,123 |
+| Total | 16,445 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
 the WC and BC corners, equivalence of the routed netlist with the RTL, and a
-gate-level reset test from unknown state. The figures above are from the RTL
-as it stands.
+gate-level reset test from unknown state that also reads `ID`, `CAPS` and
+`VERSION`.
 
 ## Known issues
 
-- Datapath accuracy in D: over the selection of the bound, the outputs
-  above a tenth of their fiber's mean output magnitude, one of the 60
+None of these corrupts data or hangs the block.
+
+- Datapath accuracy in D. Over the selection of the bound, one of the 60
   scenes of `model_budget_output_60` is at 2.087 mrad rms, above the 2 mrad
-  bound. The stricter selection by bin amplitudes, which has no bound, is
-  above 2 mrad in 2 of the 6 scenes of `model_accuracy` (2.356 and 2.187
-  mrad) and in 3 of the 12 scenes of `model_budget` (up to 2.408 mrad). The
-  three cases are listed known failures. The error budget (architecture
-  page, "Error budget") shows that the two 10-bit quantizations of the pair
-  store set the error. The store format is fixed by the D state budget: 11-bit
-  mantissas would take 97.5 macro bits per fiber bin. The top-level
-  measurement (`top_phase_error`) is within the bound, at 1.189 mrad rms by
-  output magnitude and 1.769 mrad by bin amplitudes.
-- Laser phase noise. The testbench laser feeds both the probe and the local
-  oscillator. Strain tracking against the injected strain is above the 20 mrad
-  bound at a 100 Hz linewidth: 28.9 mrad rms in D (`top_strain_laser`) and
-  25.8 mrad in S (`top_s_strain_laser`). Each output then also carries the
-  laser phase noise over its lags, and the A and B shots of a pair see
-  different laser phases, so part of the Golay sidelobes stays. At its 1 kHz
-  linewidth `top_phase_error` reads 3.64 mrad rms with the bin-amplitude
-  selection, set by a few outputs whose X and Y gauge products cancel (1.21
-  mrad over the outputs whose gauge product is above a tenth of its mean).
-  The three cases are listed known failures. The interface states no
-  linewidth for either bound.
+  bound (59 are within, median 1.405). The stricter selection by bin
+  amplitudes, which has no bound, is above 2 mrad in 2 of the 6 scenes of
+  `model_accuracy` (2.356 and 2.187 mrad), in 3 of the 12 scenes of
+  `model_budget` (up to 2.408 mrad) and at the top level with a 1 kHz laser
+  (`top_phase_error_bins`, 3.638 mrad). The error budget (architecture page,
+  "Error budget") shows that the two 10-bit quantizations of the pair store
+  set the error. The store format is fixed by the D state budget: 11-bit
+  mantissas would take 97.5 macro bits per fiber bin.
+- Strain tracking with laser phase noise. At a 100 Hz linewidth the unwrapped
+  phase is 28.89 mrad rms from the injected strain in D (`top_strain_laser`)
+  and 25.79 mrad in S (`top_s_strain_laser`), above the 20 mrad bound, which
+  holds without laser noise. Each output carries the laser's phase change over
+  its own lags, and the A and B shots of a pair see different laser phases over
+  their launch windows, so part of the Golay sidelobes stays on Rayleigh
+  scatter. The block does not correct laser phase noise.
+- Loop frequency error with laser phase noise. With a 100 Hz laser seen by the
+  reference tap over a 64-sample path, the frequency error after the first
+  burst is 2245 Hz rms at 64 chips (`refpath_acquire_64_tap`), above the 2 kHz
+  target. The laser's own frequency noise over the tap path sets it. Over a
+  20-sample path, and at 512 chips over either path, the target is met.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
   lags (the mth_ddc page gives the figures and the reason).
+- The accuracy cases take the DUT's phase outputs from the wires between
+  mth_phase and mth_unwrap (`top_phase_error`), or compare accumulated phase
+  with each sensor's mean removed (`top_s_frames`), not the frame words alone.
 - The gate-level runs of the port-only cases (`make gate-top`,
   `make gate-top-s`) start from random register values. The start from
   unknown values is covered by the reset test of `make pnr` only.
-- A cross-check of the S mark proof with a second solver was not finished.
+- A cross-check of the S mark proof with a second solver was not finished, and
+  a planted fault in the bitmap chunk select left that proof undecided rather
+  than failed (the S pair cases catch it).
