@@ -19,3 +19,26 @@ $(eval $(call sim_case,model_s_accuracy_output,model,mth_model_test,+seed=1 +par
 $(eval $(call sim_case,model_budget,model,mth_model_budget,+seed=1 +scenes=12 +prototypes))
 $(eval $(call sim_case,model_budget_output,model,mth_model_budget,+seed=1 +scenes=12 +prototypes +selection=output))
 $(eval $(call sim_case,model_budget_output_60,model,mth_model_budget,+seed=7 +scenes=60 +prototypes +selection=output))
+
+LASER_SOURCES := dv/model/laser/mth_laser_study.cpp $(filter-out %_test.cpp,$(MODEL_SOURCES))
+LASER_HEADERS := $(wildcard dv/model/laser/*.h) $(MODEL_HEADERS) dv/common/optics.h dv/common/sim_check.h
+
+$(BUILD)/model/Vmth_laser_study: $(LASER_SOURCES) $(LASER_HEADERS)
+	@mkdir -p $(BUILD)/model
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Idv/common -o $@ $(LASER_SOURCES)
+
+$(eval $(call sim_case,model_laser_study,model,mth_laser_study,+part=quick))
+$(eval $(call sim_case,model_laser_target_d,model,mth_laser_study,+part=target_d))
+$(eval $(call sim_case,model_laser_target_s,model,mth_laser_study,+part=target_s))
+
+# figures of the laser study, outside make test; each part writes its log
+LASER_PARTS := reflectors rayleigh isl sensitivity strain full floor
+LASER_LOGS := $(addprefix $(BUILD)/laser/,$(addsuffix .log,$(LASER_PARTS)))
+
+$(LASER_LOGS): $(BUILD)/laser/%.log: $(BUILD)/model/Vmth_laser_study
+	@mkdir -p $(BUILD)/laser
+	$(BUILD)/model/Vmth_laser_study +part=$* > $@.part && mv $@.part $@ && cat $@
+
+.PHONY: laser-study laser-full-range
+laser-study: $(filter-out %/full.log %/floor.log,$(LASER_LOGS))
+laser-full-range: $(BUILD)/laser/full.log $(BUILD)/laser/floor.log

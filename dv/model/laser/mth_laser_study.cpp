@@ -1,0 +1,1332 @@
+#include <algorithm>
+#include <array>
+#include <chrono>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "mth_laser_correction.h"
+#include "mth_model.h"
+#include "mth_model_stage.h"
+#include "optics.h"
+
+using laser::wrap;
+using mth::CplxD;
+
+namespace {
+
+int failures = 0;
+
+void expect(bool condition, const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::printf(condition ? "pass: " : "FAIL: ");
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+  if (!condition) failures++;
+}
+
+double seconds_since(std::chrono::steady_clock::time_point start) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+}
+
+// processing of one run: which correction angle the sensing chips get, and
+// whether the reference chips get it too before the launch phase
+enum AuxKind { AUX_NONE, AUX_LANE, AUX_QUARTER, AUX_IDEAL, AUX_KINDS };
+
+struct Processing {
+  const char *name;
+  AuxKind aux;
+  bool tap_corrected;
+};
+
+enum {
+  UNCORRECTED,
+  LANE,
+  LANE_TAP,
+  QUARTER,
+  QUARTER_TAP,
+  IDEAL,
+  IDEAL_TAP,
+  PROCESSINGS
+};
+
+const Processing PROCESSING[PROCESSINGS] = {
+    {"uncorrected", AUX_NONE, false},
+    {"fs/6 lane", AUX_LANE, false},
+    {"fs/6 lane, tap corrected", AUX_LANE, true},
+    {"fs/4 beat", AUX_QUARTER, false},
+    {"fs/4 beat, tap corrected", AUX_QUARTER, true},
+    {"ideal aux", AUX_IDEAL, false},
+    {"ideal aux, tap corrected", AUX_IDEAL, true},
+};
+
+struct Scene {
+  Layout layout = Layout::D;
+  mth::Config config;
+  unsigned period = 0;  // clocks from launch to launch
+  unsigned hold = 64;   // held delay, the modulator delay in samples
+  OpticsConfig optics;
+  std::function<void(Optics &)> place;
+  mth::STables tables;
+  unsigned pairs = 8;
+  unsigned spacing = 0;          // unmeasured pairs between measured ones
+  unsigned acquire_shots = 16;   // shots of the frequency aid
+  double settle = 5.0;           // narrow loop time constants after the wide one
+  double bandwidth_scale = 1.0;  // loop bandwidth in units of 0.005 / round trip
+  laser::AuxConfig aux;
+  bool keep_bins = false;
+  uint64_t seed = 1;
+
+  unsigned code() const { return config.code_length(); }
+  unsigned chips() const { return config.bin_offset + config.bins + code() - 1; }
+  double round_trip_seconds() const { return config.round_trip * laser::CHIP / laser::RATE; }
+  double bandwidth() const { return bandwidth_scale * 0.005 / round_trip_seconds(); }
+  // loop time constant 1 / (damping * natural frequency), in shots
+  double loop_shots() const {
+    double natural = 2.0 * bandwidth() / (0.707 + 0.25 / 0.707);
+    return laser::RATE / (0.707 * natural) / period;
+  }
+  // measured pairs about this many loop time constants apart
+  void spread(double constants) { spacing = unsigned(std::ceil(constants * loop_shots() / 2.0)); }
+  mth::Variant variant() const { return layout == Layout::D ? mth::Variant::D : mth::Variant::S; }
+};
+
+struct Output {
+  std::vector<double> phase;
+  std::vector<double> magnitude;
+  std::vector<bool> selected;  // selection of the accuracy bound
+  std::vector<std::vector<CplxD>> bins;
+};
+
+struct PairResult {
+  uint64_t launch_a = 0;
+  uint64_t launch_b = 0;
+  std::array<Output, PROCESSINGS> out;
+};
+
+struct RunResult {
+  std::vector<PairResult> pairs;
+  double seconds = 0.0;
+  unsigned warmup_shots = 0;
+  double bandwidth = 0.0;
+  // tracker of the fs/6 lane and of the fs/4 beat: predicted against true
+  // beat phase at the first and last measured shot and rms after the warm-up
+  std::array<double, 2> tracker_phase_start{};
+  std::array<double, 2> tracker_phase_end{};
+  std::array<double, 2> tracker_hz_end{};
+  std::array<double, 2> tracker_rms{};
+  uint64_t skipped = 0;
+  uint64_t sense_clipped = 0;
+};
+
+struct ShotData {
+  uint64_t launch = 0;
+  bool code_b = false;
+  std::vector<std::vector<CplxD>> chips;  // [sensing lane][chip]
+  std::vector<CplxD> reference;           // lane 0, chips of the code
+  std::array<std::vector<double>, AUX_KINDS> angle;
+};
+
+// launch phase of a burst as mth_carrier forms it, in double precision:
+// 32-chip segment sums of the code-wiped chips, unwrapped, and a least-squares
+// line evaluated at the centre of chip 0
+double launch_phase(const std::vector<CplxD> &reference, bool code_b, unsigned log2,
+                    const std::vector<double> *angle) {
+  std::vector<int> code = mth::golay_code(code_b, log2);
+  unsigned segments = unsigned(code.size()) / 32;
+  std::vector<CplxD> sums(segments, 0.0);
+  for (size_t chip = 0; chip < code.size(); chip++) {
+    CplxD value = double(code[chip]) * reference[chip];
+    if (angle) value *= std::polar(1.0, (*angle)[chip]);
+    sums[chip / 32] += value;
+  }
+  double base = std::arg(sums[0]);
+  std::vector<double> unwrapped(segments, 0.0);
+  for (unsigned m = 1; m < segments; m++) {
+    double step = m >= 2 ? unwrapped[m - 1] - unwrapped[m - 2] : 0.0;
+    double predicted = unwrapped[m - 1] + step;
+    unwrapped[m] = predicted + wrap(std::arg(sums[m]) - base - predicted);
+  }
+  double mean_x = 0.0, mean_u = 0.0;
+  for (unsigned m = 0; m < segments; m++) {
+    mean_x += (32.0 * m + 15.5) / segments;
+    mean_u += unwrapped[m] / segments;
+  }
+  double sxy = 0.0, sxx = 0.0;
+  for (unsigned m = 0; m < segments; m++) {
+    double x = 32.0 * m + 15.5 - mean_x;
+    sxy += x * (unwrapped[m] - mean_u);
+    sxx += x * x;
+  }
+  double slope = sxx > 0 ? sxy / sxx : 0.0;
+  return base + mean_u - slope * mean_x;
+}
+
+std::vector<std::vector<CplxD>> shot_bins(const ShotData &shot, const std::vector<double> &angle,
+                                          const mth::Config &config) {
+  std::vector<std::vector<CplxD>> bins(shot.chips.size());
+  for (size_t lane = 0; lane < shot.chips.size(); lane++) {
+    std::vector<CplxD> chips = shot.chips[lane];
+    for (size_t chip = 0; chip < chips.size(); chip++) chips[chip] *= std::polar(1.0, angle[chip]);
+    chips = mth::derotate_double(chips, 0);
+    std::vector<CplxD> corr_a, corr_b;
+    mth::golay_lattice(chips, config.code_log2, corr_a, corr_b);
+    const std::vector<CplxD> &own = shot.code_b ? corr_b : corr_a;
+    bins[lane].assign(own.begin() + config.bin_offset,
+                      own.begin() + config.bin_offset + config.bins);
+  }
+  return bins;
+}
+
+Output pair_output(const Scene &scene, const ShotData &a, const ShotData &b,
+                   const Processing &processing) {
+  const mth::Config &config = scene.config;
+  const std::vector<double> &angle_a = a.angle[processing.aux];
+  const std::vector<double> &angle_b = b.angle[processing.aux];
+  std::vector<std::vector<CplxD>> bins = shot_bins(a, angle_a, config);
+  std::vector<std::vector<CplxD>> bins_b = shot_bins(b, angle_b, config);
+  bool tap = processing.tap_corrected;
+  double phase_a = launch_phase(a.reference, false, config.code_log2, tap ? &angle_a : nullptr);
+  double phase_b = launch_phase(b.reference, true, config.code_log2, tap ? &angle_b : nullptr);
+  double difference = phase_a - phase_b;
+  int phasor_re = int(std::lround(std::cos(difference) * (1 << mth::PHASOR_FRAC)));
+  int phasor_im = int(std::lround(std::sin(difference) * (1 << mth::PHASOR_FRAC)));
+  for (size_t lane = 0; lane < bins.size(); lane++)
+    for (unsigned bin = 0; bin < config.bins; bin++)
+      bins[lane][bin] = mth::pair_add_double(bins[lane][bin], bins_b[lane][bin], phasor_re, phasor_im);
+
+  Output out;
+  mth::DoubleModel model(scene.variant());
+  if (scene.layout == Layout::D) {
+    std::vector<mth::DoubleOut> outputs = model.phase(bins, config);
+    for (const mth::DoubleOut &output : outputs) {
+      out.phase.push_back(output.phase);
+      out.magnitude.push_back(output.magnitude);
+    }
+    out.selected = mth::select_outputs(outputs, model.amplitudes(bins, config), config,
+                                       mth::Variant::D, mth::Selection::OUTPUTS);
+  } else {
+    mth::SensorReference reference =
+        model.sensors(bins, mth::select_reflectors(scene.tables, config), scene.tables, config);
+    for (const mth::SensorDouble &sensor : reference.sensors) {
+      out.phase.push_back(sensor.out.phase);
+      out.magnitude.push_back(sensor.out.magnitude);
+    }
+    out.selected = mth::select_sensors(reference, mth::Selection::OUTPUTS);
+  }
+  if (scene.keep_bins) out.bins = bins;
+  return out;
+}
+
+// one run of a scene at one linewidth: a launch every period, A and B in
+// turn, warm-up shots for the aux trackers, then the measured pairs
+RunResult run(const Scene &scene, double linewidth) {
+  auto start = std::chrono::steady_clock::now();
+  const mth::Config &config = scene.config;
+  Optics optics(scene.seed, scene.layout);
+  optics.config = scene.optics;
+  optics.config.linewidth_hz = linewidth;
+  optics.config.modulator_delay = scene.hold;
+  if (scene.place) scene.place(optics);
+  int sense = optics.sense_lanes();
+
+  unsigned code = scene.code();
+  unsigned chips = scene.chips();
+  unsigned window = laser::CHIP * chips;
+  if (scene.period < scene.hold + window) {
+    std::printf("FAIL: period %u shorter than the sensing window\n", scene.period);
+    std::exit(1);
+  }
+
+  RunResult result;
+  result.bandwidth = scene.bandwidth();
+  laser::CorrectionConfig tracked;
+  tracked.bandwidth_hz = result.bandwidth;
+  tracked.duty = double(window) / scene.period;
+  tracked.acquire_chips = scene.acquire_shots * (chips - 1);
+  tracked.weak = 0.25 * 3.0 * scene.aux.amplitude;
+  tracked.gain = laser::CHIP / scene.aux.delay;
+  // ten time constants of the wide loop, then the narrow one settles
+  double wide_shots = 10.0 * scene.loop_shots() / tracked.wide;
+  tracked.wide_chips = uint64_t(std::ceil(wide_shots)) * chips;
+  unsigned settle = unsigned(std::ceil(wide_shots + scene.settle * scene.loop_shots()));
+  result.warmup_shots = (scene.acquire_shots + settle + 1) & ~1u;
+
+  // the lane at the IF of the plan, a beat at fs/4, and an ideal lane
+  laser::AuxConfig lane_config = scene.aux;
+  lane_config.if_period = 6;
+  lane_config.seed = scene.aux.seed + 7919 * scene.seed;
+  laser::AuxConfig quarter_config = lane_config;
+  quarter_config.if_period = 4;
+  quarter_config.seed = lane_config.seed + 1000;
+  laser::AuxConfig ideal_config;
+  ideal_config.delay = scene.aux.delay;
+  ideal_config.amplitude = scene.aux.amplitude;
+  ideal_config.noise = false;
+  ideal_config.quantize = false;
+  laser::AuxLane lanes[AUX_KINDS] = {laser::AuxLane(ideal_config), laser::AuxLane(lane_config),
+                                     laser::AuxLane(quarter_config),
+                                     laser::AuxLane(ideal_config)};
+  laser::CorrectionConfig frozen;
+  frozen.frozen = true;
+  frozen.gain = laser::CHIP / scene.aux.delay;
+  laser::Correction corrections[AUX_KINDS] = {laser::Correction(frozen),
+                                              laser::Correction(tracked),
+                                              laser::Correction(tracked),
+                                              laser::Correction(frozen)};
+
+  std::vector<double> history(64, 0.0);
+  auto laser_at = [&](uint64_t cycle, double back) {
+    double position = double(cycle) - back;
+    if (position <= 0) return 0.0;
+    uint64_t whole = uint64_t(std::floor(position));
+    double fraction = position - double(whole);
+    double early = history[whole % 64];
+    if (fraction == 0.0) return early;
+    return early * (1 - fraction) + history[(whole + 1) % 64] * fraction;
+  };
+
+  std::vector<double> aux_lane(window), aux_quarter(window);
+  std::vector<laser::Cplx> aux_ideal(window);
+  std::vector<std::vector<int16_t>> samples(LANES, std::vector<int16_t>(window));
+  const uint64_t first_launch = 600;
+  unsigned total_shots = result.warmup_shots + 2 * scene.pairs * (scene.spacing + 1);
+  std::array<double, 2> tracker_square{};
+  unsigned tracker_count = 0;
+  uint64_t end = first_launch + uint64_t(total_shots) * scene.period;
+  ShotData held;
+  bool first_measured = true;
+
+  // both tracked lanes share theta and the offset, only their noise differs
+  auto tracker_error = [&](int tracker, uint64_t clock, double *hz) {
+    const laser::Correction &correction = corrections[tracker ? AUX_QUARTER : AUX_LANE];
+    double truth = lanes[AUX_LANE].beat_phase(clock) +
+                   3.5 * (2.0 * M_PI * scene.aux.offset_hz / laser::RATE);
+    double truth_hz = scene.aux.offset_hz + scene.aux.drift / (2.0 * M_PI);
+    *hz = correction.frequency() * laser::RATE / (2.0 * M_PI) - truth_hz;
+    return wrap(correction.predicted(clock) - truth);
+  };
+
+  auto finish_shot = [&](unsigned shot, uint64_t launch) {
+    bool code_b = shot & 1;
+    uint64_t first_dump = launch + scene.hold;
+    ShotData data;
+    data.launch = launch;
+    data.code_b = code_b;
+    for (int kind = 0; kind < AUX_KINDS; kind++) {
+      data.angle[kind].assign(chips, 0.0);
+      corrections[kind].start_shot();
+    }
+    for (unsigned chip = 0; chip < chips; chip++) {
+      uint64_t clock = first_dump + laser::CHIP * chip;
+      size_t at = laser::CHIP * chip;
+      bool clipped = false;
+      laser::Cplx value = laser::ddc_dump(&aux_lane[at], clock, 6, &clipped);
+      data.angle[AUX_LANE][chip] = corrections[AUX_LANE].chip(clock, value, clipped);
+      value = laser::ddc_dump(&aux_quarter[at], clock, 4, &clipped);
+      data.angle[AUX_QUARTER][chip] = corrections[AUX_QUARTER].chip(clock, value, clipped);
+      value = laser::analytic_dump(&aux_ideal[at], clock, 6);
+      data.angle[AUX_IDEAL][chip] = corrections[AUX_IDEAL].chip(clock, value, false);
+    }
+    if (shot < result.warmup_shots) return;
+    tracker_count++;
+    for (int tracker = 0; tracker < 2; tracker++) {
+      double error = tracker_error(tracker, first_dump, &result.tracker_hz_end[tracker]);
+      tracker_square[tracker] += error * error;
+      if (first_measured) result.tracker_phase_start[tracker] = error;
+      result.tracker_phase_end[tracker] = error;
+    }
+    first_measured = false;
+    if ((shot - result.warmup_shots) / 2 % (scene.spacing + 1) != 0) return;
+
+    mth::SampleSource source = [&](uint64_t clock, int lane) {
+      return int(samples[lane][clock - first_dump]);
+    };
+    for (int lane = 0; lane < sense; lane++)
+      data.chips.push_back(mth::ddc_chips_double(source, lane + 1, launch, scene.hold, chips));
+    data.reference = mth::ddc_chips_double(source, 0, launch, scene.hold, code);
+    if (!code_b) {
+      held = std::move(data);
+      return;
+    }
+    PairResult pair;
+    pair.launch_a = held.launch;
+    pair.launch_b = data.launch;
+    for (int index = 0; index < PROCESSINGS; index++)
+      pair.out[index] = pair_output(scene, held, data, PROCESSING[index]);
+    result.pairs.push_back(std::move(pair));
+  };
+
+  int16_t converter[LANES];
+  for (uint64_t cycle = 0; cycle < end; cycle++) {
+    bool gate = false;
+    bool bit = false;
+    unsigned shot = 0;
+    unsigned offset = 0;
+    bool launched = cycle >= first_launch;
+    if (launched) {
+      shot = unsigned((cycle - first_launch) / scene.period);
+      offset = unsigned((cycle - first_launch) % scene.period);
+      if (offset < laser::CHIP * code) {
+        gate = true;
+        bit = mth::golay_chip(shot & 1, config.code_log2, offset / laser::CHIP) < 0;
+      }
+    }
+    optics.emit(cycle, bit, gate);
+    double now = optics.laser_phase(cycle);
+    history[cycle % 64] = now;
+    if (!launched || offset < scene.hold || offset >= scene.hold + window) continue;
+
+    unsigned index = offset - scene.hold;
+    double before = laser_at(cycle, scene.aux.delay);
+    aux_lane[index] = lanes[AUX_LANE].sample(cycle, now, before);
+    aux_quarter[index] = lanes[AUX_QUARTER].sample(cycle, now, before);
+    aux_ideal[index] = lanes[AUX_IDEAL].analytic(cycle, now, before);
+    if (shot >= result.warmup_shots && (shot - result.warmup_shots) / 2 % (scene.spacing + 1) == 0) {
+      optics.sample(cycle, converter);
+      for (int lane = 0; lane <= sense; lane++) samples[lane][index] = converter[lane];
+    }
+    if (index == window - 1) finish_shot(shot, first_launch + uint64_t(shot) * scene.period);
+  }
+  for (int tracker = 0; tracker < 2; tracker++)
+    result.tracker_rms[tracker] = tracker_count ? std::sqrt(tracker_square[tracker] / tracker_count) : 0.0;
+  result.skipped = corrections[AUX_LANE].skipped() + corrections[AUX_QUARTER].skipped();
+  result.sense_clipped = optics.sense_clipped;
+  result.seconds = seconds_since(start);
+  return result;
+}
+
+// rms of the laser-induced phase over the chosen outputs: a processing of
+// the run with the laser against the uncorrected run without it
+struct Rms {
+  double square = 0.0;
+  unsigned count = 0;
+  void add(double value) {
+    square += value * value;
+    count++;
+  }
+  double rms() const { return count ? std::sqrt(square / count) : 0.0; }
+};
+
+using Mask = std::function<bool(size_t pair, size_t output)>;
+
+Rms laser_noise(const RunResult &with, int processing, const RunResult &without, int base,
+                const Mask &mask) {
+  Rms rms;
+  for (size_t pair = 0; pair < with.pairs.size() && pair < without.pairs.size(); pair++) {
+    const Output &seen = with.pairs[pair].out[processing];
+    const Output &reference = without.pairs[pair].out[base];
+    for (size_t index = 0; index < seen.phase.size(); index++)
+      if (mask(pair, index)) rms.add(wrap(seen.phase[index] - reference.phase[index]));
+  }
+  return rms;
+}
+
+Mask selected_by(const RunResult &reference) {
+  return [&reference](size_t pair, size_t index) {
+    return bool(reference.pairs[pair].out[UNCORRECTED].selected[index]);
+  };
+}
+
+// outputs at or above their fiber's mean output magnitude in the frame
+Mask strong_by(const RunResult &reference, unsigned fibers) {
+  std::vector<std::vector<bool>> strong;
+  for (const PairResult &pair : reference.pairs) {
+    const Output &out = pair.out[UNCORRECTED];
+    std::vector<double> mean(fibers, 0.0);
+    for (size_t index = 0; index < out.magnitude.size(); index++)
+      mean[index % fibers] += out.magnitude[index] * fibers / out.magnitude.size();
+    std::vector<bool> chosen(out.magnitude.size());
+    for (size_t index = 0; index < out.magnitude.size(); index++)
+      chosen[index] = out.magnitude[index] >= mean[index % fibers];
+    strong.push_back(chosen);
+  }
+  return [strong](size_t pair, size_t index) { return bool(strong[pair][index]); };
+}
+
+double db(double ratio) { return 20.0 * std::log10(ratio); }
+
+// laser phase variance per clock, rad^2
+double step_variance(double linewidth) { return 2.0 * M_PI * linewidth / laser::RATE; }
+
+// variance of the difference of two window means of a Wiener phase, windows
+// of length window and lag apart, in units of the step variance
+double window_lag(double lag, double window) {
+  if (lag <= window) return lag * lag / window - lag * lag * lag / (3.0 * window * window);
+  return lag - window / 3.0;
+}
+
+void print_tracker(const RunResult &result) {
+  std::printf("  trackers at %.1f Hz, %u warm-up shots, %llu aux chips skipped, %.1f s:\n",
+              result.bandwidth, result.warmup_shots, (unsigned long long)result.skipped,
+              result.seconds);
+  for (int tracker = 0; tracker < 2; tracker++)
+    std::printf("    %s: phase error %.2e rad at the first measured shot, %.2e at the last, "
+                "%.2e rms after the warm-up, frequency error %.3f Hz at the end\n",
+                tracker ? "fs/4 beat" : "fs/6 lane", result.tracker_phase_start[tracker],
+                result.tracker_phase_end[tracker], result.tracker_rms[tracker],
+                result.tracker_hz_end[tracker]);
+}
+
+laser::AuxConfig nominal_aux() {
+  laser::AuxConfig aux;
+  aux.delay = 8.0;
+  aux.snr_chip_db = 60.0;
+  aux.offset_hz = 73e3;
+  aux.bias = 1.0;
+  aux.drift = 2.0;
+  aux.seed = 17;
+  return aux;
+}
+
+unsigned period_for(const mth::Config &config) {
+  unsigned least = 8 * (config.round_trip + config.code_length() + config.guard);
+  return (least + 23) / 24 * 24;
+}
+
+// scenes
+
+// D: two reflectors 16 chips apart per gauge output, on every lane, the
+// groups 96 chips apart
+Scene d_reflector_scene(unsigned groups, unsigned pairs, uint64_t seed) {
+  Scene scene;
+  scene.config = mth::Config::reset_value(mth::Variant::D);
+  scene.config.code_log2 = 6;
+  scene.config.gauge = 16;
+  scene.config.bins = 40 + 96 * groups;
+  scene.config.round_trip = scene.config.bins;
+  scene.period = period_for(scene.config);
+  scene.optics.noise(40, 1.0);
+  scene.place = [groups](Optics &optics) {
+    std::mt19937_64 random(99);
+    std::uniform_real_distribution<double> size(150, 300), angle(-M_PI, M_PI);
+    for (unsigned group = 0; group < groups; group++)
+      for (unsigned lag : {40 + 96 * group, 56 + 96 * group})
+        for (int lane = 0; lane < optics.sense_lanes(); lane++)
+          optics.add(lane, lag, std::polar(size(random), angle(random)));
+  };
+  scene.pairs = pairs;
+  scene.aux = nominal_aux();
+  scene.seed = seed;
+  return scene;
+}
+
+Mask d_reflector_mask(unsigned groups) {
+  return [groups](size_t, size_t index) {
+    size_t bin = index / 2;
+    for (unsigned group = 0; group < groups; group++)
+      if (bin == 40 + 96 * group) return true;
+    return false;
+  };
+}
+
+// S: seven fibers (lane 8 carries the aux), reflectors every 80 chips,
+// sensors over neighbours and from the first reflector to every later one
+constexpr unsigned S_FIBERS = 7;
+constexpr unsigned S_SPACING = 80;
+
+Scene s_reflector_scene(unsigned reflectors, unsigned pairs, uint64_t seed) {
+  Scene scene;
+  scene.layout = Layout::S;
+  scene.config = mth::Config::reset_value(mth::Variant::S);
+  scene.config.code_log2 = 6;
+  scene.config.bins = 20 + S_SPACING * reflectors;
+  scene.config.round_trip = scene.config.bins;
+  scene.config.fiber_enable = (1u << S_FIBERS) - 1;
+  scene.period = period_for(scene.config);
+  scene.optics.noise(40, 1.0);
+  for (unsigned fiber = 0; fiber < S_FIBERS; fiber++) {
+    for (unsigned r = 0; r < reflectors; r++) scene.tables.mark(fiber, 20 + S_SPACING * r);
+    unsigned sensor = 0;
+    for (unsigned r = 1; r < reflectors; r++) scene.tables.set_sensor(fiber, sensor++, r - 1, r);
+    for (unsigned r = 2; r < reflectors; r++) scene.tables.set_sensor(fiber, sensor++, 0, r);
+    scene.tables.write_sensors(fiber, sensor);
+  }
+  scene.place = [reflectors](Optics &optics) {
+    std::mt19937_64 random(77);
+    std::uniform_real_distribution<double> size(150, 300), angle(-M_PI, M_PI);
+    for (unsigned fiber = 0; fiber < S_FIBERS; fiber++)
+      for (unsigned r = 0; r < reflectors; r++)
+        optics.add(fiber, 20 + S_SPACING * r, std::polar(size(random), angle(random)));
+  };
+  scene.pairs = pairs;
+  scene.aux = nominal_aux();
+  scene.seed = seed;
+  return scene;
+}
+
+// sensor outputs in walk order: per fiber reflectors - 1 neighbours, then
+// reflectors - 2 spans from reflector 0
+Mask s_span_mask(unsigned reflectors, bool neighbours) {
+  return [reflectors, neighbours](size_t, size_t index) {
+    size_t per_fiber = 2 * reflectors - 3;
+    size_t sensor = index % per_fiber;
+    return neighbours == (sensor < reflectors - 1);
+  };
+}
+
+Scene d_rayleigh_scene(unsigned bins, unsigned pairs, uint64_t seed) {
+  Scene scene;
+  scene.config = mth::Config::reset_value(mth::Variant::D);
+  scene.config.code_log2 = 6;
+  scene.config.gauge = 16;
+  scene.config.bins = bins;
+  scene.config.round_trip = bins;
+  scene.period = period_for(scene.config);
+  scene.optics.noise(40, 1.0);
+  scene.place = [bins](Optics &optics) { optics.rayleigh(0, int(bins) - 1, 200); };
+  scene.pairs = pairs;
+  scene.aux = nominal_aux();
+  scene.seed = seed;
+  return scene;
+}
+
+// isolated reflectors 200 chips apart on every lane, no sensing noise
+Scene isl_scene(unsigned reflectors, unsigned pairs, uint64_t seed) {
+  Scene scene;
+  scene.config = mth::Config::reset_value(mth::Variant::D);
+  scene.config.code_log2 = 6;
+  scene.config.gauge = 16;
+  scene.config.bins = 100 + 200 * reflectors;
+  scene.config.round_trip = scene.config.bins;
+  scene.period = period_for(scene.config);
+  scene.optics.noise(40, 0.0);
+  scene.place = [reflectors](Optics &optics) {
+    for (unsigned r = 0; r < reflectors; r++)
+      for (int lane = 0; lane < optics.sense_lanes(); lane++)
+        optics.add(lane, 100 + 200 * r, Complex(250, 0));
+  };
+  scene.pairs = pairs;
+  scene.aux = nominal_aux();
+  scene.keep_bins = true;
+  scene.seed = seed;
+  return scene;
+}
+
+// the scene of the top-level strain case of D
+Scene d_strain_scene(uint64_t seed) {
+  Scene scene;
+  scene.config = mth::Config::reset_value(mth::Variant::D);
+  scene.config.code_log2 = 6;
+  scene.config.bins = 64;
+  scene.config.round_trip = 64;
+  scene.config.gauge = 4;
+  scene.period = 1203;
+  scene.optics.noise(40, 1.0);
+  scene.optics.strain_lag = 30;
+  scene.optics.strain_amplitude = 20.0;
+  scene.optics.strain_hz = 32;
+  scene.place = [](Optics &optics) { optics.rayleigh(0, 63, 300); };
+  scene.pairs = 160;
+  scene.aux = nominal_aux();
+  scene.seed = seed;
+  return scene;
+}
+
+// the scene of the top-level strain case of S: 128-chip codes, a common
+// reference reflector and 40 others two chips apart on fiber 2
+struct SStrain {
+  Scene scene;
+  std::vector<unsigned> bins;
+  std::vector<std::pair<unsigned, unsigned>> sensors;
+};
+
+SStrain s_strain_scene(uint64_t seed) {
+  SStrain strain;
+  Scene &scene = strain.scene;
+  scene.layout = Layout::S;
+  scene.config = mth::Config::reset_value(mth::Variant::S);
+  scene.config.code_log2 = 7;
+  scene.config.bins = 100;
+  scene.config.bin_offset = 4;
+  scene.config.round_trip = 110;
+  scene.config.fiber_enable = 0x06;
+  scene.period = 4300;
+  scene.optics.noise(40, 1.0);
+  scene.optics.strain_amplitude = 8.0;
+  scene.optics.strain_hz = 60;
+  scene.optics.strain_fiber = 2;
+  scene.optics.strain_lag = 50 + 4;
+  strain.bins.push_back(3);
+  for (unsigned bin = 10; strain.bins.size() < 41; bin += 2) strain.bins.push_back(bin);
+  for (unsigned index = 1; index <= 40; index++) strain.sensors.push_back({0, index});
+  strain.sensors.push_back({10, 30});
+  strain.sensors.push_back({20, 30});
+  strain.sensors.push_back({30, 0});
+  for (unsigned bin : strain.bins) scene.tables.mark(2, bin);
+  for (size_t index = 0; index < strain.sensors.size(); index++)
+    scene.tables.set_sensor(2, unsigned(index), strain.sensors[index].first,
+                            strain.sensors[index].second);
+  scene.tables.write_sensors(2, unsigned(strain.sensors.size()));
+  scene.tables.mark(1, 20);
+  scene.tables.mark(1, 60);
+  scene.tables.set_sensor(1, 0, 0, 1);
+  scene.tables.write_sensors(1, 1);
+  std::vector<unsigned> bins = strain.bins;
+  scene.place = [bins, seed](Optics &optics) {
+    std::mt19937_64 random(seed * 11 + 5);
+    std::uniform_real_distribution<double> angle(-M_PI, M_PI);
+    optics.add(2, 3 + 4, Complex(150, 40));
+    for (size_t index = 1; index < bins.size(); index++) {
+      double size = std::uniform_real_distribution<double>(80, 160)(random);
+      optics.add(2, bins[index] + 4, std::polar(size, angle(random)));
+    }
+    optics.add(1, 20 + 4, Complex(150, 0));
+    optics.add(1, 60 + 4, Complex(0, 150));
+  };
+  scene.pairs = 50;
+  scene.aux = nominal_aux();
+  scene.seed = seed;
+  return strain;
+}
+
+// accumulated phase of every output, from the first measured pair on
+std::vector<std::vector<double>> accumulate(const RunResult &result, int processing) {
+  std::vector<std::vector<double>> sums;
+  for (size_t pair = 0; pair < result.pairs.size(); pair++) {
+    const Output &out = result.pairs[pair].out[processing];
+    if (pair == 0) {
+      sums.push_back(std::vector<double>(out.phase.size(), 0.0));
+      continue;
+    }
+    const Output &before = result.pairs[pair - 1].out[processing];
+    std::vector<double> next = sums.back();
+    for (size_t index = 0; index < out.phase.size(); index++)
+      next[index] += wrap(out.phase[index] - before.phase[index]);
+    sums.push_back(next);
+  }
+  return sums;
+}
+
+// strain tracking error of the D case: bins 26 to 29 of both fibers, outputs
+// above a tenth of the frame's mean magnitude, against the mean strain of
+// the A and B echo of lag 30
+double d_strain_error(const Scene &scene, const RunResult &result, int processing) {
+  Optics truth(1, Layout::D);
+  truth.config = scene.optics;
+  auto strain = [&](const PairResult &pair) {
+    uint64_t echo = scene.hold + 8 * 30;
+    return 0.5 * (truth.strain_phase(pair.launch_a + echo) +
+                  truth.strain_phase(pair.launch_b + echo));
+  };
+  std::vector<std::vector<double>> sums = accumulate(result, processing);
+  Rms rms;
+  for (size_t pair = 0; pair < result.pairs.size(); pair++) {
+    const Output &out = result.pairs[pair].out[processing];
+    double expected = strain(result.pairs[pair]) - strain(result.pairs[0]);
+    double mean = 0.0;
+    for (double magnitude : out.magnitude) mean += magnitude / out.magnitude.size();
+    for (size_t bin = 26; bin < 30; bin++)
+      for (size_t fiber = 0; fiber < 2; fiber++) {
+        size_t index = bin * 2 + fiber;
+        if (out.magnitude[index] < 0.1 * mean) continue;
+        rms.add(sums[pair][index] - expected);
+      }
+  }
+  return rms.rms();
+}
+
+// strain tracking error of the S case over the sensors across the strain
+double s_strain_error(const SStrain &strain, const RunResult &result, int processing) {
+  const Scene &scene = strain.scene;
+  Optics truth(1, Layout::S);
+  truth.config = scene.optics;
+  unsigned chips = scene.code();
+  auto strain_at = [&](const PairResult &pair, unsigned bin) {
+    if (bin + scene.config.bin_offset < unsigned(scene.optics.strain_lag)) return 0.0;
+    uint64_t echo = scene.hold + 8 * (bin + scene.config.bin_offset) + 4 * chips;
+    return 0.5 * (truth.strain_phase(pair.launch_a + echo) +
+                  truth.strain_phase(pair.launch_b + echo));
+  };
+  std::vector<std::vector<double>> sums = accumulate(result, processing);
+  Rms rms;
+  for (size_t pair = 0; pair < result.pairs.size(); pair++) {
+    const PairResult &seen = result.pairs[pair];
+    const PairResult &first = result.pairs[0];
+    for (size_t index = 0; index < strain.sensors.size(); index++) {
+      unsigned one = strain.bins[strain.sensors[index].first];
+      unsigned two = strain.bins[strain.sensors[index].second];
+      if (strain_at(seen, one) == strain_at(seen, two)) continue;
+      double expected =
+          strain_at(seen, two) - strain_at(seen, one) - (strain_at(first, two) - strain_at(first, one));
+      // fiber 1 holds one sensor ahead of fiber 2 in walk order
+      rms.add(sums[pair][1 + index] - expected);
+    }
+  }
+  return rms.rms();
+}
+
+// integrated sidelobes of isolated reflectors over their mainlobes
+double isolated_sidelobes(const Scene &scene, const RunResult &result, int processing,
+                          unsigned reflectors) {
+  double side = 0.0, main = 0.0;
+  unsigned code = scene.code();
+  for (const PairResult &pair : result.pairs) {
+    const Output &out = pair.out[processing];
+    for (const std::vector<CplxD> &lane : out.bins)
+      for (unsigned r = 0; r < reflectors; r++) {
+        unsigned lag = 100 + 200 * r;
+        main += std::norm(lane[lag]);
+        for (unsigned k = 1; k < code; k++) side += std::norm(lane[lag - k]) + std::norm(lane[lag + k]);
+      }
+  }
+  return side / main;
+}
+
+// chip-level check of the correction unit: a known laser phase, an ideal aux
+// lane and the tracker held at the true bias and offset; phi-hat(m) must be
+// the laser phase at the centre of chip m less that of chip -1
+double known_phase_error(int if_period, double amplitude, double frequency_hz, unsigned chips) {
+  laser::AuxConfig aux;
+  aux.if_period = if_period;
+  aux.noise = false;
+  aux.quantize = false;
+  aux.offset_hz = 37e3;
+  aux.bias = 1.3;
+  aux.drift = 50.0;
+  laser::AuxLane lane(aux);
+  double frequency = (2.0 * M_PI * aux.offset_hz + aux.drift) / laser::RATE;
+  laser::CorrectionConfig config;
+  config.frozen = true;
+  config.frequency0 = frequency;
+  config.phase0 = aux.bias + 3.5 * frequency;
+  laser::Correction correction(config);
+  auto phase = [&](double t) {
+    return amplitude * std::sin(2.0 * M_PI * frequency_hz * t / laser::RATE + 0.4);
+  };
+  const uint64_t first = 100000;
+  std::vector<double> samples(laser::CHIP * chips);
+  for (size_t index = 0; index < samples.size(); index++) {
+    double t = double(first + index);
+    samples[index] = lane.sample(first + index, phase(t), phase(t - aux.delay));
+  }
+  correction.start_shot();
+  double worst = 0.0;
+  for (unsigned chip = 0; chip < chips; chip++) {
+    uint64_t clock = first + laser::CHIP * chip;
+    laser::Cplx value = laser::ddc_dump(&samples[laser::CHIP * chip], clock, if_period, nullptr);
+    double angle = correction.chip(clock, value, false);
+    double truth = phase(double(clock) + 3.5) - phase(double(first) + 3.5 - laser::CHIP);
+    worst = std::max(worst, std::fabs(wrap(angle - truth)));
+  }
+  return worst;
+}
+
+// Error of the aux chip phase against the laser change over the chip, the
+// kernel-weighted mean of phi over the chip less that over the chip before,
+// for an ideal beat at fs/6 or fs/4; and the same error summed over 80 chips.
+struct Fold {
+  double chip = 0.0;
+  double neighbour = 0.0;  // correlation of adjacent chips
+  double sum = 0.0;
+};
+
+Fold fold_error(int if_period, double linewidth, unsigned chips) {
+  std::mt19937_64 random(5);
+  std::normal_distribution<double> step(0.0, std::sqrt(step_variance(linewidth)));
+  std::vector<double> phase(laser::CHIP * (chips + 1), 0.0);
+  for (size_t t = 1; t < phase.size(); t++) phase[t] = phase[t - 1] + step(random);
+  laser::AuxConfig aux;
+  aux.if_period = if_period;
+  aux.noise = false;
+  aux.quantize = false;
+  laser::AuxLane lane(aux);
+  std::vector<double> samples(phase.size(), 0.0);
+  for (size_t t = laser::CHIP; t < phase.size(); t++)
+    samples[t] = lane.sample(t, phase[t], phase[t - laser::CHIP]);
+  std::vector<double> errors;
+  for (unsigned chip = 1; chip < chips; chip++) {
+    size_t start = laser::CHIP * chip;
+    double measured = std::arg(laser::ddc_dump(&samples[start], start, if_period, nullptr));
+    double truth = 0.0;
+    for (int t = 0; t < laser::CHIP; t++)
+      truth += laser::DUMP_KERNEL[t] * (phase[start + t] - phase[start + t - laser::CHIP]) / 24.0;
+    errors.push_back(wrap(measured - truth));
+  }
+  Fold fold;
+  double square = 0.0, product = 0.0, sums = 0.0;
+  unsigned blocks = 0;
+  for (size_t index = 0; index < errors.size(); index++) {
+    square += errors[index] * errors[index];
+    if (index) product += errors[index] * errors[index - 1];
+  }
+  for (size_t first = 0; first + 80 <= errors.size(); first += 80, blocks++) {
+    double sum = 0.0;
+    for (size_t index = first; index < first + 80; index++) sum += errors[index];
+    sums += sum * sum;
+  }
+  fold.chip = std::sqrt(square / errors.size());
+  fold.neighbour = product / square;
+  fold.sum = std::sqrt(sums / blocks);
+  return fold;
+}
+
+// laser-induced phase of every processing, and what each correction does
+// without the laser; runs of several seeds add up
+struct Figures {
+  std::array<Rms, PROCESSINGS> with{};
+  std::array<Rms, PROCESSINGS> alone{};
+  unsigned count() const { return with[UNCORRECTED].count; }
+  double laser(int processing) const { return with[processing].rms(); }
+  double quiet(int processing) const { return alone[processing].rms(); }
+  double reduction(int processing) const { return db(laser(UNCORRECTED) / laser(processing)); }
+};
+
+void add(Figures &figures, const RunResult &with, const RunResult &without, const Mask &mask) {
+  for (int index = 0; index < PROCESSINGS; index++) {
+    Rms noise = laser_noise(with, index, without, UNCORRECTED, mask);
+    figures.with[index].square += noise.square;
+    figures.with[index].count += noise.count;
+    Rms quiet = laser_noise(without, index, without, UNCORRECTED, mask);
+    figures.alone[index].square += quiet.square;
+    figures.alone[index].count += quiet.count;
+  }
+}
+
+Figures measure(const RunResult &with, const RunResult &without, const Mask &mask) {
+  Figures figures;
+  add(figures, with, without, mask);
+  return figures;
+}
+
+void print_figures(const char *what, const Figures &figures) {
+  std::printf("  %s, %u outputs, laser-induced mrad rms (reduction; the correction alone "
+              "without laser):\n",
+              what, figures.count());
+  for (int index = 0; index < PROCESSINGS; index++) {
+    std::printf("    %-26s %9.3f", PROCESSING[index].name, 1e3 * figures.laser(index));
+    if (index != UNCORRECTED)
+      std::printf("  (%5.1f dB; %.3f)", figures.reduction(index), 1e3 * figures.quiet(index));
+    std::printf("\n");
+  }
+}
+
+// theory: laser phase over the lag of a product, window means of the code,
+// A and B independent; and the aux noise summed over the same span
+double theory_laser(double linewidth, double lag_chips, unsigned code) {
+  return std::sqrt(step_variance(linewidth) * window_lag(8.0 * lag_chips, 8.0 * code) / 2.0);
+}
+
+double theory_floor(double snr_db, double lag_chips, unsigned code) {
+  double chip_variance = 0.5 * std::pow(10.0, -snr_db / 10.0);
+  return std::sqrt(chip_variance * window_lag(lag_chips, code) / 2.0);
+}
+
+// the laser frequency noise within the loop bandwidth, which the loop takes
+// for bias, summed over the span and common to A and B
+double theory_loop(double linewidth, double bandwidth, double lag_chips) {
+  double span = lag_chips * laser::CHIP / laser::RATE;
+  return std::sqrt(2.0 * 2.0 * M_PI * linewidth * bandwidth) * span;
+}
+
+const double LINEWIDTH = 5e3;
+
+struct Theory {
+  double laser = 0.0;
+  double floor = 0.0;
+  double loop = 0.0;
+};
+
+Theory theory(const Scene &scene, const RunResult &with, double lag_chips) {
+  Theory result;
+  result.laser = theory_laser(LINEWIDTH, lag_chips, scene.code());
+  result.floor = theory_floor(scene.aux.snr_chip_db, lag_chips, scene.code());
+  result.loop = theory_loop(LINEWIDTH, with.bandwidth, lag_chips);
+  std::printf("  theory at %.0f chips: uncorrected %.3f mrad, aux noise %.3f mrad, loop %.3f "
+              "mrad, aux noise and loop %.3f mrad\n",
+              lag_chips, 1e3 * result.laser, 1e3 * result.floor, 1e3 * result.loop,
+              1e3 * std::hypot(result.floor, result.loop));
+  return result;
+}
+
+// parts
+
+// the fs/3 fold of a real lane: at fs/6 the chip errors add up over a
+// span, at fs/4 with tau_a of 8 samples they cancel in pairs
+void part_fold() {
+  for (int if_period : {6, 4}) {
+    Fold fold = fold_error(if_period, LINEWIDTH, 40000);
+    std::printf("ideal aux beat at fs/%d, %.0f Hz: chip phase error %.3f mrad rms, adjacent chips "
+                "correlated %.3f, summed over 80 chips %.3f mrad rms\n",
+                if_period, LINEWIDTH, 1e3 * fold.chip, fold.neighbour, 1e3 * fold.sum);
+    if (if_period == 6)
+      expect(fold.sum > 0.5 * std::sqrt(80.0) * fold.chip,
+             "fs/6: the fold error accumulates over 80 chips");
+    else
+      expect(fold.sum < 2.0 * fold.chip, "fs/4: the fold error does not accumulate over 80 chips");
+  }
+}
+
+void part_known_phase() {
+  for (int if_period : {6, 4}) {
+    double worst = known_phase_error(if_period, 3.0, 100e3, 600);
+    std::printf("known laser phase of 3 rad at 100 kHz, ideal aux at fs/%d, tracker at the "
+                "truth: phi-hat within %.2e rad of the laser phase over 600 chips\n",
+                if_period, worst);
+    expect(worst < 1e-4, "fs/%d: correction recovers a known laser phase within 1e-4 rad",
+           if_period);
+  }
+}
+
+struct ReflectorRuns {
+  Figures d;
+  Figures s_near;
+  Figures s_far;
+  Theory d_theory;
+  Theory s_theory;
+};
+
+ReflectorRuns reflector_runs(unsigned groups, unsigned reflectors, unsigned pairs, double spread,
+                             bool d = true, bool s = true) {
+  ReflectorRuns runs;
+  Scene scene = d_reflector_scene(groups, pairs, 1);
+  scene.spread(spread);
+  if (d) {
+  std::printf("D reflectors: %u gauge outputs per fiber, gauge 16, %u bins, period %u clocks, "
+              "%u pairs %u pairs apart, seed %llu\n",
+              groups, scene.config.bins, scene.period, scene.pairs, scene.spacing + 1,
+              (unsigned long long)scene.seed);
+  RunResult without = run(scene, 0.0);
+  print_tracker(without);
+  RunResult with = run(scene, LINEWIDTH);
+  print_tracker(with);
+  runs.d = measure(with, without, d_reflector_mask(groups));
+  print_figures("gauge-16 products of two reflectors 16 chips apart", runs.d);
+  runs.d_theory = theory(scene, with, 16);
+  }
+  if (!s) return runs;
+
+  scene = s_reflector_scene(reflectors, pairs, 1);
+  scene.spread(spread);
+  std::printf("S reflectors: %u per fiber %u chips apart, %u fibers, %u bins, period %u "
+              "clocks, %u pairs %u pairs apart, seed %llu\n",
+              reflectors, S_SPACING, S_FIBERS, scene.config.bins, scene.period, scene.pairs,
+              scene.spacing + 1, (unsigned long long)scene.seed);
+  RunResult without = run(scene, 0.0);
+  print_tracker(without);
+  RunResult with = run(scene, LINEWIDTH);
+  print_tracker(with);
+  runs.s_near = measure(with, without, s_span_mask(reflectors, true));
+  runs.s_far = measure(with, without, s_span_mask(reflectors, false));
+  print_figures("sensors over neighbouring reflectors, 80 chips", runs.s_near);
+  print_figures("sensors from the first reflector, 160 chips and more", runs.s_far);
+  runs.s_theory = theory(scene, with, S_SPACING);
+  return runs;
+}
+
+// what the model must show: the laser as theory has it, the correction
+// recovering a known laser phase, and changing nothing but its own noise
+// when there is no laser
+void part_quick() {
+  part_known_phase();
+  part_fold();
+  ReflectorRuns runs = reflector_runs(4, 6, 8, 0.0);
+  const Theory &d = runs.d_theory;
+  const Theory &s = runs.s_theory;
+  expect(runs.d.count() >= 64 && runs.s_near.count() >= 200, "%u D and %u S products measured",
+         runs.d.count(), runs.s_near.count());
+  expect(std::fabs(runs.d.laser(UNCORRECTED) / d.laser - 1.0) < 0.25,
+         "D: uncorrected laser noise %.3f mrad within 25%% of theory %.3f",
+         1e3 * runs.d.laser(UNCORRECTED), 1e3 * d.laser);
+  expect(std::fabs(runs.s_near.laser(UNCORRECTED) / s.laser - 1.0) < 0.25,
+         "S: uncorrected laser noise %.3f mrad within 25%% of theory %.3f",
+         1e3 * runs.s_near.laser(UNCORRECTED), 1e3 * s.laser);
+  for (int index : {LANE, QUARTER}) {
+    expect(std::fabs(runs.d.quiet(index) / d.floor - 1.0) < 0.4,
+           "D, %s: without laser the correction moves the products by %.3f mrad, its aux "
+           "noise of %.3f mrad within 40%%",
+           PROCESSING[index].name, 1e3 * runs.d.quiet(index), 1e3 * d.floor);
+    expect(std::fabs(runs.s_near.quiet(index) / s.floor - 1.0) < 0.4,
+           "S, %s: without laser the correction moves the products by %.3f mrad, its aux "
+           "noise of %.3f mrad within 40%%",
+           PROCESSING[index].name, 1e3 * runs.s_near.quiet(index), 1e3 * s.floor);
+  }
+  expect(runs.d.quiet(IDEAL) < 1e-6 && runs.s_near.quiet(IDEAL) < 1e-6,
+         "without laser an ideal aux lane changes nothing (%.1e and %.1e rad)",
+         runs.d.quiet(IDEAL), runs.s_near.quiet(IDEAL));
+  double bound = std::hypot(s.floor, s.loop);
+  expect(runs.s_near.laser(QUARTER) < 1.5 * bound,
+         "S, fs/4 beat: laser-induced phase %.3f mrad within 1.5 times its aux noise and loop "
+         "terms, %.3f mrad",
+         1e3 * runs.s_near.laser(QUARTER), 1e3 * bound);
+  expect(runs.s_near.reduction(IDEAL_TAP) >= 30.0,
+         "S: an ideal aux lane removes %.1f dB of the laser phase of reflectors more than N "
+         "chips apart, at least 30 dB",
+         runs.s_near.reduction(IDEAL_TAP));
+}
+
+// the plan's target: at least 20 dB less laser phase noise on reflectors
+// spaced more than N chips apart, with the aux lane at the IF; measured pairs
+// a loop time constant apart so that the loop's share is sampled
+void part_target(bool d) {
+  ReflectorRuns runs = reflector_runs(4, 6, 16, 1.0, d, !d);
+  if (d) {
+    expect(runs.d.reduction(LANE) >= 20.0,
+           "D: the correction reduces the laser phase of gauge-16 reflector products by %.1f "
+           "dB, at least 20 dB",
+           runs.d.reduction(LANE));
+    return;
+  }
+  expect(runs.s_near.reduction(LANE) >= 20.0,
+         "S: the correction reduces the laser phase of sensors over reflectors 80 chips apart "
+         "by %.1f dB, at least 20 dB",
+         runs.s_near.reduction(LANE));
+  expect(runs.s_far.reduction(LANE) >= 20.0,
+         "S: the correction reduces the laser phase of sensors over 160 chips and more by %.1f "
+         "dB, at least 20 dB",
+         runs.s_far.reduction(LANE));
+}
+
+void part_rayleigh(unsigned bins, unsigned pairs, uint64_t first_seed, unsigned seeds) {
+  const unsigned parts = 4;
+  Figures bound, strong;
+  std::array<Figures, parts> ranges;
+  for (uint64_t seed = first_seed; seed < first_seed + seeds; seed++) {
+    Scene scene = d_rayleigh_scene(bins, pairs, seed);
+    std::printf("D Rayleigh: %u bins, gauge 16, period %u clocks, %u pairs, seed %llu\n", bins,
+                scene.period, pairs, (unsigned long long)seed);
+    RunResult without = run(scene, 0.0);
+    print_tracker(without);
+    RunResult with = run(scene, LINEWIDTH);
+    print_tracker(with);
+    std::printf("  clipped sensing samples %llu without the laser, %llu with it\n",
+                (unsigned long long)without.sense_clipped, (unsigned long long)with.sense_clipped);
+    Mask mask = selected_by(without);
+    add(bound, with, without, mask);
+    add(strong, with, without, strong_by(without, 2));
+    for (unsigned part = 0; part < parts; part++) {
+      unsigned size = bins / parts;
+      Mask range = [mask, size, part](size_t pair, size_t index) {
+        size_t bin = index / 2;
+        return mask(pair, index) && bin >= part * size && bin < (part + 1) * size;
+      };
+      add(ranges[part], with, without, range);
+    }
+  }
+  std::printf("D Rayleigh, %u bins, seeds %llu to %llu:\n", bins, (unsigned long long)first_seed,
+              (unsigned long long)(first_seed + seeds - 1));
+  print_figures("outputs above a tenth of their fiber's mean", bound);
+  print_figures("outputs at or above their fiber's mean", strong);
+  for (unsigned part = 0; part < parts; part++) {
+    unsigned size = bins / parts;
+    std::string what = "bins " + std::to_string(part * size) + " to " +
+                       std::to_string((part + 1) * size - 1) + ", above a tenth of the mean";
+    print_figures(what.c_str(), ranges[part]);
+  }
+}
+
+void part_isl(unsigned pairs) {
+  const unsigned reflectors = 8;
+  Scene scene = isl_scene(reflectors, pairs, 1);
+  std::printf("isolated reflectors: %u per lane, 200 chips apart, %u pairs, no sensing noise\n",
+              reflectors, pairs);
+  RunResult without = run(scene, 0.0);
+  RunResult with = run(scene, LINEWIDTH);
+  double plan = 2.0 * M_PI * LINEWIDTH * scene.code() * laser::CHIP / laser::RATE / 6.0;
+  std::printf("  integrated sidelobes over the mainlobe, 2 pi dnu N T / 6 = %.1f dB:\n",
+              10 * std::log10(plan));
+  std::printf("    %-26s %6.1f dB\n", "without laser",
+              10 * std::log10(isolated_sidelobes(scene, without, UNCORRECTED, reflectors) + 1e-30));
+  for (int index = 0; index < PROCESSINGS; index++)
+    std::printf("    %-26s %6.1f dB\n", PROCESSING[index].name,
+                10 * std::log10(isolated_sidelobes(scene, with, index, reflectors)));
+}
+
+// runs of one processing: rms over runs, median run and runs above the bound
+struct Spread {
+  std::vector<double> runs;
+  double rms() const {
+    double square = 0.0;
+    for (double value : runs) square += value * value;
+    return runs.empty() ? 0.0 : std::sqrt(square / runs.size());
+  }
+  double median() const {
+    std::vector<double> sorted = runs;
+    std::sort(sorted.begin(), sorted.end());
+    size_t half = sorted.size() / 2;
+    if (sorted.empty()) return 0.0;
+    return sorted.size() % 2 ? sorted[half] : 0.5 * (sorted[half - 1] + sorted[half]);
+  }
+  unsigned above(double bound) const {
+    return unsigned(std::count_if(runs.begin(), runs.end(), [&](double v) { return v >= bound; }));
+  }
+};
+
+void part_strain(const std::vector<double> &linewidths, unsigned seeds) {
+  std::printf("strain tracking in the scenes of the top-level strain cases, seeds 1 to %u per "
+              "linewidth: rms over the runs, median run and runs at 20 mrad or above\n",
+              seeds);
+  const int shown[] = {UNCORRECTED, LANE, QUARTER_TAP, IDEAL_TAP};
+  for (double linewidth : linewidths) {
+    std::array<Spread, PROCESSINGS> d, s;
+    double seconds = 0.0;
+    for (unsigned seed = 1; seed <= seeds; seed++) {
+      Scene scene = d_strain_scene(seed);
+      RunResult result = run(scene, linewidth);
+      seconds += result.seconds;
+      for (int index = 0; index < PROCESSINGS; index++)
+        d[index].runs.push_back(d_strain_error(scene, result, index));
+      SStrain strain = s_strain_scene(seed);
+      RunResult sensors = run(strain.scene, linewidth);
+      seconds += sensors.seconds;
+      for (int index = 0; index < PROCESSINGS; index++)
+        s[index].runs.push_back(s_strain_error(strain, sensors, index));
+    }
+    std::printf("  %.0f Hz (%.0f s)\n", linewidth, seconds);
+    for (const char *variant : {"D", "S"}) {
+      const std::array<Spread, PROCESSINGS> &spread = variant[0] == 'D' ? d : s;
+      for (int index : shown)
+        std::printf("    %s %-26s %8.2f mrad, median %7.2f, %2u of %u runs above, runs from "
+                    "%.2f to %.2f\n",
+                    variant, PROCESSING[index].name, 1e3 * spread[index].rms(),
+                    1e3 * spread[index].median(), spread[index].above(0.020), seeds,
+                    1e3 * *std::min_element(spread[index].runs.begin(), spread[index].runs.end()),
+                    1e3 * *std::max_element(spread[index].runs.begin(), spread[index].runs.end()));
+    }
+  }
+}
+
+// the correction's own noise on continuous scatter, without a laser, at
+// several aux SNRs per chip
+void part_floor(unsigned bins, unsigned pairs) {
+  std::printf("correction alone without laser, D Rayleigh, %u bins, gauge 16, %u pairs, seed 1, "
+              "mrad rms over outputs above a tenth of their fiber's mean / at or above the mean\n",
+              bins, pairs);
+  for (double snr : {60.0, 70.0, 80.0}) {
+    Scene scene = d_rayleigh_scene(bins, pairs, 1);
+    scene.aux.snr_chip_db = snr;
+    RunResult without = run(scene, 0.0);
+    Figures bound = measure(without, without, selected_by(without));
+    Figures strong = measure(without, without, strong_by(without, 2));
+    std::printf("  %2.0f dB: fs/6 lane %.3f / %.3f, fs/4 beat, tap corrected %.3f / %.3f  (%.0f s)\n",
+                snr, 1e3 * bound.laser(LANE), 1e3 * strong.laser(LANE),
+                1e3 * bound.laser(QUARTER_TAP), 1e3 * strong.laser(QUARTER_TAP), without.seconds);
+  }
+}
+
+// one aux or tracker setting changed at a time, fs/6 lane and fs/4 beat, on
+// the S reflector scene
+void part_sensitivity(unsigned pairs) {
+  const unsigned reflectors = 6;
+  Scene base = s_reflector_scene(reflectors, pairs, 1);
+  base.spread(1.0);
+  RunResult without = run(base, 0.0);
+  struct Case {
+    const char *name;
+    std::function<void(Scene &)> change;
+  };
+  const Case cases[] = {
+      {"nominal", [](Scene &) {}},
+      {"loop bandwidth x 0.1", [](Scene &scene) { scene.bandwidth_scale = 0.1; }},
+      {"loop bandwidth x 0.3", [](Scene &scene) { scene.bandwidth_scale = 0.3; }},
+      {"loop bandwidth x 10", [](Scene &scene) { scene.bandwidth_scale = 10.0; }},
+      {"aux SNR 50 dB per chip", [](Scene &scene) { scene.aux.snr_chip_db = 50.0; }},
+      {"aux SNR 40 dB per chip", [](Scene &scene) { scene.aux.snr_chip_db = 40.0; }},
+      {"beat offset -100 kHz", [](Scene &scene) { scene.aux.offset_hz = -100e3; }},
+      {"bias drift 200 rad/s", [](Scene &scene) { scene.aux.drift = 200.0; }},
+      {"bias walk 1e-4 rad^2/s", [](Scene &scene) { scene.aux.walk = 1e-4; }},
+      {"bias tone 100 urad at 1 kHz",
+       [](Scene &scene) {
+         scene.aux.tone = 1e-4;
+         scene.aux.tone_hz = 1e3;
+       }},
+      {"dropouts of 20 chips, 1e-3 per chip",
+       [](Scene &scene) {
+         scene.aux.dropout_rate = 1e-3;
+         scene.aux.dropout_chips = 20;
+       }},
+      {"clipped bursts of 20 chips, 1e-3 per chip",
+       [](Scene &scene) {
+         scene.aux.clip_rate = 1e-3;
+         scene.aux.clip_chips = 20;
+       }},
+      {"tau_a 7 samples, G = 8/7", [](Scene &scene) { scene.aux.delay = 7.0; }},
+  };
+  std::printf("sensitivity on the S reflectors (%u per fiber, 80 chips apart, %u pairs %u pairs "
+              "apart), laser-induced mrad rms at %.0f Hz, neighbours / spans of 160 chips and "
+              "more\n",
+              reflectors, pairs, base.spacing + 1, LINEWIDTH);
+  std::printf("  %-42s %17s %25s %25s %17s %8s\n", "case", "uncorrected", "fs/6 lane (dB)",
+              "fs/4 beat (dB)", "fs/4, no laser", "skipped");
+  for (const Case &entry : cases) {
+    Scene scene = base;
+    entry.change(scene);
+    RunResult with = run(scene, LINEWIDTH);
+    RunResult alone = run(scene, 0.0);
+    Figures near = measure(with, without, s_span_mask(reflectors, true));
+    Figures far = measure(with, without, s_span_mask(reflectors, false));
+    Figures quiet_near = measure(alone, without, s_span_mask(reflectors, true));
+    Figures quiet_far = measure(alone, without, s_span_mask(reflectors, false));
+    std::printf("  %-42s %8.2f /%7.2f %6.2f /%6.2f (%4.1f/%4.1f) %6.2f /%6.2f (%4.1f/%4.1f) "
+                "%8.2f /%7.2f %8llu  (%.0f s)\n",
+                entry.name, 1e3 * near.laser(UNCORRECTED), 1e3 * far.laser(UNCORRECTED),
+                1e3 * near.laser(LANE), 1e3 * far.laser(LANE), near.reduction(LANE),
+                far.reduction(LANE), 1e3 * near.laser(QUARTER), 1e3 * far.laser(QUARTER),
+                near.reduction(QUARTER), far.reduction(QUARTER), 1e3 * quiet_near.laser(QUARTER),
+                1e3 * quiet_far.laser(QUARTER), (unsigned long long)with.skipped,
+                with.seconds + alone.seconds);
+    print_tracker(with);
+  }
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string part = "quick";
+  uint64_t seed = 1;
+  unsigned pairs = 0;
+  unsigned seeds = 16;
+  unsigned bins = 0;
+  std::vector<double> linewidths = {0, 10, 20, 30, 50, 70, 100, 150, 200, 300, 500, 1000};
+  for (int index = 1; index < argc; index++) {
+    if (std::strncmp(argv[index], "+seeds=", 7) == 0) seeds = std::atoi(argv[index] + 7);
+    if (std::strncmp(argv[index], "+bins=", 6) == 0) bins = std::atoi(argv[index] + 6);
+    if (std::strncmp(argv[index], "+linewidths=", 12) == 0) {
+      linewidths.clear();
+      for (char *text = argv[index] + 12; *text;) {
+        linewidths.push_back(std::strtod(text, &text));
+        if (*text == ',') text++;
+      }
+    }
+    if (std::strncmp(argv[index], "+part=", 6) == 0) part = argv[index] + 6;
+    if (std::strncmp(argv[index], "+seed=", 6) == 0)
+      seed = std::strtoull(argv[index] + 6, nullptr, 10);
+    if (std::strncmp(argv[index], "+pairs=", 7) == 0) pairs = std::atoi(argv[index] + 7);
+  }
+  auto start = std::chrono::steady_clock::now();
+  if (part == "quick") {
+    part_quick();
+  } else if (part == "target_d") {
+    part_target(true);
+  } else if (part == "target_s") {
+    part_target(false);
+  } else if (part == "reflectors") {
+    reflector_runs(6, 8, pairs ? pairs : 32, 1.0);
+  } else if (part == "rayleigh") {
+    part_rayleigh(400, pairs ? pairs : 16, seed, 4);
+  } else if (part == "full") {
+    part_rayleigh(32768, pairs ? pairs : 4, seed, 1);
+  } else if (part == "floor") {
+    part_floor(bins ? bins : 32768, pairs ? pairs : 4);
+  } else if (part == "isl") {
+    part_isl(pairs ? pairs : 16);
+  } else if (part == "strain") {
+    part_strain(linewidths, seeds);
+  } else if (part == "sensitivity") {
+    part_sensitivity(pairs ? pairs : 16);
+  } else {
+    std::printf("FAIL: unknown part %s\n", part.c_str());
+    return 1;
+  }
+  if (sim_errors().count) failures++;
+  std::printf("%s: %d failed, %.1f s\n", part.c_str(), failures, seconds_since(start));
+  return failures ? 1 : 0;
+}
