@@ -412,6 +412,15 @@ Sensing path
        sizes.
      - ``port_frames``, ``port_s_frames``
      - (checked by both cases)
+   * - Laser phase-noise cancellation from an aux interferometer lane, a
+       double-precision model of a feature the block does not have yet
+       (Architecture, "Laser phase-noise cancellation: model study"). The
+       laser matches theory, the correction recovers a known laser phase
+       and changes nothing but its own aux noise without a laser, and the
+       plan's 20 dB reduction on reflectors is checked in D and S.
+     - ``model_laser_study``, ``model_laser_target_d`` and
+       ``model_laser_target_s`` (the last two known failures)
+     - (measured by the cases)
 
 Every accuracy case prints the phase error over both selections of the
 interface specification ("Invariants and accuracy") and checks the 2 mrad
