@@ -610,3 +610,508 @@ error much, since making both of the first two exact leaves it at 0.531
 mrad. With both exact every scene is under the bound by output magnitude
 (largest 1.803 mrad) although the bin error is nearly unchanged, so the one
 scene above the bound is set by the roundings of a few of its outputs.
+
+Laser phase-noise cancellation: model study
+-------------------------------------------
+
+The block does not cancel laser phase noise. The correction planned for it
+reads an unbalanced interferometer of delay tau_a (about one chip) on one
+converter lane (lane 5 in D, lane 8 in S), takes from every aux chip the
+laser phase change over tau_a, sums it from the code start of each shot with
+the gain G = chip / tau_a, and adds the sum to the derotator angle of every
+sensing lane of that chip. This cancels the receive-time part of the laser
+phase, which every scatterer of a sample shares. The transmit-time part, the
+laser wander within the code's launch window, is left. This section gives a
+double-precision study of the correction, made before any RTL exists, and
+the figures a specification of it can take.
+
+Model
+~~~~~
+
+The converter samples come from the testbench optics model, with its one
+laser on the probe and the local oscillator (Test plan, "Top-level
+testbenches"). Launches follow a grid of fixed period, A and B in turn. The
+held delay is the modulator delay of 64 samples and the held frequency is 0,
+because the IF is exactly fs/6. The chain is the double-precision model of
+``dv/model`` (DDC, derotation, Golay correlation, pair sum, gauge or sensor
+products), with the correction angle added in the derotation. The phasor of
+each pair comes from launch phases formed from the reference tap in double
+precision as mth_carrier forms them. The study is held in ``dv/model/laser``.
+
+The aux lane is made per converter sample as the beat
+A cos(2 pi t / P + theta(t) + omega_a t + phi(t) - phi(t - tau_a)) plus white
+noise, rounded and clipped to 14 bits, with phi the laser phase of the optics
+model. Its chips are dumped with the chip kernel of mth_ddc, in the same
+clocks as the sensing chips. The correction unit vectors every aux chip. A
+chip below a quarter of the nominal chip magnitude, or with a sample at full
+scale, adds nothing and does not update the tracker. The tracker begins with
+a cross-product frequency aid over 16 shots, runs its second-order loop
+(damping 0.707) ten times wider for ten time constants of that wide loop,
+and then at its narrow bandwidth. Its prediction advances by the samples
+since the previous aux chip, and its gains are scaled by the share of
+clocks that carry aux chips. Each run is measured after five time constants
+of the narrow loop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value in the figures
+   * - tau_a, G
+     - 8 samples (one chip), G = 1
+   * - Beat
+     - fs/6 (P = 6) as planned, and fs/4 (P = 4) as the alternative below
+   * - Beat offset omega_a
+     - +73 kHz
+   * - Bias theta
+     - 1 rad at the start, drifting by 2 rad/s
+   * - Aux SNR per chip
+     - 60 dB, chip power over noise variance at the aux DDC output
+       (amplitude 4000 LSB)
+   * - Narrow loop bandwidth
+     - 0.005 / round trip, the round trip being ``ROUND_TRIP`` chips (9.2 Hz
+       at 32,768 chips, 455 Hz at 660 chips)
+   * - Laser
+     - Lorentzian, 5 kHz linewidth unless stated
+   * - Codes
+     - 64 chips (the S strain scene 128 chips, as in its top-level case)
+
+Every scene runs twice, with the laser and without it, with the same
+scatterers, converter noise and aux noise. The laser-induced phase noise of
+an output is its phase in the run with the laser, processed as stated, less
+its phase in the uncorrected run without the laser. It therefore includes
+the correction's own noise, which the column "correction alone" gives
+separately (the corrected run without the laser against the uncorrected
+one). Every run is processed in the following ways.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Processing
+     - Correction angle
+   * - Uncorrected
+     - None.
+   * - fs/6 lane
+     - The plan: the beat at fs/6 through the mth_ddc mixer and kernel.
+   * - fs/4 beat
+     - The beat at fs/4, mixed by 2 exp(-j pi t / 2) and dumped with the
+       same kernel.
+   * - Ideal aux
+     - The analytic beat without noise or quantization, theta and omega_a
+       0 and known, which leaves the transmit-time part alone.
+
+Each processing is made with the launch phase of the reference tap as it is
+and with the correction angle applied to the reference chips before the
+launch phase is formed ("tap corrected"). D products are selected as for
+the accuracy bound, outputs above a tenth of their fiber's mean output
+magnitude, or on reflector scenes the products of two reflectors.
+
+Results
+~~~~~~~
+
+The figures are rms values in mrad, with the reduction against the
+uncorrected value in parentheses. Measured pairs lie about one time
+constant of the narrow loop apart, so that the loop's share is sampled. The
+theory column gives the uncorrected term of a product over s chips with an
+N-chip code, the pair sum halving the variance of each shot,
+2 pi dnu Tc (s^2 / N - s^3 / (3 N^2)) for s up to N and
+2 pi dnu Tc (s - N / 3) above, with Tc the chip time. The tap correction
+changes the reflector figures by less than 0.2 mrad and is shown for
+Rayleigh scatter only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scene
+     - Uncorrected (theory)
+     - fs/6 lane
+     - fs/4 beat
+     - Ideal aux
+     - Correction alone, fs/6 / fs/4
+   * - D, gauge-16 products of two reflectors 16 chips apart, groups 96
+       chips apart, 616 bins, 32 pairs, seed 1
+     - 36.7 (31.0)
+     - 10.6 (10.8 dB)
+     - 10.2 (11.1 dB)
+     - 10.0 (11.3 dB)
+     - 1.06 / 0.90
+   * - S, sensors over neighbouring reflectors 80 chips apart, 7 fibers of
+       8 reflectors, 660 bins, 32 pairs, seed 1
+     - 119.4 (123.9)
+     - 15.4 (17.8 dB)
+     - 8.6 (22.9 dB)
+     - 0.34 (51.0 dB)
+     - 3.70 / 3.73
+   * - S, sensors from the first reflector, 160 to 560 chips, same run
+     - 317.3
+     - 50.8 (15.9 dB)
+     - 37.9 (18.5 dB)
+     - 0.35 (59.3 dB)
+     - 9.0 / 9.5
+   * - D Rayleigh, 400 bins, gauge 16, seeds 1 to 4 of 16 pairs, tap
+       corrected for fs/4 and ideal aux
+     - 305
+     - 149 (6.2 dB)
+     - 137 (7.0 dB)
+     - 136 (7.0 dB)
+     - 8.6 / 8.4
+   * - Same, outputs at or above their fiber's mean magnitude
+     - 144
+     - 65 (6.9 dB)
+     - 59 (7.7 dB)
+     - 59 (7.7 dB)
+     - 4.2 / 4.0
+   * - D Rayleigh, 32,768 bins, gauge 16, seed 1, 4 pairs, tap corrected
+       for fs/4 and ideal aux
+     - 1,122
+     - 313 (11.1 dB)
+     - 172 (16.3 dB)
+     - 128 (18.9 dB)
+     - 132 / 124
+   * - Same, outputs at or above their fiber's mean magnitude
+     - 966
+     - 136 (17.0 dB)
+     - 71 (22.6 dB)
+     - 54 (25.1 dB)
+     - 55 / 52
+
+Isolated reflectors 200 chips apart (1,700 bins, 16 pairs, no sensing
+noise) give the integrated sidelobes of the pair sum relative to its
+mainlobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Processing
+     - Tap as is
+     - Tap corrected
+   * - Without laser
+     - -67.0 dB
+     -
+   * - Uncorrected
+     - -10.5 dB
+     -
+   * - fs/6 lane
+     - -22.3 dB
+     - -24.0 dB
+   * - fs/4 beat
+     - -23.0 dB
+     - -25.2 dB
+   * - Ideal aux
+     - -23.1 dB
+     - -25.3 dB
+   * - 2 pi dnu N Tc / 6 (the plan's estimate)
+     - -22.5 dB
+     -
+
+Strain tracking is measured in the scenes of ``top_strain`` and
+``top_s_strain``, under the conditions of the bound (Interface
+specification, "Invariants and accuracy"), for seeds 1 to 16 at each
+linewidth. The table gives the rms over the 16 runs and, in parentheses, the
+runs at or above the 20 mrad bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Linewidth
+     - D uncorrected
+     - D fs/6 lane
+     - D fs/4 beat, tap corrected
+     - D ideal aux
+     - S uncorrected
+     - S fs/6 lane
+     - S fs/4 beat, tap corrected
+     - S ideal aux
+   * - 0
+     - 3.7 (0)
+     - 6.8 (0)
+     - 5.9 (0)
+     - 3.7 (0)
+     - 1.3 (0)
+     - 4.7 (0)
+     - 4.6 (0)
+     - 1.3 (0)
+   * - 10 Hz
+     - 10.3 (1)
+     - 10.0 (1)
+     - 8.9 (0)
+     - 7.0 (0)
+     - 6.3 (0)
+     - 5.4 (0)
+     - 4.8 (0)
+     - 2.5 (0)
+   * - 30 Hz
+     - 16.5 (3)
+     - 14.5 (3)
+     - 12.7 (1)
+     - 11.1 (1)
+     - 10.9 (0)
+     - 6.5 (0)
+     - 5.7 (0)
+     - 3.8 (0)
+   * - 50 Hz
+     - 20.9 (4)
+     - 17.9 (3)
+     - 15.7 (3)
+     - 14.2 (3)
+     - 14.0 (1)
+     - 7.5 (0)
+     - 6.5 (0)
+     - 4.8 (0)
+   * - 70 Hz
+     - 24.4 (5)
+     - 20.8 (6)
+     - 18.1 (3)
+     - 16.7 (3)
+     - 16.6 (2)
+     - 8.4 (0)
+     - 7.3 (0)
+     - 5.6 (0)
+   * - 100 Hz
+     - 28.9 (9)
+     - 24.4 (6)
+     - 21.3 (5)
+     - 19.9 (5)
+     - 19.8 (5)
+     - 9.5 (0)
+     - 8.4 (0)
+     - 6.6 (0)
+   * - 200 Hz
+     - 40.3 (14)
+     - 33.6 (11)
+     - 29.5 (9)
+     - 28.2 (9)
+     - 28.1 (15)
+     - 12.6 (1)
+     - 11.2 (0)
+     - 9.2 (0)
+   * - 500 Hz
+     - 62.9 (16)
+     - 51.9 (15)
+     - 46.4 (15)
+     - 44.9 (15)
+     - 44.4 (16)
+     - 19.0 (5)
+     - 17.3 (3)
+     - 14.4 (2)
+   * - 1 kHz
+     - 88.6 (16)
+     - 72.4 (16)
+     - 66.7 (16)
+     - 64.0 (16)
+     - 62.9 (16)
+     - 26.4 (16)
+     - 24.4 (11)
+     - 20.3 (5)
+
+One setting at a time changed on the S reflectors (6 per fiber, 16 pairs)
+gives the following, over neighbouring sensors (80 chips) and over the
+spans of 160 chips and more.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - fs/6 lane
+     - fs/4 beat
+     - fs/4 beat, correction alone
+   * - None
+     - 15.8 / 39.7 (19.0 / 17.0 dB)
+     - 7.9 / 27.1 (25.0 / 20.3 dB)
+     - 3.6 / 7.2
+   * - Loop bandwidth 0.1 times
+     - 15.0 / 30.9 (18.7 / 19.3 dB)
+     - 3.9 / 8.8 (30.4 / 30.2 dB)
+     - 3.7 / 7.5
+   * - Loop bandwidth 0.3 times
+     - 13.7 / 37.1 (19.5 / 17.2 dB)
+     - 5.7 / 18.0 (27.2 / 23.5 dB)
+     - 4.1 / 11.1
+   * - Loop bandwidth 10 times
+     - 28.2 / 97.6 (12.3 / 8.3 dB)
+     - 25.7 / 92.0 (13.1 / 8.8 dB)
+     - 3.7 / 6.4
+   * - Aux SNR 50 dB per chip
+     - 20.3 / 45.5 (16.8 / 15.8 dB)
+     - 13.7 / 36.6 (20.3 / 17.7 dB)
+     - 11.5 / 23.1
+   * - Aux SNR 40 dB per chip
+     - 42.7 / 84.1 (10.4 / 10.5 dB)
+     - 37.4 / 81.2 (11.5 / 10.8 dB)
+     - 36.2 / 72.7
+   * - Beat offset -100 kHz
+     - 14.5 / 42.0 (19.8 / 16.5 dB)
+     - 8.2 / 28.1 (24.7 / 20.0 dB)
+     - 3.8 / 9.3
+   * - Bias drift 200 rad/s
+     - 14.2 / 33.4 (20.0 / 18.5 dB)
+     - 7.4 / 23.7 (25.6 / 21.5 dB)
+     - 3.8 / 7.6
+   * - Bias random walk 1e-4 rad^2/s
+     - 21.0 / 66.7 (16.6 / 12.5 dB)
+     - 16.2 / 58.2 (18.8 / 13.7 dB)
+     - 13.9 / 49.6
+   * - Bias tone of 100 urad at 1 kHz
+     - 16.7 / 44.1 (18.5 / 16.1 dB)
+     - 9.5 / 33.2 (23.4 / 18.6 dB)
+     - 6.9 / 22.3
+   * - Dropouts of 20 chips, 1e-3 per chip
+     - 30.0 / 62.7 (13.4 / 13.1 dB)
+     - 28.0 / 66.6 (14.0 / 12.5 dB)
+     - 12.5 / 22.0
+   * - Clipped bursts of 20 chips, 1e-3 per chip
+     - 24.3 / 59.9 (15.3 / 13.4 dB)
+     - 24.2 / 69.0 (15.3 / 12.2 dB)
+     - 5.5 / 13.5
+   * - tau_a 7 samples, G = 8/7
+     - 17.7 / 35.3 (18.0 / 18.1 dB)
+     - 15.7 / 27.3 (19.1 / 20.3 dB)
+     - 4.1 / 8.3
+
+Design observations
+~~~~~~~~~~~~~~~~~~~
+
+A converter lane is real, so the beat's phase noise at fs/3 from the carrier
+folds onto a beat at fs/6, and no filter on the lane can separate the two.
+The laser change over one chip, phi(t) - phi(t - 8 samples), has no spectral
+null at fs/3, so every aux chip of the planned lane carries an error of 1.94
+mrad rms at 5 kHz, against the kernel-weighted laser change over the chip.
+That is 8 % of the laser change over a chip (22.9 mrad), and both scale
+with the square root of the linewidth. Adjacent chip errors are correlated
+by 0.25, and the running sum turns them into a random walk (20.4 mrad over
+80 chips), which limits the plan to 16 to 19 dB on reflectors more than N
+chips apart. With the beat at fs/4 the fold lies at fs/2, where the laser
+change over an even number of samples has a null. The chip error (2.23
+mrad) is then correlated by -0.50 with its neighbour and does not
+accumulate (2.18 mrad over 80 chips). The fs/4 mixer needs no multiplier.
+It needs the frequency shifter of the aux arm at fs/4 (120 MHz) and tau_a
+an even number of samples.
+
+The loop takes the laser frequency noise within its bandwidth Bn for bias,
+and that part of the laser is missed and summed over the span of every
+product, the same in A and B. Over s chips it amounts to
+sqrt(4 pi dnu Bn) s Tc rms (7.1 mrad at 80 chips, 455 Hz and 5 kHz), and it
+relates to the uncorrected term as about 4 Bn s Tc in power. At 0.005 per
+round trip it is therefore -17 dB for a span of the whole round trip, which
+makes the loop, together with the aux noise, the limit of the fs/4 beat at
+long spans. At a tenth of that bandwidth the fs/4 beat reached 30 dB at 80
+chips and over 160 chips and more. The frequency aid leaves an error set by
+the laser's own noise through the aux, estimated at 150 Hz after 16 shots at
+these sizes, which is outside the lock-in range of a loop that narrow (about
+0.42 Bn). In a run without the wide stage the narrow loop did not settle, so
+the study runs the loop ten times wider for ten of its time constants
+first. A narrower loop asks more of the aux path. Every change of theta that
+the loop does not follow is summed over the span like the laser. A random
+walk of theta of 1e-4 rad^2/s doubled the fs/4 figure at 80 chips and a
+tone of 100 urad at 1 kHz added about 5 mrad, while a linear drift of 200
+rad/s and a beat offset of -100 kHz are followed without loss.
+
+A skipped aux chip (weak or clipped) loses the laser change over that chip
+for the rest of the shot, and no later chip restores it. With 2 % of the
+chips lost in bursts of 20, the fs/4 result at 80 chips rose from 7.9 to 24
+to 28 mrad. The unit should count the skipped chips of every shot, so that
+the outputs whose span covers one can be flagged. The plan does not say
+what the frame carries for them. A tau_a of 7 samples with G = 8/7 doubles
+the fs/4 error at 80 chips, because increments of 7 samples taken every 8
+do not sum to the laser change, so tau_a must be one chip.
+
+The transmit-time part cannot be removed on the receive side, and on
+Rayleigh scatter it sets the result. With an ideal aux lane the pair sum of
+an isolated reflector keeps integrated sidelobes of -25.3 dB at 5 kHz with
+the tap corrected, and -23.1 dB with the tap as is, near the plan's
+-22.5 dB. That floor is 136 mrad rms over the bound's selection at 400 bins
+(59 mrad over outputs at or above the mean). At 400 bins the uncorrected
+phase is already dominated by the same floor, so the correction gains only
+7 dB. At full range A and B are unrelated without the correction (1,122
+mrad), and the correction gains 11 dB with the planned lane and 16 dB with
+the fs/4 beat. Reflectors more than N chips apart are free of it (51 to 59
+dB with an ideal aux lane). A D gauge product pairs two bins at most 16
+chips apart, so on reflectors the residual sidelobes of each reflector on
+the other stay (10.0 mrad with an ideal aux lane, 11.3 dB). The plan's 20
+dB cannot be met for D gauge products on reflectors with 64-chip codes at
+5 kHz.
+
+The running sum of the aux noise is a random walk from the code start that
+differs between A and B. At bin L the two shots differ by about
+sigma sqrt(2 L), with sigma the aux phase noise per chip (0.7 mrad at 60 dB,
+0.18 rad at 32,768 bins). Like the uncorrected receive-time part, this
+breaks the Golay complementarity at long range. Without a laser the
+correction alone moved the full-range Rayleigh outputs by 124 to 132 mrad
+rms (52 to 55 mrad over outputs at or above the mean), against 8 mrad at
+400 bins. The floor scales with the aux noise, to 40 and 13 mrad at 70 and
+80 dB per chip (17 and 6 mrad over outputs at or above the mean). At full
+range the planned 60 dB per chip therefore leaves the correction a floor
+of its own far above the 20 mrad of the strain bound, and only about 80 dB
+per chip brings it below.
+
+With the correction, the sensing mainlobes carry the transmit-time phase
+relative to the code start, while the launch phase of the reference tap
+carries the laser change over the modulator delay. A and B of a pair then
+differ by the laser wander over the burst. Applying the correction angle
+of chips 0 to N - 1 to the reference chips before the launch phase removes
+that difference. It lowered the integrated sidelobes by 2 dB and the
+full-range Rayleigh figure of the fs/4 beat from 200 to 172 mrad, and it
+changes nothing on reflectors. The angle of chip N - 1 is ready with the
+last reference chip, before mth_carrier forms the launch phase.
+
+Without the correction the strain bound is exceeded from about 45 Hz in D
+and about 100 Hz in S, taking the rms over 16 runs. Single runs exceed it
+from 10 Hz in D and 50 Hz in S. The correction holds S up to about 550 Hz
+with the planned lane and 650 Hz with the fs/4 beat. In D it moves the
+limit to about 65 Hz with the planned lane, 85 Hz with the fs/4 beat and
+100 Hz with an ideal aux lane, because the transmit-time floor of the
+Rayleigh scene remains. The correction does not hold D at 100 Hz. The
+interface states no linewidth for the bound. At 100 Hz the model gives 28.9
+mrad in D (runs from 10.8 to 59.8, median 20.9) and 19.8 mrad in S (runs
+from 13.9 to 33.9), which contains the 28.9 and 25.8 mrad that
+``top_strain_laser`` and ``top_s_strain_laser`` measured in one run each.
+The spread comes from the few outputs just above a tenth of the frame's
+mean, whose phase the sidelobe residue moves most, and from the
+initialization pair, whose error enters every accumulated output of its
+run. Without a laser the top-level cases measure 6.14 and 3.3 mrad against
+3.7 and 1.3 here. The difference is the bit-true datapath and the reference
+loops, which the study takes as exact. At 0 Hz the correction's own noise
+adds 4 to 6 mrad in quadrature in both variants.
+
+Make targets and what was not run
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Content
+     - Runtime
+   * - ``model_laser_study``
+     - In ``make test``. A known laser phase (3 rad at 100 kHz) recovered
+       within 1e-4 rad by both beats with an ideal aux lane, and the fold
+       error accumulating over 80 chips at fs/6 and not at fs/4. The
+       uncorrected reflector figures within 25 % of theory. Without a
+       laser, the correction moves the products by its aux-noise theory
+       within 40 %, and an ideal aux lane by nothing. The fs/4 beat within
+       1.5 times its aux-noise and loop theory, and an ideal aux lane at
+       least 30 dB on S reflectors. Seed 1, 8 contiguous pairs.
+     - 11 s
+   * - ``model_laser_target_d``, ``model_laser_target_s``
+     - In ``make test``. The plan's 20 dB with the fs/6 lane on the D and S
+       reflectors (4 groups and 6 reflectors, 16 pairs). Both are known
+       failures at 11.2 dB (D) and 19.0 and 17.0 dB (S).
+     - 16 s, 28 s
+   * - ``make laser-study``
+     - The reflector, Rayleigh (400 bins), sidelobe, sensitivity and
+       strain figures above, one log each in ``build/laser``.
+     - 98 s, 26 s, 24 s, 365 s, 796 s
+   * - ``make laser-full-range``
+     - The full-range Rayleigh figures, and the correction alone at full
+       range for 60, 70 and 80 dB per chip (seed 1, 4 pairs).
+     - 407 s, 624 s
+
+Runtimes were taken with two jobs on a shared machine. The study does not
+model the unit's word widths, its register interface or where it sits in
+mth_derot, nor the reference loops (the held frequency is 0 and the IF
+exact), the timing loop, scatterers between chips, code lengths other than
+64 chips outside the S strain scene, linewidths other than 5 kHz outside
+the strain table, the frequency shifter's own phase noise, or intensity
+and polarization changes of the aux beat other than the stated dropouts and
+clipped bursts. The full-range figures are from one seed of 4 pairs. No
+top-level testbench runs the correction.
