@@ -67,12 +67,14 @@ make mutants     # the mutant table in dv/mutants/, each mutant in its own copy
 make pnr         # layout of both variants at 2,048 bins and 64-chip codes
 make gate-top    # the port-only top-level cases on the synthesized D netlist
 make gate-top-s  # the same for S
+make laser-study # double-precision study of laser phase-noise cancellation (not in the block)
 ```
 
 The test command is `make test`. CI runs `bash .ci/run`, which calls
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants-ci` (every row of the mutant table) and ends with the line
-`N passed, N failed`. Test cases that fail and are listed as known issues
+`N passed, N failed` (154 passed, 0 failed in 18.5 minutes on 8 cores for
+this release). Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
 `VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
@@ -104,10 +106,10 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`); no laser noise, as the condition states | `make test` |
 | Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
 | S sensor walk of 2,048 sensors | within `WALK_CLOCKS` (4,224) | 4,127 clocks (`phase_s_full`) | `make test` |
-| Line and branch coverage of rtl/ | 90% each | COVERAGE_FIGURES | `make coverage` |
-| Proofs | pass | FORMAL_FIGURES | `make formal` |
+| Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,073), 100.0% of branches (970), 9 exclusions each with its reason in `dv/coverage_waivers.txt`, all 70 cover points of the test plan hit | `make coverage` |
+| Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | MUTANT_FIGURES | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 43 rows: 35 killed, 6 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`), the same outcomes under both simulators | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
 um^2, logic without macros):
@@ -159,6 +161,14 @@ None of these corrupts data or hangs the block.
   burst is 2245 Hz rms at 64 chips (`refpath_acquire_64_tap`), above the 2 kHz
   target. The laser's own frequency noise over the tap path sets it. Over a
   20-sample path, and at 512 chips over either path, the target is met.
+- Laser phase noise is not corrected by the block. A double-precision study
+  of the planned correction from an auxiliary interferometer lane
+  (architecture page, "Laser phase-noise cancellation: model study", `make
+  laser-study`) reaches less than the planned 20 dB reduction of
+  laser-induced phase noise on reflector products at a 5 kHz linewidth:
+  11.2 dB on D gauge-16 products (`model_laser_target_d`) and 19.0 dB on S
+  sensors over reflectors 80 chips apart (`model_laser_target_s`). Both
+  cases are listed known failures of the study, not of the block.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
