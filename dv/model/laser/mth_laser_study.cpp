@@ -494,16 +494,22 @@ unsigned period_for(const mth::Config &config) {
 
 // scenes
 
-// D: two reflectors 16 chips apart per gauge output, on every lane, the
-// groups 96 chips apart
-Scene d_reflector_scene(unsigned groups, unsigned pairs, uint64_t seed) {
+// D at 64-chip codes and gauge 16 over a whole fiber of the given bins
+Scene d_gauge16_scene(unsigned bins) {
   Scene scene;
   scene.config = mth::Config::reset_value(mth::Variant::D);
   scene.config.code_log2 = 6;
   scene.config.gauge = 16;
-  scene.config.bins = 40 + 96 * groups;
-  scene.config.round_trip = scene.config.bins;
+  scene.config.bins = bins;
+  scene.config.round_trip = bins;
   scene.period = period_for(scene.config);
+  return scene;
+}
+
+// D: two reflectors 16 chips apart per gauge output, on every lane, the
+// groups 96 chips apart
+Scene d_reflector_scene(unsigned groups, unsigned pairs, uint64_t seed) {
+  Scene scene = d_gauge16_scene(40 + 96 * groups);
   scene.optics.noise(40, 1.0);
   scene.place = [groups](Optics &optics) {
     std::mt19937_64 random(99);
@@ -574,13 +580,7 @@ Mask s_span_mask(unsigned reflectors, bool neighbours) {
 }
 
 Scene d_rayleigh_scene(unsigned bins, unsigned pairs, uint64_t seed) {
-  Scene scene;
-  scene.config = mth::Config::reset_value(mth::Variant::D);
-  scene.config.code_log2 = 6;
-  scene.config.gauge = 16;
-  scene.config.bins = bins;
-  scene.config.round_trip = bins;
-  scene.period = period_for(scene.config);
+  Scene scene = d_gauge16_scene(bins);
   scene.optics.noise(40, 1.0);
   scene.place = [bins](Optics &optics) { optics.rayleigh(0, int(bins) - 1, 200); };
   scene.pairs = pairs;
@@ -591,13 +591,7 @@ Scene d_rayleigh_scene(unsigned bins, unsigned pairs, uint64_t seed) {
 
 // isolated reflectors 200 chips apart on every lane, no sensing noise
 Scene isl_scene(unsigned reflectors, unsigned pairs, uint64_t seed) {
-  Scene scene;
-  scene.config = mth::Config::reset_value(mth::Variant::D);
-  scene.config.code_log2 = 6;
-  scene.config.gauge = 16;
-  scene.config.bins = 100 + 200 * reflectors;
-  scene.config.round_trip = scene.config.bins;
-  scene.period = period_for(scene.config);
+  Scene scene = d_gauge16_scene(100 + 200 * reflectors);
   scene.optics.noise(40, 0.0);
   scene.place = [reflectors](Optics &optics) {
     for (unsigned r = 0; r < reflectors; r++)
