@@ -211,3 +211,126 @@ names the test or run that covers the finding.
      - The walk starts when the B window ends, whether or not a bin was
        marked, and a frame with no sensors is its header.
      - ``pair_s_edges``, ``phase_s_counts`` (unit), ``top_s_empty`` (top)
+
+Laser phase-noise cancellation
+------------------------------
+
+The plan of the laser correction was reviewed in the same way, from the
+requirements and the plan alone (L1 to L5). The double-precision study of
+the correction (Architecture, "Laser phase-noise cancellation: model
+study") and the working of its fixed-point design added L6 to L13.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - D at 1.8 kHz has a period of 4 mod 8, so the aux dump interval before
+       chip 0 is 12 samples. A loop that assumes 8 misses 5.2 mrad at chip 0
+       of every shot with a +100 kHz beat, and the sum turns the biased
+       residual into a 25 to 50 kHz ramp that breaks the isolated-reflector
+       invariant.
+     - Serious
+     - The prediction advances by the clocks since the previous aux chip.
+     - ``laser_realign`` (unit), ``top_laser_realign`` (top)
+   * - L2
+     - A loop of about 1 kHz takes the laser frequency noise below it for
+       bias, so about 20 % of the A/B difference stays at 10 km and none is
+       corrected at 55 km.
+     - Serious
+     - The bandwidth is a bank field, the interface page gives the rule
+       s >= log2(75 ``ROUND_TRIP``) (Bn at most 0.005 / round trip) and the
+       range over which the targets hold.
+     - ``make laser-full-range`` (full D range in the double-precision
+       model), ``model_laser_study``
+   * - L3
+     - The transmit-time term does not cancel on Rayleigh scatter and leaves
+       integrated sidelobes near -22.5 dB at 5 kHz, so the correction gains
+       about 7 dB there, not 20.
+     - Serious
+     - The 20 dB target is measured on reflectors more than N chips apart.
+       The interface page states the Rayleigh reduction and floor of the
+       double-precision model, and the bit-true chain is held within 1 dB
+       of that reduction.
+     - ``model_laser_study``, ``model_laser_bit_true``
+   * - L4
+     - A tracker that is not locked scrambles the pair, and a narrow loop
+       cannot pull in +-100 kHz.
+     - Serious
+     - A frequency aid acquires the offset, and a pair whose A launched
+       while the tracker was unlocked is not corrected and is flagged.
+     - ``laser_aid`` (unit), ``top_laser_acquire`` (top)
+   * - L5
+     - The D header leaves about 12,000 clocks before an aux clip at B chip
+       1,500, so it cannot carry the verdict.
+     - Serious
+     - A trailer word after the last output carries the verdict in both
+       variants, and the slot-size check counts it.
+     - ``dma_trailer`` (unit), ``top_laser_clip_late`` (top)
+   * - L6
+     - An aux beat at fs/6 folds the laser phase noise at fs/3 into every
+       aux chip (1.9 mrad rms at 5 kHz), and the running sum integrates it
+       to 20 mrad over 80 chips. S reflectors reach 17.8 dB, not 20.
+     - Serious
+     - None in this release. A beat at fs/4 reaches 22.9 dB but needs its
+       own mixer and a 120 MHz shifter. Listed as a known issue.
+     - ``model_laser_target_s``, ``top_s_laser_target``
+   * - L7
+     - The two reflectors of a D gauge-16 product lie 16 chips apart, inside
+       a 64-chip code, so their transmit-time sidelobes stay. An ideal aux
+       lane reaches 11.3 dB.
+     - Serious
+     - None, the target cannot be met with 64-chip codes. Listed as a known
+       issue.
+     - ``model_laser_target_d``, ``top_laser_target``
+   * - L8
+     - A frequency aid over a few shots leaves about 150 Hz set by the
+       laser's own noise, outside the lock-in range of a narrow loop (about
+       0.42 Bn). Without a wider stage the narrow loop did not settle.
+     - Serious
+     - The aid averages 16,384 chips, a wide stage at 16 times the
+       bandwidth runs for 2^(s+1) chips, then the narrow loop.
+     - ``laser_aid`` (unit), ``top_laser_acquire`` (top)
+   * - L9
+     - The aux noise summed from the code start differs between A and B. At
+       full D range and 60 dB per chip it moves Rayleigh outputs by 132 mrad
+       rms without any laser.
+     - Serious
+     - The interface page states the floor at 60, 70 and 80 dB per chip.
+     - ``make laser-full-range``
+   * - L10
+     - A skipped aux chip loses the laser change over it for the rest of the
+       shot, and the frame does not tell.
+     - Minor
+     - The trailer counts the skipped chips of each window, and the pair is
+       DEGRADED when the correction is enabled.
+     - ``laser_skip`` (unit), ``top_laser_dropout``,
+       ``top_laser_clip_late`` (top)
+   * - L11
+     - tau_a of 7 samples with G = 8/7 doubles the error, because increments
+       over 7 samples taken every 8 do not sum to the laser change.
+     - Minor
+     - The targets hold at one chip, and G scales the sum for tau_a within
+       +-10 %.
+     - ``top_laser_tau_short``, ``top_laser_tau_long`` (top)
+   * - L12
+     - With the correction on, the residual of a noiseless aux beat still
+       holds the rounding of its 16-bit phase, whose sum rotates chips of A
+       and B differently, so exactly one nonzero bin cannot be promised.
+     - Minor
+     - The interface page bounds the other bins at 1e-5 of the reflector's
+       power with the correction on.
+     - ``top_laser_realign`` (top)
+   * - L13
+     - An integrator that truncates its small increments leaves a mean
+       residual (about 1.5 mrad at s = 22 with 2^-56 steps), which the sum
+       turns into a frequency ramp over the shot.
+     - Serious
+     - Every loop increment is exact: the frequency has 54 bits, turns per
+       chip times 2^61, so the integrator drives the mean residual to 0.
+     - ``laser_track`` (unit)

@@ -30,7 +30,8 @@ Every port is synchronous to ``i_clk``. Inputs are sampled at the rising edge.
      - in
      - 9 x 14
      - Converter samples, two's complement. ``i_lane[0]`` is the reference
-       tap, ``i_lane[1..8]`` the sensing lanes (1 to 4 in D).
+       tap, ``i_lane[1..8]`` the sensing lanes (1 to 4 in D). The aux lane of
+       the laser correction is ``i_lane[5]`` in D and ``i_lane[8]`` in S.
    * - ``i_ref_tick``
      - in
      - 1
@@ -257,8 +258,20 @@ to clear), W1S (write 1 to start, reads as described).
    * - 0x0030
      - ``VERSION``
      - RO
-     - 0x00000100
-     - Release of the block, 1.0: [15:8] major, [7:0] minor.
+     - 0x00000101
+     - Release of the block, 1.1: [15:8] major, [7:0] minor.
+   * - 0x0034
+     - ``LASER_STATUS``
+     - RO
+     - 0
+     - [0] LOCKED, [2:1] STAGE of the tracker (0 aid, 1 wide, 2 narrow),
+       [31:16] magnitude of the latest aux chip.
+   * - 0x0038
+     - ``LASER_FREQ``
+     - RO
+     - 0
+     - Tracker frequency, turns per chip times 2^32, two's complement. The
+       beat offset is ``LASER_FREQ`` * 60 MHz / 2^32.
    * - 0x0040
      - ``GRID_PERIOD``
      - RW
@@ -310,12 +323,12 @@ to clear), W1S (write 1 to start, reads as described).
      - RO
      - 0
      - Counter of event e, wraps at 2^32.
-   * - 0x0100 to 0x0138
+   * - 0x0100 to 0x013C
      - staging bank
      - RW
      - see below
      - Configuration to commit.
-   * - 0x0200 to 0x0238
+   * - 0x0200 to 0x023C
      - active bank
      - RO
      - see below
@@ -432,9 +445,17 @@ offset for active).
      - 0x2644
      - [3:0] carrier proportional shift, [7:4] carrier integral shift,
        [11:8] timing gain shift, [14:12] timing hysteresis, samples.
+   * - 0x3C
+     - ``LASER``
+     - 0x0404_0080
+     - [0] ENABLE of the laser correction. [7:4] BANDWIDTH b, 2 to 14, the
+       tracker loop shift s = 8 + b. [19:8] GAIN G, unsigned, 1024 is 1.0.
+       [31:20] AUX_MIN, an aux chip whose magnitude is below 16 * AUX_MIN
+       is skipped.
 
 The meaning of the loop fields is fixed in the pages of mth_carrier and
-mth_timing.
+mth_timing, and that of ``LASER`` in the page of mth_laser and in "Laser
+correction" below.
 
 Commit
 ~~~~~~
@@ -465,7 +486,7 @@ commit. A write of 1 while ``PENDING`` reads 1 has no effect.
    * - 7
      - ``UNWRAP.SHIFT`` in range when HIGHPASS is set.
    * - 8
-     - The frame fits one slot: 32 + 4 * outputs at most
+     - The frame fits one slot: 32 + 4 * outputs + 4 (the trailer) at most
        4096 * ``RING_SLOT_PAGES`` bytes. In D the outputs are
        fibers * (``BINS`` - ``GAUGE``). In S they are the sum of
        ``SENSORS[f]`` over the fibers that the staging bank enables.
@@ -476,6 +497,11 @@ commit. A write of 1 while ``PENDING`` reads 1 has no effect.
        and its estimate then end before the next launch.
    * - 10
      - In S, ``GRID_PERIOD`` at least ``WALK_CLOCKS`` (4,224).
+   * - 11
+     - In S, not ``LASER.ENABLE`` together with fiber 7 in ``FIBERS``,
+       because fiber 7's lane is the aux lane.
+   * - 12
+     - ``LASER.BANDWIDTH`` from 2 to 14.
 
 A pending commit is applied at the next pair boundary, or at once while
 ``STATUS.RUNNING`` is 0. No shot is launched while RUNNING is 0 (ENABLE is 0,
@@ -544,8 +570,13 @@ Each event increments its counter and sets its ``IRQ_STATUS`` bit.
    * - 12
      - Write error response.
      - Frame not published.
+   * - 13
+     - Laser correction degraded (see "Laser correction").
+     - Pair kept, trailer bit DEGRADED set.
 
-A discarded pair is counted exactly once. Where several causes hold, the one
+Event 13 is not a drop. It is raised at the end of the B window of a pair
+whose correction is enabled and degraded, whether or not the pair is
+discarded for another cause. A discarded pair is counted exactly once. Where several causes hold, the one
 with the lowest event number among 4 to 9 is counted. Every complete pair that
 is not discarded yields exactly one published frame, in pair order, or
 increments exactly one of the counters 10 to 12. An A is counted as abandoned
@@ -581,8 +612,9 @@ with it.
 Frame format
 ~~~~~~~~~~~~
 
-A frame is a 32-byte header and a body of one 32-bit word per output, padded
-with zero words to a multiple of 256 bytes. Beats are 64 bits, little-endian,
+A frame is a 32-byte header, a body of one 32-bit word per output and one
+32-bit trailer word, padded with zero words to a multiple of 256 bytes. The
+header's output count does not include the trailer. Beats are 64 bits, little-endian,
 the lower word of a beat first.
 
 .. list-table::
@@ -664,6 +696,35 @@ word has the layout of a D body word. A sensor whose FIRST or SECOND index is
 not below the fiber's mark count (see S tables) has the word ``0x0100_0000``
 whatever the unwrap mode.
 
+The trailer word follows the last body word (the header, in a frame
+without outputs). It carries the laser correction's verdict of the pair,
+which is known only at the end of the B window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - ENABLED, ``LASER.ENABLE`` of the pair's bank.
+   * - [1]
+     - APPLIED, the correction was applied to A and B.
+   * - [2]
+     - DEGRADED, ENABLED and any of: not APPLIED, LOCK_LOST, a skipped aux
+       chip in the window of A or B.
+   * - [3]
+     - LOCK_LOST, the tracker was unlocked in a chip of either window.
+   * - [15:4]
+     - Skipped aux chips in the window of A, saturating at 4,095.
+   * - [27:16]
+     - Skipped aux chips in the window of B, saturating at 4,095.
+   * - [31:28]
+     - 0.
+
+The skip counts and LOCK_LOST are reported whether or not the correction is
+enabled. The window of a shot and the skip rule are defined in the page of
+mth_laser.
+
 Each burst is 256 bytes: 32 beats, INCR, size 8 bytes, ID 0, all strobes
 set, ``AWCACHE`` 0011, ``AWPROT`` 000, ``AWLOCK`` 0, ``AWQOS`` 0. At most
 eight bursts are outstanding. A burst's address is issued only once all its
@@ -711,6 +772,168 @@ initialization pair. Reads of the tables are always accepted. A read
 returns what the latest accepted write left, and undefined data for a word
 never written since reset.
 
+Laser correction
+----------------
+
+The local oscillator and the probe come from one laser, so every sensing
+sample carries the laser phase at its receive time, which the reference tap
+does not see. The block can remove it with an auxiliary interferometer on
+the aux lane (``i_lane[5]`` in D, ``i_lane[8]`` in S). mth_laser tracks the
+aux beat and sums the laser phase change of every chip from the code start
+of each shot, and mth_derot adds that sum to the NCO angle of every sensing
+lane of the same chip. With ``LASER.ENABLE`` at 0 every body word and header
+field is the same as without the unit, and only the trailer word reports on
+the aux lane.
+
+The aux lane must carry the beat of the laser against itself delayed by
+tau_a, with a frequency shift of fs/6 plus a small offset in the undelayed
+arm:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Assumption
+   * - Beat
+     - cos(2 pi t fs / 6 + phi_L(t) - phi_L(t - tau_a) + theta(t) + omega_a t)
+       at the converter, with phi_L the laser phase of the sensing lanes.
+   * - Beat offset omega_a
+     - Within +-100 kHz.
+   * - Delay tau_a
+     - One chip (8 samples), within about +-10 %. ``LASER.GAIN`` is set to
+       1024 * 8 samples / tau_a. The targets below hold at one chip.
+   * - Bias theta
+     - Drifts slowly against the loop bandwidth.
+   * - Level
+     - Aux chips above 16 * ``AUX_MIN`` and no sample at full scale. The
+       targets assume 60 dB of chip power over noise variance per chip at the
+       aux mth_ddc output.
+
+In S the aux lane is fiber 7's lane, so fiber 7 cannot be enabled with the
+correction (commit check 11). The aux chips come from an mth_ddc that is
+realigned at every launch like the sensing lanes, so aux chip m and sensing
+chip m cover the same samples.
+
+The tracker starts from reset at the first launch. A frequency aid averages
+the phase step of 16,384 consecutive aux chips, a wide loop then runs for
+2^(s+1) chips, and the narrow loop follows. ``LASER_STATUS.LOCKED`` is set
+after the narrow loop has held its residual for 1,024 chips, about
+2^(s+1) + 17,400 chips after the first launch (2.5 ms at s = 16, 140 ms at
+s = 22). A pair is corrected only when the tracker was locked at its A
+launch, and A and B of a pair are always corrected alike.
+
+Loop bandwidth
+~~~~~~~~~~~~~~
+
+The tracker cannot tell laser frequency noise below its bandwidth from a
+drift of theta, so that part of the laser is left in every bin whose round
+trip is longer than about 1 / (2 Bn). The narrow loop's noise bandwidth is
+Bn = 2.25e7 * 2^-s Hz with s = 8 + ``LASER.BANDWIDTH``. To keep Bn at or
+below 0.005 / round trip, s must be at least log2(75 * ``ROUND_TRIP``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ROUND_TRIP`` up to, chips
+     - ``LASER.BANDWIDTH``
+     - Bn
+   * - 660
+     - 8
+     - 343 Hz
+   * - 2,048
+     - 10
+     - 86 Hz
+   * - 4,096
+     - 11
+     - 43 Hz
+   * - 8,192
+     - 12
+     - 21 Hz
+   * - 16,384
+     - 13
+     - 11 Hz
+   * - 32,768
+     - 14
+     - 5.4 Hz
+
+The rule is not checked at commit. A wider loop acquires faster and corrects
+less at long range.
+
+Error cases
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Aux chip below 16 * ``AUX_MIN``, or a sample of its window at full
+       scale.
+     - The chip adds nothing to the sum and the loop coasts on its
+       frequency. It is counted in the trailer, and the pair is DEGRADED
+       when the correction is enabled.
+   * - Tracker unlocked at the A launch, after reset or a loss of lock.
+     - Both shots uncorrected, as with the correction disabled. DEGRADED,
+       event 13.
+   * - Lock lost during a pair.
+     - Corrected as decided at the A launch. LOCK_LOST, DEGRADED, event 13.
+   * - Mean residual of 1/8 turn or more over 1,024 chips (an aux lane
+       without light, more than half the chips skipped, or a beat the loop
+       cannot follow).
+     - The tracker restarts from the frequency aid and reads unlocked.
+   * - B without its A.
+     - No correction and no verdict. The pair is discarded as event 8.
+   * - ``LASER.ENABLE`` in S with fiber 7 enabled.
+     - Commit refused, cause 11.
+   * - ``LASER.BANDWIDTH`` outside 2 to 14.
+     - Commit refused, cause 12.
+   * - A commit that changes ``LASER``.
+     - Takes effect at the next pair boundary like every bank field. The
+       tracker keeps running.
+
+Targets
+~~~~~~~
+
+The correction cannot remove the laser's wander within the code's own
+launch window (the transmit-time part). On continuous scatter that wander
+breaks the A and B complementarity and leaves a floor. On reflectors spaced
+more than N chips apart it cancels in the products. The figures below come
+from the double-precision model of the chain with the correction (the
+architecture's "Laser phase-noise cancellation: model study"), at 64-chip
+codes, tau_a of one chip, 60 dB aux SNR per chip, a 5 kHz Lorentzian
+linewidth and the bandwidth rule above. Laser-induced phase noise is the
+difference between runs with and without laser noise on the same
+scatterers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scene
+     - Target
+     - Double-precision model
+   * - Reflectors more than N chips apart, D gauge-16 products.
+     - At least 20 dB lower with the correction.
+     - 10.8 dB. The two reflectors of a gauge-16 product lie 16 chips
+       apart, inside the code, and an ideal aux lane reaches 11.3 dB.
+   * - Reflectors more than N chips apart, S sensor products.
+     - At least 20 dB lower with the correction.
+     - 17.8 dB over 80 chips, 15.9 dB over 160 to 560 chips.
+   * - Rayleigh scatter, D gauge 16, 400 bins.
+     - The bit-true chain within 1 dB of the model's reduction.
+     - 6.2 dB (305 to 149 mrad rms). Transmit-time floor 136 mrad
+       (ideal aux), integrated sidelobes of an isolated reflector -23.1 dB.
+   * - Rayleigh scatter, D gauge 16, 32,768 bins.
+     - Stated.
+     - 11.1 dB (1,122 to 313 mrad rms). Floor 128 mrad (ideal aux). The
+       correction's own noise at 60 dB per chip is 132 mrad, 40 mrad at 70
+       dB and 13 mrad at 80 dB.
+
+Without the correction the strain bound of "Invariants and accuracy" is
+first exceeded at a linewidth of about 45 Hz in D and about 100 Hz in S
+(rms over 16 runs of the strain scene). With the correction the bound must
+hold at those linewidths. The model holds it up to about 65 Hz in D and
+550 Hz in S.
+
 Meeting requests
 ----------------
 
@@ -743,6 +966,8 @@ Meeting requests
    * - ``BITMAP`` or ``SENSORS`` write in the clock in which a commit
        completes.
      - Judged against the banks as they are before that clock's change.
+   * - Event 13 in the clock of another event of the same pair.
+     - Both are counted.
 
 Invariants and accuracy
 -----------------------
@@ -762,6 +987,14 @@ These figures are measured at the ports with the testbench's optics model.
        numbers of chips, equal launch phases of A and B, converter samples
        quantized with rounding symmetric about zero and no clipping.
      - Exactly one nonzero bin, at the reflector's lag.
+   * - The same with the laser correction on.
+     - As above, with any ``GRID_PERIOD`` modulo 8, the aux lane carrying
+       a beat without noise or laser phase noise at an offset within
+       +-100 kHz, and the tracker locked at the A launch. The tracker's
+       residual then holds only the rounding of the aux phase, whose sum
+       turns the chips by a fraction of a milliradian.
+     - The bins other than the reflector's hold together less than 1e-5 of
+       its power.
    * - Datapath phase error against a double-precision model of the same
        chain, driven with the held delay, held frequency and phasor that the
        frame header reports.

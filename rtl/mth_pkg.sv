@@ -6,9 +6,9 @@ package mth_pkg;
     VARIANT_S = 1'b1
   } variant_e;
 
-  // release 1.0, read through VERSION as a major and a minor byte
+  // release 1.1, read through VERSION as a major and a minor byte
   localparam int RELEASE_MAJOR = 1;
-  localparam int RELEASE_MINOR = 0;
+  localparam int RELEASE_MINOR = 1;
   localparam int RELEASE_FIELD_W = 8;
 
   // converter side
@@ -85,6 +85,27 @@ package mth_pkg;
   localparam int BURST_BEATS = 32;
   localparam int BURST_BYTES = BURST_BEATS * MEM_STRB_W;
   localparam int HEADER_BEATS = 4;
+
+  // laser correction
+  localparam int LASER_BANDWIDTH_W = 4;
+  localparam int LASER_BANDWIDTH_MIN = 2;
+  localparam int LASER_BANDWIDTH_MAX = 14;
+  localparam int LASER_SHIFT_BASE = 8;
+  localparam int LASER_GAIN_W = 12;
+  localparam int LASER_GAIN_ONE = 1024;
+  localparam int AUX_MIN_W = 12;
+  localparam int LASER_PHASE_W = 16;
+  localparam int LASER_SUM_W = 26;
+  localparam int LASER_FREQ_W = 54;
+  localparam int LASER_TRACK_W = 40;
+  localparam int LASER_SKIP_W = 12;
+  localparam int LASER_STAGE_W = 2;
+  localparam int LASER_LATENCY_MAX = 32;
+
+  // converter lane of the aux interferometer
+  function automatic int aux_lane(variant_e variant);
+    return (variant == VARIANT_D) ? 5 : 8;
+  endfunction
 
   function automatic int sense_lanes(variant_e variant);
     return (variant == VARIANT_D) ? 4 : 8;
@@ -252,6 +273,10 @@ package mth_pkg;
     logic [3:0]             carrier_ki;
     logic [3:0]             timing_gain;
     logic [2:0]             timing_hysteresis;
+    logic                   laser_enable;
+    logic [LASER_BANDWIDTH_W-1:0] laser_bandwidth;
+    logic [LASER_GAIN_W-1:0] laser_gain;
+    logic [AUX_MIN_W-1:0]   aux_min;
   } cfg_t;
 
   // grid fields, taken at the origin PPS only
@@ -339,6 +364,25 @@ package mth_pkg;
     logic [PHASOR_W-1:0] phasor_im;
   } header_t;
 
+  // verdict of the laser correction over a pair, the frame's trailer word
+  typedef struct packed {
+    logic [3:0]              reserved;
+    logic [LASER_SKIP_W-1:0] skipped_b;
+    logic [LASER_SKIP_W-1:0] skipped_a;
+    logic                    lock_lost;
+    logic                    degraded;
+    logic                    applied;
+    logic                    enabled;
+  } trailer_t;
+
+  // live state of the laser tracker
+  typedef struct packed {
+    logic                     locked;
+    logic [LASER_STAGE_W-1:0] stage;
+    logic [31:0]              freq;
+    logic [MAG_W-1:0]         mag;
+  } laser_status_t;
+
   // counted events, one counter and one interrupt bit each
   typedef enum int {
     EV_FRAME       = 0,
@@ -354,7 +398,8 @@ package mth_pkg;
     EV_RING_FULL   = 10,
     EV_OVERFLOW    = 11,
     EV_WRITE_ERROR = 12,
-    EV_COUNT       = 13
+    EV_LASER       = 13,
+    EV_COUNT       = 14
   } event_e;
 
 endpackage
