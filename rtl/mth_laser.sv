@@ -29,10 +29,11 @@ module mth_laser
 
   // clocks after the i_valid of a chip
   localparam int FOLD_STEPS = CHIP_SAMPLES;
+  localparam int PREDICT_TERMS = 4;
   localparam int PREDICT_LOW_FIRST = 3;
-  localparam int PREDICT_LOW_LAST = 6;
+  localparam int PREDICT_LOW_LAST = PREDICT_LOW_FIRST + PREDICT_TERMS - 1;
   localparam int PREDICT_HIGH_FIRST = 4;
-  localparam int PREDICT_HIGH_LAST = 7;
+  localparam int PREDICT_HIGH_LAST = PREDICT_HIGH_FIRST + PREDICT_TERMS - 1;
   localparam int PHASE_STEP = 8;
   localparam int TRACK_LOW = 9;
   localparam int TRACK_HIGH = 10;
@@ -141,21 +142,6 @@ module mth_laser
     return result;
   endfunction
 
-  // one half of a term of f * n, n = 8 + j, in units of 2^-24 of p
-  function automatic logic [HALF_W-1:0] predict_term(
-      logic [LASER_FREQ_W-1:0] freq, logic [2:0] extra, logic [1:0] term, logic high);
-    logic [PREDICT_W-1:0] wide;
-    wide = PREDICT_W'($signed(freq));
-    if (term == 2'd0) begin
-      wide = wide << 3;
-    end else if (extra[term-1'b1]) begin
-      wide = wide << (term - 1'b1);
-    end else begin
-      wide = '0;
-    end
-    return high ? wide[PREDICT_W-1:HALF_W] : wide[HALF_W-1:0];
-  endfunction
-
   // last chip of a shot's window, BIN_OFFSET + BINS + N - 2
   function automatic logic [LAST_W-1:0] window_last(
       logic [BIN_W-1:0] bin_offset, logic [BIN_W-1:0] bin_count, logic [CODE_LOG2_W-1:0] code_log2);
@@ -165,7 +151,6 @@ module mth_laser
   // chip tokens
   logic [LASER_LATENCY:1] pipe_r;
   logic [STEP_W-1:0] fold_step;
-  logic [STEP_W-1:0] gain_step;
 
   // chip front, held for 8 clocks
   logic [GAP_W-1:0] gap_r;
@@ -179,6 +164,7 @@ module mth_laser
   logic [LASER_BANDWIDTH_W-1:0] bandwidth_r;
 
   // vectoring
+  logic folding;
   vector_t fold_in;
   logic fold_flip;
   vector_t fold_half;
@@ -203,7 +189,9 @@ module mth_laser
   logic skip_r;
   logic counted_r;
   logic first_out_r;
-  logic [LASER_BANDWIDTH_W-1:0] loop_bandwidth_r;
+  logic [SHIFT_AMOUNT_W-1:0] phase_shift_r;
+  logic [SHIFT_AMOUNT_W-1:0] freq_shift_r;
+  logic [LOOP_SHIFT_W-1:0] wide_shift_r;
   logic prev_skip_r;
   logic prev_seen_r;
 
@@ -211,9 +199,11 @@ module mth_laser
   logic [HALF_W-1:0] acc_low_r;
   logic [HALF_W-1:0] acc_high_r;
   logic carry_r;
+  logic [PREDICT_W-1:0] freq_wide;
+  logic [PREDICT_TERMS-1:0][PREDICT_W-1:0] predict_terms;
   logic [HALF_W-1:0] term_low;
   logic [HALF_W-1:0] term_high;
-  logic [HALF_W-1:0] low_operand;
+  logic [PHASE_LOW_W:0] phase_low;
   logic [HALF_W-1:0] high_operand;
   logic [HALF_W:0] low_sum;
   logic [HALF_W-1:0] high_sum;
@@ -308,12 +298,6 @@ module mth_laser
         fold_step = STEP_W'(step);
       end
     end
-    gain_step = '0;
-    for (int step = 0; step < GAIN_STEPS; step++) begin
-      if (pipe_r[GAIN_FIRST+step]) begin
-        gain_step = STEP_W'(step);
-      end
-    end
   end
 
   // clocks since the previous chip, 0 until the first chip
@@ -343,22 +327,26 @@ module mth_laser
   end
 
   // vectoring, two stages per clock
+  assign folding = |pipe_r[FOLD_STEPS-1:1];
+
+  // the ports feed the stages whenever no chip is folding, so i_valid only
+  // enables the registers and stays off the adder path
   always_comb begin
-    if (i_valid) begin
+    if (folding) begin
+      fold_in   = cordic_r;
+      fold_flip = flip_r;
+    end else begin
       fold_in.x = XY_W'($signed(i_i));
       fold_in.y = XY_W'($signed(i_q));
       fold_in.w = i_i[CHIP_W-1] ? HALF_TURN : '0;
       fold_flip = i_i[CHIP_W-1];
-    end else begin
-      fold_in   = cordic_r;
-      fold_flip = flip_r;
     end
     fold_half = rotate(fold_in, {fold_step, 1'b0}, fold_flip);
     fold_full = rotate(fold_half, {fold_step, 1'b1}, fold_flip);
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid || (|pipe_r[FOLD_STEPS-1:1])) begin
+    if (i_valid || folding) begin
       cordic_r <= fold_full;
     end
   end
@@ -373,6 +361,14 @@ module mth_laser
     reference = (stage_r == STAGE_AID) ? a_prev_r : acc_high_r[HALF_W-1-:LASER_PHASE_W];
     difference = cordic_r.w[TURN_W-1:2] + LASER_PHASE_W'(turn_round) - reference;
     counted = (stage_r == STAGE_AID) && !skip && !prev_skip_r && prev_seen_r && regular_r;
+    loop_shift = LOOP_SHIFT_W'(LASER_SHIFT_BASE) + LOOP_SHIFT_W'(bandwidth_r);
+    if (stage_r == STAGE_WIDE) begin
+      phase_shift = SHIFT_AMOUNT_W'(PHASE_SHIFT_BASE + 4) - SHIFT_AMOUNT_W'(loop_shift);
+      freq_shift  = SHIFT_AMOUNT_W'(FREQ_SHIFT_BASE + 7) - SHIFT_AMOUNT_W'({loop_shift, 1'b0});
+    end else begin
+      phase_shift = SHIFT_AMOUNT_W'(PHASE_SHIFT_BASE) - SHIFT_AMOUNT_W'(loop_shift);
+      freq_shift  = SHIFT_AMOUNT_W'(FREQ_SHIFT_BASE - 1) - SHIFT_AMOUNT_W'({loop_shift, 1'b0});
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -384,7 +380,9 @@ module mth_laser
       skip_r <= skip;
       counted_r <= counted;
       first_out_r <= first_r;
-      loop_bandwidth_r <= bandwidth_r;
+      phase_shift_r <= phase_shift;
+      freq_shift_r <= freq_shift;
+      wide_shift_r <= loop_shift + 1'b1;
     end
   end
 
@@ -400,40 +398,41 @@ module mth_laser
     end
   end
 
-  // loop shifts
+  // loop steps
   always_comb begin
     used = aid_r ? '0 : residual_r;
-    loop_shift = LOOP_SHIFT_W'(LASER_SHIFT_BASE) + LOOP_SHIFT_W'(loop_bandwidth_r);
-    if (stage_r == STAGE_WIDE) begin
-      phase_shift = SHIFT_AMOUNT_W'(PHASE_SHIFT_BASE + 4) - SHIFT_AMOUNT_W'(loop_shift);
-      freq_shift  = SHIFT_AMOUNT_W'(FREQ_SHIFT_BASE + 7) - SHIFT_AMOUNT_W'({loop_shift, 1'b0});
-    end else begin
-      phase_shift = SHIFT_AMOUNT_W'(PHASE_SHIFT_BASE) - SHIFT_AMOUNT_W'(loop_shift);
-      freq_shift  = SHIFT_AMOUNT_W'(FREQ_SHIFT_BASE - 1) - SHIFT_AMOUNT_W'({loop_shift, 1'b0});
-    end
-    phase_step = LASER_TRACK_W'($signed(used)) << phase_shift;
-    freq_step  = FREQ_STEP_W'($signed(used)) << freq_shift;
+    phase_step = LASER_TRACK_W'($signed(used)) << phase_shift_r;
+    freq_step = FREQ_STEP_W'($signed(used)) << freq_shift_r;
   end
 
   // prediction sum and phase update; the low half runs one clock ahead
   always_comb begin
-    term_low  = predict_term(f_r, extra_r, 2'(fold_step - STEP_W'(PREDICT_LOW_FIRST)), 1'b0);
-    term_high = predict_term(f_r, extra_r, 2'(fold_step - STEP_W'(PREDICT_HIGH_FIRST)), 1'b1);
-    low_busy  = (|pipe_r[PREDICT_LOW_LAST:PREDICT_LOW_FIRST]) || pipe_r[TRACK_LOW];
-    high_busy = (|pipe_r[PREDICT_HIGH_LAST:PREDICT_HIGH_FIRST]) || pipe_r[TRACK_HIGH];
-    if (pipe_r[TRACK_LOW]) begin
-      low_operand = {phase_step[PHASE_LOW_W-1:0], FRACTION_W'(0)};
-    end else begin
-      low_operand = term_low;
+    freq_wide = PREDICT_W'($signed(f_r));
+    predict_terms[0] = freq_wide << 3;
+    for (int bit_index = 0; bit_index < 3; bit_index++) begin
+      predict_terms[bit_index+1] = extra_r[bit_index] ? freq_wide << bit_index : '0;
     end
+    term_low  = '0;
+    term_high = '0;
+    for (int term = 0; term < PREDICT_TERMS; term++) begin
+      if (pipe_r[PREDICT_LOW_FIRST+term]) begin
+        term_low = term_low | predict_terms[term][HALF_W-1:0];
+      end
+      if (pipe_r[PREDICT_HIGH_FIRST+term]) begin
+        term_high = term_high | predict_terms[term][PREDICT_W-1:HALF_W];
+      end
+    end
+    low_busy  = |pipe_r[PREDICT_LOW_LAST:PREDICT_LOW_FIRST];
+    high_busy = (|pipe_r[PREDICT_HIGH_LAST:PREDICT_HIGH_FIRST]) || pipe_r[TRACK_HIGH];
     if (pipe_r[TRACK_HIGH]) begin
       high_operand = phase_step[LASER_TRACK_W-1:PHASE_LOW_W];
     end else begin
       high_operand = term_high;
     end
-    low_sum  = {1'b0, acc_low_r} + {1'b0, low_operand};
-    high_sum = acc_high_r + high_operand + HALF_W'(carry_r);
-    aid_done = counted_r && (count_r == AID_LAST);
+    low_sum   = {1'b0, acc_low_r} + {1'b0, term_low};
+    phase_low = {1'b0, acc_low_r[HALF_W-1:FRACTION_W]} + {1'b0, phase_step[PHASE_LOW_W-1:0]};
+    high_sum  = acc_high_r + high_operand + HALF_W'(carry_r);
+    aid_done  = counted_r && (count_r == AID_LAST);
   end
 
   always_ff @(posedge i_clk) begin
@@ -442,15 +441,12 @@ module mth_laser
       acc_high_r <= '0;
       carry_r <= 1'b0;
     end else begin
-      if (low_busy) begin
-        carry_r <= low_sum[HALF_W];
-        if (!pipe_r[TRACK_LOW]) begin
-          acc_low_r <= low_sum[HALF_W-1:0];
-        end else if (aid_done) begin
-          acc_low_r <= '0;
-        end else begin
-          acc_low_r <= {low_sum[HALF_W-1:FRACTION_W], FRACTION_W'(0)};
-        end
+      if (pipe_r[TRACK_LOW]) begin
+        carry_r   <= phase_low[PHASE_LOW_W];
+        acc_low_r <= aid_done ? '0 : {phase_low[PHASE_LOW_W-1:0], FRACTION_W'(0)};
+      end else if (low_busy) begin
+        carry_r   <= low_sum[HALF_W];
+        acc_low_r <= low_sum[HALF_W-1:0];
       end
       if (high_busy) begin
         if (pipe_r[TRACK_HIGH] && aid_end_r) begin
@@ -507,7 +503,7 @@ module mth_laser
     end else begin
       tally_add = TALLY_W'(residual_abs);
     end
-    wide_done = (wide_r >> (loop_shift + 1'b1)) != '0;
+    wide_done = (wide_r >> wide_shift_r) != '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -568,8 +564,14 @@ module mth_laser
   // correction sum, G * e two gain bits per clock
   always_comb begin
     phi_base = (pipe_r[GAIN_FIRST] && first_out_r) ? '0 : phi_r;
-    multiplicand = LASER_SUM_W'($signed(used)) << {gain_step, 1'b0};
-    digit = shot_gain_r[{gain_step, 1'b0}+:2];
+    multiplicand = '0;
+    digit = '0;
+    for (int step = 0; step < GAIN_STEPS; step++) begin
+      if (pipe_r[GAIN_FIRST+step]) begin
+        multiplicand = multiplicand | (LASER_SUM_W'($signed(used)) << (2 * step));
+        digit = digit | shot_gain_r[2*step+:2];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
