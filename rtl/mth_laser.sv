@@ -84,10 +84,6 @@ module mth_laser
   localparam logic [LASER_STAGE_W-1:0] STAGE_WIDE = 2'd1;
   localparam logic [LASER_STAGE_W-1:0] STAGE_NARROW = 2'd2;
 
-  // shot window
-  localparam int LAST_W = 18;
-  localparam logic [LASER_SKIP_W-1:0] SKIP_MAX = '1;
-
   typedef struct packed {
     logic [XY_W-1:0]   x;
     logic [XY_W-1:0]   y;
@@ -140,12 +136,6 @@ module mth_laser
       result.w = value.w + ATAN_ANGLE[shift];
     end
     return result;
-  endfunction
-
-  // last chip of a shot's window, BIN_OFFSET + BINS + N - 2
-  function automatic logic [LAST_W-1:0] window_last(
-      logic [BIN_W-1:0] bin_offset, logic [BIN_W-1:0] bin_count, logic [CODE_LOG2_W-1:0] code_log2);
-    return LAST_W'(bin_offset) + LAST_W'(bin_count) + (LAST_W'(1) << code_log2) - LAST_W'(2);
   endfunction
 
   // chip tokens
@@ -227,6 +217,7 @@ module mth_laser
   logic [FREQ_HIGH_W:0] freq_high;
   logic freq_over;
   logic [LASER_FREQ_W-1:0] aid_freq;
+  logic aid_clamped;
   logic [TALLY_W-1:0] tally_r;
   logic [TALLY_W-1:0] tally_add;
   logic [LASER_PHASE_W:0] residual_wide;
@@ -239,48 +230,17 @@ module mth_laser
   logic window_end_r;
 
   // correction sum
+  logic shot_applied;
+  logic [LASER_GAIN_W-1:0] shot_gain;
   logic [LASER_SUM_W-1:0] phi_r;
   logic [LASER_SUM_W-1:0] phi_base;
   logic [LASER_SUM_W-1:0] multiplicand;
   logic [1:0] digit;
 
-  // launch record
-  logic launch_b_r;
-  logic [SHOT_W-1:0] launch_pair_r;
-  logic launch_enable_r;
-  logic [LASER_GAIN_W-1:0] launch_gain_r;
-  logic launch_applied_r;
-  logic launch_has_a_r;
-  logic [LAST_W-1:0] launch_last_r;
-  logic has_a;
-
-  // current shot and its window
-  logic shot_a_r;
-  logic shot_has_a_r;
-  logic shot_enable_r;
-  logic shot_applied_r;
-  logic [LASER_GAIN_W-1:0] shot_gain_r;
-  logic [SHOT_W-1:0] shot_pair_r;
-  logic window_active_r;
-  logic [LAST_W-1:0] window_left_r;
-  logic [LASER_SKIP_W-1:0] window_skipped_r;
-  logic window_lost_r;
-  logic [LASER_SKIP_W-1:0] a_skipped_r;
-  logic a_lost_r;
-  logic [LASER_SKIP_W-1:0] skipped_next;
-  logic lost_next;
-  logic close;
-  logic [LASER_SKIP_W-1:0] close_skipped;
-  logic close_lost;
-  trailer_t verdict;
-  logic verdict_valid_r;
-  logic [SHOT_W-1:0] verdict_pair_r;
-  trailer_t verdict_r;
-
-  // the record and the bank carry fields for every unit
+  // the bank carries fields for every unit
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_shot, i_cfg};
+  assign unused_inputs = ^i_cfg;
 
   // chip tokens
   always_ff @(posedge i_clk) begin
@@ -464,12 +424,14 @@ module mth_laser
     freq_high = {f_r[LASER_FREQ_W-1], f_r[LASER_FREQ_W-1:FREQ_LOW_W]} +
         freq_step[FREQ_STEP_W-1:FREQ_LOW_W] + (FREQ_HIGH_W + 1)'(freq_carry_r);
     freq_over = freq_high[FREQ_HIGH_W] != freq_high[FREQ_HIGH_W-1];
+    aid_clamped = 1'b1;
     if ($signed(tally_r) >= $signed(TALLY_W'(1 << (AID_SUM_LIMIT_W - 1)))) begin
       aid_freq = FREQ_MAX;
     end else if ($signed(tally_r) < -$signed(TALLY_W'(1 << (AID_SUM_LIMIT_W - 1)))) begin
       aid_freq = FREQ_MIN;
     end else begin
       aid_freq = {tally_r[AID_SUM_LIMIT_W-1:0], AID_FREQ_SHIFT'(0)};
+      aid_clamped = 1'b0;
     end
   end
 
@@ -569,7 +531,7 @@ module mth_laser
     for (int step = 0; step < GAIN_STEPS; step++) begin
       if (pipe_r[GAIN_FIRST+step]) begin
         multiplicand = multiplicand | (LASER_SUM_W'($signed(used)) << (2 * step));
-        digit = digit | shot_gain_r[2*step+:2];
+        digit = digit | shot_gain[2*step+:2];
       end
     end
   end
@@ -582,126 +544,36 @@ module mth_laser
     end
   end
 
-  // launch record
-  assign has_a = !launch_b_r && (launch_pair_r == i_shot.pair);
-
-  // reset leaves a B as the latest launch, so the first B finds no A
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      launch_b_r <= 1'b1;
-      launch_pair_r <= '0;
-      launch_enable_r <= 1'b0;
-      launch_gain_r <= '0;
-      launch_applied_r <= 1'b0;
-      launch_has_a_r <= 1'b0;
-      launch_last_r <= '0;
-    end else if (i_launch) begin
-      launch_b_r <= i_shot.code_b;
-      launch_pair_r <= i_shot.pair;
-      launch_last_r <= window_last(
-          i_shot.cfg.bin_offset, i_shot.cfg.bin_count, i_shot.cfg.code_log2
-      );
-      if (!i_shot.code_b) begin
-        launch_enable_r <= i_shot.cfg.laser_enable;
-        launch_gain_r <= i_shot.cfg.laser_gain;
-        launch_applied_r <= i_shot.cfg.laser_enable && locked_r;
-        launch_has_a_r <= 1'b0;
-      end else begin
-        launch_applied_r <= launch_applied_r && has_a;
-        launch_has_a_r   <= has_a;
-      end
-    end
-  end
-
-  // window of the current shot
-  always_comb begin
-    skipped_next = window_skipped_r + LASER_SKIP_W'(skip && window_skipped_r != SKIP_MAX);
-    lost_next = window_lost_r || !locked_r;
-    if (first_r) begin
-      close = window_active_r;
-      close_skipped = window_skipped_r;
-      close_lost = window_lost_r;
-    end else begin
-      close = window_active_r && (window_left_r == '0);
-      close_skipped = skipped_next;
-      close_lost = lost_next;
-    end
-    verdict.reserved = '0;
-    verdict.skipped_b = close_skipped;
-    verdict.skipped_a = a_skipped_r;
-    verdict.lock_lost = a_lost_r || close_lost;
-    verdict.applied = shot_applied_r;
-    verdict.enabled = shot_enable_r;
-    verdict.degraded = shot_enable_r &&
-        (!shot_applied_r || verdict.lock_lost || a_skipped_r != '0 || close_skipped != '0);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shot_a_r <= 1'b0;
-      shot_has_a_r <= 1'b0;
-      shot_enable_r <= 1'b0;
-      shot_applied_r <= 1'b0;
-      shot_gain_r <= '0;
-      shot_pair_r <= '0;
-      window_active_r <= 1'b0;
-      window_left_r <= '0;
-      window_skipped_r <= '0;
-      window_lost_r <= 1'b0;
-      a_skipped_r <= '0;
-      a_lost_r <= 1'b0;
-      verdict_valid_r <= 1'b0;
-      verdict_pair_r <= '0;
-      verdict_r <= '0;
-    end else begin
-      verdict_valid_r <= 1'b0;
-      if (pipe_r[PHASE_STEP]) begin
-        if (close && shot_a_r) begin
-          a_skipped_r <= close_skipped;
-          a_lost_r <= close_lost;
-        end
-        if (close && !shot_a_r && shot_has_a_r) begin
-          verdict_valid_r <= 1'b1;
-          verdict_pair_r <= shot_pair_r;
-          verdict_r <= verdict;
-        end
-        if (first_r) begin
-          shot_a_r <= !launch_b_r;
-          shot_has_a_r <= launch_has_a_r;
-          shot_enable_r <= launch_enable_r;
-          shot_applied_r <= launch_applied_r;
-          shot_gain_r <= launch_gain_r;
-          shot_pair_r <= launch_pair_r;
-          window_active_r <= 1'b1;
-          window_left_r <= launch_last_r - 1'b1;
-          window_skipped_r <= LASER_SKIP_W'(skip);
-          window_lost_r <= !locked_r;
-        end else if (window_active_r) begin
-          window_active_r <= !close;
-          window_left_r <= window_left_r - 1'b1;
-          window_skipped_r <= skipped_next;
-          window_lost_r <= lost_next;
-        end
-      end
-    end
-  end
+  // shot decision, window and verdict, at the phase step of every chip
+  mth_laser_shot u_shot (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_launch(i_launch),
+      .i_shot(i_shot),
+      .i_locked(locked_r),
+      .i_chip(pipe_r[PHASE_STEP]),
+      .i_first(first_r),
+      .i_skip(skip),
+      .o_applied(shot_applied),
+      .o_gain(shot_gain),
+      .o_verdict_valid(o_verdict_valid),
+      .o_verdict_pair(o_verdict_pair),
+      .o_verdict(o_verdict),
+      .o_degraded(o_degraded)
+  );
 
   assign o_valid = pipe_r[LASER_LATENCY];
   assign o_first = pipe_r[LASER_LATENCY] && first_out_r;
-  assign o_angle = shot_applied_r ? phi_r[LASER_SUM_W-1-:NCO_W] : '0;
+  assign o_angle = shot_applied ? phi_r[LASER_SUM_W-1-:NCO_W] : '0;
   assign o_locked = locked_r;
   assign o_stage = stage_r;
   assign o_freq = 32'($signed(f_r[LASER_FREQ_W-1:FREQ_OUT_SHIFT]));
   assign o_mag = mag_r;
-  assign o_verdict_valid = verdict_valid_r;
-  assign o_verdict_pair = verdict_pair_r;
-  assign o_verdict = verdict_r;
-  assign o_degraded = verdict_valid_r && verdict_r.degraded;
 
 `ifndef SYNTHESIS
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_valid, i_launch, o_valid, o_verdict_valid, stage_r, locked_r}
+      {i_valid, i_launch, o_valid, stage_r, locked_r}
   ))
   else $error("mth_laser: unknown control");
 
@@ -738,32 +610,19 @@ module mth_laser
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r != 2'd3)
   else $error("mth_laser: illegal stage");
 
-  a_freq_clamped :
+  a_freq_clamped_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pipe_r[TRACK_HIGH] && !aid_end_r && freq_over |=>
-      f_r == ($past(
-      freq_high[FREQ_HIGH_W]
-  ) ? FREQ_MIN : FREQ_MAX))
-  else $error("mth_laser: frequency not clamped");
+    pipe_r[TRACK_HIGH] && !aid_end_r && freq_over && freq_high[FREQ_HIGH_W] |=> f_r == FREQ_MIN)
+  else $error("mth_laser: frequency not clamped at its minimum");
+
+  a_freq_clamped_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && !aid_end_r && freq_over && !freq_high[FREQ_HIGH_W] |=> f_r == FREQ_MAX)
+  else $error("mth_laser: frequency not clamped at its maximum");
 
   a_locked_in_narrow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> stage_r == STAGE_NARROW)
   else $error("mth_laser: locked outside the narrow stage");
-
-  a_verdict_one_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid |=> !o_verdict_valid)
-  else $error("mth_laser: verdict longer than one clock");
-
-  // cover points, registered first since the simulator samples input terms late
-  logic cover_b_without_a_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cover_b_without_a_r <= 1'b0;
-    end else begin
-      cover_b_without_a_r <= i_launch && i_shot.code_b && !has_a;
-    end
-  end
 
   cover_laser_aid_to_wide :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -784,11 +643,7 @@ module mth_laser
     pipe_r[PHASE_STEP] && stage_r != STAGE_AID && !skip && !regular_r);
   cover_laser_freq_clamp :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pipe_r[TRACK_HIGH] && !aid_end_r && freq_over);
-  cover_laser_verdict_degraded :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid && o_degraded);
-  cover_laser_b_without_a :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_without_a_r);
+    pipe_r[TRACK_HIGH] && (aid_end_r ? aid_clamped : freq_over));
 `endif
 
 endmodule
