@@ -34,7 +34,7 @@ Ports
      - in
      - ``cfg_t``
      - Active bank. ``LASER.BANDWIDTH`` and ``LASER.AUX_MIN`` are read in
-       every chip.
+       the ``i_valid`` clock of every chip.
    * - ``i_valid``
      - in
      - 1
@@ -177,14 +177,16 @@ computes in this order:
      p = (q + e * 2^(24 - kp)) mod 2^40
      f = clamp(f + e * 2^(45 - ki))
    stage 1:
-     T = T + 1; if T reaches 2^(s + 1), stage = 2
+     T = T + 1; if T >= 2^(s + 1), stage = 2
 
    clamp(v) = min(2^53 - 1, max(-2^53, v))
    a_prev = a
 
 D and K are cleared when stage 0 is entered. The stage and the shifts used
-for a chip are those before the chip. A change of ``LASER.BANDWIDTH`` in the
-wide stage moves the end of the stage with it.
+for a chip are those before the chip. Every chip of the wide stage counts in
+T, skipped or not. A change of ``LASER.BANDWIDTH`` in the wide stage moves
+the end of the stage with it, and a T already past the new end ends the
+stage at the next chip.
 
 Lock indicator
 ~~~~~~~~~~~~~~
@@ -200,8 +202,10 @@ before the chip:
    W <  2^22 and stage 2:  locked = 1
    otherwise:              locked = 0
 
-The window restarts when stage 1 is entered. In stage 0 the window is
-held at 0 and locked is 0. So the tracker reads locked once its narrow loop
+The window is judged after the tracker steps of its last chip. When the
+same chip ends the wide stage, a return to stage 0 takes precedence. The
+window restarts when stage 1 is entered. In stage 0 the window is held at 0
+and locked is 0. So the tracker reads locked once its narrow loop
 has held a mean residual below 1/16 turn over 1,024 chips, and it starts
 again from the aid when the mean reaches 1/8 turn, which a window in which
 more than half the chips are skipped does too.
@@ -216,9 +220,15 @@ A B takes the decision of its A when the previous launch was the A of the
 same pair number. Otherwise (a B without its A) it is not applied and gets
 no verdict.
 
+A B with its A takes the ``LASER.ENABLE``, ``LASER.GAIN`` and decision of
+its A, and its window from its own record.
+
 At a chip with ``i_first`` the shot of the latest launch becomes current and
-its sum restarts. With G = ``LASER.GAIN`` (unsigned, 1024 is 1.0) the
-correction of chip m of the shot is
+its sum restarts. A launch must not fall in the ``i_valid`` clock of a chip
+0 or in the 8 clocks after it, which holds because mth_ddc presents chip 0
+well after its launch and launches are a shot apart. With G =
+``LASER.GAIN`` (unsigned, 1024 is 1.0) the correction of chip m of the shot
+is
 
 .. code-block:: text
 
@@ -234,9 +244,10 @@ Window, verdict and trailer
 
 The window of a shot is its chips 0 to ``BIN_OFFSET`` + ``BINS`` + N - 2,
 which are the chips that reach its bins, with the fields of the shot's
-bank. It ends at its last chip, or at the next chip 0 if that comes first.
-In the window the unit counts skipped chips, saturating at 4,095, and notes
-whether ``o_locked`` was 0 in any of its chips.
+bank. It ends at its last chip, or at the next chip 0 if that comes first,
+which then belongs to the next window only. In the window the unit counts
+skipped chips, saturating at 4,095, and notes whether ``o_locked`` was 0
+at any of its chips, taken as the previous chip left it.
 
 When the window of a B that has its A ends, the unit presents the pair's
 verdict for one clock with ``o_verdict_valid``, and holds the pair number
@@ -285,3 +296,55 @@ folded over the 8 clocks of a chip, and adds wider than 32 bits are split
 over two clocks of the fold. The tracker update of one chip completes
 before that of the next begins, which the minimum of 8 clocks between aux
 chips allows.
+
+``o_mag`` changes 9 clocks after the ``i_valid`` of its chip, and
+``o_locked``, ``o_stage`` and ``o_freq`` change 11 clocks after it. A launch
+takes ``o_locked`` of its own clock. A verdict is presented 9 clocks after
+the ``i_valid`` of the chip that ends the window.
+
+Pipeline
+~~~~~~~~
+
+``LASER_LATENCY`` is 15 clocks. The steps of a chip are placed in the clocks
+after its ``i_valid`` as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Step
+   * - 0
+     - CORDIC stages 0 and 1, straight from ``i_i`` and ``i_q``.
+   * - 1 to 7
+     - CORDIC stages 2 to 15, two per clock.
+   * - 3 to 7
+     - Prediction q. The terms 8 f, f, 2 f and 4 f of f * n (n = 8 + j) are
+       added to p, each over two 32-bit halves, the high half one clock after
+       the low half.
+   * - 8
+     - Phase, magnitude, skip, residual e (d in stage 0), window and verdict
+       of the shot, loop shifts.
+   * - 9
+     - Low halves of p and f, aid or window sum, counters.
+   * - 10
+     - High halves of p and f with the clamp, stage and lock indicator.
+   * - 9 to 14
+     - G * e_used into phi, two gain bits per clock.
+   * - 15
+     - ``o_valid`` with ``o_angle``.
+
+A chip with negative I is not negated. Its x and y run through the stages
+with the decision mirrored (y > 0 in place of y < 0), which gives exactly
+-x and -y of the stage rule above because the rounding is odd-symmetric, and x
+is negated for the magnitude. Because ``i_i`` and ``i_q`` feed the first two
+stages in their own clock, they must come straight from registers, as the
+outputs of mth_ddc do.
+
+p is kept as the upper 40 bits of a 64-bit sum whose lower 24 bits hold the
+fraction of (f * n) >>> 24, and they are cleared when p is written. The aid
+sum D and count K share their registers with W and its chip count, because
+stage 0 holds the window at 0.
+
+mth_derot steps the NCO of lane 0 about 62 clocks after the ``i_valid`` of a
+sensing chip, so the correction angle arrives 47 clocks ahead of its use when
+the aux chip and the sensing chips share their ``i_valid`` clock.
