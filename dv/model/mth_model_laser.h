@@ -1,0 +1,375 @@
+#pragma once
+
+#include <cmath>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+namespace mth {
+
+// laser fields of a launch, from its shot record
+struct LaserShot {
+  bool code_b = false;
+  uint32_t pair = 0;
+  bool enable = false;
+  unsigned gain = 1024;
+  unsigned bin_offset = 0;
+  unsigned bins = 64;
+  unsigned code_log2 = 6;
+
+  unsigned window_chips() const { return bin_offset + bins + (1u << code_log2) - 1; }
+};
+
+// fields of the active bank read in every chip
+struct LaserBank {
+  unsigned bandwidth = 8;
+  unsigned aux_min = 0;
+};
+
+struct LaserChip {
+  int i = 0;
+  int q = 0;
+  bool clip = false;
+  bool first = false;
+};
+
+struct LaserStatus {
+  bool locked = false;
+  unsigned stage = 0;
+  uint32_t freq = 0;
+  unsigned mag = 0;
+
+  bool operator==(const LaserStatus &other) const {
+    return locked == other.locked && stage == other.stage && freq == other.freq &&
+           mag == other.mag;
+  }
+};
+
+struct LaserOut {
+  uint32_t angle = 0;
+  bool first = false;
+  LaserStatus status;
+  // not on the ports
+  unsigned phase = 0;
+  bool skipped = false;
+  int residual = 0;
+};
+
+struct LaserVerdict {
+  uint32_t pair = 0;
+  uint32_t word = 0;
+  bool degraded = false;
+};
+
+enum LaserTrailer : uint32_t {
+  TRAILER_ENABLED = 1u << 0,
+  TRAILER_APPLIED = 1u << 1,
+  TRAILER_DEGRADED = 1u << 2,
+  TRAILER_LOCK_LOST = 1u << 3,
+};
+
+// Calls come in clock order. A launch and a chip in the same clock are
+// given launch first. The latency is that of the status outputs, which
+// decides the o_locked an A launch sees.
+class LaserModel {
+ public:
+  static constexpr int STAGE_AID = 0;
+  static constexpr int STAGE_WIDE = 1;
+  static constexpr int STAGE_NARROW = 2;
+  static constexpr int SHIFT_BASE = 8;
+  static constexpr int64_t TRACK_MASK = (int64_t(1) << 40) - 1;
+  static constexpr int64_t FREQ_MAX = (int64_t(1) << 53) - 1;
+  static constexpr int64_t FREQ_MIN = -(int64_t(1) << 53);
+  static constexpr int AID_CHIPS = 1 << 14;
+  static constexpr int LOCK_WINDOW = 1 << 10;
+  static constexpr int64_t SKIP_WEIGHT = 1 << 14;
+  static constexpr int64_t LOCK_BELOW = int64_t(1) << 22;
+  static constexpr int64_t RESTART_AT = int64_t(1) << 23;
+  static constexpr unsigned SKIP_MAX = 4095;
+  static constexpr uint32_t SUM_MASK = (1u << 26) - 1;
+
+  explicit LaserModel(unsigned latency = 0) : latency_(latency) {}
+
+  void set_latency(unsigned latency) { latency_ = latency; }
+
+  void reset() {
+    unsigned latency = latency_;
+    *this = LaserModel(latency);
+  }
+
+  // 18-bit vectoring of one chip: phase in turns * 2^16 and magnitude
+  static void vector(int in_i, int in_q, unsigned *phase, unsigned *magnitude) {
+    int64_t x = in_i;
+    int64_t y = in_q;
+    int64_t w = 0;
+    if (in_i < 0) {
+      x = -x;
+      y = -y;
+      w = -(int64_t(1) << 17);
+    }
+    for (int k = 0; k < 16; k++) {
+      int64_t shifted_x = round_half_away(x, k);
+      int64_t shifted_y = round_half_away(y, k);
+      if (y < 0) {
+        x -= shifted_y;
+        y += shifted_x;
+        w -= cordic_angle(k);
+      } else {
+        x += shifted_y;
+        y -= shifted_x;
+        w += cordic_angle(k);
+      }
+      w = wrap_signed(w, 18);
+    }
+    *phase = unsigned((w + 2 - (w < 0 ? 1 : 0)) >> 2) & 0xFFFF;
+    *magnitude = unsigned(x > 65535 ? 65535 : x);
+  }
+
+  void launch(uint64_t clock, const LaserShot &shot) {
+    show_status(clock);
+    Record record;
+    record.shot = shot;
+    record.valid = true;
+    if (!shot.code_b) {
+      record.applied = shot.enable && shown_locked_;
+      record.has_a = true;
+    } else if (last_launch_.valid && !last_launch_.shot.code_b &&
+               last_launch_.shot.pair == shot.pair) {
+      record.applied = last_launch_.applied;
+      record.shot.enable = last_launch_.shot.enable;
+      record.shot.gain = last_launch_.shot.gain;
+      record.has_a = true;
+    } else {
+      record.applied = false;
+      record.has_a = false;
+    }
+    last_launch_ = record;
+  }
+
+  LaserOut chip(uint64_t clock, const LaserChip &in, const LaserBank &bank,
+                std::vector<LaserVerdict> *verdicts = nullptr) {
+    show_status(clock);
+    unsigned n = have_clock_ ? unsigned(std::min<uint64_t>(clock - last_clock_, 15)) : 8;
+    have_clock_ = true;
+    last_clock_ = clock;
+
+    // window of the current shot cut by a chip 0
+    if (in.first) {
+      if (in_window_) end_window(verdicts);
+      if (last_launch_.valid) {
+        current_ = last_launch_;
+        in_window_ = true;
+        window_chip_ = 0;
+        skip_count_ = 0;
+        lock_lost_ = false;
+      } else {
+        current_ = Record();
+        in_window_ = false;
+      }
+      sum_ = 0;
+    }
+
+    unsigned phase = 0;
+    unsigned magnitude = 0;
+    vector(in.i, in.q, &phase, &magnitude);
+    bool skipped = in.clip || magnitude < 16 * bank.aux_min;
+    int s = SHIFT_BASE + int(bank.bandwidth);
+    int stage = stage_;
+
+    int64_t q = (p_ + ((f_ * int64_t(n)) >> 24)) & TRACK_MASK;
+    int e = int(wrap_signed(int64_t(phase) - (q >> 24), 16));
+    int e_used = (stage == STAGE_AID || skipped) ? 0 : e;
+
+    // frequency aid, then the loop
+    if (stage == STAGE_AID) {
+      int d = int(wrap_signed(int64_t(phase) - int64_t(a_prev_), 16));
+      if (!skipped && !prev_skipped_ && have_prev_ && n == 8) {
+        aid_sum_ += d;
+        aid_count_++;
+      }
+      if (aid_count_ >= AID_CHIPS) {
+        f_ = clamp(aid_sum_ * (int64_t(1) << 31));
+        p_ = int64_t(phase) << 24;
+        stage_ = STAGE_WIDE;
+        wide_chips_ = 0;
+        lock_sum_ = 0;
+        lock_chips_ = 0;
+      } else {
+        p_ = q;
+      }
+    } else if (skipped) {
+      p_ = q;
+    } else {
+      int kp = stage == STAGE_WIDE ? s - 4 : s;
+      int ki = stage == STAGE_WIDE ? 2 * s - 7 : 2 * s + 1;
+      p_ = (q + int64_t(e) * (int64_t(1) << (24 - kp))) & TRACK_MASK;
+      f_ = clamp(f_ + int64_t(e) * (int64_t(1) << (45 - ki)));
+    }
+    if (stage == STAGE_WIDE) {
+      wide_chips_++;
+      if (wide_chips_ >= (int64_t(1) << (s + 1))) stage_ = STAGE_NARROW;
+    }
+
+    // lock window
+    if (stage != STAGE_AID) {
+      lock_sum_ += skipped ? SKIP_WEIGHT : std::abs(int64_t(e));
+      lock_chips_++;
+      if (lock_chips_ >= LOCK_WINDOW) {
+        if (lock_sum_ >= RESTART_AT) {
+          enter_aid();
+          locked_ = false;
+        } else {
+          locked_ = lock_sum_ < LOCK_BELOW && stage == STAGE_NARROW;
+        }
+        lock_sum_ = 0;
+        lock_chips_ = 0;
+      }
+    }
+    a_prev_ = phase;
+    prev_skipped_ = skipped;
+    have_prev_ = true;
+
+    // sum from the code start
+    sum_ = uint32_t(int64_t(sum_) + int64_t(current_.shot.gain) * e_used) & SUM_MASK;
+
+    LaserOut out;
+    out.first = in.first;
+    out.angle = current_.applied ? (sum_ >> 2) : 0;
+    out.status.locked = locked_;
+    out.status.stage = unsigned(stage_);
+    out.status.freq = uint32_t(uint64_t(f_ >> 29));
+    out.status.mag = magnitude;
+    out.phase = phase;
+    out.skipped = skipped;
+    out.residual = e;
+    pending_.push_back({clock + latency_, locked_});
+
+    // window counts of the shot
+    if (in_window_) {
+      if (skipped && skip_count_ < SKIP_MAX) skip_count_++;
+      if (!locked_) lock_lost_ = true;
+      window_chip_++;
+      if (window_chip_ >= current_.shot.window_chips()) end_window(verdicts);
+    }
+    return out;
+  }
+
+  // live state
+  int stage() const { return stage_; }
+  bool locked() const { return locked_; }
+  int64_t frequency() const { return f_; }
+  int64_t phase() const { return p_; }
+  unsigned aid_count() const { return unsigned(aid_count_); }
+
+ private:
+  struct Record {
+    LaserShot shot;
+    bool valid = false;
+    bool applied = false;
+    bool has_a = false;
+  };
+
+  struct Shown {
+    uint64_t clock;
+    bool locked;
+  };
+
+  static int64_t round_half_away(int64_t value, int shift) {
+    if (shift == 0) return value;
+    int64_t half = int64_t(1) << (shift - 1);
+    return value >= 0 ? (value + half) >> shift : -((-value + half) >> shift);
+  }
+
+  static int64_t cordic_angle(int k) {
+    const long double pi = 3.14159265358979323846264338327950288L;
+    long double turns = std::atan(std::ldexp(1.0L, -k)) / (2.0L * pi);
+    return (std::llround(std::ldexp(turns, 32)) + (1 << 13)) >> 14;
+  }
+
+  static int64_t wrap_signed(int64_t value, int width) {
+    uint64_t mask = (uint64_t(1) << width) - 1;
+    uint64_t sign = uint64_t(1) << (width - 1);
+    return int64_t(((uint64_t(value) & mask) ^ sign) - sign);
+  }
+
+  static int64_t clamp(int64_t value) {
+    return value > FREQ_MAX ? FREQ_MAX : (value < FREQ_MIN ? FREQ_MIN : value);
+  }
+
+  void enter_aid() {
+    stage_ = STAGE_AID;
+    aid_sum_ = 0;
+    aid_count_ = 0;
+    have_prev_ = false;
+  }
+
+  void show_status(uint64_t clock) {
+    while (!pending_.empty() && pending_.front().clock <= clock) {
+      shown_locked_ = pending_.front().locked;
+      pending_.pop_front();
+    }
+  }
+
+  void end_window(std::vector<LaserVerdict> *verdicts) {
+    in_window_ = false;
+    if (!current_.shot.code_b) {
+      a_pair_ = current_.shot.pair;
+      a_skips_ = skip_count_;
+      a_lock_lost_ = lock_lost_;
+      a_done_ = true;
+      return;
+    }
+    bool has_a = current_.has_a;
+    bool from_a = a_done_ && a_pair_ == current_.shot.pair;
+    a_done_ = false;
+    if (!has_a) return;
+    unsigned a_skips = from_a ? a_skips_ : 0;
+    bool lost = lock_lost_ || (from_a && a_lock_lost_);
+    uint32_t word = 0;
+    if (current_.shot.enable) word |= TRAILER_ENABLED;
+    if (current_.applied) word |= TRAILER_APPLIED;
+    if (lost) word |= TRAILER_LOCK_LOST;
+    bool degraded = current_.shot.enable && (!current_.applied || lost || a_skips || skip_count_);
+    if (degraded) word |= TRAILER_DEGRADED;
+    word |= uint32_t(a_skips) << 4;
+    word |= uint32_t(skip_count_) << 16;
+    if (verdicts) verdicts->push_back({current_.shot.pair, word, degraded});
+  }
+
+  unsigned latency_ = 0;
+
+  // tracker
+  int stage_ = STAGE_AID;
+  bool locked_ = false;
+  int64_t p_ = 0;
+  int64_t f_ = 0;
+  int64_t aid_sum_ = 0;
+  int64_t aid_count_ = 0;
+  int64_t wide_chips_ = 0;
+  int64_t lock_sum_ = 0;
+  int64_t lock_chips_ = 0;
+  unsigned a_prev_ = 0;
+  bool prev_skipped_ = false;
+  bool have_prev_ = false;
+  bool have_clock_ = false;
+  uint64_t last_clock_ = 0;
+
+  // o_locked as the ports show it
+  std::deque<Shown> pending_;
+  bool shown_locked_ = false;
+
+  // shots
+  Record last_launch_;
+  Record current_;
+  uint32_t sum_ = 0;
+  bool in_window_ = false;
+  unsigned window_chip_ = 0;
+  unsigned skip_count_ = 0;
+  bool lock_lost_ = false;
+  bool a_done_ = false;
+  uint32_t a_pair_ = 0;
+  unsigned a_skips_ = 0;
+  bool a_lock_lost_ = false;
+};
+
+}  // namespace mth
