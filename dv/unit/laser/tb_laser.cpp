@@ -1,0 +1,970 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmth_laser.h"
+#include "bits.h"
+#include "mth_model_laser.h"
+#include "sim_check.h"
+#include "unit_case.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr double RATE = 480e6;
+constexpr int CHIP_CLOCKS = 8;
+constexpr unsigned LATENCY_MAX = 32;
+constexpr uint64_t VERDICT_WAIT = 64;
+constexpr uint64_t WATCHDOG = 4'000'000;
+constexpr int AID_CHIPS = 1 << 14;
+constexpr int LOCK_WINDOW = 1 << 10;
+
+// packed structs, fields from the most significant end
+struct Field {
+  const char *name;
+  int width;
+};
+
+const std::vector<Field> CFG_FIELDS = {
+    {"epoch", 8},           {"layout_epoch", 8},     {"code_log2", 4},      {"bin_count", 16},
+    {"bin_offset", 16},     {"round_trip", 16},      {"guard", 8},          {"gauge", 5},
+    {"fiber_enable", 8},    {"fade_threshold", 16},  {"accumulate", 1},     {"highpass", 1},
+    {"highpass_shift", 4},  {"mod_delay", 16},       {"search_window", 8},  {"lock_window", 8},
+    {"jump_tolerance", 8},  {"miss_limit", 4},       {"energy_min", 16},    {"peak_min", 16},
+    {"clip_max", 10},       {"carrier_kp", 4},       {"carrier_ki", 4},     {"timing_gain", 4},
+    {"timing_hysteresis", 3}, {"laser_enable", 1},   {"laser_bandwidth", 4}, {"laser_gain", 12},
+    {"aux_min", 12}};
+
+const std::vector<Field> SHOT_FIELDS = {
+    {"pps_failed", 1}, {"ref_failed", 1}, {"shot", 32},      {"pair", 32},   {"code_b", 1},
+    {"launch_time", 64}, {"held_delay", 16}, {"held_freq", 24}, {"unlocked", 1}};
+
+int total_width(const std::vector<Field> &fields) {
+  int width = 0;
+  for (const Field &field : fields) width += field.width;
+  return width;
+}
+
+int field_lsb(const std::vector<Field> &fields, int base, const char *name) {
+  int lsb = base + total_width(fields);
+  for (const Field &field : fields) {
+    lsb -= field.width;
+    if (std::string(field.name) == name) return lsb;
+  }
+  std::printf("FAIL: no field %s\n", name);
+  std::exit(1);
+}
+
+const int CFG_BITS = total_width(CFG_FIELDS);
+const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
+
+template <class Words>
+void put_cfg(Words &words, int base, const char *name, uint64_t value) {
+  int width = 0;
+  for (const Field &field : CFG_FIELDS)
+    if (std::string(field.name) == name) width = field.width;
+  put_bits(words, field_lsb(CFG_FIELDS, base, name), width, value);
+}
+
+template <class Words>
+void put_shot(Words &words, const char *name, uint64_t value) {
+  int width = 0;
+  for (const Field &field : SHOT_FIELDS)
+    if (std::string(field.name) == name) width = field.width;
+  put_bits(words, field_lsb(SHOT_FIELDS, CFG_BITS, name), width, value);
+}
+
+template <class Port>
+bool port_fits(const Port &port, int bits, const char *name) {
+  size_t size = sizeof(port) * 8;
+  if (size >= size_t(bits) && size < size_t(bits) + 32) return true;
+  std::printf("FAIL: %s is %zu bits wide in words, the testbench expects %d bits\n", name, size, bits);
+  return false;
+}
+
+// stimulus
+
+struct ChipEvent {
+  uint64_t clock = 0;
+  mth::LaserChip chip;
+  bool weak = false;  // built below the skip level
+};
+
+struct LaunchEvent {
+  uint64_t clock = 0;
+  mth::LaserShot shot;
+  uint32_t number = 0;
+};
+
+struct BankEvent {
+  uint64_t clock = 0;
+  mth::LaserBank bank;
+};
+
+struct ResetEvent {
+  uint64_t clock = 0;
+  unsigned length = 4;
+};
+
+// aux beat as the aux mth_ddc gives it: offset, bias, laser phase change per
+// chip and noise, at an amplitude of 3 * 4000 LSB
+struct Beat {
+  double offset_hz = 100e3;
+  double bias = 1.0;
+  double drift = 0.0;        // rad per chip
+  double laser_sigma = 0.0;  // rad rms per chip
+  double amplitude = 12000.0;
+  double snr_db = 60.0;
+};
+
+class Scenario {
+ public:
+  Scenario(uint64_t seed, const Beat &beat) : random_(seed), beat_(beat) {}
+
+  std::vector<ChipEvent> chips;
+  std::vector<LaunchEvent> launches;
+  std::vector<BankEvent> banks;
+  std::vector<ResetEvent> resets;
+  uint64_t clock = 40;   // next free clock
+  uint64_t last = 0;     // clock of the latest chip
+  bool started = false;
+  uint32_t shot_number = 0;
+
+  // modifiers of the chips to come
+  double amplitude_scale = 1.0;
+  bool clip = false;
+
+  std::mt19937_64 &random() { return random_; }
+  Beat &beat() { return beat_; }
+
+  void chip_at(uint64_t at, bool first) {
+    // the laser phase change over one chip is white from chip to chip
+    double laser = std::normal_distribution<double>(0.0, beat_.laser_sigma)(random_);
+    double phase = 2.0 * M_PI * std::fmod(beat_.offset_hz * double(at) / RATE, 1.0) + beat_.bias +
+                   drift_ + laser;
+    drift_ += beat_.drift;
+    double noise = beat_.amplitude * std::pow(10.0, -beat_.snr_db / 20.0) / std::sqrt(2.0);
+    std::normal_distribution<double> gauss(0.0, noise);
+    double size = beat_.amplitude * amplitude_scale;
+    ChipEvent event;
+    event.clock = at;
+    event.chip.i = limit(std::lround(size * std::cos(phase) + gauss(random_)));
+    event.chip.q = limit(std::lround(size * std::sin(phase) + gauss(random_)));
+    event.chip.clip = clip;
+    event.chip.first = first;
+    event.weak = amplitude_scale < 0.5;
+    chips.push_back(event);
+    last = at;
+    started = true;
+    clock = at + 1;
+  }
+
+  // regular chips up to and including the clock given
+  void chips_until(uint64_t end) {
+    uint64_t next = started ? last + CHIP_CLOCKS : clock;
+    for (; next <= end; next += CHIP_CLOCKS) chip_at(next, false);
+    if (clock <= end) clock = end + 1;
+  }
+
+  void chip_count(unsigned count) {
+    uint64_t next = started ? last + CHIP_CLOCKS : clock;
+    chips_until(next + uint64_t(CHIP_CLOCKS) * (count - 1));
+  }
+
+  // realigned chip 0: the old schedule runs while it fits before it
+  void chip0_at(uint64_t at) {
+    if (started) {
+      at = std::max(at, last + CHIP_CLOCKS);
+      chips_until(at - CHIP_CLOCKS);
+    }
+    chip_at(at, true);
+  }
+
+  void launch_at(uint64_t at, const mth::LaserShot &shot) {
+    if (started) chips_until(at);
+    launches.push_back({at, shot, shot_number++});
+    if (clock <= at) clock = at + 1;
+  }
+
+  void bank_at(uint64_t at, const mth::LaserBank &bank) { banks.push_back({at, bank}); }
+
+  void reset_at(uint64_t at, unsigned length = 4) {
+    resets.push_back({at, length});
+    // the chips after reset restart the count of clocks between chips
+  }
+
+  // one shot: launch, then chip 0 hold clocks later
+  void shot(const mth::LaserShot &fields, unsigned hold) {
+    uint64_t at = clock + 3;
+    launch_at(at, fields);
+    chip0_at(at + hold);
+  }
+
+  // A and B on a grid of the given period in clocks, from the next free clock
+  void pairs(unsigned count, uint32_t first_pair, const mth::LaserShot &fields, unsigned period,
+             unsigned hold) {
+    uint64_t start = clock + 3;
+    for (unsigned shot = 0; shot < 2 * count; shot++) {
+      mth::LaserShot record = fields;
+      record.code_b = shot & 1;
+      record.pair = first_pair + shot / 2;
+      uint64_t at = start + uint64_t(shot) * period;
+      launch_at(at, record);
+      chip0_at(at + hold);
+    }
+    chips_until(start + uint64_t(2 * count) * period - 1);
+  }
+
+ private:
+  static int limit(long value) {
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int(value);
+  }
+
+  std::mt19937_64 random_;
+  Beat beat_;
+  double drift_ = 0.0;
+};
+
+// bench
+
+struct Expected {
+  uint64_t chip_clock = 0;
+  mth::LaserOut out;
+};
+
+struct PendingVerdict {
+  uint64_t chip_clock = 0;
+  mth::LaserVerdict verdict;
+};
+
+struct Seen {
+  uint64_t chip_clock = 0;
+  uint64_t clock = 0;
+  uint32_t angle = 0;
+  bool first = false;
+  mth::LaserStatus status;
+  mth::LaserOut model;
+};
+
+struct Result {
+  std::vector<Seen> outputs;
+  std::vector<mth::LaserVerdict> verdicts;
+  unsigned latency = 0;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext *context, const mth::LaserBank &bank) : top_(new Vmth_laser(context)) {
+    bank_ = bank;
+  }
+
+  bool ports_fit() {
+    return port_fits(top_->i_shot, SHOT_BITS, "i_shot") && port_fits(top_->i_cfg, CFG_BITS, "i_cfg");
+  }
+
+  Result run(const Scenario &scenario) {
+    Result result;
+    mth::LaserModel model;
+    std::deque<Expected> expected;
+    std::deque<PendingVerdict> verdicts;
+    size_t chip_index = 0;
+    size_t launch_index = 0;
+    size_t bank_index = 0;
+    size_t reset_index = 0;
+    uint64_t reset_end = 0;
+    bool latency_known = false;
+    unsigned latency = 0;
+    uint32_t held_pair = 0;
+    uint32_t held_word = 0;
+    uint64_t end = scenario.chips.empty() ? 100 : scenario.chips.back().clock + 200;
+
+    top_->i_launch = 0;
+    top_->i_valid = 0;
+    top_->i_first = 0;
+    top_->i_clip = 0;
+    top_->i_i = 0;
+    top_->i_q = 0;
+    top_->i_rst_n = 0;
+    set_bank(bank_);
+    uint64_t cycle = 0;
+    auto tick = [&]() { clock_and_read(*top_, [] {}, cycle, WATCHDOG); };
+    leave_reset(*top_, tick);
+
+    for (uint64_t clock = 0; clock < end; clock++) {
+      sim_errors().cycle = clock;
+      top_->i_launch = 0;
+      top_->i_valid = 0;
+      top_->i_first = 0;
+      top_->i_clip = 0;
+
+      // reset in mid-run
+      if (reset_index < scenario.resets.size() && scenario.resets[reset_index].clock == clock) {
+        reset_end = clock + scenario.resets[reset_index].length;
+        reset_index++;
+        for (const PendingVerdict &pending : verdicts) {
+          if (pending.chip_clock + VERDICT_WAIT <= clock)
+            check(false, "verdict of pair %u missing before reset", pending.verdict.pair);
+        }
+        note("reset at clock %llu, %zu outputs and %zu verdicts in flight dropped",
+             (unsigned long long)clock, expected.size(), verdicts.size());
+        expected.clear();
+        verdicts.clear();
+        model.reset();
+        model.set_latency(latency);
+      }
+      bool in_reset = clock < reset_end;
+      top_->i_rst_n = in_reset ? 0 : 1;
+      if (in_reset) {
+        model.reset();
+        model.set_latency(latency);
+        held_pair = 0;
+        held_word = 0;
+      }
+
+      while (bank_index < scenario.banks.size() && scenario.banks[bank_index].clock <= clock) {
+        bank_ = scenario.banks[bank_index].bank;
+        bank_index++;
+        set_bank(bank_);
+      }
+
+      while (launch_index < scenario.launches.size() && scenario.launches[launch_index].clock < clock)
+        launch_index++;
+      if (launch_index < scenario.launches.size() &&
+          scenario.launches[launch_index].clock == clock) {
+        const LaunchEvent &launch = scenario.launches[launch_index++];
+        if (!in_reset) {
+          top_->i_launch = 1;
+          set_shot(launch, clock);
+          model.launch(clock, launch.shot);
+        }
+      }
+
+      while (chip_index < scenario.chips.size() && scenario.chips[chip_index].clock < clock)
+        chip_index++;
+      if (chip_index < scenario.chips.size() && scenario.chips[chip_index].clock == clock) {
+        const ChipEvent &event = scenario.chips[chip_index++];
+        if (!in_reset) {
+          top_->i_valid = 1;
+          top_->i_first = event.chip.first;
+          top_->i_clip = event.chip.clip;
+          top_->i_i = uint16_t(event.chip.i);
+          top_->i_q = uint16_t(event.chip.q);
+          std::vector<mth::LaserVerdict> made;
+          mth::LaserOut out = model.chip(clock, event.chip, bank_, &made);
+          expected.push_back({clock, out});
+          for (const mth::LaserVerdict &verdict : made) verdicts.push_back({clock, verdict});
+        }
+      }
+
+      tick();
+
+      // outputs of clock + 1
+      uint64_t now = clock + 1;
+      if (now < reset_end || (now == reset_end && reset_end != 0)) {
+        check(!top_->o_valid && !top_->o_verdict_valid, "output valid in reset");
+      }
+      if (top_->o_valid) {
+        if (expected.empty()) {
+          check(false, "o_valid without a chip");
+        } else {
+          Expected want = expected.front();
+          expected.pop_front();
+          unsigned seen_latency = unsigned(now - want.chip_clock);
+          if (!latency_known) {
+            latency = seen_latency;
+            latency_known = true;
+            model.set_latency(latency);
+            note("latency %u clocks", latency);
+            check(latency <= LATENCY_MAX, "latency %u above %u", latency, LATENCY_MAX);
+          }
+          check(seen_latency == latency, "chip at clock %llu: latency %u, earlier chips %u",
+                (unsigned long long)want.chip_clock, seen_latency, latency);
+          Seen seen;
+          seen.chip_clock = want.chip_clock;
+          seen.clock = now;
+          seen.angle = uint32_t(top_->o_angle) & 0xFFFFFF;
+          seen.first = top_->o_first;
+          seen.status.locked = top_->o_locked;
+          seen.status.stage = top_->o_stage;
+          seen.status.freq = top_->o_freq;
+          seen.status.mag = top_->o_mag;
+          seen.model = want.out;
+          compare(seen, want.out);
+          result.outputs.push_back(seen);
+        }
+      } else {
+        check(!top_->o_first, "o_first without o_valid");
+      }
+      while (latency_known && !expected.empty() && expected.front().chip_clock + latency <= now) {
+        check(false, "no output for the chip at clock %llu", (unsigned long long)expected.front().chip_clock);
+        expected.pop_front();
+      }
+
+      if (top_->o_verdict_valid) {
+        mth::LaserVerdict got;
+        got.pair = top_->o_verdict_pair;
+        got.word = top_->o_verdict;
+        got.degraded = top_->o_degraded;
+        if (verdicts.empty()) {
+          check(false, "verdict of pair %u (word %08x) not expected", got.pair, got.word);
+        } else {
+          const mth::LaserVerdict &want = verdicts.front().verdict;
+          check(got.pair == want.pair && got.word == want.word && got.degraded == want.degraded,
+                "verdict: got pair %u word %08x degraded %d, expected pair %u word %08x degraded %d",
+                got.pair, got.word, got.degraded, want.pair, want.word, want.degraded);
+          check(now <= verdicts.front().chip_clock + VERDICT_WAIT,
+                "verdict of pair %u came %llu clocks after its window ended", want.pair,
+                (unsigned long long)(now - verdicts.front().chip_clock));
+          verdicts.pop_front();
+        }
+        result.verdicts.push_back(got);
+        held_pair = got.pair;
+        held_word = got.word;
+      } else {
+        check(!top_->o_degraded, "o_degraded without o_verdict_valid");
+        check(top_->o_verdict_pair == held_pair && top_->o_verdict == held_word,
+              "verdict not held: pair %u word %08x, expected pair %u word %08x",
+              uint32_t(top_->o_verdict_pair), uint32_t(top_->o_verdict), held_pair, held_word);
+      }
+      if (!verdicts.empty() && verdicts.front().chip_clock + VERDICT_WAIT < now) {
+        check(false, "verdict of pair %u not given", verdicts.front().verdict.pair);
+        verdicts.pop_front();
+      }
+    }
+    check(expected.empty(), "%zu outputs missing at the end", expected.size());
+    check(verdicts.empty(), "%zu verdicts missing at the end", verdicts.size());
+    result.latency = latency;
+    return result;
+  }
+
+  void final() { top_->final(); }
+  Vmth_laser &top() { return *top_; }
+
+ private:
+  void compare(const Seen &seen, const mth::LaserOut &want) {
+    outputs_compared_++;
+    check(seen.angle == want.angle && seen.first == want.first && seen.status == want.status,
+          "chip at clock %llu: got angle %06x first %d locked %d stage %u freq %08x mag %u, "
+          "expected angle %06x first %d locked %d stage %u freq %08x mag %u",
+          (unsigned long long)seen.chip_clock, seen.angle, seen.first, seen.status.locked,
+          seen.status.stage, seen.status.freq, seen.status.mag, want.angle, want.first,
+          want.status.locked, want.status.stage, want.status.freq, want.status.mag);
+  }
+
+  void set_bank(const mth::LaserBank &bank) {
+    for (size_t word = 0; word < sizeof(top_->i_cfg) / 4; word++) top_->i_cfg[word] = 0;
+    put_cfg(top_->i_cfg, 0, "laser_bandwidth", bank.bandwidth);
+    put_cfg(top_->i_cfg, 0, "aux_min", bank.aux_min);
+    put_cfg(top_->i_cfg, 0, "code_log2", 6);
+    put_cfg(top_->i_cfg, 0, "bin_count", 64);
+    put_cfg(top_->i_cfg, 0, "laser_gain", 1024);
+  }
+
+  void set_shot(const LaunchEvent &launch, uint64_t clock) {
+    for (size_t word = 0; word < sizeof(top_->i_shot) / 4; word++) top_->i_shot[word] = 0;
+    const mth::LaserShot &shot = launch.shot;
+    put_shot(top_->i_shot, "shot", launch.number);
+    put_shot(top_->i_shot, "pair", shot.pair);
+    put_shot(top_->i_shot, "code_b", shot.code_b);
+    put_shot(top_->i_shot, "launch_time", clock);
+    put_shot(top_->i_shot, "held_delay", 64);
+    put_cfg(top_->i_shot, 0, "code_log2", shot.code_log2);
+    put_cfg(top_->i_shot, 0, "bin_count", shot.bins);
+    put_cfg(top_->i_shot, 0, "bin_offset", shot.bin_offset);
+    put_cfg(top_->i_shot, 0, "round_trip", shot.bins);
+    put_cfg(top_->i_shot, 0, "laser_enable", shot.enable);
+    put_cfg(top_->i_shot, 0, "laser_gain", shot.gain);
+    put_cfg(top_->i_shot, 0, "laser_bandwidth", bank_.bandwidth);
+    put_cfg(top_->i_shot, 0, "aux_min", bank_.aux_min);
+  }
+
+ public:
+  uint64_t outputs_compared_ = 0;
+
+ private:
+  std::unique_ptr<Vmth_laser> top_;
+  mth::LaserBank bank_;
+};
+
+// checks of the cases, from the stimulus and the ports
+
+// residual of chip m from two angles of an applied shot at G = 1024
+int residual_from_angles(uint32_t before, uint32_t after) {
+  int64_t step = int64_t((after - before) & 0xFFFFFF);
+  if (step >= (1 << 23)) step -= (1 << 24);
+  return int(step / 256);
+}
+
+double freq_hz(uint32_t freq) {
+  return double(int32_t(freq)) / 4294967296.0 * RATE / CHIP_CLOCKS;
+}
+
+// chips of every window, counted from the stimulus alone: skip counts per shot
+struct WindowCount {
+  uint32_t pair = 0;
+  bool code_b = false;
+  unsigned skipped = 0;
+};
+
+std::vector<WindowCount> window_counts(const Scenario &scenario) {
+  std::vector<WindowCount> counts;
+  size_t launch = 0;
+  const LaunchEvent *latest = nullptr;
+  unsigned left = 0;
+  for (const ChipEvent &event : scenario.chips) {
+    while (launch < scenario.launches.size() && scenario.launches[launch].clock <= event.clock)
+      latest = &scenario.launches[launch++];
+    if (event.chip.first && latest) {
+      counts.push_back({latest->shot.pair, latest->shot.code_b, 0});
+      left = latest->shot.window_chips();
+    } else if (event.chip.first) {
+      left = 0;
+    }
+    if (left > 0) {
+      if (event.weak || event.chip.clip) counts.back().skipped++;
+      left--;
+    }
+  }
+  return counts;
+}
+
+mth::LaserShot enabled_shot() {
+  mth::LaserShot shot;
+  shot.enable = true;
+  shot.gain = 1024;
+  shot.bin_offset = 0;
+  shot.bins = 64;
+  shot.code_log2 = 6;
+  return shot;
+}
+
+struct Case {
+  VerilatedContext *context;
+  uint64_t seed;
+};
+
+// locked tracker on a +100 kHz beat, with commits of the bandwidth and the
+// skip level while it tracks
+void case_track(Case &test) {
+  Beat beat;
+  beat.offset_hz = 100e3;
+  beat.bias = 0.4;
+  beat.drift = 2e-5;
+  beat.laser_sigma = 0.03;
+  Scenario scenario(test.seed, beat);
+  mth::LaserBank bank{3, 200};
+  scenario.chip_count(AID_CHIPS + 2048 * 2 + 3 * LOCK_WINDOW);
+  scenario.pairs(12, 100, enabled_shot(), 8 * 180 + 4, 70);
+  scenario.bank_at(scenario.clock, {2, 200});
+  scenario.pairs(12, 112, enabled_shot(), 8 * 180, 66);
+  scenario.bank_at(scenario.clock, {4, 100});
+  scenario.pairs(12, 124, enabled_shot(), 8 * 176 + 3, 61);
+  scenario.chip_count(100);
+
+  Bench bench(test.context, bank);
+  if (!bench.ports_fit()) std::exit(1);
+  Result result = bench.run(scenario);
+
+  // residual from the port angles of applied shots
+  double sum = 0.0;
+  double model_sum = 0.0;
+  unsigned count = 0;
+  for (size_t index = 1; index < result.outputs.size(); index++) {
+    const Seen &seen = result.outputs[index];
+    if (seen.first || !seen.status.locked) continue;
+    if (result.outputs[index - 1].angle == 0 && seen.angle == 0) continue;
+    sum += residual_from_angles(result.outputs[index - 1].angle, seen.angle);
+    model_sum += seen.model.residual;
+    count++;
+  }
+  double mean = count ? sum / count : 1e9;
+  note("%u residuals from applied angles, mean %.2f (turns * 2^16), %.2f in the model", count, mean,
+       count ? model_sum / count : 0.0);
+  check(count > 4000, "only %u residuals from applied angles", count);
+  check(std::fabs(mean) < 256.0, "mean residual %.2f, not near zero", mean);
+  uint32_t freq = result.outputs.empty() ? 0 : result.outputs.back().status.freq;
+  note("tracker frequency %.0f Hz", freq_hz(freq));
+  check(std::fabs(freq_hz(freq) - 100e3) < 2e3, "tracker frequency %.0f Hz for a 100 kHz beat",
+        freq_hz(freq));
+  unsigned with_applied = 0;
+  for (const mth::LaserVerdict &verdict : result.verdicts)
+    with_applied += (verdict.word & mth::TRAILER_APPLIED) != 0;
+  check(result.verdicts.size() == 36 && with_applied == 36, "%zu verdicts, %u applied, expected 36",
+        result.verdicts.size(), with_applied);
+}
+
+// acquisition from reset at three offsets: the stage sequence and the chip of lock
+void case_aid(Case &test) {
+  const unsigned bandwidth = 2;
+  const int s = 8 + int(bandwidth);
+  for (double offset : {-100e3, 0.0, 100e3}) {
+    Beat beat;
+    beat.offset_hz = offset;
+    beat.bias = -2.0;
+    beat.laser_sigma = 0.02;
+    Scenario scenario(test.seed + uint64_t(offset + 1e6), beat);
+    unsigned aid_end = AID_CHIPS;
+    unsigned lock_chip = aid_end + LOCK_WINDOW * ((1u << (s + 1)) / LOCK_WINDOW + 1);
+    scenario.chip_count(lock_chip + 2 * LOCK_WINDOW);
+    Bench bench(test.context, {bandwidth, 100});
+    if (!bench.ports_fit()) std::exit(1);
+    Result result = bench.run(scenario);
+
+    std::vector<unsigned> stages;
+    int wide_at = -1;
+    int narrow_at = -1;
+    int locked_at = -1;
+    for (size_t index = 0; index < result.outputs.size(); index++) {
+      const Seen &seen = result.outputs[index];
+      if (stages.empty() || stages.back() != seen.status.stage) stages.push_back(seen.status.stage);
+      if (seen.status.stage == 1 && wide_at < 0) wide_at = int(index);
+      if (seen.status.stage == 2 && narrow_at < 0) narrow_at = int(index);
+      if (seen.status.locked && locked_at < 0) locked_at = int(index);
+    }
+    std::string sequence;
+    for (unsigned stage : stages) sequence += char('0' + stage);
+    note("offset %+.0f kHz: stages %s, wide at chip %d, narrow at %d, locked at %d, %.0f Hz",
+         offset / 1e3, sequence.c_str(), wide_at, narrow_at, locked_at,
+         freq_hz(result.outputs.back().status.freq));
+    check(sequence == "012", "stage sequence %s, expected 012", sequence.c_str());
+    check(wide_at == int(aid_end), "wide stage from chip %d, expected %u", wide_at, aid_end);
+    check(narrow_at == int(aid_end + (1u << (s + 1))), "narrow stage from chip %d, expected %u",
+          narrow_at, aid_end + (1u << (s + 1)));
+    check(locked_at == int(lock_chip), "locked from chip %d, expected %u", locked_at, lock_chip);
+    check(std::fabs(freq_hz(result.outputs.back().status.freq) - offset) < 2e3,
+          "tracker frequency %.0f Hz for an offset of %.0f Hz",
+          freq_hz(result.outputs.back().status.freq), offset);
+  }
+}
+
+// weak and clipped chips: coasting, skip counts, DEGRADED, and a dropout long
+// enough to restart the aid, then relock
+void case_skip(Case &test) {
+  Beat beat;
+  beat.offset_hz = 60e3;
+  beat.laser_sigma = 0.02;
+  Scenario scenario(test.seed, beat);
+  mth::LaserBank bank{2, 400};
+  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  std::mt19937_64 &random = scenario.random();
+  uint32_t pair = 0;
+  for (int round = 0; round < 10; round++) {
+    mth::LaserShot shot = enabled_shot();
+    for (int half = 0; half < 2; half++) {
+      shot.code_b = half;
+      shot.pair = pair;
+      scenario.shot(shot, 30 + unsigned(random() % 40));
+      for (unsigned chip = 0; chip < 150; chip++) {
+        unsigned kind = unsigned(random() % 16);
+        scenario.amplitude_scale = kind == 0 ? 0.05 : 1.0;
+        scenario.clip = kind == 1 && round > 0;
+        scenario.chip_count(1);
+      }
+      scenario.amplitude_scale = 1.0;
+      scenario.clip = false;
+    }
+    pair++;
+  }
+
+  // dropout of 3000 chips, then the aid and a new lock
+  uint64_t dropout = scenario.last + 1;
+  scenario.amplitude_scale = 0.02;
+  scenario.chip_count(3000);
+  scenario.amplitude_scale = 1.0;
+  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.pairs(4, pair, enabled_shot(), 8 * 170 + 4, 40);
+
+  Bench bench(test.context, bank);
+  if (!bench.ports_fit()) std::exit(1);
+  Result result = bench.run(scenario);
+
+  std::vector<WindowCount> counts = window_counts(scenario);
+  size_t verdict = 0;
+  unsigned degraded = 0;
+  for (size_t index = 0; index + 1 < counts.size(); index++) {
+    if (counts[index].code_b || !counts[index + 1].code_b || counts[index].pair != counts[index + 1].pair)
+      continue;
+    if (verdict >= result.verdicts.size()) break;
+    const mth::LaserVerdict &got = result.verdicts[verdict++];
+    unsigned skipped_a = (got.word >> 4) & 0xFFF;
+    unsigned skipped_b = (got.word >> 16) & 0xFFF;
+    check(got.pair == counts[index].pair && skipped_a == counts[index].skipped &&
+              skipped_b == counts[index + 1].skipped,
+          "pair %u: skip counts %u and %u, the stimulus has %u and %u", got.pair, skipped_a,
+          skipped_b, counts[index].skipped, counts[index + 1].skipped);
+    bool any = counts[index].skipped || counts[index + 1].skipped;
+    check(!any || (got.word & mth::TRAILER_DEGRADED), "pair %u with skipped chips not DEGRADED",
+          got.pair);
+    degraded += got.degraded;
+  }
+  check(verdict == 14, "%zu verdicts checked against the stimulus, expected 14", verdict);
+  note("%u degraded pairs", degraded);
+  check(degraded >= 8, "only %u pairs degraded", degraded);
+
+  // restart after the dropout, and a new lock
+  bool locked_before = false;
+  bool restarted = false;
+  bool relocked = false;
+  for (const Seen &seen : result.outputs) {
+    if (seen.chip_clock < dropout) {
+      locked_before = seen.status.locked;
+      continue;
+    }
+    if (seen.status.stage == 0) restarted = true;
+    if (restarted && seen.status.locked) relocked = true;
+  }
+  check(locked_before, "not locked before the dropout");
+  check(restarted && relocked, "dropout: restart %d, relock %d", restarted, relocked);
+}
+
+// chip 0 realigned 8 to 15 clocks after the previous chip
+void case_realign(Case &test) {
+  Beat beat;
+  beat.offset_hz = -40e3;
+  beat.laser_sigma = 0.03;
+  Scenario scenario(test.seed, beat);
+  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.pairs(10, 7, enabled_shot(), 8 * 170 + 4, 45);
+  std::mt19937_64 &random = scenario.random();
+  std::vector<unsigned> intervals(16, 0);
+  uint32_t pair = 17;
+  for (int round = 0; round < 24; round++) {
+    mth::LaserShot shot = enabled_shot();
+    for (int half = 0; half < 2; half++) {
+      shot.code_b = half;
+      shot.pair = pair;
+      uint64_t at = scenario.last + 100 + random() % 8;
+      scenario.launch_at(at, shot);
+      scenario.chip0_at(scenario.last + 8 + random() % 8);
+      scenario.chip_count(140);
+    }
+    pair++;
+  }
+  for (size_t index = 1; index < scenario.chips.size(); index++) {
+    if (!scenario.chips[index].chip.first) continue;
+    intervals[scenario.chips[index].clock - scenario.chips[index - 1].clock]++;
+  }
+  for (unsigned interval = 8; interval < 16; interval++)
+    check(intervals[interval] > 0, "no chip 0 at an interval of %u clocks", interval);
+
+  Bench bench(test.context, {2, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  Result result = bench.run(scenario);
+  unsigned applied = 0;
+  for (const mth::LaserVerdict &verdict : result.verdicts)
+    applied += (verdict.word & mth::TRAILER_APPLIED) != 0;
+  check(result.verdicts.size() == 34 && applied == 34, "%zu verdicts, %u applied, expected 34",
+        result.verdicts.size(), applied);
+}
+
+// pairs and their verdicts: disabled pairs, B without its A, an A before lock,
+// windows cut by the next chip 0
+void case_verdict(Case &test) {
+  Beat beat;
+  beat.offset_hz = 20e3;
+  beat.laser_sigma = 0.02;
+  Scenario scenario(test.seed, beat);
+  mth::LaserShot shot = enabled_shot();
+
+  // a pair launched before lock: not applied, DEGRADED
+  scenario.chip_count(2000);
+  scenario.pairs(1, 1, shot, 8 * 170, 40);
+  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+
+  // enabled and disabled pairs
+  scenario.pairs(3, 2, shot, 8 * 170 + 4, 40);
+  mth::LaserShot disabled = shot;
+  disabled.enable = false;
+  scenario.pairs(3, 5, disabled, 8 * 170 + 4, 40);
+
+  // B without its A, and a B after the A of another pair
+  mth::LaserShot b_alone = shot;
+  b_alone.code_b = true;
+  b_alone.pair = 8;
+  scenario.shot(b_alone, 40);
+  scenario.chip_count(150);
+  mth::LaserShot a_shot = shot;
+  a_shot.pair = 9;
+  scenario.shot(a_shot, 40);
+  scenario.chip_count(150);
+  b_alone.pair = 10;
+  scenario.shot(b_alone, 40);
+  scenario.chip_count(150);
+
+  // windows longer than the shot spacing
+  mth::LaserShot wide = shot;
+  wide.bins = 200;
+  scenario.pairs(3, 11, wide, 8 * 150 + 4, 40);
+  wide.bin_offset = 30;
+  wide.bins = 40;
+  wide.code_log2 = 7;
+  scenario.pairs(2, 14, wide, 8 * 230, 40);
+  scenario.chip_count(300);
+
+  Bench bench(test.context, {3, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  Result result = bench.run(scenario);
+
+  std::vector<uint32_t> pairs;
+  for (const mth::LaserVerdict &verdict : result.verdicts) pairs.push_back(verdict.pair);
+  std::vector<uint32_t> want = {1, 2, 3, 4, 5, 6, 7, 11, 12, 13, 14, 15};
+  check(pairs == want, "verdicts of %zu pairs, expected 12 in order 1 to 7 and 11 to 15",
+        pairs.size());
+  for (const mth::LaserVerdict &verdict : result.verdicts) {
+    bool enabled = verdict.word & mth::TRAILER_ENABLED;
+    bool applied = verdict.word & mth::TRAILER_APPLIED;
+    bool degraded = verdict.word & mth::TRAILER_DEGRADED;
+    bool should_enable = verdict.pair < 5 || verdict.pair > 7;
+    check(enabled == should_enable, "pair %u: ENABLED %d", verdict.pair, enabled);
+    if (verdict.pair == 1) check(!applied && degraded && verdict.degraded, "pair 1 before lock: word %08x", verdict.word);
+    if (verdict.pair >= 5 && verdict.pair <= 7) check(!applied && !degraded, "disabled pair %u: word %08x", verdict.pair, verdict.word);
+    if (verdict.pair >= 2 && verdict.pair <= 4) check(applied && !degraded, "pair %u: word %08x", verdict.pair, verdict.word);
+    check((verdict.word >> 28) == 0, "pair %u: bits 31:28 set", verdict.pair);
+  }
+
+  // a B without its A is not corrected
+  std::vector<uint64_t> alone;
+  for (size_t index = 0; index < scenario.launches.size(); index++) {
+    const LaunchEvent &launch = scenario.launches[index];
+    if (launch.shot.code_b && (launch.shot.pair == 8 || launch.shot.pair == 10)) alone.push_back(launch.clock);
+  }
+  unsigned zero = 0;
+  bool inside = false;
+  size_t next = 0;
+  for (const Seen &seen : result.outputs) {
+    if (seen.first) {
+      inside = next < alone.size() && seen.chip_clock > alone[next] &&
+               (next + 1 >= alone.size() || seen.chip_clock < alone[next + 1]);
+      if (inside) next++;
+    }
+    if (!inside) continue;
+    check(seen.angle == 0, "B without its A: angle %06x at clock %llu", seen.angle,
+          (unsigned long long)seen.chip_clock);
+    zero++;
+  }
+  check(zero >= 2 * 150, "only %u chips of the two B shots without their A", zero);
+}
+
+// random traffic on a fixed seed
+void case_random(Case &test) {
+  Beat beat;
+  beat.offset_hz = 75e3;
+  beat.laser_sigma = 0.04;
+  beat.drift = 1e-4;
+  beat.snr_db = 45.0;
+  Scenario scenario(test.seed, beat);
+  std::mt19937_64 &random = scenario.random();
+  scenario.chip_count(AID_CHIPS + 2048 + 2 * LOCK_WINDOW);
+  uint32_t pair = 0;
+  while (scenario.chips.size() < 60000) {
+    unsigned action = unsigned(random() % 10);
+    if (action < 6) {
+      mth::LaserShot shot;
+      shot.enable = random() % 4 != 0;
+      shot.gain = random() % 3 == 0 ? unsigned(random() % 4096) : 1024;
+      shot.code_log2 = 6 + unsigned(random() % 2);
+      shot.bins = 8 + unsigned(random() % 120);
+      shot.bin_offset = unsigned(random() % 20);
+      shot.code_b = random() % 6 == 0;
+      shot.pair = shot.code_b ? pair - 1 : pair++;
+      scenario.shot(shot, 1 + unsigned(random() % 100));
+      if (!shot.code_b && random() % 5 != 0) {
+        scenario.chip_count(20 + unsigned(random() % 200));
+        shot.code_b = true;
+        scenario.shot(shot, 1 + unsigned(random() % 100));
+      }
+      scenario.chip_count(20 + unsigned(random() % 200));
+    } else if (action < 8) {
+      scenario.amplitude_scale = random() % 2 ? 0.01 : 1.0;
+      scenario.clip = random() % 3 == 0;
+      scenario.chip_count(1 + unsigned(random() % 30));
+      scenario.amplitude_scale = 1.0;
+      scenario.clip = false;
+    } else if (action == 8) {
+      scenario.bank_at(scenario.last + 1 + random() % 8,
+                       {2 + unsigned(random() % 3), 50 + unsigned(random() % 300)});
+      scenario.chip_count(1 + unsigned(random() % 50));
+    } else {
+      scenario.chip_at(scenario.last + 8 + random() % 8, false);
+    }
+  }
+  Bench bench(test.context, {2, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  Result result = bench.run(scenario);
+  note("%zu outputs, %zu verdicts", result.outputs.size(), result.verdicts.size());
+  check(result.verdicts.size() > 40, "only %zu verdicts", result.verdicts.size());
+}
+
+// reset in mid-shot and in mid-acquisition
+void case_reset(Case &test) {
+  Beat beat;
+  beat.offset_hz = 100e3;
+  beat.laser_sigma = 0.02;
+  Scenario scenario(test.seed, beat);
+  scenario.chip_count(9000);
+  scenario.reset_at(scenario.last + 5, 6);
+  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.pairs(3, 1, enabled_shot(), 8 * 170 + 4, 40);
+  mth::LaserShot shot = enabled_shot();
+  shot.pair = 4;
+  scenario.shot(shot, 40);
+  scenario.chip_count(60);
+  scenario.reset_at(scenario.last + 3, 4);
+  scenario.chip_count(40);
+  shot.code_b = true;
+  scenario.shot(shot, 40);
+  scenario.chip_count(200);
+  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.pairs(3, 5, enabled_shot(), 8 * 170 + 4, 40);
+
+  Bench bench(test.context, {2, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  Result result = bench.run(scenario);
+  std::vector<uint32_t> pairs;
+  for (const mth::LaserVerdict &verdict : result.verdicts) pairs.push_back(verdict.pair);
+  std::vector<uint32_t> want = {1, 2, 3, 5, 6, 7};
+  check(pairs == want, "%zu verdicts, expected pairs 1 to 3 and 5 to 7", pairs.size());
+
+  // after each reset the stage restarts at 0 and the angles read 0 until an applied chip 0
+  uint64_t second_reset = scenario.resets[1].clock;
+  bool zero_until_first = true;
+  bool seen_first = false;
+  for (const Seen &seen : result.outputs) {
+    if (seen.chip_clock < second_reset) continue;
+    if (seen.first) seen_first = true;
+    if (!seen_first && seen.angle != 0) zero_until_first = false;
+  }
+  check(zero_until_first, "angle not 0 after reset before the next chip 0");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  Case test{context.get(), plusarg_number(argc, argv, "seed", 1)};
+  std::string name = plusarg_text(argc, argv, "test", "track");
+  std::map<std::string, void (*)(Case &)> tests = {
+      {"track", case_track},   {"aid", case_aid},       {"skip", case_skip},
+      {"realign", case_realign}, {"verdict", case_verdict}, {"random", case_random},
+      {"reset", case_reset}};
+  run_test(tests, name, test);
+  if (context->gotError()) check(false, "assertion failed in the unit");
+  if (sim_errors().count) {
+    std::printf("FAIL: %llu errors\n", (unsigned long long)sim_errors().count);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
