@@ -211,12 +211,14 @@ class LaserModel {
     }
 
     // lock window
+    bool restarted = false;
     if (stage != STAGE_AID) {
       lock_sum_ += skipped ? SKIP_WEIGHT : std::abs(int64_t(e));
       lock_chips_++;
       if (lock_chips_ >= LOCK_WINDOW) {
         if (lock_sum_ >= RESTART_AT) {
           enter_aid();
+          restarted = true;
           locked_ = false;
         } else {
           locked_ = lock_sum_ < LOCK_BELOW && stage == STAGE_NARROW;
@@ -225,9 +227,10 @@ class LaserModel {
         lock_chips_ = 0;
       }
     }
+    // the chip that restarts the aid is not a previous chip of it
     a_prev_ = phase;
     prev_skipped_ = skipped;
-    have_prev_ = true;
+    have_prev_ = !restarted;
 
     // sum from the code start
     sum_ = uint32_t(int64_t(sum_) + int64_t(current_.shot.gain) * e_used) & SUM_MASK;

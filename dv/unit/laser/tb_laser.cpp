@@ -864,9 +864,22 @@ void case_random(Case &test) {
   beat.snr_db = 45.0;
   Scenario scenario(test.seed, beat);
   std::mt19937_64 &random = scenario.random();
+
+  // the wide stage shortened by a commit of a narrower bandwidth
+  scenario.chip_count(AID_CHIPS + 500);
+  scenario.bank_at(scenario.last + 3, {4, 100});
+  scenario.chip_count(2500);
+  scenario.bank_at(scenario.last + 3, {2, 100});
+  scenario.chip_count(2 * LOCK_WINDOW);
+
+  // a beat beyond the frequency range clamps f
+  scenario.beat().offset_hz = 300e3;
+  scenario.chip_count(AID_CHIPS + 4 * LOCK_WINDOW);
+  scenario.beat().offset_hz = 75e3;
   scenario.chip_count(AID_CHIPS + 2048 + 2 * LOCK_WINDOW);
+
   uint32_t pair = 0;
-  while (scenario.chips.size() < 60000) {
+  while (scenario.chips.size() < 110000) {
     unsigned action = unsigned(random() % 10);
     if (action < 6) {
       mth::LaserShot shot;
@@ -894,14 +907,30 @@ void case_random(Case &test) {
       scenario.bank_at(scenario.last + 1 + random() % 8,
                        {2 + unsigned(random() % 3), 50 + unsigned(random() % 300)});
       scenario.chip_count(1 + unsigned(random() % 50));
-    } else {
+    } else if (random() % 4) {
       scenario.chip_at(scenario.last + 8 + random() % 8, false);
+    } else {
+      scenario.chip_at(scenario.last + 16 + random() % 40, false);
     }
   }
   Bench bench(test.context, {2, 100});
   if (!bench.ports_fit()) std::exit(1);
   Result result = bench.run(scenario);
   note("%zu outputs, %zu verdicts", result.outputs.size(), result.verdicts.size());
+
+  uint64_t narrower = scenario.banks[1].clock;
+  unsigned clamped = 0;
+  bool shortened = false;
+  for (size_t index = 1; index < result.outputs.size(); index++) {
+    const Seen &seen = result.outputs[index];
+    const Seen &before = result.outputs[index - 1];
+    if (before.chip_clock < narrower && seen.chip_clock >= narrower)
+      shortened = before.status.stage == 1 && seen.status.stage == 2;
+    clamped += seen.status.freq == 0x00FFFFFFu;
+  }
+  note("%u chips with the frequency at its limit", clamped);
+  check(shortened, "the wide stage did not end at the commit of a narrower bandwidth");
+  check(clamped > 0, "the frequency never reached its limit");
   check(result.verdicts.size() > 40, "only %zu verdicts", result.verdicts.size());
 }
 
