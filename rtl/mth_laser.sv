@@ -37,6 +37,7 @@ module mth_laser
   localparam int PHASE_STEP = 8;
   localparam int TRACK_LOW = 9;
   localparam int TRACK_HIGH = 10;
+  localparam int SHOT_STEP = 11;
   localparam int GAIN_FIRST = 9;
   localparam int GAIN_STEPS = LASER_GAIN_W / 2;
   localparam int STEP_W = 3;
@@ -205,6 +206,7 @@ module mth_laser
   logic [LASER_STAGE_W-1:0] stage_nxt;
   logic locked_r;
   logic locked_nxt;
+  logic locked_shown_r;
   logic [LASER_FREQ_W-1:0] f_r;
   logic freq_carry_r;
   logic [LASER_PHASE_W-1:0] used;
@@ -523,6 +525,15 @@ module mth_laser
     end
   end
 
+  // o_locked follows the chip's o_valid, which is what an A launch decides on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      locked_shown_r <= 1'b0;
+    end else if (pipe_r[LASER_LATENCY-1]) begin
+      locked_shown_r <= locked_r;
+    end
+  end
+
   // correction sum, G * e two gain bits per clock
   always_comb begin
     phi_base = (pipe_r[GAIN_FIRST] && first_out_r) ? '0 : phi_r;
@@ -544,16 +555,17 @@ module mth_laser
     end
   end
 
-  // shot decision, window and verdict, at the phase step of every chip
+  // shot decision, window and verdict, once the chip's lock is known
   mth_laser_shot u_shot (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_launch(i_launch),
       .i_shot(i_shot),
-      .i_locked(locked_r),
-      .i_chip(pipe_r[PHASE_STEP]),
-      .i_first(first_r),
-      .i_skip(skip),
+      .i_launch_locked(o_locked),
+      .i_chip(pipe_r[SHOT_STEP]),
+      .i_chip_locked(locked_r),
+      .i_first(first_out_r),
+      .i_skip(skip_r),
       .o_applied(shot_applied),
       .o_gain(shot_gain),
       .o_verdict_valid(o_verdict_valid),
@@ -565,7 +577,7 @@ module mth_laser
   assign o_valid = pipe_r[LASER_LATENCY];
   assign o_first = pipe_r[LASER_LATENCY] && first_out_r;
   assign o_angle = shot_applied ? phi_r[LASER_SUM_W-1-:NCO_W] : '0;
-  assign o_locked = locked_r;
+  assign o_locked = locked_shown_r;
   assign o_stage = stage_r;
   assign o_freq = 32'($signed(f_r[LASER_FREQ_W-1:FREQ_OUT_SHIFT]));
   assign o_mag = mag_r;
@@ -597,8 +609,8 @@ module mth_laser
 
   a_launch_clear_of_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_first |-> !i_launch [* PHASE_STEP + 1])
-  else $error("mth_laser: launch within 8 clocks of a chip 0");
+    i_valid && i_first |=> !i_launch [* SHOT_STEP - 1])
+  else $error("mth_laser: launch within 10 clocks after a chip 0");
 
   a_bandwidth_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,8 +5,9 @@ module mth_laser_shot
     input  logic                        i_rst_n,
     input  logic                        i_launch,
     input  shot_t                       i_shot,
-    input  logic                        i_locked,
+    input  logic                        i_launch_locked,
     input  logic                        i_chip,
+    input  logic                        i_chip_locked,
     input  logic                        i_first,
     input  logic                        i_skip,
     output logic                        o_applied,
@@ -87,7 +88,7 @@ module mth_laser_shot
       if (!i_shot.code_b) begin
         launch_enable_r <= i_shot.cfg.laser_enable;
         launch_gain_r <= i_shot.cfg.laser_gain;
-        launch_applied_r <= i_shot.cfg.laser_enable && i_locked;
+        launch_applied_r <= i_shot.cfg.laser_enable && i_launch_locked;
         launch_has_a_r <= 1'b0;
       end else begin
         launch_applied_r <= launch_applied_r && has_a;
@@ -100,7 +101,7 @@ module mth_laser_shot
   // it opens its own
   always_comb begin
     skipped_next = window_skipped_r + LASER_SKIP_W'(i_skip && window_skipped_r != SKIP_MAX);
-    lost_next = window_lost_r || !i_locked;
+    lost_next = window_lost_r || !i_chip_locked;
     if (i_first) begin
       close = window_active_r;
       close_skipped = window_skipped_r;
@@ -152,7 +153,7 @@ module mth_laser_shot
         window_active_r <= 1'b1;
         window_left_r <= launch_last_r - 1'b1;
         window_skipped_r <= LASER_SKIP_W'(i_skip);
-        window_lost_r <= !i_locked;
+        window_lost_r <= !i_chip_locked;
       end else if (window_active_r) begin
         window_active_r <= !close;
         window_left_r <= window_left_r - 1'b1;
@@ -177,7 +178,8 @@ module mth_laser_shot
   end
 
   assign o_applied = shot_applied_r;
-  assign o_gain = shot_gain_r;
+  // a chip 0 runs its first gain steps before its shot becomes current
+  assign o_gain = i_first ? launch_gain_r : shot_gain_r;
   assign o_verdict_valid = verdict_valid_r;
   assign o_verdict_pair = verdict_pair_r;
   assign o_verdict = verdict_r;

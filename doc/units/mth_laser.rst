@@ -224,9 +224,10 @@ A B with its A takes the ``LASER.ENABLE``, ``LASER.GAIN`` and decision of
 its A, and its window from its own record.
 
 At a chip with ``i_first`` the shot of the latest launch becomes current and
-its sum restarts. A launch must not fall in the ``i_valid`` clock of a chip
-0 or in the 8 clocks after it, which holds because mth_ddc presents chip 0
-well after its launch and launches are a shot apart. With G =
+its sum restarts. A launch in the ``i_valid`` clock of a chip 0 counts for
+that chip. A launch must not fall in the 10 clocks after it, which holds
+because mth_ddc presents chip 0 well after its launch and launches are a
+shot apart. With G =
 ``LASER.GAIN`` (unsigned, 1024 is 1.0) the correction of chip m of the shot
 is
 
@@ -247,7 +248,8 @@ which are the chips that reach its bins, with the fields of the shot's
 bank. It ends at its last chip, or at the next chip 0 if that comes first,
 which then belongs to the next window only. In the window the unit counts
 skipped chips, saturating at 4,095, and notes whether ``o_locked`` was 0
-at any of its chips, taken as the previous chip left it.
+at any of its chips, taken after the chip's own tracker step as it is shown
+with the chip's ``o_valid``.
 
 When the window of a B that has its A ends, the unit presents the pair's
 verdict for one clock with ``o_verdict_valid``, and holds the pair number
@@ -297,10 +299,11 @@ over two clocks of the fold. The tracker update of one chip completes
 before that of the next begins, which the minimum of 8 clocks between aux
 chips allows.
 
-``o_mag`` changes 9 clocks after the ``i_valid`` of its chip, and
-``o_locked``, ``o_stage`` and ``o_freq`` change 11 clocks after it. A launch
-takes ``o_locked`` of its own clock. A verdict is presented 9 clocks after
-the ``i_valid`` of the chip that ends the window.
+``o_locked`` changes in the clock of the ``o_valid`` of the chip that
+changes it, and a launch takes ``o_locked`` of its own clock. ``o_mag``
+changes 9 clocks after the ``i_valid`` of its chip, ``o_stage`` and
+``o_freq`` 11 clocks after it. A verdict is presented 12 clocks after the
+``i_valid`` of the chip that ends the window.
 
 Pipeline
 ~~~~~~~~
@@ -322,12 +325,14 @@ after its ``i_valid`` as follows:
        added to p, each over two 32-bit halves, the high half one clock after
        the low half.
    * - 8
-     - Phase, magnitude, skip, residual e (d in stage 0), window and verdict
-       of the shot, loop shifts.
+     - Phase, magnitude, skip, residual e (d in stage 0), loop shifts.
    * - 9
      - Low halves of p and f, aid or window sum, counters.
    * - 10
      - High halves of p and f with the clamp, stage and lock indicator.
+   * - 11
+     - Window and verdict of the shot. At a chip 0 the shot becomes current
+       here, and the gain steps before it take G from the launch.
    * - 9 to 14
      - G * e_used into phi, two gain bits per clock.
    * - 15
