@@ -483,6 +483,45 @@ headers.
      - Both
      - 7 s
 
+Laser correction unit
+---------------------
+
+The unit cases drive mth_laser alone and compare every angle, status output
+and verdict with the bit-true model of the unit page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Cases
+     - Cover points (module)
+   * - Frequency aid over 16,384 chips 8 clocks apart, wide stage for
+       2^(s+1) chips, narrow stage, and the lock indicator after a window of
+       1,024 chips.
+     - ``laser_aid``, ``laser_track``
+     - ``cover_laser_aid_to_wide``, ``cover_laser_wide_to_narrow``
+       (mth_laser)
+   * - Prediction over the clocks since the previous aux chip, with n other
+       than 8 in the aid and in the loop.
+     - ``laser_realign``, ``laser_verdict``
+     - ``cover_laser_aid_realigned``, ``cover_laser_loop_realigned``
+       (mth_laser)
+   * - Skipped chips, and the restart from the aid after a window with a
+       mean residual of 1/8 turn or more.
+     - ``laser_skip``
+     - ``cover_laser_skipped_chip``, ``cover_laser_relock`` (mth_laser)
+   * - Frequency at its clamp.
+     - ``laser_random``
+     - ``cover_laser_freq_clamp`` (mth_laser)
+   * - Decision at the A launch, a B without its A, a window ended by the
+       next chip 0, DEGRADED verdicts and the held trailer word.
+     - ``laser_verdict``, ``laser_random``
+     - ``cover_laser_b_without_a``, ``cover_laser_window_cut``,
+       ``cover_laser_verdict_degraded`` (mth_laser_shot)
+   * - Reset in traffic, angles 0 until the next applied chip 0.
+     - ``laser_reset``
+     - (checked by the case)
+
 Frame ring
 ----------
 

@@ -336,7 +336,7 @@ after its ``i_valid`` as follows:
    * - 9 to 14
      - G * e_used into phi, two gain bits per clock.
    * - 15
-     - ``o_valid`` with ``o_angle``.
+     - ``o_valid`` with ``o_angle``, and ``o_locked`` of the chip.
 
 A chip with negative I is not negated. Its x and y run through the stages
 with the decision mirrored (y > 0 in place of y < 0), which gives exactly
