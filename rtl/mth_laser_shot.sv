@@ -44,6 +44,9 @@ module mth_laser_shot
   logic                        shot_applied_r;
   logic     [LASER_GAIN_W-1:0] shot_gain_r;
   logic     [      SHOT_W-1:0] shot_pair_r;
+  logic                        shot_from_a_r;
+  logic     [LASER_SKIP_W-1:0] from_a_skipped;
+  logic                        from_a_lost;
   logic                        window_active_r;
   logic     [      LAST_W-1:0] window_left_r;
   logic     [LASER_SKIP_W-1:0] window_skipped_r;
@@ -116,12 +119,14 @@ module mth_laser_shot
   always_comb begin
     verdict.reserved = '0;
     verdict.skipped_b = close_skipped;
-    verdict.skipped_a = a_skipped_r;
-    verdict.lock_lost = a_lost_r || close_lost;
+    from_a_skipped = shot_from_a_r ? a_skipped_r : '0;
+    from_a_lost = shot_from_a_r && a_lost_r;
+    verdict.skipped_a = from_a_skipped;
+    verdict.lock_lost = from_a_lost || close_lost;
     verdict.applied = shot_applied_r;
     verdict.enabled = shot_enable_r;
     verdict.degraded = shot_enable_r &&
-        (!shot_applied_r || verdict.lock_lost || a_skipped_r != '0 || close_skipped != '0);
+        (!shot_applied_r || verdict.lock_lost || from_a_skipped != '0 || close_skipped != '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -132,6 +137,7 @@ module mth_laser_shot
       shot_applied_r <= 1'b0;
       shot_gain_r <= '0;
       shot_pair_r <= '0;
+      shot_from_a_r <= 1'b0;
       window_active_r <= 1'b0;
       window_left_r <= '0;
       window_skipped_r <= '0;
@@ -150,6 +156,9 @@ module mth_laser_shot
         shot_applied_r <= launch_applied_r;
         shot_gain_r <= launch_gain_r;
         shot_pair_r <= launch_pair_r;
+        // A launch can be cancelled before its chip 0, so a B takes the
+        // window counts of its A only when that A was the shot before it.
+        shot_from_a_r <= shot_a_r && (shot_pair_r == launch_pair_r);
         window_active_r <= 1'b1;
         window_left_r <= launch_last_r - 1'b1;
         window_skipped_r <= LASER_SKIP_W'(i_skip);

@@ -281,6 +281,11 @@ enabled. ``o_degraded`` is raised with ``o_verdict_valid`` when DEGRADED is
 set. Verdicts are given for every pair whose A and B were launched, also
 for a pair that a later unit discards.
 
+The window of A counts only when the A was the current shot just before
+its B. An A whose chip 0 never came, because a later launch cancelled its
+start, has no window, so the verdict reads 0 skipped chips in A and takes
+LOCK_LOST from the window of B alone.
+
 Reset
 -----
 
