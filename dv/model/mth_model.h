@@ -57,6 +57,7 @@ enum Event {
 };
 
 int sense_lanes(Variant variant);
+int aux_lane(Variant variant);
 int fiber_count(Variant variant);
 int lanes_per_fiber(Variant variant);
 
@@ -122,6 +123,9 @@ struct ShotControl {
   unsigned launch_phase = 0;   // turns * 2^16
   bool pps_failed = false;     // failed checks of the shot record
   bool ref_failed = false;
+  // correction angle of chips 0 on (o_angle of mth_laser, turns * 2^24),
+  // empty without the correction
+  std::vector<uint32_t> laser_angle;
 };
 
 struct Header;
@@ -264,6 +268,19 @@ struct SensorTrace {
   std::vector<ReflectorSum> sums;  // stream order: window bins ascending, fibers ascending
   std::vector<SensorOut> sensors;  // walk order
 };
+
+// one dump of the aux mth_ddc: presented in clock, clip as its o_clip
+struct AuxChip {
+  uint64_t clock = 0;
+  Cplx value;
+  bool clip = false;
+  bool first = false;
+};
+
+// aux dumps of the schedule that starts at sample start and runs until the
+// next start (windows that end before it)
+std::vector<AuxChip> aux_chips(const SampleSource &source, int lane, uint64_t start,
+                               uint64_t next_start);
 
 // golay codes, chip value +1 or -1, own recursion
 int golay_chip(bool code_b, unsigned code_log2, unsigned index);

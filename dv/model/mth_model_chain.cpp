@@ -16,13 +16,19 @@ struct StageStatus {
 
 const StageStatus stage_status[STAGE_COUNT] = {
     {"ddc", true, "unit page"},
-    {"derot", true, "unit page; arctangent table taken as round(2^32 atan(2^-k) / 2pi)"},
+    {"derot", true,
+     "unit page, with the laser correction angle added to the NCO angle; arctangent table "
+     "taken as round(2^32 atan(2^-k) / 2pi)"},
     {"golay", true, "unit page, exact integer correlation"},
     {"pair", true, "unit page; in S reflector selection by the bitmaps"},
     {"phase", true, "unit page; in S the sensor walk over the reflector store"},
     {"unwrap", true, "unit page"},
     {"frame", true, "interface frame format; flags 1 and 2 from the B record given by the caller"},
 };
+
+const uint64_t DDC_PRESENT_CLOCKS = 12;
+const int SAMPLE_HIGH = (1 << (SAMPLE_W - 1)) - 1;
+const int SAMPLE_LOW = -(1 << (SAMPLE_W - 1));
 
 }  // namespace
 
@@ -56,6 +62,23 @@ PairControl PairControl::from_header(const Header &header) {
 const char *stage_name(Stage stage) { return stage_status[stage].name; }
 
 std::string stage_note(Stage stage) { return stage_status[stage].note; }
+
+std::vector<AuxChip> aux_chips(const SampleSource &source, int lane, uint64_t start,
+                               uint64_t next_start) {
+  std::vector<AuxChip> chips;
+  for (uint64_t window = start; window + CHIP_SAMPLES - 1 < next_start; window += CHIP_SAMPLES) {
+    AuxChip chip;
+    chip.clock = window + DDC_PRESENT_CLOCKS;
+    chip.value = ddc_window(source, lane, window, nullptr);
+    chip.first = window == start;
+    for (int t = 0; t < CHIP_SAMPLES; t++) {
+      int sample = source(window + t, lane);
+      if (sample == SAMPLE_HIGH || sample == SAMPLE_LOW) chip.clip = true;
+    }
+    chips.push_back(chip);
+  }
+  return chips;
+}
 
 unsigned shot_chips(const Config &config) {
   return config.bin_offset + config.bins + config.code_length() - 1;
@@ -117,7 +140,7 @@ ShotTrace BitModel::shot(const SampleSource &source, const ShotControl &control,
   for (int lane = 0; lane < lanes; lane++) {
     trace.chips[lane] =
         ddc_chips(source, lane + 1, control.launch_clock, control.held_delay, chips);
-    trace.derot[lane] = derotate(trace.chips[lane], control.held_freq);
+    trace.derot[lane] = derotate(trace.chips[lane], control.held_freq, control.laser_angle);
     golay_lattice(trace.derot[lane], config.code_log2, trace.corr_a[lane], trace.corr_b[lane]);
     const std::vector<Cplx> &own = control.code_b ? trace.corr_b[lane] : trace.corr_a[lane];
     trace.bins[lane].assign(own.begin() + config.bin_offset,

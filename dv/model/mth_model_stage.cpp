@@ -104,8 +104,9 @@ static int64_t rotator_atan(int stage) { return (atan_turns(stage) + (1 << 13)) 
 
 static bool fits(int64_t value, int width) { return saturate(value, width) == value; }
 
-unsigned derot_angle(unsigned chip, int32_t held_freq) {
-  uint32_t acc = (NCO_ROUNDING - static_cast<uint32_t>(chip) * static_cast<uint32_t>(held_freq)) &
+unsigned derot_angle(unsigned chip, int32_t held_freq, uint32_t correction) {
+  uint32_t acc = (NCO_ROUNDING - static_cast<uint32_t>(chip) * static_cast<uint32_t>(held_freq) +
+                  correction) &
                  ((1u << NCO_W) - 1);
   return acc >> (NCO_W - ROTATOR_Z_W);
 }
@@ -159,10 +160,14 @@ std::vector<CplxD> derotate_double(const std::vector<CplxD> &chips, int32_t held
   return out;
 }
 
-std::vector<Cplx> derotate(const std::vector<Cplx> &chips, int32_t held_freq) {
+std::vector<Cplx> derotate(const std::vector<Cplx> &chips, int32_t held_freq,
+                           const std::vector<uint32_t> &correction) {
   std::vector<Cplx> out(chips.size());
-  for (size_t chip = 0; chip < chips.size(); chip++)
-    out[chip] = rotate(chips[chip], derot_angle(static_cast<unsigned>(chip), held_freq), nullptr);
+  for (size_t chip = 0; chip < chips.size(); chip++) {
+    uint32_t added = chip < correction.size() ? correction[chip] : 0;
+    out[chip] =
+        rotate(chips[chip], derot_angle(static_cast<unsigned>(chip), held_freq, added), nullptr);
+  }
   return out;
 }
 

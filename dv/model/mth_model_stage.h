@@ -24,10 +24,11 @@ std::vector<CplxD> ddc_chips_double(const SampleSource &source, int lane,
 
 // derotation of one lane's chips by the held frequency
 int64_t atan_turns(int stage);
-unsigned derot_angle(unsigned chip, int32_t held_freq);
+unsigned derot_angle(unsigned chip, int32_t held_freq, uint32_t correction = 0);
 // input_fraction: fraction bits the sample already carries (error budget)
 Cplx rotate(Cplx sample, unsigned angle, bool *exact, int input_fraction = 0);
-std::vector<Cplx> derotate(const std::vector<Cplx> &chips, int32_t held_freq);
+std::vector<Cplx> derotate(const std::vector<Cplx> &chips, int32_t held_freq,
+                           const std::vector<uint32_t> &correction = {});
 std::vector<CplxD> derotate_double(const std::vector<CplxD> &chips, int32_t held_freq);
 
 // pair: B rotated and requantized, then added to the stored A

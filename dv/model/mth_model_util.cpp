@@ -7,6 +7,8 @@ namespace mth {
 
 int sense_lanes(Variant variant) { return variant == Variant::D ? 4 : 8; }
 
+int aux_lane(Variant variant) { return variant == Variant::D ? 5 : 8; }
+
 int fiber_count(Variant variant) { return variant == Variant::D ? 2 : 8; }
 
 int lanes_per_fiber(Variant variant) { return variant == Variant::D ? 2 : 1; }
