@@ -112,9 +112,9 @@ module mth_laser
     return ((value & (below + 1'b1)) != '0) && (!value[XY_W-1] || ((value & below) != '0));
   endfunction
 
-  // A chip with negative I is rotated by half a turn. Its x and y are not
-  // negated but run negated through the stages, which the odd symmetry of the
-  // rounding allows, and y = 0 then takes the y < 0 side's mirror.
+  // A chip with negative I is turned by half a turn without negating x and y.
+  // They run negated through the stages, which the odd symmetry of the
+  // rounding allows, so the decision becomes y > 0 instead of y < 0.
   function automatic vector_t rotate(vector_t value, logic [SHIFT_W-1:0] shift, logic flip);
     logic    [XY_W-1:0] x_shifted;
     logic    [XY_W-1:0] y_shifted;
@@ -291,8 +291,9 @@ module mth_laser
   // vectoring, two stages per clock
   assign folding = |pipe_r[FOLD_STEPS-1:1];
 
-  // the ports feed the stages whenever no chip is folding, so i_valid only
-  // enables the registers and stays off the adder path
+  // The ports feed the stages whenever no chip is folding, so i_valid only
+  // enables the registers. i_i and i_q pass two stages in their own clock and
+  // must come straight from registers.
   always_comb begin
     if (folding) begin
       fold_in   = cordic_r;
@@ -367,7 +368,7 @@ module mth_laser
     freq_step = FREQ_STEP_W'($signed(used)) << freq_shift_r;
   end
 
-  // prediction sum and phase update; the low half runs one clock ahead
+  // prediction sum and phase update, low half one clock ahead
   always_comb begin
     freq_wide = PREDICT_W'($signed(f_r));
     predict_terms[0] = freq_wide << 3;
