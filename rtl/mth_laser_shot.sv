@@ -100,8 +100,7 @@ module mth_laser_shot
     end
   end
 
-  // window of the current shot; a chip 0 closes the previous window before
-  // it opens its own
+  // window of the current shot, closed by a chip 0 before it opens its own
   always_comb begin
     skipped_next = window_skipped_r + LASER_SKIP_W'(i_skip && window_skipped_r != SKIP_MAX);
     lost_next = window_lost_r || !i_chip_locked;
