@@ -335,8 +335,15 @@ module mth_laser
   end
 
   always_ff @(posedge i_clk) begin
-    if (pipe_r[PHASE_STEP]) begin
+    if (!i_rst_n) begin
+      mag_r <= '0;
+    end else if (pipe_r[PHASE_STEP]) begin
       mag_r <= mag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pipe_r[PHASE_STEP]) begin
       a_prev_r <= phase;
       residual_r <= (stage_r != STAGE_AID && skip) ? '0 : difference;
       aid_r <= (stage_r == STAGE_AID);

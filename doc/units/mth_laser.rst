@@ -290,7 +290,8 @@ Reset
 -----
 
 Reset returns the stage to 0, clears p, f, D, K, T, W, the lock indicator,
-the shot state and the held verdict (pair 0, word 0), and ``o_angle`` is 0
+the shot state, the held verdict (pair 0, word 0) and the magnitude of the
+latest aux chip (``o_mag`` reads 0), and ``o_angle`` is 0
 until the next chip 0 of an applied pair.
 
 Timing
