@@ -35,20 +35,42 @@ constexpr uint32_t FIBER_WORDS = (MAX_BINS + MTH_BITMAP_WORD_BINS - 1) / MTH_BIT
 constexpr uint32_t SENSOR_ENTRIES = 256;
 constexpr int TABLE_LATENCY = 3;
 constexpr uint32_t TICKS_PER_SECOND = 37;
-constexpr int EVENTS = MTH_EV_COUNT;
 
-const uint32_t BANK_RESET[MTH_BANK_WORDS] = {
+// release 1.1 items, from the interface specification
+constexpr int EVENTS = 14;
+constexpr uint32_t EV_LASER = 13;
+constexpr uint32_t BANK_WORDS = 16;
+constexpr uint32_t VERSION_VALUE = 0x00000101;
+constexpr uint32_t LASER_STATUS = 0x0034;
+constexpr uint32_t LASER_FREQ = 0x0038;
+constexpr uint32_t BANK_LASER = 0x3C;
+constexpr uint32_t LASER_RESET = 0x04040080;
+constexpr uint32_t LASER_MASK = 0xFFFFFFF1;
+constexpr uint32_t LASER_ENABLE = 1u << 0;
+constexpr int LASER_BANDWIDTH_SHIFT = 4;
+constexpr int LASER_GAIN_SHIFT = 8;
+constexpr int LASER_AUX_MIN_SHIFT = 20;
+constexpr uint32_t LASER_BANDWIDTH_MIN = 2;
+constexpr uint32_t LASER_BANDWIDTH_MAX = 14;
+constexpr uint32_t CAUSE_AUX_LANE = 11;
+constexpr uint32_t CAUSE_LASER_BANDWIDTH = 12;
+constexpr uint32_t TRAILER_BYTES = 4;
+constexpr uint32_t AUX_FIBER = 7;
+
+const uint32_t BANK_RESET[BANK_WORDS] = {
     MTH_BANK_CODE_RESET,      MTH_BANK_BINS_RESET,         MTH_BANK_BIN_OFFSET_RESET,
     MTH_BANK_ROUND_TRIP_RESET, MTH_BANK_GUARD_RESET,       MTH_BANK_GAUGE_RESET,
     VARIANT_S ? MTH_BANK_FIBERS_RESET_S : MTH_BANK_FIBERS_RESET_D, MTH_BANK_FADE_RESET,         MTH_BANK_UNWRAP_RESET,
     MTH_BANK_MOD_DELAY_RESET, MTH_BANK_SEARCH_RESET,       MTH_BANK_BURST_ENERGY_RESET,
-    MTH_BANK_BURST_PEAK_RESET, MTH_BANK_CLIP_RESET,        MTH_BANK_LOOP_RESET};
-const uint32_t BANK_MASK[MTH_BANK_WORDS] = {
+    MTH_BANK_BURST_PEAK_RESET, MTH_BANK_CLIP_RESET,        MTH_BANK_LOOP_RESET,
+    LASER_RESET};
+const uint32_t BANK_MASK[BANK_WORDS] = {
     MTH_BANK_CODE_MASK,      MTH_BANK_BINS_MASK,         MTH_BANK_BIN_OFFSET_MASK,
     MTH_BANK_ROUND_TRIP_MASK, MTH_BANK_GUARD_MASK,       MTH_BANK_GAUGE_MASK,
     MTH_BANK_FIBERS_MASK,    MTH_BANK_FADE_MASK,         MTH_BANK_UNWRAP_MASK,
     MTH_BANK_MOD_DELAY_MASK, MTH_BANK_SEARCH_MASK,       MTH_BANK_BURST_ENERGY_MASK,
-    MTH_BANK_BURST_PEAK_MASK, MTH_BANK_CLIP_MASK,        MTH_BANK_LOOP_MASK};
+    MTH_BANK_BURST_PEAK_MASK, MTH_BANK_CLIP_MASK,        MTH_BANK_LOOP_MASK,
+    LASER_MASK};
 
 uint32_t word_of(uint32_t bank_offset) { return bank_offset / 4; }
 
@@ -104,6 +126,8 @@ struct Inputs {
   bool lost_lock = false, ref_fault = false, timing_locked = false;
   uint32_t track_delay = 0, track_freq = 0;
   uint32_t events = 0;
+  bool laser_locked = false;
+  uint32_t laser_stage = 0, laser_freq = 0, laser_mag = 0;
   bool bitmap_read = false, sensor_read = false;
   uint32_t bitmap_addr = 0, sensor_addr = 0;
 };
@@ -125,7 +149,7 @@ struct Model {
   uint32_t ring_lo = 0, ring_hi = 0, ring_slots = MTH_RING_SLOTS_RESET;
   uint32_t slot_pages = MTH_RING_SLOT_PAGES_RESET, consumer = 0;
   uint32_t count[EVENTS] = {};
-  uint32_t staged[MTH_BANK_WORDS], active[MTH_BANK_WORDS];
+  uint32_t staged[BANK_WORDS], active[BANK_WORDS];
   uint32_t epoch = 0, layout_epoch = 0;
   uint64_t applies = 0, refusals = 0;
   bool applied_now = false, drained_now = false;
@@ -138,8 +162,8 @@ struct Model {
   bool sensor_known[8][256] = {};
 
   Model() {
-    std::copy(BANK_RESET, BANK_RESET + MTH_BANK_WORDS, staged);
-    std::copy(BANK_RESET, BANK_RESET + MTH_BANK_WORDS, active);
+    std::copy(BANK_RESET, BANK_RESET + BANK_WORDS, staged);
+    std::copy(BANK_RESET, BANK_RESET + BANK_WORDS, active);
   }
 
   static uint32_t popcount(uint32_t value) { return (uint32_t)__builtin_popcount(value); }
@@ -172,16 +196,20 @@ struct Model {
         if (fibers >> fiber & 1) outputs += sensors[fiber];
       }
     }
-    if (32 + 4 * outputs > 4096ull * slot_pages) return MTH_CAUSE_FRAME;
+    if (32 + 4 * outputs + TRAILER_BYTES > 4096ull * slot_pages) return MTH_CAUSE_FRAME;
     uint64_t search = staged[word_of(MTH_BANK_SEARCH)];
     uint64_t widest = std::max(search & 0xFF, (search >> 8) & 0xFF);
     if (mod_delay + 8 * widest + MTH_BURST_LATENCY > 8 * (round_trip + guard)) return MTH_CAUSE_MOD_DELAY;
     if (VARIANT_S && grid_period < MTH_WALK_CLOCKS) return MTH_CAUSE_WALK;
+    uint32_t laser = staged[word_of(BANK_LASER)];
+    if (VARIANT_S && (laser & LASER_ENABLE) && (fibers >> AUX_FIBER & 1)) return CAUSE_AUX_LANE;
+    uint32_t bandwidth = laser >> LASER_BANDWIDTH_SHIFT & 0xF;
+    if (bandwidth < LASER_BANDWIDTH_MIN || bandwidth > LASER_BANDWIDTH_MAX) return CAUSE_LASER_BANDWIDTH;
     return 0;
   }
 
   bool is_staging(uint32_t addr) const {
-    return addr >= MTH_STAGING && addr < MTH_STAGING + 4 * MTH_BANK_WORDS;
+    return addr >= MTH_STAGING && addr < MTH_STAGING + 4 * BANK_WORDS;
   }
   bool ring_locked(const Inputs &in) const { return enable || !in.dma_idle; }
 
@@ -212,13 +240,16 @@ struct Model {
     }
     if (addr >= MTH_COUNT(0) && addr < MTH_COUNT(EVENTS)) return count[(addr - MTH_COUNT(0)) / 4];
     if (is_staging(addr)) return staged[(addr - MTH_STAGING) / 4];
-    if (addr >= MTH_ACTIVE && addr < MTH_ACTIVE + 4 * MTH_BANK_WORDS) {
+    if (addr >= MTH_ACTIVE && addr < MTH_ACTIVE + 4 * BANK_WORDS) {
       return active[(addr - MTH_ACTIVE) / 4];
     }
     switch (addr) {
       case MTH_ID: return MTH_ID_VALUE;
       case MTH_CAPS: return CAPS_VALUE;
-      case MTH_VERSION: return MTH_VERSION_VALUE;
+      case MTH_VERSION: return VERSION_VALUE;
+      case LASER_STATUS:
+        return (in.laser_locked ? 1u : 0u) | (in.laser_stage & 3) << 1 | (in.laser_mag & 0xFFFF) << 16;
+      case LASER_FREQ: return in.laser_freq;
       case MTH_CONTROL: return enable ? MTH_CONTROL_ENABLE : 0;
       case MTH_COMMIT:
         return (pending ? MTH_COMMIT_PENDING : 0) | (error ? MTH_COMMIT_ERROR : 0) |
@@ -299,7 +330,7 @@ struct Model {
       const uint32_t layout_words[] = {word_of(MTH_BANK_BINS), word_of(MTH_BANK_BIN_OFFSET),
                                        word_of(MTH_BANK_GAUGE), word_of(MTH_BANK_FIBERS)};
       for (uint32_t word : layout_words) layout |= staged[word] != active[word];
-      std::copy(staged, staged + MTH_BANK_WORDS, active);
+      std::copy(staged, staged + BANK_WORDS, active);
       epoch = (epoch + 1) & 0xFF;
       if (layout || enable_rise) layout_epoch = (layout_epoch + 1) & 0xFF;
       apply_wait = false;
@@ -394,7 +425,14 @@ const std::vector<CfgField> CFG_LAYOUT = {
     {8, -1, 0}, {8, -2, 0}, {4, 0, 0},   {16, 1, 0},  {16, 2, 0},  {16, 3, 0},  {8, 4, 0},
     {5, 5, 0},  {8, 6, 0},  {16, 7, 0},  {1, 8, 0},   {1, 8, 1},   {4, 8, 4},   {16, 9, 0},
     {8, 10, 0}, {8, 10, 8}, {8, 10, 16}, {4, 10, 24}, {16, 11, 0}, {16, 12, 0}, {10, 13, 0},
-    {4, 14, 0}, {4, 14, 4}, {4, 14, 8},  {3, 14, 12}};
+    {4, 14, 0}, {4, 14, 4}, {4, 14, 8},  {3, 14, 12}, {1, 15, 0},  {4, 15, 4},  {12, 15, 8},
+    {12, 15, 20}};
+
+int cfg_width() {
+  int width = 0;
+  for (const CfgField &field : CFG_LAYOUT) width += field.width;
+  return width;
+}
 
 struct WriteOp {
   uint32_t addr, data;
@@ -566,6 +604,8 @@ class Bench {
     top->i_track_delay = in.track_delay;
     top->i_track_freq = in.track_freq;
     top->i_events = in.events;
+    top->i_laser_status = (uint64_t)in.laser_locked << 50 | (uint64_t)(in.laser_stage & 3) << 48 |
+                          (uint64_t)in.laser_freq << 16 | (in.laser_mag & 0xFFFF);
     top->i_bitmap_read = in.bitmap_read;
     top->i_bitmap_addr = in.bitmap_addr;
     top->i_sensor_read = in.sensor_read;
@@ -682,7 +722,7 @@ class Bench {
         }
       }
       compare_outputs();
-      uint32_t epoch = (uint32_t)get_bits(top->o_cfg, 204, 8);
+      uint32_t epoch = (uint32_t)get_bits(top->o_cfg, cfg_width() - 8, 8);
       if (epoch != last_epoch) epoch_changes.push_back(cycle);
       last_epoch = epoch;
     }
@@ -744,7 +784,7 @@ class Bench {
     for (int word = 0; word < 3; word++) {
       check(top->o_grid[word] == (uint32_t)grid_want[word], "o_grid word %d", word);
     }
-    int lsb = 212;
+    int lsb = cfg_width();
     for (const CfgField &field : CFG_LAYOUT) {
       lsb -= field.width;
       uint64_t got = get_bits(top->o_cfg, lsb, field.width);
@@ -776,6 +816,7 @@ struct Environment {
   uint32_t phase = 0;
   uint32_t shot = 0;
   int event_percent = 3;
+  int laser_percent = 5;
   bool grid = false;
   bool random_status = true;
   std::deque<std::pair<uint64_t, uint32_t>> in_flight;
@@ -786,6 +827,14 @@ struct Environment {
     environment.random_status = false;
     environment.event_percent = 0;
     return environment;
+  }
+
+  static void randomize_laser(Bench &bench) {
+    Inputs &in = bench.in;
+    in.laser_locked = bench.chance(50);
+    in.laser_stage = bench.random(4);
+    in.laser_freq = bench.rng();
+    in.laser_mag = bench.random(0x10000);
   }
 
   void operator()(Bench &bench) {
@@ -802,6 +851,7 @@ struct Environment {
       in.track_delay = bench.random(0x10000);
       in.track_freq = bench.random(0x1000000);
       in.producer = bench.random(2 * RING_SLOTS_MAX);
+      if (bench.chance(laser_percent)) randomize_laser(bench);
     }
     for (int event = 0; event < EVENTS; event++) {
       if (bench.chance(event_percent)) in.events |= 1u << event;
@@ -830,12 +880,12 @@ uint32_t all_addresses[] = {
     MTH_TIME_TICKS,   MTH_TIME_SECONDS, MTH_LOOP_FREQ,        MTH_LOOP_DELAY,
     MTH_VERSION,      MTH_GRID_PERIOD,  MTH_GRID_OFFSET,  MTH_GRID_LAUNCH_DELAY, MTH_RING_BASE_LO,
     MTH_RING_BASE_HI, MTH_RING_SLOTS,   MTH_RING_SLOT_PAGES,  MTH_RING_PRODUCER,
-    MTH_RING_CONSUMER, MTH_EPOCH};
+    MTH_RING_CONSUMER, MTH_EPOCH,       LASER_STATUS,         LASER_FREQ};
 
 std::vector<uint32_t> mapped_addresses() {
   std::vector<uint32_t> list(std::begin(all_addresses), std::end(all_addresses));
   for (uint32_t event = 0; event < EVENTS; event++) list.push_back(MTH_COUNT(event));
-  for (uint32_t word = 0; word < MTH_BANK_WORDS; word++) {
+  for (uint32_t word = 0; word < BANK_WORDS; word++) {
     list.push_back(MTH_STAGING + 4 * word);
     list.push_back(MTH_ACTIVE + 4 * word);
   }
@@ -885,7 +935,9 @@ void test_access(Bench &bench) {
       {MTH_RING_SLOTS, MTH_RING_SLOTS_RESET},
       {MTH_RING_SLOT_PAGES, MTH_RING_SLOT_PAGES_RESET},
       {MTH_RING_CONSUMER, 0},
-      {MTH_EPOCH, 0}};
+      {MTH_EPOCH, 0},
+      {LASER_STATUS, 0},
+      {LASER_FREQ, 0}};
   for (const Expect &expect : resets) {
     uint32_t value = bench.read_now(expect.addr);
     check(value == expect.value, "reset 0x%04x: 0x%08x, expected 0x%08x", expect.addr, value,
@@ -894,7 +946,7 @@ void test_access(Bench &bench) {
   for (uint32_t event = 0; event < EVENTS; event++) {
     check(bench.read_now(MTH_COUNT(event)) == 0, "reset COUNT[%u] not 0", event);
   }
-  for (uint32_t word = 0; word < MTH_BANK_WORDS; word++) {
+  for (uint32_t word = 0; word < BANK_WORDS; word++) {
     uint32_t staged = bench.read_now(MTH_STAGING + 4 * word);
     uint32_t active = bench.read_now(MTH_ACTIVE + 4 * word);
     check(staged == BANK_RESET[word] && active == BANK_RESET[word],
@@ -903,13 +955,18 @@ void test_access(Bench &bench) {
   }
   note("reset values checked");
 
-  // VERSION carries the release of the header and ignores a write with OKAY
+  // software builds against the register header, so it must give the same map
+  check(MTH_BANK_WORDS == BANK_WORDS && MTH_EV_COUNT == (uint32_t)EVENTS && MTH_VERSION_VALUE == VERSION_VALUE,
+        "register header: %u bank words, %u events, VERSION 0x%08x, expected %u, %d, 0x%08x",
+        (uint32_t)MTH_BANK_WORDS, (uint32_t)MTH_EV_COUNT, (uint32_t)MTH_VERSION_VALUE, BANK_WORDS, EVENTS,
+        VERSION_VALUE);
+
+  // VERSION carries release 1.1 and ignores a write with OKAY
   uint32_t version = bench.read_now(MTH_VERSION);
   uint32_t major = (version & MTH_VERSION_MAJOR_MASK) >> MTH_VERSION_MAJOR_SHIFT;
   uint32_t minor = (version & MTH_VERSION_MINOR_MASK) >> MTH_VERSION_MINOR_SHIFT;
-  check(version == MTH_VERSION_VALUE && major == MTH_RELEASE_MAJOR && minor == MTH_RELEASE_MINOR,
-        "VERSION 0x%08x (release %u.%u), expected 0x%08x", version, major, minor,
-        MTH_VERSION_VALUE);
+  check(version == VERSION_VALUE && major == 1 && minor == 1, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
+        version, major, minor, VERSION_VALUE);
   uint32_t version_resp = bench.write_now(MTH_VERSION, ~version);
   uint32_t version_after = bench.read_now(MTH_VERSION);
   check(version_resp == 0 && version_after == version,
@@ -1037,16 +1094,16 @@ void test_commit(Bench &bench) {
     bench.drain();
     for (int wait = 0; wait < 5; wait++) bench.clock();
   }
-  // frame check: 2 fibers of 1000 outputs need 8032 bytes
+  // frame check: 2 fibers of 1000 outputs need 8036 bytes
   write_good_bank(bench, 6, 1002);
   bench.write_now(MTH_GRID_PERIOD, 100000);
   bench.write_now(MTH_RING_SLOT_PAGES, 1);
   bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
   check(((bench.read_now(MTH_COMMIT) & MTH_COMMIT_CAUSE_MASK) >> MTH_COMMIT_CAUSE_SHIFT) == 8,
-        "frame of 8032 bytes in one page not refused with cause 8");
+        "frame of 8036 bytes in one page not refused with cause 8");
   bench.write_now(MTH_RING_SLOT_PAGES, 2);
   bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
-  check(!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_ERROR), "frame of 8032 bytes in two pages refused");
+  check(!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_ERROR), "frame of 8036 bytes in two pages refused");
   settle(bench, 5);
 
   // spacing from the round trip: bins 64 at offset 0 pass, a 55 km cable round trip does not
@@ -1355,6 +1412,64 @@ void test_reset(Bench &bench) {
           (unsigned long long)write_exec, (unsigned long long)(reset_end + 2));
     check(bench.read_now(MTH_GRID_OFFSET) == 0xABCD0000u + round, "write after reset lost");
   }
+
+  // the laser registers and event 13 read their reset values from the first read after reset
+  for (int round = 0; round < 6; round++) {
+    environment.random_status = true;
+    environment.event_percent = 3;
+    for (int count = 0; count < 20; count++) {
+      bench.write(MTH_STAGING + BANK_LASER, bench.rng());
+      bench.in.events |= 1u << EV_LASER;
+      bench.write(MTH_IRQ_ENABLE, 1u << EV_LASER);
+      bench.read(MTH_COUNT(EV_LASER));
+    }
+    bench.write(MTH_STAGING + BANK_LASER, LASER_RESET ^ 0x00101000u);
+    bench.write(MTH_COMMIT, MTH_COMMIT_PENDING);
+    for (int wait = 200 + bench.random(300); wait > 0; wait--) bench.clock();
+    check(bench.model.count[EV_LASER] > 0, "no event 13 before the reset");
+
+    environment.random_status = false;
+    environment.event_percent = 0;
+    bench.in.laser_locked = false;
+    bench.in.laser_stage = 0;
+    bench.in.laser_freq = 0;
+    bench.in.laser_mag = 0;
+    bench.reset(1 + bench.random(3));
+    bench.back_pressure = false;
+    uint64_t reset_end = bench.cycle;
+    struct Probe {
+      uint32_t addr, value, read;
+      uint64_t exec;
+    };
+    Probe probes[] = {{MTH_STAGING + BANK_LASER, LASER_RESET, 0, 0},
+                      {MTH_ACTIVE + BANK_LASER, LASER_RESET, 0, 0},
+                      {MTH_COUNT(EV_LASER), 0, 0, 0},
+                      {MTH_IRQ_STATUS, 0, 0, 0},
+                      {MTH_IRQ_ENABLE, 0, 0, 0},
+                      {LASER_STATUS, 0, 0, 0},
+                      {LASER_FREQ, 0, 0, 0},
+                      {MTH_VERSION, VERSION_VALUE, 0, 0}};
+    Probe *first = &probes[round % 2];
+    std::swap(probes[0], *first);
+    for (Probe &probe : probes) {
+      bench.read(probe.addr, [&probe](uint32_t data, uint64_t when) {
+        probe.read = data;
+        probe.exec = when;
+      });
+    }
+    bench.drain();
+    bench.back_pressure = true;
+    check(probes[0].exec == reset_end + 2, "first read after reset handled at %llu, expected %llu",
+          (unsigned long long)probes[0].exec, (unsigned long long)(reset_end + 2));
+    for (const Probe &probe : probes) {
+      check(probe.read == probe.value, "read 0x%04x after reset: 0x%08x, expected 0x%08x", probe.addr,
+            probe.read, probe.value);
+    }
+    check(!bench.top->o_irq, "o_irq after reset");
+  }
+  environment.random_status = true;
+  environment.event_percent = 3;
+  note("reset: laser registers read back their reset values after 6 resets");
 }
 
 // S tables
@@ -1425,7 +1540,7 @@ void test_s_access(Bench &bench) {
   bench.environment = nullptr;
   bench.reset(4);
   check(bench.read_now(MTH_CAPS) == CAPS_VALUE, "CAPS 0x%08x", bench.read_now(MTH_CAPS));
-  check(bench.read_now(MTH_VERSION) == MTH_VERSION_VALUE, "VERSION 0x%08x",
+  check(bench.read_now(MTH_VERSION) == VERSION_VALUE, "VERSION 0x%08x",
         bench.read_now(MTH_VERSION));
   uint32_t staged = bench.read_now(MTH_STAGING + MTH_BANK_FIBERS);
   uint32_t active = bench.read_now(MTH_ACTIVE + MTH_BANK_FIBERS);
@@ -1689,12 +1804,12 @@ void test_s_commit(Bench &bench) {
     check(cause == item[1], "grid period %u: cause %u, expected %u", item[0], cause, item[1]);
   }
 
-  // check 8: 32 + 4 * sum of SENSORS over the staged fibers, against the slot
+  // check 8: 32 + 4 * sum of SENSORS over the staged fibers + 4, against the slot
   struct FrameCase {
     uint32_t base, extra, fibers, pages, cause;
     bool back_to_back;
   };
-  const FrameCase frames[] = {{127, 127, 0xFF, 1, 0, false}, {127, 128, 0xFF, 1, 8, false},
+  const FrameCase frames[] = {{127, 126, 0xFF, 1, 0, false}, {127, 127, 0xFF, 1, 8, false},
                               {127, 128, 0xF7, 1, 0, false}, {127, 128, 0xFF, 1, 8, true},
                               {256, 256, 0x0F, 1, 8, false}, {256, 256, 0x0F, 2, 0, false},
                               {256, 256, 0xFF, 2, 8, false}, {256, 256, 0xFF, 3, 0, false},
@@ -1860,6 +1975,314 @@ void test_d_tables(Bench &bench) {
        (unsigned long long)bench.reads_done, (unsigned long long)bench.table_checks);
 }
 
+// the LASER bank field, the laser status registers, checks 11 and 12 and event 13
+uint32_t laser_word(bool enable, uint32_t bandwidth, uint32_t gain, uint32_t aux_min) {
+  return (enable ? LASER_ENABLE : 0) | (bandwidth & 0xF) << LASER_BANDWIDTH_SHIFT |
+         (gain & 0xFFF) << LASER_GAIN_SHIFT | (aux_min & 0xFFF) << LASER_AUX_MIN_SHIFT;
+}
+
+uint32_t commit_and_wait(Bench &bench) {
+  uint32_t cause = commit_cause_now(bench);
+  for (int poll = 0; poll < 100 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
+  return cause;
+}
+
+void test_laser(Bench &bench) {
+  Environment environment = Environment::quiet();
+  bench.environment = std::ref(environment);
+  auto restart = [&]() {
+    bench.reset(3);
+    bench.write_now(MTH_GRID_PERIOD, 5000);
+    write_good_bank(bench, 7, 100);
+  };
+  restart();
+
+  // reset value and fields
+  uint32_t staged = bench.read_now(MTH_STAGING + BANK_LASER);
+  uint32_t active = bench.read_now(MTH_ACTIVE + BANK_LASER);
+  check(staged == LASER_RESET && active == LASER_RESET, "LASER after reset: staging 0x%08x active 0x%08x", staged,
+        active);
+  check(LASER_RESET == laser_word(false, 8, 1024, 64), "LASER reset value is not bandwidth 8, gain 1.0, aux 64");
+  check(bench.read_now(MTH_VERSION) == VERSION_VALUE, "VERSION 0x%08x", bench.read_now(MTH_VERSION));
+  for (int round = 0; round < 40; round++) {
+    uint32_t data = round < 2 ? (round ? 0xFFFFFFFFu : 0x0000000Eu) : bench.rng();
+    check(bench.write_now(MTH_STAGING + BANK_LASER, data) == 0, "LASER write refused");
+    uint32_t value = bench.read_now(MTH_STAGING + BANK_LASER);
+    check(value == (data & LASER_MASK), "LASER = 0x%08x reads 0x%08x, expected 0x%08x", data, value,
+          data & LASER_MASK);
+  }
+  check(bench.write_now(MTH_ACTIVE + BANK_LASER, 0) == 0, "active LASER write not ignored with OKAY");
+  check(bench.read_now(MTH_ACTIVE + BANK_LASER) == LASER_RESET, "active LASER changed by a write");
+  note("LASER field masks checked");
+
+  // status registers follow i_laser_status of the read clock
+  struct Status {
+    bool locked;
+    uint32_t stage, freq, mag, status;
+  };
+  const Status statuses[] = {{true, 2, 0x80000001u, 0xBEEF, 0xBEEF0005u},
+                             {false, 1, 0x7FFFFFFFu, 0x0001, 0x00010002u},
+                             {true, 0, 0x00000000u, 0xFFFF, 0xFFFF0001u},
+                             {false, 3, 0xFFFFFFFFu, 0x0000, 0x00000006u}};
+  for (const Status &item : statuses) {
+    bench.in.laser_locked = item.locked;
+    bench.in.laser_stage = item.stage;
+    bench.in.laser_freq = item.freq;
+    bench.in.laser_mag = item.mag;
+    uint32_t status = bench.read_now(LASER_STATUS);
+    uint32_t freq = bench.read_now(LASER_FREQ);
+    check(status == item.status && freq == item.freq, "LASER_STATUS 0x%08x LASER_FREQ 0x%08x, expected 0x%08x 0x%08x",
+          status, freq, item.status, item.freq);
+    check(bench.write_now(LASER_STATUS, ~status) == 0 && bench.write_now(LASER_FREQ, ~freq) == 0,
+          "status register write not ignored with OKAY");
+    check(bench.read_now(LASER_STATUS) == status && bench.read_now(LASER_FREQ) == freq,
+          "status register changed by a write");
+  }
+  // new values in every clock, so a read must take those of its own clock
+  environment.laser_percent = 100;
+  environment.random_status = true;
+  uint64_t reads_before = bench.reads_done;
+  for (int round = 0; round < 300; round++) {
+    bench.read(bench.chance(50) ? LASER_STATUS : LASER_FREQ);
+    if (bench.chance(30)) bench.read(MTH_STATUS);
+  }
+  bench.drain();
+  environment.random_status = false;
+  note("status registers: %llu reads with i_laser_status changing every clock",
+       (unsigned long long)(bench.reads_done - reads_before));
+
+  // check 12 over every bandwidth, with the correction on and off
+  for (uint32_t bandwidth = 0; bandwidth < 16; bandwidth++) {
+    for (int enable = 0; enable < 2; enable++) {
+      uint32_t word = laser_word(enable, bandwidth, bench.random(0x1000), bench.random(0x1000));
+      uint32_t before = bench.read_now(MTH_ACTIVE + BANK_LASER);
+      bench.write_now(MTH_STAGING + BANK_LASER, word);
+      uint32_t cause = commit_and_wait(bench);
+      bool in_range = bandwidth >= LASER_BANDWIDTH_MIN && bandwidth <= LASER_BANDWIDTH_MAX;
+      uint32_t after = bench.read_now(MTH_ACTIVE + BANK_LASER);
+      check(cause == (in_range ? 0 : CAUSE_LASER_BANDWIDTH), "bandwidth %u enable %d: cause %u", bandwidth, enable,
+            cause);
+      check(after == (in_range ? word : before), "bandwidth %u enable %d: active LASER 0x%08x", bandwidth, enable,
+            after);
+    }
+  }
+
+  // a commit that changes only LASER keeps the layout epoch
+  uint32_t epochs = bench.read_now(MTH_EPOCH);
+  bench.write_now(MTH_STAGING + BANK_LASER, laser_word(true, 14, 0xFFF, 0));
+  check(commit_and_wait(bench) == 0, "LASER with gain 0xFFF and aux 0 refused");
+  uint32_t epochs_after = bench.read_now(MTH_EPOCH);
+  check((epochs_after & 0xFF) == ((epochs + 1) & 0xFF) && (epochs_after >> 8) == (epochs >> 8),
+        "EPOCH 0x%04x after a LASER commit from 0x%04x", epochs_after, epochs);
+  note("check 12: every bandwidth with the correction on and off");
+
+  // check 11 refuses the aux lane in S only; in D fiber 7 is outside the variant
+  struct FiberCase {
+    bool enable;
+    uint32_t fibers, cause_d, cause_s;
+  };
+  const FiberCase fiber_cases[] = {{true, 0x80, MTH_CAUSE_FIBERS, CAUSE_AUX_LANE},
+                                   {true, 0xFF, MTH_CAUSE_FIBERS, CAUSE_AUX_LANE},
+                                   {true, 0x7F, MTH_CAUSE_FIBERS, 0},
+                                   {false, 0xFF, MTH_CAUSE_FIBERS, 0},
+                                   {true, 0x03, 0, 0},
+                                   {true, 0x01, 0, 0},
+                                   {false, 0x80, MTH_CAUSE_FIBERS, 0}};
+  for (const FiberCase &item : fiber_cases) {
+    restart();
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, item.fibers);
+    bench.write_now(MTH_STAGING + BANK_LASER, laser_word(item.enable, 10, 1024, 64));
+    uint32_t cause = commit_and_wait(bench);
+    uint32_t want = VARIANT_S ? item.cause_s : item.cause_d;
+    check(cause == want, "LASER.ENABLE %d with fibers 0x%02x: cause %u, expected %u", item.enable, item.fibers, cause,
+          want);
+    if (want) {
+      uint32_t commit = bench.read_now(MTH_COMMIT);
+      check(!(commit & MTH_COMMIT_PENDING) && (commit & MTH_COMMIT_ERROR), "refused commit: COMMIT 0x%x", commit);
+      check(bench.read_now(MTH_ACTIVE + MTH_BANK_FIBERS) == BANK_RESET[word_of(MTH_BANK_FIBERS)] &&
+                bench.read_now(MTH_ACTIVE + BANK_LASER) == LASER_RESET,
+            "refused commit changed the active bank");
+    }
+  }
+  note("check 11: fiber 7 with the correction");
+
+  // the first failed check is named when several fail
+  struct Several {
+    const char *name;
+    uint32_t offset, value, laser, cause;
+    bool s_only;
+  };
+  const Several several[] = {
+      {"code and bandwidth", MTH_BANK_CODE, 5, laser_word(true, 0, 1024, 64), MTH_CAUSE_CODE, false},
+      {"fibers and bandwidth", MTH_BANK_FIBERS, 0, laser_word(false, 15, 1024, 64), MTH_CAUSE_FIBERS, false},
+      {"mod delay and bandwidth", MTH_BANK_MOD_DELAY, 3000, laser_word(false, 1, 1024, 64), MTH_CAUSE_MOD_DELAY,
+       false},
+      {"aux lane and bandwidth", MTH_BANK_FIBERS, 0x81, laser_word(true, 15, 1024, 64), CAUSE_AUX_LANE, true},
+      {"gauge and aux lane", MTH_BANK_GAUGE, 17, laser_word(true, 8, 1024, 64), MTH_CAUSE_GAUGE, true},
+      {"shift and aux lane", MTH_BANK_UNWRAP, 0x02, laser_word(true, 8, 1024, 64), MTH_CAUSE_SHIFT, true}};
+  for (const Several &item : several) {
+    if (item.s_only && !VARIANT_S) continue;
+    restart();
+    if (item.s_only && item.offset != MTH_BANK_FIBERS) bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0x83);
+    bench.write_now(MTH_STAGING + item.offset, item.value);
+    bench.write_now(MTH_STAGING + BANK_LASER, item.laser);
+    uint32_t cause = commit_and_wait(bench);
+    check(cause == item.cause, "%s: cause %u, expected %u", item.name, cause, item.cause);
+  }
+  // the walk check comes before the aux lane, the frame check before the bandwidth
+  if (VARIANT_S) {
+    restart();
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0x80);
+    bench.write_now(MTH_STAGING + BANK_LASER, laser_word(true, 0, 1024, 64));
+    bench.write_now(MTH_GRID_PERIOD, MTH_WALK_CLOCKS - 1);
+    uint32_t cause = commit_and_wait(bench);
+    check(cause == MTH_CAUSE_WALK, "walk and aux lane: cause %u, expected %u", cause, MTH_CAUSE_WALK);
+  }
+  restart();
+  bench.write_now(MTH_GRID_PERIOD, 100000);
+  if (VARIANT_S) {
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0x0F);
+    for (uint32_t fiber = 0; fiber < 4; fiber++) bench.write_now(MTH_SENSORS(fiber), 256);
+  } else {
+    bench.write_now(MTH_STAGING + MTH_BANK_BINS, 1200);
+    bench.write_now(MTH_STAGING + MTH_BANK_ROUND_TRIP, 1203);
+    bench.write_now(MTH_STAGING + MTH_BANK_GAUGE, 1);
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0x01);
+  }
+  bench.write_now(MTH_STAGING + BANK_LASER, laser_word(false, 15, 1024, 64));
+  uint32_t cause = commit_and_wait(bench);
+  check(cause == MTH_CAUSE_FRAME, "frame and bandwidth: cause %u, expected %u", cause, MTH_CAUSE_FRAME);
+  note("first failed check named");
+
+  // check 8 counts the trailer word: 1,015 outputs fit a page, 1,016 do not
+  for (uint32_t outputs = 1014; outputs <= 1017; outputs++) {
+    restart();
+    bench.write_now(MTH_GRID_PERIOD, 100000);
+    bench.write_now(MTH_RING_SLOT_PAGES, 1);
+    if (VARIANT_S) {
+      bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0x0F);
+      for (uint32_t fiber = 0; fiber < 4; fiber++) {
+        bench.write_now(MTH_SENSORS(fiber), outputs / 4 + (fiber < outputs % 4 ? 1 : 0));
+      }
+    } else {
+      bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0x01);
+      bench.write_now(MTH_STAGING + MTH_BANK_GAUGE, 1);
+      bench.write_now(MTH_STAGING + MTH_BANK_BINS, outputs + 1);
+      bench.write_now(MTH_STAGING + MTH_BANK_ROUND_TRIP, outputs + 4);
+    }
+    bench.write_now(MTH_STAGING + BANK_LASER, laser_word(!VARIANT_S || outputs % 2, 8, 1024, 64));
+    uint32_t frame_cause = commit_and_wait(bench);
+    uint32_t frame_want = 32 + 4 * outputs + TRAILER_BYTES > 4096 ? MTH_CAUSE_FRAME : 0;
+    check(frame_cause == frame_want, "%u outputs in one page: cause %u, expected %u", outputs, frame_cause,
+          frame_want);
+  }
+  note("check 8 with the trailer at the page limit");
+
+  // S: the table guard follows FIBERS whatever the correction
+  if (VARIANT_S) {
+    restart();
+    fill_tables(bench, 0xFF);
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0x41);
+    bench.write_now(MTH_STAGING + BANK_LASER, laser_word(true, 8, 1024, 64));
+    check(commit_and_wait(bench) == 0, "LASER.ENABLE with fibers 0x41 refused");
+    struct Guard {
+      uint32_t addr;
+      bool refused;
+    };
+    auto probe = [&](const char *when, const std::vector<Guard> &guards) {
+      for (const Guard &item : guards) {
+        uint32_t data = table_of(item.addr) == Table::SENSORS ? bench.random(257) : bench.rng();
+        uint32_t resp = bench.write_now(item.addr, data);
+        check(resp == (item.refused ? 2u : 0u), "%s: write 0x%04x: resp %u", when, item.addr, resp);
+      }
+    };
+    probe("laser on, fibers 0x41", {{MTH_BITMAP(AUX_FIBER, 0), false},
+                                    {MTH_SENSOR(AUX_FIBER, 3), false},
+                                    {MTH_SENSORS(AUX_FIBER), false},
+                                    {MTH_BITMAP(6, 1), true},
+                                    {MTH_SENSORS(0), true},
+                                    {MTH_SENSOR(2, 9), false}});
+    // a refused commit leaves nothing pending, so it guards no table
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, 0xC1);
+    check(commit_and_wait(bench) == CAUSE_AUX_LANE, "fiber 7 with the correction on not refused");
+    probe("after cause 11", {{MTH_BITMAP(AUX_FIBER, 2), false}, {MTH_SENSORS(AUX_FIBER), false},
+                             {MTH_SENSOR(6, 4), true}});
+    // a pending commit of fiber 7 with the correction off guards its tables
+    bench.in.running = true;
+    bench.write_now(MTH_STAGING + BANK_LASER, laser_word(false, 8, 1024, 64));
+    check(commit_cause_now(bench) == 0, "fiber 7 with the correction off refused");
+    check(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING, "commit not pending");
+    probe("pending 0xC1", {{MTH_BITMAP(AUX_FIBER, 2), true}, {MTH_SENSORS(AUX_FIBER), true},
+                           {MTH_SENSOR(3, 4), false}});
+    bench.in.boundary = true;
+    bench.clock();
+    for (int poll = 0; poll < 20 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
+    bench.in.running = false;
+    check(bench.read_now(MTH_ACTIVE + BANK_LASER) == laser_word(false, 8, 1024, 64), "LASER not applied");
+    note("S table guard with the correction");
+  }
+
+  // event 13: counter, interrupt bit and o_irq, alone and with other events
+  restart();
+  bench.write_now(MTH_IRQ_ENABLE, 1u << EV_LASER);
+  uint32_t laser_events = 0, shared = 0;
+  for (int round = 0; round < 60; round++) {
+    bench.in.events = 1u << EV_LASER;
+    if (round % 3 == 1) {
+      bench.in.events |= 1u << bench.random(EV_LASER);
+      shared++;
+    }
+    bench.clock();
+    laser_events++;
+    for (int wait = bench.random(6); wait > 0; wait--) bench.clock();
+    check(bench.top->o_irq, "o_irq low after event 13 with its bit enabled");
+    if (round % 10 == 9) {
+      check(bench.read_now(MTH_COUNT(EV_LASER)) == laser_events, "COUNT[13] %u, expected %u",
+            bench.read_now(MTH_COUNT(EV_LASER)), laser_events);
+      check(bench.read_now(MTH_IRQ_STATUS) & (1u << EV_LASER), "IRQ_STATUS bit 13 not set");
+      bench.write_now(MTH_IRQ_STATUS, 1u << EV_LASER);
+      check(!(bench.read_now(MTH_IRQ_STATUS) & (1u << EV_LASER)), "IRQ_STATUS bit 13 not cleared");
+    }
+  }
+  check(MTH_COUNT(EV_LASER) == 0x00B4, "COUNT[13] at 0x%04x", MTH_COUNT(EV_LASER));
+  bench.write_now(MTH_IRQ_STATUS, 0xFFFFFFFFu);
+  bench.write_now(MTH_IRQ_ENABLE, (1u << EV_LASER) - 1);
+  bench.in.events = 1u << EV_LASER;
+  bench.clock();
+  settle(bench, 3);
+  check(!bench.top->o_irq, "o_irq from event 13 with only the other bits enabled");
+  note("event 13: %u events, %u with another event in the same clock", laser_events, shared);
+
+  // random LASER words, fibers and banks, the model names the cause
+  restart();
+  bench.write_now(MTH_IRQ_ENABLE, 0);
+  environment.laser_percent = 20;
+  environment.random_status = true;
+  environment.event_percent = 2;
+  uint64_t applies = bench.model.applies, refusals = bench.model.refusals;
+  uint32_t causes[16] = {};
+  for (int round = 0; round < 300; round++) {
+    if (bench.chance(60)) bench.write(MTH_STAGING + BANK_LASER, bench.rng());
+    if (bench.chance(30)) bench.write(MTH_STAGING + MTH_BANK_FIBERS, VARIANT_S ? bench.random(256) : 1 + bench.random(3));
+    if (bench.chance(10)) bench.write(MTH_STAGING + MTH_BANK_CODE, 5 + bench.random(6));
+    if (VARIANT_S && bench.chance(10)) bench.write(MTH_GRID_PERIOD, MTH_WALK_CLOCKS - 20 + bench.random(40));
+    bench.write(MTH_COMMIT, MTH_COMMIT_PENDING);
+    bench.read(MTH_COMMIT);
+    bench.read(bench.chance(50) ? LASER_STATUS : MTH_ACTIVE + BANK_LASER);
+    uint64_t refused = bench.model.refusals;
+    bench.drain();
+    if (bench.model.refusals != refused) causes[bench.model.cause & 15]++;
+  }
+  environment.random_status = false;
+  environment.event_percent = 0;
+  note("random: %llu applied, %llu refused, cause 11 %u times, cause 12 %u times",
+       (unsigned long long)(bench.model.applies - applies), (unsigned long long)(bench.model.refusals - refusals),
+       causes[CAUSE_AUX_LANE], causes[CAUSE_LASER_BANDWIDTH]);
+  check(causes[CAUSE_LASER_BANDWIDTH] > 5 && (!VARIANT_S || causes[CAUSE_AUX_LANE] > 5),
+        "random: too few refusals by causes 11 and 12");
+  check(VARIANT_S || causes[CAUSE_AUX_LANE] == 0, "cause 11 in D");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1875,7 +2298,7 @@ int main(int argc, char **argv) {
       {"boundary", test_boundary}, {"meet", test_meet},         {"reset", test_reset},
       {"s_access", test_s_access}, {"s_tables", test_s_tables}, {"s_guard", test_s_guard},
       {"s_commit", test_s_commit}, {"s_meet", test_s_meet},     {"s_reset", test_s_reset},
-      {"d_tables", test_d_tables}};
+      {"d_tables", test_d_tables}, {"laser", test_laser},       {"s_laser", test_laser}};
   run_test(tests, test, bench);
   bench.finish(sim_errors().count ? 1 : 0);
   return 0;
