@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -19,6 +20,9 @@ constexpr uint64_t WATCHDOG_CYCLES = 4'000'000;
 constexpr int BURST_BEATS = 32;
 constexpr int BURST_BYTES = 256;
 constexpr int HEADER_BEATS = 4;
+constexpr int TRAILER_BYTES = 4;
+constexpr int EVENTS = 14;
+constexpr uint64_t VERDICT_HOLD = 4;
 constexpr uint32_t RESP_OKAY = 0;
 constexpr uint32_t RESP_SLVERR = 2;
 
@@ -61,6 +65,7 @@ struct Header {
 struct Frame {
   Header header;
   std::vector<uint32_t> body;
+  uint32_t trailer = 0;
 
   // beats as the interface page lays them out, padded to whole bursts
   std::vector<uint64_t> beats() const {
@@ -71,15 +76,17 @@ struct Frame {
                   uint64_t(header.layout_epoch) << 56);
     out.push_back(uint64_t(header.phase_a) | uint64_t(header.phase_b) << 16 | uint64_t(header.phasor_re) << 32 |
                   uint64_t(header.phasor_im) << 48);
-    for (size_t word = 0; word < body.size(); word += 2) {
-      uint64_t high = word + 1 < body.size() ? body[word + 1] : 0;
-      out.push_back(uint64_t(body[word]) | high << 32);
+    std::vector<uint32_t> words = body;
+    words.push_back(trailer);
+    for (size_t word = 0; word < words.size(); word += 2) {
+      uint64_t high = word + 1 < words.size() ? words[word + 1] : 0;
+      out.push_back(uint64_t(words[word]) | high << 32);
     }
     while (out.size() % BURST_BEATS) out.push_back(0);
     return out;
   }
 
-  int bursts() const { return int((32 + 4 * body.size() + BURST_BYTES - 1) / BURST_BYTES); }
+  int bursts() const { return int((32 + 4 * body.size() + TRAILER_BYTES + BURST_BYTES - 1) / BURST_BYTES); }
 };
 
 struct Burst {
@@ -102,6 +109,11 @@ struct Settings {
   int host_delay_min = 10;
   int host_delay_max = 50;
   int error_percent = 0;
+  // clocks after the last body word (the header, without outputs) that a
+  // verdict can come, 0 for a verdict no later than the last word
+  int verdict_late_max = 0;
+  // 0 with the header, 1 with a body word, 2 late, -1 any of them
+  int verdict_mode = -1;
 };
 
 enum class Fate { OPEN, PUBLISHED, RING_FULL, OVERFLOW, WRITE_ERROR, RESET };
@@ -150,6 +162,10 @@ class Bench {
     top_->i_mem_bvalid = 0;
     top_->i_mem_bid = 0;
     top_->i_mem_bresp = 0;
+    trailer_pair_ = 0;
+    trailer_word_ = 0;
+    verdict_pending_ = false;
+    verdict_hold_until_ = 0;
     bursts_.clear();
     b_taken_ = false;
     abandon_frames();
@@ -167,6 +183,20 @@ class Bench {
 
   // header, then the body words at random spacing, or a reset after some words
   void send_frame(const Frame &frame, int word_gap_max, long reset_at = -1, int word_gap_min = 0) {
+    while (verdict_pending_) step();
+
+    // the verdict comes with the header, with one of the body words, or late
+    size_t outputs = frame.body.size();
+    int modes = settings.verdict_late_max > 0 ? 3 : 2;
+    int mode = settings.verdict_mode >= 0 ? settings.verdict_mode : int(random_() % unsigned(modes));
+    if (mode == 1 && outputs == 0) mode = 0;
+    long verdict_word = mode == 1 ? long(random_() % outputs) : -1;
+    if (mode == 0) {
+      while (cycle_now < verdict_hold_until_) step();
+      post_verdict(frame, cycle_now);
+    }
+    verdict_modes_[mode]++;
+
     records_.push_back({});
     Record &record = records_.back();
     record.frame = frame;
@@ -177,6 +207,7 @@ class Bench {
     step();
     header_index_ = -1;
     top_->i_header_valid = 0;
+    if (outputs == 0) end_of_frame(frame, mode == 2);
     int latency = 5 + int(random_() % 8);
     for (int idle = 0; idle < latency; idle++) step();
     for (size_t word = 0; word < frame.body.size(); word++) {
@@ -190,8 +221,10 @@ class Bench {
       top_->i_last = word + 1 == frame.body.size();
       top_->i_word = frame.body[word];
       records_[index].words_sent = word + 1;
+      if (long(word) == verdict_word) post_verdict(frame, cycle_now);
       step();
       records_[index].last_sent = word + 1 == frame.body.size();
+      if (records_[index].last_sent) end_of_frame(frame, mode == 2);
       top_->i_valid = 0;
       top_->i_first = 0;
       top_->i_last = 0;
@@ -255,6 +288,10 @@ class Bench {
     Frame frame;
     Header &header = frame.header;
     header.pair = next_pair_++;
+    do {
+      frame.trailer = uint32_t(random_()) & 0x0FFFFFFFu;
+    } while (frame.trailer == last_trailer_);
+    last_trailer_ = frame.trailer;
     header.flags = uint32_t(random_() & 0x1F);
     header.outputs = outputs;
     header.seconds = uint32_t(random_());
@@ -291,9 +328,12 @@ class Bench {
     check(released_ + abandoned_ == uint64_t(published), "host released %llu of %d published frames",
           (unsigned long long)released_, published);
     std::printf("%s: %zu frames, %d published, %d ring full, %d overflow, %d write error, %d resets, "
-                "%llu bursts, %llu beats checked, peak outstanding %d\n",
+                "%llu bursts, %llu beats checked, peak outstanding %d, verdicts with the header %llu, "
+                "with a body word %llu, late %llu\n",
                 name, records_.size(), published, ring_full, overflow, write_error, resets_,
-                (unsigned long long)aw_total_, (unsigned long long)beats_checked_, peak_outstanding_);
+                (unsigned long long)aw_total_, (unsigned long long)beats_checked_, peak_outstanding_,
+                (unsigned long long)verdict_modes_[0], (unsigned long long)verdict_modes_[1],
+                (unsigned long long)verdict_modes_[2]);
   }
 
   // a reset drops the frame in flight and the host starts over at C = 0
@@ -327,6 +367,31 @@ class Bench {
   void finish() { top_->final(); }
 
  private:
+  // the verdict of a pair is held on i_trailer_pair and i_trailer until the next one
+  void post_verdict(const Frame &frame, uint64_t due) {
+    verdict_pending_ = true;
+    verdict_due_ = std::max(due, verdict_hold_until_);
+    verdict_pair_ = frame.header.pair;
+    verdict_word_ = frame.trailer;
+  }
+
+  // a late verdict comes 1 to verdict_late_max clocks after the frame's last input
+  void end_of_frame(const Frame &frame, bool late) {
+    if (late) post_verdict(frame, cycle_now + uint64_t(random_() % unsigned(settings.verdict_late_max)));
+    verdict_hold_until_ = std::max(verdict_hold_until_, cycle_now + VERDICT_HOLD);
+  }
+
+  void drive_verdict() {
+    if (verdict_pending_ && cycle_now >= verdict_due_) {
+      trailer_pair_ = verdict_pair_;
+      trailer_word_ = verdict_word_;
+      verdict_pending_ = false;
+      verdict_hold_until_ = cycle_now + VERDICT_HOLD;
+    }
+    top_->i_trailer_pair = trailer_pair_;
+    top_->i_trailer = trailer_word_;
+  }
+
   void put_header(const Header &header) {
     uint32_t words[8];
     words[0] = header.phasor_im | header.phasor_re << 16;
@@ -365,6 +430,7 @@ class Bench {
   }
 
   void step() {
+    drive_verdict();
     drive_slave();
     drive_host();
     top_->i_clk = 0;
@@ -428,7 +494,7 @@ class Bench {
     if (events >> EV_OVERFLOW & 1) handle_overflow();
     check((events & ~(1u << EV_FRAME | 1u << EV_RING_FULL | 1u << EV_OVERFLOW | 1u << EV_WRITE_ERROR)) == 0,
           "event bits %x outside the unit", events);
-    for (int bit = 0; bit < 13; bit++) events_[bit] += events >> bit & 1;
+    for (int bit = 0; bit < EVENTS; bit++) events_[bit] += events >> bit & 1;
     if (pending_start_ >= 0 && cycle_now > pending_cycle_) {
       // no refusal came, so the frame must have been predicted to start
       check(records_[pending_start_].accepted, "frame %u started against the prediction",
@@ -508,8 +574,10 @@ class Bench {
     Record &record = records_[current_];
     record.overflow = true;
     record.fate = Fate::OVERFLOW;
-    // the fifo holds 128 beats, so at most 128 + 28 pad beats can be waiting
-    uint64_t written_max = HEADER_BEATS + (record.words_sent + 1) / 2 + 28;
+    // the fifo holds 128 beats, so at most 128 + 28 pad beats can be waiting;
+    // the trailer counts as one more word once the body has ended
+    uint64_t words = record.words_sent + (record.last_sent ? 1 : 0);
+    uint64_t written_max = HEADER_BEATS + (words + 1) / 2 + 28;
     check(written_max >= 128 + record.beats_sent, "overflow with %llu beats sent of at most %llu written",
           (unsigned long long)record.beats_sent, (unsigned long long)written_max);
     check(uint32_t(top_->o_producer) == published_producer_, "producer moved on an overflow");
@@ -630,7 +698,16 @@ class Bench {
   uint64_t pending_cycle_ = 0;
   bool after_reset_ = false;
   uint32_t next_pair_ = 100;
-  uint64_t events_[13] = {};
+  uint64_t events_[EVENTS] = {};
+  uint32_t trailer_pair_ = 0;
+  uint32_t trailer_word_ = 0;
+  bool verdict_pending_ = false;
+  uint64_t verdict_due_ = 0;
+  uint32_t verdict_pair_ = 0;
+  uint32_t verdict_word_ = 0;
+  uint64_t verdict_hold_until_ = 0;
+  uint32_t last_trailer_ = 0;
+  uint64_t verdict_modes_[3] = {};
   uint64_t aw_total_ = 0;
   uint64_t beats_checked_ = 0;
   uint64_t released_ = 0;
@@ -648,7 +725,7 @@ void test_sizes(Bench &bench) {
   bench.settings.w_ready_percent = 70;
   bench.settings.b_delay_max = 20;
   bench.reset();
-  const uint32_t sizes[] = {1, 2, 55, 56, 57, 63, 64, 120, 121, 500, 1000, 4088, 0, 3, 2047};
+  const uint32_t sizes[] = {1, 2, 55, 56, 57, 63, 64, 120, 121, 500, 1000, 4087, 0, 3, 2047};
   for (uint32_t size : sizes) {
     bench.send_frame(bench.make_frame(size), 1);
     bench.drain(200000);
@@ -859,11 +936,87 @@ void test_random(Bench &bench) {
   bench.settings.error_percent = 1;
   bench.reset();
   for (int frame = 0; frame < 200; frame++) {
-    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 2040)), int(bench.random()() % 3));
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 2039)), int(bench.random()() % 3));
     bench.idle(int(bench.random()() % 400));
   }
   bench.drain(400000);
   bench.report("random");
+}
+
+// the trailer word behind the body, its verdict early, with the last word or late
+void test_trailer(Bench &bench) {
+  bench.settings.verdict_late_max = 40;
+  bench.settings.b_delay_max = 10;
+  bench.reset();
+
+  // 32 + 4 * outputs + 4 bytes on both sides of the 256 and 512-byte boundaries
+  const uint32_t sizes[] = {0, 1, 2, 53, 54, 55, 56, 117, 118, 119, 120};
+  for (int round = 0; round < 4; round++) {
+    for (uint32_t size : sizes) {
+      if (round < 3) bench.settings.verdict_mode = round;
+      bench.send_frame(bench.make_frame(size), round % 3);
+      bench.drain(100000);
+    }
+  }
+  bench.settings.verdict_mode = -1;
+  check(bench.count(Fate::PUBLISHED) == 44, "boundary frames: %d of 44 published", bench.count(Fate::PUBLISHED));
+
+  // frames without outputs, each header in the first clock after the previous frame closes
+  for (int frame = 0; frame < 20; frame++) {
+    bench.wait_idle(10000);
+    bench.send_frame(bench.make_frame(0), 0);
+  }
+  bench.drain(100000);
+  check(bench.count(Fate::PUBLISHED) == 64, "header-only frames: %d of 64 published", bench.count(Fate::PUBLISHED));
+
+  // back-pressure on AW and W, slow responses and a slow host
+  bench.settings.aw_ready_percent = 50;
+  bench.settings.w_ready_percent = 45;
+  bench.settings.b_delay_max = 80;
+  bench.settings.host_delay_max = 800;
+  for (int frame = 0; frame < 120; frame++) {
+    uint32_t outputs = bench.random()() % 2 ? sizes[bench.random()() % 11] : uint32_t(bench.random()() % 400);
+    bench.send_frame(bench.make_frame(outputs), int(bench.random()() % 3));
+    bench.idle(int(bench.random()() % 200));
+  }
+  bench.drain(400000);
+  check(bench.count(Fate::PUBLISHED) > 124, "back-pressure: %d frames published in all", bench.count(Fate::PUBLISHED));
+
+  // W stopped from before the header: 247 outputs and the trailer fill the 128
+  // beats exactly, 248 and more overflow at the trailer or the padding behind it
+  bench.settings.aw_ready_percent = 100;
+  bench.settings.w_ready_percent = 100;
+  bench.settings.b_delay_max = 10;
+  bench.settings.host_delay_max = 50;
+  int overflows = 0;
+  for (uint32_t outputs = 245; outputs <= 250; outputs++) {
+    for (int late = 0; late < 2; late++) {
+      bench.settings.verdict_mode = late ? 2 : 0;
+      int overflow_before = bench.count(Fate::OVERFLOW);
+      int published_before = bench.count(Fate::PUBLISHED);
+      bench.settings.w_stall_from = bench.cycles();
+      bench.settings.w_stall_until = bench.cycles() + 2000;
+      bench.send_frame(bench.make_frame(outputs), 0);
+      bench.drain(100000);
+      bool overflow = bench.count(Fate::OVERFLOW) == overflow_before + 1;
+      bool published = bench.count(Fate::PUBLISHED) == published_before + 1;
+      bool want = outputs >= 248;
+      check(overflow == want && published == !want, "%u outputs, %s verdict, W stopped: %s, expected %s", outputs,
+            late ? "late" : "early", overflow ? "overflow" : published ? "published" : "neither",
+            want ? "overflow" : "published");
+      overflows += overflow;
+
+      // the next frame is whole, with its own trailer
+      bench.settings.verdict_mode = -1;
+      bench.send_frame(bench.make_frame(55 + outputs % 3), 0);
+      bench.drain(100000);
+      check(bench.count(Fate::PUBLISHED) == published_before + (want ? 1 : 2), "frame after %u outputs not published",
+            outputs);
+    }
+  }
+  bench.settings.verdict_mode = -1;
+  bench.report("trailer");
+  std::printf("trailer: %d overflows at the end of the body\n", overflows);
 }
 
 }  // namespace
@@ -890,6 +1043,8 @@ int main(int argc, char **argv) {
     test_empty_frames(bench);
   } else if (test == "random") {
     test_random(bench);
+  } else if (test == "trailer") {
+    test_trailer(bench);
   } else {
     check(false, "unknown test %s", test.c_str());
   }
