@@ -52,6 +52,7 @@ struct Dump {
   int i = 0;
   int q = 0;
   int phase = 0;
+  bool clip = false;
 };
 
 // bit-true model of the unit page
@@ -116,10 +117,12 @@ class Model {
   void emit(uint64_t window, bool first, bool mid) {
     int64_t sum_i = 0;
     int64_t sum_q = 0;
+    bool clip = false;
     for (int t = 0; t < CHIP; t++) {
       const Stored &s = samples_[window + t];
       sum_i += int64_t{KERNEL[t]} * LO_I[s.lo] * s.value;
       sum_q += int64_t{KERNEL[t]} * LO_Q[s.lo] * s.value;
+      clip |= s.value == SAMPLE_MAX || s.value == SAMPLE_MIN;
     }
     Dump dump;
     dump.clock = window + LATENCY;
@@ -129,6 +132,7 @@ class Model {
     dump.i = int(round_away(sum_i, I_SHIFT));
     dump.q = int(round_away(sum_q * SQRT3, Q_SHIFT));
     dump.phase = phase_;
+    dump.clip = clip;
     due.push_back(dump);
   }
 };
@@ -152,6 +156,8 @@ class Bench {
   uint64_t mid_dumps = 0;
   uint64_t first_dumps = 0;
   uint64_t resets = 0;
+  uint64_t clip_compared = 0;
+  uint64_t clip_set = 0;
   int largest_i = 0;
   int largest_q = 0;
 
@@ -233,10 +239,18 @@ class Bench {
     got.mid = dut->o_mid;
     got.i = int16_t(dut->o_i);
     got.q = int16_t(dut->o_q);
+    got.clip = dut->o_clip;
     check(got.first == want.first && got.mid == want.mid, "flags first %d mid %d, model %d %d", got.first,
           got.mid, want.first, want.mid);
     check(got.i == want.i && got.q == want.q, "window %llu: (%d, %d), model (%d, %d)",
           (unsigned long long)want.window, got.i, got.q, want.i, want.q);
+    // the flag is defined for on-time windows only
+    if (!want.mid) {
+      check(got.clip == want.clip, "window %llu: o_clip %d, model %d", (unsigned long long)want.window, got.clip,
+            want.clip);
+      clip_compared++;
+      clip_set += want.clip;
+    }
     compared++;
     if (want.mid) {
       mid_dumps++;
@@ -280,6 +294,8 @@ void summary(const Bench &bench) {
   std::printf("on-time dumps by phase:");
   for (int p = 0; p < CHIP; p++) std::printf(" %llu", (unsigned long long)bench.phase_dumps[p]);
   std::printf("\nlargest |o_i| %d, |o_q| %d\n", bench.largest_i, bench.largest_q);
+  std::printf("o_clip compared on %llu on-time dumps, %llu of them set\n", (unsigned long long)bench.clip_compared,
+              (unsigned long long)bench.clip_set);
 }
 
 // random input, launches, realignments and resets against the model
@@ -635,6 +651,100 @@ void case_fullscale(Bench &bench) {
   summary(bench);
 }
 
+// one full-scale sample at a chosen place; every on-time dump must flag exactly
+// the window that holds it
+struct ClipTally {
+  uint64_t flagged[CHIP][2] = {};
+  uint64_t between = 0;
+  uint64_t inside_rail = 0;
+  uint64_t dropped = 0;
+};
+
+void check_clip_dumps(const Bench &bench, size_t from, uint64_t hit, bool full_scale, int rail, ClipTally &tally) {
+  bool covered = false;
+  for (size_t n = from; n < bench.seen.size(); n++) {
+    const Dump &dump = bench.seen[n];
+    if (dump.mid) continue;
+    bool inside = hit >= dump.window && hit < dump.window + CHIP;
+    covered |= inside;
+    check(dump.clip == (full_scale && inside), "sample %llu at %d: window %llu o_clip %d", (unsigned long long)hit,
+          full_scale ? (rail ? SAMPLE_MIN : SAMPLE_MAX) : (rail ? SAMPLE_MIN + 1 : SAMPLE_MAX - 1),
+          (unsigned long long)dump.window, dump.clip);
+    if (inside && full_scale && dump.clip) tally.flagged[hit - dump.window][rail]++;
+    if (inside && !full_scale) tally.inside_rail++;
+  }
+  if (!covered) tally.dropped++;
+}
+
+int quiet_sample() { return uniform(SAMPLE_MIN + 1, SAMPLE_MAX - 1); }
+
+// full scale at each window position and next to it, both rails, and around realignments
+void case_clip(Bench &bench) {
+  bench.reset(2);
+  ClipTally tally;
+  for (int trial = 0; trial < 240; trial++) {
+    int position = -1 + trial % 10;
+    int rail = (trial / 10) % 2;
+    bool full_scale = (trial / 20) % 4 != 3;
+    Inputs launch;
+    launch.launch = true;
+    launch.delay = unsigned(uniform(0, 20));
+    launch.sample = quiet_sample();
+    uint64_t start = bench.clock + launch.delay;
+    size_t from = bench.seen.size();
+    bench.cycle(launch);
+    uint64_t window = start + uint64_t(CHIP * uniform(1, 6));
+    uint64_t hit = window + position;
+    int value = rail ? SAMPLE_MIN : SAMPLE_MAX;
+    if (!full_scale) value += rail ? 1 : -1;
+    while (bench.clock < window + 4 * CHIP) bench.idle(1, bench.clock == hit ? value : quiet_sample());
+    bench.idle(LATENCY + 1, quiet_sample());
+    check_clip_dumps(bench, from, hit, full_scale, rail, tally);
+    if (position < 0 || position >= CHIP) tally.between++;
+  }
+
+  // a new start in mid-window drops the window that straddles it, so a full-scale
+  // sample between the last old dump and the new start flags nothing
+  for (int trial = 0; trial < 200; trial++) {
+    Inputs first;
+    first.launch = true;
+    first.delay = unsigned(uniform(0, 10));
+    first.sample = quiet_sample();
+    uint64_t old_start = bench.clock + first.delay;
+    size_t from = bench.seen.size();
+    bench.cycle(first);
+    while (bench.clock < old_start + 3 * CHIP + uint64_t(uniform(0, 7))) bench.idle(1, quiet_sample());
+    Inputs second;
+    second.launch = true;
+    second.delay = unsigned(uniform(0, 12));
+    second.sample = quiet_sample();
+    uint64_t new_start = bench.clock + second.delay;
+    int place = uniform(-int(second.delay), 9);
+    uint64_t hit = new_start + place;
+    int rail = trial % 2;
+    int value = rail ? SAMPLE_MIN : SAMPLE_MAX;
+    if (bench.clock == hit) second.sample = value;
+    bench.cycle(second);
+    while (bench.clock < new_start + 4 * CHIP) bench.idle(1, bench.clock == hit ? value : quiet_sample());
+    bench.idle(LATENCY + 1, quiet_sample());
+    check_clip_dumps(bench, from, hit, true, rail, tally);
+  }
+  bench.idle(64);
+  summary(bench);
+  std::printf("flagged at window positions 0 to 7, +8191 and -8192:");
+  for (int p = 0; p < CHIP; p++) {
+    std::printf(" %llu/%llu", (unsigned long long)tally.flagged[p][0], (unsigned long long)tally.flagged[p][1]);
+  }
+  std::printf("\nsamples next to the window %llu, one step inside the rails %llu, in dropped windows %llu\n",
+              (unsigned long long)tally.between, (unsigned long long)tally.inside_rail,
+              (unsigned long long)tally.dropped);
+  for (int p = 0; p < CHIP; p++) {
+    check(tally.flagged[p][0] >= 2 && tally.flagged[p][1] >= 2, "position %d: %llu and %llu flagged dumps", p,
+          (unsigned long long)tally.flagged[p][0], (unsigned long long)tally.flagged[p][1]);
+  }
+  check(tally.inside_rail >= 20 && tally.dropped >= 10, "too few samples inside the rails or in dropped windows");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -666,6 +776,8 @@ int main(int argc, char **argv) {
     case_golay(bench);
   } else if (name == "fullscale") {
     case_fullscale(bench);
+  } else if (name == "clip") {
+    case_clip(bench);
   } else {
     check(false, "unknown case %s", name.c_str());
   }
