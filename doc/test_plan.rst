@@ -223,6 +223,17 @@ Registers and commit
      - ``regs_s_meet``, ``top_s_commit``, ``top_s_commit_slack``,
        ``top_s_drain_write``
      - ``cover_drain_by_shot_done`` (mth_regs)
+   * - ``LASER`` bank field with its reset value and reserved bits,
+       ``LASER_STATUS`` and ``LASER_FREQ`` read from the tracker in the
+       read clock, ``VERSION`` 1.1, the counter and interrupt bit of event
+       13, also with another event in the same clock.
+     - ``regs_laser``, ``regs_s_laser``, ``regs_access``, ``regs_reset``
+     - (checked by the cases)
+   * - Check 8 with the trailer word at the page limit, check 12 at every
+       bandwidth, check 11 in S only, the first failed check named when
+       several fail, and the S table guard with the correction on.
+     - ``regs_laser``, ``regs_s_laser``, ``regs_s_commit``
+     - (checked by the cases)
 
 Reference path and loops
 ------------------------
@@ -243,6 +254,11 @@ Reference path and loops
        and with no delay.
      - ``ddc_realign``, ``ddc_ref_realign``, ``ddc_random``
      - ``cover_realign_in_dump``, ``cover_launch_without_delay`` (mth_ddc)
+   * - Clip flag of an on-time dump for a sample at +8191 or -8192 at each
+       of the 8 window positions, none for a sample next to the window, one
+       step inside the rails or in a window dropped at a realignment.
+     - ``ddc_clip``, ``ddc_ref_clip``, and every other ``ddc_*`` case
+     - (checked dump by dump)
    * - Acquisition from IF offsets within 100 kHz at 30 dB and a 100 Hz
        laser seen over a 20-sample tap delay, residual frequency, launch
        phase and code start within the targets, every code length.
@@ -529,6 +545,13 @@ Frame ring
        in the meantime dropped.
      - ``dma_reset``
      - ``cover_restart_waits_for_frame`` (mth_dma)
+   * - Trailer word after the last body word, or after the header without
+       outputs, taken from the verdict of the frame's pair whether that came
+       before the header, with a body word or after the body. Frames of 0,
+       1, 54, 55 and 56 outputs and others across a burst boundary, back
+       pressure, and a FIFO overflow at the trailer or its padding.
+     - ``dma_trailer``, every other ``dma_*`` case
+     - (checked word by word)
 
 Reset
 -----
