@@ -16,6 +16,8 @@
 #define MTH_LOOP_FREQ              0x0028u
 #define MTH_LOOP_DELAY             0x002Cu
 #define MTH_VERSION                0x0030u
+#define MTH_LASER_STATUS           0x0034u
+#define MTH_LASER_FREQ             0x0038u
 #define MTH_GRID_PERIOD            0x0040u
 #define MTH_GRID_OFFSET            0x0044u
 #define MTH_GRID_LAUNCH_DELAY      0x0048u
@@ -51,7 +53,8 @@
 #define MTH_BANK_BURST_PEAK        0x30u
 #define MTH_BANK_CLIP              0x34u
 #define MTH_BANK_LOOP              0x38u
-#define MTH_BANK_WORDS             15u
+#define MTH_BANK_LASER             0x3Cu
+#define MTH_BANK_WORDS             16u
 
 /* reset values */
 #define MTH_ID_VALUE               0x4D544844u
@@ -74,6 +77,7 @@
 #define MTH_BANK_BURST_PEAK_RESET  0x0100u
 #define MTH_BANK_CLIP_RESET        16u
 #define MTH_BANK_LOOP_RESET        0x2644u
+#define MTH_BANK_LASER_RESET       0x04040080u
 
 /* field masks of the bank words */
 #define MTH_BANK_CODE_MASK         0x0000000Fu
@@ -91,14 +95,15 @@
 #define MTH_BANK_BURST_PEAK_MASK   0x0000FFFFu
 #define MTH_BANK_CLIP_MASK         0x000003FFu
 #define MTH_BANK_LOOP_MASK         0x00007FFFu
+#define MTH_BANK_LASER_MASK        0xFFFFFFF1u
 
-/* VERSION, release 1.0 */
+/* VERSION, release 1.1 */
 #define MTH_VERSION_MAJOR_SHIFT    8u
 #define MTH_VERSION_MAJOR_MASK     (0xFFu << 8)
 #define MTH_VERSION_MINOR_SHIFT    0u
 #define MTH_VERSION_MINOR_MASK     0xFFu
 #define MTH_RELEASE_MAJOR          1u
-#define MTH_RELEASE_MINOR          0u
+#define MTH_RELEASE_MINOR          1u
 #define MTH_VERSION_VALUE \
   ((MTH_RELEASE_MAJOR << MTH_VERSION_MAJOR_SHIFT) | (MTH_RELEASE_MINOR << MTH_VERSION_MINOR_SHIFT))
 
@@ -130,6 +135,8 @@
 #define MTH_CAUSE_FRAME            8u
 #define MTH_CAUSE_MOD_DELAY        9u
 #define MTH_CAUSE_WALK             10u
+#define MTH_CAUSE_LASER_AUX        11u
+#define MTH_CAUSE_LASER_BANDWIDTH  12u
 #define MTH_WALK_CLOCKS            4224u
 #define MTH_BURST_LATENCY          96u
 
@@ -145,6 +152,30 @@
 #define MTH_UNWRAP_HIGHPASS        (1u << 1)
 #define MTH_UNWRAP_SHIFT_SHIFT     4u
 #define MTH_UNWRAP_SHIFT_MASK      (0xFu << 4)
+
+/* LASER bank word */
+#define MTH_LASER_ENABLE           (1u << 0)
+#define MTH_LASER_BANDWIDTH_SHIFT  4u
+#define MTH_LASER_BANDWIDTH_MASK   (0xFu << 4)
+#define MTH_LASER_GAIN_SHIFT       8u
+#define MTH_LASER_GAIN_MASK        (0xFFFu << 8)
+#define MTH_LASER_AUX_MIN_SHIFT    20u
+#define MTH_LASER_AUX_MIN_MASK     (0xFFFu << 20)
+#define MTH_LASER_BANDWIDTH_MIN    2u
+#define MTH_LASER_BANDWIDTH_MAX    14u
+#define MTH_LASER_SHIFT_BASE       8u
+#define MTH_LASER_GAIN_ONE         1024u
+#define MTH_LASER_AUX_FIBER        7u
+
+/* LASER_STATUS, and LASER_FREQ in turns per chip times 2^32 */
+#define MTH_LASER_STATUS_LOCKED    (1u << 0)
+#define MTH_LASER_STATUS_STAGE_SHIFT 1u
+#define MTH_LASER_STATUS_STAGE_MASK (0x3u << 1)
+#define MTH_LASER_STATUS_MAG_SHIFT 16u
+#define MTH_LASER_STATUS_MAG_MASK  (0xFFFFu << 16)
+#define MTH_LASER_STAGE_AID        0u
+#define MTH_LASER_STAGE_WIDE       1u
+#define MTH_LASER_STAGE_NARROW     2u
 
 /* ring */
 #define MTH_RING_BASE_LO_MASK      0xFFFFF000u
@@ -185,7 +216,8 @@
 #define MTH_EV_RING_FULL           10u
 #define MTH_EV_OVERFLOW            11u
 #define MTH_EV_WRITE_ERROR         12u
-#define MTH_EV_COUNT               13u
+#define MTH_EV_LASER               13u
+#define MTH_EV_COUNT               14u
 
 /* frame header, flags in bits [63:48] of beat 0 */
 #define MTH_FLAG_INIT              (1u << 0)
@@ -194,6 +226,17 @@
 #define MTH_FLAG_ACCUMULATE        (1u << 3)
 #define MTH_FLAG_HIGHPASS          (1u << 4)
 #define MTH_FLAG_MARKS_CLIPPED     (1u << 5)
+
+/* trailer word, after the last body word */
+#define MTH_TRAILER_ENABLED        (1u << 0)
+#define MTH_TRAILER_APPLIED        (1u << 1)
+#define MTH_TRAILER_DEGRADED       (1u << 2)
+#define MTH_TRAILER_LOCK_LOST      (1u << 3)
+#define MTH_TRAILER_SKIPPED_A_SHIFT 4u
+#define MTH_TRAILER_SKIPPED_A_MASK (0xFFFu << 4)
+#define MTH_TRAILER_SKIPPED_B_SHIFT 16u
+#define MTH_TRAILER_SKIPPED_B_MASK (0xFFFu << 16)
+#define MTH_TRAILER_BYTES          4u
 
 /* body word of a sensor with an index not below its fiber's mark count */
 #define MTH_INVALID_SENSOR_WORD    0x01000000u

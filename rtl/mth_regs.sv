@@ -64,19 +64,20 @@ module mth_regs
     output logic    [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] o_sensor_count,
 
     // status
-    input  time_t                i_time,
-    input  logic                 i_lost_lock,
-    input  logic                 i_ref_fault,
-    input  logic                 i_timing_locked,
-    input  logic  [ DELAY_W-1:0] i_track_delay,
-    input  logic  [  FREQ_W-1:0] i_track_freq,
-    input  logic  [EV_COUNT-1:0] i_events,
-    output logic                 o_irq
+    input  time_t                        i_time,
+    input  logic                         i_lost_lock,
+    input  logic                         i_ref_fault,
+    input  logic                         i_timing_locked,
+    input  logic          [ DELAY_W-1:0] i_track_delay,
+    input  logic          [  FREQ_W-1:0] i_track_freq,
+    input  laser_status_t                i_laser_status,
+    input  logic          [EV_COUNT-1:0] i_events,
+    output logic                         o_irq
 );
 
   localparam int INDEX_W = $clog2(RING_SLOTS_MAX) + 1;
   localparam int WORD_ADDR_W = CSR_ADDR_W - 2;
-  localparam int BANK_WORDS = 15;
+  localparam int BANK_WORDS = 16;
   localparam int FIBERS = fiber_count(VARIANT);
   localparam logic [FIBER_MAX-1:0] FIBER_MASK = FIBER_MAX'((1 << FIBERS) - 1);
   localparam int CAUSE_W = 8;
@@ -106,6 +107,8 @@ module mth_regs
   localparam logic [WORD_ADDR_W-1:0] ADDR_LOOP_FREQ = WORD_ADDR_W'('h028 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_LOOP_DELAY = WORD_ADDR_W'('h02C >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_VERSION = WORD_ADDR_W'('h030 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_LASER_STATUS = WORD_ADDR_W'('h034 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_LASER_FREQ = WORD_ADDR_W'('h038 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_GRID_PERIOD = WORD_ADDR_W'('h040 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_GRID_OFFSET = WORD_ADDR_W'('h044 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_LAUNCH_DELAY = WORD_ADDR_W'('h048 >> 2);
@@ -145,7 +148,8 @@ module mth_regs
     BANK_ENERGY = 4'd11,
     BANK_PEAK = 4'd12,
     BANK_CLIP = 4'd13,
-    BANK_LOOP = 4'd14
+    BANK_LOOP = 4'd14,
+    BANK_LASER = 4'd15
   } bank_word_e;
 
   function automatic cfg_t bank_reset();
@@ -169,6 +173,9 @@ module mth_regs
     bank.carrier_ki = 4'h4;
     bank.timing_gain = 4'h6;
     bank.timing_hysteresis = 3'h2;
+    bank.laser_bandwidth = LASER_BANDWIDTH_W'(8);
+    bank.laser_gain = LASER_GAIN_W'(LASER_GAIN_ONE);
+    bank.aux_min = AUX_MIN_W'(64);
     return bank;
   endfunction
 
@@ -196,12 +203,14 @@ module mth_regs
       BANK_CLIP: word[9:0] = bank.clip_max;
       BANK_LOOP:
       word[14:0] = {bank.timing_hysteresis, bank.timing_gain, bank.carrier_ki, bank.carrier_kp};
+      BANK_LASER:
+      word = {bank.aux_min, bank.laser_gain, bank.laser_bandwidth, 3'b000, bank.laser_enable};
       default: word = '0;
     endcase
     return word;
   endfunction
 
-  function automatic cfg_t bank_write(cfg_t bank, logic [3:0] index, logic [27:0] word);
+  function automatic cfg_t bank_write(cfg_t bank, logic [3:0] index, logic [CSR_DATA_W-1:0] word);
     cfg_t result;
     result = bank;
     case (index)
@@ -233,6 +242,12 @@ module mth_regs
         result.carrier_ki = word[7:4];
         result.timing_gain = word[11:8];
         result.timing_hysteresis = word[14:12];
+      end
+      BANK_LASER: begin
+        result.laser_enable = word[0];
+        result.laser_bandwidth = word[7:4];
+        result.laser_gain = word[19:8];
+        result.aux_min = word[31:20];
       end
       default: result = bank;
     endcase
@@ -607,7 +622,7 @@ module mth_regs
           check_wait_r <= 2'(CHECK_CLOCKS);
         end
         if (staging_write) begin
-          staged_r <= bank_write(staged_r, 4'(waddr - ADDR_STAGING), wdata[27:0]);
+          staged_r <= bank_write(staged_r, 4'(waddr - ADDR_STAGING), wdata);
         end
         if (waddr_sensors) begin
           sensor_count_r[waddr[FIBER_W-1:0]] <= wdata[SENSOR_COUNT_W-1:0];
@@ -689,6 +704,12 @@ module mth_regs
         ADDR_LOOP_FREQ: read_word = CSR_DATA_W'($signed(i_track_freq));
         ADDR_LOOP_DELAY: read_word[DELAY_W-1:0] = i_track_delay;
         ADDR_VERSION: read_word = VERSION;
+        ADDR_LASER_STATUS: begin
+          read_word[0] = i_laser_status.locked;
+          read_word[LASER_STAGE_W:1] = i_laser_status.stage;
+          read_word[31:16] = i_laser_status.mag;
+        end
+        ADDR_LASER_FREQ: read_word = i_laser_status.freq;
         ADDR_GRID_PERIOD: read_word = grid_period_r;
         ADDR_GRID_OFFSET: read_word = grid_offset_r;
         ADDR_LAUNCH_DELAY: read_word[15:0] = launch_delay_r;

@@ -19,7 +19,9 @@ module mth_regs_check
   localparam int SPAN_W = BIN_W + 1;
   localparam int FRAME_W = 20;
   localparam int CAUSE_W = 8;
-  localparam int CHECKS = 10;
+  localparam int CHECKS = 12;
+  localparam int TRAILER_BYTES = WORD_W / 8;
+  localparam int AUX_FIBER = aux_lane(VARIANT) - 1;
   localparam int QUARTER_W = SENSOR_COUNT_W + 2;
   localparam int HALF_FIBERS = FIBER_MAX / 2;
   localparam int BURST_W = DELAY_W + 2;
@@ -31,9 +33,11 @@ module mth_regs_check
   logic               check_gauge_r;
   logic               check_fibers_r;
   logic               check_shift_r;
+  logic               check_aux_r;
+  logic               check_bandwidth_r;
   logic [ SPAN_W-1:0] window_r;
   logic [ SPAN_W-1:0] span_r;
-  logic [        4:0] early_r;
+  logic [        6:0] early_r;
   logic               check_window_r;
   logic               check_period_r;
   logic               check_delay_r;
@@ -122,23 +126,37 @@ module mth_regs_check
         && ((VARIANT != VARIANT_D) || (i_staged.bin_count > BIN_W'(i_staged.gauge)));
     check_fibers_r <= (i_staged.fiber_enable != '0) && ((i_staged.fiber_enable & ~FIBER_MASK) == '0);
     check_shift_r <= !i_staged.highpass || (i_staged.highpass_shift != '0);
+    check_aux_r <= (VARIANT != VARIANT_S) || !i_staged.laser_enable
+        || !i_staged.fiber_enable[AUX_FIBER];
+    check_bandwidth_r <= (i_staged.laser_bandwidth >= LASER_BANDWIDTH_W'(LASER_BANDWIDTH_MIN))
+        && (i_staged.laser_bandwidth <= LASER_BANDWIDTH_W'(LASER_BANDWIDTH_MAX));
     window_r <= SPAN_W'(i_staged.bin_offset) + SPAN_W'(i_staged.bin_count);
     span_r <= SPAN_W'(i_staged.round_trip) + (SPAN_W'(1) << i_staged.code_log2) + SPAN_W'(i_staged.guard);
 
-    early_r <= {check_shift_r, check_fibers_r, check_gauge_r, check_bins_r, check_code_r};
+    early_r <= {
+      check_bandwidth_r,
+      check_aux_r,
+      check_shift_r,
+      check_fibers_r,
+      check_gauge_r,
+      check_bins_r,
+      check_code_r
+    };
     check_window_r <= SPAN_W'(i_staged.round_trip) >= window_r;
     check_period_r <= TICKS_W'({span_r, 3'b000}) <= i_grid_period;
     burst_end_r <= BURST_W'(i_staged.mod_delay) + BURST_W'({search_widest, 3'b000})
         + BURST_W'(BURST_LATENCY);
     gap_r <= {SPAN_W'(i_staged.round_trip) + SPAN_W'(i_staged.guard), 3'b000};
     check_delay_r <= GAP_W'(burst_end_r) <= gap_r;
-    frame_bytes_r <= (outputs << 2) + FRAME_W'(32);
+    frame_bytes_r <= (outputs << 2) + FRAME_W'(HEADER_BEATS * MEM_STRB_W + TRAILER_BYTES);
 
     o_fail <= (checks_ok != '1);
     o_cause <= check_cause;
   end
 
   assign checks_ok = {
+    early_r[6],
+    early_r[5],
     check_walk,
     check_delay_r,
     32'(frame_bytes_r) <= {4'b0000, i_slot_pages, 12'h000},
@@ -156,7 +174,8 @@ module mth_regs_check
                          i_staged.accumulate, i_staged.search_window, i_staged.lock_window,
                          i_staged.jump_tolerance, i_staged.miss_limit, i_staged.energy_min,
                          i_staged.peak_min, i_staged.clip_max, i_staged.carrier_kp,
-                         i_staged.carrier_ki, i_staged.timing_gain, i_staged.timing_hysteresis};
+                         i_staged.carrier_ki, i_staged.timing_gain, i_staged.timing_hysteresis,
+                         i_staged.laser_gain, i_staged.aux_min};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) ##1 ((o_cause == '0) == !o_fail))
