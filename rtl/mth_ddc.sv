@@ -12,6 +12,7 @@ module mth_ddc
     output logic                o_valid,
     output logic                o_first,
     output logic                o_mid,
+    output logic                o_clip,
     output logic [  CHIP_W-1:0] o_i,
     output logic [  CHIP_W-1:0] o_q
 );
@@ -25,6 +26,8 @@ module mth_ddc
   localparam int PRODUCT_W = DUMP_Q_W + $clog2(SQRT3) + 1;
   localparam int Q_SHIFT = SQRT3_FRAC + OUT_SHIFT;
   localparam int MIN_SPACING = REFERENCE ? CHIP_SAMPLES / 2 : CHIP_SAMPLES;
+  localparam logic signed [SAMPLE_W-1:0] FULL_SCALE_HIGH = SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
+  localparam logic signed [SAMPLE_W-1:0] FULL_SCALE_LOW = SAMPLE_W'(1 << (SAMPLE_W - 1));
 
   typedef logic [POSITION_W-1:0] position_t;
   typedef logic signed [DUMP_I_W-1:0] dump_i_t;
@@ -66,6 +69,11 @@ module mth_ddc
   logic on_time_dump;
   logic mid_dump;
 
+  // full-scale flag of the on-time window
+  logic full_scale;
+  logic clip_seen;
+  logic clip_r;
+
   // accumulators
   dump_i_t on_time_i_r;
   dump_q_t on_time_q_r;
@@ -76,6 +84,7 @@ module mth_ddc
   logic scale_valid_r;
   logic scale_first_r;
   logic scale_mid_r;
+  logic scale_clip_r;
   logic signed [HIGH_W-1:0] high_r;
   logic signed [LOW_W-1:0] low_q;
   dump_q_t scale_source_q;
@@ -87,6 +96,7 @@ module mth_ddc
   logic valid_r;
   logic first_out_r;
   logic mid_out_r;
+  logic clip_out_r;
   logic [CHIP_W-1:0] i_r;
   logic [CHIP_W-1:0] q_r;
 
@@ -210,6 +220,17 @@ module mth_ddc
     end
   end
 
+  // full-scale samples s to s+7
+  // The oldest tap holds x(s+p) at window position p, so the flag follows
+  // the converter samples of the window and not the half-band output.
+  assign full_scale = (tap_r[HALF_BAND_TAPS-1] == FULL_SCALE_HIGH)
+      || (tap_r[HALF_BAND_TAPS-1] == FULL_SCALE_LOW);
+  assign clip_seen = full_scale || ((position != '0) && clip_r);
+
+  always_ff @(posedge i_clk) begin
+    clip_r <= clip_seen;
+  end
+
   // dump accumulators
   always_ff @(posedge i_clk) begin
     if (position == POSITION_W'(DUMP_FIRST)) begin
@@ -247,10 +268,12 @@ module mth_ddc
       scale_valid_r <= 1'b0;
       scale_first_r <= 1'b0;
       scale_mid_r   <= 1'b0;
+      scale_clip_r  <= 1'b0;
     end else begin
       scale_valid_r <= on_time_dump || mid_dump;
       scale_first_r <= on_time_dump && first_r;
       scale_mid_r   <= mid_dump;
+      scale_clip_r  <= on_time_dump && clip_seen;
     end
   end
 
@@ -275,10 +298,12 @@ module mth_ddc
       valid_r <= 1'b0;
       first_out_r <= 1'b0;
       mid_out_r <= 1'b0;
+      clip_out_r <= 1'b0;
     end else begin
       valid_r <= scale_valid_r;
       first_out_r <= scale_first_r;
       mid_out_r <= scale_mid_r;
+      clip_out_r <= scale_clip_r;
     end
   end
 
@@ -290,6 +315,7 @@ module mth_ddc
   assign o_valid = valid_r;
   assign o_first = first_out_r;
   assign o_mid = mid_out_r;
+  assign o_clip = clip_out_r;
   assign o_i = i_r;
   assign o_q = q_r;
 
@@ -310,6 +336,8 @@ module mth_ddc
   else $error("mth_ddc: o_first without o_valid");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mid |-> o_valid && !o_first)
   else $error("mth_ddc: o_mid without o_valid or with o_first");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clip |-> o_valid && !o_mid)
+  else $error("mth_ddc: o_clip without an on-time dump");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> 32'(gap_r) >= MIN_SPACING - 1)
   else $error("mth_ddc: chip samples closer than %0d clocks", MIN_SPACING);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(lo_phase_r))

@@ -55,6 +55,11 @@ Parameters and ports
      - 1
      - The sample is a mid-chip dump. Only with ``o_valid``, and never when
        ``REFERENCE`` is 0.
+   * - ``o_clip``
+     - out
+     - 1
+     - A converter sample of the dumped on-time window was at full scale.
+       Only with ``o_valid``, and never with ``o_mid``.
    * - ``o_i``, ``o_q``
      - out
      - ``CHIP_W``
@@ -181,6 +186,10 @@ the on-time dump with m = 0 and ``o_mid`` on every mid-chip dump. The
 reference lane presents on-time and mid-chip dumps alternately, 4 clocks
 apart. Until the first start after reset, ``o_valid`` stays 0. After a start
 the dumps go on every 8 clocks without end, and there is no last chip.
+
+``o_clip`` is 1 on the on-time dump of the window at s when any of the
+converter samples x(s) to x(s+7) was +8191 or -8192. Mid-chip dumps never
+carry it.
 
 Reset
 -----
@@ -547,12 +556,12 @@ is armed.
      - 22
      - 7 y_Q.
    * - Outputs
-     - 2 x 16 + 3
+     - 2 x 16 + 4
      - ``o_i``, ``o_q``, flags.
    * - Control
-     - 16 + 1 + 6 + 3 + 3 + 6
+     - 16 + 1 + 6 + 3 + 3 + 8
      - Delay counter and request, LO index, start marks, window position,
-       state and stage flags.
+       clip, state and stage flags.
 
 Results
 -------
