@@ -12,6 +12,9 @@ module mth_derot
     input  logic                                         i_first,
     input  logic  [sense_lanes(VARIANT)-1:0][CHIP_W-1:0] i_i,
     input  logic  [sense_lanes(VARIANT)-1:0][CHIP_W-1:0] i_q,
+    input  logic                                         i_angle_valid,
+    input  logic                                         i_angle_first,
+    input  logic  [               NCO_W-1:0]             i_angle,
     output logic                                         o_valid,
     output logic                                         o_first,
     output logic  [              LANE_W-1:0]             o_lane,
@@ -36,6 +39,11 @@ module mth_derot
   localparam int DELAY_SAMPLES = ceil_div(DELAY_CLOCKS, SLOT_STEP);
   localparam int FILL_W = $clog2(DELAY_SAMPLES + 1);
 
+  // one queued angle per chip between its input and its nco step; the extra
+  // entry covers a chip whose later lanes were dropped inside the line
+  localparam int QUEUE_DEPTH = ceil_div(DELAY_SAMPLES, LANES) + 1;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+
   // rotator widths
   localparam int ITERATIONS = 16;
   localparam int FRACTION_BITS = 4;
@@ -58,6 +66,11 @@ module mth_derot
     logic [CHIP_W-1:0]       i;
     logic [CHIP_W-1:0]       q;
   } slot_t;
+
+  typedef struct packed {
+    logic             first;
+    logic [NCO_W-1:0] angle;
+  } correction_t;
 
   // chip hold and slot sequencer
   logic  [       LANES-1:0][CHIP_W-1:0] hold_i_r;
@@ -127,7 +140,11 @@ module mth_derot
   shot_t              pending_r;
   shot_t              ctx_r;
   logic  [FREQ_W-1:0] freq_r;
-  logic  [ NCO_W-1:0] acc_r;
+  logic  [ NCO_W-1:0] acc_next_r;
+  logic  [ NCO_W-1:0] chip_acc;
+  logic  [   Z_W-1:0] rotation;
+  logic  [   Z_W-1:0] rotation_r;
+  logic               nco_step;
   logic               in_flight_r;
   logic               ctx_take;
 
@@ -143,18 +160,58 @@ module mth_derot
     end
   end
 
-  // nco, stepped on lane 0 of each delayed chip
+  // correction angles, one per chip in chip order
+  correction_t               queue_r       [QUEUE_DEPTH];
+  logic        [QUEUE_W-1:0] queue_count_r;
+  logic        [QUEUE_W-1:0] queue_write;
+  correction_t               incoming;
+  correction_t               head;
+
+  assign nco_step = late_valid && (late.lane == '0);
+  assign incoming.first = i_angle_first;
+  assign incoming.angle = i_angle;
+  assign head = queue_r[0];
+  assign queue_write = nco_step ? queue_count_r - 1'b1 : queue_count_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (i_angle_valid && (queue_write == QUEUE_W'(entry))) begin
+        queue_r[entry] <= incoming;
+      end else if (nco_step && (entry < QUEUE_DEPTH - 1)) begin
+        queue_r[entry] <= queue_r[(entry+1)%QUEUE_DEPTH];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acc_r  <= NCO_ROUND;
+      queue_count_r <= '0;
+    end else if (i_angle_valid && !nco_step) begin
+      queue_count_r <= queue_count_r + 1'b1;
+    end else if (nco_step && !i_angle_valid) begin
+      queue_count_r <= queue_count_r - 1'b1;
+    end
+  end
+
+  // nco, stepped on lane 0 of each delayed chip
+  // acc_next_r runs one chip ahead (acc - F), so the step and the added
+  // angle are one add each.
+  assign chip_acc = late.first ? NCO_ROUND : acc_next_r;
+  assign rotation = Z_W'((chip_acc + head.angle) >> ANGLE_LSB);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_next_r <= NCO_ROUND;
       freq_r <= '0;
-    end else if (late_valid && (late.lane == '0)) begin
+      rotation_r <= NCO_ROUND[NCO_W-1:ANGLE_LSB];
+    end else if (nco_step) begin
       if (late.first) begin
-        acc_r  <= NCO_ROUND;
+        acc_next_r <= NCO_ROUND - NCO_W'(pending_r.held_freq);
         freq_r <= pending_r.held_freq;
       end else begin
-        acc_r <= acc_r - NCO_W'(freq_r);
+        acc_next_r <= acc_next_r - NCO_W'(freq_r);
       end
+      rotation_r <= rotation;
     end
   end
 
@@ -199,7 +256,7 @@ module mth_derot
   logic signed [  Z_W-1:0] quadrant_z_r;
   logic        [TAG_W-1:0] quadrant_tag_r;
 
-  assign angle = acc_r[NCO_W-1:ANGLE_LSB];
+  assign angle = rotation_r;
   assign quadrant = angle[Z_W-1:QUADRANT_LSB] + {1'b0, angle[QUADRANT_LSB-1]};
   assign scaled_i = {
     {(XY_W - CHIP_W - FRACTION_BITS) {sample_r.i[CHIP_W-1]}}, sample_r.i, FRACTION_BITS'(0)
@@ -412,6 +469,15 @@ module mth_derot
   else $error("mth_derot: launch before the previous chip 0 has left");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_first |-> o_valid)
   else $error("mth_derot: first without valid");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_angle_first |-> i_angle_valid)
+  else $error("mth_derot: angle first without angle valid");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nco_step |-> queue_count_r != '0)
+  else $error("mth_derot: no correction angle queued for the chip");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_angle_valid && !nco_step |-> queue_count_r != QUEUE_W'(QUEUE_DEPTH))
+  else $error("mth_derot: correction queue overflow");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nco_step |-> head.first == late.first)
+  else $error("mth_derot: correction angle of another chip");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_lane < LANE_W'(LANES)))
   else $error("mth_derot: lane out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_first}))

@@ -1,6 +1,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <memory>
 #include <random>
 #include <vector>
@@ -21,6 +22,7 @@ namespace {
 constexpr int LANES = TB_LANES;
 constexpr int CHIP_CLOCKS = 8;
 constexpr int FIRST_BIN_CLOCKS = 104;
+constexpr uint64_t ANGLE_LATENCY = 32;
 
 constexpr uint64_t WATCHDOG_CYCLES = 1'000'000;
 
@@ -73,6 +75,8 @@ int main(int argc, char **argv) {
   std::vector<int> code_b;
   // per shot and lane: corr_A from lag 0 on
   std::vector<std::vector<std::vector<std::pair<int64_t, int64_t>>>> corr(shots.size());
+  // correction angle of each chip, all 0, as (clock, first)
+  std::deque<std::pair<uint64_t, bool>> angles;
   int output_shot = -1;
   uint64_t latency_checks = 0;
   uint64_t ctx_checks = 0;
@@ -81,6 +85,14 @@ int main(int argc, char **argv) {
     top->i_launch = 0;
     top->i_valid = 0;
     top->i_first = 0;
+    top->i_angle_valid = 0;
+    top->i_angle_first = 0;
+    top->i_angle = 0;
+    if (!angles.empty() && angles.front().first == cycle) {
+      top->i_angle_valid = 1;
+      top->i_angle_first = angles.front().second;
+      angles.pop_front();
+    }
     if (shot_index < shots.size() && shots[shot_index].launch == cycle) {
       const Shot &shot = shots[shot_index];
       top->i_launch = 1;
@@ -100,6 +112,7 @@ int main(int argc, char **argv) {
       int chip = int((cycle - shot.chip0) / CHIP_CLOCKS);
       top->i_valid = 1;
       top->i_first = (chip == 0);
+      angles.push_back({cycle + ANGLE_LATENCY, chip == 0});
       double turns = std::fmod(double(chip) * double(shot.freq) / 16777216.0, 1.0);
       double angle = 2.0 * M_PI * turns;
       for (int lane = 0; lane < LANES; lane++) {

@@ -31,13 +31,23 @@ constexpr int GOLAY_LATENCY = (LANES == 4) ? 17 : 19;
 constexpr int FIRST_BIN_CLOCKS = 104;
 constexpr int BURST_LATENCY = 96;
 
+// correction angles arrive at a fixed latency of at most this many clocks
+constexpr uint64_t ANGLE_LATENCY_MAX = 32;
+
 constexpr uint64_t WATCHDOG_CYCLES = 2'000'000;
 
 struct Chip {
   uint64_t clock = 0;
   bool first = false;
+  uint32_t angle = 0;
   int i[LANES] = {};
   int q[LANES] = {};
+};
+
+struct Angle {
+  uint64_t clock = 0;
+  bool first = false;
+  uint32_t angle = 0;
 };
 
 struct Launch {
@@ -237,7 +247,8 @@ std::vector<Sample> model(const Plan &plan, uint64_t start, std::vector<Sample> 
     }
     Sample result = late;
     result.clock = leave + ROTATOR_CLOCKS;
-    rotate(late.i, late.q, acc, result.i, result.q);
+    uint32_t rotation = (acc + plan.chips[size_t(late.chip)].angle) & 0xFFFFFF;
+    rotate(late.i, late.q, rotation, result.i, result.q);
     out.push_back(result);
   }
   return out;
@@ -256,10 +267,29 @@ int main(int argc, char **argv) {
   constexpr uint64_t RESET_CLOCKS = 4;
   uint64_t reset_at = plusarg_number(argc, argv, "reset_at", UINT64_MAX);
   uint64_t reset_end = (reset_at == UINT64_MAX) ? UINT64_MAX : reset_at + RESET_CLOCKS;
+  // random correction angles, or 0 for every chip
+  bool angles = plusarg_number(argc, argv, "angles", 0) != 0;
+  uint64_t angle_latency = plusarg_number(argc, argv, "angle_latency", ANGLE_LATENCY_MAX);
   std::mt19937_64 rng(plusarg_number(argc, argv, "seed", 1));
+  // angles draw from their own generator, so the rest of the stimulus stays that of the seed
+  std::mt19937_64 angle_rng(plusarg_number(argc, argv, "seed", 1) + 0x5A5A);
   if (!shot_port_fits(top->i_shot)) return 1;
+  check(angle_latency >= 1 && angle_latency <= ANGLE_LATENCY_MAX, "angle latency %llu outside 1 to %llu",
+        (unsigned long long)angle_latency, (unsigned long long)ANGLE_LATENCY_MAX);
 
   Plan plan = make_plan(rng, shots);
+  if (angles) {
+    for (Chip &chip : plan.chips) chip.angle = uint32_t(angle_rng()) & 0xFFFFFF;
+  }
+
+  // one angle per chip; a reset clears the angles still in flight, as it
+  // clears the unit that computes them
+  std::vector<Angle> schedule;
+  for (const Chip &chip : plan.chips) {
+    uint64_t clock = chip.clock + angle_latency;
+    bool lost = reset_at != UINT64_MAX && chip.clock < reset_end && clock >= reset_at;
+    if (!lost) schedule.push_back({clock, chip.first, chip.angle});
+  }
   std::vector<Sample> issued;
   std::vector<Sample> expected = model(plan, 0, issued);
   if (reset_at != UINT64_MAX) {
@@ -284,6 +314,8 @@ int main(int argc, char **argv) {
        "%llu lanes dropped at realignments",
        LANES, plan.chips.size(), plan.launches.size(), expected.size(), plan.symmetric_chips,
        (unsigned long long)dropped_lanes);
+  note("correction angles %s, %zu driven at %llu clocks after their chips", angles ? "random" : "all 0",
+       schedule.size(), (unsigned long long)angle_latency);
   check(model_overflows == 0, "model exceeded 22-bit rotator range %llu times",
         (unsigned long long)model_overflows);
 
@@ -291,6 +323,7 @@ int main(int argc, char **argv) {
   reset_stream(*top);
 
   size_t chip_index = 0;
+  size_t angle_index = 0;
   size_t launch_index = 0;
   size_t out_index = 0;
   std::vector<Sample> seen;
@@ -303,6 +336,15 @@ int main(int argc, char **argv) {
     top->i_valid = 0;
     top->i_first = 0;
     top->i_launch = 0;
+    top->i_angle_valid = 0;
+    top->i_angle_first = 0;
+    top->i_angle = uint32_t(angle_rng()) & 0xFFFFFF;
+    if (angle_index < schedule.size() && schedule[angle_index].clock == clock) {
+      top->i_angle_valid = 1;
+      top->i_angle_first = schedule[angle_index].first;
+      top->i_angle = schedule[angle_index].angle;
+      angle_index++;
+    }
     if (launch_index < plan.launches.size() && plan.launches[launch_index].clock == clock) {
       const Launch &launch = plan.launches[launch_index];
       top->i_launch = 1;
@@ -421,20 +463,37 @@ int main(int argc, char **argv) {
     symmetry_checks++;
   }
 
-  // nco cleared: chip 0 is rotated by zero, so it only sees the gain
+  // nco cleared: chip 0 is rotated by its correction angle alone, rounded to
+  // the rotator's 2^-18 turn, and otherwise only sees the gain. Away from a
+  // zero rotation the angle error of the iterations adds to the 2 LSB bound:
+  // the rounding of the atan table plus the residual angle after stage 15.
+  double angle_error = std::atan(std::ldexp(1.0, -15)) / (2.0 * M_PI) * 262144.0;
+  for (int stage = 0; stage < 16; stage++) {
+    angle_error += std::fabs(double(atan_step(stage)) -
+                             std::atan(std::ldexp(1.0, -stage)) / (2.0 * M_PI) * 262144.0);
+  }
+  angle_error *= 2.0 * M_PI / 262144.0;
   uint64_t clear_checks = 0;
+  uint64_t clear_failures = 0;
   double gain_error = 0.0;
   for (const Sample &sample : seen) {
     if (!sample.first) continue;
     const Chip &chip = plan.chips[size_t(sample.chip)];
-    double want_i = chip.i[sample.lane] * 1.0002782;
-    double want_q = chip.q[sample.lane] * 1.0002782;
+    uint32_t steps = ((32 + chip.angle) >> 6) & 0x3FFFF;
+    double turn = 2.0 * M_PI * double(steps) / 262144.0;
+    double in_i = chip.i[sample.lane];
+    double in_q = chip.q[sample.lane];
+    double want_i = (in_i * std::cos(turn) - in_q * std::sin(turn)) * 1.0002782;
+    double want_q = (in_i * std::sin(turn) + in_q * std::cos(turn)) * 1.0002782;
     double error = std::max(std::fabs(sample.i - std::max(-32767.0, std::min(32767.0, want_i))),
                             std::fabs(sample.q - std::max(-32767.0, std::min(32767.0, want_q))));
+    double bound = 2.0 + ((steps == 0) ? 0.0 : std::hypot(in_i, in_q) * angle_error);
+    if (error > bound) clear_failures++;
     gain_error = std::max(gain_error, error);
     clear_checks++;
   }
-  check(gain_error <= 2.0, "chip 0 not rotated by zero: largest error %.2f", gain_error);
+  check(clear_failures == 0, "%llu chip-0 samples not rotated by their correction angle, largest error %.2f",
+        (unsigned long long)clear_failures, gain_error);
 
   check(first_outputs == firsts_expected && firsts_expected + 2 * LANES >= uint64_t(LANES) * plan.launches.size(),
         "%llu first samples, %llu expected, %zu shots", (unsigned long long)first_outputs,
