@@ -960,6 +960,11 @@ void test_access(Bench &bench) {
         "register header: %u bank words, %u events, VERSION 0x%08x, expected %u, %d, 0x%08x",
         (uint32_t)MTH_BANK_WORDS, (uint32_t)MTH_EV_COUNT, (uint32_t)MTH_VERSION_VALUE, BANK_WORDS, EVENTS,
         VERSION_VALUE);
+  check(MTH_LASER_STATUS == LASER_STATUS && MTH_LASER_FREQ == LASER_FREQ && MTH_BANK_LASER == BANK_LASER &&
+            MTH_BANK_LASER_RESET == LASER_RESET && MTH_BANK_LASER_MASK == LASER_MASK &&
+            MTH_CAUSE_LASER_AUX == CAUSE_AUX_LANE && MTH_CAUSE_LASER_BANDWIDTH == CAUSE_LASER_BANDWIDTH &&
+            MTH_EV_LASER == EV_LASER && MTH_COUNT(MTH_EV_LASER) == 0x00B4u,
+        "register header: laser offsets, reset value, mask, causes or event differ from the map");
 
   // VERSION carries release 1.1 and ignores a write with OKAY
   uint32_t version = bench.read_now(MTH_VERSION);
