@@ -22,7 +22,7 @@ constexpr int BURST_BYTES = 256;
 constexpr int HEADER_BEATS = 4;
 constexpr int TRAILER_BYTES = 4;
 constexpr int EVENTS = 14;
-constexpr uint64_t VERDICT_HOLD = 4;
+constexpr uint64_t VERDICT_HOLD = 8;
 constexpr uint32_t RESP_OKAY = 0;
 constexpr uint32_t RESP_SLVERR = 2;
 
@@ -109,8 +109,8 @@ struct Settings {
   int host_delay_min = 10;
   int host_delay_max = 50;
   int error_percent = 0;
-  // clocks after the last body word (the header, without outputs) that a
-  // verdict can come, 0 for a verdict no later than the last word
+  // clocks after the header of a frame without outputs that its verdict can
+  // come, 0 for a verdict no later than the header
   int verdict_late_max = 0;
   // 0 with the header, 1 with a body word, 2 late, -1 any of them
   int verdict_mode = -1;
@@ -185,12 +185,17 @@ class Bench {
   void send_frame(const Frame &frame, int word_gap_max, long reset_at = -1, int word_gap_min = 0) {
     while (verdict_pending_) step();
 
-    // the verdict comes with the header, with one of the body words, or late
+    // the verdict comes with the header, with one of the body words, or late.
+    // A frame with outputs must have its verdict by its last word, because the
+    // B window ends before the last output leaves mth_unwrap, so there late
+    // means with the last word.
     size_t outputs = frame.body.size();
     int modes = settings.verdict_late_max > 0 ? 3 : 2;
     int mode = settings.verdict_mode >= 0 ? settings.verdict_mode : int(random_() % unsigned(modes));
     if (mode == 1 && outputs == 0) mode = 0;
-    long verdict_word = mode == 1 ? long(random_() % outputs) : -1;
+    long verdict_word = -1;
+    if (mode == 1) verdict_word = long(random_() % outputs);
+    if (mode == 2 && outputs > 0) verdict_word = long(outputs) - 1;
     if (mode == 0) {
       while (cycle_now < verdict_hold_until_) step();
       post_verdict(frame, cycle_now);
@@ -224,7 +229,7 @@ class Bench {
       if (long(word) == verdict_word) post_verdict(frame, cycle_now);
       step();
       records_[index].last_sent = word + 1 == frame.body.size();
-      if (records_[index].last_sent) end_of_frame(frame, mode == 2);
+      if (records_[index].last_sent) end_of_frame(frame, false);
       top_->i_valid = 0;
       top_->i_first = 0;
       top_->i_last = 0;
@@ -329,7 +334,7 @@ class Bench {
           (unsigned long long)released_, published);
     std::printf("%s: %zu frames, %d published, %d ring full, %d overflow, %d write error, %d resets, "
                 "%llu bursts, %llu beats checked, peak outstanding %d, verdicts with the header %llu, "
-                "with a body word %llu, late %llu\n",
+                "with a body word %llu, with the last word or late %llu\n",
                 name, records_.size(), published, ring_full, overflow, write_error, resets_,
                 (unsigned long long)aw_total_, (unsigned long long)beats_checked_, peak_outstanding_,
                 (unsigned long long)verdict_modes_[0], (unsigned long long)verdict_modes_[1],
@@ -375,7 +380,7 @@ class Bench {
     verdict_word_ = frame.trailer;
   }
 
-  // a late verdict comes 1 to verdict_late_max clocks after the frame's last input
+  // a late verdict comes 1 to verdict_late_max clocks after the header
   void end_of_frame(const Frame &frame, bool late) {
     if (late) post_verdict(frame, cycle_now + uint64_t(random_() % unsigned(settings.verdict_late_max)));
     verdict_hold_until_ = std::max(verdict_hold_until_, cycle_now + VERDICT_HOLD);
@@ -943,7 +948,8 @@ void test_random(Bench &bench) {
   bench.report("random");
 }
 
-// the trailer word behind the body, its verdict early, with the last word or late
+// the trailer word behind the body, its verdict early, with the last word, or
+// late in a frame without outputs
 void test_trailer(Bench &bench) {
   bench.settings.verdict_late_max = 40;
   bench.settings.b_delay_max = 10;
@@ -1001,8 +1007,8 @@ void test_trailer(Bench &bench) {
       bool overflow = bench.count(Fate::OVERFLOW) == overflow_before + 1;
       bool published = bench.count(Fate::PUBLISHED) == published_before + 1;
       bool want = outputs >= 248;
-      check(overflow == want && published == !want, "%u outputs, %s verdict, W stopped: %s, expected %s", outputs,
-            late ? "late" : "early", overflow ? "overflow" : published ? "published" : "neither",
+      check(overflow == want && published == !want, "%u outputs, verdict with the %s, W stopped: %s, expected %s",
+            outputs, late ? "last word" : "header", overflow ? "overflow" : published ? "published" : "neither",
             want ? "overflow" : "published");
       overflows += overflow;
 
