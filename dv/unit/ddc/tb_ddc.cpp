@@ -226,7 +226,7 @@ class Bench {
     check(valid == expected, "o_valid %d, model %d", valid, expected);
     if (!REFERENCE) check(!dut->o_mid, "o_mid on a sensing lane");
     if (!valid) {
-      check(!dut->o_first && !dut->o_mid, "flag without o_valid");
+      check(!dut->o_first && !dut->o_mid && !dut->o_clip, "flag without o_valid");
     }
     if (!valid || !expected) {
       if (expected) model.due.pop_front();
@@ -244,7 +244,8 @@ class Bench {
           got.mid, want.first, want.mid);
     check(got.i == want.i && got.q == want.q, "window %llu: (%d, %d), model (%d, %d)",
           (unsigned long long)want.window, got.i, got.q, want.i, want.q);
-    // the flag is defined for on-time windows only
+    // mid-chip dumps never carry the clip flag
+    if (want.mid) check(!got.clip, "window %llu: o_clip on a mid-chip dump", (unsigned long long)want.window);
     if (!want.mid) {
       check(got.clip == want.clip, "window %llu: o_clip %d, model %d", (unsigned long long)want.window, got.clip,
             want.clip);
