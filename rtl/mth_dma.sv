@@ -23,6 +23,10 @@ module mth_dma
     input logic                 i_last,
     input logic    [WORD_W-1:0] i_word,
 
+    // verdict of the laser correction, held from one pair to the next
+    input logic     [SHOT_W-1:0] i_trailer_pair,
+    input trailer_t              i_trailer,
+
     // write master
     output logic                  o_mem_awvalid,
     input  logic                  i_mem_awready,
@@ -71,70 +75,74 @@ module mth_dma
     INTAKE_HEADER,
     INTAKE_BODY,
     INTAKE_PAD,
-    INTAKE_DISCARD
+    INTAKE_DISCARD,
+    INTAKE_TRAILER
   } intake_e;
 
   // ring position
-  logic    [             INDEX_W-1:0]                 producer_r;
-  logic    [              SLOT_W-1:0]                 slot_r;
-  logic    [              PAGE_W-1:0]                 slot_page_r;
-  logic                                               enable_r;
-  logic                                               restart_r;
-  logic    [               INDEX_W:0]                 fill;
-  logic                                               ring_full;
-  logic                                               publish;
+  logic     [             INDEX_W-1:0]                 producer_r;
+  logic     [              SLOT_W-1:0]                 slot_r;
+  logic     [              PAGE_W-1:0]                 slot_page_r;
+  logic                                                enable_r;
+  logic                                                restart_r;
+  logic     [               INDEX_W:0]                 fill;
+  logic                                                ring_full;
+  logic                                                publish;
 
   // frame intake
-  intake_e                                            intake_r;
-  intake_e                                            intake_nxt;
-  logic    [        HEADER_BEATS-1:0][MEM_DATA_W-1:0] header_r;
-  logic    [$clog2(HEADER_BEATS)-1:0]                 header_beat_r;
-  logic                                               body_empty_r;
-  logic    [              WORD_W-1:0]                 word_low_r;
-  logic                                               word_half_r;
-  logic                                               accept;
-  logic                                               refuse;
-  logic                                               beat_request;
-  logic    [          MEM_DATA_W-1:0]                 beat;
-  logic                                               beat_write;
-  logic                                               overflow;
-  logic                                               burst_filled;
+  intake_e                                             intake_r;
+  intake_e                                             intake_nxt;
+  logic     [        HEADER_BEATS-1:0][MEM_DATA_W-1:0] header_r;
+  logic     [$clog2(HEADER_BEATS)-1:0]                 header_beat_r;
+  logic                                                body_empty_r;
+  logic     [              WORD_W-1:0]                 word_low_r;
+  logic                                                word_half_r;
+  logic     [              SHOT_W-1:0]                 frame_pair_r;
+  logic                                                verdict_match_r;
+  trailer_t                                            verdict_r;
+  logic                                                accept;
+  logic                                                refuse;
+  logic                                                beat_request;
+  logic     [          MEM_DATA_W-1:0]                 beat;
+  logic                                                beat_write;
+  logic                                                overflow;
+  logic                                                burst_filled;
 
   // frame in flight
-  logic                                               frame_active_r;
-  logic                                               frame_error_r;
-  logic                                               frame_dropped_r;
-  logic                                               frame_done;
+  logic                                                frame_active_r;
+  logic                                                frame_error_r;
+  logic                                                frame_dropped_r;
+  logic                                                frame_done;
 
   // fifo pointers, all counted in beats
-  logic    [          FIFO_PTR_W-1:0]                 write_ptr_r;
-  logic    [          FIFO_PTR_W-1:0]                 write_ptr_nxt;
-  logic    [          FIFO_PTR_W-1:0]                 issue_ptr_r;
-  logic    [          FIFO_PTR_W-1:0]                 issue_ptr_nxt;
-  logic    [          FIFO_PTR_W-1:0]                 grant_ptr_r;
-  logic    [          FIFO_PTR_W-1:0]                 read_ptr_r;
-  logic    [          FIFO_PTR_W-1:0]                 unissued;
-  logic    [          FIFO_PTR_W-1:0]                 used;
-  logic                                               fifo_full;
+  logic     [          FIFO_PTR_W-1:0]                 write_ptr_r;
+  logic     [          FIFO_PTR_W-1:0]                 write_ptr_nxt;
+  logic     [          FIFO_PTR_W-1:0]                 issue_ptr_r;
+  logic     [          FIFO_PTR_W-1:0]                 issue_ptr_nxt;
+  logic     [          FIFO_PTR_W-1:0]                 grant_ptr_r;
+  logic     [          FIFO_PTR_W-1:0]                 read_ptr_r;
+  logic     [          FIFO_PTR_W-1:0]                 unissued;
+  logic     [          FIFO_PTR_W-1:0]                 used;
+  logic                                                fifo_full;
 
   // write channels
-  logic                                               awvalid_r;
-  logic    [        BURST_ADDR_W-1:0]                 burst_addr_r;
-  logic                                               issue;
-  logic                                               aw_done;
-  logic    [       OUTSTANDING_W-1:0]                 outstanding_r;
-  logic                                               bready_r;
-  logic                                               b_done;
-  logic                                               read_go;
-  logic    [                     1:0]                 read_pending_r;
-  logic    [         FIFO_ADDR_W-1:0]                 ram_addr;
-  logic    [          MEM_DATA_W-1:0]                 ram_rdata;
-  logic                                               prefetch_ready;
-  logic                                               prefetch_valid;
-  logic    [    PREFETCH_COUNT_W-1:0]                 prefetch_count;
-  logic    [              BEAT_W-1:0]                 w_beat_r;
-  logic                                               w_done;
-  logic    [            EV_COUNT-1:0]                 events_r;
+  logic                                                awvalid_r;
+  logic     [        BURST_ADDR_W-1:0]                 burst_addr_r;
+  logic                                                issue;
+  logic                                                aw_done;
+  logic     [       OUTSTANDING_W-1:0]                 outstanding_r;
+  logic                                                bready_r;
+  logic                                                b_done;
+  logic                                                read_go;
+  logic     [                     1:0]                 read_pending_r;
+  logic     [         FIFO_ADDR_W-1:0]                 ram_addr;
+  logic     [          MEM_DATA_W-1:0]                 ram_rdata;
+  logic                                                prefetch_ready;
+  logic                                                prefetch_valid;
+  logic     [    PREFETCH_COUNT_W-1:0]                 prefetch_count;
+  logic     [              BEAT_W-1:0]                 w_beat_r;
+  logic                                                w_done;
+  logic     [            EV_COUNT-1:0]                 events_r;
 
   // a slot is free while (P - C) mod 2S is below S
   assign fill = {1'b0, producer_r} - {1'b0, i_consumer};
@@ -159,8 +167,12 @@ module mth_dma
         beat = header_r[0];
       end
       INTAKE_BODY: begin
-        beat_request = i_valid && (word_half_r || i_last);
-        beat = word_half_r ? {i_word, word_low_r} : {{WORD_W{1'b0}}, i_word};
+        beat_request = i_valid && word_half_r;
+        beat = {i_word, word_low_r};
+      end
+      INTAKE_TRAILER: begin
+        beat_request = verdict_match_r;
+        beat = word_half_r ? {verdict_r, word_low_r} : {{WORD_W{1'b0}}, verdict_r};
       end
       INTAKE_PAD: begin
         beat_request = 1'b1;
@@ -189,14 +201,21 @@ module mth_dma
         if (overflow) begin
           intake_nxt = body_empty_r ? INTAKE_IDLE : INTAKE_DISCARD;
         end else if (header_beat_r == '1) begin
-          intake_nxt = body_empty_r ? INTAKE_PAD : INTAKE_BODY;
+          intake_nxt = body_empty_r ? INTAKE_TRAILER : INTAKE_BODY;
         end
       end
       INTAKE_BODY: begin
         if (i_valid && i_last) begin
-          intake_nxt = (overflow || burst_filled) ? INTAKE_IDLE : INTAKE_PAD;
+          intake_nxt = overflow ? INTAKE_IDLE : INTAKE_TRAILER;
         end else if (overflow) begin
           intake_nxt = INTAKE_DISCARD;
+        end
+      end
+      INTAKE_TRAILER: begin
+        if (overflow || (beat_write && burst_filled)) begin
+          intake_nxt = INTAKE_IDLE;
+        end else if (beat_write) begin
+          intake_nxt = INTAKE_PAD;
         end
       end
       INTAKE_PAD: begin
@@ -227,10 +246,11 @@ module mth_dma
       end else if (intake_r == INTAKE_HEADER) begin
         header_beat_r <= header_beat_r + 1'b1;
       end
-      if (intake_r != INTAKE_BODY || overflow) begin
+      // an odd body leaves its last word in the low half, for the trailer
+      if (intake_nxt != INTAKE_BODY && intake_nxt != INTAKE_TRAILER) begin
         word_half_r <= 1'b0;
-      end else if (i_valid) begin
-        word_half_r <= !word_half_r && !i_last;
+      end else if (intake_r == INTAKE_BODY && i_valid) begin
+        word_half_r <= !word_half_r;
       end
     end
   end
@@ -254,12 +274,22 @@ module mth_dma
         i_header.pair
       };
       body_empty_r <= (i_header.outputs == '0);
+      frame_pair_r <= i_header.pair;
     end else if (intake_r == INTAKE_HEADER) begin
       header_r <= header_r >> MEM_DATA_W;
     end
     if (intake_r == INTAKE_BODY && i_valid && !word_half_r) begin
       word_low_r <= i_word;
     end
+  end
+
+  // the pair number and the verdict are registered together, so a match
+  // always comes with its own word. A frame without outputs reaches its
+  // trailer before the B window of its pair has ended, and the trailer then
+  // waits for that pair's verdict.
+  always_ff @(posedge i_clk) begin
+    verdict_match_r <= (i_trailer_pair == frame_pair_r);
+    verdict_r <= i_trailer;
   end
 
   // bursts, issued once their data are all in the fifo
@@ -574,6 +604,11 @@ module mth_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_first == expect_first))
   else $error("mth_dma: first flag out of place");
 
+  // trailer
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (intake_r == INTAKE_TRAILER) && !body_empty_r |-> verdict_match_r)
+  else $error("mth_dma: verdict of the pair not held by its last body word");
+
   // cover points, registered first since the simulator samples input terms late
   logic cover_ring_full_at_start_r;
   logic cover_previous_frame_waiting_r;
@@ -582,6 +617,8 @@ module mth_dma
   logic cover_eight_outstanding_r;
   logic cover_producer_wrap_r;
   logic cover_restart_waits_for_frame_r;
+  logic cover_trailer_waits_r;
+  logic cover_trailer_high_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -592,6 +629,8 @@ module mth_dma
       cover_eight_outstanding_r <= 1'b0;
       cover_producer_wrap_r <= 1'b0;
       cover_restart_waits_for_frame_r <= 1'b0;
+      cover_trailer_waits_r <= 1'b0;
+      cover_trailer_high_r <= 1'b0;
     end else begin
       cover_ring_full_at_start_r <= refuse && ring_full;
       cover_previous_frame_waiting_r <= refuse && !ring_full && frame_active_r;
@@ -600,6 +639,8 @@ module mth_dma
       cover_eight_outstanding_r <= outstanding_r == OUTSTANDING_W'(OUTSTANDING_MAX);
       cover_producer_wrap_r <= publish && (producer_r == INDEX_W'({i_ring_slots, 1'b0} - 1'b1));
       cover_restart_waits_for_frame_r <= restart_r && frame_active_r;
+      cover_trailer_waits_r <= (intake_r == INTAKE_TRAILER) && !verdict_match_r;
+      cover_trailer_high_r <= (intake_r == INTAKE_TRAILER) && beat_write && word_half_r;
     end
   end
 
@@ -617,6 +658,10 @@ module mth_dma
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_producer_wrap_r);
   cover_restart_waits_for_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_restart_waits_for_frame_r);
+  cover_trailer_waits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_trailer_waits_r);
+  cover_trailer_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_trailer_high_r);
 `endif
 
 endmodule
