@@ -18,6 +18,8 @@ module mth_dma_ring_formal
     input logic                               i_first,
     input logic                               i_last,
     input logic    [              WORD_W-1:0] i_word,
+    input logic    [              SHOT_W-1:0] i_trailer_pair,
+    input trailer_t                           i_trailer,
     input logic                               i_mem_awready,
     input logic                               i_mem_wready,
     input logic                               i_mem_bvalid,
@@ -64,7 +66,8 @@ module mth_dma_ring_formal
                        && (u_dma.outstanding_r <= 4'd8) && (u_props.aw_open_r <= 5'd8)));
   lemma_free :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
-                   || (((u_props.fill < 4'(u_props.slots)) || u_props.ring_rewound) && u_props.frame_open_r));
+                   || (((u_props.fill < 4'(u_props.slots)) || u_props.ring_rewound) && u_props.frame_open_r
+                       && u_props.header_seen_r));
 
   // slot position and burst address
   logic [27:0] slot_page_expected;
@@ -129,20 +132,23 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || ((beats <= needed) && (u_props.frame_bursts_r != '0)
                        && (32'(u_props.frame_bursts_r) <= 32'(i_slot_pages) << 4)
-                       && (32'(u_props.outputs_r) + 8 <= 32'(i_slot_pages) << 10)));
+                       && (32'(u_props.outputs_r) + 9 <= 32'(i_slot_pages) << 10)));
   lemma_f_header :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd1)
                    || ((beats == 24'(u_dma.header_beat_r)) && !dropped
                        && (u_props.frame_body_done_r == u_dma.body_empty_r)
-                       && (u_dma.body_empty_r ? (u_props.frame_bursts_r == 12'd1)
+                       && (32'(u_props.gap_r) == 32'(u_dma.header_beat_r) + 1)
+                       && (u_dma.frame_pair_r == u_props.pair_r)
+                       && (u_dma.body_empty_r ? ((u_props.frame_bursts_r == 12'd1) && (u_props.outputs_r == '0))
                            : ((u_props.frame_bursts_r == u_props.frame_bursts(
       u_props.outputs_r
-  )) && u_props.in_body_r && (u_props.words_r == '0) &&
-      (32'(u_props.gap_r) == 32'(u_dma.header_beat_r) + 1)))));
+  )) && u_props.in_body_r && (u_props.words_r == '0) && !u_props.verdict_held_r))));
   lemma_f_body :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd2)
                    || ((beats == 24'(HEADER_BEATS) + 24'(u_props.words_r >> 1)) && !dropped
                        && (u_dma.word_half_r == u_props.words_r[0]) && u_props.in_body_r
+                       && (u_dma.frame_pair_r == u_props.pair_r) && !u_dma.body_empty_r
+                       && !u_props.verdict_held_r
                        && (u_props.words_r < u_props.outputs_r) && !u_props.frame_body_done_r
                        && (u_props.frame_bursts_r == u_props.frame_bursts(
       u_props.outputs_r
@@ -151,9 +157,21 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd3)
                    || ((beats < needed) && (beats + 24'd32 > needed) && !dropped
                        && u_props.frame_body_done_r));
+  // the trailer waits for the verdict of the frame's pair
+  lemma_f_trailer :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd5)
+                   || ((beats == 24'(HEADER_BEATS) + 24'(u_props.outputs_r >> 1)) && !dropped
+                       && u_props.frame_body_done_r && (u_dma.word_half_r == u_props.outputs_r[0])
+                       && !u_props.in_body_r && (u_props.words_r == u_props.outputs_r)
+                       && u_props.header_seen_r && (u_dma.body_empty_r || u_props.verdict_held_r)
+                       && (u_dma.body_empty_r == (u_props.outputs_r == '0))
+                       && (u_props.frame_bursts_r == u_props.frame_bursts(
+      u_props.outputs_r
+  )) && (u_dma.verdict_match_r == u_props.verdict_held_r) && (u_dma.frame_pair_r == u_props.pair_r)));
   lemma_f_rest :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || (u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd2) || (u_dma.intake_r == 3'd3)
+                   || (u_dma.intake_r == 3'd5)
                    || (((u_dma.intake_r == 3'd0) || (u_dma.intake_r == 3'd4))
                        && (dropped ? (u_dma.write_ptr_r == u_dma.issue_ptr_r)
                                    : ((u_dma.intake_r == 3'd0) && (beats == needed)
@@ -179,7 +197,8 @@ module mth_dma_ring_formal
   logic [31:0] pad_left;
   logic [31:0] work_left;
 
-  assign pad_left = ((u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd3)) ? 32'(needed - beats) : '0;
+  assign pad_left = ((u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd3) || (u_dma.intake_r == 3'd5))
+                  ? 32'(needed - beats) : '0;
   assign work_left = 7 * pad_left + 6 * 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r))
                    + 161 * 32'(u_dma.awvalid_r) + 5 * 32'(8'(u_dma.grant_ptr_r - u_dma.read_ptr_r))
                    + 4 * 32'(u_dma.read_pending_r[0]) + 3 * 32'(u_dma.read_pending_r[1])
@@ -210,7 +229,10 @@ module mth_dma_ring_formal
                    || ((level + 32'(u_dma.word_half_r) <= 40) && (unissued_raised <= 34)));
   lemma_p_pad :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
-                   || (u_dma.intake_r != 3'd3) || (level + pad_left <= 80));
+                   || ((u_dma.intake_r != 3'd3) && (u_dma.intake_r != 3'd5)) || (level + pad_left <= 80));
+  lemma_p_verdict :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
+                   || (u_dma.intake_r != 3'd5) || u_props.verdict_held_r);
   lemma_p_work :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
                    || (u_props.frame_body_done_r
@@ -235,6 +257,8 @@ module mth_dma_ring_formal
       .i_first(i_first),
       .i_last(i_last),
       .i_word(i_word),
+      .i_trailer_pair(i_trailer_pair),
+      .i_trailer(i_trailer),
       .o_mem_awvalid(o_mem_awvalid),
       .i_mem_awready(i_mem_awready),
       .o_mem_awid(o_mem_awid),

@@ -19,6 +19,7 @@ module mth_dma_ring_props
     input logic                               i_valid,
     input logic                               i_first,
     input logic                               i_last,
+    input logic    [              SHOT_W-1:0] i_trailer_pair,
     input logic                               o_mem_awvalid,
     input logic                               i_mem_awready,
     input logic    [          MEM_ADDR_W-1:0] o_mem_awaddr,
@@ -46,6 +47,7 @@ module mth_dma_ring_props
   localparam int COUNT_W = 5;
   localparam int GAP_W = 3;
   localparam int HEADER_GAP = HEADER_BEATS + 1;
+  localparam int TRAILER_WORDS = 1;
   localparam int PROGRESS_W = $clog2(PROGRESS_CLOCKS + 2);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -75,16 +77,18 @@ module mth_dma_ring_props
     return SLOT_W'(index);
   endfunction
 
-  // 256-byte bursts of a frame of 32 + 4 * outputs bytes
+  // 256-byte bursts of a frame of 32 + 4 * outputs + 4 bytes
   function automatic logic [BURSTS_W-1:0] frame_bursts(logic [15:0] outputs);
     logic [31:0] bytes;
-    bytes = 32'(HEADER_BEATS * MEM_STRB_W) + (32'(outputs) << 2) + 32'(BURST_BYTES - 1);
+    bytes = 32'(HEADER_BEATS * MEM_STRB_W) + ((32'(outputs) + 32'(TRAILER_WORDS)) << 2)
+          + 32'(BURST_BYTES - 1);
     return BURSTS_W'(bytes >> BURST_SHIFT);
   endfunction
 
   logic [INDEX_W-1:0] slots;
   logic [FILL_W-1:0] fill;
   logic stall_now;
+  logic verdict_wait;
   logic outcome_now;
   logic rise;
   logic restart_now;
@@ -163,7 +167,7 @@ module mth_dma_ring_props
 
   assign stall_now = (o_mem_awvalid && !i_mem_awready) || (o_mem_wvalid && !i_mem_wready)
                    || ((w_open_r != '0) && !i_mem_bvalid)
-                   || (i_mem_bvalid && (i_mem_bresp != RESP_OKAY));
+                   || (i_mem_bvalid && (i_mem_bresp != RESP_OKAY)) || verdict_wait;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,23 +232,37 @@ module mth_dma_ring_props
   assign expected_addr = {slot_page, {PAGE_SHIFT{1'b0}}} + (MEM_ADDR_W'(frame_aw_r) << BURST_SHIFT);
 
   // body stream seen from the datapath
-  logic             in_body_r;
-  logic [     15:0] words_r;
-  logic [     15:0] outputs_r;
-  logic [GAP_W-1:0] gap_r;
+  logic              header_seen_r;
+  logic              in_body_r;
+  logic [      15:0] words_r;
+  logic [      15:0] outputs_r;
+  logic [SHOT_W-1:0] pair_r;
+  logic [ GAP_W-1:0] gap_r;
+  logic              verdict_due;
+  logic              verdict_now;
+  logic              verdict_held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      header_seen_r <= 1'b0;
       in_body_r <= 1'b0;
       words_r <= '0;
       outputs_r <= '0;
+      pair_r <= '0;
       gap_r <= '0;
+      verdict_held_r <= 1'b0;
     end else if (i_header_valid) begin
+      header_seen_r <= 1'b1;
       in_body_r <= (i_header.outputs != '0);
       words_r <= '0;
       outputs_r <= i_header.outputs;
+      pair_r <= i_header.pair;
       gap_r <= GAP_W'(1);
+      verdict_held_r <= 1'b0;
     end else begin
+      if (verdict_now) begin
+        verdict_held_r <= 1'b1;
+      end
       if (gap_r != '1) begin
         gap_r <= gap_r + 1'b1;
       end
@@ -300,8 +318,15 @@ module mth_dma_ring_props
   end
 
   // the commit check of the frame size against the slot
-  assign header_fits = (32'(i_header.outputs) + 32'(HEADER_BEATS * 2))
+  assign header_fits = (32'(i_header.outputs) + 32'(HEADER_BEATS * 2 + TRAILER_WORDS))
                     <= (32'(i_slot_pages) << (PAGE_SHIFT - 2));
+
+  // the verdict of a pair is on the inputs by its last body word. A frame
+  // without outputs may wait for it. Once shown, it is held up to the next
+  // header.
+  assign verdict_due = header_seen_r && (!in_body_r || (i_valid && i_last));
+  assign verdict_now = verdict_due && (i_trailer_pair == pair_r);
+  assign verdict_wait = header_seen_r && !in_body_r && !verdict_held_r && !verdict_now;
 
   // environment and properties, one term each
   typedef enum int {
@@ -315,6 +340,7 @@ module mth_dma_ring_props
     ENV_BODY_PLACE,
     ENV_BODY_FIRST,
     ENV_BODY_LAST,
+    ENV_TRAILER,
     ENV_RESPONSE,
     ENV_RESPONSE_ADDRESS,
     ENV_RESPONSE_ID,
@@ -360,11 +386,17 @@ module mth_dma_ring_props
   assign env[ENV_CONSUMER_MOVE] = !valid_r || consumer_legal;
 
   // header and body from the datapath
-  assign env[ENV_HEADER] = !i_header_valid || (!in_body_r && header_fits);
+  // after a frame without outputs, the next header waits for its verdict and
+  // leaves the unit the clocks to take it
+  assign env[ENV_HEADER] = !i_header_valid
+                        || (!in_body_r && header_fits
+                            && (!header_seen_r || (outputs_r != '0)
+                                || (verdict_held_r && (gap_r >= GAP_W'(HEADER_GAP)))));
   assign env[ENV_BODY_PLACE] = !i_valid || (in_body_r && !i_header_valid
                                             && (gap_r >= GAP_W'(HEADER_GAP)));
   assign env[ENV_BODY_FIRST] = !i_valid || (i_first == (words_r == '0));
   assign env[ENV_BODY_LAST] = !i_valid || (i_last == (words_r + 1'b1 == outputs_r));
+  assign env[ENV_TRAILER] = (!verdict_held_r && !(i_valid && i_last)) || (i_trailer_pair == pair_r);
 
   // responses only to bursts on the bus
   assign env[ENV_RESPONSE] = !i_mem_bvalid || (w_open_r != '0);
@@ -444,6 +476,8 @@ module mth_dma_ring_props
   assume property (@(posedge i_clk) env[ENV_BODY_FIRST]);
   env_body_last :
   assume property (@(posedge i_clk) env[ENV_BODY_LAST]);
+  env_trailer :
+  assume property (@(posedge i_clk) !i_rst_n || env[ENV_TRAILER]);
   env_response :
   assume property (@(posedge i_clk) env[ENV_RESPONSE]);
   env_response_address :
