@@ -3,8 +3,9 @@ mth_dma
 
 mth_dma writes one frame per pair into the host ring over the AXI4 write
 channels. It latches the header from mth_pair, packs the body words from
-mth_unwrap two to a beat behind the header, pads the frame with zero beats to
-whole bursts and writes it to slot P mod S in 256-byte bursts. One frame is in
+mth_unwrap two to a beat behind the header, adds the trailer word with the
+verdict of mth_laser, pads the frame with zero beats to whole bursts and
+writes it to slot P mod S in 256-byte bursts. One frame is in
 flight at a time. The frame is published, and P advances, once every response
 of the frame has returned OKAY.
 
@@ -44,11 +45,15 @@ Ports
    * - ``i_valid``, ``i_first``, ``i_last``, ``i_word``
      - 1, 1, 1, 32
      - Body words in stream order.
+   * - ``i_trailer_pair``, ``i_trailer``
+     - ``SHOT_W``, ``trailer_t``
+     - Pair number and trailer word of the latest verdict of mth_laser, held
+       until the next verdict.
    * - ``*_mem_*``
      - 
      - AXI4 write master, AW, W and B.
    * - ``o_events``
-     - 13
+     - ``EV_COUNT``
      - Bits ``EV_FRAME``, ``EV_RING_FULL``, ``EV_OVERFLOW`` and
        ``EV_WRITE_ERROR``, one clock each.
 
@@ -65,15 +70,45 @@ A header is taken in the clock of ``i_header_valid`` when all of these hold:
 Otherwise the frame is dropped at its start, ``EV_RING_FULL`` is raised and
 its body words are ignored. A frame closes in the clock of its last response,
 so a header in that same clock is dropped and a header in the next clock can
-start. A header with ``outputs`` of 0 gives a frame of the header and 28 zero
-beats.
+start. A header with ``outputs`` of 0 gives a frame of the header, one beat
+that holds the trailer word and 27 zero beats.
 
 The whole header is written as it arrives, in the beat layout of the
 interface specification. The datapath must leave at least 4 clocks between
 the header and the first body word, which the latency of mth_phase and
 mth_unwrap gives. Body word 2k goes to the lower half of a beat and word
-2k + 1 to the upper half. After ``i_last`` the frame is padded with zero words
-and zero beats to a multiple of 32 beats.
+2k + 1 to the upper half. The trailer word follows as word ``outputs`` of the
+body, in the upper half of the last body beat when ``outputs`` is odd and in
+the lower half of a beat of its own when it is even. The frame is then padded
+with zero words and zero beats to a multiple of 32 beats.
+
+Trailer
+-------
+
+The trailer word is ``i_trailer`` of the frame's pair. The unit registers
+``i_trailer_pair`` and ``i_trailer`` together in every clock and writes the
+trailer in the first clock after the last body word, or after the last header
+beat in a frame without outputs, in which the registered pair number equals
+the pair number of the header. The trailer word is the registered
+``i_trailer`` of that clock, so it is the verdict held one clock before the
+trailer enters the FIFO.
+
+mth_laser presents the verdict of a pair at the end of its B window, which
+comes before the last output of the pair leaves mth_unwrap. A frame with
+outputs therefore finds its verdict in the clock after its last body word,
+and an assertion fails if it does not. A frame without outputs reaches its
+trailer four clocks after its header, in general before the verdict, and
+waits for it. The frame stays in flight while it waits, and a header that
+arrives meanwhile is dropped as ``EV_RING_FULL``.
+The verdict must stay on the inputs from the clock in which it is first
+presented for the frame until the trailer is written, which the grid
+spacing of pairs gives.
+
+Pair numbers restart at every origin, and mth_laser holds pair 0 with a
+trailer word of 0 after reset. A frame without outputs whose pair number
+equals that of a verdict still held from before therefore takes that
+verdict without waiting. This can happen for pair 0 after reset or after
+an origin.
 
 FIFO and bursts
 ---------------

@@ -50,6 +50,42 @@ high exactly in the clocks in which an enabled status bit is set. The ring
 indices are ``$clog2(RING_SLOTS_MAX)`` + 1 bits wide, enough for 2S - 1 at
 the largest S.
 
+``VERSION`` is built from ``RELEASE_MAJOR`` and ``RELEASE_MINOR`` of
+``mth_pkg``. ``LASER_STATUS`` and ``LASER_FREQ`` are not stored in the unit.
+A read returns ``i_laser_status`` (``laser_status_t``) as it is in the clock
+in which the read is handled, so LOCKED, STAGE, the magnitude and the
+frequency of one read all come from the same clock of mth_laser. There are
+``EV_COUNT`` (14) events, each with its counter and its ``IRQ_STATUS`` and
+``IRQ_ENABLE`` bit. Event 13 (``EV_LASER``) arrives on ``i_events`` like the
+others.
+
+The ``LASER`` bank word is packed into ``cfg_t`` as follows. Bits [3:1] are
+not stored and read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - ``cfg_t`` member
+     - Reset
+   * - [0]
+     - ENABLE
+     - ``laser_enable``
+     - 0
+   * - [7:4]
+     - BANDWIDTH
+     - ``laser_bandwidth``
+     - 8
+   * - [19:8]
+     - GAIN
+     - ``laser_gain``
+     - 1024
+   * - [31:20]
+     - AUX_MIN
+     - ``aux_min``
+     - 64
+
 .. list-table::
    :header-rows: 1
 
@@ -117,16 +153,22 @@ in both banks in S and to 0x03 in D. In D the table addresses and
 Commit
 ------
 
-The ten checks of the interface specification are computed all the time
+The twelve checks of the interface specification are computed all the time
 from the staging bank, ``GRID_PERIOD``, ``RING_SLOT_PAGES`` and, in S, the
 ``SENSORS`` registers in three registered stages, one add or compare per
 stage. After a write of any of these, a commit write is held, without a
 response, until three clocks have passed, so a commit always sees the latest
-values. For check 8 the output count is the number of enabled fibers times
-(``BINS`` - ``GAUGE``) in D. In S it is the sum of ``SENSORS[f]`` over the
-fibers that the staging bank enables, added as two sums of four in the first
-stage and one add in the second. Check 10 compares ``GRID_PERIOD`` with
-``WALK_CLOCKS`` in S and always passes in D.
+values. Check 8 compares 32 + 4 * outputs + 4 bytes, the header, the body
+and the trailer word, with the slot size. The output count is the number of
+enabled fibers times (``BINS`` - ``GAUGE``) in D. In S it is the sum of
+``SENSORS[f]`` over the fibers that the staging bank enables, added as two
+sums of four in the first stage and one add in the second. Check 10 compares
+``GRID_PERIOD`` with ``WALK_CLOCKS`` in S and always passes in D. Check 11
+refuses ``LASER.ENABLE`` together with bit 7 of ``FIBERS`` in S, because
+fiber 7's lane is the aux lane, and always passes in D. Check 12 refuses a
+``LASER.BANDWIDTH`` outside 2 to 14. Every check has its own flag, and
+``CAUSE`` takes the lowest-numbered check that fails, so a bank that fails
+checks 6 and 12 is refused with cause 6.
 
 A passing commit sets ``PENDING`` in the clock after it is handled. The apply
 follows the Meeting requests rule, so it takes a pair boundary only when
