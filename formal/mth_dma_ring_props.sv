@@ -321,9 +321,9 @@ module mth_dma_ring_props
   assign header_fits = (32'(i_header.outputs) + 32'(HEADER_BEATS * 2 + TRAILER_WORDS))
                     <= (32'(i_slot_pages) << (PAGE_SHIFT - 2));
 
-  // the verdict of a pair is on the inputs by its last body word. A frame
-  // without outputs may wait for it. Once shown, it is held up to the next
-  // header.
+  // the verdict of a pair is on the inputs in the clock of its last body
+  // word. A frame without outputs may wait for it, and once shown it stays
+  // until the fourth clock after the header, when the unit first looks.
   assign verdict_due = header_seen_r && (!in_body_r || (i_valid && i_last));
   assign verdict_now = verdict_due && (i_trailer_pair == pair_r);
   assign verdict_wait = header_seen_r && !in_body_r && !verdict_held_r && !verdict_now;
@@ -396,7 +396,9 @@ module mth_dma_ring_props
                                             && (gap_r >= GAP_W'(HEADER_GAP)));
   assign env[ENV_BODY_FIRST] = !i_valid || (i_first == (words_r == '0));
   assign env[ENV_BODY_LAST] = !i_valid || (i_last == (words_r + 1'b1 == outputs_r));
-  assign env[ENV_TRAILER] = (!verdict_held_r && !(i_valid && i_last)) || (i_trailer_pair == pair_r);
+  assign env[ENV_TRAILER] = !((i_valid && i_last)
+                              || (verdict_held_r && (outputs_r == '0) && (gap_r <= GAP_W'(HEADER_BEATS))))
+                         || (i_trailer_pair == pair_r);
 
   // responses only to bursts on the bus
   assign env[ENV_RESPONSE] = !i_mem_bvalid || (w_open_r != '0);
