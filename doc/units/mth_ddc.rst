@@ -606,3 +606,9 @@ launches, realignments and resets. They also measure the following:
      - Largest output 32766 (I) and 28382 (Q).
    * - Negated input
      - Every output exactly negated.
+   * - A sample at +8191 or -8192 at each window position, next to the
+       window, one step inside the rails and before a realignment
+       (``ddc_clip``, ``ddc_ref_clip``)
+     - ``o_clip`` set on exactly the on-time dump whose window holds the
+       sample, never on a mid-chip dump or on a window dropped at the
+       realignment.

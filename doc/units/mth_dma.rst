@@ -225,7 +225,7 @@ against the frame built from the input, at publication and again at release.
    * - Case
      - Content
    * - ``dma_sizes``
-     - Frames of 0 to 4,088 outputs, then slow responses that keep eight
+     - Frames of 0 to 4,087 outputs, then slow responses that keep eight
        bursts outstanding.
    * - ``dma_ring_full``
      - Three slots, slow channel and slow host. Drops counted, no unreleased
@@ -247,5 +247,12 @@ against the frame built from the input, at publication and again at release.
      - Frames of 0 outputs, each header in the first clock after the
        previous frame closes, then mixed with short frames at random
        spacing, slots reused so that stale data would show.
+   * - ``dma_trailer``
+     - Frames of 0, 1, 54, 55 and 56 outputs and others across the 256 and
+       512-byte boundaries, with the verdict with the header, with a body
+       word, with the last word, or late for a frame without outputs. A
+       different trailer in every frame, back-pressure, and a W channel
+       stopped over frames of 245 to 250 outputs, of which 248 and more
+       overflow at the trailer or its padding.
    * - ``dma_random``
      - Everything above at random.

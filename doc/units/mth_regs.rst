@@ -223,7 +223,7 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
      - every reset value, the release in ``VERSION`` and a write to it,
        six rounds of random data to every register, ring registers, 200
        unmapped addresses
-     - 751 writes, 831 reads, 73 SLVERR, no mismatch
+     - 781 writes, 879 reads, 87 SLVERR, no mismatch
    * - ``regs_slverr``
      - launch delay, ring registers while enabled or DMA busy, out-of-range
        values, staging while pending
@@ -276,3 +276,13 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
        datapath, a table write and read held through the end of reset
      - first table write handled two clocks after the clock in which reset
        ends, and read back
+   * - ``regs_laser``, ``regs_s_laser``
+     - ``LASER`` reset value and reserved bits, the status registers with
+       ``i_laser_status`` changing every clock, every bandwidth with the
+       correction on and off, fiber 7 with the correction, banks that fail
+       several checks, 1,014 to 1,017 outputs in one page, event 13 alone
+       and with another event, 300 random rounds, in S the table guard with
+       the correction on
+     - D: 120 applied and 180 refused at random, 17 by cause 12 and none by
+       cause 11. S: 62 applied and 238 refused, 22 by cause 11 and 19 by
+       cause 12
