@@ -652,8 +652,8 @@ void case_fullscale(Bench &bench) {
   summary(bench);
 }
 
-// one full-scale sample at a chosen place; every on-time dump must flag exactly
-// the window that holds it
+// one full-scale sample at a chosen place, flagged by exactly the on-time dump
+// whose window holds it
 struct ClipTally {
   uint64_t flagged[CHIP][2] = {};
   uint64_t between = 0;

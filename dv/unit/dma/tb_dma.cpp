@@ -185,10 +185,9 @@ class Bench {
   void send_frame(const Frame &frame, int word_gap_max, long reset_at = -1, int word_gap_min = 0) {
     while (verdict_pending_) step();
 
-    // the verdict comes with the header, with one of the body words, or late.
-    // A frame with outputs must have its verdict by its last word, because the
-    // B window ends before the last output leaves mth_unwrap, so there late
-    // means with the last word.
+    // verdict with the header, with a body word, or late. A frame with outputs
+    // must have its verdict by its last word, because the B window ends before
+    // the last output leaves mth_unwrap, so late means with the last word there.
     size_t outputs = frame.body.size();
     int modes = settings.verdict_late_max > 0 ? 3 : 2;
     int mode = settings.verdict_mode >= 0 ? settings.verdict_mode : int(random_() % unsigned(modes));
@@ -579,8 +578,8 @@ class Bench {
     Record &record = records_[current_];
     record.overflow = true;
     record.fate = Fate::OVERFLOW;
-    // the fifo holds 128 beats, so at most 128 + 28 pad beats can be waiting;
-    // the trailer counts as one more word once the body has ended
+    // the fifo holds 128 beats, so at most 128 + 28 pad beats can be waiting,
+    // with the trailer as one more word once the body has ended
     uint64_t words = record.words_sent + (record.last_sent ? 1 : 0);
     uint64_t written_max = HEADER_BEATS + (words + 1) / 2 + 28;
     check(written_max >= 128 + record.beats_sent, "overflow with %llu beats sent of at most %llu written",

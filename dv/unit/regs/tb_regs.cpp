@@ -36,7 +36,7 @@ constexpr uint32_t SENSOR_ENTRIES = 256;
 constexpr int TABLE_LATENCY = 3;
 constexpr uint32_t TICKS_PER_SECOND = 37;
 
-// release 1.1 items, from the interface specification
+// map items of release 1.1
 constexpr int EVENTS = 14;
 constexpr uint32_t EV_LASER = 13;
 constexpr uint32_t BANK_WORDS = 16;
@@ -2081,7 +2081,7 @@ void test_laser(Bench &bench) {
         "EPOCH 0x%04x after a LASER commit from 0x%04x", epochs_after, epochs);
   note("check 12: every bandwidth with the correction on and off");
 
-  // check 11 refuses the aux lane in S only; in D fiber 7 is outside the variant
+  // check 11 in S only, because in D fiber 7 is outside the variant
   struct FiberCase {
     bool enable;
     uint32_t fibers, cause_d, cause_s;
