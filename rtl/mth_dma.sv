@@ -133,6 +133,7 @@ module mth_dma
   logic     [       OUTSTANDING_W-1:0]                 outstanding_r;
   logic                                                bready_r;
   logic                                                b_done;
+  logic                                                read_due;
   logic                                                read_go;
   logic     [                     1:0]                 read_pending_r;
   logic     [         FIFO_ADDR_W-1:0]                 ram_addr;
@@ -174,8 +175,10 @@ module mth_dma
         beat_request = verdict_match_r;
         beat = word_half_r ? {verdict_r, word_low_r} : {{WORD_W{1'b0}}, verdict_r};
       end
+      // zero beats give way to the W channel, because after a stall the fifo
+      // can still hold most of four bursts when the body ends
       INTAKE_PAD: begin
-        beat_request = 1'b1;
+        beat_request = !read_due;
       end
       default: begin
       end
@@ -219,7 +222,7 @@ module mth_dma
         end
       end
       INTAKE_PAD: begin
-        if (overflow || burst_filled) begin
+        if (overflow || (beat_write && burst_filled)) begin
           intake_nxt = INTAKE_IDLE;
         end
       end
@@ -410,10 +413,12 @@ module mth_dma
     end
   end
 
-  // fifo store on one port: a beat write takes the port, reads use the other clocks
-  assign read_go = !beat_write && (read_ptr_r != grant_ptr_r)
-                   && ((32'(prefetch_count) - 32'(w_done) + 32'(read_pending_r[0])
-                        + 32'(read_pending_r[1])) < PREFETCH_DEPTH);
+  // fifo store on one port: a beat write takes the port, reads use the other
+  // clocks, and only a padding beat waits for a clock without a read
+  assign read_due = (read_ptr_r != grant_ptr_r)
+                    && ((32'(prefetch_count) - 32'(w_done) + 32'(read_pending_r[0])
+                         + 32'(read_pending_r[1])) < PREFETCH_DEPTH);
+  assign read_go = !beat_write && read_due;
   assign ram_addr = beat_write ? write_ptr_r[FIFO_ADDR_W-1:0] : read_ptr_r[FIFO_ADDR_W-1:0];
 
   mth_ram_sp #(

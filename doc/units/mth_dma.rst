@@ -114,13 +114,16 @@ FIFO and bursts
 ---------------
 
 The FIFO holds 128 beats of 64 bits (four bursts) in the single-port RAM
-``mth_ram_sp``. A beat write always takes the port, and reads towards the W
-channel use the clocks without a write. A 3-beat flop prefetch sits in front of
-the W channel, so that ``wvalid`` can be held through the RAM's two-clock
-read. A read is started when the prefetch, less the beat that leaves in that
-clock, and the reads in flight hold fewer than three beats, which keeps the W
-channel at one beat per clock while no beat is written. Four pointers run over
-the FIFO, all counted in beats:
+``mth_ram_sp``. A header, body or trailer beat always takes the port, and
+reads towards the W channel use the clocks without a write. A zero beat of the
+padding is written only in a clock in which no read is due. After a stall of
+the W channel the FIFO can still hold most of its four bursts when the body
+ends, and padding written at one beat per clock would then fill it. A 3-beat
+flop prefetch sits in front of the W channel, so that ``wvalid`` can be held
+through the RAM's two-clock read. A read is started when the prefetch, less
+the beat that leaves in that clock, and the reads in flight hold fewer than
+three beats, which keeps the W channel at one beat per clock while no beat is
+written. Four pointers run over the FIFO, all counted in beats:
 
 .. list-table::
    :header-rows: 1
