@@ -643,6 +643,14 @@ length.
      - Cover, depth 16 to 80
      -
 
+The ring proof takes the verdict of mth_laser as part of its environment. The
+pair number of a frame is on ``i_trailer_pair`` in the clock of its last body
+word. In a frame without outputs it can come later, and once presented it
+stays until the fourth clock after the header. The next header after a frame
+without outputs waits for that verdict and comes at least five clocks after
+the header. Frames whose verdict is late count as stalled in the progress
+properties.
+
 The environment of the walk proof is that of the mth_phase page: table data
 exactly three clocks after each request and free in every other clock, no
 sum and no shot end during a walk, walked sensor counts held, mark counts
@@ -676,7 +684,8 @@ proof are met by the neighbouring units, not by a testbench.
    * - ``mth_dma_ring_props``
      - ``dma_ring.*``
      - ``dma_sizes``, ``dma_ring_full``, ``dma_overflow``, ``dma_error``,
-       ``dma_random``, ``dma_reset``, ``dma_w_stall``, ``dma_empty_frames``
+       ``dma_random``, ``dma_reset``, ``dma_w_stall``, ``dma_empty_frames``,
+       ``dma_trailer``
    * - ``mth_pair_rules_props``, D
      - ``pair_rules.prove``, ``pair_rules.cover``
      - ``pair_cancel``, ``pair_random``, ``pair_rules``,

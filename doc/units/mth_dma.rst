@@ -95,14 +95,13 @@ trailer enters the FIFO.
 
 mth_laser presents the verdict of a pair at the end of its B window, which
 comes before the last output of the pair leaves mth_unwrap. A frame with
-outputs therefore finds its verdict in the clock after its last body word,
-and an assertion fails if it does not. A frame without outputs reaches its
-trailer four clocks after its header, in general before the verdict, and
-waits for it. The frame stays in flight while it waits, and a header that
-arrives meanwhile is dropped as ``EV_RING_FULL``.
-The verdict must stay on the inputs from the clock in which it is first
-presented for the frame until the trailer is written, which the grid
-spacing of pairs gives.
+outputs therefore has its verdict on the inputs in the clock of its last body
+word, and an assertion fails if it does not. A frame without outputs reaches
+its trailer five clocks after its header, in general before the verdict, and
+the trailer waits for it. The frame stays in flight while it waits, and a
+header that arrives meanwhile is dropped as ``EV_RING_FULL``. The verdict must
+stay on the inputs from the clock in which it is first presented for the frame
+until the trailer is written, which the spacing of the grid gives.
 
 Pair numbers restart at every origin, and mth_laser holds pair 0 with a
 trailer word of 0 after reset. A frame without outputs whose pair number
