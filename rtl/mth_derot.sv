@@ -463,6 +463,10 @@ module mth_derot
   assign o_ctx = ctx_r;
 
 `ifndef SYNTHESIS
+  if (SLOT_STEP * DELAY_SAMPLES < LASER_LATENCY_MAX) begin : g_short_line
+    $error("mth_derot: delay line shorter than the latency of the correction angles");
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid)
   else $error("mth_derot: first without valid");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_launch && in_flight_r && !ctx_take))

@@ -3,15 +3,17 @@ mth_derot
 
 mth_derot takes the chip samples of all sensing lanes, places them on one
 slot stream, delays that stream by a fixed number of samples and rotates each
-sample by minus the phase of a chip-rate NCO. One CORDIC rotator serves every
-lane. It contains no multiplier, and every rounding in it is symmetric about
-zero, so a negated input sample gives exactly the negated output sample.
+sample by minus the phase of a chip-rate NCO plus the laser correction angle
+of its chip. One CORDIC rotator serves every lane. It contains no multiplier,
+and every rounding in it is symmetric about zero, so a negated input sample
+gives exactly the negated output sample.
 
 Ports
 -----
 
 The unit takes the parameters ``VARIANT`` and ``MAX_CODE_LOG2`` of the top
-level. ``MAX_CODE_LOG2`` sets the length of the delay line only.
+level. ``MAX_CODE_LOG2`` sets the length of the delay line and of the angle
+queue only.
 
 .. list-table::
    :header-rows: 1
@@ -40,6 +42,18 @@ level. ``MAX_CODE_LOG2`` sets the length of the delay line only.
      - in
      - ``LANES`` x ``CHIP_W``
      - Chip sample of each sensing lane, two's complement.
+   * - ``i_angle_valid``
+     - in
+     - 1
+     - Correction angle of one chip present, chips in input order.
+   * - ``i_angle_first``
+     - in
+     - 1
+     - The angle belongs to chip 0 of a shot.
+   * - ``i_angle``
+     - in
+     - ``NCO_W``
+     - Correction angle, turns * 2^24, modulo one turn.
    * - ``o_valid``
      - out
      - 1
@@ -121,6 +135,9 @@ with a step of 2 clocks per sample in D and 1 in S. ``golay_latency()`` of
    * - Storage of the delay line
      - 32 x 35 bits
      - 62 x 36 bits
+   * - Storage of the angle queue
+     - 9 x 25 bits
+     - 9 x 25 bits
 
 An entry holds the sample (2 x ``CHIP_W``), the first flag and the lane
 number (2 bits in D, 3 in S). The carrier publishes the burst result of a
@@ -147,9 +164,86 @@ included:
 F is ``held_freq`` of the shot record (turns * 2^24 per chip, the same value
 read as signed or unsigned), taken from the pending record when the delayed
 chip 0 appears. The 32 rounds the angle of 2^24 steps per turn to the 2^18
-steps of the rotator. Chip n is therefore rotated by a = acc(n)[23:6] (turns
-* 2^18), that is by minus n * F rounded to nearest, ties upward. After reset
-acc is 32 and F is 0.
+steps of the rotator. With phi(n) the correction angle of chip n, the chip is
+rotated by
+
+.. code-block:: text
+
+   a = ((acc(n) + phi(n)) mod 2^24)[23:6]              (turns * 2^18)
+
+that is by phi(n) minus n * F, rounded to nearest, ties upward. With every
+angle 0 the rotation is that of the NCO alone. After reset acc is 32 and F
+is 0.
+
+The unit holds acc - F, the value of the next chip, in place of acc, so the
+step and the sum with the angle are one 24-bit add each. The sum is
+registered at the step, with the angle at the head of the queue.
+
+Correction angles
+-----------------
+
+mth_laser gives one angle for every chip presented on ``i_valid``, in the
+same order and from the first chip after reset, whether or not the chip lies
+in a shot. Each angle arrives a fixed number of clocks L after the
+``i_valid`` of its chip, with L from 1 to ``LASER_LATENCY_MAX`` (32). The
+angles are placed in a queue of flops with their first flags, and the head is
+taken at the NCO step of its chip, when lane 0 leaves the delay line. The
+angle must be in the queue by the clock before that step. A regular stream
+steps chip n in clock t + 1 + step * ``DELAY_SAMPLES``, so the angle has a
+spare of step * ``DELAY_SAMPLES`` - L clocks. Gaps in the stream only add to
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``MAX_CODE_LOG2``
+     - Step, D
+     - Spare, D
+     - Step, S
+     - Spare, S
+     - Queue, D
+     - Queue, S
+   * - 6
+     - 75
+     - 42
+     - 72
+     - 39
+     - 11
+     - 10
+   * - 7
+     - 71
+     - 38
+     - 69
+     - 36
+     - 10
+     - 10
+   * - 8
+     - 69
+     - 36
+     - 66
+     - 33
+     - 10
+     - 10
+   * - 9
+     - 65
+     - 32
+     - 63
+     - 30
+     - 9
+     - 9
+
+The step column counts clocks from the ``i_valid`` of a chip to its NCO step
+in a regular stream, and the spare is taken at L = 32.
+
+The queue holds ceil(``DELAY_SAMPLES`` / ``LANES``) + 1 angles. That many
+minus one can wait in a regular stream when L is 1, and the extra entry
+covers one realignment that drops lanes inside the delay line.
+
+Assertions check the alignment. At every step the queue is not empty and the
+first flag at its head equals that of the lane-0 sample, and an angle never
+arrives at a full queue without a step in the same clock. Reset empties the
+queue, so an angle of a chip presented before a reset must not arrive after
+it.
 
 Rotator
 -------
@@ -235,10 +329,10 @@ clocks of the spacing.
 Reset
 -----
 
-Reset clears the slot sequencer, the fill count of the delay line, the valid
-flags of the rotator, the NCO (acc = 32, F = 0) and the flag that marks a
-chip 0 inside the unit. Sample data, the delay line contents and the records need no
-reset. After reset the first ``DELAY_SAMPLES`` issued samples fill the delay
+Reset clears the slot sequencer, the fill count of the delay line, the count
+of the angle queue, the valid flags of the rotator, the NCO (acc = 32,
+F = 0) and the flag that marks a chip 0 inside the unit. Sample data, the
+delay line contents, the queued angles and the records need no reset. After reset the first ``DELAY_SAMPLES`` issued samples fill the delay
 line, and the first output is the first sample issued after reset.
 
 Pipeline
@@ -254,7 +348,8 @@ Pipeline
    * - t + 1 + j (S), t + 1 + 2j (D)
      - Lane j issued to the delay line.
    * - c
-     - Sample leaves the delay line. NCO steps at the end of the clock.
+     - Sample leaves the delay line. For lane 0 the NCO steps and its sum
+       with the angle is registered at the end of the clock.
    * - c + 1
      - Quadrant step.
    * - c + 2 to c + 17
