@@ -68,121 +68,140 @@ module mth_top
 );
 
   localparam int LANES = sense_lanes(VARIANT);
+  localparam int AUX_LANE = aux_lane(VARIANT);
   localparam int SLOT_W = $clog2(RING_SLOTS_MAX);
 
   // control
-  cfg_t                                                   cfg;
-  grid_t                                                  grid;
-  logic                                                   enable;
-  logic                                                   resync;
-  logic                                                   seconds_set;
-  logic        [       SECONDS_W-1:0]                     seconds_value;
-  logic        [      MEM_ADDR_W-1:0]                     ring_base;
-  logic        [            SLOT_W:0]                     ring_slots;
-  logic        [                15:0]                     slot_pages;
-  logic        [            SLOT_W:0]                     consumer;
-  logic        [            SLOT_W:0]                     producer;
-  logic                                                   dma_idle;
-  logic        [        EV_COUNT-1:0]                     events;
+  cfg_t                                                     cfg;
+  grid_t                                                    grid;
+  logic                                                     enable;
+  logic                                                     resync;
+  logic                                                     seconds_set;
+  logic          [       SECONDS_W-1:0]                     seconds_value;
+  logic          [      MEM_ADDR_W-1:0]                     ring_base;
+  logic          [            SLOT_W:0]                     ring_slots;
+  logic          [                15:0]                     slot_pages;
+  logic          [            SLOT_W:0]                     consumer;
+  logic          [            SLOT_W:0]                     producer;
+  logic                                                     dma_idle;
+  logic          [        EV_COUNT-1:0]                     events;
 
   // S tables
-  logic                                                   bitmap_read;
-  logic        [   BITMAP_ADDR_W-1:0]                     bitmap_addr;
-  logic        [BITMAP_WORD_BINS-1:0]                     bitmap_data;
-  logic                                                   sensor_read;
-  logic        [   SENSOR_ADDR_W-1:0]                     sensor_addr;
-  sensor_t                                                sensor_data;
-  logic        [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] sensor_count;
+  logic                                                     bitmap_read;
+  logic          [   BITMAP_ADDR_W-1:0]                     bitmap_addr;
+  logic          [BITMAP_WORD_BINS-1:0]                     bitmap_data;
+  logic                                                     sensor_read;
+  logic          [   SENSOR_ADDR_W-1:0]                     sensor_addr;
+  sensor_t                                                  sensor_data;
+  logic          [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] sensor_count;
 
   // timebase
-  logic                                                   launch;
-  shot_t                                                  shot;
-  logic                                                   pair_boundary;
-  logic                                                   running;
-  time_t                                                  now;
-  logic                                                   lost_lock;
-  logic                                                   ref_fault;
-  logic        [        EV_COUNT-1:0]                     timebase_events;
+  logic                                                     launch;
+  shot_t                                                    shot;
+  logic                                                     pair_boundary;
+  logic                                                     running;
+  time_t                                                    now;
+  logic                                                     lost_lock;
+  logic                                                     ref_fault;
+  logic          [        EV_COUNT-1:0]                     timebase_events;
 
   // reference path
-  logic        [         DELAY_W-1:0]                     ref_delay;
-  logic                                                   ref_valid;
-  logic                                                   ref_first;
-  logic                                                   ref_mid;
-  logic        [          CHIP_W-1:0]                     ref_i;
-  logic        [          CHIP_W-1:0]                     ref_q;
-  logic        [         DELAY_W-1:0]                     track_delay;
-  logic        [          FREQ_W-1:0]                     track_freq;
-  logic                                                   timing_locked;
-  logic                                                   burst_valid;
-  burst_t                                                 burst;
-  logic        [                 7:0]                     ref_window;
-  logic                                                   verdict_valid;
-  logic                                                   verdict_missing;
-  logic                                                   verdict_jump;
-  logic                                                   verdict_update;
-  logic                                                   result_valid;
-  logic                                                   result_clipped;
-  logic signed [                11:0]                     result_offset;
+  logic          [         DELAY_W-1:0]                     ref_delay;
+  logic                                                     ref_valid;
+  logic                                                     ref_first;
+  logic                                                     ref_mid;
+  logic          [          CHIP_W-1:0]                     ref_i;
+  logic          [          CHIP_W-1:0]                     ref_q;
+  logic                                                     unused_ref_clip;
+  logic          [         DELAY_W-1:0]                     track_delay;
+  logic          [          FREQ_W-1:0]                     track_freq;
+  logic                                                     timing_locked;
+  logic                                                     burst_valid;
+  burst_t                                                   burst;
+  logic          [                 7:0]                     ref_window;
+  logic                                                     verdict_valid;
+  logic                                                     verdict_missing;
+  logic                                                     verdict_jump;
+  logic                                                     verdict_update;
+  logic                                                     result_valid;
+  logic                                                     result_clipped;
+  logic signed   [                11:0]                     result_offset;
 
   // sensing lanes
-  logic        [           LANES-1:0]                     chip_valid;
-  logic        [           LANES-1:0]                     chip_first;
-  logic        [           LANES-1:0][        CHIP_W-1:0] chip_i;
-  logic        [           LANES-1:0][        CHIP_W-1:0] chip_q;
+  logic          [           LANES-1:0]                     chip_valid;
+  logic          [           LANES-1:0]                     chip_first;
+  logic          [           LANES-1:0]                     chip_clip;
+  logic          [           LANES-1:0][        CHIP_W-1:0] chip_i;
+  logic          [           LANES-1:0][        CHIP_W-1:0] chip_q;
+
+  // laser correction
+  logic                                                     aux_valid;
+  logic                                                     aux_first;
+  logic                                                     aux_clip;
+  logic          [          CHIP_W-1:0]                     aux_i;
+  logic          [          CHIP_W-1:0]                     aux_q;
+  logic                                                     angle_valid;
+  logic                                                     angle_first;
+  logic          [           NCO_W-1:0]                     angle;
+  laser_status_t                                            laser_status;
+  logic                                                     laser_verdict_valid;
+  logic          [          SHOT_W-1:0]                     trailer_pair;
+  trailer_t                                                 trailer;
+  logic                                                     laser_degraded;
+  logic          [        EV_COUNT-1:0]                     laser_events;
 
   // slot stream
-  logic                                                   derot_valid;
-  logic                                                   derot_first;
-  logic        [          LANE_W-1:0]                     derot_lane;
-  logic        [          CHIP_W-1:0]                     derot_i;
-  logic        [          CHIP_W-1:0]                     derot_q;
-  shot_t                                                  derot_ctx;
+  logic                                                     derot_valid;
+  logic                                                     derot_first;
+  logic          [          LANE_W-1:0]                     derot_lane;
+  logic          [          CHIP_W-1:0]                     derot_i;
+  logic          [          CHIP_W-1:0]                     derot_q;
+  shot_t                                                    derot_ctx;
 
-  logic                                                   corr_valid;
-  logic                                                   corr_first;
-  logic        [          LANE_W-1:0]                     corr_lane;
-  logic        [          CORR_W-1:0]                     corr_a_i;
-  logic        [          CORR_W-1:0]                     corr_a_q;
-  logic        [          CORR_W-1:0]                     corr_b_i;
-  logic        [          CORR_W-1:0]                     corr_b_q;
-  shot_t                                                  corr_ctx;
+  logic                                                     corr_valid;
+  logic                                                     corr_first;
+  logic          [          LANE_W-1:0]                     corr_lane;
+  logic          [          CORR_W-1:0]                     corr_a_i;
+  logic          [          CORR_W-1:0]                     corr_a_q;
+  logic          [          CORR_W-1:0]                     corr_b_i;
+  logic          [          CORR_W-1:0]                     corr_b_q;
+  shot_t                                                    corr_ctx;
 
   // bin stream
-  logic                                                   bin_valid;
-  logic                                                   bin_first;
-  logic                                                   bin_last;
-  logic        [          LANE_W-1:0]                     bin_lane;
-  logic        [           SUM_W-1:0]                     bin_i;
-  logic        [           SUM_W-1:0]                     bin_q;
-  frame_ctx_t                                             bin_ctx;
-  logic        [     REFLECTOR_W-1:0]                     bin_index;
-  logic                                                   walk;
-  logic        [       FIBER_MAX-1:0][        MARK_W-1:0] marks;
-  logic                                                   header_valid;
-  header_t                                                header;
-  logic                                                   shot_end;
-  logic        [          SHOT_W-1:0]                     shot_end_num;
-  logic        [        EV_COUNT-1:0]                     pair_events;
+  logic                                                     bin_valid;
+  logic                                                     bin_first;
+  logic                                                     bin_last;
+  logic          [          LANE_W-1:0]                     bin_lane;
+  logic          [           SUM_W-1:0]                     bin_i;
+  logic          [           SUM_W-1:0]                     bin_q;
+  frame_ctx_t                                               bin_ctx;
+  logic          [     REFLECTOR_W-1:0]                     bin_index;
+  logic                                                     walk;
+  logic          [       FIBER_MAX-1:0][        MARK_W-1:0] marks;
+  logic                                                     header_valid;
+  header_t                                                  header;
+  logic                                                     shot_end;
+  logic          [          SHOT_W-1:0]                     shot_end_num;
+  logic          [        EV_COUNT-1:0]                     pair_events;
 
-  logic                                                   phase_valid;
-  logic                                                   phase_first;
-  logic                                                   phase_last;
-  logic        [         PHASE_W-1:0]                     phase_value;
-  logic        [           MAG_W-1:0]                     phase_mag;
-  logic                                                   phase_fade;
-  frame_ctx_t                                             phase_ctx;
-  logic        [  SENSOR_INDEX_W-1:0]                     phase_index;
-  logic                                                   phase_invalid;
-  logic                                                   shot_done;
-  logic        [          SHOT_W-1:0]                     shot_done_num;
+  logic                                                     phase_valid;
+  logic                                                     phase_first;
+  logic                                                     phase_last;
+  logic          [         PHASE_W-1:0]                     phase_value;
+  logic          [           MAG_W-1:0]                     phase_mag;
+  logic                                                     phase_fade;
+  frame_ctx_t                                               phase_ctx;
+  logic          [  SENSOR_INDEX_W-1:0]                     phase_index;
+  logic                                                     phase_invalid;
+  logic                                                     shot_done;
+  logic          [          SHOT_W-1:0]                     shot_done_num;
 
-  logic                                                   word_valid;
-  logic                                                   word_first;
-  logic                                                   word_last;
-  logic        [          WORD_W-1:0]                     word;
+  logic                                                     word_valid;
+  logic                                                     word_first;
+  logic                                                     word_last;
+  logic          [          WORD_W-1:0]                     word;
 
-  logic        [        EV_COUNT-1:0]                     dma_events;
+  logic          [        EV_COUNT-1:0]                     dma_events;
 
   // registers
   mth_regs #(
@@ -243,6 +262,7 @@ module mth_top
       .i_timing_locked(timing_locked),
       .i_track_delay(track_delay),
       .i_track_freq(track_freq),
+      .i_laser_status(laser_status),
       .i_events(events),
       .o_irq(o_irq)
   );
@@ -288,6 +308,7 @@ module mth_top
       .o_valid(ref_valid),
       .o_first(ref_first),
       .o_mid(ref_mid),
+      .o_clip(unused_ref_clip),
       .o_i(ref_i),
       .o_q(ref_q)
   );
@@ -355,9 +376,77 @@ module mth_top
         .o_valid(chip_valid[lane]),
         .o_first(chip_first[lane]),
         .o_mid(unused_mid),
+        .o_clip(chip_clip[lane]),
         .o_i(chip_i[lane]),
         .o_q(chip_q[lane])
     );
+  end
+
+  // aux lane, on the sensing alignment
+  // In S the aux lane is fiber 7's lane, so its sensing DDC serves both.
+  if (AUX_LANE > LANES) begin : g_aux_ddc
+    logic unused_mid;
+    logic unused_clip;
+
+    mth_ddc #(
+        .REFERENCE(1'b0)
+    ) u_ddc (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_sample(i_lane[AUX_LANE]),
+        .i_launch(launch),
+        .i_delay(shot.held_delay),
+        .o_valid(aux_valid),
+        .o_first(aux_first),
+        .o_mid(unused_mid),
+        .o_clip(aux_clip),
+        .o_i(aux_i),
+        .o_q(aux_q)
+    );
+
+    assign unused_clip = ^chip_clip;
+  end else begin : g_aux_shared
+    logic unused_clip;
+
+    assign aux_valid = chip_valid[AUX_LANE-1];
+    assign aux_first = chip_first[AUX_LANE-1];
+    assign aux_clip = chip_clip[AUX_LANE-1];
+    assign aux_i = chip_i[AUX_LANE-1];
+    assign aux_q = chip_q[AUX_LANE-1];
+    assign unused_clip = ^chip_clip[AUX_LANE-2:0];
+  end
+
+  mth_laser u_laser (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_launch(launch),
+      .i_shot(shot),
+      .i_cfg(cfg),
+      .i_valid(aux_valid),
+      .i_first(aux_first),
+      .i_clip(aux_clip),
+      .i_i(aux_i),
+      .i_q(aux_q),
+      .o_valid(angle_valid),
+      .o_first(angle_first),
+      .o_angle(angle),
+      .o_locked(laser_status.locked),
+      .o_stage(laser_status.stage),
+      .o_freq(laser_status.freq),
+      .o_mag(laser_status.mag),
+      .o_verdict_valid(laser_verdict_valid),
+      .o_verdict_pair(trailer_pair),
+      .o_verdict(trailer),
+      .o_degraded(laser_degraded)
+  );
+
+  // the held verdict is read by mth_dma at the end of each frame
+  logic unused_verdict_valid;
+  assign unused_verdict_valid = laser_verdict_valid;
+
+  always_comb begin
+    laser_events = '0;
+    laser_events[EV_LASER] = laser_degraded;
   end
 
   mth_derot #(
@@ -372,6 +461,9 @@ module mth_top
       .i_first(chip_first[0]),
       .i_i(chip_i),
       .i_q(chip_q),
+      .i_angle_valid(angle_valid),
+      .i_angle_first(angle_first),
+      .i_angle(angle),
       .o_valid(derot_valid),
       .o_first(derot_first),
       .o_lane(derot_lane),
@@ -513,6 +605,8 @@ module mth_top
       .i_first(word_first),
       .i_last(word_last),
       .i_word(word),
+      .i_trailer_pair(trailer_pair),
+      .i_trailer(trailer),
       .o_mem_awvalid(o_mem_awvalid),
       .i_mem_awready(i_mem_awready),
       .o_mem_awid(o_mem_awid),
@@ -537,12 +631,12 @@ module mth_top
   );
 
   // each unit drives only its own event bits
-  assign events = timebase_events | pair_events | dma_events;
+  assign events = timebase_events | pair_events | dma_events | laser_events;
 
-  // lanes 5 to 8 carry nothing in D
-  if (LANES < LANE_COUNT - 1) begin : g_unused_lanes
+  // lanes 6 to 8 carry nothing in D
+  if (AUX_LANE < LANE_COUNT - 1) begin : g_unused_lanes
     logic unused_lanes;
-    assign unused_lanes = ^i_lane[LANE_COUNT-1:LANES+1];
+    assign unused_lanes = ^i_lane[LANE_COUNT-1:AUX_LANE+1];
   end
 
 `ifndef SYNTHESIS
@@ -550,6 +644,9 @@ module mth_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (chip_valid == {LANES{chip_valid[0]}}) && (chip_first == {LANES{chip_first[0]}}))
   else $error("mth_top: sensing lanes out of step");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (aux_valid == chip_valid[0]) && (aux_first == chip_first[0]))
+  else $error("mth_top: aux lane out of step with the sensing lanes");
 `endif
 
 endmodule
