@@ -27,6 +27,9 @@ Both variants are built from one source by the top-level parameter
    * - Fibers
      - 2 (lanes 1 and 2 are fiber 0 X and Y, lanes 3 and 4 fiber 1)
      - 8 (lane k is fiber k-1)
+   * - Aux lane (``aux_lane()``)
+     - 5, with an mth_ddc of its own
+     - 8, read from the mth_ddc of fiber 7
    * - ``MAX_BINS`` per fiber
      - 32768
      - 4096
@@ -38,7 +41,7 @@ Both variants are built from one source by the top-level parameter
      - 9
 
 ``CLOCKS_PER_SECOND`` (480,000,000) is a parameter so that tests can run many
-seconds. D leaves lanes 5 to 8 unused. Tests run at small sizes. The layout
+seconds. D leaves lanes 6 to 8 unused. Tests run at small sizes. The layout
 runs both variants at 2,048 bins per fiber and 64-chip codes, and synthesis of
 D runs at full size.
 
@@ -51,8 +54,15 @@ Data flow
                                             | held delay, frequency, burst result
    lanes 1..L --> mth_ddc x L --> mth_derot --> mth_golay --> mth_pair
        --> mth_phase --> mth_unwrap --> mth_dma --> AXI4 write
+   aux lane --> mth_ddc --> mth_laser --> correction angle per chip --> mth_derot
+                               | verdict of each pair to mth_dma, status to mth_regs
    mth_timebase --> code bit, AO gate, launch, shot record
    mth_regs <--> AXI4-Lite, configuration, counters, interrupt
+
+The aux mth_ddc is realigned at every launch like the sensing lanes, so aux
+chip m and sensing chip m cover the same samples. mth_laser gives one
+correction angle per aux chip, and mth_derot adds it to the NCO angle of that
+chip on every sensing lane.
 
 The sample stream never stalls. Each unit accepts one sample per slot, every
 slot, from reset onwards. The only elastic buffer is the FIFO in mth_dma, and
@@ -148,8 +158,22 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
      - mth_derot, mth_timing, mth_carrier
      - One chip sample per 8 clocks per lane (two for the reference lane, with
        ``o_mid`` high on the mid-chip one). ``o_first`` marks chip 0, the dump
-       that starts ``i_delay`` samples after the launch. All sensing lanes are
-       aligned to the same clock.
+       that starts ``i_delay`` samples after the launch. All sensing lanes and
+       the aux lane are aligned to the same clock. ``o_clip`` marks a chip
+       whose window held a sample at full scale.
+   * - aux mth_ddc
+     - mth_laser
+     - The aux chips, on the same clocks as the sensing chips.
+   * - mth_laser
+     - mth_derot
+     - One correction angle per aux chip, in chip order from the first chip
+       after reset, ``LASER_LATENCY`` clocks after the chip (at most
+       ``LASER_LATENCY_MAX``, 32). ``o_first`` marks the angle of chip 0.
+   * - mth_laser
+     - mth_dma, mth_regs
+     - The verdict of the latest pair and its pair number, held until the
+       next verdict. ``o_degraded`` is event 13. The tracker status is read
+       live through the registers.
    * - mth_carrier
      - mth_pair
      - ``o_burst_valid`` is high for one clock per launched shot, carrying a
@@ -320,13 +344,18 @@ Budgets
        96 allowed.
    * - Multipliers
      - One complex multiplier in mth_pair, one in mth_phase, small ones in
-       mth_carrier, none in mth_ddc, mth_golay or mth_derot.
+       mth_carrier, one small serial multiplier in mth_laser, none in
+       mth_ddc, mth_golay or mth_derot.
    * - AXI write bandwidth
      - D peak 480 MB/s during a B window, S peak 960 MB/s during a walk,
        against 3.84 GB/s.
    * - Launch-phase latency
      - Estimation ends about 65 clocks after the last reference chip. The
        sensing path is delayed in mth_derot to match, never stalled.
+   * - Laser correction latency
+     - The angle of a chip must reach mth_derot before the chip leaves its
+       delay line. The spare for each variant and code length is given in
+       the mth_derot page ("Correction angles").
 
 Error budget
 ~~~~~~~~~~~~

@@ -15,6 +15,8 @@ register (major 1, minor 0).
                                           │ held delay, frequency, phasor, verdict
  lanes 1..L ──> mth_ddc x L ──> mth_derot ──> mth_golay ──> mth_pair
         ──> mth_phase ──> mth_unwrap ──> mth_dma ──> AXI4 write (frame ring)
+ aux lane ──> mth_ddc ──> mth_laser ──> angle per chip ──> mth_derot
+                              │ verdict ──> mth_dma (trailer), status ──> mth_regs
  PPS, 10 MHz ──> mth_timebase ──> code bit, AO gate, launches, shot records
  AXI4-Lite <──> mth_regs ──> configuration, S tables, counters, interrupt
 ```
