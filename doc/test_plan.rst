@@ -304,6 +304,12 @@ Sensing path
        and the symmetric output limit.
      - ``derot_d_random``, ``derot_s_random``
      - ``cover_output_limited`` (mth_derot)
+   * - Correction angle of each chip added to its NCO angle, against the
+       unit model, with angles 32 clocks and 1 clock after their chips, and
+       the alignment of the angle queue through a reset.
+     - ``derot_d_angle``, ``derot_s_angle``, ``derot_d_angle_early``,
+       ``derot_s_angle_early``
+     - (checked sample by sample, queue assertions in mth_derot)
    * - Golay correlation for codes of 64 to 512 chips, both correlations,
        and the latency from chip N-1 to the first bin.
      - ``golay_d_codes``, ``golay_s_codes``, ``golay_d_short_codes``,
