@@ -42,6 +42,7 @@ module mth_derot
   // one queued angle per chip between its input and its nco step; the extra
   // entry covers a chip whose later lanes were dropped inside the line
   localparam int QUEUE_DEPTH = ceil_div(DELAY_SAMPLES, LANES) + 1;
+  localparam int QUEUE_INDEX_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
 
   // rotator widths
@@ -141,8 +142,8 @@ module mth_derot
   shot_t              ctx_r;
   logic  [FREQ_W-1:0] freq_r;
   logic  [ NCO_W-1:0] acc_next_r;
-  logic  [ NCO_W-1:0] chip_acc;
-  logic  [   Z_W-1:0] rotation;
+  logic  [   Z_W-1:0] rotation_first_r;
+  logic  [   Z_W-1:0] rotation_next_r;
   logic  [   Z_W-1:0] rotation_r;
   logic               nco_step;
   logic               in_flight_r;
@@ -161,44 +162,54 @@ module mth_derot
   end
 
   // correction angles, one per chip in chip order
-  correction_t               queue_r       [QUEUE_DEPTH];
-  logic        [QUEUE_W-1:0] queue_count_r;
-  logic        [QUEUE_W-1:0] queue_write;
-  correction_t               incoming;
-  correction_t               head;
+  // The entries are written and read in place by two pointers, so the wide
+  // fanout of the nco step reaches only the read pointer.
+  correction_t                     queue_r       [QUEUE_DEPTH];
+  logic        [QUEUE_INDEX_W-1:0] write_index_r;
+  logic        [QUEUE_INDEX_W-1:0] read_index_r;
+  correction_t                     incoming;
+  correction_t                     head;
+
+  function automatic logic [QUEUE_INDEX_W-1:0] next_index(logic [QUEUE_INDEX_W-1:0] index);
+    return (index == QUEUE_INDEX_W'(QUEUE_DEPTH - 1)) ? '0 : index + 1'b1;
+  endfunction
 
   assign nco_step = late_valid && (late.lane == '0);
   assign incoming.first = i_angle_first;
   assign incoming.angle = i_angle;
-  assign head = queue_r[0];
-  assign queue_write = nco_step ? queue_count_r - 1'b1 : queue_count_r;
+  assign head = queue_r[read_index_r];
 
   always_ff @(posedge i_clk) begin
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      if (i_angle_valid && (queue_write == QUEUE_W'(entry))) begin
-        queue_r[entry] <= incoming;
-      end else if (nco_step && (entry < QUEUE_DEPTH - 1)) begin
-        queue_r[entry] <= queue_r[(entry+1)%QUEUE_DEPTH];
-      end
+    if (i_angle_valid) begin
+      queue_r[write_index_r] <= incoming;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_count_r <= '0;
-    end else if (i_angle_valid && !nco_step) begin
-      queue_count_r <= queue_count_r + 1'b1;
-    end else if (nco_step && !i_angle_valid) begin
-      queue_count_r <= queue_count_r - 1'b1;
+      write_index_r <= '0;
+      read_index_r  <= '0;
+    end else begin
+      if (i_angle_valid) begin
+        write_index_r <= next_index(write_index_r);
+      end
+      if (nco_step) begin
+        read_index_r <= next_index(read_index_r);
+      end
     end
   end
 
-  // nco, stepped on lane 0 of each delayed chip
-  // acc_next_r runs one chip ahead (acc - F), so the step and the added
-  // angle are one add each.
-  assign chip_acc = late.first ? NCO_ROUND : acc_next_r;
-  assign rotation = Z_W'((chip_acc + head.angle) >> ANGLE_LSB);
+  // rotation of the chip at the head, for either kind of step
+  // Both sums are registered in the clock before the step, so the step only
+  // selects one. Two steps must therefore be at least two clocks apart.
+  always_ff @(posedge i_clk) begin
+    rotation_first_r <= Z_W'((NCO_ROUND + head.angle) >> ANGLE_LSB);
+    rotation_next_r  <= Z_W'((acc_next_r + head.angle) >> ANGLE_LSB);
+  end
 
+  // nco, stepped on lane 0 of each delayed chip
+  // acc_next_r runs one chip ahead (acc - F), so that its sum with the angle
+  // is ready at the step.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_next_r <= NCO_ROUND;
@@ -208,10 +219,11 @@ module mth_derot
       if (late.first) begin
         acc_next_r <= NCO_ROUND - NCO_W'(pending_r.held_freq);
         freq_r <= pending_r.held_freq;
+        rotation_r <= rotation_first_r;
       end else begin
         acc_next_r <= acc_next_r - NCO_W'(freq_r);
+        rotation_r <= rotation_next_r;
       end
-      rotation_r <= rotation;
     end
   end
 
@@ -463,7 +475,7 @@ module mth_derot
   assign o_ctx = ctx_r;
 
 `ifndef SYNTHESIS
-  if (SLOT_STEP * DELAY_SAMPLES < LASER_LATENCY_MAX) begin : g_short_line
+  if (SLOT_STEP * DELAY_SAMPLES - 1 < LASER_LATENCY_MAX) begin : g_short_line
     $error("mth_derot: delay line shorter than the latency of the correction angles");
   end
 
@@ -473,15 +485,30 @@ module mth_derot
   else $error("mth_derot: launch before the previous chip 0 has left");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_first |-> o_valid)
   else $error("mth_derot: first without valid");
+  // angles held in the queue
+  logic [QUEUE_W-1:0] queue_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_count_r <= '0;
+    end else if (i_angle_valid && !nco_step) begin
+      queue_count_r <= queue_count_r + 1'b1;
+    end else if (nco_step && !i_angle_valid) begin
+      queue_count_r <= queue_count_r - 1'b1;
+    end
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_angle_first |-> i_angle_valid)
   else $error("mth_derot: angle first without angle valid");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) nco_step |-> queue_count_r != '0)
-  else $error("mth_derot: no correction angle queued for the chip");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nco_step |-> $past(queue_count_r) != '0)
+  else $error("mth_derot: correction angle not queued a clock before its step");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_angle_valid && !nco_step |-> queue_count_r != QUEUE_W'(QUEUE_DEPTH))
   else $error("mth_derot: correction queue overflow");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) nco_step |-> head.first == late.first)
   else $error("mth_derot: correction angle of another chip");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) nco_step |=> !nco_step)
+  else $error("mth_derot: nco steps in consecutive clocks");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_lane < LANE_W'(LANES)))
   else $error("mth_derot: lane out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({o_valid, o_first}))

@@ -175,9 +175,11 @@ that is by phi(n) minus n * F, rounded to nearest, ties upward. With every
 angle 0 the rotation is that of the NCO alone. After reset acc is 32 and F
 is 0.
 
-The unit holds acc - F, the value of the next chip, in place of acc, so the
-step and the sum with the angle are one 24-bit add each. The sum is
-registered at the step, with the angle at the head of the queue.
+The unit holds acc - F, the value of the next chip, in place of acc. In
+every clock it registers the sum of that value and of 32 with the angle at
+the head of the queue, so the step only selects one of the two sums. Two
+steps must therefore be at least 2 clocks apart, which holds whenever chips
+come at least 2 clocks apart, and an assertion checks it.
 
 Correction angles
 -----------------
@@ -188,10 +190,10 @@ in a shot. Each angle arrives a fixed number of clocks L after the
 ``i_valid`` of its chip, with L from 1 to ``LASER_LATENCY_MAX`` (32). The
 angles are placed in a queue of flops with their first flags, and the head is
 taken at the NCO step of its chip, when lane 0 leaves the delay line. The
-angle must be in the queue by the clock before that step. A regular stream
+angle must be in the queue in the clock before that step. A regular stream
 steps chip n in clock t + 1 + step * ``DELAY_SAMPLES``, so the angle has a
-spare of step * ``DELAY_SAMPLES`` - L clocks. Gaps in the stream only add to
-it.
+spare of step * ``DELAY_SAMPLES`` - 1 - L clocks. Gaps in the stream only
+add to it.
 
 .. list-table::
    :header-rows: 1
@@ -205,30 +207,30 @@ it.
      - Queue, S
    * - 6
      - 75
-     - 42
+     - 41
      - 72
-     - 39
+     - 38
      - 11
      - 10
    * - 7
      - 71
-     - 38
+     - 37
      - 69
-     - 36
+     - 35
      - 10
      - 10
    * - 8
      - 69
-     - 36
+     - 35
      - 66
-     - 33
+     - 32
      - 10
      - 10
    * - 9
      - 65
-     - 32
+     - 31
      - 63
-     - 30
+     - 29
      - 9
      - 9
 
@@ -239,9 +241,10 @@ The queue holds ceil(``DELAY_SAMPLES`` / ``LANES``) + 1 angles. That many
 minus one can wait in a regular stream when L is 1, and the extra entry
 covers one realignment that drops lanes inside the delay line.
 
-Assertions check the alignment. At every step the queue is not empty and the
-first flag at its head equals that of the lane-0 sample, and an angle never
-arrives at a full queue without a step in the same clock. Reset empties the
+Assertions check the alignment. At every step the queue held an angle in the
+clock before and the first flag at its head equals that of the lane-0
+sample, and an angle never arrives at a full queue without a step in the
+same clock. Reset empties the
 queue, so an angle of a chip presented before a reset must not arrive after
 it.
 
@@ -329,11 +332,13 @@ clocks of the spacing.
 Reset
 -----
 
-Reset clears the slot sequencer, the fill count of the delay line, the count
-of the angle queue, the valid flags of the rotator, the NCO (acc = 32,
-F = 0) and the flag that marks a chip 0 inside the unit. Sample data, the
-delay line contents, the queued angles and the records need no reset. After reset the first ``DELAY_SAMPLES`` issued samples fill the delay
-line, and the first output is the first sample issued after reset.
+Reset clears the slot sequencer, the fill count of the delay line, the
+pointers of the angle queue, the valid flags of the rotator, the NCO
+(acc = 32, F = 0) and the flag that marks a chip 0 inside the unit. Sample
+data, the delay line contents, the queued angles, the precomputed rotations
+and the records need no reset. After reset the first ``DELAY_SAMPLES``
+issued samples fill the delay line, and the first output is the first sample
+issued after reset.
 
 Pipeline
 --------
@@ -348,8 +353,8 @@ Pipeline
    * - t + 1 + j (S), t + 1 + 2j (D)
      - Lane j issued to the delay line.
    * - c
-     - Sample leaves the delay line. For lane 0 the NCO steps and its sum
-       with the angle is registered at the end of the clock.
+     - Sample leaves the delay line. For lane 0 the NCO steps and takes the
+       rotation of the chip at the end of the clock.
    * - c + 1
      - Quadrant step.
    * - c + 2 to c + 17
