@@ -177,7 +177,15 @@ module mth_derot
   assign nco_step = late_valid && (late.lane == '0);
   assign incoming.first = i_angle_first;
   assign incoming.angle = i_angle;
-  assign head = queue_r[read_index_r];
+
+  always_comb begin
+    head = '0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      if (read_index_r == QUEUE_INDEX_W'(entry)) begin
+        head = queue_r[entry];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_angle_valid) begin
