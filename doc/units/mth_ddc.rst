@@ -575,14 +575,14 @@ Synthesis of the unit alone at the slow corner gives:
      - ``REFERENCE`` = 0
      - ``REFERENCE`` = 1
    * - Cell area
-     - 149 um^2
-     - 185 um^2
+     - 151 um^2
+     - 188 um^2
    * - Flip-flops
-     - 200
-     - 240
+     - 203
+     - 243
    * - Setup slack at 2.083 ns
-     - 418 ps
-     - 276 ps
+     - 402 ps
+     - 274 ps
 
 The unit tests in ``dv/unit/ddc`` compare every output with a bit-true model
 of this page, for both values of ``REFERENCE``, on random input with random
