@@ -30,6 +30,7 @@ $(BUILD)/model/Vmth_laser_study: $(LASER_SOURCES) $(LASER_HEADERS)
 $(eval $(call sim_case,model_laser_study,model,mth_laser_study,+part=quick))
 $(eval $(call sim_case,model_laser_target_d,model,mth_laser_study,+part=target_d))
 $(eval $(call sim_case,model_laser_target_s,model,mth_laser_study,+part=target_s))
+$(eval $(call sim_case,model_laser_bit_true,model,mth_laser_study,+part=bit_true +seeds=2))
 
 # figures of the laser study, outside make test; each part writes its log
 LASER_PARTS := reflectors rayleigh isl sensitivity strain full floor

@@ -13,6 +13,7 @@
 
 #include "mth_laser_correction.h"
 #include "mth_model.h"
+#include "mth_model_laser.h"
 #include "mth_model_stage.h"
 #include "optics.h"
 
@@ -941,6 +942,288 @@ Theory theory(const Scene &scene, const RunResult &with, double lag_chips) {
   return result;
 }
 
+// bit-true chain with the correction: the aux lane through the aux DDC
+// dumps and the laser model, its angle added in the derotation
+
+// o_locked of the unit lags its chips by this many clocks
+constexpr unsigned BIT_TRUE_LATENCY = 15;
+
+struct BitTrueRun {
+  std::vector<std::vector<double>> corrected;  // [measured pair][output], rad
+  std::vector<std::vector<double>> uncorrected;
+  unsigned applied = 0;
+  unsigned preroll_chips = 0;
+  uint64_t skipped = 0;
+  uint32_t freq = 0;
+  double seconds = 0.0;
+};
+
+// s = 8 + BANDWIDTH at least log2(75 ROUND_TRIP)
+unsigned laser_bandwidth(const mth::Config &config) {
+  int s = int(std::ceil(std::log2(75.0 * config.round_trip)));
+  return unsigned(std::max(s - 8, 2));
+}
+
+// a quarter of the nominal chip magnitude, CORDIC gain included
+unsigned laser_aux_min(const laser::AuxConfig &aux) {
+  return unsigned(std::lround(0.25 * 3.0 * aux.amplitude * 1.6467603 / 16.0));
+}
+
+mth::LaserShot laser_shot(const Scene &scene, bool code_b, uint32_t pair) {
+  mth::LaserShot shot;
+  shot.code_b = code_b;
+  shot.pair = pair;
+  shot.enable = true;
+  shot.gain = unsigned(std::lround(1024.0 * laser::CHIP / scene.aux.delay));
+  shot.bin_offset = scene.config.bin_offset;
+  shot.bins = scene.config.bins;
+  shot.code_log2 = scene.config.code_log2;
+  return shot;
+}
+
+double phase_rad(const mth::PhaseOut &out) {
+  return wrap(2.0 * M_PI * double(out.phase) / double(1 << mth::PHASE_W));
+}
+
+// Same launches, laser and scatter as run(), with the aux lane made in every
+// clock. The tracker first runs on an aux lane without laser, on the same
+// launch grid, until it has locked and settled, because its acquisition is
+// longer than the warm-up of the double model.
+BitTrueRun run_bit_true(const Scene &scene, double linewidth, unsigned warmup_shots,
+                        unsigned settle_chips) {
+  auto start = std::chrono::steady_clock::now();
+  const mth::Config &config = scene.config;
+  Optics optics(scene.seed, scene.layout);
+  optics.config = scene.optics;
+  optics.config.linewidth_hz = linewidth;
+  optics.config.modulator_delay = scene.hold;
+  if (scene.place) scene.place(optics);
+  int sense = optics.sense_lanes();
+  int aux_lane = mth::aux_lane(scene.variant());
+
+  unsigned code = scene.code();
+  unsigned chips = scene.chips();
+  unsigned window = laser::CHIP * chips;
+  laser::AuxConfig aux_config = scene.aux;
+  aux_config.if_period = 6;
+  aux_config.seed = scene.aux.seed + 7919 * scene.seed + 104729;
+  laser::AuxLane lane(aux_config);
+  mth::LaserModel tracker(BIT_TRUE_LATENCY);
+  mth::LaserBank bank{laser_bandwidth(config), laser_aux_min(scene.aux)};
+
+  BitTrueRun result;
+  std::vector<int> aux_ring(64, 0);
+  mth::SampleSource aux_source = [&](uint64_t clock, int) { return aux_ring[clock % 64]; };
+  std::vector<uint32_t> angles(chips, 0);
+
+  // one aux clock: a dump whose window ends here, on the grid of starts
+  auto aux_clock = [&](uint64_t clock, uint64_t grid, uint64_t first_start) {
+    if (clock < first_start + laser::CHIP - 1) return;
+    uint64_t begin = clock - (laser::CHIP - 1);
+    if ((begin - first_start) % laser::CHIP != 0) return;
+    uint64_t offset = (begin - first_start) % grid;
+    std::vector<mth::AuxChip> dumps = mth::aux_chips(aux_source, aux_lane, begin, begin + laser::CHIP);
+    mth::LaserChip chip;
+    chip.i = int(dumps[0].value.real());
+    chip.q = int(dumps[0].value.imag());
+    chip.clip = dumps[0].clip;
+    chip.first = offset == 0;
+    mth::LaserOut out = tracker.chip(dumps[0].clock, chip, bank);
+    result.skipped += out.skipped;
+    unsigned index = unsigned(offset / laser::CHIP);
+    if (index < chips) angles[index] = out.angle;
+  };
+
+  // aux lane without laser on the launch grid, until locked and settled
+  uint64_t clock = 0;
+  const uint64_t first_launch = 600;
+  uint64_t first_start = first_launch + scene.hold;
+  unsigned settled = 0;
+  for (; settled < settle_chips; clock++) {
+    if (clock >= first_launch && (clock - first_launch) % scene.period == 0) {
+      uint64_t shot = (clock - first_launch) / scene.period;
+      tracker.launch(clock, laser_shot(scene, shot & 1, uint32_t(shot / 2)));
+    }
+    aux_ring[clock % 64] = int(lane.sample(clock, 0.0, 0.0));
+    aux_clock(clock, scene.period, first_start);
+    if ((clock + 1 - first_start) % laser::CHIP == 0 && clock >= first_start) {
+      result.preroll_chips++;
+      settled = tracker.locked() ? settled + 1 : 0;
+    }
+  }
+
+  // the measured run, its clock 0 at the next launch of the grid
+  uint64_t base = first_launch + ((clock - first_launch) / scene.period + 1) * scene.period - first_launch;
+  for (; clock < base; clock++) {
+    aux_ring[clock % 64] = int(lane.sample(clock, 0.0, 0.0));
+    aux_clock(clock, scene.period, first_start);
+  }
+
+  std::vector<double> history(64, 0.0);
+  auto laser_at = [&](uint64_t cycle, double back) {
+    double position = double(cycle) - back;
+    if (position <= 0) return 0.0;
+    uint64_t whole = uint64_t(std::floor(position));
+    double fraction = position - double(whole);
+    double early = history[whole % 64];
+    if (fraction == 0.0) return early;
+    return early * (1 - fraction) + history[(whole + 1) % 64] * fraction;
+  };
+
+  std::vector<std::vector<int16_t>> samples(LANES, std::vector<int16_t>(window));
+  unsigned total_shots = warmup_shots + 2 * scene.pairs * (scene.spacing + 1);
+  uint64_t end = first_launch + uint64_t(total_shots) * scene.period;
+  mth::BitModel model(scene.variant());
+  mth::ShotTrace held_off, held_on;
+  double held_phase = 0.0;
+  bool held_applied = false;
+  int16_t converter[LANES];
+
+  for (uint64_t cycle = 0; cycle < end; cycle++) {
+    bool gate = false;
+    bool bit = false;
+    unsigned shot = 0;
+    unsigned offset = 0;
+    bool launched = cycle >= first_launch;
+    if (launched) {
+      shot = unsigned((cycle - first_launch) / scene.period);
+      offset = unsigned((cycle - first_launch) % scene.period);
+      if (offset < laser::CHIP * code) {
+        gate = true;
+        bit = mth::golay_chip(shot & 1, config.code_log2, offset / laser::CHIP) < 0;
+      }
+      if (offset == 0) tracker.launch(base + cycle, laser_shot(scene, shot & 1, 1000000 + shot / 2));
+    }
+    optics.emit(cycle, bit, gate);
+    double now = optics.laser_phase(cycle);
+    history[cycle % 64] = now;
+    uint64_t aux_at = base + cycle;
+    aux_ring[aux_at % 64] = int(lane.sample(aux_at, now, laser_at(cycle, scene.aux.delay)));
+    aux_clock(aux_at, scene.period, first_start);
+    if (!launched || offset < scene.hold || offset >= scene.hold + window) continue;
+
+    unsigned index = offset - scene.hold;
+    bool measured = shot >= warmup_shots && (shot - warmup_shots) / 2 % (scene.spacing + 1) == 0;
+    if (measured) {
+      optics.sample(cycle, converter);
+      for (int lane_index = 0; lane_index <= sense; lane_index++)
+        samples[lane_index][index] = converter[lane_index];
+    }
+    if (index != window - 1 || !measured) continue;
+
+    uint64_t launch = first_launch + uint64_t(shot) * scene.period;
+    uint64_t first_dump = launch + scene.hold;
+    mth::SampleSource source = [&](uint64_t at, int lane_index) {
+      return int(samples[lane_index][at - first_dump]);
+    };
+    mth::ShotControl control;
+    control.launch_clock = launch;
+    control.code_b = shot & 1;
+    control.held_delay = scene.hold;
+    mth::ShotTrace off = model.shot(source, control, config);
+    control.laser_angle = angles;
+    mth::ShotTrace on = model.shot(source, control, config);
+    bool applied = false;
+    for (uint32_t angle : angles) applied = applied || angle != 0;
+    double phase = launch_phase(mth::ddc_chips_double(source, 0, launch, scene.hold, code),
+                                control.code_b, config.code_log2, nullptr);
+    if (!control.code_b) {
+      held_off = std::move(off);
+      held_on = std::move(on);
+      held_phase = phase;
+      held_applied = applied;
+      continue;
+    }
+    mth::PairControl pair;
+    double difference = held_phase - phase;
+    pair.phasor_re = int(std::lround(std::cos(difference) * (1 << mth::PHASOR_FRAC)));
+    pair.phasor_im = int(std::lround(std::sin(difference) * (1 << mth::PHASOR_FRAC)));
+    std::vector<double> corrected, uncorrected;
+    for (const mth::PhaseOut &out : model.phase(model.pair_bins(held_off, off, pair, config), config))
+      uncorrected.push_back(phase_rad(out));
+    for (const mth::PhaseOut &out : model.phase(model.pair_bins(held_on, on, pair, config), config))
+      corrected.push_back(phase_rad(out));
+    result.uncorrected.push_back(uncorrected);
+    result.corrected.push_back(corrected);
+    result.applied += held_applied && applied;
+  }
+  result.freq = uint32_t(uint64_t(tracker.frequency() >> 29));
+  result.seconds = seconds_since(start);
+  return result;
+}
+
+// the bit-true chain against the double model on D Rayleigh scatter at gauge
+// 16, seeds added up
+void part_bit_true(unsigned bins, unsigned pairs, uint64_t first_seed, unsigned seeds) {
+  Figures figures;
+  Rms off, on, alone;
+  bool sizes = true;
+  bool corrected = true;
+  for (uint64_t seed = first_seed; seed < first_seed + seeds; seed++) {
+    Scene scene = d_rayleigh_scene(bins, pairs, seed);
+    unsigned bandwidth = laser_bandwidth(scene.config);
+    std::printf("D Rayleigh: %u bins, gauge 16, period %u clocks, %u pairs, seed %llu, bit-true "
+                "tracker at BANDWIDTH %u (Bn %.0f Hz), AUX_MIN %u\n",
+                bins, scene.period, pairs, (unsigned long long)seed, bandwidth,
+                2.25e7 * std::ldexp(1.0, -int(8 + bandwidth)), laser_aux_min(scene.aux));
+    RunResult without = run(scene, 0.0);
+    print_tracker(without);
+    RunResult with = run(scene, LINEWIDTH);
+    print_tracker(with);
+    Mask mask = selected_by(without);
+    add(figures, with, without, mask);
+
+    // settled for five time constants of the narrow loop past the wide stage
+    double natural = 2.0 * 2.25e7 * std::ldexp(1.0, -int(8 + bandwidth)) / (0.707 + 0.25 / 0.707);
+    unsigned settle = unsigned(5.0 * laser::RATE / laser::CHIP / (0.707 * natural));
+    BitTrueRun quiet = run_bit_true(scene, 0.0, without.warmup_shots, settle);
+    BitTrueRun noisy = run_bit_true(scene, LINEWIDTH, with.warmup_shots, settle);
+    for (const BitTrueRun *run : {&quiet, &noisy})
+      std::printf("  bit-true tracker: %u aux chips before the grid of the run, %.0f Hz, %llu "
+                  "chips skipped, %u of %zu measured pairs corrected, %.1f s\n",
+                  run->preroll_chips,
+                  double(int32_t(run->freq)) / 4294967296.0 * laser::RATE / laser::CHIP,
+                  (unsigned long long)run->skipped, run->applied, run->corrected.size(),
+                  run->seconds);
+    corrected = corrected && noisy.applied == noisy.corrected.size() &&
+                quiet.applied == quiet.corrected.size() && !noisy.corrected.empty();
+
+    sizes = sizes && noisy.corrected.size() == without.pairs.size() &&
+            quiet.corrected.size() == without.pairs.size();
+    for (size_t pair = 0; sizes && pair < without.pairs.size(); pair++) {
+      size_t outputs = without.pairs[pair].out[UNCORRECTED].phase.size();
+      if (noisy.corrected[pair].size() != outputs || quiet.corrected[pair].size() != outputs) {
+        sizes = false;
+        break;
+      }
+      for (size_t index = 0; index < outputs; index++) {
+        if (!mask(pair, index)) continue;
+        double reference = quiet.uncorrected[pair][index];
+        off.add(wrap(noisy.uncorrected[pair][index] - reference));
+        on.add(wrap(noisy.corrected[pair][index] - reference));
+        alone.add(wrap(quiet.corrected[pair][index] - reference));
+      }
+    }
+  }
+
+  double bit_true = db(off.rms() / on.rms());
+  double reference = figures.reduction(LANE);
+  std::printf("D Rayleigh, %u bins, seeds %llu to %llu:\n", bins, (unsigned long long)first_seed,
+              (unsigned long long)(first_seed + seeds - 1));
+  std::printf("  %u outputs; double model: uncorrected %.1f mrad, corrected %.1f mrad (%.2f dB), "
+              "correction alone %.2f mrad\n",
+              figures.count(), 1e3 * figures.laser(UNCORRECTED), 1e3 * figures.laser(LANE),
+              reference, 1e3 * figures.quiet(LANE));
+  std::printf("  %u outputs; bit-true chain: uncorrected %.1f mrad, corrected %.1f mrad (%.2f dB), "
+              "correction alone %.2f mrad\n",
+              off.count, 1e3 * off.rms(), 1e3 * on.rms(), bit_true, 1e3 * alone.rms());
+  expect(sizes, "the bit-true chain gives the outputs of the double model's pairs");
+  expect(corrected, "every measured pair of the bit-true chain was corrected");
+  expect(std::fabs(bit_true - reference) <= 1.0,
+         "bit-true reduction %.2f dB within 1 dB of the double model's %.2f dB", bit_true,
+         reference);
+}
+
 // parts
 
 // the fs/3 fold of a real lane: at fs/6 the chip errors add up over a
@@ -1278,10 +1561,14 @@ int main(int argc, char **argv) {
   uint64_t seed = 1;
   unsigned pairs = 0;
   unsigned seeds = 16;
+  bool seeds_given = false;
   unsigned bins = 0;
   std::vector<double> linewidths = {0, 10, 20, 30, 50, 70, 100, 150, 200, 300, 500, 1000};
   for (int index = 1; index < argc; index++) {
-    if (std::strncmp(argv[index], "+seeds=", 7) == 0) seeds = std::atoi(argv[index] + 7);
+    if (std::strncmp(argv[index], "+seeds=", 7) == 0) {
+      seeds = std::atoi(argv[index] + 7);
+      seeds_given = true;
+    }
     if (std::strncmp(argv[index], "+bins=", 6) == 0) bins = std::atoi(argv[index] + 6);
     if (std::strncmp(argv[index], "+linewidths=", 12) == 0) {
       linewidths.clear();
@@ -1314,6 +1601,8 @@ int main(int argc, char **argv) {
     part_isl(pairs ? pairs : 16);
   } else if (part == "strain") {
     part_strain(linewidths, seeds);
+  } else if (part == "bit_true") {
+    part_bit_true(bins ? bins : 400, pairs ? pairs : 16, seed, seeds_given ? seeds : 1);
   } else if (part == "sensitivity") {
     part_sensitivity(pairs ? pairs : 16);
   } else {
