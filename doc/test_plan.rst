@@ -426,6 +426,63 @@ Sensing path
      - ``model_laser_study``, ``model_laser_target_d`` and
        ``model_laser_target_s`` (the last two known failures)
      - (measured by the cases)
+   * - Laser correction unit against the bit-true model of its page
+       (``dv/model/mth_model_laser.h``): every angle, status output and
+       verdict of mth_laser is compared exactly. With a locked tracker on a
+       +100 kHz beat, the mean residual taken from the angles of corrected
+       shots is below 1/256 turn and the tracker frequency is within 2 kHz
+       of the beat, while ``BANDWIDTH`` and ``AUX_MIN`` are committed in
+       mid-run.
+     - ``laser_track``
+     - (checked by the case)
+   * - Acquisition from reset at beat offsets of -100, 0 and +100 kHz. The
+       stage reads 0, 1 and 2 in that order, the wide stage starts at chip
+       16,384, the narrow stage 2^(s+1) chips later, and the lock indicator
+       is set at the first window end in the narrow stage.
+     - ``laser_aid``
+     - (checked by the case)
+   * - Weak and clipped aux chips. The skip counts of each window are
+       checked against the stimulus, a pair with skipped chips is DEGRADED,
+       and after a dropout of 3,000 chips the tracker restarts from the aid
+       and locks again.
+     - ``laser_skip``
+     - (checked by the case)
+   * - Chip 0 realigned 8 to 15 clocks after the previous aux chip, and
+       launch periods of 4 mod 8 clocks.
+     - ``laser_realign``
+     - (checked by the case)
+   * - Verdicts. One is given per pair whose A and B were launched, in pair
+       order, and none for a B without its A, whose angles stay 0. A pair
+       launched before lock is DEGRADED and not APPLIED, a disabled pair is
+       neither, and windows longer than the launch spacing end at the next
+       chip 0.
+     - ``laser_verdict``
+     - (checked by the case)
+   * - Random traffic on a fixed seed: shots of random window, gain and
+       enable, B without A, weak and clipped runs, commits between chips,
+       gaps of 16 to 55 clocks. The run also ends a wide stage by a commit
+       of a narrower bandwidth and drives the frequency to its limit with a
+       300 kHz beat.
+     - ``laser_random``
+     - (checked by the case)
+   * - Reset in mid-acquisition and in the A shot of a pair. Outputs in
+       flight are dropped, the angle is 0 until the next chip 0, and the
+       pair cut by the reset gets no verdict.
+     - ``laser_reset``
+     - (checked by the case)
+   * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
+       scatter over 400 bins at gauge 16, 64-chip codes, a 5 kHz laser,
+       tau_a of one chip, 60 dB aux SNR per chip and a beat at fs/6 plus
+       73 kHz, seeds 1 and 2 of 16 pairs. Its reduction of the
+       laser-induced phase noise must be within 1 dB of that of the
+       double-precision model in the same scenes. The two trackers differ in
+       structure. The bit-true one is that of the mth_laser page at
+       ``BANDWIDTH`` 7 (the bandwidth rule at 400 bins), runs on every aux
+       chip and is locked on an aux run without laser before the scene
+       starts. The study's tracker updates in the shot windows only, with
+       gains scaled by their share of clocks, after an aid over 16 shots.
+     - ``model_laser_bit_true``
+     - (measured by the case)
 
 Every accuracy case prints the phase error over both selections of the
 interface specification ("Invariants and accuracy") and checks the 2 mrad
@@ -536,7 +593,7 @@ Reset
 Each reset is tested alone, in mid-traffic, with an access in the first clock
 after it: ``timebase_reset``, ``regs_reset``, ``regs_s_reset``,
 ``ddc_reset``, ``ddc_ref_reset``, ``derot_d_reset``, ``derot_s_reset``,
-``golay_d_reset``, ``golay_s_reset``, ``dma_reset``, ``top_reset`` and
+``golay_d_reset``, ``golay_s_reset``, ``laser_reset``, ``dma_reset``, ``top_reset`` and
 ``top_s_reset``. ``phase_s_reset`` resets mth_phase in mid-walk and walks
 the store again as it was. ``port_reset_states`` starts the whole design from
 32 random power-up states and checks that every control output stays quiet
