@@ -531,7 +531,7 @@ std::vector<WindowCount> window_counts(const Scenario &scenario) {
       left = 0;
     }
     if (left > 0) {
-      if (event.weak || event.chip.clip) counts.back().skipped++;
+      if ((event.weak || event.chip.clip) && counts.back().skipped < 4095) counts.back().skipped++;
       left--;
     }
   }
@@ -676,11 +676,19 @@ void case_skip(Case &test) {
     pair++;
   }
 
-  // dropout of 3000 chips, then the aid and a new lock
+  // a dropout of 4,500 chips in the A window of a long pair saturates its
+  // count and restarts the aid, then the tracker locks again
   uint64_t dropout = scenario.last + 1;
+  mth::LaserShot longer = enabled_shot();
+  longer.bins = 4400;
+  longer.pair = pair++;
+  scenario.shot(longer, 40);
   scenario.amplitude_scale = 0.02;
-  scenario.chip_count(3000);
+  scenario.chip_count(4500);
   scenario.amplitude_scale = 1.0;
+  longer.code_b = true;
+  scenario.shot(longer, 40);
+  scenario.chip_count(4500);
   scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
   scenario.pairs(4, pair, enabled_shot(), 8 * 170 + 4, 40);
 
@@ -707,7 +715,13 @@ void case_skip(Case &test) {
           got.pair);
     degraded += got.degraded;
   }
-  check(verdict == 14, "%zu verdicts checked against the stimulus, expected 14", verdict);
+  check(verdict == 15, "%zu verdicts checked against the stimulus, expected 15", verdict);
+  for (const mth::LaserVerdict &got : result.verdicts) {
+    if (got.pair != longer.pair) continue;
+    check(((got.word >> 4) & 0xFFF) == 4095 && (got.word & mth::TRAILER_LOCK_LOST),
+          "pair %u with a dropout in its A window: word %08x, expected 4095 skipped chips in A "
+          "and LOCK_LOST", got.pair, got.word);
+  }
   note("%u degraded pairs", degraded);
   check(degraded >= 8, "only %u pairs degraded", degraded);
 
@@ -942,6 +956,7 @@ void case_reset(Case &test) {
   Scenario scenario(test.seed, beat);
   scenario.chip_count(9000);
   scenario.reset_at(scenario.last + 5, 6);
+  scenario.chip_at(scenario.last + 11, false);
   scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
   scenario.pairs(3, 1, enabled_shot(), 8 * 170 + 4, 40);
   mth::LaserShot shot = enabled_shot();
@@ -949,6 +964,7 @@ void case_reset(Case &test) {
   scenario.shot(shot, 40);
   scenario.chip_count(60);
   scenario.reset_at(scenario.last + 3, 4);
+  scenario.chip_at(scenario.last + 7, false);
   scenario.chip_count(40);
   shot.code_b = true;
   scenario.shot(shot, 40);
@@ -974,6 +990,12 @@ void case_reset(Case &test) {
     if (!seen_first && seen.angle != 0) zero_until_first = false;
   }
   check(zero_until_first, "angle not 0 after reset before the next chip 0");
+  for (const ResetEvent &reset : scenario.resets) {
+    bool answered = false;
+    for (const Seen &seen : result.outputs) answered = answered || seen.chip_clock == reset.clock + reset.length;
+    check(answered, "no output for the chip in the first clock after the reset at %llu",
+          (unsigned long long)reset.clock);
+  }
 }
 
 }  // namespace
