@@ -427,8 +427,11 @@ Sensing path
        ``model_laser_target_s`` (the last two known failures)
      - (measured by the cases)
    * - Laser correction unit against the bit-true model of its page
-       (``dv/model/mth_model_laser.h``): every angle, status output and
-       verdict of mth_laser is compared exactly. With a locked tracker on a
+       (``dv/model/mth_model_laser.h``): every angle and verdict of
+       mth_laser, and its status outputs in every clock, are compared
+       exactly. The page does not fix when the status outputs change, so the
+       testbench takes the latency of ``o_mag`` and that of the tracker
+       fields from their first change after reset. With a locked tracker on a
        +100 kHz beat, the mean residual taken from the angles of corrected
        shots is below 1/256 turn and the tracker frequency is within 2 kHz
        of the beat, while ``BANDWIDTH`` and ``AUX_MIN`` are committed in
@@ -438,13 +441,16 @@ Sensing path
    * - Acquisition from reset at beat offsets of -100, 0 and +100 kHz. The
        stage reads 0, 1 and 2 in that order, the wide stage starts at chip
        16,384, the narrow stage 2^(s+1) chips later, and the lock indicator
-       is set at the first window end in the narrow stage.
+       is set at the first window end in the narrow stage. An A launched
+       10, 11 or 12 clocks after the chip that sets the lock indicator is
+       applied when ``o_locked`` reads 1 in its launch clock.
      - ``laser_aid``
      - (checked by the case)
    * - Weak and clipped aux chips. The skip counts of each window are
        checked against the stimulus, a pair with skipped chips is DEGRADED,
-       and after a dropout of 3,000 chips the tracker restarts from the aid
-       and locks again.
+       and a dropout of 4,500 chips in a long A window saturates its count
+       at 4,095, sets LOCK_LOST, restarts the tracker from the aid, and the
+       tracker locks again.
      - ``laser_skip``
      - (checked by the case)
    * - Chip 0 realigned 8 to 15 clocks after the previous aux chip, and

@@ -69,8 +69,9 @@ enum LaserTrailer : uint32_t {
 };
 
 // Calls come in clock order. A launch and a chip in the same clock are
-// given launch first. The latency is that of the status outputs, which
-// decides the o_locked an A launch sees.
+// given launch first. The status outputs follow the i_valid of their chip
+// after latencies of their own, one for o_mag and one for the tracker
+// fields. The latter decides the o_locked an A launch sees.
 class LaserModel {
  public:
   static constexpr int STAGE_AID = 0;
@@ -88,13 +89,20 @@ class LaserModel {
   static constexpr unsigned SKIP_MAX = 4095;
   static constexpr uint32_t SUM_MASK = (1u << 26) - 1;
 
-  explicit LaserModel(unsigned latency = 0) : latency_(latency) {}
+  explicit LaserModel(unsigned tracker_latency = 0, unsigned magnitude_latency = 0)
+      : latency_(tracker_latency), magnitude_latency_(magnitude_latency) {}
 
-  void set_latency(unsigned latency) { latency_ = latency; }
+  void set_status_latency(unsigned tracker, unsigned magnitude) {
+    latency_ = tracker;
+    magnitude_latency_ = magnitude;
+  }
 
-  void reset() {
-    unsigned latency = latency_;
-    *this = LaserModel(latency);
+  void reset() { *this = LaserModel(latency_, magnitude_latency_); }
+
+  // status on the ports in a clock
+  LaserStatus shown(uint64_t clock) {
+    show_status(clock);
+    return shown_;
   }
 
   // 18-bit vectoring of one chip: phase in turns * 2^16 and magnitude
@@ -131,7 +139,7 @@ class LaserModel {
     record.shot = shot;
     record.valid = true;
     if (!shot.code_b) {
-      record.applied = shot.enable && shown_locked_;
+      record.applied = shot.enable && shown_.locked;
       record.has_a = true;
     } else if (last_launch_.valid && !last_launch_.shot.code_b &&
                last_launch_.shot.pair == shot.pair) {
@@ -245,7 +253,8 @@ class LaserModel {
     out.phase = phase;
     out.skipped = skipped;
     out.residual = e;
-    pending_.push_back({clock + latency_, locked_});
+    pending_.push_back({clock, out.status});
+    pending_magnitude_.push_back({clock, out.status});
 
     // window counts of the shot
     if (in_window_) {
@@ -274,7 +283,7 @@ class LaserModel {
 
   struct Shown {
     uint64_t clock;
-    bool locked;
+    LaserStatus status;
   };
 
   static int64_t round_half_away(int64_t value, int shift) {
@@ -307,9 +316,16 @@ class LaserModel {
   }
 
   void show_status(uint64_t clock) {
-    while (!pending_.empty() && pending_.front().clock <= clock) {
-      shown_locked_ = pending_.front().locked;
+    while (!pending_.empty() && pending_.front().clock + latency_ <= clock) {
+      unsigned magnitude = shown_.mag;
+      shown_ = pending_.front().status;
+      shown_.mag = magnitude;
       pending_.pop_front();
+    }
+    while (!pending_magnitude_.empty() &&
+           pending_magnitude_.front().clock + magnitude_latency_ <= clock) {
+      shown_.mag = pending_magnitude_.front().status.mag;
+      pending_magnitude_.pop_front();
     }
   }
 
@@ -340,6 +356,7 @@ class LaserModel {
   }
 
   unsigned latency_ = 0;
+  unsigned magnitude_latency_ = 0;
 
   // tracker
   int stage_ = STAGE_AID;
@@ -357,9 +374,10 @@ class LaserModel {
   bool have_clock_ = false;
   uint64_t last_clock_ = 0;
 
-  // o_locked as the ports show it
+  // status as the ports show it
   std::deque<Shown> pending_;
-  bool shown_locked_ = false;
+  std::deque<Shown> pending_magnitude_;
+  LaserStatus shown_;
 
   // shots
   Record last_launch_;

@@ -945,8 +945,10 @@ Theory theory(const Scene &scene, const RunResult &with, double lag_chips) {
 // bit-true chain with the correction: the aux lane through the aux DDC
 // dumps and the laser model, its angle added in the derotation
 
-// o_locked of the unit lags its chips by this many clocks
-constexpr unsigned BIT_TRUE_LATENCY = 15;
+// Clocks from an aux chip to the o_locked it sets. The unit page leaves the
+// figure open, and it only matters for a launch a few clocks from a change
+// of lock, so the figure of the current design is used.
+constexpr unsigned BIT_TRUE_LATENCY = 11;
 
 struct BitTrueRun {
   std::vector<std::vector<double>> corrected;  // [measured pair][output], rad

@@ -7,6 +7,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -256,9 +257,15 @@ struct Seen {
   mth::LaserOut model;
 };
 
+struct ChipStatus {
+  uint64_t clock = 0;
+  mth::LaserStatus status;
+};
+
 struct Result {
   std::vector<Seen> outputs;
   std::vector<mth::LaserVerdict> verdicts;
+  std::vector<uint64_t> locked_changes;  // clocks in which o_locked toggled
   unsigned latency = 0;
 };
 
@@ -286,6 +293,18 @@ class Bench {
     unsigned latency = 0;
     uint32_t held_pair = 0;
     uint32_t held_word = 0;
+    bool shown_locked = false;
+    std::deque<ChipStatus> history;
+    std::deque<ChipStatus> shown;
+    uint64_t first_chip = 0;
+    bool magnitude_shown = false;
+    bool magnitude_known = false;
+    unsigned magnitude_latency = LATENCY_MAX;
+    std::deque<uint64_t> status_due;
+    std::map<uint64_t, mth::LaserStatus> chip_status;
+    std::set<uint64_t> cut_by_reset;
+    bool status_known = false;
+    unsigned status_latency = LATENCY_MAX;
     uint64_t end = scenario.chips.empty() ? 100 : scenario.chips.back().clock + 200;
 
     top_->i_launch = 0;
@@ -320,13 +339,16 @@ class Bench {
         expected.clear();
         verdicts.clear();
         model.reset();
-        model.set_latency(latency);
+        for (uint64_t chip : status_due) cut_by_reset.insert(chip);
+        status_due.clear();
+        history.clear();
+        first_chip = 0;
+        magnitude_shown = false;
       }
       bool in_reset = clock < reset_end;
       top_->i_rst_n = in_reset ? 0 : 1;
       if (in_reset) {
         model.reset();
-        model.set_latency(latency);
         held_pair = 0;
         held_word = 0;
       }
@@ -361,6 +383,9 @@ class Bench {
           top_->i_q = uint16_t(event.chip.q);
           std::vector<mth::LaserVerdict> made;
           mth::LaserOut out = model.chip(clock, event.chip, bank_, &made);
+          status_due.push_back(clock);
+          if (!first_chip) first_chip = clock;
+          history.push_back({clock, out.status});
           expected.push_back({clock, out});
           for (const mth::LaserVerdict &verdict : made) verdicts.push_back({clock, verdict});
         }
@@ -373,6 +398,56 @@ class Bench {
       if (now < reset_end || (now == reset_end && reset_end != 0)) {
         check(!top_->o_valid && !top_->o_verdict_valid, "output valid in reset");
       }
+      if (top_->o_locked != shown_locked) {
+        shown_locked = top_->o_locked;
+        result.locked_changes.push_back(now);
+      }
+
+      // Status latencies are taken from the first change of o_mag and of
+      // the tracker fields, then every clock is compared.
+      mth::LaserStatus status;
+      status.locked = top_->o_locked;
+      status.stage = top_->o_stage;
+      status.freq = top_->o_freq;
+      status.mag = top_->o_mag;
+      if (!magnitude_known && !history.empty() && status.mag == history.front().status.mag) {
+        magnitude_latency = unsigned(now - history.front().clock);
+        magnitude_known = true;
+        note("o_mag %u clocks after its chip", magnitude_latency);
+      }
+      bool tracker_moved = status.locked || status.stage || status.freq;
+      if (!status_known && tracker_moved) {
+        for (const ChipStatus &chip : history) {
+          if (!chip.status.locked && !chip.status.stage && !chip.status.freq) continue;
+          status_latency = unsigned(now - chip.clock);
+          break;
+        }
+        status_known = true;
+        note("o_locked, o_stage and o_freq %u clocks after their chip", status_latency);
+      }
+      check(status_latency <= LATENCY_MAX && magnitude_latency <= LATENCY_MAX,
+            "status latency %u or %u above %u", status_latency, magnitude_latency, LATENCY_MAX);
+      model.set_status_latency(status_latency, magnitude_latency);
+      while (!history.empty() && history.front().clock + 2 * LATENCY_MAX < now) history.pop_front();
+      shown.push_back({now, status});
+      while (shown.front().clock + 2 * LATENCY_MAX < now) shown.pop_front();
+      while (!status_due.empty() && status_due.front() + status_latency <= now) {
+        for (const ChipStatus &port : shown)
+          if (port.clock == status_due.front() + status_latency) chip_status[status_due.front()] = port.status;
+        status_due.pop_front();
+      }
+      {
+        // o_mag is not reset, so it is compared from the first chip on
+        mth::LaserStatus want = model.shown(now);
+        magnitude_shown = magnitude_shown || (first_chip && first_chip + magnitude_latency <= now);
+        if (!magnitude_shown) status.mag = want.mag;
+        status_compared_++;
+        check(status == want,
+              "status: got locked %d stage %u freq %08x mag %u, expected locked %d stage %u freq "
+              "%08x mag %u",
+              status.locked, status.stage, status.freq, status.mag, want.locked, want.stage,
+              want.freq, want.mag);
+      }
       if (top_->o_valid) {
         if (expected.empty()) {
           check(false, "o_valid without a chip");
@@ -383,7 +458,6 @@ class Bench {
           if (!latency_known) {
             latency = seen_latency;
             latency_known = true;
-            model.set_latency(latency);
             note("latency %u clocks", latency);
             check(latency <= LATENCY_MAX, "latency %u above %u", latency, LATENCY_MAX);
           }
@@ -394,10 +468,6 @@ class Bench {
           seen.clock = now;
           seen.angle = uint32_t(top_->o_angle) & 0xFFFFFF;
           seen.first = top_->o_first;
-          seen.status.locked = top_->o_locked;
-          seen.status.stage = top_->o_stage;
-          seen.status.freq = top_->o_freq;
-          seen.status.mag = top_->o_mag;
           seen.model = want.out;
           compare(seen, want.out);
           result.outputs.push_back(seen);
@@ -442,6 +512,15 @@ class Bench {
       }
     }
     check(expected.empty(), "%zu outputs missing at the end", expected.size());
+
+    // status of each chip as the ports showed it after the status latency
+    for (Seen &seen : result.outputs) {
+      if (cut_by_reset.count(seen.chip_clock)) continue;
+      auto found = chip_status.find(seen.chip_clock);
+      check(found != chip_status.end(), "no status for the chip at clock %llu",
+            (unsigned long long)seen.chip_clock);
+      if (found != chip_status.end()) seen.status = found->second;
+    }
     check(verdicts.empty(), "%zu verdicts missing at the end", verdicts.size());
     result.latency = latency;
     return result;
@@ -453,12 +532,9 @@ class Bench {
  private:
   void compare(const Seen &seen, const mth::LaserOut &want) {
     outputs_compared_++;
-    check(seen.angle == want.angle && seen.first == want.first && seen.status == want.status,
-          "chip at clock %llu: got angle %06x first %d locked %d stage %u freq %08x mag %u, "
-          "expected angle %06x first %d locked %d stage %u freq %08x mag %u",
-          (unsigned long long)seen.chip_clock, seen.angle, seen.first, seen.status.locked,
-          seen.status.stage, seen.status.freq, seen.status.mag, want.angle, want.first,
-          want.status.locked, want.status.stage, want.status.freq, want.status.mag);
+    check(seen.angle == want.angle && seen.first == want.first,
+          "chip at clock %llu: got angle %06x first %d, expected angle %06x first %d",
+          (unsigned long long)seen.chip_clock, seen.angle, seen.first, want.angle, want.first);
   }
 
   void set_bank(const mth::LaserBank &bank) {
@@ -490,6 +566,7 @@ class Bench {
 
  public:
   uint64_t outputs_compared_ = 0;
+  uint64_t status_compared_ = 0;
 
  private:
   std::unique_ptr<Vmth_laser> top_;
@@ -607,6 +684,10 @@ void case_track(Case &test) {
 void case_aid(Case &test) {
   const unsigned bandwidth = 2;
   const int s = 8 + int(bandwidth);
+  // an A launched near the clock in which o_locked rises, at a different
+  // distance in every run, with its chip 0 on the regular schedule
+  const unsigned launch_after[3] = {10, 11, 12};
+  int run = 0;
   for (double offset : {-100e3, 0.0, 100e3}) {
     Beat beat;
     beat.offset_hz = offset;
@@ -615,7 +696,16 @@ void case_aid(Case &test) {
     Scenario scenario(test.seed + uint64_t(offset + 1e6), beat);
     unsigned aid_end = AID_CHIPS;
     unsigned lock_chip = aid_end + LOCK_WINDOW * ((1u << (s + 1)) / LOCK_WINDOW + 1);
-    scenario.chip_count(lock_chip + 2 * LOCK_WINDOW);
+    scenario.chip_count(lock_chip + 1);
+    mth::LaserShot shot = enabled_shot();
+    shot.pair = 5;
+    scenario.launch_at(scenario.last + launch_after[run++], shot);
+    scenario.chip0_at(scenario.last + CHIP_CLOCKS);
+    scenario.chip_count(150);
+    shot.code_b = true;
+    scenario.launch_at(scenario.last + 3, shot);
+    scenario.chip0_at(scenario.last + CHIP_CLOCKS);
+    scenario.chip_count(2 * LOCK_WINDOW);
     Bench bench(test.context, {bandwidth, 100});
     if (!bench.ports_fit()) std::exit(1);
     Result result = bench.run(scenario);
@@ -641,6 +731,14 @@ void case_aid(Case &test) {
     check(narrow_at == int(aid_end + (1u << (s + 1))), "narrow stage from chip %d, expected %u",
           narrow_at, aid_end + (1u << (s + 1)));
     check(locked_at == int(lock_chip), "locked from chip %d, expected %u", locked_at, lock_chip);
+    check(result.verdicts.size() == 1, "%zu verdicts, expected 1", result.verdicts.size());
+    if (!result.verdicts.empty())
+      note("pair launched %u clocks after the lock chip: word %08x", launch_after[run - 1],
+           result.verdicts[0].word);
+    uint64_t lock_clock = scenario.chips[lock_chip].clock;
+    if (!result.locked_changes.empty())
+      note("o_locked rose %llu clocks after the lock chip",
+           (unsigned long long)(result.locked_changes[0] - lock_clock));
     check(std::fabs(freq_hz(result.outputs.back().status.freq) - offset) < 2e3,
           "tracker frequency %.0f Hz for an offset of %.0f Hz",
           freq_hz(result.outputs.back().status.freq), offset);
