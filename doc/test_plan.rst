@@ -426,56 +426,6 @@ Sensing path
      - ``model_laser_study``, ``model_laser_target_d`` and
        ``model_laser_target_s`` (the last two known failures)
      - (measured by the cases)
-   * - Laser correction unit against the bit-true model of its page
-       (``dv/model/mth_model_laser.h``): every angle and verdict of
-       mth_laser, and its status outputs in every clock, are compared
-       exactly. The page does not fix when the status outputs change, so the
-       testbench takes the latency of ``o_mag`` and that of the tracker
-       fields from their first change after reset. With a locked tracker on a
-       +100 kHz beat, the mean residual taken from the angles of corrected
-       shots is below 1/256 turn and the tracker frequency is within 2 kHz
-       of the beat, while ``BANDWIDTH`` and ``AUX_MIN`` are committed in
-       mid-run.
-     - ``laser_track``
-     - (checked by the case)
-   * - Acquisition from reset at beat offsets of -100, 0 and +100 kHz. The
-       stage reads 0, 1 and 2 in that order, the wide stage starts at chip
-       16,384, the narrow stage 2^(s+1) chips later, and the lock indicator
-       is set at the first window end in the narrow stage. An A launched
-       10, 11 or 12 clocks after the chip that sets the lock indicator is
-       applied when ``o_locked`` reads 1 in its launch clock.
-     - ``laser_aid``
-     - (checked by the case)
-   * - Weak and clipped aux chips. The skip counts of each window are
-       checked against the stimulus, a pair with skipped chips is DEGRADED,
-       and a dropout of 4,500 chips in a long A window saturates its count
-       at 4,095, sets LOCK_LOST, restarts the tracker from the aid, and the
-       tracker locks again.
-     - ``laser_skip``
-     - (checked by the case)
-   * - Chip 0 realigned 8 to 15 clocks after the previous aux chip, and
-       launch periods of 4 mod 8 clocks.
-     - ``laser_realign``
-     - (checked by the case)
-   * - Verdicts. One is given per pair whose A and B were launched, in pair
-       order, and none for a B without its A, whose angles stay 0. A pair
-       launched before lock is DEGRADED and not APPLIED, a disabled pair is
-       neither, and windows longer than the launch spacing end at the next
-       chip 0.
-     - ``laser_verdict``
-     - (checked by the case)
-   * - Random traffic on a fixed seed: shots of random window, gain and
-       enable, B without A, weak and clipped runs, commits between chips,
-       gaps of 16 to 55 clocks. The run also ends a wide stage by a commit
-       of a narrower bandwidth and drives the frequency to its limit with a
-       300 kHz beat.
-     - ``laser_random``
-     - (checked by the case)
-   * - Reset in mid-acquisition and in the A shot of a pair. Outputs in
-       flight are dropped, the angle is 0 until the next chip 0, and the
-       pair cut by the reset gets no verdict.
-     - ``laser_reset``
-     - (checked by the case)
    * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
        scatter over 400 bins at gauge 16, 64-chip codes, a 5 kHz laser,
        tau_a of one chip, 60 dB aux SNR per chip and a beat at fs/6 plus
@@ -584,6 +534,51 @@ and verdict with the bit-true model of the unit page.
    * - Reset in traffic, angles 0 until the next applied chip 0.
      - ``laser_reset``
      - (checked by the case)
+
+The model is ``dv/model/mth_model_laser.h``. The testbench compares the
+status outputs in every clock, each at the latency the unit page gives it,
+and the clock of every output and verdict. Besides that comparison, each
+case checks the following from its stimulus and the ports alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``laser_track``
+     - With a locked tracker on a +100 kHz beat and commits of
+       ``BANDWIDTH`` and ``AUX_MIN`` in mid-run, the mean residual taken
+       from the angles of corrected shots is below 1/256 turn, the tracker
+       frequency is within 2 kHz of the beat, and all 36 pairs are applied.
+   * - ``laser_aid``
+     - From reset at offsets of -100, 0 and +100 kHz, the stage reads 0, 1
+       and 2 in that order, the wide stage starts at chip 16,384, the narrow
+       stage 2^(s+1) chips later, and the lock indicator is set at the first
+       window end in the narrow stage. An A launched 14, 15 or 16 clocks
+       after the chip that sets the lock indicator is applied only when
+       ``o_locked`` reads 1 in its launch clock.
+   * - ``laser_skip``
+     - The skip counts of each window match the weak and clipped chips of
+       the stimulus, and a pair with skipped chips is DEGRADED. A dropout of
+       4,500 chips in a long A window saturates its count at 4,095, sets
+       LOCK_LOST and restarts the tracker from the aid, which locks again.
+   * - ``laser_realign``
+     - Chip 0 comes 8 to 15 clocks after the previous aux chip, launch
+       periods include 4 mod 8 clocks, and all 34 pairs are applied.
+   * - ``laser_verdict``
+     - One verdict per pair whose A and B were launched, in pair order, and
+       none for a B without its A, whose angles stay 0. A pair launched
+       before lock is DEGRADED and not APPLIED, and a disabled pair is
+       neither.
+   * - ``laser_random``
+     - Random windows, gains and enables, B without A, weak and clipped
+       runs, commits between chips and gaps of 16 to 55 clocks. The wide
+       stage is ended by a commit of a narrower bandwidth, and a 300 kHz
+       beat drives the frequency to its limit.
+   * - ``laser_reset``
+     - Reset in mid-acquisition and in the A shot of a pair, each followed
+       by a chip in the first clock after it. The angle is 0 until the next
+       chip 0, and the pair cut by the reset gets no verdict.
 
 Frame ring
 ----------

@@ -70,8 +70,8 @@ enum LaserTrailer : uint32_t {
 
 // Calls come in clock order. A launch and a chip in the same clock are
 // given launch first. The status outputs follow the i_valid of their chip
-// after latencies of their own, one for o_mag and one for the tracker
-// fields. The latter decides the o_locked an A launch sees.
+// by the latencies of the unit page, and the o_locked an A launch sees
+// depends on them.
 class LaserModel {
  public:
   static constexpr int STAGE_AID = 0;
@@ -89,15 +89,11 @@ class LaserModel {
   static constexpr unsigned SKIP_MAX = 4095;
   static constexpr uint32_t SUM_MASK = (1u << 26) - 1;
 
-  explicit LaserModel(unsigned tracker_latency = 0, unsigned magnitude_latency = 0)
-      : latency_(tracker_latency), magnitude_latency_(magnitude_latency) {}
+  static constexpr unsigned LOCKED_LATENCY = 15;
+  static constexpr unsigned TRACKER_LATENCY = 11;
+  static constexpr unsigned MAGNITUDE_LATENCY = 9;
 
-  void set_status_latency(unsigned tracker, unsigned magnitude) {
-    latency_ = tracker;
-    magnitude_latency_ = magnitude;
-  }
-
-  void reset() { *this = LaserModel(latency_, magnitude_latency_); }
+  void reset() { *this = LaserModel(); }
 
   // status on the ports in a clock
   LaserStatus shown(uint64_t clock) {
@@ -253,6 +249,7 @@ class LaserModel {
     out.phase = phase;
     out.skipped = skipped;
     out.residual = e;
+    pending_locked_.push_back({clock, out.status});
     pending_.push_back({clock, out.status});
     pending_magnitude_.push_back({clock, out.status});
 
@@ -316,14 +313,17 @@ class LaserModel {
   }
 
   void show_status(uint64_t clock) {
-    while (!pending_.empty() && pending_.front().clock + latency_ <= clock) {
-      unsigned magnitude = shown_.mag;
-      shown_ = pending_.front().status;
-      shown_.mag = magnitude;
+    while (!pending_locked_.empty() && pending_locked_.front().clock + LOCKED_LATENCY <= clock) {
+      shown_.locked = pending_locked_.front().status.locked;
+      pending_locked_.pop_front();
+    }
+    while (!pending_.empty() && pending_.front().clock + TRACKER_LATENCY <= clock) {
+      shown_.stage = pending_.front().status.stage;
+      shown_.freq = pending_.front().status.freq;
       pending_.pop_front();
     }
     while (!pending_magnitude_.empty() &&
-           pending_magnitude_.front().clock + magnitude_latency_ <= clock) {
+           pending_magnitude_.front().clock + MAGNITUDE_LATENCY <= clock) {
       shown_.mag = pending_magnitude_.front().status.mag;
       pending_magnitude_.pop_front();
     }
@@ -355,8 +355,6 @@ class LaserModel {
     if (verdicts) verdicts->push_back({current_.shot.pair, word, degraded});
   }
 
-  unsigned latency_ = 0;
-  unsigned magnitude_latency_ = 0;
 
   // tracker
   int stage_ = STAGE_AID;
@@ -375,6 +373,7 @@ class LaserModel {
   uint64_t last_clock_ = 0;
 
   // status as the ports show it
+  std::deque<Shown> pending_locked_;
   std::deque<Shown> pending_;
   std::deque<Shown> pending_magnitude_;
   LaserStatus shown_;

@@ -945,11 +945,6 @@ Theory theory(const Scene &scene, const RunResult &with, double lag_chips) {
 // bit-true chain with the correction: the aux lane through the aux DDC
 // dumps and the laser model, its angle added in the derotation
 
-// Clocks from an aux chip to the o_locked it sets. The unit page leaves the
-// figure open, and it only matters for a launch a few clocks from a change
-// of lock, so the figure of the current design is used.
-constexpr unsigned BIT_TRUE_LATENCY = 11;
-
 struct BitTrueRun {
   std::vector<std::vector<double>> corrected;  // [measured pair][output], rad
   std::vector<std::vector<double>> uncorrected;
@@ -1010,7 +1005,7 @@ BitTrueRun run_bit_true(const Scene &scene, double linewidth, unsigned warmup_sh
   aux_config.if_period = 6;
   aux_config.seed = scene.aux.seed + 7919 * scene.seed + 104729;
   laser::AuxLane lane(aux_config);
-  mth::LaserModel tracker(BIT_TRUE_LATENCY);
+  mth::LaserModel tracker;
   mth::LaserBank bank{laser_bandwidth(config), laser_aux_min(scene.aux)};
 
   BitTrueRun result;

@@ -22,8 +22,8 @@ namespace {
 
 constexpr double RATE = 480e6;
 constexpr int CHIP_CLOCKS = 8;
-constexpr unsigned LATENCY_MAX = 32;
-constexpr uint64_t VERDICT_WAIT = 64;
+constexpr unsigned LATENCY = 15;
+constexpr unsigned VERDICT_LATENCY = 12;
 constexpr uint64_t WATCHDOG = 4'000'000;
 constexpr int AID_CHIPS = 1 << 14;
 constexpr int LOCK_WINDOW = 1 << 10;
@@ -257,16 +257,10 @@ struct Seen {
   mth::LaserOut model;
 };
 
-struct ChipStatus {
-  uint64_t clock = 0;
-  mth::LaserStatus status;
-};
-
 struct Result {
   std::vector<Seen> outputs;
   std::vector<mth::LaserVerdict> verdicts;
   std::vector<uint64_t> locked_changes;  // clocks in which o_locked toggled
-  unsigned latency = 0;
 };
 
 class Bench {
@@ -289,22 +283,12 @@ class Bench {
     size_t bank_index = 0;
     size_t reset_index = 0;
     uint64_t reset_end = 0;
-    bool latency_known = false;
-    unsigned latency = 0;
     uint32_t held_pair = 0;
     uint32_t held_word = 0;
     bool shown_locked = false;
-    std::deque<ChipStatus> history;
-    std::deque<ChipStatus> shown;
-    uint64_t first_chip = 0;
-    bool magnitude_shown = false;
-    bool magnitude_known = false;
-    unsigned magnitude_latency = LATENCY_MAX;
     std::deque<uint64_t> status_due;
     std::map<uint64_t, mth::LaserStatus> chip_status;
     std::set<uint64_t> cut_by_reset;
-    bool status_known = false;
-    unsigned status_latency = LATENCY_MAX;
     uint64_t end = scenario.chips.empty() ? 100 : scenario.chips.back().clock + 200;
 
     top_->i_launch = 0;
@@ -331,7 +315,7 @@ class Bench {
         reset_end = clock + scenario.resets[reset_index].length;
         reset_index++;
         for (const PendingVerdict &pending : verdicts) {
-          if (pending.chip_clock + VERDICT_WAIT <= clock)
+          if (pending.chip_clock + VERDICT_LATENCY <= clock)
             check(false, "verdict of pair %u missing before reset", pending.verdict.pair);
         }
         note("reset at clock %llu, %zu outputs and %zu verdicts in flight dropped",
@@ -341,9 +325,6 @@ class Bench {
         model.reset();
         for (uint64_t chip : status_due) cut_by_reset.insert(chip);
         status_due.clear();
-        history.clear();
-        first_chip = 0;
-        magnitude_shown = false;
       }
       bool in_reset = clock < reset_end;
       top_->i_rst_n = in_reset ? 0 : 1;
@@ -384,8 +365,6 @@ class Bench {
           std::vector<mth::LaserVerdict> made;
           mth::LaserOut out = model.chip(clock, event.chip, bank_, &made);
           status_due.push_back(clock);
-          if (!first_chip) first_chip = clock;
-          history.push_back({clock, out.status});
           expected.push_back({clock, out});
           for (const mth::LaserVerdict &verdict : made) verdicts.push_back({clock, verdict});
         }
@@ -403,44 +382,17 @@ class Bench {
         result.locked_changes.push_back(now);
       }
 
-      // Status latencies are taken from the first change of o_mag and of
-      // the tracker fields, then every clock is compared.
       mth::LaserStatus status;
       status.locked = top_->o_locked;
       status.stage = top_->o_stage;
       status.freq = top_->o_freq;
       status.mag = top_->o_mag;
-      if (!magnitude_known && !history.empty() && status.mag == history.front().status.mag) {
-        magnitude_latency = unsigned(now - history.front().clock);
-        magnitude_known = true;
-        note("o_mag %u clocks after its chip", magnitude_latency);
-      }
-      bool tracker_moved = status.locked || status.stage || status.freq;
-      if (!status_known && tracker_moved) {
-        for (const ChipStatus &chip : history) {
-          if (!chip.status.locked && !chip.status.stage && !chip.status.freq) continue;
-          status_latency = unsigned(now - chip.clock);
-          break;
-        }
-        status_known = true;
-        note("o_locked, o_stage and o_freq %u clocks after their chip", status_latency);
-      }
-      check(status_latency <= LATENCY_MAX && magnitude_latency <= LATENCY_MAX,
-            "status latency %u or %u above %u", status_latency, magnitude_latency, LATENCY_MAX);
-      model.set_status_latency(status_latency, magnitude_latency);
-      while (!history.empty() && history.front().clock + 2 * LATENCY_MAX < now) history.pop_front();
-      shown.push_back({now, status});
-      while (shown.front().clock + 2 * LATENCY_MAX < now) shown.pop_front();
-      while (!status_due.empty() && status_due.front() + status_latency <= now) {
-        for (const ChipStatus &port : shown)
-          if (port.clock == status_due.front() + status_latency) chip_status[status_due.front()] = port.status;
+      while (!status_due.empty() && status_due.front() + LATENCY <= now) {
+        if (status_due.front() + LATENCY == now) chip_status[status_due.front()] = status;
         status_due.pop_front();
       }
       {
-        // o_mag is not reset, so it is compared from the first chip on
         mth::LaserStatus want = model.shown(now);
-        magnitude_shown = magnitude_shown || (first_chip && first_chip + magnitude_latency <= now);
-        if (!magnitude_shown) status.mag = want.mag;
         status_compared_++;
         check(status == want,
               "status: got locked %d stage %u freq %08x mag %u, expected locked %d stage %u freq "
@@ -455,14 +407,8 @@ class Bench {
           Expected want = expected.front();
           expected.pop_front();
           unsigned seen_latency = unsigned(now - want.chip_clock);
-          if (!latency_known) {
-            latency = seen_latency;
-            latency_known = true;
-            note("latency %u clocks", latency);
-            check(latency <= LATENCY_MAX, "latency %u above %u", latency, LATENCY_MAX);
-          }
-          check(seen_latency == latency, "chip at clock %llu: latency %u, earlier chips %u",
-                (unsigned long long)want.chip_clock, seen_latency, latency);
+          check(seen_latency == LATENCY, "chip at clock %llu: latency %u, expected %u",
+                (unsigned long long)want.chip_clock, seen_latency, LATENCY);
           Seen seen;
           seen.chip_clock = want.chip_clock;
           seen.clock = now;
@@ -475,7 +421,7 @@ class Bench {
       } else {
         check(!top_->o_first, "o_first without o_valid");
       }
-      while (latency_known && !expected.empty() && expected.front().chip_clock + latency <= now) {
+      while (!expected.empty() && expected.front().chip_clock + LATENCY <= now) {
         check(false, "no output for the chip at clock %llu", (unsigned long long)expected.front().chip_clock);
         expected.pop_front();
       }
@@ -492,9 +438,10 @@ class Bench {
           check(got.pair == want.pair && got.word == want.word && got.degraded == want.degraded,
                 "verdict: got pair %u word %08x degraded %d, expected pair %u word %08x degraded %d",
                 got.pair, got.word, got.degraded, want.pair, want.word, want.degraded);
-          check(now <= verdicts.front().chip_clock + VERDICT_WAIT,
-                "verdict of pair %u came %llu clocks after its window ended", want.pair,
-                (unsigned long long)(now - verdicts.front().chip_clock));
+          check(now == verdicts.front().chip_clock + VERDICT_LATENCY,
+                "verdict of pair %u came %llu clocks after the chip that ended its window, "
+                "expected %u", want.pair, (unsigned long long)(now - verdicts.front().chip_clock),
+                VERDICT_LATENCY);
           verdicts.pop_front();
         }
         result.verdicts.push_back(got);
@@ -506,14 +453,14 @@ class Bench {
               "verdict not held: pair %u word %08x, expected pair %u word %08x",
               uint32_t(top_->o_verdict_pair), uint32_t(top_->o_verdict), held_pair, held_word);
       }
-      if (!verdicts.empty() && verdicts.front().chip_clock + VERDICT_WAIT < now) {
+      if (!verdicts.empty() && verdicts.front().chip_clock + VERDICT_LATENCY < now) {
         check(false, "verdict of pair %u not given", verdicts.front().verdict.pair);
         verdicts.pop_front();
       }
     }
     check(expected.empty(), "%zu outputs missing at the end", expected.size());
 
-    // status of each chip as the ports showed it after the status latency
+    // status of each chip as the ports showed it with its o_valid
     for (Seen &seen : result.outputs) {
       if (cut_by_reset.count(seen.chip_clock)) continue;
       auto found = chip_status.find(seen.chip_clock);
@@ -522,7 +469,6 @@ class Bench {
       if (found != chip_status.end()) seen.status = found->second;
     }
     check(verdicts.empty(), "%zu verdicts missing at the end", verdicts.size());
-    result.latency = latency;
     return result;
   }
 
@@ -686,7 +632,7 @@ void case_aid(Case &test) {
   const int s = 8 + int(bandwidth);
   // an A launched near the clock in which o_locked rises, at a different
   // distance in every run, with its chip 0 on the regular schedule
-  const unsigned launch_after[3] = {10, 11, 12};
+  const unsigned launch_after[3] = {14, 15, 16};
   int run = 0;
   for (double offset : {-100e3, 0.0, 100e3}) {
     Beat beat;
@@ -732,9 +678,13 @@ void case_aid(Case &test) {
           narrow_at, aid_end + (1u << (s + 1)));
     check(locked_at == int(lock_chip), "locked from chip %d, expected %u", locked_at, lock_chip);
     check(result.verdicts.size() == 1, "%zu verdicts, expected 1", result.verdicts.size());
-    if (!result.verdicts.empty())
+    if (!result.verdicts.empty()) {
       note("pair launched %u clocks after the lock chip: word %08x", launch_after[run - 1],
            result.verdicts[0].word);
+      bool applied = result.verdicts[0].word & mth::TRAILER_APPLIED;
+      check(applied == (launch_after[run - 1] >= LATENCY),
+            "pair launched %u clocks after the lock chip: APPLIED %d", launch_after[run - 1], applied);
+    }
     uint64_t lock_clock = scenario.chips[lock_chip].clock;
     if (!result.locked_changes.empty())
       note("o_locked rose %llu clocks after the lock chip",
