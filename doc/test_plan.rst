@@ -572,8 +572,9 @@ case checks the following from its stimulus and the ports alone.
        neither.
    * - ``laser_random``
      - Random windows, gains and enables, B without A, weak and clipped
-       runs, commits between chips and gaps of 16 to 55 clocks. The wide
-       stage is ended by a commit of a narrower bandwidth, and a 300 kHz
+       runs, commits of ``BANDWIDTH`` 2 to 14 between chips and gaps of 16
+       to 55 clocks. The wide stage is ended by a commit of a narrower
+       bandwidth, the narrow loop runs 3,000 chips at s = 22, and a 300 kHz
        beat drives the frequency to its limit.
    * - ``laser_reset``
      - Reset in mid-acquisition and in the A shot of a pair, each followed

@@ -940,6 +940,13 @@ void case_random(Case &test) {
   scenario.beat().offset_hz = 75e3;
   scenario.chip_count(AID_CHIPS + 2048 + 2 * LOCK_WINDOW);
 
+  // the narrow loop at the widest shifts, s = 22
+  scenario.bank_at(scenario.last + 3, {14, 100});
+  scenario.chip_count(3000);
+  scenario.bank_at(scenario.last + 3, {9, 100});
+  scenario.chip_count(1000);
+  scenario.bank_at(scenario.last + 3, {2, 100});
+
   uint32_t pair = 0;
   while (scenario.chips.size() < 110000) {
     unsigned action = unsigned(random() % 10);
@@ -966,8 +973,8 @@ void case_random(Case &test) {
       scenario.amplitude_scale = 1.0;
       scenario.clip = false;
     } else if (action == 8) {
-      scenario.bank_at(scenario.last + 1 + random() % 8,
-                       {2 + unsigned(random() % 3), 50 + unsigned(random() % 300)});
+      unsigned bandwidth = random() % 4 ? 2 + unsigned(random() % 3) : 5 + unsigned(random() % 10);
+      scenario.bank_at(scenario.last + 1 + random() % 8, {bandwidth, 50 + unsigned(random() % 300)});
       scenario.chip_count(1 + unsigned(random() % 50));
     } else if (random() % 4) {
       scenario.chip_at(scenario.last + 8 + random() % 8, false);
@@ -981,6 +988,12 @@ void case_random(Case &test) {
   note("%zu outputs, %zu verdicts", result.outputs.size(), result.verdicts.size());
 
   uint64_t narrower = scenario.banks[1].clock;
+  unsigned widest = 0;
+  for (const Seen &seen : result.outputs)
+    widest += seen.chip_clock > scenario.banks[2].clock && seen.chip_clock < scenario.banks[3].clock &&
+              seen.status.stage == 2;
+  note("%u chips in the narrow stage at s = 22", widest);
+  check(widest > 2000, "only %u chips in the narrow stage at s = 22", widest);
   unsigned clamped = 0;
   bool shortened = false;
   for (size_t index = 1; index < result.outputs.size(); index++) {
