@@ -469,6 +469,9 @@ class Bench {
       if (found != chip_status.end()) seen.status = found->second;
     }
     check(verdicts.empty(), "%zu verdicts missing at the end", verdicts.size());
+    note("%llu outputs, %llu clocks of status and %zu verdicts compared with the model",
+         (unsigned long long)outputs_compared_, (unsigned long long)status_compared_,
+         result.verdicts.size());
     return result;
   }
 
