@@ -448,6 +448,19 @@ Sensing path
      - ``model_laser_study``, ``model_laser_target_d`` and
        ``model_laser_target_s`` (the last two known failures)
      - (measured by the cases)
+   * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
+       scatter over 400 bins at gauge 16, 64-chip codes, a 5 kHz laser,
+       tau_a of one chip, 60 dB aux SNR per chip and a beat at fs/6 plus
+       73 kHz, seeds 1 and 2 of 16 pairs. Its reduction of the
+       laser-induced phase noise must be within 1 dB of that of the
+       double-precision model in the same scenes. The two trackers differ in
+       structure. The bit-true one is that of the mth_laser page at
+       ``BANDWIDTH`` 7 (the bandwidth rule at 400 bins), runs on every aux
+       chip and is locked on an aux run without laser before the scene
+       starts. The study's tracker updates in the shot windows only, with
+       gains scaled by their share of clocks, after an aid over 16 shots.
+     - ``model_laser_bit_true``
+     - (measured by the case)
 
 Every accuracy case prints the phase error over both selections of the
 interface specification ("Invariants and accuracy") and checks the 2 mrad
@@ -544,6 +557,52 @@ and verdict with the bit-true model of the unit page.
      - ``laser_reset``
      - (checked by the case)
 
+The model is ``dv/model/mth_model_laser.h``. The testbench compares the
+status outputs in every clock, each at the latency the unit page gives it,
+and the clock of every output and verdict. Besides that comparison, each
+case checks the following from its stimulus and the ports alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Checks
+   * - ``laser_track``
+     - With a locked tracker on a +100 kHz beat and commits of
+       ``BANDWIDTH`` and ``AUX_MIN`` in mid-run, the mean residual taken
+       from the angles of corrected shots is below 1/256 turn, the tracker
+       frequency is within 2 kHz of the beat, and all 36 pairs are applied.
+   * - ``laser_aid``
+     - From reset at offsets of -100, 0 and +100 kHz, the stage reads 0, 1
+       and 2 in that order, the wide stage starts at chip 16,384, the narrow
+       stage 2^(s+1) chips later, and the lock indicator is set at the first
+       window end in the narrow stage. An A launched 14, 15 or 16 clocks
+       after the chip that sets the lock indicator is applied only when
+       ``o_locked`` reads 1 in its launch clock.
+   * - ``laser_skip``
+     - The skip counts of each window match the weak and clipped chips of
+       the stimulus, and a pair with skipped chips is DEGRADED. A dropout of
+       4,500 chips in a long A window saturates its count at 4,095, sets
+       LOCK_LOST and restarts the tracker from the aid, which locks again.
+   * - ``laser_realign``
+     - Chip 0 comes 8 to 15 clocks after the previous aux chip, launch
+       periods include 4 mod 8 clocks, and all 34 pairs are applied.
+   * - ``laser_verdict``
+     - One verdict per pair whose A and B were launched, in pair order, and
+       none for a B without its A, whose angles stay 0. A pair launched
+       before lock is DEGRADED and not APPLIED, and a disabled pair is
+       neither.
+   * - ``laser_random``
+     - Random windows, gains and enables, B without A, weak and clipped
+       runs, commits of ``BANDWIDTH`` 2 to 14 between chips and gaps of 16
+       to 55 clocks. The wide stage is ended by a commit of a narrower
+       bandwidth, the narrow loop runs 3,000 chips at s = 22, and a 300 kHz
+       beat drives the frequency to its limit.
+   * - ``laser_reset``
+     - Reset in mid-acquisition and in the A shot of a pair, each followed
+       by a chip in the first clock after it. The angle is 0 until the next
+       chip 0, and the pair cut by the reset gets no verdict.
+
 Frame ring
 ----------
 
@@ -604,7 +663,7 @@ Reset
 Each reset is tested alone, in mid-traffic, with an access in the first clock
 after it: ``timebase_reset``, ``regs_reset``, ``regs_s_reset``,
 ``ddc_reset``, ``ddc_ref_reset``, ``derot_d_reset``, ``derot_s_reset``,
-``golay_d_reset``, ``golay_s_reset``, ``dma_reset``, ``top_reset`` and
+``golay_d_reset``, ``golay_s_reset``, ``laser_reset``, ``dma_reset``, ``top_reset`` and
 ``top_s_reset``. ``phase_s_reset`` resets mth_phase in mid-walk and walks
 the store again as it was. ``port_reset_states`` starts the whole design from
 32 random power-up states and checks that every control output stays quiet

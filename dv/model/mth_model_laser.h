@@ -69,8 +69,9 @@ enum LaserTrailer : uint32_t {
 };
 
 // Calls come in clock order. A launch and a chip in the same clock are
-// given launch first. The latency is that of the status outputs, which
-// decides the o_locked an A launch sees.
+// given launch first. The status outputs follow the i_valid of their chip
+// by the latencies of the unit page, and the o_locked an A launch sees
+// depends on them.
 class LaserModel {
  public:
   static constexpr int STAGE_AID = 0;
@@ -88,13 +89,16 @@ class LaserModel {
   static constexpr unsigned SKIP_MAX = 4095;
   static constexpr uint32_t SUM_MASK = (1u << 26) - 1;
 
-  explicit LaserModel(unsigned latency = 0) : latency_(latency) {}
+  static constexpr unsigned LOCKED_LATENCY = 15;
+  static constexpr unsigned TRACKER_LATENCY = 11;
+  static constexpr unsigned MAGNITUDE_LATENCY = 9;
 
-  void set_latency(unsigned latency) { latency_ = latency; }
+  void reset() { *this = LaserModel(); }
 
-  void reset() {
-    unsigned latency = latency_;
-    *this = LaserModel(latency);
+  // status on the ports in a clock
+  LaserStatus shown(uint64_t clock) {
+    show_status(clock);
+    return shown_;
   }
 
   // 18-bit vectoring of one chip: phase in turns * 2^16 and magnitude
@@ -131,7 +135,7 @@ class LaserModel {
     record.shot = shot;
     record.valid = true;
     if (!shot.code_b) {
-      record.applied = shot.enable && shown_locked_;
+      record.applied = shot.enable && shown_.locked;
       record.has_a = true;
     } else if (last_launch_.valid && !last_launch_.shot.code_b &&
                last_launch_.shot.pair == shot.pair) {
@@ -245,7 +249,9 @@ class LaserModel {
     out.phase = phase;
     out.skipped = skipped;
     out.residual = e;
-    pending_.push_back({clock + latency_, locked_});
+    pending_locked_.push_back({clock, out.status});
+    pending_.push_back({clock, out.status});
+    pending_magnitude_.push_back({clock, out.status});
 
     // window counts of the shot
     if (in_window_) {
@@ -274,7 +280,7 @@ class LaserModel {
 
   struct Shown {
     uint64_t clock;
-    bool locked;
+    LaserStatus status;
   };
 
   static int64_t round_half_away(int64_t value, int shift) {
@@ -307,9 +313,19 @@ class LaserModel {
   }
 
   void show_status(uint64_t clock) {
-    while (!pending_.empty() && pending_.front().clock <= clock) {
-      shown_locked_ = pending_.front().locked;
+    while (!pending_locked_.empty() && pending_locked_.front().clock + LOCKED_LATENCY <= clock) {
+      shown_.locked = pending_locked_.front().status.locked;
+      pending_locked_.pop_front();
+    }
+    while (!pending_.empty() && pending_.front().clock + TRACKER_LATENCY <= clock) {
+      shown_.stage = pending_.front().status.stage;
+      shown_.freq = pending_.front().status.freq;
       pending_.pop_front();
+    }
+    while (!pending_magnitude_.empty() &&
+           pending_magnitude_.front().clock + MAGNITUDE_LATENCY <= clock) {
+      shown_.mag = pending_magnitude_.front().status.mag;
+      pending_magnitude_.pop_front();
     }
   }
 
@@ -339,7 +355,6 @@ class LaserModel {
     if (verdicts) verdicts->push_back({current_.shot.pair, word, degraded});
   }
 
-  unsigned latency_ = 0;
 
   // tracker
   int stage_ = STAGE_AID;
@@ -357,9 +372,11 @@ class LaserModel {
   bool have_clock_ = false;
   uint64_t last_clock_ = 0;
 
-  // o_locked as the ports show it
+  // status as the ports show it
+  std::deque<Shown> pending_locked_;
   std::deque<Shown> pending_;
-  bool shown_locked_ = false;
+  std::deque<Shown> pending_magnitude_;
+  LaserStatus shown_;
 
   // shots
   Record last_launch_;
