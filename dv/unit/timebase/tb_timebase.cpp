@@ -37,8 +37,9 @@ const std::vector<Field> CFG_FIELDS = {
     {"highpass_shift", 4}, {"mod_delay", 16},     {"search_window", 8},  {"lock_window", 8},
     {"jump_tolerance", 8}, {"miss_limit", 4},     {"energy_min", 16},    {"peak_min", 16},
     {"clip_max", 10},      {"carrier_kp", 4},     {"carrier_ki", 4},     {"timing_gain", 4},
-    {"timing_hysteresis", 3}};
-constexpr int CFG_BITS = 212;
+    {"timing_hysteresis", 3}, {"laser_enable", 1},  {"laser_bandwidth", 4}, {"laser_gain", 12},
+    {"aux_min", 12}};
+constexpr int CFG_BITS = 241;
 constexpr int SHOT_BITS = 2 + 32 + 32 + 1 + 64 + 16 + 24 + 1 + CFG_BITS;
 
 struct Cfg {
