@@ -182,7 +182,8 @@ computes in this order:
    clamp(v) = min(2^53 - 1, max(-2^53, v))
    a_prev = a
 
-D and K are cleared when stage 0 is entered. The stage and the shifts used
+D and K are cleared when stage 0 is entered, and the chip whose window end
+returns the tracker to stage 0 is not a previous chip of the aid. The stage and the shifts used
 for a chip are those before the chip. Every chip of the wide stage counts in
 T, skipped or not. A change of ``LASER.BANDWIDTH`` in the wide stage moves
 the end of the stage with it, and a T already past the new end ends the
