@@ -40,8 +40,9 @@ module mth_pair
     output logic       [  FIBER_MAX-1:0][MARK_W-1:0] o_marks,
 
     // frame header
-    output logic    o_header_valid,
-    output header_t o_header,
+    output logic                 o_header_valid,
+    output header_t              o_header,
+    output logic    [SHOT_W-1:0] o_header_shot,
 
     // shot accounting
     output logic                o_shot_end,
@@ -74,6 +75,7 @@ module mth_pair
         .o_ctx(o_ctx),
         .o_header_valid(o_header_valid),
         .o_header(o_header),
+        .o_header_shot(o_header_shot),
         .o_shot_end(o_shot_end),
         .o_shot_end_num(o_shot_end_num),
         .o_events(o_events)
@@ -117,6 +119,7 @@ module mth_pair
         .o_marks(o_marks),
         .o_header_valid(o_header_valid),
         .o_header(o_header),
+        .o_header_shot(o_header_shot),
         .o_shot_end(o_shot_end),
         .o_shot_end_num(o_shot_end_num),
         .o_events(o_events)

@@ -24,6 +24,7 @@ module mth_pair_d
     output frame_ctx_t                o_ctx,
     output logic                      o_header_valid,
     output header_t                   o_header,
+    output logic       [  SHOT_W-1:0] o_header_shot,
     output logic                      o_shot_end,
     output logic       [  SHOT_W-1:0] o_shot_end_num,
     output logic       [EV_COUNT-1:0] o_events
@@ -251,6 +252,7 @@ module mth_pair_d
       .o_keep(keep_r),
       .o_header_valid(o_header_valid),
       .o_header(o_header),
+      .o_header_shot(o_header_shot),
       .o_events(o_events)
   );
 

@@ -14,6 +14,7 @@ module mth_pair_rules
     output logic                                        o_keep,
     output logic                                        o_header_valid,
     output header_t                                     o_header,
+    output logic    [   SHOT_W-1:0]                     o_header_shot,
     output logic    [ EV_COUNT-1:0]                     o_events
 );
 
@@ -247,6 +248,7 @@ module mth_pair_rules
 
   assign o_keep = keep_r;
   assign o_header_valid = header_valid_r;
+  assign o_header_shot = i_ctx.shot;
   assign o_events = events_r;
 
 `ifndef SYNTHESIS

@@ -49,6 +49,9 @@ Ports
    * - ``o_header_valid``, ``o_header``
      - 1, ``header_t``
      - Frame header, one clock per kept pair.
+   * - ``o_header_shot``
+     - 32
+     - Shot number of the B of the frame, valid with ``o_header_valid``.
    * - ``o_shot_end``, ``o_shot_end_num``
      - 1, 32
      - End of a shot and its shot number.
