@@ -171,8 +171,8 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
        ``LASER_LATENCY_MAX``, 32). ``o_first`` marks the angle of chip 0.
    * - mth_laser
      - mth_dma, mth_regs
-     - The verdict of the latest pair and its pair number, held until the
-       next verdict. ``o_degraded`` is event 13. The tracker status is read
+     - The verdict of the latest pair and the shot number of its B, held
+       until the next verdict. ``o_degraded`` is event 13. The tracker status is read
        live through the registers.
    * - mth_carrier
      - mth_pair

@@ -697,8 +697,9 @@ not below the fiber's mark count (see S tables) has the word ``0x0100_0000``
 whatever the unwrap mode.
 
 The trailer word follows the last body word (the header, in a frame
-without outputs). It carries the laser correction's verdict of the pair,
-which is known only at the end of the B window:
+without outputs). It belongs to the frame's own pair and is written once
+that pair's verdict is known at the end of its B window, so a frame without
+outputs waits for it. It carries the laser correction's verdict of the pair:
 
 .. list-table::
    :header-rows: 1

@@ -748,8 +748,8 @@ length.
      -
 
 The ring proof takes the verdict of mth_laser as part of its environment. The
-pair number of a frame is on ``i_trailer_pair`` in the clock of its last body
-word. In a frame without outputs it can come later, and once presented it
+header's shot number (``i_header_shot``) is on ``i_trailer_shot`` in the clock
+of the last body word. In a frame without outputs it can come later, and once presented it
 stays until the fourth clock after the header. The next header after a frame
 without outputs waits for that verdict and comes at least five clocks after
 the header. Frames whose verdict is late count as stalled in the progress

@@ -5,26 +5,27 @@ module mth_dma_ring_formal
     parameter int SLOT_PAGES_MAX  = 1,
     parameter int PROGRESS_CLOCKS = 1024
 ) (
-    input logic                               i_clk,
-    input logic                               i_rst_n,
-    input logic                               i_enable,
-    input logic    [          MEM_ADDR_W-1:0] i_ring_base,
-    input logic    [$clog2(RING_SLOTS_MAX):0] i_ring_slots,
-    input logic    [                    15:0] i_slot_pages,
-    input logic    [$clog2(RING_SLOTS_MAX):0] i_consumer,
-    input logic                               i_header_valid,
-    input header_t                            i_header,
-    input logic                               i_valid,
-    input logic                               i_first,
-    input logic                               i_last,
-    input logic    [              WORD_W-1:0] i_word,
-    input logic    [              SHOT_W-1:0] i_trailer_pair,
-    input trailer_t                           i_trailer,
-    input logic                               i_mem_awready,
-    input logic                               i_mem_wready,
-    input logic                               i_mem_bvalid,
-    input logic    [            MEM_ID_W-1:0] i_mem_bid,
-    input logic    [                     1:0] i_mem_bresp
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic                                i_enable,
+    input logic     [          MEM_ADDR_W-1:0] i_ring_base,
+    input logic     [$clog2(RING_SLOTS_MAX):0] i_ring_slots,
+    input logic     [                    15:0] i_slot_pages,
+    input logic     [$clog2(RING_SLOTS_MAX):0] i_consumer,
+    input logic                                i_header_valid,
+    input header_t                             i_header,
+    input logic     [              SHOT_W-1:0] i_header_shot,
+    input logic                                i_valid,
+    input logic                                i_first,
+    input logic                                i_last,
+    input logic     [              WORD_W-1:0] i_word,
+    input logic     [              SHOT_W-1:0] i_trailer_shot,
+    input trailer_t                            i_trailer,
+    input logic                                i_mem_awready,
+    input logic                                i_mem_wready,
+    input logic                                i_mem_bvalid,
+    input logic     [            MEM_ID_W-1:0] i_mem_bid,
+    input logic     [                     1:0] i_mem_bresp
 );
 
   logic [$clog2(RING_SLOTS_MAX):0] o_producer;
@@ -138,7 +139,7 @@ module mth_dma_ring_formal
                    || ((beats == 24'(u_dma.header_beat_r)) && !dropped
                        && (u_props.frame_body_done_r == u_dma.body_empty_r)
                        && (32'(u_props.gap_r) == 32'(u_dma.header_beat_r) + 1)
-                       && (u_dma.frame_pair_r == u_props.pair_r)
+                       && (u_dma.frame_shot_r == u_props.shot_r)
                        && (u_dma.body_empty_r ? ((u_props.frame_bursts_r == 12'd1) && (u_props.outputs_r == '0))
                            : ((u_props.frame_bursts_r == u_props.frame_bursts(
       u_props.outputs_r
@@ -147,7 +148,7 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd2)
                    || ((beats == 24'(HEADER_BEATS) + 24'(u_props.words_r >> 1)) && !dropped
                        && (u_dma.word_half_r == u_props.words_r[0]) && u_props.in_body_r
-                       && (u_dma.frame_pair_r == u_props.pair_r) && !u_dma.body_empty_r
+                       && (u_dma.frame_shot_r == u_props.shot_r) && !u_dma.body_empty_r
                        && !u_props.verdict_held_r
                        && (u_props.words_r < u_props.outputs_r) && !u_props.frame_body_done_r
                        && (u_props.frame_bursts_r == u_props.frame_bursts(
@@ -157,7 +158,7 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd3)
                    || ((beats < needed) && (beats + 24'd32 > needed) && !dropped
                        && u_props.frame_body_done_r));
-  // the trailer waits for the verdict of the frame's pair
+  // the trailer waits for the verdict of the frame's B shot
   lemma_f_trailer :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd5)
                    || ((beats == 24'(HEADER_BEATS) + 24'(u_props.outputs_r >> 1)) && !dropped
@@ -167,7 +168,8 @@ module mth_dma_ring_formal
                        && (u_dma.body_empty_r == (u_props.outputs_r == '0))
                        && (u_props.frame_bursts_r == u_props.frame_bursts(
       u_props.outputs_r
-  )) && (u_dma.verdict_match_r == u_props.verdict_held_r) && (u_dma.frame_pair_r == u_props.pair_r)));
+  )) && (u_dma.verdict_match_r == u_props.verdict_held_r) &&
+      (u_dma.frame_shot_r == u_props.shot_r)));
   lemma_f_rest :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || (u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd2) || (u_dma.intake_r == 3'd3)
@@ -253,11 +255,12 @@ module mth_dma_ring_formal
       .o_idle(o_idle),
       .i_header_valid(i_header_valid),
       .i_header(i_header),
+      .i_header_shot(i_header_shot),
       .i_valid(i_valid),
       .i_first(i_first),
       .i_last(i_last),
       .i_word(i_word),
-      .i_trailer_pair(i_trailer_pair),
+      .i_trailer_shot(i_trailer_shot),
       .i_trailer(i_trailer),
       .o_mem_awvalid(o_mem_awvalid),
       .i_mem_awready(i_mem_awready),

@@ -16,10 +16,11 @@ module mth_dma_ring_props
     input logic                               o_idle,
     input logic                               i_header_valid,
     input header_t                            i_header,
+    input logic    [              SHOT_W-1:0] i_header_shot,
     input logic                               i_valid,
     input logic                               i_first,
     input logic                               i_last,
-    input logic    [              SHOT_W-1:0] i_trailer_pair,
+    input logic    [              SHOT_W-1:0] i_trailer_shot,
     input logic                               o_mem_awvalid,
     input logic                               i_mem_awready,
     input logic    [          MEM_ADDR_W-1:0] o_mem_awaddr,
@@ -236,7 +237,7 @@ module mth_dma_ring_props
   logic              in_body_r;
   logic [      15:0] words_r;
   logic [      15:0] outputs_r;
-  logic [SHOT_W-1:0] pair_r;
+  logic [SHOT_W-1:0] shot_r;
   logic [ GAP_W-1:0] gap_r;
   logic              verdict_due;
   logic              verdict_now;
@@ -248,7 +249,7 @@ module mth_dma_ring_props
       in_body_r <= 1'b0;
       words_r <= '0;
       outputs_r <= '0;
-      pair_r <= '0;
+      shot_r <= '0;
       gap_r <= '0;
       verdict_held_r <= 1'b0;
     end else if (i_header_valid) begin
@@ -256,7 +257,7 @@ module mth_dma_ring_props
       in_body_r <= (i_header.outputs != '0);
       words_r <= '0;
       outputs_r <= i_header.outputs;
-      pair_r <= i_header.pair;
+      shot_r <= i_header_shot;
       gap_r <= GAP_W'(1);
       verdict_held_r <= 1'b0;
     end else begin
@@ -321,11 +322,11 @@ module mth_dma_ring_props
   assign header_fits = (32'(i_header.outputs) + 32'(HEADER_BEATS * 2 + TRAILER_WORDS))
                     <= (32'(i_slot_pages) << (PAGE_SHIFT - 2));
 
-  // the verdict of a pair is on the inputs in the clock of its last body
+  // the verdict of a frame is on the inputs in the clock of its last body
   // word. A frame without outputs may wait for it, and once shown it stays
   // until the fourth clock after the header, when the unit first looks.
   assign verdict_due = header_seen_r && (!in_body_r || (i_valid && i_last));
-  assign verdict_now = verdict_due && (i_trailer_pair == pair_r);
+  assign verdict_now = verdict_due && (i_trailer_shot == shot_r);
   assign verdict_wait = header_seen_r && !in_body_r && !verdict_held_r && !verdict_now;
 
   // environment and properties, one term each
@@ -398,7 +399,7 @@ module mth_dma_ring_props
   assign env[ENV_BODY_LAST] = !i_valid || (i_last == (words_r + 1'b1 == outputs_r));
   assign env[ENV_TRAILER] = !((i_valid && i_last)
                               || (verdict_held_r && (outputs_r == '0) && (gap_r <= GAP_W'(HEADER_BEATS))))
-                         || (i_trailer_pair == pair_r);
+                         || (i_trailer_shot == shot_r);
 
   // responses only to bursts on the bus
   assign env[ENV_RESPONSE] = !i_mem_bvalid || (w_open_r != '0);

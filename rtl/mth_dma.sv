@@ -18,13 +18,14 @@ module mth_dma
     // frame stream
     input logic                 i_header_valid,
     input header_t              i_header,
+    input logic    [SHOT_W-1:0] i_header_shot,
     input logic                 i_valid,
     input logic                 i_first,
     input logic                 i_last,
     input logic    [WORD_W-1:0] i_word,
 
     // verdict of the laser correction, held from one pair to the next
-    input logic     [SHOT_W-1:0] i_trailer_pair,
+    input logic     [SHOT_W-1:0] i_trailer_shot,
     input trailer_t              i_trailer,
 
     // write master
@@ -97,7 +98,7 @@ module mth_dma
   logic                                                body_empty_r;
   logic     [              WORD_W-1:0]                 word_low_r;
   logic                                                word_half_r;
-  logic     [              SHOT_W-1:0]                 frame_pair_r;
+  logic     [              SHOT_W-1:0]                 frame_shot_r;
   logic                                                verdict_match_r;
   trailer_t                                            verdict_r;
   logic                                                accept;
@@ -277,7 +278,7 @@ module mth_dma
         i_header.pair
       };
       body_empty_r <= (i_header.outputs == '0);
-      frame_pair_r <= i_header.pair;
+      frame_shot_r <= i_header_shot;
     end else if (intake_r == INTAKE_HEADER) begin
       header_r <= header_r >> MEM_DATA_W;
     end
@@ -286,12 +287,11 @@ module mth_dma
     end
   end
 
-  // the pair number and the verdict are registered together, so a match
-  // always comes with its own word. A frame without outputs reaches its
-  // trailer before the B window of its pair has ended, and the trailer then
-  // waits for that pair's verdict.
+  // the shot and the verdict are registered together to keep a match with
+  // its own word. The held verdict is matched rather than a new one awaited,
+  // because with few bins the verdict can come ahead of the header.
   always_ff @(posedge i_clk) begin
-    verdict_match_r <= (i_trailer_pair == frame_pair_r);
+    verdict_match_r <= (i_trailer_shot == frame_shot_r);
     verdict_r <= i_trailer;
   end
 
@@ -612,7 +612,7 @@ module mth_dma
   // trailer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (intake_r == INTAKE_TRAILER) && !body_empty_r |-> verdict_match_r)
-  else $error("mth_dma: verdict of the pair not held by its last body word");
+  else $error("mth_dma: verdict of the B shot not held by its last body word");
 
   // cover points, registered first since the simulator samples input terms late
   logic cover_ring_full_at_start_r;

@@ -20,7 +20,7 @@ module mth_laser
     output logic     [             31:0] o_freq,
     output logic     [        MAG_W-1:0] o_mag,
     output logic                         o_verdict_valid,
-    output logic     [       SHOT_W-1:0] o_verdict_pair,
+    output logic     [       SHOT_W-1:0] o_verdict_shot,
     output trailer_t                     o_verdict,
     output logic                         o_degraded
 );
@@ -577,7 +577,7 @@ module mth_laser
       .o_applied(shot_applied),
       .o_gain(shot_gain),
       .o_verdict_valid(o_verdict_valid),
-      .o_verdict_pair(o_verdict_pair),
+      .o_verdict_shot(o_verdict_shot),
       .o_verdict(o_verdict),
       .o_degraded(o_degraded)
   );

@@ -13,7 +13,7 @@ module mth_laser_shot
     output logic                        o_applied,
     output logic     [LASER_GAIN_W-1:0] o_gain,
     output logic                        o_verdict_valid,
-    output logic     [      SHOT_W-1:0] o_verdict_pair,
+    output logic     [      SHOT_W-1:0] o_verdict_shot,
     output trailer_t                    o_verdict,
     output logic                        o_degraded
 );
@@ -30,6 +30,7 @@ module mth_laser_shot
   // launch record
   logic                        launch_b_r;
   logic     [      SHOT_W-1:0] launch_pair_r;
+  logic     [      SHOT_W-1:0] launch_shot_r;
   logic                        launch_enable_r;
   logic     [LASER_GAIN_W-1:0] launch_gain_r;
   logic                        launch_applied_r;
@@ -44,6 +45,7 @@ module mth_laser_shot
   logic                        shot_applied_r;
   logic     [LASER_GAIN_W-1:0] shot_gain_r;
   logic     [      SHOT_W-1:0] shot_pair_r;
+  logic     [      SHOT_W-1:0] shot_number_r;
   logic                        shot_from_a_r;
   logic     [LASER_SKIP_W-1:0] from_a_skipped;
   logic                        from_a_lost;
@@ -62,7 +64,7 @@ module mth_laser_shot
   // verdict
   trailer_t                    verdict;
   logic                        verdict_valid_r;
-  logic     [      SHOT_W-1:0] verdict_pair_r;
+  logic     [      SHOT_W-1:0] verdict_shot_r;
   trailer_t                    verdict_r;
 
   // the record carries fields for every unit
@@ -77,6 +79,7 @@ module mth_laser_shot
     if (!i_rst_n) begin
       launch_b_r <= 1'b1;
       launch_pair_r <= '0;
+      launch_shot_r <= '0;
       launch_enable_r <= 1'b0;
       launch_gain_r <= '0;
       launch_applied_r <= 1'b0;
@@ -85,6 +88,7 @@ module mth_laser_shot
     end else if (i_launch) begin
       launch_b_r <= i_shot.code_b;
       launch_pair_r <= i_shot.pair;
+      launch_shot_r <= i_shot.shot;
       launch_last_r <= window_last(
           i_shot.cfg.bin_offset, i_shot.cfg.bin_count, i_shot.cfg.code_log2
       );
@@ -136,6 +140,7 @@ module mth_laser_shot
       shot_applied_r <= 1'b0;
       shot_gain_r <= '0;
       shot_pair_r <= '0;
+      shot_number_r <= '0;
       shot_from_a_r <= 1'b0;
       window_active_r <= 1'b0;
       window_left_r <= '0;
@@ -155,6 +160,7 @@ module mth_laser_shot
         shot_applied_r <= launch_applied_r;
         shot_gain_r <= launch_gain_r;
         shot_pair_r <= launch_pair_r;
+        shot_number_r <= launch_shot_r;
         // A launch can be cancelled before its chip 0, so a B takes the
         // window counts of its A only when that A was the shot before it.
         shot_from_a_r <= shot_a_r && (shot_pair_r == launch_pair_r);
@@ -174,12 +180,12 @@ module mth_laser_shot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       verdict_valid_r <= 1'b0;
-      verdict_pair_r <= '0;
+      verdict_shot_r <= '0;
       verdict_r <= '0;
     end else begin
       verdict_valid_r <= i_chip && close && !shot_a_r && shot_has_a_r;
       if (i_chip && close && !shot_a_r && shot_has_a_r) begin
-        verdict_pair_r <= shot_pair_r;
+        verdict_shot_r <= shot_number_r;
         verdict_r <= verdict;
       end
     end
@@ -189,7 +195,7 @@ module mth_laser_shot
   // a chip 0 runs its first gain steps before its shot becomes current
   assign o_gain = i_first ? launch_gain_r : shot_gain_r;
   assign o_verdict_valid = verdict_valid_r;
-  assign o_verdict_pair = verdict_pair_r;
+  assign o_verdict_shot = verdict_shot_r;
   assign o_verdict = verdict_r;
   assign o_degraded = verdict_valid_r && verdict_r.degraded;
 
@@ -202,7 +208,7 @@ module mth_laser_shot
 
   a_launch_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch |-> !$isunknown(
-      {i_shot.code_b, i_shot.pair, i_shot.cfg.laser_enable}
+      {i_shot.code_b, i_shot.shot, i_shot.pair, i_shot.cfg.laser_enable}
   ))
   else $error("mth_laser_shot: unknown launch record");
 
@@ -212,7 +218,7 @@ module mth_laser_shot
 
   a_verdict_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_verdict_valid |-> $stable(
-      o_verdict_pair
+      o_verdict_shot
   ) && $stable(
       o_verdict
   ))

@@ -145,7 +145,7 @@ module mth_top
   logic          [           NCO_W-1:0]                     angle;
   laser_status_t                                            laser_status;
   logic                                                     laser_verdict_valid;
-  logic          [          SHOT_W-1:0]                     trailer_pair;
+  logic          [          SHOT_W-1:0]                     trailer_shot;
   trailer_t                                                 trailer;
   logic                                                     laser_degraded;
   logic          [        EV_COUNT-1:0]                     laser_events;
@@ -180,6 +180,7 @@ module mth_top
   logic          [       FIBER_MAX-1:0][        MARK_W-1:0] marks;
   logic                                                     header_valid;
   header_t                                                  header;
+  logic          [          SHOT_W-1:0]                     header_shot;
   logic                                                     shot_end;
   logic          [          SHOT_W-1:0]                     shot_end_num;
   logic          [        EV_COUNT-1:0]                     pair_events;
@@ -435,7 +436,7 @@ module mth_top
       .o_freq(laser_status.freq),
       .o_mag(laser_status.mag),
       .o_verdict_valid(laser_verdict_valid),
-      .o_verdict_pair(trailer_pair),
+      .o_verdict_shot(trailer_shot),
       .o_verdict(trailer),
       .o_degraded(laser_degraded)
   );
@@ -526,6 +527,7 @@ module mth_top
       .o_marks(marks),
       .o_header_valid(header_valid),
       .o_header(header),
+      .o_header_shot(header_shot),
       .o_shot_end(shot_end),
       .o_shot_end_num(shot_end_num),
       .o_events(pair_events)
@@ -601,11 +603,12 @@ module mth_top
       .o_idle(dma_idle),
       .i_header_valid(header_valid),
       .i_header(header),
+      .i_header_shot(header_shot),
       .i_valid(word_valid),
       .i_first(word_first),
       .i_last(word_last),
       .i_word(word),
-      .i_trailer_pair(trailer_pair),
+      .i_trailer_shot(trailer_shot),
       .i_trailer(trailer),
       .o_mem_awvalid(o_mem_awvalid),
       .i_mem_awready(i_mem_awready),

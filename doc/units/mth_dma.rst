@@ -39,16 +39,16 @@ Ports
    * - ``o_idle``
      - 1
      - No frame in flight and no burst outstanding (``STATUS.DMA_IDLE``).
-   * - ``i_header_valid``, ``i_header``
-     - 1, ``header_t``
-     - Header of the next frame, one clock.
+   * - ``i_header_valid``, ``i_header``, ``i_header_shot``
+     - 1, ``header_t``, ``SHOT_W``
+     - Header of the next frame and the shot number of its B, one clock.
    * - ``i_valid``, ``i_first``, ``i_last``, ``i_word``
      - 1, 1, 1, 32
      - Body words in stream order.
-   * - ``i_trailer_pair``, ``i_trailer``
+   * - ``i_trailer_shot``, ``i_trailer``
      - ``SHOT_W``, ``trailer_t``
-     - Pair number and trailer word of the latest verdict of mth_laser, held
-       until the next verdict.
+     - Shot number of the B and trailer word of the latest verdict of
+       mth_laser, held until the next verdict.
    * - ``*_mem_*``
      - 
      - AXI4 write master, AW, W and B.
@@ -85,29 +85,36 @@ with zero words and zero beats to a multiple of 32 beats.
 Trailer
 -------
 
-The trailer word is ``i_trailer`` of the frame's pair. The unit registers
-``i_trailer_pair`` and ``i_trailer`` together in every clock and writes the
-trailer in the first clock after the last body word, or after the last header
-beat in a frame without outputs, in which the registered pair number equals
-the pair number of the header. The trailer word is the registered
-``i_trailer`` of that clock, so it is the verdict held one clock before the
-trailer enters the FIFO.
+The trailer word is the verdict of the frame's own pair. mth_laser holds
+each verdict with the shot number of the pair's B, and the unit takes the
+same shot number from ``i_header_shot`` with the header. It registers
+``i_trailer_shot`` and ``i_trailer`` together in every clock and writes the
+trailer in the first clock after the last body word, or after the last
+header beat in a frame without outputs, in which the registered shot number
+equals that of the header. The trailer word is the registered ``i_trailer`` of that clock, so
+it is the verdict held one clock before the trailer enters the FIFO.
 
-mth_laser presents the verdict of a pair at the end of its B window, which
-comes before the last output of the pair leaves mth_unwrap. A frame with
-outputs therefore has its verdict on the inputs in the clock of its last body
-word, and an assertion fails if it does not. A frame without outputs reaches
-its trailer five clocks after its header, in general before the verdict, and
-the trailer waits for it. The frame stays in flight while it waits, and a
-header that arrives meanwhile is dropped as ``EV_RING_FULL``. The verdict must
-stay on the inputs from the clock in which it is first presented for the frame
-until the trailer is written, which the spacing of the grid gives.
+Shot numbers count launches from reset and do not restart at an origin, and
+shot 0 is an A. A held verdict of an earlier pair, including the reset value
+(shot 0, word 0), therefore never matches a later frame.
 
-Pair numbers restart at every origin, and mth_laser holds pair 0 with a
-trailer word of 0 after reset. A frame without outputs whose pair number
-equals that of a verdict still held from before therefore takes that
-verdict without waiting. This can happen for pair 0 after reset or after
-an origin.
+The trailer relies on this order of events for every frame that is taken:
+
+* The verdict can come before or after the header. With a small ``BINS``
+  the B window ends before the header is presented, and the held verdict
+  then matches as soon as the trailer is due.
+* A frame with outputs has its verdict on the inputs by the clock of its
+  last body word, because the B window ends before the last output of the
+  pair leaves mth_unwrap. An assertion fails if the registered shot number
+  does not match in the trailer clock of such a frame.
+* A frame without outputs reaches its trailer five clocks after its header,
+  in general before the verdict, and the trailer waits for it. The frame
+  stays in flight while it waits, and a header that arrives meanwhile is
+  dropped as ``EV_RING_FULL``.
+* The verdict stays on the inputs until the trailer is written, which the
+  spacing of the grid gives. This is not checked. A frame without outputs
+  whose verdict was replaced before its trailer would wait until reset,
+  because no later verdict carries its shot number.
 
 FIFO and bursts
 ---------------

@@ -84,14 +84,14 @@ Ports
      - out
      - 1
      - The verdict of a pair is complete (end of its B window).
-   * - ``o_verdict_pair``
+   * - ``o_verdict_shot``
      - out
      - ``SHOT_W``
-     - Pair number of the verdict, held until the next verdict.
+     - Shot number of the B of the verdict, held until the next verdict.
    * - ``o_verdict``
      - out
      - 32
-     - Trailer word of that pair, held with the pair number.
+     - Trailer word of that pair, held with the shot number.
    * - ``o_degraded``
      - out
      - 1
@@ -221,7 +221,7 @@ same pair number. Otherwise (a B without its A) it is not applied and gets
 no verdict.
 
 A B with its A takes the ``LASER.ENABLE``, ``LASER.GAIN`` and decision of
-its A, and its window from its own record.
+its A, and its window and shot number from its own record.
 
 At a chip with ``i_first`` the shot of the latest launch becomes current and
 its sum restarts. A launch in the ``i_valid`` clock of a chip 0 counts for
@@ -252,8 +252,8 @@ at any of its chips, taken after the chip's own tracker step as it is shown
 with the chip's ``o_valid``.
 
 When the window of a B that has its A ends, the unit presents the pair's
-verdict for one clock with ``o_verdict_valid``, and holds the pair number
-and the trailer word until the next verdict:
+verdict for one clock with ``o_verdict_valid``, and holds the shot number
+of the B and the trailer word until the next verdict:
 
 .. list-table::
    :header-rows: 1
@@ -290,7 +290,7 @@ Reset
 -----
 
 Reset returns the stage to 0, clears p, f, D, K, T, W, the lock indicator,
-the shot state, the held verdict (pair 0, word 0) and the magnitude of the
+the shot state, the held verdict (shot 0, word 0) and the magnitude of the
 latest aux chip (``o_mag`` reads 0), and ``o_angle`` is 0
 until the next chip 0 of an applied pair.
 
