@@ -9,6 +9,7 @@ namespace mth {
 
 // laser fields of a launch, from its shot record
 struct LaserShot {
+  uint32_t shot = 0;
   bool code_b = false;
   uint32_t pair = 0;
   bool enable = false;
@@ -55,10 +56,13 @@ struct LaserOut {
   int residual = 0;
 };
 
+// a verdict names the B shot of its pair
 struct LaserVerdict {
-  uint32_t pair = 0;
+  uint32_t shot = 0;
   uint32_t word = 0;
   bool degraded = false;
+  // not on the ports
+  uint32_t pair = 0;
 };
 
 enum LaserTrailer : uint32_t {
@@ -352,7 +356,7 @@ class LaserModel {
     if (degraded) word |= TRAILER_DEGRADED;
     word |= uint32_t(a_skips) << 4;
     word |= uint32_t(skip_count_) << 16;
-    if (verdicts) verdicts->push_back({current_.shot.pair, word, degraded});
+    if (verdicts) verdicts->push_back({current_.shot.shot, word, degraded, current_.shot.pair});
   }
 
 

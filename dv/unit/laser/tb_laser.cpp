@@ -102,7 +102,6 @@ struct ChipEvent {
 struct LaunchEvent {
   uint64_t clock = 0;
   mth::LaserShot shot;
-  uint32_t number = 0;
 };
 
 struct BankEvent {
@@ -191,7 +190,9 @@ class Scenario {
 
   void launch_at(uint64_t at, const mth::LaserShot &shot) {
     if (started) chips_until(at);
-    launches.push_back({at, shot, shot_number++});
+    mth::LaserShot record = shot;
+    record.shot = shot_number++;
+    launches.push_back({at, record});
     if (clock <= at) clock = at + 1;
   }
 
@@ -283,8 +284,11 @@ class Bench {
     size_t bank_index = 0;
     size_t reset_index = 0;
     uint64_t reset_end = 0;
-    uint32_t held_pair = 0;
+    uint32_t held_shot = 0;
     uint32_t held_word = 0;
+    std::map<uint32_t, uint32_t> pair_of_b;
+    for (const LaunchEvent &launch : scenario.launches)
+      if (launch.shot.code_b) pair_of_b[launch.shot.shot] = launch.shot.pair;
     bool shown_locked = false;
     std::deque<uint64_t> status_due;
     std::map<uint64_t, mth::LaserStatus> chip_status;
@@ -316,7 +320,8 @@ class Bench {
         reset_index++;
         for (const PendingVerdict &pending : verdicts) {
           if (pending.chip_clock + VERDICT_LATENCY <= clock)
-            check(false, "verdict of pair %u missing before reset", pending.verdict.pair);
+            check(false, "verdict of pair %u (shot %u) missing before reset", pending.verdict.pair,
+                  pending.verdict.shot);
         }
         note("reset at clock %llu, %zu outputs and %zu verdicts in flight dropped",
              (unsigned long long)clock, expected.size(), verdicts.size());
@@ -330,7 +335,7 @@ class Bench {
       top_->i_rst_n = in_reset ? 0 : 1;
       if (in_reset) {
         model.reset();
-        held_pair = 0;
+        held_shot = 0;
         held_word = 0;
       }
 
@@ -428,16 +433,23 @@ class Bench {
 
       if (top_->o_verdict_valid) {
         mth::LaserVerdict got;
-        got.pair = top_->o_verdict_pair;
+        got.shot = top_->o_verdict_shot;
         got.word = top_->o_verdict;
         got.degraded = top_->o_degraded;
+
+        // the pair as the stimulus launched that B shot
+        auto launched = pair_of_b.find(got.shot);
+        check(launched != pair_of_b.end(), "verdict names shot %u, which is no B launch", got.shot);
+        got.pair = launched != pair_of_b.end() ? launched->second : ~0u;
+
         if (verdicts.empty()) {
-          check(false, "verdict of pair %u (word %08x) not expected", got.pair, got.word);
+          check(false, "verdict of shot %u (word %08x) not expected", got.shot, got.word);
         } else {
           const mth::LaserVerdict &want = verdicts.front().verdict;
-          check(got.pair == want.pair && got.word == want.word && got.degraded == want.degraded,
-                "verdict: got pair %u word %08x degraded %d, expected pair %u word %08x degraded %d",
-                got.pair, got.word, got.degraded, want.pair, want.word, want.degraded);
+          check(got.shot == want.shot && got.word == want.word && got.degraded == want.degraded,
+                "verdict: got shot %u word %08x degraded %d, expected shot %u (pair %u) word %08x "
+                "degraded %d",
+                got.shot, got.word, got.degraded, want.shot, want.pair, want.word, want.degraded);
           check(now == verdicts.front().chip_clock + VERDICT_LATENCY,
                 "verdict of pair %u came %llu clocks after the chip that ended its window, "
                 "expected %u", want.pair, (unsigned long long)(now - verdicts.front().chip_clock),
@@ -445,16 +457,17 @@ class Bench {
           verdicts.pop_front();
         }
         result.verdicts.push_back(got);
-        held_pair = got.pair;
+        held_shot = got.shot;
         held_word = got.word;
       } else {
         check(!top_->o_degraded, "o_degraded without o_verdict_valid");
-        check(top_->o_verdict_pair == held_pair && top_->o_verdict == held_word,
-              "verdict not held: pair %u word %08x, expected pair %u word %08x",
-              uint32_t(top_->o_verdict_pair), uint32_t(top_->o_verdict), held_pair, held_word);
+        check(top_->o_verdict_shot == held_shot && top_->o_verdict == held_word,
+              "verdict not held: shot %u word %08x, expected shot %u word %08x",
+              uint32_t(top_->o_verdict_shot), uint32_t(top_->o_verdict), held_shot, held_word);
       }
       if (!verdicts.empty() && verdicts.front().chip_clock + VERDICT_LATENCY < now) {
-        check(false, "verdict of pair %u not given", verdicts.front().verdict.pair);
+        check(false, "verdict of pair %u (shot %u) not given", verdicts.front().verdict.pair,
+              verdicts.front().verdict.shot);
         verdicts.pop_front();
       }
     }
@@ -475,7 +488,9 @@ class Bench {
     return result;
   }
 
-  void final() { top_->final(); }
+  // the final blocks write the coverage data of this model before it is deleted
+  ~Bench() { top_->final(); }
+
   Vmth_laser &top() { return *top_; }
 
  private:
@@ -498,7 +513,7 @@ class Bench {
   void set_shot(const LaunchEvent &launch, uint64_t clock) {
     for (size_t word = 0; word < sizeof(top_->i_shot) / 4; word++) top_->i_shot[word] = 0;
     const mth::LaserShot &shot = launch.shot;
-    put_shot(top_->i_shot, "shot", launch.number);
+    put_shot(top_->i_shot, "shot", shot.shot);
     put_shot(top_->i_shot, "pair", shot.pair);
     put_shot(top_->i_shot, "code_b", shot.code_b);
     put_shot(top_->i_shot, "launch_time", clock);
@@ -929,6 +944,7 @@ void case_random(Case &test) {
   beat.snr_db = 45.0;
   Scenario scenario(test.seed, beat);
   std::mt19937_64 &random = scenario.random();
+  scenario.shot_number = 0xFFFFFF00u;
 
   // the wide stage shortened by a commit of a narrower bandwidth
   scenario.chip_count(AID_CHIPS + 500);
@@ -1010,6 +1026,14 @@ void case_random(Case &test) {
   check(shortened, "the wide stage did not end at the commit of a narrower bandwidth");
   check(clamped > 0, "the frequency never reached its limit");
   check(result.verdicts.size() > 40, "only %zu verdicts", result.verdicts.size());
+
+  // shot numbers run past 2^32 - 1
+  size_t wrapped = 0;
+  for (const mth::LaserVerdict &verdict : result.verdicts) wrapped += verdict.shot < 0x80000000u;
+  note("%zu verdicts after the shot number wrapped", wrapped);
+  check(wrapped > 0 && wrapped < result.verdicts.size(),
+        "shot numbers of the verdicts do not cross the wrap: %zu of %zu after it", wrapped,
+        result.verdicts.size());
 }
 
 // reset in mid-shot and in mid-acquisition
