@@ -62,8 +62,10 @@ struct Header {
   uint32_t phasor_im = 0;
 };
 
+// a frame is named by the B shot of its pair, which is not in the header
 struct Frame {
   Header header;
+  uint32_t shot = 0;
   std::vector<uint32_t> body;
   uint32_t trailer = 0;
 
@@ -111,6 +113,7 @@ struct Settings {
   int error_percent = 0;
   // clocks after the header of a frame without outputs that its verdict can
   // come, 0 for a verdict no later than the header
+  int verdict_late_min = 1;
   int verdict_late_max = 0;
   // 0 with the header, 1 with a body word, 2 late, -1 any of them
   int verdict_mode = -1;
@@ -153,6 +156,7 @@ class Bench {
     top_->i_rst_n = 0;
     top_->i_enable = 0;
     top_->i_header_valid = 0;
+    top_->i_header_shot = 0;
     top_->i_valid = 0;
     top_->i_first = 0;
     top_->i_last = 0;
@@ -162,8 +166,9 @@ class Bench {
     top_->i_mem_bvalid = 0;
     top_->i_mem_bid = 0;
     top_->i_mem_bresp = 0;
-    trailer_pair_ = 0;
+    trailer_shot_ = 0;
     trailer_word_ = 0;
+    held_pair_ = 0;
     verdict_pending_ = false;
     verdict_hold_until_ = 0;
     bursts_.clear();
@@ -207,10 +212,14 @@ class Bench {
     size_t index = records_.size() - 1;
     put_header(frame.header);
     top_->i_header_valid = 1;
+    top_->i_header_shot = frame.shot;
     header_index_ = int(index);
+    bool stale = !verdict_pending_ && held_pair_ == frame.header.pair && trailer_shot_ != frame.shot;
+    stale_headers_ += stale && outputs == 0;
     step();
     header_index_ = -1;
     top_->i_header_valid = 0;
+    top_->i_header_shot = uint32_t(junk_());
     if (outputs == 0) end_of_frame(frame, mode == 2);
     int latency = 5 + int(random_() % 8);
     for (int idle = 0; idle < latency; idle++) step();
@@ -292,9 +301,11 @@ class Bench {
     Frame frame;
     Header &header = frame.header;
     header.pair = next_pair_++;
+    frame.shot = next_shot_ + 1;
+    next_shot_ += 2;
     do {
       frame.trailer = uint32_t(random_()) & 0x0FFFFFFFu;
-    } while (frame.trailer == last_trailer_);
+    } while (frame.trailer == last_trailer_ || frame.trailer == 0);
     last_trailer_ = frame.trailer;
     header.flags = uint32_t(random_() & 0x1F);
     header.outputs = outputs;
@@ -361,6 +372,13 @@ class Bench {
     return total;
   }
 
+  // pair numbers restart at an origin, shot numbers run on
+  void restart_pairs(uint32_t pair) { next_pair_ = pair; }
+
+  // shot numbers restart with the design, as after a reset of the whole block
+  void restart_shots(uint32_t shot) { next_shot_ = shot; }
+
+  uint64_t stale_headers() const { return stale_headers_; }
   uint64_t cycles() const { return cycle_now; }
   uint64_t window_w_beats() const { return window_w_beats_; }
   uint64_t window_body_beats() const { return window_body_beats_; }
@@ -371,28 +389,32 @@ class Bench {
   void finish() { top_->final(); }
 
  private:
-  // the verdict of a pair is held on i_trailer_pair and i_trailer until the next one
+  // the verdict of a pair is held on i_trailer_shot and i_trailer until the next one
   void post_verdict(const Frame &frame, uint64_t due) {
     verdict_pending_ = true;
     verdict_due_ = std::max(due, verdict_hold_until_);
+    verdict_shot_ = frame.shot;
     verdict_pair_ = frame.header.pair;
     verdict_word_ = frame.trailer;
   }
 
-  // a late verdict comes 1 to verdict_late_max clocks after the header
+  // a late verdict comes verdict_late_min to verdict_late_max clocks after the header
   void end_of_frame(const Frame &frame, bool late) {
-    if (late) post_verdict(frame, cycle_now + uint64_t(random_() % unsigned(settings.verdict_late_max)));
+    int spread = settings.verdict_late_max - settings.verdict_late_min + 1;
+    if (late)
+      post_verdict(frame, cycle_now + uint64_t(settings.verdict_late_min - 1) + random_() % unsigned(spread));
     verdict_hold_until_ = std::max(verdict_hold_until_, cycle_now + VERDICT_HOLD);
   }
 
   void drive_verdict() {
     if (verdict_pending_ && cycle_now >= verdict_due_) {
-      trailer_pair_ = verdict_pair_;
+      trailer_shot_ = verdict_shot_;
       trailer_word_ = verdict_word_;
+      held_pair_ = verdict_pair_;
       verdict_pending_ = false;
       verdict_hold_until_ = cycle_now + VERDICT_HOLD;
     }
-    top_->i_trailer_pair = trailer_pair_;
+    top_->i_trailer_shot = trailer_shot_;
     top_->i_trailer = trailer_word_;
   }
 
@@ -501,8 +523,8 @@ class Bench {
     for (int bit = 0; bit < EVENTS; bit++) events_[bit] += events >> bit & 1;
     if (pending_start_ >= 0 && cycle_now > pending_cycle_) {
       // no refusal came, so the frame must have been predicted to start
-      check(records_[pending_start_].accepted, "frame %u started against the prediction",
-            records_[pending_start_].frame.header.pair);
+      check(records_[pending_start_].accepted, "frame of shot %u started against the prediction",
+            records_[pending_start_].frame.shot);
       pending_start_ = -1;
     }
     if (header_index_ >= 0) predict_start(size_t(header_index_));
@@ -532,7 +554,7 @@ class Bench {
     check(pending_start_ >= 0, "ring-full event without a frame start");
     if (pending_start_ < 0) return;
     Record &record = records_[pending_start_];
-    check(!record.accepted, "frame %u refused against the prediction", record.frame.header.pair);
+    check(!record.accepted, "frame of shot %u refused against the prediction", record.frame.shot);
     record.fate = Fate::RING_FULL;
     pending_start_ = -1;
   }
@@ -544,16 +566,15 @@ class Bench {
     if (record.fate != Fate::OPEN) return;
     record.fate = fate;
     check(record.responses == record.frame.bursts() && record.bursts_issued == record.frame.bursts(),
-          "frame %u closed after %d of %d responses", record.frame.header.pair, record.responses,
+          "frame of shot %u closed after %d of %d responses", record.frame.shot, record.responses,
           record.frame.bursts());
     if (fate == Fate::PUBLISHED) {
-      check(!record.error_seen, "frame %u published after an error response", record.frame.header.pair);
+      check(!record.error_seen, "frame of shot %u published after an error response", record.frame.shot);
       check(uint32_t(top_->o_producer) == (published_producer_ + 1) % (2 * slots), "producer %u after %u",
             uint32_t(top_->o_producer), published_producer_);
       published_producer_ = uint32_t(top_->o_producer);
-      check(record.frame.header.pair > last_published_pair_ || !any_published_, "frame %u out of order",
-            record.frame.header.pair);
-      last_published_pair_ = record.frame.header.pair;
+      check(current_ > last_published_ || !any_published_, "frame of shot %u out of order", record.frame.shot);
+      last_published_ = current_;
       any_published_ = true;
       check_slot(record, "publish");
       host_slots_[record.slot] = current_;
@@ -567,7 +588,7 @@ class Bench {
         host_queue_.push_back({size_t(current_), cycle_now + delay});
       }
     } else {
-      check(record.error_seen, "frame %u reported a write error without one", record.frame.header.pair);
+      check(record.error_seen, "frame of shot %u reported a write error without one", record.frame.shot);
       check(uint32_t(top_->o_producer) == published_producer_, "producer moved on an unpublished frame");
     }
   }
@@ -610,9 +631,9 @@ class Bench {
     if (current_ >= 0) {
       Record &record = records_[current_];
       uint64_t want = slot_address(record.slot) + uint64_t(record.bursts_issued) * BURST_BYTES;
-      check(addr == want, "frame %u burst %d at %llx, expected %llx", record.frame.header.pair,
+      check(addr == want, "frame of shot %u burst %d at %llx, expected %llx", record.frame.shot,
             record.bursts_issued, (unsigned long long)addr, (unsigned long long)want);
-      check(record.bursts_issued < record.frame.bursts(), "frame %u: too many bursts", record.frame.header.pair);
+      check(record.bursts_issued < record.frame.bursts(), "frame of shot %u: too many bursts", record.frame.shot);
       check(host_slots_.count(record.slot) == 0, "slot %u written before the host released it", record.slot);
       record.bursts_issued++;
     }
@@ -672,18 +693,19 @@ class Bench {
       uint64_t value = found == memory_.end() ? ~0ull : found->second;
       if (value != beats[beat]) {
         if (wrong++ < 4) {
-          check(false, "%s frame %u beat %zu: %016llx, expected %016llx", when, record.frame.header.pair, beat,
+          check(false, "%s frame of shot %u beat %zu: %016llx, expected %016llx", when, record.frame.shot, beat,
                 (unsigned long long)value, (unsigned long long)beats[beat]);
         }
       }
       beats_checked_++;
     }
-    check(wrong == 0, "%s frame %u: %d beats wrong", when, record.frame.header.pair, wrong);
+    check(wrong == 0, "%s frame of shot %u: %d beats wrong", when, record.frame.shot, wrong);
   }
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmth_dma> top_;
   std::mt19937_64 random_{1};
+  std::mt19937 junk_{7};
   std::deque<Burst> bursts_;
   std::map<uint64_t, uint64_t> memory_;
   std::vector<Record> records_;
@@ -692,7 +714,7 @@ class Bench {
   uint32_t consumer_ = 0;
   uint32_t published_producer_ = 0;
   bool restarting_ = false;
-  uint32_t last_published_pair_ = 0;
+  int last_published_ = 0;
   bool any_published_ = false;
   int current_ = -1;
   bool closed_overflow_ = false;
@@ -702,12 +724,16 @@ class Bench {
   uint64_t pending_cycle_ = 0;
   bool after_reset_ = false;
   uint32_t next_pair_ = 100;
+  uint32_t next_shot_ = 200;
   uint64_t events_[EVENTS] = {};
-  uint32_t trailer_pair_ = 0;
+  uint32_t trailer_shot_ = 0;
   uint32_t trailer_word_ = 0;
+  uint32_t held_pair_ = 0;
   bool verdict_pending_ = false;
   uint64_t verdict_due_ = 0;
+  uint32_t verdict_shot_ = 0;
   uint32_t verdict_pair_ = 0;
+  uint64_t stale_headers_ = 0;
   uint32_t verdict_word_ = 0;
   uint64_t verdict_hold_until_ = 0;
   uint32_t last_trailer_ = 0;
@@ -1020,8 +1046,45 @@ void test_trailer(Bench &bench) {
     }
   }
   bench.settings.verdict_mode = -1;
+
+  // frames without outputs while the verdict held is of the same pair number
+  // and an older shot, first after a reset, which leaves shot 0 and word 0
+  // held, then after pair numbers restart at an origin
+  bench.settings.verdict_late_min = 8;
+  int published_before = bench.count(Fate::PUBLISHED);
+  uint64_t stale_before = bench.stale_headers();
+  for (int round = 0; round < 6; round++) {
+    bench.reset();
+    bench.restart_shots(0);
+    bench.restart_pairs(0);
+    bench.settings.verdict_mode = 2;
+    bench.send_frame(bench.make_frame(0), 0);
+    bench.drain(100000);
+    bench.settings.verdict_mode = -1;
+    bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 60)), 1);
+    bench.drain(100000);
+  }
+  for (int round = 0; round < 12; round++) {
+    uint32_t pair = uint32_t(bench.random()() % 4);
+    bench.restart_pairs(pair);
+    bench.settings.verdict_mode = round % 3;
+    bench.send_frame(bench.make_frame(round % 2 ? 0 : 1 + uint32_t(bench.random()() % 120)), 1);
+    bench.drain(100000);
+    bench.restart_pairs(pair);
+    bench.settings.verdict_mode = 2;
+    bench.send_frame(bench.make_frame(0), 0);
+    bench.drain(100000);
+  }
+  bench.settings.verdict_mode = -1;
+  uint64_t stale = bench.stale_headers() - stale_before;
+  check(bench.count(Fate::PUBLISHED) == published_before + 36, "stale verdicts: %d of 36 frames published",
+        bench.count(Fate::PUBLISHED) - published_before);
+  check(stale >= 18, "only %llu frames without outputs behind a stale verdict of their pair number",
+        (unsigned long long)stale);
+
   bench.report("trailer");
-  std::printf("trailer: %d overflows at the end of the body\n", overflows);
+  std::printf("trailer: %d overflows at the end of the body, %llu frames without outputs behind a stale "
+              "verdict of their pair number\n", overflows, (unsigned long long)stale);
 }
 
 }  // namespace
