@@ -143,6 +143,10 @@ void pack_shot(const Shot &shot, Packer &packer) {
   packer.add(4, 4);
   packer.add(4, 6);
   packer.add(3, 2);
+  packer.add(1, 0);
+  packer.add(4, 8);
+  packer.add(12, 1024);
+  packer.add(12, 64);
 }
 
 void pack_burst(const Burst &burst, Packer &packer) {
@@ -454,6 +458,9 @@ struct Bench {
   std::deque<ExpectedFrame> pending;
   std::deque<uint64_t> input_cycles;
   uint16_t window_offset = 0;
+  // shot number of the record on i_ctx
+  uint32_t shot_driven = 0;
+  bool code_b_driven = false;
   // S: tables, bitmap requests in flight, and the sum stream's runs
   Tables tables;
   Config current_cfg;
@@ -665,6 +672,11 @@ struct Bench {
   }
 
   void check_header(const ExpectedFrame &frame) {
+    check(code_b_driven && top->o_header_shot == shot_driven,
+          "header shot %u, the shot started is %u (%s)", uint32_t(top->o_header_shot), shot_driven,
+          code_b_driven ? "B" : "A");
+    check(frame.b_shot == shot_driven, "model: header of shot %u, the shot started is %u", frame.b_shot,
+          shot_driven);
     const auto &h = top->o_header;
     // header_t from bit 255 down
     check(get_bits(h, 224, 32) == frame.pair, "header pair %llu, expected %u",
@@ -731,7 +743,7 @@ struct Bench {
     idle(1 + int(random() % 8));
     Packer packer;
     pack_shot(shot, packer);
-    if (packer.width() != 384) check(false, "shot_t width %d", packer.width());
+    if (packer.width() != 413) check(false, "shot_t width %d", packer.width());
     window_offset = shot.cfg.offset;
     current_cfg = shot.cfg;
     drive_sensor_counts();
@@ -748,7 +760,9 @@ struct Bench {
       for (int lane = 0; lane < LANES; lane++) {
         int index = lag * LANES + lane;
         if (lag == 0 && lane == 0) {
-          packer.write(top->i_ctx, 12);
+          packer.write(top->i_ctx, int(sizeof(top->i_ctx) / 4));
+          shot_driven = shot.shot;
+          code_b_driven = shot.code_b;
           shots_open++;
         }
         top->i_valid = 1;
@@ -1003,6 +1017,8 @@ int case_cancel(Bench &bench, Sequence &sequence) {
 }
 
 int case_random(Bench &bench, Sequence &sequence, int pairs) {
+  // shot numbers with a nonzero upper half, which the other cases leave at 0
+  sequence.next_shot = 0xA5C30000u;
   for (int pair = 0; pair < pairs; pair++) {
     sequence.cfg.bins = uint16_t(1 + bench.random() % MAX_BINS);
     sequence.cfg.offset = uint16_t(bench.random() % 20);
