@@ -549,7 +549,8 @@ and verdict with the bit-true model of the unit page.
      - ``laser_random``
      - ``cover_laser_freq_clamp`` (mth_laser)
    * - Decision at the A launch, a B without its A, a window ended by the
-       next chip 0, DEGRADED verdicts and the held trailer word.
+       next chip 0, DEGRADED verdicts and the held trailer word with the
+       shot number of the B.
      - ``laser_verdict``, ``laser_random``
      - ``cover_laser_b_without_a``, ``cover_laser_window_cut``,
        ``cover_laser_verdict_degraded`` (mth_laser_shot)
@@ -588,16 +589,17 @@ case checks the following from its stimulus and the ports alone.
      - Chip 0 comes 8 to 15 clocks after the previous aux chip, launch
        periods include 4 mod 8 clocks, and all 34 pairs are applied.
    * - ``laser_verdict``
-     - One verdict per pair whose A and B were launched, in pair order, and
-       none for a B without its A, whose angles stay 0. A pair launched
-       before lock is DEGRADED and not APPLIED, and a disabled pair is
-       neither.
+     - One verdict per pair whose A and B were launched, in pair order, each
+       with the shot number of the pair's B launch, and none for a B without
+       its A, whose angles stay 0. A pair launched before lock is DEGRADED
+       and not APPLIED, and a disabled pair is neither.
    * - ``laser_random``
      - Random windows, gains and enables, B without A, weak and clipped
        runs, commits of ``BANDWIDTH`` 2 to 14 between chips and gaps of 16
        to 55 clocks. The wide stage is ended by a commit of a narrower
        bandwidth, the narrow loop runs 3,000 chips at s = 22, and a 300 kHz
-       beat drives the frequency to its limit.
+       beat drives the frequency to its limit. Shot numbers start at
+       2^32 - 256, so the verdicts name shots on both sides of the wrap.
    * - ``laser_reset``
      - Reset in mid-acquisition and in the A shot of a pair, each followed
        by a chip in the first clock after it. The angle is 0 until the next
@@ -650,10 +652,13 @@ Frame ring
      - ``dma_reset``
      - ``cover_restart_waits_for_frame`` (mth_dma)
    * - Trailer word after the last body word, or after the header without
-       outputs, taken from the verdict of the frame's pair whether that came
-       before the header, with a body word or after the body. Frames of 0,
-       1, 54, 55 and 56 outputs and others across a burst boundary, back
-       pressure, and a FIFO overflow at the trailer or its padding.
+       outputs, taken from the verdict whose shot number is the header's
+       whether that came before the header, with a body word or after the
+       body. Frames of 0, 1, 54, 55 and 56 outputs and others across a burst
+       boundary, back pressure, and a FIFO overflow at the trailer or its
+       padding. Frames without outputs whose verdict comes late while a
+       verdict of the same pair number and an older shot is held, after a
+       reset and after pair numbers restart.
      - ``dma_trailer``, every other ``dma_*`` case
      - (checked word by word)
 
