@@ -42,6 +42,7 @@ DEFAULT_CASE = {
     "derot": "derot_d_random",
     "dma": "dma_random",
     "golay": "golay_d_codes",
+    "laser": "laser_random",
     "pair": "pair_random",
     "phase": "phase_random",
     "refpath": "refpath_acquire_64",
