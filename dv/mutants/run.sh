@@ -10,7 +10,7 @@ set -u
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
 # units whose share of the table runs in CI: their own tests pass
-CI_UNITS="timebase regs ddc derot golay unwrap dma refpath pair phase"
+CI_UNITS="timebase regs ddc derot golay unwrap dma refpath pair phase laser"
 
 check=0
 wrong=0
