@@ -58,6 +58,39 @@ struct OpticsConfig {
   }
 };
 
+// Aux interferometer on the aux lane (D lane 5, S lane 8): the laser beaten
+// against itself tau_a earlier, shifted by fs/6 plus a beat offset.
+// The SNR per chip is the chip power over the noise variance per chip at the
+// aux mth_ddc output. That DDC gives a chip of 3 A for a tone of amplitude A,
+// and 84 / 16 times the variance of white converter noise, so the converter
+// noise has sigma = A sqrt(9 / (5.25 SNR)).
+struct AuxOptics {
+  bool enabled = false;
+  double delay = 8.0;  // tau_a, samples
+  double amplitude = 4000.0;
+  double snr_chip_db = 60.0;
+  bool noise = true;
+  double offset_hz = 0.0;
+  double bias = 0.0;   // theta at clock 0, rad
+  double drift = 0.0;  // theta drift, rad/s
+
+  double noise_sigma() const {
+    double snr = std::pow(10.0, snr_chip_db / 10.0);
+    return amplitude * std::sqrt(9.0 / (5.25 * snr));
+  }
+
+  // nominal chip at the aux DDC output, before the vectoring gain
+  double chip_magnitude() const { return 3.0 * amplitude; }
+};
+
+// a span of aux samples whose amplitude is scaled: above 1 a clip burst,
+// below 1 a dropout
+struct AuxBurst {
+  uint64_t first = 0;
+  uint64_t last = 0;
+  double gain = 1.0;
+};
+
 struct Reflector {
   double lag = 0.0;  // chips after the code start, may lie between chips
   Complex value;
@@ -73,10 +106,22 @@ struct Reflector {
 class Optics {
  public:
   Optics(uint64_t seed, Layout layout)
-      : layout(layout), random_(seed), laser_random_(seed * 7919 + 11), probe_(HISTORY_MIN) {}
+      : layout(layout),
+        random_(seed),
+        laser_random_(seed * 7919 + 11),
+        aux_random_(seed * 104729 + 3),
+        probe_(HISTORY_MIN) {}
 
   int sense_lanes() const { return layout == Layout::D ? 4 : 8; }
   int fiber_of(int lane) const { return layout == Layout::D ? lane / 2 : lane; }
+
+  // converter lane of the aux interferometer; in S it is fiber 7's lane
+  int aux_lane() const { return layout == Layout::D ? 5 : 8; }
+
+  // aux clip burst or dropout over converter samples first to last
+  void aux_burst(uint64_t first, uint64_t samples, double gain) {
+    aux_bursts_.push_back({first, first + samples - 1, gain});
+  }
 
   // scatterers of a sensing lane (0 is converter lane 1), sorted by lag
   const std::vector<Reflector> &reflectors(int lane) const { return lanes_[lane]; }
@@ -145,12 +190,36 @@ class Optics {
   double laser_phase(uint64_t cycle) {
     check(cycle + 1 >= laser_next_, "optics: laser phase of clock %llu asked after %llu",
           (unsigned long long)cycle, (unsigned long long)laser_next_);
-    if (linewidth() > 0) {
-      std::normal_distribution<double> gauss(0.0, std::sqrt(2 * M_PI * linewidth() / SAMPLE_RATE));
-      for (; laser_next_ <= cycle; laser_next_++) laser_ += gauss(laser_random_);
+    bool walk = linewidth() > 0;
+    double step = walk ? std::sqrt(2 * M_PI * linewidth() / SAMPLE_RATE) : 1.0;
+    std::normal_distribution<double> gauss(0.0, step);
+    for (; laser_next_ <= cycle; laser_next_++) {
+      if (walk) laser_ += gauss(laser_random_);
+      laser_history_[laser_next_ % LASER_HISTORY] = laser_;
     }
-    laser_next_ = std::max(laser_next_, cycle + 1);
     return laser_;
+  }
+
+  // laser phase at a fractional clock within the recent history, linear
+  // between clocks
+  double laser_phase_before(uint64_t cycle, double delay) {
+    laser_phase(cycle);
+    double position = double(cycle) - delay;
+    if (position <= 0) return laser_history_[0];
+    uint64_t whole = uint64_t(std::floor(position));
+    double fraction = position - double(whole);
+    check(whole + LASER_HISTORY > cycle + 1, "optics: aux delay %.2f beyond the laser history",
+          delay);
+    double early = laser_history_[whole % LASER_HISTORY];
+    if (fraction == 0.0) return early;
+    return early * (1 - fraction) + laser_history_[(whole + 1) % LASER_HISTORY] * fraction;
+  }
+
+  // theta plus the beat offset at a clock, without the IF and the laser
+  double aux_beat_phase(uint64_t cycle) const {
+    double seconds = double(cycle) / SAMPLE_RATE;
+    double offset = 2 * M_PI * std::fmod(aux.offset_hz * seconds, 1.0);
+    return aux.bias + aux.drift * seconds + offset;
   }
 
   // light leaving the modulator in this clock
@@ -220,6 +289,7 @@ class Optics {
       lanes[lane + 1] = quantize(sample, &sense_clipped);
     }
     for (int lane = sense_lanes() + 1; lane < LANES; lane++) lanes[lane] = 0;
+    if (aux.enabled) lanes[aux_lane()] = aux_sample(cycle);
   }
 
   const Layout layout;
@@ -234,9 +304,13 @@ class Optics {
   // not negative
   double linewidth_override = -1.0;
 
+  AuxOptics aux;
+  uint64_t aux_clipped = 0;
+
  private:
   static constexpr size_t HISTORY_MIN = 1 << 16;
   static constexpr size_t GATES = 8;
+  static constexpr size_t LASER_HISTORY = 256;
 
   struct ProbeSample {
     Complex probe;
@@ -297,6 +371,19 @@ class Optics {
     return early.probe * (1 - fraction) + late.probe * fraction;
   }
 
+  // The aux noise comes from its own generator, so an aux lane leaves the
+  // noise of every other lane as it was.
+  int16_t aux_sample(uint64_t cycle) {
+    double gain = 1.0;
+    for (const AuxBurst &burst : aux_bursts_)
+      if (cycle >= burst.first && cycle <= burst.last) gain *= burst.gain;
+    double carrier = M_PI / 3.0 * double(cycle % 6);
+    double laser = laser_phase(cycle) - laser_phase_before(cycle, aux.delay);
+    double value = aux.amplitude * gain * std::cos(carrier + aux_beat_phase(cycle) + laser);
+    if (aux.noise) value += std::normal_distribution<double>(0.0, aux.noise_sigma())(aux_random_);
+    return quantize(value, &aux_clipped);
+  }
+
   static int16_t quantize(double value, uint64_t *clipped) {
     double rounded = std::round(value);
     if (rounded > SAMPLE_MAX || rounded < SAMPLE_MIN) {
@@ -308,6 +395,9 @@ class Optics {
 
   std::mt19937_64 random_;
   std::mt19937_64 laser_random_;
+  std::mt19937_64 aux_random_;
+  std::vector<AuxBurst> aux_bursts_;
+  double laser_history_[LASER_HISTORY] = {};
   std::vector<Reflector> lanes_[SENSE_LANES_MAX];
   std::vector<ProbeSample> probe_;
   std::deque<std::pair<uint64_t, uint64_t>> gates_;
