@@ -23,6 +23,17 @@
 
 constexpr uint64_t REFERENCE_PERIOD = 48;
 
+// registers of release 1.1, for a register header that predates them
+#ifndef MTH_LASER_STATUS
+#define MTH_LASER_STATUS 0x0034u
+#endif
+#ifndef MTH_LASER_FREQ
+#define MTH_LASER_FREQ 0x0038u
+#endif
+#ifndef MTH_BANK_LASER
+#define MTH_BANK_LASER 0x3Cu
+#endif
+
 enum Event {
   EV_FRAME = MTH_EV_FRAME,
   EV_REF_FAULT = MTH_EV_REF_FAULT,
@@ -37,7 +48,8 @@ enum Event {
   EV_RING_FULL = MTH_EV_RING_FULL,
   EV_OVERFLOW = MTH_EV_OVERFLOW,
   EV_WRITE_ERROR = MTH_EV_WRITE_ERROR,
-  EV_COUNT = MTH_EV_COUNT
+  EV_LASER = 13,
+  EV_COUNT = 14
 };
 
 inline int64_t sign_extend(uint64_t value, int width) {

@@ -56,7 +56,10 @@ constexpr uint32_t BURST_ENERGY = MTH_BANK_BURST_ENERGY;
 constexpr uint32_t BURST_PEAK = MTH_BANK_BURST_PEAK;
 constexpr uint32_t CLIP = MTH_BANK_CLIP;
 constexpr uint32_t LOOP = MTH_BANK_LOOP;
-constexpr uint32_t BANK_WORDS = MTH_BANK_WORDS;
+constexpr uint32_t LASER = MTH_BANK_LASER;
+constexpr uint32_t BANK_WORDS = 16;
+constexpr uint32_t LASER_STATUS = MTH_LASER_STATUS;
+constexpr uint32_t LASER_FREQ = MTH_LASER_FREQ;
 
 constexpr uint32_t STATUS_RUNNING = MTH_STATUS_RUNNING;
 constexpr uint32_t STATUS_LOST_LOCK = MTH_STATUS_LOST_LOCK;

@@ -37,6 +37,24 @@ uint32_t d_outputs(const Bank &bank) {
 
 std::vector<uint32_t> account_pairs(Env &env);
 
+// the code length of each shot comes from its launch, since a commit can
+// change CODE between the bring-up bank and a frame
+bool dark_trailer(const Env &env, const Bank &bank, uint32_t pair, uint32_t *word) {
+  uint64_t chips[2] = {0, 0};
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < env.origin || !launch.finished) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    if (k >= 0 && uint64_t(k) / 2 == pair) chips[k & 1] = launch.clocks / 8;
+  }
+  if (!chips[0] || !chips[1]) return false;
+  uint32_t flags = TRAILER_LOCK_LOST;
+  if (bank.laser_enable()) flags |= TRAILER_ENABLED | TRAILER_DEGRADED;
+  uint32_t window_a = bank.bin_offset + bank.bins + uint32_t(chips[0]) - 1;
+  uint32_t window_b = bank.bin_offset + bank.bins + uint32_t(chips[1]) - 1;
+  *word = trailer_word(flags, window_a, window_b);
+  return true;
+}
+
 // header fields the harness can predict without the datapath
 void install_frame_check(Env &env, const Bank &bank) {
   auto seconds_offset = std::make_shared<int64_t>(INT64_MIN);
@@ -83,6 +101,17 @@ void install_frame_check(Env &env, const Bank &bank) {
     check(std::fabs(frame.phasor_re - re) <= 4 && std::fabs(frame.phasor_im - im) <= 4,
           "pair %u: phasor (%d, %d) for phases %u and %u", frame.pair, frame.phasor_re,
           frame.phasor_im, frame.phase_a, frame.phase_b);
+
+    // with the aux lane dark every window chip is skipped and the tracker
+    // never leaves its aid
+    if (!env.optics.aux.enabled) {
+      uint32_t expected = 0;
+      if (dark_trailer(env, bank, frame.pair, &expected))
+        check(frame.trailer == expected, "pair %u: trailer 0x%08x, dark aux lane 0x%08x",
+              frame.pair, frame.trailer, expected);
+      else
+        check(false, "pair %u: launches of the frame not seen", frame.pair);
+    }
 
     if (env.epoch_expected >= 0) {
       uint32_t epoch = uint32_t(env.epoch_expected);
@@ -422,13 +451,15 @@ void test_registers(Env &env) {
       {reg::COMMIT, 0x000C},       {reg::STATUS, 0x0010},        {reg::IRQ_STATUS, 0x0014},
       {reg::IRQ_ENABLE, 0x0018},   {reg::TIME_SECONDS_SET, 0x001C}, {reg::TIME_TICKS, 0x0020},
       {reg::TIME_SECONDS, 0x0024}, {reg::LOOP_FREQ, 0x0028},     {reg::LOOP_DELAY, 0x002C},
-      {MTH_VERSION, 0x0030},
+      {MTH_VERSION, 0x0030},       {MTH_LASER_STATUS, 0x0034},   {MTH_LASER_FREQ, 0x0038},
       {reg::GRID_PERIOD, 0x0040},  {reg::GRID_OFFSET, 0x0044},   {reg::GRID_LAUNCH_DELAY, 0x0048},
       {reg::RING_BASE_LO, 0x0050}, {reg::RING_BASE_HI, 0x0054},  {reg::RING_SLOTS, 0x0058},
       {reg::RING_SLOT_PAGES, 0x005C}, {reg::RING_PRODUCER, 0x0060}, {reg::RING_CONSUMER, 0x0064},
-      {reg::COUNT, 0x0080},        {MTH_COUNT(12), 0x00B0},      {reg::STAGING, 0x0100},
+      {reg::COUNT, 0x0080},        {MTH_COUNT(12), 0x00B0},      {MTH_COUNT(EV_LASER), 0x00B4},
+      {reg::STAGING, 0x0100},
       {reg::ACTIVE, 0x0200},       {reg::EPOCH, 0x0240},         {reg::LOOP, 0x38},
-      {reg::CLIP, 0x34},           {reg::MOD_DELAY, 0x24},       {reg::FIBERS, 0x18}};
+      {reg::CLIP, 0x34},           {reg::MOD_DELAY, 0x24},       {reg::FIBERS, 0x18},
+      {reg::LASER, 0x3C}};
   for (const auto &pair : header_offsets)
     check(pair[0] == pair[1], "register header offset 0x%04x, table 0x%04x", pair[0], pair[1]);
 
@@ -436,7 +467,9 @@ void test_registers(Env &env) {
   RegReset resets[] = {
       {reg::ID, 0x4D544844, "ID"},
       {reg::CAPS, caps, "CAPS"},
-      {MTH_VERSION, 0x00000100, "VERSION"},
+      {MTH_VERSION, 0x00000101, "VERSION"},
+      {reg::LASER_STATUS, 0, "LASER_STATUS"},
+      {reg::LASER_FREQ, 0, "LASER_FREQ"},
       {reg::CONTROL, 0, "CONTROL"},
       {reg::COMMIT, 0, "COMMIT"},
       {reg::IRQ_STATUS, 0, "IRQ_STATUS"},
@@ -470,12 +503,13 @@ void test_registers(Env &env) {
     check(env.count(event) == 0, "reset COUNT[%d] = %u", event, env.count(event));
 
   // staging and active banks
-  const uint32_t bank_reset[reg::BANK_WORDS] = {6,     64,    0,     64, 16,    1,
+  const uint32_t bank_reset[reg::BANK_WORDS] = {6,     64,    0,     64, 16,     1,
                                                 0x3,   0,     0,     64, 0x04020810,
-                                                0x100, 0x100, 16,    0x2644};
+                                                0x100, 0x100, 16,    0x2644, 0x04040080};
   const uint32_t bank_mask[reg::BANK_WORDS] = {0xF,        0xFFFF, 0xFFFF, 0xFFFF, 0xFF,
                                                0x1F,       0xFF,   0xFFFF, 0xF3,   0xFFFF,
-                                               0x0FFFFFFF, 0xFFFF, 0xFFFF, 0x3FF,  0x7FFF};
+                                               0x0FFFFFFF, 0xFFFF, 0xFFFF, 0x3FF,  0x7FFF,
+                                               0xFFFFFFF1};
   for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
     uint32_t staging = env.read(reg::STAGING + 4 * word);
     uint32_t active = env.read(reg::ACTIVE + 4 * word);
@@ -486,7 +520,7 @@ void test_registers(Env &env) {
   }
 
   // unmapped addresses
-  uint32_t unmapped[] = {0x0034, 0x003C, 0x004C, 0x0068, 0x00B4, 0x013C, 0x0244, 0x1000, 0xFFFC};
+  uint32_t unmapped[] = {0x003C, 0x004C, 0x0068, 0x00B8, 0x0140, 0x0244, 0x1000, 0xFFFC};
   for (uint32_t addr : unmapped) {
     CsrResult result = env.host.read_full(addr);
     check(result.data == 0 && result.resp == AXI_OKAY, "unmapped read 0x%04x = 0x%08x resp %u",
@@ -498,7 +532,8 @@ void test_registers(Env &env) {
   // read-only registers ignore writes with OKAY
   uint32_t read_only[] = {reg::ID, reg::CAPS, MTH_VERSION, reg::STATUS, reg::TIME_TICKS, reg::TIME_SECONDS,
                           reg::LOOP_FREQ, reg::LOOP_DELAY, reg::RING_PRODUCER, reg::COUNT,
-                          reg::ACTIVE, reg::EPOCH};
+                          MTH_COUNT(EV_LASER), reg::ACTIVE, reg::EPOCH, reg::LASER_STATUS,
+                          reg::LASER_FREQ, reg::ACTIVE + reg::LASER};
   for (uint32_t addr : read_only) {
     uint32_t before = env.read(addr);
     uint32_t resp = env.write(addr, ~before);
@@ -521,7 +556,7 @@ void test_registers(Env &env) {
   env.host.write(reg::GRID_OFFSET, 0x12345678, 0x1);
   check(env.read(reg::GRID_OFFSET) == 0x12345678, "write strobes not ignored");
   env.write_ok(reg::IRQ_ENABLE, 0xFFFFFFFF);
-  check(env.read(reg::IRQ_ENABLE) == 0x1FFF, "IRQ_ENABLE = 0x%08x", env.read(reg::IRQ_ENABLE));
+  check(env.read(reg::IRQ_ENABLE) == 0x3FFF, "IRQ_ENABLE = 0x%08x", env.read(reg::IRQ_ENABLE));
   env.write_ok(reg::IRQ_ENABLE, 0);
   for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
     env.stage(4 * word, 0xFFFFFFFF);
@@ -571,6 +606,10 @@ void test_registers(Env &env) {
       {reg::FIBERS, 0, 6},       {reg::FIBERS, 0x4, 6},     {reg::UNWRAP, 0x02, 7},
       {reg::MOD_DELAY, 417, 9},  {reg::MOD_DELAY, 416, 0},  {reg::SEARCH, 0x04023D10, 9},
       {reg::SEARCH, 0x04023C10, 0},
+      {reg::LASER, laser_field(false, 1, 1024, 64), 12},
+      {reg::LASER, laser_field(true, 15, 1024, 64), 12},
+      {reg::LASER, laser_field(true, 2, 1024, 64), 0},
+      {reg::LASER, laser_field(false, 14, 4095, 4095), 0},
   };
   for (const Refusal &refusal : refusals) {
     env.stage_bank(good);
@@ -598,6 +637,13 @@ void test_registers(Env &env) {
   env.write_ok(reg::GRID_PERIOD, 8 * (512 + 64 + 16));
   check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 8,
         "512 bins on one page not cause 8 (COMMIT 0x%08x)", env.read(reg::COMMIT));
+  // the trailer word counts: 32 + 4 * 1016 + 4 bytes is one word past a page
+  env.stage(reg::BINS, 509);
+  check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 8,
+        "509 bins of gauge 1 on one page not cause 8 (COMMIT 0x%08x)", env.read(reg::COMMIT));
+  env.stage(reg::BINS, 508);
+  check(env.commit(), "508 bins of gauge 1 on one page refused");
+  env.stage(reg::BINS, 512);
   env.write_ok(reg::RING_SLOT_PAGES, 2);
   check(env.commit(), "512 bins on two pages refused");
   env.write_ok(reg::GRID_PERIOD, 4000);

@@ -27,8 +27,31 @@ struct Frame {
   int32_t phasor_re = 0;
   int32_t phasor_im = 0;
   std::vector<uint32_t> body;
+  uint32_t trailer = 0;
   std::array<uint64_t, 4> header_beats{};
 };
+
+// trailer word of a frame
+constexpr uint32_t TRAILER_ENABLED = 1u << 0;
+constexpr uint32_t TRAILER_APPLIED = 1u << 1;
+constexpr uint32_t TRAILER_DEGRADED = 1u << 2;
+constexpr uint32_t TRAILER_LOCK_LOST = 1u << 3;
+constexpr uint32_t TRAILER_SKIP_MAX = 4095;
+
+inline uint32_t trailer_skipped_a(uint32_t word) { return word >> 4 & 0xFFF; }
+inline uint32_t trailer_skipped_b(uint32_t word) { return word >> 16 & 0xFFF; }
+
+inline uint32_t trailer_word(uint32_t flags, uint32_t skipped_a, uint32_t skipped_b) {
+  return flags | std::min(skipped_a, TRAILER_SKIP_MAX) << 4 |
+         std::min(skipped_b, TRAILER_SKIP_MAX) << 16;
+}
+
+// LASER bank word
+constexpr uint32_t LASER_RESET = 0x04040080;
+
+inline uint32_t laser_field(bool enable, uint32_t bandwidth, uint32_t gain, uint32_t aux_min) {
+  return (enable ? 1u : 0u) | (bandwidth & 0xF) << 4 | (gain & 0xFFF) << 8 | (aux_min & 0xFFF) << 20;
+}
 
 // one configuration bank, field by field
 struct Bank {
@@ -43,6 +66,15 @@ struct Bank {
   uint32_t unwrap = 0;
   uint32_t mod_delay = 64;
   uint32_t search = MTH_BANK_SEARCH_RESET;
+  uint32_t laser = LASER_RESET;
+
+  bool laser_enable() const { return laser & 1; }
+  uint32_t laser_bandwidth() const { return laser >> 4 & 0xF; }
+  uint32_t laser_gain() const { return laser >> 8 & 0xFFF; }
+  uint32_t laser_aux_min() const { return laser >> 20 & 0xFFF; }
+
+  // chips of a shot that reach its bins, the laser window
+  uint32_t window_chips(uint32_t code_log2) const { return bin_offset + bins + (1u << code_log2) - 1; }
 
   // code length as log2, bins, lag of bin 0 and round trip in chips
   void window(uint32_t code_log2, uint32_t bin_count, uint32_t offset, uint32_t trip) {
@@ -175,14 +207,17 @@ class TopEnv : public EnvBase {
     frame.phase_b = uint32_t(beat3 >> 16) & 0xFFFF;
     frame.phasor_re = int32_t(sign_extend(beat3 >> 32, 16));
     frame.phasor_im = int32_t(sign_extend(beat3 >> 48, 16));
-    uint64_t bytes = 32 + 4ull * frame.outputs;
+    uint64_t trailer = 32 + 4ull * frame.outputs;
+    uint64_t bytes = trailer + 4;
     uint64_t padded = (bytes + 255) / 256 * 256;
     check(padded <= slot_bytes(), "frame of %u outputs larger than its slot", frame.outputs);
     padded = std::min<uint64_t>(padded, slot_bytes());
     for (uint64_t offset = 32; offset < padded; offset += 4) {
       uint32_t word = mem.read32(base + offset);
-      if (offset < bytes)
+      if (offset < trailer)
         frame.body.push_back(word);
+      else if (offset == trailer)
+        frame.trailer = word;
       else
         check(word == 0, "frame pair %u: padding word at byte %llu is 0x%08x", frame.pair,
               (unsigned long long)offset, word);
@@ -252,6 +287,7 @@ class TopEnv : public EnvBase {
     stage(MTH_BANK_UNWRAP, bank.unwrap);
     stage(MTH_BANK_MOD_DELAY, bank.mod_delay);
     stage(MTH_BANK_SEARCH, bank.search);
+    stage(MTH_BANK_LASER, bank.laser);
   }
 
   uint32_t commit_value = 0;
