@@ -951,7 +951,8 @@ struct ModelResult {
   unsigned wrong_words = 0;
 };
 
-ModelResult compare_with_model(Env &env, const Bank &bank) {
+ModelResult compare_with_model(Env &env, const Bank &bank,
+                               const std::set<uint32_t> *only = nullptr) {
   mth::BitModel model(mth::Variant::D);
   mth::Config config = model_config(bank);
   uint64_t clock_zero = env.release_cycle;
@@ -962,6 +963,9 @@ ModelResult compare_with_model(Env &env, const Bank &bank) {
   };
   ModelResult result;
   for (const auto &entry : env.dma_words) {
+    // the unwrap state runs from pair to pair, so a selection ends at its
+    // first gap
+    if (only && !only->count(entry.first)) break;
     auto header = env.dma_header_fields.find(entry.first);
     mth::PairControl control;
     if (header == env.dma_header_fields.end() || !pair_control(env, header->second, control)) {
@@ -1598,6 +1602,776 @@ void test_reset(Env &env) {
   env.print_counts("end");
 }
 
+// laser correction cases
+
+constexpr uint32_t AUX_MIN = 64;
+constexpr uint32_t GAIN_ONE = 1024;
+
+// aux beat of the laser cases, 60 dB per chip unless the case says otherwise
+void light_aux(Env &env, double offset_hz, bool noise) {
+  AuxOptics &aux = env.optics.aux;
+  aux.enabled = true;
+  aux.offset_hz = offset_hz;
+  aux.noise = noise;
+  aux.snr_chip_db = 60.0;
+  aux.bias = 1.0;
+  aux.drift = noise ? 2.0 : 0.0;
+}
+
+uint64_t launch_clock(const Env &env, uint64_t k) { return env.grid_point(k) + env.launch_delay; }
+
+// first pair whose A launches at least this many clocks from now
+uint32_t pair_after(const Env &env, uint64_t clocks) {
+  uint64_t pair = 0;
+  while (launch_clock(env, 2 * pair) < env.cycle + clocks) pair++;
+  return uint32_t(pair);
+}
+
+const Frame *frame_of(const Env &env, uint32_t pair) {
+  for (const Frame &frame : env.frames)
+    if (frame.pair == pair && frame.seen_cycle >= env.origin) return &frame;
+  return nullptr;
+}
+
+// chips the tracker needs from the first launch, as the interface page gives them
+uint64_t lock_chips(uint32_t bandwidth) { return (1ull << (8 + bandwidth + 1)) + 17400; }
+
+// polls LASER_STATUS; the clock of the first read with LOCKED, 0 if none
+uint64_t wait_for_lock(Env &env, uint64_t limit) {
+  uint64_t end = env.cycle + limit;
+  while (env.cycle < end) {
+    env.run_polling(2000);
+    if (env.read(reg::LASER_STATUS) & 1) return env.cycle;
+  }
+  return 0;
+}
+
+// LASER_FREQ against a beat offset, in Hz
+double laser_freq_hz(Env &env) {
+  return double(int32_t(env.read(reg::LASER_FREQ))) * 60e6 / 4294967296.0;
+}
+
+bool commit_laser(Env &env, Bank &bank, uint32_t laser) {
+  bank.laser = laser;
+  env.stage(MTH_BANK_LASER, laser);
+  return env.commit();
+}
+
+void expect_locked(Env &env, uint64_t first_launch, uint32_t bandwidth) {
+  uint64_t expected = lock_chips(bandwidth) * 8;
+  uint64_t locked = wait_for_lock(env, 2 * expected + 200000);
+  check(locked != 0, "tracker not locked within %llu clocks of the first launch",
+        (unsigned long long)(2 * expected + 200000));
+  uint32_t status = env.read(reg::LASER_STATUS);
+  note("LASER_STATUS 0x%08x read locked %llu clocks after the first launch (about %llu "
+       "expected), LASER_FREQ %.1f Hz",
+       status, (unsigned long long)(locked - first_launch), (unsigned long long)expected,
+       laser_freq_hz(env));
+  check((status >> 1 & 3) == 2, "locked in stage %u", status >> 1 & 3);
+}
+
+uint64_t first_launch_after(const Env &env, uint64_t cycle) {
+  for (const Launch &launch : env.launches)
+    if (launch.cycle >= cycle) return launch.cycle;
+  return cycle;
+}
+
+// complete pairs that got a verdict and no frame, all before lock in the
+// cases that use it, so each of them is degraded when the correction is enabled
+uint32_t unpublished_pairs(const std::vector<uint32_t> &counts) {
+  return counts[EV_MISSING] + counts[EV_CLIPPED] + counts[EV_JUMP] + counts[EV_UNLOCKED] +
+         counts[EV_RING_FULL] + counts[EV_OVERFLOW] + counts[EV_WRITE_ERROR];
+}
+
+// trailers of the frames of one origin by kind
+struct TrailerTally {
+  unsigned frames = 0;
+  unsigned applied = 0;
+  unsigned degraded = 0;
+  unsigned lock_lost = 0;
+};
+
+TrailerTally tally_trailers(const Env &env) {
+  TrailerTally tally;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    uint32_t word = env.frames[index].trailer;
+    tally.frames++;
+    if (word & TRAILER_APPLIED) tally.applied++;
+    if (word & TRAILER_DEGRADED) tally.degraded++;
+    if (word & TRAILER_LOCK_LOST) tally.lock_lost++;
+    check((word >> 28) == 0, "pair %u: trailer 0x%08x with reserved bits", env.frames[index].pair,
+          word);
+  }
+  return tally;
+}
+
+// Isolated reflector with the correction on, a grid period of 4 mod 8 (and
+// a multiple of 6 to keep the launch phases of A and B equal), a noiseless
+// aux beat at +100 kHz and no laser phase noise.
+void test_laser_realign(Env &env) {
+  Setup setup;
+  setup.period = 1212;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.laser = laser_field(false, 2, GAIN_ONE, AUX_MIN);
+  env.optics.config.reference_amplitude = 4000;
+  env.optics.config.modulator_delay = 64;
+  env.optics.reflector(20, Complex(2000, 0));
+  light_aux(env, 100e3, false);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  double offset = laser_freq_hz(env);
+  check(std::fabs(offset - 100e3) < 100, "LASER_FREQ gives %.1f Hz for a +100 kHz beat", offset);
+
+  check(commit_laser(env, setup.bank, laser_field(true, 2, GAIN_ONE, AUX_MIN)),
+        "commit of LASER.ENABLE refused");
+  size_t first_frame = env.frames.size();
+  env.record_bins = true;
+  env.run_polling(12 * 2 * setup.period);
+
+  // bins of every pair-output frame of the new epoch
+  unsigned frames_checked = 0, frames_bad = 0;
+  double worst = 0;
+  std::vector<BinSample> frame;
+  for (const BinSample &sample : env.bins) {
+    if (sample.first) frame.clear();
+    frame.push_back(sample);
+    if (!sample.last) continue;
+    std::vector<double> peak(SENSE_LANES, 0.0), rest(SENSE_LANES, 0.0);
+    std::vector<unsigned> nonzero(SENSE_LANES, 0), count(SENSE_LANES, 0);
+    for (const BinSample &bin : frame) {
+      if (bin.lane >= SENSE_LANES) continue;
+      double power = double(bin.re) * double(bin.re) + double(bin.im) * double(bin.im);
+      if (count[bin.lane] == 20)
+        peak[bin.lane] = power;
+      else
+        rest[bin.lane] += power;
+      if (power > 0) nonzero[bin.lane]++;
+      count[bin.lane]++;
+    }
+    bool good = true;
+    for (int lane = 0; lane < SENSE_LANES; lane++) {
+      double ratio = peak[lane] > 0 ? rest[lane] / peak[lane] : 1.0;
+      worst = std::max(worst, ratio);
+      good = good && count[lane] == 64 && ratio < 1e-5;
+    }
+    if (frames_checked < 3 || (!good && frames_bad < 5))
+      note("frame at %" PRIu64 ": nonzero bins per lane %u %u %u %u", sample.cycle, nonzero[0],
+           nonzero[1], nonzero[2], nonzero[3]);
+    frames_checked++;
+    if (!good) frames_bad++;
+    frame.clear();
+  }
+  note("frames at the pair output %u, other bins above 1e-5 of the reflector in %u, largest "
+       "ratio %.3g",
+       frames_checked, frames_bad, worst);
+  check(frames_checked >= 10, "only %u frames reached the pair output", frames_checked);
+  check(frames_bad == 0, "%u frames with other bins at 1e-5 of the reflector or more",
+        frames_bad);
+
+  unsigned corrected = 0;
+  for (size_t index = first_frame; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    if (!(seen.trailer & TRAILER_ENABLED)) continue;
+    check(seen.trailer == (TRAILER_ENABLED | TRAILER_APPLIED), "pair %u: trailer 0x%08x",
+          seen.pair, seen.trailer);
+    corrected++;
+  }
+  check(corrected >= 10, "only %u frames with the correction enabled", corrected);
+  env.print_counts("end");
+}
+
+// The correction is enabled from the first launch. Frames before lock must
+// equal the uncorrected chain and be flagged, frames after it applied.
+void test_laser_acquire(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.gauge = 3;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.noise(30, 4.0);
+  env.optics.config.linewidth_hz = 1000;
+  light_aux(env, 100e3, true);
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.write_ok(reg::IRQ_STATUS, 0xFFFFFFFF);
+  uint32_t status = env.read(reg::LASER_STATUS);
+  check((status & 7) == 0, "LASER_STATUS 0x%08x before the first launch", status);
+  env.enable_at_next_pps();
+  uint64_t first = first_launch_after(env, env.origin);
+
+  // stages seen on the way to lock
+  std::set<uint32_t> stages;
+  uint64_t locked = 0;
+  uint64_t limit = 2 * lock_chips(2) * 8 + 200000;
+  while (env.cycle < first + limit && !locked) {
+    env.run_polling(2000);
+    uint32_t value = env.read(reg::LASER_STATUS);
+    stages.insert(value >> 1 & 3);
+    if (value & 1) locked = env.cycle;
+  }
+  check(locked != 0, "no lock within %llu clocks", (unsigned long long)limit);
+  check(stages.count(0) && stages.count(1) && stages.count(2), "stages seen: aid %d wide %d "
+        "narrow %d", int(stages.count(0)), int(stages.count(1)), int(stages.count(2)));
+  note("locked %llu clocks after the first launch, %llu expected from the interface page",
+       (unsigned long long)(locked - first), (unsigned long long)(lock_chips(2) * 8));
+  double offset = laser_freq_hz(env);
+  note("LASER_FREQ %.1f Hz", offset);
+  check(std::fabs(offset - 100e3) < 3000, "LASER_FREQ gives %.1f Hz for a +100 kHz beat",
+        offset);
+  env.run_polling(24 * 2 * PERIOD);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+
+  // unapplied frames first, then applied ones only
+  std::set<uint32_t> before_lock;
+  unsigned applied = 0, unapplied = 0, out_of_order = 0;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    if (seen.trailer & TRAILER_APPLIED) {
+      applied++;
+      check(seen.trailer == (TRAILER_ENABLED | TRAILER_APPLIED),
+            "pair %u: applied with trailer 0x%08x", seen.pair, seen.trailer);
+      continue;
+    }
+    if (applied) out_of_order++;
+    unapplied++;
+    before_lock.insert(seen.pair);
+    check((seen.trailer & 7) == (TRAILER_ENABLED | TRAILER_DEGRADED),
+          "pair %u: not applied, trailer 0x%08x", seen.pair, seen.trailer);
+    check(trailer_skipped_a(seen.trailer) == 0 && trailer_skipped_b(seen.trailer) == 0,
+          "pair %u: skipped aux chips in trailer 0x%08x", seen.pair, seen.trailer);
+  }
+  note("frames before lock %u, applied after it %u", unapplied, applied);
+  check(out_of_order == 0, "%u unapplied frames after the first applied one", out_of_order);
+  check(unapplied >= 20 && applied >= 20, "frames before lock %u, after %u", unapplied, applied);
+
+  std::vector<uint32_t> end = env.counts();
+  check(end[EV_LASER] == unapplied + unpublished_pairs(end),
+        "COUNT[13] %u, degraded frames %u, pairs not published %u", end[EV_LASER], unapplied,
+        unpublished_pairs(end));
+  check(env.read(reg::IRQ_STATUS) >> EV_LASER & 1, "IRQ_STATUS bit 13 not set");
+
+  ModelResult result = compare_with_model(env, setup.bank, &before_lock);
+  check(result.compared == unapplied, "%u frames before lock compared with the uncorrected "
+        "model, %u expected", result.compared, unapplied);
+  env.print_counts("end");
+}
+
+// layout of the aux windows cases: 200 bins, a 263-chip window per shot
+Setup aux_window_setup() {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.period = 2400;
+  setup.bank.window(6, 200, 0, 220);
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(false, 2, GAIN_ONE, AUX_MIN);
+  return setup;
+}
+
+// lock, then enable the correction and see a few clean pairs
+void aux_window_start(Env &env, Setup &setup) {
+  env.optics.rayleigh(0, 210, 300);
+  env.optics.config.noise(35, 2.0);
+  env.optics.config.linewidth_hz = 500;
+  light_aux(env, 60e3, true);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  check(commit_laser(env, setup.bank, laser_field(true, 2, GAIN_ONE, AUX_MIN)),
+        "commit of LASER.ENABLE refused");
+  env.run_polling(4 * 2 * setup.period);
+}
+
+// sample of chip m of the shot at grid point k, from the held delay
+uint64_t chip_sample(Env &env, uint64_t k, uint32_t chip) {
+  return launch_clock(env, k) + (env.read(reg::LOOP_DELAY) & 0xFFFF) + 8ull * chip;
+}
+
+void expect_trailer(const Env &env, uint32_t pair, uint32_t expected) {
+  const Frame *seen = frame_of(env, pair);
+  check(seen != nullptr, "pair %u not published", pair);
+  if (!seen) return;
+  note("pair %u: trailer 0x%08x, skipped A %u B %u", pair, seen->trailer,
+       trailer_skipped_a(seen->trailer), trailer_skipped_b(seen->trailer));
+  check(seen->trailer == expected, "pair %u: trailer 0x%08x, expected 0x%08x", pair,
+        seen->trailer, expected);
+}
+
+// A clip burst of two chips placed half a chip into B chip 250 touches
+// chips 250 to 252, so the B window counts 3 skipped chips.
+void test_laser_clip_late(Env &env) {
+  Setup setup = aux_window_setup();
+  aux_window_start(env, setup);
+  uint32_t window = setup.bank.window_chips(6);
+  uint32_t pair = pair_after(env, 3000);
+  uint64_t start = chip_sample(env, 2 * pair + 1, window - 13) + 4;
+  env.optics.aux_burst(start, 16, 3.0);
+  env.write_ok(reg::IRQ_STATUS, 0xFFFFFFFF);
+  uint32_t count_before = env.count(EV_LASER);
+  env.run_polling(launch_clock(env, 2 * pair + 4) - env.cycle);
+  check(env.optics.aux_clipped > 0, "the clip burst drove no sample to full scale");
+
+  expect_trailer(env, pair, TRAILER_ENABLED | TRAILER_APPLIED | TRAILER_DEGRADED | 3u << 16);
+  expect_trailer(env, pair - 1, TRAILER_ENABLED | TRAILER_APPLIED);
+  expect_trailer(env, pair + 1, TRAILER_ENABLED | TRAILER_APPLIED);
+  uint32_t count_after = env.count(EV_LASER);
+  check(count_after == count_before + 1, "COUNT[13] moved from %u to %u", count_before,
+        count_after);
+  check(env.read(reg::IRQ_STATUS) >> EV_LASER & 1, "IRQ_STATUS bit 13 not set");
+  check(env.top->o_irq, "o_irq low with IRQ_STATUS bit 13 enabled");
+  check(env.read(reg::LASER_STATUS) & 1, "tracker unlocked by three clipped chips");
+  env.print_counts("end");
+}
+
+// Dropouts on chip boundaries: 4 chips in an A window, then one from B chip
+// 250 to A chip 10 of the next pair, which the loop coasts over, then one of
+// 3,000 chips after which the tracker starts again from its aid.
+void test_laser_dropout(Env &env) {
+  Setup setup = aux_window_setup();
+  aux_window_start(env, setup);
+  uint32_t window = setup.bank.window_chips(6);
+  const uint32_t clean = TRAILER_ENABLED | TRAILER_APPLIED;
+  const uint32_t skipped = clean | TRAILER_DEGRADED;
+
+  // in one A window
+  uint32_t pair = pair_after(env, 3000);
+  env.optics.aux_burst(chip_sample(env, 2 * pair, 100), 32, 0.0);
+  env.run_polling(launch_clock(env, 2 * pair + 4) - env.cycle);
+  expect_trailer(env, pair, skipped | 4u << 4);
+  expect_trailer(env, pair + 1, clean);
+
+  // across a pair boundary
+  uint32_t across = pair_after(env, 3000);
+  uint64_t from = chip_sample(env, 2 * across + 1, 250);
+  uint64_t until = chip_sample(env, 2 * across + 2, 10);
+  env.optics.aux_burst(from, until - from, 0.0);
+  env.run_polling(launch_clock(env, 2 * across + 6) - env.cycle);
+  uint32_t status = env.read(reg::LASER_STATUS);
+  check((status & 7) == 5, "LASER_STATUS 0x%08x after a dropout of %llu chips", status,
+        (unsigned long long)((until - from) / 8));
+  expect_trailer(env, across, skipped | (window - 250) << 16);
+  expect_trailer(env, across + 1, skipped | 10u << 4);
+  expect_trailer(env, across + 2, clean);
+
+  // long enough to lose lock
+  uint32_t long_pair = pair_after(env, 3000);
+  uint64_t dark = chip_sample(env, 2 * long_pair, 50);
+  env.optics.aux_burst(dark, 8 * 3000, 0.0);
+  env.run_until(dark + 8 * 2500);
+  status = env.read(reg::LASER_STATUS);
+  check((status & 7) == 0, "LASER_STATUS 0x%08x after 2,500 dark chips", status);
+  env.run_until(dark + 8 * 3000);
+  uint64_t relocked = wait_for_lock(env, 2 * lock_chips(2) * 8 + 100000);
+  check(relocked != 0, "no relock after the long dropout");
+  note("relocked %llu clocks after the light returned, %llu expected",
+       (unsigned long long)(relocked - dark - 8 * 3000), (unsigned long long)(lock_chips(2) * 8));
+  env.run_polling(6 * 2 * setup.period);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * setup.period);
+
+  unsigned unapplied = 0, applied_after = 0;
+  uint32_t last = 0;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    last = seen.pair;
+    if (seen.pair <= long_pair) continue;
+    if (!(seen.trailer & TRAILER_APPLIED)) {
+      unapplied++;
+      check(applied_after == 0, "pair %u unapplied after relock", seen.pair);
+      check(seen.trailer & TRAILER_DEGRADED, "pair %u: unapplied, trailer 0x%08x", seen.pair,
+            seen.trailer);
+    } else if (seen.pair > long_pair + 1) {
+      applied_after++;
+    }
+  }
+  note("pairs unapplied after the long dropout %u, applied after relock %u (last pair %u)",
+       unapplied, applied_after, last);
+  check(unapplied > 10 && applied_after >= 4, "unapplied %u, applied after relock %u",
+        unapplied, applied_after);
+  TrailerTally tally = tally_trailers(env);
+  check(env.count(EV_LASER) == tally.degraded, "COUNT[13] %u, degraded frames %u",
+        env.count(EV_LASER), tally.degraded);
+  env.print_counts("end");
+}
+
+// LASER changed by commits at random points of a pair; every pair takes the
+// field of its own epoch for both shots
+void test_laser_commit(Env &env) {
+  std::mt19937_64 random(env.seed * 17 + 3);
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(false, 2, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.noise(35, 3.0);
+  env.optics.config.linewidth_hz = 2000;
+  light_aux(env, -40e3, true);
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+
+  uint32_t locked_from = pair_after(env, 0);
+  std::map<uint32_t, uint32_t> laser_of_epoch;
+  laser_of_epoch[env.read(reg::EPOCH) & 0xFF] = setup.bank.laser;
+  const uint32_t words[] = {laser_field(true, 2, GAIN_ONE, AUX_MIN),
+                            laser_field(true, 2, 900, AUX_MIN),
+                            laser_field(false, 2, 900, AUX_MIN),
+                            laser_field(true, 3, 1100, AUX_MIN),
+                            laser_field(true, 2, 1024, AUX_MIN)};
+  for (uint32_t word : words) {
+    env.run_polling(3 * 2 * PERIOD + random() % (2 * PERIOD));
+    check(commit_laser(env, setup.bank, word), "commit of LASER 0x%08x refused", word);
+    laser_of_epoch[env.read(reg::EPOCH) & 0xFF] = word;
+  }
+  env.run_polling(4 * 2 * PERIOD);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+
+  unsigned checked = 0, enabled = 0;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    if (seen.pair < locked_from) continue;
+    auto word = laser_of_epoch.find(seen.epoch);
+    check(word != laser_of_epoch.end(), "pair %u: epoch %u not committed here", seen.pair,
+          seen.epoch);
+    if (word == laser_of_epoch.end()) continue;
+    bool enable = word->second & 1;
+    uint32_t expected = enable ? TRAILER_ENABLED | TRAILER_APPLIED : 0;
+    check(seen.trailer == expected, "pair %u of epoch %u (LASER 0x%08x): trailer 0x%08x",
+          seen.pair, seen.epoch, word->second, seen.trailer);
+    checked++;
+    if (enable) enabled++;
+  }
+  note("frames checked %u, with the correction %u, epochs %zu", checked, enabled,
+       laser_of_epoch.size());
+  check(checked >= 30 && enabled >= 15, "frames %u, corrected %u", checked, enabled);
+  check(env.count(EV_LASER) == 0, "COUNT[13] %u in a locked run", env.count(EV_LASER));
+  env.print_counts("end");
+}
+
+// Laser-induced phase noise of gauge-16 products of reflectors 16 chips
+// apart, in groups 96 chips apart. The scene has no other noise, so without
+// laser its accumulated phases stay constant, which the first pairs check.
+// The laser is then switched on, the uncorrected phases are taken while the
+// tracker locks, and the corrected ones after LASER.ENABLE is committed. The
+// figure of a set is the rms over pairs and products after removing each
+// product's mean.
+struct LaserNoise {
+  double uncorrected = 0.0;
+  double corrected = 0.0;
+  unsigned uncorrected_count = 0;
+  unsigned corrected_count = 0;
+  double reduction_db() const { return 20.0 * std::log10(uncorrected / corrected); }
+};
+
+LaserNoise reflector_laser_noise(Env &env, double tau, uint32_t gain, uint32_t bandwidth,
+                                 double linewidth, unsigned corrected_pairs) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.period = 2562;
+  setup.bank.window(6, 224, 0, 240);
+  setup.bank.gauge = 16;
+  setup.bank.unwrap = 1;
+  setup.bank.laser = laser_field(false, bandwidth, gain, AUX_MIN);
+  const uint32_t products[] = {8, 104, 200};
+  for (uint32_t lag : products) {
+    env.optics.reflector(lag, Complex(2000, 0));
+    env.optics.reflector(lag + 16, Complex(1500, 500));
+  }
+  light_aux(env, 73e3, true);
+  env.optics.aux.delay = tau;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.run_polling(12 * 2 * setup.period);
+
+  const double lsb = 2 * M_PI / 16384;
+  auto phase = [&](const Frame &frame, uint32_t product, uint32_t fiber) {
+    return double(sign_extend(frame.body[2 * products[product] + fiber] & 0xFFFFFF, 24)) * lsb;
+  };
+  unsigned still = 0, moved = 0;
+  const Frame *previous = nullptr;
+  for (const Frame &frame : env.frames) {
+    if (frame.pair < 2 || frame.body.size() != 2 * 208) continue;
+    if (previous)
+      for (uint32_t product = 0; product < 3; product++)
+        for (uint32_t fiber = 0; fiber < 2; fiber++)
+          (phase(frame, product, fiber) == phase(*previous, product, fiber) ? still : moved)++;
+    previous = &frame;
+  }
+  note("without laser: %u product phases unchanged from the pair before, %u moved", still, moved);
+  check(still >= 30 && moved == 0, "scene without laser not static (%u still, %u moved)", still,
+        moved);
+
+  env.optics.config.linewidth_hz = linewidth;
+  uint32_t laser_from = pair_after(env, 0);
+  expect_locked(env, first_launch_after(env, env.origin), bandwidth);
+  check(commit_laser(env, setup.bank, laser_field(true, bandwidth, gain, AUX_MIN)),
+        "commit of LASER.ENABLE refused");
+  uint32_t corrected_from = pair_after(env, 0);
+  env.run_polling(uint64_t(corrected_pairs + 2) * 2 * setup.period);
+
+  LaserNoise noise;
+  for (int set = 0; set < 2; set++) {
+    std::vector<std::vector<double>> values(6);
+    for (const Frame &frame : env.frames) {
+      if (frame.body.size() != 2 * 208) continue;
+      bool applied = frame.trailer & TRAILER_APPLIED;
+      if (set == 0 && (frame.pair < laser_from || frame.pair >= corrected_from || applied))
+        continue;
+      if (set == 1 && (frame.pair < corrected_from || !applied)) continue;
+      for (uint32_t product = 0; product < 3; product++)
+        for (uint32_t fiber = 0; fiber < 2; fiber++)
+          values[2 * product + fiber].push_back(phase(frame, product, fiber));
+    }
+    double sum_square = 0;
+    unsigned count = 0;
+    for (const auto &series : values) {
+      if (series.empty()) continue;
+      double mean = 0;
+      for (double value : series) mean += value;
+      mean /= double(series.size());
+      for (double value : series) sum_square += (value - mean) * (value - mean);
+      count += unsigned(series.size());
+    }
+    double rms = count ? std::sqrt(sum_square / count) : 0.0;
+    (set == 0 ? noise.uncorrected : noise.corrected) = rms;
+    (set == 0 ? noise.uncorrected_count : noise.corrected_count) = count;
+  }
+  note("laser-induced phase noise at %.0f Hz, tau_a %.2f samples, GAIN %u, BANDWIDTH %u: "
+       "%.2f mrad rms uncorrected (%u values), %.2f mrad corrected (%u values), %.1f dB",
+       linewidth, tau, gain, bandwidth, noise.uncorrected * 1e3, noise.uncorrected_count,
+       noise.corrected * 1e3, noise.corrected_count, noise.reduction_db());
+  check(noise.uncorrected_count >= 60 && noise.corrected_count >= 6 * corrected_pairs / 2,
+        "values uncorrected %u, corrected %u", noise.uncorrected_count, noise.corrected_count);
+  return noise;
+}
+
+void test_laser_tau(Env &env, double tau, uint32_t gain) {
+  LaserNoise noise = reflector_laser_noise(env, tau, gain, 4, 5000, 40);
+  check(noise.corrected > 0 && noise.corrected < noise.uncorrected,
+        "tau_a %.1f samples: %.2f mrad corrected, %.2f uncorrected", tau, noise.corrected * 1e3,
+        noise.uncorrected * 1e3);
+  env.print_counts("end");
+}
+
+void test_laser_tau_short(Env &env) { test_laser_tau(env, 7.2, 1138); }
+
+void test_laser_tau_long(Env &env) { test_laser_tau(env, 8.8, 931); }
+
+// at the bandwidth rule for a round trip of 240 chips, s = 15
+void test_laser_target(Env &env) {
+  LaserNoise noise = reflector_laser_noise(env, 8.0, GAIN_ONE, 7, 5000, 40);
+  check(noise.reduction_db() >= 20.0, "laser-induced phase noise %.1f dB lower, target 20 dB",
+        noise.reduction_db());
+  env.print_counts("end");
+}
+
+// strain tracking error over pairs from a reference pair, in the scene of
+// top_strain
+struct StrainFigure {
+  double rms = 0.0;
+  double largest = 0.0;
+  unsigned used = 0;
+};
+
+StrainFigure strain_error(Env &env, uint32_t reference, uint32_t first, uint32_t last,
+                          bool applied) {
+  auto truth = [&](uint32_t pair) {
+    uint64_t a_launch = env.grid_point(2 * uint64_t(pair)) + LAUNCH_DELAY;
+    uint64_t b_launch = a_launch + PERIOD;
+    uint64_t echo = 64 + 8 * 30;
+    return 0.5 * (env.optics.strain_phase(a_launch + echo) +
+                  env.optics.strain_phase(b_launch + echo));
+  };
+  const double lsb = 2 * M_PI / 16384;
+  const Frame *base = frame_of(env, reference);
+  StrainFigure figure;
+  check(base != nullptr, "reference pair %u not published", reference);
+  if (!base) return figure;
+  double sum_square = 0;
+  for (const Frame &frame : env.frames) {
+    if (frame.pair < first || frame.pair > last || frame.body.size() != 120) continue;
+    if (bool(frame.trailer & TRAILER_APPLIED) != applied) continue;
+    double expected = truth(frame.pair) - truth(reference);
+    figure.largest = std::max(figure.largest, std::fabs(expected));
+    double mean_magnitude = 0;
+    for (uint32_t word : frame.body) mean_magnitude += word_magnitude(word);
+    mean_magnitude /= frame.body.size();
+    for (uint32_t bin = 26; bin < 30; bin++) {
+      for (uint32_t fiber = 0; fiber < 2; fiber++) {
+        uint32_t word = frame.body[bin * 2 + fiber];
+        if (word_magnitude(word) < 0.1 * mean_magnitude) continue;
+        double measured = double(sign_extend(word & 0xFFFFFF, 24) -
+                                 sign_extend(base->body[bin * 2 + fiber] & 0xFFFFFF, 24)) *
+                          lsb;
+        double error = measured - expected;
+        sum_square += error * error;
+        figure.used++;
+      }
+    }
+  }
+  figure.rms = figure.used ? std::sqrt(sum_square / figure.used) : 0.0;
+  return figure;
+}
+
+// The strain scene at 45 Hz, where the bound is first exceeded without the
+// correction. The uncorrected figure is taken from the init pair while the
+// tracker locks, the corrected one from the first applied pair.
+void test_laser_strain(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.gauge = 4;
+  setup.bank.unwrap = 1;
+  setup.bank.laser = laser_field(false, 5, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.linewidth_hz = 45;
+  env.optics.config.strain_lag = 30;
+  env.optics.config.strain_amplitude = 20.0;
+  env.optics.config.strain_hz = 32;
+  light_aux(env, 73e3, true);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 5);
+  check(commit_laser(env, setup.bank, laser_field(true, 5, GAIN_ONE, AUX_MIN)),
+        "commit of LASER.ENABLE refused");
+  uint32_t corrected_from = pair_after(env, 0);
+  env.run_polling(172 * 2 * PERIOD);
+
+  uint32_t init = 0;
+  for (const Frame &frame : env.frames)
+    if (frame.flags & 1) init = frame.pair;
+  StrainFigure before = strain_error(env, init, init, corrected_from, false);
+  uint32_t first_applied = 0;
+  for (const Frame &frame : env.frames)
+    if (frame.pair >= corrected_from && (frame.trailer & TRAILER_APPLIED)) {
+      first_applied = frame.pair;
+      break;
+    }
+  check(first_applied != 0, "no applied frame");
+  StrainFigure after =
+      strain_error(env, first_applied, first_applied, first_applied + 170, true);
+  for (const Frame &frame : env.frames)
+    if (frame.pair >= first_applied)
+      check(frame.trailer == (TRAILER_ENABLED | TRAILER_APPLIED), "pair %u: trailer 0x%08x",
+            frame.pair, frame.trailer);
+  note("strain at a laser linewidth of %.0f Hz without the correction: %.2f mrad rms over %u "
+       "outputs (pairs %u to %u)",
+       env.optics.linewidth(), before.rms * 1e3, before.used, init, corrected_from - 1);
+  note("with the correction: %.2f mrad rms over %u outputs (pairs %u to %u), largest phase %.2f "
+       "rad",
+       after.rms * 1e3, after.used, first_applied, first_applied + 170, after.largest);
+  check(after.used >= 100, "only %u tracking outputs", after.used);
+  check(after.largest > M_PI, "strain phase stayed within half a turn (%.2f rad)", after.largest);
+  check(after.rms < 0.020, "tracking error %.2f mrad rms with the correction, bound 20 mrad",
+        after.rms * 1e3);
+  env.print_counts("end");
+}
+
+// reset in the middle of a B shot with the correction applied, a host access
+// in the first clock after it, then a fresh start and relock
+void test_laser_reset(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.noise(35, 2.0);
+  env.optics.config.linewidth_hz = 1000;
+  light_aux(env, 100e3, true);
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  env.run_polling(4 * 2 * PERIOD);
+  uint32_t pair = pair_after(env, 1000);
+  env.run_until(launch_clock(env, 2 * pair + 1) + 8 * 64 + 300);
+  env.reset(5);
+
+  env.host.start_write(reg::GRID_PERIOD, 1234);
+  env.host.start_read(reg::LASER_STATUS);
+  env.run(1);
+  uint64_t waited = 0;
+  while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
+  check(!env.host.write_busy() && !env.host.read_busy(), "first accesses after reset hang");
+  check(env.host.write_resp() == AXI_OKAY, "first write after reset resp %u",
+        env.host.write_resp());
+  check(env.host.read_result().data == 0, "LASER_STATUS 0x%08x in the first clock after reset",
+        env.host.read_result().data);
+  check(env.read(reg::GRID_PERIOD) == 1234, "first write after reset lost");
+  check(env.read(reg::LASER_FREQ) == 0, "LASER_FREQ not reset");
+  check(env.read(reg::ACTIVE + reg::LASER) == LASER_RESET, "active LASER not reset");
+  check(env.count(EV_LASER) == 0, "COUNT[13] not reset");
+
+  env.launches.clear();
+  env.frames.clear();
+  install_frame_check(env, setup.bank);
+  env.write_ok(reg::IRQ_ENABLE, 0x3FFF);
+  env.ring_setup(RING_BASE, setup.slots, setup.pages);
+  env.write_ok(reg::GRID_PERIOD, PERIOD);
+  env.write_ok(reg::GRID_OFFSET, OFFSET);
+  env.write_ok(reg::GRID_LAUNCH_DELAY, LAUNCH_DELAY);
+  env.stage_bank(setup.bank);
+  check(env.commit(), "commit after reset refused");
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  env.run_polling(12 * 2 * PERIOD);
+  TrailerTally tally = tally_trailers(env);
+  note("frames after reset %u: applied %u, degraded %u", tally.frames, tally.applied,
+       tally.degraded);
+  check(tally.applied >= 10, "only %u applied frames after relock", tally.applied);
+  std::vector<uint32_t> end = account_pairs(env);
+  check(end[EV_LASER] == tally.degraded + unpublished_pairs(end),
+        "COUNT[13] %u, degraded frames %u, pairs not published %u", end[EV_LASER],
+        tally.degraded, unpublished_pairs(end));
+  env.print_counts("end");
+}
+
+// random traffic with the correction on
+void test_laser_frames(Env &env) {
+  std::mt19937_64 random(env.seed * 29 + 5);
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.slots = 3;
+  setup.bank.gauge = 2;
+  setup.bank.bins = 80;
+  setup.bank.round_trip = 90;
+  setup.bank.unwrap = 1;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  setup.period = 8 * (90 + 64 + 16) + 12;
+  env.optics.rayleigh(0, 95, 250);
+  env.optics.config.noise(35, 3.0);
+  env.optics.config.if_offset_hz = 25e3;
+  env.optics.config.linewidth_hz = 2000;
+  light_aux(env, -80e3, true);
+  rare_write_errors(env.mem, random, 40, 60);
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  for (int step = 0; step < 12; step++) {
+    env.mem.config.aw_ready_percent = 20 + int(random() % 81);
+    env.mem.config.w_ready_percent = 10 + int(random() % 91);
+    env.mem.config.b_delay_max = 2 + int(random() % 80);
+    env.release_frames = random() % 3 != 0;
+    if (step % 4 == 1) {
+      uint32_t pair = pair_after(env, 2000);
+      uint64_t start = chip_sample(env, 2 * pair + (random() & 1), 5 + random() % 100);
+      env.optics.aux_burst(start, 8 + random() % 40, random() & 1 ? 3.0 : 0.0);
+    }
+    env.run_polling(4 * setup.period);
+  }
+  env.release_frames = true;
+  env.mem.config.aw_ready_percent = env.mem.config.w_ready_percent = 100;
+  env.run_polling(4 * setup.period);
+  account_pairs(env);
+  TrailerTally tally = tally_trailers(env);
+  note("frames %u: applied %u, degraded %u", tally.frames, tally.applied, tally.degraded);
+  check(tally.applied >= 10, "only %u applied frames", tally.applied);
+  env.print_counts("end");
+}
+
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
     {"pps_fault", test_pps_fault, nullptr},
@@ -1617,6 +2391,17 @@ const TestCase<Env> tests[] = {
     {"fifo_overflow", test_fifo_overflow, nullptr},
     {"write_error", test_write_error, nullptr},
     {"reset", test_reset, nullptr},
+    {"laser_realign", test_laser_realign, nullptr},
+    {"laser_acquire", test_laser_acquire, nullptr},
+    {"laser_clip_late", test_laser_clip_late, nullptr},
+    {"laser_dropout", test_laser_dropout, nullptr},
+    {"laser_commit", test_laser_commit, nullptr},
+    {"laser_tau_short", test_laser_tau_short, nullptr},
+    {"laser_tau_long", test_laser_tau_long, nullptr},
+    {"laser_reset", test_laser_reset, nullptr},
+    {"laser_frames", test_laser_frames, nullptr},
+    {"laser_target", test_laser_target, nullptr},
+    {"laser_strain", test_laser_strain, nullptr},
 };
 
 }  // namespace
