@@ -1651,7 +1651,10 @@ double laser_freq_hz(Env &env) {
   return double(int32_t(env.read(reg::LASER_FREQ))) * 60e6 / 4294967296.0;
 }
 
+// frames of both epochs are in flight around the commit, so the harness
+// stops predicting the epoch fields
 bool commit_laser(Env &env, Bank &bank, uint32_t laser) {
+  env.epoch_expected = -1;
   bank.laser = laser;
   env.stage(MTH_BANK_LASER, laser);
   return env.commit();
