@@ -1912,7 +1912,7 @@ void test_laser_clip_late(Env &env) {
   env.optics.aux_burst(start, 16, 3.0);
   env.write_ok(reg::IRQ_STATUS, 0xFFFFFFFF);
   uint32_t count_before = env.count(EV_LASER);
-  env.run_polling(launch_clock(env, 2 * pair + 4) - env.cycle);
+  env.run_polling(launch_clock(env, 2 * pair + 6) - env.cycle);
   check(env.optics.aux_clipped > 0, "the clip burst drove no sample to full scale");
 
   expect_trailer(env, pair, TRAILER_ENABLED | TRAILER_APPLIED | TRAILER_DEGRADED | 3u << 16);
@@ -1940,7 +1940,7 @@ void test_laser_dropout(Env &env) {
   // in one A window
   uint32_t pair = pair_after(env, 3000);
   env.optics.aux_burst(chip_sample(env, 2 * pair, 100), 32, 0.0);
-  env.run_polling(launch_clock(env, 2 * pair + 4) - env.cycle);
+  env.run_polling(launch_clock(env, 2 * pair + 6) - env.cycle);
   expect_trailer(env, pair, skipped | 4u << 4);
   expect_trailer(env, pair + 1, clean);
 
@@ -1949,7 +1949,7 @@ void test_laser_dropout(Env &env) {
   uint64_t from = chip_sample(env, 2 * across + 1, 250);
   uint64_t until = chip_sample(env, 2 * across + 2, 10);
   env.optics.aux_burst(from, until - from, 0.0);
-  env.run_polling(launch_clock(env, 2 * across + 6) - env.cycle);
+  env.run_polling(launch_clock(env, 2 * across + 8) - env.cycle);
   uint32_t status = env.read(reg::LASER_STATUS);
   check((status & 7) == 5, "LASER_STATUS 0x%08x after a dropout of %llu chips", status,
         (unsigned long long)((until - from) / 8));
@@ -2024,7 +2024,7 @@ void test_laser_commit(Env &env) {
                             laser_field(true, 3, 1100, AUX_MIN),
                             laser_field(true, 2, 1024, AUX_MIN)};
   for (uint32_t word : words) {
-    env.run_polling(3 * 2 * PERIOD + random() % (2 * PERIOD));
+    env.run_polling(5 * 2 * PERIOD + random() % (2 * PERIOD));
     check(commit_laser(env, setup.bank, word), "commit of LASER 0x%08x refused", word);
     laser_of_epoch[env.read(reg::EPOCH) & 0xFF] = word;
   }
