@@ -2152,7 +2152,7 @@ LaserNoise reflector_laser_noise(Env &env, double tau, uint32_t gain, uint32_t b
 }
 
 void test_laser_tau(Env &env, double tau, uint32_t gain) {
-  LaserNoise noise = reflector_laser_noise(env, tau, gain, 4, 5000, 40);
+  LaserNoise noise = reflector_laser_noise(env, tau, gain, 7, 5000, 40);
   check(noise.corrected > 0 && noise.corrected < noise.uncorrected,
         "tau_a %.1f samples: %.2f mrad corrected, %.2f uncorrected", tau, noise.corrected * 1e3,
         noise.uncorrected * 1e3);
@@ -2303,6 +2303,9 @@ void test_laser_reset(Env &env) {
   check(env.host.read_result().data == 0, "LASER_STATUS 0x%08x in the first clock after reset",
         env.host.read_result().data);
   check(env.read(reg::GRID_PERIOD) == 1234, "first write after reset lost");
+  env.run(200);
+  uint32_t status = env.read(reg::LASER_STATUS);
+  check(status == 0, "LASER_STATUS 0x%08x 200 clocks after reset, before any launch", status);
   check(env.read(reg::LASER_FREQ) == 0, "LASER_FREQ not reset");
   check(env.read(reg::ACTIVE + reg::LASER) == LASER_RESET, "active LASER not reset");
   check(env.count(EV_LASER) == 0, "COUNT[13] not reset");
