@@ -7,6 +7,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -21,8 +22,8 @@ namespace {
 
 constexpr double RATE = 480e6;
 constexpr int CHIP_CLOCKS = 8;
-constexpr unsigned LATENCY_MAX = 32;
-constexpr uint64_t VERDICT_WAIT = 64;
+constexpr unsigned LATENCY = 15;
+constexpr unsigned VERDICT_LATENCY = 12;
 constexpr uint64_t WATCHDOG = 4'000'000;
 constexpr int AID_CHIPS = 1 << 14;
 constexpr int LOCK_WINDOW = 1 << 10;
@@ -259,7 +260,7 @@ struct Seen {
 struct Result {
   std::vector<Seen> outputs;
   std::vector<mth::LaserVerdict> verdicts;
-  unsigned latency = 0;
+  std::vector<uint64_t> locked_changes;  // clocks in which o_locked toggled
 };
 
 class Bench {
@@ -282,10 +283,12 @@ class Bench {
     size_t bank_index = 0;
     size_t reset_index = 0;
     uint64_t reset_end = 0;
-    bool latency_known = false;
-    unsigned latency = 0;
     uint32_t held_pair = 0;
     uint32_t held_word = 0;
+    bool shown_locked = false;
+    std::deque<uint64_t> status_due;
+    std::map<uint64_t, mth::LaserStatus> chip_status;
+    std::set<uint64_t> cut_by_reset;
     uint64_t end = scenario.chips.empty() ? 100 : scenario.chips.back().clock + 200;
 
     top_->i_launch = 0;
@@ -312,7 +315,7 @@ class Bench {
         reset_end = clock + scenario.resets[reset_index].length;
         reset_index++;
         for (const PendingVerdict &pending : verdicts) {
-          if (pending.chip_clock + VERDICT_WAIT <= clock)
+          if (pending.chip_clock + VERDICT_LATENCY <= clock)
             check(false, "verdict of pair %u missing before reset", pending.verdict.pair);
         }
         note("reset at clock %llu, %zu outputs and %zu verdicts in flight dropped",
@@ -320,13 +323,13 @@ class Bench {
         expected.clear();
         verdicts.clear();
         model.reset();
-        model.set_latency(latency);
+        for (uint64_t chip : status_due) cut_by_reset.insert(chip);
+        status_due.clear();
       }
       bool in_reset = clock < reset_end;
       top_->i_rst_n = in_reset ? 0 : 1;
       if (in_reset) {
         model.reset();
-        model.set_latency(latency);
         held_pair = 0;
         held_word = 0;
       }
@@ -361,6 +364,7 @@ class Bench {
           top_->i_q = uint16_t(event.chip.q);
           std::vector<mth::LaserVerdict> made;
           mth::LaserOut out = model.chip(clock, event.chip, bank_, &made);
+          status_due.push_back(clock);
           expected.push_back({clock, out});
           for (const mth::LaserVerdict &verdict : made) verdicts.push_back({clock, verdict});
         }
@@ -373,6 +377,29 @@ class Bench {
       if (now < reset_end || (now == reset_end && reset_end != 0)) {
         check(!top_->o_valid && !top_->o_verdict_valid, "output valid in reset");
       }
+      if (top_->o_locked != shown_locked) {
+        shown_locked = top_->o_locked;
+        result.locked_changes.push_back(now);
+      }
+
+      mth::LaserStatus status;
+      status.locked = top_->o_locked;
+      status.stage = top_->o_stage;
+      status.freq = top_->o_freq;
+      status.mag = top_->o_mag;
+      while (!status_due.empty() && status_due.front() + LATENCY <= now) {
+        if (status_due.front() + LATENCY == now) chip_status[status_due.front()] = status;
+        status_due.pop_front();
+      }
+      {
+        mth::LaserStatus want = model.shown(now);
+        status_compared_++;
+        check(status == want,
+              "status: got locked %d stage %u freq %08x mag %u, expected locked %d stage %u freq "
+              "%08x mag %u",
+              status.locked, status.stage, status.freq, status.mag, want.locked, want.stage,
+              want.freq, want.mag);
+      }
       if (top_->o_valid) {
         if (expected.empty()) {
           check(false, "o_valid without a chip");
@@ -380,24 +407,13 @@ class Bench {
           Expected want = expected.front();
           expected.pop_front();
           unsigned seen_latency = unsigned(now - want.chip_clock);
-          if (!latency_known) {
-            latency = seen_latency;
-            latency_known = true;
-            model.set_latency(latency);
-            note("latency %u clocks", latency);
-            check(latency <= LATENCY_MAX, "latency %u above %u", latency, LATENCY_MAX);
-          }
-          check(seen_latency == latency, "chip at clock %llu: latency %u, earlier chips %u",
-                (unsigned long long)want.chip_clock, seen_latency, latency);
+          check(seen_latency == LATENCY, "chip at clock %llu: latency %u, expected %u",
+                (unsigned long long)want.chip_clock, seen_latency, LATENCY);
           Seen seen;
           seen.chip_clock = want.chip_clock;
           seen.clock = now;
           seen.angle = uint32_t(top_->o_angle) & 0xFFFFFF;
           seen.first = top_->o_first;
-          seen.status.locked = top_->o_locked;
-          seen.status.stage = top_->o_stage;
-          seen.status.freq = top_->o_freq;
-          seen.status.mag = top_->o_mag;
           seen.model = want.out;
           compare(seen, want.out);
           result.outputs.push_back(seen);
@@ -405,7 +421,7 @@ class Bench {
       } else {
         check(!top_->o_first, "o_first without o_valid");
       }
-      while (latency_known && !expected.empty() && expected.front().chip_clock + latency <= now) {
+      while (!expected.empty() && expected.front().chip_clock + LATENCY <= now) {
         check(false, "no output for the chip at clock %llu", (unsigned long long)expected.front().chip_clock);
         expected.pop_front();
       }
@@ -422,9 +438,10 @@ class Bench {
           check(got.pair == want.pair && got.word == want.word && got.degraded == want.degraded,
                 "verdict: got pair %u word %08x degraded %d, expected pair %u word %08x degraded %d",
                 got.pair, got.word, got.degraded, want.pair, want.word, want.degraded);
-          check(now <= verdicts.front().chip_clock + VERDICT_WAIT,
-                "verdict of pair %u came %llu clocks after its window ended", want.pair,
-                (unsigned long long)(now - verdicts.front().chip_clock));
+          check(now == verdicts.front().chip_clock + VERDICT_LATENCY,
+                "verdict of pair %u came %llu clocks after the chip that ended its window, "
+                "expected %u", want.pair, (unsigned long long)(now - verdicts.front().chip_clock),
+                VERDICT_LATENCY);
           verdicts.pop_front();
         }
         result.verdicts.push_back(got);
@@ -436,14 +453,22 @@ class Bench {
               "verdict not held: pair %u word %08x, expected pair %u word %08x",
               uint32_t(top_->o_verdict_pair), uint32_t(top_->o_verdict), held_pair, held_word);
       }
-      if (!verdicts.empty() && verdicts.front().chip_clock + VERDICT_WAIT < now) {
+      if (!verdicts.empty() && verdicts.front().chip_clock + VERDICT_LATENCY < now) {
         check(false, "verdict of pair %u not given", verdicts.front().verdict.pair);
         verdicts.pop_front();
       }
     }
     check(expected.empty(), "%zu outputs missing at the end", expected.size());
+
+    // status of each chip as the ports showed it with its o_valid
+    for (Seen &seen : result.outputs) {
+      if (cut_by_reset.count(seen.chip_clock)) continue;
+      auto found = chip_status.find(seen.chip_clock);
+      check(found != chip_status.end(), "no status for the chip at clock %llu",
+            (unsigned long long)seen.chip_clock);
+      if (found != chip_status.end()) seen.status = found->second;
+    }
     check(verdicts.empty(), "%zu verdicts missing at the end", verdicts.size());
-    result.latency = latency;
     return result;
   }
 
@@ -453,12 +478,9 @@ class Bench {
  private:
   void compare(const Seen &seen, const mth::LaserOut &want) {
     outputs_compared_++;
-    check(seen.angle == want.angle && seen.first == want.first && seen.status == want.status,
-          "chip at clock %llu: got angle %06x first %d locked %d stage %u freq %08x mag %u, "
-          "expected angle %06x first %d locked %d stage %u freq %08x mag %u",
-          (unsigned long long)seen.chip_clock, seen.angle, seen.first, seen.status.locked,
-          seen.status.stage, seen.status.freq, seen.status.mag, want.angle, want.first,
-          want.status.locked, want.status.stage, want.status.freq, want.status.mag);
+    check(seen.angle == want.angle && seen.first == want.first,
+          "chip at clock %llu: got angle %06x first %d, expected angle %06x first %d",
+          (unsigned long long)seen.chip_clock, seen.angle, seen.first, want.angle, want.first);
   }
 
   void set_bank(const mth::LaserBank &bank) {
@@ -490,6 +512,7 @@ class Bench {
 
  public:
   uint64_t outputs_compared_ = 0;
+  uint64_t status_compared_ = 0;
 
  private:
   std::unique_ptr<Vmth_laser> top_;
@@ -531,7 +554,7 @@ std::vector<WindowCount> window_counts(const Scenario &scenario) {
       left = 0;
     }
     if (left > 0) {
-      if (event.weak || event.chip.clip) counts.back().skipped++;
+      if ((event.weak || event.chip.clip) && counts.back().skipped < 4095) counts.back().skipped++;
       left--;
     }
   }
@@ -607,6 +630,10 @@ void case_track(Case &test) {
 void case_aid(Case &test) {
   const unsigned bandwidth = 2;
   const int s = 8 + int(bandwidth);
+  // an A launched near the clock in which o_locked rises, at a different
+  // distance in every run, with its chip 0 on the regular schedule
+  const unsigned launch_after[3] = {14, 15, 16};
+  int run = 0;
   for (double offset : {-100e3, 0.0, 100e3}) {
     Beat beat;
     beat.offset_hz = offset;
@@ -615,7 +642,16 @@ void case_aid(Case &test) {
     Scenario scenario(test.seed + uint64_t(offset + 1e6), beat);
     unsigned aid_end = AID_CHIPS;
     unsigned lock_chip = aid_end + LOCK_WINDOW * ((1u << (s + 1)) / LOCK_WINDOW + 1);
-    scenario.chip_count(lock_chip + 2 * LOCK_WINDOW);
+    scenario.chip_count(lock_chip + 1);
+    mth::LaserShot shot = enabled_shot();
+    shot.pair = 5;
+    scenario.launch_at(scenario.last + launch_after[run++], shot);
+    scenario.chip0_at(scenario.last + CHIP_CLOCKS);
+    scenario.chip_count(150);
+    shot.code_b = true;
+    scenario.launch_at(scenario.last + 3, shot);
+    scenario.chip0_at(scenario.last + CHIP_CLOCKS);
+    scenario.chip_count(2 * LOCK_WINDOW);
     Bench bench(test.context, {bandwidth, 100});
     if (!bench.ports_fit()) std::exit(1);
     Result result = bench.run(scenario);
@@ -641,6 +677,18 @@ void case_aid(Case &test) {
     check(narrow_at == int(aid_end + (1u << (s + 1))), "narrow stage from chip %d, expected %u",
           narrow_at, aid_end + (1u << (s + 1)));
     check(locked_at == int(lock_chip), "locked from chip %d, expected %u", locked_at, lock_chip);
+    check(result.verdicts.size() == 1, "%zu verdicts, expected 1", result.verdicts.size());
+    if (!result.verdicts.empty()) {
+      note("pair launched %u clocks after the lock chip: word %08x", launch_after[run - 1],
+           result.verdicts[0].word);
+      bool applied = result.verdicts[0].word & mth::TRAILER_APPLIED;
+      check(applied == (launch_after[run - 1] >= LATENCY),
+            "pair launched %u clocks after the lock chip: APPLIED %d", launch_after[run - 1], applied);
+    }
+    uint64_t lock_clock = scenario.chips[lock_chip].clock;
+    if (!result.locked_changes.empty())
+      note("o_locked rose %llu clocks after the lock chip",
+           (unsigned long long)(result.locked_changes[0] - lock_clock));
     check(std::fabs(freq_hz(result.outputs.back().status.freq) - offset) < 2e3,
           "tracker frequency %.0f Hz for an offset of %.0f Hz",
           freq_hz(result.outputs.back().status.freq), offset);
@@ -676,11 +724,19 @@ void case_skip(Case &test) {
     pair++;
   }
 
-  // dropout of 3000 chips, then the aid and a new lock
+  // a dropout of 4,500 chips in the A window of a long pair saturates its
+  // count and restarts the aid, then the tracker locks again
   uint64_t dropout = scenario.last + 1;
+  mth::LaserShot longer = enabled_shot();
+  longer.bins = 4400;
+  longer.pair = pair++;
+  scenario.shot(longer, 40);
   scenario.amplitude_scale = 0.02;
-  scenario.chip_count(3000);
+  scenario.chip_count(4500);
   scenario.amplitude_scale = 1.0;
+  longer.code_b = true;
+  scenario.shot(longer, 40);
+  scenario.chip_count(4500);
   scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
   scenario.pairs(4, pair, enabled_shot(), 8 * 170 + 4, 40);
 
@@ -707,7 +763,13 @@ void case_skip(Case &test) {
           got.pair);
     degraded += got.degraded;
   }
-  check(verdict == 14, "%zu verdicts checked against the stimulus, expected 14", verdict);
+  check(verdict == 15, "%zu verdicts checked against the stimulus, expected 15", verdict);
+  for (const mth::LaserVerdict &got : result.verdicts) {
+    if (got.pair != longer.pair) continue;
+    check(((got.word >> 4) & 0xFFF) == 4095 && (got.word & mth::TRAILER_LOCK_LOST),
+          "pair %u with a dropout in its A window: word %08x, expected 4095 skipped chips in A "
+          "and LOCK_LOST", got.pair, got.word);
+  }
   note("%u degraded pairs", degraded);
   check(degraded >= 8, "only %u pairs degraded", degraded);
 
@@ -878,6 +940,13 @@ void case_random(Case &test) {
   scenario.beat().offset_hz = 75e3;
   scenario.chip_count(AID_CHIPS + 2048 + 2 * LOCK_WINDOW);
 
+  // the narrow loop at the widest shifts, s = 22
+  scenario.bank_at(scenario.last + 3, {14, 100});
+  scenario.chip_count(3000);
+  scenario.bank_at(scenario.last + 3, {9, 100});
+  scenario.chip_count(1000);
+  scenario.bank_at(scenario.last + 3, {2, 100});
+
   uint32_t pair = 0;
   while (scenario.chips.size() < 110000) {
     unsigned action = unsigned(random() % 10);
@@ -904,8 +973,8 @@ void case_random(Case &test) {
       scenario.amplitude_scale = 1.0;
       scenario.clip = false;
     } else if (action == 8) {
-      scenario.bank_at(scenario.last + 1 + random() % 8,
-                       {2 + unsigned(random() % 3), 50 + unsigned(random() % 300)});
+      unsigned bandwidth = random() % 4 ? 2 + unsigned(random() % 3) : 5 + unsigned(random() % 10);
+      scenario.bank_at(scenario.last + 1 + random() % 8, {bandwidth, 50 + unsigned(random() % 300)});
       scenario.chip_count(1 + unsigned(random() % 50));
     } else if (random() % 4) {
       scenario.chip_at(scenario.last + 8 + random() % 8, false);
@@ -919,6 +988,12 @@ void case_random(Case &test) {
   note("%zu outputs, %zu verdicts", result.outputs.size(), result.verdicts.size());
 
   uint64_t narrower = scenario.banks[1].clock;
+  unsigned widest = 0;
+  for (const Seen &seen : result.outputs)
+    widest += seen.chip_clock > scenario.banks[2].clock && seen.chip_clock < scenario.banks[3].clock &&
+              seen.status.stage == 2;
+  note("%u chips in the narrow stage at s = 22", widest);
+  check(widest > 2000, "only %u chips in the narrow stage at s = 22", widest);
   unsigned clamped = 0;
   bool shortened = false;
   for (size_t index = 1; index < result.outputs.size(); index++) {
@@ -942,6 +1017,7 @@ void case_reset(Case &test) {
   Scenario scenario(test.seed, beat);
   scenario.chip_count(9000);
   scenario.reset_at(scenario.last + 5, 6);
+  scenario.chip_at(scenario.last + 11, false);
   scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
   scenario.pairs(3, 1, enabled_shot(), 8 * 170 + 4, 40);
   mth::LaserShot shot = enabled_shot();
@@ -949,6 +1025,7 @@ void case_reset(Case &test) {
   scenario.shot(shot, 40);
   scenario.chip_count(60);
   scenario.reset_at(scenario.last + 3, 4);
+  scenario.chip_at(scenario.last + 7, false);
   scenario.chip_count(40);
   shot.code_b = true;
   scenario.shot(shot, 40);
@@ -974,6 +1051,12 @@ void case_reset(Case &test) {
     if (!seen_first && seen.angle != 0) zero_until_first = false;
   }
   check(zero_until_first, "angle not 0 after reset before the next chip 0");
+  for (const ResetEvent &reset : scenario.resets) {
+    bool answered = false;
+    for (const Seen &seen : result.outputs) answered = answered || seen.chip_clock == reset.clock + reset.length;
+    check(answered, "no output for the chip in the first clock after the reset at %llu",
+          (unsigned long long)reset.clock);
+  }
 }
 
 }  // namespace
