@@ -8,6 +8,7 @@
 #include <string>
 
 #include "mth_model.h"
+#include "mth_model_laser.h"
 #include "tb_env.h"
 
 namespace {
@@ -951,8 +952,128 @@ struct ModelResult {
   unsigned wrong_words = 0;
 };
 
+// Bit-true prediction of mth_laser over the run since the latest reset, from
+// the recorded aux lane: the angles of every shot from its chip 0 and the
+// trailer word of every pair. Each launch restarts the aux dump schedule at
+// its launch clock plus the held delay of its pair.
+struct LaserPrediction {
+  std::map<int64_t, std::vector<uint32_t>> angles;  // by grid point
+  std::map<uint32_t, uint32_t> trailers;            // by pair
+  uint64_t chips = 0;
+};
+
+LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &bank_of_pair) {
+  LaserPrediction prediction;
+  uint64_t zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + zero;
+    if (index >= env.samples.size()) return 0;
+    return env.samples[index][lane];
+  };
+  uint64_t end = env.samples.size() > zero ? env.samples.size() - zero : 0;
+
+  std::map<uint32_t, unsigned> delay_of_pair;
+  for (const auto &entry : env.dma_header_fields) delay_of_pair[entry.first] = entry.second.held_delay;
+  struct Shot {
+    uint64_t clock;
+    int64_t k;
+    uint64_t start;
+  };
+  std::vector<Shot> shots;
+  unsigned delay = unsigned(env.optics.config.modulator_delay);
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < zero || launch.cycle < env.origin) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    check(k >= 0, "launch at %" PRIu64 " off the grid", launch.cycle);
+    if (k < 0) continue;
+    auto known = delay_of_pair.find(uint32_t(k / 2));
+    if (known != delay_of_pair.end()) delay = known->second;
+    uint64_t clock = launch.cycle - zero;
+    shots.push_back({clock, k, clock + delay});
+  }
+
+  // launches and chips in clock order, a launch ahead of a chip of its clock
+  struct Event {
+    uint64_t clock;
+    int kind;  // 0 launch, 1 chip
+    size_t shot;
+    mth::AuxChip chip;
+  };
+  std::vector<Event> events;
+  for (size_t index = 0; index < shots.size(); index++) {
+    events.push_back({shots[index].clock, 0, index, mth::AuxChip()});
+    uint64_t next = index + 1 < shots.size() ? shots[index + 1].start : end;
+    for (const mth::AuxChip &chip :
+         mth::aux_chips(source, mth::aux_lane(mth::Variant::D), shots[index].start, next))
+      events.push_back({chip.clock, 1, index, chip});
+  }
+  std::stable_sort(events.begin(), events.end(), [](const Event &x, const Event &y) {
+    return x.clock != y.clock ? x.clock < y.clock : x.kind < y.kind;
+  });
+
+  mth::LaserModel model;
+  for (const Event &event : events) {
+    const Shot &shot = shots[event.shot];
+    if (event.kind == 0) {
+      Bank bank = bank_of_pair(uint32_t(shot.k / 2));
+      mth::LaserShot record;
+      record.code_b = shot.k & 1;
+      record.pair = uint32_t(shot.k / 2);
+      record.enable = bank.laser_enable();
+      record.gain = bank.laser_gain();
+      record.bin_offset = bank.bin_offset;
+      record.bins = bank.bins;
+      record.code_log2 = bank.code;
+      model.launch(event.clock, record);
+      continue;
+    }
+    // the active bank changes at the pair boundary, the grid point of an A
+    uint64_t since = event.clock + zero;
+    uint32_t active = 0;
+    if (since >= env.grid_point(0)) active = uint32_t((since - env.grid_point(0)) / env.grid_period / 2);
+    Bank bank = bank_of_pair(active);
+    mth::LaserBank fields;
+    fields.bandwidth = bank.laser_bandwidth();
+    fields.aux_min = bank.laser_aux_min();
+    mth::LaserChip chip;
+    chip.i = int(event.chip.value.real());
+    chip.q = int(event.chip.value.imag());
+    chip.clip = event.chip.clip;
+    chip.first = event.chip.first;
+    std::vector<mth::LaserVerdict> verdicts;
+    mth::LaserOut out = model.chip(event.clock, chip, fields, &verdicts);
+    prediction.angles[shot.k].push_back(out.angle);
+    prediction.chips++;
+    for (const mth::LaserVerdict &verdict : verdicts) prediction.trailers[verdict.pair] = verdict.word;
+  }
+  return prediction;
+}
+
+// every published trailer against the prediction
+unsigned compare_trailers(const Env &env, const LaserPrediction &prediction) {
+  unsigned compared = 0, wrong = 0;
+  for (const Frame &frame : env.frames) {
+    if (frame.seen_cycle < env.release_cycle || frame.seen_cycle < env.origin) continue;
+    auto expected = prediction.trailers.find(frame.pair);
+    check(expected != prediction.trailers.end(), "pair %u: no verdict in the model", frame.pair);
+    if (expected == prediction.trailers.end()) continue;
+    compared++;
+    if (frame.trailer != expected->second) {
+      if (wrong < 5)
+        note("pair %u: trailer 0x%08x, model 0x%08x", frame.pair, frame.trailer,
+             expected->second);
+      wrong++;
+    }
+  }
+  note("trailers compared with the laser model %u, wrong %u (aux chips %" PRIu64 ")", compared,
+       wrong, prediction.chips);
+  check(wrong == 0, "%u trailers differ from the laser model", wrong);
+  return compared;
+}
+
 ModelResult compare_with_model(Env &env, const Bank &bank,
-                               const std::set<uint32_t> *only = nullptr) {
+                               const std::set<uint32_t> *only = nullptr,
+                               const LaserPrediction *laser = nullptr) {
   mth::BitModel model(mth::Variant::D);
   mth::Config config = model_config(bank);
   uint64_t clock_zero = env.release_cycle;
@@ -972,6 +1093,12 @@ ModelResult compare_with_model(Env &env, const Bank &bank,
       check(false, "pair %u: no header or shot records for the model", entry.first);
       model.lose_unwrap_state();
       continue;
+    }
+    if (laser) {
+      auto angles_a = laser->angles.find(2 * int64_t(entry.first));
+      auto angles_b = laser->angles.find(2 * int64_t(entry.first) + 1);
+      if (angles_a != laser->angles.end()) control.a.laser_angle = angles_a->second;
+      if (angles_b != laser->angles.end()) control.b.laser_angle = angles_b->second;
     }
     mth::Frame predicted = model.frame(source, control, config);
     result.compared++;
@@ -1660,6 +1787,26 @@ bool commit_laser(Env &env, Bank &bank, uint32_t laser) {
   return env.commit();
 }
 
+// LASER word of every epoch of a run, and the bank of a pair from the epoch
+// in its header (or in the nearest header before it)
+struct LaserEpochs {
+  std::map<uint32_t, uint32_t> words;
+
+  void committed(Env &env, uint32_t laser) { words[env.read(reg::EPOCH) & 0xFF] = laser; }
+
+  std::function<Bank(uint32_t)> banks(const Env &env, const Bank &base) const {
+    return [&env, base, this](uint32_t pair) {
+      Bank bank = base;
+      auto header = env.dma_header_fields.upper_bound(pair);
+      if (header == env.dma_header_fields.begin()) return bank;
+      --header;
+      auto word = words.find(header->second.epoch);
+      if (word != words.end()) bank.laser = word->second;
+      return bank;
+    };
+  }
+};
+
 void expect_locked(Env &env, uint64_t first_launch, uint32_t bandwidth) {
   uint64_t expected = lock_chips(bandwidth) * 8;
   uint64_t locked = wait_for_lock(env, 2 * expected + 200000);
@@ -1858,6 +2005,12 @@ void test_laser_acquire(Env &env) {
   ModelResult result = compare_with_model(env, setup.bank, &before_lock);
   check(result.compared == unapplied, "%u frames before lock compared with the uncorrected "
         "model, %u expected", result.compared, unapplied);
+  Bank bank = setup.bank;
+  LaserPrediction laser = predict_laser(env, [bank](uint32_t) { return bank; });
+  result = compare_with_model(env, setup.bank, nullptr, &laser);
+  check(result.compared >= unapplied + applied, "%u frames compared with the corrected model",
+        result.compared);
+  compare_trailers(env, laser);
   env.print_counts("end");
 }
 
@@ -1873,17 +2026,31 @@ Setup aux_window_setup() {
 }
 
 // lock, then enable the correction and see a few clean pairs
-void aux_window_start(Env &env, Setup &setup) {
+void aux_window_start(Env &env, Setup &setup, LaserEpochs &epochs) {
+  env.record_samples = true;
   env.optics.rayleigh(0, 210, 300);
   env.optics.config.noise(35, 2.0);
   env.optics.config.linewidth_hz = 500;
   light_aux(env, 60e3, true);
   bring_up(env, setup);
   env.enable_at_next_pps();
+  epochs.committed(env, setup.bank.laser);
   expect_locked(env, first_launch_after(env, env.origin), 2);
+  Bank disabled = setup.bank;
   check(commit_laser(env, setup.bank, laser_field(true, 2, GAIN_ONE, AUX_MIN)),
         "commit of LASER.ENABLE refused");
+  epochs.committed(env, setup.bank.laser);
+  setup.bank = disabled;
   env.run_polling(4 * 2 * setup.period);
+}
+
+// frames and trailers of a run against the bit-true chain with the correction
+void compare_laser_run(Env &env, const Bank &bank, const LaserEpochs &epochs) {
+  LaserPrediction laser = predict_laser(env, epochs.banks(env, bank));
+  ModelResult result = compare_with_model(env, bank, nullptr, &laser);
+  check(result.compared >= 10, "only %u frames compared with the corrected model",
+        result.compared);
+  compare_trailers(env, laser);
 }
 
 // sample of chip m of the shot at grid point k, from the held delay
@@ -1905,7 +2072,8 @@ void expect_trailer(const Env &env, uint32_t pair, uint32_t expected) {
 // chips 250 to 252, so the B window counts 3 skipped chips.
 void test_laser_clip_late(Env &env) {
   Setup setup = aux_window_setup();
-  aux_window_start(env, setup);
+  LaserEpochs epochs;
+  aux_window_start(env, setup, epochs);
   uint32_t window = setup.bank.window_chips(6);
   uint32_t pair = pair_after(env, 3000);
   uint64_t start = chip_sample(env, 2 * pair + 1, window - 13) + 4;
@@ -1924,6 +2092,7 @@ void test_laser_clip_late(Env &env) {
   check(env.read(reg::IRQ_STATUS) >> EV_LASER & 1, "IRQ_STATUS bit 13 not set");
   check(env.top->o_irq, "o_irq low with IRQ_STATUS bit 13 enabled");
   check(env.read(reg::LASER_STATUS) & 1, "tracker unlocked by three clipped chips");
+  compare_laser_run(env, setup.bank, epochs);
   env.print_counts("end");
 }
 
@@ -1932,7 +2101,8 @@ void test_laser_clip_late(Env &env) {
 // 3,000 chips after which the tracker starts again from its aid.
 void test_laser_dropout(Env &env) {
   Setup setup = aux_window_setup();
-  aux_window_start(env, setup);
+  LaserEpochs epochs;
+  aux_window_start(env, setup, epochs);
   uint32_t window = setup.bank.window_chips(6);
   const uint32_t clean = TRAILER_ENABLED | TRAILER_APPLIED;
   const uint32_t skipped = clean | TRAILER_DEGRADED;
@@ -1995,6 +2165,7 @@ void test_laser_dropout(Env &env) {
   TrailerTally tally = tally_trailers(env);
   check(env.count(EV_LASER) == tally.degraded, "COUNT[13] %u, degraded frames %u",
         env.count(EV_LASER), tally.degraded);
+  compare_laser_run(env, setup.bank, epochs);
   env.print_counts("end");
 }
 
@@ -2016,18 +2187,20 @@ void test_laser_commit(Env &env) {
   expect_locked(env, first_launch_after(env, env.origin), 2);
 
   uint32_t locked_from = pair_after(env, 0);
-  std::map<uint32_t, uint32_t> laser_of_epoch;
-  laser_of_epoch[env.read(reg::EPOCH) & 0xFF] = setup.bank.laser;
+  LaserEpochs epochs;
+  epochs.committed(env, setup.bank.laser);
+  Bank base = setup.bank;
   const uint32_t words[] = {laser_field(true, 2, GAIN_ONE, AUX_MIN),
                             laser_field(true, 2, 900, AUX_MIN),
                             laser_field(false, 2, 900, AUX_MIN),
-                            laser_field(true, 3, 1100, AUX_MIN),
+                            laser_field(true, 2, 1100, AUX_MIN),
                             laser_field(true, 2, 1024, AUX_MIN)};
   for (uint32_t word : words) {
     env.run_polling(5 * 2 * PERIOD + random() % (2 * PERIOD));
     check(commit_laser(env, setup.bank, word), "commit of LASER 0x%08x refused", word);
-    laser_of_epoch[env.read(reg::EPOCH) & 0xFF] = word;
+    epochs.committed(env, word);
   }
+  const std::map<uint32_t, uint32_t> &laser_of_epoch = epochs.words;
   env.run_polling(4 * 2 * PERIOD);
   env.write_ok(reg::CONTROL, 0);
   env.run_polling(6 * PERIOD);
@@ -2051,6 +2224,7 @@ void test_laser_commit(Env &env) {
        laser_of_epoch.size());
   check(checked >= 30 && enabled >= 15, "frames %u, corrected %u", checked, enabled);
   check(env.count(EV_LASER) == 0, "COUNT[13] %u in a locked run", env.count(EV_LASER));
+  compare_laser_run(env, base, epochs);
   env.print_counts("end");
 }
 
@@ -2327,6 +2501,9 @@ void test_laser_reset(Env &env) {
   note("frames after reset %u: applied %u, degraded %u", tally.frames, tally.applied,
        tally.degraded);
   check(tally.applied >= 10, "only %u applied frames after relock", tally.applied);
+  LaserEpochs epochs;
+  epochs.committed(env, setup.bank.laser);
+  compare_laser_run(env, setup.bank, epochs);
   std::vector<uint32_t> end = account_pairs(env);
   check(end[EV_LASER] == tally.degraded + unpublished_pairs(end),
         "COUNT[13] %u, degraded frames %u, pairs not published %u", end[EV_LASER],
@@ -2375,6 +2552,9 @@ void test_laser_frames(Env &env) {
   TrailerTally tally = tally_trailers(env);
   note("frames %u: applied %u, degraded %u", tally.frames, tally.applied, tally.degraded);
   check(tally.applied >= 10, "only %u applied frames", tally.applied);
+  LaserEpochs epochs;
+  epochs.committed(env, setup.bank.laser);
+  compare_laser_run(env, setup.bank, epochs);
   env.print_counts("end");
 }
 
