@@ -2533,7 +2533,7 @@ void test_laser_frames(Env &env) {
   bring_up(env, setup);
   env.enable_at_next_pps();
   expect_locked(env, first_launch_after(env, env.origin), 2);
-  for (int step = 0; step < 12; step++) {
+  for (int step = 0; step < 20; step++) {
     env.mem.config.aw_ready_percent = 20 + int(random() % 81);
     env.mem.config.w_ready_percent = 10 + int(random() % 91);
     env.mem.config.b_delay_max = 2 + int(random() % 80);
