@@ -45,6 +45,16 @@ scatterer at lag L adds phi(t - D - 8L) - phi(t). The probe history holds the
 laser phase of every clock and grows with the longest delay in use. Each case
 sets its own linewidth, and ``+linewidth=N`` sets it for a whole run.
 
+The aux lane (lane 5 in D, lane 8 in S) is dark unless a case lights it. It
+then carries the beat of the interface specification ("Laser correction"),
+A cos(pi t / 3 + phi(t) - phi(t - tau_a) + theta(t) + omega_a t), with
+tau_a in samples (linear between clocks) and theta a bias with a constant
+drift. Its white noise is set by the SNR per chip at the aux mth_ddc output,
+which gives a chip of 3 A and 5.25 times the converter noise variance, so
+sigma = A sqrt(9 / (5.25 SNR)). Clip bursts and dropouts scale the amplitude
+over a span of samples. The aux noise has its own random generator, so
+lighting the aux lane leaves every other lane unchanged.
+
 .. list-table::
    :header-rows: 1
 
@@ -586,6 +596,102 @@ case checks the following from its stimulus and the ports alone.
      - Reset in mid-acquisition and in the A shot of a pair, each followed
        by a chip in the first clock after it. The angle is 0 until the next
        chip 0, and the pair cut by the reset gets no verdict.
+
+Laser correction at the top level
+---------------------------------
+
+The D cases run the whole block with a lit aux lane at 60 dB per chip. Each
+case records the converter samples, runs the bit-true model of mth_laser
+over the recorded aux lane (a dump schedule restarted at every launch plus
+its held delay) and gives its angles to the model chain, so every frame that
+reaches the DMA and every trailer word is compared bit for bit. In release
+scenes the aux lane is dark, and every frame of the existing cases must
+carry LOCK_LOST and a skip count of ``BIN_OFFSET`` + ``BINS`` + N - 1 in each
+window. Cases that do not depend on the loop's range use ``BANDWIDTH`` 2 so
+that lock comes after about 156,000 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus and checks
+   * - ``top_laser_realign``
+     - ``GRID_PERIOD`` 1,212 (4 mod 8), isolated reflector, noiseless aux
+       beat at +100 kHz without laser noise, ``BANDWIDTH`` 2, correction
+       committed after lock. The other bins of every lane hold less than
+       1e-5 of the reflector's power, every trailer reads ENABLED and
+       APPLIED, and the count of nonzero bins is printed.
+   * - ``top_laser_acquire``
+     - Correction enabled from reset, +100 kHz beat, ``BANDWIDTH`` 2. Frames
+       before lock equal the model without the correction and read DEGRADED
+       without APPLIED, all later ones APPLIED, ``COUNT[13]`` counts the
+       unapplied pairs and ``IRQ_STATUS`` bit 13 is set.
+   * - ``top_laser_clip_late``
+     - Clip burst over B chips 250 to 252 of a 263-chip window. Trailer skip
+       count B of 3 with DEGRADED, ``COUNT[13]`` up by one, ``IRQ_STATUS``
+       bit 13 and ``o_irq`` set, lock kept.
+   * - ``top_laser_dropout``
+     - Dropouts on chip boundaries: 4 chips of an A window, B chip 250 to A
+       chip 10 of the next pair (the loop coasts, no relock), and 3,000
+       chips (restart from the aid, unapplied pairs, relock).
+   * - ``top_laser_commit``
+     - ``LASER.ENABLE`` and ``GAIN`` (1024, 900, 1100) committed at random
+       points of a pair. Each trailer follows the epoch of its pair.
+   * - ``top_laser_tau_short``, ``top_laser_tau_long``
+     - tau_a of 7.2 and 8.8 samples with ``GAIN`` 1138 and 931, the reflector
+       scene of ``top_laser_target`` at ``BANDWIDTH`` 7. The laser-induced
+       phase noise must be lower with the correction.
+   * - ``top_laser_reset``
+     - Reset in a B shot with the correction applied, then a write and a
+       ``LASER_STATUS`` read in the first clock after it. Laser registers
+       read their reset values, and the frames after relock are checked.
+   * - ``top_laser_frames``
+     - Random back-pressure, late releases, write errors and aux bursts with
+       the correction on, ``BANDWIDTH`` 2.
+   * - ``top_laser_target``
+     - Gauge-16 products of reflector pairs 16 chips apart in groups 96
+       chips apart, a 5 kHz laser, 60 dB aux, ``BANDWIDTH`` 7 (the rule for
+       a round trip of 240 chips). At least 20 dB lower laser-induced phase
+       noise is required.
+   * - ``top_laser_strain``
+     - The scene of ``top_strain`` with a 45 Hz laser and ``BANDWIDTH`` 5.
+       The error without the correction is taken while the tracker locks and
+       printed, and the error with it must be under 20 mrad rms.
+
+The reflector scenes have no noise other than the laser and the aux lane,
+so their accumulated phases stay constant without laser, which the first
+pairs of each run check. The laser is then switched on. The laser-induced
+phase noise of a set of pairs is the rms over pairs and products of the
+accumulated phase less its mean per product. The uncorrected set is taken
+while the tracker locks, the corrected one after the commit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Uncorrected
+     - Corrected
+     - Reduction
+   * - ``top_laser_target`` (tau_a 8 samples)
+     - 37.8 mrad
+     - 20.9 mrad
+     - 5.1 dB
+   * - ``top_laser_tau_short`` (7.2 samples)
+     - 37.2 mrad
+     - 26.5 mrad
+     - 2.9 dB
+   * - ``top_laser_tau_long`` (8.8 samples)
+     - 37.2 mrad
+     - 26.5 mrad
+     - 2.9 dB
+   * - ``top_laser_strain`` (45 Hz, strain error)
+     - 20.8 mrad
+     - 26.3 mrad
+     - -2.0 dB
+
+``top_laser_target`` and ``top_laser_strain`` are known failures. The
+same strain scene without laser gives 5.3 mrad before and 7.5 mrad after
+the commit (``+linewidth=0``).
 
 Frame ring
 ----------
