@@ -2292,12 +2292,14 @@ LaserNoise reflector_laser_noise(Env &env, double tau, uint32_t gain, uint32_t b
   LaserNoise noise;
   for (int set = 0; set < 2; set++) {
     std::vector<std::vector<double>> values(6);
+    std::vector<double> freqs;
     for (const Frame &frame : env.frames) {
       if (frame.body.size() != 2 * 208) continue;
       bool applied = frame.trailer & TRAILER_APPLIED;
       if (set == 0 && (frame.pair < laser_from || frame.pair >= corrected_from || applied))
         continue;
       if (set == 1 && (frame.pair < corrected_from || !applied)) continue;
+      freqs.push_back(double(frame.freq) / 16777216.0);
       for (uint32_t product = 0; product < 3; product++)
         for (uint32_t fiber = 0; fiber < 2; fiber++)
           values[2 * product + fiber].push_back(phase(frame, product, fiber));
@@ -2314,6 +2316,15 @@ LaserNoise reflector_laser_noise(Env &env, double tau, uint32_t gain, uint32_t b
     }
     double rms = count ? std::sqrt(sum_square / count) : 0.0;
     (set == 0 ? noise.uncorrected : noise.corrected) = rms;
+
+    // the held frequency follows the laser at the reference tap and turns
+    // the second reflector of a product by its wander over 16 chips
+    double freq_mean = 0, freq_square = 0;
+    for (double freq : freqs) freq_mean += freq / double(freqs.size());
+    for (double freq : freqs) freq_square += (freq - freq_mean) * (freq - freq_mean);
+    double freq_rms = freqs.empty() ? 0.0 : std::sqrt(freq_square / double(freqs.size()));
+    note("%s pairs: held frequency %.0f Hz rms about its mean, %.2f mrad over 16 chips",
+         set == 0 ? "uncorrected" : "corrected", freq_rms * 60e6, 2 * M_PI * freq_rms * 16 * 1e3);
     (set == 0 ? noise.uncorrected_count : noise.corrected_count) = count;
   }
   note("laser-induced phase noise at %.0f Hz, tau_a %.2f samples, GAIN %u, BANDWIDTH %u: "
