@@ -8,6 +8,7 @@
 #include <string>
 
 #include "mth_model.h"
+#include "mth_model_laser.h"
 #include "tb_env.h"
 
 namespace {
@@ -36,6 +37,24 @@ uint32_t d_outputs(const Bank &bank) {
 }
 
 std::vector<uint32_t> account_pairs(Env &env);
+
+// the code length of each shot comes from its launch, since a commit can
+// change CODE between the bring-up bank and a frame
+bool dark_trailer(const Env &env, const Bank &bank, uint32_t pair, uint32_t *word) {
+  uint64_t chips[2] = {0, 0};
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < env.origin || !launch.finished) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    if (k >= 0 && uint64_t(k) / 2 == pair) chips[k & 1] = launch.clocks / 8;
+  }
+  if (!chips[0] || !chips[1]) return false;
+  uint32_t flags = TRAILER_LOCK_LOST;
+  if (bank.laser_enable()) flags |= TRAILER_ENABLED | TRAILER_DEGRADED;
+  uint32_t window_a = bank.bin_offset + bank.bins + uint32_t(chips[0]) - 1;
+  uint32_t window_b = bank.bin_offset + bank.bins + uint32_t(chips[1]) - 1;
+  *word = trailer_word(flags, window_a, window_b);
+  return true;
+}
 
 // header fields the harness can predict without the datapath
 void install_frame_check(Env &env, const Bank &bank) {
@@ -83,6 +102,17 @@ void install_frame_check(Env &env, const Bank &bank) {
     check(std::fabs(frame.phasor_re - re) <= 4 && std::fabs(frame.phasor_im - im) <= 4,
           "pair %u: phasor (%d, %d) for phases %u and %u", frame.pair, frame.phasor_re,
           frame.phasor_im, frame.phase_a, frame.phase_b);
+
+    // with the aux lane dark every window chip is skipped and the tracker
+    // never leaves its aid
+    if (!env.optics.aux.enabled) {
+      uint32_t expected = 0;
+      if (dark_trailer(env, bank, frame.pair, &expected))
+        check(frame.trailer == expected, "pair %u: trailer 0x%08x, dark aux lane 0x%08x",
+              frame.pair, frame.trailer, expected);
+      else
+        check(false, "pair %u: launches of the frame not seen", frame.pair);
+    }
 
     if (env.epoch_expected >= 0) {
       uint32_t epoch = uint32_t(env.epoch_expected);
@@ -422,13 +452,15 @@ void test_registers(Env &env) {
       {reg::COMMIT, 0x000C},       {reg::STATUS, 0x0010},        {reg::IRQ_STATUS, 0x0014},
       {reg::IRQ_ENABLE, 0x0018},   {reg::TIME_SECONDS_SET, 0x001C}, {reg::TIME_TICKS, 0x0020},
       {reg::TIME_SECONDS, 0x0024}, {reg::LOOP_FREQ, 0x0028},     {reg::LOOP_DELAY, 0x002C},
-      {MTH_VERSION, 0x0030},
+      {MTH_VERSION, 0x0030},       {MTH_LASER_STATUS, 0x0034},   {MTH_LASER_FREQ, 0x0038},
       {reg::GRID_PERIOD, 0x0040},  {reg::GRID_OFFSET, 0x0044},   {reg::GRID_LAUNCH_DELAY, 0x0048},
       {reg::RING_BASE_LO, 0x0050}, {reg::RING_BASE_HI, 0x0054},  {reg::RING_SLOTS, 0x0058},
       {reg::RING_SLOT_PAGES, 0x005C}, {reg::RING_PRODUCER, 0x0060}, {reg::RING_CONSUMER, 0x0064},
-      {reg::COUNT, 0x0080},        {MTH_COUNT(12), 0x00B0},      {reg::STAGING, 0x0100},
+      {reg::COUNT, 0x0080},        {MTH_COUNT(12), 0x00B0},      {MTH_COUNT(EV_LASER), 0x00B4},
+      {reg::STAGING, 0x0100},
       {reg::ACTIVE, 0x0200},       {reg::EPOCH, 0x0240},         {reg::LOOP, 0x38},
-      {reg::CLIP, 0x34},           {reg::MOD_DELAY, 0x24},       {reg::FIBERS, 0x18}};
+      {reg::CLIP, 0x34},           {reg::MOD_DELAY, 0x24},       {reg::FIBERS, 0x18},
+      {reg::LASER, 0x3C}};
   for (const auto &pair : header_offsets)
     check(pair[0] == pair[1], "register header offset 0x%04x, table 0x%04x", pair[0], pair[1]);
 
@@ -436,7 +468,9 @@ void test_registers(Env &env) {
   RegReset resets[] = {
       {reg::ID, 0x4D544844, "ID"},
       {reg::CAPS, caps, "CAPS"},
-      {MTH_VERSION, 0x00000100, "VERSION"},
+      {MTH_VERSION, 0x00000101, "VERSION"},
+      {reg::LASER_STATUS, 0, "LASER_STATUS"},
+      {reg::LASER_FREQ, 0, "LASER_FREQ"},
       {reg::CONTROL, 0, "CONTROL"},
       {reg::COMMIT, 0, "COMMIT"},
       {reg::IRQ_STATUS, 0, "IRQ_STATUS"},
@@ -470,12 +504,13 @@ void test_registers(Env &env) {
     check(env.count(event) == 0, "reset COUNT[%d] = %u", event, env.count(event));
 
   // staging and active banks
-  const uint32_t bank_reset[reg::BANK_WORDS] = {6,     64,    0,     64, 16,    1,
+  const uint32_t bank_reset[reg::BANK_WORDS] = {6,     64,    0,     64, 16,     1,
                                                 0x3,   0,     0,     64, 0x04020810,
-                                                0x100, 0x100, 16,    0x2644};
+                                                0x100, 0x100, 16,    0x2644, 0x04040080};
   const uint32_t bank_mask[reg::BANK_WORDS] = {0xF,        0xFFFF, 0xFFFF, 0xFFFF, 0xFF,
                                                0x1F,       0xFF,   0xFFFF, 0xF3,   0xFFFF,
-                                               0x0FFFFFFF, 0xFFFF, 0xFFFF, 0x3FF,  0x7FFF};
+                                               0x0FFFFFFF, 0xFFFF, 0xFFFF, 0x3FF,  0x7FFF,
+                                               0xFFFFFFF1};
   for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
     uint32_t staging = env.read(reg::STAGING + 4 * word);
     uint32_t active = env.read(reg::ACTIVE + 4 * word);
@@ -486,7 +521,7 @@ void test_registers(Env &env) {
   }
 
   // unmapped addresses
-  uint32_t unmapped[] = {0x0034, 0x003C, 0x004C, 0x0068, 0x00B4, 0x013C, 0x0244, 0x1000, 0xFFFC};
+  uint32_t unmapped[] = {0x003C, 0x004C, 0x0068, 0x00B8, 0x0140, 0x0244, 0x1000, 0xFFFC};
   for (uint32_t addr : unmapped) {
     CsrResult result = env.host.read_full(addr);
     check(result.data == 0 && result.resp == AXI_OKAY, "unmapped read 0x%04x = 0x%08x resp %u",
@@ -498,7 +533,8 @@ void test_registers(Env &env) {
   // read-only registers ignore writes with OKAY
   uint32_t read_only[] = {reg::ID, reg::CAPS, MTH_VERSION, reg::STATUS, reg::TIME_TICKS, reg::TIME_SECONDS,
                           reg::LOOP_FREQ, reg::LOOP_DELAY, reg::RING_PRODUCER, reg::COUNT,
-                          reg::ACTIVE, reg::EPOCH};
+                          MTH_COUNT(EV_LASER), reg::ACTIVE, reg::EPOCH, reg::LASER_STATUS,
+                          reg::LASER_FREQ, reg::ACTIVE + reg::LASER};
   for (uint32_t addr : read_only) {
     uint32_t before = env.read(addr);
     uint32_t resp = env.write(addr, ~before);
@@ -521,7 +557,7 @@ void test_registers(Env &env) {
   env.host.write(reg::GRID_OFFSET, 0x12345678, 0x1);
   check(env.read(reg::GRID_OFFSET) == 0x12345678, "write strobes not ignored");
   env.write_ok(reg::IRQ_ENABLE, 0xFFFFFFFF);
-  check(env.read(reg::IRQ_ENABLE) == 0x1FFF, "IRQ_ENABLE = 0x%08x", env.read(reg::IRQ_ENABLE));
+  check(env.read(reg::IRQ_ENABLE) == 0x3FFF, "IRQ_ENABLE = 0x%08x", env.read(reg::IRQ_ENABLE));
   env.write_ok(reg::IRQ_ENABLE, 0);
   for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
     env.stage(4 * word, 0xFFFFFFFF);
@@ -571,6 +607,10 @@ void test_registers(Env &env) {
       {reg::FIBERS, 0, 6},       {reg::FIBERS, 0x4, 6},     {reg::UNWRAP, 0x02, 7},
       {reg::MOD_DELAY, 417, 9},  {reg::MOD_DELAY, 416, 0},  {reg::SEARCH, 0x04023D10, 9},
       {reg::SEARCH, 0x04023C10, 0},
+      {reg::LASER, laser_field(false, 1, 1024, 64), 12},
+      {reg::LASER, laser_field(true, 15, 1024, 64), 12},
+      {reg::LASER, laser_field(true, 2, 1024, 64), 0},
+      {reg::LASER, laser_field(false, 14, 4095, 4095), 0},
   };
   for (const Refusal &refusal : refusals) {
     env.stage_bank(good);
@@ -598,6 +638,13 @@ void test_registers(Env &env) {
   env.write_ok(reg::GRID_PERIOD, 8 * (512 + 64 + 16));
   check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 8,
         "512 bins on one page not cause 8 (COMMIT 0x%08x)", env.read(reg::COMMIT));
+  // the trailer word counts: 32 + 4 * 1016 + 4 bytes is one word past a page
+  env.stage(reg::BINS, 509);
+  check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 8,
+        "509 bins of gauge 1 on one page not cause 8 (COMMIT 0x%08x)", env.read(reg::COMMIT));
+  env.stage(reg::BINS, 508);
+  check(env.commit(), "508 bins of gauge 1 on one page refused");
+  env.stage(reg::BINS, 512);
   env.write_ok(reg::RING_SLOT_PAGES, 2);
   check(env.commit(), "512 bins on two pages refused");
   env.write_ok(reg::GRID_PERIOD, 4000);
@@ -905,7 +952,128 @@ struct ModelResult {
   unsigned wrong_words = 0;
 };
 
-ModelResult compare_with_model(Env &env, const Bank &bank) {
+// Bit-true prediction of mth_laser over the run since the latest reset, from
+// the recorded aux lane: the angles of every shot from its chip 0 and the
+// trailer word of every pair. Each launch restarts the aux dump schedule at
+// its launch clock plus the held delay of its pair.
+struct LaserPrediction {
+  std::map<int64_t, std::vector<uint32_t>> angles;  // by grid point
+  std::map<uint32_t, uint32_t> trailers;            // by pair
+  uint64_t chips = 0;
+};
+
+LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &bank_of_pair) {
+  LaserPrediction prediction;
+  uint64_t zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + zero;
+    if (index >= env.samples.size()) return 0;
+    return env.samples[index][lane];
+  };
+  uint64_t end = env.samples.size() > zero ? env.samples.size() - zero : 0;
+
+  std::map<uint32_t, unsigned> delay_of_pair;
+  for (const auto &entry : env.dma_header_fields) delay_of_pair[entry.first] = entry.second.held_delay;
+  struct Shot {
+    uint64_t clock;
+    int64_t k;
+    uint64_t start;
+  };
+  std::vector<Shot> shots;
+  unsigned delay = unsigned(env.optics.config.modulator_delay);
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < zero || launch.cycle < env.origin) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    check(k >= 0, "launch at %" PRIu64 " off the grid", launch.cycle);
+    if (k < 0) continue;
+    auto known = delay_of_pair.find(uint32_t(k / 2));
+    if (known != delay_of_pair.end()) delay = known->second;
+    uint64_t clock = launch.cycle - zero;
+    shots.push_back({clock, k, clock + delay});
+  }
+
+  // launches and chips in clock order, a launch ahead of a chip of its clock
+  struct Event {
+    uint64_t clock;
+    int kind;  // 0 launch, 1 chip
+    size_t shot;
+    mth::AuxChip chip;
+  };
+  std::vector<Event> events;
+  for (size_t index = 0; index < shots.size(); index++) {
+    events.push_back({shots[index].clock, 0, index, mth::AuxChip()});
+    uint64_t next = index + 1 < shots.size() ? shots[index + 1].start : end;
+    for (const mth::AuxChip &chip :
+         mth::aux_chips(source, mth::aux_lane(mth::Variant::D), shots[index].start, next))
+      events.push_back({chip.clock, 1, index, chip});
+  }
+  std::stable_sort(events.begin(), events.end(), [](const Event &x, const Event &y) {
+    return x.clock != y.clock ? x.clock < y.clock : x.kind < y.kind;
+  });
+
+  mth::LaserModel model;
+  for (const Event &event : events) {
+    const Shot &shot = shots[event.shot];
+    if (event.kind == 0) {
+      Bank bank = bank_of_pair(uint32_t(shot.k / 2));
+      mth::LaserShot record;
+      record.code_b = shot.k & 1;
+      record.pair = uint32_t(shot.k / 2);
+      record.enable = bank.laser_enable();
+      record.gain = bank.laser_gain();
+      record.bin_offset = bank.bin_offset;
+      record.bins = bank.bins;
+      record.code_log2 = bank.code;
+      model.launch(event.clock, record);
+      continue;
+    }
+    // the active bank changes at the pair boundary, the grid point of an A
+    uint64_t since = event.clock + zero;
+    uint32_t active = 0;
+    if (since >= env.grid_point(0)) active = uint32_t((since - env.grid_point(0)) / env.grid_period / 2);
+    Bank bank = bank_of_pair(active);
+    mth::LaserBank fields;
+    fields.bandwidth = bank.laser_bandwidth();
+    fields.aux_min = bank.laser_aux_min();
+    mth::LaserChip chip;
+    chip.i = int(event.chip.value.real());
+    chip.q = int(event.chip.value.imag());
+    chip.clip = event.chip.clip;
+    chip.first = event.chip.first;
+    std::vector<mth::LaserVerdict> verdicts;
+    mth::LaserOut out = model.chip(event.clock, chip, fields, &verdicts);
+    prediction.angles[shot.k].push_back(out.angle);
+    prediction.chips++;
+    for (const mth::LaserVerdict &verdict : verdicts) prediction.trailers[verdict.pair] = verdict.word;
+  }
+  return prediction;
+}
+
+// every published trailer against the prediction
+unsigned compare_trailers(const Env &env, const LaserPrediction &prediction) {
+  unsigned compared = 0, wrong = 0;
+  for (const Frame &frame : env.frames) {
+    if (frame.seen_cycle < env.release_cycle || frame.seen_cycle < env.origin) continue;
+    auto expected = prediction.trailers.find(frame.pair);
+    check(expected != prediction.trailers.end(), "pair %u: no verdict in the model", frame.pair);
+    if (expected == prediction.trailers.end()) continue;
+    compared++;
+    if (frame.trailer != expected->second) {
+      if (wrong < 5)
+        note("pair %u: trailer 0x%08x, model 0x%08x", frame.pair, frame.trailer,
+             expected->second);
+      wrong++;
+    }
+  }
+  note("trailers compared with the laser model %u, wrong %u (aux chips %" PRIu64 ")", compared,
+       wrong, prediction.chips);
+  check(wrong == 0, "%u trailers differ from the laser model", wrong);
+  return compared;
+}
+
+ModelResult compare_with_model(Env &env, const Bank &bank,
+                               const std::set<uint32_t> *only = nullptr,
+                               const LaserPrediction *laser = nullptr) {
   mth::BitModel model(mth::Variant::D);
   mth::Config config = model_config(bank);
   uint64_t clock_zero = env.release_cycle;
@@ -916,12 +1084,21 @@ ModelResult compare_with_model(Env &env, const Bank &bank) {
   };
   ModelResult result;
   for (const auto &entry : env.dma_words) {
+    // the unwrap state runs from pair to pair, so a selection ends at its
+    // first gap
+    if (only && !only->count(entry.first)) break;
     auto header = env.dma_header_fields.find(entry.first);
     mth::PairControl control;
     if (header == env.dma_header_fields.end() || !pair_control(env, header->second, control)) {
       check(false, "pair %u: no header or shot records for the model", entry.first);
       model.lose_unwrap_state();
       continue;
+    }
+    if (laser) {
+      auto angles_a = laser->angles.find(2 * int64_t(entry.first));
+      auto angles_b = laser->angles.find(2 * int64_t(entry.first) + 1);
+      if (angles_a != laser->angles.end()) control.a.laser_angle = angles_a->second;
+      if (angles_b != laser->angles.end()) control.b.laser_angle = angles_b->second;
     }
     mth::Frame predicted = model.frame(source, control, config);
     result.compared++;
@@ -1552,6 +1729,846 @@ void test_reset(Env &env) {
   env.print_counts("end");
 }
 
+// laser correction cases
+
+constexpr uint32_t AUX_MIN = 64;
+constexpr uint32_t GAIN_ONE = 1024;
+
+// aux beat of the laser cases, 60 dB per chip unless the case says otherwise
+void light_aux(Env &env, double offset_hz, bool noise) {
+  AuxOptics &aux = env.optics.aux;
+  aux.enabled = true;
+  aux.offset_hz = offset_hz;
+  aux.noise = noise;
+  aux.snr_chip_db = 60.0;
+  aux.bias = 1.0;
+  aux.drift = noise ? 2.0 : 0.0;
+}
+
+uint64_t launch_clock(const Env &env, uint64_t k) { return env.grid_point(k) + env.launch_delay; }
+
+// first pair whose A launches at least this many clocks from now
+uint32_t pair_after(const Env &env, uint64_t clocks) {
+  uint64_t pair = 0;
+  while (launch_clock(env, 2 * pair) < env.cycle + clocks) pair++;
+  return uint32_t(pair);
+}
+
+const Frame *frame_of(const Env &env, uint32_t pair) {
+  for (const Frame &frame : env.frames)
+    if (frame.pair == pair && frame.seen_cycle >= env.origin) return &frame;
+  return nullptr;
+}
+
+// chips the tracker needs from the first launch, as the interface page gives them
+uint64_t lock_chips(uint32_t bandwidth) { return (1ull << (8 + bandwidth + 1)) + 17400; }
+
+// polls LASER_STATUS; the clock of the first read with LOCKED, 0 if none
+uint64_t wait_for_lock(Env &env, uint64_t limit) {
+  uint64_t end = env.cycle + limit;
+  while (env.cycle < end) {
+    env.run_polling(2000);
+    if (env.read(reg::LASER_STATUS) & 1) return env.cycle;
+  }
+  return 0;
+}
+
+// LASER_FREQ against a beat offset, in Hz
+double laser_freq_hz(Env &env) {
+  return double(int32_t(env.read(reg::LASER_FREQ))) * 60e6 / 4294967296.0;
+}
+
+// frames of both epochs are in flight around the commit, so the harness
+// stops predicting the epoch fields
+bool commit_laser(Env &env, Bank &bank, uint32_t laser) {
+  env.epoch_expected = -1;
+  bank.laser = laser;
+  env.stage(MTH_BANK_LASER, laser);
+  return env.commit();
+}
+
+// LASER word of every epoch of a run, and the bank of a pair from the epoch
+// in its header (or in the nearest header before it)
+struct LaserEpochs {
+  std::map<uint32_t, uint32_t> words;
+
+  void committed(Env &env, uint32_t laser) { words[env.read(reg::EPOCH) & 0xFF] = laser; }
+
+  std::function<Bank(uint32_t)> banks(const Env &env, const Bank &base) const {
+    return [&env, base, this](uint32_t pair) {
+      Bank bank = base;
+      auto header = env.dma_header_fields.upper_bound(pair);
+      if (header == env.dma_header_fields.begin()) return bank;
+      --header;
+      auto word = words.find(header->second.epoch);
+      if (word != words.end()) bank.laser = word->second;
+      return bank;
+    };
+  }
+};
+
+void expect_locked(Env &env, uint64_t first_launch, uint32_t bandwidth) {
+  uint64_t expected = lock_chips(bandwidth) * 8;
+  uint64_t locked = wait_for_lock(env, 2 * expected + 200000);
+  check(locked != 0, "tracker not locked within %llu clocks of the first launch",
+        (unsigned long long)(2 * expected + 200000));
+  uint32_t status = env.read(reg::LASER_STATUS);
+  note("LASER_STATUS 0x%08x read locked %llu clocks after the first launch (about %llu "
+       "expected), LASER_FREQ %.1f Hz",
+       status, (unsigned long long)(locked - first_launch), (unsigned long long)expected,
+       laser_freq_hz(env));
+  check((status >> 1 & 3) == 2, "locked in stage %u", status >> 1 & 3);
+}
+
+uint64_t first_launch_after(const Env &env, uint64_t cycle) {
+  for (const Launch &launch : env.launches)
+    if (launch.cycle >= cycle) return launch.cycle;
+  return cycle;
+}
+
+// complete pairs that got a verdict and no frame, all before lock in the
+// cases that use it, so each of them is degraded when the correction is enabled
+uint32_t unpublished_pairs(const std::vector<uint32_t> &counts) {
+  return counts[EV_MISSING] + counts[EV_CLIPPED] + counts[EV_JUMP] + counts[EV_UNLOCKED] +
+         counts[EV_RING_FULL] + counts[EV_OVERFLOW] + counts[EV_WRITE_ERROR];
+}
+
+// trailers of the frames of one origin by kind
+struct TrailerTally {
+  unsigned frames = 0;
+  unsigned applied = 0;
+  unsigned degraded = 0;
+  unsigned lock_lost = 0;
+};
+
+TrailerTally tally_trailers(const Env &env) {
+  TrailerTally tally;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    uint32_t word = env.frames[index].trailer;
+    tally.frames++;
+    if (word & TRAILER_APPLIED) tally.applied++;
+    if (word & TRAILER_DEGRADED) tally.degraded++;
+    if (word & TRAILER_LOCK_LOST) tally.lock_lost++;
+    check((word >> 28) == 0, "pair %u: trailer 0x%08x with reserved bits", env.frames[index].pair,
+          word);
+  }
+  return tally;
+}
+
+// Isolated reflector with the correction on, a grid period of 4 mod 8 (and
+// a multiple of 6 to keep the launch phases of A and B equal), a noiseless
+// aux beat at +100 kHz and no laser phase noise.
+void test_laser_realign(Env &env) {
+  Setup setup;
+  setup.period = 1212;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.laser = laser_field(false, 2, GAIN_ONE, AUX_MIN);
+  env.optics.config.reference_amplitude = 4000;
+  env.optics.config.modulator_delay = 64;
+  env.optics.reflector(20, Complex(2000, 0));
+  light_aux(env, 100e3, false);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  double offset = laser_freq_hz(env);
+  check(std::fabs(offset - 100e3) < 100, "LASER_FREQ gives %.1f Hz for a +100 kHz beat", offset);
+
+  check(commit_laser(env, setup.bank, laser_field(true, 2, GAIN_ONE, AUX_MIN)),
+        "commit of LASER.ENABLE refused");
+  size_t first_frame = env.frames.size();
+  env.record_bins = true;
+  env.run_polling(12 * 2 * setup.period);
+
+  // bins of every pair-output frame of the new epoch
+  unsigned frames_checked = 0, frames_bad = 0;
+  double worst = 0;
+  std::vector<BinSample> frame;
+  for (const BinSample &sample : env.bins) {
+    if (sample.first) frame.clear();
+    frame.push_back(sample);
+    if (!sample.last) continue;
+    std::vector<double> peak(SENSE_LANES, 0.0), rest(SENSE_LANES, 0.0);
+    std::vector<unsigned> nonzero(SENSE_LANES, 0), count(SENSE_LANES, 0);
+    for (const BinSample &bin : frame) {
+      if (bin.lane >= SENSE_LANES) continue;
+      double power = double(bin.re) * double(bin.re) + double(bin.im) * double(bin.im);
+      if (count[bin.lane] == 20)
+        peak[bin.lane] = power;
+      else
+        rest[bin.lane] += power;
+      if (power > 0) nonzero[bin.lane]++;
+      count[bin.lane]++;
+    }
+    bool good = true;
+    for (int lane = 0; lane < SENSE_LANES; lane++) {
+      double ratio = peak[lane] > 0 ? rest[lane] / peak[lane] : 1.0;
+      worst = std::max(worst, ratio);
+      good = good && count[lane] == 64 && ratio < 1e-5;
+    }
+    if (frames_checked < 3 || (!good && frames_bad < 5))
+      note("frame at %" PRIu64 ": nonzero bins per lane %u %u %u %u", sample.cycle, nonzero[0],
+           nonzero[1], nonzero[2], nonzero[3]);
+    frames_checked++;
+    if (!good) frames_bad++;
+    frame.clear();
+  }
+  note("frames at the pair output %u, other bins above 1e-5 of the reflector in %u, largest "
+       "ratio %.3g",
+       frames_checked, frames_bad, worst);
+  check(frames_checked >= 10, "only %u frames reached the pair output", frames_checked);
+  check(frames_bad == 0, "%u frames with other bins at 1e-5 of the reflector or more",
+        frames_bad);
+
+  unsigned corrected = 0;
+  for (size_t index = first_frame; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    if (!(seen.trailer & TRAILER_ENABLED)) continue;
+    check(seen.trailer == (TRAILER_ENABLED | TRAILER_APPLIED), "pair %u: trailer 0x%08x",
+          seen.pair, seen.trailer);
+    corrected++;
+  }
+  check(corrected >= 10, "only %u frames with the correction enabled", corrected);
+  env.print_counts("end");
+}
+
+// The correction is enabled from the first launch. Frames before lock must
+// equal the uncorrected chain and be flagged, frames after it applied.
+void test_laser_acquire(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.gauge = 3;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.noise(30, 4.0);
+  env.optics.config.linewidth_hz = 1000;
+  light_aux(env, 100e3, true);
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.write_ok(reg::IRQ_STATUS, 0xFFFFFFFF);
+  uint32_t status = env.read(reg::LASER_STATUS);
+  check((status & 7) == 0, "LASER_STATUS 0x%08x before the first launch", status);
+  env.enable_at_next_pps();
+  uint64_t first = first_launch_after(env, env.origin);
+
+  // stages seen on the way to lock
+  std::set<uint32_t> stages;
+  uint64_t locked = 0;
+  uint64_t limit = 2 * lock_chips(2) * 8 + 200000;
+  while (env.cycle < first + limit && !locked) {
+    env.run_polling(2000);
+    uint32_t value = env.read(reg::LASER_STATUS);
+    stages.insert(value >> 1 & 3);
+    if (value & 1) locked = env.cycle;
+  }
+  check(locked != 0, "no lock within %llu clocks", (unsigned long long)limit);
+  check(stages.count(0) && stages.count(1) && stages.count(2), "stages seen: aid %d wide %d "
+        "narrow %d", int(stages.count(0)), int(stages.count(1)), int(stages.count(2)));
+  note("locked %llu clocks after the first launch, %llu expected from the interface page",
+       (unsigned long long)(locked - first), (unsigned long long)(lock_chips(2) * 8));
+  double offset = laser_freq_hz(env);
+  note("LASER_FREQ %.1f Hz", offset);
+  check(std::fabs(offset - 100e3) < 3000, "LASER_FREQ gives %.1f Hz for a +100 kHz beat",
+        offset);
+  env.run_polling(24 * 2 * PERIOD);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+
+  // unapplied frames first, then applied ones only
+  std::set<uint32_t> before_lock;
+  unsigned applied = 0, unapplied = 0, out_of_order = 0;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    if (seen.trailer & TRAILER_APPLIED) {
+      applied++;
+      check(seen.trailer == (TRAILER_ENABLED | TRAILER_APPLIED),
+            "pair %u: applied with trailer 0x%08x", seen.pair, seen.trailer);
+      continue;
+    }
+    if (applied) out_of_order++;
+    unapplied++;
+    before_lock.insert(seen.pair);
+    check((seen.trailer & 7) == (TRAILER_ENABLED | TRAILER_DEGRADED),
+          "pair %u: not applied, trailer 0x%08x", seen.pair, seen.trailer);
+    check(trailer_skipped_a(seen.trailer) == 0 && trailer_skipped_b(seen.trailer) == 0,
+          "pair %u: skipped aux chips in trailer 0x%08x", seen.pair, seen.trailer);
+  }
+  note("frames before lock %u, applied after it %u", unapplied, applied);
+  check(out_of_order == 0, "%u unapplied frames after the first applied one", out_of_order);
+  check(unapplied >= 20 && applied >= 20, "frames before lock %u, after %u", unapplied, applied);
+
+  std::vector<uint32_t> end = env.counts();
+  check(end[EV_LASER] == unapplied + unpublished_pairs(end),
+        "COUNT[13] %u, degraded frames %u, pairs not published %u", end[EV_LASER], unapplied,
+        unpublished_pairs(end));
+  check(env.read(reg::IRQ_STATUS) >> EV_LASER & 1, "IRQ_STATUS bit 13 not set");
+
+  ModelResult result = compare_with_model(env, setup.bank, &before_lock);
+  check(result.compared == unapplied, "%u frames before lock compared with the uncorrected "
+        "model, %u expected", result.compared, unapplied);
+  Bank bank = setup.bank;
+  LaserPrediction laser = predict_laser(env, [bank](uint32_t) { return bank; });
+  result = compare_with_model(env, setup.bank, nullptr, &laser);
+  check(result.compared >= unapplied + applied, "%u frames compared with the corrected model",
+        result.compared);
+  compare_trailers(env, laser);
+  env.print_counts("end");
+}
+
+// layout of the aux windows cases: 200 bins, a 263-chip window per shot
+Setup aux_window_setup() {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.period = 2400;
+  setup.bank.window(6, 200, 0, 220);
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(false, 2, GAIN_ONE, AUX_MIN);
+  return setup;
+}
+
+// lock, then enable the correction and see a few clean pairs
+void aux_window_start(Env &env, Setup &setup, LaserEpochs &epochs) {
+  env.record_samples = true;
+  env.optics.rayleigh(0, 210, 300);
+  env.optics.config.noise(35, 2.0);
+  env.optics.config.linewidth_hz = 500;
+  light_aux(env, 60e3, true);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  epochs.committed(env, setup.bank.laser);
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  Bank disabled = setup.bank;
+  check(commit_laser(env, setup.bank, laser_field(true, 2, GAIN_ONE, AUX_MIN)),
+        "commit of LASER.ENABLE refused");
+  epochs.committed(env, setup.bank.laser);
+  setup.bank = disabled;
+  env.run_polling(4 * 2 * setup.period);
+}
+
+// frames and trailers of a run against the bit-true chain with the correction
+void compare_laser_run(Env &env, const Bank &bank, const LaserEpochs &epochs) {
+  LaserPrediction laser = predict_laser(env, epochs.banks(env, bank));
+  ModelResult result = compare_with_model(env, bank, nullptr, &laser);
+  check(result.compared >= 10, "only %u frames compared with the corrected model",
+        result.compared);
+  compare_trailers(env, laser);
+}
+
+// sample of chip m of the shot at grid point k, from the held delay
+uint64_t chip_sample(Env &env, uint64_t k, uint32_t chip) {
+  return launch_clock(env, k) + (env.read(reg::LOOP_DELAY) & 0xFFFF) + 8ull * chip;
+}
+
+void expect_trailer(const Env &env, uint32_t pair, uint32_t expected) {
+  const Frame *seen = frame_of(env, pair);
+  check(seen != nullptr, "pair %u not published", pair);
+  if (!seen) return;
+  note("pair %u: trailer 0x%08x, skipped A %u B %u", pair, seen->trailer,
+       trailer_skipped_a(seen->trailer), trailer_skipped_b(seen->trailer));
+  check(seen->trailer == expected, "pair %u: trailer 0x%08x, expected 0x%08x", pair,
+        seen->trailer, expected);
+}
+
+// A clip burst of two chips placed half a chip into B chip 250 touches
+// chips 250 to 252, so the B window counts 3 skipped chips.
+void test_laser_clip_late(Env &env) {
+  Setup setup = aux_window_setup();
+  LaserEpochs epochs;
+  aux_window_start(env, setup, epochs);
+  uint32_t window = setup.bank.window_chips(6);
+  uint32_t pair = pair_after(env, 3000);
+  uint64_t start = chip_sample(env, 2 * pair + 1, window - 13) + 4;
+  env.optics.aux_burst(start, 16, 3.0);
+  env.write_ok(reg::IRQ_STATUS, 0xFFFFFFFF);
+  uint32_t count_before = env.count(EV_LASER);
+  env.run_polling(launch_clock(env, 2 * pair + 6) - env.cycle);
+  check(env.optics.aux_clipped > 0, "the clip burst drove no sample to full scale");
+
+  expect_trailer(env, pair, TRAILER_ENABLED | TRAILER_APPLIED | TRAILER_DEGRADED | 3u << 16);
+  expect_trailer(env, pair - 1, TRAILER_ENABLED | TRAILER_APPLIED);
+  expect_trailer(env, pair + 1, TRAILER_ENABLED | TRAILER_APPLIED);
+  uint32_t count_after = env.count(EV_LASER);
+  check(count_after == count_before + 1, "COUNT[13] moved from %u to %u", count_before,
+        count_after);
+  check(env.read(reg::IRQ_STATUS) >> EV_LASER & 1, "IRQ_STATUS bit 13 not set");
+  check(env.top->o_irq, "o_irq low with IRQ_STATUS bit 13 enabled");
+  check(env.read(reg::LASER_STATUS) & 1, "tracker unlocked by three clipped chips");
+  compare_laser_run(env, setup.bank, epochs);
+  env.print_counts("end");
+}
+
+// Dropouts on chip boundaries: 4 chips in an A window, then one from B chip
+// 250 to A chip 10 of the next pair, which the loop coasts over, then one of
+// 3,000 chips after which the tracker starts again from its aid.
+void test_laser_dropout(Env &env) {
+  Setup setup = aux_window_setup();
+  LaserEpochs epochs;
+  aux_window_start(env, setup, epochs);
+  uint32_t window = setup.bank.window_chips(6);
+  const uint32_t clean = TRAILER_ENABLED | TRAILER_APPLIED;
+  const uint32_t skipped = clean | TRAILER_DEGRADED;
+
+  // in one A window
+  uint32_t pair = pair_after(env, 3000);
+  env.optics.aux_burst(chip_sample(env, 2 * pair, 100), 32, 0.0);
+  env.run_polling(launch_clock(env, 2 * pair + 6) - env.cycle);
+  expect_trailer(env, pair, skipped | 4u << 4);
+  expect_trailer(env, pair + 1, clean);
+
+  // across a pair boundary
+  uint32_t across = pair_after(env, 3000);
+  uint64_t from = chip_sample(env, 2 * across + 1, 250);
+  uint64_t until = chip_sample(env, 2 * across + 2, 10);
+  env.optics.aux_burst(from, until - from, 0.0);
+  env.run_polling(launch_clock(env, 2 * across + 8) - env.cycle);
+  uint32_t status = env.read(reg::LASER_STATUS);
+  check((status & 7) == 5, "LASER_STATUS 0x%08x after a dropout of %llu chips", status,
+        (unsigned long long)((until - from) / 8));
+  expect_trailer(env, across, skipped | (window - 250) << 16);
+  expect_trailer(env, across + 1, skipped | 10u << 4);
+  expect_trailer(env, across + 2, clean);
+
+  // long enough to lose lock
+  uint32_t long_pair = pair_after(env, 3000);
+  uint64_t dark = chip_sample(env, 2 * long_pair, 50);
+  env.optics.aux_burst(dark, 8 * 3000, 0.0);
+  env.run_until(dark + 8 * 2500);
+  status = env.read(reg::LASER_STATUS);
+  check((status & 7) == 0, "LASER_STATUS 0x%08x after 2,500 dark chips", status);
+  env.run_until(dark + 8 * 3000);
+  uint64_t relocked = wait_for_lock(env, 2 * lock_chips(2) * 8 + 100000);
+  check(relocked != 0, "no relock after the long dropout");
+  note("relocked %llu clocks after the light returned, %llu expected",
+       (unsigned long long)(relocked - dark - 8 * 3000), (unsigned long long)(lock_chips(2) * 8));
+  env.run_polling(6 * 2 * setup.period);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * setup.period);
+
+  unsigned unapplied = 0, applied_after = 0;
+  uint32_t last = 0;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    last = seen.pair;
+    if (seen.pair <= long_pair) continue;
+    if (!(seen.trailer & TRAILER_APPLIED)) {
+      unapplied++;
+      check(applied_after == 0, "pair %u unapplied after relock", seen.pair);
+      check(seen.trailer & TRAILER_DEGRADED, "pair %u: unapplied, trailer 0x%08x", seen.pair,
+            seen.trailer);
+    } else if (seen.pair > long_pair + 1) {
+      applied_after++;
+    }
+  }
+  note("pairs unapplied after the long dropout %u, applied after relock %u (last pair %u)",
+       unapplied, applied_after, last);
+  check(unapplied > 10 && applied_after >= 4, "unapplied %u, applied after relock %u",
+        unapplied, applied_after);
+  TrailerTally tally = tally_trailers(env);
+  check(env.count(EV_LASER) == tally.degraded, "COUNT[13] %u, degraded frames %u",
+        env.count(EV_LASER), tally.degraded);
+  compare_laser_run(env, setup.bank, epochs);
+  env.print_counts("end");
+}
+
+// LASER changed by commits at random points of a pair; every pair takes the
+// field of its own epoch for both shots
+void test_laser_commit(Env &env) {
+  std::mt19937_64 random(env.seed * 17 + 3);
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(false, 2, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.noise(35, 3.0);
+  env.optics.config.linewidth_hz = 2000;
+  light_aux(env, -40e3, true);
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+
+  uint32_t locked_from = pair_after(env, 0);
+  LaserEpochs epochs;
+  epochs.committed(env, setup.bank.laser);
+  Bank base = setup.bank;
+  const uint32_t words[] = {laser_field(true, 2, GAIN_ONE, AUX_MIN),
+                            laser_field(true, 2, 900, AUX_MIN),
+                            laser_field(false, 2, 900, AUX_MIN),
+                            laser_field(true, 2, 1100, AUX_MIN),
+                            laser_field(true, 2, 1024, AUX_MIN)};
+  for (uint32_t word : words) {
+    env.run_polling(5 * 2 * PERIOD + random() % (2 * PERIOD));
+    check(commit_laser(env, setup.bank, word), "commit of LASER 0x%08x refused", word);
+    epochs.committed(env, word);
+  }
+  const std::map<uint32_t, uint32_t> &laser_of_epoch = epochs.words;
+  env.run_polling(4 * 2 * PERIOD);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+
+  unsigned checked = 0, enabled = 0;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    if (seen.pair < locked_from) continue;
+    auto word = laser_of_epoch.find(seen.epoch);
+    check(word != laser_of_epoch.end(), "pair %u: epoch %u not committed here", seen.pair,
+          seen.epoch);
+    if (word == laser_of_epoch.end()) continue;
+    bool enable = word->second & 1;
+    uint32_t expected = enable ? TRAILER_ENABLED | TRAILER_APPLIED : 0;
+    check(seen.trailer == expected, "pair %u of epoch %u (LASER 0x%08x): trailer 0x%08x",
+          seen.pair, seen.epoch, word->second, seen.trailer);
+    checked++;
+    if (enable) enabled++;
+  }
+  note("frames checked %u, with the correction %u, epochs %zu", checked, enabled,
+       laser_of_epoch.size());
+  check(checked >= 30 && enabled >= 15, "frames %u, corrected %u", checked, enabled);
+  check(env.count(EV_LASER) == 0, "COUNT[13] %u in a locked run", env.count(EV_LASER));
+  compare_laser_run(env, base, epochs);
+  env.print_counts("end");
+}
+
+// Laser-induced phase noise of gauge-16 products of reflectors 16 chips
+// apart, in groups 96 chips apart. The scene has no other noise, so without
+// laser its accumulated phases stay constant, which the first pairs check.
+// The laser is then switched on, the uncorrected phases are taken while the
+// tracker locks, and the corrected ones after LASER.ENABLE is committed. The
+// figure of a set is the rms over pairs and products after removing each
+// product's mean.
+struct LaserNoise {
+  double uncorrected = 0.0;
+  double corrected = 0.0;
+  unsigned uncorrected_count = 0;
+  unsigned corrected_count = 0;
+  double reduction_db() const { return 20.0 * std::log10(uncorrected / corrected); }
+};
+
+LaserNoise reflector_laser_noise(Env &env, double tau, uint32_t gain, uint32_t bandwidth,
+                                 double linewidth, unsigned corrected_pairs) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.period = 2562;
+  setup.bank.window(6, 224, 0, 240);
+  setup.bank.gauge = 16;
+  setup.bank.unwrap = 1;
+  setup.bank.laser = laser_field(false, bandwidth, gain, AUX_MIN);
+  const uint32_t products[] = {8, 104, 200};
+  for (uint32_t lag : products) {
+    env.optics.reflector(lag, Complex(2000, 0));
+    env.optics.reflector(lag + 16, Complex(1500, 500));
+  }
+  light_aux(env, 73e3, true);
+  env.optics.aux.delay = tau;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.run_polling(12 * 2 * setup.period);
+
+  const double lsb = 2 * M_PI / 16384;
+  auto phase = [&](const Frame &frame, uint32_t product, uint32_t fiber) {
+    return double(sign_extend(frame.body[2 * products[product] + fiber] & 0xFFFFFF, 24)) * lsb;
+  };
+  unsigned still = 0, moved = 0;
+  const Frame *previous = nullptr;
+  for (const Frame &frame : env.frames) {
+    if (frame.pair < 2 || frame.body.size() != 2 * 208) continue;
+    if (previous)
+      for (uint32_t product = 0; product < 3; product++)
+        for (uint32_t fiber = 0; fiber < 2; fiber++)
+          (phase(frame, product, fiber) == phase(*previous, product, fiber) ? still : moved)++;
+    previous = &frame;
+  }
+  note("without laser: %u product phases unchanged from the pair before, %u moved", still, moved);
+  check(still >= 30 && moved == 0, "scene without laser not static (%u still, %u moved)", still,
+        moved);
+
+  env.optics.config.linewidth_hz = linewidth;
+  uint32_t laser_from = pair_after(env, 0);
+  expect_locked(env, first_launch_after(env, env.origin), bandwidth);
+  check(commit_laser(env, setup.bank, laser_field(true, bandwidth, gain, AUX_MIN)),
+        "commit of LASER.ENABLE refused");
+  uint32_t corrected_from = pair_after(env, 0);
+  env.run_polling(uint64_t(corrected_pairs + 2) * 2 * setup.period);
+
+  LaserNoise noise;
+  for (int set = 0; set < 2; set++) {
+    std::vector<std::vector<double>> values(6);
+    std::vector<double> freqs;
+    for (const Frame &frame : env.frames) {
+      if (frame.body.size() != 2 * 208) continue;
+      bool applied = frame.trailer & TRAILER_APPLIED;
+      if (set == 0 && (frame.pair < laser_from || frame.pair >= corrected_from || applied))
+        continue;
+      if (set == 1 && (frame.pair < corrected_from || !applied)) continue;
+      freqs.push_back(double(frame.freq) / 16777216.0);
+      for (uint32_t product = 0; product < 3; product++)
+        for (uint32_t fiber = 0; fiber < 2; fiber++)
+          values[2 * product + fiber].push_back(phase(frame, product, fiber));
+    }
+    double sum_square = 0;
+    unsigned count = 0;
+    for (const auto &series : values) {
+      if (series.empty()) continue;
+      double mean = 0;
+      for (double value : series) mean += value;
+      mean /= double(series.size());
+      for (double value : series) sum_square += (value - mean) * (value - mean);
+      count += unsigned(series.size());
+    }
+    double rms = count ? std::sqrt(sum_square / count) : 0.0;
+    (set == 0 ? noise.uncorrected : noise.corrected) = rms;
+
+    // the held frequency follows the laser at the reference tap and turns
+    // the second reflector of a product by its wander over 16 chips
+    double freq_mean = 0, freq_square = 0;
+    for (double freq : freqs) freq_mean += freq / double(freqs.size());
+    for (double freq : freqs) freq_square += (freq - freq_mean) * (freq - freq_mean);
+    double freq_rms = freqs.empty() ? 0.0 : std::sqrt(freq_square / double(freqs.size()));
+    note("%s pairs: held frequency %.0f Hz rms about its mean, %.2f mrad over 16 chips",
+         set == 0 ? "uncorrected" : "corrected", freq_rms * 60e6, 2 * M_PI * freq_rms * 16 * 1e3);
+    (set == 0 ? noise.uncorrected_count : noise.corrected_count) = count;
+  }
+  note("laser-induced phase noise at %.0f Hz, tau_a %.2f samples, GAIN %u, BANDWIDTH %u: "
+       "%.2f mrad rms uncorrected (%u values), %.2f mrad corrected (%u values), %.1f dB",
+       linewidth, tau, gain, bandwidth, noise.uncorrected * 1e3, noise.uncorrected_count,
+       noise.corrected * 1e3, noise.corrected_count, noise.reduction_db());
+  check(noise.uncorrected_count >= 60 && noise.corrected_count >= 6 * corrected_pairs / 2,
+        "values uncorrected %u, corrected %u", noise.uncorrected_count, noise.corrected_count);
+  return noise;
+}
+
+void test_laser_tau(Env &env, double tau, uint32_t gain) {
+  LaserNoise noise = reflector_laser_noise(env, tau, gain, 7, 5000, 40);
+  check(noise.corrected > 0 && noise.corrected < noise.uncorrected,
+        "tau_a %.1f samples: %.2f mrad corrected, %.2f uncorrected", tau, noise.corrected * 1e3,
+        noise.uncorrected * 1e3);
+  env.print_counts("end");
+}
+
+void test_laser_tau_short(Env &env) { test_laser_tau(env, 7.2, 1138); }
+
+void test_laser_tau_long(Env &env) { test_laser_tau(env, 8.8, 931); }
+
+// at the bandwidth rule for a round trip of 240 chips, s = 15
+void test_laser_target(Env &env) {
+  LaserNoise noise = reflector_laser_noise(env, 8.0, GAIN_ONE, 7, 5000, 40);
+  check(noise.reduction_db() >= 20.0, "laser-induced phase noise %.1f dB lower, target 20 dB",
+        noise.reduction_db());
+  env.print_counts("end");
+}
+
+// strain tracking error over pairs from a reference pair, in the scene of
+// top_strain
+struct StrainFigure {
+  double rms = 0.0;
+  double largest = 0.0;
+  unsigned used = 0;
+};
+
+StrainFigure strain_error(Env &env, uint32_t reference, uint32_t first, uint32_t last,
+                          bool applied) {
+  auto truth = [&](uint32_t pair) {
+    uint64_t a_launch = env.grid_point(2 * uint64_t(pair)) + LAUNCH_DELAY;
+    uint64_t b_launch = a_launch + PERIOD;
+    uint64_t echo = 64 + 8 * 30;
+    return 0.5 * (env.optics.strain_phase(a_launch + echo) +
+                  env.optics.strain_phase(b_launch + echo));
+  };
+  const double lsb = 2 * M_PI / 16384;
+  const Frame *base = frame_of(env, reference);
+  StrainFigure figure;
+  check(base != nullptr, "reference pair %u not published", reference);
+  if (!base) return figure;
+  double sum_square = 0;
+  for (const Frame &frame : env.frames) {
+    if (frame.pair < first || frame.pair > last || frame.body.size() != 120) continue;
+    if (bool(frame.trailer & TRAILER_APPLIED) != applied) continue;
+    double expected = truth(frame.pair) - truth(reference);
+    figure.largest = std::max(figure.largest, std::fabs(expected));
+    double mean_magnitude = 0;
+    for (uint32_t word : frame.body) mean_magnitude += word_magnitude(word);
+    mean_magnitude /= frame.body.size();
+    for (uint32_t bin = 26; bin < 30; bin++) {
+      for (uint32_t fiber = 0; fiber < 2; fiber++) {
+        uint32_t word = frame.body[bin * 2 + fiber];
+        if (word_magnitude(word) < 0.1 * mean_magnitude) continue;
+        double measured = double(sign_extend(word & 0xFFFFFF, 24) -
+                                 sign_extend(base->body[bin * 2 + fiber] & 0xFFFFFF, 24)) *
+                          lsb;
+        double error = measured - expected;
+        sum_square += error * error;
+        figure.used++;
+      }
+    }
+  }
+  figure.rms = figure.used ? std::sqrt(sum_square / figure.used) : 0.0;
+  return figure;
+}
+
+// The strain scene at 45 Hz, where the bound is first exceeded without the
+// correction. The uncorrected figure is taken from the init pair while the
+// tracker locks, the corrected one from the first applied pair.
+void test_laser_strain(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.gauge = 4;
+  setup.bank.unwrap = 1;
+  setup.bank.laser = laser_field(false, 5, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.linewidth_hz = 45;
+  env.optics.config.strain_lag = 30;
+  env.optics.config.strain_amplitude = 20.0;
+  env.optics.config.strain_hz = 32;
+  light_aux(env, 73e3, true);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 5);
+  check(commit_laser(env, setup.bank, laser_field(true, 5, GAIN_ONE, AUX_MIN)),
+        "commit of LASER.ENABLE refused");
+  uint32_t corrected_from = pair_after(env, 0);
+  env.run_polling(172 * 2 * PERIOD);
+
+  uint32_t init = 0;
+  for (const Frame &frame : env.frames)
+    if (frame.flags & 1) init = frame.pair;
+  StrainFigure before = strain_error(env, init, init, corrected_from, false);
+  uint32_t first_applied = 0;
+  for (const Frame &frame : env.frames)
+    if (frame.pair >= corrected_from && (frame.trailer & TRAILER_APPLIED)) {
+      first_applied = frame.pair;
+      break;
+    }
+  check(first_applied != 0, "no applied frame");
+  StrainFigure after =
+      strain_error(env, first_applied, first_applied, first_applied + 170, true);
+  for (const Frame &frame : env.frames)
+    if (frame.pair >= first_applied)
+      check(frame.trailer == (TRAILER_ENABLED | TRAILER_APPLIED), "pair %u: trailer 0x%08x",
+            frame.pair, frame.trailer);
+  note("strain at a laser linewidth of %.0f Hz without the correction: %.2f mrad rms over %u "
+       "outputs (pairs %u to %u)",
+       env.optics.linewidth(), before.rms * 1e3, before.used, init, corrected_from - 1);
+  note("with the correction: %.2f mrad rms over %u outputs (pairs %u to %u), largest phase %.2f "
+       "rad",
+       after.rms * 1e3, after.used, first_applied, first_applied + 170, after.largest);
+  check(after.used >= 100, "only %u tracking outputs", after.used);
+  check(after.largest > M_PI, "strain phase stayed within half a turn (%.2f rad)", after.largest);
+  check(after.rms < 0.020, "tracking error %.2f mrad rms with the correction, bound 20 mrad",
+        after.rms * 1e3);
+  env.print_counts("end");
+}
+
+// reset in the middle of a B shot with the correction applied, a host access
+// in the first clock after it, then a fresh start and relock
+void test_laser_reset(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.noise(35, 2.0);
+  env.optics.config.linewidth_hz = 1000;
+  light_aux(env, 100e3, true);
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  env.run_polling(4 * 2 * PERIOD);
+  uint32_t pair = pair_after(env, 1000);
+  env.run_until(launch_clock(env, 2 * pair + 1) + 8 * 64 + 300);
+  env.reset(5);
+
+  env.host.start_write(reg::GRID_PERIOD, 1234);
+  env.host.start_read(reg::LASER_STATUS);
+  env.run(1);
+  uint64_t waited = 0;
+  while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
+  check(!env.host.write_busy() && !env.host.read_busy(), "first accesses after reset hang");
+  check(env.host.write_resp() == AXI_OKAY, "first write after reset resp %u",
+        env.host.write_resp());
+  check(env.host.read_result().data == 0, "LASER_STATUS 0x%08x in the first clock after reset",
+        env.host.read_result().data);
+  check(env.read(reg::GRID_PERIOD) == 1234, "first write after reset lost");
+  env.run(200);
+  uint32_t status = env.read(reg::LASER_STATUS);
+  check(status == 0, "LASER_STATUS 0x%08x 200 clocks after reset, before any launch", status);
+  check(env.read(reg::LASER_FREQ) == 0, "LASER_FREQ not reset");
+  check(env.read(reg::ACTIVE + reg::LASER) == LASER_RESET, "active LASER not reset");
+  check(env.count(EV_LASER) == 0, "COUNT[13] not reset");
+
+  env.launches.clear();
+  env.frames.clear();
+  install_frame_check(env, setup.bank);
+  env.write_ok(reg::IRQ_ENABLE, 0x3FFF);
+  env.ring_setup(RING_BASE, setup.slots, setup.pages);
+  env.write_ok(reg::GRID_PERIOD, PERIOD);
+  env.write_ok(reg::GRID_OFFSET, OFFSET);
+  env.write_ok(reg::GRID_LAUNCH_DELAY, LAUNCH_DELAY);
+  env.stage_bank(setup.bank);
+  check(env.commit(), "commit after reset refused");
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  env.run_polling(12 * 2 * PERIOD);
+  TrailerTally tally = tally_trailers(env);
+  note("frames after reset %u: applied %u, degraded %u", tally.frames, tally.applied,
+       tally.degraded);
+  check(tally.applied >= 10, "only %u applied frames after relock", tally.applied);
+  LaserEpochs epochs;
+  epochs.committed(env, setup.bank.laser);
+  compare_laser_run(env, setup.bank, epochs);
+  std::vector<uint32_t> end = account_pairs(env);
+  check(end[EV_LASER] == tally.degraded + unpublished_pairs(end),
+        "COUNT[13] %u, degraded frames %u, pairs not published %u", end[EV_LASER],
+        tally.degraded, unpublished_pairs(end));
+  env.print_counts("end");
+}
+
+// random traffic with the correction on
+void test_laser_frames(Env &env) {
+  std::mt19937_64 random(env.seed * 29 + 5);
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.slots = 3;
+  setup.bank.gauge = 2;
+  setup.bank.bins = 80;
+  setup.bank.round_trip = 90;
+  setup.bank.unwrap = 1;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  setup.period = 8 * (90 + 64 + 16) + 12;
+  env.optics.rayleigh(0, 95, 250);
+  env.optics.config.noise(35, 3.0);
+  env.optics.config.if_offset_hz = 25e3;
+  env.optics.config.linewidth_hz = 2000;
+  light_aux(env, -80e3, true);
+  rare_write_errors(env.mem, random, 40, 60);
+  env.record_samples = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  for (int step = 0; step < 20; step++) {
+    env.mem.config.aw_ready_percent = 20 + int(random() % 81);
+    env.mem.config.w_ready_percent = 10 + int(random() % 91);
+    env.mem.config.b_delay_max = 2 + int(random() % 80);
+    env.release_frames = random() % 3 != 0;
+    if (step % 4 == 1) {
+      uint32_t pair = pair_after(env, 2000);
+      uint64_t start = chip_sample(env, 2 * pair + (random() & 1), 5 + random() % 100);
+      env.optics.aux_burst(start, 8 + random() % 40, random() & 1 ? 3.0 : 0.0);
+    }
+    env.run_polling(4 * setup.period);
+  }
+  env.release_frames = true;
+  env.mem.config.aw_ready_percent = env.mem.config.w_ready_percent = 100;
+  env.run_polling(4 * setup.period);
+  account_pairs(env);
+  TrailerTally tally = tally_trailers(env);
+  note("frames %u: applied %u, degraded %u", tally.frames, tally.applied, tally.degraded);
+  check(tally.applied >= 10, "only %u applied frames", tally.applied);
+  LaserEpochs epochs;
+  epochs.committed(env, setup.bank.laser);
+  compare_laser_run(env, setup.bank, epochs);
+  env.print_counts("end");
+}
+
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
     {"pps_fault", test_pps_fault, nullptr},
@@ -1571,6 +2588,17 @@ const TestCase<Env> tests[] = {
     {"fifo_overflow", test_fifo_overflow, nullptr},
     {"write_error", test_write_error, nullptr},
     {"reset", test_reset, nullptr},
+    {"laser_realign", test_laser_realign, nullptr},
+    {"laser_acquire", test_laser_acquire, nullptr},
+    {"laser_clip_late", test_laser_clip_late, nullptr},
+    {"laser_dropout", test_laser_dropout, nullptr},
+    {"laser_commit", test_laser_commit, nullptr},
+    {"laser_tau_short", test_laser_tau_short, nullptr},
+    {"laser_tau_long", test_laser_tau_long, nullptr},
+    {"laser_reset", test_laser_reset, nullptr},
+    {"laser_frames", test_laser_frames, nullptr},
+    {"laser_target", test_laser_target, nullptr},
+    {"laser_strain", test_laser_strain, nullptr},
 };
 
 }  // namespace
