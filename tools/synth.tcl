@@ -24,7 +24,7 @@ foreach line [split [read $list] "\n"] {
 }
 close $list
 # units stay apart so that each one's cell area can be reported
-set_keep_hierarchy -across {mth_regs mth_timebase mth_ddc mth_timing mth_carrier mth_derot mth_golay
+set_keep_hierarchy -across {mth_regs mth_timebase mth_ddc mth_timing mth_carrier mth_derot mth_golay mth_laser
                             mth_pair mth_phase mth_unwrap mth_dma}
 set parameters [list -parameter VARIANT=$variant -parameter MAX_BINS=$max_bins]
 if {$code_log2 ne ""} { lappend parameters -parameter MAX_CODE_LOG2=$code_log2 }
