@@ -15,7 +15,7 @@ module tb_gate
   localparam logic [CSR_ADDR_W-1:0] ADDR_CAPS = 'h0004;
   localparam logic [CSR_ADDR_W-1:0] ADDR_VERSION = 'h0030;
   localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4D54_4844;
-  localparam logic [CSR_DATA_W-1:0] VERSION_VALUE = 32'h0000_0100;
+  localparam logic [CSR_DATA_W-1:0] VERSION_VALUE = 32'h0000_0101;
   localparam logic [CSR_DATA_W-1:0] CAPS_VALUE = {
     16'(EXPECTED_BINS), 8'h00, 4'(EXPECTED_CODE_LOG2), 3'b000, EXPECTED_VARIANT
   };

@@ -28,6 +28,7 @@ struct Bank {
   uint32_t fade = 0;
   uint32_t unwrap = MTH_UNWRAP_ACCUMULATE;
   uint32_t mod_delay = 64;
+  uint32_t laser = LASER_RESET;
 
   // D frames only
   uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }
@@ -43,7 +44,8 @@ struct Bank {
             {MTH_BANK_BIN_OFFSET, bin_offset}, {MTH_BANK_ROUND_TRIP, round_trip},
             {MTH_BANK_GUARD, guard},       {MTH_BANK_GAUGE, gauge},
             {MTH_BANK_FIBERS, fibers},     {MTH_BANK_FADE, fade},
-            {MTH_BANK_UNWRAP, unwrap},     {MTH_BANK_MOD_DELAY, mod_delay}};
+            {MTH_BANK_UNWRAP, unwrap},     {MTH_BANK_MOD_DELAY, mod_delay},
+            {BANK_LASER, laser}};
   }
 };
 
@@ -117,10 +119,11 @@ inline uint32_t wait_commit(Bench &bench, uint64_t deadline) {
 
 inline void check_active(Bench &bench, const Bank &bank) {
   mth::Config expected = bank.model();
-  for (uint32_t offset = 0; offset < 4 * MTH_BANK_WORDS; offset += 4) {
+  for (uint32_t offset = 0; offset <= BANK_LASER; offset += 4) {
     uint32_t active = bench.read(MTH_ACTIVE + offset);
-    check(active == expected.read(offset), "active bank word 0x%02x reads 0x%08x, expected 0x%08x",
-          offset, active, expected.read(offset));
+    uint32_t value = offset == BANK_LASER ? bank.laser : expected.read(offset);
+    check(active == value, "active bank word 0x%02x reads 0x%08x, expected 0x%08x", offset,
+          active, value);
   }
 }
 
@@ -202,10 +205,10 @@ inline void check_host_copies(const Bench &bench) {
 }
 
 // every counter against its expected value; the counts in a line of text
-inline std::string check_counts(Bench &bench, const uint32_t expected[mth::EV_COUNT],
-                                uint32_t counts[mth::EV_COUNT]) {
+inline std::string check_counts(Bench &bench, const uint32_t expected[EVENTS],
+                                uint32_t counts[EVENTS]) {
   std::string line;
-  for (int event = 0; event < mth::EV_COUNT; event++) {
+  for (int event = 0; event < EVENTS; event++) {
     counts[event] = bench.count(event);
     line += " " + std::to_string(counts[event]);
     check(counts[event] == expected[event], "COUNT[%d] %u, expected %u", event, counts[event],
@@ -231,6 +234,43 @@ inline void check_held(const Run &run, const mth::Header &header) {
   check(std::fabs(header.phasor_re - re) <= 4 && std::fabs(header.phasor_im - im) <= 4,
         "pair %u: phasor (%d, %d) for launch phases %u and %u", pair, header.phasor_re,
         header.phasor_im, header.phase_a, header.phase_b);
+}
+
+// the model's header and body with a trailer word and the padding
+inline std::vector<uint64_t> expected_beats(const mth::Frame &frame, uint32_t trailer) {
+  std::array<uint64_t, mth::HEADER_BEATS> head = frame.header.pack();
+  std::vector<uint64_t> beats(head.begin(), head.end());
+  std::vector<uint32_t> words(frame.body.begin(), frame.body.end());
+  words.push_back(trailer);
+  words.resize((frame_bytes(unsigned(frame.body.size())) - 32) / 4, 0);
+  for (size_t index = 0; index < words.size(); index += 2)
+    beats.push_back(uint64_t{words[index]} | uint64_t{words[index + 1]} << 32);
+  return beats;
+}
+
+// largest aux sample magnitude from reset up to a clock
+inline int aux_largest(const Bench &bench, int aux_lane, uint64_t until) {
+  int largest = 0;
+  for (uint64_t clock = bench.release_cycle; clock < bench.samples.size() && clock <= until; clock++)
+    largest = std::max(largest, std::abs(int(bench.samples[clock][aux_lane])));
+  return largest;
+}
+
+// the trailer of a frame as far as the aux lane and the run fix it, with the
+// correction disabled throughout
+inline bool check_trailer(const Bench &bench, const Bank &bank, const BusFrame &frame,
+                          int aux_lane) {
+  LaserField laser = LaserField::from(bank.laser);
+  uint64_t until = frame.closed ? frame.closed_cycle : bench.cycle;
+  bool dark = aux_always_skipped(aux_largest(bench, aux_lane, until), laser.aux_min);
+  bool early = until < lock_earliest(bench.release_cycle, laser.shift());
+  TrailerExpect expect =
+      expect_trailer(laser.enable, window_chips(bank.bin_offset, bank.bins, bank.code), dark, early);
+  uint32_t word = frame.trailer();
+  check(expect.matches(word),
+        "pair %u: trailer 0x%08x, expected 0x%08x under mask 0x%08x, skips at most %u",
+        frame.header.pair, word, expect.value, expect.mask, expect.skip_limit);
+  return dark;
 }
 
 // body and padding words of a bus frame against the model's beats under a

@@ -89,7 +89,9 @@ unsigned compare_with_model(Bench &bench, const Run &run,
     check(predicted.header.flags == header.flags, "pair %u: flags 0x%04x, model 0x%04x",
           header.pair, header.flags, predicted.header.flags);
 
-    std::vector<uint64_t> beats = predicted.beats();
+    // aux lane of D is converter lane 5, which the optics leave dark here
+    check(check_trailer(bench, run.bank, frame, 5), "pair %u: aux lane not dark", header.pair);
+    std::vector<uint64_t> beats = expected_beats(predicted, frame.trailer());
     unsigned wrong =
         words_differing(frame, beats, mask, [&](size_t word, uint32_t seen, uint32_t model_word) {
           if (wrong_words++ < 8)
@@ -208,14 +210,14 @@ void test_frames(Bench &bench) {
   check(matched >= 3, "only %u published frames equal to the model", matched);
 
   // counters of every event, and the pair accounting
-  uint32_t expected_counts[mth::EV_COUNT] = {};
+  uint32_t expected_counts[EVENTS] = {};
   expected_counts[MTH_EV_FRAME] = published;
   expected_counts[MTH_EV_REF_FAULT] = 1;
   expected_counts[MTH_EV_LOST_LOCK] = 1;
   expected_counts[MTH_EV_MISSING] = 1;
   expected_counts[MTH_EV_UNLOCKED] = first_kept;
   expected_counts[MTH_EV_WRITE_ERROR] = 1;
-  uint32_t counts[mth::EV_COUNT];
+  uint32_t counts[EVENTS];
   note("counters%s", check_counts(bench, expected_counts, counts).c_str());
   check(first_kept >= 1, "pair 0 kept although its A launched before timing could lock");
   uint32_t accounted = counts[MTH_EV_FRAME];
@@ -231,7 +233,7 @@ void test_frames(Bench &bench) {
   // status bits of every event; only the frame bit is enabled and cleared
   uint32_t irq_status = bench.read(MTH_IRQ_STATUS);
   uint32_t irq_expected = 0;
-  for (int event = 1; event < mth::EV_COUNT; event++)
+  for (int event = 1; event < EVENTS; event++)
     if (expected_counts[event]) irq_expected |= 1u << event;
   check(irq_status == irq_expected, "IRQ_STATUS 0x%04x, expected 0x%04x", irq_status,
         irq_expected);
@@ -312,11 +314,11 @@ void test_ring_full(Bench &bench) {
   unsigned matched = compare_with_model(bench, run, dropped);
   check(matched >= 3, "only %u published frames equal to the model", matched);
 
-  uint32_t expected_counts[mth::EV_COUNT] = {};
+  uint32_t expected_counts[EVENTS] = {};
   expected_counts[MTH_EV_FRAME] = uint32_t(bench.bus_frames.size());
   expected_counts[MTH_EV_UNLOCKED] = first_kept;
   expected_counts[MTH_EV_RING_FULL] = uint32_t(dropped.size());
-  uint32_t counts[mth::EV_COUNT];
+  uint32_t counts[EVENTS];
   std::string line = check_counts(bench, expected_counts, counts);
   note("counters%s, dropped pairs %zu", line.c_str(), dropped.size());
   check(first_kept >= 1 && !dropped.empty(), "first kept pair %u, %zu dropped", first_kept,
@@ -358,7 +360,8 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
       check((caps >> MTH_CAPS_CODE_LOG2_SHIFT & 0xF) == MAX_CODE_LOG2, "state %d: CAPS 0x%08x",
             state, caps);
       uint32_t version = bench.read(MTH_VERSION);
-      check(version == MTH_VERSION_VALUE, "state %d: VERSION 0x%08x", state, version);
+      check(version == VERSION_EXPECTED, "state %d: VERSION 0x%08x, expected 0x%08x", state,
+            version, VERSION_EXPECTED);
       uint32_t status = bench.read(MTH_STATUS);
       check(status == MTH_STATUS_DMA_IDLE, "state %d: STATUS 0x%02x after reset", state, status);
       for (int clock = 0; clock < 64; clock++) {

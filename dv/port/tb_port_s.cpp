@@ -278,6 +278,7 @@ struct Tally {
   unsigned invalid = 0;
   unsigned lit = 0;
   unsigned header_only = 0;
+  unsigned aux_dark = 0;
 };
 
 // every frame on the bus against the bit-true model of its epoch
@@ -306,7 +307,9 @@ Tally compare_with_model(Bench &bench, const RunS &s) {
     check(predicted.header.outputs == header.outputs, "pair %u: %u outputs, model %u",
           header.pair, header.outputs, predicted.header.outputs);
 
-    std::vector<uint64_t> beats = predicted.beats();
+    // converter lane 8 is fiber 7's lane and the aux lane of S
+    tally.aux_dark += check_trailer(bench, epoch.bank, frame, 8);
+    std::vector<uint64_t> beats = expected_beats(predicted, frame.trailer());
     auto report = [&](size_t word, uint32_t seen, uint32_t model_word) {
       if (wrong_words++ >= 12) return;
       if (word >= trace.sensors.size()) {
@@ -336,8 +339,9 @@ Tally compare_with_model(Bench &bench, const RunS &s) {
     if (wrong == 0 && frame.published && predicted.body_known && beats.size() == frame.beats.size())
       tally.matched++;
   }
-  note("frames on the bus %zu, published and equal to the model %u, wrong words %u",
-       bench.bus_frames.size(), tally.matched, wrong_words);
+  note("frames on the bus %zu, published and equal to the model %u, wrong words %u, trailers "
+       "of a dark aux lane %u",
+       bench.bus_frames.size(), tally.matched, wrong_words, tally.aux_dark);
   return tally;
 }
 
@@ -374,10 +378,10 @@ void finish(Bench &bench, RunS &s, unsigned min_matched) {
         "only %u of %u valid sensor outputs with a magnitude", tally.lit,
         tally.sensors - tally.invalid);
 
-  uint32_t expected_counts[mth::EV_COUNT] = {};
+  uint32_t expected_counts[EVENTS] = {};
   expected_counts[MTH_EV_FRAME] = uint32_t(bench.bus_frames.size());
   expected_counts[MTH_EV_UNLOCKED] = first_kept;
-  uint32_t counts[mth::EV_COUNT];
+  uint32_t counts[EVENTS];
   std::string line = check_counts(bench, expected_counts, counts);
   uint32_t producer = bench.read(MTH_RING_PRODUCER);
   check(producer == bench.bus_frames.size() % (2 * RING_SLOTS), "RING_PRODUCER %u after %zu frames",

@@ -52,6 +52,7 @@ struct Tables {
 struct Snapshot {
   Bank bank;
   Tables tables;
+  uint32_t laser = LASER_RESET;
 
   bool enabled(int fiber) const { return bank.fibers >> fiber & 1; }
 
@@ -182,11 +183,12 @@ class Host {
 
   void program(const Bank &bank) {
     env.stage_bank(bank);
+    env.stage(BANK_LASER, laser);
     staged = bank;
   }
 
   // the epoch the next apply will carry, with the tables as they stand
-  void remember(const Bank &bank, uint32_t epoch) { epochs[epoch & 0xFF] = {bank, shadow}; }
+  void remember(const Bank &bank, uint32_t epoch) { epochs[epoch & 0xFF] = {bank, shadow, laser}; }
 
   // program, commit and wait; the snapshot is kept under the new epoch
   bool commit_bank(const Bank &bank, uint64_t limit = 400000) {
@@ -201,6 +203,9 @@ class Host {
     uint32_t after = env.read(MTH_EPOCH) & 0xFF;
     check(after == ((before + 1) & 0xFF), "EPOCH %u after a commit from %u", after, before);
     active = bank;
+    LaserField field = LaserField::from(laser);
+    shift_min = std::min(shift_min, field.shift());
+    aux_min_min = std::min(aux_min_min, field.aux_min);
     return true;
   }
 
@@ -210,7 +215,7 @@ class Host {
       env.reset(16);
       env.run(4);
     }
-    env.write_ok(MTH_IRQ_ENABLE, 0x1FFF);
+    env.write_ok(MTH_IRQ_ENABLE, (1u << EVENTS) - 1);
     env.ring_setup(RING_BASE, setup.slots, setup.pages);
     env.write_ok(MTH_GRID_PERIOD, setup.period);
     env.write_ok(MTH_GRID_OFFSET, setup.offset);
@@ -233,6 +238,7 @@ class Host {
           frame.outputs, snapshot.outputs());
     check(frame.body.size() == frame.outputs, "pair %u: body of %zu words", frame.pair,
           frame.body.size());
+    check_trailer(frame, snapshot);
 
     uint32_t flags = 0;
     if (snapshot.bank.unwrap & 1) flags |= 1u << 3;
@@ -290,6 +296,25 @@ class Host {
     have_previous_ = true;
   }
 
+  // The trailer against what the aux lane fixes. Cases of the correction
+  // judge the rest themselves.
+  void check_trailer(const Frame &frame, const Snapshot &snapshot) {
+    uint32_t word = env.trailer_of(frame);
+    LaserField field = LaserField::from(snapshot.laser);
+    bool dark = aux_always_skipped(env.aux_largest, aux_min_min);
+    bool early = frame.seen_cycle < lock_earliest(env.release_cycle, shift_min);
+    const Bank &bank = snapshot.bank;
+    TrailerExpect expect = expect_trailer(
+        field.enable, window_chips(bank.bin_offset, bank.bins, bank.code), dark, early);
+    check(expect.matches(word),
+          "pair %u: trailer 0x%08x, expected 0x%08x under mask 0x%08x, skips at most %u (aux "
+          "lane %s, largest sample %d)",
+          frame.pair, word, expect.value, expect.mask, expect.skip_limit, dark ? "dark" : "lit",
+          env.aux_largest);
+    trailers_dark += dark;
+    trailers_lit += !dark;
+  }
+
   void forget_previous() { have_previous_ = false; }
 
   // stop launching, drain, and account every complete pair once
@@ -327,8 +352,9 @@ class Host {
   void mark_base() { base = env.counts(); }
 
   void summary() {
-    note("frames checked %u: valid words %" PRIu64 ", invalid words %" PRIu64, frames_checked,
-         valid_words, invalid_words);
+    note("frames checked %u: valid words %" PRIu64 ", invalid words %" PRIu64
+         ", trailers with the aux lane dark %u, lit %u",
+         frames_checked, valid_words, invalid_words, trailers_dark, trailers_lit);
   }
 
   Env &env;
@@ -337,6 +363,10 @@ class Host {
   Bank active;
   std::map<uint32_t, Snapshot> epochs;
   bool fault_flags_free = false;
+  uint32_t laser = LASER_RESET;  // staged with every bank
+  uint32_t shift_min = LaserField::from(LASER_RESET).shift();
+  uint32_t aux_min_min = LaserField::from(LASER_RESET).aux_min;
+  unsigned trailers_dark = 0, trailers_lit = 0;
   unsigned frames_checked = 0;
   uint64_t valid_words = 0, invalid_words = 0;
   std::vector<uint32_t> base = std::vector<uint32_t>(EV_COUNT, 0);

@@ -345,7 +345,15 @@ void test_tables(Env &env) {
   uint32_t expected_caps = 1u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
   check(caps == expected_caps, "CAPS 0x%08x, expected 0x%08x", caps, expected_caps);
   uint32_t version = env.read(MTH_VERSION);
-  check(version == 0x00000100, "VERSION 0x%08x, expected 0x00000100 for release 1.0", version);
+  check(version == VERSION_EXPECTED, "VERSION 0x%08x, expected 0x%08x for release 1.1", version,
+        VERSION_EXPECTED);
+  check(env.read(REG_LASER_STATUS) == 0 && env.read(REG_LASER_FREQ) == 0,
+        "LASER_STATUS 0x%08x, LASER_FREQ 0x%08x after reset", env.read(REG_LASER_STATUS),
+        env.read(REG_LASER_FREQ));
+  check(env.read(MTH_STAGING + BANK_LASER) == LASER_RESET &&
+            env.read(MTH_ACTIVE + BANK_LASER) == LASER_RESET,
+        "LASER reads 0x%08x staged, 0x%08x active after reset", env.read(MTH_STAGING + BANK_LASER),
+        env.read(MTH_ACTIVE + BANK_LASER));
   check(env.read(MTH_STAGING + MTH_BANK_FIBERS) == 0, "staging FIBERS not 0 after reset in S");
   check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0, "active FIBERS not 0 after reset in S");
   for (int fiber = 0; fiber < FIBERS; fiber++)
@@ -385,23 +393,24 @@ void test_tables(Env &env) {
   }
   for (int fiber = 0; fiber < FIBERS; fiber++) host.verify_fiber(fiber);
 
-  // check 8 counts the sensors of the enabled fibers: 1,016 outputs fill a page
+  // check 8 counts the sensors of the enabled fibers and the trailer: 1,015
+  // outputs fill a page
   env.write_ok(MTH_GRID_PERIOD, WALK_CLOCKS);
   for (int fiber = 0; fiber < FIBERS; fiber++) host.table_write(sensors_addr(fiber), 0, Expect::OKAY);
   host.table_write(sensors_addr(0), 256, Expect::OKAY);
   host.table_write(sensors_addr(1), 256, Expect::OKAY);
   host.table_write(sensors_addr(2), 256, Expect::OKAY);
-  host.table_write(sensors_addr(3), 249, Expect::OKAY);
+  host.table_write(sensors_addr(3), 248, Expect::OKAY);
   host.table_write(sensors_addr(4), 256, Expect::OKAY);
   Bank bank;
   bank.fibers = 0x0F;
   host.program(bank);
   env.write_ok(MTH_COMMIT, 1);
   uint32_t commit = env.read(MTH_COMMIT);
-  check(commit == (MTH_COMMIT_ERROR | 8u << 8), "COMMIT 0x%08x for 1,017 outputs, expected cause 8",
-        commit);
-  host.table_write(sensors_addr(3), 248, Expect::OKAY);
-  check(host.commit_bank(bank), "commit of 1,016 outputs refused");
+  check(commit == (MTH_COMMIT_ERROR | CAUSE_SLOT << 8),
+        "COMMIT 0x%08x for 1,016 outputs, expected cause 8", commit);
+  host.table_write(sensors_addr(3), 247, Expect::OKAY);
+  check(host.commit_bank(bank), "commit of 1,015 outputs refused");
   check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0x0F, "active FIBERS not taken");
 
   // enabled fibers refuse table writes, others take them, reads always work
