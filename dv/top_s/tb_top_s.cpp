@@ -867,10 +867,67 @@ void test_adjacent(Env &env) {
 
 // ---------------------------------------------------------------- strain
 
+// aux interferometer as in the model study: one chip, +73 kHz, a bias of
+// 1 rad drifting by 2 rad/s, 60 dB per chip
+void nominal_aux(Env &env) {
+  env.optics.aux.enabled = true;
+  env.optics.aux.delay = 8.0;
+  env.optics.aux.offset_hz = 73e3;
+  env.optics.aux.bias = 1.0;
+  env.optics.aux.drift = 2.0;
+  env.optics.aux.snr_chip_db = 60.0;
+}
+
+uint32_t laser_word(bool enable, uint32_t bandwidth) {
+  LaserField field;
+  field.enable = enable;
+  field.bandwidth = bandwidth;
+  return field.word();
+}
+
+// LASER_STATUS polled between frames until LOCKED; the clock of the first
+// locked read, or 0
+uint64_t wait_lock(Env &env, uint64_t limit) {
+  uint64_t end = env.cycle + limit;
+  while (env.cycle < end) {
+    env.run_polling(4000);
+    if (env.read(REG_LASER_STATUS) & 1) return env.cycle;
+  }
+  return 0;
+}
+
+// Tracker state once locked. The magnitude is the DDC gain of 3 times the
+// vectoring gain of 1.6468 on the aux amplitude, and the frequency gives the
+// beat offset.
+void check_locked_status(Env &env) {
+  uint32_t status = env.read(REG_LASER_STATUS);
+  int32_t freq = int32_t(env.read(REG_LASER_FREQ));
+  double beat_hz = double(freq) * 60e6 / 4294967296.0;
+  double magnitude = double(status >> 16);
+  double nominal = 3.0 * 1.6468 * env.optics.aux.amplitude;
+  note("LASER_STATUS 0x%08x (stage %u, magnitude %.0f, nominal %.0f), beat offset %.1f Hz, set "
+       "%.1f Hz",
+       status, status >> 1 & 3, magnitude, nominal, beat_hz, env.optics.aux.offset_hz);
+  check((status & 7) == (1u | 2u << 1), "LASER_STATUS 0x%08x, expected locked in stage 2", status);
+  check(std::fabs(magnitude / nominal - 1.0) < 0.03, "aux magnitude %.0f, nominal %.0f", magnitude,
+        nominal);
+  check(std::fabs(beat_hz - env.optics.aux.offset_hz) < 5e3, "beat offset %.1f Hz, set %.1f Hz",
+        beat_hz, env.optics.aux.offset_hz);
+}
+
+// chips until LOCKED from the first launch: 2^(s+1) + 17,400, with room for
+// the aid's and the windows' rounding
+uint64_t lock_clocks(uint32_t bandwidth) {
+  return 8ull * ((2ull << (8 + bandwidth)) + 17400) * 3 / 2;
+}
+
 // Design review S6: a common reference reflector paired with 40 others, two
 // sensors ending on one reflector, and a sinusoidal strain from bin 50 on.
-// Accumulated sensor phase against the injected strain.
-void strain_scene(Env &env, double linewidth_hz) {
+// Accumulated sensor phase against the injected strain. With the correction
+// the tracker locks first, the pairs before the lock are measured from the
+// first pair after the origin and the corrected ones from the first corrected
+// pair.
+void strain_scene(Env &env, double linewidth_hz, bool corrected = false) {
   Host host(env);
   Setup setup;
   setup.period = 4300;
@@ -885,7 +942,12 @@ void strain_scene(Env &env, double linewidth_hz) {
   const uint32_t strain_bin = 50;
   env.optics.config.strain_fiber = 2;
   env.optics.config.strain_lag = strain_bin + bank.bin_offset;
-  env.record_samples = true;
+  env.record_samples = !corrected;
+  const uint32_t bandwidth = 6;
+  if (corrected) {
+    nominal_aux(env);
+    host.laser = laser_word(true, bandwidth);
+  }
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 11 + 5);
 
@@ -908,9 +970,18 @@ void strain_scene(Env &env, double linewidth_hz) {
   host.load_fiber(1, plain, {{0, 1}});
   check(host.commit_bank(bank), "commit refused");
   start(host, 4);
+  uint64_t locked_at = 0;
+  if (corrected) {
+    locked_at = wait_lock(env, lock_clocks(bandwidth));
+    check(locked_at != 0, "tracker not locked %llu clocks after the origin",
+          (unsigned long long)(env.cycle - env.origin));
+    note("tracker locked %llu clocks after the origin", (unsigned long long)(locked_at - env.origin));
+    check_locked_status(env);
+  }
   env.run_polling(50 * 2 * setup.period);
+  if (corrected) check_locked_status(env);
   host.account_pairs();
-  compare_with_model(env, host, false, false);
+  if (!corrected) compare_with_model(env, host, false, false);
 
   // strain seen by a reflector: the mean over A and B at the middle of its echo
   uint32_t chips = 1u << bank.code;
@@ -922,37 +993,73 @@ void strain_scene(Env &env, double linewidth_hz) {
     return 0.5 * (env.optics.strain_phase(a_launch + echo) +
                   env.optics.strain_phase(a_launch + setup.period + echo));
   };
-  const Frame *init = nullptr;
-  double sum_square = 0, worst = 0, largest = 0;
-  unsigned used = 0, still = 0, still_bad = 0;
-  for (const Frame &frame : env.frames) {
-    if (frame.flags & 1) init = &frame;
-    if (!init || frame.body.size() != sensors.size() + 1) continue;
-    for (size_t index = 0; index < sensors.size(); index++) {
-      uint32_t first = bins[sensors[index].first], second = bins[sensors[index].second];
-      double truth = strain_at(frame.pair, second) - strain_at(frame.pair, first) -
-                     (strain_at(init->pair, second) - strain_at(init->pair, first));
-      double measured = word_phase(frame.body[1 + index]);
-      if (strain_at(frame.pair, second) == strain_at(frame.pair, first)) {
-        still++;
-        if (std::fabs(measured) > 0.05) still_bad++;
+  struct Tracking {
+    double sum_square = 0, worst = 0, largest = 0;
+    unsigned used = 0, still = 0, still_bad = 0;
+    double rms() const { return used ? std::sqrt(sum_square / used) : 0.0; }
+  };
+
+  // frames of one kind from the first of them on, against that first one
+  auto track = [&](bool applied) {
+    Tracking result;
+    const Frame *init = nullptr;
+    for (size_t number = 0; number < env.frames.size(); number++) {
+      const Frame &frame = env.frames[number];
+      bool kind = env.trailers[number] & TRAILER_APPLIED;
+      if (kind != applied) {
+        if (applied && init) init = nullptr;
         continue;
       }
-      double error = measured - truth;
-      sum_square += error * error;
-      worst = std::max(worst, std::fabs(error));
-      largest = std::max(largest, std::fabs(truth));
-      used++;
+      if (frame.flags & 1 || (applied && !init)) init = &frame;
+      if (!init || frame.body.size() != sensors.size() + 1) continue;
+      for (size_t index = 0; index < sensors.size(); index++) {
+        uint32_t first = bins[sensors[index].first], second = bins[sensors[index].second];
+        double truth = strain_at(frame.pair, second) - strain_at(frame.pair, first) -
+                       (strain_at(init->pair, second) - strain_at(init->pair, first));
+        double measured = word_phase(frame.body[1 + index]) - word_phase(init->body[1 + index]);
+        if (strain_at(frame.pair, second) == strain_at(frame.pair, first)) {
+          result.still++;
+          if (std::fabs(measured) > 0.05) result.still_bad++;
+          continue;
+        }
+        double error = measured - truth;
+        result.sum_square += error * error;
+        result.worst = std::max(result.worst, std::fabs(error));
+        result.largest = std::max(result.largest, std::fabs(truth));
+        result.used++;
+      }
     }
-  }
-  double rms = used ? std::sqrt(sum_square / used) : 0.0;
-  note("strain tracking at a laser linewidth of %.0f Hz over %u sensor outputs: rms %.2f mrad, "
+    return result;
+  };
+
+  Tracking before = track(false);
+  note("strain tracking at a laser linewidth of %.0f Hz%s over %u sensor outputs: rms %.2f mrad, "
        "worst %.2f mrad, largest phase %.2f rad; sensors off the strain %u, moving %u",
-       env.optics.linewidth(), used, rms * 1e3, worst * 1e3, largest, still, still_bad);
-  check(used >= 400, "only %u tracking outputs", used);
-  check(largest > 1.0, "strain phase stayed small (%.2f rad)", largest);
-  check(rms < 0.020, "tracking error %.2f mrad rms above 20 mrad", rms * 1e3);
-  check(still_bad == 0, "%u sensors off the strain moved by over 50 mrad", still_bad);
+       env.optics.linewidth(), corrected ? ", pairs before the lock, uncorrected" : "", before.used,
+       before.rms() * 1e3, before.worst * 1e3, before.largest, before.still, before.still_bad);
+  Tracking result = before;
+  if (corrected) {
+    result = track(true);
+    note("strain tracking at a laser linewidth of %.0f Hz with the correction over %u sensor "
+         "outputs: rms %.2f mrad, worst %.2f mrad, largest phase %.2f rad; sensors off the "
+         "strain %u, moving %u",
+         env.optics.linewidth(), result.used, result.rms() * 1e3, result.worst * 1e3,
+         result.largest, result.still, result.still_bad);
+    unsigned after_lock = 0, applied = 0;
+    for (size_t number = 0; number < env.frames.size(); number++) {
+      uint64_t launch = env.grid_point(2ull * env.frames[number].pair) + setup.launch_delay;
+      if (launch < locked_at) continue;
+      after_lock++;
+      applied += env.trailers[number] == (TRAILER_ENABLED | TRAILER_APPLIED);
+    }
+    check(after_lock >= 40 && applied == after_lock,
+          "%u of %u frames launched after the lock corrected without a skip or a loss of lock",
+          applied, after_lock);
+  }
+  check(result.used >= 400, "only %u tracking outputs", result.used);
+  check(result.largest > 1.0, "strain phase stayed small (%.2f rad)", result.largest);
+  check(result.rms() < 0.020, "tracking error %.2f mrad rms above 20 mrad", result.rms() * 1e3);
+  check(result.still_bad == 0, "%u sensors off the strain moved by over 50 mrad", result.still_bad);
   host.summary();
   env.print_counts("end");
 }
@@ -961,6 +1068,10 @@ void test_strain(Env &env) { strain_scene(env, 0.0); }
 
 // the same scene with a laser of 100 Hz linewidth
 void test_strain_laser(Env &env) { strain_scene(env, 100.0); }
+
+// the same with the correction, at the linewidth where the bound is first
+// exceeded without it
+void test_laser_strain(Env &env) { strain_scene(env, 100.0, true); }
 
 // ---------------------------------------------------------------- commit
 
@@ -1752,7 +1863,7 @@ void test_reset(Env &env) {
           env.host.write_resp());
     check(env.host.read_result().data == 0, "frame counter %u right after reset",
           env.host.read_result().data);
-    for (int event = 0; event < EV_COUNT; event++)
+    for (int event = 0; event < EVENTS; event++)
       check(env.count(event) == 0, "COUNT[%d] = %u after reset", event, env.count(event));
     check(env.read(MTH_STATUS) == MTH_STATUS_DMA_IDLE, "STATUS 0x%08x after reset",
           env.read(MTH_STATUS));
@@ -1763,6 +1874,286 @@ void test_reset(Env &env) {
   check(end[EV_B_WITHOUT_A] == 0, "B without A after reset");
   host.summary();
   env.print_counts("end");
+}
+
+// Check 11 refuses the correction with fiber 7 and check 12 a bandwidth
+// outside 2 to 14, with nothing applied. An accepted bank with the
+// correction runs on a dark aux lane, so the tracker never leaves the aid
+// and every pair is degraded and left uncorrected.
+void test_laser_refused(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4400;
+  Bank &bank = setup.bank;
+  bank.window(6, 100, 0, 112);
+  bank.unwrap = 1;
+  env.optics.config.noise(40, 1.0);
+  env.record_samples = true;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 29 + 7);
+  // fiber 7 is marked but its lane stays dark
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 6; bin < bank.bins; bin += 12) {
+      if (fiber < 7)
+        place(env, bitmap, fiber, bin, random_reflector(random, 80, 160), bank);
+      else
+        mark(bitmap, bin);
+    }
+    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 2}, {0, 5}, {3, 7}});
+  }
+
+  // a refused commit names its cause and leaves the active bank and epoch
+  auto refuse = [&](uint32_t fibers, uint32_t laser, uint32_t cause, const char *what) {
+    uint32_t epoch = env.read(MTH_EPOCH);
+    uint32_t active_fibers = env.read(MTH_ACTIVE + MTH_BANK_FIBERS);
+    uint32_t active_laser = env.read(MTH_ACTIVE + BANK_LASER);
+    Bank trial = bank;
+    trial.fibers = fibers;
+    host.laser = laser;
+    host.program(trial);
+    env.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+    uint32_t commit = env.read(MTH_COMMIT);
+    check(commit == (MTH_COMMIT_ERROR | cause << 8), "%s: COMMIT 0x%08x, expected cause %u", what,
+          commit, cause);
+    check(env.read(MTH_EPOCH) == epoch, "%s: EPOCH moved", what);
+    check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == active_fibers &&
+              env.read(MTH_ACTIVE + BANK_LASER) == active_laser,
+          "%s: active FIBERS 0x%02x LASER 0x%08x, before 0x%02x 0x%08x", what,
+          env.read(MTH_ACTIVE + MTH_BANK_FIBERS), env.read(MTH_ACTIVE + BANK_LASER), active_fibers,
+          active_laser);
+  };
+  auto accept = [&](uint32_t fibers, uint32_t laser, uint32_t cause_kept, const char *what) {
+    Bank trial = bank;
+    trial.fibers = fibers;
+    host.laser = laser;
+    check(host.commit_bank(trial), "%s: refused, COMMIT 0x%08x", what, env.commit_value);
+    uint32_t commit = env.read(MTH_COMMIT);
+    check(commit == cause_kept << 8, "%s: COMMIT 0x%08x, expected cause %u kept", what, commit,
+          cause_kept);
+    check(env.read(MTH_ACTIVE + BANK_LASER) == laser, "%s: active LASER 0x%08x, committed 0x%08x",
+          what, env.read(MTH_ACTIVE + BANK_LASER), laser);
+  };
+
+  refuse(0xFF, laser_word(true, 8), CAUSE_LASER_FIBER, "fiber 7 with the correction");
+  refuse(0x80, laser_word(true, 6), CAUSE_LASER_FIBER, "fiber 7 alone with the correction");
+  refuse(0xFF, laser_word(true, 1), CAUSE_LASER_FIBER, "fiber 7 and bandwidth 1");
+  refuse(0x7F, laser_word(true, 1), CAUSE_LASER_BANDWIDTH, "bandwidth 1");
+  refuse(0x7F, laser_word(true, 15), CAUSE_LASER_BANDWIDTH, "bandwidth 15");
+  refuse(0x7F, laser_word(true, 0), CAUSE_LASER_BANDWIDTH, "bandwidth 0");
+  refuse(0xFF, laser_word(false, 15), CAUSE_LASER_BANDWIDTH, "bandwidth 15 without the correction");
+  accept(0xFF, laser_word(false, 8), CAUSE_LASER_BANDWIDTH, "fiber 7 without the correction");
+  accept(0x7F, laser_word(true, 2), CAUSE_LASER_BANDWIDTH, "bandwidth 2");
+  accept(0x7F, laser_word(true, 14), CAUSE_LASER_BANDWIDTH, "bandwidth 14");
+  LaserField field = LaserField::from(laser_word(true, 6));
+  field.gain = 1100;
+  field.aux_min = 80;
+  accept(0x7F, field.word(), CAUSE_LASER_BANDWIDTH, "gain 1100, aux minimum 80");
+
+  start(host, 2);
+  refuse(0xFF, laser_word(true, 6), CAUSE_LASER_FIBER, "fiber 7 with the correction, running");
+  env.run_polling(20 * 2 * setup.period);
+  uint32_t status = env.read(REG_LASER_STATUS);
+  uint32_t freq = env.read(REG_LASER_FREQ);
+  check((status & 7) == 0 && (status >> 16) < 16 * field.aux_min && freq == 0,
+        "dark aux lane: LASER_STATUS 0x%08x, LASER_FREQ 0x%08x", status, freq);
+  host.account_pairs();
+  ModelResult model = compare_with_model(env, host, false, false);
+  check(model.compared >= 15 && model.matched == model.compared,
+        "%u of %u frames equal to the chain without the correction", model.matched, model.compared);
+
+  // every complete pair gives a degraded verdict, discarded ones too
+  std::map<int64_t, unsigned> points;
+  for (const Launch &launch : env.launches) {
+    int64_t k = launch.cycle >= env.origin ? env.grid_index(launch.cycle) : -1;
+    if (k >= 0) points[k / 2] |= 1u << (k & 1);
+  }
+  uint32_t complete = 0;
+  for (const auto &entry : points) complete += entry.second == 3;
+  uint32_t degraded = env.count(EVENT_LASER);
+  unsigned applied = 0;
+  for (uint32_t word : env.trailers) applied += (word & TRAILER_APPLIED) != 0;
+  note("complete pairs %u, COUNT[13] %u, frames %zu, applied %u", complete, degraded,
+       env.frames.size(), applied);
+  check(degraded == complete, "COUNT[13] %u for %u complete pairs with the correction", degraded,
+        complete);
+  check(env.read(MTH_IRQ_STATUS) >> EVENT_LASER & 1, "IRQ_STATUS bit 13 not set");
+  check(applied == 0, "%u frames applied the correction", applied);
+  check(host.trailers_lit == 0 && host.trailers_dark == env.frames.size(),
+        "trailers judged on a dark aux lane %u of %zu", host.trailers_dark, env.frames.size());
+  host.summary();
+  env.print_counts("end");
+}
+
+// Full load with the correction: 256 sensors on each of fibers 0 to 6 (the
+// most with fiber 7 off), 512-chip codes, a grid of 20 kHz and a wide loop.
+// After the lock every pair is corrected and every frame published.
+void test_laser_full(Env &env) {
+  Host host(env);
+  Setup setup;
+  Bank &bank = setup.bank;
+  bank.window(9, 1000, 0, 1100);
+  bank.fibers = 0x7F;
+  bank.unwrap = 1;
+  setup.period = 24000;
+  setup.pages = 2;
+  setup.slots = 8;
+  env.optics.config.noise(40, 2.0);
+  nominal_aux(env);
+  const uint32_t bandwidth = 2;
+  host.laser = laser_word(true, bandwidth);
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 19 + 3);
+  for (int fiber = 0; fiber < 7; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 0; bin < bank.bins; bin += 2)
+      place(env, bitmap, fiber, bin + (fiber & 1), random_reflector(random, 15, 40), bank);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors;
+    for (uint32_t index = 0; index < SENSOR_MAX; index++)
+      sensors.push_back({uint32_t(random() % 500), uint32_t(random() % 500)});
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  check(host.commit_bank(bank), "commit refused, COMMIT 0x%08x", env.commit_value);
+  start(host, 1);
+  uint64_t locked_at = wait_lock(env, lock_clocks(bandwidth));
+  check(locked_at != 0, "tracker not locked %llu clocks after the origin",
+        (unsigned long long)(env.cycle - env.origin));
+  note("tracker locked %llu clocks after the origin", (unsigned long long)(locked_at - env.origin));
+  check_locked_status(env);
+  env.run_polling(8 * 2 * setup.period);
+  check_locked_status(env);
+  std::vector<uint32_t> end = host.account_pairs();
+
+  unsigned after_lock = 0, applied = 0, sensors = 0;
+  for (size_t number = 0; number < env.frames.size(); number++) {
+    const Frame &frame = env.frames[number];
+    sensors = std::max<unsigned>(sensors, frame.outputs);
+    if (env.grid_point(2ull * frame.pair) + setup.launch_delay < locked_at) continue;
+    after_lock++;
+    applied += env.trailers[number] == (TRAILER_ENABLED | TRAILER_APPLIED);
+  }
+  uint32_t drops = end[EV_RING_FULL] + end[EV_OVERFLOW] + end[EV_WRITE_ERROR];
+  note("frames %zu of %u sensors, after the lock %u, corrected without a skip %u, drops %u, "
+       "COUNT[13] %u",
+       env.frames.size(), sensors, after_lock, applied, drops, env.count(EVENT_LASER));
+  check(sensors == 7 * SENSOR_MAX, "frames of %u sensors", sensors);
+  check(after_lock >= 7 && applied == after_lock,
+        "%u of %u frames launched after the lock corrected without a skip or a loss of lock",
+        applied, after_lock);
+  check(drops == 0, "%u frames dropped", drops);
+  host.summary();
+  env.print_counts("end");
+}
+
+// S reflectors 80 chips apart (bins 20, 100 and 180) on fibers 0 to 6, with
+// sensors over both neighbours and over the outer two. The run with the
+// laser corrects the pairs after the lock; the run without the laser is
+// left uncorrected and gives the reference of every phase.
+struct TargetRun {
+  std::map<uint32_t, std::vector<double>> phases;  // by pair
+  std::map<uint32_t, uint32_t> trailers;
+  std::set<uint32_t> init;
+};
+
+constexpr uint32_t TARGET_SPACING = 80;
+constexpr unsigned TARGET_PAIRS = 100;
+
+TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth, bool corrected) {
+  Env env(context, seed);
+  Host host(env);
+  Setup setup;
+  setup.period = 4400;
+  Bank &bank = setup.bank;
+  bank.window(6, 200, 0, 200);
+  bank.fibers = 0x7F;
+  bank.unwrap = 1;
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.linewidth_hz = linewidth;
+  nominal_aux(env);
+  const uint32_t bandwidth = 6;
+  host.laser = laser_word(corrected, bandwidth);
+  host.bring_up(setup);
+  std::mt19937_64 random(77);
+  for (int fiber = 0; fiber < 7; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 20; bin < bank.bins; bin += TARGET_SPACING)
+      place(env, bitmap, fiber, bin, random_reflector(random, 150, 300), bank);
+    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 2}, {0, 2}});
+  }
+  check(host.commit_bank(bank), "commit refused, COMMIT 0x%08x", env.commit_value);
+  start(host, 1);
+  env.run_polling(uint64_t(TARGET_PAIRS) * 2 * setup.period);
+  TargetRun run;
+  if (corrected) {
+    check(env.read(REG_LASER_STATUS) & 1, "tracker not locked at the end of the run");
+    check_locked_status(env);
+  }
+  host.account_pairs();
+  for (size_t number = 0; number < env.frames.size(); number++) {
+    const Frame &frame = env.frames[number];
+    if (frame.outputs != 21 || frame.body.size() != 21) continue;
+    std::vector<double> &phases = run.phases[frame.pair];
+    for (uint32_t word : frame.body) phases.push_back(word_phase(word));
+    run.trailers[frame.pair] = env.trailers[number];
+    if (frame.flags & 1) run.init.insert(frame.pair);
+  }
+  host.summary();
+  env.print_counts(corrected ? "with the laser, corrected after the lock" : "without the laser");
+  return run;
+}
+
+// Laser-induced phase noise of a sensor is its phase with the laser less its
+// phase without it. The mean of each sensor over a set of pairs is removed,
+// because the accumulated phase carries the noise of its first pair.
+void test_laser_target(VerilatedContext *context, uint64_t seed) {
+  std::printf("laser linewidth 5000 Hz, aux lane 60 dB per chip, tau_a 8 samples\n");
+  TargetRun laser = target_run(context, seed, 5000.0, true);
+  TargetRun dark = target_run(context, seed, 0.0, false);
+
+  // neighbours over 80 chips, outer sensors over 160
+  auto measure = [&](bool applied, bool neighbours, unsigned *count) {
+    std::map<size_t, std::vector<double>> differences;
+    for (const auto &entry : laser.phases) {
+      auto other = dark.phases.find(entry.first);
+      if (other == dark.phases.end()) continue;
+      uint32_t word = laser.trailers[entry.first];
+      if (applied != ((word & TRAILER_APPLIED) != 0)) continue;
+      if (laser.init.count(entry.first) || dark.init.count(entry.first)) continue;
+      for (size_t index = 0; index < entry.second.size(); index++) {
+        bool near = index % 3 != 2;
+        if (near != neighbours) continue;
+        differences[index].push_back(entry.second[index] - other->second[index]);
+      }
+    }
+    double sum_square = 0;
+    *count = 0;
+    for (const auto &entry : differences) {
+      double mean = 0;
+      for (double value : entry.second) mean += value;
+      mean /= double(entry.second.size());
+      for (double value : entry.second) sum_square += (value - mean) * (value - mean);
+      *count += unsigned(entry.second.size());
+    }
+    return *count ? std::sqrt(sum_square / *count) : 0.0;
+  };
+
+  unsigned count[4];
+  double plain_near = measure(false, true, &count[0]);
+  double fixed_near = measure(true, true, &count[1]);
+  double plain_far = measure(false, false, &count[2]);
+  double fixed_far = measure(true, false, &count[3]);
+  double gain_near = 20 * std::log10(plain_near / std::max(fixed_near, 1e-9));
+  double gain_far = 20 * std::log10(plain_far / std::max(fixed_far, 1e-9));
+  note("laser-induced phase noise over 80 chips: %.2f mrad rms uncorrected (%u outputs), %.2f "
+       "mrad corrected (%u outputs), %.1f dB lower",
+       plain_near * 1e3, count[0], fixed_near * 1e3, count[1], gain_near);
+  note("laser-induced phase noise over 160 chips: %.2f mrad rms uncorrected (%u outputs), %.2f "
+       "mrad corrected (%u outputs), %.1f dB lower",
+       plain_far * 1e3, count[2], fixed_far * 1e3, count[3], gain_far);
+  check(count[0] >= 400 && count[1] >= 400, "only %u uncorrected and %u corrected outputs",
+        count[0], count[1]);
+  check(gain_near >= 20.0, "laser-induced phase noise over 80 chips %.1f dB lower, target 20 dB",
+        gain_near);
 }
 
 const TestCase<Env> tests[] = {
@@ -1785,6 +2176,10 @@ const TestCase<Env> tests[] = {
     {"ring_full", test_ring_full, nullptr},
     {"reset", test_reset, nullptr},
     {"window", test_window, nullptr},
+    {"laser_refused", test_laser_refused, nullptr},
+    {"laser_full", test_laser_full, nullptr},
+    {"laser_strain", test_laser_strain, nullptr},
+    {"laser_target", nullptr, test_laser_target},
 };
 
 }  // namespace
