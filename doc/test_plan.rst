@@ -50,7 +50,7 @@ sets its own linewidth, and ``+linewidth=N`` sets it for a whole run.
 
    * - Cases
      - Laser linewidth
-   * - ``top_strain_laser``, ``top_s_strain_laser``
+   * - ``top_strain_laser``, ``top_s_strain_laser``, ``top_s_laser_strain``
      - 100 Hz
    * - ``top_s_random``
      - 300 Hz
@@ -60,6 +60,8 @@ sets its own linewidth, and ``+linewidth=N`` sets it for a whole run.
      - 1 kHz
    * - ``top_frames``, ``port_frames``
      - 2 kHz
+   * - ``top_s_laser_target``
+     - 5 kHz
    * - Every other top-level and port-only case
      - 0
    * - ``refpath_*``
@@ -432,6 +434,46 @@ Sensing path
      - ``model_laser_study``, ``model_laser_target_d`` and
        ``model_laser_target_s`` (the last two known failures)
      - (measured by the cases)
+   * - The trailer word of every S and port-only frame with the correction
+       disabled: ENABLED, APPLIED and DEGRADED are 0. On a dark aux lane
+       (fiber 7 without light in S) LOCK_LOST is 1 and both skip counts equal
+       the chips of the window. When fiber 7 carries sensing light only the
+       skip counts' bound and LOCK_LOST before the earliest possible lock are
+       fixed without the bit-true model, and only these are checked.
+     - Every ``top_s_*`` and ``port_*`` case
+     - (checked by the cases)
+   * - In S a commit of the correction with fiber 7 enabled is refused with
+       cause 11, and one with ``LASER.BANDWIDTH`` of 0, 1 or 15 with cause
+       12, leaving the active bank and the epoch. Bandwidths 2 and 14 are
+       taken. With the correction on a dark aux lane every complete pair is
+       degraded (event 13) and left uncorrected, and its frame equals the
+       bit-true chain without the correction.
+     - ``top_s_laser_refused``
+     - (checked by the case)
+   * - S at full load with the correction: 1,792 sensors, 256 on each of
+       fibers 0 to 6, which is the most the block takes with fiber 7
+       disabled, 512-chip codes and a 20 kHz grid. After the lock every pair
+       is corrected without a skip and every frame is published.
+       ``LASER.BANDWIDTH`` is 2, a wide loop that locks within a few pairs,
+       because the case is about load and not about the loop's range.
+     - ``top_s_laser_full``
+     - (checked by the case)
+   * - Strain tracking in S at a 100 Hz laser with the correction, under 20
+       mrad rms over the corrected pairs, with ``LASER.BANDWIDTH`` 6 from the
+       bandwidth rule for a round trip of 110 chips. The pairs before the
+       lock give the figure without the correction.
+     - ``top_s_laser_strain``
+     - (measured by the case)
+   * - Laser-induced phase noise of S sensors over reflectors 80 chips apart
+       (and 160), 64-chip codes, a 5 kHz laser, 60 dB aux SNR per chip, tau_a
+       of one chip and ``LASER.BANDWIDTH`` 6: at least 20 dB lower with the
+       correction. The run with the laser corrects the pairs after the lock
+       and leaves those before it uncorrected, and a run without the laser
+       on the same scatterers gives the reference phases. The
+       double-precision model reaches 17.8 dB, so the case is a known
+       failure.
+     - ``top_s_laser_target``
+     - (measured by the case)
 
 Every accuracy case prints the phase error over both selections of the
 interface specification ("Invariants and accuracy") and checks the 2 mrad

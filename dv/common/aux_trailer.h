@@ -8,20 +8,23 @@ constexpr uint32_t VERSION_EXPECTED = 0x00000101;
 constexpr uint32_t REG_LASER_STATUS = 0x0034;
 constexpr uint32_t REG_LASER_FREQ = 0x0038;
 constexpr uint32_t BANK_LASER = 0x3C;
-constexpr uint32_t LASER_RESET = 0x04040080;
 constexpr int EVENT_LASER = 13;
 constexpr int EVENTS = 14;
 constexpr uint32_t CAUSE_SLOT = 8;
 constexpr uint32_t CAUSE_LASER_FIBER = 11;
 constexpr uint32_t CAUSE_LASER_BANDWIDTH = 12;
 
-// trailer word
-constexpr uint32_t TRAILER_ENABLED = 1u << 0;
-constexpr uint32_t TRAILER_APPLIED = 1u << 1;
-constexpr uint32_t TRAILER_DEGRADED = 1u << 2;
-constexpr uint32_t TRAILER_LOCK_LOST = 1u << 3;
-constexpr uint32_t TRAILER_RESERVED = 0xF0000000u;
+// LASER reset word and the trailer word, apart from the names of the D
+// environment
+namespace aux {
+constexpr uint32_t LASER_RESET = 0x04040080;
+constexpr uint32_t ENABLED = 1u << 0;
+constexpr uint32_t APPLIED = 1u << 1;
+constexpr uint32_t DEGRADED = 1u << 2;
+constexpr uint32_t LOCK_LOST = 1u << 3;
+constexpr uint32_t RESERVED = 0xF0000000u;
 constexpr uint32_t SKIP_MAX = 4095;
+}  // namespace aux
 
 inline uint32_t trailer_skips_a(uint32_t word) { return word >> 4 & 0xFFF; }
 inline uint32_t trailer_skips_b(uint32_t word) { return word >> 16 & 0xFFF; }
@@ -75,7 +78,7 @@ inline uint64_t lock_earliest(uint64_t release_cycle, uint32_t shift_min) {
 struct TrailerExpect {
   uint32_t value = 0;
   uint32_t mask = 0;
-  uint32_t skip_limit = SKIP_MAX;
+  uint32_t skip_limit = aux::SKIP_MAX;
 
   bool matches(uint32_t word) const {
     return (word & mask) == value && trailer_skips_a(word) <= skip_limit &&
@@ -90,14 +93,14 @@ struct TrailerExpect {
 inline TrailerExpect expect_trailer(bool enabled, uint32_t window, bool all_skipped,
                                     bool before_lock) {
   TrailerExpect expect;
-  uint32_t skips = std::min(window, SKIP_MAX);
+  uint32_t skips = std::min(window, aux::SKIP_MAX);
   expect.skip_limit = skips;
-  expect.mask = TRAILER_RESERVED | TRAILER_ENABLED;
-  expect.value = enabled ? TRAILER_ENABLED : 0;
-  if (!enabled) expect.mask |= TRAILER_APPLIED | TRAILER_DEGRADED;
+  expect.mask = aux::RESERVED | aux::ENABLED;
+  expect.value = enabled ? aux::ENABLED : 0;
+  if (!enabled) expect.mask |= aux::APPLIED | aux::DEGRADED;
   if (all_skipped || before_lock) {
-    expect.mask |= TRAILER_APPLIED | TRAILER_DEGRADED | TRAILER_LOCK_LOST;
-    expect.value |= TRAILER_LOCK_LOST | (enabled ? TRAILER_DEGRADED : 0);
+    expect.mask |= aux::APPLIED | aux::DEGRADED | aux::LOCK_LOST;
+    expect.value |= aux::LOCK_LOST | (enabled ? aux::DEGRADED : 0);
   }
   if (all_skipped) {
     expect.mask |= 0x0FFFFFF0u;

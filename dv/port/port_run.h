@@ -28,7 +28,7 @@ struct Bank {
   uint32_t fade = 0;
   uint32_t unwrap = MTH_UNWRAP_ACCUMULATE;
   uint32_t mod_delay = 64;
-  uint32_t laser = LASER_RESET;
+  uint32_t laser = aux::LASER_RESET;
 
   // D frames only
   uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }

@@ -47,15 +47,6 @@ class Env : public TopEnv {
   std::vector<BurstRun> burst_runs;  // finished or cut-off frames at memory
   uint64_t burst_order_errors = 0;
 
-  // trailer words by frame, as read with the frame; a frame being read is
-  // not in frames yet
-  std::vector<uint32_t> trailers;
-  uint32_t trailer_of(const Frame &frame) const {
-    for (size_t index = 0; index < frames.size() && index < trailers.size(); index++)
-      if (&frames[index] == &frame) return trailers[index];
-    return latest_trailer_;
-  }
-
   // largest magnitude on the aux lane (fiber 7's) since reset
   int aux_largest = 0;
 
@@ -63,20 +54,6 @@ class Env : public TopEnv {
   void released() override {
     runs_.clear();
     aux_largest = 0;
-  }
-
-  // the trailer follows the body, padding follows the trailer
-  void frame_read(const Frame &frame) override {
-    uint64_t base = slot_address(frame.slot);
-    uint64_t at = 32 + 4ull * frame.outputs;
-    latest_trailer_ = at < slot_bytes() ? mem.read32(base + at) : 0;
-    trailers.push_back(latest_trailer_);
-    uint64_t padded = std::min<uint64_t>((at + 4 + 255) / 256 * 256, slot_bytes());
-    for (uint64_t offset = at + 4; offset < padded; offset += 4) {
-      uint32_t word = mem.read32(base + offset);
-      check(word == 0, "frame pair %u: padding word at byte %llu is 0x%08x", frame.pair,
-            (unsigned long long)offset, word);
-    }
   }
 
   void monitor(bool in_reset) override {
@@ -119,5 +96,4 @@ class Env : public TopEnv {
 
  private:
   std::vector<BurstRun> runs_;
-  uint32_t latest_trailer_ = 0;
 };

@@ -52,7 +52,7 @@ struct Tables {
 struct Snapshot {
   Bank bank;
   Tables tables;
-  uint32_t laser = LASER_RESET;
+  uint32_t laser = aux::LASER_RESET;
 
   bool enabled(int fiber) const { return bank.fibers >> fiber & 1; }
 
@@ -182,9 +182,10 @@ class Host {
   }
 
   void program(const Bank &bank) {
-    env.stage_bank(bank);
-    env.stage(BANK_LASER, laser);
-    staged = bank;
+    Bank with_laser = bank;
+    with_laser.laser = laser;
+    env.stage_bank(with_laser);
+    staged = with_laser;
   }
 
   // the epoch the next apply will carry, with the tables as they stand
@@ -299,7 +300,7 @@ class Host {
   // The trailer against what the aux lane fixes. Cases of the correction
   // judge the rest themselves.
   void check_trailer(const Frame &frame, const Snapshot &snapshot) {
-    uint32_t word = env.trailer_of(frame);
+    uint32_t word = frame.trailer;
     LaserField field = LaserField::from(snapshot.laser);
     bool dark = aux_always_skipped(env.aux_largest, aux_min_min);
     bool early = frame.seen_cycle < lock_earliest(env.release_cycle, shift_min);
@@ -363,9 +364,9 @@ class Host {
   Bank active;
   std::map<uint32_t, Snapshot> epochs;
   bool fault_flags_free = false;
-  uint32_t laser = LASER_RESET;  // staged with every bank
-  uint32_t shift_min = LaserField::from(LASER_RESET).shift();
-  uint32_t aux_min_min = LaserField::from(LASER_RESET).aux_min;
+  uint32_t laser = aux::LASER_RESET;  // staged with every bank
+  uint32_t shift_min = LaserField::from(aux::LASER_RESET).shift();
+  uint32_t aux_min_min = LaserField::from(aux::LASER_RESET).aux_min;
   unsigned trailers_dark = 0, trailers_lit = 0;
   unsigned frames_checked = 0;
   uint64_t valid_words = 0, invalid_words = 0;

@@ -350,8 +350,8 @@ void test_tables(Env &env) {
   check(env.read(REG_LASER_STATUS) == 0 && env.read(REG_LASER_FREQ) == 0,
         "LASER_STATUS 0x%08x, LASER_FREQ 0x%08x after reset", env.read(REG_LASER_STATUS),
         env.read(REG_LASER_FREQ));
-  check(env.read(MTH_STAGING + BANK_LASER) == LASER_RESET &&
-            env.read(MTH_ACTIVE + BANK_LASER) == LASER_RESET,
+  check(env.read(MTH_STAGING + BANK_LASER) == aux::LASER_RESET &&
+            env.read(MTH_ACTIVE + BANK_LASER) == aux::LASER_RESET,
         "LASER reads 0x%08x staged, 0x%08x active after reset", env.read(MTH_STAGING + BANK_LASER),
         env.read(MTH_ACTIVE + BANK_LASER));
   check(env.read(MTH_STAGING + MTH_BANK_FIBERS) == 0, "staging FIBERS not 0 after reset in S");
@@ -1005,7 +1005,7 @@ void strain_scene(Env &env, double linewidth_hz, bool corrected = false) {
     const Frame *init = nullptr;
     for (size_t number = 0; number < env.frames.size(); number++) {
       const Frame &frame = env.frames[number];
-      bool kind = env.trailers[number] & TRAILER_APPLIED;
+      bool kind = env.frames[number].trailer & aux::APPLIED;
       if (kind != applied) {
         if (applied && init) init = nullptr;
         continue;
@@ -1050,7 +1050,7 @@ void strain_scene(Env &env, double linewidth_hz, bool corrected = false) {
       uint64_t launch = env.grid_point(2ull * env.frames[number].pair) + setup.launch_delay;
       if (launch < locked_at) continue;
       after_lock++;
-      applied += env.trailers[number] == (TRAILER_ENABLED | TRAILER_APPLIED);
+      applied += env.frames[number].trailer == (aux::ENABLED | aux::APPLIED);
     }
     check(after_lock >= 40 && applied == after_lock,
           "%u of %u frames launched after the lock corrected without a skip or a loss of lock",
@@ -1972,7 +1972,7 @@ void test_laser_refused(Env &env) {
   for (const auto &entry : points) complete += entry.second == 3;
   uint32_t degraded = env.count(EVENT_LASER);
   unsigned applied = 0;
-  for (uint32_t word : env.trailers) applied += (word & TRAILER_APPLIED) != 0;
+  for (const Frame &frame : env.frames) applied += (frame.trailer & aux::APPLIED) != 0;
   note("complete pairs %u, COUNT[13] %u, frames %zu, applied %u", complete, degraded,
        env.frames.size(), applied);
   check(degraded == complete, "COUNT[13] %u for %u complete pairs with the correction", degraded,
@@ -2030,7 +2030,7 @@ void test_laser_full(Env &env) {
     sensors = std::max<unsigned>(sensors, frame.outputs);
     if (env.grid_point(2ull * frame.pair) + setup.launch_delay < locked_at) continue;
     after_lock++;
-    applied += env.trailers[number] == (TRAILER_ENABLED | TRAILER_APPLIED);
+    applied += env.frames[number].trailer == (aux::ENABLED | aux::APPLIED);
   }
   uint32_t drops = end[EV_RING_FULL] + end[EV_OVERFLOW] + end[EV_WRITE_ERROR];
   note("frames %zu of %u sensors, after the lock %u, corrected without a skip %u, drops %u, "
@@ -2094,7 +2094,7 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
     if (frame.outputs != 21 || frame.body.size() != 21) continue;
     std::vector<double> &phases = run.phases[frame.pair];
     for (uint32_t word : frame.body) phases.push_back(word_phase(word));
-    run.trailers[frame.pair] = env.trailers[number];
+    run.trailers[frame.pair] = env.frames[number].trailer;
     if (frame.flags & 1) run.init.insert(frame.pair);
   }
   host.summary();
@@ -2117,7 +2117,7 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
       auto other = dark.phases.find(entry.first);
       if (other == dark.phases.end()) continue;
       uint32_t word = laser.trailers[entry.first];
-      if (applied != ((word & TRAILER_APPLIED) != 0)) continue;
+      if (applied != ((word & aux::APPLIED) != 0)) continue;
       if (laser.init.count(entry.first) || dark.init.count(entry.first)) continue;
       for (size_t index = 0; index < entry.second.size(); index++) {
         bool near = index % 3 != 2;
