@@ -9,6 +9,7 @@
 
 #include "golay.h"
 #include "mth_model.h"
+#include "mth_model_laser.h"
 #include "tables_s.h"
 
 namespace {
@@ -186,7 +187,12 @@ struct ModelResult {
 // Every published frame against the bit-true model, in pair order. Where a
 // pair may have reached the unwrap stage and then been dropped, the model's
 // unwrap state is given up until the next initialization.
-ModelResult compare_with_model(Env &env, const Host &host, bool drops, bool phase_error) {
+//
+// With the correction, angles holds the correction angles of every shot by
+// its launch clock from the release, and a shot not in it has none.
+ModelResult compare_with_model(
+    Env &env, const Host &host, bool drops, bool phase_error,
+    const std::map<uint64_t, std::vector<uint32_t>> *angles = nullptr) {
   mth::BitModel model(mth::Variant::S);
   mth::DoubleModel reference(mth::Variant::S);
   uint64_t clock_zero = env.release_cycle;
@@ -212,6 +218,12 @@ ModelResult compare_with_model(Env &env, const Host &host, bool drops, bool phas
     }
     if (drops && previous && frame.pair != previous->pair + 1) model.lose_unwrap_state();
     previous = &frame;
+    if (angles) {
+      for (mth::ShotControl *shot : {&control.a, &control.b}) {
+        auto found = angles->find(shot->launch_clock);
+        if (found != angles->end()) shot->laser_angle = found->second;
+      }
+    }
     mth::Config config = model_config(*snapshot, frame.epoch, frame.layout_epoch);
     mth::STables tables = model_tables(snapshot->tables);
     mth::SensorTrace trace;
@@ -2156,6 +2168,148 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
         gain_near);
 }
 
+// Frames and trailers with the correction against the bit-true chain. The
+// host reads LOOP_DELAY before every A launch, which gives the start of every
+// aux schedule, and the laser model runs on the aux dumps of the recorded
+// lane from the first start on. Its status latency of 11 clocks is that of
+// the unit testbench, and it only decides the first applied pair.
+void test_laser_frames(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4400;
+  Bank &bank = setup.bank;
+  bank.window(6, 100, 0, 112);
+  bank.unwrap = 1;
+  bank.fibers = 0x7F;
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.linewidth_hz = 2000;
+  nominal_aux(env);
+  const uint32_t bandwidth = 2;
+  host.laser = laser_word(true, bandwidth);
+  env.record_samples = true;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 23 + 1);
+  for (int fiber = 0; fiber < 7; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 3 + fiber; bin < bank.bins; bin += 9)
+      place(env, bitmap, fiber, bin, random_reflector(random, 60, 200), bank);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors;
+    for (int index = 0; index < 8; index++)
+      sensors.push_back({uint32_t(random() % 11), uint32_t(random() % 11)});
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  check(host.commit_bank(bank), "commit refused, COMMIT 0x%08x", env.commit_value);
+  host.mark_base();
+  env.enable_at_next_pps();
+
+  const uint32_t pairs = 28;
+  std::map<uint32_t, uint32_t> delays;
+  for (uint32_t pair = 0; pair <= pairs; pair++) {
+    uint64_t launch = env.grid_point(2ull * pair) + setup.launch_delay;
+    env.run_polling_until(launch - 300);
+    uint32_t first = env.read(MTH_LOOP_DELAY) & 0xFFFF;
+    env.run_until(launch - 40);
+    uint32_t second = env.read(MTH_LOOP_DELAY) & 0xFFFF;
+    if (first == second) delays[pair] = first;
+  }
+  host.account_pairs();
+
+  // launches and aux dumps in clock order, launches first
+  uint64_t zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + zero;
+    return index < env.samples.size() ? env.samples[index][lane] : 0;
+  };
+  struct Step {
+    uint64_t clock;
+    int launch;  // launch index, or -1 for a dump
+    mth::AuxChip chip;
+  };
+  std::vector<uint64_t> launch_clocks;
+  for (const Launch &launch : env.launches)
+    if (launch.cycle >= env.origin && env.grid_index(launch.cycle) >= 0)
+      launch_clocks.push_back(launch.cycle - zero);
+  std::vector<Step> steps;
+  unsigned missing = 0;
+  uint64_t end = env.samples.size() - zero;
+  std::vector<uint64_t> starts;
+  for (size_t k = 0; k < launch_clocks.size(); k++) {
+    auto delay = delays.find(uint32_t(k / 2));
+    if (delay == delays.end()) {
+      missing++;
+      continue;
+    }
+    starts.push_back(launch_clocks[k] + delay->second);
+    steps.push_back({launch_clocks[k], int(k), mth::AuxChip()});
+  }
+  check(missing == 0, "LOOP_DELAY moving before %u launches", missing);
+  for (size_t index = 0; index < starts.size(); index++) {
+    uint64_t next = index + 1 < starts.size() ? starts[index + 1] : end;
+    for (const mth::AuxChip &chip : mth::aux_chips(source, mth::aux_lane(mth::Variant::S),
+                                                   starts[index], next))
+      steps.push_back({chip.clock, -1, chip});
+  }
+  std::stable_sort(steps.begin(), steps.end(), [](const Step &left, const Step &right) {
+    return left.clock < right.clock || (left.clock == right.clock && left.launch >= 0 &&
+                                        right.launch < 0);
+  });
+
+  mth::LaserModel tracker(11);
+  mth::LaserBank laser_bank{bandwidth, LaserField::from(host.laser).aux_min};
+  LaserField field = LaserField::from(host.laser);
+  unsigned window = window_chips(bank.bin_offset, bank.bins, bank.code);
+  std::map<uint64_t, std::vector<uint32_t>> angles;
+  std::map<uint32_t, uint32_t> verdicts;
+  std::vector<mth::LaserVerdict> given;
+  int current = -1;
+  int latest = -1;
+  for (const Step &step : steps) {
+    if (step.launch >= 0) {
+      mth::LaserShot shot;
+      shot.code_b = step.launch & 1;
+      shot.pair = uint32_t(step.launch / 2);
+      shot.enable = field.enable;
+      shot.gain = field.gain;
+      shot.bin_offset = bank.bin_offset;
+      shot.bins = bank.bins;
+      shot.code_log2 = bank.code;
+      tracker.launch(step.clock, shot);
+      latest = step.launch;
+      continue;
+    }
+    mth::LaserChip chip;
+    chip.i = int(step.chip.value.real());
+    chip.q = int(step.chip.value.imag());
+    chip.clip = step.chip.clip;
+    chip.first = step.chip.first;
+    mth::LaserOut out = tracker.chip(step.clock, chip, laser_bank, &given);
+    if (chip.first) current = latest;
+    if (current < 0) continue;
+    std::vector<uint32_t> &shot_angles = angles[launch_clocks[size_t(current)]];
+    if (shot_angles.size() < window) shot_angles.push_back(out.angle);
+  }
+  for (const mth::LaserVerdict &verdict : given) verdicts[verdict.pair] = verdict.word;
+
+  unsigned applied = 0, trailers_wrong = 0;
+  for (const Frame &frame : env.frames) {
+    auto verdict = verdicts.find(frame.pair);
+    uint32_t expected = verdict == verdicts.end() ? 0xFFFFFFFFu : verdict->second;
+    if (frame.trailer != expected && trailers_wrong++ < 6)
+      note("pair %u: trailer 0x%08x, model 0x%08x", frame.pair, frame.trailer, expected);
+    applied += (frame.trailer & aux::APPLIED) != 0;
+  }
+  note("frames %zu, corrected %u, trailers differing from the model %u, tracker stage %d",
+       env.frames.size(), applied, trailers_wrong, tracker.stage());
+  check(trailers_wrong == 0, "%u trailers differ from the model", trailers_wrong);
+  check(applied >= 8, "only %u corrected frames", applied);
+  ModelResult model = compare_with_model(env, host, false, false, &angles);
+  check(model.compared == env.frames.size() && model.matched == model.compared,
+        "%u of %u frames equal to the bit-true chain with the correction", model.matched,
+        model.compared);
+  host.summary();
+  env.print_counts("end");
+}
+
 const TestCase<Env> tests[] = {
     {"tables", test_tables, nullptr},
     {"sensors", test_sensors, nullptr},
@@ -2180,6 +2334,7 @@ const TestCase<Env> tests[] = {
     {"laser_full", test_laser_full, nullptr},
     {"laser_strain", test_laser_strain, nullptr},
     {"laser_target", nullptr, test_laser_target},
+    {"laser_frames", test_laser_frames, nullptr},
 };
 
 }  // namespace

@@ -37,3 +37,4 @@ $(eval $(call sim_case,top_s_laser_refused,top_s,mth_top,+test=laser_refused +se
 $(eval $(call sim_case,top_s_laser_full,top_s,mth_top,+test=laser_full +seed=19))
 $(eval $(call sim_case,top_s_laser_strain,top_s,mth_top,+test=laser_strain +seed=5))
 $(eval $(call sim_case,top_s_laser_target,top_s,mth_top,+test=laser_target +seed=1))
+$(eval $(call sim_case,top_s_laser_frames,top_s,mth_top,+test=laser_frames +seed=20))
