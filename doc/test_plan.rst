@@ -471,7 +471,10 @@ Sensing path
        and leaves those before it uncorrected, and a run without the laser
        on the same scatterers gives the reference phases. The
        double-precision model reaches 17.8 dB, so the case is a known
-       failure.
+       failure. The case also reports the figures with the share of the
+       held frequency fitted out, because the frequency held for a pair
+       follows the laser seen by the reference tap and turns the two
+       reflectors of a sensor by a ramp over its span.
      - ``top_s_laser_target``
      - (measured by the case)
    * - Laser correction unit against the bit-true model of its page

@@ -2064,6 +2064,7 @@ void test_laser_full(Env &env) {
 struct TargetRun {
   std::map<uint32_t, std::vector<double>> phases;  // by pair
   std::map<uint32_t, uint32_t> trailers;
+  std::map<uint32_t, int32_t> freq;
   std::set<uint32_t> init;
 };
 
@@ -2107,6 +2108,7 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
     std::vector<double> &phases = run.phases[frame.pair];
     for (uint32_t word : frame.body) phases.push_back(word_phase(word));
     run.trailers[frame.pair] = env.frames[number].trailer;
+    run.freq[frame.pair] = frame.freq;
     if (frame.flags & 1) run.init.insert(frame.pair);
   }
   host.summary();
@@ -2122,9 +2124,17 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
   TargetRun laser = target_run(context, seed, 5000.0, true);
   TargetRun dark = target_run(context, seed, 0.0, false);
 
-  // neighbours over 80 chips, outer sensors over 160
-  auto measure = [&](bool applied, bool neighbours, unsigned *count) {
+  // Neighbours over 80 chips, outer sensors over 160. The held frequency of
+  // the laser run differs from that of the run without it by what the
+  // reference tap saw of the laser, and derotates the bins of a sensor by a
+  // ramp over its span. The share of that ramp is fitted and reported.
+  struct Fit {
+    double slope = 0;
+    double residual = 0;
+  };
+  auto measure = [&](bool applied, bool neighbours, unsigned *count, Fit *fit = nullptr) {
     std::map<size_t, std::vector<double>> differences;
+    std::map<size_t, std::vector<double>> ramps;
     for (const auto &entry : laser.phases) {
       auto other = dark.phases.find(entry.first);
       if (other == dark.phases.end()) continue;
@@ -2135,23 +2145,39 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
         bool near = index % 3 != 2;
         if (near != neighbours) continue;
         differences[index].push_back(entry.second[index] - other->second[index]);
+        ramps[index].push_back(double(laser.freq[entry.first] - dark.freq[entry.first]));
       }
     }
-    double sum_square = 0;
+    double sum_square = 0, cross = 0, ramp_square = 0;
     *count = 0;
     for (const auto &entry : differences) {
-      double mean = 0;
-      for (double value : entry.second) mean += value;
+      const std::vector<double> &ramp = ramps[entry.first];
+      double mean = 0, ramp_mean = 0;
+      for (size_t n = 0; n < entry.second.size(); n++) {
+        mean += entry.second[n];
+        ramp_mean += ramp[n];
+      }
       mean /= double(entry.second.size());
-      for (double value : entry.second) sum_square += (value - mean) * (value - mean);
+      ramp_mean /= double(entry.second.size());
+      for (size_t n = 0; n < entry.second.size(); n++) {
+        double value = entry.second[n] - mean, x = ramp[n] - ramp_mean;
+        sum_square += value * value;
+        cross += value * x;
+        ramp_square += x * x;
+      }
       *count += unsigned(entry.second.size());
+    }
+    if (fit && ramp_square > 0 && *count) {
+      fit->slope = cross / ramp_square;
+      fit->residual = std::sqrt(std::max(0.0, sum_square - cross * cross / ramp_square) / *count);
     }
     return *count ? std::sqrt(sum_square / *count) : 0.0;
   };
 
   unsigned count[4];
-  double plain_near = measure(false, true, &count[0]);
-  double fixed_near = measure(true, true, &count[1]);
+  Fit plain_fit, fixed_fit;
+  double plain_near = measure(false, true, &count[0], &plain_fit);
+  double fixed_near = measure(true, true, &count[1], &fixed_fit);
   double plain_far = measure(false, false, &count[2]);
   double fixed_far = measure(true, false, &count[3]);
   double gain_near = 20 * std::log10(plain_near / std::max(fixed_near, 1e-9));
@@ -2162,6 +2188,13 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
   note("laser-induced phase noise over 160 chips: %.2f mrad rms uncorrected (%u outputs), %.2f "
        "mrad corrected (%u outputs), %.1f dB lower",
        plain_far * 1e3, count[2], fixed_far * 1e3, count[3], gain_far);
+  double ramp_per_unit = 2 * M_PI * TARGET_SPACING / 16777216.0;
+  note("held frequency of the laser run against the run without it, fitted over 80 chips: "
+       "%.3g rad per NCO unit uncorrected and %.3g corrected (a ramp over 80 chips is %.3g); "
+       "without that share %.2f mrad uncorrected, %.2f mrad corrected, %.1f dB lower",
+       plain_fit.slope, fixed_fit.slope, ramp_per_unit, plain_fit.residual * 1e3,
+       fixed_fit.residual * 1e3,
+       20 * std::log10(plain_fit.residual / std::max(fixed_fit.residual, 1e-9)));
   check(count[0] >= 400 && count[1] >= 400, "only %u uncorrected and %u corrected outputs",
         count[0], count[1]);
   check(gain_near >= 20.0, "laser-induced phase noise over 80 chips %.1f dB lower, target 20 dB",
