@@ -29,13 +29,15 @@ module mth_laser
 
   // clocks after the i_valid of a chip
   localparam int FOLD_STEPS = CHIP_SAMPLES;
+  localparam int PREDICT_TERMS = 4;
   localparam int PREDICT_LOW_FIRST = 3;
-  localparam int PREDICT_LOW_LAST = 6;
+  localparam int PREDICT_LOW_LAST = PREDICT_LOW_FIRST + PREDICT_TERMS - 1;
   localparam int PREDICT_HIGH_FIRST = 4;
-  localparam int PREDICT_HIGH_LAST = 7;
+  localparam int PREDICT_HIGH_LAST = PREDICT_HIGH_FIRST + PREDICT_TERMS - 1;
   localparam int PHASE_STEP = 8;
   localparam int TRACK_LOW = 9;
   localparam int TRACK_HIGH = 10;
+  localparam int SHOT_STEP = 11;
   localparam int GAIN_FIRST = 9;
   localparam int GAIN_STEPS = LASER_GAIN_W / 2;
   localparam int STEP_W = 3;
@@ -83,10 +85,6 @@ module mth_laser
   localparam logic [LASER_STAGE_W-1:0] STAGE_WIDE = 2'd1;
   localparam logic [LASER_STAGE_W-1:0] STAGE_NARROW = 2'd2;
 
-  // shot window
-  localparam int LAST_W = 18;
-  localparam logic [LASER_SKIP_W-1:0] SKIP_MAX = '1;
-
   typedef struct packed {
     logic [XY_W-1:0]   x;
     logic [XY_W-1:0]   y;
@@ -114,9 +112,9 @@ module mth_laser
     return ((value & (below + 1'b1)) != '0) && (!value[XY_W-1] || ((value & below) != '0));
   endfunction
 
-  // A chip with negative I is rotated by half a turn. Its x and y are not
-  // negated but run negated through the stages, which the odd symmetry of the
-  // rounding allows, and y = 0 then takes the y < 0 side's mirror.
+  // A chip with negative I is turned by half a turn without negating x and y.
+  // They run negated through the stages, which the odd symmetry of the
+  // rounding allows, so the decision becomes y > 0 instead of y < 0.
   function automatic vector_t rotate(vector_t value, logic [SHIFT_W-1:0] shift, logic flip);
     logic    [XY_W-1:0] x_shifted;
     logic    [XY_W-1:0] y_shifted;
@@ -141,31 +139,9 @@ module mth_laser
     return result;
   endfunction
 
-  // one half of a term of f * n, n = 8 + j, in units of 2^-24 of p
-  function automatic logic [HALF_W-1:0] predict_term(
-      logic [LASER_FREQ_W-1:0] freq, logic [2:0] extra, logic [1:0] term, logic high);
-    logic [PREDICT_W-1:0] wide;
-    wide = PREDICT_W'($signed(freq));
-    if (term == 2'd0) begin
-      wide = wide << 3;
-    end else if (extra[term-1'b1]) begin
-      wide = wide << (term - 1'b1);
-    end else begin
-      wide = '0;
-    end
-    return high ? wide[PREDICT_W-1:HALF_W] : wide[HALF_W-1:0];
-  endfunction
-
-  // last chip of a shot's window, BIN_OFFSET + BINS + N - 2
-  function automatic logic [LAST_W-1:0] window_last(
-      logic [BIN_W-1:0] bin_offset, logic [BIN_W-1:0] bin_count, logic [CODE_LOG2_W-1:0] code_log2);
-    return LAST_W'(bin_offset) + LAST_W'(bin_count) + (LAST_W'(1) << code_log2) - LAST_W'(2);
-  endfunction
-
   // chip tokens
   logic [LASER_LATENCY:1] pipe_r;
   logic [STEP_W-1:0] fold_step;
-  logic [STEP_W-1:0] gain_step;
 
   // chip front, held for 8 clocks
   logic [GAP_W-1:0] gap_r;
@@ -179,6 +155,7 @@ module mth_laser
   logic [LASER_BANDWIDTH_W-1:0] bandwidth_r;
 
   // vectoring
+  logic folding;
   vector_t fold_in;
   logic fold_flip;
   vector_t fold_half;
@@ -203,7 +180,9 @@ module mth_laser
   logic skip_r;
   logic counted_r;
   logic first_out_r;
-  logic [LASER_BANDWIDTH_W-1:0] loop_bandwidth_r;
+  logic [SHIFT_AMOUNT_W-1:0] phase_shift_r;
+  logic [SHIFT_AMOUNT_W-1:0] freq_shift_r;
+  logic [LOOP_SHIFT_W-1:0] wide_shift_r;
   logic prev_skip_r;
   logic prev_seen_r;
 
@@ -211,9 +190,11 @@ module mth_laser
   logic [HALF_W-1:0] acc_low_r;
   logic [HALF_W-1:0] acc_high_r;
   logic carry_r;
+  logic [PREDICT_W-1:0] freq_wide;
+  logic [PREDICT_TERMS-1:0][PREDICT_W-1:0] predict_terms;
   logic [HALF_W-1:0] term_low;
   logic [HALF_W-1:0] term_high;
-  logic [HALF_W-1:0] low_operand;
+  logic [PHASE_LOW_W:0] phase_low;
   logic [HALF_W-1:0] high_operand;
   logic [HALF_W:0] low_sum;
   logic [HALF_W-1:0] high_sum;
@@ -225,6 +206,7 @@ module mth_laser
   logic [LASER_STAGE_W-1:0] stage_nxt;
   logic locked_r;
   logic locked_nxt;
+  logic locked_shown_r;
   logic [LASER_FREQ_W-1:0] f_r;
   logic freq_carry_r;
   logic [LASER_PHASE_W-1:0] used;
@@ -237,6 +219,7 @@ module mth_laser
   logic [FREQ_HIGH_W:0] freq_high;
   logic freq_over;
   logic [LASER_FREQ_W-1:0] aid_freq;
+  logic aid_clamped;
   logic [TALLY_W-1:0] tally_r;
   logic [TALLY_W-1:0] tally_add;
   logic [LASER_PHASE_W:0] residual_wide;
@@ -249,48 +232,17 @@ module mth_laser
   logic window_end_r;
 
   // correction sum
+  logic shot_applied;
+  logic [LASER_GAIN_W-1:0] shot_gain;
   logic [LASER_SUM_W-1:0] phi_r;
   logic [LASER_SUM_W-1:0] phi_base;
   logic [LASER_SUM_W-1:0] multiplicand;
   logic [1:0] digit;
 
-  // launch record
-  logic launch_b_r;
-  logic [SHOT_W-1:0] launch_pair_r;
-  logic launch_enable_r;
-  logic [LASER_GAIN_W-1:0] launch_gain_r;
-  logic launch_applied_r;
-  logic launch_has_a_r;
-  logic [LAST_W-1:0] launch_last_r;
-  logic has_a;
-
-  // current shot and its window
-  logic shot_a_r;
-  logic shot_has_a_r;
-  logic shot_enable_r;
-  logic shot_applied_r;
-  logic [LASER_GAIN_W-1:0] shot_gain_r;
-  logic [SHOT_W-1:0] shot_pair_r;
-  logic window_active_r;
-  logic [LAST_W-1:0] window_left_r;
-  logic [LASER_SKIP_W-1:0] window_skipped_r;
-  logic window_lost_r;
-  logic [LASER_SKIP_W-1:0] a_skipped_r;
-  logic a_lost_r;
-  logic [LASER_SKIP_W-1:0] skipped_next;
-  logic lost_next;
-  logic close;
-  logic [LASER_SKIP_W-1:0] close_skipped;
-  logic close_lost;
-  trailer_t verdict;
-  logic verdict_valid_r;
-  logic [SHOT_W-1:0] verdict_pair_r;
-  trailer_t verdict_r;
-
-  // the record and the bank carry fields for every unit
+  // the bank carries fields for every unit
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_shot, i_cfg};
+  assign unused_inputs = ^i_cfg;
 
   // chip tokens
   always_ff @(posedge i_clk) begin
@@ -306,12 +258,6 @@ module mth_laser
     for (int step = 1; step < FOLD_STEPS; step++) begin
       if (pipe_r[step]) begin
         fold_step = STEP_W'(step);
-      end
-    end
-    gain_step = '0;
-    for (int step = 0; step < GAIN_STEPS; step++) begin
-      if (pipe_r[GAIN_FIRST+step]) begin
-        gain_step = STEP_W'(step);
       end
     end
   end
@@ -343,22 +289,27 @@ module mth_laser
   end
 
   // vectoring, two stages per clock
+  assign folding = |pipe_r[FOLD_STEPS-1:1];
+
+  // The ports feed the stages whenever no chip is folding, so i_valid only
+  // enables the registers. i_i and i_q pass two stages in their own clock and
+  // must come straight from registers.
   always_comb begin
-    if (i_valid) begin
+    if (folding) begin
+      fold_in   = cordic_r;
+      fold_flip = flip_r;
+    end else begin
       fold_in.x = XY_W'($signed(i_i));
       fold_in.y = XY_W'($signed(i_q));
       fold_in.w = i_i[CHIP_W-1] ? HALF_TURN : '0;
       fold_flip = i_i[CHIP_W-1];
-    end else begin
-      fold_in   = cordic_r;
-      fold_flip = flip_r;
     end
     fold_half = rotate(fold_in, {fold_step, 1'b0}, fold_flip);
     fold_full = rotate(fold_half, {fold_step, 1'b1}, fold_flip);
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid || (|pipe_r[FOLD_STEPS-1:1])) begin
+    if (i_valid || folding) begin
       cordic_r <= fold_full;
     end
   end
@@ -373,18 +324,35 @@ module mth_laser
     reference = (stage_r == STAGE_AID) ? a_prev_r : acc_high_r[HALF_W-1-:LASER_PHASE_W];
     difference = cordic_r.w[TURN_W-1:2] + LASER_PHASE_W'(turn_round) - reference;
     counted = (stage_r == STAGE_AID) && !skip && !prev_skip_r && prev_seen_r && regular_r;
+    loop_shift = LOOP_SHIFT_W'(LASER_SHIFT_BASE) + LOOP_SHIFT_W'(bandwidth_r);
+    if (stage_r == STAGE_WIDE) begin
+      phase_shift = SHIFT_AMOUNT_W'(PHASE_SHIFT_BASE + 4) - SHIFT_AMOUNT_W'(loop_shift);
+      freq_shift  = SHIFT_AMOUNT_W'(FREQ_SHIFT_BASE + 7) - SHIFT_AMOUNT_W'({loop_shift, 1'b0});
+    end else begin
+      phase_shift = SHIFT_AMOUNT_W'(PHASE_SHIFT_BASE) - SHIFT_AMOUNT_W'(loop_shift);
+      freq_shift  = SHIFT_AMOUNT_W'(FREQ_SHIFT_BASE - 1) - SHIFT_AMOUNT_W'({loop_shift, 1'b0});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mag_r <= '0;
+    end else if (pipe_r[PHASE_STEP]) begin
+      mag_r <= mag;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (pipe_r[PHASE_STEP]) begin
-      mag_r <= mag;
       a_prev_r <= phase;
       residual_r <= (stage_r != STAGE_AID && skip) ? '0 : difference;
       aid_r <= (stage_r == STAGE_AID);
       skip_r <= skip;
       counted_r <= counted;
       first_out_r <= first_r;
-      loop_bandwidth_r <= bandwidth_r;
+      phase_shift_r <= phase_shift;
+      freq_shift_r <= freq_shift;
+      wide_shift_r <= loop_shift + 1'b1;
     end
   end
 
@@ -400,40 +368,41 @@ module mth_laser
     end
   end
 
-  // loop shifts
+  // loop steps
   always_comb begin
     used = aid_r ? '0 : residual_r;
-    loop_shift = LOOP_SHIFT_W'(LASER_SHIFT_BASE) + LOOP_SHIFT_W'(loop_bandwidth_r);
-    if (stage_r == STAGE_WIDE) begin
-      phase_shift = SHIFT_AMOUNT_W'(PHASE_SHIFT_BASE + 4) - SHIFT_AMOUNT_W'(loop_shift);
-      freq_shift  = SHIFT_AMOUNT_W'(FREQ_SHIFT_BASE + 7) - SHIFT_AMOUNT_W'({loop_shift, 1'b0});
-    end else begin
-      phase_shift = SHIFT_AMOUNT_W'(PHASE_SHIFT_BASE) - SHIFT_AMOUNT_W'(loop_shift);
-      freq_shift  = SHIFT_AMOUNT_W'(FREQ_SHIFT_BASE - 1) - SHIFT_AMOUNT_W'({loop_shift, 1'b0});
-    end
-    phase_step = LASER_TRACK_W'($signed(used)) << phase_shift;
-    freq_step  = FREQ_STEP_W'($signed(used)) << freq_shift;
+    phase_step = LASER_TRACK_W'($signed(used)) << phase_shift_r;
+    freq_step = FREQ_STEP_W'($signed(used)) << freq_shift_r;
   end
 
-  // prediction sum and phase update; the low half runs one clock ahead
+  // prediction sum and phase update, low half one clock ahead
   always_comb begin
-    term_low  = predict_term(f_r, extra_r, 2'(fold_step - STEP_W'(PREDICT_LOW_FIRST)), 1'b0);
-    term_high = predict_term(f_r, extra_r, 2'(fold_step - STEP_W'(PREDICT_HIGH_FIRST)), 1'b1);
-    low_busy  = (|pipe_r[PREDICT_LOW_LAST:PREDICT_LOW_FIRST]) || pipe_r[TRACK_LOW];
-    high_busy = (|pipe_r[PREDICT_HIGH_LAST:PREDICT_HIGH_FIRST]) || pipe_r[TRACK_HIGH];
-    if (pipe_r[TRACK_LOW]) begin
-      low_operand = {phase_step[PHASE_LOW_W-1:0], FRACTION_W'(0)};
-    end else begin
-      low_operand = term_low;
+    freq_wide = PREDICT_W'($signed(f_r));
+    predict_terms[0] = freq_wide << 3;
+    for (int bit_index = 0; bit_index < 3; bit_index++) begin
+      predict_terms[bit_index+1] = extra_r[bit_index] ? freq_wide << bit_index : '0;
     end
+    term_low  = '0;
+    term_high = '0;
+    for (int term = 0; term < PREDICT_TERMS; term++) begin
+      if (pipe_r[PREDICT_LOW_FIRST+term]) begin
+        term_low = term_low | predict_terms[term][HALF_W-1:0];
+      end
+      if (pipe_r[PREDICT_HIGH_FIRST+term]) begin
+        term_high = term_high | predict_terms[term][PREDICT_W-1:HALF_W];
+      end
+    end
+    low_busy  = |pipe_r[PREDICT_LOW_LAST:PREDICT_LOW_FIRST];
+    high_busy = (|pipe_r[PREDICT_HIGH_LAST:PREDICT_HIGH_FIRST]) || pipe_r[TRACK_HIGH];
     if (pipe_r[TRACK_HIGH]) begin
       high_operand = phase_step[LASER_TRACK_W-1:PHASE_LOW_W];
     end else begin
       high_operand = term_high;
     end
-    low_sum  = {1'b0, acc_low_r} + {1'b0, low_operand};
-    high_sum = acc_high_r + high_operand + HALF_W'(carry_r);
-    aid_done = counted_r && (count_r == AID_LAST);
+    low_sum   = {1'b0, acc_low_r} + {1'b0, term_low};
+    phase_low = {1'b0, acc_low_r[HALF_W-1:FRACTION_W]} + {1'b0, phase_step[PHASE_LOW_W-1:0]};
+    high_sum  = acc_high_r + high_operand + HALF_W'(carry_r);
+    aid_done  = counted_r && (count_r == AID_LAST);
   end
 
   always_ff @(posedge i_clk) begin
@@ -442,15 +411,12 @@ module mth_laser
       acc_high_r <= '0;
       carry_r <= 1'b0;
     end else begin
-      if (low_busy) begin
-        carry_r <= low_sum[HALF_W];
-        if (!pipe_r[TRACK_LOW]) begin
-          acc_low_r <= low_sum[HALF_W-1:0];
-        end else if (aid_done) begin
-          acc_low_r <= '0;
-        end else begin
-          acc_low_r <= {low_sum[HALF_W-1:FRACTION_W], FRACTION_W'(0)};
-        end
+      if (pipe_r[TRACK_LOW]) begin
+        carry_r   <= phase_low[PHASE_LOW_W];
+        acc_low_r <= aid_done ? '0 : {phase_low[PHASE_LOW_W-1:0], FRACTION_W'(0)};
+      end else if (low_busy) begin
+        carry_r   <= low_sum[HALF_W];
+        acc_low_r <= low_sum[HALF_W-1:0];
       end
       if (high_busy) begin
         if (pipe_r[TRACK_HIGH] && aid_end_r) begin
@@ -468,12 +434,14 @@ module mth_laser
     freq_high = {f_r[LASER_FREQ_W-1], f_r[LASER_FREQ_W-1:FREQ_LOW_W]} +
         freq_step[FREQ_STEP_W-1:FREQ_LOW_W] + (FREQ_HIGH_W + 1)'(freq_carry_r);
     freq_over = freq_high[FREQ_HIGH_W] != freq_high[FREQ_HIGH_W-1];
+    aid_clamped = 1'b1;
     if ($signed(tally_r) >= $signed(TALLY_W'(1 << (AID_SUM_LIMIT_W - 1)))) begin
       aid_freq = FREQ_MAX;
     end else if ($signed(tally_r) < -$signed(TALLY_W'(1 << (AID_SUM_LIMIT_W - 1)))) begin
       aid_freq = FREQ_MIN;
     end else begin
       aid_freq = {tally_r[AID_SUM_LIMIT_W-1:0], AID_FREQ_SHIFT'(0)};
+      aid_clamped = 1'b0;
     end
   end
 
@@ -507,7 +475,7 @@ module mth_laser
     end else begin
       tally_add = TALLY_W'(residual_abs);
     end
-    wide_done = (wide_r >> (loop_shift + 1'b1)) != '0;
+    wide_done = (wide_r >> wide_shift_r) != '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -565,11 +533,26 @@ module mth_laser
     end
   end
 
+  // o_locked follows the chip's o_valid, which is what an A launch decides on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      locked_shown_r <= 1'b0;
+    end else if (pipe_r[LASER_LATENCY-1]) begin
+      locked_shown_r <= locked_r;
+    end
+  end
+
   // correction sum, G * e two gain bits per clock
   always_comb begin
     phi_base = (pipe_r[GAIN_FIRST] && first_out_r) ? '0 : phi_r;
-    multiplicand = LASER_SUM_W'($signed(used)) << {gain_step, 1'b0};
-    digit = shot_gain_r[{gain_step, 1'b0}+:2];
+    multiplicand = '0;
+    digit = '0;
+    for (int step = 0; step < GAIN_STEPS; step++) begin
+      if (pipe_r[GAIN_FIRST+step]) begin
+        multiplicand = multiplicand | (LASER_SUM_W'($signed(used)) << (2 * step));
+        digit = digit | shot_gain[2*step+:2];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -580,126 +563,37 @@ module mth_laser
     end
   end
 
-  // launch record
-  assign has_a = !launch_b_r && (launch_pair_r == i_shot.pair);
-
-  // reset leaves a B as the latest launch, so the first B finds no A
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      launch_b_r <= 1'b1;
-      launch_pair_r <= '0;
-      launch_enable_r <= 1'b0;
-      launch_gain_r <= '0;
-      launch_applied_r <= 1'b0;
-      launch_has_a_r <= 1'b0;
-      launch_last_r <= '0;
-    end else if (i_launch) begin
-      launch_b_r <= i_shot.code_b;
-      launch_pair_r <= i_shot.pair;
-      launch_last_r <= window_last(
-          i_shot.cfg.bin_offset, i_shot.cfg.bin_count, i_shot.cfg.code_log2
-      );
-      if (!i_shot.code_b) begin
-        launch_enable_r <= i_shot.cfg.laser_enable;
-        launch_gain_r <= i_shot.cfg.laser_gain;
-        launch_applied_r <= i_shot.cfg.laser_enable && locked_r;
-        launch_has_a_r <= 1'b0;
-      end else begin
-        launch_applied_r <= launch_applied_r && has_a;
-        launch_has_a_r   <= has_a;
-      end
-    end
-  end
-
-  // window of the current shot
-  always_comb begin
-    skipped_next = window_skipped_r + LASER_SKIP_W'(skip && window_skipped_r != SKIP_MAX);
-    lost_next = window_lost_r || !locked_r;
-    if (first_r) begin
-      close = window_active_r;
-      close_skipped = window_skipped_r;
-      close_lost = window_lost_r;
-    end else begin
-      close = window_active_r && (window_left_r == '0);
-      close_skipped = skipped_next;
-      close_lost = lost_next;
-    end
-    verdict.reserved = '0;
-    verdict.skipped_b = close_skipped;
-    verdict.skipped_a = a_skipped_r;
-    verdict.lock_lost = a_lost_r || close_lost;
-    verdict.applied = shot_applied_r;
-    verdict.enabled = shot_enable_r;
-    verdict.degraded = shot_enable_r &&
-        (!shot_applied_r || verdict.lock_lost || a_skipped_r != '0 || close_skipped != '0);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shot_a_r <= 1'b0;
-      shot_has_a_r <= 1'b0;
-      shot_enable_r <= 1'b0;
-      shot_applied_r <= 1'b0;
-      shot_gain_r <= '0;
-      shot_pair_r <= '0;
-      window_active_r <= 1'b0;
-      window_left_r <= '0;
-      window_skipped_r <= '0;
-      window_lost_r <= 1'b0;
-      a_skipped_r <= '0;
-      a_lost_r <= 1'b0;
-      verdict_valid_r <= 1'b0;
-      verdict_pair_r <= '0;
-      verdict_r <= '0;
-    end else begin
-      verdict_valid_r <= 1'b0;
-      if (pipe_r[PHASE_STEP]) begin
-        if (close && shot_a_r) begin
-          a_skipped_r <= close_skipped;
-          a_lost_r <= close_lost;
-        end
-        if (close && !shot_a_r && shot_has_a_r) begin
-          verdict_valid_r <= 1'b1;
-          verdict_pair_r <= shot_pair_r;
-          verdict_r <= verdict;
-        end
-        if (first_r) begin
-          shot_a_r <= !launch_b_r;
-          shot_has_a_r <= launch_has_a_r;
-          shot_enable_r <= launch_enable_r;
-          shot_applied_r <= launch_applied_r;
-          shot_gain_r <= launch_gain_r;
-          shot_pair_r <= launch_pair_r;
-          window_active_r <= 1'b1;
-          window_left_r <= launch_last_r - 1'b1;
-          window_skipped_r <= LASER_SKIP_W'(skip);
-          window_lost_r <= !locked_r;
-        end else if (window_active_r) begin
-          window_active_r <= !close;
-          window_left_r <= window_left_r - 1'b1;
-          window_skipped_r <= skipped_next;
-          window_lost_r <= lost_next;
-        end
-      end
-    end
-  end
+  // shot decision, window and verdict, once the chip's lock is known
+  mth_laser_shot u_shot (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_launch(i_launch),
+      .i_shot(i_shot),
+      .i_launch_locked(o_locked),
+      .i_chip(pipe_r[SHOT_STEP]),
+      .i_chip_locked(locked_r),
+      .i_first(first_out_r),
+      .i_skip(skip_r),
+      .o_applied(shot_applied),
+      .o_gain(shot_gain),
+      .o_verdict_valid(o_verdict_valid),
+      .o_verdict_pair(o_verdict_pair),
+      .o_verdict(o_verdict),
+      .o_degraded(o_degraded)
+  );
 
   assign o_valid = pipe_r[LASER_LATENCY];
   assign o_first = pipe_r[LASER_LATENCY] && first_out_r;
-  assign o_angle = shot_applied_r ? phi_r[LASER_SUM_W-1-:NCO_W] : '0;
-  assign o_locked = locked_r;
+  assign o_angle = shot_applied ? phi_r[LASER_SUM_W-1-:NCO_W] : '0;
+  assign o_locked = locked_shown_r;
   assign o_stage = stage_r;
   assign o_freq = 32'($signed(f_r[LASER_FREQ_W-1:FREQ_OUT_SHIFT]));
   assign o_mag = mag_r;
-  assign o_verdict_valid = verdict_valid_r;
-  assign o_verdict_pair = verdict_pair_r;
-  assign o_verdict = verdict_r;
-  assign o_degraded = verdict_valid_r && verdict_r.degraded;
 
 `ifndef SYNTHESIS
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_valid, i_launch, o_valid, o_verdict_valid, stage_r, locked_r}
+      {i_valid, i_launch, o_valid, stage_r, locked_r}
   ))
   else $error("mth_laser: unknown control");
 
@@ -723,8 +617,8 @@ module mth_laser
 
   a_launch_clear_of_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_first |-> !i_launch [* PHASE_STEP + 1])
-  else $error("mth_laser: launch within 8 clocks of a chip 0");
+    i_valid && i_first |=> !i_launch [* SHOT_STEP - 1])
+  else $error("mth_laser: launch within 10 clocks after a chip 0");
 
   a_bandwidth_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -736,32 +630,19 @@ module mth_laser
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r != 2'd3)
   else $error("mth_laser: illegal stage");
 
-  a_freq_clamped :
+  a_freq_clamped_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pipe_r[TRACK_HIGH] && !aid_end_r && freq_over |=>
-      f_r == ($past(
-      freq_high[FREQ_HIGH_W]
-  ) ? FREQ_MIN : FREQ_MAX))
-  else $error("mth_laser: frequency not clamped");
+    pipe_r[TRACK_HIGH] && !aid_end_r && freq_over && freq_high[FREQ_HIGH_W] |=> f_r == FREQ_MIN)
+  else $error("mth_laser: frequency not clamped at its minimum");
+
+  a_freq_clamped_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && !aid_end_r && freq_over && !freq_high[FREQ_HIGH_W] |=> f_r == FREQ_MAX)
+  else $error("mth_laser: frequency not clamped at its maximum");
 
   a_locked_in_narrow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> stage_r == STAGE_NARROW)
   else $error("mth_laser: locked outside the narrow stage");
-
-  a_verdict_one_clock :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid |=> !o_verdict_valid)
-  else $error("mth_laser: verdict longer than one clock");
-
-  // cover points, registered first since the simulator samples input terms late
-  logic cover_b_without_a_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cover_b_without_a_r <= 1'b0;
-    end else begin
-      cover_b_without_a_r <= i_launch && i_shot.code_b && !has_a;
-    end
-  end
 
   cover_laser_aid_to_wide :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -782,11 +663,7 @@ module mth_laser
     pipe_r[PHASE_STEP] && stage_r != STAGE_AID && !skip && !regular_r);
   cover_laser_freq_clamp :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    pipe_r[TRACK_HIGH] && !aid_end_r && freq_over);
-  cover_laser_verdict_degraded :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid && o_degraded);
-  cover_laser_b_without_a :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_without_a_r);
+    pipe_r[TRACK_HIGH] && (aid_end_r ? aid_clamped : freq_over));
 `endif
 
 endmodule
