@@ -95,14 +95,13 @@ trailer enters the FIFO.
 
 mth_laser presents the verdict of a pair at the end of its B window, which
 comes before the last output of the pair leaves mth_unwrap. A frame with
-outputs therefore finds its verdict in the clock after its last body word,
-and an assertion fails if it does not. A frame without outputs reaches its
-trailer four clocks after its header, in general before the verdict, and
-waits for it. The frame stays in flight while it waits, and a header that
-arrives meanwhile is dropped as ``EV_RING_FULL``.
-The verdict must stay on the inputs from the clock in which it is first
-presented for the frame until the trailer is written, which the grid
-spacing of pairs gives.
+outputs therefore has its verdict on the inputs in the clock of its last body
+word, and an assertion fails if it does not. A frame without outputs reaches
+its trailer five clocks after its header, in general before the verdict, and
+the trailer waits for it. The frame stays in flight while it waits, and a
+header that arrives meanwhile is dropped as ``EV_RING_FULL``. The verdict must
+stay on the inputs from the clock in which it is first presented for the frame
+until the trailer is written, which the spacing of the grid gives.
 
 Pair numbers restart at every origin, and mth_laser holds pair 0 with a
 trailer word of 0 after reset. A frame without outputs whose pair number
@@ -114,13 +113,16 @@ FIFO and bursts
 ---------------
 
 The FIFO holds 128 beats of 64 bits (four bursts) in the single-port RAM
-``mth_ram_sp``. A beat write always takes the port, and reads towards the W
-channel use the clocks without a write. A 3-beat flop prefetch sits in front of
-the W channel, so that ``wvalid`` can be held through the RAM's two-clock
-read. A read is started when the prefetch, less the beat that leaves in that
-clock, and the reads in flight hold fewer than three beats, which keeps the W
-channel at one beat per clock while no beat is written. Four pointers run over
-the FIFO, all counted in beats:
+``mth_ram_sp``. A header, body or trailer beat always takes the port, and
+reads towards the W channel use the clocks without a write. A zero beat of the
+padding is written only in a clock in which no read is due. After a stall of
+the W channel the FIFO can still hold most of its four bursts when the body
+ends, and padding written at one beat per clock would then fill it. A 3-beat
+flop prefetch sits in front of the W channel, so that ``wvalid`` can be held
+through the RAM's two-clock read. A read is started when the prefetch, less
+the beat that leaves in that clock, and the reads in flight hold fewer than
+three beats, which keeps the W channel at one beat per clock while no beat is
+written. Four pointers run over the FIFO, all counted in beats:
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +227,7 @@ against the frame built from the input, at publication and again at release.
    * - Case
      - Content
    * - ``dma_sizes``
-     - Frames of 0 to 4,088 outputs, then slow responses that keep eight
+     - Frames of 0 to 4,087 outputs, then slow responses that keep eight
        bursts outstanding.
    * - ``dma_ring_full``
      - Three slots, slow channel and slow host. Drops counted, no unreleased
@@ -247,5 +249,12 @@ against the frame built from the input, at publication and again at release.
      - Frames of 0 outputs, each header in the first clock after the
        previous frame closes, then mixed with short frames at random
        spacing, slots reused so that stale data would show.
+   * - ``dma_trailer``
+     - Frames of 0, 1, 54, 55 and 56 outputs and others across the 256 and
+       512-byte boundaries, with the verdict with the header, with a body
+       word, with the last word, or late for a frame without outputs. A
+       different trailer in every frame, back-pressure, and a W channel
+       stopped over frames of 245 to 250 outputs, of which 248 and more
+       overflow at the trailer or its padding.
    * - ``dma_random``
      - Everything above at random.
