@@ -2204,8 +2204,8 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
 // Frames and trailers with the correction against the bit-true chain. The
 // host reads LOOP_DELAY before every A launch, which gives the start of every
 // aux schedule, and the laser model runs on the aux dumps of the recorded
-// lane from the first start on. Its status latency of 11 clocks is that of
-// the unit testbench, and it only decides the first applied pair.
+// lane from the first start on. The model's status latency, taken from the
+// unit, only decides the first applied pair.
 void test_laser_frames(Env &env) {
   Host host(env);
   Setup setup;
@@ -2287,7 +2287,7 @@ void test_laser_frames(Env &env) {
                                         right.launch < 0);
   });
 
-  mth::LaserModel tracker(11);
+  mth::LaserModel tracker;
   mth::LaserBank laser_bank{bandwidth, LaserField::from(host.laser).aux_min};
   LaserField field = LaserField::from(host.laser);
   unsigned window = window_chips(bank.bin_offset, bank.bins, bank.code);
