@@ -1,8 +1,10 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdlib>
 #include <vector>
 
+#include "aux_trailer.h"
 #include "top_env.h"
 
 // build parameters, as in test.mk
@@ -45,8 +47,22 @@ class Env : public TopEnv {
   std::vector<BurstRun> burst_runs;  // finished or cut-off frames at memory
   uint64_t burst_order_errors = 0;
 
+  // largest magnitude on the aux lane (fiber 7's) since reset
+  int aux_largest = 0;
+
  protected:
-  void released() override { runs_.clear(); }
+  void released() override {
+    runs_.clear();
+    aux_largest = 0;
+  }
+
+  void monitor(bool in_reset) override {
+    if (in_reset) return;
+    const int bit = 14 * 8;
+    uint32_t raw = top->i_lane[bit / 32] >> (bit % 32) & 0x3FFF;
+    int sample = int(sign_extend(raw, 14));
+    aux_largest = std::max(aux_largest, std::abs(sample));
+  }
 
   // A frame's bursts go to its slot at offsets 0, 256, 512 and on, in order.
   // A burst at offset 0 starts a frame, and its first beat names the pair.
@@ -60,7 +76,7 @@ class Env : public TopEnv {
       run.slot_addr = burst.addr;
       run.pair = uint32_t(burst.data[0]);
       uint32_t outputs = uint32_t(burst.data[0] >> 32) & 0xFFFF;
-      run.expected = (32 + 4 * outputs + 255) / 256;
+      run.expected = (32 + 4 * outputs + 4 + 255) / 256;
       run.bursts = 1;
       run.first_cycle = cycle;
       runs_.push_back(run);
