@@ -650,7 +650,9 @@ scene above the bound is set by the roundings of a few of its outputs.
 Laser phase-noise cancellation: model study
 -------------------------------------------
 
-The block does not cancel laser phase noise. The correction planned for it
+This study was made before the correction was designed, and its figures
+are those that the interface specification states for the double-precision
+model ("Laser correction"). The correction planned for the block
 reads an unbalanced interferometer of delay tau_a (about one chip) on one
 converter lane (lane 5 in D, lane 8 in S), takes from every aux chip the
 laser phase change over tau_a, sums it from the code start of each shot with
@@ -658,8 +660,8 @@ the gain G = chip / tau_a, and adds the sum to the derotator angle of every
 sensing lane of that chip. This cancels the receive-time part of the laser
 phase, which every scatterer of a sample shares. The transmit-time part, the
 laser wander within the code's launch window, is left. This section gives a
-double-precision study of the correction, made before any RTL exists, and
-the figures a specification of it can take.
+double-precision study of the correction and the figures a specification
+of it can take.
 
 Model
 ~~~~~

@@ -451,9 +451,9 @@ Sensing path
        sizes.
      - ``port_frames``, ``port_s_frames``
      - (checked by both cases)
-   * - Laser phase-noise cancellation from an aux interferometer lane, a
-       double-precision model of a feature the block does not have yet
-       (Architecture, "Laser phase-noise cancellation: model study"). The
+   * - Laser phase-noise cancellation from an aux interferometer lane, in
+       the double-precision model of the study (Architecture, "Laser
+       phase-noise cancellation: model study"). The
        laser matches theory, the correction recovers a known laser phase
        and changes nothing but its own aux noise without a laser, and the
        plan's 20 dB reduction on reflectors is checked in D and S.

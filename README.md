@@ -69,7 +69,7 @@ make mutants     # the mutant table in dv/mutants/, each mutant in its own copy
 make pnr         # layout of both variants at 2,048 bins and 64-chip codes
 make gate-top    # the port-only top-level cases on the synthesized D netlist
 make gate-top-s  # the same for S
-make laser-study # double-precision study of laser phase-noise cancellation (not in the block)
+make laser-study # double-precision model study of the laser correction
 ```
 
 The test command is `make test`. CI runs `bash .ci/run`, which calls
