@@ -1151,5 +1151,6 @@ exact), the timing loop, scatterers between chips, code lengths other than
 64 chips outside the S strain scene, linewidths other than 5 kHz outside
 the strain table, the frequency shifter's own phase noise, or intensity
 and polarization changes of the aux beat other than the stated dropouts and
-clipped bursts. The full-range figures are from one seed of 4 pairs. No
-top-level testbench runs the correction.
+clipped bursts. The full-range figures are from one seed of 4 pairs. The
+block's own measurements of the correction are the laser cases of the test
+plan.
