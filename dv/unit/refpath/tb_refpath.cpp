@@ -66,6 +66,7 @@ struct Shot {
   int phasor_re = 0;
   int phasor_im = 0;
   int32_t track_freq_after = 0;
+  int32_t average_after = 0;
   int track_delay_after = 0;
   bool locked_after = false;
   int64_t energy_sum = 0;
@@ -84,6 +85,31 @@ double wrap_pi(double angle) {
   while (angle <= -M_PI) angle += TWO_PI;
   return angle;
 }
+
+// exponential average of the estimates that updated the frequency loop, 6
+// fraction bits below the 24-bit frequency
+struct FrequencyAverage {
+  static constexpr int FRACTION = 6;
+  static constexpr int WIDTH = 30;
+  bool loaded = false;
+  int64_t value = 0;
+  void take(int32_t estimate) {
+    int64_t scaled = (int64_t)estimate * (1 << FRACTION);
+    if (!loaded) {
+      value = scaled;
+      loaded = true;
+    } else {
+      value += (scaled - value) >> FRACTION;
+    }
+    value = wrap(value);
+  }
+  int32_t output() const { return (int32_t)(value >> FRACTION); }
+  static int64_t wrap(int64_t word) {
+    uint64_t mask = (1ull << WIDTH) - 1;
+    uint64_t sign = 1ull << (WIDTH - 1);
+    return (int64_t)((((uint64_t)word & mask) ^ sign)) - (int64_t)sign;
+  }
+};
 
 struct Bench {
   std::unique_ptr<VerilatedContext> context;
@@ -107,6 +133,11 @@ struct Bench {
   size_t ref_bursts = 0;
   int dump_index = -1;
   int override_shot = -1;
+  bool average_checked = false;
+  FrequencyAverage average;
+  int average_loads = 0;
+  int average_steps = 0;
+  int average_holds = 0;
 
   Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -264,8 +295,34 @@ struct Bench {
         shot.phasor_re = (int16_t)top->o_burst_re;
         shot.phasor_im = (int16_t)top->o_burst_im;
         publish_shot++;
+        if (average_checked) take_average(shot);
       }
     }
+    if (average_checked) {
+      int32_t seen = sign_extend(top->o_freq_average, 24);
+      check(seen == average.output(), "frequency average %d, model %d", seen, average.output());
+    }
+  }
+
+  // the average moves in the clock the held frequency takes the burst
+  // estimate, which is the publication clock
+  void take_average(const Shot &shot) {
+    if (!shot.update) {
+      average_holds++;
+      return;
+    }
+    check(!shot.missing && !shot.clipped && !shot.jump,
+          "shot %u updated the loops with missing %d clipped %d jump %d", (unsigned)top->o_burst_shot,
+          shot.missing, shot.clipped, shot.jump);
+    int32_t held = sign_extend(top->o_track_freq, 24);
+    check(held == shot.freq, "held frequency %d at publication, burst frequency %d", held,
+          shot.freq);
+    if (average.loaded) {
+      average_steps++;
+    } else {
+      average_loads++;
+    }
+    average.take(shot.freq);
   }
 
   void reset(double offset, double phase, int settle = 32) {
@@ -276,6 +333,7 @@ struct Bench {
     dump_index = -1;
     offset_hz = offset;
     phase0 = phase;
+    average = FrequencyAverage();
     top->i_rst_n = 0;
     for (int k = 0; k < 8; k++) step(false);
     top->i_rst_n = 1;
@@ -311,6 +369,7 @@ struct Bench {
     for (int k = 1; k < setup.period; k++) step(false);
     Shot &done = shots.back();
     done.track_freq_after = sign_extend(top->o_track_freq, 24);
+    done.average_after = sign_extend(top->o_freq_average, 24);
     done.track_delay_after = top->o_track_delay;
     done.locked_after = top->o_locked;
   }
@@ -738,6 +797,113 @@ int case_phasor(Bench &bench) {
   return 0;
 }
 
+// the load of the average: the first burst that updates the loops after a
+// reset sets the average to its own estimate
+void check_first_load(Bench &bench, const char *what) {
+  for (size_t k = 0; k + 1 < bench.shots.size(); k++) {
+    const Shot &shot = bench.shots[k];
+    if (!shot.update) continue;
+    check(shot.average_after == shot.track_freq_after, "%s: first estimate %d, average %d", what,
+          shot.track_freq_after, shot.average_after);
+    return;
+  }
+  check(false, "%s: no burst updated the loops", what);
+}
+
+// frequency average: exact against its model over acquisitions, bad bursts
+// and jumps, then its noise against the held frequency's at a 5 kHz laser
+int case_average(Bench &bench, int noise_shots) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.average_checked = true;
+
+  // acquisitions from reset
+  for (int trial = 0; trial < 6; trial++) {
+    double start = bench.setup.mod_delay + (unit(bench.random) - 0.5) * 40.0;
+    if (trial > 0) {
+      int cut = bench.setup.mod_delay + (int)(unit(bench.random) * 8 * (64 + 16));
+      bench.cut_shot(start, bench.setup.amplitude, cut);
+    }
+    bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
+    for (int k = 0; k < 16; k++) bench.shot(start, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    check_first_load(bench, "acquisition");
+  }
+
+  // missing bursts before the first estimate, then missing and clipped ones
+  bench.reset(37e3, 1.0);
+  double start = bench.setup.mod_delay + 3.3;
+  for (int k = 0; k < 28; k++) {
+    double amplitude = bench.setup.amplitude;
+    if (k < 2 || k == 10 || k == 17) amplitude = 0.0;
+    if (k == 13 || k == 20) amplitude = 12000.0;
+    bench.shot(start, amplitude);
+  }
+  check_publications(bench, latency_worst);
+  check_first_load(bench, "missing first bursts");
+  int missing = 0;
+  int clipped = 0;
+  for (int k = 0; k + 1 < 28; k++) {
+    missing += bench.shots[k].missing;
+    clipped += bench.shots[k].clipped;
+  }
+  check(bench.shots[0].missing && bench.shots[1].missing, "first two bursts not missing");
+  check(missing >= 4 && clipped == 2, "%d missing and %d clipped bursts", missing, clipped);
+
+  // code start out of the window, then a jump
+  uint32_t search = bench.setup.search;
+  bench.setup.search = 0x04020210;
+  bench.reset(12e3, 0.5);
+  int jumps = 0;
+  for (int k = 0; k < 56; k++) {
+    double now = start + (k >= 12 ? 48.0 : 0.0) + (k >= 40 ? 16.0 : 0.0);
+    bench.shot(now, bench.setup.amplitude);
+  }
+  check_publications(bench, latency_worst);
+  for (int k = 0; k + 1 < 56; k++) jumps += bench.shots[k].jump;
+  check(jumps > 0, "no jump flagged");
+  bench.setup.search = search;
+  std::printf("average against its model: %d loads, %d steps, %d bursts held (%d missing, %d "
+              "clipped, %d jumps in the bad-burst and jump runs)\n",
+              bench.average_loads, bench.average_steps, bench.average_holds, missing, clipped,
+              jumps);
+  check(bench.average_loads == 8, "%d loads of the average, 8 resets", bench.average_loads);
+
+  // steady offset, laser frequency noise over the tap path
+  bench.setup.linewidth_hz = 5000.0;
+  bench.setup.tap_delay = 64;
+  const double steady = 23e3;
+  const int settle = 320;
+  bench.reset(steady, 2.1);
+  start = bench.setup.mod_delay + 2.0;
+  for (int k = 0; k < noise_shots; k++) bench.shot(start, bench.setup.amplitude);
+  check_publications(bench, latency_worst);
+  Stats held_error;
+  Stats average_error;
+  for (int k = settle; k + 1 < noise_shots; k++) {
+    const Shot &shot = bench.shots[k];
+    check(shot.update, "shot %d did not update the loops", k);
+    held_error.add(bench.freq_error_hz(shot.track_freq_after));
+    average_error.add(bench.freq_error_hz(shot.average_after));
+  }
+  // an average that moves by 1/64 of the error passes 1/127 of a white
+  // input's power
+  double expected = 1.0 / std::sqrt(127.0);
+  double ratio = average_error.rms() / held_error.rms();
+  std::printf("%.0f Hz laser over a %d-sample tap, offset %.0f Hz, %d bursts after %d:\n",
+              bench.setup.linewidth_hz, bench.setup.tap_delay, steady, held_error.count, settle);
+  std::printf("  held frequency error %.0f Hz rms (mean %.0f Hz)\n", held_error.rms(),
+              held_error.mean());
+  std::printf("  average error %.0f Hz rms (mean %.0f Hz)\n", average_error.rms(),
+              average_error.mean());
+  std::printf("  rms ratio %.3f, %.3f for white estimates\n", ratio, expected);
+  check(held_error.count == noise_shots - settle - 1, "%d bursts measured", held_error.count);
+  check(ratio < 0.2, "average error %.0f Hz rms against %.0f Hz for the held frequency",
+        average_error.rms(), held_error.rms());
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -788,6 +954,8 @@ int main(int argc, char **argv) {
   } else if (test_case == "step") {
     bench.setup.search = 0x04100810;
     case_step(bench);
+  } else if (test_case == "average") {
+    case_average(bench, trials);
   } else if (test_case == "reacquire") {
     bench.setup.search = 0x04020210;
     case_reacquire(bench);

@@ -24,6 +24,7 @@ module tb_refpath
     output logic [    DELAY_W-1:0] o_track_delay,
     output logic                   o_locked,
     output logic [     FREQ_W-1:0] o_track_freq,
+    output logic [     FREQ_W-1:0] o_freq_average,
     output logic                   o_verdict_valid,
     output logic                   o_verdict_update,
     output logic                   o_result_valid,
@@ -130,6 +131,7 @@ module tb_refpath
       .o_result_clipped(result_clipped),
       .o_result_offset(o_result_offset),
       .o_track_freq(o_track_freq),
+      .o_freq_average(o_freq_average),
       .o_burst_valid(o_burst_valid),
       .o_burst(burst)
   );

@@ -20,3 +20,5 @@ $(eval $(call sim_case,refpath_acquire_64_half,refpath,tb_refpath,+case=acquire 
 # the laser seen over a tap path as long as the modulator delay (64 samples)
 $(eval $(call sim_case,refpath_acquire_64_tap,refpath,tb_refpath,+case=acquire +code_log2=6 +trials=200 +tap_delay=64 +seed=21))
 $(eval $(call sim_case,refpath_acquire_512_tap,refpath,tb_refpath,+case=acquire +code_log2=9 +trials=60 +tap_delay=64 +seed=22))
+
+$(eval $(call sim_case,refpath_average,refpath,tb_refpath,+case=average +trials=1600 +seed=31))
