@@ -51,6 +51,7 @@ struct Cfg {
     }
     std::abort();
   }
+  uint64_t at(const char *name) const { return const_cast<Cfg *>(this)->at(name); }
   bool operator==(const Cfg &other) const { return field == other.field; }
   // lsb of the struct within a larger word array
   template <class Words>
@@ -86,6 +87,8 @@ struct Inputs {
   uint32_t track_delay = 0;
   uint32_t track_freq = 0;
   bool timing_locked = false;
+  uint32_t freq_average = 0;
+  bool laser_locked = false;
 };
 
 struct Record {
@@ -271,7 +274,8 @@ class Model {
       record.ref_failed = ref_failed;
       if (!record.code_b) {
         record.held_delay = before.track_delay;
-        record.held_freq = before.track_freq;
+        bool average = before.cfg.at("laser_enable") && before.laser_locked;
+        record.held_freq = average ? before.freq_average : before.track_freq;
         record.unlocked = !before.timing_locked;
       }
       code_on = true;
@@ -349,7 +353,7 @@ class Bench {
  public:
   // the context takes the arguments before the model exists, so that the
   // random reset values apply to it
-  Bench(uint32_t seed, int argc, char **argv) : rng(seed) {
+  Bench(uint32_t seed, int argc, char **argv) : rng(seed), laser_rng(seed + 0x1a5e7u) {
     context.reset(new VerilatedContext);
     context->commandArgs(argc, argv);
     top.reset(new Vmth_timebase(context.get()));
@@ -368,6 +372,8 @@ class Bench {
     in.track_delay = rng() & 0xFFFF;
     in.track_freq = rng() & 0xFFFFFF;
     if ((rng() % 64) == 0) in.timing_locked = !in.timing_locked;
+    in.freq_average = laser_rng() & 0xFFFFFF;
+    if ((laser_rng() % laser_toggle) == 0) in.laser_locked = !in.laser_locked;
     apply();
     top->i_clk = 0;
     top->eval();
@@ -433,8 +439,13 @@ class Bench {
   Inputs in, before;
   Model model;
   std::mt19937 rng;
+  std::mt19937 laser_rng;
+  uint32_t laser_toggle = 64;
   uint64_t cycle = 0;
   uint64_t launches = 0, skips = 0, lost_events = 0, ref_events = 0, boundaries = 0;
+  // A launches by bank enable, lock before the launch and lock in the launch clock
+  uint64_t held_kinds[2][2][2] = {};
+  uint64_t b_copies = 0, b_copies_across = 0;
   std::vector<uint64_t> launch_clocks;
   std::vector<uint64_t> launch_pulses;
   bool modelled = false;
@@ -467,6 +478,8 @@ class Bench {
     top->i_track_delay = in.track_delay;
     top->i_track_freq = in.track_freq;
     top->i_timing_locked = in.timing_locked;
+    top->i_freq_average = in.freq_average;
+    top->i_laser_locked = in.laser_locked;
   }
 
   void compare() {
@@ -504,13 +517,31 @@ class Bench {
     }
     if (top->o_ao_gate && !gate_before) launch_clocks.push_back(cycle);
     gate_before = top->o_ao_gate;
-    if (model.launch) compare_record();
+    if (model.launch) {
+      compare_record();
+      count_held();
+    }
     // the record holds from one launch to the next
     std::vector<uint32_t> shot(top->o_shot.data(), top->o_shot.data() + (SHOT_BITS + 31) / 32);
     if (!model.launch && have_shot) check(shot == last_shot, "o_shot changed between launches");
     last_shot = shot;
     have_shot = have_shot || model.launch;
   }
+
+  void count_held() {
+    if (!model.record.code_b) {
+      held_kinds[before.cfg.at("laser_enable")][before.laser_locked][in.laser_locked]++;
+      a_enable = before.cfg.at("laser_enable");
+      a_average = a_enable && before.laser_locked;
+      have_a = true;
+    } else if (have_a) {
+      b_copies++;
+      bool average = before.cfg.at("laser_enable") && before.laser_locked;
+      if (average != a_average) b_copies_across++;
+    }
+  }
+
+  bool have_a = false, a_enable = false, a_average = false;
 
   void compare_record() {
     const auto &shot = top->o_shot;
@@ -851,6 +882,39 @@ void test_reset(Bench &bench) {
   bench.run(2 * CLOCKS_PER_SECOND);
 }
 
+// held frequency of the A launches with LASER.ENABLE and the laser lock
+// changing every few clocks, and its copy in the B launches
+void test_held_average(Bench &bench) {
+  bench.reset(3);
+  bench.laser_toggle = 2;
+  bench.in.period = 1235;
+  bench.in.offset = 50 + bench.rng() % 500;
+  bench.in.launch_delay = 8 + bench.rng() % 100;
+  bench.in.cfg.at("code_log2") = 6;
+  bench.run(20);
+  bench.in.enable = true;
+  for (uint64_t count = 0; count < 10 * CLOCKS_PER_SECOND; count++) {
+    bench.pps_and_tick();
+    bench.clock();
+    if (bench.laser_rng() % 300 == 0) bench.in.cfg.at("laser_enable") ^= 1;
+  }
+  const char *names[2] = {"0", "1"};
+  for (int enable = 0; enable < 2; enable++) {
+    for (int locked = 0; locked < 2; locked++) {
+      for (int launch_locked = 0; launch_locked < 2; launch_locked++) {
+        uint64_t count = bench.held_kinds[enable][locked][launch_locked];
+        note("A launches with enable %s, lock %s before the launch and %s in it: %llu",
+             names[enable], names[locked], names[launch_locked], (unsigned long long)count);
+        check(count > 0, "no A launch with enable %d, lock %d before and %d in the launch clock",
+              enable, locked, launch_locked);
+      }
+    }
+  }
+  note("B launches %llu, %llu of them with a bank and lock that would choose the other source",
+       (unsigned long long)bench.b_copies, (unsigned long long)bench.b_copies_across);
+  check(bench.b_copies_across > 0, "no B launch whose own bank and lock differ from its A's");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -863,7 +927,8 @@ int main(int argc, char **argv) {
   bench.clock();
   const std::map<std::string, void (*)(Bench &)> tests = {
       {"grid", test_grid},     {"pps", test_pps},       {"ref", test_ref},
-      {"skip", test_skip},     {"resync", test_resync}, {"reset", test_reset}};
+      {"skip", test_skip},     {"resync", test_resync}, {"reset", test_reset},
+      {"held_average", test_held_average}};
   run_test(tests, test, bench);
   note("%llu launches, %llu boundaries, %llu skips, %llu lost-lock, %llu ref faults",
        (unsigned long long)bench.launches, (unsigned long long)bench.boundaries,
