@@ -157,6 +157,13 @@ Timebase and launch grid
      - ``timebase_resync``, ``regs_meet``, ``top_registers``
      - ``cover_seconds_set_at_wrap`` (mth_timebase),
        ``cover_ticks_read_at_wrap`` (mth_regs)
+   * - Held frequency of an A launch taken from the frequency average when
+       ``LASER.ENABLE`` is set and the laser correction is locked, from the
+       carrier loop otherwise, and repeated by its B. Both inputs change
+       every few clocks around the launches.
+     - ``timebase_held_average``, and every other ``timebase_*`` case with
+       ``LASER.ENABLE`` at 0
+     - (checked at every launch)
 
 Registers and commit
 --------------------
@@ -318,6 +325,13 @@ Reference path and loops
        on both sides of the threshold.
      - ``refpath_energy``
      - (checked by the case)
+   * - Frequency average of the bursts that update the carrier loop, loaded
+       by the first one after reset, held over missing, clipped and jumped
+       bursts, and compared with its model in every clock. With a 5 kHz
+       laser over a 64-sample tap its rms error stays below 0.2 of that of
+       the held frequency (1/sqrt(127) for white estimates).
+     - ``refpath_average``
+     - (checked and measured by the case)
 
 Sensing path
 ------------
