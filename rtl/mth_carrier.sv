@@ -24,6 +24,7 @@ module mth_carrier
     output logic                       o_result_clipped,
     output logic signed [OFFSET_W-1:0] o_result_offset,
     output logic        [  FREQ_W-1:0] o_track_freq,
+    output logic        [  FREQ_W-1:0] o_freq_average,
     output logic                       o_burst_valid,
     output burst_t                     o_burst
 );
@@ -39,6 +40,8 @@ module mth_carrier
   localparam int COUNT_W = 16;
   localparam int CLIP_W = 10;
   localparam int PHASOR_SCALE = 4;
+  localparam int AVERAGE_FRAC = 6;
+  localparam int AVERAGE_W = FREQ_W + AVERAGE_FRAC;
   localparam logic [DUMP_W-1:0] DUMP_MAX = '1;
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [CLIP_W-1:0] CLIP_MAX = '1;
@@ -175,6 +178,10 @@ module mth_carrier
   logic        [    PHASOR_W-1:0] phasor_im_r;
   logic        [     ANGLE_W-1:0] phase_a_r;
   logic        [      FREQ_W-1:0] held_freq_r;
+  logic                           average_loaded_r;
+  logic signed [   AVERAGE_W-1:0] average_r;
+  logic signed [     AVERAGE_W:0] average_step_r;
+  logic signed [   AVERAGE_W-1:0] burst_freq_wide;
   logic                           burst_valid_r;
   burst_t                         burst_r;
   logic                           clipped;
@@ -594,7 +601,32 @@ module mth_carrier
     end
   end
 
+  // frequency average over the bursts that update the loop
+  assign burst_freq_wide = {burst_freq, AVERAGE_FRAC'(0)};
+
+  // the step is formed every clock so that the update clock holds one add,
+  // which is exact because the burst frequency and the average never change
+  // in the clock before a verdict
+  always_ff @(posedge i_clk) begin
+    average_step_r <= (AVERAGE_W + 1)'(burst_freq_wide) - (AVERAGE_W + 1)'(average_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      average_loaded_r <= 1'b0;
+      average_r <= '0;
+    end else if (i_verdict_valid && i_verdict_update) begin
+      average_loaded_r <= 1'b1;
+      if (average_loaded_r) begin
+        average_r <= average_r + AVERAGE_W'(average_step_r >>> AVERAGE_FRAC);
+      end else begin
+        average_r <= burst_freq_wide;
+      end
+    end
+  end
+
   assign o_track_freq = held_freq_r;
+  assign o_freq_average = average_r[AVERAGE_W-1:AVERAGE_FRAC];
   assign o_burst_valid = burst_valid_r;
   assign o_burst = burst_r;
 
@@ -615,6 +647,18 @@ module mth_carrier
   a_freq_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       held_freq_r
+  ) |-> $past(
+      i_verdict_valid && i_verdict_update
+  ));
+
+  a_average_step_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_verdict_valid && i_verdict_update && average_loaded_r |-> average_step_r
+      == (AVERAGE_W + 1)'(burst_freq_wide) - (AVERAGE_W + 1)'(average_r));
+
+  a_average_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      average_r
   ) |-> $past(
       i_verdict_valid && i_verdict_update
   ));

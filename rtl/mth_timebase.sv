@@ -15,7 +15,9 @@ module mth_timebase
     input  logic  [SECONDS_W-1:0] i_seconds_value,
     input  logic  [  DELAY_W-1:0] i_track_delay,
     input  logic  [   FREQ_W-1:0] i_track_freq,
+    input  logic  [   FREQ_W-1:0] i_freq_average,
     input  logic                  i_timing_locked,
+    input  logic                  i_laser_locked,
     output logic                  o_code_bit,
     output logic                  o_ao_gate,
     output logic                  o_launch,
@@ -350,6 +352,10 @@ module mth_timebase
 
   logic  [SHOT_W-1:0] shot_count_r;
   shot_t              shot_r;
+  logic  [FREQ_W-1:0] held_average_r;
+  logic               held_select_r;
+  logic               held_select;
+  logic               launch_a;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -373,11 +379,32 @@ module mth_timebase
         shot_r.held_delay <= i_track_delay;
         shot_r.held_freq  <= i_track_freq;
         shot_r.unlocked   <= !i_timing_locked;
+        held_average_r    <= i_freq_average;
       end
     end
   end
 
-  assign o_shot = shot_r;
+  // held frequency of a corrected pair
+  assign launch_a = launch_r && !shot_r.code_b;
+  assign held_select = launch_a ? shot_r.cfg.laser_enable && i_laser_locked : held_select_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_select_r <= 1'b0;
+    end else begin
+      held_select_r <= held_select;
+    end
+  end
+
+  // mth_laser decides the pair on its lock indicator of the launch clock
+  // itself, so the frequency is muxed after the record register to follow
+  // the same decision
+  always_comb begin
+    o_shot = shot_r;
+    if (held_select) begin
+      o_shot.held_freq = held_average_r;
+    end
+  end
 
   // code generator, one chip per 8 clocks from the launch clock
   logic                         code_on_r;
@@ -456,6 +483,16 @@ module mth_timebase
       shot_count_r
   ))
   else $error("mth_timebase: shot number out of order");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      held_select_r
+  ) |-> $past(
+      launch_a
+  ))
+  else $error("mth_timebase: held frequency choice changed outside an A launch");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    launch_a && !shot_r.cfg.laser_enable |=> !held_select_r)
+  else $error("mth_timebase: average held with the correction disabled");
 
   // cover points, registered first since the simulator samples input terms late
   logic cover_pps_one_early_r;

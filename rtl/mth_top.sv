@@ -115,6 +115,7 @@ module mth_top
   logic                                                     unused_ref_clip;
   logic          [         DELAY_W-1:0]                     track_delay;
   logic          [          FREQ_W-1:0]                     track_freq;
+  logic          [          FREQ_W-1:0]                     freq_average;
   logic                                                     timing_locked;
   logic                                                     burst_valid;
   burst_t                                                   burst;
@@ -284,7 +285,9 @@ module mth_top
       .i_seconds_value(seconds_value),
       .i_track_delay(track_delay),
       .i_track_freq(track_freq),
+      .i_freq_average(freq_average),
       .i_timing_locked(timing_locked),
+      .i_laser_locked(laser_status.locked),
       .o_code_bit(o_code_bit),
       .o_ao_gate(o_ao_gate),
       .o_launch(launch),
@@ -358,6 +361,7 @@ module mth_top
       .o_result_clipped(result_clipped),
       .o_result_offset(result_offset),
       .o_track_freq(track_freq),
+      .o_freq_average(freq_average),
       .o_burst_valid(burst_valid),
       .o_burst(burst)
   );
