@@ -218,7 +218,8 @@ Laser phase-noise cancellation
 The plan of the laser correction was reviewed in the same way, from the
 requirements and the plan alone (L1 to L5). The double-precision study of
 the correction (Architecture, "Laser phase-noise cancellation: model
-study") and the working of its fixed-point design added L6 to L13.
+study") and the working of its fixed-point design added L6 to L13, and
+the measurements of the block added L14.
 
 .. list-table::
    :header-rows: 1
@@ -334,3 +335,18 @@ study") and the working of its fixed-point design added L6 to L13.
      - Every loop increment is exact: the frequency has 54 bits, turns per
        chip times 2^61, so the integrator drives the mean residual to 0.
      - ``laser_track`` (unit)
+   * - L14
+     - The held frequency follows the receive-time laser frequency at the
+       reference tap, which the correction removes from the sensing chips,
+       so the derotation turns every product of a corrected pair by a
+       random ramp. The block reached 5.1 dB at ``top_laser_target`` and
+       2.8 dB at ``top_s_laser_target``. Correcting the reference chips by
+       the same angle was built and measured and not kept, because the
+       reference then follows the transmit-time wander across the burst
+       (31 kHz rms against 13 kHz at 5 kHz over a 64-sample tap).
+     - Serious
+     - A corrected pair holds an exponential average of the burst
+       frequencies (64 bursts) in place of the latest estimate.
+     - ``refpath_average``, ``timebase_held_average`` (unit),
+       ``top_laser_target``, ``top_s_laser_target``,
+       ``top_laser_strain``, ``top_s_laser_strain`` (top)

@@ -166,6 +166,9 @@ Each launch makes a shot record (``shot_t``). The shot number counts launches
 from reset. The pair number is k / 2 for grid point k since the last origin.
 The launch time is the time in the launch clock. The held delay and held
 frequency are copied from the loops at an A launch and repeated for its B.
+For a pair that the laser correction is applied to, the held frequency is
+an average of the recent burst frequencies in place of the latest
+estimate.
 Two failed-check bits tell whether a lost-lock or a reference-fault event was
 raised from the latest pair boundary up to the clock before the launch
 clock. The record also carries the whole active bank.
@@ -822,6 +825,12 @@ after the narrow loop has held its residual for 1,024 chips, about
 2^(s+1) + 17,400 chips after the first launch (2.5 ms at s = 16, 140 ms at
 s = 22). A pair is corrected only when the tracker was locked at its A
 launch, and A and B of a pair are always corrected alike.
+
+The frequency that the reference tap measures in a burst follows the laser
+frequency noise, which the correction removes from the sensing chips. A
+corrected pair is therefore derotated by an exponential average of the
+burst frequencies with a time constant of 64 bursts, and an uncorrected
+pair by the latest estimate as before.
 
 Loop bandwidth
 ~~~~~~~~~~~~~~

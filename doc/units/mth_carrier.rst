@@ -72,6 +72,10 @@ Ports
      - out
      - 24
      - Held frequency, turns per chip * 2^24.
+   * - ``o_freq_average``
+     - out
+     - 24
+     - Average of the burst frequencies, turns per chip * 2^24.
    * - ``o_burst_valid``
      - out
      - 1
@@ -205,6 +209,21 @@ The burst is published in the clock after ``i_verdict_valid``. The held
 frequency takes the burst frequency when ``i_verdict_update`` is 1, so a
 missing, clipped, jumped or unaligned burst leaves it as it was. It is 0 at
 reset.
+
+The frequency average A follows the same bursts. It is a signed 30-bit
+value in turns per chip * 2^30 and is empty after reset. In the clock in
+which the held frequency takes the burst frequency f, the first such burst
+after reset sets A = f * 2^6, and every later one sets
+
+.. code-block:: text
+
+   A = A + ((f * 2^6 - A) >>> 6)
+
+with the difference formed exactly in 31 bits. ``o_freq_average`` is
+A >>> 6 and reads 0 until the first burst. The average has a time constant
+of 64 updating bursts. mth_timebase holds it for the pairs that mth_laser
+corrects, because the burst frequency of such a pair still carries the laser
+frequency noise at the reference tap.
 
 .. list-table::
    :header-rows: 1

@@ -39,6 +39,13 @@ Ports
    * - ``i_track_delay``, ``i_track_freq``, ``i_timing_locked``
      - 16, 24, 1
      - Loop values, copied into the record at an A launch.
+   * - ``i_freq_average``
+     - 24
+     - ``o_freq_average`` of mth_carrier, the held frequency of a corrected
+       pair.
+   * - ``i_laser_locked``
+     - 1
+     - ``o_locked`` of mth_laser.
    * - ``o_code_bit``, ``o_ao_gate``
      - 1
      - Modulator chip and AO gate.
@@ -68,7 +75,9 @@ Time and checks
 Ticks and seconds run in two registers with a precomputed seconds + 1, so a
 wrap needs no adder. The origin clock itself must read tick 0, so
 ``o_time``, ``o_running`` and, for a ``GRID_OFFSET`` of 0, ``o_pair_boundary``
-are muxed from ``i_pps`` after the registers. Everything else is registered.
+are muxed from ``i_pps`` after the registers. The held frequency of
+``o_shot`` is muxed after its register as well (see Launch pipeline).
+Everything else is registered.
 The origin is armed in the clock after ``i_enable`` is first seen high or
 after a RESYNC pulse while enabled, so a PPS edge in the clock of the enable
 write itself is not an origin.
@@ -110,11 +119,17 @@ so the launch falls exactly ``GRID_LAUNCH_DELAY`` clocks after its point.
    * - G + D + 8N - 1
      - Last clock of the code. ``o_ao_gate`` falls in the next clock.
 
-The record takes ``i_cfg``, ``i_track_delay``, ``i_track_freq`` and
-``i_timing_locked`` from the clock before the launch. A B repeats the held
-values of the latest A, also when that A belongs to an earlier pair. The
-shot number of the first launch after reset is 0. The launch time is the time
-of the launch clock.
+The record takes ``i_cfg``, ``i_track_delay``, ``i_track_freq``,
+``i_freq_average`` and ``i_timing_locked`` from the clock before the launch.
+The held frequency of an A is the copied ``i_freq_average`` when the
+``LASER.ENABLE`` of the record is set and ``i_laser_locked`` is 1 in the
+launch clock, and the copied ``i_track_freq`` otherwise. This is the
+condition under which mth_laser applies the correction to the pair, taken
+in the same clock. Because ``i_laser_locked`` of the launch clock itself is
+used, the choice is muxed after the record register and held in a register
+of its own from the next clock on. A B repeats the held values of the latest
+A, also when that A belongs to an earlier pair. The shot number of the first
+launch after reset is 0. The launch time is the time of the launch clock.
 
 A RESYNC pulse or a low ``i_enable`` cancels the armed launch and the
 decisions in flight. Points from two clocks before that clock on are neither
