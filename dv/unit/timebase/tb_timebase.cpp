@@ -274,7 +274,8 @@ class Model {
       record.ref_failed = ref_failed;
       if (!record.code_b) {
         record.held_delay = before.track_delay;
-        bool average = before.cfg.at("laser_enable") && before.laser_locked;
+        // the laser lock is the one of the launch clock, unlike the rest
+        bool average = before.cfg.at("laser_enable") && in.laser_locked;
         record.held_freq = average ? before.freq_average : before.track_freq;
         record.unlocked = !before.timing_locked;
       }
@@ -531,17 +532,16 @@ class Bench {
   void count_held() {
     if (!model.record.code_b) {
       held_kinds[before.cfg.at("laser_enable")][before.laser_locked][in.laser_locked]++;
-      a_enable = before.cfg.at("laser_enable");
-      a_average = a_enable && before.laser_locked;
+      a_average = before.cfg.at("laser_enable") && in.laser_locked;
       have_a = true;
     } else if (have_a) {
       b_copies++;
-      bool average = before.cfg.at("laser_enable") && before.laser_locked;
+      bool average = before.cfg.at("laser_enable") && in.laser_locked;
       if (average != a_average) b_copies_across++;
     }
   }
 
-  bool have_a = false, a_enable = false, a_average = false;
+  bool have_a = false, a_average = false;
 
   void compare_record() {
     const auto &shot = top->o_shot;
