@@ -864,8 +864,8 @@ int case_average(Bench &bench, int noise_shots) {
   for (int k = 0; k + 1 < 56; k++) jumps += bench.shots[k].jump;
   check(jumps > 0, "no jump flagged");
   bench.setup.search = search;
-  std::printf("average against its model: %d loads, %d steps, %d bursts held (%d missing, %d "
-              "clipped, %d jumps in the bad-burst and jump runs)\n",
+  std::printf("average against its model: %d loads, %d steps, %d bursts held (bad-burst run %d "
+              "missing and %d clipped, jump run %d jumps)\n",
               bench.average_loads, bench.average_steps, bench.average_holds, missing, clipped,
               jumps);
   check(bench.average_loads == 8, "%d loads of the average, 8 resets", bench.average_loads);
