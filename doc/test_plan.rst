@@ -158,9 +158,9 @@ Timebase and launch grid
      - ``cover_seconds_set_at_wrap`` (mth_timebase),
        ``cover_ticks_read_at_wrap`` (mth_regs)
    * - Held frequency of an A launch taken from the frequency average when
-       ``LASER.ENABLE`` is set and the laser correction is locked, from the
-       carrier loop otherwise, and repeated by its B. Both inputs change
-       every few clocks around the launches.
+       ``LASER.ENABLE`` of the record is set and the laser tracker is locked
+       in the launch clock, from the carrier loop otherwise, and repeated
+       by its B. Both change every few clocks around the launches.
      - ``timebase_held_average``, and every other ``timebase_*`` case with
        ``LASER.ENABLE`` at 0
      - (checked at every launch)
