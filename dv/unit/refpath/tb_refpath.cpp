@@ -138,6 +138,8 @@ struct Bench {
   int average_loads = 0;
   int average_steps = 0;
   int average_holds = 0;
+  int average_negative = 0;
+  int average_positive = 0;
 
   Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -323,6 +325,8 @@ struct Bench {
       average_loads++;
     }
     average.take(shot.freq);
+    if (average.value < 0) average_negative++;
+    if (average.value > 0) average_positive++;
   }
 
   void reset(double offset, double phase, int settle = 32) {
@@ -868,7 +872,12 @@ int case_average(Bench &bench, int noise_shots) {
               "missing and %d clipped, jump run %d jumps)\n",
               bench.average_loads, bench.average_steps, bench.average_holds, missing, clipped,
               jumps);
+  std::printf("  %d negative and %d positive averages\n", bench.average_negative,
+              bench.average_positive);
   check(bench.average_loads == 8, "%d loads of the average, 8 resets", bench.average_loads);
+  check(bench.average_negative > 0 && bench.average_positive > 0,
+        "average of one sign only, %d negative and %d positive", bench.average_negative,
+        bench.average_positive);
 
   // steady offset, laser frequency noise over the tap path
   bench.setup.linewidth_hz = 5000.0;
