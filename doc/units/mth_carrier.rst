@@ -305,6 +305,14 @@ second trial on, each trial begins with a reset in the middle of a burst.
      - 8 of 16 pairs with equal launch phases, each gave exactly
        (16384, 0). Every phasor of every case within 3 LSB of
        16384 exp(j d)
+   * - ``refpath_average``
+     - 64 chips. Bad-burst and jump runs against a model of the average,
+       then 1,600 bursts with a 5 kHz laser over a 64-sample tap at an
+       offset of 23 kHz
+     - The average matched its model in every clock (8 loads, 151 steps,
+       21 bursts held). Over the 1,279 bursts after the first 320 the held
+       frequency was 12,793 Hz rms off the offset and the average 1,176 Hz
+       rms (ratio 0.092, 0.089 for white estimates)
    * - every case
      - Publication
      - One result per shot in order, at most 82 clocks after the sensing

@@ -186,3 +186,9 @@ compared with grid points computed from the observed PPS clock alone.
    * - ``timebase_reset``
      - reset during a 512-chip code, four times
      - outputs low in reset and in its first clock, no stale launch
+   * - ``timebase_held_average``
+     - ``LASER.ENABLE`` and ``i_laser_locked`` changed every few clocks
+       around 162 launches
+     - every record as modelled, A launches seen for each of the eight
+       combinations of enable, lock before the launch and lock in it, and
+       34 B launches whose own bank and lock would choose the other source
