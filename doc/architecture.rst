@@ -147,8 +147,15 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
        every A launch and repeats it for the B.
    * - mth_carrier
      - mth_timebase
-     - ``o_track_freq`` is the current frequency estimate, NCO increment per
-       chip. The timebase copies it into the record at every A launch.
+     - ``o_track_freq`` is the current frequency estimate and
+       ``o_freq_average`` the average of the burst frequencies, NCO
+       increment per chip. The timebase copies the average into the record
+       at the A launch of a pair that mth_laser corrects and the estimate at
+       every other A launch.
+   * - mth_laser
+     - mth_timebase
+     - ``o_locked``, read in the launch clock of an A to choose the held
+       frequency, as mth_laser reads it to decide the pair.
    * - mth_timing
      - reference mth_ddc
      - ``o_ref_delay`` is the dump delay of the reference lane for the next

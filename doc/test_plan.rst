@@ -512,9 +512,9 @@ Sensing path
        on the same scatterers gives the reference phases. The
        double-precision model reaches 17.8 dB, so the case is a known
        failure. The case also reports the figures with the share of the
-       held frequency fitted out, because the frequency held for a pair
-       follows the laser seen by the reference tap and turns the two
-       reflectors of a sensor by a ramp over its span.
+       held frequency fitted out, because the frequency held for an
+       uncorrected pair follows the laser seen by the reference tap and
+       turns the two reflectors of a sensor by a ramp over its span.
      - ``top_s_laser_target``
      - (measured by the case)
    * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
@@ -751,30 +751,32 @@ while the tracker locks, the corrected one after the commit.
      - Reduction
    * - ``top_laser_target`` (tau_a 8 samples)
      - 37.8 mrad
-     - 20.9 mrad
-     - 5.1 dB
+     - 11.0 mrad
+     - 10.7 dB
    * - ``top_laser_tau_short`` (7.2 samples)
      - 37.2 mrad
-     - 26.5 mrad
-     - 2.9 dB
+     - 13.1 mrad
+     - 9.1 dB
    * - ``top_laser_tau_long`` (8.8 samples)
      - 37.2 mrad
-     - 26.5 mrad
-     - 2.9 dB
+     - 13.1 mrad
+     - 9.1 dB
    * - ``top_laser_strain`` (45 Hz, strain error)
      - 20.8 mrad
-     - 26.3 mrad
-     - -2.0 dB
+     - 24.5 mrad
+     - -1.4 dB
 
 ``top_laser_target`` and ``top_laser_strain`` are known failures. Their
 frames and trailers are not checked against the model, but those of every
 other laser case are, so the shortfall belongs to the design and the scene,
 not to a mismatch with the bit-true model. In ``top_laser_target`` the held
-frequency of the corrected pairs wanders by 12.0 kHz rms, because the
-carrier loop follows the laser at the reference tap, and that alone turns a
-gauge-16 product by 20.1 mrad. The double-precision model of the targets
-holds the frequency at 0. The strain scene without laser gives 5.3 mrad
-before and 7.5 mrad after the commit (``+linewidth=0``).
+frequency of the uncorrected pairs wanders by 11.4 kHz rms about its mean,
+because the carrier loop follows the laser at the reference tap, and that
+alone turns a gauge-16 product by 19.2 mrad. The corrected pairs hold the
+frequency average, which wanders by 508 Hz rms (0.85 mrad). The
+double-precision model of the targets holds the frequency at 0. The strain
+scene without laser gives 5.3 mrad before and 7.6 mrad after the commit
+(``+linewidth=0``).
 
 Frame ring
 ----------
