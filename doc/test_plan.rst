@@ -157,6 +157,13 @@ Timebase and launch grid
      - ``timebase_resync``, ``regs_meet``, ``top_registers``
      - ``cover_seconds_set_at_wrap`` (mth_timebase),
        ``cover_ticks_read_at_wrap`` (mth_regs)
+   * - Held frequency of an A launch taken from the frequency average when
+       ``LASER.ENABLE`` of the record is set and the laser tracker is locked
+       in the launch clock, from the carrier loop otherwise, and repeated
+       by its B. Both change every few clocks around the launches.
+     - ``timebase_held_average``, and every other ``timebase_*`` case with
+       ``LASER.ENABLE`` at 0
+     - (checked at every launch)
 
 Registers and commit
 --------------------
@@ -318,6 +325,13 @@ Reference path and loops
        on both sides of the threshold.
      - ``refpath_energy``
      - (checked by the case)
+   * - Frequency average of the bursts that update the carrier loop, loaded
+       by the first one after reset, held over missing, clipped and jumped
+       bursts, and compared with its model in every clock. With a 5 kHz
+       laser over a 64-sample tap its rms error stays below 0.2 of that of
+       the held frequency (1/sqrt(127) for white estimates).
+     - ``refpath_average``
+     - (checked and measured by the case)
 
 Sensing path
 ------------
@@ -498,9 +512,9 @@ Sensing path
        on the same scatterers gives the reference phases. The
        double-precision model reaches 17.8 dB, so the case is a known
        failure. The case also reports the figures with the share of the
-       held frequency fitted out, because the frequency held for a pair
-       follows the laser seen by the reference tap and turns the two
-       reflectors of a sensor by a ramp over its span.
+       held frequency fitted out, because the frequency held for an
+       uncorrected pair follows the laser seen by the reference tap and
+       turns the two reflectors of a sensor by a ramp over its span.
      - ``top_s_laser_target``
      - (measured by the case)
    * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
@@ -737,30 +751,32 @@ while the tracker locks, the corrected one after the commit.
      - Reduction
    * - ``top_laser_target`` (tau_a 8 samples)
      - 37.8 mrad
-     - 20.9 mrad
-     - 5.1 dB
+     - 11.0 mrad
+     - 10.7 dB
    * - ``top_laser_tau_short`` (7.2 samples)
      - 37.2 mrad
-     - 26.5 mrad
-     - 2.9 dB
+     - 13.1 mrad
+     - 9.1 dB
    * - ``top_laser_tau_long`` (8.8 samples)
      - 37.2 mrad
-     - 26.5 mrad
-     - 2.9 dB
+     - 13.1 mrad
+     - 9.1 dB
    * - ``top_laser_strain`` (45 Hz, strain error)
      - 20.8 mrad
-     - 26.3 mrad
-     - -2.0 dB
+     - 24.5 mrad
+     - -1.4 dB
 
 ``top_laser_target`` and ``top_laser_strain`` are known failures. Their
 frames and trailers are not checked against the model, but those of every
 other laser case are, so the shortfall belongs to the design and the scene,
 not to a mismatch with the bit-true model. In ``top_laser_target`` the held
-frequency of the corrected pairs wanders by 12.0 kHz rms, because the
-carrier loop follows the laser at the reference tap, and that alone turns a
-gauge-16 product by 20.1 mrad. The double-precision model of the targets
-holds the frequency at 0. The strain scene without laser gives 5.3 mrad
-before and 7.5 mrad after the commit (``+linewidth=0``).
+frequency of the uncorrected pairs wanders by 11.4 kHz rms about its mean,
+because the carrier loop follows the laser at the reference tap, and that
+alone turns a gauge-16 product by 19.2 mrad. The corrected pairs hold the
+frequency average, which wanders by 508 Hz rms (0.85 mrad). The
+double-precision model of the targets holds the frequency at 0. The strain
+scene without laser gives 5.3 mrad before and 7.6 mrad after the commit
+(``+linewidth=0``).
 
 Frame ring
 ----------

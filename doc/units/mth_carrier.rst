@@ -72,6 +72,10 @@ Ports
      - out
      - 24
      - Held frequency, turns per chip * 2^24.
+   * - ``o_freq_average``
+     - out
+     - 24
+     - Average of the burst frequencies, turns per chip * 2^24.
    * - ``o_burst_valid``
      - out
      - 1
@@ -206,6 +210,21 @@ frequency takes the burst frequency when ``i_verdict_update`` is 1, so a
 missing, clipped, jumped or unaligned burst leaves it as it was. It is 0 at
 reset.
 
+The frequency average A follows the same bursts. It is a signed 30-bit
+value in turns per chip * 2^30 and is empty after reset. In the clock in
+which the held frequency takes the burst frequency f, the first such burst
+after reset sets A = f * 2^6, and every later one sets
+
+.. code-block:: text
+
+   A = A + ((f * 2^6 - A) >>> 6)
+
+with the difference formed exactly in 31 bits. ``o_freq_average`` is
+A >>> 6 and reads 0 until the first burst. The average has a time constant
+of 64 updating bursts. mth_timebase holds it for the pairs that mth_laser
+corrects, because the burst frequency of such a pair still carries the laser
+frequency noise at the reference tap.
+
 .. list-table::
    :header-rows: 1
 
@@ -286,6 +305,14 @@ second trial on, each trial begins with a reset in the middle of a burst.
      - 8 of 16 pairs with equal launch phases, each gave exactly
        (16384, 0). Every phasor of every case within 3 LSB of
        16384 exp(j d)
+   * - ``refpath_average``
+     - 64 chips. Bad-burst and jump runs against a model of the average,
+       then 1,600 bursts with a 5 kHz laser over a 64-sample tap at an
+       offset of 23 kHz
+     - The average matched its model in every clock (8 loads, 151 steps,
+       21 bursts held). Over the 1,279 bursts after the first 320 the held
+       frequency was 12,793 Hz rms off the offset and the average 1,176 Hz
+       rms (ratio 0.092, 0.089 for white estimates)
    * - every case
      - Publication
      - One result per shot in order, at most 82 clocks after the sensing
