@@ -833,7 +833,7 @@ Frame ring
        verdict of the same pair number and an older shot is held, after a
        reset and after pair numbers restart.
      - ``dma_trailer``, every other ``dma_*`` case
-     - (checked word by word)
+     - ``cover_trailer_waits``, ``cover_trailer_high`` (mth_dma)
 
 Reset
 -----

@@ -39,6 +39,7 @@ constexpr uint32_t TICKS_PER_SECOND = 37;
 // map items of release 1.1
 constexpr int EVENTS = 14;
 constexpr uint32_t EV_LASER = 13;
+constexpr uint32_t EV_FRAME = 0;
 constexpr uint32_t BANK_WORDS = 16;
 constexpr uint32_t VERSION_VALUE = 0x00000101;
 constexpr uint32_t LASER_STATUS = 0x0034;
@@ -1308,6 +1309,7 @@ void test_meet(Bench &bench) {
   bench.reset(3);
   bench.back_pressure = false;
   uint64_t counter_meets = 0, w1c_meets = 0, wrap_meets = 0, write_read_meets = 0;
+  uint64_t consumer_meets = 0;
   uint64_t pending_event = 0;
   int pending_bit = -1;
   // events land in the clock after a handshake, which is the clock the request is handled
@@ -1342,6 +1344,24 @@ void test_meet(Bench &bench) {
       w1c_meets++;
       check(bench.read_now(MTH_IRQ_STATUS) & (1u << pending_bit), "w1c cleared a bit set in its clock");
     }
+    // consumer write in the clock of a publication: both take effect
+    pending_bit = EV_FRAME;
+    uint32_t frames_before = bench.model.count[EV_FRAME];
+    uint32_t consumer_value = bench.random(2);
+    uint64_t consumer_exec = 0;
+    bench.write(MTH_RING_CONSUMER, consumer_value,
+                [&](uint32_t, uint64_t when) { consumer_exec = when; });
+    bench.drain();
+    pending_bit = -1;
+    if (consumer_exec == pending_event) {
+      consumer_meets++;
+      check(bench.read_now(MTH_RING_CONSUMER) == consumer_value,
+            "consumer write with a publication: consumer not taken");
+      uint32_t frames = bench.read_now(MTH_COUNT(EV_FRAME));
+      check(frames == frames_before + 1,
+            "consumer write with a publication: %u frames counted, expected %u", frames,
+            frames_before + 1);
+    }
     pending_bit = -1;
     bench.write_now(MTH_IRQ_STATUS, (1u << EVENTS) - 1);
   }
@@ -1372,10 +1392,12 @@ void test_meet(Bench &bench) {
     write_read_meets++;
   }
   note("meetings: %llu counter reads with increment, %llu w1c with event, %llu reads at a wrap, "
-       "%llu write and read",
+       "%llu write and read, %llu consumer writes with a publication",
        (unsigned long long)counter_meets, (unsigned long long)w1c_meets,
-       (unsigned long long)wrap_meets, (unsigned long long)write_read_meets);
-  check(counter_meets >= 10 && w1c_meets >= 10 && wrap_meets >= 1, "meetings not reached");
+       (unsigned long long)wrap_meets, (unsigned long long)write_read_meets,
+       (unsigned long long)consumer_meets);
+  check(counter_meets >= 10 && w1c_meets >= 10 && wrap_meets >= 1 && consumer_meets >= 10,
+        "meetings not reached");
   bench.back_pressure = true;
 }
 
