@@ -814,7 +814,8 @@ arm:
        aux mth_ddc output.
 
 In S the aux lane is fiber 7's lane, so fiber 7 cannot be enabled with the
-correction (commit check 11). The aux chips come from an mth_ddc that is
+correction (commit check 11), and a corrected S block serves at most seven
+fibers and 1,792 sensors. The aux chips come from an mth_ddc that is
 realigned at every launch like the sensing lanes, so aux chip m and sensing
 chip m cover the same samples.
 
