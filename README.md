@@ -1,4 +1,4 @@
-# Methone-DAS 1.0
+# Methone-DAS 1.1
 
 Methone-DAS is the digital back end of a coherent fiber-sensing (DAS)
 interrogator for Golay-coded BPSK probes, written in SystemVerilog for one
@@ -7,8 +7,9 @@ bit and acousto-optic gate, an AXI4 write master that fills a frame ring in
 DDR, and one interrupt go out, with AXI4-Lite control. Two variants build from
 one source: D (two fibers with X and Y lanes, up to 32,768 bins) and S (eight
 single-lane fibers with reflector arrays and up to 256 sensors per fiber).
-This is release 1.0, which the block reports in its read-only `VERSION`
-register (major 1, minor 0).
+This is release 1.1, which the block reports in its read-only `VERSION`
+register (major 1, minor 1). It adds the cancellation of laser phase noise
+from an auxiliary interferometer lane to release 1.0.
 
 ```
  lane 0 ──> mth_ddc (2 dumps/chip) ──> mth_timing <──> mth_carrier
@@ -46,9 +47,20 @@ register (major 1, minor 0).
 - Per-output unwrap with a dithered leaky high-pass, and a DMA writing whole
   frames in 256-byte bursts with at most eight outstanding, its FIFO in a
   single-port RAM macro.
+- Laser phase-noise correction from an unbalanced interferometer on an aux
+  lane (lane 5 in D, lane 8 in S in place of fiber 7): a folded vectoring
+  CORDIC per aux chip, a tracker with a frequency aid, a wide and a narrow
+  second-order loop and a lock indicator, the per-chip sum of the laser
+  phase change from each code start added to the derotator angle of every
+  sensing lane, weak and clipped aux chips skipped, pairs corrected only
+  when the tracker was locked at the A launch, an averaged held frequency
+  for corrected pairs, and a trailer word in every frame with the pair's
+  verdict and skip counts. Disabled, every header field and body word is
+  as in release 1.0.
 - Register file with a staging bank applied at pair boundaries, commit
   checks, table write guards, one counter per event and a maskable
-  interrupt, and the `ID`, `CAPS` and `VERSION` registers. The C register
+  interrupt, the `ID`, `CAPS` and `VERSION` registers, and the laser
+  correction's bank word and status registers. The C register
   header is `rtl/mth_regs.h`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, S tables,
@@ -94,9 +106,9 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 14 ps to spare | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 110,794 cells and 29 macros, 34,234 um^2, 119,288 nets routed, 0 router DRC violations, WC setup +215.6 ps, WC hold +42.6 ps, BC setup +538.1 ps, BC hold +12.7 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 109,017 cells and 29 macros, 36,858 um^2, 117,599 nets routed, 0 router DRC violations, WC setup +154.3 ps, WC hold +37.7 ps, BC setup +519.7 ps, BC hold +4.6 ps, equivalence passed, reset from X passed | `make pnr` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 44 ps to spare | `make synth` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 121,349 cells and 29 macros, 35,578 um^2, 130,385 nets routed, 0 router DRC violations, WC setup +200.2 ps, WC hold +44.4 ps, BC setup +536.9 ps, BC hold +13.6 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 118,324 cells and 29 macros, 38,040 um^2, 127,382 nets routed, 0 router DRC violations, WC setup +139.0 ps, WC hold +41.0 ps, BC setup +506.2 ps, BC hold +13.0 ps, equivalence passed, reset from X passed | `make pnr` |
 | Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states` pass on the netlist; S: `port_s_frames`, `port_s_tables` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
 | The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
@@ -118,18 +130,19 @@ um^2, logic without macros):
 
 | Unit | Logic area | Macros |
 |---|---|---|
-| mth_regs | 862 | |
-| mth_timebase | 465 | |
-| mth_ddc (reference lane / each sensing lane) | 192 / 149 to 152 | |
-| mth_timing | 1,606 | |
-| mth_carrier | 2,704 | |
-| mth_derot | 1,897 | |
-| mth_golay | 3,399 | 5,301 (12 macros) |
-| mth_pair | 1,222 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 2,776 | |
-| mth_unwrap | 329 | 107,323 (32 macros of 2048x39) |
-| mth_dma | 387 | 344 (FIFO, one 128x64 RAM) |
-| Total | 16,445 | 247,123 |
+| mth_regs | 934 | |
+| mth_timebase | 492 | |
+| mth_ddc (reference lane / each sensing lane / aux lane) | 190 / 149 to 152 / 155 | |
+| mth_timing | 1,602 | |
+| mth_carrier | 2,751 | |
+| mth_derot | 2,077 | |
+| mth_golay | 3,394 | 5,301 (12 macros) |
+| mth_pair | 1,225 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 2,784 | |
+| mth_unwrap | 330 | 107,323 (32 macros of 2048x39) |
+| mth_dma | 422 | 344 (FIFO, one 128x64 RAM) |
+| mth_laser | 760 | |
+| Total | 17,721 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
