@@ -2362,6 +2362,7 @@ struct StrainFigure {
   double rms = 0.0;
   double largest = 0.0;
   unsigned used = 0;
+  unsigned pairs = 0;
 };
 
 StrainFigure strain_error(Env &env, uint32_t reference, uint32_t first, uint32_t last,
@@ -2380,8 +2381,10 @@ StrainFigure strain_error(Env &env, uint32_t reference, uint32_t first, uint32_t
   if (!base) return figure;
   double sum_square = 0;
   for (const Frame &frame : env.frames) {
+    if (frame.seen_cycle < env.origin) continue;
     if (frame.pair < first || frame.pair > last || frame.body.size() != 120) continue;
     if (bool(frame.trailer & TRAILER_APPLIED) != applied) continue;
+    figure.pairs++;
     double expected = truth(frame.pair) - truth(reference);
     figure.largest = std::max(figure.largest, std::fabs(expected));
     double mean_magnitude = 0;
@@ -2404,58 +2407,128 @@ StrainFigure strain_error(Env &env, uint32_t reference, uint32_t first, uint32_t
   return figure;
 }
 
+constexpr double STRAIN_LINEWIDTH = 45.0;
+constexpr uint32_t STRAIN_BANDWIDTH = 5;
+constexpr uint32_t STRAIN_PAIRS = 170;
+
+struct StrainRun {
+  uint32_t after_commit = 0;
+  uint32_t first_applied = 0;
+  StrainFigure figure;
+  std::map<uint32_t, Frame> frames;
+};
+
 // The strain scene at 45 Hz, where the bound is first exceeded without the
-// correction. The uncorrected figure is taken from the init pair while the
-// tracker locks, the corrected one from the first applied pair.
-void test_laser_strain(Env &env) {
+// correction, with a commit of LASER after the lock. The corrected run
+// commits ENABLE 1. The uncorrected run repeats it from the same seed with
+// ENABLE 0 in the same commit, so its frames must equal those of the
+// corrected run up to the first applied pair, and both are measured over
+// the same pairs from that pair.
+StrainRun laser_strain_run(VerilatedContext *context, uint64_t seed, const StrainRun *corrected) {
+  bool enable = corrected == nullptr;
+  Env env(context, seed);
   Setup setup;
   setup.irq_enable = 0x3FFF;
   setup.bank.gauge = 4;
   setup.bank.unwrap = 1;
-  setup.bank.laser = laser_field(false, 5, GAIN_ONE, AUX_MIN);
+  setup.bank.laser = laser_field(false, STRAIN_BANDWIDTH, GAIN_ONE, AUX_MIN);
   env.optics.rayleigh(0, 63, 300);
   env.optics.config.noise(40, 1.0);
-  env.optics.config.linewidth_hz = 45;
+  env.optics.config.linewidth_hz = STRAIN_LINEWIDTH;
   env.optics.config.strain_lag = 30;
   env.optics.config.strain_amplitude = 20.0;
   env.optics.config.strain_hz = 32;
   light_aux(env, 73e3, true);
   bring_up(env, setup);
   env.enable_at_next_pps();
-  expect_locked(env, first_launch_after(env, env.origin), 5);
-  check(commit_laser(env, setup.bank, laser_field(true, 5, GAIN_ONE, AUX_MIN)),
-        "commit of LASER.ENABLE refused");
-  uint32_t corrected_from = pair_after(env, 0);
+  expect_locked(env, first_launch_after(env, env.origin), STRAIN_BANDWIDTH);
+  uint32_t word = laser_field(enable, STRAIN_BANDWIDTH, GAIN_ONE, AUX_MIN);
+  check(commit_laser(env, setup.bank, word), "commit of LASER 0x%08x refused", word);
+  StrainRun run;
+  run.after_commit = pair_after(env, 0);
   env.run_polling(172 * 2 * PERIOD);
+  for (const Frame &frame : env.frames)
+    if (frame.seen_cycle >= env.origin) run.frames[frame.pair] = frame;
 
-  uint32_t init = 0;
-  for (const Frame &frame : env.frames)
-    if (frame.flags & 1) init = frame.pair;
-  StrainFigure before = strain_error(env, init, init, corrected_from, false);
-  uint32_t first_applied = 0;
-  for (const Frame &frame : env.frames)
-    if (frame.pair >= corrected_from && (frame.trailer & TRAILER_APPLIED)) {
-      first_applied = frame.pair;
-      break;
+  // first applied pair of the corrected run
+  if (enable) {
+    for (const auto &entry : run.frames)
+      if (entry.second.trailer & TRAILER_APPLIED) {
+        run.first_applied = entry.first;
+        break;
+      }
+    check(run.first_applied != 0, "no applied frame");
+    for (const auto &entry : run.frames)
+      if (entry.first >= run.first_applied)
+        check(entry.second.trailer == (TRAILER_ENABLED | TRAILER_APPLIED),
+              "pair %u: trailer 0x%08x", entry.first, entry.second.trailer);
+  }
+
+  // uncorrected run against the corrected one
+  if (!enable) {
+    run.first_applied = corrected->first_applied;
+    check(run.after_commit == corrected->after_commit,
+          "first pair after the commit %u, %u in the corrected run", run.after_commit,
+          corrected->after_commit);
+    unsigned compared = 0, expected = 0;
+    for (const auto &entry : corrected->frames)
+      if (entry.first < run.first_applied) expected++;
+    for (const auto &entry : run.frames) {
+      const Frame &frame = entry.second;
+      if (entry.first >= run.first_applied) {
+        check((frame.trailer & (TRAILER_ENABLED | TRAILER_APPLIED)) == 0,
+              "pair %u: trailer 0x%08x at ENABLE 0", entry.first, frame.trailer);
+        continue;
+      }
+      auto other = corrected->frames.find(entry.first);
+      check(other != corrected->frames.end(), "pair %u not published in the corrected run",
+            entry.first);
+      if (other == corrected->frames.end()) continue;
+      const Frame &first = other->second;
+      unsigned words = 0;
+      for (size_t index = 0; index < std::min(frame.body.size(), first.body.size()); index++)
+        words += frame.body[index] != first.body[index];
+      for (int beat = 0; beat < 4; beat++)
+        check(frame.header_beats[beat] == first.header_beats[beat],
+              "pair %u: header beat %d 0x%016llx, 0x%016llx in the corrected run", entry.first,
+              beat, (unsigned long long)frame.header_beats[beat],
+              (unsigned long long)first.header_beats[beat]);
+      check(words == 0 && frame.body.size() == first.body.size(),
+            "pair %u: %u body words differ from the corrected run", entry.first, words);
+      compared++;
     }
-  check(first_applied != 0, "no applied frame");
-  StrainFigure after =
-      strain_error(env, first_applied, first_applied, first_applied + 170, true);
-  for (const Frame &frame : env.frames)
-    if (frame.pair >= first_applied)
-      check(frame.trailer == (TRAILER_ENABLED | TRAILER_APPLIED), "pair %u: trailer 0x%08x",
-            frame.pair, frame.trailer);
-  note("strain at a laser linewidth of %.0f Hz without the correction: %.2f mrad rms over %u "
-       "outputs (pairs %u to %u)",
-       env.optics.linewidth(), before.rms * 1e3, before.used, init, corrected_from - 1);
-  note("with the correction: %.2f mrad rms over %u outputs (pairs %u to %u), largest phase %.2f "
-       "rad",
-       after.rms * 1e3, after.used, first_applied, first_applied + 170, after.largest);
-  check(after.used >= 100, "only %u tracking outputs", after.used);
-  check(after.largest > M_PI, "strain phase stayed within half a turn (%.2f rad)", after.largest);
-  check(after.rms < 0.020, "tracking error %.2f mrad rms with the correction, bound 20 mrad",
-        after.rms * 1e3);
-  env.print_counts("end");
+    note("frames before pair %u compared with the corrected run: %u of %u", run.first_applied,
+         compared, expected);
+    check(compared == expected && compared >= 100, "%u frames compared, %u in the corrected run",
+          compared, expected);
+  }
+
+  uint32_t reference = run.first_applied;
+  run.figure = strain_error(env, reference, reference, reference + STRAIN_PAIRS - 1, enable);
+  check(run.figure.pairs == STRAIN_PAIRS, "%u of the %u pairs from pair %u measured",
+        run.figure.pairs, STRAIN_PAIRS, reference);
+  check(run.figure.used >= 100, "only %u tracking outputs", run.figure.used);
+  check(run.figure.largest > M_PI, "strain phase stayed within half a turn (%.2f rad)",
+        run.figure.largest);
+  env.print_counts(enable ? "corrected run, end" : "uncorrected run, end");
+  return run;
+}
+
+// The bound is an rms over seeds 1 to 16 (make laser-strain), and single
+// runs scatter widely about it. The case holds its own seed's corrected run
+// to the bound as a regression check and prints the uncorrected figure.
+void test_laser_strain(VerilatedContext *context, uint64_t seed) {
+  StrainRun corrected = laser_strain_run(context, seed, nullptr);
+  StrainRun uncorrected = laser_strain_run(context, seed, &corrected);
+  uint32_t reference = corrected.first_applied;
+  note("strain error at a %.0f Hz laser, pairs %u to %u against pair %u: corrected %.3f mrad "
+       "rms over %u outputs, uncorrected %.3f mrad rms over %u outputs",
+       STRAIN_LINEWIDTH, reference, reference + STRAIN_PAIRS - 1, reference,
+       corrected.figure.rms * 1e3, corrected.figure.used, uncorrected.figure.rms * 1e3,
+       uncorrected.figure.used);
+  check(corrected.figure.rms < 0.020,
+        "tracking error %.2f mrad rms with the correction, bound 20 mrad",
+        corrected.figure.rms * 1e3);
 }
 
 // reset in the middle of a B shot with the correction applied, a host access
@@ -2598,7 +2671,7 @@ const TestCase<Env> tests[] = {
     {"laser_reset", test_laser_reset, nullptr},
     {"laser_frames", test_laser_frames, nullptr},
     {"laser_target", test_laser_target, nullptr},
-    {"laser_strain", test_laser_strain, nullptr},
+    {"laser_strain", nullptr, test_laser_strain},
 };
 
 }  // namespace

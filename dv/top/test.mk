@@ -40,3 +40,21 @@ $(eval $(call sim_case,top_laser_reset,top_d,mth_top,+test=laser_reset +seed=26)
 $(eval $(call sim_case,top_laser_frames,top_d,mth_top,+test=laser_frames +seed=27))
 $(eval $(call sim_case,top_laser_target,top_d,mth_top,+test=laser_target +seed=28))
 $(eval $(call sim_case,top_laser_strain,top_d,mth_top,+test=laser_strain +seed=5))
+
+# strain at 45 Hz for seeds 1 to 16, each seed a corrected and an uncorrected
+# run, outside make test; the logs are removed first so that every figure is
+# measured again
+STRAIN_SIM := $(BUILD)/$(call sim_dir,top_d,top_laser_strain)/Vmth_top
+STRAIN_LOGS := $(foreach seed,$(shell seq 1 16),$(BUILD)/laser-strain/seed_$(seed).log)
+
+$(STRAIN_LOGS): $(BUILD)/laser-strain/seed_%.log: $(STRAIN_SIM)
+	@mkdir -p $(@D)
+	@timeout 900 $(STRAIN_SIM) +test=laser_strain +seed=$* +verilator+rand+reset+2 \
+	  +verilator+seed+$(SEED) > $@.part 2>&1; mv $@.part $@
+	@echo "seed $*: $$(grep -o 'corrected [0-9.]* mrad.*' $@ | head -1)"
+
+.PHONY: laser-strain
+laser-strain: $(STRAIN_SIM)
+	rm -rf $(BUILD)/laser-strain
+	@$(MAKE) --no-print-directory -j $(JOBS) $(STRAIN_LOGS)
+	python3 dv/top/laser_strain.py $(STRAIN_LOGS)
