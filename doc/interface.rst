@@ -942,8 +942,11 @@ scatterers.
 Without the correction the strain bound of "Invariants and accuracy" is
 first exceeded at a linewidth of about 45 Hz in D and about 100 Hz in S
 (rms over 16 runs of the strain scene). With the correction the bound must
-hold at those linewidths. The model holds it up to about 65 Hz in D and
-550 Hz in S.
+hold at those linewidths as the rms over the runs of seeds 1 to 16 of the
+strain scene. Each seed is run with the correction and again with the same
+commit at ``LASER.ENABLE`` 0, and both runs of a seed are measured over the
+same pairs against the same reference pair. The model holds the bound up to
+about 65 Hz in D and 550 Hz in S.
 
 Meeting requests
 ----------------

@@ -731,9 +731,15 @@ that lock comes after about 156,000 clocks.
        a round trip of 240 chips). At least 20 dB lower laser-induced phase
        noise is required.
    * - ``top_laser_strain``
-     - The scene of ``top_strain`` with a 45 Hz laser and ``BANDWIDTH`` 5.
-       The error without the correction is taken while the tracker locks and
-       printed, and the error with it must be under 20 mrad rms.
+     - The scene of ``top_strain`` with a 45 Hz laser and ``BANDWIDTH`` 5,
+       run twice from seed 5 with a commit of ``LASER`` after the lock, once
+       with ``ENABLE`` 1 and once with ``ENABLE`` 0. Frames before the first
+       applied pair must be equal in both runs. Both are measured over the
+       170 pairs from the first applied pair against that pair, the
+       uncorrected figure is printed and the corrected one must be under 20
+       mrad rms. The bound is an rms over 16 seeds, which one seed cannot
+       show, so the case holds its own corrected run to the bound as a
+       regression check. ``make laser-strain`` measures the bound itself.
 
 The reflector scenes have no noise other than the laser and the aux lane,
 so their accumulated phases stay constant without laser, which the first
@@ -761,22 +767,48 @@ while the tracker locks, the corrected one after the commit.
      - 37.2 mrad
      - 13.1 mrad
      - 9.1 dB
-   * - ``top_laser_strain`` (45 Hz, strain error)
-     - 20.8 mrad
-     - 24.5 mrad
-     - -1.4 dB
+   * - ``top_laser_strain`` (45 Hz, strain error, seed 5)
+     - 14.3 mrad
+     - 13.7 mrad
+     - 0.4 dB
 
-``top_laser_target`` and ``top_laser_strain`` are known failures. Their
-frames and trailers are not checked against the model, but those of every
-other laser case are, so the shortfall belongs to the design and the scene,
-not to a mismatch with the bit-true model. In ``top_laser_target`` the held
-frequency of the uncorrected pairs wanders by 11.4 kHz rms about its mean,
-because the carrier loop follows the laser at the reference tap, and that
-alone turns a gauge-16 product by 19.2 mrad. The corrected pairs hold the
+``top_laser_target`` is a known failure. Its frames and trailers are not
+checked against the model, but those of every other laser case are, so the
+shortfall belongs to the design and the scene, not to a mismatch with the
+bit-true model. In ``top_laser_target`` the held frequency of the
+uncorrected pairs wanders by 11.4 kHz rms about its mean, because the
+carrier loop follows the laser at the reference tap, and that alone turns a
+gauge-16 product by 19.2 mrad. The corrected pairs hold the
 frequency average, which wanders by 508 Hz rms (0.85 mrad). The
-double-precision model of the targets holds the frequency at 0. The strain
-scene without laser gives 5.3 mrad before and 7.6 mrad after the commit
-(``+linewidth=0``).
+double-precision model of the targets holds the frequency at 0.
+
+``make laser-strain`` runs both runs of ``top_laser_strain`` for seeds 1 to
+16, ``JOBS`` at a time, outside ``make test``. It prints the figures of
+every seed, the rms over the 16 runs of each setting and the runs at or
+above 20 mrad. It fails when the corrected rms is not under 20 mrad, when a
+run gives no figures, or when a run reports an error other than its own
+bound. The latest run took 17 minutes with three jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Rms over 16 runs
+     - Runs at or above 20 mrad
+     - Runs from
+   * - With the correction
+     - 17.73 mrad
+     - 3 (seeds 2, 3, 10)
+     - 7.24 to 35.83 mrad
+   * - ``ENABLE`` 0
+     - 17.72 mrad
+     - 3 (seeds 3, 10, 11)
+     - 8.64 to 32.50 mrad
+
+Each figure carries the error of its reference pair in every output of the
+run. In seed 5, taking pair 115 as the reference in place of the first
+applied pair 114 gives 24.5 mrad with the correction and 15.9 mrad without
+it.
 
 Frame ring
 ----------

@@ -70,6 +70,7 @@ make pnr         # layout of both variants at 2,048 bins and 64-chip codes
 make gate-top    # the port-only top-level cases on the synthesized D netlist
 make gate-top-s  # the same for S
 make laser-study # double-precision model study of the laser correction
+make laser-strain # strain at a 45 Hz laser over seeds 1 to 16, with and without the correction
 ```
 
 The test command is `make test`. CI runs `bash .ci/run`, which calls
