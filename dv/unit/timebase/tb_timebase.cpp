@@ -11,6 +11,7 @@
 #include "Vmth_timebase.h"
 #include "../../common/bits.h"
 #include "../../common/golay.h"
+#include "../../common/shot_fields.h"
 #include "../../common/sim_check.h"
 #include "../../common/unit_case.h"
 #include "verilated.h"
@@ -24,23 +25,9 @@ constexpr int EV_REF_FAULT = 1;
 constexpr int EV_LOST_LOCK = 2;
 constexpr int EV_LAUNCH_SKIP = 3;
 
-// packed struct access, field list from the most significant end
-struct Field {
-  const char *name;
-  int width;
-};
-
-const std::vector<Field> CFG_FIELDS = {
-    {"epoch", 8},          {"layout_epoch", 8},   {"code_log2", 4},      {"bin_count", 16},
-    {"bin_offset", 16},    {"round_trip", 16},    {"guard", 8},          {"gauge", 5},
-    {"fiber_enable", 8},   {"fade_threshold", 16}, {"accumulate", 1},    {"highpass", 1},
-    {"highpass_shift", 4}, {"mod_delay", 16},     {"search_window", 8},  {"lock_window", 8},
-    {"jump_tolerance", 8}, {"miss_limit", 4},     {"energy_min", 16},    {"peak_min", 16},
-    {"clip_max", 10},      {"carrier_kp", 4},     {"carrier_ki", 4},     {"timing_gain", 4},
-    {"timing_hysteresis", 3}, {"laser_enable", 1},  {"laser_bandwidth", 4}, {"laser_gain", 12},
-    {"aux_min", 12}};
-constexpr int CFG_BITS = 241;
-constexpr int SHOT_BITS = 2 + 32 + 32 + 1 + 64 + 16 + 24 + 1 + CFG_BITS;
+// packed struct widths
+const int CFG_BITS = total_width(CFG_FIELDS);
+const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
 
 struct Cfg {
   std::vector<uint64_t> field;  // in CFG_FIELDS order

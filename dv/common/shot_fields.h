@@ -1,0 +1,29 @@
+#pragma once
+
+#include <vector>
+
+// fields of the packed cfg_t and shot_t of mth_pkg, from the most significant end
+struct Field {
+  const char *name;
+  int width;
+};
+
+inline const std::vector<Field> CFG_FIELDS = {
+    {"epoch", 8},           {"layout_epoch", 8},     {"code_log2", 4},       {"bin_count", 16},
+    {"bin_offset", 16},     {"round_trip", 16},      {"guard", 8},           {"gauge", 5},
+    {"fiber_enable", 8},    {"fade_threshold", 16},  {"accumulate", 1},      {"highpass", 1},
+    {"highpass_shift", 4},  {"mod_delay", 16},       {"search_window", 8},   {"lock_window", 8},
+    {"jump_tolerance", 8},  {"miss_limit", 4},       {"energy_min", 16},     {"peak_min", 16},
+    {"clip_max", 10},       {"carrier_kp", 4},       {"carrier_ki", 4},      {"timing_gain", 4},
+    {"timing_hysteresis", 3}, {"laser_enable", 1},   {"laser_bandwidth", 4}, {"laser_gain", 12},
+    {"aux_min", 12}};
+
+inline const std::vector<Field> SHOT_FIELDS = {
+    {"pps_failed", 1},   {"ref_failed", 1},  {"shot", 32},      {"pair", 32},   {"code_b", 1},
+    {"launch_time", 64}, {"held_delay", 16}, {"held_freq", 24}, {"unlocked", 1}};
+
+inline int total_width(const std::vector<Field> &fields) {
+  int width = 0;
+  for (const Field &field : fields) width += field.width;
+  return width;
+}
