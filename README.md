@@ -121,6 +121,12 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`); no laser noise, as the condition states | `make test` |
 | Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
 | S sensor walk of 2,048 sensors | within `WALK_CLOCKS` (4,224) | 4,127 clocks (`phase_s_full`) | `make test` |
+| Isolated reflector with the laser correction on, `GRID_PERIOD` 4 mod 8, noiseless aux beat at +100 kHz | other bins below 1e-5 of the reflector's power | largest 1.38e-6 in 12 frames (`top_laser_realign`) | `make test` |
+| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux | at least 20 dB lower with the correction | D gauge-16 products 10.7 dB (`top_laser_target`), S sensors 13.5 dB over 80 chips and 12.5 dB over 160 (`top_s_laser_target`), known issues; with tau_a of 0.9 and 1.1 chips and the matching gain 9.1 dB (`top_laser_tau_short`, `_long`) | `make test` |
+| Laser-induced phase noise on Rayleigh scatter, 400 bins, gauge 16, 5 kHz | bit-true chain within 1 dB of the double-precision model's reduction | 6.37 dB against 6.55 dB (`model_laser_bit_true`) | `make test` |
+| Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 17.73 mrad rms over seeds 1 to 16 (17.72 without, `make laser-strain`), seed 5 13.68 (`top_laser_strain`); S at 100 Hz: 12.52 (`top_s_laser_strain`) | `make laser-strain`, `make test` |
+| Laser tracker acquisition from reset, +100 kHz beat, bandwidth setting 2 | locked within the time the interface page gives | 158,241 clocks after the first launch against 155,584 expected; frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`) | `make test` |
+| Frames and trailers with the correction on, against the bit-true model | every word equal | 85 frames in D with back-pressure and write errors (`top_laser_frames`), 27 in S (`top_s_laser_frames`), every trailer equal | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,073), 100.0% of branches (970), 9 exclusions each with its reason in `dv/coverage_waivers.txt`, all 70 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
@@ -171,20 +177,43 @@ None of these corrupts data or hangs the block.
   holds without laser noise. Each output carries the laser's phase change over
   its own lags, and the A and B shots of a pair see different laser phases over
   their launch windows, so part of the Golay sidelobes stays on Rayleigh
-  scatter. The block does not correct laser phase noise.
+  scatter. These cases run without the laser correction.
 - Loop frequency error with laser phase noise. With a 100 Hz laser seen by the
   reference tap over a 64-sample path, the frequency error after the first
   burst is 2245 Hz rms at 64 chips (`refpath_acquire_64_tap`), above the 2 kHz
   target. The laser's own frequency noise over the tap path sets it. Over a
   20-sample path, and at 512 chips over either path, the target is met.
-- Laser phase noise is not corrected by the block. A double-precision study
-  of the planned correction from an auxiliary interferometer lane
-  (architecture page, "Laser phase-noise cancellation: model study", `make
-  laser-study`) reaches less than the planned 20 dB reduction of
-  laser-induced phase noise on reflector products at a 5 kHz linewidth:
-  11.2 dB on D gauge-16 products (`model_laser_target_d`) and 19.0 dB on S
-  sensors over reflectors 80 chips apart (`model_laser_target_s`). Both
-  cases are listed known failures of the study, not of the block.
+- Laser correction on reflectors. The planned reduction of laser-induced
+  phase noise by 20 dB at a 5 kHz linewidth is not reached. D gauge-16
+  products gain 10.7 dB (`top_laser_target`), where the double-precision
+  model gives 10.8 dB and an ideal aux lane 11.3 dB, because the two
+  reflectors of a product lie 16 chips apart, inside a 64-chip code, and keep
+  the transmit-time sidelobes. S sensors over reflectors 80 chips apart gain
+  13.5 dB, and 12.5 dB over 160 chips (`top_s_laser_target`), against 17.8
+  dB in the model. The fs/6 aux beat folds laser noise from fs/3 into every
+  aux chip, which the running sum integrates; a beat at fs/4 would reach
+  about 23 dB in the model but needs its own mixer and a 120 MHz shifter.
+  The rest of the gap to the model comes from the block's own reference
+  loops, which the model takes as exact. The model cases
+  `model_laser_target_d` and `model_laser_target_s` are listed too.
+- Laser correction on strain. At 45 Hz in D the correction holds the strain
+  bound over seeds 1 to 16 (17.73 mrad rms, `make laser-strain`) but does not
+  improve on the same runs without it (17.72 mrad). In S at 100 Hz it gives
+  12.5 mrad (`top_s_laser_strain`), compared with the pairs before the lock
+  of the same run rather than with paired runs.
+- Laser correction range. The aux noise summed from the code start differs
+  between A and B. At 60 dB per chip the double-precision model puts this
+  floor at 132 mrad rms at the full D range of 32,768 bins (40 mrad at 70 dB,
+  13 mrad at 80 dB), so long fibers need a cleaner aux lane than the
+  targets assume.
+- Laser correction, weaknesses. The held frequency of an A is chosen in the
+  launch clock from the tracker's lock flag, after the shot record register,
+  which leaves a short path from mth_laser into the record. A B without its
+  A copies the latest A's held frequency, also when that A was corrected. A
+  frame without outputs waits for its pair's verdict, which the grid
+  spacing guarantees but no assertion checks. The tracker's acquisition was
+  run to lock at bandwidth settings 2 to 7 only; settings up to 14 run in
+  the unit cases through commits on a locked tracker.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
