@@ -1311,9 +1311,10 @@ void test_meet(Bench &bench) {
   uint64_t counter_meets = 0, w1c_meets = 0, wrap_meets = 0, write_read_meets = 0;
   uint64_t consumer_meets = 0;
   uint64_t pending_event = 0;
+  uint64_t event_delay = 1;
   int pending_bit = -1;
   // events land in the clock after a handshake, which is the clock the request is handled
-  bench.on_handshake = [&](uint64_t clock, bool) { pending_event = clock + 1; };
+  bench.on_handshake = [&](uint64_t clock, bool) { pending_event = clock + event_delay; };
   auto environment_with_event = [&](Bench &b) {
     environment(b);
     if (pending_bit >= 0 && b.cycle == pending_event) b.in.events |= 1u << pending_bit;
@@ -1344,8 +1345,11 @@ void test_meet(Bench &bench) {
       w1c_meets++;
       check(bench.read_now(MTH_IRQ_STATUS) & (1u << pending_bit), "w1c cleared a bit set in its clock");
     }
-    // consumer write in the clock of a publication: both take effect
+    // consumer write in the clock of a publication: both take effect. The new
+    // consumer reaches the DMA one clock after the write is handled, so the
+    // publication comes in that clock.
     pending_bit = EV_FRAME;
+    event_delay = 2;
     uint32_t frames_before = bench.model.count[EV_FRAME];
     uint32_t consumer_value = bench.random(2);
     uint64_t consumer_exec = 0;
@@ -1353,7 +1357,8 @@ void test_meet(Bench &bench) {
                 [&](uint32_t, uint64_t when) { consumer_exec = when; });
     bench.drain();
     pending_bit = -1;
-    if (consumer_exec == pending_event) {
+    event_delay = 1;
+    if (consumer_exec + 1 == pending_event) {
       consumer_meets++;
       check(bench.read_now(MTH_RING_CONSUMER) == consumer_value,
             "consumer write with a publication: consumer not taken");
