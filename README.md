@@ -88,7 +88,7 @@ make laser-strain # strain at a 45 Hz laser over seeds 1 to 16, with and without
 The test command is `make test`. CI runs `bash .ci/run`, which calls
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants-ci` (every row of the mutant table) and ends with the line
-`N passed, N failed` (154 passed, 0 failed in 18.5 minutes on 8 cores for
+`N passed, N failed` (187 passed, 0 failed in 30.1 minutes on 8 cores for
 this release). Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
@@ -127,10 +127,10 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 17.73 mrad rms over seeds 1 to 16 (17.72 without, `make laser-strain`), seed 5 13.68 (`top_laser_strain`); S at 100 Hz: 12.52 (`top_s_laser_strain`) | `make laser-strain`, `make test` |
 | Laser tracker acquisition from reset, +100 kHz beat, bandwidth setting 2 | locked within the time the interface page gives | 158,241 clocks after the first launch against 155,584 expected; frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`) | `make test` |
 | Frames and trailers with the correction on, against the bit-true model | every word equal | 85 frames in D with back-pressure and write errors (`top_laser_frames`), 27 in S (`top_s_laser_frames`), every trailer equal | `make test` |
-| Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,073), 100.0% of branches (970), 9 exclusions each with its reason in `dv/coverage_waivers.txt`, all 70 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,330), 99.8% of branches (1,104 of 1,106), 11 exclusions each with its reason in `dv/coverage_waivers.txt`, all 82 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 43 rows: 35 killed, 6 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`), the same outcomes under both simulators | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 53 rows: 45 killed, 6 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the ten rows of the laser correction (m49 to m58) all killed |  `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
 um^2, logic without macros):
