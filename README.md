@@ -206,6 +206,10 @@ None of these corrupts data or hangs the block.
   floor at 132 mrad rms at the full D range of 32,768 bins (40 mrad at 70 dB,
   13 mrad at 80 dB), so long fibers need a cleaner aux lane than the
   targets assume.
+- Laser correction in S. The aux lane is fiber 7's lane, so a corrected S
+  block serves seven fibers and at most 1,792 sensors, and the full-load case
+  with the correction runs 1,792 sensors with 512-chip codes at 20 kHz
+  (`top_s_laser_full`) rather than 2,048.
 - Laser correction, weaknesses. The held frequency of an A is chosen in the
   launch clock from the tracker's lock flag, after the shot record register,
   which leaves a short path from mth_laser into the record. A B without its
