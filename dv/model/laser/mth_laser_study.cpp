@@ -69,6 +69,16 @@ const Processing PROCESSING[PROCESSINGS] = {
     {"ideal aux, tap corrected", AUX_IDEAL, true},
 };
 
+// what the probe does in one clock: launched since the first launch, the shot,
+// the clock within the shot's period, and the gate and code bit
+struct Probe {
+  bool launched = false;
+  bool gate = false;
+  bool bit = false;
+  unsigned shot = 0;
+  unsigned offset = 0;
+};
+
 struct Scene {
   Layout layout = Layout::D;
   mth::Config config;
@@ -98,6 +108,19 @@ struct Scene {
   // measured pairs about this many loop time constants apart
   void spread(double constants) { spacing = unsigned(std::ceil(constants * loop_shots() / 2.0)); }
   mth::Variant variant() const { return layout == Layout::D ? mth::Variant::D : mth::Variant::S; }
+
+  Probe probe(uint64_t cycle, uint64_t first_launch) const {
+    Probe state;
+    state.launched = cycle >= first_launch;
+    if (!state.launched) return state;
+    state.shot = unsigned((cycle - first_launch) / period);
+    state.offset = unsigned((cycle - first_launch) % period);
+    if (state.offset < laser::CHIP * code()) {
+      state.gate = true;
+      state.bit = mth::golay_chip(state.shot & 1, config.code_log2, state.offset / laser::CHIP) < 0;
+    }
+    return state;
+  }
 };
 
 struct Output {
@@ -231,7 +254,6 @@ Output pair_output(const Scene &scene, const ShotData &a, const ShotData &b,
 // turn, warm-up shots for the aux trackers, then the measured pairs
 RunResult run(const Scene &scene, double linewidth) {
   auto start = std::chrono::steady_clock::now();
-  const mth::Config &config = scene.config;
   Optics optics(scene.seed, scene.layout);
   optics.config = scene.optics;
   optics.config.linewidth_hz = linewidth;
@@ -368,19 +390,7 @@ RunResult run(const Scene &scene, double linewidth) {
 
   int16_t converter[LANES];
   for (uint64_t cycle = 0; cycle < end; cycle++) {
-    bool gate = false;
-    bool bit = false;
-    unsigned shot = 0;
-    unsigned offset = 0;
-    bool launched = cycle >= first_launch;
-    if (launched) {
-      shot = unsigned((cycle - first_launch) / scene.period);
-      offset = unsigned((cycle - first_launch) % scene.period);
-      if (offset < laser::CHIP * code) {
-        gate = true;
-        bit = mth::golay_chip(shot & 1, config.code_log2, offset / laser::CHIP) < 0;
-      }
-    }
+    auto [launched, gate, bit, shot, offset] = scene.probe(cycle, first_launch);
     optics.emit(cycle, bit, gate);
     double now = optics.laser_phase(cycle);
     history[cycle % 64] = now;
@@ -1077,20 +1087,9 @@ BitTrueRun run_bit_true(const Scene &scene, double linewidth, unsigned warmup_sh
   int16_t converter[LANES];
 
   for (uint64_t cycle = 0; cycle < end; cycle++) {
-    bool gate = false;
-    bool bit = false;
-    unsigned shot = 0;
-    unsigned offset = 0;
-    bool launched = cycle >= first_launch;
-    if (launched) {
-      shot = unsigned((cycle - first_launch) / scene.period);
-      offset = unsigned((cycle - first_launch) % scene.period);
-      if (offset < laser::CHIP * code) {
-        gate = true;
-        bit = mth::golay_chip(shot & 1, config.code_log2, offset / laser::CHIP) < 0;
-      }
-      if (offset == 0) tracker.launch(base + cycle, laser_shot(scene, shot & 1, 1000000 + shot / 2));
-    }
+    auto [launched, gate, bit, shot, offset] = scene.probe(cycle, first_launch);
+    if (launched && offset == 0)
+      tracker.launch(base + cycle, laser_shot(scene, shot & 1, 1000000 + shot / 2));
     optics.emit(cycle, bit, gate);
     double now = optics.laser_phase(cycle);
     history[cycle % 64] = now;
