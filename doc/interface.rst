@@ -166,9 +166,16 @@ Each launch makes a shot record (``shot_t``). The shot number counts launches
 from reset. The pair number is k / 2 for grid point k since the last origin.
 The launch time is the time in the launch clock. The held delay and held
 frequency are copied from the loops at an A launch and repeated for its B.
-For a pair that the laser correction is applied to, the held frequency is
-an average of the recent burst frequencies in place of the latest
-estimate.
+A B whose previous launch was not the A of its pair (a B without its A)
+copies them from the loops in its own launch clock instead, so it never
+carries the values of another pair. The record also carries APPLIED, which
+says whether the laser correction is applied to the pair. It is formed once,
+in the launch clock of the A, as ``LASER.ENABLE`` of the A's bank and
+``LASER_STATUS.LOCKED`` and the frequency average settled (see "Laser
+correction"), and it is repeated for the B. A B without its A has APPLIED
+0. For a pair with APPLIED set, the held frequency is the frequency average
+in place of the latest estimate. Both choices take the same bit, so a pair
+is never derotated by the average without being corrected, or the reverse.
 Two failed-check bits tell whether a lost-lock or a reference-fault event was
 raised from the latest pair boundary up to the clock before the launch
 clock. The record also carries the whole active bank.
@@ -261,14 +268,16 @@ to clear), W1S (write 1 to start, reads as described).
    * - 0x0030
      - ``VERSION``
      - RO
-     - 0x00000101
-     - Release of the block, 1.1: [15:8] major, [7:0] minor.
+     - 0x00000102
+     - Release of the block, 1.2: [15:8] major, [7:0] minor.
    * - 0x0034
      - ``LASER_STATUS``
      - RO
      - 0
      - [0] LOCKED, [2:1] STAGE of the tracker (0 aid, 1 wide, 2 narrow),
-       [31:16] magnitude of the latest aux chip.
+       [3] SETTLED, the frequency average has taken at least 2^k updates,
+       k = ``LASER_AVERAGE.SHIFT`` of the active bank, [31:16] magnitude of
+       the latest aux chip.
    * - 0x0038
      - ``LASER_FREQ``
      - RO
@@ -326,12 +335,12 @@ to clear), W1S (write 1 to start, reads as described).
      - RO
      - 0
      - Counter of event e, wraps at 2^32.
-   * - 0x0100 to 0x013C
+   * - 0x0100 to 0x013C, 0x0180
      - staging bank
      - RW
      - see below
      - Configuration to commit.
-   * - 0x0200 to 0x023C
+   * - 0x0200 to 0x023C, 0x0280
      - active bank
      - RO
      - see below
@@ -374,7 +383,8 @@ Configuration bank
 
 The staging bank is written by the host. A commit copies it into the active
 bank. Offsets are given within the bank (0x0100 + offset for staging, 0x0200 +
-offset for active).
+offset for active). The bank holds the words at offsets 0x00 to 0x3C and
+0x80. Offsets 0x40 to 0x7C and 0x84 to 0xFC of either bank are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -455,6 +465,11 @@ offset for active).
        tracker loop shift s = 8 + b. [19:8] GAIN G, unsigned, 1024 is 1.0.
        [31:20] AUX_MIN, an aux chip whose magnitude is below 16 * AUX_MIN
        is skipped.
+   * - 0x80
+     - ``LASER_AVERAGE``
+     - 6
+     - [3:0] SHIFT k, 0 to 15, of the frequency average held for corrected
+       pairs (see "Laser correction").
 
 The meaning of the loop fields is fixed in the pages of mth_carrier and
 mth_timing, and that of ``LASER`` in the page of mth_laser and in "Laser
@@ -712,7 +727,8 @@ outputs waits for it. It carries the laser correction's verdict of the pair:
    * - [0]
      - ENABLED, ``LASER.ENABLE`` of the pair's bank.
    * - [1]
-     - APPLIED, the correction was applied to A and B.
+     - APPLIED, the shot record's APPLIED of the pair: the correction was
+       applied to A and B.
    * - [2]
      - DEGRADED, ENABLED and any of: not APPLIED, LOCK_LOST, a skipped aux
        chip in the window of A or B.
@@ -790,8 +806,10 @@ field is the same as without the unit, and only the trailer word reports on
 the aux lane.
 
 The aux lane must carry the beat of the laser against itself delayed by
-tau_a, with a frequency shift of fs/6 plus a small offset in the undelayed
-arm:
+tau_a, with a frequency shift of fs/4 (120 MHz) plus a small offset in the
+undelayed arm. The aux lane has an mth_ddc of its own with an fs/4 mixer,
+whose chip gain is that of the sensing lanes, so ``AUX_MIN`` keeps its
+scale:
 
 .. list-table::
    :header-rows: 1
@@ -799,7 +817,7 @@ arm:
    * - Item
      - Assumption
    * - Beat
-     - cos(2 pi t fs / 6 + phi_L(t) - phi_L(t - tau_a) + theta(t) + omega_a t)
+     - cos(2 pi t fs / 4 + phi_L(t) - phi_L(t - tau_a) + theta(t) + omega_a t)
        at the converter, with phi_L the laser phase of the sensing lanes.
    * - Beat offset omega_a
      - Within +-100 kHz.
@@ -813,11 +831,13 @@ arm:
        targets assume 60 dB of chip power over noise variance per chip at the
        aux mth_ddc output.
 
-In S the aux lane is fiber 7's lane, so fiber 7 cannot be enabled with the
-correction (commit check 11), and a corrected S block serves at most seven
-fibers and 1,792 sensors. The aux chips come from an mth_ddc that is
-realigned at every launch like the sensing lanes, so aux chip m and sensing
-chip m cover the same samples.
+In S the aux lane is fiber 7's lane. Its aux mth_ddc sits beside fiber 7's
+own fs/6 mth_ddc, so fiber 7 works as before while the correction is
+disabled, but it cannot be enabled with the correction (commit check 11),
+and a corrected S block serves at most seven fibers and 1,792 sensors. The
+aux chips come from an mth_ddc that is realigned at every launch like the
+sensing lanes, with the same launch and held delay, so aux chip m and
+sensing chip m cover the same samples.
 
 The tracker starts from reset at the first launch. A frequency aid averages
 the phase step of 16,384 consecutive aux chips, a wide loop then runs for
@@ -827,11 +847,35 @@ after the narrow loop has held its residual for 1,024 chips, about
 s = 22). A pair is corrected only when the tracker was locked at its A
 launch, and A and B of a pair are always corrected alike.
 
+Frequency average
+~~~~~~~~~~~~~~~~~
+
 The frequency that the reference tap measures in a burst follows the laser
 frequency noise, which the correction removes from the sensing chips. A
-corrected pair is therefore derotated by an exponential average of the
-burst frequencies with a time constant of 64 bursts, and an uncorrected
-pair by the latest estimate as before.
+corrected pair is therefore derotated by a first-order average of the burst
+frequencies, and an uncorrected pair by the latest estimate as before. The
+average A is a signed value of 24 + 15 bits in turns per chip * 2^39, and n
+counts its updates, saturating at 65,535. Both are 0 after reset and change
+only in the clock in which the burst frequency f of a burst that updates the
+loops (neither missing, clipped nor jumped, and aligned) is taken as the
+held estimate. With k = ``LASER_AVERAGE.SHIFT`` of that burst's bank:
+
+.. code-block:: text
+
+   n = min(n + 1, 65535)
+   s = min(k, floor(log2 n))
+   A = A + rsym(f * 2^15 - A, s)
+   held average = rsym(A, 15)
+
+where rsym(v, s) is v / 2^s rounded to the nearest integer with ties away
+from zero (v itself for s = 0), and the difference is formed exactly. The
+first update sets A = f * 2^15, and up to n = 2^k the average is close to
+the mean of all bursts so far. The average is *settled* while n >= 2^k, k
+of the active bank, which ``LASER_STATUS.SETTLED`` shows. A pair is
+corrected (APPLIED) only when ``LASER.ENABLE`` is set, the tracker is locked
+and the average is settled, all in the launch clock of its A. The
+recommended k and the error that the average leaves are given under
+"Targets" below.
 
 Loop bandwidth
 ~~~~~~~~~~~~~~
@@ -886,6 +930,10 @@ Error cases
    * - Tracker unlocked at the A launch, after reset or a loss of lock.
      - Both shots uncorrected, as with the correction disabled. DEGRADED,
        event 13.
+   * - Frequency average not settled at the A launch (fewer than 2^k
+       updates since reset).
+     - Both shots uncorrected and derotated by the latest estimate, as
+       with the correction disabled. DEGRADED, event 13.
    * - Lock lost during a pair.
      - Corrected as decided at the A launch. LOCK_LOST, DEGRADED, event 13.
    * - Mean residual of 1/8 turn or more over 1,024 chips (an aux lane
@@ -893,7 +941,8 @@ Error cases
        cannot follow).
      - The tracker restarts from the frequency aid and reads unlocked.
    * - B without its A.
-     - No correction and no verdict. The pair is discarded as event 8.
+     - No correction and no verdict. The B holds the loop values of its
+       own launch clock. The pair is discarded as event 8.
    * - ``LASER.ENABLE`` in S with fiber 7 enabled.
      - Commit refused, cause 11.
    * - ``LASER.BANDWIDTH`` outside 2 to 14.

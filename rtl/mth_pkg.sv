@@ -6,9 +6,9 @@ package mth_pkg;
     VARIANT_S = 1'b1
   } variant_e;
 
-  // release 1.1, read through VERSION as a major and a minor byte
+  // release 1.2, read through VERSION as a major and a minor byte
   localparam int RELEASE_MAJOR = 1;
-  localparam int RELEASE_MINOR = 1;
+  localparam int RELEASE_MINOR = 2;
   localparam int RELEASE_FIELD_W = 8;
 
   // converter side
@@ -101,6 +101,11 @@ package mth_pkg;
   localparam int LASER_SKIP_W = 12;
   localparam int LASER_STAGE_W = 2;
   localparam int LASER_LATENCY_MAX = 32;
+
+  // frequency average held for corrected pairs
+  localparam int LASER_AVERAGE_W = 4;
+  localparam int LASER_AVERAGE_FRAC = 15;
+  localparam int LASER_AVERAGE_COUNT_W = 16;
 
   // converter lane of the aux interferometer
   function automatic int aux_lane(variant_e variant);
@@ -277,6 +282,7 @@ package mth_pkg;
     logic [LASER_BANDWIDTH_W-1:0] laser_bandwidth;
     logic [LASER_GAIN_W-1:0] laser_gain;
     logic [AUX_MIN_W-1:0]   aux_min;
+    logic [LASER_AVERAGE_W-1:0] laser_average;
   } cfg_t;
 
   // grid fields, taken at the origin PPS only
@@ -302,6 +308,7 @@ package mth_pkg;
     logic [DELAY_W-1:0] held_delay;
     logic [FREQ_W-1:0]  held_freq;
     logic               unlocked;
+    logic               laser_apply;
     cfg_t               cfg;
   } shot_t;
 
@@ -377,6 +384,7 @@ package mth_pkg;
 
   // live state of the laser tracker
   typedef struct packed {
+    logic                     settled;
     logic                     locked;
     logic [LASER_STAGE_W-1:0] stage;
     logic [31:0]              freq;

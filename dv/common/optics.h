@@ -66,6 +66,7 @@ struct OpticsConfig {
 // noise has sigma = A sqrt(9 / (5.25 SNR)).
 struct AuxOptics {
   bool enabled = false;
+  int if_period = 6;  // samples per cycle of the aux beat's shift, fs/6 or fs/4
   double delay = 8.0;  // tau_a, samples
   double amplitude = 4000.0;
   double snr_chip_db = 60.0;
@@ -377,7 +378,7 @@ class Optics {
     double gain = 1.0;
     for (const AuxBurst &burst : aux_bursts_)
       if (cycle >= burst.first && cycle <= burst.last) gain *= burst.gain;
-    double carrier = M_PI / 3.0 * double(cycle % 6);
+    double carrier = 2.0 * M_PI / aux.if_period * double(cycle % uint64_t(aux.if_period));
     double laser = laser_phase(cycle) - laser_phase_before(cycle, aux.delay);
     double value = aux.amplitude * gain * std::cos(carrier + aux_beat_phase(cycle) + laser);
     if (aux.noise) value += std::normal_distribution<double>(0.0, aux.noise_sigma())(aux_random_);
