@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdint>
 #include <functional>
+#include <iterator>
 #include <map>
 #include <string>
 #include <vector>
@@ -15,6 +16,13 @@ constexpr uint64_t RING_BASE = 0x2345600000ull;
 constexpr uint32_t RING_SLOTS = 4;
 constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
 constexpr int S_FIBERS = 8;
+
+// registers of release 1.2
+constexpr uint32_t RELEASE_VERSION = 0x00000102;
+constexpr uint32_t BANK_AVERAGE = 0x80;
+constexpr uint32_t AVERAGE_RESET = 6;
+constexpr uint32_t AVERAGE_MASK = 0xF;
+constexpr uint32_t SETTLED = 1u << 3;
 
 struct Bank {
   mth::Variant variant = mth::Variant::D;
@@ -29,6 +37,7 @@ struct Bank {
   uint32_t unwrap = MTH_UNWRAP_ACCUMULATE;
   uint32_t mod_delay = 64;
   uint32_t laser = aux::LASER_RESET;
+  uint32_t average = AVERAGE_RESET;
 
   // D frames only
   uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }
@@ -45,7 +54,7 @@ struct Bank {
             {MTH_BANK_GUARD, guard},       {MTH_BANK_GAUGE, gauge},
             {MTH_BANK_FIBERS, fibers},     {MTH_BANK_FADE, fade},
             {MTH_BANK_UNWRAP, unwrap},     {MTH_BANK_MOD_DELAY, mod_delay},
-            {BANK_LASER, laser}};
+            {BANK_LASER, laser},           {BANK_AVERAGE, average}};
   }
 };
 
@@ -63,6 +72,14 @@ struct Run {
   unsigned loops_unsettled = 0;
   std::vector<uint64_t> pps_events;
   std::vector<uint64_t> ref_events;
+
+  // EPOCH from a pair on, after commits while running
+  std::map<uint32_t, uint32_t> epoch_from;
+
+  uint32_t epoch_of(uint32_t pair) const {
+    auto later = epoch_from.upper_bound(pair);
+    return later == epoch_from.begin() ? epoch : std::prev(later)->second;
+  }
 
   uint64_t grid_point(uint64_t k) const { return origin + offset + k * period; }
   uint64_t launch(uint64_t k) const { return grid_point(k) + launch_delay; }
@@ -119,9 +136,12 @@ inline uint32_t wait_commit(Bench &bench, uint64_t deadline) {
 
 inline void check_active(Bench &bench, const Bank &bank) {
   mth::Config expected = bank.model();
-  for (uint32_t offset = 0; offset <= BANK_LASER; offset += 4) {
+  for (uint32_t offset = 0; offset <= BANK_AVERAGE; offset += 4) {
+    if (offset > BANK_LASER && offset < BANK_AVERAGE) continue;
     uint32_t active = bench.read(MTH_ACTIVE + offset);
-    uint32_t value = offset == BANK_LASER ? bank.laser : expected.read(offset);
+    uint32_t value = offset == BANK_LASER     ? bank.laser
+                     : offset == BANK_AVERAGE ? bank.average
+                                              : expected.read(offset);
     check(active == value, "active bank word 0x%02x reads 0x%08x, expected 0x%08x", offset,
           active, value);
   }
@@ -305,3 +325,7 @@ inline bool in_span(const std::vector<uint64_t> &events, uint64_t from, uint64_t
 // cases of variant S
 void test_s_frames(VerilatedContext *context, uint64_t seed);
 void test_s_tables(VerilatedContext *context, uint64_t seed);
+
+// register cases of either variant
+void test_registers(VerilatedContext *context, uint64_t seed);
+void test_s_registers(VerilatedContext *context, uint64_t seed);

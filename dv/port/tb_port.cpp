@@ -43,9 +43,10 @@ void check_header(const Run &run, const BusFrame &frame, bool first) {
         ticks);
   check(header.seconds == SECONDS_AT_ORIGIN, "pair %u: seconds %u, set to %u", pair,
         header.seconds, SECONDS_AT_ORIGIN);
-  check(header.epoch == (run.epoch & 0xFF) && header.layout_epoch == (run.epoch >> 8 & 0xFF),
+  uint32_t epoch = run.epoch_of(pair);
+  check(header.epoch == (epoch & 0xFF) && header.layout_epoch == (epoch >> 8 & 0xFF),
         "pair %u: epochs %u and %u, EPOCH 0x%04x", pair, header.epoch, header.layout_epoch,
-        run.epoch);
+        epoch);
 
   check_held(run, header);
 
@@ -328,6 +329,156 @@ void test_ring_full(Bench &bench) {
         producer, bench.bus_frames.size());
 }
 
+// LASER_STATUS.SETTLED against the frequency updates that LOOP_FREQ shows,
+// through commits of LASER_AVERAGE while running. The correction is enabled
+// on a dark aux lane, so no pair is applied: every pair holds the latest
+// estimate, is degraded and equals the model without the correction.
+void test_settled(Bench &bench) {
+  Run run;
+  run.pairs = 40;
+  run.bank.laser = aux::LASER_RESET | aux::ENABLED;
+  run.bank.average = 3;
+  const std::map<uint32_t, uint32_t> commits = {{12, 5}, {26, 0}, {30, 15}, {34, 1}};
+
+  bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
+  bench.optics.config.noise(30, 4.0);
+  bench.optics.config.if_offset_hz = 40e3;
+  bench.optics.config.linewidth_hz = 2000;
+  bench.optics.config.modulator_delay = run.bank.mod_delay;
+
+  bring_up(bench, run);
+  uint32_t status = bench.read(MTH_LASER_STATUS);
+  check(status == 0, "LASER_STATUS 0x%08x after reset", status);
+  enable(bench, run);
+
+  // LOOP_FREQ twice and LASER_STATUS before every launch, the status after
+  // the pair boundary so that it follows the bank of the pair
+  struct Look {
+    uint32_t freq = 0;
+    bool moving = false;
+    uint32_t status = 0;
+    uint32_t shift = 0;
+  };
+  std::vector<Look> looks;
+  uint32_t shift = run.bank.average;
+  for (uint64_t k = 0; k < 2ull * run.pairs; k++) {
+    uint64_t launch = run.launch(k);
+    uint32_t pair = uint32_t(k / 2);
+    auto commit = commits.find(pair);
+    if (k % 2 == 0 && commit != commits.end()) shift = commit->second;
+    run_serviced(bench, launch - 300);
+    Look look;
+    uint32_t freq = bench.read(MTH_LOOP_FREQ), delay = bench.read(MTH_LOOP_DELAY);
+    bench.run_until(launch - 60);
+    look.freq = bench.read(MTH_LOOP_FREQ);
+    uint32_t delay_again = bench.read(MTH_LOOP_DELAY);
+    look.moving = freq != look.freq;
+    bench.run_until(launch - 20);
+    look.status = bench.read(MTH_LASER_STATUS);
+    look.shift = shift;
+    check(bench.cycle < launch, "reads ran into launch %" PRIu64, k);
+    if (k % 2 == 0) {
+      if (!look.moving && delay == delay_again)
+        run.loops_before_a[pair] = {int32_t(mth::sign_extend(look.freq, mth::FREQ_W)),
+                                    delay & 0xFFFF};
+      else
+        run.loops_unsettled++;
+    }
+    looks.push_back(look);
+
+    // a commit of LASER_AVERAGE alone, written in the B period before its pair
+    auto next = commits.find(pair + 1);
+    if (k % 2 == 1 && next != commits.end()) {
+      run_serviced(bench, launch + 200);
+      bench.write_ok(MTH_STAGING + BANK_AVERAGE, next->second);
+      bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+      uint32_t value = bench.read(MTH_COMMIT);
+      check(value == MTH_COMMIT_PENDING, "COMMIT 0x%08x after a commit while running", value);
+      check(bench.cycle + 100 < run.grid_point(k + 1), "commit too close to the boundary");
+      uint32_t current = run.epoch_of(pair);
+      run.epoch_from[pair + 1] = (current & 0xFF00) | ((current + 1) & 0xFF);
+    }
+    if (k % 2 == 0 && commit != commits.end()) {
+      run_serviced(bench, launch + 100);
+      uint32_t active = bench.read(MTH_ACTIVE + BANK_AVERAGE);
+      uint32_t epoch = bench.read(MTH_EPOCH);
+      check(active == shift && epoch == run.epoch_of(pair),
+            "pair %u: active LASER_AVERAGE %u and EPOCH 0x%04x, expected %u and 0x%04x", pair,
+            active, epoch, shift, run.epoch_of(pair));
+    }
+  }
+  stop_and_drain(bench, run, 3);
+
+  // An interval between two launches holds at most one burst, so a change
+  // of LOOP_FREQ is exactly one update and an unchanged value at most one.
+  unsigned low = 0, high = 0, zeros = 0, ones = 0, open = 0, wrong = 0, rises = 0, falls = 0;
+  unsigned moving = 0, other_bits = 0;
+  int previous = -1;
+  for (size_t k = 0; k < looks.size(); k++) {
+    const Look &look = looks[k];
+    if (k > 0) {
+      bool changed = look.freq != looks[k - 1].freq;
+      low += changed;
+      high++;
+    }
+    moving += look.moving;
+    uint64_t needed = 1ull << look.shift;
+    int expected = high < needed ? 0 : low >= needed ? 1 : -1;
+    int seen = (look.status & SETTLED) ? 1 : 0;
+    if (expected < 0) {
+      open++;
+    } else {
+      zeros += expected == 0;
+      ones += expected == 1;
+      if (seen != expected && wrong++ < 6)
+        note("launch %zu: LASER_STATUS 0x%08x with %u to %u updates and SHIFT %u", k,
+             look.status, low, high, look.shift);
+    }
+    if (previous >= 0 && seen != previous) (seen ? rises : falls)++;
+    previous = seen;
+    other_bits += (look.status & 0xFFFF) != (look.status & SETTLED);
+  }
+  note("SETTLED read before %zu launches: %u decided 0, %u decided 1, %u open, %u wrong, rises %u, "
+       "falls %u; updates seen %u of at most %u, LOOP_FREQ moving in %u",
+       looks.size(), zeros, ones, open, wrong, rises, falls, low, high, moving);
+  check(wrong == 0, "SETTLED differs from the update count before %u launches", wrong);
+  check(zeros >= 20 && ones >= 20 && rises >= 4 && falls >= 2,
+        "SETTLED decided 0 at %u and 1 at %u launches, rose %u and fell %u times", zeros, ones,
+        rises, falls);
+  check(open <= 12, "SETTLED undecided before %u launches", open);
+  check(low >= 60, "only %u frequency updates seen", low);
+  check(other_bits == 0, "LASER_STATUS [15:0] other than SETTLED set before %u launches",
+        other_bits);
+
+  // every pair kept, degraded and not applied
+  uint32_t first_kept = bench.bus_frames.empty() ? run.pairs : bench.bus_frames[0].header.pair;
+  std::vector<uint32_t> expected_pairs, seen_pairs;
+  for (uint32_t pair = first_kept; pair < run.pairs; pair++) expected_pairs.push_back(pair);
+  for (const BusFrame &frame : bench.bus_frames) seen_pairs.push_back(frame.header.pair);
+  check(seen_pairs == expected_pairs, "pairs on the bus from %u: %zu frames, expected %zu",
+        first_kept, seen_pairs.size(), expected_pairs.size());
+  for (size_t index = 0; index < bench.bus_frames.size(); index++) {
+    const BusFrame &frame = bench.bus_frames[index];
+    check(frame.closed && frame.published, "frame of pair %u closed %d, published %d",
+          frame.header.pair, frame.closed, frame.published);
+    check_header(run, frame, index == 0);
+  }
+  check_host_copies(bench);
+  unsigned matched = compare_with_model(bench, run);
+  check(matched == bench.bus_frames.size() && matched >= 30,
+        "%u of %zu published frames equal to the model", matched, bench.bus_frames.size());
+
+  uint32_t expected_counts[EVENTS] = {};
+  expected_counts[MTH_EV_FRAME] = uint32_t(bench.bus_frames.size());
+  expected_counts[MTH_EV_UNLOCKED] = first_kept;
+  expected_counts[EVENT_LASER] = run.pairs;
+  uint32_t counts[EVENTS];
+  std::string line = check_counts(bench, expected_counts, counts);
+  note("counters%s; pairs %u, first kept %u, held values read %zu (%u moving)", line.c_str(),
+       run.pairs, first_kept, run.loops_before_a.size(), run.loops_unsettled);
+  check(first_kept >= 1 && first_kept <= 3, "first kept pair %u", first_kept);
+}
+
 // Reset from many power-up states: each instance starts from its own random
 // register values, is held in reset for 16 clocks and must then keep every
 // control output quiet, answer ID, CAPS and VERSION, and stay quiet for 64
@@ -360,8 +511,8 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
       check((caps >> MTH_CAPS_CODE_LOG2_SHIFT & 0xF) == MAX_CODE_LOG2, "state %d: CAPS 0x%08x",
             state, caps);
       uint32_t version = bench.read(MTH_VERSION);
-      check(version == VERSION_EXPECTED, "state %d: VERSION 0x%08x, expected 0x%08x", state,
-            version, VERSION_EXPECTED);
+      check(version == RELEASE_VERSION, "state %d: VERSION 0x%08x, expected 0x%08x", state,
+            version, RELEASE_VERSION);
       uint32_t status = bench.read(MTH_STATUS);
       check(status == MTH_STATUS_DMA_IDLE, "state %d: STATUS 0x%02x after reset", state, status);
       for (int clock = 0; clock < 64; clock++) {
@@ -384,6 +535,9 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
 const TestCase<Bench> tests[] = {{"frames", test_frames, nullptr},
                                   {"ring_full", test_ring_full, nullptr},
                                   {"reset_states", nullptr, test_reset_states},
+                                  {"settled", test_settled, nullptr},
+                                  {"registers", nullptr, test_registers},
+                                  {"s_registers", nullptr, test_s_registers},
                                   {"s_frames", nullptr, test_s_frames},
                                   {"s_tables", nullptr, test_s_tables}};
 
