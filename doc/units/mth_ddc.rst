@@ -9,11 +9,16 @@ realigned at every launch, so chip 0 of a shot always starts ``i_delay``
 samples after its launch. The reference lane (``REFERENCE`` = 1) also dumps in
 the middle of every chip for the timing detector.
 
+The aux lane instance is built with ``MIXER`` = ``MIXER_FS4``, which mixes at
+fs/4 (120 MHz) instead. Its half-band, dump schedule, latency and chip gain
+are those of the sensing lanes, so aux chip m and sensing chip m cover the
+same samples and have the same scale.
+
 The unit contains no multiplier. The LO and filter weights are 0, 1, 2 or 4
-in magnitude, the dump weights are 0 or 1, and the gain of the quadrature rail
-is restored once per chip by a shift-add constant. Every step before the
-output rounding is exact, and the rounding is symmetric about zero, so a
-negated input gives exactly the negated output.
+in magnitude, the dump weights are 0 or 1, and at fs/6 the gain of the
+quadrature rail is restored once per chip by a shift-add constant. Every step
+before the output rounding is exact, and the rounding is symmetric about
+zero, so a negated input gives exactly the negated output.
 
 Parameters and ports
 --------------------
@@ -29,6 +34,11 @@ Parameters and ports
      - param
      - 1
      - 1 adds the mid-chip dump.
+   * - ``MIXER``
+     - param
+     - ``mixer_e``
+     - ``MIXER_FS6`` (0, default) mixes at fs/6 and ``MIXER_FS4`` (1) at
+       fs/4. The type is declared in ``mth_ddc_pkg``.
    * - ``i_sample``
      - in
      - ``SAMPLE_W``
@@ -75,13 +85,15 @@ an output in clock c is the value that a register downstream samples at edge
 c.
 
 Let c0 be the first clock in which ``i_rst_n`` is 1 after a clock in which it
-was 0. The LO index of sample x(c) is k(c) = (c - c0) mod 6. It runs freely
+was 0. The LO index of sample x(c) is k(c) = (c - c0) mod P, with the LO
+period P = 6 for ``MIXER_FS6`` and P = 4 for ``MIXER_FS4``. It runs freely
 from reset and is not changed by launches.
 
 Mixer
 -----
 
-Each sample is multiplied by the LO weights of its index:
+Each sample is multiplied by the LO weights of its index. With
+``MIXER_FS6`` they are:
 
 .. list-table::
    :header-rows: 1
@@ -113,6 +125,32 @@ quadrature weight carries the minus sign, so that a tone x(c) = A cos(pi
 k(c)/3 + phi) comes out as o_i + j o_q close to 3A exp(j phi). A carrier above
 80 MHz therefore turns the output counter-clockwise.
 
+With ``MIXER_FS4`` the weights are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+   * - a_I(k) = 2cos(pi k/2)
+     - 2
+     - 0
+     - -2
+     - 0
+   * - a_Q(k) = -2sin(pi k/2)
+     - 0
+     - -2
+     - 0
+     - 2
+
+Both rails have the same gain, so the quadrature rail needs no restore. A
+tone x(c) = A cos(pi k(c)/2 + phi) comes out as o_i + j o_q close to
+3A exp(j phi), and a carrier above 120 MHz turns the output
+counter-clockwise.
+
 Half-band and dump
 ------------------
 
@@ -131,7 +169,9 @@ depends on the 8 samples x(s) to x(s+7) only:
    y(s) = u(s+1) + u(s+2) + ... + u(s+6)
         = sum over t = 0..7 of g(t) r(s+t),   g = (1, 3, 4, 4, 4, 4, 3, 1)
 
-Both sums are exact. y_I fits 19 bits and y_Q fits 18 bits for any input.
+Both sums are exact and are the same for both mixers. y_I fits 19 bits for
+any input, and y_Q fits 18 bits with ``MIXER_FS6`` and 19 bits with
+``MIXER_FS4``.
 
 Output scaling
 --------------
@@ -139,27 +179,40 @@ Output scaling
 With R(v, n) = sign(v) floor((abs(v) + 2^(n-1)) / 2^n), which rounds half away
 from zero:
 
-.. code-block:: text
+.. list-table::
+   :header-rows: 1
 
-   o_i = R(y_I, 3)
-   o_q = R(887 y_Q, 12)
+   * - Output
+     - ``MIXER_FS6``
+     - ``MIXER_FS4``
+   * - ``o_i``
+     - R(y_I, 3)
+     - R(y_I, 3)
+   * - ``o_q``
+     - R(887 y_Q, 12)
+     - R(y_Q, 3)
 
-The constant 887/512 = 1.7324219 restores the sqrt(3) of the quadrature rail
-(887 = 1024 - 128 - 8 - 1). It is 2.1e-4 high, which leaves the Q rail
+The constant 887/512 = 1.7324219 restores the sqrt(3) of the fs/6 quadrature
+rail (887 = 1024 - 128 - 8 - 1). It is 2.1e-4 high, which leaves the Q rail
 0.02 % above the I rail.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - ``MIXER_FS6``
+     - ``MIXER_FS4``
    * - Gain, IF amplitude to output magnitude
      - 3 (I), 3.00064 (Q)
+     - 3 (I and Q)
    * - Full-scale sine (amplitude 8191)
+     - 24573
      - 24573
    * - Largest output for any input
      - 32766 (I), 28382 (Q)
+     - 24575 (I and Q)
    * - Noise gain against an 8-sample boxcar
+     - -0.67 dB (efficiency 0.857)
      - -0.67 dB (efficiency 0.857)
 
 The largest outputs come from a square wave at full scale that follows the
@@ -181,10 +234,10 @@ dropped, so outputs are never closer than 8 clocks (4 on the reference lane).
 At a realignment, chip 0 comes 8 to 15 clocks after the last dump of the
 earlier schedule (8 to 11 on the reference lane).
 
-The dump of the window at s is presented in clock s + 12. ``o_first`` is 1 on
-the on-time dump with m = 0 and ``o_mid`` on every mid-chip dump. The
-reference lane presents on-time and mid-chip dumps alternately, 4 clocks
-apart. Until the first start after reset, ``o_valid`` stays 0. After a start
+The dump of the window at s is presented in clock s + 12 with either mixer.
+``o_first`` is 1 on the on-time dump with m = 0 and ``o_mid`` on every
+mid-chip dump. The reference lane presents on-time and mid-chip dumps
+alternately, 4 clocks apart. Until the first start after reset, ``o_valid`` stays 0. After a start
 the dumps go on every 8 clocks without end, and there is no last chip.
 
 ``o_clip`` is 1 on the on-time dump of the window at s when any of the
@@ -311,8 +364,105 @@ At an IF offset from fs/6 the on-time image is no longer exactly 0. It is
 -94.5 dB at 10 kHz, -74.5 dB at 100 kHz and -54.7 dB at 1 MHz, below the
 main term.
 
-The constants, gains, bounds and the response table are printed by
-``rtl/gen/ddc_design.py``, which also writes ``rtl/mth_ddc_pkg.sv``.
+The constants, gains, bounds and the response tables of both mixers are
+printed by ``rtl/gen/ddc_design.py``, which also writes
+``rtl/mth_ddc_pkg.sv``.
+
+Response at fs/4
+----------------
+
+The fs/4 mixer keeps the sensing kernel g = (1, 3, 4, 4, 4, 4, 3, 1), so the
+aux chips are dumped as the sensing chips are. A rectangular chip at fs/4
+gives on each rail a constant term and an image at fs/2. The half-band has
+its zero at fs/2, so sum g(t) (-1)^t = 0 and the image of a chip that fills
+its window is exactly 0 at every LO alignment. The generator checks this in
+integers. For a chip on the dump grid, the on-time sums per unit amplitude
+are (24, 0) for the component cos(pi k/2) and (0, 24) for -sin(pi k/2) at
+each of the four alignments of the chip start to the LO, and the windows
+before and after the chip sum to exactly 0. An aligned chip therefore has no
+intersymbol term and no image term, and its gain is 3 as on the sensing
+lanes. Any chip whose samples satisfy x(c+2) = -x(c) is an exact tone at
+fs/4, so quantization that is symmetric about zero changes only its
+amplitude and phase.
+
+The table gives the response at fs/4 in the layout of the fs/6 table. The
+last column is the summed response of both windows to a component at fs/4
+on the rails, as a fraction of the on-time main term.
+
+.. list-table::
+   :header-rows: 1
+
+   * - p
+     - Main
+     - Previous
+     - Image, main
+     - Image, previous
+     - fs/4 on the rails
+   * - 0
+     - 1.0000
+     - 0.0000
+     - 0.0000
+     - 0.0000
+     - 0.1179
+   * - 1
+     - 0.9583
+     - 0.0417
+     - 0.0417
+     - 0.0417
+     - 0.1919
+   * - 2
+     - 0.8333
+     - 0.1667
+     - 0.0833
+     - 0.0833
+     - 0.2635
+   * - 3
+     - 0.6667
+     - 0.3333
+     - 0.0833
+     - 0.0833
+     - 0.2357
+   * - 4
+     - 0.5000
+     - 0.5000
+     - 0.0833
+     - 0.0833
+     - 0.2635
+   * - 5
+     - 0.3333
+     - 0.6667
+     - 0.0833
+     - 0.0833
+     - 0.2357
+   * - 6
+     - 0.1667
+     - 0.8333
+     - 0.0833
+     - 0.0833
+     - 0.2635
+   * - 7
+     - 0.0417
+     - 0.9583
+     - 0.0417
+     - 0.0417
+     - 0.1919
+
+The kernel has a triple zero at fs/2, so the on-time image at an IF offset
+stays below -131 dB up to 1 MHz (-191 dB at 100 kHz).
+
+The kernel folded modulo 4 is (5, 7, 7, 5), not a constant, so a component
+at fs/4 on the rails is not removed. It comes from a constant offset or an
+fs/2 component at the converter. A constant input d gives an on-time output
+of magnitude 0.707 d at every alignment (5.657 d before the output shift),
+0.236 of the output of a tone of amplitude d. It is the same on every chip
+of a schedule, because a chip is two LO periods long.
+
+Among the one-chip kernels after the half-band, the dump weights
+(1, 0, 1, 1, 0, 1) with g = (1, 2, 2, 3, 3, 2, 2, 1) fold to a constant
+modulo 4 with the best noise efficiency (0.889). They would remove the
+offset, but they need a gain restore of 3/2 and differ from the sensing
+kernel with which the laser correction was studied, so the unit keeps the
+sensing kernel on the aux lane too.
 
 Scatterers between chip boundaries
 ----------------------------------
@@ -508,7 +658,7 @@ The samples x(c+1), x(c) and x(c-1) are held in three 14-bit registers. The
 LO weight of each tap is folded into its half-band tap, so u(c) is one
 three-input sum of shifted and inverted samples, with the +1 of each inverted
 term entered as a carry, and it is registered at the full rate. The LO index
-is a 6-bit one-hot ring, so the tap weights decode in one gate level. One
+is a one-hot ring of P bits, so the tap weights decode in one gate level. One
 accumulator per rail sums u over positions 1 to 6 of each window, and the
 reference lane has a second pair for the mid-chip windows, which overlap the
 on-time ones. A sum holds for three clocks after its window, and the two
@@ -531,11 +681,15 @@ is armed.
    * - s + 4 to s + 9
      - Accumulator, u(s+1) to u(s+6).
    * - s + 10
-     - 7 y_Q.
+     - 7 y_Q (``MIXER_FS6`` only).
    * - s + 11
-     - Outputs, from (7 y_Q << 7) - 9 y_Q and y_I, rounded, with y_Q and
-       y_I read again from the accumulator. They are presented in clock
-       s + 12.
+     - Outputs, rounded, with y_Q and y_I read again from the accumulator.
+       With ``MIXER_FS6`` the Q output is formed from (7 y_Q << 7) - 9 y_Q,
+       and with ``MIXER_FS4`` from y_Q as the I output is from y_I. They are
+       presented in clock s + 12.
+
+The fs/4 build has no path that the fs/6 build lacks. Its half-band taps are
+0, 2 or 4 in magnitude, and its Q output stage is a copy of the I stage.
 
 .. list-table::
    :header-rows: 1
@@ -547,19 +701,19 @@ is armed.
      - 3 x 14
      - Half-band taps.
    * - Half-band output
-     - 17 + 16
+     - 17 + 16 (17 + 17 at fs/4)
      - u_I, u_Q.
    * - Accumulators
-     - 19 + 18 (twice when ``REFERENCE`` is 1)
+     - 19 + 18 (19 + 19 at fs/4, twice when ``REFERENCE`` is 1)
      - On-time (and mid-chip) sums.
    * - Output stage
-     - 22
+     - 22 (none at fs/4)
      - 7 y_Q.
    * - Outputs
      - 2 x 16 + 4
      - ``o_i``, ``o_q``, flags.
    * - Control
-     - 16 + 1 + 6 + 3 + 3 + 8
+     - 16 + 1 + P + 3 + 3 + 8
      - Delay counter and request, LO index, start marks, window position,
        clip, state and stage flags.
 
