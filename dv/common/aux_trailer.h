@@ -3,11 +3,14 @@
 #include <algorithm>
 #include <cstdint>
 
-// release 1.1 and the laser correction's registers
-constexpr uint32_t VERSION_EXPECTED = 0x00000101;
+// release 1.2 and the laser correction's registers
+constexpr uint32_t VERSION_EXPECTED = 0x00000102;
 constexpr uint32_t REG_LASER_STATUS = 0x0034;
 constexpr uint32_t REG_LASER_FREQ = 0x0038;
 constexpr uint32_t BANK_LASER = 0x3C;
+constexpr uint32_t BANK_LASER_AVERAGE = 0x80;
+constexpr uint32_t LASER_AVERAGE_RESET = 6;
+constexpr uint32_t LASER_STATUS_SETTLED = 1u << 3;
 constexpr int EVENT_LASER = 13;
 constexpr int EVENTS = 14;
 constexpr uint32_t CAUSE_SLOT = 8;

@@ -34,6 +34,11 @@ constexpr uint64_t REFERENCE_PERIOD = 48;
 #define MTH_BANK_LASER 0x3Cu
 #endif
 
+// and of release 1.2
+#ifndef MTH_BANK_LASER_AVERAGE
+#define MTH_BANK_LASER_AVERAGE 0x80u
+#endif
+
 enum Event {
   EV_FRAME = MTH_EV_FRAME,
   EV_REF_FAULT = MTH_EV_REF_FAULT,

@@ -59,21 +59,27 @@ struct OpticsConfig {
 };
 
 // Aux interferometer on the aux lane (D lane 5, S lane 8): the laser beaten
-// against itself tau_a earlier, shifted by fs/6 plus a beat offset.
+// against itself tau_a earlier, shifted by fs/4 plus a beat offset.
 // The SNR per chip is the chip power over the noise variance per chip at the
-// aux mth_ddc output. That DDC gives a chip of 3 A for a tone of amplitude A,
-// and 84 / 16 times the variance of white converter noise, so the converter
-// noise has sigma = A sqrt(9 / (5.25 SNR)).
+// aux mth_ddc output. With either mixer that DDC gives a chip of 3 A for a
+// tone of amplitude A, and 84 / 16 times the variance of white converter
+// noise (exactly at fs/4, whatever the LO phase of the window), so the
+// converter noise has sigma = A sqrt(9 / (5.25 SNR)).
 struct AuxOptics {
   bool enabled = false;
-  int if_period = 6;  // samples per cycle of the aux beat's shift, fs/6 or fs/4
+  int if_period = 4;  // samples per cycle of the aux beat's shift, fs/4 or fs/6
   double delay = 8.0;  // tau_a, samples
   double amplitude = 4000.0;
   double snr_chip_db = 60.0;
   bool noise = true;
   double offset_hz = 0.0;
-  double bias = 0.0;   // theta at clock 0, rad
+  double bias = 0.0;   // theta at the start, rad
   double drift = 0.0;  // theta drift, rad/s
+
+  // The beat is dark before this clock, and its shift, offset and theta run
+  // from it, so moving the start by whole chips moves a noiseless aux scene
+  // with it.
+  uint64_t start = 0;
 
   double noise_sigma() const {
     double snr = std::pow(10.0, snr_chip_db / 10.0);
@@ -218,7 +224,7 @@ class Optics {
 
   // theta plus the beat offset at a clock, without the IF and the laser
   double aux_beat_phase(uint64_t cycle) const {
-    double seconds = double(cycle) / SAMPLE_RATE;
+    double seconds = double(cycle - std::min(cycle, aux.start)) / SAMPLE_RATE;
     double offset = 2 * M_PI * std::fmod(aux.offset_hz * seconds, 1.0);
     return aux.bias + aux.drift * seconds + offset;
   }
@@ -378,7 +384,9 @@ class Optics {
     double gain = 1.0;
     for (const AuxBurst &burst : aux_bursts_)
       if (cycle >= burst.first && cycle <= burst.last) gain *= burst.gain;
-    double carrier = 2.0 * M_PI / aux.if_period * double(cycle % uint64_t(aux.if_period));
+    if (cycle < aux.start) gain = 0.0;
+    uint64_t since = cycle - std::min(cycle, aux.start);
+    double carrier = 2.0 * M_PI / aux.if_period * double(since % uint64_t(aux.if_period));
     double laser = laser_phase(cycle) - laser_phase_before(cycle, aux.delay);
     double value = aux.amplitude * gain * std::cos(carrier + aux_beat_phase(cycle) + laser);
     if (aux.noise) value += std::normal_distribution<double>(0.0, aux.noise_sigma())(aux_random_);

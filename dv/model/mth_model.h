@@ -15,6 +15,7 @@ constexpr int LANE_COUNT = 9;
 constexpr int SAMPLE_W = 14;
 constexpr int CHIP_SAMPLES = 8;
 constexpr int IF_PERIOD = 6;
+constexpr int AUX_IF_PERIOD = 4;
 constexpr int CODE_LOG2_MIN = 6;
 constexpr int CODE_LOG2_MAX = 9;
 constexpr int CHIP_W = 16;
@@ -80,6 +81,9 @@ bool stage_bit_true(Stage stage);
 bool stage_bit_true(Stage stage, Variant variant);
 const char *stage_name(Stage stage);
 std::string stage_note(Stage stage);
+
+// LO of an mth_ddc: fs/6 on the sensing lanes, fs/4 on the aux lane
+enum class Mixer { FS6, FS4 };
 
 using Cplx = std::complex<int64_t>;
 using CplxD = std::complex<double>;
@@ -280,7 +284,7 @@ struct AuxChip {
 // aux dumps of the schedule that starts at sample start and runs until the
 // next start (windows that end before it)
 std::vector<AuxChip> aux_chips(const SampleSource &source, int lane, uint64_t start,
-                               uint64_t next_start);
+                               uint64_t next_start, Mixer mixer = Mixer::FS4);
 
 // golay codes, chip value +1 or -1, own recursion
 int golay_chip(bool code_b, unsigned code_log2, unsigned index);

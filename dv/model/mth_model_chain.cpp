@@ -64,12 +64,12 @@ const char *stage_name(Stage stage) { return stage_status[stage].name; }
 std::string stage_note(Stage stage) { return stage_status[stage].note; }
 
 std::vector<AuxChip> aux_chips(const SampleSource &source, int lane, uint64_t start,
-                               uint64_t next_start) {
+                               uint64_t next_start, Mixer mixer) {
   std::vector<AuxChip> chips;
   for (uint64_t window = start; window + CHIP_SAMPLES - 1 < next_start; window += CHIP_SAMPLES) {
     AuxChip chip;
     chip.clock = window + DDC_PRESENT_CLOCKS;
-    chip.value = ddc_window(source, lane, window, nullptr);
+    chip.value = ddc_window(source, lane, window, nullptr, mixer);
     chip.first = window == start;
     for (int t = 0; t < CHIP_SAMPLES; t++) {
       int sample = source(window + t, lane);

@@ -1,8 +1,10 @@
 #pragma once
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <deque>
+#include <utility>
 #include <vector>
 
 namespace mth {
@@ -13,6 +15,7 @@ struct LaserShot {
   bool code_b = false;
   uint32_t pair = 0;
   bool enable = false;
+  bool apply = false;  // APPLIED of the record, taken at an A launch
   unsigned gain = 1024;
   unsigned bin_offset = 0;
   unsigned bins = 64;
@@ -72,10 +75,62 @@ enum LaserTrailer : uint32_t {
   TRAILER_LOCK_LOST = 1u << 3,
 };
 
+// Frequency average of the bursts that update the carrier loop, held for
+// the corrected pairs: A in turns per chip * 2^39 and its update count n.
+class FreqAverage {
+ public:
+  static constexpr int FRAC = 15;
+  static constexpr unsigned COUNT_MAX = 65535;
+  static constexpr unsigned SHIFT_MAX = 15;
+
+  void reset() { *this = FreqAverage(); }
+
+  // f is the burst frequency taken as the held estimate, turns per chip *
+  // 2^24, and shift the LASER_AVERAGE.SHIFT of the burst's own bank
+  void update(int32_t freq, unsigned shift) {
+    count_ = std::min(count_ + 1, COUNT_MAX);
+    unsigned log2 = 0;
+    while ((2u << log2) <= count_) log2++;
+    int step = int(std::min(shift, log2));
+    value_ += rsym(int64_t(freq) * (int64_t(1) << FRAC) - value_, step);
+  }
+
+  bool settled(unsigned shift) const { return count_ >= (1u << shift); }
+  int32_t held() const { return int32_t(rsym(value_, FRAC)); }
+  unsigned count() const { return count_; }
+  int64_t value() const { return value_; }
+
+  // v / 2^s rounded to nearest, ties away from zero
+  static int64_t rsym(int64_t value, int shift) {
+    if (shift == 0) return value;
+    int64_t half = int64_t(1) << (shift - 1);
+    return value >= 0 ? (value + half) >> shift : -((-value + half) >> shift);
+  }
+
+ private:
+  int64_t value_ = 0;
+  unsigned count_ = 0;
+};
+
+// APPLIED and the held frequency of an A launch, from the bank's ENABLE and
+// SHIFT, o_locked of the launch clock, the average and the loop estimate
+struct HeldChoice {
+  bool apply = false;
+  int32_t freq = 0;
+};
+
+inline HeldChoice held_choice(bool enable, bool locked, const FreqAverage &average,
+                              unsigned shift, int32_t estimate) {
+  HeldChoice choice;
+  choice.apply = enable && locked && average.settled(shift);
+  choice.freq = choice.apply ? average.held() : estimate;
+  return choice;
+}
+
 // Calls come in clock order. A launch and a chip in the same clock are
 // given launch first. The status outputs follow the i_valid of their chip
-// by the latencies of the unit page, and the o_locked an A launch sees
-// depends on them.
+// by the latencies of the unit page. An A launch takes APPLIED from its
+// record, which the caller forms with o_locked of that clock (shown()).
 class LaserModel {
  public:
   static constexpr int STAGE_AID = 0;
@@ -139,7 +194,7 @@ class LaserModel {
     record.shot = shot;
     record.valid = true;
     if (!shot.code_b) {
-      record.applied = shot.enable && shown_.locked;
+      record.applied = shot.apply;
       record.has_a = true;
     } else if (last_launch_.valid && !last_launch_.shot.code_b &&
                last_launch_.shot.pair == shot.pair) {
@@ -220,6 +275,7 @@ class LaserModel {
 
     // lock window
     bool restarted = false;
+    bool was_locked = locked_;
     if (stage != STAGE_AID) {
       lock_sum_ += skipped ? SKIP_WEIGHT : std::abs(int64_t(e));
       lock_chips_++;
@@ -231,6 +287,7 @@ class LaserModel {
         } else {
           locked_ = lock_sum_ < LOCK_BELOW && stage == STAGE_NARROW;
         }
+        if (locked_ != was_locked) lock_edges.push_back({clock + LOCKED_LATENCY, locked_});
         lock_sum_ = 0;
         lock_chips_ = 0;
       }
@@ -266,6 +323,9 @@ class LaserModel {
     }
     return out;
   }
+
+  // clocks in which o_locked changes, and its new value
+  std::vector<std::pair<uint64_t, bool>> lock_edges;
 
   // live state
   int stage() const { return stage_; }

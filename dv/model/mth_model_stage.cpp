@@ -42,23 +42,31 @@ void golay_lattice(const std::vector<CplxD> &x, unsigned code_log2,
 
 static const int lo_in_phase[IF_PERIOD] = {2, 1, -1, -2, -1, 1};
 static const int lo_quadrature[IF_PERIOD] = {0, -1, -1, 0, 1, 1};
+static const int aux_in_phase[AUX_IF_PERIOD] = {2, 0, -2, 0};
+static const int aux_quadrature[AUX_IF_PERIOD] = {0, -2, 0, 2};
 static const int dump_kernel[CHIP_SAMPLES] = {1, 3, 4, 4, 4, 4, 3, 1};
 static const int RESTORE_NUMERATOR = 887;
 static const int RESTORE_SHIFT = 12;
 static const int IN_PHASE_SHIFT = 3;
 
-Cplx ddc_window(const SampleSource &source, int lane, uint64_t start, Cplx *sums) {
+Cplx ddc_window(const SampleSource &source, int lane, uint64_t start, Cplx *sums, Mixer mixer) {
+  bool fs4 = mixer == Mixer::FS4;
   int64_t in_phase = 0;
   int64_t quadrature = 0;
   for (int t = 0; t < CHIP_SAMPLES; t++) {
     uint64_t clock = start + t;
     int64_t sample = source(clock, lane);
-    in_phase += dump_kernel[t] * lo_in_phase[clock % IF_PERIOD] * sample;
-    quadrature += dump_kernel[t] * lo_quadrature[clock % IF_PERIOD] * sample;
+    int weight_i = fs4 ? aux_in_phase[clock % AUX_IF_PERIOD] : lo_in_phase[clock % IF_PERIOD];
+    int weight_q = fs4 ? aux_quadrature[clock % AUX_IF_PERIOD] : lo_quadrature[clock % IF_PERIOD];
+    in_phase += dump_kernel[t] * weight_i * sample;
+    quadrature += dump_kernel[t] * weight_q * sample;
   }
   if (sums) *sums = Cplx(in_phase, quadrature);
-  return Cplx(shift_round_half_away(in_phase, IN_PHASE_SHIFT),
-              shift_round_half_away(RESTORE_NUMERATOR * quadrature, RESTORE_SHIFT));
+
+  // both fs/4 rails have the gain of the fs/6 I rail, so Q needs no restore
+  int64_t out_q = fs4 ? shift_round_half_away(quadrature, IN_PHASE_SHIFT)
+                      : shift_round_half_away(RESTORE_NUMERATOR * quadrature, RESTORE_SHIFT);
+  return Cplx(shift_round_half_away(in_phase, IN_PHASE_SHIFT), out_q);
 }
 
 std::vector<Cplx> ddc_chips(const SampleSource &source, int lane, uint64_t launch_clock,

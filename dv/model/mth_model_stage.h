@@ -15,7 +15,8 @@ void golay_lattice(const std::vector<CplxD> &x, unsigned code_log2,
 
 // ddc of one lane, chips 0 to count - 1 of the shot; ddc_window gives the
 // dump of the window starting in clock start, and its unscaled rail sums
-Cplx ddc_window(const SampleSource &source, int lane, uint64_t start, Cplx *sums);
+Cplx ddc_window(const SampleSource &source, int lane, uint64_t start, Cplx *sums,
+                Mixer mixer = Mixer::FS6);
 std::vector<Cplx> ddc_chips(const SampleSource &source, int lane, uint64_t launch_clock,
                             unsigned held_delay, unsigned count);
 std::vector<CplxD> ddc_chips_double(const SampleSource &source, int lane,

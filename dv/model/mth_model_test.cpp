@@ -6,6 +6,7 @@
 #include <string>
 
 #include "mth_model.h"
+#include "mth_model_laser.h"
 #include "mth_model_scene.h"
 #include "mth_model_stage.h"
 
@@ -225,6 +226,150 @@ void test_ddc(std::mt19937 &generator) {
   std::printf("ddc: worst tone error %.2f of its bound, dump independent of the LO phase, "
               "largest outputs %lld and %lld\n",
               worst, static_cast<long long>(largest_i), static_cast<long long>(largest_q));
+}
+
+void test_ddc_aux(std::mt19937 &generator) {
+  std::uniform_real_distribution<double> fraction(0.0, 1.0);
+  auto quarter = [](uint64_t clock) { return M_PI * static_cast<double>(clock % 4) / 2.0; };
+  double worst = 0.0;
+  bool same = true;
+  bool odd = true;
+  for (int trial = 0; trial < 200; trial++) {
+    double amplitude = 8000.0 * fraction(generator);
+    double phase = 2.0 * M_PI * fraction(generator);
+    SampleSource tone = [&](uint64_t clock, int) {
+      return static_cast<int>(std::lround(amplitude * std::cos(quarter(clock) + phase)));
+    };
+    SampleSource negated = [&](uint64_t clock, int lane) { return -tone(clock, lane); };
+    Cplx first = ddc_window(tone, 5, 1000, nullptr, Mixer::FS4);
+    for (uint64_t start = 1000; start < 1004; start++) {
+      Cplx out = ddc_window(tone, 5, start, nullptr, Mixer::FS4);
+      CplxD expected = std::polar(3.0 * amplitude, phase);
+      // a rounded fs/4 tone is still an exact tone, so only its own rounding shows
+      worst = std::max(worst, std::abs(CplxD(out.real(), out.imag()) - expected) / 3.0);
+      same = same && out == first;
+      odd = odd && ddc_window(negated, 5, start, nullptr, Mixer::FS4) == -out;
+    }
+  }
+  check(worst <= 1.0, "tone at fs/4 comes out as 3A exp(j phi) on both rails");
+  check(same, "an fs/4 tone gives the same dump at every LO alignment");
+  check(odd, "fs/4 ddc is odd-symmetric");
+
+  // a constant input leaks as 0.707 d at every alignment
+  bool offset = true;
+  for (uint64_t start = 1000; start < 1004; start++) {
+    SampleSource constant = [](uint64_t, int) { return 1000; };
+    Cplx out = ddc_window(constant, 5, start, nullptr, Mixer::FS4);
+    offset = offset && std::abs(std::abs(CplxD(out.real(), out.imag())) - 707.1) < 1.0;
+  }
+  check(offset, "constant input at fs/4 gives 0.707 of its value");
+
+  int64_t largest = 0;
+  static const int kernel[CHIP_SAMPLES] = {1, 3, 4, 4, 4, 4, 3, 1};
+  static const int lo_i[4] = {2, 0, -2, 0};
+  static const int lo_q[4] = {0, -2, 0, 2};
+  for (uint64_t start = 600; start < 604; start++) {
+    for (int rail = 0; rail < 2; rail++) {
+      SampleSource square = [&](uint64_t clock, int) {
+        int weight = kernel[(clock - start) % CHIP_SAMPLES] * (rail ? lo_q[clock % 4] : lo_i[clock % 4]);
+        return weight > 0 ? 8191 : (weight < 0 ? -8192 : 0);
+      };
+      Cplx out = ddc_window(square, 5, start, nullptr, Mixer::FS4);
+      largest = std::max<int64_t>(largest, std::abs(rail ? out.imag() : out.real()));
+    }
+  }
+  check(largest == 24575, "largest fs/4 output as specified");
+
+  // the aux schedule mixes at fs/4 by default
+  SampleSource tone = [&](uint64_t clock, int) {
+    return static_cast<int>(std::lround(4000.0 * std::cos(quarter(clock) + 1.0)));
+  };
+  std::vector<AuxChip> chips = aux_chips(tone, 5, 203, 203 + 8 * 10);
+  bool aux_gain = chips.size() == 10;
+  for (const AuxChip &chip : chips)
+    aux_gain = aux_gain && std::abs(std::abs(CplxD(chip.value.real(), chip.value.imag())) -
+                                    12000.0) < 3.0;
+  check(aux_gain, "aux chips of an fs/4 tone carry 3A");
+  std::printf("ddc fs/4: worst tone error %.2f of its bound, same dump at every alignment, "
+              "largest output %lld\n",
+              worst, static_cast<long long>(largest));
+}
+
+void test_average(std::mt19937 &generator) {
+  std::uniform_int_distribution<int32_t> frequency(-(1 << 23), (1 << 23) - 1);
+  std::uniform_int_distribution<int32_t> small(-5000, 5000);
+
+  // a constant burst frequency is held exactly from the first update on
+  FreqAverage constant;
+  bool exact = true;
+  for (int update = 0; update < 300; update++) {
+    constant.update(-123457, 6);
+    exact = exact && constant.value() == -123457LL * 32768 && constant.held() == -123457;
+  }
+  check(exact, "constant frequency held exactly");
+
+  // ties of the held value away from zero, and the cumulative start
+  FreqAverage up;
+  FreqAverage down;
+  up.update(1, 15);
+  up.update(2, 15);
+  down.update(-1, 15);
+  down.update(-2, 15);
+  check(up.value() == 49152 && up.held() == 2 && down.held() == -2,
+        "average of 1 and 2 is 1.5, held as 2 and -2");
+
+  // settled exactly at 2^k updates, count saturating
+  FreqAverage count;
+  bool settled = true;
+  for (unsigned update = 1; update <= 70000; update++) {
+    count.update(small(generator), 15);
+    unsigned n = std::min(update, 65535u);
+    settled = settled && count.count() == n && count.settled(15) == (n >= 32768) &&
+              count.settled(4) == (n >= 16) && count.settled(0);
+  }
+  check(settled, "count saturates at 65535 and settles at 2^k");
+
+  // odd symmetry and the distance to an exact recursion
+  double worst = 0.0;
+  bool odd = true;
+  for (int trial = 0; trial < 20; trial++) {
+    unsigned shift = static_cast<unsigned>(trial % 16);
+    FreqAverage plus;
+    FreqAverage minus;
+    double exact_value = 0.0;
+    for (unsigned update = 1; update <= 3000; update++) {
+      int32_t f = trial % 2 ? frequency(generator) : small(generator);
+      plus.update(f, shift);
+      minus.update(-f, shift);
+      unsigned log2 = 0;
+      while ((2u << log2) <= update) log2++;
+      double step = std::ldexp(1.0, -static_cast<int>(std::min(shift, log2)));
+      exact_value += (static_cast<double>(f) * 32768.0 - exact_value) * step;
+      odd = odd && minus.value() == -plus.value();
+      worst = std::max(worst, std::fabs(static_cast<double>(plus.value()) - exact_value) /
+                                  std::ldexp(1.0, static_cast<int>(shift)));
+    }
+  }
+  check(odd, "average is odd-symmetric");
+  check(worst <= 0.5, "average within half an LSB per unit of 2^k of the exact recursion");
+
+  // the choice of an A launch
+  FreqAverage few;
+  few.update(700, 2);
+  few.update(900, 2);
+  few.update(800, 2);
+  HeldChoice early = held_choice(true, true, few, 2, 1234);
+  few.update(600, 2);
+  HeldChoice late = held_choice(true, true, few, 2, 1234);
+  HeldChoice unlocked = held_choice(true, false, few, 2, 1234);
+  HeldChoice disabled = held_choice(false, true, few, 2, 1234);
+  check(!early.apply && early.freq == 1234, "unsettled average leaves the estimate");
+  check(late.apply && late.freq == few.held(), "settled, locked and enabled holds the average");
+  check(!unlocked.apply && unlocked.freq == 1234 && !disabled.apply && disabled.freq == 1234,
+        "unlocked or disabled holds the estimate");
+  std::printf("frequency average: exact for a constant, ties away from zero, worst %.3f of "
+              "the recursion bound\n",
+              worst);
 }
 
 void test_vector(std::mt19937 &generator) {
@@ -664,6 +809,11 @@ int main(int argc, char **argv) {
   test_bfp(generator);
   test_unwrap();
   test_ddc(generator);
+  // the release 1.2 parts draw from a generator of their own, which keeps
+  // the scenes of the accuracy figures
+  std::mt19937 aux_generator(seed * 7 + 3);
+  test_ddc_aux(aux_generator);
+  test_average(aux_generator);
   test_derot(generator);
   test_pair_quantize(generator);
   test_vector(generator);
