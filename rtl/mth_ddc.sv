@@ -2,7 +2,8 @@ module mth_ddc
   import mth_pkg::*;
   import mth_ddc_pkg::*;
 #(
-    parameter bit REFERENCE = 1'b0
+    parameter bit     REFERENCE = 1'b0,
+    parameter mixer_e MIXER     = MIXER_FS6
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
@@ -17,14 +18,19 @@ module mth_ddc
     output logic [  CHIP_W-1:0] o_q
 );
 
+  localparam int LO_PHASES = MIXER_LO_PHASES[MIXER];
+  localparam bit Q_SQRT3 = MIXER_Q_SQRT3[MIXER];
+  localparam int HALF_BAND_I_W = MIXER_HALF_BAND_I_W[MIXER];
+  localparam int HALF_BAND_Q_W = MIXER_HALF_BAND_Q_W[MIXER];
+  localparam int DUMP_I_W = MIXER_DUMP_I_W[MIXER];
+  localparam int DUMP_Q_W = MIXER_DUMP_Q_W[MIXER];
+
   localparam int POSITION_W = CHIP_SAMPLES_LOG2;
   localparam logic [POSITION_W-1:0] WINDOW_LAST = POSITION_W'(CHIP_SAMPLES - 1);
   localparam logic [POSITION_W-1:0] MID_OFFSET = POSITION_W'(CHIP_SAMPLES / 2);
   localparam int TERM_W = HALF_BAND_I_W;
-  localparam int HIGH_W = DUMP_Q_W + SQRT3_HIGH_SHIFT + 1;
-  localparam int LOW_W = DUMP_Q_W + SQRT3_LOW_SHIFT + 1;
-  localparam int PRODUCT_W = DUMP_Q_W + $clog2(SQRT3) + 1;
-  localparam int Q_SHIFT = SQRT3_FRAC + OUT_SHIFT;
+  localparam int PRODUCT_W = Q_SQRT3 ? DUMP_Q_W + $clog2(SQRT3) + 1 : DUMP_Q_W;
+  localparam int Q_SHIFT = Q_SQRT3 ? SQRT3_FRAC + OUT_SHIFT : OUT_SHIFT;
   localparam int MIN_SPACING = REFERENCE ? CHIP_SAMPLES / 2 : CHIP_SAMPLES;
   localparam logic signed [SAMPLE_W-1:0] FULL_SCALE_HIGH = SAMPLE_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [SAMPLE_W-1:0] FULL_SCALE_LOW = SAMPLE_W'(1 << (SAMPLE_W - 1));
@@ -85,12 +91,10 @@ module mth_ddc
   logic scale_first_r;
   logic scale_mid_r;
   logic scale_clip_r;
-  logic signed [HIGH_W-1:0] high_r;
-  logic signed [LOW_W-1:0] low_q;
-  dump_q_t scale_source_q;
   dump_q_t held_q;
   dump_i_t held_i;
   logic signed [PRODUCT_W-1:0] product_q;
+  logic product_q_negative;
   logic signed [PRODUCT_W-1:0] rounded_q;
   logic signed [DUMP_I_W-1:0] rounded_i;
   logic valid_r;
@@ -173,8 +177,8 @@ module mth_ddc
       weight_q[tap] = '0;
       for (int phase = 0; phase < LO_PHASES; phase++) begin
         if (lo_phase_r[phase]) begin
-          weight_i[tap] = weight_i[tap] | TAP_I[phase][tap];
-          weight_q[tap] = weight_q[tap] | TAP_Q[phase][tap];
+          weight_i[tap] = weight_i[tap] | MIXER_TAP_I[MIXER][phase][tap];
+          weight_q[tap] = weight_q[tap] | MIXER_TAP_Q[MIXER][phase][tap];
         end
       end
       term_i[tap] = weigh(tap_r[tap], weight_i[tap]);
@@ -258,11 +262,7 @@ module mth_ddc
     assign mid_q_r = '0;
   end
 
-  // sqrt(3) on the quadrature rail, first half
-  // A sum holds for three clocks after its window, so both stages read the
-  // accumulator in place.
-  assign scale_source_q = mid_dump ? mid_q_r : on_time_q_r;
-
+  // output stage flags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scale_valid_r <= 1'b0;
@@ -277,19 +277,39 @@ module mth_ddc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    high_r <= (HIGH_W'(scale_source_q) <<< SQRT3_HIGH_SHIFT)
-        + (SQRT3_HIGH_NEGATIVE ? -HIGH_W'(scale_source_q) : HIGH_W'(scale_source_q));
-  end
-
-  // second half and rounding, half away from zero
+  // A sum holds for three clocks after its window, so the output stages read
+  // the accumulator in place.
   assign held_i = scale_mid_r ? mid_i_r : on_time_i_r;
   assign held_q = scale_mid_r ? mid_q_r : on_time_q_r;
-  assign low_q = (SQRT3_LOW_NEGATIVE ? -(LOW_W'(held_q) <<< SQRT3_LOW_SHIFT)
-                                     : (LOW_W'(held_q) <<< SQRT3_LOW_SHIFT))
-      + (SQRT3_LOW_ONE_NEGATIVE ? -LOW_W'(held_q) : LOW_W'(held_q));
-  assign product_q = (PRODUCT_W'(high_r) <<< SQRT3_HIGH_POS) + (PRODUCT_W'(low_q) <<< SQRT3_LOW_POS);
-  assign rounded_q = product_q + PRODUCT_W'((1 << (Q_SHIFT - 1)) - 1) + PRODUCT_W'(!high_r[HIGH_W-1]);
+
+  // sqrt(3) on the fs/6 quadrature rail, over two stages
+  if (Q_SQRT3) begin : g_sqrt3
+    localparam int HIGH_W = DUMP_Q_W + SQRT3_HIGH_SHIFT + 1;
+    localparam int LOW_W = DUMP_Q_W + SQRT3_LOW_SHIFT + 1;
+
+    dump_q_t scale_source_q;
+    logic signed [HIGH_W-1:0] high_r;
+    logic signed [LOW_W-1:0] low_q;
+
+    assign scale_source_q = mid_dump ? mid_q_r : on_time_q_r;
+
+    always_ff @(posedge i_clk) begin
+      high_r <= (HIGH_W'(scale_source_q) <<< SQRT3_HIGH_SHIFT)
+          + (SQRT3_HIGH_NEGATIVE ? -HIGH_W'(scale_source_q) : HIGH_W'(scale_source_q));
+    end
+
+    assign low_q = (SQRT3_LOW_NEGATIVE ? -(LOW_W'(held_q) <<< SQRT3_LOW_SHIFT)
+                                       : (LOW_W'(held_q) <<< SQRT3_LOW_SHIFT))
+        + (SQRT3_LOW_ONE_NEGATIVE ? -LOW_W'(held_q) : LOW_W'(held_q));
+    assign product_q = (PRODUCT_W'(high_r) <<< SQRT3_HIGH_POS) + (PRODUCT_W'(low_q) <<< SQRT3_LOW_POS);
+    assign product_q_negative = high_r[HIGH_W-1];
+  end else begin : g_q_direct
+    assign product_q = held_q;
+    assign product_q_negative = held_q[DUMP_Q_W-1];
+  end
+
+  // rounding, half away from zero
+  assign rounded_q = product_q + PRODUCT_W'((1 << (Q_SHIFT - 1)) - 1) + PRODUCT_W'(!product_q_negative);
   assign rounded_i = held_i + DUMP_I_W'((1 << (OUT_SHIFT - 1)) - 1)
       + DUMP_I_W'(!held_i[DUMP_I_W-1]);
 
@@ -346,7 +366,7 @@ module mth_ddc
       (rounded_q[PRODUCT_W-1:Q_SHIFT+CHIP_W-1] == '0) || (rounded_q[PRODUCT_W-1:Q_SHIFT+CHIP_W-1] == '1))
   else $error("mth_ddc: quadrature sample beyond CHIP_W");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scale_valid_r |-> held_q == $past(
-      scale_source_q
+      mid_dump ? mid_q_r : on_time_q_r
   ) && held_i == $past(
       mid_dump ? mid_i_r : on_time_i_r
   ))
