@@ -269,14 +269,25 @@ Reference path and loops
      - ``ddc_response``, ``ddc_golay``, ``ddc_fullscale``, ``ddc_random`` and
        their ``ddc_ref_*`` twins
      - (checked sample by sample)
+   * - fs/4 mixer of the aux lane against the bit-true model. Isolated chips
+       on the chip grid at the four LO alignments equal the page's sums,
+       with the windows before and after them at 0, and the response at
+       every phase matches the page. Golay codes with an IF offset within
+       100 kHz stay within the quantization bound of the double-precision
+       chip.
+     - ``ddc_fs4_response``, ``ddc_fs4_golay``, ``ddc_fs4_fullscale``,
+       ``ddc_fs4_random``
+     - (checked sample by sample)
    * - Dump counter realigned at every launch, also inside a running dump
        and with no delay.
-     - ``ddc_realign``, ``ddc_ref_realign``, ``ddc_random``
+     - ``ddc_realign``, ``ddc_ref_realign``, ``ddc_fs4_realign``,
+       ``ddc_random``
      - ``cover_realign_in_dump``, ``cover_launch_without_delay`` (mth_ddc)
    * - Clip flag of an on-time dump for a sample at +8191 or -8192 at each
        of the 8 window positions, none for a sample next to the window, one
        step inside the rails or in a window dropped at a realignment.
-     - ``ddc_clip``, ``ddc_ref_clip``, and every other ``ddc_*`` case
+     - ``ddc_clip``, ``ddc_ref_clip``, ``ddc_fs4_clip``, and every other
+       ``ddc_*`` case
      - (checked dump by dump)
    * - Acquisition from IF offsets within 100 kHz at 30 dB and a 100 Hz
        laser seen over a 20-sample tap delay, residual frequency, launch
@@ -872,12 +883,12 @@ Reset
 
 Each reset is tested alone, in mid-traffic, with an access in the first clock
 after it: ``timebase_reset``, ``regs_reset``, ``regs_s_reset``,
-``ddc_reset``, ``ddc_ref_reset``, ``derot_d_reset``, ``derot_s_reset``,
-``golay_d_reset``, ``golay_s_reset``, ``laser_reset``, ``dma_reset``, ``top_reset`` and
-``top_s_reset``. ``phase_s_reset`` resets mth_phase in mid-walk and walks
-the store again as it was. ``port_reset_states`` starts the whole design from
-32 random power-up states and checks that every control output stays quiet
-after reset. The reset checks are made by the cases and by the assertions,
+``ddc_reset``, ``ddc_ref_reset``, ``ddc_fs4_reset``, ``derot_d_reset``,
+``derot_s_reset``, ``golay_d_reset``, ``golay_s_reset``, ``laser_reset``,
+``dma_reset``, ``top_reset`` and ``top_s_reset``. ``phase_s_reset`` resets
+mth_phase in mid-walk and walks the store again as it was.
+``port_reset_states`` starts the whole design from 32 random power-up states
+and checks that every control output stays quiet after reset. The reset checks are made by the cases and by the assertions,
 and have no cover points.
 
 Proofs

@@ -17,27 +17,39 @@
 #define TB_REFERENCE 0
 #endif
 
+#ifndef TB_MIXER
+#define TB_MIXER 0
+#endif
+
 namespace {
 
 constexpr bool REFERENCE = TB_REFERENCE != 0;
+constexpr bool QUARTER = TB_MIXER != 0;
 constexpr int CHIP = 8;
-constexpr int IF_PERIOD = 6;
+constexpr int LO_PERIOD = QUARTER ? 4 : 6;
+constexpr double FS_HZ = 480e6;
 constexpr int SAMPLE_MAX = 8191;
 constexpr int SAMPLE_MIN = -8192;
 constexpr uint64_t WATCHDOG_CYCLES = 3'000'000;
 
 // figures of the unit page
 constexpr int KERNEL[CHIP] = {1, 3, 4, 4, 4, 4, 3, 1};
-constexpr int LO_I[IF_PERIOD] = {2, 1, -1, -2, -1, 1};
-constexpr int LO_Q[IF_PERIOD] = {0, -1, -1, 0, 1, 1};
-constexpr int64_t SQRT3 = 887;
+constexpr int SIXTH_LO_I[6] = {2, 1, -1, -2, -1, 1};
+constexpr int SIXTH_LO_Q[6] = {0, -1, -1, 0, 1, 1};
+constexpr int QUARTER_LO_I[4] = {2, 0, -2, 0};
+constexpr int QUARTER_LO_Q[4] = {0, -2, 0, 2};
+constexpr const int *LO_I = QUARTER ? QUARTER_LO_I : SIXTH_LO_I;
+constexpr const int *LO_Q = QUARTER ? QUARTER_LO_Q : SIXTH_LO_Q;
+constexpr int64_t Q_SCALE = QUARTER ? 1 : 887;
 constexpr int I_SHIFT = 3;
-constexpr int Q_SHIFT = 12;
+constexpr int Q_SHIFT = QUARTER ? 3 : 12;
 constexpr int LATENCY = 12;
-constexpr int LARGEST_I = 32766;
-constexpr int LARGEST_Q = 28382;
+constexpr int LARGEST_I = QUARTER ? 24575 : 32766;
+constexpr int LARGEST_Q = QUARTER ? 24575 : 28382;
 constexpr double RESPONSE_MAIN[CHIP] = {1.0, 0.9583, 0.8333, 0.6667, 0.5, 0.3333, 0.1667, 0.0417};
-constexpr double RESPONSE_IMAGE[CHIP] = {0.0, 0.0417, 0.1102, 0.1102, 0.0722, 0.1102, 0.1102, 0.0417};
+constexpr double SIXTH_IMAGE[CHIP] = {0.0, 0.0417, 0.1102, 0.1102, 0.0722, 0.1102, 0.1102, 0.0417};
+constexpr double QUARTER_IMAGE[CHIP] = {0.0, 0.0417, 0.0833, 0.0833, 0.0833, 0.0833, 0.0833, 0.0417};
+constexpr const double *RESPONSE_IMAGE = QUARTER ? QUARTER_IMAGE : SIXTH_IMAGE;
 
 int64_t round_away(int64_t value, int shift) {
   int64_t half = int64_t{1} << (shift - 1);
@@ -77,7 +89,7 @@ class Model {
       after_reset_ = false;
       launches_after_reset += launch;
     }
-    samples_[clock] = {sample, int((clock - origin_) % IF_PERIOD)};
+    samples_[clock] = {sample, int((clock - origin_) % LO_PERIOD)};
     if (launch) {
       if (requested_) cancelled++;
       requested_ = true;
@@ -130,7 +142,7 @@ class Model {
     dump.first = first;
     dump.mid = mid;
     dump.i = int(round_away(sum_i, I_SHIFT));
-    dump.q = int(round_away(sum_q * SQRT3, Q_SHIFT));
+    dump.q = int(round_away(sum_q * Q_SCALE, Q_SHIFT));
     dump.phase = phase_;
     dump.clip = clip;
     due.push_back(dump);
@@ -278,11 +290,14 @@ int clip(double value) {
 
 // LO index as the unit page counts it
 int lo_index(uint64_t origin, uint64_t clock) {
-  return int((clock - origin) % IF_PERIOD);
+  return int((clock - origin) % LO_PERIOD);
 }
 
+// angle of the IF at LO index lo, written so that fs/6 gives pi lo/3 to the bit
+double if_angle(int64_t lo) { return M_PI * double(lo) * 2 / LO_PERIOD; }
+
 int tone(double amplitude, double phase, int lo) {
-  return int(std::lround(amplitude * std::cos(M_PI * lo / 3.0 + phase)));
+  return int(std::lround(amplitude * std::cos(if_angle(lo) + phase)));
 }
 
 void summary(const Bench &bench) {
@@ -322,7 +337,7 @@ void case_random(Bench &bench, int clocks, bool many_resets) {
         in.sample = uniform(-40, 40);
         break;
       case 2:
-        in.sample = clip(chip_sign * 9000.0 * std::cos(M_PI * n / 3.0 + phase) + uniform(-300, 300));
+        in.sample = clip(chip_sign * 9000.0 * std::cos(if_angle(n) + phase) + uniform(-300, 300));
         break;
       default:
         in.sample = uniform(0, 1) ? SAMPLE_MAX : SAMPLE_MIN;
@@ -405,25 +420,39 @@ void case_response(Bench &bench) {
     int main_i, main_q, previous_i, previous_q;
   };
   // results[phase][alignment of the chip start]
-  std::vector<std::vector<Result>> results(CHIP, std::vector<Result>(IF_PERIOD));
+  std::vector<std::vector<Result>> results(CHIP, std::vector<Result>(LO_PERIOD));
   double phase = uniform_real(0, 2 * M_PI);
+
+  // on-time chip from the page's sums, at every LO index of the chip start
   int exact_i = 0;
   int exact_q = 0;
-  {
+  for (int start = 0; start < LO_PERIOD; start++) {
     int64_t sum_i = 0, sum_q = 0;
-    for (int n = 0; n < IF_PERIOD; n++) {
-      sum_i += 4 * LO_I[n] * tone(amplitude, phase, n);
-      sum_q += 4 * LO_Q[n] * tone(amplitude, phase, n);
+    for (int t = 0; t < CHIP; t++) {
+      int lo = (start + t) % LO_PERIOD;
+      sum_i += KERNEL[t] * LO_I[lo] * tone(amplitude, phase, lo);
+      sum_q += KERNEL[t] * LO_Q[lo] * tone(amplitude, phase, lo);
     }
-    exact_i = int(round_away(sum_i, I_SHIFT));
-    exact_q = int(round_away(sum_q * SQRT3, Q_SHIFT));
+    int chip_i = int(round_away(sum_i, I_SHIFT));
+    int chip_q = int(round_away(sum_q * Q_SCALE, Q_SHIFT));
+    if (start == 0) {
+      exact_i = chip_i;
+      exact_q = chip_q;
+    }
+    check(chip_i == exact_i && chip_q == exact_q, "page sums differ between LO %d and 0", start);
   }
+  if (QUARTER) {
+    // a quantized tone at fs/4 keeps x(c+2) = -x(c), so the chip is 3 x(0) + j 3 x(3)
+    check(exact_i == 3 * tone(amplitude, phase, 0) && exact_q == 3 * tone(amplitude, phase, 3),
+          "page sums (%d, %d) against 3 x(0), 3 x(3)", exact_i, exact_q);
+  }
+
   uint64_t extra_nonzero = 0;
   for (int shift = 0; shift < CHIP; shift++) {
-    for (int align = 0; align < IF_PERIOD; align++) {
+    for (int align = 0; align < LO_PERIOD; align++) {
       bench.reset(2);
       uint64_t origin = bench.clock;
-      // chip start at LO index (20 + align) mod 6, window shift samples later
+      // chip start at LO index (20 + align) mod LO_PERIOD, window shift samples later
       int lead = 20 + align;
       uint64_t chip_start = origin + lead;
       uint64_t window = chip_start + shift;
@@ -465,6 +494,8 @@ void case_response(Bench &bench) {
     }
   }
   check(extra_nonzero == 0, "%llu nonzero dumps away from the chip", (unsigned long long)extra_nonzero);
+  std::printf("on-time chip at LO alignments 0 to %d: (%d, %d) from the page's sums; the windows before and "
+              "after it: 0\n", LO_PERIOD - 1, exact_i, exact_q);
 
   double reference = std::hypot(exact_i, exact_q);
   double ideal = 3.0 * amplitude;
@@ -472,18 +503,21 @@ void case_response(Bench &bench) {
               exact_q, reference, ideal,
               1e3 * std::remainder(std::atan2(double(exact_q), double(exact_i)) - phase, 2 * M_PI));
   std::printf("phase  main    previous  image main  image previous   (fractions of the on-time output)\n");
+  // The fs/6 image turns by 2 pi/3 per 2 samples of alignment, so the mean
+  // over alignments 0, 2 and 4 is the image-free part. The fs/4 image turns
+  // by pi per sample, so the mean over all four is.
+  const int mean_step = QUARTER ? 1 : 2;
+  const double mean_count = LO_PERIOD / mean_step;
   for (int shift = 0; shift < CHIP; shift++) {
-    // the image turns by 2 pi/3 per 2 samples of alignment, so the mean over
-    // alignments 0, 2 and 4 is the image-free part
     double mean_i = 0, mean_q = 0, mean_pi = 0, mean_pq = 0;
-    for (int align = 0; align < IF_PERIOD; align += 2) {
-      mean_i += results[shift][align].main_i / 3.0;
-      mean_q += results[shift][align].main_q / 3.0;
-      mean_pi += results[shift][align].previous_i / 3.0;
-      mean_pq += results[shift][align].previous_q / 3.0;
+    for (int align = 0; align < LO_PERIOD; align += mean_step) {
+      mean_i += results[shift][align].main_i / mean_count;
+      mean_q += results[shift][align].main_q / mean_count;
+      mean_pi += results[shift][align].previous_i / mean_count;
+      mean_pq += results[shift][align].previous_q / mean_count;
     }
     double image_main = 0, image_previous = 0;
-    for (int align = 0; align < IF_PERIOD; align++) {
+    for (int align = 0; align < LO_PERIOD; align++) {
       const Result &r = results[shift][align];
       image_main = std::max(image_main, std::hypot(r.main_i - mean_i, r.main_q - mean_q));
       image_previous = std::max(image_previous, std::hypot(r.previous_i - mean_pi, r.previous_q - mean_pq));
@@ -568,6 +602,112 @@ void case_golay(Bench &bench) {
   summary(bench);
 }
 
+// Golay codes at the IF plus an offset within +-100 kHz: every chip within
+// the quantization bound of the double-precision chip
+void case_golay_offset(Bench &bench) {
+  std::vector<int> code_a, code_b;
+  golay_pair(7, code_a, code_b);
+  const int trials = 16;
+  // each sample is within 1/2 of the tone, which moves a rail sum by at most
+  // sum |g(t) a(k)| / 2 before the output shift, and the output adds 1/2
+  double rail_weight_i = 0, rail_weight_q = 0;
+  for (int start = 0; start < LO_PERIOD; start++) {
+    int sum_i = 0, sum_q = 0;
+    for (int t = 0; t < CHIP; t++) {
+      sum_i += std::abs(KERNEL[t] * LO_I[(start + t) % LO_PERIOD]);
+      sum_q += std::abs(KERNEL[t] * LO_Q[(start + t) % LO_PERIOD]);
+    }
+    rail_weight_i = std::max<double>(rail_weight_i, sum_i);
+    rail_weight_q = std::max<double>(rail_weight_q, sum_q * Q_SCALE / double(int64_t{1} << (Q_SHIFT - I_SHIFT)));
+  }
+  const double bound_i = rail_weight_i / 2 / (1 << I_SHIFT) + 0.5;
+  const double bound_q = rail_weight_q / 2 / (1 << I_SHIFT) + 0.5;
+  double worst_i = 0, worst_q = 0, square_sum = 0;
+  double gain_low = 1e9, gain_high = 0;
+  uint64_t chips_checked = 0;
+  for (int trial = 0; trial < trials; trial++) {
+    const std::vector<int> &code = (trial & 1) ? code_b : code_a;
+    double amplitude = uniform_real(500, 8191);
+    double phase = uniform_real(0, 2 * M_PI);
+    double offset_hz = trial == 0 ? 0.0 : trial == 1 ? 100e3 : trial == 2 ? -100e3 : uniform_real(-100e3, 100e3);
+    double step = 2 * M_PI / LO_PERIOD + 2 * M_PI * offset_hz / FS_HZ;
+    bench.reset(uniform(1, 3));
+    uint64_t origin = bench.clock;
+    bench.idle(uniform(0, 20));
+    Inputs launch;
+    launch.launch = true;
+    launch.delay = unsigned(uniform(0, 12) * CHIP + trial % CHIP);
+    uint64_t start = bench.clock + launch.delay;
+    uint64_t end = start + CHIP * code.size();
+    auto sample_at = [&](uint64_t clock) {
+      if (clock < start || clock >= end) return 0;
+      int chip = code[(clock - start) / CHIP];
+      return int(std::lround(chip * amplitude * std::cos(step * double(clock - origin) + phase)));
+    };
+    size_t before = bench.seen.size();
+    launch.sample = sample_at(bench.clock);
+    bench.cycle(launch);
+    while (bench.clock < end + 80) bench.idle(1, sample_at(bench.clock));
+
+    std::vector<Dump> on_time;
+    for (size_t n = before; n < bench.seen.size(); n++) {
+      if (!bench.seen[n].mid && bench.seen[n].window >= start) on_time.push_back(bench.seen[n]);
+    }
+    check(on_time.size() >= code.size() + 4, "trial %d: %zu chips out", trial, on_time.size());
+    if (on_time.size() < code.size() + 4) continue;
+    check(on_time[0].first && on_time[0].window == start, "trial %d: chip 0 not marked", trial);
+
+    // the wanted term of chip m: b A exp(j (delta (s + 8m - c0) + phi)) sum g(t) exp(j delta t) / 8
+    double delta = 2 * M_PI * offset_hz / FS_HZ;
+    double kernel_re = 0, kernel_im = 0;
+    for (int t = 0; t < CHIP; t++) {
+      kernel_re += KERNEL[t] * std::cos(delta * t);
+      kernel_im += KERNEL[t] * std::sin(delta * t);
+    }
+    double trial_worst = 0;
+    for (size_t m = 0; m < on_time.size(); m++) {
+      double want_i = 0, want_q = 0;
+      if (m < code.size()) {
+        double angle = delta * double(start + CHIP * m - origin) + phase;
+        double scale = code[m] * amplitude / (1 << I_SHIFT);
+        want_i = scale * (std::cos(angle) * kernel_re - std::sin(angle) * kernel_im);
+        want_q = scale * (std::cos(angle) * kernel_im + std::sin(angle) * kernel_re);
+        double gain = std::hypot(on_time[m].i, on_time[m].q) / amplitude;
+        gain_low = std::min(gain_low, gain);
+        gain_high = std::max(gain_high, gain);
+      }
+      double error_i = on_time[m].i - want_i;
+      double error_q = on_time[m].q - want_q;
+      check(std::fabs(error_i) <= bound_i && std::fabs(error_q) <= bound_q,
+            "trial %d chip %zu: (%d, %d), double-precision chip (%.2f, %.2f)", trial, m, on_time[m].i, on_time[m].q,
+            want_i, want_q);
+      check(on_time[m].first == (m == 0), "trial %d chip %zu: o_first %d", trial, m, on_time[m].first);
+      worst_i = std::max(worst_i, std::fabs(error_i));
+      worst_q = std::max(worst_q, std::fabs(error_q));
+      trial_worst = std::max(trial_worst, std::hypot(error_i, error_q));
+      square_sum += error_i * error_i + error_q * error_q;
+      chips_checked++;
+    }
+    if (offset_hz == 0.0) {
+      // on the IF exactly, every chip is the code times chip 0
+      for (size_t m = 0; m < code.size(); m++) {
+        check(on_time[m].i == code[m] * code[0] * on_time[0].i && on_time[m].q == code[m] * code[0] * on_time[0].q,
+              "trial %d chip %zu: (%d, %d), not the code times chip 0", trial, m, on_time[m].i, on_time[m].q);
+      }
+    }
+    if (trial < 4) {
+      std::printf("trial %d: A %.0f, offset %+.1f kHz, largest error %.3f LSB\n", trial, amplitude,
+                  offset_hz / 1e3, trial_worst);
+    }
+  }
+  std::printf("%d codes of %zu chips, offsets within 100 kHz: largest error against the double-precision chip "
+              "%.3f (I) and %.3f (Q) LSB, bound %.3f and %.3f, rms %.3f LSB per rail\n",
+              trials, code_a.size(), worst_i, worst_q, bound_i, bound_q,
+              std::sqrt(square_sum / (2.0 * double(chips_checked))));
+  std::printf("|o|/A over the code chips %.5f to %.5f\n", gain_low, gain_high);
+  summary(bench);
+}
+
 // full scale, clipping and odd symmetry
 void case_fullscale(Bench &bench) {
   // patterns that follow the signs of the kernel times the LO
@@ -578,7 +718,7 @@ void case_fullscale(Bench &bench) {
   launch.delay = 5;
   uint64_t start = bench.clock + launch.delay;
   bench.cycle(launch);
-  int chips = 4 * IF_PERIOD * 4;
+  int chips = 4 * LO_PERIOD * 4;
   while (bench.clock < start + uint64_t(CHIP * chips)) {
     uint64_t offset = bench.clock - start;
     int chip = int(offset / CHIP);
@@ -608,7 +748,7 @@ void case_fullscale(Bench &bench) {
   double phase = uniform_real(0, 2 * M_PI);
   for (int n = 0; n < 4000; n++) {
     int sign = ((bench.clock / CHIP) % 3 == 0) ? -1 : 1;
-    bench.idle(1, clip(sign * 3.0 * SAMPLE_MAX * std::cos(M_PI * lo_index(origin, bench.clock) / 3.0 + phase)));
+    bench.idle(1, clip(sign * 3.0 * SAMPLE_MAX * std::cos(if_angle(lo_index(origin, bench.clock)) + phase)));
   }
 
   // odd symmetry: one stream, then its negation from the same reset
@@ -775,6 +915,8 @@ int main(int argc, char **argv) {
     case_response(bench);
   } else if (name == "golay") {
     case_golay(bench);
+  } else if (name == "golay_offset") {
+    case_golay_offset(bench);
   } else if (name == "fullscale") {
     case_fullscale(bench);
   } else if (name == "clip") {
