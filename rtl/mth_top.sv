@@ -388,38 +388,28 @@ module mth_top
   end
 
   // aux lane, on the sensing alignment
-  // In S the aux lane is fiber 7's lane, so its sensing DDC serves both.
-  if (AUX_LANE > LANES) begin : g_aux_ddc
-    logic unused_mid;
-    logic unused_clip;
+  // In S the aux lane is fiber 7's lane, and fiber 7 keeps its own fs/6 DDC.
+  logic unused_aux_mid;
+  logic unused_chip_clip;
 
-    mth_ddc #(
-        .REFERENCE(1'b0)
-    ) u_ddc (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_sample(i_lane[AUX_LANE]),
-        .i_launch(launch),
-        .i_delay(shot.held_delay),
-        .o_valid(aux_valid),
-        .o_first(aux_first),
-        .o_mid(unused_mid),
-        .o_clip(aux_clip),
-        .o_i(aux_i),
-        .o_q(aux_q)
-    );
+  mth_ddc #(
+      .REFERENCE(1'b0),
+      .MIXER(mth_ddc_pkg::MIXER_FS4)
+  ) u_ddc_aux (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sample(i_lane[AUX_LANE]),
+      .i_launch(launch),
+      .i_delay(shot.held_delay),
+      .o_valid(aux_valid),
+      .o_first(aux_first),
+      .o_mid(unused_aux_mid),
+      .o_clip(aux_clip),
+      .o_i(aux_i),
+      .o_q(aux_q)
+  );
 
-    assign unused_clip = ^chip_clip;
-  end else begin : g_aux_shared
-    logic unused_clip;
-
-    assign aux_valid = chip_valid[AUX_LANE-1];
-    assign aux_first = chip_first[AUX_LANE-1];
-    assign aux_clip = chip_clip[AUX_LANE-1];
-    assign aux_i = chip_i[AUX_LANE-1];
-    assign aux_q = chip_q[AUX_LANE-1];
-    assign unused_clip = ^chip_clip[AUX_LANE-2:0];
-  end
+  assign unused_chip_clip = ^chip_clip;
 
   mth_laser u_laser (
       .i_clk(i_clk),
