@@ -728,19 +728,29 @@ Synthesis of the unit alone at the slow corner gives:
    * - Figure
      - ``REFERENCE`` = 0
      - ``REFERENCE`` = 1
+     - ``MIXER_FS4``, ``REFERENCE`` = 0
    * - Cell area
      - 151 um^2
      - 188 um^2
+     - 131 um^2
    * - Flip-flops
      - 203
      - 243
+     - 182
    * - Setup slack at 2.083 ns
      - 402 ps
      - 274 ps
+     - 164 ps
+
+Synthesis spends spare time on area, so the fs/4 build shows less slack
+although its logic is shallower. Built for speed, the fs/4 build reaches a
+period of 515 ps and the fs/6 build 657 ps, which is set by the sqrt(3)
+stage.
 
 The unit tests in ``dv/unit/ddc`` compare every output with a bit-true model
-of this page, for both values of ``REFERENCE``, on random input with random
-launches, realignments and resets. They also measure the following:
+of this page, for both values of ``REFERENCE`` and for the fs/4 build, on
+random input with random launches, realignments and resets. They also
+measure the following:
 
 .. list-table::
    :header-rows: 1
@@ -762,7 +772,24 @@ launches, realignments and resets. They also measure the following:
      - Every output exactly negated.
    * - A sample at +8191 or -8192 at each window position, next to the
        window, one step inside the rails and before a realignment
-       (``ddc_clip``, ``ddc_ref_clip``)
+       (``ddc_clip``, ``ddc_ref_clip``, ``ddc_fs4_clip``)
      - ``o_clip`` set on exactly the on-time dump whose window holds the
        sample, never on a mid-chip dump or on a window dropped at the
        realignment.
+   * - fs/4: isolated chip on the chip grid at the four LO alignments
+       (``ddc_fs4_response``)
+     - The same on-time output at every alignment, equal to the sums of
+       this page and to 3 x(0) + j 3 x(3) of the quantized tone, and 0 in
+       the windows before and after the chip.
+   * - fs/4: isolated chips at the eight phases
+     - The fs/4 response table above, each entry within 0.0002.
+   * - fs/4: 16 Golay codes of 128 chips, amplitude 500 to 8191, IF offset
+       0, +100 kHz, -100 kHz and random within 100 kHz (``ddc_fs4_golay``)
+     - Every chip within 1.93 LSB per rail of the double-precision chip
+       without image, against a bound of 2 LSB from the input quantization
+       and the output rounding. The error is 0.54 LSB rms, and the ratio of
+       the output magnitude to the amplitude is 2.9987 to 3.0020. At zero
+       offset every chip equals the code times chip 0.
+   * - fs/4: worst-case square wave at full scale (``ddc_fs4_fullscale``)
+     - Largest output 24575 (I and Q), and every output of a negated input
+       exactly negated.
