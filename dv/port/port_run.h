@@ -17,13 +17,6 @@ constexpr uint32_t RING_SLOTS = 4;
 constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
 constexpr int S_FIBERS = 8;
 
-// registers of release 1.2
-constexpr uint32_t RELEASE_VERSION = 0x00000102;
-constexpr uint32_t BANK_AVERAGE = 0x80;
-constexpr uint32_t AVERAGE_RESET = 6;
-constexpr uint32_t AVERAGE_MASK = 0xF;
-constexpr uint32_t SETTLED = 1u << 3;
-
 struct Bank {
   mth::Variant variant = mth::Variant::D;
   uint32_t code = 6;
@@ -37,7 +30,7 @@ struct Bank {
   uint32_t unwrap = MTH_UNWRAP_ACCUMULATE;
   uint32_t mod_delay = 64;
   uint32_t laser = aux::LASER_RESET;
-  uint32_t average = AVERAGE_RESET;
+  uint32_t average = LASER_AVERAGE_RESET;
 
   // D frames only
   uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }
@@ -54,7 +47,7 @@ struct Bank {
             {MTH_BANK_GUARD, guard},       {MTH_BANK_GAUGE, gauge},
             {MTH_BANK_FIBERS, fibers},     {MTH_BANK_FADE, fade},
             {MTH_BANK_UNWRAP, unwrap},     {MTH_BANK_MOD_DELAY, mod_delay},
-            {BANK_LASER, laser},           {BANK_AVERAGE, average}};
+            {BANK_LASER, laser},           {BANK_LASER_AVERAGE, average}};
   }
 };
 
@@ -136,11 +129,11 @@ inline uint32_t wait_commit(Bench &bench, uint64_t deadline) {
 
 inline void check_active(Bench &bench, const Bank &bank) {
   mth::Config expected = bank.model();
-  for (uint32_t offset = 0; offset <= BANK_AVERAGE; offset += 4) {
-    if (offset > BANK_LASER && offset < BANK_AVERAGE) continue;
+  for (uint32_t offset = 0; offset <= BANK_LASER_AVERAGE; offset += 4) {
+    if (offset > BANK_LASER && offset < BANK_LASER_AVERAGE) continue;
     uint32_t active = bench.read(MTH_ACTIVE + offset);
     uint32_t value = offset == BANK_LASER     ? bank.laser
-                     : offset == BANK_AVERAGE ? bank.average
+                     : offset == BANK_LASER_AVERAGE ? bank.average
                                               : expected.read(offset);
     check(active == value, "active bank word 0x%02x reads 0x%08x, expected 0x%08x", offset,
           active, value);

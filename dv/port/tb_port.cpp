@@ -390,7 +390,7 @@ void test_settled(Bench &bench) {
     auto next = commits.find(pair + 1);
     if (k % 2 == 1 && next != commits.end()) {
       run_serviced(bench, launch + 200);
-      bench.write_ok(MTH_STAGING + BANK_AVERAGE, next->second);
+      bench.write_ok(MTH_STAGING + BANK_LASER_AVERAGE, next->second);
       bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
       uint32_t value = bench.read(MTH_COMMIT);
       check(value == MTH_COMMIT_PENDING, "COMMIT 0x%08x after a commit while running", value);
@@ -400,7 +400,7 @@ void test_settled(Bench &bench) {
     }
     if (k % 2 == 0 && commit != commits.end()) {
       run_serviced(bench, launch + 100);
-      uint32_t active = bench.read(MTH_ACTIVE + BANK_AVERAGE);
+      uint32_t active = bench.read(MTH_ACTIVE + BANK_LASER_AVERAGE);
       uint32_t epoch = bench.read(MTH_EPOCH);
       check(active == shift && epoch == run.epoch_of(pair),
             "pair %u: active LASER_AVERAGE %u and EPOCH 0x%04x, expected %u and 0x%04x", pair,
@@ -424,7 +424,7 @@ void test_settled(Bench &bench) {
     moving += look.moving;
     uint64_t needed = 1ull << look.shift;
     int expected = high < needed ? 0 : low >= needed ? 1 : -1;
-    int seen = (look.status & SETTLED) ? 1 : 0;
+    int seen = (look.status & LASER_STATUS_SETTLED) ? 1 : 0;
     if (expected < 0) {
       open++;
     } else {
@@ -436,7 +436,7 @@ void test_settled(Bench &bench) {
     }
     if (previous >= 0 && seen != previous) (seen ? rises : falls)++;
     previous = seen;
-    other_bits += (look.status & 0xFFFF) != (look.status & SETTLED);
+    other_bits += (look.status & 0xFFFF) != (look.status & LASER_STATUS_SETTLED);
   }
   note("SETTLED read before %zu launches: %u decided 0, %u decided 1, %u open, %u wrong, rises %u, "
        "falls %u; updates seen %u of at most %u, LOOP_FREQ moving in %u",
@@ -511,8 +511,8 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
       check((caps >> MTH_CAPS_CODE_LOG2_SHIFT & 0xF) == MAX_CODE_LOG2, "state %d: CAPS 0x%08x",
             state, caps);
       uint32_t version = bench.read(MTH_VERSION);
-      check(version == RELEASE_VERSION, "state %d: VERSION 0x%08x, expected 0x%08x", state,
-            version, RELEASE_VERSION);
+      check(version == VERSION_EXPECTED, "state %d: VERSION 0x%08x, expected 0x%08x", state,
+            version, VERSION_EXPECTED);
       uint32_t status = bench.read(MTH_STATUS);
       check(status == MTH_STATUS_DMA_IDLE, "state %d: STATUS 0x%02x after reset", state, status);
       for (int clock = 0; clock < 64; clock++) {

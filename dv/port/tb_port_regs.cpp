@@ -31,7 +31,7 @@ std::vector<BankWord> bank_words(mth::Variant variant) {
           {MTH_BANK_CLIP, 16, 0x3FF, 20},
           {MTH_BANK_LOOP, 0x2644, 0x7FFF, 0x2655},
           {BANK_LASER, 0x04040080, 0xFFFFFFF1, 0x03048070},
-          {BANK_AVERAGE, AVERAGE_RESET, AVERAGE_MASK, 15}};
+          {BANK_LASER_AVERAGE, LASER_AVERAGE_RESET, 0xF, 15}};
 }
 
 // Offsets 0x40 to 0xFC of either bank other than LASER_AVERAGE. Offset 0x40
@@ -40,7 +40,7 @@ std::vector<uint32_t> unmapped_addresses() {
   std::vector<uint32_t> result;
   for (uint32_t base : {MTH_STAGING, MTH_ACTIVE})
     for (uint32_t offset = 0x40; offset < 0x100; offset += 4)
-      if (offset != BANK_AVERAGE && base + offset != MTH_EPOCH) result.push_back(base + offset);
+      if (offset != BANK_LASER_AVERAGE && base + offset != MTH_EPOCH) result.push_back(base + offset);
   return result;
 }
 
@@ -118,12 +118,12 @@ void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   // staging write of LASER_AVERAGE and VERSION read at the first chance
   bench.reset(16);
   uint32_t resp = 0;
-  CsrResult version = first_clock_access(bench, MTH_STAGING + BANK_AVERAGE, 0xFFFFFFF9u,
+  CsrResult version = first_clock_access(bench, MTH_STAGING + BANK_LASER_AVERAGE, 0xFFFFFFF9u,
                                          MTH_VERSION, &resp);
   check(resp == AXI_OKAY, "LASER_AVERAGE write in the first clock answered %u", resp);
-  check(version.resp == AXI_OKAY && version.data == RELEASE_VERSION,
+  check(version.resp == AXI_OKAY && version.data == VERSION_EXPECTED,
         "VERSION 0x%08x (resp %u) in the first clock, expected 0x%08x", version.data, version.resp,
-        RELEASE_VERSION);
+        VERSION_EXPECTED);
   check_identity(bench, variant);
   uint32_t status = bench.read(MTH_LASER_STATUS), freq = bench.read(MTH_LASER_FREQ);
   check(status == 0 && freq == 0, "LASER_STATUS 0x%08x, LASER_FREQ 0x%08x after reset", status,
@@ -184,7 +184,7 @@ void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   check(commit == kept, "COMMIT 0x%08x after writes to unmapped offsets", commit);
 
   // SHIFT 0 is as valid as 15
-  bench.write_ok(MTH_STAGING + BANK_AVERAGE, 0x30u);
+  bench.write_ok(MTH_STAGING + BANK_LASER_AVERAGE, 0x30u);
   expected.staging[average_index] = expected.active[average_index] = 0;
   bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
   commit = wait_commit(bench, bench.cycle + 400);
@@ -193,20 +193,20 @@ void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   check(bench.read(MTH_EPOCH) == 0x0102, "EPOCH 0x%04x after the second commit",
         bench.read(MTH_EPOCH));
   status = bench.read(MTH_LASER_STATUS);
-  check(!(status & SETTLED), "LASER_STATUS 0x%08x, settled without an update", status);
+  check(!(status & LASER_STATUS_SETTLED), "LASER_STATUS 0x%08x, settled without an update", status);
 
   // reset again: active LASER_AVERAGE read and a staging write in the first clock
   bench.reset(5);
-  CsrResult average = first_clock_access(bench, MTH_STAGING + BANK_AVERAGE, 2,
-                                         MTH_ACTIVE + BANK_AVERAGE, &resp);
+  CsrResult average = first_clock_access(bench, MTH_STAGING + BANK_LASER_AVERAGE, 2,
+                                         MTH_ACTIVE + BANK_LASER_AVERAGE, &resp);
   check(resp == AXI_OKAY, "LASER_AVERAGE write in the first clock answered %u", resp);
-  check(average.resp == AXI_OKAY && average.data == AVERAGE_RESET,
+  check(average.resp == AXI_OKAY && average.data == LASER_AVERAGE_RESET,
         "active LASER_AVERAGE 0x%08x (resp %u) in the first clock", average.data, average.resp);
   expected = reset_banks(words);
   expected.staging[average_index] = 2;
   check_banks(bench, words, expected, "after the second reset");
   check(bench.read(MTH_EPOCH) == 0, "EPOCH not 0 after the second reset");
-  check(bench.read(MTH_VERSION) == RELEASE_VERSION, "VERSION after the second reset");
+  check(bench.read(MTH_VERSION) == VERSION_EXPECTED, "VERSION after the second reset");
   status = bench.read(MTH_LASER_STATUS);
   check(status == 0, "LASER_STATUS 0x%08x after the second reset", status);
   note("bank words %zu, unmapped bank offsets %zu, checked before and after a commit", words.size(),

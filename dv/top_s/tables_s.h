@@ -53,6 +53,7 @@ struct Snapshot {
   Bank bank;
   Tables tables;
   uint32_t laser = aux::LASER_RESET;
+  uint32_t average = LASER_AVERAGE_RESET;
 
   bool enabled(int fiber) const { return bank.fibers >> fiber & 1; }
 
@@ -185,11 +186,20 @@ class Host {
     Bank with_laser = bank;
     with_laser.laser = laser;
     env.stage_bank(with_laser);
+    env.stage(BANK_LASER_AVERAGE, average);
     staged = with_laser;
   }
 
   // the epoch the next apply will carry, with the tables as they stand
-  void remember(const Bank &bank, uint32_t epoch) { epochs[epoch & 0xFF] = {bank, shadow, laser}; }
+  void remember(const Bank &bank, uint32_t epoch) {
+    epochs[epoch & 0xFF] = {bank, shadow, laser, average};
+  }
+
+  // the snapshot of the active bank
+  const Snapshot *active_snapshot() {
+    auto found = epochs.find(env.read(MTH_EPOCH) & 0xFF);
+    return found == epochs.end() ? nullptr : &found->second;
+  }
 
   // program, commit and wait; the snapshot is kept under the new epoch
   bool commit_bank(const Bank &bank, uint64_t limit = 400000) {
@@ -365,6 +375,7 @@ class Host {
   std::map<uint32_t, Snapshot> epochs;
   bool fault_flags_free = false;
   uint32_t laser = aux::LASER_RESET;  // staged with every bank
+  uint32_t average = LASER_AVERAGE_RESET;
   uint32_t shift_min = LaserField::from(aux::LASER_RESET).shift();
   uint32_t aux_min_min = LaserField::from(aux::LASER_RESET).aux_min;
   unsigned trailers_dark = 0, trailers_lit = 0;

@@ -10,7 +10,7 @@
 #include "golay.h"
 #include "mth_model.h"
 #include "mth_model_laser.h"
-#include "tables_s.h"
+#include "laser_s.h"
 
 namespace {
 
@@ -357,7 +357,7 @@ void test_tables(Env &env) {
   uint32_t expected_caps = 1u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
   check(caps == expected_caps, "CAPS 0x%08x, expected 0x%08x", caps, expected_caps);
   uint32_t version = env.read(MTH_VERSION);
-  check(version == VERSION_EXPECTED, "VERSION 0x%08x, expected 0x%08x for release 1.1", version,
+  check(version == VERSION_EXPECTED, "VERSION 0x%08x, expected 0x%08x for release 1.2", version,
         VERSION_EXPECTED);
   check(env.read(REG_LASER_STATUS) == 0 && env.read(REG_LASER_FREQ) == 0,
         "LASER_STATUS 0x%08x, LASER_FREQ 0x%08x after reset", env.read(REG_LASER_STATUS),
@@ -366,6 +366,10 @@ void test_tables(Env &env) {
             env.read(MTH_ACTIVE + BANK_LASER) == aux::LASER_RESET,
         "LASER reads 0x%08x staged, 0x%08x active after reset", env.read(MTH_STAGING + BANK_LASER),
         env.read(MTH_ACTIVE + BANK_LASER));
+  check(env.read(MTH_STAGING + BANK_LASER_AVERAGE) == LASER_AVERAGE_RESET &&
+            env.read(MTH_ACTIVE + BANK_LASER_AVERAGE) == LASER_AVERAGE_RESET,
+        "LASER_AVERAGE reads 0x%08x staged, 0x%08x active after reset",
+        env.read(MTH_STAGING + BANK_LASER_AVERAGE), env.read(MTH_ACTIVE + BANK_LASER_AVERAGE));
   check(env.read(MTH_STAGING + MTH_BANK_FIBERS) == 0, "staging FIBERS not 0 after reset in S");
   check(env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0, "active FIBERS not 0 after reset in S");
   for (int fiber = 0; fiber < FIBERS; fiber++)
@@ -879,10 +883,11 @@ void test_adjacent(Env &env) {
 
 // ---------------------------------------------------------------- strain
 
-// aux interferometer as in the model study: one chip, +73 kHz, a bias of
-// 1 rad drifting by 2 rad/s, 60 dB per chip
+// aux interferometer as in the model study: a beat at fs/4, one chip,
+// +73 kHz, a bias of 1 rad drifting by 2 rad/s, 60 dB per chip
 void nominal_aux(Env &env) {
   env.optics.aux.enabled = true;
+  env.optics.aux.if_period = 4;
   env.optics.aux.delay = 8.0;
   env.optics.aux.offset_hz = 73e3;
   env.optics.aux.bias = 1.0;
@@ -895,17 +900,6 @@ uint32_t laser_word(bool enable, uint32_t bandwidth) {
   field.enable = enable;
   field.bandwidth = bandwidth;
   return field.word();
-}
-
-// LASER_STATUS polled between frames until LOCKED; the clock of the first
-// locked read, or 0
-uint64_t wait_lock(Env &env, uint64_t limit) {
-  uint64_t end = env.cycle + limit;
-  while (env.cycle < end) {
-    env.run_polling(4000);
-    if (env.read(REG_LASER_STATUS) & 1) return env.cycle;
-  }
-  return 0;
 }
 
 // Tracker state once locked. The magnitude is the DDC gain of 3 times the
@@ -981,19 +975,33 @@ void strain_scene(Env &env, double linewidth_hz, bool corrected = false) {
   place(env, plain, 1, 60, Complex(0, 150), bank);
   host.load_fiber(1, plain, {{0, 1}});
   check(host.commit_bank(bank), "commit refused");
-  start(host, 4);
+  const Snapshot *snapshot = host.active_snapshot();
   uint64_t locked_at = 0;
+  std::map<uint64_t, LaunchLook> looks;
   if (corrected) {
-    locked_at = wait_lock(env, lock_clocks(bandwidth));
-    check(locked_at != 0, "tracker not locked %llu clocks after the origin",
+    host.mark_base();
+    env.enable_at_next_pps();
+    run_looking(env, 8, looks);
+    locked_at = run_looking_until_applicable(env, lock_clocks(bandwidth), looks);
+    check(locked_at != 0, "tracker not locked or average not settled %llu clocks after the origin",
           (unsigned long long)(env.cycle - env.origin));
-    note("tracker locked %llu clocks after the origin", (unsigned long long)(locked_at - env.origin));
+    note("tracker locked and average settled %llu clocks after the origin",
+         (unsigned long long)(locked_at - env.origin));
     check_locked_status(env);
+    run_looking(env, 100, looks);
+    check_locked_status(env);
+  } else {
+    start(host, 4);
+    env.run_polling(50 * 2 * setup.period);
   }
-  env.run_polling(50 * 2 * setup.period);
-  if (corrected) check_locked_status(env);
   host.account_pairs();
   if (!corrected) compare_with_model(env, host, false, false);
+  if (corrected) {
+    HeldCheck held = check_held_values(env, looks, [&](uint32_t) { return snapshot; });
+    held.report("held values");
+    check(held.applied >= 40, "only %u applied frames with their held values checked",
+          held.applied);
+  }
 
   // strain seen by a reflector: the mean over A and B at the middle of its echo
   uint32_t chips = 1u << bank.code;
@@ -1065,7 +1073,8 @@ void strain_scene(Env &env, double linewidth_hz, bool corrected = false) {
       applied += env.frames[number].trailer == (aux::ENABLED | aux::APPLIED);
     }
     check(after_lock >= 40 && applied == after_lock,
-          "%u of %u frames launched after the lock corrected without a skip or a loss of lock",
+          "%u of %u frames launched after the lock and the settling corrected without a skip or "
+          "a loss of lock",
           applied, after_lock);
   }
   check(result.used >= 400, "only %u tracking outputs", result.used);
@@ -1920,9 +1929,11 @@ void test_laser_refused(Env &env) {
     uint32_t epoch = env.read(MTH_EPOCH);
     uint32_t active_fibers = env.read(MTH_ACTIVE + MTH_BANK_FIBERS);
     uint32_t active_laser = env.read(MTH_ACTIVE + BANK_LASER);
+    uint32_t active_average = env.read(MTH_ACTIVE + BANK_LASER_AVERAGE);
     Bank trial = bank;
     trial.fibers = fibers;
     host.laser = laser;
+    host.average = (active_average + 5) & 0xF;
     host.program(trial);
     env.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
     uint32_t commit = env.read(MTH_COMMIT);
@@ -1934,17 +1945,24 @@ void test_laser_refused(Env &env) {
           "%s: active FIBERS 0x%02x LASER 0x%08x, before 0x%02x 0x%08x", what,
           env.read(MTH_ACTIVE + MTH_BANK_FIBERS), env.read(MTH_ACTIVE + BANK_LASER), active_fibers,
           active_laser);
+    check(env.read(MTH_ACTIVE + BANK_LASER_AVERAGE) == active_average,
+          "%s: active LASER_AVERAGE %u, before %u", what, env.read(MTH_ACTIVE + BANK_LASER_AVERAGE),
+          active_average);
   };
   auto accept = [&](uint32_t fibers, uint32_t laser, uint32_t cause_kept, const char *what) {
     Bank trial = bank;
     trial.fibers = fibers;
     host.laser = laser;
+    host.average = (laser >> 4) & 0xF;
     check(host.commit_bank(trial), "%s: refused, COMMIT 0x%08x", what, env.commit_value);
     uint32_t commit = env.read(MTH_COMMIT);
     check(commit == cause_kept << 8, "%s: COMMIT 0x%08x, expected cause %u kept", what, commit,
           cause_kept);
     check(env.read(MTH_ACTIVE + BANK_LASER) == laser, "%s: active LASER 0x%08x, committed 0x%08x",
           what, env.read(MTH_ACTIVE + BANK_LASER), laser);
+    check(env.read(MTH_ACTIVE + BANK_LASER_AVERAGE) == host.average,
+          "%s: active LASER_AVERAGE %u, committed %u", what, env.read(MTH_ACTIVE + BANK_LASER_AVERAGE),
+          host.average);
   };
 
   refuse(0xFF, laser_word(true, 8), CAUSE_LASER_FIBER, "fiber 7 with the correction");
@@ -1998,8 +2016,9 @@ void test_laser_refused(Env &env) {
 }
 
 // Full load with the correction: 256 sensors on each of fibers 0 to 6 (the
-// most with fiber 7 off), 512-chip codes, a grid of 20 kHz and a wide loop.
-// After the lock every pair is corrected and every frame published.
+// most with fiber 7 off), 512-chip codes, a grid of 20 kHz, a wide loop and
+// an average over 8 bursts. Once the tracker is locked and the average
+// settled every pair is corrected and every frame published.
 void test_laser_full(Env &env) {
   Host host(env);
   Setup setup;
@@ -2014,6 +2033,7 @@ void test_laser_full(Env &env) {
   nominal_aux(env);
   const uint32_t bandwidth = 2;
   host.laser = laser_word(true, bandwidth);
+  host.average = 3;
   host.bring_up(setup);
   std::mt19937_64 random(env.seed * 19 + 3);
   for (int fiber = 0; fiber < 7; fiber++) {
@@ -2026,13 +2046,17 @@ void test_laser_full(Env &env) {
     host.load_fiber(fiber, bitmap, sensors);
   }
   check(host.commit_bank(bank), "commit refused, COMMIT 0x%08x", env.commit_value);
-  start(host, 1);
-  uint64_t locked_at = wait_lock(env, lock_clocks(bandwidth));
-  check(locked_at != 0, "tracker not locked %llu clocks after the origin",
+  const Snapshot *snapshot = host.active_snapshot();
+  host.mark_base();
+  env.enable_at_next_pps();
+  std::map<uint64_t, LaunchLook> looks;
+  uint64_t ready_at = run_looking_until_applicable(env, lock_clocks(bandwidth), looks);
+  check(ready_at != 0, "tracker not locked or average not settled %llu clocks after the origin",
         (unsigned long long)(env.cycle - env.origin));
-  note("tracker locked %llu clocks after the origin", (unsigned long long)(locked_at - env.origin));
+  note("tracker locked and average settled %llu clocks after the origin",
+       (unsigned long long)(ready_at - env.origin));
   check_locked_status(env);
-  env.run_polling(8 * 2 * setup.period);
+  run_looking(env, 16, looks);
   check_locked_status(env);
   std::vector<uint32_t> end = host.account_pairs();
 
@@ -2040,19 +2064,23 @@ void test_laser_full(Env &env) {
   for (size_t number = 0; number < env.frames.size(); number++) {
     const Frame &frame = env.frames[number];
     sensors = std::max<unsigned>(sensors, frame.outputs);
-    if (env.grid_point(2ull * frame.pair) + setup.launch_delay < locked_at) continue;
+    if (env.grid_point(2ull * frame.pair) + setup.launch_delay < ready_at) continue;
     after_lock++;
     applied += env.frames[number].trailer == (aux::ENABLED | aux::APPLIED);
   }
   uint32_t drops = end[EV_RING_FULL] + end[EV_OVERFLOW] + end[EV_WRITE_ERROR];
-  note("frames %zu of %u sensors, after the lock %u, corrected without a skip %u, drops %u, "
-       "COUNT[13] %u",
+  note("frames %zu of %u sensors, after the lock and the settling %u, corrected without a skip "
+       "%u, drops %u, COUNT[13] %u",
        env.frames.size(), sensors, after_lock, applied, drops, env.count(EVENT_LASER));
   check(sensors == 7 * SENSOR_MAX, "frames of %u sensors", sensors);
   check(after_lock >= 7 && applied == after_lock,
-        "%u of %u frames launched after the lock corrected without a skip or a loss of lock",
+        "%u of %u frames launched after the lock and the settling corrected without a skip or a "
+        "loss of lock",
         applied, after_lock);
   check(drops == 0, "%u frames dropped", drops);
+  HeldCheck held = check_held_values(env, looks, [&](uint32_t) { return snapshot; });
+  held.report("held values");
+  check(held.applied >= 7, "only %u applied frames with their held values checked", held.applied);
   host.summary();
   env.print_counts("end");
 }
@@ -2066,6 +2094,8 @@ struct TargetRun {
   std::map<uint32_t, uint32_t> trailers;
   std::map<uint32_t, int32_t> freq;
   std::set<uint32_t> init;
+  uint32_t first_settled = 0;  // pairs, TARGET_PAIRS + 1 when none
+  uint32_t first_applied = 0;
 };
 
 constexpr uint32_t TARGET_SPACING = 80;
@@ -2094,14 +2124,25 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
     host.load_fiber(fiber, bitmap, {{0, 1}, {1, 2}, {0, 2}});
   }
   check(host.commit_bank(bank), "commit refused, COMMIT 0x%08x", env.commit_value);
-  start(host, 1);
-  env.run_polling(uint64_t(TARGET_PAIRS) * 2 * setup.period);
+  const Snapshot *snapshot = host.active_snapshot();
+  host.mark_base();
+  env.enable_at_next_pps();
+  std::map<uint64_t, LaunchLook> looks;
+  run_looking(env, 2ull * (TARGET_PAIRS + 1), looks);
   TargetRun run;
   if (corrected) {
     check(env.read(REG_LASER_STATUS) & 1, "tracker not locked at the end of the run");
     check_locked_status(env);
   }
   host.account_pairs();
+  HeldCheck held = check_held_values(env, looks, [&](uint32_t) { return snapshot; });
+  held.report(corrected ? "held values with the correction" : "held values without the laser");
+  run.first_settled = run.first_applied = TARGET_PAIRS + 1;
+  for (const auto &entry : held.settled)
+    if (entry.second == 1) {
+      run.first_settled = uint32_t(entry.first / 2);
+      break;
+    }
   for (size_t number = 0; number < env.frames.size(); number++) {
     const Frame &frame = env.frames[number];
     if (frame.outputs != 21 || frame.body.size() != 21) continue;
@@ -2110,6 +2151,7 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
     run.trailers[frame.pair] = env.frames[number].trailer;
     run.freq[frame.pair] = frame.freq;
     if (frame.flags & 1) run.init.insert(frame.pair);
+    if (frame.trailer & aux::APPLIED) run.first_applied = std::min(run.first_applied, frame.pair);
   }
   host.summary();
   env.print_counts(corrected ? "with the laser, corrected after the lock" : "without the laser");
@@ -2195,17 +2237,145 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
        plain_fit.slope, fixed_fit.slope, ramp_per_unit, plain_fit.residual * 1e3,
        fixed_fit.residual * 1e3,
        20 * std::log10(plain_fit.residual / std::max(fixed_fit.residual, 1e-9)));
+  note("average settled from pair %u, first corrected pair %u", laser.first_settled,
+       laser.first_applied);
   check(count[0] >= 400 && count[1] >= 400, "only %u uncorrected and %u corrected outputs",
         count[0], count[1]);
   check(gain_near >= 20.0, "laser-induced phase noise over 80 chips %.1f dB lower, target 20 dB",
         gain_near);
+  check(gain_far >= 20.0, "laser-induced phase noise over 160 chips %.1f dB lower, target 20 dB",
+        gain_far);
+}
+
+// The bit-true mth_laser over the recorded aux lane. Every launch restarts
+// the aux schedule at the held delay that LOOP_DELAY showed before its A
+// launch. An A launch is applied when its bank enables the correction, the
+// model's o_locked is 1 in its clock and the average was settled, as the
+// update count from LOOP_FREQ tells. Where that count leaves SETTLED open,
+// the trailer of the pair decides and the case counts it.
+struct LaserReplay {
+  std::map<uint64_t, std::vector<uint32_t>> angles;  // by launch clock from the release
+  std::map<uint32_t, uint32_t> verdicts;             // by pair
+  int stage = 0;
+  unsigned launches = 0;
+  unsigned settled_from_trailer = 0;
+  unsigned locked_unsettled = 0;  // A launches locked with the average not settled
+};
+
+LaserReplay replay_laser(Env &env, const Bank &bank, uint32_t laser,
+                         const std::map<uint64_t, LaunchLook> &looks, const HeldCheck &held) {
+  LaserReplay result;
+  uint64_t zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + zero;
+    return index < env.samples.size() ? env.samples[index][lane] : 0;
+  };
+  std::map<uint32_t, uint32_t> trailers;
+  for (const Frame &frame : env.frames) trailers[frame.pair] = frame.trailer;
+
+  // launches and aux dumps in clock order, launches first
+  struct Step {
+    uint64_t clock;
+    int64_t launch;  // grid index, or -1 for a dump
+    mth::AuxChip chip;
+  };
+  std::vector<Step> steps;
+  std::vector<uint64_t> starts;
+  std::map<int64_t, uint64_t> launch_clocks;
+  unsigned missing = 0;
+  for (const Launch &launch : env.launches) {
+    int64_t k = launch.cycle >= env.origin ? env.grid_index(launch.cycle) : -1;
+    if (k < 0) continue;
+    auto look = looks.find(uint64_t(k & ~int64_t(1)));
+    if (look == looks.end() || look->second.delay_moving) {
+      missing++;
+      continue;
+    }
+    launch_clocks[k] = launch.cycle - zero;
+    starts.push_back(launch.cycle - zero + look->second.delay);
+    steps.push_back({launch.cycle - zero, k, mth::AuxChip()});
+  }
+  check(missing == 0, "held delay unknown for %u launches", missing);
+  uint64_t end = env.samples.size() - zero;
+  for (size_t index = 0; index < starts.size(); index++) {
+    uint64_t next = index + 1 < starts.size() ? starts[index + 1] : end;
+    for (const mth::AuxChip &chip :
+         mth::aux_chips(source, mth::aux_lane(mth::Variant::S), starts[index], next))
+      steps.push_back({chip.clock, -1, chip});
+  }
+  std::stable_sort(steps.begin(), steps.end(), [](const Step &left, const Step &right) {
+    return left.clock < right.clock || (left.clock == right.clock && left.launch >= 0 &&
+                                        right.launch < 0);
+  });
+
+  mth::LaserModel tracker;
+  LaserField field = LaserField::from(laser);
+  mth::LaserBank laser_bank{field.bandwidth, field.aux_min};
+  unsigned window = window_chips(bank.bin_offset, bank.bins, bank.code);
+  std::vector<mth::LaserVerdict> given;
+  int64_t current = -1, latest = -1;
+  for (const Step &step : steps) {
+    if (step.launch >= 0) {
+      mth::LaserShot shot;
+      shot.code_b = step.launch & 1;
+      shot.pair = uint32_t(step.launch / 2);
+      shot.enable = field.enable;
+      shot.gain = field.gain;
+      shot.bin_offset = bank.bin_offset;
+      shot.bins = bank.bins;
+      shot.code_log2 = bank.code;
+      if (!shot.code_b && field.enable && tracker.shown(step.clock).locked) {
+        auto found = held.settled.find(uint64_t(step.launch));
+        int settled = found == held.settled.end() ? -1 : found->second;
+        if (settled < 0) {
+          auto trailer = trailers.find(shot.pair);
+          settled = trailer != trailers.end() && (trailer->second & aux::APPLIED);
+          result.settled_from_trailer++;
+        }
+        shot.apply = settled == 1;
+        result.locked_unsettled += settled == 0;
+      }
+      tracker.launch(step.clock, shot);
+      latest = step.launch;
+      result.launches++;
+      continue;
+    }
+    mth::LaserChip chip;
+    chip.i = int(step.chip.value.real());
+    chip.q = int(step.chip.value.imag());
+    chip.clip = step.chip.clip;
+    chip.first = step.chip.first;
+    mth::LaserOut out = tracker.chip(step.clock, chip, laser_bank, &given);
+    if (chip.first) current = latest;
+    if (current < 0) continue;
+    std::vector<uint32_t> &shot_angles = result.angles[launch_clocks[current]];
+    if (shot_angles.size() < window) shot_angles.push_back(out.angle);
+  }
+  for (const mth::LaserVerdict &verdict : given) result.verdicts[verdict.pair] = verdict.word;
+  result.stage = tracker.stage();
+  return result;
+}
+
+// every trailer against the model's verdict of its pair
+unsigned compare_trailers(const Env &env, const LaserReplay &replay) {
+  unsigned wrong = 0;
+  for (const Frame &frame : env.frames) {
+    auto verdict = replay.verdicts.find(frame.pair);
+    uint32_t expected = verdict == replay.verdicts.end() ? 0xFFFFFFFFu : verdict->second;
+    if (frame.trailer != expected && wrong++ < 6)
+      note("pair %u: trailer 0x%08x, model 0x%08x", frame.pair, frame.trailer, expected);
+  }
+  note("trailers %zu, differing from the model %u; model launches %u, A launches locked before "
+       "the average settled %u, settling taken from the trailer %u, tracker stage %d",
+       env.frames.size(), wrong, replay.launches, replay.locked_unsettled,
+       replay.settled_from_trailer, replay.stage);
+  check(wrong == 0, "%u trailers differ from the model", wrong);
+  return wrong;
 }
 
 // Frames and trailers with the correction against the bit-true chain. The
-// host reads LOOP_DELAY before every A launch, which gives the start of every
-// aux schedule, and the laser model runs on the aux dumps of the recorded
-// lane from the first start on. The model's status latency, taken from the
-// unit, only decides the first applied pair.
+// tracker locks some pairs before the average settles, so those pairs are
+// locked, uncorrected and degraded.
 void test_laser_frames(Env &env) {
   Host host(env);
   Setup setup;
@@ -2232,113 +2402,132 @@ void test_laser_frames(Env &env) {
     host.load_fiber(fiber, bitmap, sensors);
   }
   check(host.commit_bank(bank), "commit refused, COMMIT 0x%08x", env.commit_value);
+  const Snapshot *snapshot = host.active_snapshot();
   host.mark_base();
   env.enable_at_next_pps();
 
-  const uint32_t pairs = 28;
-  std::map<uint32_t, uint32_t> delays;
-  for (uint32_t pair = 0; pair <= pairs; pair++) {
-    uint64_t launch = env.grid_point(2ull * pair) + setup.launch_delay;
-    env.run_polling_until(launch - 300);
-    uint32_t first = env.read(MTH_LOOP_DELAY) & 0xFFFF;
-    env.run_until(launch - 40);
-    uint32_t second = env.read(MTH_LOOP_DELAY) & 0xFFFF;
-    if (first == second) delays[pair] = first;
-  }
+  const uint32_t pairs = 44;
+  std::map<uint64_t, LaunchLook> looks;
+  run_looking(env, 2ull * (pairs + 1), looks);
   host.account_pairs();
+  HeldCheck held = check_held_values(env, looks, [&](uint32_t) { return snapshot; });
+  held.report("held values");
 
-  // launches and aux dumps in clock order, launches first
-  uint64_t zero = env.release_cycle;
-  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
-    uint64_t index = clock + zero;
-    return index < env.samples.size() ? env.samples[index][lane] : 0;
-  };
-  struct Step {
-    uint64_t clock;
-    int launch;  // launch index, or -1 for a dump
-    mth::AuxChip chip;
-  };
-  std::vector<uint64_t> launch_clocks;
-  for (const Launch &launch : env.launches)
-    if (launch.cycle >= env.origin && env.grid_index(launch.cycle) >= 0)
-      launch_clocks.push_back(launch.cycle - zero);
-  std::vector<Step> steps;
-  unsigned missing = 0;
-  uint64_t end = env.samples.size() - zero;
-  std::vector<uint64_t> starts;
-  for (size_t k = 0; k < launch_clocks.size(); k++) {
-    auto delay = delays.find(uint32_t(k / 2));
-    if (delay == delays.end()) {
-      missing++;
-      continue;
-    }
-    starts.push_back(launch_clocks[k] + delay->second);
-    steps.push_back({launch_clocks[k], int(k), mth::AuxChip()});
-  }
-  check(missing == 0, "LOOP_DELAY moving before %u launches", missing);
-  for (size_t index = 0; index < starts.size(); index++) {
-    uint64_t next = index + 1 < starts.size() ? starts[index + 1] : end;
-    for (const mth::AuxChip &chip : mth::aux_chips(source, mth::aux_lane(mth::Variant::S),
-                                                   starts[index], next))
-      steps.push_back({chip.clock, -1, chip});
-  }
-  std::stable_sort(steps.begin(), steps.end(), [](const Step &left, const Step &right) {
-    return left.clock < right.clock || (left.clock == right.clock && left.launch >= 0 &&
-                                        right.launch < 0);
-  });
-
-  mth::LaserModel tracker;
-  mth::LaserBank laser_bank{bandwidth, LaserField::from(host.laser).aux_min};
-  LaserField field = LaserField::from(host.laser);
-  unsigned window = window_chips(bank.bin_offset, bank.bins, bank.code);
-  std::map<uint64_t, std::vector<uint32_t>> angles;
-  std::map<uint32_t, uint32_t> verdicts;
-  std::vector<mth::LaserVerdict> given;
-  int current = -1;
-  int latest = -1;
-  for (const Step &step : steps) {
-    if (step.launch >= 0) {
-      mth::LaserShot shot;
-      shot.code_b = step.launch & 1;
-      shot.pair = uint32_t(step.launch / 2);
-      shot.enable = field.enable;
-      shot.gain = field.gain;
-      shot.bin_offset = bank.bin_offset;
-      shot.bins = bank.bins;
-      shot.code_log2 = bank.code;
-      tracker.launch(step.clock, shot);
-      latest = step.launch;
-      continue;
-    }
-    mth::LaserChip chip;
-    chip.i = int(step.chip.value.real());
-    chip.q = int(step.chip.value.imag());
-    chip.clip = step.chip.clip;
-    chip.first = step.chip.first;
-    mth::LaserOut out = tracker.chip(step.clock, chip, laser_bank, &given);
-    if (chip.first) current = latest;
-    if (current < 0) continue;
-    std::vector<uint32_t> &shot_angles = angles[launch_clocks[size_t(current)]];
-    if (shot_angles.size() < window) shot_angles.push_back(out.angle);
-  }
-  for (const mth::LaserVerdict &verdict : given) verdicts[verdict.pair] = verdict.word;
-
-  unsigned applied = 0, trailers_wrong = 0;
+  LaserReplay replay = replay_laser(env, bank, host.laser, looks, held);
+  compare_trailers(env, replay);
+  unsigned applied = 0, locked_unsettled = 0;
   for (const Frame &frame : env.frames) {
-    auto verdict = verdicts.find(frame.pair);
-    uint32_t expected = verdict == verdicts.end() ? 0xFFFFFFFFu : verdict->second;
-    if (frame.trailer != expected && trailers_wrong++ < 6)
-      note("pair %u: trailer 0x%08x, model 0x%08x", frame.pair, frame.trailer, expected);
     applied += (frame.trailer & aux::APPLIED) != 0;
+    auto look = looks.find(2ull * frame.pair);
+    auto settled = held.settled.find(2ull * frame.pair);
+    if (look != looks.end() && look->second.locked() == 1 && settled != held.settled.end() &&
+        settled->second == 0)
+      locked_unsettled++;
   }
-  note("frames %zu, corrected %u, trailers differing from the model %u, tracker stage %d",
-       env.frames.size(), applied, trailers_wrong, tracker.stage());
-  check(trailers_wrong == 0, "%u trailers differ from the model", trailers_wrong);
+  note("frames %zu, corrected %u, locked with the average unsettled %u", env.frames.size(),
+       applied, locked_unsettled);
   check(applied >= 8, "only %u corrected frames", applied);
-  ModelResult model = compare_with_model(env, host, false, false, &angles);
+  check(locked_unsettled >= 4, "only %u frames locked before the average settled",
+        locked_unsettled);
+  check(replay.settled_from_trailer <= 2, "settling open at %u locked A launches",
+        replay.settled_from_trailer);
+  ModelResult model = compare_with_model(env, host, false, false, &replay.angles);
   check(model.compared == env.frames.size() && model.matched == model.compared,
         "%u of %u frames equal to the bit-true chain with the correction", model.matched,
         model.compared);
+  host.summary();
+  env.print_counts("end");
+}
+
+// Release 1.1 behaviour with the correction off: all eight fibers, lane 8
+// carrying fiber 7's reflectors into its own mth_ddc and the aux one, and
+// every frame and trailer word against the bit-true model. The average
+// settles but is never held. A commit of the correction with fiber 7 is
+// refused while running (cause 11).
+void test_laser_off(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4400;
+  Bank &bank = setup.bank;
+  bank.window(6, 100, 0, 112);
+  bank.unwrap = 1;
+  bank.fibers = 0xFF;
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.if_offset_hz = 35e3;
+  env.optics.config.linewidth_hz = 500;
+  env.record_samples = true;
+  host.average = 2;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 37 + 5);
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    double strong = fiber == 7 ? 1500 : 200;
+    for (uint32_t bin = 2 + fiber; bin < bank.bins; bin += 7)
+      place(env, bitmap, fiber, bin, random_reflector(random, 40, strong), bank);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors;
+    for (int index = 0; index < 10; index++)
+      sensors.push_back({uint32_t(random() % 14), uint32_t(random() % 14)});
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  check(host.commit_bank(bank), "commit refused, COMMIT 0x%08x", env.commit_value);
+  const Snapshot *snapshot = host.active_snapshot();
+  host.mark_base();
+  env.enable_at_next_pps();
+
+  const uint32_t pairs = 24;
+  std::map<uint64_t, LaunchLook> looks;
+  run_looking(env, 2ull * pairs, looks);
+
+  // the correction cannot be committed with fiber 7, alone or not
+  uint32_t epoch = env.read(MTH_EPOCH);
+  for (uint32_t fibers : {0xFFu, 0x80u}) {
+    uint64_t b_launch = looks.rbegin()->second.launch;
+    env.run_polling_until(b_launch + 200);
+    Bank trial = bank;
+    trial.fibers = fibers;
+    host.laser = laser_word(true, 6);
+    host.program(trial);
+    env.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+    uint32_t commit = env.read(MTH_COMMIT);
+    check(commit == (MTH_COMMIT_ERROR | CAUSE_LASER_FIBER << 8),
+          "correction with FIBERS 0x%02x: COMMIT 0x%08x, expected cause %u", fibers, commit,
+          CAUSE_LASER_FIBER);
+    check(env.read(MTH_EPOCH) == epoch && env.read(MTH_ACTIVE + BANK_LASER) == aux::LASER_RESET &&
+              env.read(MTH_ACTIVE + MTH_BANK_FIBERS) == 0xFF,
+          "refused commit with FIBERS 0x%02x changed the active bank", fibers);
+    run_looking(env, 2, looks);
+  }
+  host.laser = aux::LASER_RESET;
+  host.program(bank);
+  run_looking(env, 4, looks);
+  host.account_pairs();
+
+  HeldCheck held = check_held_values(env, looks, [&](uint32_t) { return snapshot; });
+  held.report("held values");
+  check(held.applied == 0 && held.first_settled_launch != 0,
+        "%u frames applied, average %s settled", held.applied,
+        held.first_settled_launch ? "" : "never");
+  unsigned settled_frames = 0;
+  for (const Frame &frame : env.frames) {
+    auto settled = held.settled.find(2ull * frame.pair);
+    settled_frames += settled != held.settled.end() && settled->second == 1;
+  }
+  note("frames with the average settled at their A launch %u", settled_frames);
+  check(settled_frames >= 15, "only %u frames with the average settled", settled_frames);
+
+  LaserReplay replay = replay_laser(env, bank, aux::LASER_RESET, looks, held);
+  compare_trailers(env, replay);
+  ModelResult model = compare_with_model(env, host, false, false);
+  check(model.compared >= 20 && model.matched == model.compared,
+        "%u of %u frames equal to the bit-true chain without the correction", model.matched,
+        model.compared);
+  check(env.count(EVENT_LASER) == 0, "COUNT[13] %u with the correction off",
+        env.count(EVENT_LASER));
+  note("fiber 7 reflectors through the aux mth_ddc: largest sample %d, trailers with skips %u",
+       env.aux_largest, unsigned(std::count_if(env.frames.begin(), env.frames.end(),
+                                               [](const Frame &frame) {
+                                                 return (frame.trailer & 0x0FFFFFF0u) != 0;
+                                               })));
   host.summary();
   env.print_counts("end");
 }
@@ -2368,6 +2557,7 @@ const TestCase<Env> tests[] = {
     {"laser_strain", test_laser_strain, nullptr},
     {"laser_target", nullptr, test_laser_target},
     {"laser_frames", test_laser_frames, nullptr},
+    {"laser_off", test_laser_off, nullptr},
 };
 
 }  // namespace
