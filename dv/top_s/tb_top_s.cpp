@@ -2113,6 +2113,31 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
   }
   host.summary();
   env.print_counts(corrected ? "with the laser, corrected after the lock" : "without the laser");
+
+  // launches and frames of the run, for the double model outside the testbench
+  std::string values = context->commandArgsPlusMatch("laser_values=");
+  if (!values.empty()) {
+    std::string path = values.substr(std::strlen("+laser_values=")) + (corrected ? ".laser" : ".dark");
+    FILE *file = std::fopen(path.c_str(), "w");
+    check(file != nullptr, "cannot write %s", path.c_str());
+    if (!file) return run;
+    std::fprintf(file, "release %" PRIu64 "\n", env.release_cycle);
+    for (const Launch &launch : env.launches) {
+      std::fprintf(file, "launch %" PRIu64 " %" PRId64 " ", launch.cycle,
+                   launch.cycle >= env.origin ? env.grid_index(launch.cycle) : int64_t(-1));
+      for (size_t clock = 0; clock < launch.bits.size(); clock += 8)
+        std::fputc(launch.bits[clock] ? '1' : '0', file);
+      std::fputc('\n', file);
+    }
+    for (const Frame &frame : env.frames) {
+      std::fprintf(file, "frame %u %u %u %d %u %u %d %d %u", frame.pair, frame.flags,
+                   frame.held_delay, frame.freq, frame.phase_a, frame.phase_b, frame.phasor_re,
+                   frame.phasor_im, frame.trailer);
+      for (uint32_t word : frame.body) std::fprintf(file, " %u", word);
+      std::fputc('\n', file);
+    }
+    std::fclose(file);
+  }
   return run;
 }
 
