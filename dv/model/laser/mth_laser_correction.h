@@ -172,7 +172,9 @@ struct CorrectionConfig {
   uint64_t wide_chips = 0;        // chips tracked at the wide bandwidth
   double weak = 0.0;              // chips below this magnitude add nothing
   double gain = 1.0;              // G = chip / tau_a
+  unsigned shift = 0;             // the unit's loop shift s, in place of the bandwidth
   bool frozen = false;            // tracker held at phase0 + frequency0 * clock
+  bool seeded = false;            // narrow loop from phase0 + frequency0 * clock on
   double phase0 = 0.0;
   double frequency0 = 0.0;  // rad per sample
 };
@@ -182,6 +184,19 @@ class Correction {
   explicit Correction(const CorrectionConfig &config) : config_(config) {
     gains(config.bandwidth_hz, &proportional_, &integral_);
     gains(config.wide * config.bandwidth_hz, &wide_proportional_, &wide_integral_);
+    if (config.shift) {
+      int s = int(config.shift);
+      proportional_ = std::ldexp(1.0, -s);
+      integral_ = std::ldexp(1.0, -(2 * s + 1));
+      wide_proportional_ = std::ldexp(1.0, -(s - 4));
+      wide_integral_ = std::ldexp(1.0, -(2 * s - 7));
+    }
+    if (config.seeded) {
+      tracking_ = true;
+      phase_ = config.phase0;
+      frequency_ = config.frequency0;
+      tracked_chips_ = config.wide_chips;
+    }
   }
 
   void start_shot() {
