@@ -7,16 +7,19 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
 
 #include "mth_laser_correction.h"
+#include "mth_laser_drive.h"
 #include "mth_model.h"
 #include "mth_model_laser.h"
 #include "mth_model_stage.h"
 #include "optics.h"
 
+using laser::launch_phase;
 using laser::wrap;
 using mth::CplxD;
 
@@ -92,6 +95,10 @@ struct Scene {
   unsigned acquire_shots = 16;   // shots of the frequency aid
   double settle = 5.0;           // narrow loop time constants after the wide one
   double bandwidth_scale = 1.0;  // loop bandwidth in units of 0.005 / round trip
+  // The unit's tracker with loop shift s on every aux chip, in shots and
+  // between them, after its aid and wide stage. At 0 the tracker runs in
+  // the shot windows only, at bandwidth_scale * 0.005 / round trip.
+  unsigned shift = 0;
   laser::AuxConfig aux;
   bool keep_bins = false;
   uint64_t seed = 1;
@@ -99,9 +106,13 @@ struct Scene {
   unsigned code() const { return config.code_length(); }
   unsigned chips() const { return config.bin_offset + config.bins + code() - 1; }
   double round_trip_seconds() const { return config.round_trip * laser::CHIP / laser::RATE; }
-  double bandwidth() const { return bandwidth_scale * 0.005 / round_trip_seconds(); }
+  double bandwidth() const {
+    if (shift) return laser::shift_bandwidth(shift);
+    return bandwidth_scale * 0.005 / round_trip_seconds();
+  }
   // loop time constant 1 / (damping * natural frequency), in shots
   double loop_shots() const {
+    if (shift) return std::ldexp(double(laser::CHIP), int(shift) + 1) / period;
     double natural = 2.0 * bandwidth() / (0.707 + 0.25 / 0.707);
     return laser::RATE / (0.707 * natural) / period;
   }
@@ -158,41 +169,6 @@ struct ShotData {
   std::vector<CplxD> reference;           // lane 0, chips of the code
   std::array<std::vector<double>, AUX_KINDS> angle;
 };
-
-// launch phase of a burst as mth_carrier forms it, in double precision:
-// 32-chip segment sums of the code-wiped chips, unwrapped, and a least-squares
-// line evaluated at the centre of chip 0
-double launch_phase(const std::vector<CplxD> &reference, bool code_b, unsigned log2,
-                    const std::vector<double> *angle) {
-  std::vector<int> code = mth::golay_code(code_b, log2);
-  unsigned segments = unsigned(code.size()) / 32;
-  std::vector<CplxD> sums(segments, 0.0);
-  for (size_t chip = 0; chip < code.size(); chip++) {
-    CplxD value = double(code[chip]) * reference[chip];
-    if (angle) value *= std::polar(1.0, (*angle)[chip]);
-    sums[chip / 32] += value;
-  }
-  double base = std::arg(sums[0]);
-  std::vector<double> unwrapped(segments, 0.0);
-  for (unsigned m = 1; m < segments; m++) {
-    double step = m >= 2 ? unwrapped[m - 1] - unwrapped[m - 2] : 0.0;
-    double predicted = unwrapped[m - 1] + step;
-    unwrapped[m] = predicted + wrap(std::arg(sums[m]) - base - predicted);
-  }
-  double mean_x = 0.0, mean_u = 0.0;
-  for (unsigned m = 0; m < segments; m++) {
-    mean_x += (32.0 * m + 15.5) / segments;
-    mean_u += unwrapped[m] / segments;
-  }
-  double sxy = 0.0, sxx = 0.0;
-  for (unsigned m = 0; m < segments; m++) {
-    double x = 32.0 * m + 15.5 - mean_x;
-    sxy += x * (unwrapped[m] - mean_u);
-    sxx += x * x;
-  }
-  double slope = sxx > 0 ? sxy / sxx : 0.0;
-  return base + mean_u - slope * mean_x;
-}
 
 std::vector<std::vector<CplxD>> shot_bins(const ShotData &shot, const std::vector<double> &angle,
                                           const mth::Config &config) {
@@ -282,6 +258,15 @@ RunResult run(const Scene &scene, double linewidth) {
   tracked.wide_chips = uint64_t(std::ceil(wide_shots)) * chips;
   unsigned settle = unsigned(std::ceil(wide_shots + scene.settle * scene.loop_shots()));
   result.warmup_shots = (scene.acquire_shots + settle + 1) & ~1u;
+  if (scene.shift) {
+    tracked.shift = scene.shift;
+    tracked.duty = 1.0;
+    tracked.acquire_chips = 1u << 14;
+    tracked.wide_chips = uint64_t(1) << (scene.shift + 1);
+    double warmup_chips = double(tracked.acquire_chips + tracked.wide_chips) +
+                          scene.settle * std::ldexp(1.0, int(scene.shift) + 1);
+    result.warmup_shots = (unsigned(std::ceil(warmup_chips * laser::CHIP / scene.period)) + 2) & ~1u;
+  }
 
   // the lane at the IF of the plan, a beat at fs/4, and an ideal lane
   laser::AuxConfig lane_config = scene.aux;
@@ -338,6 +323,14 @@ RunResult run(const Scene &scene, double linewidth) {
     return wrap(correction.predicted(clock) - truth);
   };
 
+  // aux chips of the unit's tracker, realigned at every launch
+  std::array<std::vector<double>, 2> ring = {std::vector<double>(laser::CHIP),
+                                             std::vector<double>(laser::CHIP)};
+  std::array<std::vector<double>, 2> running = {std::vector<double>(chips),
+                                                std::vector<double>(chips)};
+  uint64_t dump_start = 0;
+  unsigned dump_chip = 0;
+
   auto finish_shot = [&](unsigned shot, uint64_t launch) {
     bool code_b = shot & 1;
     uint64_t first_dump = launch + scene.hold;
@@ -346,16 +339,23 @@ RunResult run(const Scene &scene, double linewidth) {
     data.code_b = code_b;
     for (int kind = 0; kind < AUX_KINDS; kind++) {
       data.angle[kind].assign(chips, 0.0);
-      corrections[kind].start_shot();
+      if (!scene.shift || (kind != AUX_LANE && kind != AUX_QUARTER)) corrections[kind].start_shot();
+    }
+    if (scene.shift) {
+      data.angle[AUX_LANE] = running[0];
+      data.angle[AUX_QUARTER] = running[1];
     }
     for (unsigned chip = 0; chip < chips; chip++) {
       uint64_t clock = first_dump + laser::CHIP * chip;
       size_t at = laser::CHIP * chip;
       bool clipped = false;
-      laser::Cplx value = laser::ddc_dump(&aux_lane[at], clock, 6, &clipped);
-      data.angle[AUX_LANE][chip] = corrections[AUX_LANE].chip(clock, value, clipped);
-      value = laser::ddc_dump(&aux_quarter[at], clock, 4, &clipped);
-      data.angle[AUX_QUARTER][chip] = corrections[AUX_QUARTER].chip(clock, value, clipped);
+      laser::Cplx value;
+      if (!scene.shift) {
+        value = laser::ddc_dump(&aux_lane[at], clock, 6, &clipped);
+        data.angle[AUX_LANE][chip] = corrections[AUX_LANE].chip(clock, value, clipped);
+        value = laser::ddc_dump(&aux_quarter[at], clock, 4, &clipped);
+        data.angle[AUX_QUARTER][chip] = corrections[AUX_QUARTER].chip(clock, value, clipped);
+      }
       value = laser::analytic_dump(&aux_ideal[at], clock, 6);
       data.angle[AUX_IDEAL][chip] = corrections[AUX_IDEAL].chip(clock, value, false);
     }
@@ -394,12 +394,36 @@ RunResult run(const Scene &scene, double linewidth) {
     optics.emit(cycle, bit, gate);
     double now = optics.laser_phase(cycle);
     history[cycle % 64] = now;
+    if (scene.shift && launched && (shot > 0 || offset >= scene.hold)) {
+      if (offset == scene.hold) {
+        dump_start = cycle;
+        dump_chip = 0;
+        corrections[AUX_LANE].start_shot();
+        corrections[AUX_QUARTER].start_shot();
+      }
+      double before = laser_at(cycle, scene.aux.delay);
+      size_t at = size_t(cycle - dump_start);
+      ring[0][at] = lanes[AUX_LANE].sample(cycle, now, before);
+      ring[1][at] = lanes[AUX_QUARTER].sample(cycle, now, before);
+      if (at == laser::CHIP - 1) {
+        for (int tracker = 0; tracker < 2; tracker++) {
+          bool clipped = false;
+          laser::Cplx value = laser::ddc_dump(ring[tracker].data(), dump_start, tracker ? 4 : 6, &clipped);
+          double angle = corrections[tracker ? AUX_QUARTER : AUX_LANE].chip(dump_start, value, clipped);
+          if (dump_chip < chips) running[tracker][dump_chip] = angle;
+        }
+        dump_chip++;
+        dump_start += laser::CHIP;
+      }
+    }
     if (!launched || offset < scene.hold || offset >= scene.hold + window) continue;
 
     unsigned index = offset - scene.hold;
     double before = laser_at(cycle, scene.aux.delay);
-    aux_lane[index] = lanes[AUX_LANE].sample(cycle, now, before);
-    aux_quarter[index] = lanes[AUX_QUARTER].sample(cycle, now, before);
+    if (!scene.shift) {
+      aux_lane[index] = lanes[AUX_LANE].sample(cycle, now, before);
+      aux_quarter[index] = lanes[AUX_QUARTER].sample(cycle, now, before);
+    }
     aux_ideal[index] = lanes[AUX_IDEAL].analytic(cycle, now, before);
     if (shot >= result.warmup_shots && (shot - result.warmup_shots) / 2 % (scene.spacing + 1) == 0) {
       optics.sample(cycle, converter);
@@ -1550,6 +1574,280 @@ void part_sensitivity(unsigned pairs) {
   }
 }
 
+
+// The top-level target case of S from the launches and frames that it wrote:
+// the converter samples are made again with the testbench optics, and the
+// double chain is driven by the block's own control values.
+struct TopLaunch {
+  uint64_t cycle = 0;
+  int64_t grid = -1;
+  std::string chips;  // code bit of every chip, '1' for -1
+};
+
+struct TopRun {
+  uint64_t release = 0;
+  std::vector<TopLaunch> launches;
+  std::vector<laser::PairValues> pairs;
+  laser::RunPhases block;
+  std::map<uint32_t, int32_t> freq;
+};
+
+constexpr unsigned TOP_BINS = 200;
+constexpr unsigned TOP_SPACING = 80;
+constexpr unsigned TOP_OUTPUTS = 21;
+constexpr uint32_t TRAILER_APPLIED = 1u << 1;
+
+TopRun read_top_run(const std::string &path) {
+  TopRun run;
+  FILE *file = std::fopen(path.c_str(), "r");
+  if (!file) {
+    std::printf("FAIL: cannot read %s\n", path.c_str());
+    std::exit(1);
+  }
+  char word[16];
+  std::map<int64_t, uint64_t> by_grid;
+  while (std::fscanf(file, "%15s", word) == 1) {
+    std::string kind = word;
+    if (kind == "release") {
+      unsigned long long release = 0;
+      if (std::fscanf(file, "%llu", &release) != 1) break;
+      run.release = release;
+    } else if (kind == "launch") {
+      unsigned long long cycle = 0;
+      long long grid = 0;
+      char chips[1024] = {0};
+      if (std::fscanf(file, "%llu %lld %1023s", &cycle, &grid, chips) != 3) break;
+      run.launches.push_back({cycle, grid, chips});
+      if (grid >= 0) by_grid[grid] = cycle;
+    } else if (kind == "frame") {
+      unsigned pair, flags, delay, phase_a, phase_b, trailer;
+      int freq, phasor_re, phasor_im;
+      if (std::fscanf(file, "%u %u %u %d %u %u %d %d %u", &pair, &flags, &delay, &freq, &phase_a,
+                      &phase_b, &phasor_re, &phasor_im, &trailer) != 9)
+        break;
+      laser::PairPhases phases;
+      phases.applied = trailer & TRAILER_APPLIED;
+      phases.init = flags & 1;
+      for (unsigned index = 0; index < TOP_OUTPUTS; index++) {
+        unsigned body = 0;
+        if (std::fscanf(file, "%u", &body) != 1) break;
+        int32_t value = int32_t(body << 8) >> 8;
+        phases.phase.push_back(double(value) * 2.0 * M_PI / 16384.0);
+      }
+      auto a = by_grid.find(2 * int64_t(pair));
+      auto b = by_grid.find(2 * int64_t(pair) + 1);
+      if (a == by_grid.end() || b == by_grid.end()) continue;
+      laser::PairValues values;
+      values.pair = pair;
+      values.launch_a = a->second - run.release;
+      values.launch_b = b->second - run.release;
+      values.held_delay = delay;
+      values.held_freq = freq;
+      values.phase_a = uint16_t(phase_a);
+      values.phase_b = uint16_t(phase_b);
+      values.applied = phases.applied;
+      values.init = phases.init;
+      run.pairs.push_back(values);
+      run.block[pair] = phases;
+      run.freq[pair] = freq;
+    }
+  }
+  std::fclose(file);
+  return run;
+}
+
+Complex top_reflector(std::mt19937_64 &random, double low, double high) {
+  std::uniform_real_distribution<double> size(low, high), angle(-M_PI, M_PI);
+  return std::polar(size(random), angle(random));
+}
+
+// converter samples of every clock of the run, as the testbench drove them:
+// the optics take the light of a clock, then give the samples of the next
+std::vector<std::array<int16_t, LANES>> top_samples(const TopRun &run, double linewidth,
+                                                    int aux_period) {
+  Optics optics(1 * 13 + 5, Layout::S);
+  optics.config.noise(40, 1.0);
+  optics.config.linewidth_hz = linewidth;
+  optics.aux.enabled = true;
+  optics.aux.if_period = aux_period;
+  optics.aux.delay = 8.0;
+  optics.aux.offset_hz = 73e3;
+  optics.aux.bias = 1.0;
+  optics.aux.drift = 2.0;
+  optics.aux.snr_chip_db = 60.0;
+  std::mt19937_64 random(77);
+  for (int fiber = 0; fiber < 7; fiber++)
+    for (unsigned bin = 20; bin < TOP_BINS; bin += TOP_SPACING)
+      optics.add(fiber, bin, top_reflector(random, 150, 300));
+
+  uint64_t end = run.launches.empty() ? 0 : run.launches.back().cycle;
+  end += 8 * (64 + TOP_BINS + 64) + 64;
+  std::vector<std::array<int16_t, LANES>> samples(end + 1);
+  size_t next = 0;
+  int16_t lanes[LANES];
+  for (uint64_t cycle = 0; cycle < end; cycle++) {
+    while (next + 1 < run.launches.size() && run.launches[next + 1].cycle <= cycle) next++;
+    bool gate = false, bit = false;
+    if (next < run.launches.size()) {
+      const TopLaunch &launch = run.launches[next];
+      uint64_t offset = cycle - launch.cycle;
+      if (cycle >= launch.cycle && offset < 8 * launch.chips.size()) {
+        gate = true;
+        bit = launch.chips[offset / 8] == '1';
+      }
+    }
+    optics.emit(cycle, bit, gate);
+    optics.sample(cycle + 1, lanes);
+    std::copy(lanes, lanes + LANES, samples[cycle + 1].begin());
+  }
+  return samples;
+}
+
+laser::DriveSetup top_setup(int aux_period) {
+  laser::DriveSetup setup;
+  setup.variant = mth::Variant::S;
+  setup.config = mth::Config::reset_value(mth::Variant::S);
+  setup.config.code_log2 = 6;
+  setup.config.bins = TOP_BINS;
+  setup.config.bin_offset = 0;
+  setup.config.round_trip = TOP_BINS;
+  setup.config.fiber_enable = 0x7F;
+  for (unsigned fiber = 0; fiber < 7; fiber++) {
+    for (unsigned bin = 20; bin < TOP_BINS; bin += TOP_SPACING) setup.tables.mark(fiber, bin);
+    setup.tables.set_sensor(fiber, 0, 0, 1);
+    setup.tables.set_sensor(fiber, 1, 1, 2);
+    setup.tables.set_sensor(fiber, 2, 0, 2);
+    setup.tables.write_sensors(fiber, 3);
+  }
+  setup.aux_period = aux_period;
+  setup.bandwidth = 6;
+  return setup;
+}
+
+// one way of running the model in the top-level scene
+struct TopModel {
+  const char *name;
+  int aux_period;
+  bool seeded;
+  unsigned bandwidth;
+};
+
+const TopModel TOP_MODELS[] = {
+    {"fs/6, acquired as the unit, BANDWIDTH 6", 6, false, 6},
+    {"fs/6, settled, BANDWIDTH 6", 6, true, 6},
+    {"fs/6, settled, BANDWIDTH 8", 6, true, 8},
+    {"fs/4, acquired as the unit, BANDWIDTH 6", 4, false, 6},
+    {"fs/4, settled, BANDWIDTH 6", 4, true, 6},
+    {"fs/4, settled, BANDWIDTH 8", 4, true, 8},
+};
+constexpr size_t TOP_MODEL_COUNT = sizeof(TOP_MODELS) / sizeof(TOP_MODELS[0]);
+
+using TopPhases = std::array<laser::RunPhases, laser::DRIVES>;
+
+// the double chain over one run, once per way of running the model
+std::vector<TopPhases> drive_top(const TopRun &run, double linewidth) {
+  std::vector<TopPhases> result(TOP_MODEL_COUNT);
+  std::vector<laser::DriveLaunch> launches;
+  unsigned delay = 64;
+  for (const TopLaunch &launch : run.launches) {
+    if (launch.cycle < run.release) continue;
+    for (const laser::PairValues &values : run.pairs)
+      if (values.launch_a == launch.cycle - run.release) delay = values.held_delay;
+    launches.push_back({launch.cycle - run.release, delay, (launch.grid & 1) == 1});
+  }
+  for (int aux_period : {6, 4}) {
+    std::vector<std::array<int16_t, LANES>> samples = top_samples(run, linewidth, aux_period);
+    mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+      uint64_t index = clock + run.release;
+      return index < samples.size() ? samples[index][lane] : 0;
+    };
+    for (size_t model = 0; model < TOP_MODEL_COUNT; model++) {
+      if (TOP_MODELS[model].aux_period != aux_period) continue;
+      laser::DriveSetup setup = top_setup(aux_period);
+      setup.bandwidth = TOP_MODELS[model].bandwidth;
+      // chip phase of the beat at clock 0, the mixer counting from the release
+      double frequency = (2.0 * M_PI * 73e3 + 2.0) / laser::RATE;
+      setup.seeded = TOP_MODELS[model].seeded;
+      setup.seed_phase = 1.0 + 2.0 * M_PI * double(run.release % aux_period) / aux_period +
+                         frequency * (double(run.release) + 3.5);
+      setup.seed_frequency = frequency;
+      laser::DoubleDrive drive(setup);
+      result[model] = drive.run(source, launches, run.pairs);
+    }
+  }
+  return result;
+}
+
+// the double model driven by the block's control values against the block,
+// and the share of each control value and of the aux path in the residual
+void part_block_values(const std::string &prefix) {
+  auto start = std::chrono::steady_clock::now();
+  TopRun laser_run = read_top_run(prefix + ".laser");
+  TopRun dark_run = read_top_run(prefix + ".dark");
+  std::vector<TopPhases> with = drive_top(laser_run, LINEWIDTH);
+  std::vector<TopPhases> without = drive_top(dark_run, 0.0);
+  unsigned applied = 0;
+  for (const auto &entry : laser_run.block) applied += entry.second.applied;
+  std::printf("S top-level target scene: reflectors at bins 20, 100 and 180 of fibers 0 to 6, "
+              "64-chip codes, %zu and %zu pairs, %u applied, 5 kHz, %.1f s\n",
+              laser_run.pairs.size(), dark_run.pairs.size(), applied, seconds_since(start));
+
+  // the samples made again must give the block's own outputs
+  auto all = [](size_t) { return true; };
+  laser::LaserFigure datapath =
+      laser::laser_figure(dark_run.block, without[0][laser::BLOCK_VALUES], all);
+  laser::LaserFigure datapath_laser =
+      laser::laser_figure(laser_run.block, with[0][laser::BLOCK_VALUES], all);
+  std::printf("  block against the double model with its values: %.2f mrad rms without the laser "
+              "(%u outputs), %.2f / %.2f mrad on uncorrected / corrected pairs with it\n",
+              1e3 * datapath.uncorrected, datapath.uncorrected_count,
+              1e3 * datapath_laser.uncorrected, 1e3 * datapath_laser.corrected);
+  expect(datapath.uncorrected_count >= 400 && datapath.uncorrected < 0.01,
+         "the samples made again give the block's outputs within 10 mrad rms (%.2f mrad)",
+         1e3 * datapath.uncorrected);
+
+  // held frequency of the laser run against the run without it
+  Rms freq_applied, freq_plain;
+  for (const laser::PairValues &values : laser_run.pairs) {
+    auto dark = dark_run.freq.find(values.pair);
+    if (dark == dark_run.freq.end() || values.init) continue;
+    double hz = double(values.held_freq - dark->second) * laser::RATE / laser::CHIP / 16777216.0;
+    (values.applied ? freq_applied : freq_plain).add(hz);
+  }
+  double per_hz = 2.0 * M_PI / (laser::RATE / laser::CHIP);
+  std::printf("  held frequency of the laser run less that of the run without it: %.0f Hz rms "
+              "on uncorrected pairs (latest estimate, a ramp of %.1f / %.1f mrad over 80 / 160 "
+              "chips), %.0f Hz rms on corrected pairs (average, %.1f / %.1f mrad)\n",
+              freq_plain.rms(), 1e3 * per_hz * freq_plain.rms() * 80,
+              1e3 * per_hz * freq_plain.rms() * 160, freq_applied.rms(),
+              1e3 * per_hz * freq_applied.rms() * 80, 1e3 * per_hz * freq_applied.rms() * 160);
+
+  const char *spans[2] = {"80 chips", "160 chips"};
+  for (int far = 0; far < 2; far++) {
+    auto chosen = [far](size_t index) { return (index % 3 == 2) == (far == 1); };
+    laser::LaserFigure block = laser::laser_figure(laser_run.block, dark_run.block, chosen);
+    std::printf("  sensors over %s, laser-induced mrad rms on uncorrected / corrected pairs:\n",
+                spans[far]);
+    std::printf("    %-64s %7.2f / %6.2f  (%4.1f dB, %u / %u outputs)\n", "block",
+                1e3 * block.uncorrected, 1e3 * block.corrected, block.reduction_db(),
+                block.uncorrected_count, block.corrected_count);
+    for (size_t model = 0; model < TOP_MODEL_COUNT; model++)
+      for (int drive : {laser::BLOCK_VALUES, laser::IDEAL_VALUES, laser::BLOCK_FREQUENCY,
+                        laser::BLOCK_PHASES}) {
+        laser::LaserFigure figure =
+            laser::laser_figure(with[model][drive], without[model][drive], chosen);
+        std::string name = std::string(TOP_MODELS[model].name) + ", " + laser::drive_name(drive);
+        std::printf("    %-64s %7.2f / %6.2f  (%4.1f dB)\n", name.c_str(),
+                    1e3 * figure.uncorrected, 1e3 * figure.corrected, figure.reduction_db());
+        if (model == 0 && drive == laser::BLOCK_VALUES)
+          expect(std::fabs(figure.reduction_db() - block.reduction_db()) <= 1.0,
+                 "over %s the block (%.1f dB) is within 1 dB of the double model driven by its "
+                 "own control values (%.1f dB)",
+                 spans[far], block.reduction_db(), figure.reduction_db());
+      }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1558,6 +1856,7 @@ int main(int argc, char **argv) {
   unsigned pairs = 0;
   unsigned seeds = 16;
   bool seeds_given = false;
+  std::string values = "build/top_s/laser_target";
   unsigned bins = 0;
   std::vector<double> linewidths = {0, 10, 20, 30, 50, 70, 100, 150, 200, 300, 500, 1000};
   for (int index = 1; index < argc; index++) {
@@ -1577,6 +1876,7 @@ int main(int argc, char **argv) {
     if (std::strncmp(argv[index], "+seed=", 6) == 0)
       seed = std::strtoull(argv[index] + 6, nullptr, 10);
     if (std::strncmp(argv[index], "+pairs=", 7) == 0) pairs = std::atoi(argv[index] + 7);
+    if (std::strncmp(argv[index], "+values=", 8) == 0) values = argv[index] + 8;
   }
   auto start = std::chrono::steady_clock::now();
   if (part == "quick") {
@@ -1599,6 +1899,8 @@ int main(int argc, char **argv) {
     part_strain(linewidths, seeds);
   } else if (part == "bit_true") {
     part_bit_true(bins ? bins : 400, pairs ? pairs : 16, seed, seeds_given ? seeds : 1);
+  } else if (part == "block_values") {
+    part_block_values(values);
   } else if (part == "sensitivity") {
     part_sensitivity(pairs ? pairs : 16);
   } else {
