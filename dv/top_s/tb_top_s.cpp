@@ -11,6 +11,7 @@
 #include "mth_model.h"
 #include "mth_model_laser.h"
 #include "laser_s.h"
+#include "mth_laser_drive.h"
 
 namespace {
 
@@ -2096,6 +2097,10 @@ struct TargetRun {
   std::set<uint32_t> init;
   uint32_t first_settled = 0;  // pairs, TARGET_PAIRS + 1 when none
   uint32_t first_applied = 0;
+  // sensor phases of the block and of the double model driven by the
+  // block's launches, held values, launch phases and APPLIED
+  laser::RunPhases block;
+  laser::RunPhases model;
 };
 
 constexpr uint32_t TARGET_SPACING = 80;
@@ -2113,6 +2118,7 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
   env.optics.config.noise(40, 1.0);
   env.optics.config.linewidth_hz = linewidth;
   nominal_aux(env);
+  env.record_samples = true;
   const uint32_t bandwidth = 6;
   host.laser = laser_word(corrected, bandwidth);
   host.bring_up(setup);
@@ -2153,6 +2159,51 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
     if (frame.flags & 1) run.init.insert(frame.pair);
     if (frame.trailer & aux::APPLIED) run.first_applied = std::min(run.first_applied, frame.pair);
   }
+
+  // the double chain on the same samples, driven by the block's values
+  laser::DriveSetup drive_setup;
+  drive_setup.variant = mth::Variant::S;
+  drive_setup.config = bank_config(bank, mth::Variant::S);
+  drive_setup.tables = model_tables(snapshot->tables);
+  drive_setup.aux_period = env.optics.aux.if_period;
+  drive_setup.bandwidth = bandwidth;
+  std::vector<laser::DriveLaunch> launches;
+  std::vector<laser::PairValues> pairs;
+  for (const Launch &launch : env.launches) {
+    int64_t k = launch.cycle >= env.origin ? env.grid_index(launch.cycle) : -1;
+    auto look = looks.find(uint64_t(k & ~int64_t(1)));
+    if (k < 0 || look == looks.end()) continue;
+    launches.push_back({launch.cycle - env.release_cycle, look->second.delay, (k & 1) == 1});
+  }
+  for (const Frame &frame : env.frames) {
+    mth::PairControl control;
+    if (!pair_control(env, frame, control) || frame.body.size() != 21) continue;
+    laser::PairValues values;
+    values.pair = frame.pair;
+    values.launch_a = control.a.launch_clock;
+    values.launch_b = control.b.launch_clock;
+    values.held_delay = frame.held_delay;
+    values.held_freq = frame.freq;
+    values.phase_a = uint16_t(frame.phase_a);
+    values.phase_b = uint16_t(frame.phase_b);
+    values.applied = frame.trailer & aux::APPLIED;
+    values.init = frame.flags & 1;
+    pairs.push_back(values);
+    laser::PairPhases &block = run.block[frame.pair];
+    block.applied = values.applied;
+    block.init = values.init;
+    for (uint32_t word : frame.body) block.phase.push_back(word_phase(word));
+  }
+  uint64_t zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + zero;
+    return index < env.samples.size() ? env.samples[index][lane] : 0;
+  };
+  laser::DoubleDrive drive(drive_setup);
+  run.model = drive.run(source, launches, pairs)[laser::BLOCK_VALUES];
+  note("double model driven by the block's values over %zu pairs and %zu launches, %" PRIu64
+       " aux chips skipped",
+       pairs.size(), launches.size(), drive.skipped());
   host.summary();
   env.print_counts(corrected ? "with the laser, corrected after the lock" : "without the laser");
 
@@ -2264,12 +2315,33 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
        20 * std::log10(plain_fit.residual / std::max(fixed_fit.residual, 1e-9)));
   note("average settled from pair %u, first corrected pair %u", laser.first_settled,
        laser.first_applied);
+
+  // the block against the double model driven by its own values, both
+  // measured as the study measures them
+  const char *spans[2] = {"80", "160"};
+  double block_db[2], model_db[2];
+  for (int far = 0; far < 2; far++) {
+    auto chosen = [far](size_t index) { return (index % 3 == 2) == (far == 1); };
+    laser::LaserFigure block = laser::laser_figure(laser.block, dark.block, chosen);
+    laser::LaserFigure model = laser::laser_figure(laser.model, dark.model, chosen);
+    block_db[far] = block.reduction_db();
+    model_db[far] = model.reduction_db();
+    note("over %s chips, block %.2f to %.2f mrad (%.1f dB, %u and %u outputs), double model "
+         "with the block's values %.2f to %.2f mrad (%.1f dB)",
+         spans[far], block.uncorrected * 1e3, block.corrected * 1e3, block_db[far],
+         block.uncorrected_count, block.corrected_count, model.uncorrected * 1e3,
+         model.corrected * 1e3, model_db[far]);
+  }
   check(count[0] >= 400 && count[1] >= 400, "only %u uncorrected and %u corrected outputs",
         count[0], count[1]);
   check(gain_near >= 20.0, "laser-induced phase noise over 80 chips %.1f dB lower, target 20 dB",
         gain_near);
   check(gain_far >= 20.0, "laser-induced phase noise over 160 chips %.1f dB lower, target 20 dB",
         gain_far);
+  for (int far = 0; far < 2; far++)
+    check(std::fabs(block_db[far] - model_db[far]) <= 1.0,
+          "over %s chips the block reaches %.1f dB, the double model with its values %.1f dB",
+          spans[far], block_db[far], model_db[far]);
 }
 
 // The bit-true mth_laser over the recorded aux lane. Every launch restarts

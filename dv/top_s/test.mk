@@ -2,7 +2,7 @@ TOP_S_CPP := dv/top_s/tb_top_s.cpp \
   $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
 TOP_S_FLAGS := -GVARIANT=1 -GMAX_BINS=1024 -GCLOCKS_PER_SECOND=200000 \
   -CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/top -CFLAGS -I$(CURDIR)/dv/top_s \
-  -CFLAGS -I$(CURDIR)/dv/model \
+  -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/model/laser \
   -CFLAGS -I$(CURDIR)/rtl
 
 # the pairing, mark and walk properties of the proofs bound in, so that their
@@ -12,7 +12,7 @@ TOP_S_PROPS := formal/mth_props_terms.sv formal/mth_pair_stream_props.sv formal/
   formal/mth_phase_walk_bind.sv
 
 $(eval $(call sim_build,top_s,mth_top,$(RTL_FILES) $(MACRO_FILES) $(TOP_S_PROPS),$(TOP_S_CPP),$(TOP_S_FLAGS)))
-$(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/*.h dv/model/*.h)
+$(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/*.h dv/model/*.h dv/model/laser/*.h)
 
 $(eval $(call sim_case,top_s_tables,top_s,mth_top,+test=tables +seed=1))
 $(eval $(call sim_case,top_s_sensors,top_s,mth_top,+test=sensors +seed=2))
