@@ -325,13 +325,23 @@ Reference path and loops
        on both sides of the threshold.
      - ``refpath_energy``
      - (checked by the case)
-   * - Frequency average of the bursts that update the carrier loop, loaded
-       by the first one after reset, held over missing, clipped and jumped
-       bursts, and compared with its model in every clock. With a 5 kHz
-       laser over a 64-sample tap its rms error stays below 0.2 of that of
-       the held frequency (1/sqrt(127) for white estimates).
+   * - Frequency average of the bursts that update the carrier loop at
+       k = 6, loaded by the first one after reset, held over missing,
+       clipped and jumped bursts, A, n and the output compared with a model
+       of the interface specification in every clock. With a 5 kHz laser
+       over a 64-sample tap its rms error stays below 0.2 of that of the
+       held frequency (1/sqrt(127) for white estimates).
      - ``refpath_average``
      - (checked and measured by the case)
+   * - Frequency average with k taken from each burst's own record and
+       changed between bursts, the ramp s = min(k, floor(log2 n)) up to
+       s = 9 at least, s held at k below floor(log2 n), and ties of the
+       step and of the output rounded away from zero on both signs, against
+       the model in every clock. The saturation of n at 65,535 is not
+       reached.
+     - ``refpath_average_shift``
+     - ``cover_average_shift_limited``, ``cover_average_tie_positive``,
+       ``cover_average_tie_negative`` (mth_carrier)
 
 Sensing path
 ------------

@@ -36,8 +36,8 @@ Ports
    * - ``i_shot``
      - in
      - ``shot_t``
-     - Shot record. Shot number, code, ``CLIP`` and the carrier shifts of
-       ``LOOP`` are taken in the launch clock.
+     - Shot record. Shot number, code, ``CLIP``, the carrier shifts of
+       ``LOOP`` and ``LASER_AVERAGE.SHIFT`` are taken in the launch clock.
    * - ``i_lane0``
      - in
      - 14
@@ -75,7 +75,12 @@ Ports
    * - ``o_freq_average``
      - out
      - 24
-     - Average of the burst frequencies, turns per chip * 2^24.
+     - Frequency average rounded to the frequency's scale, turns per chip *
+       2^24.
+   * - ``o_average_count``
+     - out
+     - 16
+     - Updates of the frequency average, saturating at 65,535.
    * - ``o_burst_valid``
      - out
      - 1
@@ -210,21 +215,6 @@ frequency takes the burst frequency when ``i_verdict_update`` is 1, so a
 missing, clipped, jumped or unaligned burst leaves it as it was. It is 0 at
 reset.
 
-The frequency average A follows the same bursts. It is a signed 30-bit
-value in turns per chip * 2^30 and is empty after reset. In the clock in
-which the held frequency takes the burst frequency f, the first such burst
-after reset sets A = f * 2^6, and every later one sets
-
-.. code-block:: text
-
-   A = A + ((f * 2^6 - A) >>> 6)
-
-with the difference formed exactly in 31 bits. ``o_freq_average`` is
-A >>> 6 and reads 0 until the first burst. The average has a time constant
-of 64 updating bursts. mth_timebase holds it for the pairs that mth_laser
-corrects, because the burst frequency of such a pair still carries the laser
-frequency noise at the reference tap.
-
 .. list-table::
    :header-rows: 1
 
@@ -251,6 +241,64 @@ The reference lane runs at most the hysteresis (7 at most) behind the
 sensing lanes while timing is locked, so the bound of ``BURST_LATENCY``
 (96) holds for every hysteresis setting.
 
+Frequency average
+-----------------
+
+The frequency average A follows the bursts that update the held frequency.
+It is a signed 39-bit value in turns per chip * 2^39, and n counts its
+updates up to 65,535. Both are 0 after reset. For a burst of frequency f
+that updates the loops, with k the ``LASER_AVERAGE.SHIFT`` of the burst's
+own shot record,
+
+.. code-block:: text
+
+   n' = min(n + 1, 65535)
+   s  = min(k, floor(log2 n'))
+   A' = A + rsym(f * 2^15 - A, s)
+   o_freq_average = rsym(A', 15)
+
+with rsym as in the interface specification (a division by 2^s rounded to
+the nearest integer, ties away from zero). The difference is formed exactly
+in 40 bits, and A' always lies between A and f * 2^15. A, n and
+``o_freq_average`` change in the clock in which the held frequency takes f,
+so they read their new values in the publication clock. ``o_freq_average``
+reads 0 until the first update, which sets A = f * 2^15.
+
+A 40-bit add, a variable shift and a rounding do not fit one clock, so the
+new values are formed every clock by a five-stage pipeline from the current
+A, n, f and k, and the verdict only loads them. Each 40-bit add is split
+into two 20-bit halves in consecutive clocks, because a single one missed
+the clock in synthesis at the slow corner. The rounding is taken as a carry
+into the add: rsym(d, s) = (d >>> s) + c for s > 0, where c is 1 when bit
+s - 1 of d is set and either d >= 0 or a bit below s - 1 is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Work
+   * - 1
+     - Low half of d = f * 2^15 - A, n' and s.
+   * - 2
+     - High half of d.
+   * - 3
+     - d >>> s and the carry c.
+   * - 4
+     - Low half of A + (d >>> s) + c.
+   * - 5
+     - High half of A + (d >>> s) + c.
+   * - Verdict
+     - A and n loaded. ``o_freq_average`` is the loaded value >>> 15 plus
+       its own carry.
+
+The loaded values are exact only when A, n, f and k did not change in the
+five clocks before the verdict. The fit sets f at least 11 clocks before
+its verdict, k is taken at the launch, and A and n change only at verdicts,
+which come one per burst. An assertion checks the five clocks. The average
+is held by mth_timebase for the pairs that mth_laser corrects, because the
+burst frequency of such a pair still carries the laser frequency noise at
+the reference tap.
+
 Verification
 ------------
 
@@ -266,7 +314,10 @@ uniformly within +/-100 kHz, the carrier phase and a code start within
 +/-2.5 chips (64 chips) or +/-7.5 chips (512 chips) of ``MOD_DELAY``. The
 truth of a burst is the injected offset, the noise-free carrier phase 3.5
 samples after the injected start, and the injected start. Figures are over
-every burst that updated the loops. ``LOOP`` is 0x2644, ``SEARCH``
+every burst that updated the loops. The average cases read A through a
+probe of the wrapper and compare it with an integer model of the interface
+specification's arithmetic, in which rsym rounds the magnitude. n does not
+reach its saturation at 65,535 in these cases. ``LOOP`` is 0x2644, ``SEARCH``
 0x04020810, ``BURST_ENERGY`` 2000, ``BURST_PEAK`` 4000 and ``CLIP`` 16
 unless stated (the chip samples are about 9000 in magnitude). From the
 second trial on, each trial begins with a reset in the middle of a burst.
@@ -306,13 +357,21 @@ second trial on, each trial begins with a reset in the middle of a burst.
        (16384, 0). Every phasor of every case within 3 LSB of
        16384 exp(j d)
    * - ``refpath_average``
-     - 64 chips. Bad-burst and jump runs against a model of the average,
-       then 1,600 bursts with a 5 kHz laser over a 64-sample tap at an
-       offset of 23 kHz
-     - The average matched its model in every clock (8 loads, 151 steps,
-       21 bursts held). Over the 1,279 bursts after the first 320 the held
-       frequency was 12,793 Hz rms off the offset and the average 1,176 Hz
-       rms (ratio 0.092, 0.089 for white estimates)
+     - 64 chips, k = 6. Acquisitions, bad-burst and jump runs against a
+       model of the average, then 1,600 bursts with a 5 kHz laser over a
+       64-sample tap at an offset of 23 kHz
+     - A, n and ``o_freq_average`` matched the model in every clock (8
+       loads, 151 steps, 21 bursts held). Over the 1,279 bursts after the
+       first 320 the held frequency was 12,793 Hz rms off the offset and the
+       average 1,176 Hz rms (ratio 0.092, 0.089 for white estimates)
+   * - ``refpath_average_shift``
+     - 64 chips. Eight runs of 24 bursts from reset at offsets of both
+       signs with k drawn for every burst, then 1,100 bursts at k = 15, at
+       k = 8 from burst 560 and with k drawn again from burst 900
+     - A, n and ``o_freq_average`` matched the model in every clock (1,269
+       steps). Updates at every s from 0 to 10, 476 with s = k below
+       floor(log2 n), 349 changes of k between updates, step ties 14
+       positive and 16 negative, output ties 4 and 4
    * - every case
      - Publication
      - One result per shot in order, at most 82 clocks after the sensing

@@ -41,6 +41,8 @@ struct Setup {
   double snr_db = 30.0;
   double linewidth_hz = 100.0;
   int tap_delay = 20;
+  int laser_average = 6;
+  bool random_shift = false;
 };
 
 // truth of one shot
@@ -49,6 +51,7 @@ struct Shot {
   double start = 0.0;
   double amplitude = 0.0;
   bool code_b = false;
+  int shift_limit = 0;
   int ref_delay = 0;
   int window = 0;
   int held = 0;
@@ -86,29 +89,53 @@ double wrap_pi(double angle) {
   return angle;
 }
 
-// exponential average of the estimates that updated the frequency loop, 6
-// fraction bits below the 24-bit frequency
+// v / 2^s rounded to the nearest integer, ties away from zero, on the magnitude
+int64_t round_symmetric(int64_t value, int shift) {
+  if (shift == 0) return value;
+  int64_t magnitude = value < 0 ? -value : value;
+  int64_t rounded = (magnitude + (int64_t(1) << (shift - 1))) >> shift;
+  return value < 0 ? -rounded : rounded;
+}
+
+bool is_tie(int64_t value, int shift) {
+  if (shift == 0) return false;
+  int64_t magnitude = value < 0 ? -value : value;
+  return (magnitude & ((int64_t(1) << shift) - 1)) == (int64_t(1) << (shift - 1));
+}
+
+// first-order average of the estimates that updated the frequency loop, 15
+// fraction bits below the 24-bit frequency, with a saturating update count
 struct FrequencyAverage {
-  static constexpr int FRACTION = 6;
-  static constexpr int WIDTH = 30;
-  bool loaded = false;
+  static constexpr int FRACTION = 15;
+  static constexpr int64_t COUNT_MAX = 65535;
   int64_t value = 0;
-  void take(int32_t estimate) {
-    int64_t scaled = (int64_t)estimate * (1 << FRACTION);
-    if (!loaded) {
-      value = scaled;
-      loaded = true;
-    } else {
-      value += (scaled - value) >> FRACTION;
-    }
-    value = wrap(value);
+  int64_t count = 0;
+  int count_log2 = 0;
+  int shift = 0;
+  int64_t difference = 0;
+  void take(int32_t estimate, int limit) {
+    count = std::min(count + 1, COUNT_MAX);
+    count_log2 = 0;
+    while ((count >> (count_log2 + 1)) != 0) count_log2++;
+    shift = std::min(limit, count_log2);
+    difference = (int64_t)estimate * (int64_t(1) << FRACTION) - value;
+    value += round_symmetric(difference, shift);
   }
-  int32_t output() const { return (int32_t)(value >> FRACTION); }
-  static int64_t wrap(int64_t word) {
-    uint64_t mask = (1ull << WIDTH) - 1;
-    uint64_t sign = 1ull << (WIDTH - 1);
-    return (int64_t)((((uint64_t)word & mask) ^ sign)) - (int64_t)sign;
-  }
+  int32_t output() const { return (int32_t)round_symmetric(value, FRACTION); }
+};
+
+// what the average cases saw of the arithmetic
+struct AverageTally {
+  int loads = 0;
+  int steps = 0;
+  int holds = 0;
+  int negative = 0;
+  int positive = 0;
+  int shifts[16] = {};
+  int limited = 0;
+  int limit_changes = 0;
+  int step_ties[2] = {};
+  int output_ties[2] = {};
 };
 
 struct Bench {
@@ -135,11 +162,8 @@ struct Bench {
   int override_shot = -1;
   bool average_checked = false;
   FrequencyAverage average;
-  int average_loads = 0;
-  int average_steps = 0;
-  int average_holds = 0;
-  int average_negative = 0;
-  int average_positive = 0;
+  AverageTally tally;
+  int previous_limit = -1;
 
   Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -202,6 +226,7 @@ struct Bench {
     top->i_peak_min = setup.peak_min;
     top->i_clip_max = setup.clip_max;
     top->i_loop = setup.loop;
+    top->i_laser_average = shots.empty() ? setup.laser_average : shots.back().shift_limit;
   }
 
   // the units take the shot record in the launch clock only, so it holds
@@ -216,6 +241,7 @@ struct Bench {
     top->i_peak_min = scramble() & 0xffff;
     top->i_clip_max = scramble() & 0x3ff;
     top->i_loop = scramble() & 0x7fff;
+    top->i_laser_average = scramble() & 0xf;
   }
 
   // one clock: inputs of clock c, outputs of clock c, then edge c
@@ -303,6 +329,11 @@ struct Bench {
     if (average_checked) {
       int32_t seen = sign_extend(top->o_freq_average, 24);
       check(seen == average.output(), "frequency average %d, model %d", seen, average.output());
+      check(top->o_average_count == average.count, "average count %u, model %lld",
+            (unsigned)top->o_average_count, (long long)average.count);
+      int64_t inside = (int64_t)(top->o_average << 25) >> 25;
+      check(inside == average.value, "average %lld * 2^-39, model %lld", (long long)inside,
+            (long long)average.value);
     }
   }
 
@@ -310,7 +341,7 @@ struct Bench {
   // estimate, which is the publication clock
   void take_average(const Shot &shot) {
     if (!shot.update) {
-      average_holds++;
+      tally.holds++;
       return;
     }
     check(!shot.missing && !shot.clipped && !shot.jump,
@@ -319,14 +350,20 @@ struct Bench {
     int32_t held = sign_extend(top->o_track_freq, 24);
     check(held == shot.freq, "held frequency %d at publication, burst frequency %d", held,
           shot.freq);
-    if (average.loaded) {
-      average_steps++;
+    if (average.count == 0) {
+      tally.loads++;
     } else {
-      average_loads++;
+      tally.steps++;
     }
-    average.take(shot.freq);
-    if (average.value < 0) average_negative++;
-    if (average.value > 0) average_positive++;
+    if (previous_limit >= 0 && previous_limit != shot.shift_limit) tally.limit_changes++;
+    previous_limit = shot.shift_limit;
+    average.take(shot.freq, shot.shift_limit);
+    tally.shifts[average.shift]++;
+    if (average.count_log2 > shot.shift_limit) tally.limited++;
+    if (is_tie(average.difference, average.shift)) tally.step_ties[average.difference < 0]++;
+    if (is_tie(average.value, FrequencyAverage::FRACTION)) tally.output_ties[average.value < 0]++;
+    if (average.value < 0) tally.negative++;
+    if (average.value > 0) tally.positive++;
   }
 
   void reset(double offset, double phase, int settle = 32) {
@@ -338,11 +375,18 @@ struct Bench {
     offset_hz = offset;
     phase0 = phase;
     average = FrequencyAverage();
+    previous_limit = -1;
     top->i_rst_n = 0;
     for (int k = 0; k < 8; k++) step(false);
     top->i_rst_n = 1;
     reset_end = cycle;
     for (int k = 0; k < settle; k++) step(false);
+  }
+
+  // LASER_AVERAGE.SHIFT of the next shot's bank
+  int shift_limit() {
+    if (!setup.random_shift) return setup.laser_average;
+    return (int)(random() % 16);
   }
 
   // a launch whose burst is cut by a reset after the given clocks
@@ -352,6 +396,7 @@ struct Bench {
     next.start = start;
     next.amplitude = amplitude;
     next.code_b = shots.size() % 2 == 1;
+    next.shift_limit = shift_limit();
     shots.push_back(next);
     top->i_shot_num = (uint32_t)(shots.size() - 1);
     top->i_code_b = next.code_b;
@@ -366,6 +411,7 @@ struct Bench {
     next.start = start;
     next.amplitude = amplitude;
     next.code_b = shots.size() % 2 == 1;
+    next.shift_limit = shift_limit();
     shots.push_back(next);
     top->i_shot_num = (uint32_t)(shots.size() - 1);
     top->i_code_b = next.code_b;
@@ -868,16 +914,17 @@ int case_average(Bench &bench, int noise_shots) {
   for (int k = 0; k + 1 < 56; k++) jumps += bench.shots[k].jump;
   check(jumps > 0, "no jump flagged");
   bench.setup.search = search;
+  const AverageTally &tally = bench.tally;
   std::printf("average against its model: %d loads, %d steps, %d bursts held (bad-burst run %d "
               "missing and %d clipped, jump run %d jumps)\n",
-              bench.average_loads, bench.average_steps, bench.average_holds, missing, clipped,
-              jumps);
-  std::printf("  %d negative and %d positive averages\n", bench.average_negative,
-              bench.average_positive);
-  check(bench.average_loads == 8, "%d loads of the average, 8 resets", bench.average_loads);
-  check(bench.average_negative > 0 && bench.average_positive > 0,
-        "average of one sign only, %d negative and %d positive", bench.average_negative,
-        bench.average_positive);
+              tally.loads, tally.steps, tally.holds, missing, clipped, jumps);
+  std::printf("  %d negative and %d positive averages, output ties %d positive and %d negative\n",
+              tally.negative, tally.positive, tally.output_ties[0], tally.output_ties[1]);
+  check(tally.loads == 8, "%d loads of the average, 8 resets", tally.loads);
+  check(tally.holds >= missing + clipped + jumps, "%d bursts held, %d flagged", tally.holds,
+        missing + clipped + jumps);
+  check(tally.negative > 0 && tally.positive > 0,
+        "average of one sign only, %d negative and %d positive", tally.negative, tally.positive);
 
   // steady offset, laser frequency noise over the tap path
   bench.setup.linewidth_hz = 5000.0;
@@ -910,6 +957,66 @@ int case_average(Bench &bench, int noise_shots) {
   check(held_error.count == noise_shots - settle - 1, "%d bursts measured", held_error.count);
   check(ratio < 0.2, "average error %.0f Hz rms against %.0f Hz for the held frequency",
         average_error.rms(), held_error.rms());
+  return 0;
+}
+
+// the average's shift and rounding against the model: the shift limit drawn
+// anew for every burst after eight resets at offsets of both signs, then a ramp
+// at a limit of 15, a limit of 8 from 560 updates on and random limits again
+int case_average_shift(Bench &bench) {
+  std::uniform_real_distribution<double> offset(20e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.average_checked = true;
+
+  // short runs from reset
+  bench.setup.random_shift = true;
+  for (int trial = 0; trial < 8; trial++) {
+    double start = bench.setup.mod_delay + (unit(bench.random) - 0.5) * 40.0;
+    double sign = trial % 2 ? -1.0 : 1.0;
+    bench.reset(sign * offset(bench.random), TWO_PI * unit(bench.random));
+    for (int k = 0; k < 24; k++) bench.shot(start, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    check_first_load(bench, "random limits");
+  }
+
+  // long run
+  bench.setup.random_shift = false;
+  bench.setup.laser_average = 15;
+  bench.reset(-41e3, 0.7);
+  double start = bench.setup.mod_delay + 1.4;
+  for (int k = 0; k < 1100; k++) {
+    if (k == 560) bench.setup.laser_average = 8;
+    if (k == 900) bench.setup.random_shift = true;
+    bench.shot(start, bench.setup.amplitude);
+  }
+  check_publications(bench, latency_worst);
+  int updates = 0;
+  for (int k = 0; k + 1 < 1100; k++) updates += bench.shots[k].update;
+
+  const AverageTally &tally = bench.tally;
+  std::printf("average against its model: %d loads, %d steps, %d bursts held, %d updates of "
+              "the long run\n",
+              tally.loads, tally.steps, tally.holds, updates);
+  std::printf("  updates by shift:");
+  for (int shift = 0; shift < 16; shift++) std::printf(" %d", tally.shifts[shift]);
+  std::printf("\n  %d updates with the shift at the limit below log2 n, %d limit changes "
+              "between updating bursts\n",
+              tally.limited, tally.limit_changes);
+  std::printf("  step ties %d positive and %d negative, output ties %d positive and %d "
+              "negative\n",
+              tally.step_ties[0], tally.step_ties[1], tally.output_ties[0], tally.output_ties[1]);
+  check(tally.loads == 9, "%d loads of the average, 9 resets", tally.loads);
+  check(updates > 1000, "%d updates in the long run", updates);
+  for (int shift = 0; shift <= 9; shift++) {
+    check(tally.shifts[shift] > 0, "no update at a shift of %d", shift);
+  }
+  check(tally.limited > 0 && tally.limit_changes > 0, "%d limited updates, %d limit changes",
+        tally.limited, tally.limit_changes);
+  check(tally.step_ties[0] > 0 && tally.step_ties[1] > 0, "step ties %d positive, %d negative",
+        tally.step_ties[0], tally.step_ties[1]);
+  check(tally.output_ties[0] > 0 && tally.output_ties[1] > 0,
+        "output ties %d positive, %d negative", tally.output_ties[0], tally.output_ties[1]);
   return 0;
 }
 
@@ -965,6 +1072,8 @@ int main(int argc, char **argv) {
     case_step(bench);
   } else if (test_case == "average") {
     case_average(bench, trials);
+  } else if (test_case == "average_shift") {
+    case_average_shift(bench);
   } else if (test_case == "reacquire") {
     bench.setup.search = 0x04020210;
     case_reacquire(bench);

@@ -1,43 +1,46 @@
 module tb_refpath
   import mth_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_launch,
-    input  logic [     SHOT_W-1:0] i_shot_num,
-    input  logic                   i_code_b,
-    input  logic [CODE_LOG2_W-1:0] i_code_log2,
-    input  logic [    DELAY_W-1:0] i_mod_delay,
-    input  logic [           27:0] i_search,
-    input  logic [           15:0] i_energy_min,
-    input  logic [           15:0] i_peak_min,
-    input  logic [            9:0] i_clip_max,
-    input  logic [           14:0] i_loop,
-    input  logic [   SAMPLE_W-1:0] i_lane0,
-    output logic                   o_ref_valid,
-    output logic                   o_ref_first,
-    output logic [     CHIP_W-1:0] o_ref_i,
-    output logic [     CHIP_W-1:0] o_ref_q,
-    output logic                   o_fit_done,
-    output logic [    DELAY_W-1:0] o_ref_delay,
-    output logic [            7:0] o_window,
-    output logic [    DELAY_W-1:0] o_track_delay,
-    output logic                   o_locked,
-    output logic [     FREQ_W-1:0] o_track_freq,
-    output logic [     FREQ_W-1:0] o_freq_average,
-    output logic                   o_verdict_valid,
-    output logic                   o_verdict_update,
-    output logic                   o_result_valid,
-    output logic [           11:0] o_result_offset,
-    output logic                   o_burst_valid,
-    output logic [     SHOT_W-1:0] o_burst_shot,
-    output logic                   o_burst_missing,
-    output logic                   o_burst_clipped,
-    output logic                   o_burst_jump,
-    output logic [    ANGLE_W-1:0] o_burst_phase,
-    output logic [     FREQ_W-1:0] o_burst_freq,
-    output logic [   PHASOR_W-1:0] o_burst_re,
-    output logic [   PHASOR_W-1:0] o_burst_im
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_launch,
+    input  logic [                   SHOT_W-1:0] i_shot_num,
+    input  logic                                 i_code_b,
+    input  logic [              CODE_LOG2_W-1:0] i_code_log2,
+    input  logic [                  DELAY_W-1:0] i_mod_delay,
+    input  logic [                         27:0] i_search,
+    input  logic [                         15:0] i_energy_min,
+    input  logic [                         15:0] i_peak_min,
+    input  logic [                          9:0] i_clip_max,
+    input  logic [                         14:0] i_loop,
+    input  logic [          LASER_AVERAGE_W-1:0] i_laser_average,
+    input  logic [                 SAMPLE_W-1:0] i_lane0,
+    output logic                                 o_ref_valid,
+    output logic                                 o_ref_first,
+    output logic [                   CHIP_W-1:0] o_ref_i,
+    output logic [                   CHIP_W-1:0] o_ref_q,
+    output logic                                 o_fit_done,
+    output logic [FREQ_W+LASER_AVERAGE_FRAC-1:0] o_average,
+    output logic [                  DELAY_W-1:0] o_ref_delay,
+    output logic [                          7:0] o_window,
+    output logic [                  DELAY_W-1:0] o_track_delay,
+    output logic                                 o_locked,
+    output logic [                   FREQ_W-1:0] o_track_freq,
+    output logic [                   FREQ_W-1:0] o_freq_average,
+    output logic [    LASER_AVERAGE_COUNT_W-1:0] o_average_count,
+    output logic                                 o_verdict_valid,
+    output logic                                 o_verdict_update,
+    output logic                                 o_result_valid,
+    output logic [                         11:0] o_result_offset,
+    output logic                                 o_burst_valid,
+    output logic [                   SHOT_W-1:0] o_burst_shot,
+    output logic                                 o_burst_missing,
+    output logic                                 o_burst_clipped,
+    output logic                                 o_burst_jump,
+    output logic [                  ANGLE_W-1:0] o_burst_phase,
+    output logic [                   FREQ_W-1:0] o_burst_freq,
+    output logic [                 PHASOR_W-1:0] o_burst_re,
+    output logic [                 PHASOR_W-1:0] o_burst_im
 );
 
   shot_t shot;
@@ -70,6 +73,7 @@ module tb_refpath
     shot.cfg.carrier_ki = i_loop[7:4];
     shot.cfg.timing_gain = i_loop[11:8];
     shot.cfg.timing_hysteresis = i_loop[14:12];
+    shot.cfg.laser_average = i_laser_average;
   end
 
   mth_ddc #(
@@ -132,6 +136,7 @@ module tb_refpath
       .o_result_offset(o_result_offset),
       .o_track_freq(o_track_freq),
       .o_freq_average(o_freq_average),
+      .o_average_count(o_average_count),
       .o_burst_valid(o_burst_valid),
       .o_burst(burst)
   );
@@ -151,7 +156,9 @@ module tb_refpath
   assign o_burst_re = burst.phasor_re;
   assign o_burst_im = burst.phasor_im;
 
-  // white-box probe, so the harness can count line fits per burst
+  // white-box probes, so the harness can count line fits per burst and check
+  // the average below the rounding of its output
   assign o_fit_done = u_carrier.fit_done;
+  assign o_average = u_carrier.average_r;
 
 endmodule

@@ -22,3 +22,4 @@ $(eval $(call sim_case,refpath_acquire_64_tap,refpath,tb_refpath,+case=acquire +
 $(eval $(call sim_case,refpath_acquire_512_tap,refpath,tb_refpath,+case=acquire +code_log2=9 +trials=60 +tap_delay=64 +seed=22))
 
 $(eval $(call sim_case,refpath_average,refpath,tb_refpath,+case=average +trials=1600 +seed=31))
+$(eval $(call sim_case,refpath_average_shift,refpath,tb_refpath,+case=average_shift +seed=32))
