@@ -157,13 +157,28 @@ Timebase and launch grid
      - ``timebase_resync``, ``regs_meet``, ``top_registers``
      - ``cover_seconds_set_at_wrap`` (mth_timebase),
        ``cover_ticks_read_at_wrap`` (mth_regs)
-   * - Held frequency of an A launch taken from the frequency average when
-       ``LASER.ENABLE`` of the record is set and the laser tracker is locked
-       in the launch clock, from the carrier loop otherwise, and repeated
-       by its B. Both change every few clocks around the launches.
+   * - APPLIED of an A launch set when ``LASER.ENABLE`` of the record is
+       set, the laser tracker is locked and the frequency average is
+       settled in the clock before the launch clock, its held frequency
+       taken from the average when APPLIED is set and from the carrier loop
+       otherwise, both repeated by its B. All three change every few clocks
+       around the launches, k of 0, 3, 6 and 15. ``LASER_STATUS.SETTLED`` in
+       every clock.
      - ``timebase_held_average``, and every other ``timebase_*`` case with
        ``LASER.ENABLE`` at 0
-     - (checked at every launch)
+     - ``cover_laser_applied`` (mth_timebase)
+   * - The lock or the settled average changed for one clock two clocks
+       before the launch clock, one clock before it, in it and one clock
+       after it, each way: only the clock before the launch clock decides
+       APPLIED and the held frequency.
+     - ``timebase_apply_clock``
+     - (checked at every A launch)
+   * - A B without its A, after a bank change that skips the A points and
+       after a resync whose spacing launches every third point (each B
+       following the A of another pair): APPLIED 0 and the loop values of
+       its own launch, never those of the launch before it.
+     - ``timebase_b_without_a``
+     - ``cover_b_without_a`` (mth_timebase)
 
 Registers and commit
 --------------------

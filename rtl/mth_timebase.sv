@@ -3,31 +3,33 @@ module mth_timebase
 #(
     parameter int CLOCKS_PER_SECOND = 480_000_000
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_ref_tick,
-    input  logic                  i_pps,
-    input  logic                  i_enable,
-    input  logic                  i_resync,
-    input  grid_t                 i_grid,
-    input  cfg_t                  i_cfg,
-    input  logic                  i_seconds_set,
-    input  logic  [SECONDS_W-1:0] i_seconds_value,
-    input  logic  [  DELAY_W-1:0] i_track_delay,
-    input  logic  [   FREQ_W-1:0] i_track_freq,
-    input  logic  [   FREQ_W-1:0] i_freq_average,
-    input  logic                  i_timing_locked,
-    input  logic                  i_laser_locked,
-    output logic                  o_code_bit,
-    output logic                  o_ao_gate,
-    output logic                  o_launch,
-    output shot_t                 o_shot,
-    output logic                  o_pair_boundary,
-    output logic                  o_running,
-    output time_t                 o_time,
-    output logic                  o_lost_lock,
-    output logic                  o_ref_fault,
-    output logic  [ EV_COUNT-1:0] o_events
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_ref_tick,
+    input  logic                              i_pps,
+    input  logic                              i_enable,
+    input  logic                              i_resync,
+    input  grid_t                             i_grid,
+    input  cfg_t                              i_cfg,
+    input  logic                              i_seconds_set,
+    input  logic  [            SECONDS_W-1:0] i_seconds_value,
+    input  logic  [              DELAY_W-1:0] i_track_delay,
+    input  logic  [               FREQ_W-1:0] i_track_freq,
+    input  logic  [               FREQ_W-1:0] i_freq_average,
+    input  logic  [LASER_AVERAGE_COUNT_W-1:0] i_average_count,
+    input  logic                              i_timing_locked,
+    input  logic                              i_laser_locked,
+    output logic                              o_code_bit,
+    output logic                              o_ao_gate,
+    output logic                              o_launch,
+    output shot_t                             o_shot,
+    output logic                              o_pair_boundary,
+    output logic                              o_running,
+    output time_t                             o_time,
+    output logic                              o_lost_lock,
+    output logic                              o_ref_fault,
+    output logic  [             EV_COUNT-1:0] o_events,
+    output logic                              o_laser_settled
 );
 
   localparam int REF_COUNT_W = $clog2(REF_CLOCKS + 2);
@@ -352,16 +354,39 @@ module mth_timebase
 
   logic  [SHOT_W-1:0] shot_count_r;
   shot_t              shot_r;
-  logic  [FREQ_W-1:0] held_average_r;
-  logic               held_select_r;
-  logic               held_select;
-  logic               launch_a;
+  logic               previous_a_r;
+  logic  [SHOT_W-2:0] previous_pair_r;
+  logic               settled;
+  logic               apply;
+  logic               take_loops;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shot_count_r <= '0;
     end else if (fire) begin
       shot_count_r <= shot_count_r + 1'b1;
+    end
+  end
+
+  // laser correction of the pair
+  assign settled = (i_average_count >> i_cfg.laser_average) != '0;
+  assign apply = !launch_index_r[0] && i_cfg.laser_enable && i_laser_locked && settled;
+
+  // a B takes the loop values itself unless the launch before it was its own A
+  assign take_loops = !launch_index_r[0] || !previous_a_r
+      || previous_pair_r != launch_index_r[SHOT_W-1:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      previous_a_r <= 1'b0;
+    end else if (fire) begin
+      previous_a_r <= !launch_index_r[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      previous_pair_r <= launch_index_r[SHOT_W-1:1];
     end
   end
 
@@ -375,36 +400,17 @@ module mth_timebase
       shot_r.cfg <= i_cfg;
       shot_r.pps_failed <= pps_failed_r || lock_fail;
       shot_r.ref_failed <= ref_failed_r || ref_fault_event;
-      if (!launch_index_r[0]) begin
-        shot_r.held_delay <= i_track_delay;
-        shot_r.held_freq  <= i_track_freq;
-        shot_r.unlocked   <= !i_timing_locked;
-        held_average_r    <= i_freq_average;
+      if (take_loops) begin
+        shot_r.held_delay  <= i_track_delay;
+        shot_r.held_freq   <= apply ? i_freq_average : i_track_freq;
+        shot_r.unlocked    <= !i_timing_locked;
+        shot_r.laser_apply <= apply;
       end
     end
   end
 
-  // held frequency of a corrected pair
-  assign launch_a = launch_r && !shot_r.code_b;
-  assign held_select = launch_a ? shot_r.cfg.laser_enable && i_laser_locked : held_select_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_select_r <= 1'b0;
-    end else begin
-      held_select_r <= held_select;
-    end
-  end
-
-  // mth_laser decides the pair on its lock indicator of the launch clock
-  // itself, so the frequency is muxed after the record register to follow
-  // the same decision
-  always_comb begin
-    o_shot = shot_r;
-    if (held_select) begin
-      o_shot.held_freq = held_average_r;
-    end
-  end
+  assign o_shot = shot_r;
+  assign o_laser_settled = settled;
 
   // code generator, one chip per 8 clocks from the launch clock
   logic                         code_on_r;
@@ -484,15 +490,52 @@ module mth_timebase
   ))
   else $error("mth_timebase: shot number out of order");
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      held_select_r
-  ) |-> $past(
-      launch_a
-  ))
-  else $error("mth_timebase: held frequency choice changed outside an A launch");
+  // the pairing of a B with its A, followed from the records alone
+  localparam int HELD_W = 1 + FREQ_W + DELAY_W + 1;
+
+  logic              check_previous_a_r;
+  logic [SHOT_W-1:0] check_previous_pair_r;
+  logic [HELD_W-1:0] check_previous_held_r;
+  logic [HELD_W-1:0] check_held;
+  logic              check_with_a;
+
+  assign check_held   = {o_shot.laser_apply, o_shot.held_freq, o_shot.held_delay, o_shot.unlocked};
+  assign check_with_a = check_previous_a_r && check_previous_pair_r == o_shot.pair;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_previous_a_r <= 1'b0;
+    end else if (o_launch) begin
+      check_previous_a_r <= !o_shot.code_b;
+    end
+    if (o_launch) begin
+      check_previous_pair_r <= o_shot.pair;
+      check_previous_held_r <= check_held;
+    end
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    launch_a && !shot_r.cfg.laser_enable |=> !held_select_r)
-  else $error("mth_timebase: average held with the correction disabled");
+    o_launch && !o_shot.code_b |-> o_shot.laser_apply == $past(
+      i_cfg.laser_enable && i_laser_locked && settled
+  ))
+  else $error("mth_timebase: APPLIED of an A not taken in the clock before its launch");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && !o_shot.code_b && o_shot.laser_apply |-> o_shot.held_freq == $past(
+      i_freq_average
+  ))
+  else $error("mth_timebase: corrected A without the frequency average");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && !o_shot.laser_apply && !(o_shot.code_b && check_with_a) |-> o_shot.held_freq
+      == $past(
+      i_track_freq
+  ))
+  else $error("mth_timebase: uncorrected launch without the latest estimate");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && o_shot.code_b && check_with_a |-> check_held == check_previous_held_r)
+  else $error("mth_timebase: B without the held values of its A");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && o_shot.code_b && !check_with_a |-> !o_shot.laser_apply)
+  else $error("mth_timebase: APPLIED set for a B without its A");
 
   // cover points, registered first since the simulator samples input terms late
   logic cover_pps_one_early_r;
@@ -505,6 +548,8 @@ module mth_timebase
   logic cover_launch_skipped_pending_r;
   logic cover_launch_cancelled_r;
   logic cover_seconds_set_at_wrap_r;
+  logic cover_b_without_a_r;
+  logic cover_laser_applied_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -518,6 +563,8 @@ module mth_timebase
       cover_launch_skipped_pending_r <= 1'b0;
       cover_launch_cancelled_r <= 1'b0;
       cover_seconds_set_at_wrap_r <= 1'b0;
+      cover_b_without_a_r <= 1'b0;
+      cover_laser_applied_r <= 1'b0;
     end else begin
       cover_pps_one_early_r <= lock_fail && pps_edge && tick_last;
       cover_pps_one_late_r <= lock_fail && pps_edge && (ticks_r == TICKS_W'(1));
@@ -529,6 +576,8 @@ module mth_timebase
       cover_launch_skipped_pending_r <= skip && !cancel && launch_armed_r;
       cover_launch_cancelled_r <= launch_armed_r && cancel;
       cover_seconds_set_at_wrap_r <= tick_last && seconds_load && !origin;
+      cover_b_without_a_r <= fire && launch_index_r[0] && take_loops;
+      cover_laser_applied_r <= fire && apply;
     end
   end
 
@@ -552,6 +601,10 @@ module mth_timebase
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_launch_cancelled_r);
   cover_seconds_set_at_wrap :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_seconds_set_at_wrap_r);
+  cover_b_without_a :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_without_a_r);
+  cover_laser_applied :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_laser_applied_r);
 `endif
 
 endmodule

@@ -39,10 +39,10 @@ Ports
    * - ``i_track_delay``, ``i_track_freq``, ``i_timing_locked``
      - 16, 24, 1
      - Loop values, copied into the record at an A launch.
-   * - ``i_freq_average``
-     - 24
-     - ``o_freq_average`` of mth_carrier, the held frequency of a corrected
-       pair.
+   * - ``i_freq_average``, ``i_average_count``
+     - 24, 16
+     - ``o_freq_average`` and ``o_average_count`` of mth_carrier. The
+       average is the held frequency of a corrected pair.
    * - ``i_laser_locked``
      - 1
      - ``o_locked`` of mth_laser.
@@ -68,6 +68,10 @@ Ports
      - 13
      - ``EV_REF_FAULT``, ``EV_LOST_LOCK`` and ``EV_LAUNCH_SKIP``. The other
        bits are 0.
+   * - ``o_laser_settled``
+     - 1
+     - ``LASER_STATUS.SETTLED``: ``i_average_count`` >= 2^k, with k the
+       ``LASER_AVERAGE.SHIFT`` of ``i_cfg``, in the same clock.
 
 Time and checks
 ---------------
@@ -75,9 +79,8 @@ Time and checks
 Ticks and seconds run in two registers with a precomputed seconds + 1, so a
 wrap needs no adder. The origin clock itself must read tick 0, so
 ``o_time``, ``o_running`` and, for a ``GRID_OFFSET`` of 0, ``o_pair_boundary``
-are muxed from ``i_pps`` after the registers. The held frequency of
-``o_shot`` is muxed after its register as well (see Launch pipeline).
-Everything else is registered.
+are muxed from ``i_pps`` after the registers. ``o_laser_settled`` is a
+compare of two inputs. Everything else is registered, ``o_shot`` included.
 The origin is armed in the clock after ``i_enable`` is first seen high or
 after a RESYNC pulse while enabled, so a PPS edge in the clock of the enable
 write itself is not an origin.
@@ -112,6 +115,8 @@ so the launch falls exactly ``GRID_LAUNCH_DELAY`` clocks after its point.
      - Skip decision.
    * - G + 3
      - ``EV_LAUNCH_SKIP`` for a skipped point.
+   * - G + D - 1
+     - The record takes its inputs (see below).
    * - G + D
      - Launch (D is the copied ``GRID_LAUNCH_DELAY``). ``o_launch`` is high,
        ``o_shot`` changes, ``o_ao_gate`` rises and ``o_code_bit`` carries
@@ -119,17 +124,27 @@ so the launch falls exactly ``GRID_LAUNCH_DELAY`` clocks after its point.
    * - G + D + 8N - 1
      - Last clock of the code. ``o_ao_gate`` falls in the next clock.
 
-The record takes ``i_cfg``, ``i_track_delay``, ``i_track_freq``,
-``i_freq_average`` and ``i_timing_locked`` from the clock before the launch.
-The held frequency of an A is the copied ``i_freq_average`` when the
-``LASER.ENABLE`` of the record is set and ``i_laser_locked`` is 1 in the
-launch clock, and the copied ``i_track_freq`` otherwise. This is the
-condition under which mth_laser applies the correction to the pair, taken
-in the same clock. Because ``i_laser_locked`` of the launch clock itself is
-used, the choice is muxed after the record register and held in a register
-of its own from the next clock on. A B repeats the held values of the latest
-A, also when that A belongs to an earlier pair. The shot number of the first
-launch after reset is 0. The launch time is the time of the launch clock.
+The record is loaded at the edge that starts the launch clock, so every
+input that it takes is sampled in the clock before ``o_launch`` is high
+(G + D - 1): ``i_cfg``, ``i_track_delay``, ``i_track_freq``,
+``i_freq_average``, ``i_timing_locked``, ``i_laser_locked`` and
+``i_average_count``. An A sets APPLIED (``laser_apply``) when, in that
+clock, ``LASER.ENABLE`` of ``i_cfg`` is set, ``i_laser_locked`` is 1 and the
+average is settled (the value of ``o_laser_settled``). Its held frequency is
+``i_freq_average`` when APPLIED is set and ``i_track_freq`` otherwise, chosen
+in front of the record register from the same bit. A lock or settled
+change first seen in clock G + D - 1 therefore decides the pair, and one
+first seen in the launch clock G + D does not. mth_laser takes APPLIED from
+the record in the launch clock.
+
+A B whose previous launch was the A of the same pair number repeats the held
+delay, held frequency, unlocked bit and APPLIED of that A. Any other B (a B
+without its A) takes the held delay, ``i_track_freq`` and the unlocked bit
+from the clock before its own launch, and APPLIED 0. This happens after a
+skipped A point. Because the first point after an origin is an A and is
+never skipped, a B never follows an A of an earlier origin, and the pair
+number alone decides. The shot number of the first launch after reset is 0.
+The launch time is the time of the launch clock.
 
 A RESYNC pulse or a low ``i_enable`` cancels the armed launch and the
 decisions in flight. Points from two clocks before that clock on are neither
@@ -154,7 +169,8 @@ The unit testbench (``dv/unit/timebase``) runs at a ``CLOCKS_PER_SECOND`` of
 20,000 and holds a clock-by-clock model of this page and the interface
 specification. Every clock it compares ``o_launch``, ``o_code_bit``,
 ``o_ao_gate``, ``o_pair_boundary``, ``o_running``, ``o_time``, the status
-bits and ``o_events``, and every record field at each launch. The Golay chips
+bits, ``o_laser_settled`` and ``o_events``, and every record field at each
+launch. The Golay chips
 come from a recursive concatenation in the testbench. Launch clocks are also
 compared with grid points computed from the observed PPS clock alone.
 
@@ -187,8 +203,20 @@ compared with grid points computed from the observed PPS clock alone.
      - reset during a 512-chip code, four times
      - outputs low in reset and in its first clock, no stale launch
    * - ``timebase_held_average``
-     - ``LASER.ENABLE`` and ``i_laser_locked`` changed every few clocks
-       around 162 launches
+     - ``LASER.ENABLE``, ``i_laser_locked`` and ``i_average_count`` around
+       2^k changed every few clocks, k of 0, 3, 6 and 15, 162 launches
      - every record as modelled, A launches seen for each of the eight
-       combinations of enable, lock before the launch and lock in it, and
-       34 B launches whose own bank and lock would choose the other source
+       combinations of enable, lock and settled (6 to 13 each), and 14 of
+       81 B launches whose own values would decide otherwise
+   * - ``timebase_apply_clock``
+     - ``i_laser_locked`` or the settled average changed for one clock at
+       G + D - 2, G + D - 1, G + D and G + D + 1 of an A launch, from a
+       level of 0 and of 1, 8 A launches each way
+     - APPLIED and the held frequency followed clock G + D - 1 in all 128
+   * - ``timebase_b_without_a``
+     - A bank change at a pair boundary to a spacing of 1,152 at a period of
+       696, then a resync to a spacing of 1,840, which launches every third
+       point
+     - 29 and 15 B launches without their A, each with APPLIED 0 and the
+       loop values of the clock before its own launch, none of the launch
+       before it

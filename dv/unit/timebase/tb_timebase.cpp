@@ -76,7 +76,13 @@ struct Inputs {
   bool timing_locked = false;
   uint32_t freq_average = 0;
   bool laser_locked = false;
+  uint32_t average_count = 0;
 };
+
+// the frequency average has taken 2^k updates, k of the bank
+bool settled(const Inputs &in) {
+  return in.average_count >= (1u << in.cfg.at("laser_average"));
+}
 
 struct Record {
   uint32_t shot, pair;
@@ -84,6 +90,7 @@ struct Record {
   uint32_t seconds, ticks;
   uint32_t held_delay, held_freq;
   bool unlocked;
+  bool laser_apply;
   bool pps_failed, ref_failed;
   Cfg cfg;
 };
@@ -259,13 +266,17 @@ class Model {
       record.cfg = before.cfg;
       record.pps_failed = pps_failed;
       record.ref_failed = ref_failed;
-      if (!record.code_b) {
+      // a B keeps the values of its A only when the launch before it was that A
+      with_a = record.code_b && previous_a && previous_pair == record.pair;
+      if (!with_a) {
+        record.laser_apply = !record.code_b && before.cfg.at("laser_enable") &&
+                             before.laser_locked && settled(before);
         record.held_delay = before.track_delay;
-        // the laser lock is the one of the launch clock, unlike the rest
-        bool average = before.cfg.at("laser_enable") && in.laser_locked;
-        record.held_freq = average ? before.freq_average : before.track_freq;
+        record.held_freq = record.laser_apply ? before.freq_average : before.track_freq;
         record.unlocked = !before.timing_locked;
       }
+      previous_a = !record.code_b;
+      previous_pair = record.pair;
       code_on = true;
       code_start = now;
       code_b = record.code_b;
@@ -293,6 +304,15 @@ class Model {
     }
     running = in.enable && (running || origin);
     before_enable = in.enable;
+    settled_out = settled(in);
+  }
+
+  // clock and grid index of the next launch already decided
+  bool next_launch(uint64_t &clock, uint64_t &index) const {
+    if (launches.empty()) return false;
+    clock = launches.front().clock;
+    index = launches.front().index;
+    return true;
   }
 
   // outputs of the clock
@@ -300,6 +320,8 @@ class Model {
   bool pps_failed = false, ref_failed = false, boundary_before = false;
   bool gate = false, code_bit = false;
   bool lost_lock = false, ref_fault = false;
+  bool settled_out = false;
+  bool with_a = false;
   uint32_t events = 0;
   uint32_t time_ticks = 0, time_seconds = 0;
   Record record{};
@@ -335,19 +357,23 @@ class Model {
   bool code_on = false, code_b = false;
   uint64_t code_start = 0;
   std::vector<int> code_a_chips, code_b_chips;
+  bool previous_a = false;
+  uint32_t previous_pair = 0;
 };
 
 class Bench {
  public:
   // the context takes the arguments before the model exists, so that the
   // random reset values apply to it
-  Bench(uint32_t seed, int argc, char **argv) : rng(seed), laser_rng(seed + 0x1a5e7u) {
+  Bench(uint32_t seed, int argc, char **argv)
+      : rng(seed), laser_rng(seed + 0x1a5e7u), average_rng(seed + 0x5e771eu) {
     context.reset(new VerilatedContext);
     context->commandArgs(argc, argv);
     top.reset(new Vmth_timebase(context.get()));
     in.cfg.at("code_log2") = 6;
     in.cfg.at("round_trip") = 64;
     in.cfg.at("guard") = 16;
+    in.cfg.at("laser_average") = 6;
   }
 
   ~Bench() { top->final(); }
@@ -361,7 +387,15 @@ class Bench {
     in.track_freq = rng() & 0xFFFFFF;
     if ((rng() % 64) == 0) in.timing_locked = !in.timing_locked;
     in.freq_average = laser_rng() & 0xFFFFFF;
-    if ((laser_rng() % laser_toggle) == 0) in.laser_locked = !in.laser_locked;
+    if (laser_random) {
+      if ((laser_rng() % laser_toggle) == 0) in.laser_locked = !in.laser_locked;
+      // counts just below and at 2^k, so that settled changes as often as the lock
+      if ((average_rng() % laser_toggle) == 0) {
+        uint32_t limit = 1u << in.cfg.at("laser_average");
+        in.average_count = (average_rng() % 8 == 0) ? (average_rng() & 0xFFFF)
+                                                   : limit - 1 + (average_rng() & 1);
+      }
+    }
     apply();
     top->i_clk = 0;
     top->eval();
@@ -428,12 +462,18 @@ class Bench {
   Model model;
   std::mt19937 rng;
   std::mt19937 laser_rng;
+  std::mt19937 average_rng;
+  bool laser_random = true;
   uint32_t laser_toggle = 64;
   uint64_t cycle = 0;
   uint64_t launches = 0, skips = 0, lost_events = 0, ref_events = 0, boundaries = 0;
-  // A launches by bank enable, lock before the launch and lock in the launch clock
+  // A launches by bank enable, lock and settled average in the clock before the launch
   uint64_t held_kinds[2][2][2] = {};
-  uint64_t b_copies = 0, b_copies_across = 0;
+  uint64_t b_copies = 0, b_copies_across = 0, b_alone = 0, applied = 0;
+  // the latest launch: its record and the inputs of the clock before it
+  Record last_record{};
+  Inputs last_before;
+  bool last_with_a = false;
   std::vector<uint64_t> launch_clocks;
   std::vector<uint64_t> launch_pulses;
   bool modelled = false;
@@ -468,6 +508,7 @@ class Bench {
     top->i_timing_locked = in.timing_locked;
     top->i_freq_average = in.freq_average;
     top->i_laser_locked = in.laser_locked;
+    top->i_average_count = in.average_count;
   }
 
   void compare() {
@@ -491,6 +532,8 @@ class Bench {
           model.ref_fault);
     check(top->o_events == model.events, "o_events 0x%x, expected 0x%x", top->o_events,
           model.events);
+    check(top->o_laser_settled == model.settled_out, "o_laser_settled %d, expected %d",
+          top->o_laser_settled, model.settled_out);
     uint32_t ticks = (uint32_t)top->o_time;
     uint32_t seconds = (uint32_t)(top->o_time >> 32);
     check(ticks == model.time_ticks && seconds == model.time_seconds,
@@ -517,18 +560,20 @@ class Bench {
   }
 
   void count_held() {
+    bool own = before.cfg.at("laser_enable") && before.laser_locked && settled(before);
     if (!model.record.code_b) {
-      held_kinds[before.cfg.at("laser_enable")][before.laser_locked][in.laser_locked]++;
-      a_average = before.cfg.at("laser_enable") && in.laser_locked;
-      have_a = true;
-    } else if (have_a) {
+      held_kinds[before.cfg.at("laser_enable")][before.laser_locked][settled(before)]++;
+    } else if (model.with_a) {
       b_copies++;
-      bool average = before.cfg.at("laser_enable") && in.laser_locked;
-      if (average != a_average) b_copies_across++;
+      if (own != model.record.laser_apply) b_copies_across++;
+    } else {
+      b_alone++;
     }
+    if (model.record.laser_apply) applied++;
+    last_record = model.record;
+    last_before = before;
+    last_with_a = model.with_a;
   }
-
-  bool have_a = false, a_average = false;
 
   void compare_record() {
     const auto &shot = top->o_shot;
@@ -548,6 +593,7 @@ class Bench {
     got.held_delay = (uint32_t)take(16);
     got.held_freq = (uint32_t)take(24);
     got.unlocked = take(1);
+    got.laser_apply = take(1);
     got.cfg = Cfg::unpack(shot, 0);
     const Record &want = model.record;
     check(got.shot == want.shot, "record shot %u, expected %u", got.shot, want.shot);
@@ -561,6 +607,8 @@ class Bench {
           want.held_freq);
     check(got.unlocked == want.unlocked, "record unlocked %d, expected %d", got.unlocked,
           want.unlocked);
+    check(got.laser_apply == want.laser_apply, "record laser_apply %d, expected %d",
+          got.laser_apply, want.laser_apply);
     check(got.pps_failed == want.pps_failed && got.ref_failed == want.ref_failed,
           "record failed checks %d %d, expected %d %d", got.pps_failed, got.ref_failed,
           want.pps_failed, want.ref_failed);
@@ -869,8 +917,9 @@ void test_reset(Bench &bench) {
   bench.run(2 * CLOCKS_PER_SECOND);
 }
 
-// held frequency of the A launches with LASER.ENABLE and the laser lock
-// changing every few clocks, and its copy in the B launches
+// APPLIED and the held frequency of the A launches with LASER.ENABLE, the
+// laser lock and the average count changing every few clocks, and their copy
+// in the B launches
 void test_held_average(Bench &bench) {
   bench.reset(3);
   bench.laser_toggle = 2;
@@ -878,28 +927,181 @@ void test_held_average(Bench &bench) {
   bench.in.offset = 50 + bench.rng() % 500;
   bench.in.launch_delay = 8 + bench.rng() % 100;
   bench.in.cfg.at("code_log2") = 6;
+  const int shifts[] = {0, 3, 6, 15};
   bench.run(20);
   bench.in.enable = true;
   for (uint64_t count = 0; count < 10 * CLOCKS_PER_SECOND; count++) {
     bench.pps_and_tick();
     bench.clock();
     if (bench.laser_rng() % 300 == 0) bench.in.cfg.at("laser_enable") ^= 1;
+    if (bench.laser_rng() % 700 == 0) bench.in.cfg.at("laser_average") = shifts[bench.laser_rng() % 4];
   }
   const char *names[2] = {"0", "1"};
   for (int enable = 0; enable < 2; enable++) {
     for (int locked = 0; locked < 2; locked++) {
-      for (int launch_locked = 0; launch_locked < 2; launch_locked++) {
-        uint64_t count = bench.held_kinds[enable][locked][launch_locked];
-        note("A launches with enable %s, lock %s before the launch and %s in it: %llu",
-             names[enable], names[locked], names[launch_locked], (unsigned long long)count);
-        check(count > 0, "no A launch with enable %d, lock %d before and %d in the launch clock",
-              enable, locked, launch_locked);
+      for (int average = 0; average < 2; average++) {
+        uint64_t count = bench.held_kinds[enable][locked][average];
+        note("A launches with enable %s, lock %s and settled %s before the launch: %llu",
+             names[enable], names[locked], names[average], (unsigned long long)count);
+        check(count > 0, "no A launch with enable %d, lock %d and settled %d", enable, locked,
+              average);
       }
     }
   }
-  note("B launches %llu, %llu of them with a bank and lock that would choose the other source",
+  note("B launches %llu, %llu of them with a bank, lock and average that would decide otherwise",
        (unsigned long long)bench.b_copies, (unsigned long long)bench.b_copies_across);
-  check(bench.b_copies_across > 0, "no B launch whose own bank and lock differ from its A's");
+  check(bench.b_copies_across > 0, "no B launch whose own decision differs from its A's");
+  check(bench.applied > 0, "no launch with APPLIED");
+}
+
+// APPLIED of an A against a one-clock change of the lock or of the settled
+// average two clocks before the launch clock, one clock before it (the clock
+// the record takes), in it and one clock after it, each way
+void test_apply_clock(Bench &bench) {
+  bench.reset(3);
+  bench.laser_random = false;
+  bench.in.period = 1235;
+  bench.in.offset = 50 + bench.rng() % 500;
+  bench.in.launch_delay = 40;
+  bench.in.cfg.at("code_log2") = 6;
+  bench.in.cfg.at("laser_enable") = 1;
+  bench.in.cfg.at("laser_average") = 6;
+  const uint32_t limit = 1u << 6;
+  bench.run(20);
+  bench.in.enable = true;
+
+  // plan of the next A: signal (0 lock, 1 settled), position from -2 to +1
+  // around the launch clock, level outside the changed clock
+  const char *signals[2] = {"lock", "settled"};
+  uint64_t seen[2][4][2] = {};
+  uint64_t plan = 0;
+  uint64_t planned_clock = 0;
+  int signal = 0, position = 0, level = 0;
+  bool planned = false;
+  uint64_t checked = 0;
+  while (checked < 8 * 16) {
+    uint64_t clock = 0, index = 0;
+    if (!planned && bench.model.next_launch(clock, index) && index % 2 == 0 &&
+        clock > bench.cycle + 4) {
+      planned = true;
+      planned_clock = clock;
+      signal = plan % 2;
+      position = (int)((plan / 2) % 4) - 2;
+      level = (plan / 8) % 2;
+      plan++;
+    }
+    bool lock = true, average = true;
+    if (planned) {
+      bool changed = bench.cycle == planned_clock + position;
+      bool value = changed ? !level : level;
+      if (signal == 0) lock = value; else average = value;
+    }
+    bench.in.laser_locked = lock;
+    bench.in.average_count = average ? limit + (bench.rng() % 4) : limit - 1 - (bench.rng() % 4);
+    bench.pps_and_tick();
+    bench.clock();
+    if (planned && bench.cycle == planned_clock + 2) {
+      planned = false;
+      const Record &record = bench.last_record;
+      bool want = position == -1 ? !level : level;
+      check(!record.code_b, "planned launch is a B");
+      check(record.laser_apply == want, "%s changed at launch %+d with level %d: APPLIED %d",
+            signals[signal], position, level, record.laser_apply);
+      uint32_t freq = want ? bench.last_before.freq_average : bench.last_before.track_freq;
+      check(record.held_freq == freq, "%s changed at launch %+d: held frequency 0x%x, expected 0x%x",
+            signals[signal], position, record.held_freq, freq);
+      seen[signal][position + 2][level]++;
+      checked++;
+    }
+  }
+  for (int which = 0; which < 2; which++) {
+    for (int at = 0; at < 4; at++) {
+      note("%s changed for one clock at launch %+d: %llu and %llu A launches from levels 0 and 1",
+           signals[which], at - 2, (unsigned long long)seen[which][at][0],
+           (unsigned long long)seen[which][at][1]);
+      check(seen[which][at][0] > 0 && seen[which][at][1] > 0, "%s at launch %+d not run both ways",
+            signals[which], at - 2);
+    }
+  }
+}
+
+// B launches without their A: Bs alone after a bank change that skips the A
+// points, then after a resync a spacing that launches every third point, so
+// each B follows the A of another pair
+void test_b_without_a(Bench &bench) {
+  bench.reset(3);
+  bench.laser_random = false;
+  bench.in.laser_locked = true;
+  bench.in.average_count = 0xFFFF;
+  bench.in.period = 696;
+  bench.in.offset = 10;
+  bench.in.launch_delay = 20;
+  bench.in.cfg.at("code_log2") = 6;
+  bench.in.cfg.at("round_trip") = 7;
+  bench.in.cfg.at("guard") = 16;
+  bench.in.cfg.at("laser_enable") = 1;
+  bench.run(20);
+  bench.in.enable = true;
+
+  // a B launch alone must carry its own clock's loop values, never those of
+  // the launch before it
+  uint64_t alone = 0, paired = 0;
+  auto watch = [&](uint64_t clocks) {
+    for (uint64_t count = 0; count < clocks; count++) {
+      bench.pps_and_tick();
+      Record previous = bench.last_record;
+      uint64_t launches = bench.launches;
+      bench.clock();
+      if (bench.launches == launches) continue;
+      const Record &record = bench.last_record;
+      if (!record.code_b) continue;
+      if (bench.last_with_a) {
+        paired++;
+        continue;
+      }
+      alone++;
+      check(!record.laser_apply, "B alone of pair %u with APPLIED", record.pair);
+      check(record.held_delay == bench.last_before.track_delay &&
+                record.held_freq == bench.last_before.track_freq,
+            "B alone of pair %u: held values not those of its own launch clock", record.pair);
+      check(record.held_freq != previous.held_freq || record.held_delay != previous.held_delay,
+            "B alone of pair %u repeats the held values of the launch before it", record.pair);
+    }
+  };
+
+  // pairs, then spacing 8 * (64 + 64 + 16) = 1152 from a pair boundary on:
+  // every A point lies one period after a B launch
+  watch(CLOCKS_PER_SECOND + CLOCKS_PER_SECOND / 2);
+  uint64_t applied = bench.applied;
+  check(applied > 0 && alone == 0, "before the bank change: %llu applied, %llu B alone",
+        (unsigned long long)applied, (unsigned long long)alone);
+  bool boundary = false;
+  while (!boundary) {
+    bench.pps_and_tick();
+    boundary = bench.top->o_pair_boundary;
+    bench.clock();
+  }
+  bench.in.cfg.at("round_trip") = 64;
+  watch(2 * CLOCKS_PER_SECOND);
+  uint64_t after_commit = alone;
+  note("bank change that skips the A points: %llu B launches alone", (unsigned long long)alone);
+  check(after_commit > 10, "bank change: %llu B launches alone", (unsigned long long)after_commit);
+
+  // pairs again, then a resync with spacing 8 * (150 + 64 + 16) = 1840,
+  // between two and three periods
+  bench.in.cfg.at("round_trip") = 7;
+  watch(CLOCKS_PER_SECOND / 2);
+  uint64_t paired_before = paired;
+  check(paired_before > 0, "no pairs after the bank change back");
+  bench.in.cfg.at("round_trip") = 150;
+  bench.in.resync = true;
+  watch(4 * CLOCKS_PER_SECOND);
+  note("resync at spacing 1840: %llu B launches alone after the A of another pair",
+       (unsigned long long)(alone - after_commit));
+  check(alone - after_commit > 10, "resync: %llu B launches alone",
+        (unsigned long long)(alone - after_commit));
+  check(paired == paired_before, "resync: %llu B launches with their A at spacing 1840",
+        (unsigned long long)(paired - paired_before));
 }
 
 }  // namespace
@@ -915,7 +1117,8 @@ int main(int argc, char **argv) {
   const std::map<std::string, void (*)(Bench &)> tests = {
       {"grid", test_grid},     {"pps", test_pps},       {"ref", test_ref},
       {"skip", test_skip},     {"resync", test_resync}, {"reset", test_reset},
-      {"held_average", test_held_average}};
+      {"held_average", test_held_average}, {"apply_clock", test_apply_clock},
+      {"b_without_a", test_b_without_a}};
   run_test(tests, test, bench);
   note("%llu launches, %llu boundaries, %llu skips, %llu lost-lock, %llu ref faults",
        (unsigned long long)bench.launches, (unsigned long long)bench.boundaries,
