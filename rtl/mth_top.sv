@@ -270,6 +270,8 @@ module mth_top
   );
 
   // launch grid and codes
+  logic [LASER_AVERAGE_COUNT_W-1:0] average_count;
+
   mth_timebase #(
       .CLOCKS_PER_SECOND(CLOCKS_PER_SECOND)
   ) u_timebase (
@@ -286,6 +288,7 @@ module mth_top
       .i_track_delay(track_delay),
       .i_track_freq(track_freq),
       .i_freq_average(freq_average),
+      .i_average_count(average_count),
       .i_timing_locked(timing_locked),
       .i_laser_locked(laser_status.locked),
       .o_code_bit(o_code_bit),
@@ -297,7 +300,8 @@ module mth_top
       .o_time(now),
       .o_lost_lock(lost_lock),
       .o_ref_fault(ref_fault),
-      .o_events(timebase_events)
+      .o_events(timebase_events),
+      .o_laser_settled(laser_status.settled)
   );
 
   // reference lane
@@ -362,6 +366,7 @@ module mth_top
       .o_result_offset(result_offset),
       .o_track_freq(track_freq),
       .o_freq_average(freq_average),
+      .o_average_count(average_count),
       .o_burst_valid(burst_valid),
       .o_burst(burst)
   );
