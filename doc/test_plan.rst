@@ -64,11 +64,12 @@ lighting the aux lane leaves every other lane unchanged.
      - 100 Hz
    * - ``top_s_random``
      - 300 Hz
-   * - ``top_random``, ``top_s_frames``
+   * - ``top_random``, ``top_s_frames``, ``top_s_laser_off``
      - 500 Hz
    * - ``top_phase_error``, ``top_phase_error_bins``, ``top_s_full_load``
      - 1 kHz
-   * - ``top_frames``, ``port_frames``
+   * - ``top_frames``, ``port_frames``, ``port_settled``,
+       ``top_s_laser_frames``
      - 2 kHz
    * - ``top_s_laser_target``
      - 5 kHz
@@ -192,6 +193,15 @@ Registers and commit
    * - Reset values, access types, unmapped addresses, reserved bits and
        ignored strobes, the register header.
      - ``regs_access``, ``top_registers``
+     - (checked by both cases)
+   * - From the ports alone: ``VERSION`` 0x00000102, every bank word's reset
+       value and reserved bits with ``LASER_AVERAGE`` at staging 0x0180 and
+       active 0x0280, a read-only active bank, a refused commit that copies
+       nothing, and commits of ``LASER_AVERAGE.SHIFT`` 15 and 0. Every
+       unmapped offset of both banks reads 0 and ignores a write of all
+       ones, before and after a commit of a bank without zero words. A write
+       and a read in the first clock after reset, twice.
+     - ``port_registers``, ``port_s_registers``
      - (checked by both cases)
    * - Refused writes: launch delay floor, ring registers while enabled or
        busy, out-of-range values, staging writes while ``PENDING`` is 1.
@@ -515,42 +525,97 @@ Sensing path
        (fiber 7 without light in S) LOCK_LOST is 1 and both skip counts equal
        the chips of the window. When fiber 7 carries sensing light only the
        skip counts' bound and LOCK_LOST before the earliest possible lock are
-       fixed without the bit-true model, and only these are checked.
+       fixed without the bit-true model, and only these are checked, except
+       in ``top_s_laser_off``, which compares every trailer with the model.
      - Every ``top_s_*`` and ``port_*`` case
      - (checked by the cases)
+   * - S with the correction off (``LASER.ENABLE`` 0, ``LASER_AVERAGE.SHIFT``
+       2) and all eight fibers, lane 8 carrying fiber 7's reflectors into its
+       own fs/6 mth_ddc and into the fs/4 aux mth_ddc. Every frame word
+       equals the bit-true model without the correction, every trailer
+       equals the bit-true mth_laser run on the recorded aux dumps, and
+       every pair holds the latest estimate although the average settles
+       after four updates. ``COUNT[13]`` stays 0. Commits of the correction
+       with ``FIBERS`` 0xFF and 0x80 while running are refused with cause 11
+       and leave the active bank and the epoch.
+     - ``top_s_laser_off``
+     - (checked by the case)
+   * - Held values of every frame of an S laser case, from the registers
+       alone. Before every launch, after its pair boundary, the host reads
+       ``LOOP_FREQ``, ``LOOP_DELAY`` and ``LASER_STATUS``, and reads
+       ``LASER_STATUS`` again just after the launch. A changed
+       ``LOOP_FREQ`` is one update of the frequency average and an unchanged
+       one may hide an update of equal value, so the testbench keeps every
+       update count that the reads allow, each with its average formed by
+       the arithmetic of the interface specification. ``SETTLED`` must match
+       wherever the counts agree. A frame is APPLIED exactly when its bank
+       enables the correction and LOCKED and the settled average hold in
+       its A launch clock. An applied frame holds one of the averages, and
+       every other frame holds the ``LOOP_FREQ`` of its A launch.
+     - ``top_s_laser_off``, ``top_s_laser_frames``, ``top_s_laser_full``,
+       ``top_s_laser_strain``, ``top_s_laser_target``
+     - (checked by the cases)
+   * - ``LASER_STATUS.SETTLED`` before every launch against the updates
+       that ``LOOP_FREQ`` shows, with ``LASER_AVERAGE.SHIFT`` 3 and then 5,
+       0, 15 and 1 committed while running, so that it rises and falls with
+       the shift of the active bank. The correction is enabled on a dark aux
+       lane, so every pair is degraded, holds the latest estimate although
+       the average has settled, and equals the model without the
+       correction.
+     - ``port_settled``
+     - (checked by the case)
    * - In S a commit of the correction with fiber 7 enabled is refused with
        cause 11, and one with ``LASER.BANDWIDTH`` of 0, 1 or 15 with cause
-       12, leaving the active bank and the epoch. Bandwidths 2 and 14 are
-       taken. With the correction on a dark aux lane every complete pair is
+       12, leaving the active bank, ``LASER_AVERAGE`` included, and the
+       epoch. Bandwidths 2 and 14 are taken with their ``LASER_AVERAGE``.
+       With the correction on a dark aux lane every complete pair is
        degraded (event 13) and left uncorrected, and its frame equals the
        bit-true chain without the correction.
      - ``top_s_laser_refused``
      - (checked by the case)
    * - S at full load with the correction: 1,792 sensors, 256 on each of
-       fibers 0 to 6, which is the most the block takes with fiber 7
-       disabled, 512-chip codes and a 20 kHz grid. After the lock every pair
-       is corrected without a skip and every frame is published.
-       ``LASER.BANDWIDTH`` is 2, a wide loop that locks within a few pairs,
-       because the case is about load and not about the loop's range.
+       fibers 0 to 6. This is the most a corrected S block takes, because
+       fiber 7's lane is the aux lane and check 11 refuses it while the
+       correction is enabled. 512-chip codes and a 20 kHz grid. Once LOCKED
+       and SETTLED read 1 every pair is corrected without a skip and every
+       frame is published. ``LASER.BANDWIDTH`` is 2 and
+       ``LASER_AVERAGE.SHIFT`` 3, a wide loop that locks within a few pairs
+       and an average over eight bursts, because the case is about load and
+       not about the loop's range.
      - ``top_s_laser_full``
+     - (checked by the case)
+   * - Frames and trailers with the correction against the bit-true chain,
+       a 2 kHz laser, ``LASER.BANDWIDTH`` 2 and ``LASER_AVERAGE.SHIFT`` 6,
+       so that the tracker locks about 14 pairs before the average settles.
+       The bit-true mth_laser runs on the recorded aux lane, and an A launch
+       is applied when the model's lock shows in its clock and the update
+       count has settled. Every trailer and every frame word must match, at
+       least 4 frames are locked with the average unsettled (DEGRADED
+       without APPLIED) and at least 8 are corrected.
+     - ``top_s_laser_frames``
      - (checked by the case)
    * - Strain tracking in S at a 100 Hz laser with the correction, under 20
        mrad rms over the corrected pairs, with ``LASER.BANDWIDTH`` 6 from the
-       bandwidth rule for a round trip of 110 chips. The pairs before the
-       lock give the figure without the correction.
+       bandwidth rule for a round trip of 110 chips. Every pair launched
+       once LOCKED and SETTLED read 1 is corrected. The pairs before give
+       the figure without the correction.
      - ``top_s_laser_strain``
      - (measured by the case)
    * - Laser-induced phase noise of S sensors over reflectors 80 chips apart
        (and 160), 64-chip codes, a 5 kHz laser, 60 dB aux SNR per chip, tau_a
-       of one chip and ``LASER.BANDWIDTH`` 6: at least 20 dB lower with the
-       correction. The run with the laser corrects the pairs after the lock
-       and leaves those before it uncorrected, and a run without the laser
-       on the same scatterers gives the reference phases. The
-       double-precision model reaches 17.8 dB, so the case is a known
-       failure. The case also reports the figures with the share of the
-       held frequency fitted out, because the frequency held for an
-       uncorrected pair follows the laser seen by the reference tap and
-       turns the two reflectors of a sensor by a ramp over its span.
+       of one chip, the aux beat at fs/4 plus 73 kHz, ``LASER.BANDWIDTH`` 6
+       and ``LASER_AVERAGE.SHIFT`` 6: at least 20 dB lower with the
+       correction over both spans. The run with the laser corrects the pairs
+       launched once the tracker is locked and the average settled, and
+       leaves those before uncorrected, and a run without the laser on the
+       same scatterers gives the reference phases. The double-precision
+       chain of the model study, run on the recorded samples of both runs
+       and driven by the block's launches, held delays, held frequencies,
+       launch phases and APPLIED, must reach a reduction within 1 dB of the
+       block's over each span. The case also reports the figures with the
+       share of the held frequency fitted out, because the frequency held
+       for an uncorrected pair follows the laser seen by the reference tap
+       and turns the two reflectors of a sensor by a ramp over its span.
      - ``top_s_laser_target``
      - (measured by the case)
    * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
@@ -910,7 +975,8 @@ Each reset is tested alone, in mid-traffic, with an access in the first clock
 after it: ``timebase_reset``, ``regs_reset``, ``regs_s_reset``,
 ``ddc_reset``, ``ddc_ref_reset``, ``ddc_fs4_reset``, ``derot_d_reset``,
 ``derot_s_reset``, ``golay_d_reset``, ``golay_s_reset``, ``laser_reset``,
-``dma_reset``, ``top_reset`` and ``top_s_reset``. ``phase_s_reset`` resets
+``dma_reset``, ``top_reset``, ``top_s_reset``, ``port_registers`` and
+``port_s_registers``. ``phase_s_reset`` resets
 mth_phase in mid-walk and walks the store again as it was.
 ``port_reset_states`` starts the whole design from 32 random power-up states
 and checks that every control output stays quiet after reset. The reset checks are made by the cases and by the assertions,
