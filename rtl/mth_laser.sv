@@ -533,7 +533,7 @@ module mth_laser
     end
   end
 
-  // o_locked follows the chip's o_valid, which is what an A launch decides on
+  // o_locked changes with the o_valid of its chip
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       locked_shown_r <= 1'b0;
@@ -563,13 +563,12 @@ module mth_laser
     end
   end
 
-  // shot decision, window and verdict, once the chip's lock is known
+  // shot record, window and verdict, once the chip's lock is known
   mth_laser_shot u_shot (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_launch(i_launch),
       .i_shot(i_shot),
-      .i_launch_locked(o_locked),
       .i_chip(pipe_r[SHOT_STEP]),
       .i_chip_locked(locked_r),
       .i_first(first_out_r),
@@ -643,6 +642,49 @@ module mth_laser
   a_locked_in_narrow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> stage_r == STAGE_NARROW)
   else $error("mth_laser: locked outside the narrow stage");
+
+  // The verdict's APPLIED is traced to the record of the launch before its B,
+  // which is the pair's A. The launches after that B up to its verdict are
+  // few, because the next chip 0 closes its window.
+  localparam int HISTORY = 4;
+
+  logic [HISTORY-1:0][SHOT_W-1:0] history_shot_r;
+  logic [HISTORY-1:0] history_a_r;
+  logic [HISTORY-1:0] history_apply_r;
+  logic [HISTORY-1:0] history_valid_r;
+  logic record_found;
+  logic record_apply;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      history_shot_r <= '0;
+      history_a_r <= '0;
+      history_apply_r <= '0;
+      history_valid_r <= '0;
+    end else if (i_launch) begin
+      history_shot_r <= {history_shot_r[HISTORY-2:0], i_shot.shot};
+      history_a_r <= {history_a_r[HISTORY-2:0], !i_shot.code_b};
+      history_apply_r <= {history_apply_r[HISTORY-2:0], i_shot.laser_apply};
+      history_valid_r <= {history_valid_r[HISTORY-2:0], 1'b1};
+    end
+  end
+
+  always_comb begin
+    record_found = 1'b0;
+    record_apply = 1'b0;
+    for (int entry = 0; entry < HISTORY - 1; entry++) begin
+      if (history_valid_r[entry+1] && !history_a_r[entry] && history_a_r[entry+1] &&
+          history_shot_r[entry] == o_verdict_shot) begin
+        record_found = 1'b1;
+        record_apply = history_apply_r[entry+1];
+      end
+    end
+  end
+
+  a_applied_from_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_verdict_valid |-> record_found && (o_verdict.applied == record_apply))
+  else $error("mth_laser: trailer APPLIED differs from laser_apply of the pair's A record");
 
   cover_laser_aid_to_wide :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

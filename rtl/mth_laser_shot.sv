@@ -5,7 +5,6 @@ module mth_laser_shot
     input  logic                        i_rst_n,
     input  logic                        i_launch,
     input  shot_t                       i_shot,
-    input  logic                        i_launch_locked,
     input  logic                        i_chip,
     input  logic                        i_chip_locked,
     input  logic                        i_first,
@@ -95,7 +94,7 @@ module mth_laser_shot
       if (!i_shot.code_b) begin
         launch_enable_r <= i_shot.cfg.laser_enable;
         launch_gain_r <= i_shot.cfg.laser_gain;
-        launch_applied_r <= i_shot.cfg.laser_enable && i_launch_locked;
+        launch_applied_r <= i_shot.laser_apply;
         launch_has_a_r <= 1'b0;
       end else begin
         launch_applied_r <= launch_applied_r && has_a;

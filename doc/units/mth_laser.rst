@@ -29,7 +29,8 @@ Ports
    * - ``i_shot``
      - in
      - ``shot_t``
-     - Shot record, taken in the launch clock.
+     - Shot record, taken in the launch clock. Its ``laser_apply`` bit
+       decides an A.
    * - ``i_cfg``
      - in
      - ``cfg_t``
@@ -67,7 +68,7 @@ Ports
    * - ``o_locked``
      - out
      - 1
-     - Lock indicator.
+     - Lock indicator, read by mth_timebase to form ``laser_apply``.
    * - ``o_stage``
      - out
      - 2
@@ -211,15 +212,25 @@ has held a mean residual below 1/16 turn over 1,024 chips, and it starts
 again from the aid when the mean reaches 1/8 turn, which a window in which
 more than half the chips are skipped does too.
 
+Counting the first chip after reset as chip 0, with chips 8 clocks apart and
+none skipped, the aid ends with chip 16,384, the narrow stage starts with
+chip 16,384 + 2^(s+1) and its first window ends 1,024 chips later. A
+tracker that holds its residual below the lock limit from there shows
+``o_locked`` first with chip 2^(s+1) + 17,408 (19,456 at ``BANDWIDTH`` 2 and
+8,406,016 at 14).
+
 Shots and the sum
 -----------------
 
 In the launch clock of an A, the unit records the shot's ``LASER.ENABLE``,
-``LASER.GAIN``, window and pair number, and decides the pair: it is
-*applied* when ``LASER.ENABLE`` is set and ``o_locked`` is 1 in that clock.
-A B takes the decision of its A when the previous launch was the A of the
-same pair number. Otherwise (a B without its A) it is not applied and gets
-no verdict.
+``LASER.GAIN``, window and pair number, and takes the decision of the pair
+from the record: the pair is *applied* when ``laser_apply`` is 1. mth_timebase
+forms that bit in the same clock from ``LASER.ENABLE``, ``o_locked`` and the
+frequency average, and uses it for the held frequency too, so the unit never
+consults its own lock indicator for the decision. A B takes the decision of
+its A when the previous launch was the A of the same pair number, and its
+own ``laser_apply`` is not read. Otherwise (a B without its A) it is not
+applied and gets no verdict.
 
 A B with its A takes the ``LASER.ENABLE``, ``LASER.GAIN`` and decision of
 its A, and its window and shot number from its own record.
@@ -264,7 +275,8 @@ of the B and the trailer word until the next verdict:
    * - [0]
      - ENABLED, ``LASER.ENABLE`` of the pair's bank.
    * - [1]
-     - APPLIED, the correction was applied to A and B.
+     - APPLIED, ``laser_apply`` of the A record, the correction was applied
+       to A and B.
    * - [2]
      - DEGRADED, ENABLED and any of: not APPLIED, LOCK_LOST, a skipped chip
        in either window.
@@ -279,8 +291,14 @@ of the B and the trailer word until the next verdict:
 
 The skip counts and LOCK_LOST are given whether or not the correction is
 enabled. ``o_degraded`` is raised with ``o_verdict_valid`` when DEGRADED is
-set. Verdicts are given for every pair whose A and B were launched, also
-for a pair that a later unit discards.
+set, so an enabled pair that was not applied (the tracker unlocked or the
+average not settled at its A launch) is DEGRADED and counted once as event
+13. Verdicts are given for every pair whose A and B were launched, also for
+a pair that a later unit discards.
+
+An assertion at the end of mth_laser keeps the record bits of the latest
+four launches and traces every verdict to the launch before its B, which
+must be an A. APPLIED must equal that A's ``laser_apply``.
 
 The window of A counts only when the A was the current shot just before
 its B. An A whose chip 0 never came, because a later launch cancelled its
@@ -307,7 +325,8 @@ before that of the next begins, which the minimum of 8 clocks between aux
 chips allows.
 
 ``o_locked`` changes in the clock of the ``o_valid`` of the chip that
-changes it, and a launch takes ``o_locked`` of its own clock. ``o_mag``
+changes it, and mth_timebase forms ``laser_apply`` of an A from ``o_locked``
+of the launch clock. ``o_mag``
 changes 9 clocks after the ``i_valid`` of its chip, ``o_stage`` and
 ``o_freq`` 11 clocks after it. A verdict is presented 12 clocks after the
 ``i_valid`` of the chip that ends the window.

@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <ctime>
 #include <deque>
 #include <functional>
 #include <map>
@@ -39,23 +40,34 @@ int field_lsb(const std::vector<Field> &fields, int base, const char *name) {
   std::exit(1);
 }
 
-const int CFG_BITS = total_width(CFG_FIELDS);
-const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
+// The shift of the frequency average ends cfg_t and the APPLIED bit ends the
+// record's own fields. They are appended where the shared lists lack them.
+std::vector<Field> with_last(std::vector<Field> fields, Field last) {
+  for (const Field &field : fields)
+    if (std::string(field.name) == last.name) return fields;
+  fields.push_back(last);
+  return fields;
+}
+
+const std::vector<Field> CFG_LIST = with_last(CFG_FIELDS, {"laser_average", 4});
+const std::vector<Field> SHOT_LIST = with_last(SHOT_FIELDS, {"laser_apply", 1});
+const int CFG_BITS = total_width(CFG_LIST);
+const int SHOT_BITS = total_width(SHOT_LIST) + CFG_BITS;
 
 template <class Words>
 void put_cfg(Words &words, int base, const char *name, uint64_t value) {
   int width = 0;
-  for (const Field &field : CFG_FIELDS)
+  for (const Field &field : CFG_LIST)
     if (std::string(field.name) == name) width = field.width;
-  put_bits(words, field_lsb(CFG_FIELDS, base, name), width, value);
+  put_bits(words, field_lsb(CFG_LIST, base, name), width, value);
 }
 
 template <class Words>
 void put_shot(Words &words, const char *name, uint64_t value) {
   int width = 0;
-  for (const Field &field : SHOT_FIELDS)
+  for (const Field &field : SHOT_LIST)
     if (std::string(field.name) == name) width = field.width;
-  put_bits(words, field_lsb(SHOT_FIELDS, CFG_BITS, name), width, value);
+  put_bits(words, field_lsb(SHOT_LIST, CFG_BITS, name), width, value);
 }
 
 template <class Port>
@@ -74,9 +86,15 @@ struct ChipEvent {
   bool weak = false;  // built below the skip level
 };
 
+// APPLIED of a launch record. LOCK forms it as the timebase does, from
+// LASER.ENABLE and o_locked in the A launch clock with the average settled,
+// and repeats it for a B with its A. ONE and ZERO set it whatever the lock.
+enum class Apply { LOCK, ONE, ZERO };
+
 struct LaunchEvent {
   uint64_t clock = 0;
   mth::LaserShot shot;
+  Apply apply = Apply::LOCK;
 };
 
 struct BankEvent {
@@ -163,11 +181,11 @@ class Scenario {
     chip_at(at, true);
   }
 
-  void launch_at(uint64_t at, const mth::LaserShot &shot) {
+  void launch_at(uint64_t at, const mth::LaserShot &shot, Apply apply = Apply::LOCK) {
     if (started) chips_until(at);
     mth::LaserShot record = shot;
     record.shot = shot_number++;
-    launches.push_back({at, record});
+    launches.push_back({at, record, apply});
     if (clock <= at) clock = at + 1;
   }
 
@@ -233,10 +251,111 @@ struct Seen {
   mth::LaserOut model;
 };
 
+struct LaunchSeen {
+  uint64_t clock = 0;
+  mth::LaserShot shot;
+  bool record_apply = false;
+  bool locked = false;  // o_locked in the launch clock
+};
+
+// stage or lock indicator of a chip differing from the chip before
+struct StatusChange {
+  uint64_t chip = 0;
+  uint64_t chip_clock = 0;
+  mth::LaserStatus status;
+};
+
 struct Result {
   std::vector<Seen> outputs;
   std::vector<mth::LaserVerdict> verdicts;
   std::vector<uint64_t> locked_changes;  // clocks in which o_locked toggled
+  std::vector<LaunchSeen> launches;
+  std::vector<StatusChange> changes;
+  uint64_t output_count = 0;
+  mth::LaserStatus last_status;
+};
+
+// The unit decides a pair from the APPLIED bit of the A record, where the
+// model decides from its own lock indicator. This layer takes the model's
+// residuals and skips, keeps the sum of the current shot and gives the angle
+// and the verdict word of the record's decision.
+class Decision {
+ public:
+  void reset() {
+    last_ = Record();
+    current_ = Record();
+    sum_ = 0;
+  }
+
+  // APPLIED of the record, from the rule of the launch and o_locked
+  bool launch(const LaunchEvent &launch, bool locked) {
+    const mth::LaserShot &shot = launch.shot;
+    bool has_a = last_.valid && !last_.code_b && last_.pair == shot.pair;
+    Record record;
+    record.valid = true;
+    record.code_b = shot.code_b;
+    record.pair = shot.pair;
+    switch (launch.apply) {
+      case Apply::ONE: record.bit = true; break;
+      case Apply::ZERO: record.bit = false; break;
+      default: record.bit = shot.code_b ? has_a && last_.bit : shot.enable && locked; break;
+    }
+    if (!shot.code_b) {
+      record.applied = record.bit;
+      record.gain = shot.gain;
+    } else if (has_a) {
+      record.applied = last_.applied;
+      record.gain = last_.gain;
+      applied_b_[shot.shot] = record.applied;
+    } else {
+      record.applied = false;
+      record.gain = shot.gain;
+    }
+    last_ = record;
+    return record.bit;
+  }
+
+  // angle of a chip, with the stage that the chip found
+  uint32_t chip(bool first, int stage, const mth::LaserOut &out) {
+    if (first) {
+      current_ = last_;
+      sum_ = 0;
+    }
+    int used = (stage == mth::LaserModel::STAGE_AID || out.skipped) ? 0 : out.residual;
+    sum_ = uint32_t(int64_t(sum_) + int64_t(current_.gain) * used) & mth::LaserModel::SUM_MASK;
+    check(out.angle == 0 || out.angle == sum_ >> 2,
+          "sum of the decision layer %06x differs from the model's angle %06x", sum_ >> 2, out.angle);
+    return current_.valid && current_.applied ? sum_ >> 2 : 0;
+  }
+
+  // APPLIED and DEGRADED of the verdict word from the decision of its B
+  void verdict(mth::LaserVerdict *verdict) const {
+    auto found = applied_b_.find(verdict->shot);
+    bool applied = found != applied_b_.end() && found->second;
+    uint32_t word = verdict->word & ~(mth::TRAILER_APPLIED | mth::TRAILER_DEGRADED);
+    bool enabled = word & mth::TRAILER_ENABLED;
+    bool lost = word & mth::TRAILER_LOCK_LOST;
+    bool skipped = (word >> 4) & 0xFFFFFF;
+    verdict->degraded = enabled && (!applied || lost || skipped);
+    if (applied) word |= mth::TRAILER_APPLIED;
+    if (verdict->degraded) word |= mth::TRAILER_DEGRADED;
+    verdict->word = word;
+  }
+
+ private:
+  struct Record {
+    bool valid = false;
+    bool code_b = false;
+    uint32_t pair = 0;
+    bool bit = false;
+    bool applied = false;
+    unsigned gain = 1024;
+  };
+
+  Record last_;
+  Record current_;
+  uint32_t sum_ = 0;
+  std::map<uint32_t, bool> applied_b_;
 };
 
 class Bench {
@@ -252,6 +371,7 @@ class Bench {
   Result run(const Scenario &scenario) {
     Result result;
     mth::LaserModel model;
+    Decision decision;
     std::deque<Expected> expected;
     std::deque<PendingVerdict> verdicts;
     size_t chip_index = 0;
@@ -269,6 +389,7 @@ class Bench {
     std::map<uint64_t, mth::LaserStatus> chip_status;
     std::set<uint64_t> cut_by_reset;
     uint64_t end = scenario.chips.empty() ? 100 : scenario.chips.back().clock + 200;
+    uint64_t watchdog = std::max<uint64_t>(WATCHDOG, end + 1000);
 
     top_->i_launch = 0;
     top_->i_valid = 0;
@@ -279,7 +400,7 @@ class Bench {
     top_->i_rst_n = 0;
     set_bank(bank_);
     uint64_t cycle = 0;
-    auto tick = [&]() { clock_and_read(*top_, [] {}, cycle, WATCHDOG); };
+    auto tick = [&]() { clock_and_read(*top_, [] {}, cycle, watchdog); };
     leave_reset(*top_, tick);
 
     for (uint64_t clock = 0; clock < end; clock++) {
@@ -303,6 +424,7 @@ class Bench {
         expected.clear();
         verdicts.clear();
         model.reset();
+        decision.reset();
         for (uint64_t chip : status_due) cut_by_reset.insert(chip);
         status_due.clear();
       }
@@ -310,6 +432,7 @@ class Bench {
       top_->i_rst_n = in_reset ? 0 : 1;
       if (in_reset) {
         model.reset();
+        decision.reset();
         held_shot = 0;
         held_word = 0;
       }
@@ -327,8 +450,11 @@ class Bench {
         const LaunchEvent &launch = scenario.launches[launch_index++];
         if (!in_reset) {
           top_->i_launch = 1;
-          set_shot(launch, clock);
+          bool locked = model.shown(clock).locked;
+          bool record_apply = decision.launch(launch, locked);
+          set_shot(launch, clock, record_apply);
           model.launch(clock, launch.shot);
+          result.launches.push_back({clock, launch.shot, record_apply, locked});
         }
       }
 
@@ -343,10 +469,15 @@ class Bench {
           top_->i_i = uint16_t(event.chip.i);
           top_->i_q = uint16_t(event.chip.q);
           std::vector<mth::LaserVerdict> made;
+          int stage = model.stage();
           mth::LaserOut out = model.chip(clock, event.chip, bank_, &made);
+          out.angle = decision.chip(event.chip.first, stage, out);
           status_due.push_back(clock);
           expected.push_back({clock, out});
-          for (const mth::LaserVerdict &verdict : made) verdicts.push_back({clock, verdict});
+          for (mth::LaserVerdict &verdict : made) {
+            decision.verdict(&verdict);
+            verdicts.push_back({clock, verdict});
+          }
         }
       }
 
@@ -368,7 +499,7 @@ class Bench {
       status.freq = top_->o_freq;
       status.mag = top_->o_mag;
       while (!status_due.empty() && status_due.front() + LATENCY <= now) {
-        if (status_due.front() + LATENCY == now) chip_status[status_due.front()] = status;
+        if (status_due.front() + LATENCY == now && keep_outputs) chip_status[status_due.front()] = status;
         status_due.pop_front();
       }
       {
@@ -396,7 +527,12 @@ class Bench {
           seen.first = top_->o_first;
           seen.model = want.out;
           compare(seen, want.out);
-          result.outputs.push_back(seen);
+          if (keep_outputs) result.outputs.push_back(seen);
+          if (result.output_count == 0 || status.stage != result.last_status.stage ||
+              status.locked != result.last_status.locked)
+            result.changes.push_back({result.output_count, want.chip_clock, status});
+          result.last_status = status;
+          result.output_count++;
         }
       } else {
         check(!top_->o_first, "o_first without o_valid");
@@ -485,7 +621,7 @@ class Bench {
     put_cfg(top_->i_cfg, 0, "laser_gain", 1024);
   }
 
-  void set_shot(const LaunchEvent &launch, uint64_t clock) {
+  void set_shot(const LaunchEvent &launch, uint64_t clock, bool record_apply) {
     for (size_t word = 0; word < sizeof(top_->i_shot) / 4; word++) top_->i_shot[word] = 0;
     const mth::LaserShot &shot = launch.shot;
     put_shot(top_->i_shot, "shot", shot.shot);
@@ -493,6 +629,7 @@ class Bench {
     put_shot(top_->i_shot, "code_b", shot.code_b);
     put_shot(top_->i_shot, "launch_time", clock);
     put_shot(top_->i_shot, "held_delay", 64);
+    put_shot(top_->i_shot, "laser_apply", record_apply);
     put_cfg(top_->i_shot, 0, "code_log2", shot.code_log2);
     put_cfg(top_->i_shot, 0, "bin_count", shot.bins);
     put_cfg(top_->i_shot, 0, "bin_offset", shot.bin_offset);
@@ -504,6 +641,7 @@ class Bench {
   }
 
  public:
+  bool keep_outputs = true;
   uint64_t outputs_compared_ = 0;
   uint64_t status_compared_ = 0;
 
@@ -567,6 +705,8 @@ mth::LaserShot enabled_shot() {
 struct Case {
   VerilatedContext *context;
   uint64_t seed;
+  unsigned bandwidth;
+  double offset_hz;
 };
 
 // locked tracker on a +100 kHz beat, with commits of the bandwidth and the
@@ -1061,18 +1201,283 @@ void case_reset(Case &test) {
   }
 }
 
+
+// a pair launched 100 clocks after the latest chip, with the record bits given
+void pair_with(Scenario &scenario, uint32_t pair, mth::LaserShot shot, Apply a, Apply b,
+               unsigned chips = 160) {
+  shot.pair = pair;
+  shot.code_b = false;
+  scenario.launch_at(scenario.last + 100, shot, a);
+  scenario.chip0_at(scenario.last + CHIP_CLOCKS);
+  scenario.chip_count(chips);
+  shot.code_b = true;
+  scenario.launch_at(scenario.last + 100, shot, b);
+  scenario.chip0_at(scenario.last + CHIP_CLOCKS);
+  scenario.chip_count(chips);
+}
+
+// chips and nonzero angles of each shot, from its chip 0 to the next
+struct ShotAngles {
+  uint32_t pair = 0;
+  bool code_b = false;
+  unsigned chips = 0;
+  unsigned nonzero = 0;
+};
+
+std::vector<ShotAngles> shot_angles(const Result &result) {
+  std::vector<ShotAngles> shots;
+  size_t next = 0;
+  const LaunchSeen *latest = nullptr;
+  for (const Seen &seen : result.outputs) {
+    while (next < result.launches.size() && result.launches[next].clock <= seen.chip_clock)
+      latest = &result.launches[next++];
+    if (seen.first) {
+      ShotAngles shot;
+      if (latest) {
+        shot.pair = latest->shot.pair;
+        shot.code_b = latest->shot.code_b;
+      }
+      shots.push_back(shot);
+    }
+    if (shots.empty()) continue;
+    shots.back().chips++;
+    shots.back().nonzero += seen.angle != 0;
+  }
+  return shots;
+}
+
+// APPLIED of each verdict against the record bit of the launch before its B
+unsigned check_applied_from_records(const Result &result) {
+  unsigned checked = 0;
+  for (const mth::LaserVerdict &verdict : result.verdicts) {
+    const LaunchSeen *a = nullptr;
+    for (size_t index = 1; index < result.launches.size(); index++) {
+      if (result.launches[index].shot.shot == verdict.shot) a = &result.launches[index - 1];
+    }
+    check(a && !a->shot.code_b && a->shot.pair == verdict.pair,
+          "verdict of shot %u: the launch before it is not the A of pair %u", verdict.shot, verdict.pair);
+    if (!a) continue;
+    bool applied = verdict.word & mth::TRAILER_APPLIED;
+    check(applied == a->record_apply, "pair %u: APPLIED %d, the A record has %d", verdict.pair, applied,
+          a->record_apply);
+    checked++;
+  }
+  return checked;
+}
+
+// APPLIED follows the record of the A, not the lock indicator: a record bit
+// of 1 in the wide stage and of 0 after lock, B records that differ from
+// their A, a B without its A whose record bit is 1, and a disabled pair
+void case_apply(Case &test) {
+  Beat beat;
+  beat.offset_hz = 100e3;
+  beat.laser_sigma = 0.023;
+  Scenario scenario(test.seed, beat);
+  mth::LaserShot shot = enabled_shot();
+
+  // the wide stage at BANDWIDTH 2 runs from chip 16,384 to 18,432
+  scenario.chip_count(AID_CHIPS + 500);
+  pair_with(scenario, 1, shot, Apply::ONE, Apply::LOCK);
+  scenario.chip_count(2048 + 2 * LOCK_WINDOW);
+
+  pair_with(scenario, 2, shot, Apply::ZERO, Apply::LOCK);
+  pair_with(scenario, 3, shot, Apply::LOCK, Apply::LOCK);
+  pair_with(scenario, 4, shot, Apply::ZERO, Apply::ONE);
+  pair_with(scenario, 5, shot, Apply::ONE, Apply::ZERO);
+  mth::LaserShot alone = shot;
+  alone.code_b = true;
+  alone.pair = 6;
+  scenario.launch_at(scenario.last + 100, alone, Apply::ONE);
+  scenario.chip0_at(scenario.last + CHIP_CLOCKS);
+  scenario.chip_count(160);
+  mth::LaserShot disabled = shot;
+  disabled.enable = false;
+  pair_with(scenario, 7, disabled, Apply::LOCK, Apply::LOCK);
+  scenario.chip_count(100);
+
+  Bench bench(test.context, {2, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  Result result = bench.run(scenario);
+
+  // the lock indicator at the A launches goes against the record bits
+  std::map<uint32_t, const LaunchSeen *> a_of;
+  for (const LaunchSeen &launch : result.launches)
+    if (!launch.shot.code_b) a_of[launch.shot.pair] = &launch;
+  const uint32_t against[] = {1, 2, 4};
+  for (uint32_t pair : against) {
+    check(a_of.count(pair) && a_of[pair]->record_apply != a_of[pair]->locked,
+          "pair %u: record bit and o_locked agree at the A launch", pair);
+  }
+
+  std::vector<uint32_t> pairs;
+  for (const mth::LaserVerdict &verdict : result.verdicts) pairs.push_back(verdict.pair);
+  std::vector<uint32_t> want = {1, 2, 3, 4, 5, 7};
+  check(pairs == want, "verdicts of %zu pairs, expected pairs 1 to 5 and 7", pairs.size());
+  const std::map<uint32_t, uint32_t> words = {
+      {1, mth::TRAILER_ENABLED | mth::TRAILER_APPLIED | mth::TRAILER_DEGRADED | mth::TRAILER_LOCK_LOST},
+      {2, mth::TRAILER_ENABLED | mth::TRAILER_DEGRADED},
+      {3, mth::TRAILER_ENABLED | mth::TRAILER_APPLIED},
+      {4, mth::TRAILER_ENABLED | mth::TRAILER_DEGRADED},
+      {5, mth::TRAILER_ENABLED | mth::TRAILER_APPLIED},
+      {7, 0}};
+  for (const mth::LaserVerdict &verdict : result.verdicts) {
+    auto found = words.find(verdict.pair);
+    if (found == words.end()) continue;
+    uint32_t flags = verdict.word & 0xF;
+    note("pair %u: word %08x", verdict.pair, verdict.word);
+    check(flags == found->second && verdict.degraded == bool(flags & mth::TRAILER_DEGRADED),
+          "pair %u: flags %x degraded %d, expected flags %x", verdict.pair, flags, verdict.degraded,
+          found->second);
+  }
+  check(check_applied_from_records(result) == want.size(), "not every verdict traced to its A record");
+
+  // angles of every chip of a shot, until the next chip 0
+  for (const ShotAngles &angles : shot_angles(result)) {
+    if (angles.pair == 0) continue;
+    bool applied = angles.pair == 1 || angles.pair == 3 || angles.pair == 5;
+    note("pair %u %c: %u of %u angles nonzero", angles.pair, angles.code_b ? 'B' : 'A', angles.nonzero,
+         angles.chips);
+    if (applied) {
+      check(angles.chips > 150 && angles.nonzero > angles.chips / 2, "pair %u %c applied, %u of %u angles nonzero",
+            angles.pair, angles.code_b ? 'B' : 'A', angles.nonzero, angles.chips);
+    } else {
+      check(angles.chips > 150 && angles.nonzero == 0, "pair %u %c not applied, %u of %u angles nonzero",
+            angles.pair, angles.code_b ? 'B' : 'A', angles.nonzero, angles.chips);
+    }
+  }
+}
+
+// random record bits on random traffic through acquisition, lock and a
+// restart, with the unit's assertion on the trailer's APPLIED active
+void case_apply_random(Case &test) {
+  Beat beat;
+  beat.offset_hz = -60e3;
+  beat.laser_sigma = 0.023;
+  beat.drift = 1e-5;
+  Scenario scenario(test.seed, beat);
+  std::mt19937_64 &random = scenario.random();
+  const Apply rules[] = {Apply::LOCK, Apply::ONE, Apply::ZERO};
+  uint32_t pair = 0;
+  auto traffic = [&](size_t until) {
+    while (scenario.chips.size() < until) {
+      mth::LaserShot shot = enabled_shot();
+      shot.enable = random() % 5 != 0;
+      shot.gain = random() % 3 == 0 ? unsigned(random() % 4096) : 1024;
+      shot.bins = 8 + unsigned(random() % 120);
+      shot.bin_offset = unsigned(random() % 20);
+      shot.pair = pair++;
+      Apply a = rules[random() % 3];
+      Apply b = random() % 4 == 0 ? rules[random() % 3] : Apply::LOCK;
+      if (random() % 8 == 0) {
+        shot.code_b = true;
+        scenario.launch_at(scenario.last + 30 + random() % 90, shot, b);
+        scenario.chip0_at(scenario.last + CHIP_CLOCKS + random() % 8);
+        scenario.chip_count(20 + unsigned(random() % 200));
+        continue;
+      }
+      pair_with(scenario, shot.pair, shot, a, b, 20 + unsigned(random() % 200));
+    }
+  };
+
+  scenario.chip_count(AID_CHIPS / 2);
+  traffic(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  traffic(scenario.chips.size() + 20000);
+
+  // a dark aux lane restarts the tracker from the aid
+  scenario.amplitude_scale = 0.01;
+  scenario.chip_count(2 * LOCK_WINDOW);
+  scenario.amplitude_scale = 1.0;
+  traffic(scenario.chips.size() + AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+
+  Bench bench(test.context, {2, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  Result result = bench.run(scenario);
+
+  unsigned kinds[2][2] = {};
+  std::map<uint32_t, const LaunchSeen *> a_of;
+  for (const LaunchSeen &launch : result.launches)
+    if (!launch.shot.code_b) a_of[launch.shot.pair] = &launch;
+  for (const mth::LaserVerdict &verdict : result.verdicts) {
+    auto found = a_of.find(verdict.pair);
+    if (found == a_of.end()) continue;
+    kinds[bool(verdict.word & mth::TRAILER_APPLIED)][found->second->locked]++;
+  }
+  unsigned checked = check_applied_from_records(result);
+  note("%u verdicts traced to their A records: applied while unlocked %u, not applied while locked %u, "
+       "applied while locked %u, neither %u",
+       checked, kinds[1][0], kinds[0][1], kinds[1][1], kinds[0][0]);
+  check(checked == result.verdicts.size() && checked > 100, "%u of %zu verdicts traced", checked,
+        result.verdicts.size());
+  check(kinds[1][0] > 10 && kinds[0][1] > 10 && kinds[1][1] > 10 && kinds[0][0] > 10,
+        "a combination of APPLIED and lock at the A launch seen fewer than 11 times");
+  bool restarted = false;
+  for (const StatusChange &change : result.changes) restarted = restarted || (change.chip > AID_CHIPS && change.status.stage == 0);
+  check(restarted, "the dark aux lane did not restart the tracker");
+}
+
+// acquisition from reset at one BANDWIDTH and beat offset, at the aux
+// assumptions of the interface: 60 dB per chip, a 5 kHz Lorentzian linewidth
+// over tau_a of one chip, and a slowly drifting bias
+void case_acquire(Case &test) {
+  const unsigned bandwidth = test.bandwidth;
+  const int s = 8 + int(bandwidth);
+  const uint64_t bound = (uint64_t(1) << (s + 1)) + 17408;
+  Beat beat;
+  beat.offset_hz = test.offset_hz;
+  beat.bias = 2.5;
+  beat.drift = 1e-7;
+  beat.laser_sigma = std::sqrt(2.0 * M_PI * 5e3 * CHIP_CLOCKS / RATE);
+  Scenario scenario(test.seed, beat);
+  scenario.chip_count(unsigned(bound + 2 * LOCK_WINDOW));
+
+  std::clock_t start = std::clock();
+  Bench bench(test.context, {bandwidth, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  bench.keep_outputs = false;
+  Result result = bench.run(scenario);
+  double seconds = double(std::clock() - start) / CLOCKS_PER_SEC;
+
+  std::string sequence;
+  int64_t wide_at = -1;
+  int64_t narrow_at = -1;
+  int64_t locked_at = -1;
+  for (const StatusChange &change : result.changes) {
+    if (sequence.empty() || sequence.back() != char('0' + change.status.stage))
+      sequence += char('0' + change.status.stage);
+    if (change.status.stage == 1 && wide_at < 0) wide_at = int64_t(change.chip);
+    if (change.status.stage == 2 && narrow_at < 0) narrow_at = int64_t(change.chip);
+    if (change.status.locked && locked_at < 0) locked_at = int64_t(change.chip);
+  }
+  double freq = freq_hz(result.last_status.freq);
+  note("BANDWIDTH %u (s = %d), offset %+.0f kHz: stages %s, wide at chip %lld, narrow at %lld, locked at "
+       "%lld (bound %llu), %.1f Hz at the end, %llu chips in %.1f s of CPU",
+       bandwidth, s, test.offset_hz / 1e3, sequence.c_str(), (long long)wide_at, (long long)narrow_at,
+       (long long)locked_at, (unsigned long long)bound, freq, (unsigned long long)result.output_count,
+       seconds);
+  check(bandwidth >= 2 && bandwidth <= 14, "BANDWIDTH %u out of range", bandwidth);
+  check(sequence == "012", "stage sequence %s, expected 012", sequence.c_str());
+  check(locked_at >= 0 && uint64_t(locked_at) <= bound, "locked at chip %lld, expected by chip %llu",
+        (long long)locked_at, (unsigned long long)bound);
+  check(result.last_status.locked, "unlocked at the end of the run");
+  check(std::fabs(freq - test.offset_hz) < 1e3, "tracker frequency %.1f Hz for an offset of %.0f Hz", freq,
+        test.offset_hz);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
-  Case test{context.get(), plusarg_number(argc, argv, "seed", 1)};
+  Case test{context.get(), plusarg_number(argc, argv, "seed", 1),
+            unsigned(plusarg_number(argc, argv, "bandwidth", 8)),
+            std::stod(plusarg_text(argc, argv, "offset", "100000"))};
   std::string name = plusarg_text(argc, argv, "test", "track");
   std::map<std::string, void (*)(Case &)> tests = {
       {"track", case_track},   {"aid", case_aid},       {"skip", case_skip},
       {"realign", case_realign}, {"verdict", case_verdict}, {"random", case_random},
-      {"reset", case_reset}};
+      {"reset", case_reset},   {"apply", case_apply},   {"apply_random", case_apply_random},
+      {"acquire", case_acquire}};
   run_test(tests, name, test);
   if (context->gotError()) check(false, "assertion failed in the unit");
   if (sim_errors().count) {
