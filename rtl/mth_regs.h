@@ -37,7 +37,8 @@
 #define MTH_BITMAP(f, w)           (0x4000u + 512u * (f) + 4u * (w))
 #define MTH_SENSOR(f, s)           (0x8000u + 1024u * (f) + 4u * (s))
 
-/* bank words, offsets within the staging or active bank */
+/* bank words, offsets within the staging or active bank: sixteen words from
+   0x00, and LASER_AVERAGE on its own at 0x80; the other offsets are unmapped */
 #define MTH_BANK_CODE              0x00u
 #define MTH_BANK_BINS              0x04u
 #define MTH_BANK_BIN_OFFSET        0x08u
@@ -55,6 +56,7 @@
 #define MTH_BANK_LOOP              0x38u
 #define MTH_BANK_LASER             0x3Cu
 #define MTH_BANK_WORDS             16u
+#define MTH_BANK_LASER_AVERAGE     0x80u
 
 /* reset values */
 #define MTH_ID_VALUE               0x4D544844u
@@ -78,6 +80,7 @@
 #define MTH_BANK_CLIP_RESET        16u
 #define MTH_BANK_LOOP_RESET        0x2644u
 #define MTH_BANK_LASER_RESET       0x04040080u
+#define MTH_BANK_LASER_AVERAGE_RESET 6u
 
 /* field masks of the bank words */
 #define MTH_BANK_CODE_MASK         0x0000000Fu
@@ -96,14 +99,15 @@
 #define MTH_BANK_CLIP_MASK         0x000003FFu
 #define MTH_BANK_LOOP_MASK         0x00007FFFu
 #define MTH_BANK_LASER_MASK        0xFFFFFFF1u
+#define MTH_BANK_LASER_AVERAGE_MASK 0x0000000Fu
 
-/* VERSION, release 1.1 */
+/* VERSION, release 1.2 */
 #define MTH_VERSION_MAJOR_SHIFT    8u
 #define MTH_VERSION_MAJOR_MASK     (0xFFu << 8)
 #define MTH_VERSION_MINOR_SHIFT    0u
 #define MTH_VERSION_MINOR_MASK     0xFFu
 #define MTH_RELEASE_MAJOR          1u
-#define MTH_RELEASE_MINOR          1u
+#define MTH_RELEASE_MINOR          2u
 #define MTH_VERSION_VALUE \
   ((MTH_RELEASE_MAJOR << MTH_VERSION_MAJOR_SHIFT) | (MTH_RELEASE_MINOR << MTH_VERSION_MINOR_SHIFT))
 
@@ -167,10 +171,15 @@
 #define MTH_LASER_GAIN_ONE         1024u
 #define MTH_LASER_AUX_FIBER        7u
 
+/* LASER_AVERAGE bank word, shift k of the frequency average, any value accepted */
+#define MTH_LASER_AVERAGE_SHIFT_SHIFT 0u
+#define MTH_LASER_AVERAGE_SHIFT_MASK 0xFu
+
 /* LASER_STATUS, and LASER_FREQ in turns per chip times 2^32 */
 #define MTH_LASER_STATUS_LOCKED    (1u << 0)
 #define MTH_LASER_STATUS_STAGE_SHIFT 1u
 #define MTH_LASER_STATUS_STAGE_MASK (0x3u << 1)
+#define MTH_LASER_STATUS_SETTLED   (1u << 3)
 #define MTH_LASER_STATUS_MAG_SHIFT 16u
 #define MTH_LASER_STATUS_MAG_MASK  (0xFFFFu << 16)
 #define MTH_LASER_STAGE_AID        0u

@@ -78,6 +78,7 @@ module mth_regs
   localparam int INDEX_W = $clog2(RING_SLOTS_MAX) + 1;
   localparam int WORD_ADDR_W = CSR_ADDR_W - 2;
   localparam int BANK_WORDS = 16;
+  localparam logic [LASER_AVERAGE_W-1:0] LASER_AVERAGE_RESET = LASER_AVERAGE_W'(6);
   localparam int FIBERS = fiber_count(VARIANT);
   localparam logic [FIBER_MAX-1:0] FIBER_MASK = FIBER_MAX'((1 << FIBERS) - 1);
   localparam int CAUSE_W = 8;
@@ -120,7 +121,9 @@ module mth_regs
   localparam logic [WORD_ADDR_W-1:0] ADDR_CONSUMER = WORD_ADDR_W'('h064 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_COUNT = WORD_ADDR_W'('h080 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING = WORD_ADDR_W'('h100 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING_AVERAGE = WORD_ADDR_W'('h180 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_ACTIVE = WORD_ADDR_W'('h200 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ACTIVE_AVERAGE = WORD_ADDR_W'('h280 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_EPOCH = WORD_ADDR_W'('h240 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_SENSORS = WORD_ADDR_W'('h300 >> 2);
 
@@ -176,14 +179,16 @@ module mth_regs
     bank.laser_bandwidth = LASER_BANDWIDTH_W'(8);
     bank.laser_gain = LASER_GAIN_W'(LASER_GAIN_ONE);
     bank.aux_min = AUX_MIN_W'(64);
+    bank.laser_average = LASER_AVERAGE_RESET;
     return bank;
   endfunction
 
-  // the epochs ride in the bank but are read through EPOCH, not a bank word
+  // The epochs ride in the bank but are read through EPOCH. LASER_AVERAGE
+  // lies apart from the sixteen words and has an address of its own.
   function automatic logic [CSR_DATA_W-1:0] bank_read(cfg_t bank, logic [3:0] index);
     logic [CSR_DATA_W-1:0] word;
-    logic unused_epochs;
-    unused_epochs = ^{bank.epoch, bank.layout_epoch};
+    logic unused_fields;
+    unused_fields = ^{bank.epoch, bank.layout_epoch, bank.laser_average};
     word = '0;
     case (index)
       BANK_CODE: word[CODE_LOG2_W-1:0] = bank.code_log2;
@@ -356,6 +361,7 @@ module mth_regs
   logic                                          ring_locked;
   logic                                          write_error;
   logic                                          staging_write;
+  logic                                          average_write;
   logic                                          check_input_write;
   logic                                          commit_request;
 
@@ -363,7 +369,8 @@ module mth_regs
   assign wdata = w_data_r;
   assign raddr = ar_addr_r;
   assign ring_locked = enable_r || !i_dma_idle;
-  assign staging_write = is_bank(waddr, ADDR_STAGING);
+  assign average_write = (waddr == ADDR_STAGING_AVERAGE);
+  assign staging_write = is_bank(waddr, ADDR_STAGING) || average_write;
   assign waddr_sensors = is_sensors(waddr);
   assign check_input_write = staging_write || (waddr == ADDR_GRID_PERIOD) || (waddr == ADDR_SLOT_PAGES)
       || waddr_sensors;
@@ -621,7 +628,9 @@ module mth_regs
         if (check_input_write) begin
           check_wait_r <= 2'(CHECK_CLOCKS);
         end
-        if (staging_write) begin
+        if (average_write) begin
+          staged_r.laser_average <= wdata[LASER_AVERAGE_W-1:0];
+        end else if (staging_write) begin
           staged_r <= bank_write(staged_r, 4'(waddr - ADDR_STAGING), wdata);
         end
         if (waddr_sensors) begin
@@ -707,6 +716,7 @@ module mth_regs
         ADDR_LASER_STATUS: begin
           read_word[0] = i_laser_status.locked;
           read_word[LASER_STAGE_W:1] = i_laser_status.stage;
+          read_word[LASER_STAGE_W+1] = i_laser_status.settled;
           read_word[31:16] = i_laser_status.mag;
         end
         ADDR_LASER_FREQ: read_word = i_laser_status.freq;
@@ -720,6 +730,8 @@ module mth_regs
         ADDR_PRODUCER: read_word[INDEX_W-1:0] = i_producer;
         ADDR_CONSUMER: read_word[INDEX_W-1:0] = consumer_r;
         ADDR_EPOCH: read_word[15:0] = {active_r.layout_epoch, active_r.epoch};
+        ADDR_STAGING_AVERAGE: read_word[LASER_AVERAGE_W-1:0] = staged_r.laser_average;
+        ADDR_ACTIVE_AVERAGE: read_word[LASER_AVERAGE_W-1:0] = active_r.laser_average;
         default: read_word = '0;
       endcase
     end

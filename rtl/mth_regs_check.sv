@@ -175,7 +175,7 @@ module mth_regs_check
                          i_staged.jump_tolerance, i_staged.miss_limit, i_staged.energy_min,
                          i_staged.peak_min, i_staged.clip_max, i_staged.carrier_kp,
                          i_staged.carrier_ki, i_staged.timing_gain, i_staged.timing_hysteresis,
-                         i_staged.laser_gain, i_staged.aux_min};
+                         i_staged.laser_gain, i_staged.aux_min, i_staged.laser_average};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) ##1 ((o_cause == '0) == !o_fail))

@@ -51,10 +51,12 @@ indices are ``$clog2(RING_SLOTS_MAX)`` + 1 bits wide, enough for 2S - 1 at
 the largest S.
 
 ``VERSION`` is built from ``RELEASE_MAJOR`` and ``RELEASE_MINOR`` of
-``mth_pkg``. ``LASER_STATUS`` and ``LASER_FREQ`` are not stored in the unit.
-A read returns ``i_laser_status`` (``laser_status_t``) as it is in the clock
-in which the read is handled, so LOCKED, STAGE, the magnitude and the
-frequency of one read all come from the same clock of mth_laser. There are
+``mth_pkg`` and reads 0x00000102. ``LASER_STATUS`` and ``LASER_FREQ`` are
+not stored in the unit. A read returns ``i_laser_status``
+(``laser_status_t``) as it is in the clock in which the read is handled, so
+LOCKED, STAGE, SETTLED, the magnitude and the frequency of one read all come
+from the same clock. SETTLED ([3]) is the ``settled`` member, which
+mth_timebase drives. There are
 ``EV_COUNT`` (14) events, each with its counter and its ``IRQ_STATUS`` and
 ``IRQ_ENABLE`` bit. Event 13 (``EV_LASER``) arrives on ``i_events`` like the
 others.
@@ -85,6 +87,17 @@ not stored and read 0.
      - AUX_MIN
      - ``aux_min``
      - 64
+
+``LASER_AVERAGE`` holds SHIFT in [3:0] as ``laser_average``, reset 6. Bits
+[31:4] are not stored and read 0. No commit check reads it, so every shift
+from 0 to 15 is accepted.
+
+The sixteen bank words at offsets 0x00 to 0x3C are decoded as one range and
+``LASER_AVERAGE`` at offset 0x80 (0x0180 and 0x0280) as an address of its
+own. The other offsets of the two 256-byte bank spaces are unmapped: they
+read 0, and a write to one is ignored with OKAY even while ``PENDING`` reads
+1, because only the bank words are guarded. ``EPOCH`` at 0x0240 lies in the
+active space but is a register of its own.
 
 .. list-table::
    :header-rows: 1
@@ -223,7 +236,7 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
      - every reset value, the release in ``VERSION`` and a write to it,
        six rounds of random data to every register, ring registers, 200
        unmapped addresses
-     - 781 writes, 879 reads, 87 SLVERR, no mismatch
+     - 793 writes, 913 reads, 87 SLVERR, no mismatch
    * - ``regs_slverr``
      - launch delay, ring registers while enabled or DMA busy, out-of-range
        values, staging while pending
@@ -231,7 +244,7 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
    * - ``regs_commit``
      - each check alone with its cause, the frame check, the spacing case
        of a long cable, 300 random banks
-     - 141 commits applied, 83 refused, each cause as the model names it
+     - 91 commits applied, 155 refused, each cause as the model names it
    * - ``regs_boundary``
      - 24 commits handled in the boundary clock or just before, pending
        polled back to back until drained, enable rise meeting an apply,
@@ -243,7 +256,8 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
        around every wrap, write and read in one clock
      - 40 counter and 40 W1C meetings, read sees the write
    * - ``regs_reset``
-     - reset with transfers open, transfers held through the end of reset
+     - reset with transfers open, transfers held through the end of reset,
+       laser registers including ``LASER_AVERAGE`` read first after reset
      - first write handled two clocks after the clock in which reset ends
    * - ``regs_d_tables``
      - D: 300 writes and reads of the S table space, datapath requests
@@ -252,24 +266,24 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
      - S reset values (``FIBERS`` 0x00, ``SENSORS`` 0), every register and
        random table words with random data, datapath reads on 30 % of
        clocks, unmapped bitmap words and gaps
-     - 2,896 writes, 895 reads, 8,174 datapath reads, no mismatch (256 bins)
+     - 2,951 writes, 959 reads, 8,199 datapath reads, no mismatch (256 bins)
    * - ``regs_s_tables``, ``regs_s_full_tables``
      - tables filled, idle latency, 3,000 host accesses against datapath
        reads on 40 % of clocks per table, runs of 5,000 clocks with datapath
        reads in every clock on one table or both
-     - host waits to the end of each run and then completes, 42,622 datapath
+     - host waits to the end of each run and then completes, 42,809 datapath
        reads checked (256 bins)
    * - ``regs_s_guard``
      - table writes with fibers in the active bank, a pending commit over
        the staging bank, after the apply, ``SENSORS`` values around 256
-     - 21 writes refused and unchanged, 15 accepted
+     - 30 writes refused and unchanged, 18 accepted
    * - ``regs_s_commit``
      - checks 2, 3, 6, 8 and 10 at their limits, a ``SENSORS`` or
        ``GRID_PERIOD`` write right before the commit, 300 random rounds
-     - each cause as the model names it, 85 applied and 116 refused at random
+     - each cause as the model names it, 90 applied and 114 refused at random
    * - ``regs_s_meet``
      - table writes back to back through 40 commits that toggle a fiber
-     - 17 writes in the clock of an apply (all refused), 14 in the clock in
+     - 10 writes in the clock of an apply (all refused), 13 in the clock in
        which ``PENDING`` clears
    * - ``regs_s_reset``
      - reset with a table read in the RAM or a table write waiting for the
@@ -283,6 +297,20 @@ compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
        several checks, 1,014 to 1,017 outputs in one page, event 13 alone
        and with another event, 300 random rounds, in S the table guard with
        the correction on
-     - D: 120 applied and 180 refused at random, 17 by cause 12 and none by
-       cause 11. S: 62 applied and 238 refused, 22 by cause 11 and 19 by
+     - D: 194 applied and 106 refused at random, 30 by cause 12 and none by
+       cause 11. S: 19 applied and 281 refused, 7 by cause 11 and 14 by
        cause 12
+   * - ``regs_average``, ``regs_s_average``
+     - ``LASER_AVERAGE`` written or read in the first clock after reset
+       (eight resets), shifts 0 to 15 with random upper bits committed, a
+       write to the active word, a staging write while ``PENDING`` reads
+       1, SETTLED with the other status fields and with ``i_laser_status``
+       changing every clock
+     - first access handled two clocks after reset ends and the reset value
+       6 read, every shift on ``o_cfg`` after its commit without a layout
+       epoch change, SETTLED in 92 of 200 random reads (D)
+   * - ``regs_bank_map``, ``regs_s_bank_map``
+     - the 93 unmapped offsets of both bank spaces written with random data
+       and read, stopped, while ``PENDING`` reads 1 and after the apply
+     - every write OKAY and every read 0, no bank word changed, staging
+       words refused while pending

@@ -36,13 +36,18 @@ constexpr uint32_t SENSOR_ENTRIES = 256;
 constexpr int TABLE_LATENCY = 3;
 constexpr uint32_t TICKS_PER_SECOND = 37;
 
-// map items of release 1.1
+// map items of release 1.2
 constexpr int EVENTS = 14;
 constexpr uint32_t EV_LASER = 13;
 constexpr uint32_t EV_FRAME = 0;
 constexpr uint32_t BANK_WORDS = 16;
-constexpr uint32_t VERSION_VALUE = 0x00000101;
+constexpr uint32_t BANK_SPACE = 64;
+constexpr uint32_t VERSION_VALUE = 0x00000102;
 constexpr uint32_t LASER_STATUS = 0x0034;
+constexpr uint32_t LASER_STATUS_SETTLED = 1u << 3;
+constexpr uint32_t BANK_LASER_AVERAGE = 0x80;
+constexpr uint32_t LASER_AVERAGE_RESET = 6;
+constexpr uint32_t LASER_AVERAGE_MASK = 0xF;
 constexpr uint32_t LASER_FREQ = 0x0038;
 constexpr uint32_t BANK_LASER = 0x3C;
 constexpr uint32_t LASER_RESET = 0x04040080;
@@ -58,22 +63,36 @@ constexpr uint32_t CAUSE_LASER_BANDWIDTH = 12;
 constexpr uint32_t TRAILER_BYTES = 4;
 constexpr uint32_t AUX_FIBER = 7;
 
-const uint32_t BANK_RESET[BANK_WORDS] = {
+// a bank spans 64 words: sixteen from offset 0x00 and LASER_AVERAGE at 0x80,
+// the others unmapped with reset and mask 0
+const uint32_t BANK_RESET[BANK_SPACE] = {
     MTH_BANK_CODE_RESET,      MTH_BANK_BINS_RESET,         MTH_BANK_BIN_OFFSET_RESET,
     MTH_BANK_ROUND_TRIP_RESET, MTH_BANK_GUARD_RESET,       MTH_BANK_GAUGE_RESET,
     VARIANT_S ? MTH_BANK_FIBERS_RESET_S : MTH_BANK_FIBERS_RESET_D, MTH_BANK_FADE_RESET,         MTH_BANK_UNWRAP_RESET,
     MTH_BANK_MOD_DELAY_RESET, MTH_BANK_SEARCH_RESET,       MTH_BANK_BURST_ENERGY_RESET,
     MTH_BANK_BURST_PEAK_RESET, MTH_BANK_CLIP_RESET,        MTH_BANK_LOOP_RESET,
-    LASER_RESET};
-const uint32_t BANK_MASK[BANK_WORDS] = {
+    LASER_RESET,              0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    LASER_AVERAGE_RESET};
+const uint32_t BANK_MASK[BANK_SPACE] = {
     MTH_BANK_CODE_MASK,      MTH_BANK_BINS_MASK,         MTH_BANK_BIN_OFFSET_MASK,
     MTH_BANK_ROUND_TRIP_MASK, MTH_BANK_GUARD_MASK,       MTH_BANK_GAUGE_MASK,
     MTH_BANK_FIBERS_MASK,    MTH_BANK_FADE_MASK,         MTH_BANK_UNWRAP_MASK,
     MTH_BANK_MOD_DELAY_MASK, MTH_BANK_SEARCH_MASK,       MTH_BANK_BURST_ENERGY_MASK,
     MTH_BANK_BURST_PEAK_MASK, MTH_BANK_CLIP_MASK,        MTH_BANK_LOOP_MASK,
-    LASER_MASK};
+    LASER_MASK,              0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
+    LASER_AVERAGE_MASK};
 
 uint32_t word_of(uint32_t bank_offset) { return bank_offset / 4; }
+
+bool bank_mapped(uint32_t word) { return word < BANK_WORDS || word == word_of(BANK_LASER_AVERAGE); }
+
+// word indices of the bank words
+std::vector<uint32_t> bank_words() {
+  std::vector<uint32_t> words;
+  for (uint32_t word = 0; word < BANK_SPACE; word++)
+    if (bank_mapped(word)) words.push_back(word);
+  return words;
+}
 
 constexpr uint32_t CAPS_VALUE = (MAX_BINS << MTH_CAPS_BINS_SHIFT) |
                                 (MAX_CODE_LOG2 << MTH_CAPS_CODE_LOG2_SHIFT) |
@@ -127,7 +146,7 @@ struct Inputs {
   bool lost_lock = false, ref_fault = false, timing_locked = false;
   uint32_t track_delay = 0, track_freq = 0;
   uint32_t events = 0;
-  bool laser_locked = false;
+  bool laser_locked = false, laser_settled = false;
   uint32_t laser_stage = 0, laser_freq = 0, laser_mag = 0;
   bool bitmap_read = false, sensor_read = false;
   uint32_t bitmap_addr = 0, sensor_addr = 0;
@@ -150,7 +169,7 @@ struct Model {
   uint32_t ring_lo = 0, ring_hi = 0, ring_slots = MTH_RING_SLOTS_RESET;
   uint32_t slot_pages = MTH_RING_SLOT_PAGES_RESET, consumer = 0;
   uint32_t count[EVENTS] = {};
-  uint32_t staged[BANK_WORDS], active[BANK_WORDS];
+  uint32_t staged[BANK_SPACE], active[BANK_SPACE];
   uint32_t epoch = 0, layout_epoch = 0;
   uint64_t applies = 0, refusals = 0;
   bool applied_now = false, drained_now = false;
@@ -163,8 +182,8 @@ struct Model {
   bool sensor_known[8][256] = {};
 
   Model() {
-    std::copy(BANK_RESET, BANK_RESET + BANK_WORDS, staged);
-    std::copy(BANK_RESET, BANK_RESET + BANK_WORDS, active);
+    std::copy(BANK_RESET, BANK_RESET + BANK_SPACE, staged);
+    std::copy(BANK_RESET, BANK_RESET + BANK_SPACE, active);
   }
 
   static uint32_t popcount(uint32_t value) { return (uint32_t)__builtin_popcount(value); }
@@ -209,9 +228,10 @@ struct Model {
     return 0;
   }
 
-  bool is_staging(uint32_t addr) const {
-    return addr >= MTH_STAGING && addr < MTH_STAGING + 4 * BANK_WORDS;
+  static bool in_bank(uint32_t addr, uint32_t base) {
+    return addr >= base && addr < base + 4 * BANK_SPACE && bank_mapped((addr - base) / 4);
   }
+  bool is_staging(uint32_t addr) const { return in_bank(addr, MTH_STAGING); }
   bool ring_locked(const Inputs &in) const { return enable || !in.dma_idle; }
 
   // a table write is refused for a fiber in use or about to be
@@ -241,15 +261,14 @@ struct Model {
     }
     if (addr >= MTH_COUNT(0) && addr < MTH_COUNT(EVENTS)) return count[(addr - MTH_COUNT(0)) / 4];
     if (is_staging(addr)) return staged[(addr - MTH_STAGING) / 4];
-    if (addr >= MTH_ACTIVE && addr < MTH_ACTIVE + 4 * BANK_WORDS) {
-      return active[(addr - MTH_ACTIVE) / 4];
-    }
+    if (in_bank(addr, MTH_ACTIVE)) return active[(addr - MTH_ACTIVE) / 4];
     switch (addr) {
       case MTH_ID: return MTH_ID_VALUE;
       case MTH_CAPS: return CAPS_VALUE;
       case MTH_VERSION: return VERSION_VALUE;
       case LASER_STATUS:
-        return (in.laser_locked ? 1u : 0u) | (in.laser_stage & 3) << 1 | (in.laser_mag & 0xFFFF) << 16;
+        return (in.laser_locked ? 1u : 0u) | (in.laser_stage & 3) << 1 |
+               (in.laser_settled ? LASER_STATUS_SETTLED : 0u) | (in.laser_mag & 0xFFFF) << 16;
       case LASER_FREQ: return in.laser_freq;
       case MTH_CONTROL: return enable ? MTH_CONTROL_ENABLE : 0;
       case MTH_COMMIT:
@@ -331,7 +350,7 @@ struct Model {
       const uint32_t layout_words[] = {word_of(MTH_BANK_BINS), word_of(MTH_BANK_BIN_OFFSET),
                                        word_of(MTH_BANK_GAUGE), word_of(MTH_BANK_FIBERS)};
       for (uint32_t word : layout_words) layout |= staged[word] != active[word];
-      std::copy(staged, staged + BANK_WORDS, active);
+      std::copy(staged, staged + BANK_SPACE, active);
       epoch = (epoch + 1) & 0xFF;
       if (layout || enable_rise) layout_epoch = (layout_epoch + 1) & 0xFF;
       apply_wait = false;
@@ -427,7 +446,7 @@ const std::vector<CfgField> CFG_LAYOUT = {
     {5, 5, 0},  {8, 6, 0},  {16, 7, 0},  {1, 8, 0},   {1, 8, 1},   {4, 8, 4},   {16, 9, 0},
     {8, 10, 0}, {8, 10, 8}, {8, 10, 16}, {4, 10, 24}, {16, 11, 0}, {16, 12, 0}, {10, 13, 0},
     {4, 14, 0}, {4, 14, 4}, {4, 14, 8},  {3, 14, 12}, {1, 15, 0},  {4, 15, 4},  {12, 15, 8},
-    {12, 15, 20}};
+    {12, 15, 20}, {4, 32, 0}};
 
 int cfg_width() {
   int width = 0;
@@ -605,8 +624,9 @@ class Bench {
     top->i_track_delay = in.track_delay;
     top->i_track_freq = in.track_freq;
     top->i_events = in.events;
-    top->i_laser_status = (uint64_t)in.laser_locked << 50 | (uint64_t)(in.laser_stage & 3) << 48 |
-                          (uint64_t)in.laser_freq << 16 | (in.laser_mag & 0xFFFF);
+    top->i_laser_status = (uint64_t)in.laser_settled << 51 | (uint64_t)in.laser_locked << 50 |
+                          (uint64_t)(in.laser_stage & 3) << 48 | (uint64_t)in.laser_freq << 16 |
+                          (in.laser_mag & 0xFFFF);
     top->i_bitmap_read = in.bitmap_read;
     top->i_bitmap_addr = in.bitmap_addr;
     top->i_sensor_read = in.sensor_read;
@@ -833,6 +853,7 @@ struct Environment {
   static void randomize_laser(Bench &bench) {
     Inputs &in = bench.in;
     in.laser_locked = bench.chance(50);
+    in.laser_settled = bench.chance(50);
     in.laser_stage = bench.random(4);
     in.laser_freq = bench.rng();
     in.laser_mag = bench.random(0x10000);
@@ -886,7 +907,7 @@ uint32_t all_addresses[] = {
 std::vector<uint32_t> mapped_addresses() {
   std::vector<uint32_t> list(std::begin(all_addresses), std::end(all_addresses));
   for (uint32_t event = 0; event < EVENTS; event++) list.push_back(MTH_COUNT(event));
-  for (uint32_t word = 0; word < BANK_WORDS; word++) {
+  for (uint32_t word : bank_words()) {
     list.push_back(MTH_STAGING + 4 * word);
     list.push_back(MTH_ACTIVE + 4 * word);
   }
@@ -947,7 +968,7 @@ void test_access(Bench &bench) {
   for (uint32_t event = 0; event < EVENTS; event++) {
     check(bench.read_now(MTH_COUNT(event)) == 0, "reset COUNT[%u] not 0", event);
   }
-  for (uint32_t word = 0; word < BANK_WORDS; word++) {
+  for (uint32_t word : bank_words()) {
     uint32_t staged = bench.read_now(MTH_STAGING + 4 * word);
     uint32_t active = bench.read_now(MTH_ACTIVE + 4 * word);
     check(staged == BANK_RESET[word] && active == BANK_RESET[word],
@@ -966,12 +987,16 @@ void test_access(Bench &bench) {
             MTH_CAUSE_LASER_AUX == CAUSE_AUX_LANE && MTH_CAUSE_LASER_BANDWIDTH == CAUSE_LASER_BANDWIDTH &&
             MTH_EV_LASER == EV_LASER && MTH_COUNT(MTH_EV_LASER) == 0x00B4u,
         "register header: laser offsets, reset value, mask, causes or event differ from the map");
+  check(MTH_BANK_LASER_AVERAGE == BANK_LASER_AVERAGE && MTH_BANK_LASER_AVERAGE_RESET == LASER_AVERAGE_RESET &&
+            MTH_BANK_LASER_AVERAGE_MASK == LASER_AVERAGE_MASK && MTH_LASER_AVERAGE_SHIFT_MASK == LASER_AVERAGE_MASK &&
+            MTH_LASER_STATUS_SETTLED == LASER_STATUS_SETTLED,
+        "register header: LASER_AVERAGE or SETTLED differ from the map");
 
-  // VERSION carries release 1.1 and ignores a write with OKAY
+  // VERSION carries release 1.2 and ignores a write with OKAY
   uint32_t version = bench.read_now(MTH_VERSION);
   uint32_t major = (version & MTH_VERSION_MAJOR_MASK) >> MTH_VERSION_MAJOR_SHIFT;
   uint32_t minor = (version & MTH_VERSION_MINOR_MASK) >> MTH_VERSION_MINOR_SHIFT;
-  check(version == VERSION_VALUE && major == 1 && minor == 1, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
+  check(version == VERSION_VALUE && major == 1 && minor == 2, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
         version, major, minor, VERSION_VALUE);
   uint32_t version_resp = bench.write_now(MTH_VERSION, ~version);
   uint32_t version_after = bench.read_now(MTH_VERSION);
@@ -1451,6 +1476,7 @@ void test_reset(Bench &bench) {
     environment.event_percent = 3;
     for (int count = 0; count < 20; count++) {
       bench.write(MTH_STAGING + BANK_LASER, bench.rng());
+      bench.write(MTH_STAGING + BANK_LASER_AVERAGE, bench.rng());
       bench.in.events |= 1u << EV_LASER;
       bench.write(MTH_IRQ_ENABLE, 1u << EV_LASER);
       bench.read(MTH_COUNT(EV_LASER));
@@ -1463,6 +1489,7 @@ void test_reset(Bench &bench) {
     environment.random_status = false;
     environment.event_percent = 0;
     bench.in.laser_locked = false;
+    bench.in.laser_settled = false;
     bench.in.laser_stage = 0;
     bench.in.laser_freq = 0;
     bench.in.laser_mag = 0;
@@ -1475,13 +1502,15 @@ void test_reset(Bench &bench) {
     };
     Probe probes[] = {{MTH_STAGING + BANK_LASER, LASER_RESET, 0, 0},
                       {MTH_ACTIVE + BANK_LASER, LASER_RESET, 0, 0},
+                      {MTH_STAGING + BANK_LASER_AVERAGE, LASER_AVERAGE_RESET, 0, 0},
+                      {MTH_ACTIVE + BANK_LASER_AVERAGE, LASER_AVERAGE_RESET, 0, 0},
                       {MTH_COUNT(EV_LASER), 0, 0, 0},
                       {MTH_IRQ_STATUS, 0, 0, 0},
                       {MTH_IRQ_ENABLE, 0, 0, 0},
                       {LASER_STATUS, 0, 0, 0},
                       {LASER_FREQ, 0, 0, 0},
                       {MTH_VERSION, VERSION_VALUE, 0, 0}};
-    Probe *first = &probes[round % 2];
+    Probe *first = &probes[round % 4];
     std::swap(probes[0], *first);
     for (Probe &probe : probes) {
       bench.read(probe.addr, [&probe](uint32_t data, uint64_t when) {
@@ -2315,6 +2344,171 @@ void test_laser(Bench &bench) {
   check(VARIANT_S || causes[CAUSE_AUX_LANE] == 0, "cause 11 in D");
 }
 
+// LASER_AVERAGE: an access in the first clock after reset, every shift taken
+// by a commit, reserved bits, the pending guard; SETTLED and VERSION
+void test_average(Bench &bench) {
+  Environment environment = Environment::quiet();
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  bench.write_now(MTH_GRID_PERIOD, 5000);
+
+  // a write or a read held through the end of reset is handled in the first
+  // clock a handshake allows, against the reset values
+  for (int round = 0; round < 8; round++) {
+    write_good_bank(bench, 7, 100);
+    bench.write_now(MTH_STAGING + BANK_LASER_AVERAGE, 9 + round % 3);
+    check(commit_and_wait(bench) == 0, "commit of LASER_AVERAGE %u refused", 9 + round % 3);
+    bench.reset(1 + bench.random(3));
+    bench.back_pressure = false;
+    uint64_t reset_end = bench.cycle;
+    uint64_t exec = 0;
+    uint32_t first_read = 0;
+    uint32_t addr = (round / 2 % 2 ? MTH_ACTIVE : MTH_STAGING) + BANK_LASER_AVERAGE;
+    if (round % 2) {
+      bench.read(addr, [&](uint32_t data, uint64_t when) {
+        first_read = data;
+        exec = when;
+      });
+    } else {
+      bench.write(addr, 3, [&](uint32_t resp, uint64_t when) {
+        check(resp == 0, "LASER_AVERAGE write after reset: resp %u", resp);
+        exec = when;
+      });
+    }
+    bench.drain();
+    bench.back_pressure = true;
+    check(exec == reset_end + 2, "first access after reset handled at %llu, expected %llu",
+          (unsigned long long)exec, (unsigned long long)(reset_end + 2));
+    uint32_t staged = bench.read_now(MTH_STAGING + BANK_LASER_AVERAGE);
+    uint32_t active = bench.read_now(MTH_ACTIVE + BANK_LASER_AVERAGE);
+    bool wrote_staging = round % 2 == 0 && addr == MTH_STAGING + BANK_LASER_AVERAGE;
+    check(staged == (wrote_staging ? 3 : LASER_AVERAGE_RESET) && active == LASER_AVERAGE_RESET,
+          "LASER_AVERAGE after reset: staging %u active %u", staged, active);
+    if (round % 2) check(first_read == LASER_AVERAGE_RESET, "first read 0x%04x: %u", addr, first_read);
+    check(bench.read_now(MTH_VERSION) == VERSION_VALUE, "VERSION 0x%08x", bench.read_now(MTH_VERSION));
+    bench.write_now(MTH_GRID_PERIOD, 5000);
+  }
+  note("LASER_AVERAGE: 8 accesses in the first clock after reset");
+
+  // every shift from 0 to 15 passes the checks and reaches the active bank
+  write_good_bank(bench, 7, 100);
+  for (uint32_t shift = 0; shift < 16; shift++) {
+    uint32_t data = (bench.rng() & ~LASER_AVERAGE_MASK) | shift;
+    check(bench.write_now(MTH_STAGING + BANK_LASER_AVERAGE, data) == 0, "LASER_AVERAGE = 0x%08x refused", data);
+    uint32_t staged = bench.read_now(MTH_STAGING + BANK_LASER_AVERAGE);
+    check(staged == shift, "LASER_AVERAGE = 0x%08x reads 0x%08x", data, staged);
+    uint32_t epochs = bench.read_now(MTH_EPOCH);
+    uint32_t cause = commit_and_wait(bench);
+    uint32_t active = bench.read_now(MTH_ACTIVE + BANK_LASER_AVERAGE);
+    uint32_t epochs_after = bench.read_now(MTH_EPOCH);
+    check(cause == 0 && active == shift, "shift %u: cause %u, active reads %u", shift, cause, active);
+    // the first commit also carries the layout of the good bank
+    check(shift == 0 || ((epochs_after & 0xFF) == ((epochs + 1) & 0xFF) && (epochs_after >> 8) == (epochs >> 8)),
+          "shift %u: EPOCH 0x%04x after 0x%04x", shift, epochs_after, epochs);
+    uint64_t field = get_bits(bench.top->o_cfg, 0, 4);
+    check(field == shift, "o_cfg.laser_average %llu, expected %u", (unsigned long long)field, shift);
+  }
+  check(bench.write_now(MTH_ACTIVE + BANK_LASER_AVERAGE, 0) == 0 &&
+            bench.read_now(MTH_ACTIVE + BANK_LASER_AVERAGE) == 15,
+        "active LASER_AVERAGE changed by a write, or the write refused");
+  note("LASER_AVERAGE: shifts 0 to 15 committed");
+
+  // the staging word is guarded like the others while PENDING reads 1
+  bench.in.running = true;
+  bench.write_now(MTH_STAGING + BANK_LASER_AVERAGE, 4);
+  check(commit_cause_now(bench) == 0 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "commit not pending");
+  check(bench.write_now(MTH_STAGING + BANK_LASER_AVERAGE, 12) == 2, "LASER_AVERAGE write while pending accepted");
+  check(bench.read_now(MTH_STAGING + BANK_LASER_AVERAGE) == 4, "refused LASER_AVERAGE write changed it");
+  bench.in.boundary = true;
+  bench.clock();
+  for (int poll = 0; poll < 20 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
+  bench.in.running = false;
+  check(bench.read_now(MTH_ACTIVE + BANK_LASER_AVERAGE) == 4, "LASER_AVERAGE 4 not applied at the boundary");
+
+  // SETTLED is bit 3 of LASER_STATUS, of the read clock
+  struct Status {
+    bool settled, locked;
+    uint32_t stage, mag, status;
+  };
+  const Status statuses[] = {{true, false, 0, 0x0000, 0x00000008u},
+                             {true, true, 2, 0x1234, 0x1234000Du},
+                             {false, true, 2, 0xFFFF, 0xFFFF0005u},
+                             {true, false, 3, 0x8000, 0x8000000Eu}};
+  for (const Status &item : statuses) {
+    bench.in.laser_settled = item.settled;
+    bench.in.laser_locked = item.locked;
+    bench.in.laser_stage = item.stage;
+    bench.in.laser_mag = item.mag;
+    uint32_t status = bench.read_now(LASER_STATUS);
+    check(status == item.status, "LASER_STATUS 0x%08x, expected 0x%08x", status, item.status);
+    check(bench.write_now(LASER_STATUS, ~status) == 0 && bench.read_now(LASER_STATUS) == status,
+          "LASER_STATUS changed by a write");
+  }
+  environment.laser_percent = 100;
+  environment.random_status = true;
+  unsigned settled_reads = 0;
+  for (int round = 0; round < 200; round++) {
+    bench.read(LASER_STATUS, [&](uint32_t data, uint64_t) { settled_reads += (data & LASER_STATUS_SETTLED) != 0; });
+  }
+  bench.drain();
+  environment.random_status = false;
+  note("SETTLED: %u of 200 reads with SETTLED set, i_laser_status changing every clock", settled_reads);
+  check(settled_reads > 50 && settled_reads < 150, "SETTLED read 1 in %u of 200 reads", settled_reads);
+}
+
+// unmapped offsets of both banks read 0 and take writes with OKAY and no
+// effect, while PENDING reads 1 too; EPOCH keeps 0x0240 in the active space
+void test_bank_map(Bench &bench) {
+  Environment environment = Environment::quiet();
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  bench.write_now(MTH_GRID_PERIOD, 5000);
+  for (uint32_t word : bank_words()) bench.write(MTH_STAGING + 4 * word, bench.rng());
+  bench.drain();
+  std::vector<uint32_t> unmapped;
+  for (uint32_t base : {MTH_STAGING, MTH_ACTIVE}) {
+    for (uint32_t word = 0; word < BANK_SPACE; word++) {
+      uint32_t addr = base + 4 * word;
+      if (!bank_mapped(word) && addr != MTH_EPOCH) unmapped.push_back(addr);
+    }
+  }
+  check(unmapped.size() == 2 * (BANK_SPACE - BANK_WORDS - 1) - 1, "%zu unmapped bank offsets", unmapped.size());
+  auto sweep = [&](const char *when) {
+    unsigned refused = 0, nonzero = 0;
+    for (uint32_t addr : unmapped) {
+      refused += bench.write_now(addr, bench.rng() | 1) != 0;
+      nonzero += bench.read_now(addr) != 0;
+    }
+    check(refused == 0 && nonzero == 0, "%s: %u unmapped writes refused, %u reads not 0", when, refused, nonzero);
+  };
+  uint32_t staged[BANK_SPACE];
+  std::copy(bench.model.staged, bench.model.staged + BANK_SPACE, staged);
+  sweep("stopped");
+  for (uint32_t word : bank_words()) {
+    uint32_t value = bench.read_now(MTH_STAGING + 4 * word);
+    check(value == staged[word], "staging word 0x%02x 0x%08x changed to 0x%08x", 4 * word, staged[word], value);
+  }
+
+  // while PENDING reads 1 the bank words are refused and the gaps are not
+  bench.in.running = true;
+  for (uint32_t word : bank_words()) bench.write(MTH_STAGING + 4 * word, BANK_RESET[word]);
+  write_good_bank(bench, 7, 100);
+  check(commit_cause_now(bench) == 0 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "commit not pending");
+  sweep("pending");
+  const uint32_t edges[] = {0x13C, 0x180};
+  for (uint32_t offset : edges) {
+    check(bench.write_now(offset, 1) == 2, "staging word 0x%04x written while pending", offset);
+  }
+  uint32_t epoch = bench.read_now(MTH_EPOCH);
+  check(epoch == bench.model.read(MTH_EPOCH, bench.in), "EPOCH 0x%08x", epoch);
+  bench.in.boundary = true;
+  bench.clock();
+  for (int poll = 0; poll < 20 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
+  bench.in.running = false;
+  sweep("applied");
+  note("bank map: %zu unmapped offsets swept three times", unmapped.size());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2330,7 +2524,8 @@ int main(int argc, char **argv) {
       {"boundary", test_boundary}, {"meet", test_meet},         {"reset", test_reset},
       {"s_access", test_s_access}, {"s_tables", test_s_tables}, {"s_guard", test_s_guard},
       {"s_commit", test_s_commit}, {"s_meet", test_s_meet},     {"s_reset", test_s_reset},
-      {"d_tables", test_d_tables}, {"laser", test_laser},       {"s_laser", test_laser}};
+      {"d_tables", test_d_tables}, {"laser", test_laser},       {"s_laser", test_laser},
+      {"average", test_average},   {"bank_map", test_bank_map}};
   run_test(tests, test, bench);
   bench.finish(sim_errors().count ? 1 : 0);
   return 0;
