@@ -654,6 +654,82 @@ module mth_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (aux_valid == chip_valid[0]) && (aux_first == chip_first[0]))
   else $error("mth_top: aux lane out of step with the sensing lanes");
+
+  // A frame without outputs waits in mth_dma for the verdict of its pair, which
+  // must come within the grid period. The period is taken from the launches of
+  // the pair, A and B being consecutive grid points, because GRID_PERIOD may
+  // have been written since the origin.
+  localparam int SPACING_W = TICKS_W + 1;
+
+  logic [SPACING_W-1:0] launch_clocks_r;
+  logic                 launch_a_r;
+  logic [   SHOT_W-1:0] launch_pair_r;
+  logic [          1:0] spacing_valid_r;
+  logic [1:0][SHOT_W-1:0] spacing_shot_r;
+  logic [1:0][SPACING_W-1:0] spacing_r;
+  logic [SPACING_W-1:0] header_spacing;
+  logic                 header_spacing_found;
+  logic                 empty_wait_r;
+  logic [   SHOT_W-1:0] empty_shot_r;
+  logic [SPACING_W-1:0] empty_limit_r;
+  logic [SPACING_W-1:0] empty_clocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_clocks_r <= '0;
+      launch_a_r <= 1'b0;
+      launch_pair_r <= '0;
+      spacing_valid_r <= '0;
+      spacing_shot_r <= '0;
+      spacing_r <= '0;
+    end else if (launch) begin
+      launch_clocks_r <= SPACING_W'(1);
+      launch_a_r <= !shot.code_b;
+      launch_pair_r <= shot.pair;
+      if (shot.code_b && launch_a_r && shot.pair == launch_pair_r) begin
+        spacing_valid_r <= {spacing_valid_r[0], 1'b1};
+        spacing_shot_r <= {spacing_shot_r[0], shot.shot};
+        spacing_r <= {spacing_r[0], launch_clocks_r};
+      end
+    end else if (launch_clocks_r != '1) begin
+      launch_clocks_r <= launch_clocks_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    header_spacing_found = 1'b0;
+    header_spacing = '1;
+    for (int entry = 1; entry >= 0; entry--) begin
+      if (spacing_valid_r[entry] && spacing_shot_r[entry] == header_shot) begin
+        header_spacing_found = 1'b1;
+        header_spacing = spacing_r[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      empty_wait_r <= 1'b0;
+      empty_shot_r <= '0;
+      empty_limit_r <= '0;
+      empty_clocks_r <= '0;
+    end else if (header_valid && header.outputs == '0) begin
+      empty_wait_r <= (trailer_shot != header_shot);
+      empty_shot_r <= header_shot;
+      empty_limit_r <= header_spacing;
+      empty_clocks_r <= SPACING_W'(1);
+    end else if (empty_wait_r) begin
+      empty_wait_r <= (trailer_shot != empty_shot_r);
+      empty_clocks_r <= empty_clocks_r + 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   header_valid && header.outputs == '0 |-> header_spacing_found)
+  else $error("mth_top: frame without outputs from a pair whose launches were not seen");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   empty_wait_r |-> empty_clocks_r < empty_limit_r)
+  else $error("mth_top: frame without outputs still waits for its verdict after a grid period");
 `endif
 
 endmodule
