@@ -157,13 +157,28 @@ Timebase and launch grid
      - ``timebase_resync``, ``regs_meet``, ``top_registers``
      - ``cover_seconds_set_at_wrap`` (mth_timebase),
        ``cover_ticks_read_at_wrap`` (mth_regs)
-   * - Held frequency of an A launch taken from the frequency average when
-       ``LASER.ENABLE`` of the record is set and the laser tracker is locked
-       in the launch clock, from the carrier loop otherwise, and repeated
-       by its B. Both change every few clocks around the launches.
+   * - APPLIED of an A launch set when ``LASER.ENABLE`` of the record is
+       set, the laser tracker is locked and the frequency average is
+       settled in the clock before the launch clock, its held frequency
+       taken from the average when APPLIED is set and from the carrier loop
+       otherwise, both repeated by its B. All three change every few clocks
+       around the launches, k of 0, 3, 6 and 15. ``LASER_STATUS.SETTLED`` in
+       every clock.
      - ``timebase_held_average``, and every other ``timebase_*`` case with
        ``LASER.ENABLE`` at 0
-     - (checked at every launch)
+     - ``cover_laser_applied`` (mth_timebase)
+   * - The lock or the settled average changed for one clock two clocks
+       before the launch clock, one clock before it, in it and one clock
+       after it, each way: only the clock before the launch clock decides
+       APPLIED and the held frequency.
+     - ``timebase_apply_clock``
+     - (checked at every A launch)
+   * - A B without its A, after a bank change that skips the A points and
+       after a resync whose spacing launches every third point (each B
+       following the A of another pair): APPLIED 0 and the loop values of
+       its own launch, never those of the launch before it.
+     - ``timebase_b_without_a``
+     - ``cover_b_without_a`` (mth_timebase)
 
 Registers and commit
 --------------------
@@ -269,14 +284,25 @@ Reference path and loops
      - ``ddc_response``, ``ddc_golay``, ``ddc_fullscale``, ``ddc_random`` and
        their ``ddc_ref_*`` twins
      - (checked sample by sample)
+   * - fs/4 mixer of the aux lane against the bit-true model. Isolated chips
+       on the chip grid at the four LO alignments equal the page's sums,
+       with the windows before and after them at 0, and the response at
+       every phase matches the page. Golay codes with an IF offset within
+       100 kHz stay within the quantization bound of the double-precision
+       chip.
+     - ``ddc_fs4_response``, ``ddc_fs4_golay``, ``ddc_fs4_fullscale``,
+       ``ddc_fs4_random``
+     - (checked sample by sample)
    * - Dump counter realigned at every launch, also inside a running dump
        and with no delay.
-     - ``ddc_realign``, ``ddc_ref_realign``, ``ddc_random``
+     - ``ddc_realign``, ``ddc_ref_realign``, ``ddc_fs4_realign``,
+       ``ddc_random``
      - ``cover_realign_in_dump``, ``cover_launch_without_delay`` (mth_ddc)
    * - Clip flag of an on-time dump for a sample at +8191 or -8192 at each
        of the 8 window positions, none for a sample next to the window, one
        step inside the rails or in a window dropped at a realignment.
-     - ``ddc_clip``, ``ddc_ref_clip``, and every other ``ddc_*`` case
+     - ``ddc_clip``, ``ddc_ref_clip``, ``ddc_fs4_clip``, and every other
+       ``ddc_*`` case
      - (checked dump by dump)
    * - Acquisition from IF offsets within 100 kHz at 30 dB and a 100 Hz
        laser seen over a 20-sample tap delay, residual frequency, launch
@@ -325,13 +351,23 @@ Reference path and loops
        on both sides of the threshold.
      - ``refpath_energy``
      - (checked by the case)
-   * - Frequency average of the bursts that update the carrier loop, loaded
-       by the first one after reset, held over missing, clipped and jumped
-       bursts, and compared with its model in every clock. With a 5 kHz
-       laser over a 64-sample tap its rms error stays below 0.2 of that of
-       the held frequency (1/sqrt(127) for white estimates).
+   * - Frequency average of the bursts that update the carrier loop at
+       k = 6, loaded by the first one after reset, held over missing,
+       clipped and jumped bursts, A, n and the output compared with a model
+       of the interface specification in every clock. With a 5 kHz laser
+       over a 64-sample tap its rms error stays below 0.2 of that of the
+       held frequency (1/sqrt(127) for white estimates).
      - ``refpath_average``
      - (checked and measured by the case)
+   * - Frequency average with k taken from each burst's own record and
+       changed between bursts, the ramp s = min(k, floor(log2 n)) up to
+       s = 9 at least, s held at k below floor(log2 n), and ties of the
+       step and of the output rounded away from zero on both signs, against
+       the model in every clock. The saturation of n at 65,535 is not
+       reached.
+     - ``refpath_average_shift``
+     - ``cover_average_shift_limited``, ``cover_average_tie_positive``,
+       ``cover_average_tie_negative`` (mth_carrier)
 
 Sensing path
 ------------
@@ -872,12 +908,12 @@ Reset
 
 Each reset is tested alone, in mid-traffic, with an access in the first clock
 after it: ``timebase_reset``, ``regs_reset``, ``regs_s_reset``,
-``ddc_reset``, ``ddc_ref_reset``, ``derot_d_reset``, ``derot_s_reset``,
-``golay_d_reset``, ``golay_s_reset``, ``laser_reset``, ``dma_reset``, ``top_reset`` and
-``top_s_reset``. ``phase_s_reset`` resets mth_phase in mid-walk and walks
-the store again as it was. ``port_reset_states`` starts the whole design from
-32 random power-up states and checks that every control output stays quiet
-after reset. The reset checks are made by the cases and by the assertions,
+``ddc_reset``, ``ddc_ref_reset``, ``ddc_fs4_reset``, ``derot_d_reset``,
+``derot_s_reset``, ``golay_d_reset``, ``golay_s_reset``, ``laser_reset``,
+``dma_reset``, ``top_reset`` and ``top_s_reset``. ``phase_s_reset`` resets
+mth_phase in mid-walk and walks the store again as it was.
+``port_reset_states`` starts the whole design from 32 random power-up states
+and checks that every control output stays quiet after reset. The reset checks are made by the cases and by the assertions,
 and have no cover points.
 
 Proofs

@@ -270,6 +270,8 @@ module mth_top
   );
 
   // launch grid and codes
+  logic [LASER_AVERAGE_COUNT_W-1:0] average_count;
+
   mth_timebase #(
       .CLOCKS_PER_SECOND(CLOCKS_PER_SECOND)
   ) u_timebase (
@@ -286,6 +288,7 @@ module mth_top
       .i_track_delay(track_delay),
       .i_track_freq(track_freq),
       .i_freq_average(freq_average),
+      .i_average_count(average_count),
       .i_timing_locked(timing_locked),
       .i_laser_locked(laser_status.locked),
       .o_code_bit(o_code_bit),
@@ -297,7 +300,8 @@ module mth_top
       .o_time(now),
       .o_lost_lock(lost_lock),
       .o_ref_fault(ref_fault),
-      .o_events(timebase_events)
+      .o_events(timebase_events),
+      .o_laser_settled(laser_status.settled)
   );
 
   // reference lane
@@ -362,6 +366,7 @@ module mth_top
       .o_result_offset(result_offset),
       .o_track_freq(track_freq),
       .o_freq_average(freq_average),
+      .o_average_count(average_count),
       .o_burst_valid(burst_valid),
       .o_burst(burst)
   );
@@ -388,38 +393,28 @@ module mth_top
   end
 
   // aux lane, on the sensing alignment
-  // In S the aux lane is fiber 7's lane, so its sensing DDC serves both.
-  if (AUX_LANE > LANES) begin : g_aux_ddc
-    logic unused_mid;
-    logic unused_clip;
+  // In S the aux lane is fiber 7's lane, and fiber 7 keeps its own fs/6 DDC.
+  logic unused_aux_mid;
+  logic unused_chip_clip;
 
-    mth_ddc #(
-        .REFERENCE(1'b0)
-    ) u_ddc (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_sample(i_lane[AUX_LANE]),
-        .i_launch(launch),
-        .i_delay(shot.held_delay),
-        .o_valid(aux_valid),
-        .o_first(aux_first),
-        .o_mid(unused_mid),
-        .o_clip(aux_clip),
-        .o_i(aux_i),
-        .o_q(aux_q)
-    );
+  mth_ddc #(
+      .REFERENCE(1'b0),
+      .MIXER(mth_ddc_pkg::MIXER_FS4)
+  ) u_ddc_aux (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_sample(i_lane[AUX_LANE]),
+      .i_launch(launch),
+      .i_delay(shot.held_delay),
+      .o_valid(aux_valid),
+      .o_first(aux_first),
+      .o_mid(unused_aux_mid),
+      .o_clip(aux_clip),
+      .o_i(aux_i),
+      .o_q(aux_q)
+  );
 
-    assign unused_clip = ^chip_clip;
-  end else begin : g_aux_shared
-    logic unused_clip;
-
-    assign aux_valid = chip_valid[AUX_LANE-1];
-    assign aux_first = chip_first[AUX_LANE-1];
-    assign aux_clip = chip_clip[AUX_LANE-1];
-    assign aux_i = chip_i[AUX_LANE-1];
-    assign aux_q = chip_q[AUX_LANE-1];
-    assign unused_clip = ^chip_clip[AUX_LANE-2:0];
-  end
+  assign unused_chip_clip = ^chip_clip;
 
   mth_laser u_laser (
       .i_clk(i_clk),
