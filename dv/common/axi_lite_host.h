@@ -41,6 +41,7 @@ class AxiLiteHost {
   void reset() {
     aw_pending_ = w_pending_ = b_waiting_ = ar_pending_ = r_waiting_ = false;
     b_seen_valid_ = r_seen_valid_ = false;
+    side_open_ = side_ready_ = side_held_ = false;
     idle();
   }
 
@@ -54,10 +55,28 @@ class AxiLiteHost {
   }
 
   void start_read(uint32_t addr) {
-    check(!ar_pending_ && !r_waiting_, "host: read started while one is open");
-    ar_pending_ = r_waiting_ = true;
-    read_addr_ = addr;
-    apply();
+    finish_side_read();
+    open_read(addr);
+  }
+
+  // A read of the environment's own, started between clocks while the read
+  // channel is free. A read of the host waits for it, and no side read starts
+  // while one does.
+  bool start_side_read(uint32_t addr) {
+    if (ar_pending_ || r_waiting_ || side_held_) return false;
+    open_read(addr);
+    side_open_ = true;
+    return true;
+  }
+
+  bool side_busy() const { return side_open_; }
+
+  // the result of the latest side read, once
+  bool take_side_result(CsrResult *result) {
+    if (!side_ready_) return false;
+    *result = side_result_;
+    side_ready_ = false;
+    return true;
   }
 
   bool write_busy() const { return aw_pending_ || w_pending_ || b_waiting_; }
@@ -85,6 +104,7 @@ class AxiLiteHost {
 
   // write and read presented in the same clock
   CsrResult write_read(uint32_t write_addr, uint32_t data, uint32_t read_addr, uint32_t *resp) {
+    finish_side_read();
     start_write(write_addr, data);
     start_read(read_addr);
     wait([&] { return !write_busy() && !read_busy(); }, "csr write and read");
@@ -142,8 +162,11 @@ class AxiLiteHost {
     }
     r_seen_valid_ = false;
     if (rvalid && top_->i_csr_rready) {
-      read_result_.data = top_->o_csr_rdata;
-      read_result_.resp = top_->o_csr_rresp;
+      CsrResult &result = side_open_ ? side_result_ : read_result_;
+      result.data = top_->o_csr_rdata;
+      result.resp = top_->o_csr_rresp;
+      side_ready_ = side_ready_ || side_open_;
+      side_open_ = false;
       r_waiting_ = false;
     } else if (rvalid) {
       r_seen_valid_ = true;
@@ -159,6 +182,20 @@ class AxiLiteHost {
   uint64_t w_cycle = 0;
 
  private:
+  void open_read(uint32_t addr) {
+    check(!ar_pending_ && !r_waiting_, "host: read started while one is open");
+    ar_pending_ = r_waiting_ = true;
+    read_addr_ = addr;
+    apply();
+  }
+
+  void finish_side_read() {
+    if (!side_open_) return;
+    side_held_ = true;
+    wait([&] { return !side_open_; }, "side read");
+    side_held_ = false;
+  }
+
   void apply() {
     top_->i_csr_awvalid = aw_pending_;
     top_->i_csr_awaddr = write_addr_;
@@ -192,4 +229,6 @@ class AxiLiteHost {
   uint32_t write_addr_ = 0, write_data_ = 0, write_strobe_ = 0, read_addr_ = 0;
   uint32_t write_resp_ = 0;
   CsrResult read_result_;
+  bool side_open_ = false, side_ready_ = false, side_held_ = false;
+  CsrResult side_result_;
 };

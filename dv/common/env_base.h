@@ -198,6 +198,7 @@ class EnvBase {
     if (top->i_pps && !pps_previous_) sources.pps_edges.push_back(cycle);
     pps_previous_ = top->i_pps;
     drive_lanes();
+    if (!rst_low_) between_clocks();
   }
 
   void run(uint64_t clocks) {
@@ -290,6 +291,10 @@ class EnvBase {
 
   // state of the harness that does not outlive a reset
   virtual void released() {}
+
+  // after the inputs of the next clock are set, where the harness may start
+  // a transfer of its own
+  virtual void between_clocks() {}
 
   [[noreturn]] void abort_run(const char *why) {
     std::printf("FAIL: run stopped (%s) after %llu errors\n", why,

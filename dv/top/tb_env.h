@@ -57,9 +57,12 @@ constexpr uint32_t BURST_PEAK = MTH_BANK_BURST_PEAK;
 constexpr uint32_t CLIP = MTH_BANK_CLIP;
 constexpr uint32_t LOOP = MTH_BANK_LOOP;
 constexpr uint32_t LASER = MTH_BANK_LASER;
+constexpr uint32_t LASER_AVERAGE = MTH_BANK_LASER_AVERAGE;
 constexpr uint32_t BANK_WORDS = 16;
 constexpr uint32_t LASER_STATUS = MTH_LASER_STATUS;
 constexpr uint32_t LASER_FREQ = MTH_LASER_FREQ;
+constexpr uint32_t LASER_STATUS_LOCKED = 1u << 0;
+constexpr uint32_t LASER_STATUS_SETTLED = 1u << 3;
 
 constexpr uint32_t STATUS_RUNNING = MTH_STATUS_RUNNING;
 constexpr uint32_t STATUS_LOST_LOCK = MTH_STATUS_LOST_LOCK;

@@ -460,7 +460,7 @@ void test_registers(Env &env) {
       {reg::STAGING, 0x0100},
       {reg::ACTIVE, 0x0200},       {reg::EPOCH, 0x0240},         {reg::LOOP, 0x38},
       {reg::CLIP, 0x34},           {reg::MOD_DELAY, 0x24},       {reg::FIBERS, 0x18},
-      {reg::LASER, 0x3C}};
+      {reg::LASER, 0x3C},          {reg::LASER_AVERAGE, 0x80}};
   for (const auto &pair : header_offsets)
     check(pair[0] == pair[1], "register header offset 0x%04x, table 0x%04x", pair[0], pair[1]);
 
@@ -468,7 +468,7 @@ void test_registers(Env &env) {
   RegReset resets[] = {
       {reg::ID, 0x4D544844, "ID"},
       {reg::CAPS, caps, "CAPS"},
-      {MTH_VERSION, 0x00000101, "VERSION"},
+      {MTH_VERSION, 0x00000102, "VERSION"},
       {reg::LASER_STATUS, 0, "LASER_STATUS"},
       {reg::LASER_FREQ, 0, "LASER_FREQ"},
       {reg::CONTROL, 0, "CONTROL"},
@@ -519,9 +519,15 @@ void test_registers(Env &env) {
     check(active == bank_reset[word], "reset active +0x%02x = 0x%08x, expected 0x%08x",
           4 * word, active, bank_reset[word]);
   }
+  uint32_t average_staging = env.read(reg::STAGING + reg::LASER_AVERAGE);
+  uint32_t average_active = env.read(reg::ACTIVE + reg::LASER_AVERAGE);
+  check(average_staging == LASER_AVERAGE_RESET && average_active == LASER_AVERAGE_RESET,
+        "reset LASER_AVERAGE staging 0x%08x active 0x%08x, expected %u", average_staging,
+        average_active, LASER_AVERAGE_RESET);
 
   // unmapped addresses
-  uint32_t unmapped[] = {0x003C, 0x004C, 0x0068, 0x00B8, 0x0140, 0x0244, 0x1000, 0xFFFC};
+  uint32_t unmapped[] = {0x003C, 0x004C, 0x0068, 0x00B8, 0x0140, 0x017C, 0x0184,
+                         0x01FC, 0x0244, 0x027C, 0x0284, 0x02FC, 0x1000, 0xFFFC};
   for (uint32_t addr : unmapped) {
     CsrResult result = env.host.read_full(addr);
     check(result.data == 0 && result.resp == AXI_OKAY, "unmapped read 0x%04x = 0x%08x resp %u",
@@ -534,7 +540,8 @@ void test_registers(Env &env) {
   uint32_t read_only[] = {reg::ID, reg::CAPS, MTH_VERSION, reg::STATUS, reg::TIME_TICKS, reg::TIME_SECONDS,
                           reg::LOOP_FREQ, reg::LOOP_DELAY, reg::RING_PRODUCER, reg::COUNT,
                           MTH_COUNT(EV_LASER), reg::ACTIVE, reg::EPOCH, reg::LASER_STATUS,
-                          reg::LASER_FREQ, reg::ACTIVE + reg::LASER};
+                          reg::LASER_FREQ, reg::ACTIVE + reg::LASER,
+                          reg::ACTIVE + reg::LASER_AVERAGE};
   for (uint32_t addr : read_only) {
     uint32_t before = env.read(addr);
     uint32_t resp = env.write(addr, ~before);
@@ -565,6 +572,10 @@ void test_registers(Env &env) {
     check(value == bank_mask[word], "staging +0x%02x all ones reads 0x%08x, expected 0x%08x",
           4 * word, value, bank_mask[word]);
   }
+  env.stage(reg::LASER_AVERAGE, 0xFFFFFFFF);
+  check(env.read(reg::STAGING + reg::LASER_AVERAGE) == 0xF,
+        "staging LASER_AVERAGE all ones reads 0x%08x, expected 0xf",
+        env.read(reg::STAGING + reg::LASER_AVERAGE));
 
   // launch delay floor
   env.write_ok(reg::GRID_LAUNCH_DELAY, 40);
@@ -611,6 +622,8 @@ void test_registers(Env &env) {
       {reg::LASER, laser_field(true, 15, 1024, 64), 12},
       {reg::LASER, laser_field(true, 2, 1024, 64), 0},
       {reg::LASER, laser_field(false, 14, 4095, 4095), 0},
+      {reg::LASER_AVERAGE, 0, 0},
+      {reg::LASER_AVERAGE, 15, 0},
   };
   for (const Refusal &refusal : refusals) {
     env.stage_bank(good);
@@ -626,6 +639,9 @@ void test_registers(Env &env) {
             refusal.value, commit, refusal.cause);
     }
   }
+  check(env.read(reg::ACTIVE + reg::LASER_AVERAGE) == 15, "active LASER_AVERAGE 0x%08x after a "
+        "commit of 15", env.read(reg::ACTIVE + reg::LASER_AVERAGE));
+
   // bins above gauge, and the frame that must fit one slot
   env.stage_bank(good);
   env.stage(reg::GAUGE, 16);
@@ -952,14 +968,27 @@ struct ModelResult {
   unsigned wrong_words = 0;
 };
 
-// Bit-true prediction of mth_laser over the run since the latest reset, from
-// the recorded aux lane: the angles of every shot from its chip 0 and the
-// trailer word of every pair. Each launch restarts the aux dump schedule at
-// its launch clock plus the held delay of its pair.
+// Bit-true prediction of mth_laser and of the held frequency over the run
+// since the latest reset, from the recorded aux lane and the loop samples:
+// the angles of every shot from its chip 0, APPLIED and the held frequency
+// of every A, and the trailer word of every pair. Each launch restarts the
+// aux dump schedule at its launch clock plus the held delay of its pair.
+// Every burst of a launched shot is taken to update the loops, with the
+// LOOP_FREQ read before the next launch as its frequency. The laser scenes
+// have no bad reference burst, so a burst that leaves LOOP_FREQ as it was is
+// only counted.
 struct LaserPrediction {
   std::map<int64_t, std::vector<uint32_t>> angles;  // by grid point
+  std::vector<std::pair<uint64_t, bool>> lock_edges;  // o_locked changes, env clocks
+  unsigned degraded = 0;                              // verdicts with DEGRADED
   std::map<uint32_t, uint32_t> trailers;            // by pair
+  std::map<uint32_t, mth::HeldChoice> held;         // by pair
+  std::map<uint32_t, unsigned> updates_at_a;        // average count at the A launch
+  std::set<uint32_t> held_unknown;                  // A launches without a loop sample
   uint64_t chips = 0;
+  unsigned updates = 0;
+  unsigned unchanged = 0;
+  int64_t first_unknown_burst = -1;
 };
 
 LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &bank_of_pair) {
@@ -992,29 +1021,57 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
     shots.push_back({clock, k, clock + delay});
   }
 
-  // launches and chips in clock order, a launch ahead of a chip of its clock
+  // launches, burst results and chips in clock order; a burst result is
+  // taken in the clock before the next launch and a launch goes ahead of a
+  // chip of its clock
+  enum Kind { BURST = 0, LAUNCH = 1, CHIP = 2 };
   struct Event {
     uint64_t clock;
-    int kind;  // 0 launch, 1 chip
+    int kind;
     size_t shot;
     mth::AuxChip chip;
   };
   std::vector<Event> events;
   for (size_t index = 0; index < shots.size(); index++) {
-    events.push_back({shots[index].clock, 0, index, mth::AuxChip()});
+    events.push_back({shots[index].clock, LAUNCH, index, mth::AuxChip()});
+    if (index + 1 < shots.size())
+      events.push_back({shots[index + 1].clock - 1, BURST, index, mth::AuxChip()});
     uint64_t next = index + 1 < shots.size() ? shots[index + 1].start : end;
     for (const mth::AuxChip &chip :
          mth::aux_chips(source, mth::aux_lane(mth::Variant::D), shots[index].start, next))
-      events.push_back({chip.clock, 1, index, chip});
+      events.push_back({chip.clock, CHIP, index, chip});
   }
   std::stable_sort(events.begin(), events.end(), [](const Event &x, const Event &y) {
     return x.clock != y.clock ? x.clock < y.clock : x.kind < y.kind;
   });
 
+  auto sample_of = [&](int64_t k) -> const LoopSample * {
+    auto sample = env.loop_samples.find(k);
+    return sample != env.loop_samples.end() && sample->second.stable() ? &sample->second
+                                                                         : nullptr;
+  };
+
   mth::LaserModel model;
+  mth::FreqAverage average;
+  bool average_known = true;
+  int32_t previous_freq = 0;
   for (const Event &event : events) {
     const Shot &shot = shots[event.shot];
-    if (event.kind == 0) {
+    if (event.kind == BURST) {
+      const LoopSample *after = sample_of(shots[event.shot + 1].k);
+      if (!after) {
+        if (average_known) prediction.first_unknown_burst = shot.k;
+        average_known = false;
+        continue;
+      }
+      int32_t freq = after->frequency();
+      if (freq == previous_freq) prediction.unchanged++;
+      previous_freq = freq;
+      average.update(freq, bank_of_pair(uint32_t(shot.k / 2)).average_shift());
+      prediction.updates++;
+      continue;
+    }
+    if (event.kind == LAUNCH) {
       Bank bank = bank_of_pair(uint32_t(shot.k / 2));
       mth::LaserShot record;
       record.code_b = shot.k & 1;
@@ -1024,6 +1081,19 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
       record.bin_offset = bank.bin_offset;
       record.bins = bank.bins;
       record.code_log2 = bank.code;
+      if (!record.code_b) {
+        const LoopSample *before = sample_of(shot.k);
+        bool locked = model.shown(event.clock).locked;
+        mth::HeldChoice choice = mth::held_choice(record.enable, locked, average,
+                                                  bank.average_shift(),
+                                                  before ? before->frequency() : 0);
+        // without the average only a disabled or unlocked pair is decided
+        bool decided = average_known || !record.enable || !locked;
+        if (!decided || !before) prediction.held_unknown.insert(record.pair);
+        record.apply = choice.apply;
+        prediction.held[record.pair] = choice;
+        prediction.updates_at_a[record.pair] = average.count();
+      }
       model.launch(event.clock, record);
       continue;
     }
@@ -1044,9 +1114,50 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
     mth::LaserOut out = model.chip(event.clock, chip, fields, &verdicts);
     prediction.angles[shot.k].push_back(out.angle);
     prediction.chips++;
-    for (const mth::LaserVerdict &verdict : verdicts) prediction.trailers[verdict.pair] = verdict.word;
+    for (const mth::LaserVerdict &verdict : verdicts) {
+      prediction.trailers[verdict.pair] = verdict.word;
+      if (verdict.degraded) prediction.degraded++;
+    }
   }
+  for (const auto &edge : model.lock_edges) prediction.lock_edges.push_back({edge.first + zero, edge.second});
   return prediction;
+}
+
+// held frequency and held delay of every frame that reached the DMA against
+// the prediction and the loop samples of its A
+unsigned compare_held(const Env &env, const LaserPrediction &prediction) {
+  unsigned compared = 0, wrong = 0, unknown = 0, applied = 0;
+  for (const auto &entry : env.dma_header_fields) {
+    uint32_t pair = entry.first;
+    const Frame &header = entry.second;
+    auto held = prediction.held.find(pair);
+    auto sample = env.loop_samples.find(2 * int64_t(pair));
+    if (held == prediction.held.end() || prediction.held_unknown.count(pair) ||
+        sample == env.loop_samples.end() || !sample->second.stable()) {
+      if (unknown < 5) note("pair %u: held values not predicted", pair);
+      unknown++;
+      continue;
+    }
+    compared++;
+    if (held->second.apply) applied++;
+    bool good = header.freq == held->second.freq &&
+                header.held_delay == sample->second.held_delay();
+    if (!good) {
+      if (wrong < 5)
+        note("pair %u: held frequency %d delay %u, model %d (%s, %u updates) delay %u", pair,
+             header.freq, header.held_delay, held->second.freq,
+             held->second.apply ? "average" : "estimate", prediction.updates_at_a.at(pair),
+             sample->second.held_delay());
+      wrong++;
+    }
+  }
+  note("held values compared with the model %u (%u from the average), wrong %u, unknown %u; "
+       "burst updates %u, %u of them leaving LOOP_FREQ as it was",
+       compared, applied, wrong, unknown, prediction.updates, prediction.unchanged);
+  check(wrong == 0, "%u held values differ from the model", wrong);
+  check(unknown == 0, "%u frames whose held values the model could not predict (first burst "
+        "without a loop sample at grid point %" PRId64 ")", unknown, prediction.first_unknown_burst);
+  return compared;
 }
 
 // every published trailer against the prediction
@@ -1787,12 +1898,17 @@ bool commit_laser(Env &env, Bank &bank, uint32_t laser) {
   return env.commit();
 }
 
-// LASER word of every epoch of a run, and the bank of a pair from the epoch
-// in its header (or in the nearest header before it)
+// LASER and LASER_AVERAGE of every epoch of a run, and the bank of a pair
+// from the epoch in its header (or in the nearest header before it)
 struct LaserEpochs {
   std::map<uint32_t, uint32_t> words;
+  std::map<uint32_t, uint32_t> averages;
 
-  void committed(Env &env, uint32_t laser) { words[env.read(reg::EPOCH) & 0xFF] = laser; }
+  void committed(Env &env, uint32_t laser, uint32_t average = LASER_AVERAGE_RESET) {
+    uint32_t epoch = env.read(reg::EPOCH) & 0xFF;
+    words[epoch] = laser;
+    averages[epoch] = average;
+  }
 
   std::function<Bank(uint32_t)> banks(const Env &env, const Bank &base) const {
     return [&env, base, this](uint32_t pair) {
@@ -1802,6 +1918,8 @@ struct LaserEpochs {
       --header;
       auto word = words.find(header->second.epoch);
       if (word != words.end()) bank.laser = word->second;
+      auto average = averages.find(header->second.epoch);
+      if (average != averages.end()) bank.laser_average = average->second;
       return bank;
     };
   }
@@ -1933,20 +2051,26 @@ void test_laser_realign(Env &env) {
 
 // The correction is enabled from the first launch. Frames before lock must
 // equal the uncorrected chain and be flagged, frames after it applied.
-void test_laser_acquire(Env &env) {
+Setup acquire_scene(Env &env, bool enable) {
   Setup setup;
   setup.irq_enable = 0x3FFF;
   setup.bank.gauge = 3;
-  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  setup.bank.laser = laser_field(enable, 2, GAIN_ONE, AUX_MIN);
   env.optics.rayleigh(0, 70, 300);
   env.optics.config.noise(30, 4.0);
   env.optics.config.linewidth_hz = 1000;
   light_aux(env, 100e3, true);
   env.record_samples = true;
+  env.sample_loops = true;
+  return setup;
+}
+
+void test_laser_acquire(Env &env) {
+  Setup setup = acquire_scene(env, true);
   bring_up(env, setup);
   env.write_ok(reg::IRQ_STATUS, 0xFFFFFFFF);
   uint32_t status = env.read(reg::LASER_STATUS);
-  check((status & 7) == 0, "LASER_STATUS 0x%08x before the first launch", status);
+  check((status & 0xF) == 0, "LASER_STATUS 0x%08x before the first launch", status);
   env.enable_at_next_pps();
   uint64_t first = first_launch_after(env, env.origin);
 
@@ -2010,6 +2134,7 @@ void test_laser_acquire(Env &env) {
   result = compare_with_model(env, setup.bank, nullptr, &laser);
   check(result.compared >= unapplied + applied, "%u frames compared with the corrected model",
         result.compared);
+  compare_held(env, laser);
   compare_trailers(env, laser);
   env.print_counts("end");
 }
@@ -2028,6 +2153,7 @@ Setup aux_window_setup() {
 // lock, then enable the correction and see a few clean pairs
 void aux_window_start(Env &env, Setup &setup, LaserEpochs &epochs) {
   env.record_samples = true;
+  env.sample_loops = true;
   env.optics.rayleigh(0, 210, 300);
   env.optics.config.noise(35, 2.0);
   env.optics.config.linewidth_hz = 500;
@@ -2044,12 +2170,14 @@ void aux_window_start(Env &env, Setup &setup, LaserEpochs &epochs) {
   env.run_polling(4 * 2 * setup.period);
 }
 
-// frames and trailers of a run against the bit-true chain with the correction
+// frames, held values and trailers of a run against the bit-true chain with
+// the correction
 void compare_laser_run(Env &env, const Bank &bank, const LaserEpochs &epochs) {
   LaserPrediction laser = predict_laser(env, epochs.banks(env, bank));
   ModelResult result = compare_with_model(env, bank, nullptr, &laser);
   check(result.compared >= 10, "only %u frames compared with the corrected model",
         result.compared);
+  compare_held(env, laser);
   compare_trailers(env, laser);
 }
 
@@ -2182,6 +2310,7 @@ void test_laser_commit(Env &env) {
   env.optics.config.linewidth_hz = 2000;
   light_aux(env, -40e3, true);
   env.record_samples = true;
+  env.sample_loops = true;
   bring_up(env, setup);
   env.enable_at_next_pps();
   expect_locked(env, first_launch_after(env, env.origin), 2);
@@ -2542,6 +2671,7 @@ void test_laser_reset(Env &env) {
   env.optics.config.linewidth_hz = 1000;
   light_aux(env, 100e3, true);
   env.record_samples = true;
+  env.sample_loops = true;
   bring_up(env, setup);
   env.enable_at_next_pps();
   expect_locked(env, first_launch_after(env, env.origin), 2);
@@ -2614,6 +2744,7 @@ void test_laser_frames(Env &env) {
   light_aux(env, -80e3, true);
   rare_write_errors(env.mem, random, 40, 60);
   env.record_samples = true;
+  env.sample_loops = true;
   bring_up(env, setup);
   env.enable_at_next_pps();
   expect_locked(env, first_launch_after(env, env.origin), 2);
@@ -2640,6 +2771,412 @@ void test_laser_frames(Env &env) {
   epochs.committed(env, setup.bank.laser);
   compare_laser_run(env, setup.bank, epochs);
   env.print_counts("end");
+}
+
+// The scene of top_laser_acquire with LASER.ENABLE 0 throughout. Every frame
+// must be the one of the chain without the correction: the held frequency
+// is the loop estimate, no angle is added, and the trailer carries only the
+// skip counts and LOCK_LOST.
+void test_laser_off(Env &env) {
+  Setup setup = acquire_scene(env, false);
+  bring_up(env, setup);
+  env.write_ok(reg::IRQ_STATUS, 0xFFFFFFFF);
+  env.enable_at_next_pps();
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  env.run_polling(24 * 2 * PERIOD);
+  uint32_t status = env.read(reg::LASER_STATUS);
+  check((status & 0xF) == (reg::LASER_STATUS_LOCKED | reg::LASER_STATUS_SETTLED | 2u << 1),
+        "LASER_STATUS 0x%08x after lock with the correction off", status);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+
+  TrailerTally tally = tally_trailers(env);
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    check((seen.trailer & (TRAILER_ENABLED | TRAILER_APPLIED | TRAILER_DEGRADED)) == 0,
+          "pair %u: trailer 0x%08x with the correction off", seen.pair, seen.trailer);
+  }
+  note("frames %u, with LOCK_LOST %u", tally.frames, tally.lock_lost);
+  check(tally.frames >= 40 && tally.lock_lost >= 10 && tally.lock_lost < tally.frames,
+        "frames %u, LOCK_LOST %u: lock not reached within the run", tally.frames,
+        tally.lock_lost);
+  check(env.count(EV_LASER) == 0, "COUNT[13] %u with the correction off", env.count(EV_LASER));
+  check(!(env.read(reg::IRQ_STATUS) >> EV_LASER & 1), "IRQ_STATUS bit 13 set");
+
+  // bodies of the chain without the correction, and the laser model's verdicts
+  ModelResult result = compare_with_model(env, setup.bank);
+  check(result.compared == tally.frames, "%u frames compared with the model, %u published",
+        result.compared, tally.frames);
+  Bank bank = setup.bank;
+  LaserPrediction laser = predict_laser(env, [bank](uint32_t) { return bank; });
+  unsigned angles = 0;
+  for (const auto &shot : laser.angles)
+    for (uint32_t angle : shot.second) angles += angle != 0;
+  check(angles == 0 && laser.chips > 0, "%u nonzero angles of %" PRIu64 " with ENABLE 0", angles,
+        laser.chips);
+  unsigned held = compare_held(env, laser);
+  check(held == result.compared, "held values compared %u, frames %u", held, result.compared);
+  compare_trailers(env, laser);
+  env.print_counts("end");
+}
+
+// A commit of a wider GUARD makes the grid skip every A point, so each of
+// the next pairs is a B without its A, and a second commit brings the pairs
+// back. The correction is applied before and after. The pairs of a lone B
+// must leave no frame, and the first frame after them must hold the values
+// of its own A.
+void test_laser_b_without_a(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.noise(35, 3.0);
+  env.optics.config.linewidth_hz = 2000;
+  light_aux(env, -40e3, true);
+  env.record_samples = true;
+  env.sample_loops = true;
+  bring_up(env, setup);
+  LaserEpochs epochs;
+  env.enable_at_next_pps();
+  epochs.committed(env, setup.bank.laser);
+  expect_locked(env, first_launch_after(env, env.origin), 2);
+  env.run_polling(6 * 2 * PERIOD);
+  std::vector<uint32_t> before = env.counts();
+  check(before[EV_B_WITHOUT_A] == 0, "B without A counted %u times before the commit",
+        before[EV_B_WITHOUT_A]);
+
+  // spacing 8 * (64 + 64 + 40) = 1344 above the grid period of 1203
+  Bank wide = setup.bank;
+  wide.guard = 40;
+  env.epoch_expected = -1;
+  env.stage(reg::GUARD, wide.guard);
+  check(env.commit(), "commit of the wide guard refused");
+  epochs.committed(env, setup.bank.laser);
+  env.run_polling(5 * 2 * PERIOD);
+  env.stage(reg::GUARD, setup.bank.guard);
+  check(env.commit(), "commit of the narrow guard refused");
+  epochs.committed(env, setup.bank.laser);
+  env.run_polling(8 * 2 * PERIOD);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+  std::vector<uint32_t> after = env.counts();
+
+  // lone B launches and the pairs that follow them
+  std::set<uint32_t> lonely;
+  int64_t previous = -1;
+  for (const Launch &launch : env.launches) {
+    int64_t k = env.grid_index(launch.cycle);
+    if (k < 0) continue;
+    if ((k & 1) && previous != k - 1) lonely.insert(uint32_t(k / 2));
+    previous = k;
+  }
+  uint32_t skips = after[EV_LAUNCH_SKIP] - before[EV_LAUNCH_SKIP];
+  uint32_t counted = after[EV_B_WITHOUT_A] - before[EV_B_WITHOUT_A];
+  note("lone B launches %zu, B without A counted %u, skipped points %u", lonely.size(), counted,
+       skips);
+  check(lonely.size() >= 3 && counted == lonely.size(), "lone B launches %zu, counted %u",
+        lonely.size(), counted);
+  check(skips >= lonely.size(), "skipped points %u for %zu lone B launches", skips,
+        lonely.size());
+  uint32_t last_lonely = lonely.empty() ? 0 : *lonely.rbegin();
+  for (const Frame &frame : env.frames) {
+    check(!lonely.count(frame.pair), "pair %u of a lone B published", frame.pair);
+    check(!env.dma_header_fields.count(frame.pair) || !lonely.count(frame.pair),
+          "pair %u of a lone B reached the DMA", frame.pair);
+  }
+  const Frame *next = nullptr;
+  for (const Frame &frame : env.frames)
+    if (frame.pair > last_lonely && (!next || frame.pair < next->pair)) next = &frame;
+  check(next != nullptr, "no frame after the lone B launches");
+
+  LaserPrediction laser = predict_laser(env, epochs.banks(env, setup.bank));
+  for (uint32_t pair : lonely)
+    check(!laser.trailers.count(pair), "pair %u of a lone B got a verdict in the model", pair);
+  if (next) {
+    auto held = laser.held.find(next->pair);
+    auto sample = env.loop_samples.find(2 * int64_t(next->pair));
+    note("first frame after the lone B launches: pair %u, held frequency %d (model %d, %s), "
+         "trailer 0x%08x (model 0x%08x)",
+         next->pair, next->freq, held != laser.held.end() ? held->second.freq : 0,
+         held != laser.held.end() && held->second.apply ? "average" : "estimate", next->trailer,
+         laser.trailers.count(next->pair) ? laser.trailers.at(next->pair) : 0);
+    check(held != laser.held.end() && next->freq == held->second.freq,
+          "pair %u after the lone B launches: held frequency %d", next->pair, next->freq);
+    check(sample != env.loop_samples.end() && sample->second.stable() &&
+              next->held_delay == sample->second.held_delay(),
+          "pair %u after the lone B launches: held delay %u", next->pair, next->held_delay);
+    check(next->trailer & TRAILER_APPLIED, "pair %u after the lone B launches not applied, "
+          "trailer 0x%08x", next->pair, next->trailer);
+  }
+  ModelResult result = compare_with_model(env, setup.bank, nullptr, &laser);
+  check(result.compared >= 20, "only %u frames compared", result.compared);
+  compare_held(env, laser);
+  compare_trailers(env, laser);
+  check(after[EV_LASER] == laser.degraded, "COUNT[13] %u, degraded verdicts in the model %u",
+        after[EV_LASER], laser.degraded);
+  account_pairs(env);
+  env.print_counts("end");
+}
+
+// Acquisition from reset at LASER_AVERAGE.SHIFT 12 with the correction
+// enabled throughout. The tracker locks after about 170 bursts, so the pairs
+// from lock until the average has taken 4,096 updates are uncorrected and
+// DEGRADED, and the pairs after it corrected. A shift of 13 would take
+// twice the bursts and run near the limit of a case, 15 four times more.
+constexpr uint32_t SETTLE_SHIFT = 12;
+constexpr uint32_t SETTLE_PERIOD = 896;
+
+void test_laser_settle(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.period = SETTLE_PERIOD;
+  setup.bank.window(6, 16, 0, 20);
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  setup.bank.laser_average = SETTLE_SHIFT;
+  env.optics.rayleigh(0, 24, 300);
+  env.optics.config.noise(35, 2.0);
+  env.optics.config.linewidth_hz = 500;
+  light_aux(env, 60e3, true);
+  env.record_samples = true;
+  env.sample_loops = true;
+  env.loop_read_early = 150;
+  env.loop_read_late = 40;
+  env.watchdog = 12000000;
+  bring_up(env, setup);
+  check(env.read(reg::ACTIVE + reg::LASER_AVERAGE) == SETTLE_SHIFT, "active LASER_AVERAGE %u",
+        env.read(reg::ACTIVE + reg::LASER_AVERAGE));
+  env.enable_at_next_pps();
+  uint64_t first = first_launch_after(env, env.origin);
+  expect_locked(env, first, 2);
+
+  // LASER_STATUS before the A launches where the count should reach 2^k
+  uint64_t settle_launch = first + (uint64_t(1) << SETTLE_SHIFT) * SETTLE_PERIOD;
+  std::map<uint32_t, uint32_t> status_before;
+  for (int64_t pair = int64_t((settle_launch - first) / SETTLE_PERIOD / 2) - 3;; pair++) {
+    uint64_t launch = launch_clock(env, 2 * uint64_t(pair));
+    if (launch < env.cycle + 400) continue;
+    env.run_polling_until(launch - 200);
+    env.run_until(launch - 30);
+    status_before[uint32_t(pair)] = env.read(reg::LASER_STATUS);
+    if (status_before.size() >= 7) break;
+  }
+  env.run_polling(40 * 2 * SETTLE_PERIOD);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * SETTLE_PERIOD);
+
+  Bank bank = setup.bank;
+  LaserPrediction laser = predict_laser(env, [bank](uint32_t) { return bank; });
+
+  // frames by kind, in pair order
+  uint32_t lock_pair = UINT32_MAX, settle_pair = UINT32_MAX;
+  unsigned unlocked = 0, waiting = 0, corrected = 0, out_of_order = 0;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    if (seen.trailer & TRAILER_APPLIED) {
+      if (settle_pair == UINT32_MAX) settle_pair = seen.pair;
+      check(seen.trailer == (TRAILER_ENABLED | TRAILER_APPLIED), "pair %u: applied with "
+            "trailer 0x%08x", seen.pair, seen.trailer);
+      corrected++;
+      continue;
+    }
+    if (settle_pair != UINT32_MAX) out_of_order++;
+    check(seen.trailer & TRAILER_DEGRADED, "pair %u: not applied and not DEGRADED, trailer "
+          "0x%08x", seen.pair, seen.trailer);
+    if (seen.trailer & TRAILER_LOCK_LOST) {
+      unlocked++;
+      continue;
+    }
+    if (lock_pair == UINT32_MAX) lock_pair = seen.pair;
+    waiting++;
+  }
+  unsigned count_at_settle = laser.updates_at_a.count(settle_pair) ? laser.updates_at_a.at(settle_pair) : 0;
+  unsigned count_before = laser.updates_at_a.count(settle_pair - 1) ? laser.updates_at_a.at(settle_pair - 1) : 0;
+  note("SHIFT %u: %u frames before lock, %u locked and waiting for the average from pair %u, "
+       "%u corrected from pair %u (model count %u at its A, %u at the A before)",
+       SETTLE_SHIFT, unlocked, waiting, lock_pair, corrected, settle_pair, count_at_settle,
+       count_before);
+  check(out_of_order == 0, "%u uncorrected frames after the first corrected one", out_of_order);
+  check(waiting >= 1000 && corrected >= 20, "frames waiting for the average %u, corrected %u",
+        waiting, corrected);
+  check(count_at_settle >= (1u << SETTLE_SHIFT) && count_before < (1u << SETTLE_SHIFT),
+        "first corrected pair %u at a model count of %u, %u at the pair before", settle_pair,
+        count_at_settle, count_before);
+
+  // SETTLED against the model's count at the same A launches
+  unsigned rises = 0;
+  for (const auto &entry : status_before) {
+    auto count = laser.updates_at_a.find(entry.first);
+    bool expected = count != laser.updates_at_a.end() && count->second >= (1u << SETTLE_SHIFT);
+    bool settled = entry.second & reg::LASER_STATUS_SETTLED;
+    note("pair %u: LASER_STATUS 0x%08x before its A, model count %u", entry.first, entry.second,
+         count != laser.updates_at_a.end() ? count->second : 0);
+    check(count != laser.updates_at_a.end() && settled == expected,
+          "pair %u: SETTLED %d before the A launch, model count %u", entry.first, int(settled),
+          count != laser.updates_at_a.end() ? count->second : 0);
+    rises += expected;
+  }
+  check(rises > 0 && rises < status_before.size(), "SETTLED reads do not span the transition");
+
+  ModelResult result = compare_with_model(env, setup.bank, nullptr, &laser);
+  check(result.compared == unlocked + waiting + corrected, "%u frames compared, %u published",
+        result.compared, unlocked + waiting + corrected);
+  compare_held(env, laser);
+  compare_trailers(env, laser);
+  std::vector<uint32_t> end = account_pairs(env);
+  check(end[EV_LASER] == laser.degraded, "COUNT[13] %u, degraded verdicts in the model %u",
+        end[EV_LASER], laser.degraded);
+  env.print_counts("end");
+}
+
+// A noiseless aux beat without laser phase noise, dark until a start clock,
+// and a grid period of whole chips, so that the aux chips follow each other
+// without a gap. The tracker then sees the same chips wherever the start is
+// placed, provided the held delay moves with it modulo a chip, and its lock
+// windows end every 8,192 clocks from the first lock.
+constexpr uint32_t EDGE_PERIOD = 2048;
+constexpr uint64_t EDGE_WINDOW = 8 * 1024;
+constexpr uint64_t EDGE_AUX_START = 8 * EDGE_PERIOD;
+
+struct EdgeScene {
+  uint64_t aux_start = EDGE_AUX_START;  // clocks after the origin
+  uint32_t delay_offset = 0;            // samples on top of a modulator delay of 64
+  uint64_t dropout = 0;                 // clocks after the origin, 0 for none
+  uint64_t until = 0;                   // clocks after the origin
+};
+
+struct EdgeRun {
+  uint64_t origin = 0;
+  std::vector<std::pair<uint64_t, bool>> edges;  // after the origin
+  std::map<uint32_t, Frame> frames;
+  std::map<uint32_t, mth::HeldChoice> held;
+  std::map<uint32_t, uint32_t> trailers;
+  uint64_t a_launch(uint32_t pair) const { return OFFSET + LAUNCH_DELAY + 2ull * pair * EDGE_PERIOD; }
+};
+
+EdgeRun lock_edge_run(VerilatedContext *context, uint64_t seed, const EdgeScene &scene,
+                      bool compare) {
+  Env env(context, seed);
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.period = EDGE_PERIOD;
+  setup.bank.gauge = 2;
+  setup.bank.mod_delay = 64 + scene.delay_offset;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  setup.bank.laser_average = 4;
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.noise(35, 2.0);
+  env.optics.config.modulator_delay = 64 + scene.delay_offset;
+  light_aux(env, 50e3, false);
+  env.optics.aux.start = UINT64_MAX;
+  env.record_samples = true;
+  env.sample_loops = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  env.optics.aux.start = env.origin + scene.aux_start;
+  if (scene.dropout) env.optics.aux_burst(env.origin + scene.dropout, 8 * 300, 0.0);
+  env.run_polling_until(env.origin + scene.until);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * EDGE_PERIOD);
+
+  EdgeRun run;
+  run.origin = env.origin;
+  Bank bank = setup.bank;
+  LaserPrediction laser = predict_laser(env, [bank](uint32_t) { return bank; });
+  for (const auto &edge : laser.lock_edges) run.edges.push_back({edge.first - env.origin, edge.second});
+  for (const Frame &frame : env.frames) run.frames[frame.pair] = frame;
+  run.held = laser.held;
+  run.trailers = laser.trailers;
+  if (compare) {
+    ModelResult result = compare_with_model(env, setup.bank, nullptr, &laser);
+    check(result.compared >= 20, "only %u frames compared", result.compared);
+    compare_held(env, laser);
+    compare_trailers(env, laser);
+    std::vector<uint32_t> end = account_pairs(env);
+    check(end[EV_LASER] == laser.degraded, "COUNT[13] %u, degraded verdicts in the model %u",
+          end[EV_LASER], laser.degraded);
+  }
+  return run;
+}
+
+// Lock, loss of lock and relock of the tracker placed one clock before an A
+// launch, in its launch clock and one clock after it. A first run finds the
+// lock clock from the model. Each later run moves the aux start and the
+// modulator delay by the distance to the chosen A launch, so that the lock
+// falls there, and a dropout of 300 chips in the second window after it
+// drops the lock at a later A launch, 16,384 clocks on, and the next window
+// locks again 8,192 clocks after that. APPLIED follows o_locked of the
+// launch clock itself.
+void test_laser_lock_edge(VerilatedContext *context, uint64_t seed) {
+  EdgeScene probe;
+  probe.until = probe.aux_start + 8 * lock_chips(2) + 3 * EDGE_WINDOW;
+  EdgeRun first = lock_edge_run(context, seed, probe, false);
+  uint64_t lock = 0;
+  for (const auto &edge : first.edges)
+    if (edge.second) {
+      lock = edge.first;
+      break;
+    }
+  check(lock != 0, "the model finds no lock in the first run");
+  if (!lock) return;
+  uint32_t pair = 0;
+  while (first.a_launch(pair) < lock + 16) pair++;
+  note("first run: lock %" PRIu64 " clocks after the origin, aux start %" PRIu64
+       ", A launch of pair %u at %" PRIu64,
+       lock, probe.aux_start, pair, first.a_launch(pair));
+
+  for (int offset = -1; offset <= 1; offset++) {
+    uint64_t target = first.a_launch(pair) + offset;
+    uint64_t shift = target - lock;
+    EdgeScene scene;
+    scene.aux_start = probe.aux_start + shift;
+    scene.delay_offset = uint32_t(shift % 8);
+    scene.dropout = target + EDGE_WINDOW + 1000;
+    scene.until = target + 3 * EDGE_WINDOW + 3 * 2 * EDGE_PERIOD;
+    EdgeRun run = lock_edge_run(context, seed, scene, true);
+    check(run.origin == first.origin, "origin %" PRIu64 ", %" PRIu64 " in the first run",
+          run.origin, first.origin);
+
+    // the model must place lock, loss and relock as planned
+    std::vector<std::pair<uint64_t, bool>> planned = {
+        {target, true}, {target + 2 * EDGE_WINDOW, false}, {target + 3 * EDGE_WINDOW, true}};
+    bool placed = run.edges.size() >= 3;
+    for (size_t index = 0; placed && index < 3; index++) placed = run.edges[index] == planned[index];
+    std::string seen;
+    for (const auto &edge : run.edges)
+      seen += " " + std::to_string(edge.first) + (edge.second ? " up" : " down");
+    note("offset %+d: aux start %" PRIu64 ", delay 64 + %u, model lock edges:%s", offset,
+         scene.aux_start, scene.delay_offset, seen.c_str());
+    check(placed, "offset %+d: lock edges not where placed", offset);
+
+    // the three A launches at an edge and the ones before them
+    const uint32_t at_edge[] = {pair, pair + 4, pair + 6};
+    const bool locked_after[] = {true, false, true};
+    for (int edge = 0; edge < 3; edge++) {
+      for (uint32_t which : {at_edge[edge] - 1, at_edge[edge]}) {
+        auto frame = run.frames.find(which);
+        auto held = run.held.find(which);
+        check(frame != run.frames.end() && held != run.held.end(), "offset %+d: pair %u not "
+              "published or not modelled", offset, which);
+        if (frame == run.frames.end() || held == run.held.end()) continue;
+        bool at = which == at_edge[edge];
+        // the launch sees the new o_locked unless the edge comes after it
+        bool locked = at ? (offset <= 0 ? locked_after[edge] : !locked_after[edge])
+                         : !locked_after[edge];
+        bool applied = frame->second.trailer & TRAILER_APPLIED;
+        note("offset %+d: pair %u (%s), trailer 0x%08x, held frequency %d, model %s %d", offset,
+             which, at ? "A at the edge" : "pair before", frame->second.trailer,
+             frame->second.freq, held->second.apply ? "average" : "estimate", held->second.freq);
+        check(applied == locked && held->second.apply == locked,
+              "offset %+d: pair %u APPLIED %d, model %d, o_locked at its A launch %d", offset,
+              which, int(applied), int(held->second.apply), int(locked));
+        check(frame->second.freq == held->second.freq,
+              "offset %+d: pair %u held frequency %d, model %d", offset, which,
+              frame->second.freq, held->second.freq);
+      }
+    }
+  }
 }
 
 const TestCase<Env> tests[] = {
@@ -2670,6 +3207,10 @@ const TestCase<Env> tests[] = {
     {"laser_tau_long", test_laser_tau_long, nullptr},
     {"laser_reset", test_laser_reset, nullptr},
     {"laser_frames", test_laser_frames, nullptr},
+    {"laser_off", test_laser_off, nullptr},
+    {"laser_b_without_a", test_laser_b_without_a, nullptr},
+    {"laser_settle", test_laser_settle, nullptr},
+    {"laser_lock_edge", nullptr, test_laser_lock_edge},
     {"laser_target", test_laser_target, nullptr},
     {"laser_strain", nullptr, test_laser_strain},
 };

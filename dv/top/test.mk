@@ -40,6 +40,10 @@ $(eval $(call sim_case,top_laser_reset,top_d,mth_top,+test=laser_reset +seed=26)
 $(eval $(call sim_case,top_laser_frames,top_d,mth_top,+test=laser_frames +seed=27))
 $(eval $(call sim_case,top_laser_target,top_d,mth_top,+test=laser_target +seed=28))
 $(eval $(call sim_case,top_laser_strain,top_d,mth_top,+test=laser_strain +seed=5))
+$(eval $(call sim_case,top_laser_off,top_d,mth_top,+test=laser_off +seed=21))
+$(eval $(call sim_case,top_laser_b_without_a,top_d,mth_top,+test=laser_b_without_a +seed=30))
+$(eval $(call sim_case,top_laser_settle,top_d,mth_top,+test=laser_settle +seed=31))
+$(eval $(call sim_case,top_laser_lock_edge,top_d,mth_top,+test=laser_lock_edge +seed=32))
 
 # strain at 45 Hz for seeds 1 to 16, each seed a corrected and an uncorrected
 # run, outside make test; the logs are removed first so that every figure is

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <random>
 #include <vector>
@@ -46,8 +47,9 @@ inline uint32_t trailer_word(uint32_t flags, uint32_t skipped_a, uint32_t skippe
          std::min(skipped_b, TRAILER_SKIP_MAX) << 16;
 }
 
-// LASER bank word
+// LASER and LASER_AVERAGE bank words
 constexpr uint32_t LASER_RESET = 0x04040080;
+constexpr uint32_t LASER_AVERAGE_RESET = 6;
 
 inline uint32_t laser_field(bool enable, uint32_t bandwidth, uint32_t gain, uint32_t aux_min) {
   return (enable ? 1u : 0u) | (bandwidth & 0xF) << 4 | (gain & 0xFFF) << 8 | (aux_min & 0xFFF) << 20;
@@ -67,11 +69,13 @@ struct Bank {
   uint32_t mod_delay = 64;
   uint32_t search = MTH_BANK_SEARCH_RESET;
   uint32_t laser = LASER_RESET;
+  uint32_t laser_average = LASER_AVERAGE_RESET;
 
   bool laser_enable() const { return laser & 1; }
   uint32_t laser_bandwidth() const { return laser >> 4 & 0xF; }
   uint32_t laser_gain() const { return laser >> 8 & 0xFFF; }
   uint32_t laser_aux_min() const { return laser >> 20 & 0xFFF; }
+  uint32_t average_shift() const { return laser_average & 0xF; }
 
   // chips of a shot that reach its bins, the laser window
   uint32_t window_chips(uint32_t code_log2) const { return bin_offset + bins + (1u << code_log2) - 1; }
@@ -121,6 +125,23 @@ inline void rare_write_errors(AxiMemSlave<Vmth_top> &mem, std::mt19937_64 &rando
   };
 }
 
+// LOOP_FREQ and LOOP_DELAY read twice before the launch of a grid point,
+// early and late. When both reads agree they are the loop values that the
+// launch holds, and LOOP_FREQ is the estimate after the burst before it.
+struct LoopSample {
+  uint64_t launch = 0;
+  uint32_t freq[2] = {0, 0};
+  uint32_t delay[2] = {0, 0};
+  unsigned reads = 0;
+  bool late = false;
+
+  bool stable() const {
+    return reads == 4 && !late && freq[0] == freq[1] && delay[0] == delay[1];
+  }
+  int32_t frequency() const { return int32_t(freq[1]); }
+  uint32_t held_delay() const { return delay[1] & 0xFFFF; }
+};
+
 // The host of the top-level cases: it commits banks, takes an origin at a
 // PPS edge, and polls the frame ring, reading and releasing frames as they
 // are published. Bursts are watched against the ring the host holds.
@@ -162,6 +183,8 @@ class TopEnv : public EnvBase {
       write_ok(MTH_RING_CONSUMER, 0);
     }
     first_frame_of_origin = frames.size();
+    loop_samples.clear();
+    loop_reads_.clear();
     origin_cleared();
     run_until(edge - 100);
     uint32_t producer_before = read(MTH_RING_PRODUCER);
@@ -288,6 +311,7 @@ class TopEnv : public EnvBase {
     stage(MTH_BANK_MOD_DELAY, bank.mod_delay);
     stage(MTH_BANK_SEARCH, bank.search);
     stage(MTH_BANK_LASER, bank.laser);
+    stage(MTH_BANK_LASER_AVERAGE, bank.laser_average);
   }
 
   uint32_t commit_value = 0;
@@ -304,7 +328,43 @@ class TopEnv : public EnvBase {
   size_t first_frame_of_origin = 0;
   std::function<void(const Frame &)> on_frame;
 
+  // loop values before every launch of the current origin, by grid index
+  bool sample_loops = false;
+  std::map<int64_t, LoopSample> loop_samples;
+
+  uint64_t loop_read_early = 300;
+  uint64_t loop_read_late = 60;
+
  protected:
+  // the sample reads go out between the host's own transfers, from the
+  // origin until the next reset
+  void between_clocks() override {
+    if (!sample_loops || grid_period == 0 || origin == 0 || release_cycle > origin) return;
+    uint64_t first = origin + grid_offset + launch_delay;
+    int64_t k = cycle < first ? 0 : int64_t((cycle - first) / grid_period) + 1;
+    uint64_t launch = first + uint64_t(k) * grid_period;
+    for (int late = 0; late < 2; late++)
+      if (cycle + (late ? loop_read_late : loop_read_early) == launch) {
+        loop_samples[k].launch = launch;
+        loop_reads_.push_back({k, late, false, false});
+        loop_reads_.push_back({k, late, true, false});
+      }
+
+    CsrResult result;
+    if (host.take_side_result(&result) && !loop_reads_.empty() && loop_reads_.front().started) {
+      const LoopRead &read = loop_reads_.front();
+      LoopSample &sample = loop_samples[read.k];
+      (read.delay ? sample.delay : sample.freq)[read.late] = result.data;
+      sample.reads++;
+      if (cycle > sample.launch || result.resp != AXI_OKAY) sample.late = true;
+      loop_reads_.pop_front();
+    }
+    if (!loop_reads_.empty() && !loop_reads_.front().started && !host.side_busy()) {
+      LoopRead &read = loop_reads_.front();
+      read.started = host.start_side_read(read.delay ? MTH_LOOP_DELAY : MTH_LOOP_FREQ);
+    }
+  }
+
   // a frame taken from the ring, before the case sees it
   virtual void frame_read(const Frame &frame) { (void)frame; }
 
@@ -332,7 +392,15 @@ class TopEnv : public EnvBase {
   }
 
  private:
+  struct LoopRead {
+    int64_t k;
+    int late;
+    bool delay;
+    bool started;
+  };
+
   uint64_t clocks_per_second_;
+  std::deque<LoopRead> loop_reads_;
 };
 
 // control values of a pair from its header and the launches seen at the ports
