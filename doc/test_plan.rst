@@ -713,15 +713,25 @@ case checks the following from its stimulus and the ports alone.
 Laser correction at the top level
 ---------------------------------
 
-The D cases run the whole block with a lit aux lane at 60 dB per chip. Each
-case records the converter samples, runs the bit-true model of mth_laser
-over the recorded aux lane (a dump schedule restarted at every launch plus
-its held delay) and gives its angles to the model chain, so every frame that
-reaches the DMA and every trailer word is compared bit for bit. In release
-scenes the aux lane is dark, and every frame of the existing cases must
-carry LOCK_LOST and a skip count of ``BIN_OFFSET`` + ``BINS`` + N - 1 in each
+The D cases run the whole block with a lit aux lane at fs/4 and 60 dB per
+chip. Each case records the converter samples, runs the bit-true model of
+mth_laser over the recorded aux lane (a dump schedule restarted at every
+launch plus its held delay) and gives its angles to the model chain, so
+every frame that reaches the DMA and every trailer word is compared bit for
+bit. The host also reads ``LOOP_FREQ`` and ``LOOP_DELAY`` twice before
+every launch, between its own accesses. The model takes every burst of a
+launched shot as an update of the frequency average, with the ``LOOP_FREQ``
+read before the next launch as its frequency, forms APPLIED of every A from
+``LASER.ENABLE``, the model's lock in the launch clock and the settled
+average, and predicts the held frequency of every frame, the average when
+APPLIED is set and the loop estimate read before the A otherwise. A frame
+whose held values the model cannot predict fails the case. In release scenes
+the aux lane is dark, and every frame of the existing cases must carry
+LOCK_LOST and a skip count of ``BIN_OFFSET`` + ``BINS`` + N - 1 in each
 window. Cases that do not depend on the loop's range use ``BANDWIDTH`` 2 so
-that lock comes after about 156,000 clocks.
+that lock comes after about 156,000 clocks. At the default
+``LASER_AVERAGE.SHIFT`` of 6 the average is settled after 64 bursts, long
+before that.
 
 .. list-table::
    :header-rows: 1
@@ -761,6 +771,39 @@ that lock comes after about 156,000 clocks.
    * - ``top_laser_frames``
      - Random back-pressure, late releases, write errors and aux bursts with
        the correction on, ``BANDWIDTH`` 2.
+   * - ``top_laser_off``
+     - The scene and seed of ``top_laser_acquire`` with ``LASER.ENABLE`` 0.
+       Every frame equals the chain without the correction: no angle, the
+       loop estimate as held frequency, trailers without ENABLED, APPLIED
+       or DEGRADED, ``COUNT[13]`` 0. ``LASER_STATUS`` reads LOCKED and
+       SETTLED after the lock.
+   * - ``top_laser_b_without_a``
+     - Correction applied, then a commit of ``GUARD`` 40 that makes the
+       grid skip every A point for a few pairs, and a commit back. No frame
+       of a pair with a lone B, ``COUNT[8]`` equal to the lone B launches,
+       and the first frame after them holds the frequency, delay and
+       APPLIED of its own A. ``COUNT[13]`` equals the degraded verdicts of
+       the model.
+   * - ``top_laser_settle``
+     - Acquisition from reset at ``LASER_AVERAGE.SHIFT`` 12, correction
+       enabled throughout, 16 bins and a grid period of 896 clocks. Pairs
+       before lock are DEGRADED with LOCK_LOST, pairs from lock until the
+       average has 4,096 updates are DEGRADED without APPLIED, all later
+       ones APPLIED, and ``LASER_STATUS.SETTLED`` read before seven A
+       launches around the transition follows the model's count. A shift
+       of 13 takes twice the bursts and would run near the time limit of a
+       case, 15 eight times as long.
+   * - ``top_laser_lock_edge``
+     - Noiseless aux beat dark until a start clock, no laser noise, a grid
+       period of 2,048. A first run finds the lock clock in the model, and
+       three runs move the aux start and the modulator delay so that the
+       lock falls one clock before an A launch, in its launch clock and one
+       clock after it. A dropout of 300 chips then drops the lock at the A
+       launch four pairs on, and the tracker locks again at the A launch
+       two pairs after that. The model must place the three edges as
+       planned. APPLIED and the held frequency of each A at an edge and of
+       the A before it follow ``o_locked`` of the launch clock, and every
+       frame and trailer is compared with the model.
    * - ``top_laser_target``
      - Gauge-16 products of reflector pairs 16 chips apart in groups 96
        chips apart, a 5 kHz laser, 60 dB aux, ``BANDWIDTH`` 7 (the rule for

@@ -2880,11 +2880,10 @@ void test_laser_b_without_a(Env &env) {
   check(skips >= lonely.size(), "skipped points %u for %zu lone B launches", skips,
         lonely.size());
   uint32_t last_lonely = lonely.empty() ? 0 : *lonely.rbegin();
-  for (const Frame &frame : env.frames) {
+  for (const Frame &frame : env.frames)
     check(!lonely.count(frame.pair), "pair %u of a lone B published", frame.pair);
-    check(!env.dma_header_fields.count(frame.pair) || !lonely.count(frame.pair),
-          "pair %u of a lone B reached the DMA", frame.pair);
-  }
+  for (uint32_t pair : lonely)
+    check(!env.dma_header_fields.count(pair), "pair %u of a lone B reached the DMA", pair);
   const Frame *next = nullptr;
   for (const Frame &frame : env.frames)
     if (frame.pair > last_lonely && (!next || frame.pair < next->pair)) next = &frame;
