@@ -338,6 +338,8 @@ void test_settled(Bench &bench) {
   run.pairs = 40;
   run.bank.laser = aux::LASER_RESET | aux::ENABLED;
   run.bank.average = 3;
+  // SETTLED rises at 8 updates, falls at pair 12, rises at 32 updates, stays
+  // at SHIFT 0, falls at pair 30 and rises at pair 34
   const std::map<uint32_t, uint32_t> commits = {{12, 5}, {26, 0}, {30, 15}, {34, 1}};
 
   bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
@@ -424,7 +426,7 @@ void test_settled(Bench &bench) {
     moving += look.moving;
     uint64_t needed = 1ull << look.shift;
     int expected = high < needed ? 0 : low >= needed ? 1 : -1;
-    int seen = (look.status & LASER_STATUS_SETTLED) ? 1 : 0;
+    int seen = (look.status & aux::STATUS_SETTLED) ? 1 : 0;
     if (expected < 0) {
       open++;
     } else {
@@ -436,13 +438,13 @@ void test_settled(Bench &bench) {
     }
     if (previous >= 0 && seen != previous) (seen ? rises : falls)++;
     previous = seen;
-    other_bits += (look.status & 0xFFFF) != (look.status & LASER_STATUS_SETTLED);
+    other_bits += (look.status & 0xFFFF) != (look.status & aux::STATUS_SETTLED);
   }
   note("SETTLED read before %zu launches: %u decided 0, %u decided 1, %u open, %u wrong, rises %u, "
        "falls %u; updates seen %u of at most %u, LOOP_FREQ moving in %u",
        looks.size(), zeros, ones, open, wrong, rises, falls, low, high, moving);
   check(wrong == 0, "SETTLED differs from the update count before %u launches", wrong);
-  check(zeros >= 20 && ones >= 20 && rises >= 4 && falls >= 2,
+  check(zeros >= 20 && ones >= 20 && rises >= 3 && falls >= 2,
         "SETTLED decided 0 at %u and 1 at %u launches, rose %u and fell %u times", zeros, ones,
         rises, falls);
   check(open <= 12, "SETTLED undecided before %u launches", open);
