@@ -66,7 +66,7 @@ inline uint64_t run_looking_until_applicable(Env &env, uint64_t limit,
   while (env.cycle < end) {
     run_looking(env, 1, looks);
     uint32_t status = looks.rbegin()->second.status_after;
-    if ((status & 1) && (status & LASER_STATUS_SETTLED)) return env.cycle;
+    if ((status & 1) && (status & aux::STATUS_SETTLED)) return env.cycle;
   }
   return 0;
 }
@@ -202,12 +202,12 @@ inline HeldCheck check_held_values(const Env &env, const std::map<uint64_t, Laun
   std::map<uint32_t, const Frame *> frames;
   for (const Frame &frame : env.frames) frames[frame.pair] = &frame;
   const LaunchLook *previous = nullptr;
-  unsigned previous_shift = LASER_AVERAGE_RESET;
+  unsigned previous_shift = aux::LASER_AVERAGE_RESET;
   for (const auto &entry : looks) {
     uint64_t k = entry.first;
     const LaunchLook &look = entry.second;
     const Snapshot *snapshot = bank_of(uint32_t(k / 2));
-    unsigned shift = snapshot ? snapshot->average : LASER_AVERAGE_RESET;
+    unsigned shift = snapshot ? snapshot->average : aux::LASER_AVERAGE_RESET;
     if (previous) track.interval(previous->freq, look.freq, previous_shift);
     else check(look.freq == 0, "LOOP_FREQ 0x%08x before the first launch", look.freq);
     result.looks_moving += look.freq_moving;

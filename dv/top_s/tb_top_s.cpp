@@ -367,8 +367,8 @@ void test_tables(Env &env) {
             env.read(MTH_ACTIVE + BANK_LASER) == aux::LASER_RESET,
         "LASER reads 0x%08x staged, 0x%08x active after reset", env.read(MTH_STAGING + BANK_LASER),
         env.read(MTH_ACTIVE + BANK_LASER));
-  check(env.read(MTH_STAGING + BANK_LASER_AVERAGE) == LASER_AVERAGE_RESET &&
-            env.read(MTH_ACTIVE + BANK_LASER_AVERAGE) == LASER_AVERAGE_RESET,
+  check(env.read(MTH_STAGING + BANK_LASER_AVERAGE) == aux::LASER_AVERAGE_RESET &&
+            env.read(MTH_ACTIVE + BANK_LASER_AVERAGE) == aux::LASER_AVERAGE_RESET,
         "LASER_AVERAGE reads 0x%08x staged, 0x%08x active after reset",
         env.read(MTH_STAGING + BANK_LASER_AVERAGE), env.read(MTH_ACTIVE + BANK_LASER_AVERAGE));
   check(env.read(MTH_STAGING + MTH_BANK_FIBERS) == 0, "staging FIBERS not 0 after reset in S");
@@ -2098,9 +2098,10 @@ struct TargetRun {
   uint32_t first_settled = 0;  // pairs, TARGET_PAIRS + 1 when none
   uint32_t first_applied = 0;
   // sensor phases of the block and of the double model driven by the
-  // block's launches, held values, launch phases and APPLIED
+  // block's launches, held delays and APPLIED, with the block's or the
+  // ideal held frequency and launch phases
   laser::RunPhases block;
-  laser::RunPhases model;
+  std::array<laser::RunPhases, laser::DRIVES> model;
 };
 
 constexpr uint32_t TARGET_SPACING = 80;
@@ -2200,7 +2201,7 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
     return index < env.samples.size() ? env.samples[index][lane] : 0;
   };
   laser::DoubleDrive drive(drive_setup);
-  run.model = drive.run(source, launches, pairs)[laser::BLOCK_VALUES];
+  run.model = drive.run(source, launches, pairs);
   note("double model driven by the block's values over %zu pairs and %zu launches, %" PRIu64
        " aux chips skipped",
        pairs.size(), launches.size(), drive.skipped());
@@ -2323,14 +2324,18 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
   for (int far = 0; far < 2; far++) {
     auto chosen = [far](size_t index) { return (index % 3 == 2) == (far == 1); };
     laser::LaserFigure block = laser::laser_figure(laser.block, dark.block, chosen);
-    laser::LaserFigure model = laser::laser_figure(laser.model, dark.model, chosen);
     block_db[far] = block.reduction_db();
-    model_db[far] = model.reduction_db();
-    note("over %s chips, block %.2f to %.2f mrad (%.1f dB, %u and %u outputs), double model "
-         "with the block's values %.2f to %.2f mrad (%.1f dB)",
-         spans[far], block.uncorrected * 1e3, block.corrected * 1e3, block_db[far],
-         block.uncorrected_count, block.corrected_count, model.uncorrected * 1e3,
-         model.corrected * 1e3, model_db[far]);
+    note("over %s chips, block %.2f to %.2f mrad (%.1f dB, %u and %u outputs)", spans[far],
+         block.uncorrected * 1e3, block.corrected * 1e3, block_db[far], block.uncorrected_count,
+         block.corrected_count);
+    for (int drive = 0; drive < laser::DRIVES; drive++) {
+      laser::LaserFigure model =
+          laser::laser_figure(laser.model[drive], dark.model[drive], chosen);
+      if (drive == laser::BLOCK_VALUES) model_db[far] = model.reduction_db();
+      note("over %s chips, double model with the %s %.2f to %.2f mrad (%.1f dB)", spans[far],
+           laser::drive_name(drive), model.uncorrected * 1e3, model.corrected * 1e3,
+           model.reduction_db());
+    }
   }
   check(count[0] >= 400 && count[1] >= 400, "only %u uncorrected and %u corrected outputs",
         count[0], count[1]);
@@ -2338,6 +2343,28 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
         gain_near);
   check(gain_far >= 20.0, "laser-induced phase noise over 160 chips %.1f dB lower, target 20 dB",
         gain_far);
+  // corrected pairs of the later half only, further from the lock
+  std::vector<uint32_t> applied_pairs;
+  for (const auto &entry : laser.block)
+    if (entry.second.applied) applied_pairs.push_back(entry.first);
+  uint32_t later = applied_pairs.empty() ? 0 : applied_pairs[applied_pairs.size() / 2];
+  auto later_only = [later](const laser::RunPhases &phases) {
+    laser::RunPhases kept;
+    for (const auto &entry : phases)
+      if (!entry.second.applied || entry.first >= later) kept.insert(entry);
+    return kept;
+  };
+  for (int far = 0; far < 2; far++) {
+    auto chosen = [far](size_t index) { return (index % 3 == 2) == (far == 1); };
+    laser::LaserFigure block = laser::laser_figure(later_only(laser.block), dark.block, chosen);
+    laser::LaserFigure model = laser::laser_figure(later_only(laser.model[laser::BLOCK_VALUES]),
+                                                   dark.model[laser::BLOCK_VALUES], chosen);
+    note("over %s chips, corrected pairs from pair %u on: block %.2f mrad (%.1f dB), double "
+         "model with the block's values %.2f mrad (%.1f dB)",
+         spans[far], later, block.corrected * 1e3, block.reduction_db(), model.corrected * 1e3,
+         model.reduction_db());
+  }
+
   for (int far = 0; far < 2; far++)
     check(std::fabs(block_db[far] - model_db[far]) <= 1.0,
           "over %s chips the block reaches %.1f dB, the double model with its values %.1f dB",
