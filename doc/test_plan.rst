@@ -598,7 +598,8 @@ Sensing path
        mrad rms over the corrected pairs, with ``LASER.BANDWIDTH`` 6 from the
        bandwidth rule for a round trip of 110 chips. Every pair launched
        once LOCKED and SETTLED read 1 is corrected. The pairs before give
-       the figure without the correction.
+       the figure without the correction. The latest run gave 9.2 mrad rms
+       over the 50 corrected pairs and 25.9 mrad before them.
      - ``top_s_laser_strain``
      - (measured by the case)
    * - Laser-induced phase noise of S sensors over reflectors 80 chips apart
@@ -616,6 +617,13 @@ Sensing path
        share of the held frequency fitted out, because the frequency held
        for an uncorrected pair follows the laser seen by the reference tap
        and turns the two reflectors of a sensor by a ramp over its span.
+       The latest run reached 15.0 dB over 80 chips and 13.8 dB over 160
+       chips (151.0 to 26.8 mrad and 260.4 to 53.4 mrad), and the double
+       model driven by the block's values 15.7 and 14.4 dB, so the case is a
+       known failure. The average settled from pair 32 and the first pair
+       was corrected at the lock, pair 46. Over the corrected pairs from
+       pair 73 on the block reached 20.9 and 19.8 dB and the double model
+       22.4 and 21.3 dB.
      - ``top_s_laser_target``
      - (measured by the case)
    * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
