@@ -351,10 +351,10 @@ Reference path and loops
    * - Frequency average with k taken from each burst's own record and
        changed between bursts, the ramp s = min(k, floor(log2 n)) up to
        s = 9 at least, s held at k below floor(log2 n), and ties of the
-       step and of the output rounded away from zero on both signs, against
-       the model in every clock. The saturation of n at 65,535 is not
-       reached.
-     - ``refpath_average_shift``
+       step and of the output rounded away from zero on both signs, and n
+       saturated at 65,535 with updates after it, against the model in
+       every clock.
+     - ``refpath_average_shift``, ``refpath_average_count``
      - ``cover_average_shift_limited``, ``cover_average_tie_positive``,
        ``cover_average_tie_negative`` (mth_carrier)
 

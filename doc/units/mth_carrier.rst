@@ -316,11 +316,11 @@ truth of a burst is the injected offset, the noise-free carrier phase 3.5
 samples after the injected start, and the injected start. Figures are over
 every burst that updated the loops. The average cases read A through a
 probe of the wrapper and compare it with an integer model of the interface
-specification's arithmetic, in which rsym rounds the magnitude. n does not
-reach its saturation at 65,535 in these cases. ``LOOP`` is 0x2644, ``SEARCH``
-0x04020810, ``BURST_ENERGY`` 2000, ``BURST_PEAK`` 4000 and ``CLIP`` 16
-unless stated (the chip samples are about 9000 in magnitude). From the
-second trial on, each trial begins with a reset in the middle of a burst.
+specification's arithmetic, in which rsym rounds the magnitude. ``LOOP`` is
+0x2644, ``SEARCH`` 0x04020810, ``BURST_ENERGY`` 2000, ``BURST_PEAK`` 4000
+and ``CLIP`` 16 unless stated (the chip samples are about 9000 in
+magnitude). From the second trial on, each trial begins with a reset in the
+middle of a burst.
 
 .. list-table::
    :header-rows: 1
@@ -372,6 +372,11 @@ second trial on, each trial begins with a reset in the middle of a burst.
        steps). Updates at every s from 0 to 10, 476 with s = k below
        floor(log2 n), 349 changes of k between updates, step ties 14
        positive and 16 negative, output ties 4 and 4
+   * - ``refpath_average_count``
+     - 64 chips, k = 15, 65,600 bursts
+     - A, n and ``o_freq_average`` matched the model in every clock. n
+       reached 65,535 at the 65,535th burst and held there over the 64
+       updates after it
    * - every case
      - Publication
      - One result per shot in order, at most 82 clocks after the sensing

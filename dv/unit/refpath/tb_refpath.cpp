@@ -148,6 +148,7 @@ struct Bench {
   std::vector<int> code_a[10];
   std::vector<int> code_b[10];
   uint64_t cycle = 0;
+  uint64_t watchdog = WATCHDOG_CYCLES;
   uint64_t reset_end = 0;
   double phase0 = 0.0;
   double offset_hz = 0.0;
@@ -260,8 +261,8 @@ struct Bench {
     top->i_clk = 1;
     top->eval();
     cycle++;
-    check(cycle < WATCHDOG_CYCLES, "watchdog");
-    if (cycle >= WATCHDOG_CYCLES) finish(1);
+    check(cycle < watchdog, "watchdog");
+    if (cycle >= watchdog) finish(1);
   }
 
   void observe(bool launch) {
@@ -1020,6 +1021,36 @@ int case_average_shift(Bench &bench) {
   return 0;
 }
 
+// the update count up to its saturation and past it, at a limit of 15
+int case_average_count(Bench &bench, int shots) {
+  int latency_worst = -1000;
+  bench.average_checked = true;
+  bench.setup.laser_average = 15;
+  bench.watchdog = (uint64_t)(shots + 40) * bench.setup.period;
+  bench.reset(-17e3, 2.9);
+  double start = bench.setup.mod_delay + 0.6;
+  int saturated_at = -1;
+  for (int k = 0; k < shots; k++) {
+    bench.shot(start, bench.setup.amplitude);
+    if (saturated_at < 0 && bench.average.count == FrequencyAverage::COUNT_MAX) saturated_at = k;
+  }
+  check_publications(bench, latency_worst);
+  int after = 0;
+  for (int k = saturated_at + 1; saturated_at >= 0 && k + 1 < shots; k++) {
+    after += bench.shots[k].update;
+  }
+  const AverageTally &tally = bench.tally;
+  std::printf("average against its model over %d bursts: %d loads, %d steps, %d bursts held\n",
+              shots, tally.loads, tally.steps, tally.holds);
+  std::printf("  count saturated at burst %d, %d updates after it, %d updates at a shift of 15\n",
+              saturated_at, after, tally.shifts[15]);
+  check(saturated_at > 0, "update count never reached 65535");
+  check(after > 0, "no update after the count saturated");
+  check(bench.top->o_average_count == FrequencyAverage::COUNT_MAX, "final count %u",
+        (unsigned)bench.top->o_average_count);
+  return 0;
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1074,6 +1105,8 @@ int main(int argc, char **argv) {
     case_average(bench, trials);
   } else if (test_case == "average_shift") {
     case_average_shift(bench);
+  } else if (test_case == "average_count") {
+    case_average_count(bench, trials);
   } else if (test_case == "reacquire") {
     bench.setup.search = 0x04020210;
     case_reacquire(bench);
