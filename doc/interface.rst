@@ -170,7 +170,8 @@ A B whose previous launch was not the A of its pair (a B without its A)
 copies them from the loops in its own launch clock instead, so it never
 carries the values of another pair. The record also carries APPLIED, which
 says whether the laser correction is applied to the pair. It is formed once,
-in the launch clock of the A, as ``LASER.ENABLE`` of the A's bank and
+from the values of the clock before the launch clock of the A, as
+``LASER.ENABLE`` of the A's bank and
 ``LASER_STATUS.LOCKED`` and the frequency average settled (see "Laser
 correction"), and it is repeated for the B. A B without its A has APPLIED
 0. For a pair with APPLIED set, the held frequency is the frequency average
@@ -873,7 +874,8 @@ first update sets A = f * 2^15, and up to n = 2^k the average is close to
 the mean of all bursts so far. The average is *settled* while n >= 2^k, k
 of the active bank, which ``LASER_STATUS.SETTLED`` shows. A pair is
 corrected (APPLIED) only when ``LASER.ENABLE`` is set, the tracker is locked
-and the average is settled, all in the launch clock of its A. The
+and the average is settled, all in the clock before the launch clock of its
+A. The
 recommended k and the error that the average leaves are given under
 "Targets" below.
 
