@@ -28,8 +28,8 @@ Both variants are built from one source by the top-level parameter
      - 2 (lanes 1 and 2 are fiber 0 X and Y, lanes 3 and 4 fiber 1)
      - 8 (lane k is fiber k-1)
    * - Aux lane (``aux_lane()``)
-     - 5, with an mth_ddc of its own
-     - 8, read from the mth_ddc of fiber 7
+     - 5, with an fs/4 mth_ddc of its own
+     - 8, with an fs/4 mth_ddc of its own beside fiber 7's fs/6 mth_ddc
    * - ``MAX_BINS`` per fiber
      - 32768
      - 4096
