@@ -244,9 +244,20 @@ Registers and commit
      - ``cover_drain_by_shot_done`` (mth_regs)
    * - ``LASER`` bank field with its reset value and reserved bits,
        ``LASER_STATUS`` and ``LASER_FREQ`` read from the tracker in the
-       read clock, ``VERSION`` 1.1, the counter and interrupt bit of event
+       read clock, ``VERSION`` 1.2, the counter and interrupt bit of event
        13, also with another event in the same clock.
      - ``regs_laser``, ``regs_s_laser``, ``regs_access``, ``regs_reset``
+     - (checked by the cases)
+   * - ``LASER_AVERAGE`` at 0x0180 and 0x0280 with its reset value 6, every
+       shift from 0 to 15 committed to ``o_cfg``, its reserved bits, the
+       staging guard while ``PENDING`` reads 1, an access in the first clock
+       after reset, and ``LASER_STATUS.SETTLED``.
+     - ``regs_average``, ``regs_s_average``, ``regs_reset``,
+       ``regs_access``
+     - (checked by the cases)
+   * - The unmapped offsets of both banks (0x40 to 0x7C and 0x84 to 0xFC)
+       read 0 and take writes with OKAY, also while ``PENDING`` reads 1.
+     - ``regs_bank_map``, ``regs_s_bank_map``, ``regs_access``
      - (checked by the cases)
    * - Check 8 with the trailer word at the page limit, check 12 at every
        bandwidth, check 11 in S only, the first failed check named when
@@ -623,6 +634,18 @@ and verdict with the bit-true model of the unit page.
      - ``laser_verdict``, ``laser_random``
      - ``cover_laser_b_without_a``, ``cover_laser_window_cut``,
        ``cover_laser_verdict_degraded`` (mth_laser_shot)
+   * - APPLIED from ``laser_apply`` of the A record against the lock
+       indicator, a B record that differs from its A, and the assertion
+       that ties every trailer's APPLIED to the record of the pair's A.
+     - ``laser_apply``, ``laser_apply_random``
+     - (asserted at every verdict)
+   * - Acquisition from reset at every ``BANDWIDTH`` from 2 to 14 at the
+       aux assumptions of the interface.
+     - ``laser_acquire_b2`` to ``laser_acquire_b9``,
+       ``laser_acquire_b8_minus``, and ``laser_acquire_b10`` to
+       ``laser_acquire_b14`` under ``make laser-acquire``
+     - ``cover_laser_aid_to_wide``, ``cover_laser_wide_to_narrow``
+       (mth_laser)
    * - Reset in traffic, angles 0 until the next applied chip 0.
      - ``laser_reset``
      - (checked by the case)
@@ -647,8 +670,9 @@ case checks the following from its stimulus and the ports alone.
        and 2 in that order, the wide stage starts at chip 16,384, the narrow
        stage 2^(s+1) chips later, and the lock indicator is set at the first
        window end in the narrow stage. An A launched 14, 15 or 16 clocks
-       after the chip that sets the lock indicator is applied only when
-       ``o_locked`` reads 1 in its launch clock.
+       after the chip that sets the lock indicator, whose record bit the
+       testbench forms from ``o_locked`` of its launch clock as mth_timebase
+       does, is applied only when ``o_locked`` reads 1 in that clock.
    * - ``laser_skip``
      - The skip counts of each window match the weak and clipped chips of
        the stimulus, and a pair with skipped chips is DEGRADED. A dropout of
@@ -673,6 +697,110 @@ case checks the following from its stimulus and the ports alone.
      - Reset in mid-acquisition and in the A shot of a pair, each followed
        by a chip in the first clock after it. The angle is 0 until the next
        chip 0, and the pair cut by the reset gets no verdict.
+   * - ``laser_apply``
+     - An A record with APPLIED 1 in the wide stage (unlocked), APPLIED 0
+       after lock, a B record of 1 after an A of 0 and the reverse, a B
+       without its A whose record is 1, and a disabled pair. The trailers
+       read 0xF, 0x5, 0x3, 0x5, 0x3 and 0x0 in bits [3:0], and every chip
+       of an applied shot has a nonzero angle while the others have none.
+   * - ``laser_apply_random``
+     - 201 verdicts over random record bits through acquisition, lock, a
+       restart from a dark aux lane and a second acquisition. Each APPLIED
+       equals the record bit of the launch before its B: 34 applied while
+       unlocked, 39 not applied while locked, 53 applied while locked and
+       75 neither.
+   * - ``laser_acquire_b2`` to ``laser_acquire_b14``,
+       ``laser_acquire_b8_minus``
+     - From reset, +100 kHz (-100 kHz in ``_minus``), 60 dB per chip, 5 kHz
+       Lorentzian linewidth over tau_a of one chip, a bias drifting at
+       1e-7 rad per chip. The stages read 0, 1, 2 without a restart, the
+       lock indicator is set by chip 2^(s+1) + 17,408 and holds to the end,
+       and the tracker frequency ends within 1 kHz of the offset. The
+       settings from 10 up run under ``make laser-acquire``, outside
+       ``make test``, because together they take about 17 minutes of CPU.
+
+Every acquisition case locked exactly at chip 2^(s+1) + 17,408 and stayed
+locked. The CPU times were measured on a shared machine, with the simulator
+taking most of each run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``BANDWIDTH``
+     - Lock chip
+     - From the first chip
+     - Frequency at the end
+     - CPU
+   * - 2
+     - 19,456
+     - 0.32 ms
+     - 99,970.6 Hz
+     - 1.4 s
+   * - 3
+     - 21,504
+     - 0.36 ms
+     - 100,016.0 Hz
+     - 1.7 s
+   * - 4
+     - 25,600
+     - 0.43 ms
+     - 99,996.2 Hz
+     - 1.8 s
+   * - 5
+     - 33,792
+     - 0.56 ms
+     - 100,004.3 Hz
+     - 2.5 s
+   * - 6
+     - 50,176
+     - 0.84 ms
+     - 100,003.3 Hz
+     - 3.9 s
+   * - 7
+     - 82,944
+     - 1.38 ms
+     - 99,999.7 Hz
+     - 6.3 s
+   * - 8
+     - 148,480
+     - 2.47 ms
+     - 100,001.3 Hz
+     - 10.2 s
+   * - 8, -100 kHz
+     - 148,480
+     - 2.47 ms
+     - -99,999.0 Hz
+     - 11.4 s
+   * - 9
+     - 279,552
+     - 4.66 ms
+     - 100,001.0 Hz
+     - 19.7 s
+   * - 10
+     - 541,696
+     - 9.03 ms
+     - 100,000.9 Hz
+     - 38.2 s
+   * - 11
+     - 1,065,984
+     - 17.8 ms
+     - 100,001.0 Hz
+     - 80.7 s
+   * - 12
+     - 2,114,560
+     - 35.2 ms
+     - 100,001.0 Hz
+     - 135 s
+   * - 13
+     - 4,211,712
+     - 70.2 ms
+     - 100,001.0 Hz
+     - 278 s
+   * - 14
+     - 8,406,016
+     - 140 ms
+     - 100,001.0 Hz
+     - 513 s
 
 Laser correction at the top level
 ---------------------------------
@@ -849,6 +977,11 @@ Frame ring
    * - Header-only frames (0 outputs) back to back.
      - ``dma_empty_frames``, ``top_s_empty``
      - (checked by both cases)
+   * - A frame without outputs receives its verdict within the grid period,
+       taken from the launch spacing of its pair (an assertion in
+       mth_top).
+     - ``top_s_empty``, and every other ``top_s_*`` case
+     - (asserted in every clock)
    * - Write error response, frame not published.
      - ``dma_error``, ``top_write_error``
      - ``cover_write_error`` (mth_dma)

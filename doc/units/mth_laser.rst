@@ -194,7 +194,7 @@ Lock indicator
 ~~~~~~~~~~~~~~
 
 In stages 1 and 2 each chip adds to a window sum W: 2^14 for a skipped chip
-and |e| otherwise (|e| of -2^15 is 2^15). After 2^10 chips the window ends
+and ``|e|`` otherwise (``|e|`` of -2^15 is 2^15). After 2^10 chips the window ends
 and W and its chip count return to 0. At the end of a window, with the stage
 before the chip:
 
@@ -226,8 +226,8 @@ In the launch clock of an A, the unit records the shot's ``LASER.ENABLE``,
 ``LASER.GAIN``, window and pair number, and takes the decision of the pair
 from the record: the pair is *applied* when ``laser_apply`` is 1. mth_timebase
 forms that bit in the same clock from ``LASER.ENABLE``, ``o_locked`` and the
-frequency average, and uses it for the held frequency too, so the unit never
-consults its own lock indicator for the decision. A B takes the decision of
+frequency average, and uses it for the held frequency too, so the unit does
+not read its own lock indicator for the decision. A B takes the decision of
 its A when the previous launch was the A of the same pair number, and its
 own ``laser_apply`` is not read. Otherwise (a B without its A) it is not
 applied and gets no verdict.
@@ -326,9 +326,8 @@ chips allows.
 
 ``o_locked`` changes in the clock of the ``o_valid`` of the chip that
 changes it, and mth_timebase forms ``laser_apply`` of an A from ``o_locked``
-of the launch clock. ``o_mag``
-changes 9 clocks after the ``i_valid`` of its chip, ``o_stage`` and
-``o_freq`` 11 clocks after it. A verdict is presented 12 clocks after the
+of the launch clock. ``o_mag`` changes 9 clocks after the ``i_valid`` of its
+chip, ``o_stage`` and ``o_freq`` 11 clocks after it. A verdict is presented 12 clocks after the
 ``i_valid`` of the chip that ends the window.
 
 Pipeline
