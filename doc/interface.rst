@@ -385,7 +385,9 @@ Configuration bank
 The staging bank is written by the host. A commit copies it into the active
 bank. Offsets are given within the bank (0x0100 + offset for staging, 0x0200 +
 offset for active). The bank holds the words at offsets 0x00 to 0x3C and
-0x80. Offsets 0x40 to 0x7C and 0x84 to 0xFC of either bank are unmapped.
+0x80. Offsets 0x40 to 0x7C and 0x84 to 0xFC of the staging bank are
+unmapped, and so are those of the active bank apart from ``EPOCH`` at
+0x0240.
 
 .. list-table::
    :header-rows: 1
