@@ -40,17 +40,8 @@ int field_lsb(const std::vector<Field> &fields, int base, const char *name) {
   std::exit(1);
 }
 
-// The shift of the frequency average ends cfg_t and the APPLIED bit ends the
-// record's own fields. They are appended where the shared lists lack them.
-std::vector<Field> with_last(std::vector<Field> fields, Field last) {
-  for (const Field &field : fields)
-    if (std::string(field.name) == last.name) return fields;
-  fields.push_back(last);
-  return fields;
-}
-
-const std::vector<Field> CFG_LIST = with_last(CFG_FIELDS, {"laser_average", 4});
-const std::vector<Field> SHOT_LIST = with_last(SHOT_FIELDS, {"laser_apply", 1});
+const std::vector<Field> &CFG_LIST = CFG_FIELDS;
+const std::vector<Field> &SHOT_LIST = SHOT_FIELDS;
 const int CFG_BITS = total_width(CFG_LIST);
 const int SHOT_BITS = total_width(SHOT_LIST) + CFG_BITS;
 
