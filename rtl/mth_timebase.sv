@@ -354,8 +354,6 @@ module mth_timebase
 
   logic  [SHOT_W-1:0] shot_count_r;
   shot_t              shot_r;
-  logic               previous_a_r;
-  logic  [SHOT_W-2:0] previous_pair_r;
   logic               settled;
   logic               apply;
   logic               take_loops;
@@ -372,23 +370,12 @@ module mth_timebase
   assign settled = (i_average_count >> i_cfg.laser_average) != '0;
   assign apply = !launch_index_r[0] && i_cfg.laser_enable && i_laser_locked && settled;
 
-  // a B takes the loop values itself unless the launch before it was its own A
-  assign take_loops = !launch_index_r[0] || !previous_a_r
-      || previous_pair_r != launch_index_r[SHOT_W-1:1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      previous_a_r <= 1'b0;
-    end else if (fire) begin
-      previous_a_r <= !launch_index_r[0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fire) begin
-      previous_pair_r <= launch_index_r[SHOT_W-1:1];
-    end
-  end
+  // A B takes the loop values itself unless the launch before it was its own
+  // A. The record still holds that launch when the next one fires, and the
+  // first launch after reset or an origin is an A, so the record's value
+  // before it is never read.
+  assign take_loops = !launch_index_r[0] || shot_r.code_b
+      || shot_r.pair != {1'b0, launch_index_r[SHOT_W-1:1]};
 
   always_ff @(posedge i_clk) begin
     if (fire) begin
