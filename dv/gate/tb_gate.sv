@@ -14,8 +14,11 @@ module tb_gate
   localparam logic [CSR_ADDR_W-1:0] ADDR_ID = 'h0000;
   localparam logic [CSR_ADDR_W-1:0] ADDR_CAPS = 'h0004;
   localparam logic [CSR_ADDR_W-1:0] ADDR_VERSION = 'h0030;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_STAGING_LASER_AVERAGE = 'h0180;
+  localparam logic [CSR_ADDR_W-1:0] ADDR_ACTIVE_LASER_AVERAGE = 'h0280;
   localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4D54_4844;
-  localparam logic [CSR_DATA_W-1:0] VERSION_VALUE = 32'h0000_0101;
+  localparam logic [CSR_DATA_W-1:0] VERSION_VALUE = 32'h0000_0102;
+  localparam logic [CSR_DATA_W-1:0] LASER_AVERAGE_VALUE = 32'd6;
   localparam logic [CSR_DATA_W-1:0] CAPS_VALUE = {
     16'(EXPECTED_BINS), 8'h00, 4'(EXPECTED_CODE_LOG2), 3'b000, EXPECTED_VARIANT
   };
@@ -238,6 +241,8 @@ module tb_gate
     expect_register("ID", ADDR_ID, ID_VALUE);
     expect_register("CAPS", ADDR_CAPS, CAPS_VALUE);
     expect_register("VERSION", ADDR_VERSION, VERSION_VALUE);
+    expect_register("staging LASER_AVERAGE", ADDR_STAGING_LASER_AVERAGE, LASER_AVERAGE_VALUE);
+    expect_register("active LASER_AVERAGE", ADDR_ACTIVE_LASER_AVERAGE, LASER_AVERAGE_VALUE);
 
     if (errors != 0) $fatal(1, "gate-level reset test: %0d errors", errors);
     $display("gate-level reset test: pass");
