@@ -9,18 +9,18 @@ constexpr uint32_t REG_LASER_STATUS = 0x0034;
 constexpr uint32_t REG_LASER_FREQ = 0x0038;
 constexpr uint32_t BANK_LASER = 0x3C;
 constexpr uint32_t BANK_LASER_AVERAGE = 0x80;
+constexpr uint32_t LASER_AVERAGE_RESET = 6;
+constexpr uint32_t LASER_STATUS_SETTLED = 1u << 3;
 constexpr int EVENT_LASER = 13;
 constexpr int EVENTS = 14;
 constexpr uint32_t CAUSE_SLOT = 8;
 constexpr uint32_t CAUSE_LASER_FIBER = 11;
 constexpr uint32_t CAUSE_LASER_BANDWIDTH = 12;
 
-// LASER and LASER_AVERAGE reset words, the SETTLED bit of LASER_STATUS and
-// the trailer word, apart from the names of the D environment
+// LASER reset word and the trailer word, apart from the names of the D
+// environment
 namespace aux {
 constexpr uint32_t LASER_RESET = 0x04040080;
-constexpr uint32_t LASER_AVERAGE_RESET = 6;
-constexpr uint32_t STATUS_SETTLED = 1u << 3;
 constexpr uint32_t ENABLED = 1u << 0;
 constexpr uint32_t APPLIED = 1u << 1;
 constexpr uint32_t DEGRADED = 1u << 2;

@@ -973,10 +973,11 @@ struct ModelResult {
 // the angles of every shot from its chip 0, APPLIED and the held frequency
 // of every A, and the trailer word of every pair. Each launch restarts the
 // aux dump schedule at its launch clock plus the held delay of its pair.
-// Every burst of a launched shot is taken to update the loops, with the
-// LOOP_FREQ read before the next launch as its frequency. The laser scenes
-// have no bad reference burst, so a burst that leaves LOOP_FREQ as it was is
-// only counted.
+// The burst of a launched shot updates the loops with the LOOP_FREQ read
+// before the next launch when that value changed, or when timing reads
+// locked after it. A burst that leaves timing unlocked and LOOP_FREQ as it
+// was did not update them. The laser scenes have no bad reference burst and
+// no drift of the code start, so a good burst of locked timing is aligned.
 struct LaserPrediction {
   std::map<int64_t, std::vector<uint32_t>> angles;  // by grid point
   std::vector<std::pair<uint64_t, bool>> lock_edges;  // o_locked changes, env clocks
@@ -987,7 +988,8 @@ struct LaserPrediction {
   std::set<uint32_t> held_unknown;                  // A launches without a loop sample
   uint64_t chips = 0;
   unsigned updates = 0;
-  unsigned unchanged = 0;
+  unsigned unchanged = 0;     // updates that left LOOP_FREQ as it was
+  unsigned not_updated = 0;   // bursts that left timing unlocked
   int64_t first_unknown_burst = -1;
 };
 
@@ -1065,6 +1067,10 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
         continue;
       }
       int32_t freq = after->frequency();
+      if (freq == previous_freq && !after->timing_locked()) {
+        prediction.not_updated++;
+        continue;
+      }
       if (freq == previous_freq) prediction.unchanged++;
       previous_freq = freq;
       average.update(freq, bank_of_pair(uint32_t(shot.k / 2)).average_shift());
@@ -1152,8 +1158,9 @@ unsigned compare_held(const Env &env, const LaserPrediction &prediction) {
     }
   }
   note("held values compared with the model %u (%u from the average), wrong %u, unknown %u; "
-       "burst updates %u, %u of them leaving LOOP_FREQ as it was",
-       compared, applied, wrong, unknown, prediction.updates, prediction.unchanged);
+       "burst updates %u, %u of them leaving LOOP_FREQ as it was, %u bursts without an update",
+       compared, applied, wrong, unknown, prediction.updates, prediction.unchanged,
+       prediction.not_updated);
   check(wrong == 0, "%u held values differ from the model", wrong);
   check(unknown == 0, "%u frames whose held values the model could not predict (first burst "
         "without a loop sample at grid point %" PRId64 ")", unknown, prediction.first_unknown_burst);
@@ -2846,9 +2853,11 @@ void test_laser_b_without_a(Env &env) {
   check(before[EV_B_WITHOUT_A] == 0, "B without A counted %u times before the commit",
         before[EV_B_WITHOUT_A]);
 
-  // spacing 8 * (64 + 64 + 40) = 1344 above the grid period of 1203
+  // spacing 8 * (64 + 64 + 40) = 1344 above the grid period of 1203, which
+  // stays in use until the next origin; the commit check reads the register
   Bank wide = setup.bank;
   wide.guard = 40;
+  env.write_ok(reg::GRID_PERIOD, 4000);
   env.epoch_expected = -1;
   env.stage(reg::GUARD, wide.guard);
   check(env.commit(), "commit of the wide guard refused");

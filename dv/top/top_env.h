@@ -8,6 +8,7 @@
 #include <random>
 #include <vector>
 
+#include "aux_trailer.h"
 #include "env_base.h"
 #include "mth_model.h"
 
@@ -47,9 +48,8 @@ inline uint32_t trailer_word(uint32_t flags, uint32_t skipped_a, uint32_t skippe
          std::min(skipped_b, TRAILER_SKIP_MAX) << 16;
 }
 
-// LASER and LASER_AVERAGE bank words
+// LASER bank word
 constexpr uint32_t LASER_RESET = 0x04040080;
-constexpr uint32_t LASER_AVERAGE_RESET = 6;
 
 inline uint32_t laser_field(bool enable, uint32_t bandwidth, uint32_t gain, uint32_t aux_min) {
   return (enable ? 1u : 0u) | (bandwidth & 0xF) << 4 | (gain & 0xFFF) << 8 | (aux_min & 0xFFF) << 20;
@@ -125,21 +125,27 @@ inline void rare_write_errors(AxiMemSlave<Vmth_top> &mem, std::mt19937_64 &rando
   };
 }
 
-// LOOP_FREQ and LOOP_DELAY read twice before the launch of a grid point,
-// early and late. When both reads agree they are the loop values that the
-// launch holds, and LOOP_FREQ is the estimate after the burst before it.
+// LOOP_FREQ, LOOP_DELAY and STATUS read twice before the launch of a grid
+// point, early and late. When both reads agree they are the loop values that
+// the launch holds, and LOOP_FREQ is the estimate after the burst before it.
 struct LoopSample {
+  static constexpr unsigned READS = 6;
+
   uint64_t launch = 0;
   uint32_t freq[2] = {0, 0};
   uint32_t delay[2] = {0, 0};
+  uint32_t status[2] = {0, 0};
   unsigned reads = 0;
   bool late = false;
 
   bool stable() const {
-    return reads == 4 && !late && freq[0] == freq[1] && delay[0] == delay[1];
+    uint32_t locked = MTH_STATUS_TIMING_LOCKED;
+    return reads == READS && !late && freq[0] == freq[1] && delay[0] == delay[1] &&
+           (status[0] & locked) == (status[1] & locked);
   }
   int32_t frequency() const { return int32_t(freq[1]); }
   uint32_t held_delay() const { return delay[1] & 0xFFFF; }
+  bool timing_locked() const { return status[1] & MTH_STATUS_TIMING_LOCKED; }
 };
 
 // The host of the top-level cases: it commits banks, takes an origin at a
@@ -346,22 +352,23 @@ class TopEnv : public EnvBase {
     for (int late = 0; late < 2; late++)
       if (cycle + (late ? loop_read_late : loop_read_early) == launch) {
         loop_samples[k].launch = launch;
-        loop_reads_.push_back({k, late, false, false});
-        loop_reads_.push_back({k, late, true, false});
+        for (int which = 0; which < 3; which++) loop_reads_.push_back({k, late, which, false});
       }
 
     CsrResult result;
     if (host.take_side_result(&result) && !loop_reads_.empty() && loop_reads_.front().started) {
       const LoopRead &read = loop_reads_.front();
       LoopSample &sample = loop_samples[read.k];
-      (read.delay ? sample.delay : sample.freq)[read.late] = result.data;
+      uint32_t *values[] = {sample.freq, sample.delay, sample.status};
+      values[read.which][read.late] = result.data;
       sample.reads++;
       if (cycle > sample.launch || result.resp != AXI_OKAY) sample.late = true;
       loop_reads_.pop_front();
     }
     if (!loop_reads_.empty() && !loop_reads_.front().started && !host.side_busy()) {
       LoopRead &read = loop_reads_.front();
-      read.started = host.start_side_read(read.delay ? MTH_LOOP_DELAY : MTH_LOOP_FREQ);
+      const uint32_t addresses[] = {MTH_LOOP_FREQ, MTH_LOOP_DELAY, MTH_STATUS};
+      read.started = host.start_side_read(addresses[read.which]);
     }
   }
 
@@ -395,7 +402,7 @@ class TopEnv : public EnvBase {
   struct LoopRead {
     int64_t k;
     int late;
-    bool delay;
+    int which;
     bool started;
   };
 
