@@ -280,6 +280,21 @@ void test_ddc_aux(std::mt19937 &generator) {
   }
   check(largest == 24575, "largest fs/4 output as specified");
 
+  // white converter noise reaches a chip with 84 / 16 of its variance, which
+  // sets the aux noise of the optics model for an SNR per chip
+  std::normal_distribution<double> gauss(0.0, 100.0);
+  std::vector<int> noise(8 * 20000);
+  for (int &sample : noise) sample = static_cast<int>(std::lround(gauss(generator)));
+  SampleSource white = [&](uint64_t clock, int) { return noise[clock % noise.size()]; };
+  double power = 0.0;
+  for (uint64_t chip = 0; chip < 20000; chip++) {
+    Cplx out = ddc_window(white, 5, 8 * chip, nullptr, Mixer::FS4);
+    power += std::norm(CplxD(out.real(), out.imag())) / 20000.0;
+  }
+  double gain = power / (100.0 * 100.0);
+  check(std::fabs(gain - 84.0 / 16.0) < 0.03 * 84.0 / 16.0,
+        "white noise reaches an fs/4 chip with 84/16 of its variance");
+
   // the aux schedule mixes at fs/4 by default
   SampleSource tone = [&](uint64_t clock, int) {
     return static_cast<int>(std::lround(4000.0 * std::cos(quarter(clock) + 1.0)));
@@ -291,8 +306,8 @@ void test_ddc_aux(std::mt19937 &generator) {
                                     12000.0) < 3.0;
   check(aux_gain, "aux chips of an fs/4 tone carry 3A");
   std::printf("ddc fs/4: worst tone error %.2f of its bound, same dump at every alignment, "
-              "largest output %lld\n",
-              worst, static_cast<long long>(largest));
+              "largest output %lld, noise gain %.3f (84/16 = 5.25)\n",
+              worst, static_cast<long long>(largest), gain);
 }
 
 void test_average(std::mt19937 &generator) {
