@@ -30,7 +30,7 @@ struct Bank {
   uint32_t unwrap = MTH_UNWRAP_ACCUMULATE;
   uint32_t mod_delay = 64;
   uint32_t laser = aux::LASER_RESET;
-  uint32_t average = aux::LASER_AVERAGE_RESET;
+  uint32_t average = LASER_AVERAGE_RESET;
 
   // D frames only
   uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }

@@ -426,7 +426,7 @@ void test_settled(Bench &bench) {
     moving += look.moving;
     uint64_t needed = 1ull << look.shift;
     int expected = high < needed ? 0 : low >= needed ? 1 : -1;
-    int seen = (look.status & aux::STATUS_SETTLED) ? 1 : 0;
+    int seen = (look.status & LASER_STATUS_SETTLED) ? 1 : 0;
     if (expected < 0) {
       open++;
     } else {
@@ -438,7 +438,7 @@ void test_settled(Bench &bench) {
     }
     if (previous >= 0 && seen != previous) (seen ? rises : falls)++;
     previous = seen;
-    other_bits += (look.status & 0xFFFF) != (look.status & aux::STATUS_SETTLED);
+    other_bits += (look.status & 0xFFFF) != (look.status & LASER_STATUS_SETTLED);
   }
   note("SETTLED read before %zu launches: %u decided 0, %u decided 1, %u open, %u wrong, rises %u, "
        "falls %u; updates seen %u of at most %u, LOOP_FREQ moving in %u",

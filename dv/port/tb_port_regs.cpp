@@ -31,7 +31,7 @@ std::vector<BankWord> bank_words(mth::Variant variant) {
           {MTH_BANK_CLIP, 16, 0x3FF, 20},
           {MTH_BANK_LOOP, 0x2644, 0x7FFF, 0x2655},
           {BANK_LASER, 0x04040080, 0xFFFFFFF1, 0x03048070},
-          {BANK_LASER_AVERAGE, aux::LASER_AVERAGE_RESET, 0xF, 15}};
+          {BANK_LASER_AVERAGE, LASER_AVERAGE_RESET, 0xF, 15}};
 }
 
 // Offsets 0x40 to 0xFC of either bank other than LASER_AVERAGE. Offset 0x40
@@ -194,7 +194,7 @@ void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   check(bench.read(MTH_EPOCH) == 0x0102, "EPOCH 0x%04x after the second commit",
         bench.read(MTH_EPOCH));
   status = bench.read(MTH_LASER_STATUS);
-  check(!(status & aux::STATUS_SETTLED), "LASER_STATUS 0x%08x, settled without an update",
+  check(!(status & LASER_STATUS_SETTLED), "LASER_STATUS 0x%08x, settled without an update",
         status);
 
   // reset again: active LASER_AVERAGE read and a staging write in the first clock
@@ -202,7 +202,7 @@ void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   CsrResult average = first_clock_access(bench, MTH_STAGING + BANK_LASER_AVERAGE, 2,
                                          MTH_ACTIVE + BANK_LASER_AVERAGE, &resp);
   check(resp == AXI_OKAY, "LASER_AVERAGE write in the first clock answered %u", resp);
-  check(average.resp == AXI_OKAY && average.data == aux::LASER_AVERAGE_RESET,
+  check(average.resp == AXI_OKAY && average.data == LASER_AVERAGE_RESET,
         "active LASER_AVERAGE 0x%08x (resp %u) in the first clock", average.data, average.resp);
   expected = reset_banks(words);
   expected.staging[average_index] = 2;

@@ -66,7 +66,7 @@ inline uint64_t run_looking_until_applicable(Env &env, uint64_t limit,
   while (env.cycle < end) {
     run_looking(env, 1, looks);
     uint32_t status = looks.rbegin()->second.status_after;
-    if ((status & 1) && (status & aux::STATUS_SETTLED)) return env.cycle;
+    if ((status & 1) && (status & LASER_STATUS_SETTLED)) return env.cycle;
   }
   return 0;
 }
@@ -181,7 +181,6 @@ struct HeldCheck {
   unsigned settled_wrong = 0;
   unsigned looks_moving = 0;
   uint64_t first_settled_launch = 0;  // 0 when never
-  int32_t first_average = 0;
   std::map<uint64_t, int> settled;  // by launch, -1 when undecided
 
   void report(const char *what) const {
@@ -202,12 +201,12 @@ inline HeldCheck check_held_values(const Env &env, const std::map<uint64_t, Laun
   std::map<uint32_t, const Frame *> frames;
   for (const Frame &frame : env.frames) frames[frame.pair] = &frame;
   const LaunchLook *previous = nullptr;
-  unsigned previous_shift = aux::LASER_AVERAGE_RESET;
+  unsigned previous_shift = LASER_AVERAGE_RESET;
   for (const auto &entry : looks) {
     uint64_t k = entry.first;
     const LaunchLook &look = entry.second;
     const Snapshot *snapshot = bank_of(uint32_t(k / 2));
-    unsigned shift = snapshot ? snapshot->average : aux::LASER_AVERAGE_RESET;
+    unsigned shift = snapshot ? snapshot->average : LASER_AVERAGE_RESET;
     if (previous) track.interval(previous->freq, look.freq, previous_shift);
     else check(look.freq == 0, "LOOP_FREQ 0x%08x before the first launch", look.freq);
     result.looks_moving += look.freq_moving;
@@ -245,7 +244,6 @@ inline HeldCheck check_held_values(const Env &env, const std::map<uint64_t, Laun
     if (applied) {
       result.applied++;
       bool held = track.held_by_settled(frame.freq, shift);
-      if (held && result.applied == 1) result.first_average = frame.freq;
       if (!held && result.freq_wrong++ < 4)
         note("pair %u: applied with frequency %d, not an average of %u to %u updates", frame.pair,
              frame.freq, track.count_low(), track.count_high());

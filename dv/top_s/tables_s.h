@@ -53,7 +53,7 @@ struct Snapshot {
   Bank bank;
   Tables tables;
   uint32_t laser = aux::LASER_RESET;
-  uint32_t average = aux::LASER_AVERAGE_RESET;
+  uint32_t average = LASER_AVERAGE_RESET;
 
   bool enabled(int fiber) const { return bank.fibers >> fiber & 1; }
 
@@ -375,7 +375,7 @@ class Host {
   std::map<uint32_t, Snapshot> epochs;
   bool fault_flags_free = false;
   uint32_t laser = aux::LASER_RESET;  // staged with every bank
-  uint32_t average = aux::LASER_AVERAGE_RESET;
+  uint32_t average = LASER_AVERAGE_RESET;
   uint32_t shift_min = LaserField::from(aux::LASER_RESET).shift();
   uint32_t aux_min_min = LaserField::from(aux::LASER_RESET).aux_min;
   unsigned trailers_dark = 0, trailers_lit = 0;

@@ -367,8 +367,8 @@ void test_tables(Env &env) {
             env.read(MTH_ACTIVE + BANK_LASER) == aux::LASER_RESET,
         "LASER reads 0x%08x staged, 0x%08x active after reset", env.read(MTH_STAGING + BANK_LASER),
         env.read(MTH_ACTIVE + BANK_LASER));
-  check(env.read(MTH_STAGING + BANK_LASER_AVERAGE) == aux::LASER_AVERAGE_RESET &&
-            env.read(MTH_ACTIVE + BANK_LASER_AVERAGE) == aux::LASER_AVERAGE_RESET,
+  check(env.read(MTH_STAGING + BANK_LASER_AVERAGE) == LASER_AVERAGE_RESET &&
+            env.read(MTH_ACTIVE + BANK_LASER_AVERAGE) == LASER_AVERAGE_RESET,
         "LASER_AVERAGE reads 0x%08x staged, 0x%08x active after reset",
         env.read(MTH_STAGING + BANK_LASER_AVERAGE), env.read(MTH_ACTIVE + BANK_LASER_AVERAGE));
   check(env.read(MTH_STAGING + MTH_BANK_FIBERS) == 0, "staging FIBERS not 0 after reset in S");
