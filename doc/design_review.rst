@@ -278,8 +278,8 @@ the measurements of the block added L14.
        aux chip (1.9 mrad rms at 5 kHz), and the running sum integrates it
        to 20 mrad over 80 chips. S reflectors reach 17.8 dB, not 20.
      - Serious
-     - None in this release. A beat at fs/4 reaches 22.9 dB but needs its
-       own mixer and a 120 MHz shifter. Listed as a known issue.
+     - Release 1.2 moves the aux beat to fs/4 with an mth_ddc of its own
+       (see L15). The S target is still missed and listed as a known issue.
      - ``model_laser_target_s``, ``top_s_laser_target``
    * - L7
      - The two reflectors of a D gauge-16 product lie 16 chips apart, inside
@@ -345,8 +345,67 @@ the measurements of the block added L14.
        reference then follows the transmit-time wander across the burst
        (31 kHz rms against 13 kHz at 5 kHz over a 64-sample tap).
      - Serious
-     - A corrected pair holds an exponential average of the burst
-       frequencies (64 bursts) in place of the latest estimate.
+     - A corrected pair holds an average of the burst frequencies in
+       place of the latest estimate. Release 1.1 used a fixed exponential
+       average of 64 bursts, and release 1.2 a first-order average with a
+       shift in the bank (see L17).
      - ``refpath_average``, ``timebase_held_average`` (unit),
        ``top_laser_target``, ``top_s_laser_target``,
        ``top_laser_strain``, ``top_s_laser_strain`` (top)
+
+Laser correction, second round
+------------------------------
+
+The plan of the second round (the fs/4 aux lane, the settled average and
+the APPLIED bit of the shot record) was reviewed from the requirements and
+the plan alone, in the same review as the later features of output
+decimation, event triggers, frequency-diverse probes and PTP time. Its
+laser findings are L15 to L17.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L15
+     - S has no aux DDC of its own. An fs/4 mixer in fiber 7's mth_ddc turns
+       fiber 7's 80 MHz IF to -40 MHz, a third of a turn per chip, while the
+       correction is off, and an aux lane left at fs/6 keeps the S sensors
+       below 20 dB in the model.
+     - Serious
+     - The aux lane has an fs/4 mth_ddc of its own in both variants. In S it
+       sits on lane 8 beside fiber 7's fs/6 instance, with the same launch
+       and held delay, and commit check 11 still refuses fiber 7 while the
+       correction is enabled.
+     - ``ddc_fs4_response``, ``ddc_fs4_golay`` (unit),
+       ``top_s_laser_off``, ``top_laser_off``, ``top_s_laser_target`` (top)
+   * - L16
+     - The held-frequency choice and APPLIED read the tracker's lock in
+       different clocks. When the tracker locks in an A launch clock, the
+       timebase holds the raw burst frequency (12.8 kHz rms off at 5 kHz)
+       while mth_laser applies the angle and reports a clean pair, 214 mrad
+       off at 160 chips.
+     - Serious
+     - APPLIED is one bit of the shot record, formed once from the clock
+       before the A's launch clock. The held frequency and mth_laser both
+       take it, and an assertion ties the trailer's APPLIED to it. A B
+       without its A holds the loop values of its own launch and is not
+       corrected.
+     - ``timebase_apply_clock``, ``timebase_b_without_a``,
+       ``laser_apply``, ``laser_apply_random`` (unit),
+       ``top_laser_lock_edge``, ``top_laser_b_without_a`` (top)
+   * - L17
+     - A long average starts from one burst and is never marked unsettled.
+       With shift 10 in S at 20 kHz, a lock after 355 bursts leaves a 9.0 kHz
+       seed error, 152 mrad at 160 chips, on pairs reported as applied for
+       about 0.25 s, and a floored step leaves a 29 Hz bias.
+     - Serious
+     - The average is a cumulative mean up to 2^k updates, keeps 15 fraction
+       bits and rounds symmetrically, and no pair is corrected before it has
+       2^k updates. Those pairs are DEGRADED and counted.
+     - ``refpath_average_shift``, ``refpath_average_count`` (unit),
+       ``top_laser_settle``, ``top_s_laser_frames``, ``port_settled`` (top)
