@@ -836,8 +836,8 @@ while the tracker locks, the corrected one after the commit.
      - Reduction
    * - ``top_laser_target`` (tau_a 8 samples)
      - 37.8 mrad
-     - 11.0 mrad
-     - 10.7 dB
+     - 11.1 mrad
+     - 10.6 dB
    * - ``top_laser_tau_short`` (7.2 samples)
      - 37.2 mrad
      - 13.1 mrad
@@ -848,8 +848,8 @@ while the tracker locks, the corrected one after the commit.
      - 9.1 dB
    * - ``top_laser_strain`` (45 Hz, strain error, seed 5)
      - 14.3 mrad
-     - 13.7 mrad
-     - 0.4 dB
+     - 13.2 mrad
+     - 0.7 dB
 
 ``top_laser_target`` is a known failure. Its frames and trailers are not
 checked against the model, but those of every other laser case are, so the
@@ -866,7 +866,7 @@ double-precision model of the targets holds the frequency at 0.
 every seed, the rms over the 16 runs of each setting and the runs at or
 above 20 mrad. It fails when the corrected rms is not under 20 mrad, when a
 run gives no figures, or when a run reports an error other than its own
-bound. The latest run took 17 minutes with three jobs.
+bound. The latest run took 22 minutes with two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -876,18 +876,17 @@ bound. The latest run took 17 minutes with three jobs.
      - Runs at or above 20 mrad
      - Runs from
    * - With the correction
-     - 17.73 mrad
-     - 3 (seeds 2, 3, 10)
-     - 7.24 to 35.83 mrad
+     - 16.47 mrad
+     - 2 (seeds 2, 10)
+     - 7.92 to 37.30 mrad
    * - ``ENABLE`` 0
      - 17.72 mrad
      - 3 (seeds 3, 10, 11)
      - 8.64 to 32.50 mrad
 
 Each figure carries the error of its reference pair in every output of the
-run. In seed 5, taking pair 115 as the reference in place of the first
-applied pair 114 gives 24.5 mrad with the correction and 15.9 mrad without
-it.
+run. Single runs scatter widely: seed 2 reads 37.30 mrad with the
+correction and 17.33 mrad without it.
 
 Frame ring
 ----------
