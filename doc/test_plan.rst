@@ -718,17 +718,19 @@ chip. Each case records the converter samples, runs the bit-true model of
 mth_laser over the recorded aux lane (a dump schedule restarted at every
 launch plus its held delay) and gives its angles to the model chain, so
 every frame that reaches the DMA and every trailer word is compared bit for
-bit. The host also reads ``LOOP_FREQ`` and ``LOOP_DELAY`` twice before
-every launch, between its own accesses. The model takes every burst of a
-launched shot as an update of the frequency average, with the ``LOOP_FREQ``
-read before the next launch as its frequency, forms APPLIED of every A from
-``LASER.ENABLE``, the model's lock in the launch clock and the settled
-average, and predicts the held frequency of every frame, the average when
-APPLIED is set and the loop estimate read before the A otherwise. A frame
-whose held values the model cannot predict fails the case. In release scenes
-the aux lane is dark, and every frame of the existing cases must carry
-LOCK_LOST and a skip count of ``BIN_OFFSET`` + ``BINS`` + N - 1 in each
-window. Cases that do not depend on the loop's range use ``BANDWIDTH`` 2 so
+bit. The host also reads ``LOOP_FREQ``, ``LOOP_DELAY`` and ``STATUS`` twice
+before every launch, between its own accesses. The burst of a launched shot
+updates the frequency average in the model with the ``LOOP_FREQ`` read
+before the next launch, unless it left that value as it was and timing
+unlocked. The laser scenes have no bad reference burst and no drift of the
+code start, so every other burst is good and aligned. The model forms
+APPLIED of every A from ``LASER.ENABLE``, its lock and the settled average
+in the clock before the launch clock, and predicts the held frequency of
+every frame, the average when APPLIED is set and the loop estimate read
+before the A otherwise. A frame whose held values the model cannot predict
+fails the case. In release scenes the aux lane is dark, and every frame of
+the existing cases must carry LOCK_LOST and a skip count of ``BIN_OFFSET`` +
+``BINS`` + N - 1 in each window. Cases that do not depend on the loop's range use ``BANDWIDTH`` 2 so
 that lock comes after about 156,000 clocks. At the default
 ``LASER_AVERAGE.SHIFT`` of 6 the average is settled after 64 bursts, long
 before that.
@@ -802,8 +804,9 @@ before that.
        launch four pairs on, and the tracker locks again at the A launch
        two pairs after that. The model must place the three edges as
        planned. APPLIED and the held frequency of each A at an edge and of
-       the A before it follow ``o_locked`` of the launch clock, and every
-       frame and trailer is compared with the model.
+       the A before it follow ``o_locked`` of the clock before the launch
+       clock, so only the edge one clock before the launch decides its pair,
+       and every frame and trailer is compared with the model.
    * - ``top_laser_target``
      - Gauge-16 products of reflector pairs 16 chips apart in groups 96
        chips apart, a 5 kHz laser, 60 dB aux, ``BANDWIDTH`` 7 (the rule for
@@ -840,12 +843,12 @@ while the tracker locks, the corrected one after the commit.
      - 10.6 dB
    * - ``top_laser_tau_short`` (7.2 samples)
      - 37.2 mrad
-     - 13.1 mrad
+     - 13.0 mrad
      - 9.1 dB
    * - ``top_laser_tau_long`` (8.8 samples)
      - 37.2 mrad
-     - 13.1 mrad
-     - 9.1 dB
+     - 13.5 mrad
+     - 8.8 dB
    * - ``top_laser_strain`` (45 Hz, strain error, seed 5)
      - 14.3 mrad
      - 13.2 mrad

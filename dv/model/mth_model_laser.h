@@ -113,7 +113,8 @@ class FreqAverage {
 };
 
 // APPLIED and the held frequency of an A launch, from the bank's ENABLE and
-// SHIFT, o_locked of the launch clock, the average and the loop estimate
+// SHIFT, the lock, the average and the loop estimate, all as they are in the
+// clock before the launch clock
 struct HeldChoice {
   bool apply = false;
   int32_t freq = 0;
@@ -130,7 +131,7 @@ inline HeldChoice held_choice(bool enable, bool locked, const FreqAverage &avera
 // Calls come in clock order. A launch and a chip in the same clock are
 // given launch first. The status outputs follow the i_valid of their chip
 // by the latencies of the unit page. An A launch takes APPLIED from its
-// record, which the caller forms with o_locked of that clock (shown()).
+// record, which the caller forms with locked_before() of the launch clock.
 class LaserModel {
  public:
   static constexpr int STAGE_AID = 0;
@@ -159,6 +160,10 @@ class LaserModel {
     show_status(clock);
     return shown_;
   }
+
+  // o_locked in the clock before this one, as the record of a launch in
+  // this clock takes it
+  bool locked_before(uint64_t clock) { return shown(clock ? clock - 1 : 0).locked; }
 
   // 18-bit vectoring of one chip: phase in turns * 2^16 and magnitude
   static void vector(int in_i, int in_q, unsigned *phase, unsigned *magnitude) {

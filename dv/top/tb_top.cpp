@@ -1089,7 +1089,7 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
       record.code_log2 = bank.code;
       if (!record.code_b) {
         const LoopSample *before = sample_of(shot.k);
-        bool locked = model.shown(event.clock).locked;
+        bool locked = model.locked_before(event.clock);
         mth::HeldChoice choice = mth::held_choice(record.enable, locked, average,
                                                   bank.average_shift(),
                                                   before ? before->frequency() : 0);
@@ -3115,7 +3115,8 @@ EdgeRun lock_edge_run(VerilatedContext *context, uint64_t seed, const EdgeScene 
 // falls there, and a dropout of 300 chips in the second window after it
 // drops the lock at a later A launch, 16,384 clocks on, and the next window
 // locks again 8,192 clocks after that. APPLIED follows o_locked of the
-// launch clock itself.
+// clock before the launch clock, so only the edge one clock before the
+// launch decides the pair at the edge.
 void test_laser_lock_edge(VerilatedContext *context, uint64_t seed) {
   EdgeScene probe;
   probe.until = probe.aux_start + 8 * lock_chips(2) + 3 * EDGE_WINDOW;
@@ -3169,16 +3170,15 @@ void test_laser_lock_edge(VerilatedContext *context, uint64_t seed) {
               "published or not modelled", offset, which);
         if (frame == run.frames.end() || held == run.held.end()) continue;
         bool at = which == at_edge[edge];
-        // the launch sees the new o_locked unless the edge comes after it
-        bool locked = at ? (offset <= 0 ? locked_after[edge] : !locked_after[edge])
-                         : !locked_after[edge];
+        // the record takes o_locked of the clock before the launch clock
+        bool locked = at && offset < 0 ? locked_after[edge] : !locked_after[edge];
         bool applied = frame->second.trailer & TRAILER_APPLIED;
         note("offset %+d: pair %u (%s), trailer 0x%08x, held frequency %d, model %s %d", offset,
              which, at ? "A at the edge" : "pair before", frame->second.trailer,
              frame->second.freq, held->second.apply ? "average" : "estimate", held->second.freq);
         check(applied == locked && held->second.apply == locked,
-              "offset %+d: pair %u APPLIED %d, model %d, o_locked at its A launch %d", offset,
-              which, int(applied), int(held->second.apply), int(locked));
+              "offset %+d: pair %u APPLIED %d, model %d, o_locked before its A launch %d",
+              offset, which, int(applied), int(held->second.apply), int(locked));
         check(frame->second.freq == held->second.freq,
               "offset %+d: pair %u held frequency %d, model %d", offset, which,
               frame->second.freq, held->second.freq);
