@@ -268,11 +268,12 @@ Registers and commit
        staging guard while ``PENDING`` reads 1, an access in the first clock
        after reset, and ``LASER_STATUS.SETTLED``.
      - ``regs_average``, ``regs_s_average``, ``regs_reset``,
-       ``regs_access``
+       ``regs_access``, ``top_registers``
      - (checked by the cases)
    * - The unmapped offsets of both banks (0x40 to 0x7C and 0x84 to 0xFC)
        read 0 and take writes with OKAY, also while ``PENDING`` reads 1.
-     - ``regs_bank_map``, ``regs_s_bank_map``, ``regs_access``
+     - ``regs_bank_map``, ``regs_s_bank_map``, ``regs_access``,
+       ``top_registers``
      - (checked by the cases)
    * - Check 8 with the trailer word at the page limit, check 12 at every
        bandwidth, check 11 in S only, the first failed check named when

@@ -979,17 +979,17 @@ struct ModelResult {
 // was did not update them. The laser scenes have no bad reference burst and
 // no drift of the code start, so a good burst of locked timing is aligned.
 struct LaserPrediction {
-  std::map<int64_t, std::vector<uint32_t>> angles;  // by grid point
+  std::map<int64_t, std::vector<uint32_t>> angles;    // by grid point
+  std::map<uint32_t, uint32_t> trailers;              // by pair
+  std::map<uint32_t, mth::HeldChoice> held;           // by pair
+  std::map<uint32_t, unsigned> updates_at_a;          // average count at the A launch
+  std::set<uint32_t> held_unknown;                    // pairs the samples cannot decide
   std::vector<std::pair<uint64_t, bool>> lock_edges;  // o_locked changes, env clocks
   unsigned degraded = 0;                              // verdicts with DEGRADED
-  std::map<uint32_t, uint32_t> trailers;            // by pair
-  std::map<uint32_t, mth::HeldChoice> held;         // by pair
-  std::map<uint32_t, unsigned> updates_at_a;        // average count at the A launch
-  std::set<uint32_t> held_unknown;                  // A launches without a loop sample
   uint64_t chips = 0;
   unsigned updates = 0;
-  unsigned unchanged = 0;     // updates that left LOOP_FREQ as it was
-  unsigned not_updated = 0;   // bursts that left timing unlocked
+  unsigned unchanged = 0;    // updates that left LOOP_FREQ as it was
+  unsigned not_updated = 0;  // bursts that left timing unlocked
   int64_t first_unknown_burst = -1;
 };
 
