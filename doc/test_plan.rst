@@ -278,11 +278,12 @@ Registers and commit
        staging guard while ``PENDING`` reads 1, an access in the first clock
        after reset, and ``LASER_STATUS.SETTLED``.
      - ``regs_average``, ``regs_s_average``, ``regs_reset``,
-       ``regs_access``
+       ``regs_access``, ``top_registers``
      - (checked by the cases)
    * - The unmapped offsets of both banks (0x40 to 0x7C and 0x84 to 0xFC)
        read 0 and take writes with OKAY, also while ``PENDING`` reads 1.
-     - ``regs_bank_map``, ``regs_s_bank_map``, ``regs_access``
+     - ``regs_bank_map``, ``regs_s_bank_map``, ``regs_access``,
+       ``top_registers``
      - (checked by the cases)
    * - Check 8 with the trailer word at the page limit, check 12 at every
        bandwidth, check 11 in S only, the first failed check named when
@@ -919,17 +920,19 @@ chip. Each case records the converter samples, runs the bit-true model of
 mth_laser over the recorded aux lane (a dump schedule restarted at every
 launch plus its held delay) and gives its angles to the model chain, so
 every frame that reaches the DMA and every trailer word is compared bit for
-bit. The host also reads ``LOOP_FREQ`` and ``LOOP_DELAY`` twice before
-every launch, between its own accesses. The model takes every burst of a
-launched shot as an update of the frequency average, with the ``LOOP_FREQ``
-read before the next launch as its frequency, forms APPLIED of every A from
-``LASER.ENABLE``, the model's lock in the launch clock and the settled
-average, and predicts the held frequency of every frame, the average when
-APPLIED is set and the loop estimate read before the A otherwise. A frame
-whose held values the model cannot predict fails the case. In release scenes
-the aux lane is dark, and every frame of the existing cases must carry
-LOCK_LOST and a skip count of ``BIN_OFFSET`` + ``BINS`` + N - 1 in each
-window. Cases that do not depend on the loop's range use ``BANDWIDTH`` 2 so
+bit. The host also reads ``LOOP_FREQ``, ``LOOP_DELAY`` and ``STATUS`` twice
+before every launch, between its own accesses. The burst of a launched shot
+updates the frequency average in the model with the ``LOOP_FREQ`` read
+before the next launch, unless it left that value as it was and timing
+unlocked. The laser scenes have no bad reference burst and no drift of the
+code start, so every other burst is good and aligned. The model forms
+APPLIED of every A from ``LASER.ENABLE``, its lock and the settled average
+in the clock before the launch clock, and predicts the held frequency of
+every frame, the average when APPLIED is set and the loop estimate read
+before the A otherwise. A frame whose held values the model cannot predict
+fails the case. In release scenes the aux lane is dark, and every frame of
+the existing cases must carry LOCK_LOST and a skip count of ``BIN_OFFSET`` +
+``BINS`` + N - 1 in each window. Cases that do not depend on the loop's range use ``BANDWIDTH`` 2 so
 that lock comes after about 156,000 clocks. At the default
 ``LASER_AVERAGE.SHIFT`` of 6 the average is settled after 64 bursts, long
 before that.
@@ -1003,8 +1006,9 @@ before that.
        launch four pairs on, and the tracker locks again at the A launch
        two pairs after that. The model must place the three edges as
        planned. APPLIED and the held frequency of each A at an edge and of
-       the A before it follow ``o_locked`` of the launch clock, and every
-       frame and trailer is compared with the model.
+       the A before it follow ``o_locked`` of the clock before the launch
+       clock, so only the edge one clock before the launch decides its pair,
+       and every frame and trailer is compared with the model.
    * - ``top_laser_target``
      - Gauge-16 products of reflector pairs 16 chips apart in groups 96
        chips apart, a 5 kHz laser, 60 dB aux, ``BANDWIDTH`` 7 (the rule for
@@ -1037,20 +1041,20 @@ while the tracker locks, the corrected one after the commit.
      - Reduction
    * - ``top_laser_target`` (tau_a 8 samples)
      - 37.8 mrad
-     - 11.0 mrad
-     - 10.7 dB
+     - 11.1 mrad
+     - 10.6 dB
    * - ``top_laser_tau_short`` (7.2 samples)
      - 37.2 mrad
-     - 13.1 mrad
+     - 13.0 mrad
      - 9.1 dB
    * - ``top_laser_tau_long`` (8.8 samples)
      - 37.2 mrad
-     - 13.1 mrad
-     - 9.1 dB
+     - 13.5 mrad
+     - 8.8 dB
    * - ``top_laser_strain`` (45 Hz, strain error, seed 5)
      - 14.3 mrad
-     - 13.7 mrad
-     - 0.4 dB
+     - 13.2 mrad
+     - 0.7 dB
 
 ``top_laser_target`` is a known failure. Its frames and trailers are not
 checked against the model, but those of every other laser case are, so the
@@ -1067,7 +1071,7 @@ double-precision model of the targets holds the frequency at 0.
 every seed, the rms over the 16 runs of each setting and the runs at or
 above 20 mrad. It fails when the corrected rms is not under 20 mrad, when a
 run gives no figures, or when a run reports an error other than its own
-bound. The latest run took 17 minutes with three jobs.
+bound. The latest run took 22 minutes with two jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1077,18 +1081,17 @@ bound. The latest run took 17 minutes with three jobs.
      - Runs at or above 20 mrad
      - Runs from
    * - With the correction
-     - 17.73 mrad
-     - 3 (seeds 2, 3, 10)
-     - 7.24 to 35.83 mrad
+     - 16.47 mrad
+     - 2 (seeds 2, 10)
+     - 7.92 to 37.30 mrad
    * - ``ENABLE`` 0
      - 17.72 mrad
      - 3 (seeds 3, 10, 11)
      - 8.64 to 32.50 mrad
 
 Each figure carries the error of its reference pair in every output of the
-run. In seed 5, taking pair 115 as the reference in place of the first
-applied pair 114 gives 24.5 mrad with the correction and 15.9 mrad without
-it.
+run. Single runs scatter widely: seed 2 reads 37.30 mrad with the
+correction and 17.33 mrad without it.
 
 Frame ring
 ----------
