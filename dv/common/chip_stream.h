@@ -9,10 +9,10 @@
 #include "verilated.h"
 
 // shot_t, lsb of each field that the benches drive or read
-constexpr int CFG_BITS = 241;
-constexpr int SHOT_BITS = 2 + 32 + 32 + 1 + 64 + 16 + 24 + 1 + CFG_BITS;
+constexpr int CFG_BITS = 245;
+constexpr int SHOT_BITS = 2 + 32 + 32 + 1 + 64 + 16 + 24 + 1 + 1 + CFG_BITS;
 constexpr int SHOT_NUMBER_LSB = SHOT_BITS - 2 - 32;
-constexpr int HELD_FREQ_LSB = 1 + CFG_BITS;
+constexpr int HELD_FREQ_LSB = 2 + CFG_BITS;
 constexpr int CODE_LOG2_LSB = CFG_BITS - 8 - 8 - 4;
 
 constexpr int CORR_BITS = 25;
