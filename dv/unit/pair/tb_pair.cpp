@@ -117,6 +117,7 @@ void pack_shot(const Shot &shot, Packer &packer) {
   packer.add(16, shot.held_delay);
   packer.add(24, shot.held_freq & 0xffffff);
   packer.add(1, shot.unlocked);
+  packer.add(1, 0);
   const Config &cfg = shot.cfg;
   packer.add(8, cfg.epoch);
   packer.add(8, cfg.layout);
@@ -147,6 +148,7 @@ void pack_shot(const Shot &shot, Packer &packer) {
   packer.add(4, 8);
   packer.add(12, 1024);
   packer.add(12, 64);
+  packer.add(4, 6);
 }
 
 void pack_burst(const Burst &burst, Packer &packer) {
@@ -743,7 +745,7 @@ struct Bench {
     idle(1 + int(random() % 8));
     Packer packer;
     pack_shot(shot, packer);
-    if (packer.width() != 413) check(false, "shot_t width %d", packer.width());
+    if (packer.width() != 418) check(false, "shot_t width %d", packer.width());
     window_offset = shot.cfg.offset;
     current_cfg = shot.cfg;
     drive_sensor_counts();
