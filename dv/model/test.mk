@@ -25,7 +25,7 @@ LASER_HEADERS := $(wildcard dv/model/laser/*.h) $(MODEL_HEADERS) dv/common/optic
 
 $(BUILD)/model/Vmth_laser_study: $(LASER_SOURCES) $(LASER_HEADERS)
 	@mkdir -p $(BUILD)/model
-	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/model -Idv/common -o $@ $(LASER_SOURCES)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -pthread -Idv/model -Idv/common -o $@ $(LASER_SOURCES)
 
 $(eval $(call sim_case,model_laser_study,model,mth_laser_study,+part=quick))
 $(eval $(call sim_case,model_laser_target_d,model,mth_laser_study,+part=target_d))
@@ -33,12 +33,17 @@ $(eval $(call sim_case,model_laser_target_s,model,mth_laser_study,+part=target_s
 $(eval $(call sim_case,model_laser_bit_true,model,mth_laser_study,+part=bit_true +seeds=2))
 
 # figures of the laser study, outside make test; each part writes its log
-LASER_PARTS := reflectors rayleigh isl sensitivity strain full floor
+LASER_PARTS := reflectors rayleigh isl sensitivity strain quarter bandwidth average block_values \
+  full floor
 LASER_LOGS := $(addprefix $(BUILD)/laser/,$(addsuffix .log,$(LASER_PARTS)))
+
+# the double model driven by the control values that the S target case wrote
+$(BUILD)/laser/block_values.log: $(BUILD)/results/top_s_laser_target
+$(BUILD)/laser/block_values.log: LASER_ARGS := +values=$(BUILD)/top_s/laser_target
 
 $(LASER_LOGS): $(BUILD)/laser/%.log: $(BUILD)/model/Vmth_laser_study
 	@mkdir -p $(BUILD)/laser
-	$(BUILD)/model/Vmth_laser_study +part=$* > $@.part && mv $@.part $@ && cat $@
+	$(BUILD)/model/Vmth_laser_study +part=$* $(LASER_ARGS) > $@.part && mv $@.part $@ && cat $@
 
 .PHONY: laser-study laser-full-range
 laser-study: $(filter-out %/full.log %/floor.log,$(LASER_LOGS))

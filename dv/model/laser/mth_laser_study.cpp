@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <array>
+#include <atomic>
 #include <chrono>
 #include <cmath>
 #include <cstdarg>
@@ -10,6 +11,7 @@
 #include <map>
 #include <random>
 #include <string>
+#include <thread>
 #include <vector>
 
 #include "mth_laser_correction.h"
@@ -99,6 +101,7 @@ struct Scene {
   // between them, after its aid and wide stage. At 0 the tracker runs in
   // the shot windows only, at bandwidth_scale * 0.005 / round trip.
   unsigned shift = 0;
+  bool fs6 = true;  // with the unit's tracker, the fs/6 lane is made and tracked too
   laser::AuxConfig aux;
   bool keep_bins = false;
   uint64_t seed = 1;
@@ -160,6 +163,7 @@ struct RunResult {
   std::array<double, 2> tracker_rms{};
   uint64_t skipped = 0;
   uint64_t sense_clipped = 0;
+  bool fs6 = true;
 };
 
 struct ShotData {
@@ -247,6 +251,7 @@ RunResult run(const Scene &scene, double linewidth) {
 
   RunResult result;
   result.bandwidth = scene.bandwidth();
+  result.fs6 = scene.fs6 || !scene.shift;
   laser::CorrectionConfig tracked;
   tracked.bandwidth_hz = result.bandwidth;
   tracked.duty = double(window) / scene.period;
@@ -403,10 +408,10 @@ RunResult run(const Scene &scene, double linewidth) {
       }
       double before = laser_at(cycle, scene.aux.delay);
       size_t at = size_t(cycle - dump_start);
-      ring[0][at] = lanes[AUX_LANE].sample(cycle, now, before);
+      if (scene.fs6) ring[0][at] = lanes[AUX_LANE].sample(cycle, now, before);
       ring[1][at] = lanes[AUX_QUARTER].sample(cycle, now, before);
       if (at == laser::CHIP - 1) {
-        for (int tracker = 0; tracker < 2; tracker++) {
+        for (int tracker = scene.fs6 ? 0 : 1; tracker < 2; tracker++) {
           bool clipped = false;
           laser::Cplx value = laser::ddc_dump(ring[tracker].data(), dump_start, tracker ? 4 : 6, &clipped);
           double angle = corrections[tracker ? AUX_QUARTER : AUX_LANE].chip(dump_start, value, clipped);
@@ -503,7 +508,7 @@ void print_tracker(const RunResult &result) {
   std::printf("  trackers at %.1f Hz, %u warm-up shots, %llu aux chips skipped, %.1f s:\n",
               result.bandwidth, result.warmup_shots, (unsigned long long)result.skipped,
               result.seconds);
-  for (int tracker = 0; tracker < 2; tracker++)
+  for (int tracker = result.fs6 ? 0 : 1; tracker < 2; tracker++)
     std::printf("    %s: phase error %.2e rad at the first measured shot, %.2e at the last, "
                 "%.2e rms after the warm-up, frequency error %.3f Hz at the end\n",
                 tracker ? "fs/4 beat" : "fs/6 lane", result.tracker_phase_start[tracker],
@@ -926,11 +931,12 @@ Figures measure(const RunResult &with, const RunResult &without, const Mask &mas
   return figures;
 }
 
-void print_figures(const char *what, const Figures &figures) {
+void print_figures(const char *what, const Figures &figures, bool fs6 = true) {
   std::printf("  %s, %u outputs, laser-induced mrad rms (reduction; the correction alone "
               "without laser):\n",
               what, figures.count());
   for (int index = 0; index < PROCESSINGS; index++) {
+    if (!fs6 && PROCESSING[index].aux == AUX_LANE) continue;
     std::printf("    %-26s %9.3f", PROCESSING[index].name, 1e3 * figures.laser(index));
     if (index != UNCORRECTED)
       std::printf("  (%5.1f dB; %.3f)", figures.reduction(index), 1e3 * figures.quiet(index));
@@ -990,9 +996,17 @@ struct BitTrueRun {
 };
 
 // s = 8 + BANDWIDTH at least log2(75 ROUND_TRIP)
-unsigned laser_bandwidth(const mth::Config &config) {
-  int s = int(std::ceil(std::log2(75.0 * config.round_trip)));
+unsigned laser_bandwidth(unsigned round_trip) {
+  int s = int(std::ceil(std::log2(75.0 * round_trip)));
   return unsigned(std::max(s - 8, 2));
+}
+
+unsigned laser_bandwidth(const mth::Config &config) { return laser_bandwidth(config.round_trip); }
+
+// BANDWIDTH of the rule derived from the sweep of the unit's tracker
+unsigned laser_bandwidth_rule(unsigned round_trip) {
+  int s = int(std::ceil(std::log2(150.0 * round_trip)));
+  return unsigned(std::min(std::max(s - 8, 2), 14));
 }
 
 // a quarter of the nominal chip magnitude, CORDIC gain included
@@ -1281,10 +1295,23 @@ struct ReflectorRuns {
   Theory s_theory;
 };
 
+// With a bandwidth rule, the unit's tracker at the BANDWIDTH that the rule
+// gives for the scene's round trip, settled for three time constants.
+using BandwidthRule = std::function<unsigned(unsigned round_trip)>;
+
+void use_unit(Scene &scene, const BandwidthRule &rule) {
+  if (!rule) return;
+  scene.shift = 8 + rule(scene.config.round_trip);
+  scene.settle = 3.0;
+}
+
 ReflectorRuns reflector_runs(unsigned groups, unsigned reflectors, unsigned pairs, double spread,
-                             bool d = true, bool s = true) {
+                             bool d = true, bool s = true, const BandwidthRule &rule = nullptr,
+                             bool fs6 = true) {
   ReflectorRuns runs;
   Scene scene = d_reflector_scene(groups, pairs, 1);
+  use_unit(scene, rule);
+  scene.fs6 = fs6 || !rule;
   scene.spread(spread);
   if (d) {
   std::printf("D reflectors: %u gauge outputs per fiber, gauge 16, %u bins, period %u clocks, "
@@ -1296,12 +1323,14 @@ ReflectorRuns reflector_runs(unsigned groups, unsigned reflectors, unsigned pair
   RunResult with = run(scene, LINEWIDTH);
   print_tracker(with);
   runs.d = measure(with, without, d_reflector_mask(groups));
-  print_figures("gauge-16 products of two reflectors 16 chips apart", runs.d);
+  print_figures("gauge-16 products of two reflectors 16 chips apart", runs.d, scene.fs6);
   runs.d_theory = theory(scene, with, 16);
   }
   if (!s) return runs;
 
   scene = s_reflector_scene(reflectors, pairs, 1);
+  use_unit(scene, rule);
+  scene.fs6 = fs6 || !rule;
   scene.spread(spread);
   std::printf("S reflectors: %u per fiber %u chips apart, %u fibers, %u bins, period %u "
               "clocks, %u pairs %u pairs apart, seed %llu\n",
@@ -1313,8 +1342,8 @@ ReflectorRuns reflector_runs(unsigned groups, unsigned reflectors, unsigned pair
   print_tracker(with);
   runs.s_near = measure(with, without, s_span_mask(reflectors, true));
   runs.s_far = measure(with, without, s_span_mask(reflectors, false));
-  print_figures("sensors over neighbouring reflectors, 80 chips", runs.s_near);
-  print_figures("sensors from the first reflector, 160 chips and more", runs.s_far);
+  print_figures("sensors over neighbouring reflectors, 80 chips", runs.s_near, scene.fs6);
+  print_figures("sensors from the first reflector, 160 chips and more", runs.s_far, scene.fs6);
   runs.s_theory = theory(scene, with, S_SPACING);
   return runs;
 }
@@ -1360,26 +1389,27 @@ void part_quick() {
          runs.s_near.reduction(IDEAL_TAP));
 }
 
-// the plan's target: at least 20 dB less laser phase noise on reflectors
-// spaced more than N chips apart, with the aux lane at the IF; measured pairs
-// a loop time constant apart so that the loop's share is sampled
+// The target: at least 20 dB less laser phase noise on reflectors spaced
+// more than N chips apart, with the aux beat at fs/4 and the unit's tracker
+// at the bandwidth rule; measured pairs a loop time constant apart so that
+// the loop's share is sampled.
 void part_target(bool d) {
-  ReflectorRuns runs = reflector_runs(4, 6, 16, 1.0, d, !d);
+  ReflectorRuns runs = reflector_runs(4, 6, 8, 1.0, d, !d, laser_bandwidth_rule, false);
   if (d) {
-    expect(runs.d.reduction(LANE) >= 20.0,
+    expect(runs.d.reduction(QUARTER) >= 20.0,
            "D: the correction reduces the laser phase of gauge-16 reflector products by %.1f "
            "dB, at least 20 dB",
-           runs.d.reduction(LANE));
+           runs.d.reduction(QUARTER));
     return;
   }
-  expect(runs.s_near.reduction(LANE) >= 20.0,
+  expect(runs.s_near.reduction(QUARTER) >= 20.0,
          "S: the correction reduces the laser phase of sensors over reflectors 80 chips apart "
          "by %.1f dB, at least 20 dB",
-         runs.s_near.reduction(LANE));
-  expect(runs.s_far.reduction(LANE) >= 20.0,
+         runs.s_near.reduction(QUARTER));
+  expect(runs.s_far.reduction(QUARTER) >= 20.0,
          "S: the correction reduces the laser phase of sensors over 160 chips and more by %.1f "
          "dB, at least 20 dB",
-         runs.s_far.reduction(LANE));
+         runs.s_far.reduction(QUARTER));
 }
 
 void part_rayleigh(unsigned bins, unsigned pairs, uint64_t first_seed, unsigned seeds) {
@@ -1848,6 +1878,317 @@ void part_block_values(const std::string &prefix) {
   }
 }
 
+
+// sensors from the first reflector to reflectors first to last, spans of 80 r chips
+Mask s_reach_mask(unsigned reflectors, unsigned first, unsigned last) {
+  return [reflectors, first, last](size_t, size_t index) {
+    size_t sensor = index % (2 * reflectors - 3);
+    if (sensor < reflectors - 1) return false;
+    unsigned reach = unsigned(sensor - (reflectors - 1)) + 2;
+    return reach >= first && reach <= last;
+  };
+}
+
+// The unit's tracker at every BANDWIDTH against the round trip, on S
+// reflectors 80 chips apart over the whole round trip, with the fs/4 beat.
+// Measured pairs lie a narrow-loop time constant apart, at most cap pairs.
+struct SweepPoint {
+  unsigned reflectors = 0;
+  unsigned bandwidth = 0;
+  unsigned spacing = 0;
+  double near = 0.0;     // reductions, dB
+  double reach = 0.0;    // 160 chips
+  double far = 0.0;      // 160 chips and more
+  double longest = 0.0;  // the longest quarter of the spans
+  double longest_uncorrected = 0.0;  // rad rms
+  double longest_corrected = 0.0;
+  double seconds = 0.0;
+};
+
+void run_jobs(size_t count, unsigned threads, const std::function<void(size_t)> &job) {
+  std::atomic<size_t> next{0};
+  std::vector<std::thread> workers;
+  for (unsigned worker = 0; worker < std::max(1u, threads); worker++)
+    workers.emplace_back([&] {
+      for (size_t index = next++; index < count; index = next++) job(index);
+    });
+  for (std::thread &worker : workers) worker.join();
+}
+
+void part_bandwidth(unsigned pairs, unsigned threads, unsigned cap) {
+  const std::vector<unsigned> sizes = {3, 6, 12, 25, 50};
+  const unsigned first = 2, last = 14;
+  std::vector<RunResult> without(sizes.size());
+  run_jobs(sizes.size(), threads, [&](size_t index) {
+    Scene scene = s_reflector_scene(sizes[index], pairs, 1);
+    scene.shift = 10;
+    scene.fs6 = false;
+    without[index] = run(scene, 0.0);
+  });
+
+  // the outputs without the laser do not depend on the tracker or the spacing
+  Scene other = s_reflector_scene(sizes[0], pairs, 1);
+  other.shift = 12;
+  other.fs6 = false;
+  other.spacing = 3;
+  RunResult check_run = run(other, 0.0);
+  Rms same = laser_noise(check_run, UNCORRECTED, without[0], UNCORRECTED,
+                         [](size_t, size_t) { return true; });
+  expect(same.count > 0 && same.rms() < 1e-9,
+         "runs without the laser give the same outputs at any loop shift and spacing (%.1e rad)",
+         same.rms());
+
+  std::vector<SweepPoint> points;
+  for (unsigned reflectors : sizes)
+    for (unsigned bandwidth = first; bandwidth <= last; bandwidth++) {
+      SweepPoint point;
+      point.reflectors = reflectors;
+      point.bandwidth = bandwidth;
+      points.push_back(point);
+    }
+  run_jobs(points.size(), threads, [&](size_t index) {
+    SweepPoint &point = points[index];
+    Scene scene = s_reflector_scene(point.reflectors, pairs, 1);
+    scene.shift = 8 + point.bandwidth;
+    scene.fs6 = false;
+    scene.settle = 3.0;
+    scene.spread(1.0);
+    scene.spacing = std::min(scene.spacing, cap);
+    point.spacing = scene.spacing;
+    RunResult with = run(scene, LINEWIDTH);
+    const RunResult &reference = without[size_t(std::find(sizes.begin(), sizes.end(),
+                                                          point.reflectors) - sizes.begin())];
+    unsigned r = point.reflectors;
+    auto reduction = [&](const Mask &mask) {
+      return db(laser_noise(with, UNCORRECTED, reference, UNCORRECTED, mask).rms() /
+                laser_noise(with, QUARTER, reference, UNCORRECTED, mask).rms());
+    };
+    point.near = reduction(s_span_mask(r, true));
+    point.reach = reduction(s_reach_mask(r, 2, 2));
+    point.far = reduction(s_span_mask(r, false));
+    Mask longest = s_reach_mask(r, std::max(2u, (3 * (r - 1) + 3) / 4), r - 1);
+    point.longest = reduction(longest);
+    point.longest_uncorrected = laser_noise(with, UNCORRECTED, reference, UNCORRECTED, longest).rms();
+    point.longest_corrected = laser_noise(with, QUARTER, reference, UNCORRECTED, longest).rms();
+    point.seconds = with.seconds;
+  });
+
+  std::printf("unit's tracker against the round trip: S reflectors 80 chips apart over the "
+              "round trip, fs/4 beat, %.0f Hz, %u pairs a loop time constant apart (at most %u), "
+              "reductions in dB over 80 chips / 160 chips / 160 chips and more / the longest "
+              "quarter of the spans\n",
+              LINEWIDTH, pairs, cap);
+  for (size_t size = 0; size < sizes.size(); size++) {
+    unsigned r = sizes[size];
+    unsigned round_trip = 20 + S_SPACING * r;
+    unsigned from = std::max(2u, (3 * (r - 1) + 3) / 4);
+    double square = 0.0;
+    for (unsigned reach = from; reach <= r - 1; reach++)
+      square += std::pow(theory_laser(LINEWIDTH, S_SPACING * reach, 64), 2) / (r - from);
+    std::printf("  ROUND_TRIP %u (spans up to %u chips, the longest quarter from %u, uncorrected "
+                "theory there %.0f mrad), BANDWIDTH %u by log2(75 ROUND_TRIP), %u by log2(150 "
+                "ROUND_TRIP):\n",
+                round_trip, S_SPACING * (r - 1), S_SPACING * from, 1e3 * std::sqrt(square),
+                laser_bandwidth(round_trip), laser_bandwidth_rule(round_trip));
+    unsigned widest = 0;
+    for (const SweepPoint &point : points) {
+      if (point.reflectors != r) continue;
+      double bn = laser::shift_bandwidth(8 + point.bandwidth);
+      double loop = 10.0 * std::log10(4.0 * bn * S_SPACING * (r - 1) * laser::CHIP / laser::RATE);
+      std::printf("    BANDWIDTH %2u (Bn %8.1f Hz, loop at the longest span %5.1f dB): %5.1f / %5.1f "
+                  "/ %5.1f / %5.1f  (longest quarter %.0f / %.1f mrad, %u pairs apart, %.0f s)\n",
+                  point.bandwidth, bn, loop, point.near, point.reach, point.far, point.longest,
+                  1e3 * point.longest_uncorrected, 1e3 * point.longest_corrected,
+                  point.spacing + 1, point.seconds);
+      bool holds = point.near >= 20.0 && point.reach >= 20.0 && point.far >= 20.0 &&
+                   point.longest >= 20.0;
+      if (!holds) widest = 0;
+      else if (!widest) widest = point.bandwidth;
+    }
+    if (widest)
+      std::printf("    20 dB over every span from BANDWIDTH %u on (s = %u, %.1f log2 units above "
+                  "log2(ROUND_TRIP))\n",
+                  widest, 8 + widest, 8 + widest - std::log2(double(round_trip)));
+    else
+      std::printf("    20 dB over every span at no BANDWIDTH\n");
+  }
+}
+
+// Burst frequency of the reference tap, as mth_carrier's line gives it, over
+// bursts of one code with the IF exact, so the estimate is its own error.
+std::vector<double> burst_frequencies(unsigned code_log2, unsigned bursts, double linewidth,
+                                      uint64_t seed) {
+  Optics optics(seed, Layout::D);
+  optics.config.noise(40, 0.0);
+  optics.config.linewidth_hz = linewidth;
+  unsigned code = 1u << code_log2;
+  const unsigned hold = 64;
+  unsigned period = (8 * (code + 32) + 23) / 24 * 24;
+  unsigned window = 8 * code;
+  std::vector<int> lane(window);
+  std::vector<double> hz;
+  int16_t converter[LANES];
+  const uint64_t first_launch = 600;
+  uint64_t end = first_launch + uint64_t(bursts) * period;
+  for (uint64_t cycle = 0; cycle < end; cycle++) {
+    bool launched = cycle >= first_launch;
+    unsigned shot = launched ? unsigned((cycle - first_launch) / period) : 0;
+    unsigned offset = launched ? unsigned((cycle - first_launch) % period) : 0;
+    bool gate = launched && offset < window;
+    bool bit = gate && mth::golay_chip(shot & 1, code_log2, offset / 8) < 0;
+    optics.emit(cycle, bit, gate);
+    if (!launched || offset < hold || offset >= hold + window) continue;
+    optics.sample(cycle, converter);
+    uint64_t start = first_launch + uint64_t(shot) * period + hold;
+    lane[cycle - start] = converter[0];
+    if (offset != hold + window - 1) continue;
+    std::vector<CplxD> chips = mth::ddc_chips_double(
+        [&](uint64_t clock, int) { return lane[clock - start]; }, 0, start - hold, hold, code);
+    hz.push_back(laser::burst_line(chips, shot & 1, code_log2).frequency * laser::RATE / laser::CHIP);
+  }
+  return hz;
+}
+
+// spec recursion of the frequency average over a sequence of bursts, in
+// units of the burst values; error of the held average after each update
+std::vector<double> frequency_average(const std::vector<double> &bursts, unsigned shift) {
+  const double scale = 1 << 15;
+  auto rsym = [](double value, int shift) {
+    double scaled = std::ldexp(value, -shift);
+    return std::copysign(std::floor(std::fabs(scaled) + 0.5), scaled);
+  };
+  std::vector<double> held;
+  double average = 0.0;
+  uint64_t count = 0;
+  for (double burst : bursts) {
+    // bursts in units of 1/64 Hz stand in for the NCO increment
+    double f = std::round(burst * 64.0);
+    count = std::min<uint64_t>(count + 1, 65535);
+    int s = std::min<int>(int(shift), int(std::floor(std::log2(double(count)))));
+    average += rsym(f * scale - average, s);
+    held.push_back(rsym(average, 15) / 64.0);
+  }
+  return held;
+}
+
+// corrected laser-induced phase of the 160-chip sensors (reflectors at 20,
+// 100 and 180) at a launch period and round trip, fs/4 beat, the unit's
+// tracker at loop shift s; measured pairs a loop time constant apart, at
+// most cap pairs
+struct Residual {
+  double uncorrected = 0.0;
+  double corrected = 0.0;
+  double near = 0.0;
+  double seconds = 0.0;
+};
+
+Residual residual_at(unsigned period, unsigned round_trip, unsigned shift, unsigned pairs,
+                     unsigned cap) {
+  Scene scene = s_reflector_scene(3, pairs, 1);
+  scene.config.round_trip = round_trip;
+  scene.period = period;
+  scene.shift = shift;
+  scene.fs6 = false;
+  scene.settle = 3.0;
+  scene.spread(1.0);
+  scene.spacing = std::min(scene.spacing, cap);
+  Residual result;
+  RunResult with = run(scene, LINEWIDTH);
+  scene.shift = 10;
+  RunResult without = run(scene, 0.0);
+  result.uncorrected = laser_noise(with, UNCORRECTED, without, UNCORRECTED, s_reach_mask(3, 2, 2)).rms();
+  result.corrected = laser_noise(with, QUARTER, without, UNCORRECTED, s_reach_mask(3, 2, 2)).rms();
+  result.near = laser_noise(with, QUARTER, without, UNCORRECTED, s_span_mask(3, true)).rms();
+  result.seconds = with.seconds + without.seconds;
+  return result;
+}
+
+// shift k of the frequency average: its error over 160 chips at most a
+// third of the corrected residual there
+void part_average(unsigned bursts, unsigned pairs, unsigned cap) {
+  std::printf("burst frequency of the reference tap (MOD_DELAY 64 samples, 40 dB per sample), "
+              "%.0f Hz laser, %u bursts, IF exact:\n",
+              LINEWIDTH, bursts);
+  double sigma64 = 0.0;
+  std::map<unsigned, double> sigma;
+  for (unsigned code_log2 : {6u, 7u, 8u, 9u}) {
+    std::vector<double> hz = burst_frequencies(code_log2, bursts, LINEWIDTH, 3);
+    Rms rms;
+    double lag = 0.0;
+    for (size_t index = 0; index < hz.size(); index++) {
+      rms.add(hz[index]);
+      if (index) lag += hz[index] * hz[index - 1];
+    }
+    double correlation = lag / rms.square;
+    sigma[1u << code_log2] = rms.rms();
+    std::printf("  %3u chips: %7.0f Hz rms, adjacent bursts correlated %+.3f\n", 1u << code_log2,
+                rms.rms(), correlation);
+    if (code_log2 == 6) {
+      sigma64 = rms.rms();
+      expect(std::fabs(correlation) < 0.05, "64 chips: burst estimates independent (%+.3f)",
+             correlation);
+      // the recursion against white-noise theory at shifts the sequence covers
+      for (unsigned shift : {4u, 6u, 8u}) {
+        std::vector<double> held = frequency_average(hz, shift);
+        Rms error;
+        for (size_t index = size_t(20) << shift; index < held.size(); index++) error.add(held[index]);
+        double alpha = std::ldexp(1.0, -int(shift));
+        double theory = rms.rms() * std::sqrt(alpha / (2.0 - alpha));
+        std::printf("    average at k = %u: %.0f Hz rms over %u bursts, white theory %.0f Hz\n",
+                    shift, error.rms(), error.count, theory);
+        expect(std::fabs(error.rms() / theory - 1.0) < 0.2,
+               "k = %u: the average's error within 20%% of white theory", shift);
+      }
+    }
+  }
+
+  // corrected residual over 160 chips at the two rates
+  struct Rate {
+    const char *name;
+    double hz;
+  };
+  const Rate rates[] = {{"S at 20 kHz", 20e3}, {"D at 1.8 kHz", 1.8e3}};
+  double per_hz = 2.0 * M_PI * 160.0 / (laser::RATE / laser::CHIP);
+  for (const Rate &rate : rates) {
+    unsigned period = unsigned(laser::RATE / rate.hz) / 24 * 24;
+    unsigned round_trip = period / 8 - 64 - 16;
+    unsigned shift = 8 + laser_bandwidth_rule(round_trip);
+    Residual residual = residual_at(period, round_trip, shift, pairs, cap);
+    std::printf("%s: period %u clocks, ROUND_TRIP %u, s = %u (Bn %.1f Hz): over 160 chips %.2f "
+                "mrad uncorrected, %.2f mrad corrected (%.1f dB), 80 chips %.2f mrad (%.0f s)\n",
+                rate.name, period, round_trip, shift, laser::shift_bandwidth(shift),
+                1e3 * residual.uncorrected, 1e3 * residual.corrected,
+                db(residual.uncorrected / residual.corrected), 1e3 * residual.near,
+                residual.seconds);
+    unsigned chosen = 0;
+    for (unsigned shift_k = 0; shift_k <= 15; shift_k++) {
+      double alpha = std::ldexp(1.0, -int(shift_k));
+      double error = per_hz * sigma64 * std::sqrt(alpha / (2.0 - alpha));
+      double total = std::hypot(residual.corrected, error);
+      if (shift_k >= 6)
+        std::printf("  k = %2u: average %6.0f Hz rms, %5.2f mrad over 160 chips, residual %.2f "
+                    "mrad (+%.2f dB), settled after %.3f s\n",
+                    shift_k, sigma64 * std::sqrt(alpha / (2.0 - alpha)), 1e3 * error, 1e3 * total,
+                    db(total / residual.corrected), std::ldexp(1.0, int(shift_k)) / rate.hz);
+      if (!chosen && error <= residual.corrected / 3.0) chosen = shift_k;
+    }
+    std::printf("  smallest k with the average's error at most a third of the residual: %u, "
+                "settled after %.3f s\n",
+                chosen, std::ldexp(1.0, int(chosen)) / rate.hz);
+    std::printf("  the same for longer codes:");
+    for (const auto &entry : sigma) {
+      unsigned shift_k = 0;
+      while (shift_k < 15) {
+        double alpha = std::ldexp(1.0, -int(shift_k));
+        if (per_hz * entry.second * std::sqrt(alpha / (2.0 - alpha)) <= residual.corrected / 3.0) break;
+        shift_k++;
+      }
+      std::printf(" %u chips k = %u (%.3f s);", entry.first, shift_k,
+                  std::ldexp(1.0, int(shift_k)) / rate.hz);
+    }
+    std::printf("\n");
+  }
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1857,6 +2198,10 @@ int main(int argc, char **argv) {
   unsigned seeds = 16;
   bool seeds_given = false;
   std::string values = "build/top_s/laser_target";
+  unsigned threads = 2;
+  unsigned cap = 150;
+  bool cap_given = false;
+  unsigned bursts = 0;
   unsigned bins = 0;
   std::vector<double> linewidths = {0, 10, 20, 30, 50, 70, 100, 150, 200, 300, 500, 1000};
   for (int index = 1; index < argc; index++) {
@@ -1877,6 +2222,12 @@ int main(int argc, char **argv) {
       seed = std::strtoull(argv[index] + 6, nullptr, 10);
     if (std::strncmp(argv[index], "+pairs=", 7) == 0) pairs = std::atoi(argv[index] + 7);
     if (std::strncmp(argv[index], "+values=", 8) == 0) values = argv[index] + 8;
+    if (std::strncmp(argv[index], "+threads=", 9) == 0) threads = std::atoi(argv[index] + 9);
+    if (std::strncmp(argv[index], "+cap=", 5) == 0) {
+      cap = std::atoi(argv[index] + 5);
+      cap_given = true;
+    }
+    if (std::strncmp(argv[index], "+bursts=", 8) == 0) bursts = std::atoi(argv[index] + 8);
   }
   auto start = std::chrono::steady_clock::now();
   if (part == "quick") {
@@ -1885,6 +2236,14 @@ int main(int argc, char **argv) {
     part_target(true);
   } else if (part == "target_s") {
     part_target(false);
+  } else if (part == "average") {
+    part_average(bursts ? bursts : 20000, pairs ? pairs : 16, cap_given ? cap : 64);
+  } else if (part == "bandwidth") {
+    part_bandwidth(pairs ? pairs : 16, threads, cap);
+  } else if (part == "quarter") {
+    reflector_runs(6, 8, pairs ? pairs : 32, 1.0, true, true,
+                   [](unsigned round_trip) { return laser_bandwidth(round_trip); });
+    reflector_runs(6, 8, pairs ? pairs : 32, 1.0, true, true, laser_bandwidth_rule);
   } else if (part == "reflectors") {
     reflector_runs(6, 8, pairs ? pairs : 32, 1.0);
   } else if (part == "rayleigh") {
