@@ -2049,7 +2049,7 @@ std::vector<double> burst_frequencies(unsigned code_log2, unsigned bursts, doubl
   return hz;
 }
 
-// spec recursion of the frequency average over a sequence of bursts, in
+// recursion of the frequency average over a sequence of bursts, in
 // units of the burst values; error of the held average after each update
 std::vector<double> frequency_average(const std::vector<double> &bursts, unsigned shift) {
   const double scale = 1 << 15;
