@@ -1118,6 +1118,448 @@ run. Without a laser the top-level cases measure 6.14 and 3.3 mrad against
 loops, which the study takes as exact. At 0 Hz the correction's own noise
 adds 4 to 6 mrad in quadrature in both variants.
 
+Release 1.2: fs/4 beat, loop bandwidth and frequency average
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below use the tracker of the mth_laser page in place of the
+windowed tracker above. It runs on every aux chip, in shots and between
+them, with the narrow-stage gains 2^-s and 2^-(2s+1) (s = 8 +
+``LASER.BANDWIDTH``), after the frequency aid over 16,384 chips and the
+wide stage for 2^(s+1) chips. The narrow loop's time constant is 2^(s+1)
+chips, and runs are measured after three of them. The fs/4 beat is dumped
+as the aux mth_ddc of this release dumps it, with the mixer weights
+2, 0, -2, 0 and 0, -2, 0, 2, the half-band and dump of the sensing lanes
+and no restore on the Q rail. The other parameters are those of the table
+under "Model".
+
+Control values of the block
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The top-level cases compare the block with the double-precision model
+driven by the block's own control values, and
+``dv/model/laser/mth_laser_drive.h`` drives the study's chain in that way.
+It takes every launch clock and, for each pair, the held delay, the held
+frequency, the launch phases of A and B and APPLIED of its frame. It runs
+the tracker on the aux chips of the recorded lane and corrects the pairs
+that the block corrected. Ideal control values are the true IF offset (0
+here) for the held frequency and launch phases formed from the reference
+tap in double precision. The laser figure is formed as in
+``top_s_laser_target``. The laser-induced phase of a sensor is its phase in
+the run with the laser less its phase in the run without it, initialization
+pairs are left out, and the mean of every sensor is removed over the
+uncorrected and over the corrected pairs, because the block's accumulated
+phases carry the noise of their first pair.
+
+Given ``+laser_values``, ``top_s_laser_target`` writes the launches and
+frames of both its runs to the build folder, and the study makes the
+converter samples again with the testbench optics model. The samples made
+again give the block's outputs within 0.83 mrad rms in the run without the
+laser. The scene is that of the case, on the block of release 1.1:
+reflectors at bins 20, 100 and 180 of fibers 0 to 6, 200 bins,
+``LASER.BANDWIDTH`` 6 (Bn 1,373 Hz), the beat at fs/6 and 100 pairs, of
+which the last 55 were corrected. The figures are the laser-induced phase
+on the uncorrected and on the corrected pairs in mrad rms, with the
+reduction. "Settled" is a tracker started in its narrow loop at the true
+beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chain
+     - Control values
+     - 80 chips
+     - 160 chips
+   * - Block
+     -
+     - 151.0 / 31.9 (13.5 dB)
+     - 260.4 / 62.1 (12.5 dB)
+   * - Model, tracker acquired as in the unit
+     - The block's
+     - 151.0 / 31.1 (13.7 dB)
+     - 260.4 / 60.5 (12.7 dB)
+   * - Same
+     - The block's held frequency, ideal launch phases
+     - 151.0 / 31.1 (13.7 dB)
+     - 260.4 / 60.5 (12.7 dB)
+   * - Same
+     - Ideal
+     - 120.3 / 30.0 (12.1 dB)
+     - 185.7 / 58.2 (10.1 dB)
+   * - Model, tracker settled
+     - The block's
+     - 151.0 / 15.8 (19.6 dB)
+     - 260.4 / 28.4 (19.3 dB)
+   * - Same
+     - Ideal
+     - 120.3 / 15.1 (18.0 dB)
+     - 185.7 / 26.7 (16.9 dB)
+   * - Model, tracker settled, beat at fs/4
+     - The block's
+     - 151.0 / 8.6 (24.9 dB)
+     - 260.4 / 16.6 (23.9 dB)
+   * - Same
+     - Ideal
+     - 120.3 / 6.8 (25.0 dB)
+     - 185.7 / 12.6 (23.4 dB)
+
+Driven by its own control values, the model is within 0.2 dB of the block.
+The block's launch phases give the same figures as those of the double
+chain, and the held frequency makes the whole difference between the
+block's values and the ideal ones. An uncorrected pair holds the latest
+burst estimate, which lies 13,539 Hz rms from that of the run without the
+laser and turns a sensor by a ramp of 113 mrad rms over 80 chips. This
+raises the uncorrected reference from 120 to 151 mrad (186 to 260 mrad over
+160 chips). A corrected pair holds the 64-burst average, 1,486 Hz rms
+from that of the run without the laser, which raises the corrected figure
+from 30.0 to 31.1 mrad. The held frequency therefore adds 1.6 dB to the
+block's reduction at 80 chips and 2.6 dB at 160 chips.
+
+The gap to the 17.8 dB of the study scene is made by the tracker. The block
+reads locked 1,024 chips into the narrow stage, and the 55 corrected pairs
+follow the wide stage by 0 to 2 narrow-loop time constants (2^15 chips, 60
+shots at this period). The wide stage takes 16 times as much of the laser
+frequency noise for bias, and the narrow loop is still leaving it. A
+settled tracker halves the corrected figure, and with ideal values the
+model then gives 18.0 dB, close to the study scene. Of the 4.3 dB between
+the study and the block, the unsettled tracker takes 5.9 dB and the
+datapath 0.2 dB, while the held frequency returns 1.6 dB and the scene
+0.2 dB. Note that ``LASER_STATUS.LOCKED`` does not mean that the narrow
+loop has settled. A measurement of the target on the block must take its
+corrected pairs from about three narrow-loop time constants
+(3 * 2^(s+1) chips) after the wide stage, and its uncorrected reference
+carries the ramp of the latest estimate.
+
+With the beat at fs/4 and a settled tracker the same scene gives 25.0 and
+23.4 dB with ideal values. With the block's values the 64-burst average
+adds 5.4 mrad in quadrature at 80 chips and 10.8 mrad at 160 chips, which
+the shift of the average below removes.
+
+Beat at fs/4
+^^^^^^^^^^^^
+
+The reflector scenes of "Results" (32 pairs, seed 1) with the tracker of
+the unit, at ``LASER.BANDWIDTH`` from the present rule
+s >= log2(75 ``ROUND_TRIP``) and from the rule derived below, give the
+following reductions at 5 kHz. The tap correction changes the figures by
+less than 0.2 dB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scene
+     - ``LASER.BANDWIDTH``
+     - Uncorrected
+     - fs/6 lane
+     - fs/4 beat
+     - Ideal aux
+   * - D, gauge-16 products of two reflectors 16 chips apart, 616 bins
+     - 8 (343 Hz)
+     - 33.2
+     - 11.6 (9.2 dB)
+     - 11.4 (9.3 dB)
+     - 11.2 (9.4 dB)
+   * - Same
+     - 9 (172 Hz)
+     - 31.8
+     - 12.2 (8.4 dB)
+     - 11.7 (8.7 dB)
+     - 11.6 (8.7 dB)
+   * - S, sensors over 80 chips, 660 bins
+     - 8 (343 Hz)
+     - 118.8
+     - 15.3 (17.8 dB)
+     - 8.6 (22.8 dB)
+     - 0.31 (51.7 dB)
+   * - Same
+     - 9 (172 Hz)
+     - 122.3
+     - 13.7 (19.0 dB)
+     - 5.7 (26.6 dB)
+     - 0.31 (51.9 dB)
+   * - S, sensors over 160 to 560 chips, same runs
+     - 8 (343 Hz)
+     - 254.2
+     - 46.4 (14.8 dB)
+     - 37.4 (16.6 dB)
+     - 0.32 (58.0 dB)
+   * - Same
+     - 9 (172 Hz)
+     - 287.3
+     - 35.5 (18.2 dB)
+     - 20.6 (22.9 dB)
+     - 0.31 (59.3 dB)
+
+The fs/4 beat meets 20 dB on S sensors over every span at the derived rule,
+and misses it over 160 chips and more at the present one. D gauge products
+stay at the transmit-time floor whatever the aux lane. Their figure depends
+on the pairs sampled (8.7 to 13.0 dB over the runs of this study), and the
+ideal aux lane is always within 0.3 dB of the fs/4 beat.
+
+Loop bandwidth
+^^^^^^^^^^^^^^
+
+The loop's share over a span of s chips is sqrt(4 pi dnu Bn) s Tc, and it
+relates to the uncorrected term as 4 Bn s Tc in power. A reduction of 20 dB
+over spans up to the round trip therefore needs Bn below about 0.0025 per
+round trip, with the aux noise (about -30 dB at 60 dB per chip) on top.
+The sweep runs the tracker at every ``LASER.BANDWIDTH`` from 2 to 14 on S
+reflectors 80 chips apart over the whole round trip, with sensors over
+neighbours and from the first reflector to every later one, the fs/4 beat
+and 16 pairs about a narrow-loop time constant apart (at most 151 pairs).
+Each entry is the lowest of four reductions in dB: over 80 chips, over 160
+chips, over 160 chips and more, and over the longest quarter of the spans.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LASER.BANDWIDTH`` (Bn)
+     - ``ROUND_TRIP`` 260
+     - 500
+     - 980
+     - 2,020
+     - 4,020
+   * - 2 (21,973 Hz)
+     - 4.9
+     - 4.2
+     - -0.9
+     - -1.8
+     - -0.4
+   * - 3 (10,986 Hz)
+     - 8.3
+     - 4.4
+     - 1.7
+     - -0.5
+     - 0.9
+   * - 4 (5,493 Hz)
+     - 11.1
+     - 6.9
+     - 4.2
+     - 1.4
+     - 1.7
+   * - 5 (2,747 Hz)
+     - 13.5
+     - 10.3
+     - 7.2
+     - 6.5
+     - 3.6
+   * - 6 (1,373 Hz)
+     - 16.5
+     - 15.0
+     - 10.3
+     - 7.9
+     - 7.6
+   * - 7 (687 Hz)
+     - 20.4
+     - 18.1
+     - 14.3
+     - 9.3
+     - 9.6
+   * - 8 (343 Hz)
+     - 24.2
+     - 21.1
+     - 18.9
+     - 17.0
+     - 15.6
+   * - 9 (172 Hz)
+     - 27.6
+     - 21.3
+     - 18.7
+     - 15.4
+     - 17.6
+   * - 10 (86 Hz)
+     - 25.3
+     - 23.9
+     - 21.0
+     - 22.1
+     - 21.6
+   * - 11 (43 Hz)
+     - 29.6
+     - 26.4
+     - 26.2
+     - 27.9
+     - 20.9
+   * - 12 (21 Hz)
+     - 29.5
+     - 26.6
+     - 26.2
+     - 25.1
+     - 21.8
+   * - 13 (11 Hz)
+     - 27.7
+     - 27.4
+     - 25.4
+     - 27.3
+     - 25.2
+   * - 14 (5.4 Hz)
+     - 29.6
+     - 26.6
+     - 25.4
+     - 27.6
+     - 25.2
+
+Where the loop's share is small the entries scatter by about 1.5 dB
+between neighbouring settings, because every fiber sees the same laser and
+16 pairs sample the loop's share. From about 2,000 chips on, the
+uncorrected phase of the longest spans lies above its linear theory (1.0 to
+1.5 rad against 0.95 rad at 4,020 chips), because A and B then differ by
+more than a radian at the far bins and the phase of their sum jumps. The
+table below therefore also gives the longest quarter of the spans against
+that theory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ROUND_TRIP``
+     - log2(75 ``ROUND_TRIP``)
+     - Lowest / longest quarter against theory
+     - log2(150 ``ROUND_TRIP``)
+     - Lowest / longest quarter against theory
+   * - 260
+     - 7
+     - 20.4 / 21.2 dB
+     - 8
+     - 24.2 / 26.2 dB
+   * - 500
+     - 8
+     - 21.1 / 20.9 dB
+     - 9
+     - 21.3 / 24.8 dB
+   * - 980
+     - 9
+     - 18.7 / 19.1 dB
+     - 10
+     - 21.0 / 23.5 dB
+   * - 2,020
+     - 10
+     - 22.1 / 22.0 dB
+     - 11
+     - 27.9 / 24.7 dB
+   * - 4,020
+     - 11
+     - 20.9 / 20.3 dB
+     - 12
+     - 21.8 / 20.3 dB
+
+The present rule misses 20 dB at 980 chips. The rule
+
+.. code-block:: text
+
+   s = 8 + LASER.BANDWIDTH >= log2(150 * ROUND_TRIP)      (Bn <= 0.0025 / round trip)
+
+is one step narrower and meets 20 dB over every span at every round trip of
+the sweep, as does every narrower setting up to 14. The smallest margin is
+at 4,020 chips (21.8 dB, 20.3 dB against theory). With
+``LASER.BANDWIDTH`` at most 14 the rule can be met up to a round trip of
+27,962 chips (2^22 / 150), so D at full range (32,768 chips) is one step
+short. S sensors span at most 4,096 chips, and in S ``LASER.BANDWIDTH`` 14
+holds the target at any longer round trip. A narrower loop acquires and
+settles more slowly, since both the wide stage and the narrow time constant
+last 2^(s+1) chips, and it follows less of the aux bias (see "Design
+observations").
+
+Frequency average
+^^^^^^^^^^^^^^^^^
+
+The burst frequency that mth_carrier measures follows the laser frequency
+noise over the reference tap (64 samples at ``MOD_DELAY`` 64). At 5 kHz its
+error is white from burst to burst (adjacent bursts correlated by less than
+0.01) and falls with the code length:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - 64 chips
+     - 128 chips
+     - 256 chips
+     - 512 chips
+   * - Burst frequency error, 20,000 bursts
+     - 12,782 Hz
+     - 4,159 Hz
+     - 1,469 Hz
+     - 522 Hz
+
+The average of the interface specification ("Frequency average") over the
+64-chip estimates leaves 2,246, 1,076 and 525 Hz rms at k = 4, 6 and 8,
+against 2,296, 1,134 and 565 Hz for white estimates,
+sigma sqrt(2^-k / (2 - 2^-k)). A held frequency error e (in cycles per
+second) turns a sensor over s chips by 2 pi e s Tc, which is 16.8 urad per
+Hz over 160 chips. The shift k is chosen so that the average adds at most
+a third of the corrected residual over 160 chips, which raises the
+residual by at most 0.5 dB. The residual is measured with the fs/4 beat on
+reflectors at bins 20, 100 and 180, at the launch period and round trip of
+each rate and the derived bandwidth rule (D at 1.8 kHz is at
+``LASER.BANDWIDTH`` 14, the rule's limit).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - Period, ``ROUND_TRIP``, s
+     - Residual over 160 chips
+     - k for 64-chip codes
+     - Residual with the average
+     - Settled after 2^k bursts
+   * - S at 20 kHz
+     - 24,000 clocks, 2,920 chips, 19
+     - 6.74 mrad
+     - 13
+     - 6.94 mrad (+0.26 dB)
+     - 0.41 s
+   * - D at 1.8 kHz
+     - 266,664 clocks, 33,253 chips, 22
+     - 7.01 mrad
+     - 13
+     - 7.21 mrad (+0.24 dB)
+     - 4.55 s
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Average error, 64-chip codes
+     - Over 160 chips
+     - Settled at 20 kHz
+     - Settled at 1.8 kHz
+   * - 6 (reset)
+     - 1,134 Hz
+     - 19.0 mrad
+     - 3.2 ms
+     - 36 ms
+   * - 10
+     - 283 Hz
+     - 4.73 mrad
+     - 51 ms
+     - 0.57 s
+   * - 11
+     - 200 Hz
+     - 3.35 mrad
+     - 0.10 s
+     - 1.14 s
+   * - 12
+     - 141 Hz
+     - 2.37 mrad
+     - 0.20 s
+     - 2.28 s
+   * - 13
+     - 100 Hz
+     - 1.67 mrad
+     - 0.41 s
+     - 4.55 s
+   * - 14
+     - 71 Hz
+     - 1.18 mrad
+     - 0.82 s
+     - 9.10 s
+
+k = 13 is recommended for 64-chip codes at both rates. At the reset value
+of 6 the average triples the corrected residual over 160 chips. Taking the
+residual of 64-chip codes, the required k falls by about 3 for each
+doubling of the code, to 9, 6 and 4 at 128, 256 and 512 chips (3 in D at
+512 chips). The average follows a change of the true IF offset with a time constant of
+2^k bursts, so at 1.8 kHz and k = 13 a step of the frequency shifter's
+offset takes about 4.6 s to be followed.
+
 Make targets and what was not run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1138,23 +1580,33 @@ Make targets and what was not run
        least 30 dB on S reflectors. Seed 1, 8 contiguous pairs.
      - 11 s
    * - ``model_laser_target_d``, ``model_laser_target_s``
-     - In ``make test``. The plan's 20 dB with the fs/6 lane on the D and S
-       reflectors (4 groups and 6 reflectors, 16 pairs). Both are known
-       failures at 11.2 dB (D) and 19.0 and 17.0 dB (S).
-     - 16 s, 28 s
+     - In ``make test``. The 20 dB with the fs/4 beat and the unit's
+       tracker at the bandwidth rule s >= log2(150 ``ROUND_TRIP``) on the D
+       and S reflectors (4 groups and 6 reflectors, 8 pairs). D is a known
+       failure at 13.0 dB (13.3 dB with an ideal aux lane). S reaches 27.6
+       dB over 80 chips and 23.7 dB over 160 chips and more.
+     - 15 s, 30 s
+   * - ``model_laser_bit_true``
+     - In ``make test``. The bit-true chain within 1 dB of the double
+       model on D Rayleigh scatter (Test plan).
+     - 38 s
    * - ``make laser-study``
      - The reflector, Rayleigh (400 bins), sidelobe, sensitivity and
-       strain figures above, one log each in ``build/laser``.
-     - 98 s, 26 s, 24 s, 365 s, 796 s
+       strain figures of release 1.1, and the fs/4 beat, bandwidth sweep,
+       frequency average and control-value figures of release 1.2, one log
+       each in ``build/laser``. The last runs ``top_s_laser_target`` first.
+     - 98 s, 26 s, 24 s, 365 s, 796 s, 332 s, 1,460 s, 852 s, 12 s
    * - ``make laser-full-range``
      - The full-range Rayleigh figures, and the correction alone at full
        range for 60, 70 and 80 dB per chip (seed 1, 4 pairs).
      - 407 s, 624 s
 
-Runtimes were taken with two jobs on a shared machine. The study does not
-model the unit's word widths, its register interface or where it sits in
-mth_derot, nor the reference loops (the held frequency is 0 and the IF
-exact), the timing loop, scatterers between chips, code lengths other than
+Runtimes were taken with two jobs on a shared machine, and the bandwidth
+sweep runs on two threads. The study does not model the unit's word
+widths, its lock indicator, its register interface or where it sits in
+mth_derot, nor the reference loops outside the control values taken from
+the block (elsewhere the held frequency is 0 and the IF exact), the timing
+loop, scatterers between chips, code lengths other than
 64 chips outside the S strain scene, linewidths other than 5 kHz outside
 the strain table, the frequency shifter's own phase noise, or intensity
 and polarization changes of the aux beat other than the stated dropouts and

@@ -467,12 +467,20 @@ Sensing path
      - (checked by both cases)
    * - Laser phase-noise cancellation from an aux interferometer lane, in
        the double-precision model of the study (Architecture, "Laser
-       phase-noise cancellation: model study"). The
-       laser matches theory, the correction recovers a known laser phase
-       and changes nothing but its own aux noise without a laser, and the
-       plan's 20 dB reduction on reflectors is checked in D and S.
-     - ``model_laser_study``, ``model_laser_target_d`` and
-       ``model_laser_target_s`` (the last two known failures)
+       phase-noise cancellation: model study"). The laser matches theory,
+       the correction recovers a known laser phase and changes nothing but
+       its own aux noise without a laser.
+     - ``model_laser_study``
+     - (measured by the case)
+   * - The 20 dB reduction of the laser-induced phase noise on reflectors
+       more than N chips apart at 5 kHz, in the double-precision model with
+       the aux beat at fs/4, the tracker of the mth_laser page on every aux
+       chip and ``LASER.BANDWIDTH`` from the bandwidth rule of the study,
+       s >= log2(150 ``ROUND_TRIP``): D gauge-16 products of two reflectors
+       16 chips apart (4 groups, 424 bins), and S sensors over 80 chips and
+       over 160 chips and more (6 reflectors per fiber, 500 bins). Seed 1,
+       8 pairs a narrow-loop time constant apart.
+     - ``model_laser_target_d`` (a known failure), ``model_laser_target_s``
      - (measured by the cases)
    * - The trailer word of every S and port-only frame with the correction
        disabled: ENABLED, APPLIED and DEGRADED are 0. On a dark aux lane
