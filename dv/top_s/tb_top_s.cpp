@@ -2121,7 +2121,8 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
     FILE *file = std::fopen(path.c_str(), "w");
     check(file != nullptr, "cannot write %s", path.c_str());
     if (!file) return run;
-    std::fprintf(file, "release %" PRIu64 "\n", env.release_cycle);
+    std::fprintf(file, "release %" PRIu64 "\naux %d\n", env.release_cycle,
+                 env.optics.aux.if_period);
     for (const Launch &launch : env.launches) {
       std::fprintf(file, "launch %" PRIu64 " %" PRId64 " ", launch.cycle,
                    launch.cycle >= env.origin ? env.grid_index(launch.cycle) : int64_t(-1));
