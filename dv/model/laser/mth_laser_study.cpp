@@ -1616,6 +1616,7 @@ struct TopLaunch {
 
 struct TopRun {
   uint64_t release = 0;
+  int aux_period = 6;
   std::vector<TopLaunch> launches;
   std::vector<laser::PairValues> pairs;
   laser::RunPhases block;
@@ -1642,6 +1643,8 @@ TopRun read_top_run(const std::string &path) {
       unsigned long long release = 0;
       if (std::fscanf(file, "%llu", &release) != 1) break;
       run.release = release;
+    } else if (kind == "aux") {
+      if (std::fscanf(file, "%d", &run.aux_period) != 1) break;
     } else if (kind == "launch") {
       unsigned long long cycle = 0;
       long long grid = 0;
@@ -1814,20 +1817,27 @@ void part_block_values(const std::string &prefix) {
   auto start = std::chrono::steady_clock::now();
   TopRun laser_run = read_top_run(prefix + ".laser");
   TopRun dark_run = read_top_run(prefix + ".dark");
+  int block_aux = laser_run.aux_period;
+  size_t as_block = 0;
+  while (as_block + 1 < TOP_MODEL_COUNT &&
+         (TOP_MODELS[as_block].aux_period != block_aux || TOP_MODELS[as_block].seeded))
+    as_block++;
   std::vector<TopPhases> with = drive_top(laser_run, LINEWIDTH);
   std::vector<TopPhases> without = drive_top(dark_run, 0.0);
   unsigned applied = 0;
   for (const auto &entry : laser_run.block) applied += entry.second.applied;
   std::printf("S top-level target scene: reflectors at bins 20, 100 and 180 of fibers 0 to 6, "
-              "64-chip codes, %zu and %zu pairs, %u applied, 5 kHz, %.1f s\n",
-              laser_run.pairs.size(), dark_run.pairs.size(), applied, seconds_since(start));
+              "64-chip codes, %zu and %zu pairs, %u applied, 5 kHz, the block's aux beat at "
+              "fs/%d, %.1f s\n",
+              laser_run.pairs.size(), dark_run.pairs.size(), applied, block_aux,
+              seconds_since(start));
 
   // the samples made again must give the block's own outputs
   auto all = [](size_t) { return true; };
   laser::LaserFigure datapath =
-      laser::laser_figure(dark_run.block, without[0][laser::BLOCK_VALUES], all);
+      laser::laser_figure(dark_run.block, without[as_block][laser::BLOCK_VALUES], all);
   laser::LaserFigure datapath_laser =
-      laser::laser_figure(laser_run.block, with[0][laser::BLOCK_VALUES], all);
+      laser::laser_figure(laser_run.block, with[as_block][laser::BLOCK_VALUES], all);
   std::printf("  block against the double model with its values: %.2f mrad rms without the laser "
               "(%u outputs), %.2f / %.2f mrad on uncorrected / corrected pairs with it\n",
               1e3 * datapath.uncorrected, datapath.uncorrected_count,
@@ -1869,7 +1879,7 @@ void part_block_values(const std::string &prefix) {
         std::string name = std::string(TOP_MODELS[model].name) + ", " + laser::drive_name(drive);
         std::printf("    %-64s %7.2f / %6.2f  (%4.1f dB)\n", name.c_str(),
                     1e3 * figure.uncorrected, 1e3 * figure.corrected, figure.reduction_db());
-        if (model == 0 && drive == laser::BLOCK_VALUES)
+        if (model == as_block && drive == laser::BLOCK_VALUES)
           expect(std::fabs(figure.reduction_db() - block.reduction_db()) <= 1.0,
                  "over %s the block (%.1f dB) is within 1 dB of the double model driven by its "
                  "own control values (%.1f dB)",
