@@ -149,13 +149,15 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
      - mth_timebase
      - ``o_track_freq`` is the current frequency estimate and
        ``o_freq_average`` the average of the burst frequencies, NCO
-       increment per chip. The timebase copies the average into the record
-       at the A launch of a pair that mth_laser corrects and the estimate at
-       every other A launch.
+       increment per chip, and ``o_average_count`` its update count. The
+       timebase copies the average into the record at the A launch of a
+       pair whose APPLIED bit it sets and the estimate at every other A
+       launch.
    * - mth_laser
      - mth_timebase
-     - ``o_locked``, read in the launch clock of an A to choose the held
-       frequency, as mth_laser reads it to decide the pair.
+     - ``o_locked``, read in the clock before the launch clock of an A to
+       form the record's APPLIED bit, which chooses the held frequency and
+       decides the pair in mth_laser.
    * - mth_timing
      - reference mth_ddc
      - ``o_ref_delay`` is the dump delay of the reference lane for the next

@@ -887,8 +887,10 @@ Loop bandwidth
 The tracker cannot tell laser frequency noise below its bandwidth from a
 drift of theta, so that part of the laser is left in every bin whose round
 trip is longer than about 1 / (2 Bn). The narrow loop's noise bandwidth is
-Bn = 2.25e7 * 2^-s Hz with s = 8 + ``LASER.BANDWIDTH``. To keep Bn at or
-below 0.005 / round trip, s must be at least log2(75 * ``ROUND_TRIP``):
+Bn = 2.25e7 * 2^-s Hz with s = 8 + ``LASER.BANDWIDTH``. With the aux beat
+at fs/4, the S sensors keep the 20 dB of "Targets" over every span when Bn
+is at most 0.0025 / round trip, so s must be at least
+log2(150 * ``ROUND_TRIP``):
 
 .. list-table::
    :header-rows: 1
@@ -896,27 +898,39 @@ below 0.005 / round trip, s must be at least log2(75 * ``ROUND_TRIP``):
    * - ``ROUND_TRIP`` up to, chips
      - ``LASER.BANDWIDTH``
      - Bn
-   * - 660
+   * - 436
      - 8
      - 343 Hz
-   * - 2,048
+   * - 873
+     - 9
+     - 172 Hz
+   * - 1,747
      - 10
      - 86 Hz
-   * - 4,096
+   * - 3,495
      - 11
      - 43 Hz
-   * - 8,192
+   * - 6,990
      - 12
      - 21 Hz
-   * - 16,384
+   * - 13,981
      - 13
      - 11 Hz
-   * - 32,768
+   * - 27,962
      - 14
      - 5.4 Hz
 
+The rule was derived from the double-precision model over round trips of
+260 to 4,020 chips (Architecture, "Laser phase-noise cancellation: model
+study"), where every setting at or above it held 20 dB. It cannot be met
+beyond 27,962 chips, so D at its full range of 32,768 chips is one step
+short with ``LASER.BANDWIDTH`` 14. In S the rule is met at every round trip.
+
 The rule is not checked at commit. A wider loop acquires faster and corrects
-less at long range.
+less at long range. ``LASER_STATUS.LOCKED`` is set 1,024 chips into the
+narrow stage, before the narrow loop has settled, so the corrected pairs of
+the first three narrow-loop time constants (3 * 2^(s+1) chips) after the
+wide stage keep more of the laser noise than the targets assume.
 
 Error cases
 ~~~~~~~~~~~
@@ -965,9 +979,14 @@ more than N chips apart it cancels in the products. The figures below come
 from the double-precision model of the chain with the correction (the
 architecture's "Laser phase-noise cancellation: model study"), at 64-chip
 codes, tau_a of one chip, 60 dB aux SNR per chip, a 5 kHz Lorentzian
-linewidth and the bandwidth rule above. Laser-induced phase noise is the
-difference between runs with and without laser noise on the same
-scatterers.
+linewidth and the bandwidth rule above. The reflector rows use the aux beat
+at fs/4 with a settled tracker. The Rayleigh rows are figures of the aux
+beat at fs/6 and were not run again at fs/4. Laser-induced phase noise is
+the difference between runs with and without laser noise on the same
+scatterers. The block must come within 1 dB of the double-precision model
+driven by the block's own control values (held delay, held frequency,
+launch phases and APPLIED of every pair), measured over the corrected pairs
+after the frequency average has settled.
 
 .. list-table::
    :header-rows: 1
@@ -977,11 +996,14 @@ scatterers.
      - Double-precision model
    * - Reflectors more than N chips apart, D gauge-16 products.
      - At least 20 dB lower with the correction.
-     - 10.8 dB. The two reflectors of a gauge-16 product lie 16 chips
-       apart, inside the code, and an ideal aux lane reaches 11.3 dB.
+     - 8.7 to 13.0 dB, depending on the pairs sampled, and within 0.3 dB
+       of an ideal aux lane. The two reflectors of a gauge-16 product lie
+       16 chips apart, inside the code, so the transmit-time wander stays.
    * - Reflectors more than N chips apart, S sensor products.
      - At least 20 dB lower with the correction.
-     - 17.8 dB over 80 chips, 15.9 dB over 160 to 560 chips.
+     - 26.6 dB over 80 chips, 22.9 dB over 160 to 560 chips (660 bins,
+       ``LASER.BANDWIDTH`` 9). With the aux beat at fs/6 the same scene
+       gave 19.0 and 18.2 dB.
    * - Rayleigh scatter, D gauge 16, 400 bins.
      - The bit-true chain within 1 dB of the model's reduction.
      - 6.2 dB (305 to 149 mrad rms). Transmit-time floor 136 mrad
@@ -991,6 +1013,18 @@ scatterers.
      - 11.1 dB (1,122 to 313 mrad rms). Floor 128 mrad (ideal aux). The
        correction's own noise at 60 dB per chip is 132 mrad, 40 mrad at 70
        dB and 13 mrad at 80 dB.
+
+The frequency average adds its own error to every corrected pair. The
+burst frequency at a 64-sample tap is 12.8 kHz rms off at 5 kHz with 64-chip
+codes (4.2, 1.5 and 0.5 kHz at 128, 256 and 512 chips), independent from
+burst to burst, and the average leaves about that error times
+sqrt(2^-k / 2). A frequency error e turns a product over 160 chips by
+16.8 urad per Hz. For 64-chip codes k = 13 keeps the average below a third
+of the corrected residual over 160 chips (100 Hz, 1.7 mrad against about
+7 mrad) in S at 20 kHz and in D at 1.8 kHz, and settles after 2^13 bursts,
+0.41 s in S at 20 kHz and 4.6 s in D at 1.8 kHz. Longer codes need k of 9,
+6 and 4 at 128, 256 and 512 chips. The reset value of 6 triples the
+corrected residual over 160 chips at 64 chips.
 
 Without the correction the strain bound of "Invariants and accuracy" is
 first exceeded at a linewidth of about 45 Hz in D and about 100 Hz in S

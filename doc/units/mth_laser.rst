@@ -225,8 +225,8 @@ Shots and the sum
 In the launch clock of an A, the unit records the shot's ``LASER.ENABLE``,
 ``LASER.GAIN``, window and pair number, and takes the decision of the pair
 from the record: the pair is *applied* when ``laser_apply`` is 1. mth_timebase
-forms that bit in the same clock from ``LASER.ENABLE``, ``o_locked`` and the
-frequency average, and uses it for the held frequency too, so the unit does
+forms that bit from ``LASER.ENABLE``, ``o_locked`` and the frequency average
+of the clock before the launch clock, and uses it for the held frequency too, so the unit does
 not read its own lock indicator for the decision. A B takes the decision of
 its A when the previous launch was the A of the same pair number, and its
 own ``laser_apply`` is not read. Otherwise (a B without its A) it is not
@@ -326,7 +326,7 @@ chips allows.
 
 ``o_locked`` changes in the clock of the ``o_valid`` of the chip that
 changes it, and mth_timebase forms ``laser_apply`` of an A from ``o_locked``
-of the launch clock. ``o_mag`` changes 9 clocks after the ``i_valid`` of its
+of the clock before the launch clock. ``o_mag`` changes 9 clocks after the ``i_valid`` of its
 chip, ``o_stage`` and ``o_freq`` 11 clocks after it. A verdict is presented 12 clocks after the
 ``i_valid`` of the chip that ends the window.
 
