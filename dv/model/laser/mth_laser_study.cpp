@@ -1014,8 +1014,9 @@ unsigned laser_aux_min(const laser::AuxConfig &aux) {
   return unsigned(std::lround(0.25 * 3.0 * aux.amplitude * 1.6467603 / 16.0));
 }
 
-mth::LaserShot laser_shot(const Scene &scene, bool code_b, uint32_t pair) {
+mth::LaserShot laser_shot(const Scene &scene, bool code_b, uint32_t pair, bool apply) {
   mth::LaserShot shot;
+  shot.apply = apply;
   shot.code_b = code_b;
   shot.pair = pair;
   shot.enable = true;
@@ -1067,7 +1068,8 @@ BitTrueRun run_bit_true(const Scene &scene, double linewidth, unsigned warmup_sh
     uint64_t begin = clock - (laser::CHIP - 1);
     if ((begin - first_start) % laser::CHIP != 0) return;
     uint64_t offset = (begin - first_start) % grid;
-    std::vector<mth::AuxChip> dumps = mth::aux_chips(aux_source, aux_lane, begin, begin + laser::CHIP);
+    std::vector<mth::AuxChip> dumps =
+        mth::aux_chips(aux_source, aux_lane, begin, begin + laser::CHIP, mth::Mixer::FS6);
     mth::LaserChip chip;
     chip.i = int(dumps[0].value.real());
     chip.q = int(dumps[0].value.imag());
@@ -1087,7 +1089,7 @@ BitTrueRun run_bit_true(const Scene &scene, double linewidth, unsigned warmup_sh
   for (; settled < settle_chips; clock++) {
     if (clock >= first_launch && (clock - first_launch) % scene.period == 0) {
       uint64_t shot = (clock - first_launch) / scene.period;
-      tracker.launch(clock, laser_shot(scene, shot & 1, uint32_t(shot / 2)));
+      tracker.launch(clock, laser_shot(scene, shot & 1, uint32_t(shot / 2), tracker.locked_before(clock)));
     }
     aux_ring[clock % 64] = int(lane.sample(clock, 0.0, 0.0));
     aux_clock(clock, scene.period, first_start);
@@ -1127,7 +1129,8 @@ BitTrueRun run_bit_true(const Scene &scene, double linewidth, unsigned warmup_sh
   for (uint64_t cycle = 0; cycle < end; cycle++) {
     auto [launched, gate, bit, shot, offset] = scene.probe(cycle, first_launch);
     if (launched && offset == 0)
-      tracker.launch(base + cycle, laser_shot(scene, shot & 1, 1000000 + shot / 2));
+      tracker.launch(base + cycle,
+                     laser_shot(scene, shot & 1, 1000000 + shot / 2, tracker.locked_before(base + cycle)));
     optics.emit(cycle, bit, gate);
     double now = optics.laser_phase(cycle);
     history[cycle % 64] = now;
