@@ -1,4 +1,4 @@
-# Methone-DAS 1.1
+# Methone-DAS 1.2
 
 Methone-DAS is the digital back end of a coherent fiber-sensing (DAS)
 interrogator for Golay-coded BPSK probes, written in SystemVerilog for one
@@ -7,16 +7,19 @@ bit and acousto-optic gate, an AXI4 write master that fills a frame ring in
 DDR, and one interrupt go out, with AXI4-Lite control. Two variants build from
 one source: D (two fibers with X and Y lanes, up to 32,768 bins) and S (eight
 single-lane fibers with reflector arrays and up to 256 sensors per fiber).
-This is release 1.1, which the block reports in its read-only `VERSION`
-register (major 1, minor 1). It adds the cancellation of laser phase noise
-from an auxiliary interferometer lane to release 1.0.
+This is release 1.2, which the block reports in its read-only `VERSION`
+register (major 1, minor 2). Release 1.1 added the cancellation of laser
+phase noise from an auxiliary interferometer lane. Release 1.2 moves that
+lane's beat to fs/4 with a DDC of its own in both variants, holds a settled
+average of the burst frequencies for corrected pairs, and decides once per
+pair, in its shot record, whether the pair is corrected.
 
 ```
  lane 0 ──> mth_ddc (2 dumps/chip) ──> mth_timing <──> mth_carrier
                                           │ held delay, frequency, phasor, verdict
  lanes 1..L ──> mth_ddc x L ──> mth_derot ──> mth_golay ──> mth_pair
         ──> mth_phase ──> mth_unwrap ──> mth_dma ──> AXI4 write (frame ring)
- aux lane ──> mth_ddc ──> mth_laser ──> angle per chip ──> mth_derot
+ aux lane ──> mth_ddc (fs/4) ──> mth_laser ──> angle per chip ──> mth_derot
                               │ verdict ──> mth_dma (trailer), status ──> mth_regs
  PPS, 10 MHz ──> mth_timebase ──> code bit, AO gate, launches, shot records
  AXI4-Lite <──> mth_regs ──> configuration, S tables, counters, interrupt
@@ -47,20 +50,24 @@ from an auxiliary interferometer lane to release 1.0.
 - Per-output unwrap with a dithered leaky high-pass, and a DMA writing whole
   frames in 256-byte bursts with at most eight outstanding, its FIFO in a
   single-port RAM macro.
-- Laser phase-noise correction from an unbalanced interferometer on an aux
-  lane (lane 5 in D, lane 8 in S in place of fiber 7): a folded vectoring
-  CORDIC per aux chip, a tracker with a frequency aid, a wide and a narrow
+- Laser phase-noise correction from an unbalanced interferometer beating at
+  fs/4 on an aux lane (lane 5 in D, lane 8 in S, where it replaces fiber 7
+  while the correction is enabled): an fs/4 mth_ddc of its own in both
+  variants (in S beside fiber 7's fs/6 one), a folded vectoring CORDIC per
+  aux chip, a tracker with a frequency aid, a wide and a narrow
   second-order loop and a lock indicator, the per-chip sum of the laser
   phase change from each code start added to the derotator angle of every
-  sensing lane, weak and clipped aux chips skipped, pairs corrected only
-  when the tracker was locked at the A launch, an averaged held frequency
-  for corrected pairs, and a trailer word in every frame with the pair's
-  verdict and skip counts. Disabled, every header field and body word is
-  as in release 1.0.
+  sensing lane, weak and clipped aux chips skipped, a first-order average
+  of the burst frequencies with its shift in the bank, held for corrected
+  pairs, an APPLIED bit of the shot record (enabled, locked and the average
+  settled at the A launch) that both the held frequency and the correction
+  follow, and a trailer word in every frame with the pair's verdict and
+  skip counts. Disabled, every header field and body word is as in
+  release 1.0.
 - Register file with a staging bank applied at pair boundaries, commit
   checks, table write guards, one counter per event and a maskable
   interrupt, the `ID`, `CAPS` and `VERSION` registers, and the laser
-  correction's bank word and status registers. The C register
+  correction's bank words (`LASER`, `LASER_AVERAGE`) and status registers. The C register
   header is `rtl/mth_regs.h`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, S tables,
@@ -83,6 +90,7 @@ make gate-top    # the port-only top-level cases on the synthesized D netlist
 make gate-top-s  # the same for S
 make laser-study # double-precision model study of the laser correction
 make laser-strain # strain at a 45 Hz laser over seeds 1 to 16, with and without the correction
+make laser-acquire # tracker acquisition from reset at LASER.BANDWIDTH 10 to 14 (2 to 9 run in make test)
 ```
 
 The test command is `make test`. CI runs `bash .ci/run`, which calls
@@ -107,10 +115,10 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 44 ps to spare | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 121,349 cells and 29 macros, 35,578 um^2, 130,385 nets routed, 0 router DRC violations, WC setup +200.2 ps, WC hold +44.4 ps, BC setup +536.9 ps, BC hold +13.6 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 118,324 cells and 29 macros, 38,040 um^2, 127,382 nets routed, 0 router DRC violations, WC setup +139.0 ps, WC hold +41.0 ps, BC setup +506.2 ps, BC hold +13.0 ps, equivalence passed, reset from X passed | `make pnr` |
-| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states` pass on the netlist; S: `port_s_frames`, `port_s_tables` pass | `make gate-top`, `make gate-top-s` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 32 ps to spare | `make synth` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 121,091 cells and 29 macros, 35,598 um^2, 130,230 nets routed, 0 router DRC violations, WC setup +163.6 ps, WC hold +42.6 ps, BC setup +528.3 ps, BC hold +13.7 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 119,113 cells and 29 macros, 38,213 um^2, 128,245 nets routed, 0 router DRC violations, WC setup +214.2 ps, WC hold +43.4 ps, BC setup +550.3 ps, BC hold +6.5 ps, equivalence passed, reset from X passed | `make pnr` |
+| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
 | The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
 | Datapath phase error, S (the bound, same selection) | under 2 mrad rms | 0.775 mrad rms at the top level at 500 Hz (`top_s_frames`); worst model scene 1.136 of 8 (`model_s_accuracy_output`). By bin amplitudes 0.777 and 1.274 (`model_s_accuracy`) | `make test` |
@@ -122,11 +130,14 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
 | S sensor walk of 2,048 sensors | within `WALK_CLOCKS` (4,224) | 4,127 clocks (`phase_s_full`) | `make test` |
 | Isolated reflector with the laser correction on, `GRID_PERIOD` 4 mod 8, noiseless aux beat at +100 kHz | other bins below 1e-5 of the reflector's power | largest 1.38e-6 in 12 frames (`top_laser_realign`) | `make test` |
-| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux | at least 20 dB lower with the correction | D gauge-16 products 10.7 dB (`top_laser_target`), S sensors 13.5 dB over 80 chips and 12.5 dB over 160 (`top_s_laser_target`), known issues; with tau_a of 0.9 and 1.1 chips and the matching gain 9.1 dB (`top_laser_tau_short`, `_long`) | `make test` |
-| Laser-induced phase noise on Rayleigh scatter, 400 bins, gauge 16, 5 kHz | bit-true chain within 1 dB of the double-precision model's reduction | 6.37 dB against 6.55 dB (`model_laser_bit_true`) | `make test` |
-| Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 17.73 mrad rms over seeds 1 to 16 (17.72 without, `make laser-strain`), seed 5 13.68 (`top_laser_strain`); S at 100 Hz: 12.52 (`top_s_laser_strain`) | `make laser-strain`, `make test` |
-| Laser tracker acquisition from reset, +100 kHz beat, bandwidth setting 2 | locked within the time the interface page gives | 158,241 clocks after the first launch against 155,584 expected; frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`) | `make test` |
-| Frames and trailers with the correction on, against the bit-true model | every word equal | 85 frames in D with back-pressure and write errors (`top_laser_frames`), 27 in S (`top_s_laser_frames`), every trailer equal | `make test` |
+| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 15.0 dB over 80 chips and 13.8 dB over 160 (`top_s_laser_target`); D gauge-16 products 10.6 dB (`top_laser_target`); both known issues. With tau_a of 0.9 and 1.1 chips and the matching gain, D 9.1 and 8.8 dB (`top_laser_tau_short`, `_long`) | `make test` |
+| The same, block against the double-precision model driven by the block's own control values | within 1 dB | S: 15.0 against 15.7 dB over 80 chips, 13.8 against 14.4 dB over 160 (`top_s_laser_target`) | `make test` |
+| Laser-induced phase noise on Rayleigh scatter, 400 bins, gauge 16, 5 kHz, aux beat at fs/6 | bit-true chain within 1 dB of the double-precision model's reduction | 6.37 dB against 6.55 dB (`model_laser_bit_true`) | `make test` |
+| Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 16.47 mrad rms over seeds 1 to 16, against 17.72 without the correction in the same runs (`make laser-strain`), seed 5 13.22 against 14.28 (`top_laser_strain`); S at 100 Hz: 9.2 mrad against 25.9 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
+| Laser tracker acquisition from reset, +100 kHz beat | locked within the time the interface page gives | bandwidth setting 2 at the top level: 158,259 clocks after the first launch against 155,584 expected, frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`). Unit: every setting from 2 to 14 (and 8 at -100 kHz) locked at chip 2^(s+1) + 17,408 within 30 Hz of the offset (`laser_acquire_b2` to `_b9`, `laser_acquire_b8_minus`, and 10 to 14 in `make laser-acquire`) | `make test`, `make laser-acquire` |
+| Frames and trailers with the correction on, against the bit-true model | every word equal | 98 frames in D with back-pressure and write errors (`top_laser_frames`), 44 in S (`top_s_laser_frames`), every trailer equal; with the correction off, 89 frames in D (`top_laser_off`) and 27 in S with fiber 7 on the aux lane (`top_s_laser_off`) equal to the model | `make test` |
+| Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
+| APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,330), 99.8% of branches (1,104 of 1,106), 11 exclusions each with its reason in `dv/coverage_waivers.txt`, all 82 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
@@ -137,19 +148,19 @@ um^2, logic without macros):
 
 | Unit | Logic area | Macros |
 |---|---|---|
-| mth_regs | 934 | |
-| mth_timebase | 492 | |
-| mth_ddc (reference lane / each sensing lane / aux lane) | 190 / 149 to 152 / 155 | |
-| mth_timing | 1,602 | |
-| mth_carrier | 2,751 | |
-| mth_derot | 2,077 | |
-| mth_golay | 3,394 | 5,301 (12 macros) |
-| mth_pair | 1,225 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 2,784 | |
+| mth_regs | 941 | |
+| mth_timebase | 496 | |
+| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 191 / 149 to 153 / 135 | |
+| mth_timing | 1,605 | |
+| mth_carrier | 2,834 | |
+| mth_derot | 2,079 | |
+| mth_golay | 3,390 | 5,301 (12 macros) |
+| mth_pair | 1,229 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 2,803 | |
 | mth_unwrap | 330 | 107,323 (32 macros of 2048x39) |
-| mth_dma | 422 | 344 (FIFO, one 128x64 RAM) |
-| mth_laser | 760 | |
-| Total | 17,721 | 247,123 |
+| mth_dma | 424 | 344 (FIFO, one 128x64 RAM) |
+| mth_laser | 751 | |
+| Total | 17,816 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
@@ -184,40 +195,59 @@ None of these corrupts data or hangs the block.
   target. The laser's own frequency noise over the tap path sets it. Over a
   20-sample path, and at 512 chips over either path, the target is met.
 - Laser correction on reflectors. The planned reduction of laser-induced
-  phase noise by 20 dB at a 5 kHz linewidth is not reached. D gauge-16
-  products gain 10.7 dB (`top_laser_target`), where the double-precision
-  model gives 10.8 dB and an ideal aux lane 11.3 dB, because the two
-  reflectors of a product lie 16 chips apart, inside a 64-chip code, and keep
-  the transmit-time sidelobes. S sensors over reflectors 80 chips apart gain
-  13.5 dB, and 12.5 dB over 160 chips (`top_s_laser_target`), against 17.8
-  dB in the model. The fs/6 aux beat folds laser noise from fs/3 into every
-  aux chip, which the running sum integrates; a beat at fs/4 would reach
-  about 23 dB in the model but needs its own mixer and a 120 MHz shifter.
-  The rest of the gap to the model comes from the block's own reference
-  loops, which the model takes as exact. The model cases
-  `model_laser_target_d` and `model_laser_target_s` are listed too.
+  phase noise by 20 dB at a 5 kHz linewidth is not reached in the block.
+  S sensors over reflectors 80 chips apart gain 15.0 dB, and 13.8 dB over
+  160 chips (`top_s_laser_target`), measured over the corrected pairs after
+  the average has settled. The double-precision model driven by the block's
+  own control values gives 15.7 and 14.4 dB, so the datapath is within
+  1 dB. `LASER_STATUS.LOCKED` is set 1,024 chips into the narrow stage,
+  before the narrow loop has settled, and the corrected pairs of this case
+  start at the lock. With a settled tracker the model reaches 26.6 and
+  22.9 dB with the fs/4 beat (`model_laser_target_s` passes), and in the
+  same block run the corrected pairs from pair 73 on gave 20.9 and 19.8 dB,
+  a window chosen after the results were seen, so it is reported and not
+  counted. A lock indicator that waits for the narrow loop to settle would
+  remove that cause; it was not built in this release. D gauge-16
+  products gain 10.6 dB (`top_laser_target`), and an ideal aux lane is
+  within 0.3 dB of the fs/4 beat in the model (`model_laser_target_d`, 13.0
+  dB on its own pairs), because the two reflectors of a product lie 16
+  chips apart, inside a 64-chip code, and keep the transmit-time sidelobes.
+  That is a physical limit of a receive-side correction. Release 1.1 tried
+  a reference burst corrected by the same angle (not kept) and a 64-burst
+  average (13.5 dB in S), and release 1.2 the fs/4 beat with the settled
+  average.
 - Laser correction on strain. At 45 Hz in D the correction holds the strain
-  bound over seeds 1 to 16 (17.73 mrad rms, `make laser-strain`) but does not
-  improve on the same runs without it (17.72 mrad). In S at 100 Hz it gives
-  12.5 mrad (`top_s_laser_strain`), compared with the pairs before the lock
-  of the same run rather than with paired runs.
-- Laser correction range. The aux noise summed from the code start differs
-  between A and B. At 60 dB per chip the double-precision model puts this
-  floor at 132 mrad rms at the full D range of 32,768 bins (40 mrad at 70 dB,
-  13 mrad at 80 dB), so long fibers need a cleaner aux lane than the
-  targets assume.
-- Laser correction in S. The aux lane is fiber 7's lane, so a corrected S
-  block serves seven fibers and at most 1,792 sensors, and the full-load case
-  with the correction runs 1,792 sensors with 512-chip codes at 20 kHz
-  (`top_s_laser_full`) rather than 2,048.
-- Laser correction, weaknesses. The held frequency of an A is chosen in the
-  launch clock from the tracker's lock flag, after the shot record register,
-  which leaves a short path from mth_laser into the record. A B without its
-  A copies the latest A's held frequency, also when that A was corrected. A
-  frame without outputs waits for its pair's verdict, which the grid
-  spacing guarantees but no assertion checks. The tracker's acquisition was
-  run to lock at bandwidth settings 2 to 7 only; settings up to 14 run in
-  the unit cases through commits on a locked tracker.
+  bound over seeds 1 to 16 (16.47 mrad rms, `make laser-strain`), against
+  17.72 mrad in the same runs without it, a gain of 0.6 dB. Seeds 2 and 10
+  are still at or above 20 mrad on their own.
+- Laser correction range. The loop bandwidth rule s >= log2(150
+  `ROUND_TRIP`) cannot be met beyond 27,962 chips, so D at its full range
+  of 32,768 chips is one step short at `LASER.BANDWIDTH` 14. The aux noise
+  summed from the code start differs between A and B. At 60 dB per chip
+  the double-precision model puts this floor at 132 mrad rms at the full D
+  range (40 mrad at 70 dB, 13 mrad at 80 dB, figures of the fs/6 beat), so
+  long fibers need a cleaner aux lane than the targets assume. The Rayleigh
+  figures of the interface page were not run again with the fs/4 beat.
+- Laser correction in S. Commit still refuses fiber 7 while the correction
+  is enabled, so a corrected S block serves seven fibers and at most 1,792
+  sensors, and the full-load case with the correction runs 1,792 sensors
+  with 512-chip codes at 20 kHz (`top_s_laser_full`) rather than 2,048.
+- Laser correction, frequency average. `LASER_AVERAGE.SHIFT` resets to 6,
+  while the interface page recommends 13 for 64-chip codes, where the reset
+  value triples the corrected residual over 160 chips. At 13 the average
+  settles after 0.41 s in S at 20 kHz and 4.6 s in D at 1.8 kHz, and no pair
+  is corrected before that. The top-level settle case runs at a shift of 12
+  (`top_laser_settle`), because 13 and above exceed the case time limit.
+- Laser correction, weaknesses. A constant offset of the aux converter is
+  not removed by the fs/4 aux DDC (it leaves 0.24 of the gain of a tone of
+  the same amplitude, the mth_ddc page gives the figures), and the optics
+  model has no converter offset. The top-level benches infer the updates of
+  the frequency average from register reads rather than from the bursts,
+  which holds in their scenes (no bad reference bursts). `top_laser_target`,
+  the tau cases and the strain cases measure figures and do not compare
+  frames with the model. The B without its A keeps its own loop values, which
+  are not visible at the ports and are checked in the timebase unit case
+  only.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
