@@ -129,7 +129,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`); no laser noise, as the condition states | `make test` |
 | Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
 | S sensor walk of 2,048 sensors | within `WALK_CLOCKS` (4,224) | 4,127 clocks (`phase_s_full`) | `make test` |
-| Isolated reflector with the laser correction on, `GRID_PERIOD` 4 mod 8, noiseless aux beat at +100 kHz | other bins below 1e-5 of the reflector's power | largest 1.38e-6 in 12 frames (`top_laser_realign`) | `make test` |
+| Isolated reflector with the laser correction on, `GRID_PERIOD` 4 mod 8, noiseless aux beat at +100 kHz | other bins below 1e-5 of the reflector's power | largest 1.22e-6 in 12 frames (`top_laser_realign`) | `make test` |
 | Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 15.0 dB over 80 chips and 13.8 dB over 160 (`top_s_laser_target`); D gauge-16 products 10.6 dB (`top_laser_target`); both known issues. With tau_a of 0.9 and 1.1 chips and the matching gain, D 9.1 and 8.8 dB (`top_laser_tau_short`, `_long`) | `make test` |
 | The same, block against the double-precision model driven by the block's own control values | within 1 dB | S: 15.0 against 15.7 dB over 80 chips, 13.8 against 14.4 dB over 160 (`top_s_laser_target`) | `make test` |
 | Laser-induced phase noise on Rayleigh scatter, 400 bins, gauge 16, 5 kHz, aux beat at fs/6 | bit-true chain within 1 dB of the double-precision model's reduction | 6.37 dB against 6.55 dB (`model_laser_bit_true`) | `make test` |
