@@ -96,7 +96,7 @@ make laser-acquire # tracker acquisition from reset at LASER.BANDWIDTH 10 to 14 
 The test command is `make test`. CI runs `bash .ci/run`, which calls
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants-ci` (every row of the mutant table) and ends with the line
-`N passed, N failed` (187 passed, 0 failed in 30.1 minutes on 8 cores for
+`N passed, N failed` (222 passed, 0 failed in 41 minutes on 8 cores for
 this release). Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
@@ -138,10 +138,10 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Frames and trailers with the correction on, against the bit-true model | every word equal | 98 frames in D with back-pressure and write errors (`top_laser_frames`), 44 in S (`top_s_laser_frames`), every trailer equal; with the correction off, 89 frames in D (`top_laser_off`) and 27 in S with fiber 7 on the aux lane (`top_s_laser_off`) equal to the model | `make test` |
 | Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
-| Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,330), 99.8% of branches (1,104 of 1,106), 11 exclusions each with its reason in `dv/coverage_waivers.txt`, all 82 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,352), 99.8% of branches (1,108 of 1,110), 11 exclusions each with its reason in `dv/coverage_waivers.txt`, all 87 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 53 rows: 45 killed, 6 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the ten rows of the laser correction (m49 to m58) all killed |  `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 63 rows: 54 killed, 7 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.2 (m59 to m70) killed or proved equivalent | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
 um^2, logic without macros):
