@@ -5,15 +5,16 @@
 #include <cstdio>
 
 #include "bits.h"
+#include "shot_fields.h"
 #include "sim_check.h"
 #include "verilated.h"
 
 // shot_t, lsb of each field that the benches drive or read
-constexpr int CFG_BITS = 245;
-constexpr int SHOT_BITS = 2 + 32 + 32 + 1 + 64 + 16 + 24 + 1 + 1 + CFG_BITS;
-constexpr int SHOT_NUMBER_LSB = SHOT_BITS - 2 - 32;
-constexpr int HELD_FREQ_LSB = 2 + CFG_BITS;
-constexpr int CODE_LOG2_LSB = CFG_BITS - 8 - 8 - 4;
+inline const int CFG_BITS = total_width(CFG_FIELDS);
+inline const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
+inline const int SHOT_NUMBER_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "shot");
+inline const int HELD_FREQ_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "held_freq");
+inline const int CODE_LOG2_LSB = field_lsb(CFG_FIELDS, 0, "code_log2");
 
 constexpr int CORR_BITS = 25;
 

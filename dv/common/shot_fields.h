@@ -1,5 +1,8 @@
 #pragma once
 
+#include <cstdio>
+#include <cstdlib>
+#include <string>
 #include <vector>
 
 // fields of the packed cfg_t and shot_t of mth_pkg, from the most significant end
@@ -27,4 +30,15 @@ inline int total_width(const std::vector<Field> &fields) {
   int width = 0;
   for (const Field &field : fields) width += field.width;
   return width;
+}
+
+// lsb of a field in a struct whose own lsb is base
+inline int field_lsb(const std::vector<Field> &fields, int base, const char *name) {
+  int lsb = base + total_width(fields);
+  for (const Field &field : fields) {
+    lsb -= field.width;
+    if (std::string(field.name) == name) return lsb;
+  }
+  std::printf("FAIL: no field %s\n", name);
+  std::exit(1);
 }

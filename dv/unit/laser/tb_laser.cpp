@@ -30,35 +30,23 @@ constexpr uint64_t WATCHDOG = 4'000'000;
 constexpr int AID_CHIPS = 1 << 14;
 constexpr int LOCK_WINDOW = 1 << 10;
 
-int field_lsb(const std::vector<Field> &fields, int base, const char *name) {
-  int lsb = base + total_width(fields);
-  for (const Field &field : fields) {
-    lsb -= field.width;
-    if (std::string(field.name) == name) return lsb;
-  }
-  std::printf("FAIL: no field %s\n", name);
-  std::exit(1);
-}
-
-const std::vector<Field> &CFG_LIST = CFG_FIELDS;
-const std::vector<Field> &SHOT_LIST = SHOT_FIELDS;
-const int CFG_BITS = total_width(CFG_LIST);
-const int SHOT_BITS = total_width(SHOT_LIST) + CFG_BITS;
+const int CFG_BITS = total_width(CFG_FIELDS);
+const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
 
 template <class Words>
 void put_cfg(Words &words, int base, const char *name, uint64_t value) {
   int width = 0;
-  for (const Field &field : CFG_LIST)
+  for (const Field &field : CFG_FIELDS)
     if (std::string(field.name) == name) width = field.width;
-  put_bits(words, field_lsb(CFG_LIST, base, name), width, value);
+  put_bits(words, field_lsb(CFG_FIELDS, base, name), width, value);
 }
 
 template <class Words>
 void put_shot(Words &words, const char *name, uint64_t value) {
   int width = 0;
-  for (const Field &field : SHOT_LIST)
+  for (const Field &field : SHOT_FIELDS)
     if (std::string(field.name) == name) width = field.width;
-  put_bits(words, field_lsb(SHOT_LIST, CFG_BITS, name), width, value);
+  put_bits(words, field_lsb(SHOT_FIELDS, CFG_BITS, name), width, value);
 }
 
 template <class Port>

@@ -13,6 +13,7 @@
 #include "Vmth_pair.h"
 #include "bits.h"
 #include "golay.h"
+#include "shot_fields.h"
 #include "sim_check.h"
 #include "unit_case.h"
 #include "verilated.h"
@@ -745,7 +746,8 @@ struct Bench {
     idle(1 + int(random() % 8));
     Packer packer;
     pack_shot(shot, packer);
-    if (packer.width() != 418) check(false, "shot_t width %d", packer.width());
+    if (packer.width() != total_width(SHOT_FIELDS) + total_width(CFG_FIELDS))
+      check(false, "shot_t width %d", packer.width());
     window_offset = shot.cfg.offset;
     current_cfg = shot.cfg;
     drive_sensor_counts();
