@@ -181,6 +181,12 @@ Two failed-check bits tell whether a lost-lock or a reference-fault event was
 raised from the latest pair boundary up to the clock before the launch
 clock. The record also carries the whole active bank.
 
+The record of a B carries the period fields of its pair (see "Output
+decimation"): the period index p mod M and PERIOD_END, set when p mod M is
+M - 1, with p the pair number and M the ``DECIMATE_PAIRS`` of the bank
+active at the pair boundary. They are formed during the A shot, so the
+record of an A carries both as 0. With M of 1 every B has PERIOD_END set.
+
 Registers
 ---------
 
@@ -269,8 +275,8 @@ to clear), W1S (write 1 to start, reads as described).
    * - 0x0030
      - ``VERSION``
      - RO
-     - 0x00000102
-     - Release of the block, 1.2: [15:8] major, [7:0] minor.
+     - 0x00000103
+     - Release of the block, 1.3: [15:8] major, [7:0] minor.
    * - 0x0034
      - ``LASER_STATUS``
      - RO
@@ -336,12 +342,12 @@ to clear), W1S (write 1 to start, reads as described).
      - RO
      - 0
      - Counter of event e, wraps at 2^32.
-   * - 0x0100 to 0x013C, 0x0180
+   * - 0x0100 to 0x013C, 0x0180 to 0x0188
      - staging bank
      - RW
      - see below
      - Configuration to commit.
-   * - 0x0200 to 0x023C, 0x0280
+   * - 0x0200 to 0x023C, 0x0280 to 0x0288
      - active bank
      - RO
      - see below
@@ -385,7 +391,7 @@ Configuration bank
 The staging bank is written by the host. A commit copies it into the active
 bank. Offsets are given within the bank (0x0100 + offset for staging, 0x0200 +
 offset for active). The bank holds the words at offsets 0x00 to 0x3C and
-0x80. Offsets 0x40 to 0x7C and 0x84 to 0xFC of the staging bank are
+0x80 to 0x88. Offsets 0x40 to 0x7C and 0x8C to 0xFC of the staging bank are
 unmapped, and so are those of the active bank apart from ``EPOCH`` at
 0x0240.
 
@@ -473,6 +479,16 @@ unmapped, and so are those of the active bank apart from ``EPOCH`` at
      - 6
      - [3:0] SHIFT k, 0 to 15, of the frequency average held for corrected
        pairs (see "Laser correction").
+   * - 0x84
+     - ``DECIMATE_PAIRS``
+     - 1
+     - [8:0] M, 1 to 256, grid pairs per output period (see "Output
+       decimation").
+   * - 0x88
+     - ``DECIMATE_BINS``
+     - 1
+     - [4:0] K, 1, 2, 4, 8 or 16, gauge products summed into one output.
+       S takes 1 only.
 
 The meaning of the loop fields is fixed in the pages of mth_carrier and
 mth_timing, and that of ``LASER`` in the page of mth_laser and in "Laser
@@ -507,9 +523,10 @@ commit. A write of 1 while ``PENDING`` reads 1 has no effect.
    * - 7
      - ``UNWRAP.SHIFT`` in range when HIGHPASS is set.
    * - 8
-     - The frame fits one slot: 32 + 4 * outputs + 4 (the trailer) at most
-       4096 * ``RING_SLOT_PAGES`` bytes. In D the outputs are
-       fibers * (``BINS`` - ``GAUGE``). In S they are the sum of
+     - The frame fits one slot: 32 + 4 * outputs + 4 * T at most
+       4096 * ``RING_SLOT_PAGES`` bytes, where T is the number of trailer
+       words (1, or 2 when M is above 1). In D the outputs are
+       fibers * floor((``BINS`` - ``GAUGE``) / K). In S they are the sum of
        ``SENSORS[f]`` over the fibers that the staging bank enables.
    * - 9
      - ``MOD_DELAY`` + 8 * W + ``BURST_LATENCY`` (96) at most
@@ -523,6 +540,11 @@ commit. A write of 1 while ``PENDING`` reads 1 has no effect.
        because fiber 7's lane is the aux lane.
    * - 12
      - ``LASER.BANDWIDTH`` from 2 to 14.
+   * - 13
+     - ``DECIMATE_PAIRS`` from 1 to 256.
+   * - 14
+     - ``DECIMATE_BINS`` one of 1, 2, 4, 8 and 16, and in D ``BINS`` -
+       ``GAUGE`` at least K. In S, ``DECIMATE_BINS`` of 1.
 
 A pending commit is applied at the next pair boundary, or at once while
 ``STATUS.RUNNING`` is 0. No shot is launched while RUNNING is 0 (ENABLE is 0,
@@ -530,7 +552,9 @@ or the block waits for its origin PPS), so a stopped block applies a commit
 at once and clears ``PENDING`` as soon as nothing of the previous epoch is in
 flight. Applying copies the staging bank into the active bank
 and increments the epoch. It also increments the layout epoch when ``BINS``,
-``BIN_OFFSET``, ``GAUGE`` or ``FIBERS`` differ from the previous active value.
+``BIN_OFFSET``, ``GAUGE``, ``FIBERS``, ``DECIMATE_PAIRS`` or
+``DECIMATE_BINS`` differ from the previous active value, or when
+``UNWRAP.ACCUMULATE`` differs while the new ``DECIMATE_PAIRS`` is above 1.
 ``PENDING`` then reads 1 until the last shot launched under the previous epoch
 has left mth_phase (in S, until the sensor walk of its pair has ended), and
 reads 0 from the clock after that, at the earliest
@@ -599,8 +623,10 @@ Event 13 is not a drop. It is raised at the end of the B window of a pair
 whose correction is enabled and degraded, whether or not the pair is
 discarded for another cause. A discarded pair is counted exactly once. Where several causes hold, the one
 with the lowest event number among 4 to 9 is counted. Every complete pair that
-is not discarded yields exactly one published frame, in pair order, or
-increments exactly one of the counters 10 to 12. An A is counted as abandoned
+is not discarded and ends its output period (see "Output decimation") yields
+exactly one published frame, in pair order, or increments exactly one of the
+counters 10 to 12. Other pairs give no frame. With ``DECIMATE_PAIRS`` of 1
+every pair ends its period. An A is counted as abandoned
 (event 9) when the next shot is not its B. An A after which no shot is
 launched at all, because ENABLE was cleared, is not counted.
 
@@ -653,8 +679,11 @@ the lower word of a beat first.
    * - 0
      - [63:48]
      - Flags: [0] initialization pair, [1] a PPS check failed, [2] a
-       reference fault, [3] ACCUMULATE, [4] HIGHPASS. Bits 1 and 2 cover the
-       clocks from the pair boundary of the pair up to its B launch.
+       reference fault, [3] ACCUMULATE, [4] HIGHPASS, [6] two trailer words
+       (``DECIMATE_PAIRS`` above 1). Bits 1 and 2 cover the clocks from the
+       pair boundary of the pair up to its B launch. With two trailer words
+       bits 0, 1, 2 and 5 are set when they hold for any kept pair of the
+       frame's span (see "Output decimation").
    * - 1
      - [31:0]
      - Tick count of the A launch.
@@ -688,9 +717,10 @@ the lower word of a beat first.
      - [63:48]
      - Imaginary part.
 
-In D the body holds fibers * (``BINS`` - ``GAUGE``) words, bin-major: for
-each bin b from 0, one word per enabled fiber in ascending order. A body word
-is:
+In D the body holds fibers * floor((``BINS`` - ``GAUGE``) / K) words,
+output-major: for each output j from 0, one word per enabled fiber in
+ascending order. Output j sums the gauge products of bins jK to jK + K - 1
+(K of ``DECIMATE_BINS``, so with K of 1 output j is bin j). A body word is:
 
 .. list-table::
    :header-rows: 1
@@ -720,7 +750,9 @@ whatever the unwrap mode.
 The trailer word follows the last body word (the header, in a frame
 without outputs). It belongs to the frame's own pair and is written once
 that pair's verdict is known at the end of its B window, so a frame without
-outputs waits for it. It carries the laser correction's verdict of the pair:
+outputs waits for it. With ``DECIMATE_PAIRS`` above 1 the trailer is two
+words, described in "Output decimation". The single trailer word carries
+the laser correction's verdict of the pair:
 
 .. list-table::
    :header-rows: 1
@@ -752,6 +784,157 @@ Each burst is 256 bytes: 32 beats, INCR, size 8 bytes, ID 0, all strobes
 set, ``AWCACHE`` 0011, ``AWPROT`` 000, ``AWLOCK`` 0, ``AWQOS`` 0. At most
 eight bursts are outstanding. A burst's address is issued only once all its
 data are in the FIFO, and its data follow the address order.
+
+Output decimation
+-----------------
+
+Output decimation cuts the frame rate (temporal, both variants) and the
+frame size (spatial, D only). It adds no per-output state. With
+``DECIMATE_PAIRS`` and ``DECIMATE_BINS`` both 1 every frame is as in
+release 1.2.
+
+Periods
+~~~~~~~
+
+Pairs are grouped into output periods of M consecutive grid pairs, M being
+``DECIMATE_PAIRS`` of the pair's bank. Pair p (its pair number, counted from
+the origin) has the period index p mod M and ends its period when p mod M is
+M - 1. The pair that ends a period is its emitting pair. Periods are counted
+from the origin, so blocks that take the same origin decimate in step, and
+every origin (ENABLE rising, a resync) starts a new count.
+
+A kept pair is a complete pair that is not discarded, one for which mth_pair
+forms a frame header. Every kept pair updates the unwrap state, as without
+decimation, because the previous phase of an output must follow every pair.
+Only a kept emitting pair gives a frame. It is the closing pair of its span,
+and the span of its frame is the grid pairs after the previous closing pair
+up to the frame's own pair. After reset, and at every origin, the span
+starts at pair 0.
+
+Temporal decimation
+~~~~~~~~~~~~~~~~~~~
+
+With M above 1 the 24-bit accumulator a of each output works as follows, d
+being the increment of the unwrap arithmetic (unit page of mth_unwrap):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Pair that does not end its period
+     - Emitting pair
+   * - Increment (``ACCUMULATE`` 0)
+     - a' = (a + d) mod 2^24, no leak.
+     - Word [23:0] is (a + d) mod 2^24, and a' = 0.
+   * - Accumulate (``ACCUMULATE`` 1)
+     - a' as with M of 1, with the leak when ``HIGHPASS`` is set.
+     - Word [23:0] is a', as with M of 1.
+
+In increment mode a is therefore the sum of the increments over the span,
+the period's boxcar, and ``HIGHPASS`` has no effect. At M of 256 the boxcar
+stays within 2^21. The frame counter f of the high-pass dither counts every
+kept pair. An initialization pair stores p' = x and a' = 0, and gives the
+word [23:0] of 0 when it emits. A frame whose span holds an initialization
+pair has flag bit 0 set.
+
+A discarded pair adds nothing, and the next kept pair's increment spans it,
+so no phase is lost. When the emitting pair is not kept (a discarded pair, a
+B without its A, a skipped grid point), the period gives no frame. Its sums
+carry on, and the next closing pair's frame covers both periods. A kept
+emitting pair whose frame is dropped (events 10 and 11) or not published
+(event 12) still closes its span and clears the boxcar, so that period is
+lost and counted once.
+
+Trailer of a decimated frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With M above 1 the frame ends with two trailer words, the second after the
+first. The laser verdict of a pair is issued at the end of its B window,
+for every launched B. The verdicts of a span are those issued after the
+verdict of the previous closing pair, up to and including the verdict of the
+frame's own pair. Verdicts issued before an origin and after the last
+closing pair are counted in the first span after the origin.
+
+The first word has the layout of the single trailer word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - ENABLED of the frame's own pair.
+   * - [1]
+     - APPLIED of the frame's own pair.
+   * - [2]
+     - DEGRADED of any verdict of the span.
+   * - [3]
+     - LOCK_LOST of any verdict of the span.
+   * - [15:4]
+     - Skipped aux chips in the A windows of the span's verdicts, summed,
+       saturating at 4,095.
+   * - [27:16]
+     - The same for the B windows.
+   * - [31:28]
+     - 0.
+
+The second word counts the span:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [11:0]
+     - PAIRS, the grid pairs of the span (the frame's pair number plus one,
+       minus the number of the span's first pair), saturating at 4,095.
+   * - [21:12]
+     - Verdicts of the span with APPLIED set, saturating at 1,023.
+   * - [31:22]
+     - Verdicts of the span with DEGRADED set, saturating at 1,023.
+
+Spatial decimation
+~~~~~~~~~~~~~~~~~~
+
+In D, output j of a fiber sums the gauge products of bins jK to jK + K - 1
+of that fiber, K being ``DECIMATE_BINS``. A fiber gives
+floor((``BINS`` - ``GAUGE``) / K) outputs, and the products left over at
+the end are dropped. The sum is taken after the X and Y sum z and before the
+vectoring CORDIC, with the arithmetic of the mth_phase page. The running
+sum w of a group starts as z of its first bin, with exponent E0. Each later
+z of the group is added to w at the larger exponent, the operand with the
+smaller exponent rounded to it as in the X and Y sum (nothing is rounded
+when the exponents are equal, and w counts as X). w has 36 bits, which hold
+16 sums of z without overflow. w is then normalized in place of z, and the
+phase, magnitude and fade flag are those of the sum. With K of 1, w is z.
+The unwrap state, the body words and the fade flag follow the decimated
+outputs, whose index counts them in stream order.
+
+The accuracy bound of "Invariants and accuracy" applies to decimated outputs
+against the double-precision model of the same sum, and the magnitude that
+selects them is the modulus of that model's sum. S sensors are distinct, so
+S has no spatial decimation.
+
+Error cases
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Emitting pair discarded or skipped, or a B without its A at it.
+     - No frame. The sums and the span carry into the next period's frame.
+   * - Ring full or previous frame awaiting responses at an emitting pair.
+     - Frame dropped and counted (event 10). The boxcar was cleared, so the
+       period is lost and counted once.
+   * - Commit that changes M, K, or ``ACCUMULATE`` while M is above 1.
+     - New layout epoch. The first kept pair under it initializes.
+   * - Resync or ENABLE in mid-period.
+     - Periods restart with the origin. The boxcar carries into the first
+       frame after it, unless ENABLE rising re-initializes.
+   * - Reset in mid-period.
+     - Everything restarts as after any reset.
 
 S tables
 --------

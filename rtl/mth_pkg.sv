@@ -6,9 +6,9 @@ package mth_pkg;
     VARIANT_S = 1'b1
   } variant_e;
 
-  // release 1.2, read through VERSION as a major and a minor byte
+  // release 1.3, read through VERSION as a major and a minor byte
   localparam int RELEASE_MAJOR = 1;
-  localparam int RELEASE_MINOR = 2;
+  localparam int RELEASE_MINOR = 3;
   localparam int RELEASE_FIELD_W = 8;
 
   // converter side
@@ -106,6 +106,17 @@ package mth_pkg;
   localparam int LASER_AVERAGE_W = 4;
   localparam int LASER_AVERAGE_FRAC = 15;
   localparam int LASER_AVERAGE_COUNT_W = 16;
+
+  // output decimation
+  localparam int DECIMATE_PAIRS_W = 9;
+  localparam int DECIMATE_PAIRS_MAX = 256;
+  localparam int PERIOD_INDEX_W = 8;
+  localparam int DECIMATE_BINS_W = 5;
+  localparam int DECIMATE_BINS_MAX = 16;
+  localparam int DECIMATE_BINS_LOG2_W = 3;
+  localparam int SPAN_PAIRS_W = 12;
+  localparam int SPAN_COUNT_W = 10;
+  localparam int FLAG_TWO_TRAILERS = 6;
 
   // converter lane of the aux interferometer
   function automatic int aux_lane(variant_e variant);
@@ -283,6 +294,8 @@ package mth_pkg;
     logic [LASER_GAIN_W-1:0] laser_gain;
     logic [AUX_MIN_W-1:0]   aux_min;
     logic [LASER_AVERAGE_W-1:0] laser_average;
+    logic [DECIMATE_PAIRS_W-1:0] decimate_pairs;
+    logic [DECIMATE_BINS_W-1:0] decimate_bins;
   } cfg_t;
 
   // grid fields, taken at the origin PPS only
@@ -309,6 +322,8 @@ package mth_pkg;
     logic [FREQ_W-1:0]  held_freq;
     logic               unlocked;
     logic               laser_apply;
+    logic [PERIOD_INDEX_W-1:0] period_index;
+    logic               period_end;
     cfg_t               cfg;
   } shot_t;
 
@@ -324,6 +339,8 @@ package mth_pkg;
     logic                 accumulate;
     logic                 highpass;
     logic [3:0]           highpass_shift;
+    logic                 emit;
+    logic [DECIMATE_BINS_W-1:0] decimate_bins;
   } frame_ctx_t;
 
   // frame context of a record, limited to the fibers of the variant
@@ -340,6 +357,8 @@ package mth_pkg;
     frame.accumulate = record.cfg.accumulate;
     frame.highpass = record.cfg.highpass;
     frame.highpass_shift = record.cfg.highpass_shift;
+    frame.emit = record.period_end;
+    frame.decimate_bins = record.cfg.decimate_bins;
     return frame;
   endfunction
 
@@ -369,6 +388,7 @@ package mth_pkg;
     logic [ANGLE_W-1:0]  phase_b;
     logic [PHASOR_W-1:0] phasor_re;
     logic [PHASOR_W-1:0] phasor_im;
+    logic [SPAN_PAIRS_W-1:0] span_pairs;
   } header_t;
 
   // verdict of the laser correction over a pair, the frame's trailer word
@@ -381,6 +401,13 @@ package mth_pkg;
     logic                    applied;
     logic                    enabled;
   } trailer_t;
+
+  // second trailer word of a decimated frame, counted over its span
+  typedef struct packed {
+    logic [SPAN_COUNT_W-1:0] degraded_pairs;
+    logic [SPAN_COUNT_W-1:0] applied_pairs;
+    logic [SPAN_PAIRS_W-1:0] pairs;
+  } span_t;
 
   // live state of the laser tracker
   typedef struct packed {

@@ -180,6 +180,8 @@ module mth_regs
     bank.laser_gain = LASER_GAIN_W'(LASER_GAIN_ONE);
     bank.aux_min = AUX_MIN_W'(64);
     bank.laser_average = LASER_AVERAGE_RESET;
+    bank.decimate_pairs = DECIMATE_PAIRS_W'(1);
+    bank.decimate_bins = DECIMATE_BINS_W'(1);
     return bank;
   endfunction
 

@@ -19,12 +19,12 @@ inline const std::vector<Field> CFG_FIELDS = {
     {"jump_tolerance", 8},  {"miss_limit", 4},       {"energy_min", 16},     {"peak_min", 16},
     {"clip_max", 10},       {"carrier_kp", 4},       {"carrier_ki", 4},      {"timing_gain", 4},
     {"timing_hysteresis", 3}, {"laser_enable", 1},   {"laser_bandwidth", 4}, {"laser_gain", 12},
-    {"aux_min", 12},        {"laser_average", 4}};
+    {"aux_min", 12},        {"laser_average", 4},   {"decimate_pairs", 9},  {"decimate_bins", 5}};
 
 inline const std::vector<Field> SHOT_FIELDS = {
     {"pps_failed", 1},   {"ref_failed", 1},  {"shot", 32},      {"pair", 32},   {"code_b", 1},
     {"launch_time", 64}, {"held_delay", 16}, {"held_freq", 24}, {"unlocked", 1},
-    {"laser_apply", 1}};
+    {"laser_apply", 1},  {"period_index", 8}, {"period_end", 1}};
 
 inline int total_width(const std::vector<Field> &fields) {
   int width = 0;
