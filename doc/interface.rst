@@ -850,7 +850,8 @@ Trailer of a decimated frame
 
 With M above 1 the frame ends with two trailer words, the second after the
 first. The laser verdict of a pair is issued at the end of its B window,
-for every launched B. The verdicts of a span are those issued after the
+for every B launched after its own A (unit page of mth_laser), whether or
+not the pair is kept. The verdicts of a span are those issued after the
 verdict of the previous closing pair, up to and including the verdict of the
 frame's own pair. Verdicts issued before an origin and after the last
 closing pair are counted in the first span after the origin.
