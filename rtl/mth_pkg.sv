@@ -340,6 +340,7 @@ package mth_pkg;
     logic                 highpass;
     logic [3:0]           highpass_shift;
     logic                 emit;
+    logic                 decimate_pairs;
     logic [DECIMATE_BINS_W-1:0] decimate_bins;
   } frame_ctx_t;
 
@@ -358,6 +359,7 @@ package mth_pkg;
     frame.highpass = record.cfg.highpass;
     frame.highpass_shift = record.cfg.highpass_shift;
     frame.emit = record.period_end;
+    frame.decimate_pairs = record.cfg.decimate_pairs > DECIMATE_PAIRS_W'(1);
     frame.decimate_bins = record.cfg.decimate_bins;
     return frame;
   endfunction
