@@ -136,6 +136,7 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
        carries the first clock of chip 0. ``o_shot`` changes in that clock
        and holds until the next launch. ``o_pair_boundary`` is high for one
        clock at every even grid point, at least 8 clocks before its launch.
+       The record of a B carries the period fields of its pair.
    * - mth_regs
      - mth_timebase and others
      - ``o_cfg`` is the active bank. It changes only in the clock after a pair
@@ -181,7 +182,8 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
    * - mth_laser
      - mth_dma, mth_regs
      - The verdict of the latest pair and the shot number of its B, held
-       until the next verdict. ``o_degraded`` is event 13. The tracker status is read
+       until the next verdict, and ``o_verdict_valid`` for one clock when a
+       new verdict is presented. ``o_degraded`` is event 13. The tracker status is read
        live through the registers.
    * - mth_carrier
      - mth_pair
@@ -208,15 +210,17 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
      - mth_dma
      - ``o_header_valid`` is high for one clock before the first bin of a
        frame leaves mth_pair, with the header less the fields that mth_dma
-       fills.
+       fills, for kept pairs that end their output period only.
    * - mth_phase
      - mth_unwrap, mth_regs
-     - One output per fiber bin (D) or sensor (S), first and last flags, the
-       context handed on. ``o_shot_done`` repeats ``o_shot_end`` once the last
+     - One output per group of K gauge products of a fiber (D) or per sensor
+       (S), for every kept pair, first and last flags, the context handed
+       on. ``o_shot_done`` repeats ``o_shot_end`` once the last
        output of that shot has left the unit.
    * - mth_unwrap
      - mth_dma
-     - One 32-bit body word per output, first and last flags.
+     - One 32-bit body word per output, first and last flags, for the
+       frames of emitting pairs only.
    * - all
      - mth_regs
      - Each unit drives only its own bits of a ``logic [EV_COUNT-1:0]`` event
@@ -333,6 +337,36 @@ Shared blocks
        half-turn pre-rotation into the range the stages converge over. Used
        by mth_carrier, by mth_derot without the pre-rotation and by the
        vectoring path of mth_phase.
+
+Output decimation
+-----------------
+
+Temporal decimation is placed where each quantity already lives. The
+timebase knows the pair number and the bank of every pair, so it forms the
+period fields. A remainder by M is a serial shift and subtract of about 40
+clocks. It starts at the pair boundary and is ready long before the B
+launch of any pair that can be kept (a kept pair has its A, so its B is at
+least 8 * (``ROUND_TRIP`` + N + ``GUARD``) clocks later). The fields
+therefore ride in the record of the B, which is the record that mth_pair's
+rules, mth_phase and mth_unwrap read for the frame.
+
+mth_pair's rules see every pair and decide which are kept. They hold back
+the header of a kept pair that does not end its period, OR the header flags
+over the span and count its grid pairs. mth_unwrap updates every output at
+every kept pair and emits words only for emitting pairs, so the boxcar
+needs no state beyond the 24-bit accumulator. The laser verdicts of a span
+arrive after the headers in D and before them in S, so mth_dma sums them
+itself and closes a span when both the header and the verdict of its pair
+have arrived. The next verdict is at least two grid periods later, so one
+set of sums is enough.
+
+Spatial decimation sits in mth_phase between the X and Y sum and the
+vectoring CORDIC, where the products are still complex. One running sum per
+fiber is enough because products arrive fiber-interleaved in bin order. The
+sum widens by at most 4 bits, and the normalization before the CORDIC
+already accepts any width, so the CORDIC and everything after it are
+unchanged. Neither kind of decimation adds per-bin state, so the D state
+stays at 87.75 macro bits per fiber bin.
 
 Budgets
 -------
