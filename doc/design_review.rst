@@ -409,3 +409,39 @@ laser findings are L15 to L17.
        2^k updates. Those pairs are DEGRADED and counted.
      - ``refpath_average_shift``, ``refpath_average_count`` (unit),
        ``top_laser_settle``, ``top_s_laser_frames``, ``port_settled`` (top)
+
+Output decimation
+-----------------
+
+The plan of output decimation was reviewed in the same review as the laser
+correction's second round. The review's E1 and E6 concern it and keep their
+ids here. Its E2 to E5 concern event triggers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A change of spatial decimation alone does not re-initialize.
+       Committing K = 4 over K = 1 makes output 50 the sum of products 200 to
+       203, compared with the stored phase of bin 50, so every accumulator
+       takes a random offset for good.
+     - Serious
+     - ``DECIMATE_BINS`` and ``DECIMATE_PAIRS`` are layout fields, and so is
+       ``UNWRAP.ACCUMULATE`` while M is above 1, because the accumulator
+       field then holds the boxcar.
+     - ``regs_decimate_layout`` (unit), ``top_decimate_bins_commit`` (top)
+   * - E6
+     - The decimated trailer does not fit one word. At M = 256 the pair
+       counts and the skip sums need 44 bits.
+     - Minor
+     - A second trailer word when M is above 1, with the grid pairs of the
+       span and the counts of applied and degraded pairs. Commit check 8
+       counts both words.
+     - ``dma_trailer_span`` (unit), ``top_decimate_pairs_256``,
+       ``top_s_decimate`` (top)
