@@ -527,7 +527,9 @@ commit. A write of 1 while ``PENDING`` reads 1 has no effect.
        4096 * ``RING_SLOT_PAGES`` bytes, where T is the number of trailer
        words (1, or 2 when M is above 1). In D the outputs are
        fibers * floor((``BINS`` - ``GAUGE``) / K). In S they are the sum of
-       ``SENSORS[f]`` over the fibers that the staging bank enables.
+       ``SENSORS[f]`` over the fibers that the staging bank enables. The
+       check takes the written K as it is, any value from 1 to 31, and
+       counts no outputs for K of 0, so that check 14 names a bad K.
    * - 9
      - ``MOD_DELAY`` + 8 * W + ``BURST_LATENCY`` (96) at most
        8 * (``ROUND_TRIP`` + ``GUARD``), where W is the larger of the two
