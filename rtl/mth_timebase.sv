@@ -255,21 +255,102 @@ module mth_timebase
 
   assign o_pair_boundary = point && !point_index[0];
 
+  // output period of the pair, p mod M by shift and subtract from the top bit of p
+  localparam int PAIR_W = SHOT_W - 1;
+  localparam int PERIOD_STEP_W = $clog2(PAIR_W + 1);
+
+  typedef enum logic [1:0] {
+    PERIOD_IDLE,
+    PERIOD_LOAD,
+    PERIOD_SHIFT,
+    PERIOD_END
+  } period_state_e;
+
+  period_state_e                        period_state_r;
+  logic          [   PERIOD_STEP_W-1:0] period_steps_r;
+  logic                                 period_ready_r;
+  logic          [          PAIR_W-1:0] period_pair_r;
+  logic          [DECIMATE_PAIRS_W-1:0] period_divisor_r;
+  logic          [DECIMATE_PAIRS_W-1:0] period_last_r;
+  logic          [  PERIOD_INDEX_W-1:0] period_rest_r;
+  logic                                 period_end_r;
+  logic          [DECIMATE_PAIRS_W-1:0] period_trial;
+  logic          [  DECIMATE_PAIRS_W:0] period_difference;
+  logic          [  PERIOD_INDEX_W-1:0] period_rest_nxt;
+
+  // the rest stays below M, so a trial of 2 * rest + 1 fits the width of M
+  assign period_trial = {period_rest_r, period_pair_r[PAIR_W-1]};
+  assign period_difference = {1'b0, period_trial} - {1'b0, period_divisor_r};
+  assign period_rest_nxt = period_difference[DECIMATE_PAIRS_W] ? period_trial[PERIOD_INDEX_W-1:0]
+      : period_difference[PERIOD_INDEX_W-1:0];
+
+  // every boundary restarts, and the bank applied there is read one clock later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      period_state_r <= PERIOD_IDLE;
+      period_steps_r <= '0;
+      period_ready_r <= 1'b0;
+    end else if (o_pair_boundary) begin
+      period_state_r <= PERIOD_LOAD;
+      period_ready_r <= 1'b0;
+    end else begin
+      case (period_state_r)
+        PERIOD_LOAD: begin
+          period_state_r <= PERIOD_SHIFT;
+          period_steps_r <= PERIOD_STEP_W'(PAIR_W - 1);
+        end
+        PERIOD_SHIFT: begin
+          period_steps_r <= period_steps_r - 1'b1;
+          if (period_steps_r == '0) begin
+            period_state_r <= PERIOD_END;
+          end
+        end
+        PERIOD_END: begin
+          period_state_r <= PERIOD_IDLE;
+          period_ready_r <= 1'b1;
+        end
+        default: begin
+          period_state_r <= PERIOD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_pair_boundary) begin
+      period_pair_r <= point_index[SHOT_W-1:1];
+    end else if (period_state_r == PERIOD_SHIFT) begin
+      period_pair_r <= period_pair_r << 1;
+    end
+    if (period_state_r == PERIOD_LOAD) begin
+      period_divisor_r <= i_cfg.decimate_pairs;
+      period_last_r <= i_cfg.decimate_pairs - 1'b1;
+      period_rest_r <= '0;
+    end else if (period_state_r == PERIOD_SHIFT) begin
+      period_rest_r <= period_rest_nxt;
+    end
+    if (period_state_r == PERIOD_END) begin
+      period_end_r <= ({1'b0, period_rest_r} == period_last_r);
+    end
+  end
+
   // launch decision, two clocks after the point so that a bank applied there is used
-  logic               decide_valid_r [2];
-  logic               decide_first_r [2];
-  logic [ SHOT_W-1:0] decide_index_r [2];
-  logic [ SPAN_W-1:0] span_r;
-  logic [SINCE_W-1:0] since_r;
-  logic               launch_armed_r;
-  logic [       15:0] launch_left_r;
-  logic [ SHOT_W-1:0] launch_index_r;
-  logic               launch_r;
-  logic               skip_event_r;
-  logic [SINCE_W-1:0] span_limit;
-  logic               skip;
-  logic               go;
-  logic               fire;
+  logic                      decide_valid_r        [2];
+  logic                      decide_first_r        [2];
+  logic [        SHOT_W-1:0] decide_index_r        [2];
+  logic [        SPAN_W-1:0] span_r;
+  logic [       SINCE_W-1:0] since_r;
+  logic                      launch_armed_r;
+  logic [              15:0] launch_left_r;
+  logic [        SHOT_W-1:0] launch_index_r;
+  logic [PERIOD_INDEX_W-1:0] launch_period_index_r;
+  logic                      launch_period_end_r;
+  logic                      launch_r;
+  logic                      skip_event_r;
+  logic [       SINCE_W-1:0] span_limit;
+  logic                      skip;
+  logic                      go;
+  logic                      fire;
 
   // the point lies 2 clocks before the decision, so the limit carries +2
   assign span_limit = {span_r, CHIP_SAMPLES_LOG2'(2)};
@@ -310,8 +391,10 @@ module mth_timebase
     decide_index_r[1] <= decide_index_r[0];
     span_r <= SPAN_W'(i_cfg.round_trip) + (SPAN_W'(1) << i_cfg.code_log2) + SPAN_W'(i_cfg.guard);
     if (go) begin
-      launch_left_r  <= delay_less_r;
+      launch_left_r <= delay_less_r;
       launch_index_r <= decide_index_r[1];
+      launch_period_index_r <= decide_index_r[1][0] ? period_rest_r : '0;
+      launch_period_end_r <= decide_index_r[1][0] && period_ready_r && period_end_r;
     end else begin
       launch_left_r <= launch_left_r - 1'b1;
     end
@@ -387,6 +470,8 @@ module mth_timebase
       shot_r.cfg <= i_cfg;
       shot_r.pps_failed <= pps_failed_r || lock_fail;
       shot_r.ref_failed <= ref_failed_r || ref_fault_event;
+      shot_r.period_index <= launch_period_index_r;
+      shot_r.period_end <= launch_period_end_r;
       if (take_loops) begin
         shot_r.held_delay  <= i_track_delay;
         shot_r.held_freq   <= apply ? i_freq_average : i_track_freq;
@@ -524,6 +609,33 @@ module mth_timebase
     o_launch && o_shot.code_b && !check_with_a |-> !o_shot.laser_apply)
   else $error("mth_timebase: APPLIED set for a B without its A");
 
+  // period fields, against the divisor and readiness seen when the launch was decided
+  logic                        check_period_ready_r;
+  logic [DECIMATE_PAIRS_W-1:0] check_period_divisor_r;
+  logic [          SHOT_W-1:0] check_period_index;
+
+  always_ff @(posedge i_clk) begin
+    if (go) begin
+      check_period_ready_r   <= period_ready_r;
+      check_period_divisor_r <= period_divisor_r;
+    end
+  end
+
+  assign check_period_index = o_shot.pair % SHOT_W'(check_period_divisor_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && !o_shot.code_b |-> o_shot.period_index == '0 && !o_shot.period_end)
+  else $error("mth_timebase: period fields set in the record of an A");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && o_shot.code_b && check_with_a |-> check_period_ready_r)
+  else $error("mth_timebase: period of the pair not ready at its B launch");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && o_shot.code_b && check_period_ready_r && check_period_divisor_r != '0
+      && check_period_divisor_r <= DECIMATE_PAIRS_W'(DECIMATE_PAIRS_MAX)
+      |-> SHOT_W'(o_shot.period_index) == check_period_index
+      && o_shot.period_end == (check_period_index == SHOT_W'(check_period_divisor_r - 1'b1)))
+  else $error("mth_timebase: period fields of a B differ from its pair number modulo M");
+
   // cover points, registered first since the simulator samples input terms late
   logic cover_pps_one_early_r;
   logic cover_pps_one_late_r;
@@ -537,6 +649,7 @@ module mth_timebase
   logic cover_seconds_set_at_wrap_r;
   logic cover_b_without_a_r;
   logic cover_laser_applied_r;
+  logic cover_period_end_decimated_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -552,6 +665,7 @@ module mth_timebase
       cover_seconds_set_at_wrap_r <= 1'b0;
       cover_b_without_a_r <= 1'b0;
       cover_laser_applied_r <= 1'b0;
+      cover_period_end_decimated_r <= 1'b0;
     end else begin
       cover_pps_one_early_r <= lock_fail && pps_edge && tick_last;
       cover_pps_one_late_r <= lock_fail && pps_edge && (ticks_r == TICKS_W'(1));
@@ -565,6 +679,8 @@ module mth_timebase
       cover_seconds_set_at_wrap_r <= tick_last && seconds_load && !origin;
       cover_b_without_a_r <= fire && launch_index_r[0] && take_loops;
       cover_laser_applied_r <= fire && apply;
+      cover_period_end_decimated_r <= fire && launch_period_end_r
+          && (period_divisor_r > DECIMATE_PAIRS_W'(1));
     end
   end
 
@@ -592,6 +708,8 @@ module mth_timebase
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_without_a_r);
   cover_laser_applied :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_laser_applied_r);
+  cover_period_end_decimated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_period_end_decimated_r);
 `endif
 
 endmodule
