@@ -110,15 +110,22 @@ module mth_pair_rules
     end
   end
 
+  logic closing;
+
+  // a kept pair closes its span when its B ends the output period
+  assign closing = keep_now && i_ctx.period_end;
+
   logic [EV_COUNT-1:0] events_r;
   logic [EV_COUNT-1:0] events_later_r;
   logic                keep_r;
+  logic                kept_r;
   logic                header_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= 1'b0;
       keep_r <= 1'b0;
+      kept_r <= 1'b0;
       header_valid_r <= 1'b0;
       events_r <= '0;
       events_later_r <= '0;
@@ -131,7 +138,8 @@ module mth_pair_rules
       if (i_shot_start) begin
         keep_r <= start_b && keep_now;
       end
-      header_valid_r <= start_b && keep_now;
+      kept_r <= start_b && keep_now;
+      header_valid_r <= start_b && closing;
       events_r <= events_now | events_later_r;
       events_later_r <= events_later;
     end
@@ -159,14 +167,67 @@ module mth_pair_rules
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       layout_seen_r <= 1'b0;
-    end else if (header_valid_r) begin
+    end else if (kept_r) begin
       layout_seen_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (header_valid_r) begin
+    if (kept_r) begin
       layout_r <= i_ctx.cfg.layout_epoch;
+    end
+  end
+
+  // span of the frame, from the pair after the previous closing pair or from
+  // pair 0 of an origin
+  localparam logic [SPAN_PAIRS_W-1:0] SPAN_PAIRS_LAST = '1;
+
+  logic                    origin_shot;
+  logic [      SHOT_W-1:0] span_start_r;
+  logic [SPAN_PAIRS_W-1:0] span_pairs_r;
+  logic [      SHOT_W-1:0] span_length;
+
+  assign origin_shot = start_a && (i_ctx.pair == '0);
+  assign span_length = i_ctx.pair + 1'b1 - span_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_start_r <= '0;
+    end else if (origin_shot) begin
+      span_start_r <= '0;
+    end else if (start_b && closing) begin
+      span_start_r <= i_ctx.pair + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_b) begin
+      span_pairs_r <= (span_length > SHOT_W'(SPAN_PAIRS_LAST)) ? SPAN_PAIRS_LAST
+          : span_length[SPAN_PAIRS_W-1:0];
+    end
+  end
+
+  // flags 0, 1, 2 and 5 of the kept pairs of the span before its closing pair
+  localparam int SPAN_FLAGS = 4;
+
+  logic [SPAN_FLAGS-1:0] pair_flags;
+  logic [SPAN_FLAGS-1:0] span_flags_r;
+  logic [SPAN_FLAGS-1:0] frame_flags;
+  logic                  two_trailers;
+
+  assign pair_flags = {
+    (VARIANT == VARIANT_S) && i_overflow, i_ctx.ref_failed, i_ctx.pps_failed, initial_pair
+  };
+  assign two_trailers = i_ctx.cfg.decimate_pairs > DECIMATE_PAIRS_W'(1);
+  assign frame_flags = two_trailers ? (pair_flags | span_flags_r) : pair_flags;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_flags_r <= '0;
+    end else if (origin_shot || header_valid_r) begin
+      span_flags_r <= '0;
+    end else if (kept_r) begin
+      span_flags_r <= span_flags_r | pair_flags;
     end
   end
 
@@ -184,16 +245,41 @@ module mth_pair_rules
       end
     end
 
-    assign outputs_per_fiber = i_ctx.cfg.bin_count - 16'(i_ctx.cfg.gauge);
+    logic [                    15:0] products_per_fiber;
+    logic [DECIMATE_BINS_LOG2_W-1:0] bins_log2;
+    logic [                    15:0] outputs_sum;
+    logic [                    15:0] outputs_r;
 
+    // K is a power of two, so its highest set bit is log2 K
     always_comb begin
-      outputs = '0;
-      for (int fiber = 1; fiber <= FIBERS; fiber++) begin
-        if (fibers_enabled >= FIBER_COUNT_W'(fiber)) begin
-          outputs = outputs + outputs_per_fiber;
+      bins_log2 = '0;
+      for (int position = 0; position < DECIMATE_BINS_W; position++) begin
+        if (i_ctx.cfg.decimate_bins[position]) begin
+          bins_log2 = DECIMATE_BINS_LOG2_W'(position);
         end
       end
     end
+
+    assign products_per_fiber = i_ctx.cfg.bin_count - 16'(i_ctx.cfg.gauge);
+    assign outputs_per_fiber  = products_per_fiber >> bins_log2;
+
+    always_comb begin
+      outputs_sum = '0;
+      for (int fiber = 1; fiber <= FIBERS; fiber++) begin
+        if (fibers_enabled >= FIBER_COUNT_W'(fiber)) begin
+          outputs_sum = outputs_sum + outputs_per_fiber;
+        end
+      end
+    end
+
+    // the count is taken at the B start, a clock ahead of the header
+    always_ff @(posedge i_clk) begin
+      if (start_b) begin
+        outputs_r <= outputs_sum;
+      end
+    end
+
+    assign outputs = outputs_r;
 
     logic unused_s_inputs;
     assign unused_s_inputs = ^i_sensor_count;
@@ -225,12 +311,13 @@ module mth_pair_rules
   always_comb begin
     o_header = '0;
     o_header.pair = i_ctx.pair;
-    o_header.flags[0] = initial_pair;
-    o_header.flags[1] = i_ctx.pps_failed;
-    o_header.flags[2] = i_ctx.ref_failed;
+    o_header.flags[0] = frame_flags[0];
+    o_header.flags[1] = frame_flags[1];
+    o_header.flags[2] = frame_flags[2];
     o_header.flags[3] = i_ctx.cfg.accumulate;
     o_header.flags[4] = i_ctx.cfg.highpass;
-    o_header.flags[5] = (VARIANT == VARIANT_S) && i_overflow;
+    o_header.flags[5] = frame_flags[3];
+    o_header.flags[FLAG_TWO_TRAILERS] = two_trailers;
     o_header.outputs = outputs;
     o_header.launch_time = held_time_r;
     o_header.epoch = i_ctx.cfg.epoch;
@@ -241,10 +328,11 @@ module mth_pair_rules
     o_header.phase_b = i_burst.launch_phase;
     o_header.phasor_re = i_burst.phasor_re;
     o_header.phasor_im = i_burst.phasor_im;
+    o_header.span_pairs = span_pairs_r;
   end
 
   logic unused_ctx;
-  assign unused_ctx = ^{i_burst.freq, i_ctx.laser_apply, i_ctx.cfg};
+  assign unused_ctx = ^{i_burst.freq, i_ctx.laser_apply, i_ctx.period_index, i_ctx.cfg};
 
   assign o_keep = keep_r;
   assign o_header_valid = header_valid_r;
@@ -258,6 +346,20 @@ module mth_pair_rules
   else $error("mth_pair_rules: more than one count in one clock");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |=> !o_header_valid)
   else $error("mth_pair_rules: header longer than one clock");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_header_valid |-> kept_r && i_ctx.period_end)
+  else $error("mth_pair_rules: header of a pair that is not kept or does not end its period");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kept_r && i_ctx.period_end |-> o_header_valid)
+  else $error("mth_pair_rules: closing pair without a header");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_header_valid |-> o_header.span_pairs != '0)
+  else $error("mth_pair_rules: header with an empty span");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_header_valid && !o_header.flags[FLAG_TWO_TRAILERS] |-> frame_flags == pair_flags)
+  else $error("mth_pair_rules: flags of other pairs in a frame with one trailer word");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_header_valid |=> span_flags_r == '0)
+  else $error("mth_pair_rules: span flags kept past the closing pair");
 
   // cover points, registered first since the simulator samples input terms late
   logic cover_drop_missing_r;
@@ -270,6 +372,10 @@ module mth_pair_rules
   logic cover_b_after_epoch_change_r;
   logic cover_several_causes_r;
   logic cover_initial_pair_r;
+  logic cover_kept_not_closing_r;
+  logic cover_span_of_several_pairs_r;
+  logic cover_flags_from_span_r;
+  logic cover_origin_in_span_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -283,6 +389,10 @@ module mth_pair_rules
       cover_b_after_epoch_change_r <= 1'b0;
       cover_several_causes_r <= 1'b0;
       cover_initial_pair_r <= 1'b0;
+      cover_kept_not_closing_r <= 1'b0;
+      cover_span_of_several_pairs_r <= 1'b0;
+      cover_flags_from_span_r <= 1'b0;
+      cover_origin_in_span_r <= 1'b0;
     end else begin
       cover_drop_missing_r <= o_events[EV_MISSING];
       cover_drop_clipped_r <= o_events[EV_CLIPPED];
@@ -294,6 +404,10 @@ module mth_pair_rules
       cover_b_after_epoch_change_r <= start_b && same_pair && (held_next_shot_r == i_ctx.shot) && (held_epoch_r != i_ctx.cfg.epoch);
       cover_several_causes_r <= start_b && same_pair && both.missing && (both.clipped || both.jump || held_unlocked_r);
       cover_initial_pair_r <= header_valid_r && initial_pair;
+      cover_kept_not_closing_r <= kept_r && !header_valid_r;
+      cover_span_of_several_pairs_r <= header_valid_r && (span_pairs_r > SPAN_PAIRS_W'(1));
+      cover_flags_from_span_r <= header_valid_r && two_trailers && ((span_flags_r & ~pair_flags) != '0);
+      cover_origin_in_span_r <= origin_shot && (span_start_r != '0);
     end
   end
 
@@ -317,6 +431,14 @@ module mth_pair_rules
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_several_causes_r);
   cover_initial_pair :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_initial_pair_r);
+  cover_kept_not_closing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_kept_not_closing_r);
+  cover_span_of_several_pairs :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_span_of_several_pairs_r);
+  cover_flags_from_span :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_flags_from_span_r);
+  cover_origin_in_span :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_origin_in_span_r);
 `endif
 
 endmodule
