@@ -128,14 +128,15 @@ The record is loaded at the edge that starts the launch clock, so every
 input that it takes is sampled in the clock before ``o_launch`` is high
 (G + D - 1): ``i_cfg``, ``i_track_delay``, ``i_track_freq``,
 ``i_freq_average``, ``i_timing_locked``, ``i_laser_locked`` and
-``i_average_count``. An A sets APPLIED (``laser_apply``) when, in that
-clock, ``LASER.ENABLE`` of ``i_cfg`` is set, ``i_laser_locked`` is 1 and the
-average is settled (the value of ``o_laser_settled``). Its held frequency is
-``i_freq_average`` when APPLIED is set and ``i_track_freq`` otherwise, chosen
-in front of the record register from the same bit. A lock or settled
-change first seen in clock G + D - 1 therefore decides the pair, and one
-first seen in the launch clock G + D does not. mth_laser takes APPLIED from
-the record in the launch clock.
+``i_average_count``. Only the period fields are taken earlier, at the
+launch decision (see "Period of the pair"). An A sets APPLIED
+(``laser_apply``) when, in clock G + D - 1, ``LASER.ENABLE`` of ``i_cfg``
+is set, ``i_laser_locked`` is 1 and the average is settled (the value of
+``o_laser_settled``). Its held frequency is ``i_freq_average`` when APPLIED
+is set and ``i_track_freq`` otherwise, chosen in front of the record
+register from the same bit. A lock or settled change first seen in clock
+G + D - 1 therefore decides the pair, and one first seen in the launch clock
+G + D does not. mth_laser takes APPLIED from the record in the launch clock.
 
 A B whose previous launch was the A of the same pair number repeats the held
 delay, held frequency, unlocked bit and APPLIED of that A. Any other B (a B
@@ -145,6 +146,44 @@ skipped A point. Because the first point after an origin is an A and is
 never skipped, a B never follows an A of an earlier origin, and the pair
 number alone decides. The shot number of the first launch after reset is 0.
 The launch time is the time of the launch clock.
+
+Period of the pair
+------------------
+
+The period fields of a B record come from a serial remainder that restarts
+at every pair boundary, skipped or not. In the boundary clock G it takes the
+pair number p = k / 2, and in G + 1 it takes M (``DECIMATE_PAIRS``) from
+``i_cfg``, which is then the bank applied at that boundary. From G + 2 it
+shifts p in from its top bit, one bit per clock, and subtracts M from the
+partial remainder whenever the difference is not negative. After 31 steps
+the remainder is p mod M. PERIOD_END is formed in G + 33 by comparing it with
+M - 1, and the result is ready from G + 34 until the next boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - What happens
+   * - G
+     - Pair boundary, p taken and the result cleared.
+   * - G + 1
+     - M taken from ``i_cfg``.
+   * - G + 2 to G + 32
+     - One bit of p per clock, most significant first.
+   * - G + 33
+     - PERIOD_END compared.
+   * - G + 34
+     - Result ready.
+
+The launch decision of the B point copies the result next to the launch
+counter, and the record takes it at the launch. An A takes 0 in both fields.
+Because the copy is made at the decision, a ``GRID_LAUNCH_DELAY`` above the
+grid period still gives a B the fields of its own pair. A B that follows its
+A is decided at least 8 * (``ROUND_TRIP`` + N + ``GUARD``) clocks after its
+boundary, far beyond G + 34, and an assertion checks that the result is
+ready at every such launch. Only a ``GRID_PERIOD`` below 32 lets a B without
+its A be decided earlier. It then carries a partial remainder with
+PERIOD_END 0, and mth_pair discards it in any case.
 
 A RESYNC pulse or a low ``i_enable`` cancels the armed launch and the
 decisions in flight. Points from two clocks before that clock on are neither
