@@ -6,8 +6,9 @@ inside the bin window are quantized to a 24-bit block floating-point format
 and stored. The correlations of the following B shot are quantized the same
 way after rotation by the phasor that mth_carrier measured, and each one is
 added to the stored A sample of the same bin and lane. Only complete pairs
-that pass the pairing rules leave the unit, together with a frame header for
-mth_dma. Every shot, kept or not, is reported once on ``o_shot_end``.
+that pass the pairing rules leave the unit, and a kept pair that ends its
+output period also gives a frame header for mth_dma. Every shot, kept or
+not, is reported once on ``o_shot_end``.
 
 Ports
 -----
@@ -48,7 +49,7 @@ Ports
      - Frame context of the B shot, valid from ``o_first`` to ``o_last``.
    * - ``o_header_valid``, ``o_header``
      - 1, ``header_t``
-     - Frame header, one clock per kept pair.
+     - Frame header, one clock per closing pair.
    * - ``o_header_shot``
      - 32
      - Shot number of the B of the frame, valid with ``o_header_valid``.
@@ -240,9 +241,11 @@ and no burst result is kept.
 Header and context
 ------------------
 
+A kept pair closes its span when its B record has PERIOD_END set. Every kept
+pair streams its bins, and only a closing pair gives a header.
 ``o_header_valid`` is high for one clock, the clock after the first sample of
-a kept B, which is at least 12 clocks ahead of its first bin. ``o_header``
-is valid in that clock.
+the closing B, which is at least 12 clocks ahead of its first bin.
+``o_header`` is valid in that clock.
 
 .. list-table::
    :header-rows: 1
@@ -253,10 +256,13 @@ is valid in that clock.
      - Pair number of the B record.
    * - ``flags``
      - [0] initialization pair, [1] and [2] the failed-check bits of the B
-       record, [3] ``ACCUMULATE``, [4] ``HIGHPASS``.
+       record, [3] ``ACCUMULATE``, [4] ``HIGHPASS``, [5] mark overflow (S),
+       [6] ``DECIMATE_PAIRS`` above 1. With bit 6 set, bits 0, 1, 2 and 5
+       are ORed over the kept pairs of the span.
    * - ``outputs``
-     - In D (number of enabled fibers) * (``BINS`` - ``GAUGE``). In S the
-       sum of ``SENSORS[f]`` over the enabled fibers.
+     - In D (number of enabled fibers) * ((``BINS`` - ``GAUGE``) >> log2 K),
+       K being ``DECIMATE_BINS``. In S the sum of ``SENSORS[f]`` over the
+       enabled fibers.
    * - ``launch_time``
      - Launch time of the A.
    * - ``epoch``, ``layout_epoch``
@@ -270,13 +276,23 @@ is valid in that clock.
      - Launch phases of the A and B bursts.
    * - ``phasor_re``, ``phasor_im``
      - Phasor of the B burst.
+   * - ``span_pairs``
+     - Pair number + 1 - span start, saturating at 4,095.
 
 A pair is an initialization pair when it is the first kept pair after reset
 or when its layout epoch differs from that of the previous kept pair.
 
+The span start is 0 after reset and is set to 0 at the start of an A with
+pair number 0, which only an origin launches. After each closing pair it is
+that pair's number + 1. The flags of the kept pairs that do not close are
+ORed into a 4-bit register, which is cleared at a closing pair and at an
+A of pair 0. The output count and the span length are taken at the start
+of the B, a clock ahead of the header.
+
 ``o_ctx`` is built from the B record: shot number, epoch, layout epoch,
 ``BINS``, ``GAUGE``, ``FIBERS`` (limited to the fibers of the variant),
-``FADE`` and the ``UNWRAP`` fields. It follows ``i_ctx`` and holds from
+``FADE``, the ``UNWRAP`` fields, ``DECIMATE_BINS``, whether
+``DECIMATE_PAIRS`` is above 1, and PERIOD_END as ``emit``. It follows ``i_ctx`` and holds from
 ``o_first`` to ``o_last``.
 
 Timing
@@ -318,7 +334,7 @@ A store sequence, and in S the bitmap lookup and the mark counts.
    * - mth_pair_sum
      - Expansion of the A and B samples and their sum.
    * - mth_pair_rules
-     - Pairing rules, header and drop counts.
+     - Pairing rules, spans, header and drop counts.
 
 The window block gives the current sample's shot start, window test, lane
 position and window bin (lag minus ``BIN_OFFSET``) in the clock of
@@ -479,7 +495,7 @@ clock in which it was on ``i_valid``. ``o_valid`` can be high in every
 clock while every enabled fiber has adjacent marks. ``o_shot_end``, and
 ``o_walk`` for a kept B, come as in D, in the clock after the window's last
 sample would be on ``o_valid``. The header comes in the clock after the
-first sample of a kept B, as in D, with its output count summed at the shot
+first sample of a closing B, as in D, with its output count summed at the shot
 start.
 
 S tests
