@@ -38,7 +38,7 @@
 #define MTH_SENSOR(f, s)           (0x8000u + 1024u * (f) + 4u * (s))
 
 /* bank words, offsets within the staging or active bank: sixteen words from
-   0x00, and LASER_AVERAGE on its own at 0x80; the other offsets are unmapped */
+   0x00 and three from 0x80; the other offsets are unmapped */
 #define MTH_BANK_CODE              0x00u
 #define MTH_BANK_BINS              0x04u
 #define MTH_BANK_BIN_OFFSET        0x08u
@@ -57,6 +57,9 @@
 #define MTH_BANK_LASER             0x3Cu
 #define MTH_BANK_WORDS             16u
 #define MTH_BANK_LASER_AVERAGE     0x80u
+#define MTH_BANK_DECIMATE_PAIRS    0x84u
+#define MTH_BANK_DECIMATE_BINS     0x88u
+#define MTH_BANK_TAIL_WORDS        3u
 
 /* reset values */
 #define MTH_ID_VALUE               0x4D544844u
@@ -81,6 +84,8 @@
 #define MTH_BANK_LOOP_RESET        0x2644u
 #define MTH_BANK_LASER_RESET       0x04040080u
 #define MTH_BANK_LASER_AVERAGE_RESET 6u
+#define MTH_BANK_DECIMATE_PAIRS_RESET 1u
+#define MTH_BANK_DECIMATE_BINS_RESET 1u
 
 /* field masks of the bank words */
 #define MTH_BANK_CODE_MASK         0x0000000Fu
@@ -100,14 +105,16 @@
 #define MTH_BANK_LOOP_MASK         0x00007FFFu
 #define MTH_BANK_LASER_MASK        0xFFFFFFF1u
 #define MTH_BANK_LASER_AVERAGE_MASK 0x0000000Fu
+#define MTH_BANK_DECIMATE_PAIRS_MASK 0x000001FFu
+#define MTH_BANK_DECIMATE_BINS_MASK 0x0000001Fu
 
-/* VERSION, release 1.2 */
+/* VERSION, release 1.3 */
 #define MTH_VERSION_MAJOR_SHIFT    8u
 #define MTH_VERSION_MAJOR_MASK     (0xFFu << 8)
 #define MTH_VERSION_MINOR_SHIFT    0u
 #define MTH_VERSION_MINOR_MASK     0xFFu
 #define MTH_RELEASE_MAJOR          1u
-#define MTH_RELEASE_MINOR          2u
+#define MTH_RELEASE_MINOR          3u
 #define MTH_VERSION_VALUE \
   ((MTH_RELEASE_MAJOR << MTH_VERSION_MAJOR_SHIFT) | (MTH_RELEASE_MINOR << MTH_VERSION_MINOR_SHIFT))
 
@@ -141,6 +148,8 @@
 #define MTH_CAUSE_WALK             10u
 #define MTH_CAUSE_LASER_AUX        11u
 #define MTH_CAUSE_LASER_BANDWIDTH  12u
+#define MTH_CAUSE_DECIMATE_PAIRS   13u
+#define MTH_CAUSE_DECIMATE_BINS    14u
 #define MTH_WALK_CLOCKS            4224u
 #define MTH_BURST_LATENCY          96u
 
@@ -174,6 +183,14 @@
 /* LASER_AVERAGE bank word, shift k of the frequency average, any value accepted */
 #define MTH_LASER_AVERAGE_SHIFT_SHIFT 0u
 #define MTH_LASER_AVERAGE_SHIFT_MASK 0xFu
+
+/* DECIMATE_PAIRS, grid pairs M per output period, and DECIMATE_BINS, gauge
+   products K per output (a power of two, 1 only in S) */
+#define MTH_DECIMATE_PAIRS_SHIFT   0u
+#define MTH_DECIMATE_PAIRS_MIN     1u
+#define MTH_DECIMATE_PAIRS_MAX     256u
+#define MTH_DECIMATE_BINS_SHIFT    0u
+#define MTH_DECIMATE_BINS_MAX      16u
 
 /* LASER_STATUS, and LASER_FREQ in turns per chip times 2^32 */
 #define MTH_LASER_STATUS_LOCKED    (1u << 0)
@@ -235,6 +252,7 @@
 #define MTH_FLAG_ACCUMULATE        (1u << 3)
 #define MTH_FLAG_HIGHPASS          (1u << 4)
 #define MTH_FLAG_MARKS_CLIPPED     (1u << 5)
+#define MTH_FLAG_TWO_TRAILERS      (1u << 6)
 
 /* trailer word, after the last body word */
 #define MTH_TRAILER_ENABLED        (1u << 0)
@@ -246,6 +264,14 @@
 #define MTH_TRAILER_SKIPPED_B_SHIFT 16u
 #define MTH_TRAILER_SKIPPED_B_MASK (0xFFFu << 16)
 #define MTH_TRAILER_BYTES          4u
+
+/* second trailer word, after the first, when the frame has two (M above 1) */
+#define MTH_SPAN_PAIRS_SHIFT       0u
+#define MTH_SPAN_PAIRS_MASK        0xFFFu
+#define MTH_SPAN_APPLIED_SHIFT     12u
+#define MTH_SPAN_APPLIED_MASK      (0x3FFu << 12)
+#define MTH_SPAN_DEGRADED_SHIFT    22u
+#define MTH_SPAN_DEGRADED_MASK     (0x3FFu << 22)
 
 /* body word of a sensor with an index not below its fiber's mark count */
 #define MTH_INVALID_SENSOR_WORD    0x01000000u

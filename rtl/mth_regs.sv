@@ -78,6 +78,7 @@ module mth_regs
   localparam int INDEX_W = $clog2(RING_SLOTS_MAX) + 1;
   localparam int WORD_ADDR_W = CSR_ADDR_W - 2;
   localparam int BANK_WORDS = 16;
+  localparam int TAIL_WORDS = 3;
   localparam logic [LASER_AVERAGE_W-1:0] LASER_AVERAGE_RESET = LASER_AVERAGE_W'(6);
   localparam int FIBERS = fiber_count(VARIANT);
   localparam logic [FIBER_MAX-1:0] FIBER_MASK = FIBER_MAX'((1 << FIBERS) - 1);
@@ -121,9 +122,9 @@ module mth_regs
   localparam logic [WORD_ADDR_W-1:0] ADDR_CONSUMER = WORD_ADDR_W'('h064 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_COUNT = WORD_ADDR_W'('h080 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING = WORD_ADDR_W'('h100 >> 2);
-  localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING_AVERAGE = WORD_ADDR_W'('h180 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING_TAIL = WORD_ADDR_W'('h180 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_ACTIVE = WORD_ADDR_W'('h200 >> 2);
-  localparam logic [WORD_ADDR_W-1:0] ADDR_ACTIVE_AVERAGE = WORD_ADDR_W'('h280 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_ACTIVE_TAIL = WORD_ADDR_W'('h280 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_EPOCH = WORD_ADDR_W'('h240 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_SENSORS = WORD_ADDR_W'('h300 >> 2);
 
@@ -155,6 +156,13 @@ module mth_regs
     BANK_LASER = 4'd15
   } bank_word_e;
 
+  // bank words past the sixteen, from bank offset 0x80
+  typedef enum logic [1:0] {
+    TAIL_LASER_AVERAGE  = 2'd0,
+    TAIL_DECIMATE_PAIRS = 2'd1,
+    TAIL_DECIMATE_BINS  = 2'd2
+  } tail_word_e;
+
   function automatic cfg_t bank_reset();
     cfg_t bank;
     bank = '0;
@@ -185,12 +193,14 @@ module mth_regs
     return bank;
   endfunction
 
-  // The epochs ride in the bank but are read through EPOCH. LASER_AVERAGE
-  // lies apart from the sixteen words and has an address of its own.
+  // The epochs ride in the bank but are read through EPOCH. The words from
+  // offset 0x80 lie apart from the sixteen and are decoded as a range of their own.
   function automatic logic [CSR_DATA_W-1:0] bank_read(cfg_t bank, logic [3:0] index);
     logic [CSR_DATA_W-1:0] word;
     logic unused_fields;
-    unused_fields = ^{bank.epoch, bank.layout_epoch, bank.laser_average};
+    unused_fields = ^{
+      bank.epoch, bank.layout_epoch, bank.laser_average, bank.decimate_pairs, bank.decimate_bins
+    };
     word = '0;
     case (index)
       BANK_CODE: word[CODE_LOG2_W-1:0] = bank.code_log2;
@@ -261,9 +271,42 @@ module mth_regs
     return result;
   endfunction
 
+  function automatic logic [CSR_DATA_W-1:0] bank_tail_read(
+      logic [LASER_AVERAGE_W-1:0] average, logic [DECIMATE_PAIRS_W-1:0] pairs,
+      logic [DECIMATE_BINS_W-1:0] bin_group, logic [1:0] index);
+    logic [CSR_DATA_W-1:0] word;
+    word = '0;
+    case (index)
+      TAIL_LASER_AVERAGE: word[LASER_AVERAGE_W-1:0] = average;
+      TAIL_DECIMATE_PAIRS: word[DECIMATE_PAIRS_W-1:0] = pairs;
+      TAIL_DECIMATE_BINS: word[DECIMATE_BINS_W-1:0] = bin_group;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic cfg_t bank_tail_write(cfg_t bank, logic [1:0] index,
+                                           logic [CSR_DATA_W-1:0] word);
+    cfg_t result;
+    logic unused_bits;
+    unused_bits = ^word[CSR_DATA_W-1:DECIMATE_PAIRS_W];
+    result = bank;
+    case (index)
+      TAIL_LASER_AVERAGE: result.laser_average = word[LASER_AVERAGE_W-1:0];
+      TAIL_DECIMATE_PAIRS: result.decimate_pairs = word[DECIMATE_PAIRS_W-1:0];
+      TAIL_DECIMATE_BINS: result.decimate_bins = word[DECIMATE_BINS_W-1:0];
+      default: result = bank;
+    endcase
+    return result;
+  endfunction
+
   // address classes
   function automatic logic is_bank(logic [WORD_ADDR_W-1:0] address, logic [WORD_ADDR_W-1:0] base);
     return (address >= base) && (address < base + WORD_ADDR_W'(BANK_WORDS));
+  endfunction
+
+  function automatic logic is_tail(logic [WORD_ADDR_W-1:0] address, logic [WORD_ADDR_W-1:0] base);
+    return (address >= base) && (address < base + WORD_ADDR_W'(TAIL_WORDS));
   endfunction
 
   function automatic logic is_count(logic [WORD_ADDR_W-1:0] address);
@@ -363,7 +406,7 @@ module mth_regs
   logic                                          ring_locked;
   logic                                          write_error;
   logic                                          staging_write;
-  logic                                          average_write;
+  logic                                          waddr_tail;
   logic                                          check_input_write;
   logic                                          commit_request;
 
@@ -371,8 +414,8 @@ module mth_regs
   assign wdata = w_data_r;
   assign raddr = ar_addr_r;
   assign ring_locked = enable_r || !i_dma_idle;
-  assign average_write = (waddr == ADDR_STAGING_AVERAGE);
-  assign staging_write = is_bank(waddr, ADDR_STAGING) || average_write;
+  assign waddr_tail = is_tail(waddr, ADDR_STAGING_TAIL);
+  assign staging_write = is_bank(waddr, ADDR_STAGING) || waddr_tail;
   assign waddr_sensors = is_sensors(waddr);
   assign check_input_write = staging_write || (waddr == ADDR_GRID_PERIOD) || (waddr == ADDR_SLOT_PAGES)
       || waddr_sensors;
@@ -518,9 +561,15 @@ module mth_regs
 
   assign apply = apply_wait_r && (!i_running || i_pair_boundary);
   assign drain_end = draining_r && (drain_idle_r || (i_shot_done && (i_shot_done_num == drain_shot_r)));
+  // with M above 1 the accumulator of an output holds the boxcar in increment
+  // mode, so a change of ACCUMULATE must re-initialize
   assign layout_changed = (staged_r.bin_count != active_r.bin_count)
       || (staged_r.bin_offset != active_r.bin_offset) || (staged_r.gauge != active_r.gauge)
-      || (staged_r.fiber_enable != active_r.fiber_enable);
+      || (staged_r.fiber_enable != active_r.fiber_enable)
+      || (staged_r.decimate_pairs != active_r.decimate_pairs)
+      || (staged_r.decimate_bins != active_r.decimate_bins)
+      || ((staged_r.accumulate != active_r.accumulate)
+          && (staged_r.decimate_pairs > DECIMATE_PAIRS_W'(1)));
   assign enable_rise = write_go && (waddr == ADDR_CONTROL) && wdata[0] && !enable_r;
   assign launched_any = launched_r || i_launch;
   assign launched_last = i_launch ? i_launch_shot : launched_shot_r;
@@ -630,8 +679,8 @@ module mth_regs
         if (check_input_write) begin
           check_wait_r <= 2'(CHECK_CLOCKS);
         end
-        if (average_write) begin
-          staged_r.laser_average <= wdata[LASER_AVERAGE_W-1:0];
+        if (waddr_tail) begin
+          staged_r <= bank_tail_write(staged_r, 2'(waddr - ADDR_STAGING_TAIL), wdata);
         end else if (staging_write) begin
           staged_r <= bank_write(staged_r, 4'(waddr - ADDR_STAGING), wdata);
         end
@@ -697,6 +746,20 @@ module mth_regs
       read_word = bank_read(staged_r, 4'(raddr - ADDR_STAGING));
     end else if (is_bank(raddr, ADDR_ACTIVE)) begin
       read_word = bank_read(active_r, 4'(raddr - ADDR_ACTIVE));
+    end else if (is_tail(raddr, ADDR_STAGING_TAIL)) begin
+      read_word = bank_tail_read(
+        staged_r.laser_average,
+        staged_r.decimate_pairs,
+        staged_r.decimate_bins,
+        2'(raddr - ADDR_STAGING_TAIL)
+      );
+    end else if (is_tail(raddr, ADDR_ACTIVE_TAIL)) begin
+      read_word = bank_tail_read(
+        active_r.laser_average,
+        active_r.decimate_pairs,
+        active_r.decimate_bins,
+        2'(raddr - ADDR_ACTIVE_TAIL)
+      );
     end else if (is_sensors(raddr)) begin
       read_word[SENSOR_COUNT_W-1:0] = sensor_count_r[raddr[FIBER_W-1:0]];
     end else begin
@@ -732,8 +795,6 @@ module mth_regs
         ADDR_PRODUCER: read_word[INDEX_W-1:0] = i_producer;
         ADDR_CONSUMER: read_word[INDEX_W-1:0] = consumer_r;
         ADDR_EPOCH: read_word[15:0] = {active_r.layout_epoch, active_r.epoch};
-        ADDR_STAGING_AVERAGE: read_word[LASER_AVERAGE_W-1:0] = staged_r.laser_average;
-        ADDR_ACTIVE_AVERAGE: read_word[LASER_AVERAGE_W-1:0] = active_r.laser_average;
         default: read_word = '0;
       endcase
     end
@@ -848,6 +909,30 @@ module mth_regs
       i_rst_n
   ))
   else $error("mth_regs: active bank changed outside an apply");
+
+  // the active bank only ever takes a bank that passed checks 13 and 14
+  logic active_pairs_ok;
+  logic active_bins_ok;
+  logic active_group_fits;
+  logic active_decimation_ok;
+  logic decimation_changed;
+
+  assign active_pairs_ok = (o_cfg.decimate_pairs != '0)
+      && (o_cfg.decimate_pairs <= DECIMATE_PAIRS_W'(DECIMATE_PAIRS_MAX));
+  assign active_bins_ok = $onehot(o_cfg.decimate_bins);
+  assign active_group_fits = HAS_TABLES ? (o_cfg.decimate_bins == DECIMATE_BINS_W'(1))
+      : (o_cfg.bin_count >= BIN_W'(o_cfg.gauge) + BIN_W'(o_cfg.decimate_bins));
+  assign active_decimation_ok = active_pairs_ok && active_bins_ok && active_group_fits;
+  assign decimation_changed = (staged_r.decimate_pairs != active_r.decimate_pairs)
+      || (staged_r.decimate_bins != active_r.decimate_bins);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) active_decimation_ok)
+  else $error("mth_regs: active bank holds a decimation that no commit accepts");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply && decimation_changed |=>
+      o_cfg.layout_epoch == $past(
+      o_cfg.layout_epoch
+  ) + 1'b1)
+  else $error("mth_regs: decimation changed without a new layout epoch");
 
   // cover points, registered first since the simulator samples input terms late
   logic cover_commit_at_boundary_r;

@@ -19,8 +19,14 @@ module mth_regs_check
   localparam int SPAN_W = BIN_W + 1;
   localparam int FRAME_W = 20;
   localparam int CAUSE_W = 8;
-  localparam int CHECKS = 12;
-  localparam int TRAILER_BYTES = WORD_W / 8;
+  localparam int CHECKS = 14;
+  localparam int WORD_BYTES = WORD_W / 8;
+  localparam int HEADER_BYTES = HEADER_BEATS * MEM_STRB_W;
+  localparam int HEADER_WORDS = HEADER_BYTES / WORD_BYTES;
+  localparam int PAGE_WORDS_LOG2 = 10;
+  localparam int ROOM_W = 16 + PAGE_WORDS_LOG2;
+  localparam int LIMIT_W = BIN_W + 1;
+  localparam int PRODUCT_W = LIMIT_W + DECIMATE_BINS_W;
   localparam int AUX_FIBER = aux_lane(VARIANT) - 1;
   localparam int QUARTER_W = SENSOR_COUNT_W + 2;
   localparam int HALF_FIBERS = FIBER_MAX / 2;
@@ -28,6 +34,7 @@ module mth_regs_check
   localparam int GAP_W = SPAN_W + 3;
 
   // three registered stages, the first from the staging bank
+  logic               two_trailers;
   logic               check_code_r;
   logic               check_bins_r;
   logic               check_gauge_r;
@@ -35,27 +42,42 @@ module mth_regs_check
   logic               check_shift_r;
   logic               check_aux_r;
   logic               check_bandwidth_r;
+  logic               check_pairs_r;
+  logic               check_group_r;
   logic [ SPAN_W-1:0] window_r;
   logic [ SPAN_W-1:0] span_r;
-  logic [        6:0] early_r;
+  logic [        8:0] early_r;
   logic               check_window_r;
   logic               check_period_r;
   logic               check_delay_r;
   logic [        7:0] search_widest;
   logic [BURST_W-1:0] burst_end_r;
   logic [  GAP_W-1:0] gap_r;
-  logic [FRAME_W-1:0] frame_bytes_r;
-  logic [FRAME_W-1:0] outputs;
+  logic               check_frame;
   logic               check_walk;
   logic [ CHECKS-1:0] checks_ok;
   logic [CAUSE_W-1:0] check_cause;
 
-  // two fibers at most in D, so the product is a select
-  if (VARIANT == VARIANT_D) begin : g_bins_outputs
-    logic [BIN_W-1:0] spare_r;
-    logic [1:0] fiber_total;
-    logic [1:0] fiber_total_r;
+  assign two_trailers = i_staged.decimate_pairs > DECIMATE_PAIRS_W'(1);
 
+  // Check 8 in D is taken as floor(x / K) <= Q, that is x < K * (Q + 1), with
+  // x = BINS - GAUGE and Q the outputs that one fiber may have. The product is
+  // exact for every K from 1 to 31, so a K that fails check 14 cannot turn
+  // check 8 into a failure that the division would not give. A K of 0 counts
+  // no outputs.
+  if (VARIANT == VARIANT_D) begin : g_bins_outputs
+    logic [                1:0] fiber_total;
+    logic [         ROOM_W-1:0] room;
+    logic [         ROOM_W-1:0] fiber_room;
+    logic [        LIMIT_W-1:0] limit;
+    logic [          BIN_W-1:0] spare_r;
+    logic [                1:0] fiber_total_r;
+    logic [        LIMIT_W-1:0] limit_r;
+    logic [DECIMATE_BINS_W-1:0] group_r;
+    logic [      PRODUCT_W-1:0] group_span;
+    logic                       check_frame_r;
+
+    // two fibers at most in D, so the room of one fiber is a select
     always_comb begin
       fiber_total = '0;
       for (int fiber = 0; fiber < FIBER_MAX; fiber++) begin
@@ -63,21 +85,75 @@ module mth_regs_check
       end
     end
 
+    // body words of one fiber, saturated past the widest window
+    assign room = {i_slot_pages, PAGE_WORDS_LOG2'(0)} - ROOM_W'(HEADER_WORDS + 1)
+        - ROOM_W'(two_trailers);
+    assign fiber_room = fiber_total[1] ? (room >> 1) : room;
+    assign limit = (fiber_room >= ROOM_W'((1 << BIN_W) - 1)) ? LIMIT_W'(1 << BIN_W)
+        : LIMIT_W'(fiber_room) + 1'b1;
+
     always_ff @(posedge i_clk) begin
       spare_r <= i_staged.bin_count - BIN_W'(i_staged.gauge);
       fiber_total_r <= fiber_total;
+      limit_r <= limit;
+      group_r <= i_staged.decimate_bins;
     end
 
-    assign outputs = fiber_total_r[1] ? FRAME_W'(spare_r) << 1 : (fiber_total_r[0] ? FRAME_W'(spare_r) : '0);
-    assign check_walk = 1'b1;
+    assign group_span = PRODUCT_W'(group_r) * PRODUCT_W'(limit_r);
+
+    always_ff @(posedge i_clk) begin
+      check_frame_r <= (fiber_total_r == '0) || (group_r == '0)
+          || (PRODUCT_W'(spare_r) < group_span);
+    end
+
+    assign check_frame = check_frame_r;
+    assign check_walk  = 1'b1;
 
     logic unused_counts;
     assign unused_counts = ^i_sensor_count;
+
+`ifndef SYNTHESIS
+    // the frame size of the interface for a power-of-two K, by shifting
+    logic [     15:0] pages_r;
+    logic             trailers_r;
+    logic [BIN_W-1:0] group_outputs;
+    logic [     31:0] frame_bytes;
+    logic             shift_fits_r;
+    logic             shift_valid_r;
+
+    always_ff @(posedge i_clk) begin
+      pages_r <= i_slot_pages;
+      trailers_r <= two_trailers;
+    end
+
+    always_comb begin
+      group_outputs = spare_r;
+      for (int step = 0; step < DECIMATE_BINS_W; step++) begin
+        if (group_r == DECIMATE_BINS_W'(1 << step)) begin
+          group_outputs = spare_r >> step;
+        end
+      end
+    end
+
+    assign frame_bytes = 32'(HEADER_BYTES) + 32'(fiber_total_r) * 32'(group_outputs) * 32'(WORD_BYTES)
+        + (trailers_r ? 32'(2 * WORD_BYTES) : 32'(WORD_BYTES));
+
+    always_ff @(posedge i_clk) begin
+      shift_fits_r  <= frame_bytes <= {4'b0000, pages_r, 12'h000};
+      shift_valid_r <= $onehot(group_r);
+    end
+
+    assert property (@(posedge i_clk) ##3 shift_valid_r |-> (check_frame_r == shift_fits_r))
+    else $error("mth_regs_check: frame check disagrees with the shifted output count");
+`endif
   end else begin : g_sensor_outputs
     logic [QUARTER_W-1:0] low_sum;
     logic [QUARTER_W-1:0] high_sum;
     logic [QUARTER_W-1:0] low_sum_r;
     logic [QUARTER_W-1:0] high_sum_r;
+    logic [  FRAME_W-1:0] outputs;
+    logic [  FRAME_W-1:0] frame_bytes_r;
+    logic                 two_trailers_r;
     logic                 walk_ok_r;
 
     // sensor counts of the staged fibers, summed in two halves
@@ -95,13 +171,21 @@ module mth_regs_check
     end
 
     always_ff @(posedge i_clk) begin
-      low_sum_r  <= low_sum;
+      low_sum_r <= low_sum;
       high_sum_r <= high_sum;
-      walk_ok_r  <= i_grid_period >= TICKS_W'(WALK_CLOCKS);
+      two_trailers_r <= two_trailers;
+      walk_ok_r <= i_grid_period >= TICKS_W'(WALK_CLOCKS);
     end
 
     assign outputs = FRAME_W'(low_sum_r) + FRAME_W'(high_sum_r);
-    assign check_walk = walk_ok_r;
+
+    always_ff @(posedge i_clk) begin
+      frame_bytes_r <= (outputs << 2) + (two_trailers_r
+          ? FRAME_W'(HEADER_BYTES + 2 * WORD_BYTES) : FRAME_W'(HEADER_BYTES + WORD_BYTES));
+    end
+
+    assign check_frame = 32'(frame_bytes_r) <= {4'b0000, i_slot_pages, 12'h000};
+    assign check_walk  = walk_ok_r;
   end
 
   // the reference burst, its search and its estimate must end before the
@@ -130,10 +214,18 @@ module mth_regs_check
         || !i_staged.fiber_enable[AUX_FIBER];
     check_bandwidth_r <= (i_staged.laser_bandwidth >= LASER_BANDWIDTH_W'(LASER_BANDWIDTH_MIN))
         && (i_staged.laser_bandwidth <= LASER_BANDWIDTH_W'(LASER_BANDWIDTH_MAX));
+    check_pairs_r <= (i_staged.decimate_pairs != '0)
+        && (i_staged.decimate_pairs <= DECIMATE_PAIRS_W'(DECIMATE_PAIRS_MAX));
+    check_group_r <= (VARIANT == VARIANT_D) ? ($onehot(
+        i_staged.decimate_bins
+    ) && ({1'b0, i_staged.bin_count} >= SPAN_W'(i_staged.gauge) + SPAN_W'(i_staged.decimate_bins)))
+        : (i_staged.decimate_bins == DECIMATE_BINS_W'(1));
     window_r <= SPAN_W'(i_staged.bin_offset) + SPAN_W'(i_staged.bin_count);
     span_r <= SPAN_W'(i_staged.round_trip) + (SPAN_W'(1) << i_staged.code_log2) + SPAN_W'(i_staged.guard);
 
     early_r <= {
+      check_group_r,
+      check_pairs_r,
       check_bandwidth_r,
       check_aux_r,
       check_shift_r,
@@ -148,25 +240,25 @@ module mth_regs_check
         + BURST_W'(BURST_LATENCY);
     gap_r <= {SPAN_W'(i_staged.round_trip) + SPAN_W'(i_staged.guard), 3'b000};
     check_delay_r <= GAP_W'(burst_end_r) <= gap_r;
-    frame_bytes_r <= (outputs << 2) + FRAME_W'(HEADER_BEATS * MEM_STRB_W + TRAILER_BYTES);
 
     o_fail <= (checks_ok != '1);
     o_cause <= check_cause;
   end
 
   assign checks_ok = {
+    early_r[8],
+    early_r[7],
     early_r[6],
     early_r[5],
     check_walk,
     check_delay_r,
-    32'(frame_bytes_r) <= {4'b0000, i_slot_pages, 12'h000},
+    check_frame,
     early_r[4],
     early_r[3],
     check_period_r,
     check_window_r,
     early_r[2:0]
   };
-
 
   // fields without a commit check
   logic unused_bits;

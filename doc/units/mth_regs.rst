@@ -51,7 +51,7 @@ indices are ``$clog2(RING_SLOTS_MAX)`` + 1 bits wide, enough for 2S - 1 at
 the largest S.
 
 ``VERSION`` is built from ``RELEASE_MAJOR`` and ``RELEASE_MINOR`` of
-``mth_pkg`` and reads 0x00000102. ``LASER_STATUS`` and ``LASER_FREQ`` are
+``mth_pkg`` and reads 0x00000103. ``LASER_STATUS`` and ``LASER_FREQ`` are
 not stored in the unit. A read returns ``i_laser_status``
 (``laser_status_t``) as it is in the clock in which the read is handled, so
 LOCKED, STAGE, SETTLED, the magnitude and the frequency of one read all come
@@ -88,16 +88,44 @@ not stored and read 0.
      - ``aux_min``
      - 64
 
-``LASER_AVERAGE`` holds SHIFT in [3:0] as ``laser_average``, reset 6. Bits
-[31:4] are not stored and read 0. No commit check reads it, so every shift
-from 0 to 15 is accepted.
+The three bank words from offset 0x80 hold one field each, stored as
+written. The bits above the field are not stored and read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Word
+     - Bits
+     - ``cfg_t`` member
+     - Reset
+   * - 0x80
+     - ``LASER_AVERAGE``
+     - [3:0]
+     - ``laser_average``
+     - 6
+   * - 0x84
+     - ``DECIMATE_PAIRS``
+     - [8:0]
+     - ``decimate_pairs``
+     - 1
+   * - 0x88
+     - ``DECIMATE_BINS``
+     - [4:0]
+     - ``decimate_bins``
+     - 1
+
+No commit check reads ``LASER_AVERAGE``, so every shift from 0 to 15 is
+accepted. ``DECIMATE_PAIRS`` and ``DECIMATE_BINS`` take any value in a write
+and are range-checked at the commit (checks 13 and 14).
 
 The sixteen bank words at offsets 0x00 to 0x3C are decoded as one range and
-``LASER_AVERAGE`` at offset 0x80 (0x0180 and 0x0280) as an address of its
-own. The other offsets of the two 256-byte bank spaces are unmapped: they
-read 0, and a write to one is ignored with OKAY even while ``PENDING`` reads
-1, because only the bank words are guarded. ``EPOCH`` at 0x0240 lies in the
-active space but is a register of its own.
+the three at offsets 0x80 to 0x88 (0x0180 to 0x0188 and 0x0280 to 0x0288) as
+a second one. The other offsets of the two 256-byte bank spaces, 0x40 to 0x7C
+and 0x8C to 0xFC, are unmapped: they read 0, and a write to one is ignored
+with OKAY even while ``PENDING`` reads 1, because only the bank words are
+guarded. ``EPOCH`` at 0x0240 lies in the active space but is a register of
+its own.
 
 .. list-table::
    :header-rows: 1
@@ -166,16 +194,32 @@ in both banks in S and to 0x03 in D. In D the table addresses and
 Commit
 ------
 
-The twelve checks of the interface specification are computed all the time
-from the staging bank, ``GRID_PERIOD``, ``RING_SLOT_PAGES`` and, in S, the
-``SENSORS`` registers in three registered stages, one add or compare per
-stage. After a write of any of these, a commit write is held, without a
-response, until three clocks have passed, so a commit always sees the latest
-values. Check 8 compares 32 + 4 * outputs + 4 bytes, the header, the body
-and the trailer word, with the slot size. The output count is the number of
-enabled fibers times (``BINS`` - ``GAUGE``) in D. In S it is the sum of
-``SENSORS[f]`` over the fibers that the staging bank enables, added as two
-sums of four in the first stage and one add in the second. Check 10 compares
+The fourteen checks of the interface specification are computed all the
+time from the staging bank, ``GRID_PERIOD``, ``RING_SLOT_PAGES`` and, in S,
+the ``SENSORS`` registers in three registered stages, one add, compare or
+short product per stage. After a write of any of these, a commit write is
+held, without a response, until three clocks have passed, so a commit always
+sees the latest values.
+
+Check 8 compares 32 + 4 * outputs + 4 * T bytes, the header, the body and
+the T trailer words, with the slot size. T is 2 when ``DECIMATE_PAIRS`` is
+above 1 and 1 otherwise. In S the output count is the sum of ``SENSORS[f]``
+over the fibers that the staging bank enables, added as two sums of four in
+the first stage and one add in the second. In D the check is arranged so
+that it needs no division. With x = ``BINS`` - ``GAUGE``, F enabled fibers
+(1 or 2) and Q = floor((1024 * ``RING_SLOT_PAGES`` - 8 - T) / F) the body
+words that one fiber may have, the frame fits when floor(x / K) is at most
+Q, that is when x is below K * (Q + 1). The first stage forms Q + 1,
+saturated at 65,536, and the second compares x with the product. The product
+gives the result of the division for every K from 1 to 31, including values
+that check 14 refuses, so such a K cannot make check 8 fail where the
+formula of the interface would pass. A K of 0 counts no outputs, so a bank
+whose ``DECIMATE_BINS`` is 0 is refused by check 14 unless an earlier check
+fails. With no fiber enabled (check 6) the body is empty.
+
+Check 13 accepts ``DECIMATE_PAIRS`` from 1 to 256. Check 14 accepts a
+``DECIMATE_BINS`` with exactly one bit set and, in D, ``BINS`` at least
+``GAUGE`` + K, and in S a ``DECIMATE_BINS`` of 1 only. Check 10 compares
 ``GRID_PERIOD`` with ``WALK_CLOCKS`` in S and always passes in D. Check 11
 refuses ``LASER.ENABLE`` together with bit 7 of ``FIBERS`` in S, because
 fiber 7's lane is the aux lane, and always passes in D. Check 12 refuses a
@@ -203,6 +247,14 @@ follows the Meeting requests rule, so it takes a pair boundary only when
        shot had already left (or no shot was ever launched).
    * - D + 1
      - ``PENDING`` reads 0.
+
+The layout fields are compared between the staging and the active bank in
+clock A. The layout epoch increments when ``BINS``, ``BIN_OFFSET``,
+``GAUGE``, ``FIBERS``, ``DECIMATE_PAIRS`` or ``DECIMATE_BINS`` differ, or when
+``UNWRAP.ACCUMULATE`` differs and the staged ``DECIMATE_PAIRS`` is above 1,
+because the accumulator of an output then holds the boxcar of increment
+mode. A change of ``ACCUMULATE`` alone under an M of 1 keeps the layout
+epoch.
 
 Only the numbers of the latest launch and the latest done shot are kept.
 Shots leave mth_phase in launch order, so the drain ends when the done
