@@ -60,11 +60,10 @@ module mth_regs_check
 
   assign two_trailers = i_staged.decimate_pairs > DECIMATE_PAIRS_W'(1);
 
-  // Check 8 in D is taken as floor(x / K) <= Q, that is x < K * (Q + 1), with
-  // x = BINS - GAUGE and Q the outputs that one fiber may have. The product is
-  // exact for every K from 1 to 31, so a K that fails check 14 cannot turn
-  // check 8 into a failure that the division would not give. A K of 0 counts
-  // no outputs.
+  // Check 8 in D tests floor(x / K) <= Q as x < K * (Q + 1), x being BINS -
+  // GAUGE and Q the body words of one fiber. The product is exact for every K
+  // from 1 to 31, so a K that check 14 refuses cannot fail check 8 wrongly and
+  // take the cause. A K of 0 counts no outputs.
   if (VARIANT == VARIANT_D) begin : g_bins_outputs
     logic [                1:0] fiber_total;
     logic [         ROOM_W-1:0] room;
