@@ -363,9 +363,12 @@ set of sums is enough.
 Spatial decimation sits in mth_phase between the X and Y sum and the
 vectoring CORDIC, where the products are still complex. One running sum per
 fiber is enough because products arrive fiber-interleaved in bin order. The
-sum widens by at most 4 bits, and the normalization before the CORDIC
-already accepts any width, so the CORDIC and everything after it are
-unchanged. Neither kind of decimation adds per-bin state, so the D state
+sum widens by at most 4 bits. A sum that does not fit the 32-bit
+normalizer before the CORDIC is first divided by 16, which is exact because
+such a sum loses at least 18 bits in the normalization, so the CORDIC and
+everything after it are unchanged. The X and Y sum and the group sum share
+one adder path, and a decimated output leaves 34 clocks after the last lane
+bin of its group (30 before). Neither kind of decimation adds per-bin state, so the D state
 stays at 87.75 macro bits per fiber bin.
 
 Budgets

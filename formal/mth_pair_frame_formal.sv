@@ -43,6 +43,8 @@ module mth_pair_frame_formal
   endfunction
 
   assume property (@(posedge i_clk) !u_props.shot_start || window_small(i_ctx.cfg));
+  // every B ends its output period, so every kept pair has a header
+  assume property (@(posedge i_clk) i_ctx.period_end);
 
   // unit invariants, proved with the frame properties to make them inductive
   lemma_busy :

@@ -118,10 +118,15 @@ module mth_pair_frame_props
   assign env[ENV_RECORD] = env_record;
   assign env[ENV_BURST] = env_burst;
 
-  // bins only for a shot with a header, one first and one last each
-  assign check[FRAME_VALID] = !o_valid || kept_r;
-  assign check[FRAME_FIRST] = !o_first || (kept_r && !first_seen_r);
-  assign check[FRAME_LAST] = !o_last || (kept_r && first_seen_r && !last_seen_r);
+  // bins only for a shot with a header, one first and one last each. A kept
+  // pair that does not end its output period streams without a header, so
+  // its bins are only checked for order here.
+  logic kept;
+
+  assign kept = kept_r || !o_ctx.emit;
+  assign check[FRAME_VALID] = !o_valid || kept;
+  assign check[FRAME_FIRST] = !o_first || (kept && !first_seen_r);
+  assign check[FRAME_LAST] = !o_last || (kept && first_seen_r && !last_seen_r);
   assign check[FRAME_SHOT] = !o_valid || (o_ctx.shot == i_ctx.shot);
   assign check[FRAME_COMPLETE] = !o_shot_end || !kept_r || (first_seen_r && last_seen_r);
 

@@ -108,6 +108,8 @@ module mth_pair_rules_props
   logic                 complete_r;
   logic                 complete_2_r;
   logic                 header_prev_r;
+  logic                 keep_prev_r;
+  logic                 kept_prev_r;
   logic  [  SHOT_W-1:0] pair_r;
   time_t                a_time_r;
   logic  [ EPOCH_W-1:0] epoch_r;
@@ -124,6 +126,8 @@ module mth_pair_rules_props
       complete_r <= 1'b0;
       complete_2_r <= 1'b0;
       header_prev_r <= 1'b0;
+      keep_prev_r <= 1'b0;
+      kept_prev_r <= 1'b0;
       gap_r <= GAP_W'(SHOT_GAP_MIN);
     end else begin
       if (i_shot_start) begin
@@ -132,10 +136,12 @@ module mth_pair_rules_props
       expect_now_r <= expect_now;
       expect_later_r <= expect_later;
       expect_later_2_r <= expect_later_r;
-      expect_header_r <= good_pair;
+      expect_header_r <= good_pair && i_ctx.period_end;
       complete_r <= start_b && matching;
       complete_2_r <= complete_r;
       header_prev_r <= o_header_valid;
+      keep_prev_r <= o_keep;
+      kept_prev_r <= o_keep && !keep_prev_r;
       if (i_shot_start) begin
         gap_r <= GAP_W'(1);
       end else if (gap_r != GAP_W'(SHOT_GAP_MIN)) begin
@@ -239,8 +245,9 @@ module mth_pair_rules_props
   assign check[HEADER_ONE_CLOCK] = !o_header_valid || !header_prev_r;
   assign check[HEADER_OUTPUTS] = !o_header_valid || header_variant;
 
-  // every complete pair gives one frame or one count
-  assign check[PAIR_ONCE] = !complete_2_r || (header_prev_r != one_event);
+  // every complete pair is kept or counted once. Only a kept pair that ends
+  // its output period gets a header.
+  assign check[PAIR_ONCE] = !complete_2_r || (kept_prev_r != one_event);
 
   // every count as the shot start table gives it
   assign check[PAIR_COUNTS] = !valid_r || (o_events == (expect_now_r | expect_later_2_r));
