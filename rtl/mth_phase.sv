@@ -47,7 +47,8 @@ module mth_phase
   localparam int VECTOR_CLOCKS = NORM_CLOCKS + 1 + CORDIC_STAGES + 2;
   localparam int PRODUCT_CLOCKS = 3;
   localparam int ALIGN_CLOCKS = 3;
-  localparam int D_CLOCKS = 1 + NORM_CLOCKS + PRODUCT_CLOCKS + ALIGN_CLOCKS + VECTOR_CLOCKS;
+  localparam int GROUP_CLOCKS = 3;
+  localparam int D_CLOCKS = 1 + NORM_CLOCKS + PRODUCT_CLOCKS + ALIGN_CLOCKS + GROUP_CLOCKS + VECTOR_CLOCKS;
   localparam int STORE_CLOCKS = 3;
   localparam int S_CLOCKS = TABLE_READ_LATENCY + 1 + STORE_CLOCKS + PRODUCT_CLOCKS + VECTOR_CLOCKS;
 
@@ -139,7 +140,7 @@ module mth_phase
     else $error("mth_phase: output without a frame context");
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      frame_start |-> (i_ctx.fiber_enable[1:0] != '0)
-                                     && (i_ctx.bin_count > BIN_W'(i_ctx.gauge)))
+                                     && (i_ctx.bin_count >= BIN_W'(i_ctx.gauge) + BIN_W'(i_ctx.decimate_bins)))
     else $error("mth_phase: frame without outputs");
 `endif
   end else begin : g_s

@@ -1,7 +1,7 @@
 module mth_phase_d
   import mth_pkg::*;
 #(
-    parameter int LATENCY = 30,
+    parameter int LATENCY = 33,
     parameter int VECTOR_CLOCKS = 20
 ) (
     input  logic                     i_clk,
@@ -32,7 +32,11 @@ module mth_phase_d
   localparam int EXP_W_SUM = 5;
   localparam int ENTRY_W = 2 * NORM_W + SHIFT_W;
   localparam int QUAD_W = 32;
-  localparam int TAG_W = 4 + ADDR_W;
+  localparam int MEMBER_W = $clog2(DECIMATE_BINS_MAX);
+  localparam int GROUP_W = QUAD_W + MEMBER_W;
+  localparam int FLAG_W = 6 + FIBER_POS_W;
+  localparam int STEP_FLAG_W = 5 + FIBER_POS_W;
+  localparam int TAG_W = FLAG_W + ADDR_W;
 
   // bin and lane position
   logic [      BIN_W-1:0] bin_r;
@@ -40,33 +44,85 @@ module mth_phase_d
   logic [      POS_W-1:0] pos;
   logic [FIBER_POS_W-1:0] fiber;
   logic                   is_y;
+  logic                   bin_end;
   logic [FIBER_POS_W-1:0] first_fiber;
   logic [FIBER_POS_W-1:0] last_fiber;
   logic [     FIBERS-1:0] fiber_enable;
-  logic                   out_valid;
-  logic                   out_first;
-  logic                   out_last;
 
   assign bin_now = i_first ? '0 : bin_r;
   assign pos = POS_W'(i_lane);
   assign fiber = FIBER_POS_W'(pos >> 1);
   assign is_y = pos[0];
+  assign bin_end = pos == POS_W'(LANES - 1);
   assign fiber_enable = i_ctx.fiber_enable[FIBERS-1:0];
 
   assign first_fiber = FIBER_POS_W'(end_fiber(FIBER_MAX'(fiber_enable), 1'b0));
   assign last_fiber = FIBER_POS_W'(end_fiber(FIBER_MAX'(fiber_enable), 1'b1));
 
-  assign out_valid = is_y && fiber_enable[fiber] && (bin_now >= BIN_W'(i_ctx.gauge));
-  assign out_first = out_valid && (bin_now == BIN_W'(i_ctx.gauge)) && (fiber == first_fiber);
-  assign out_last = out_valid && ((bin_now + 1'b1) == i_ctx.bin_count) && (fiber == last_fiber);
+  // place of the bin in its group of K products
+  logic [MEMBER_W-1:0] member_mask;
+  logic [MEMBER_W-1:0] member_r;
+  logic [MEMBER_W-1:0] member_now;
+  logic [MEMBER_W-1:0] member_nxt;
+  logic                first_group_r;
+  logic                first_group_now;
+  logic                first_group_nxt;
+  logic [   BIN_W-1:0] bins_left_r;
+  logic [   BIN_W-1:0] bins_left_now;
+  logic [   BIN_W-1:0] bins_left_nxt;
+  logic                has_product;
+  logic                group_start;
+  logic                group_end;
+  logic                last_group;
+
+  assign member_mask = MEMBER_W'(i_ctx.decimate_bins - 1'b1);
+  assign member_now = i_first ? '0 : member_r;
+  assign first_group_now = i_first || first_group_r;
+  assign bins_left_now = i_first ? i_ctx.bin_count - 1'b1 : bins_left_r;
+  assign has_product = bin_now >= BIN_W'(i_ctx.gauge);
+  assign group_start = member_now == '0;
+  assign group_end = member_now == member_mask;
+
+  // K is a power of two, so fewer than K bins after this one is a mask test
+  assign last_group = (bins_left_now & ~BIN_W'(member_mask)) == '0;
+
+  always_comb begin
+    member_nxt = member_now;
+    first_group_nxt = first_group_now;
+    bins_left_nxt = bins_left_now;
+    if (bin_end) begin
+      bins_left_nxt = bins_left_now - 1'b1;
+      if (has_product) begin
+        member_nxt = (member_now + 1'b1) & member_mask;
+        first_group_nxt = first_group_now && !group_end;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bin_r <= '0;
+      member_r <= '0;
+      first_group_r <= 1'b0;
+      bins_left_r <= '0;
     end else if (i_valid) begin
-      bin_r <= (pos == POS_W'(LANES - 1)) ? bin_now + 1'b1 : bin_now;
+      bin_r <= bin_end ? bin_now + 1'b1 : bin_now;
+      member_r <= member_nxt;
+      first_group_r <= first_group_nxt;
+      bins_left_r <= bins_left_nxt;
     end
   end
+
+  // a Y lane bin of an enabled fiber closes a product, the last of a group an output
+  logic in_product;
+  logic in_emit;
+  logic in_out_first;
+  logic in_out_last;
+
+  assign in_product = is_y && fiber_enable[fiber] && has_product;
+  assign in_emit = in_product && group_end;
+  assign in_out_first = in_emit && first_group_now && (fiber == first_fiber);
+  assign in_out_last = in_emit && last_group && (fiber == last_fiber);
 
   // input stage, with the address of bin c - g
   logic                     in_valid_r;
@@ -87,7 +143,17 @@ module mth_phase_d
     if (i_valid) begin
       in_re_r <= i_i;
       in_im_r <= i_q;
-      in_tag_r <= {is_y, out_valid, out_first, out_last, bin_now[DEPTH_W-1:0], pos};
+      in_tag_r <= {
+        is_y,
+        in_product,
+        group_start,
+        in_emit,
+        in_out_first,
+        in_out_last,
+        fiber,
+        bin_now[DEPTH_W-1:0],
+        pos
+      };
       in_raddr_r <= {bin_now[DEPTH_W-1:0] - i_ctx.gauge[DEPTH_W-1:0], pos};
     end
   end
@@ -164,8 +230,8 @@ module mth_phase_d
   logic signed [   QUAD_W-1:0] quad_re;
   logic signed [   QUAD_W-1:0] quad_im;
   logic        [EXP_W_SUM-1:0] quad_exp;
-  logic        [          3:0] product_flags_r;
-  logic        [          3:0] quad_flags_r;
+  logic        [   FLAG_W-1:0] product_flags_r;
+  logic        [   FLAG_W-1:0] quad_flags_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -204,23 +270,22 @@ module mth_phase_d
 
   always_ff @(posedge i_clk) begin
     if (norm_valid) begin
-      product_flags_r <= norm_tag[TAG_W-1-:4];
+      product_flags_r <= norm_tag[TAG_W-1-:FLAG_W];
     end
     if (imag_valid_r) begin
       quad_flags_r <= product_flags_r;
     end
   end
 
-  // polarization sum at the larger exponent
-  logic                        quad_y;
-  logic                        quad_out;
-  logic                        quad_first;
-  logic                        quad_last;
-  logic signed [   QUAD_W-1:0] hold_re_r;
-  logic signed [   QUAD_W-1:0] hold_im_r;
-  logic        [EXP_W_SUM-1:0] hold_exp_r;
+  // X and Y sum z, then group sum w, on one align and add path
+  logic                          quad_y;
+  logic                          quad_product;
+  logic        [STEP_FLAG_W-2:0] quad_group_flags;
+  logic signed [     QUAD_W-1:0] hold_re_r;
+  logic signed [     QUAD_W-1:0] hold_im_r;
+  logic        [  EXP_W_SUM-1:0] hold_exp_r;
 
-  assign {quad_y, quad_out, quad_first, quad_last} = quad_flags_r;
+  assign {quad_y, quad_product, quad_group_flags} = quad_flags_r;
 
   always_ff @(posedge i_clk) begin
     if (quad_valid_r && !quad_y) begin
@@ -230,53 +295,107 @@ module mth_phase_d
     end
   end
 
-  logic                        x_larger;
-  logic        [EXP_W_SUM-1:0] align;
-  logic signed [   QUAD_W-1:0] small_re;
-  logic signed [   QUAD_W-1:0] small_im;
-  logic        [   QUAD_W-1:0] bias;
-  logic                        align_valid_r;
-  logic signed [   QUAD_W-1:0] big_re_r;
-  logic signed [   QUAD_W-1:0] big_im_r;
-  logic signed [   QUAD_W-1:0] small_re_r;
-  logic signed [   QUAD_W-1:0] small_im_r;
-  logic        [EXP_W_SUM-1:0] align_r;
-  logic        [EXP_W_SUM-1:0] align_exp_r;
-  logic        [          1:0] align_flags_r;
+  // z leaves the path 3 clocks after its Y product and comes straight back as
+  // a group step, while Y products are at least 4 clocks apart, so the two
+  // steps never meet
+  logic                                         sum_valid_r;
+  logic signed [     QUAD_W-1:0]                sum_re_r;
+  logic signed [     QUAD_W-1:0]                sum_im_r;
+  logic        [  EXP_W_SUM-1:0]                sum_exp_r;
+  logic        [STEP_FLAG_W-2:0]                sum_flags_r;
+  logic                                         sum_start;
+  logic        [FIBER_POS_W-1:0]                sum_fiber;
 
-  assign x_larger = hold_exp_r >= quad_exp;
-  assign align = x_larger ? hold_exp_r - quad_exp : quad_exp - hold_exp_r;
-  assign small_re = x_larger ? quad_re : hold_re_r;
-  assign small_im = x_larger ? quad_im : hold_im_r;
-  assign bias = (align == '0) ? '0 : QUAD_W'(1) << (align - 1'b1);
+  logic        [     FIBERS-1:0][  GROUP_W-1:0] group_re_r;
+  logic        [     FIBERS-1:0][  GROUP_W-1:0] group_im_r;
+  logic        [     FIBERS-1:0][EXP_W_SUM-1:0] group_exp_r;
+
+  logic                                         pair_step;
+  logic                                         group_step;
+  logic signed [    GROUP_W-1:0]                held_re;
+  logic signed [    GROUP_W-1:0]                held_im;
+  logic        [  EXP_W_SUM-1:0]                held_exp;
+  logic signed [    GROUP_W-1:0]                new_re;
+  logic signed [    GROUP_W-1:0]                new_im;
+  logic        [  EXP_W_SUM-1:0]                new_exp;
+  logic        [STEP_FLAG_W-1:0]                step_flags;
+
+  assign sum_start  = sum_flags_r[STEP_FLAG_W-2];
+  assign sum_fiber  = sum_flags_r[FIBER_POS_W-1:0];
+  assign pair_step  = quad_valid_r && quad_y && quad_product;
+  assign group_step = sum_valid_r;
+
+  // the held operand is X or w, and it counts as larger on equal exponents;
+  // the first product of a group meets a zero w at exponent 0, so w = z
+  always_comb begin
+    if (group_step) begin
+      held_re = sum_start ? '0 : $signed(group_re_r[sum_fiber]);
+      held_im = sum_start ? '0 : $signed(group_im_r[sum_fiber]);
+      held_exp = sum_start ? '0 : group_exp_r[sum_fiber];
+      new_re = GROUP_W'(sum_re_r);
+      new_im = GROUP_W'(sum_im_r);
+      new_exp = sum_exp_r;
+      step_flags = {1'b1, sum_flags_r};
+    end else begin
+      held_re = GROUP_W'(hold_re_r);
+      held_im = GROUP_W'(hold_im_r);
+      held_exp = hold_exp_r;
+      new_re = GROUP_W'(quad_re);
+      new_im = GROUP_W'(quad_im);
+      new_exp = quad_exp;
+      step_flags = {1'b0, quad_group_flags};
+    end
+  end
+
+  // align and round the smaller operand
+  logic                          held_larger;
+  logic        [  EXP_W_SUM-1:0] align;
+  logic signed [    GROUP_W-1:0] small_re;
+  logic signed [    GROUP_W-1:0] small_im;
+  logic        [    GROUP_W-1:0] bias;
+  logic                          align_valid_r;
+  logic signed [    GROUP_W-1:0] big_re_r;
+  logic signed [    GROUP_W-1:0] big_im_r;
+  logic signed [    GROUP_W-1:0] small_re_r;
+  logic signed [    GROUP_W-1:0] small_im_r;
+  logic        [  EXP_W_SUM-1:0] align_r;
+  logic        [  EXP_W_SUM-1:0] align_exp_r;
+  logic        [STEP_FLAG_W-1:0] align_flags_r;
+
+  assign held_larger = held_exp >= new_exp;
+  assign align = held_larger ? held_exp - new_exp : new_exp - held_exp;
+  assign small_re = held_larger ? new_re : held_re;
+  assign small_im = held_larger ? new_im : held_im;
+  assign bias = (align == '0) ? '0 : GROUP_W'(1) << (align - 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       align_valid_r <= 1'b0;
     end else begin
-      align_valid_r <= quad_valid_r && quad_y && quad_out;
+      align_valid_r <= pair_step || group_step;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (quad_valid_r && quad_y && quad_out) begin
-      big_re_r <= x_larger ? hold_re_r : quad_re;
-      big_im_r <= x_larger ? hold_im_r : quad_im;
-      small_re_r <= small_re + $signed(bias) - QUAD_W'(small_re[QUAD_W-1] && (align != '0));
-      small_im_r <= small_im + $signed(bias) - QUAD_W'(small_im[QUAD_W-1] && (align != '0));
+    if (pair_step || group_step) begin
+      big_re_r <= held_larger ? held_re : new_re;
+      big_im_r <= held_larger ? held_im : new_im;
+      small_re_r <= small_re + $signed(bias) - GROUP_W'(small_re[GROUP_W-1] && (align != '0));
+      small_im_r <= small_im + $signed(bias) - GROUP_W'(small_im[GROUP_W-1] && (align != '0));
       align_r <= align;
-      align_exp_r <= x_larger ? hold_exp_r : quad_exp;
-      align_flags_r <= {quad_first, quad_last};
+      align_exp_r <= held_larger ? held_exp : new_exp;
+      align_flags_r <= step_flags;
     end
   end
 
-  logic                        shifted_valid_r;
-  logic signed [   QUAD_W-1:0] shifted_big_re_r;
-  logic signed [   QUAD_W-1:0] shifted_big_im_r;
-  logic signed [   QUAD_W-1:0] shifted_re_r;
-  logic signed [   QUAD_W-1:0] shifted_im_r;
-  logic        [EXP_W_SUM-1:0] shifted_exp_r;
-  logic        [          1:0] shifted_flags_r;
+  // shift
+  logic                          shifted_valid_r;
+  logic signed [    GROUP_W-1:0] shifted_big_re_r;
+  logic signed [    GROUP_W-1:0] shifted_big_im_r;
+  logic signed [    GROUP_W-1:0] shifted_re_r;
+  logic signed [    GROUP_W-1:0] shifted_im_r;
+  logic        [  EXP_W_SUM-1:0] shifted_exp_r;
+  logic        [STEP_FLAG_W-1:0] shifted_flags_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,26 +416,50 @@ module mth_phase_d
     end
   end
 
-  logic                        sum_valid_r;
-  logic signed [   QUAD_W-1:0] sum_re_r;
-  logic signed [   QUAD_W-1:0] sum_im_r;
-  logic        [EXP_W_SUM-1:0] sum_exp_r;
-  logic        [          1:0] sum_flags_r;
+  // add: z goes back as a group step, w to the fiber's group sum
+  logic signed [    GROUP_W-1:0] total_re;
+  logic signed [    GROUP_W-1:0] total_im;
+  logic                          shifted_group;
+  logic                          shifted_emit;
+  logic        [FIBER_POS_W-1:0] shifted_fiber;
+  logic                          group_write;
+  logic                          out_valid_r;
+  logic        [FIBER_POS_W-1:0] out_fiber_r;
+  logic        [            1:0] out_flags_r;
+
+  assign total_re = shifted_big_re_r + shifted_re_r;
+  assign total_im = shifted_big_im_r + shifted_im_r;
+  assign shifted_group = shifted_flags_r[STEP_FLAG_W-1];
+  assign shifted_emit = shifted_flags_r[STEP_FLAG_W-3];
+  assign shifted_fiber = shifted_flags_r[FIBER_POS_W-1:0];
+  assign group_write = shifted_valid_r && shifted_group;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_valid_r <= 1'b0;
+      out_valid_r <= 1'b0;
     end else begin
-      sum_valid_r <= shifted_valid_r;
+      sum_valid_r <= shifted_valid_r && !shifted_group;
+      out_valid_r <= group_write && shifted_emit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (shifted_valid_r) begin
-      sum_re_r <= shifted_big_re_r + shifted_re_r;
-      sum_im_r <= shifted_big_im_r + shifted_im_r;
+    if (shifted_valid_r && !shifted_group) begin
+      sum_re_r <= QUAD_W'(total_re);
+      sum_im_r <= QUAD_W'(total_im);
       sum_exp_r <= shifted_exp_r;
-      sum_flags_r <= shifted_flags_r;
+      sum_flags_r <= shifted_flags_r[STEP_FLAG_W-2:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_write) begin
+      group_re_r[shifted_fiber] <= total_re;
+      group_im_r[shifted_fiber] <= total_im;
+      group_exp_r[shifted_fiber] <= shifted_exp_r;
+      out_fiber_r <= shifted_fiber;
+      out_flags_r <= shifted_flags_r[FIBER_POS_W+:2];
     end
   end
 
@@ -324,16 +467,17 @@ module mth_phase_d
   logic [1:0] vector_flags;
 
   mth_phase_vector #(
-      .FLAG_W (2),
+      .IN_W(GROUP_W),
+      .FLAG_W(2),
       .LATENCY(VECTOR_CLOCKS)
   ) u_vector (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(sum_valid_r),
-      .i_re(sum_re_r),
-      .i_im(sum_im_r),
-      .i_exp(sum_exp_r),
-      .i_flags(sum_flags_r),
+      .i_valid(out_valid_r),
+      .i_re($signed(group_re_r[out_fiber_r])),
+      .i_im($signed(group_im_r[out_fiber_r])),
+      .i_exp(group_exp_r[out_fiber_r]),
+      .i_flags(out_flags_r),
       .i_fade_threshold(i_fade_threshold),
       .o_valid(o_valid),
       .o_flags(vector_flags),
@@ -347,8 +491,8 @@ module mth_phase_d
 
   logic unused_ctx;
   assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.layout_epoch, i_ctx.accumulate, i_ctx.fade_threshold,
-                        i_ctx.highpass, i_ctx.highpass_shift, i_ctx.fiber_enable[FIBER_MAX-1:FIBERS],
-                        i_lane[LANE_W-1:POS_W]};
+                        i_ctx.highpass, i_ctx.highpass_shift, i_ctx.emit, i_ctx.decimate_pairs,
+                        i_ctx.fiber_enable[FIBER_MAX-1:FIBERS], i_lane[LANE_W-1:POS_W]};
 
   // normalized without lift, so the lift is always zero
   logic unused_lift;
@@ -378,18 +522,92 @@ module mth_phase_d
     if (!i_rst_n) begin
       valid_history_r <= '0;
     end else begin
-      valid_history_r <= {valid_history_r[LATENCY-2:0], i_valid && out_valid};
+      valid_history_r <= {valid_history_r[LATENCY-2:0], i_valid && in_emit};
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == valid_history_r[LATENCY-1])
   else $error("mth_phase: latency differs from %0d", LATENCY);
 
+  // the shared align and add path takes one step per clock
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pair_step && group_step))
+  else $error("mth_phase: X and Y sum and group sum in one clock");
+
+  // a group continues only the open group of its fiber
+  logic [FIBERS-1:0] group_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_open_r <= '0;
+    end else if (group_write) begin
+      group_open_r[shifted_fiber] <= !shifted_emit;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   group_step && !sum_start |-> group_open_r[sum_fiber])
+  else $error("mth_phase: group sum without its first product");
+
+  // K of 1, 2, 4, 8 or 16, and floor((BINS - g) / K) outputs per enabled fiber
+  logic [BIN_W-1:0] bins_after_gauge;
+  logic [BIN_W-1:0] expect_outputs;
+  logic [BIN_W-1:0] emit_count_r;
+  logic [BIN_W-1:0] emit_count_now;
+  logic             frame_done;
+  logic             bad_decimation_r;
+  logic             bad_count_r;
+
+  assign bins_after_gauge = i_ctx.bin_count - BIN_W'(i_ctx.gauge);
+  assign expect_outputs = BIN_W'($countones(
+      fiber_enable
+  )) * (bins_after_gauge >> $clog2(
+      i_ctx.decimate_bins
+  ));
+  assign emit_count_now = (i_first ? '0 : emit_count_r) + BIN_W'(in_emit);
+  assign frame_done = bin_end && (bins_left_now == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      emit_count_r <= '0;
+      bad_decimation_r <= 1'b0;
+      bad_count_r <= 1'b0;
+    end else begin
+      if (i_valid) begin
+        emit_count_r <= emit_count_now;
+      end
+      bad_decimation_r <= i_valid && i_first
+                        && (!(i_ctx.decimate_bins inside {5'd1, 5'd2, 5'd4, 5'd8, 5'd16})
+                            || (bins_after_gauge < BIN_W'(i_ctx.decimate_bins)));
+      bad_count_r <= i_valid && frame_done && (emit_count_now != expect_outputs);
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_decimation_r)
+  else $error("mth_phase: K not a power of two up to 16, or above BINS - g");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_count_r)
+  else $error("mth_phase: outputs of a frame differ from floor((BINS - g) / K) per fiber");
+
+  // o_first opens a frame's outputs and o_last closes them
+  logic out_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_open_r <= 1'b0;
+    end else if (o_valid) begin
+      out_open_r <= !o_last;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_first != out_open_r))
+  else $error("mth_phase: output outside its frame's first and last");
+
   // cover points, registered first since the simulator samples input terms late
   logic cover_gauge_16_r;
   logic cover_gauge_1_r;
   logic cover_one_fiber_r;
   logic cover_faded_output_r;
+  logic cover_group_16_r;
+  logic cover_leftover_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -397,7 +615,11 @@ module mth_phase_d
       cover_gauge_1_r <= 1'b0;
       cover_one_fiber_r <= 1'b0;
       cover_faded_output_r <= 1'b0;
+      cover_group_16_r <= 1'b0;
+      cover_leftover_r <= 1'b0;
     end else begin
+      cover_group_16_r <= i_valid && i_first && (i_ctx.decimate_bins == DECIMATE_BINS_W'(DECIMATE_BINS_MAX));
+      cover_leftover_r <= i_valid && in_product && !group_end && last_group && (bins_left_now == '0);
       cover_gauge_16_r <= i_valid && i_first && (i_ctx.gauge == GAUGE_W'(GAUGE_MAX));
       cover_gauge_1_r <= i_valid && i_first && (i_ctx.gauge == GAUGE_W'(1));
       cover_one_fiber_r <= i_valid && i_first && (fiber_enable != '1);
@@ -413,6 +635,10 @@ module mth_phase_d
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_one_fiber_r);
   cover_faded_output :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_faded_output_r);
+  cover_group_16 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_group_16_r);
+  cover_leftover :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_leftover_r);
 `endif
 
 endmodule
