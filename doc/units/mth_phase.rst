@@ -2,10 +2,11 @@ mth_phase
 =========
 
 mth_phase turns the lane bins of a frame into one phase and one magnitude
-per fiber bin. In D it multiplies each bin by the conjugate of the bin a
+per output. In D it multiplies each bin by the conjugate of the bin a
 gauge length g earlier on the same lane, adds the X and Y products of the
-fiber, and takes the argument and the magnitude of the sum with a vectoring
-CORDIC. A fade flag marks outputs whose magnitude is below ``FADE``.
+fiber, sums the products of K consecutive bins (K of ``DECIMATE_BINS``), and
+takes the argument and the magnitude of that sum with a vectoring CORDIC. A
+fade flag marks outputs whose magnitude is below ``FADE``.
 
 Ports
 -----
@@ -79,12 +80,19 @@ Order
 
 Lane bins arrive bin-major with lane positions ascending, at most one every
 second clock. The bin index c counts from 0 at ``i_first``. Lane position p
-is fiber p / 2, X for even p and Y for odd p. For every bin c from g to
-``BINS`` - 1 the unit emits one output per enabled fiber, fibers ascending,
-so that output b = c - g of a fiber compares bins b and b + g. ``o_first``
-is set on the first output of the frame and ``o_last`` on the final one.
-``BINS`` above g is checked at commit. Bins 0 to g - 1 only fill the delay
+is fiber p / 2, X for even p and Y for odd p. Every bin c from g to
+``BINS`` - 1 gives one gauge product per enabled fiber, and product b = c - g
+of a fiber compares bins b and b + g. Bins 0 to g - 1 only fill the delay
 store.
+
+Output j of a fiber is the sum of products jK to jK + K - 1 of that fiber.
+A fiber has floor((``BINS`` - g) / K) outputs, and the products left over at
+the end of the frame are dropped. Outputs leave output-major: output j of
+every enabled fiber, fibers ascending, then output j + 1. ``o_first`` is set
+on the first output of the frame and ``o_last`` on the final one. With K of
+1 there is one output per product, in bin order. ``BINS`` - g of at least K
+and K of 1, 2, 4, 8 or 16 are checked at commit, and K is taken from
+``i_ctx.decimate_bins``.
 
 Arithmetic
 ----------
@@ -118,18 +126,32 @@ rounded when the exponents are equal, and X counts as the larger):
    z   = QX + QY', or QX' + QY when eY > eX             32 bits
    E0  = max(eX, eY)
 
-z is normalized like a lane bin. A nonzero z with fewer than 14 bits is then
+The products of a group are then summed in the same way. The running sum
+w starts as z of the group's first product, with exponent Ew = E0. Each
+later z of the group, with its own E0, is added at the larger exponent, and
+w counts as the larger when the exponents are equal:
+
+.. code-block:: text
+
+   d   = max(Ew, E0) - min(Ew, E0)
+   w   = w + sign(z) * rnd(|z|, d)       when Ew >= E0, per component
+   w   = sign(w) * rnd(|w|, d) + z       when E0 > Ew
+   Ew  = max(Ew, E0)                                    w of 36 bits
+
+w holds 16 sums of z without overflow. With K of 1, w is z.
+
+w is normalized like a lane bin. A nonzero w with fewer than 14 bits is then
 moved up exactly, so that the CORDIC always starts from 14 or 15
 significant bits:
 
 .. code-block:: text
 
-   sz  = max(0, bits(|z.re| OR |z.im|) - 14)
-   zn  = sign(z) * rnd(|z|, sz)                         per component
+   sz  = max(0, bits(|w.re| OR |w.im|) - 14)
+   zn  = sign(w) * rnd(|w|, sz)                         per component
    u   = 14 - bits(|zn.re| OR |zn.im|) if that is above 0 and zn is not 0,
          else 0
    zn  = zn * 2^u
-   E   = E0 + sz - u                                    -14 to 42
+   E   = Ew + sz - u                                    -14 to 46
 
 CORDIC
 ~~~~~~
@@ -171,7 +193,7 @@ is
    j >= 0:  o_mag = min(65535, x * 2^j)
    j <  0:  o_mag = min(65535, rnd(x, -j))
 
-which is about 1.647 times the modulus of z divided by 2^26, in units of
+which is about 1.647 times the modulus of w divided by 2^26, in units of
 the lane bins squared and with the CORDIC gain included. ``o_fade`` is set
 when ``o_mag`` is below ``FADE``.
 
@@ -195,12 +217,32 @@ part of Q in the first clock and for the imaginary part in the second.
 The multipliers, the sum and difference of their products and the exponent
 sit in ``mth_phase_product``, which S uses as well.
 
+Group sum
+---------
+
+Each fiber has a group sum register of two 36-bit components and a 5-bit
+exponent, 154 flops for the two fibers. One align and add path of three
+stages (exponent compare with the rounding offset, shift, add) forms both
+sums. The Y product of a fiber bin enters it with the held X product and
+gives z three clocks later. z enters again at once with the fiber's w, or
+with zero at exponent 0 for the first product of a group, which makes w
+equal to z. The result is written back to the fiber's register, and the
+last product of a group also passes it to the vectoring path. Y products
+are at least 4 clocks apart, so the two uses never meet on the path, and
+the products of one fiber are at least 8 clocks apart, so w is written
+before its next read.
+
+The vectoring path normalizes w in 3 clocks as mth_pair_norm does, with its
+own length function because w is wider than the package's length function
+takes. The CORDIC takes zn as before, and the magnitude scaling is wide
+enough for E up to 46.
+
 Timing
 ------
 
-An output is on ``o_valid`` exactly 30 clocks after the clock in which the Y
-lane bin of its fiber was on ``i_valid``. The figure is the sum of the
-pipeline's stages:
+An output is on ``o_valid`` exactly 33 clocks after the clock in which the Y
+lane bin of the last product of its group was on ``i_valid``. The figure is
+the sum of the pipeline's stages:
 
 .. list-table::
    :header-rows: 1
@@ -215,14 +257,17 @@ pipeline's stages:
      - 3
    * - Polarization sum (align, shift, add)
      - 3
+   * - Group sum (align, shift, add)
+     - 3
    * - Vectoring (normalization 3, start 1, CORDIC 14, scale and round 2)
      - 20
 
-``o_shot_done`` is high for one clock, exactly 31 clocks (the pipeline and
+``o_shot_done`` is high for one clock, exactly 34 clocks (the pipeline and
 one) after the clock of ``i_shot_end``. mth_pair raises ``i_shot_end`` in the
-clock after the last lane bin of the shot, so the done pulse comes 2 clocks
-after the last output. Shot ends must be at least 31 clocks apart. The delay
-is derived from the stage counts, and each stage group asserts its own share.
+clock after the last lane bin of the shot, so the done pulse comes at least
+2 clocks after the last output. Shot ends must be at least 34 clocks apart.
+The delay is derived from the stage counts, and each stage group asserts its
+own share.
 
 The unit takes the context of each frame at ``i_first`` and keeps it until
 the frame's last output has left. ``o_ctx`` is that context from the clock
@@ -230,7 +275,14 @@ after the previous frame's last output, so it holds for every output of the
 frame, and the fade level applied to an output is the one of its own frame.
 Because shot ends are at least 31 clocks apart, at most two frames are in
 flight, and an assertion checks it. A frame may follow the shot end of the
-previous one at once.
+previous one at once, with another K.
+
+Assertions check that K is a power of two up to 16 and not above
+``BINS`` - g at ``i_first``, that a frame gives floor((``BINS`` - g) / K)
+outputs per enabled fiber, that ``o_first`` and ``o_last`` enclose the
+outputs of each frame, that a group continues only the open group of its
+fiber, and that the two sums never take the align and add path in one
+clock.
 
 Tests
 -----
@@ -283,8 +335,9 @@ mark count M(f) of ``i_marks``. With (a, sa) the stored value of FIRST and
    Q.im = a.re * n.im - a.im * n.re
    e    = sa + s
 
-There is no second polarization, so z = Q and E0 = e, and the normalization,
-CORDIC, phase, magnitude and fade flag follow as in D. An invalid sensor
+There is no second polarization and no group sum, so w = z = Q and
+Ew = E0 = e, and the normalization, CORDIC, phase, magnitude and fade flag
+follow as in D. An invalid sensor
 reads nothing of the store, and has ``o_invalid`` set, ``o_phase`` 0,
 ``o_mag`` 0 and ``o_fade`` 1.
 
@@ -347,7 +400,7 @@ The output of a sensor is on ``o_valid`` exactly 30 clocks after its request:
 With T the clock of ``i_walk`` and n sensors in the walk, sensor k is
 requested at T + 1 + 2k and leaves at T + 31 + 2k. ``o_shot_done`` comes at
 T + 31 + 2n, 2 clocks after the last output, or at T + 31 for a walk with no
-sensors. Every other shot end is done 31 clocks later, as in D. A walk of
+sensors. Every other shot end is done 31 clocks later. A walk of
 2,048 sensors is done 4,127 clocks after ``i_walk``, and an assertion checks
 on every walk that the done comes within ``WALK_CLOCKS`` (4,224). A shot end
 must not come while the previous one is pending, which after a walk means
