@@ -299,11 +299,13 @@ module mth_phase_d
   // a group step, while Y products are at least 4 clocks apart, so the two
   // steps never meet
   logic                                         sum_valid_r;
-  logic signed [     QUAD_W-1:0]                sum_re_r;
-  logic signed [     QUAD_W-1:0]                sum_im_r;
+  logic signed [    GROUP_W-1:0]                sum_re_r;
+  logic signed [    GROUP_W-1:0]                sum_im_r;
   logic        [  EXP_W_SUM-1:0]                sum_exp_r;
-  logic        [STEP_FLAG_W-2:0]                sum_flags_r;
+  logic        [STEP_FLAG_W-1:0]                sum_flags_r;
+  logic                                         sum_group;
   logic                                         sum_start;
+  logic                                         sum_emit;
   logic        [FIBER_POS_W-1:0]                sum_fiber;
 
   logic        [     FIBERS-1:0][  GROUP_W-1:0] group_re_r;
@@ -320,10 +322,12 @@ module mth_phase_d
   logic        [  EXP_W_SUM-1:0]                new_exp;
   logic        [STEP_FLAG_W-1:0]                step_flags;
 
+  assign sum_group  = sum_flags_r[STEP_FLAG_W-1];
   assign sum_start  = sum_flags_r[STEP_FLAG_W-2];
+  assign sum_emit   = sum_flags_r[STEP_FLAG_W-3];
   assign sum_fiber  = sum_flags_r[FIBER_POS_W-1:0];
   assign pair_step  = quad_valid_r && quad_y && quad_product;
-  assign group_step = sum_valid_r;
+  assign group_step = sum_valid_r && !sum_group;
 
   // the held operand is X or w, and it counts as larger on equal exponents;
   // the first product of a group meets a zero w at exponent 0, so w = z
@@ -332,10 +336,10 @@ module mth_phase_d
       held_re = sum_start ? '0 : $signed(group_re_r[sum_fiber]);
       held_im = sum_start ? '0 : $signed(group_im_r[sum_fiber]);
       held_exp = sum_start ? '0 : group_exp_r[sum_fiber];
-      new_re = GROUP_W'(sum_re_r);
-      new_im = GROUP_W'(sum_im_r);
+      new_re = sum_re_r;
+      new_im = sum_im_r;
       new_exp = sum_exp_r;
-      step_flags = {1'b1, sum_flags_r};
+      step_flags = {1'b1, sum_flags_r[STEP_FLAG_W-2:0]};
     end else begin
       held_re = GROUP_W'(hold_re_r);
       held_im = GROUP_W'(hold_im_r);
@@ -416,50 +420,35 @@ module mth_phase_d
     end
   end
 
-  // add: z goes back as a group step, w to the fiber's group sum
-  logic signed [    GROUP_W-1:0] total_re;
-  logic signed [    GROUP_W-1:0] total_im;
-  logic                          shifted_group;
-  logic                          shifted_emit;
-  logic        [FIBER_POS_W-1:0] shifted_fiber;
-  logic                          group_write;
-  logic                          out_valid_r;
-  logic        [FIBER_POS_W-1:0] out_fiber_r;
-  logic        [            1:0] out_flags_r;
-
-  assign total_re = shifted_big_re_r + shifted_re_r;
-  assign total_im = shifted_big_im_r + shifted_im_r;
-  assign shifted_group = shifted_flags_r[STEP_FLAG_W-1];
-  assign shifted_emit = shifted_flags_r[STEP_FLAG_W-3];
-  assign shifted_fiber = shifted_flags_r[FIBER_POS_W-1:0];
-  assign group_write = shifted_valid_r && shifted_group;
-
+  // add; z goes back as a group step, w is written to its fiber a clock later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_valid_r <= 1'b0;
-      out_valid_r <= 1'b0;
     end else begin
-      sum_valid_r <= shifted_valid_r && !shifted_group;
-      out_valid_r <= group_write && shifted_emit;
+      sum_valid_r <= shifted_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (shifted_valid_r && !shifted_group) begin
-      sum_re_r <= QUAD_W'(total_re);
-      sum_im_r <= QUAD_W'(total_im);
+    if (shifted_valid_r) begin
+      sum_re_r <= shifted_big_re_r + shifted_re_r;
+      sum_im_r <= shifted_big_im_r + shifted_im_r;
       sum_exp_r <= shifted_exp_r;
-      sum_flags_r <= shifted_flags_r[STEP_FLAG_W-2:0];
+      sum_flags_r <= shifted_flags_r;
     end
   end
+
+  logic group_write;
+  logic out_valid;
+
+  assign group_write = sum_valid_r && sum_group;
+  assign out_valid   = group_write && sum_emit;
 
   always_ff @(posedge i_clk) begin
     if (group_write) begin
-      group_re_r[shifted_fiber] <= total_re;
-      group_im_r[shifted_fiber] <= total_im;
-      group_exp_r[shifted_fiber] <= shifted_exp_r;
-      out_fiber_r <= shifted_fiber;
-      out_flags_r <= shifted_flags_r[FIBER_POS_W+:2];
+      group_re_r[sum_fiber]  <= sum_re_r;
+      group_im_r[sum_fiber]  <= sum_im_r;
+      group_exp_r[sum_fiber] <= sum_exp_r;
     end
   end
 
@@ -473,11 +462,11 @@ module mth_phase_d
   ) u_vector (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(out_valid_r),
-      .i_re($signed(group_re_r[out_fiber_r])),
-      .i_im($signed(group_im_r[out_fiber_r])),
-      .i_exp(group_exp_r[out_fiber_r]),
-      .i_flags(out_flags_r),
+      .i_valid(out_valid),
+      .i_re(sum_re_r),
+      .i_im(sum_im_r),
+      .i_exp(sum_exp_r),
+      .i_flags(sum_flags_r[FIBER_POS_W+:2]),
       .i_fade_threshold(i_fade_threshold),
       .o_valid(o_valid),
       .o_flags(vector_flags),
@@ -540,7 +529,7 @@ module mth_phase_d
     if (!i_rst_n) begin
       group_open_r <= '0;
     end else if (group_write) begin
-      group_open_r[shifted_fiber] <= !shifted_emit;
+      group_open_r[sum_fiber] <= !sum_emit;
     end
   end
 
