@@ -226,11 +226,12 @@ stages (exponent compare with the rounding offset, shift, add) forms both
 sums. The Y product of a fiber bin enters it with the held X product and
 gives z three clocks later. z enters again at once with the fiber's w, or
 with zero at exponent 0 for the first product of a group, which makes w
-equal to z. The result is written back to the fiber's register, and the
-last product of a group also passes it to the vectoring path. Y products
-are at least 4 clocks apart, so the two uses never meet on the path, and
-the products of one fiber are at least 8 clocks apart, so w is written
-before its next read.
+equal to z. The new w is copied from the add stage's register to the
+fiber's register in the next clock, and for the last product of a group
+the vectoring path takes it from the add stage's register in that same
+clock. Y products are at least 4 clocks apart, so the two uses never meet
+on the path, and the products of one fiber are at least 8 clocks apart, so
+w is written before its next read.
 
 The vectoring path normalizes w in 3 clocks as mth_pair_norm does, with its
 own length function because w is wider than the package's length function
