@@ -47,7 +47,7 @@ module mth_phase
   localparam int VECTOR_CLOCKS = NORM_CLOCKS + 1 + CORDIC_STAGES + 2;
   localparam int PRODUCT_CLOCKS = 3;
   localparam int ALIGN_CLOCKS = 3;
-  localparam int GROUP_CLOCKS = 3;
+  localparam int GROUP_CLOCKS = 4;
   localparam int D_CLOCKS = 1 + NORM_CLOCKS + PRODUCT_CLOCKS + ALIGN_CLOCKS + GROUP_CLOCKS + VECTOR_CLOCKS;
   localparam int STORE_CLOCKS = 3;
   localparam int S_CLOCKS = TABLE_READ_LATENCY + 1 + STORE_CLOCKS + PRODUCT_CLOCKS + VECTOR_CLOCKS;

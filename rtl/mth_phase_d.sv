@@ -1,7 +1,7 @@
 module mth_phase_d
   import mth_pkg::*;
 #(
-    parameter int LATENCY = 33,
+    parameter int LATENCY = 34,
     parameter int VECTOR_CLOCKS = 20
 ) (
     input  logic                     i_clk,
@@ -452,21 +452,59 @@ module mth_phase_d
     end
   end
 
+  // a w beyond 32 bits has at least 18 bits to drop in the normalization, so
+  // it is scaled down by 16 first; the rounding of the normalization only
+  // sees bits 17 and up, which sign(w) * floor(|w| / 16) keeps exact
+  logic                        wide_re;
+  logic                        wide_im;
+  logic                        wide;
+  logic signed [   QUAD_W-1:0] scaled_re;
+  logic signed [   QUAD_W-1:0] scaled_im;
+  logic                        out_valid_r;
+  logic signed [   QUAD_W-1:0] out_re_r;
+  logic signed [   QUAD_W-1:0] out_im_r;
+  logic        [EXP_W_SUM-1:0] out_exp_r;
+  logic        [          1:0] out_flags_r;
+
+  assign wide_re = sum_re_r[GROUP_W-1:QUAD_W-1] != '0 && sum_re_r[GROUP_W-1:QUAD_W-1] != '1;
+  assign wide_im = sum_im_r[GROUP_W-1:QUAD_W-1] != '0 && sum_im_r[GROUP_W-1:QUAD_W-1] != '1;
+  assign wide = wide_re || wide_im;
+  assign scaled_re = QUAD_W'(sum_re_r >>> MEMBER_W)
+                   + QUAD_W'(sum_re_r[GROUP_W-1] && (sum_re_r[MEMBER_W-1:0] != '0));
+  assign scaled_im = QUAD_W'(sum_im_r >>> MEMBER_W)
+                   + QUAD_W'(sum_im_r[GROUP_W-1] && (sum_im_r[MEMBER_W-1:0] != '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= out_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_valid) begin
+      out_re_r <= wide ? scaled_re : QUAD_W'(sum_re_r);
+      out_im_r <= wide ? scaled_im : QUAD_W'(sum_im_r);
+      out_exp_r <= wide ? sum_exp_r + EXP_W_SUM'(MEMBER_W) : sum_exp_r;
+      out_flags_r <= sum_flags_r[FIBER_POS_W+:2];
+    end
+  end
+
   // phase, magnitude and fade
   logic [1:0] vector_flags;
 
   mth_phase_vector #(
-      .IN_W(GROUP_W),
-      .FLAG_W(2),
+      .FLAG_W (2),
       .LATENCY(VECTOR_CLOCKS)
   ) u_vector (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(out_valid),
-      .i_re(sum_re_r),
-      .i_im(sum_im_r),
-      .i_exp(sum_exp_r),
-      .i_flags(sum_flags_r[FIBER_POS_W+:2]),
+      .i_valid(out_valid_r),
+      .i_re(out_re_r),
+      .i_im(out_im_r),
+      .i_exp(out_exp_r),
+      .i_flags(out_flags_r),
       .i_fade_threshold(i_fade_threshold),
       .o_valid(o_valid),
       .o_flags(vector_flags),
@@ -517,6 +555,12 @@ module mth_phase_d
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == valid_history_r[LATENCY-1])
   else $error("mth_phase: latency differs from %0d", LATENCY);
+
+  // w stays within 35 bits, so the scaled value fits 32 bits
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sum_valid_r |-> (sum_re_r[GROUP_W-1] == sum_re_r[GROUP_W-2])
+                                   && (sum_im_r[GROUP_W-1] == sum_im_r[GROUP_W-2]))
+  else $error("mth_phase: group sum beyond 35 bits");
 
   // the shared align and add path takes one step per clock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pair_step && group_step))
