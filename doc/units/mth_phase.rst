@@ -138,7 +138,8 @@ w counts as the larger when the exponents are equal:
    w   = sign(w) * rnd(|w|, d) + z       when E0 > Ew
    Ew  = max(Ew, E0)                                    w of 36 bits
 
-w holds 16 sums of z without overflow. With K of 1, w is z.
+|w| stays below 2^35, so w holds 16 sums of z without overflow. With K of
+1, w is z.
 
 w is normalized like a lane bin. A nonzero w with fewer than 14 bits is then
 moved up exactly, so that the CORDIC always starts from 14 or 15
@@ -151,7 +152,7 @@ significant bits:
    u   = 14 - bits(|zn.re| OR |zn.im|) if that is above 0 and zn is not 0,
          else 0
    zn  = zn * 2^u
-   E   = Ew + sz - u                                    -14 to 46
+   E   = Ew + sz - u                                    -14 to 45
 
 CORDIC
 ~~~~~~
@@ -233,15 +234,17 @@ clock. Y products are at least 4 clocks apart, so the two uses never meet
 on the path, and the products of one fiber are at least 8 clocks apart, so
 w is written before its next read.
 
-The vectoring path normalizes w in 3 clocks as mth_pair_norm does, with its
-own length function because w is wider than the package's length function
-takes. The CORDIC takes zn as before, and the magnitude scaling is wide
-enough for E up to 46.
+The vectoring path, shared with S, takes 32 bits. A w that does not fit 32
+bits is handed to it in the next clock as sign(w) * floor(|w| / 16) with
+the exponent Ew + 4, and a w that fits is handed on as it is. Such a w has
+at least 32 bits, so its normalization drops at least 18 bits and rounds on
+bit 17 and above, which the scaled value keeps. The normalized result and E
+are therefore exactly those of w.
 
 Timing
 ------
 
-An output is on ``o_valid`` exactly 33 clocks after the clock in which the Y
+An output is on ``o_valid`` exactly 34 clocks after the clock in which the Y
 lane bin of the last product of its group was on ``i_valid``. The figure is
 the sum of the pipeline's stages:
 
@@ -258,15 +261,15 @@ the sum of the pipeline's stages:
      - 3
    * - Polarization sum (align, shift, add)
      - 3
-   * - Group sum (align, shift, add)
-     - 3
+   * - Group sum (align, shift, add, scale)
+     - 4
    * - Vectoring (normalization 3, start 1, CORDIC 14, scale and round 2)
      - 20
 
-``o_shot_done`` is high for one clock, exactly 34 clocks (the pipeline and
+``o_shot_done`` is high for one clock, exactly 35 clocks (the pipeline and
 one) after the clock of ``i_shot_end``. mth_pair raises ``i_shot_end`` in the
 clock after the last lane bin of the shot, so the done pulse comes at least
-2 clocks after the last output. Shot ends must be at least 34 clocks apart.
+2 clocks after the last output. Shot ends must be at least 35 clocks apart.
 The delay is derived from the stage counts, and each stage group asserts its
 own share.
 
@@ -274,7 +277,7 @@ The unit takes the context of each frame at ``i_first`` and keeps it until
 the frame's last output has left. ``o_ctx`` is that context from the clock
 after the previous frame's last output, so it holds for every output of the
 frame, and the fade level applied to an output is the one of its own frame.
-Because shot ends are at least 31 clocks apart, at most two frames are in
+Because shot ends are at least 35 clocks apart in D, at most two frames are in
 flight, and an assertion checks it. A frame may follow the shot end of the
 previous one at once, with another K.
 
