@@ -285,8 +285,8 @@ Assertions check that K is a power of two up to 16 and not above
 ``BINS`` - g at ``i_first``, that a frame gives floor((``BINS`` - g) / K)
 outputs per enabled fiber, that ``o_first`` and ``o_last`` enclose the
 outputs of each frame, that a group continues only the open group of its
-fiber, and that the two sums never take the align and add path in one
-clock.
+fiber, that w stays within 35 bits, and that the two sums never take the
+align and add path in one clock.
 
 Tests
 -----
