@@ -34,6 +34,7 @@ module mth_phase_d
   localparam int QUAD_W = 32;
   localparam int MEMBER_W = $clog2(DECIMATE_BINS_MAX);
   localparam int GROUP_W = QUAD_W + MEMBER_W;
+  localparam int SCALE_SHIFT = GROUP_W - QUAD_W;
   localparam int FLAG_W = 6 + FIBER_POS_W;
   localparam int STEP_FLAG_W = 5 + FIBER_POS_W;
   localparam int TAG_W = FLAG_W + ADDR_W;
@@ -116,13 +117,13 @@ module mth_phase_d
   // a Y lane bin of an enabled fiber closes a product, the last of a group an output
   logic in_product;
   logic in_emit;
-  logic in_out_first;
-  logic in_out_last;
+  logic in_first_output;
+  logic in_last_output;
 
   assign in_product = is_y && fiber_enable[fiber] && has_product;
   assign in_emit = in_product && group_end;
-  assign in_out_first = in_emit && first_group_now && (fiber == first_fiber);
-  assign in_out_last = in_emit && last_group && (fiber == last_fiber);
+  assign in_first_output = in_emit && first_group_now && (fiber == first_fiber);
+  assign in_last_output = in_emit && last_group && (fiber == last_fiber);
 
   // input stage, with the address of bin c - g
   logic                     in_valid_r;
@@ -148,8 +149,8 @@ module mth_phase_d
         in_product,
         group_start,
         in_emit,
-        in_out_first,
-        in_out_last,
+        in_first_output,
+        in_last_output,
         fiber,
         bin_now[DEPTH_W-1:0],
         pos
@@ -329,8 +330,8 @@ module mth_phase_d
   assign pair_step  = quad_valid_r && quad_y && quad_product;
   assign group_step = sum_valid_r && !sum_group;
 
-  // the held operand is X or w, and it counts as larger on equal exponents;
-  // the first product of a group meets a zero w at exponent 0, so w = z
+  // the held operand is X or w, and it counts as larger on equal exponents.
+  // The first product of a group meets a zero w at exponent 0, so w = z.
   always_comb begin
     if (group_step) begin
       held_re = sum_start ? '0 : $signed(group_re_r[sum_fiber]);
@@ -420,7 +421,7 @@ module mth_phase_d
     end
   end
 
-  // add; z goes back as a group step, w is written to its fiber a clock later
+  // add, then w to its fiber's register
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_valid_r <= 1'b0;
@@ -452,9 +453,10 @@ module mth_phase_d
     end
   end
 
-  // a w beyond 32 bits has at least 18 bits to drop in the normalization, so
-  // it is scaled down by 16 first; the rounding of the normalization only
-  // sees bits 17 and up, which sign(w) * floor(|w| / 16) keeps exact
+  // a w beyond 32 bits loses at least 18 bits in the normalization, which
+  // rounds on bit 17 and above only. It is scaled here to
+  // sign(w) * floor(|w| / 16), which keeps those bits exact, so the vectoring
+  // path stays at 32 bits.
   logic                        wide_re;
   logic                        wide_im;
   logic                        wide;
@@ -469,10 +471,10 @@ module mth_phase_d
   assign wide_re = sum_re_r[GROUP_W-1:QUAD_W-1] != '0 && sum_re_r[GROUP_W-1:QUAD_W-1] != '1;
   assign wide_im = sum_im_r[GROUP_W-1:QUAD_W-1] != '0 && sum_im_r[GROUP_W-1:QUAD_W-1] != '1;
   assign wide = wide_re || wide_im;
-  assign scaled_re = QUAD_W'(sum_re_r >>> MEMBER_W)
-                   + QUAD_W'(sum_re_r[GROUP_W-1] && (sum_re_r[MEMBER_W-1:0] != '0));
-  assign scaled_im = QUAD_W'(sum_im_r >>> MEMBER_W)
-                   + QUAD_W'(sum_im_r[GROUP_W-1] && (sum_im_r[MEMBER_W-1:0] != '0));
+  assign scaled_re = QUAD_W'(sum_re_r >>> SCALE_SHIFT)
+                   + QUAD_W'(sum_re_r[GROUP_W-1] && (sum_re_r[SCALE_SHIFT-1:0] != '0));
+  assign scaled_im = QUAD_W'(sum_im_r >>> SCALE_SHIFT)
+                   + QUAD_W'(sum_im_r[GROUP_W-1] && (sum_im_r[SCALE_SHIFT-1:0] != '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -486,7 +488,7 @@ module mth_phase_d
     if (out_valid) begin
       out_re_r <= wide ? scaled_re : QUAD_W'(sum_re_r);
       out_im_r <= wide ? scaled_im : QUAD_W'(sum_im_r);
-      out_exp_r <= wide ? sum_exp_r + EXP_W_SUM'(MEMBER_W) : sum_exp_r;
+      out_exp_r <= wide ? sum_exp_r + EXP_W_SUM'(SCALE_SHIFT) : sum_exp_r;
       out_flags_r <= sum_flags_r[FIBER_POS_W+:2];
     end
   end
