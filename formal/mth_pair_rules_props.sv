@@ -201,7 +201,11 @@ module mth_pair_rules_props
     end
   end
 
-  assign header_variant = (o_header.flags[5] == ((VARIANT == VARIANT_S) && i_overflow))
+  // with two trailer words the flag is ORed over the span, so it must at least
+  // hold for the frame's own pair
+  assign header_variant = ((o_header.flags[5] == ((VARIANT == VARIANT_S) && i_overflow))
+                           || (o_header.flags[FLAG_TWO_TRAILERS] && (VARIANT == VARIANT_S)
+                               && o_header.flags[5]))
                        && ((VARIANT != VARIANT_S) || (o_header.outputs == outputs_r));
 
   logic [EV_COUNT-1:0] pair_events;
