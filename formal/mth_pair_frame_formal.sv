@@ -18,6 +18,9 @@ module mth_pair_frame_formal
     input burst_t              i_burst
 );
 
+  // the rules' keep decision, which a pair that does not end its output
+  // period takes without a header
+  logic i_keep;
   logic                      o_valid;
   logic                      o_first;
   logic                      o_last;
@@ -43,8 +46,6 @@ module mth_pair_frame_formal
   endfunction
 
   assume property (@(posedge i_clk) !u_props.shot_start || window_small(i_ctx.cfg));
-  // every B ends its output period, so every kept pair has a header
-  assume property (@(posedge i_clk) i_ctx.period_end);
 
   // unit invariants, proved with the frame properties to make them inductive
   lemma_busy :
@@ -60,7 +61,7 @@ module mth_pair_frame_formal
   ));
   lemma_keep :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (u_pair.g_d.u_pair_d.u_rules.keep_r == (u_props.kept_r || o_header_valid)));
+                   || (u_pair.g_d.u_pair_d.u_rules.keep_r == (u_props.kept_r || i_keep)));
 
   lemma_window :
   assert property (@(posedge i_clk) !i_rst_n
@@ -202,6 +203,8 @@ module mth_pair_frame_formal
       .o_shot_end_num(o_shot_end_num),
       .o_events(o_events)
   );
+
+  assign i_keep = u_pair.g_d.u_pair_d.keep_r;
 
   mth_pair_frame_props u_props (.*);
 

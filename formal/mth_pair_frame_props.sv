@@ -13,6 +13,7 @@ module mth_pair_frame_props
     input logic                    o_last,
     input frame_ctx_t              o_ctx,
     input logic                    o_header_valid,
+    input logic                    i_keep,
     input logic                    o_shot_end
 );
 
@@ -76,7 +77,7 @@ module mth_pair_frame_props
       first_seen_r <= 1'b0;
       last_seen_r <= 1'b0;
     end else begin
-      if (o_header_valid) begin
+      if (i_keep) begin
         kept_r <= 1'b1;
       end
       if (o_first) begin
@@ -118,15 +119,10 @@ module mth_pair_frame_props
   assign env[ENV_RECORD] = env_record;
   assign env[ENV_BURST] = env_burst;
 
-  // bins only for a shot with a header, one first and one last each. A kept
-  // pair that does not end its output period streams without a header, so
-  // its bins are only checked for order here.
-  logic kept;
-
-  assign kept = kept_r || !o_ctx.emit;
-  assign check[FRAME_VALID] = !o_valid || kept;
-  assign check[FRAME_FIRST] = !o_first || (kept && !first_seen_r);
-  assign check[FRAME_LAST] = !o_last || (kept && first_seen_r && !last_seen_r);
+  // bins and a header only for a kept shot, one first and one last each
+  assign check[FRAME_VALID] = (!o_valid || kept_r) && (!o_header_valid || i_keep);
+  assign check[FRAME_FIRST] = !o_first || (kept_r && !first_seen_r);
+  assign check[FRAME_LAST] = !o_last || (kept_r && first_seen_r && !last_seen_r);
   assign check[FRAME_SHOT] = !o_valid || (o_ctx.shot == i_ctx.shot);
   assign check[FRAME_COMPLETE] = !o_shot_end || !kept_r || (first_seen_r && last_seen_r);
 

@@ -24,6 +24,9 @@ module mth_pair_marks_formal
 );
 
   // sums and header stay unread, so the datapath drops out of the proof
+  // the rules' keep decision, which a pair that does not end its output
+  // period takes without a header
+  logic i_keep;
   logic                                          o_bitmap_read;
   logic       [   BITMAP_ADDR_W-1:0]             o_bitmap_addr;
   logic       [BITMAP_WORD_BINS-1:0]             i_bitmap_data;
@@ -448,7 +451,7 @@ module mth_pair_marks_formal
                          && (!u_pair.g_s.u_pair_s.u_rules.held_r
                              || (u_pair.g_s.u_pair_s.u_rules.held_epoch_r == cfg_r.epoch))
                          && (!u_props.busy_r || (u_pair.g_s.u_pair_s.keep_r
-                             == (u_props.shot_b_r && (u_props.kept_r || o_header_valid))))
+                             == (u_props.shot_b_r && (u_props.kept_r || i_keep))))
                          && (!(u_props.busy_r && u_pair.g_s.u_pair_s.keep_r)
                              || (u_props.after_a_r && same_epoch_r))
                          && !(u_props.busy_r && u_props.walked_r)
@@ -561,6 +564,8 @@ module mth_pair_marks_formal
       .o_shot_end_num(o_shot_end_num),
       .o_events(o_events)
   );
+
+  assign i_keep = u_pair.g_s.u_pair_s.keep_r;
 
   mth_pair_marks_props #(.MAX_BINS(MAX_BINS)) u_props (.*);
 

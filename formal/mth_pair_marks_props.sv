@@ -19,6 +19,7 @@ module mth_pair_marks_props
     input logic                                     o_walk,
     input logic  [       FIBER_MAX-1:0][MARK_W-1:0] o_marks,
     input logic                                     o_header_valid,
+    input logic                                     i_keep,
     input logic                                     o_shot_end
 );
 
@@ -105,7 +106,7 @@ module mth_pair_marks_props
         after_a_r <= started_r && !shot_b_r;
         sums_r <= '0;
       end else begin
-        if (o_header_valid) begin
+        if (i_keep) begin
           kept_r <= 1'b1;
         end
         if (o_walk) begin
@@ -246,7 +247,7 @@ module mth_pair_marks_props
 
   assign check[MARKS_LIMIT] = marks_limited;
   assign check[MARKS_BITMAP] = !o_bitmap_read || bitmap_expected;
-  assign check[MARKS_SUM] = !o_valid || sum_expected;
+  assign check[MARKS_SUM] = (!o_valid || sum_expected) && (!o_header_valid || i_keep);
   assign check[MARKS_SHOT_END] = o_shot_end == end_due_r[END_DELAY-1];
   assign check[MARKS_WALK] = o_walk == (o_shot_end && busy_r && shot_b_r && kept_r);
   assign check[MARKS_WALK_COUNTS] = !o_walk
