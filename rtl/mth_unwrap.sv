@@ -62,11 +62,16 @@ module mth_unwrap
   logic   [   EPOCH_W-1:0] layout_r;
   logic                    init_r;
   logic                    accumulate_r;
-  logic                    highpass_r;
+  logic                    leak_enable_r;
+  logic                    running_r;
+  logic                    boxcar_clear_r;
+  logic                    emit_r;
   logic   [   SHIFT_W-1:0] shift_r;
   logic   [  DITHER_W-1:0] frame_count_r;
   logic   [  DITHER_W-1:0] dither_r;
   logic                    frame_init;
+  logic                    frame_boxcar;
+  logic                    frame_emit;
   logic   [  DITHER_W-1:0] frame_count_nxt;
   logic   [   INDEX_W-1:0] read_index;
   logic                    invalid;
@@ -107,16 +112,18 @@ module mth_unwrap
   logic   [     ACC_W-1:0] s4_sum_r;
   logic   [     ACC_W-1:0] s4_leak_r;
   logic                    s5_valid_r;
-  logic                    s5_first_r;
-  logic                    s5_last_r;
   logic                    s5_invalid_r;
   logic   [    WORD_W-1:0] s5_word_r;
   state_t                  s5_state_r;
+  logic                    out_valid_r;
+  logic                    out_first_r;
+  logic                    out_last_r;
 
   state_t                  read_state;
   logic   [   PHASE_W-1:0] delta_nxt;
   logic   [    LEAK_W-1:0] biased_nxt;
   logic   [     ACC_W-1:0] leak;
+  logic   [     ACC_W-1:0] update;
   logic   [     ACC_W-1:0] acc_nxt;
   logic   [     ACC_W-1:0] field_nxt;
 
@@ -139,20 +146,33 @@ module mth_unwrap
   assign frame_init = !primed_r || (i_ctx.layout_epoch != layout_r);
   assign frame_count_nxt = frame_init ? '0 : frame_count_r + 1'b1;
 
+  // increment mode with M above 1 keeps the boxcar of the period
+  assign frame_boxcar = i_ctx.decimate_pairs && !i_ctx.accumulate;
+  assign frame_emit = i_first ? i_ctx.emit : emit_r;
+
+  // frame settings, taken at the first output
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       primed_r <= 1'b0;
+      layout_r <= '0;
+      init_r <= 1'b0;
+      accumulate_r <= 1'b0;
+      leak_enable_r <= 1'b0;
+      running_r <= 1'b0;
+      boxcar_clear_r <= 1'b0;
+      emit_r <= 1'b0;
+      shift_r <= '0;
+      frame_count_r <= '0;
+      dither_r <= '0;
     end else if (i_valid && i_first) begin
       primed_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_valid && i_first) begin
       layout_r <= i_ctx.layout_epoch;
       init_r <= frame_init;
       accumulate_r <= i_ctx.accumulate;
-      highpass_r <= i_ctx.highpass;
+      leak_enable_r <= i_ctx.highpass && !frame_boxcar;
+      running_r <= i_ctx.accumulate || frame_boxcar;
+      boxcar_clear_r <= frame_boxcar && i_ctx.emit;
+      emit_r <= i_ctx.emit;
       shift_r <= i_ctx.highpass_shift;
       frame_count_r <= frame_count_nxt;
       dither_r <= reverse_bits(frame_count_nxt) >> (DITHER_W - int'(i_ctx.highpass_shift));
@@ -163,9 +183,14 @@ module mth_unwrap
   if (VARIANT == VARIANT_D) begin : g_count_index
     logic [INDEX_W-1:0] read_count_r;
     logic [INDEX_W-1:0] write_count_r;
+    logic               write_first_r;
 
     assign read_index  = i_first ? '0 : read_count_r;
-    assign write_index = s5_first_r ? '0 : write_count_r;
+    assign write_index = write_first_r ? '0 : write_count_r;
+
+    always_ff @(posedge i_clk) begin
+      write_first_r <= s4_first_r;
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -248,7 +273,7 @@ module mth_unwrap
   end
 
   // sum and leak
-  assign leak = highpass_r ? ACC_W'($signed(s3_biased_r) >>> shift_r) : '0;
+  assign leak = leak_enable_r ? ACC_W'($signed(s3_biased_r) >>> shift_r) : '0;
 
   always_ff @(posedge i_clk) begin
     s4_first_r <= s3_first_r;
@@ -263,20 +288,33 @@ module mth_unwrap
   end
 
   // new accumulator and body word
-  assign acc_nxt   = init_r ? '0 : s4_sum_r - s4_leak_r;
-  assign field_nxt = init_r ? '0 : (accumulate_r ? acc_nxt : s4_increment_r);
+  assign update    = s4_sum_r - s4_leak_r;
+  assign acc_nxt   = (init_r || boxcar_clear_r) ? '0 : update;
+  assign field_nxt = init_r ? '0 : (running_r ? update : s4_increment_r);
 
   always_ff @(posedge i_clk) begin
-    s5_first_r <= s4_first_r;
-    s5_last_r <= s4_last_r;
     s5_invalid_r <= s4_invalid_r;
     s5_word_r <= s4_invalid_r ? INVALID_SENSOR_WORD : {s4_mag_code_r, s4_fade_r, field_nxt};
     s5_state_r <= '{phase: s4_phase_r, acc: acc_nxt};
   end
 
-  assign o_valid = s5_valid_r;
-  assign o_first = s5_first_r;
-  assign o_last = s5_last_r;
+  // words of emitting frames only, the state is written back for every frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= s4_valid_r && emit_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_first_r <= s4_first_r && emit_r;
+    out_last_r  <= s4_last_r && emit_r;
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_first = out_first_r;
+  assign o_last = out_last_r;
   assign o_word = s5_word_r;
 
   // write back, deferred one clock when a read takes the RAM
@@ -333,7 +371,7 @@ module mth_unwrap
   // context fields used elsewhere
   logic unused_ctx;
   assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.bin_count, i_ctx.gauge, i_ctx.fiber_enable,
-                        i_ctx.fade_threshold, i_invalid};
+                        i_ctx.fade_threshold, i_ctx.decimate_bins, i_invalid};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_valid))
@@ -354,8 +392,23 @@ module mth_unwrap
   else $error("mth_unwrap: outputs in consecutive clocks");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hold_valid_r && state_read && write_direct))
   else $error("mth_unwrap: write back lost");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (VARIANT == VARIANT_D) && i_valid |-> !i_invalid)
-  else $error("mth_unwrap: invalid output in D");
+  if (VARIANT == VARIANT_D) begin : g_invalid_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !i_invalid)
+    else $error("mth_unwrap: invalid output in D");
+  end
+
+  // decimation
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && i_first && !i_ctx.decimate_pairs |-> i_ctx.emit)
+  else $error("mth_unwrap: frame without decimation does not emit");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && frame_emit |-> ##5 o_valid)
+  else $error("mth_unwrap: word of an emitting frame missing");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !frame_emit |-> ##5 !o_valid)
+  else $error("mth_unwrap: word from a frame that does not emit");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(i_valid, 5))
+  else $error("mth_unwrap: word without an output 5 clocks before");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_first || o_last |-> o_valid)
+  else $error("mth_unwrap: frame flag without a word");
 
   // a read must not overtake the write back of its own index
   if (VARIANT == VARIANT_S) begin : g_overtake_check
@@ -380,6 +433,8 @@ module mth_unwrap
   logic cover_layout_restart_r;
   logic cover_write_back_deferred_r;
   logic cover_invalid_output_r;
+  logic cover_boxcar_emit_r;
+  logic cover_silent_frame_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -388,12 +443,16 @@ module mth_unwrap
       cover_layout_restart_r <= 1'b0;
       cover_write_back_deferred_r <= 1'b0;
       cover_invalid_output_r <= 1'b0;
+      cover_boxcar_emit_r <= 1'b0;
+      cover_silent_frame_r <= 1'b0;
     end else begin
       cover_pi_step_r <= s3_valid_r && !init_r && (s3_delta_r == PHASE_W'(1 << (PHASE_W - 1)));
-      cover_highpass_accumulate_r <= s4_valid_r && accumulate_r && highpass_r;
+      cover_highpass_accumulate_r <= s4_valid_r && accumulate_r && leak_enable_r;
       cover_layout_restart_r <= i_valid && i_first && primed_r && frame_init;
       cover_write_back_deferred_r <= hold_valid_r && !state_read;
       cover_invalid_output_r <= s5_valid_r && s5_invalid_r;
+      cover_boxcar_emit_r <= s4_valid_r && boxcar_clear_r && !init_r && !s4_invalid_r;
+      cover_silent_frame_r <= s4_valid_r && !emit_r && !init_r;
     end
   end
 
@@ -407,6 +466,10 @@ module mth_unwrap
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_write_back_deferred_r);
   cover_invalid_output :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_invalid_output_r);
+  cover_boxcar_emit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_boxcar_emit_r);
+  cover_silent_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_silent_frame_r);
 `endif
 
 endmodule
