@@ -302,14 +302,13 @@ module mth_unwrap
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
+      out_first_r <= 1'b0;
+      out_last_r  <= 1'b0;
     end else begin
       out_valid_r <= s4_valid_r && emit_r;
+      out_first_r <= s4_valid_r && s4_first_r && emit_r;
+      out_last_r  <= s4_valid_r && s4_last_r && emit_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    out_first_r <= s4_first_r && emit_r;
-    out_last_r  <= s4_last_r && emit_r;
   end
 
   assign o_valid = out_valid_r;
