@@ -4,7 +4,9 @@ mth_unwrap
 mth_unwrap turns the wrapped phase of each output into a phase increment or
 an accumulated phase, and packs it with the fade flag and a short magnitude
 code into the 32-bit body word of the frame. Every output index keeps its
-previous phase and an accumulator from one pair to the next.
+previous phase and an accumulator from one pair to the next. Every frame
+that reaches the unit updates the state, and only the frames of emitting
+pairs (see "Output decimation" in the interface) give body words.
 
 Ports
 -----
@@ -29,7 +31,9 @@ Ports
      - Fade flag.
    * - ``i_ctx``
      - ``frame_ctx_t``
-     - Frame context, read with the first output of a frame.
+     - Frame context, read with the first output of a frame. The unit uses
+       ``layout_epoch``, ``accumulate``, ``highpass``, ``highpass_shift``,
+       ``emit`` and ``decimate_pairs``.
    * - ``i_index``
      - 11
      - S: sensor index, fiber * 256 + sensor. Ignored in D.
@@ -38,13 +42,15 @@ Ports
      - S: the sensor has an index not below its fiber's mark count. Low in D.
    * - ``o_valid``, ``o_first``, ``o_last``
      - 1
-     - Body word and its frame flags.
+     - Body word and its frame flags, for frames with ``emit`` set only.
    * - ``o_word``
      - 32
      - Body word.
 
-Outputs leave exactly 5 clocks after they enter, in the same order and with
-the same flags. Nothing is dropped or added.
+The outputs of an emitting frame leave exactly 5 clocks after they enter, in
+the same order and with the same flags. A frame whose ``emit`` is 0 updates
+the state of its outputs in the same way but gives no word, and ``o_first``
+and ``o_last`` stay low with ``o_valid``. Nothing else is dropped or added.
 
 Output index and state
 ----------------------
@@ -61,10 +67,11 @@ in one 2048x39 macro.
 
 An output with ``i_invalid`` gives the word ``INVALID_SENSOR_WORD``
 (0x0100_0000) whatever the mode and the initialization, and its state is
-neither read nor written. The mark counts and sensor tables can change only
-with ``FIBERS``, so a sensor keeps its validity for as long as the layout
-epoch stays. A sensor that is invalid in an initialization frame therefore
-stays invalid until the next one.
+neither read nor written. Like any other word, it leaves only in an emitting
+frame. The mark counts and sensor tables can change only with ``FIBERS``, so a
+sensor keeps its validity for as long as the layout epoch stays. A sensor that
+is invalid in an initialization frame therefore stays invalid until the next
+one.
 
 Arithmetic
 ----------
@@ -76,16 +83,47 @@ stored p = p[n] and a = a[n]:
 
    d     = (x - p) mod 2^14, read as two's complement in [-8192, 8191]
    s     = (a + d) mod 2^24
-   leak  = floor((a + r) / 2^K)        if HIGHPASS, else 0
-   a'    = (s - leak) mod 2^24
+   leak  = floor((a + r) / 2^K)        if HIGHPASS and not the boxcar, else 0
+   u     = (s - leak) mod 2^24
    p'    = x
 
 a is read as two's complement in [-2^23, 2^23) and a + r is formed without
-overflow. A step of exactly half a turn gives d = -8192. The field written to
-bits [23:0] of the body word is a' when ``ACCUMULATE`` is set and d
-sign-extended to 24 bits otherwise. The accumulator is updated in both modes,
-so switching ``ACCUMULATE`` by a commit that keeps the layout does not restart
-it.
+overflow. A step of exactly half a turn gives d = -8192. The boxcar is
+increment mode (``ACCUMULATE`` 0) while ``decimate_pairs`` of the context is
+set, which it is when ``DECIMATE_PAIRS`` (M) of the pair's bank is above 1.
+The new accumulator a' and bits [23:0] of the body word follow the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Frame
+     - a'
+     - Word [23:0]
+   * - Increment, M of 1
+     - Every frame
+     - u
+     - d sign-extended to 24 bits.
+   * - Accumulate, any M
+     - Every frame
+     - u
+     - a', emitting frames only.
+   * - Increment, M above 1 (boxcar)
+     - Not emitting
+     - s
+     - None.
+   * - Increment, M above 1 (boxcar)
+     - Emitting
+     - 0
+     - s.
+
+With M of 1 every frame emits and the words are those of release 1.2. The
+accumulator is updated in both modes, so switching ``ACCUMULATE`` by a
+commit that keeps the layout does not restart it. In the boxcar, a holds
+the sum of the increments since the last emitting or initialization frame,
+and ``HIGHPASS`` has no effect. A commit that changes M, or ``ACCUMULATE``
+while M is above 1, gives a new layout epoch, so neither the boxcar nor the
+running accumulator ever starts from the other's value.
 
 High-pass dither
 ~~~~~~~~~~~~~~~~
@@ -100,10 +138,11 @@ f in bit-reversed order:
    r = sum over i = 0 .. K-1 of bit(f, i) * 2^(K-1-i)
 
 f is 0 in an initialization frame and increases by one with every later frame
-that reaches the unit, modulo 2^15. All outputs of a frame use the same r.
-Over 2^K consecutive frames r takes every value from 0 to 2^K - 1 once, so the
-mean leak is a / 2^K for either sign, and with d = 0 every accumulator decays
-to exactly 0 and stays there. K is ``UNWRAP.SHIFT`` (1 to 15).
+that reaches the unit, modulo 2^15. Frames that do not emit are counted too,
+so f counts every kept pair. All outputs of a frame use the same r. Over 2^K
+consecutive frames r takes every value from 0 to 2^K - 1 once, so the mean
+leak is a / 2^K for either sign, and with d = 0 every accumulator decays to
+exactly 0 and stays there. K is ``UNWRAP.SHIFT`` (1 to 15).
 
 Initialization
 --------------
@@ -111,11 +150,14 @@ Initialization
 A frame is an initialization frame when it is the first after reset or when
 the layout epoch of its context differs from that of the previous frame. The
 layout epoch changes when ``ENABLE`` rises and at every commit that changes
-``BINS``, ``BIN_OFFSET``, ``GAUGE`` or ``FIBERS``, so a change of
+``BINS``, ``BIN_OFFSET``, ``GAUGE``, ``FIBERS``, ``DECIMATE_PAIRS`` or
+``DECIMATE_BINS``, or ``ACCUMULATE`` while M is above 1, so a change of
 ``BIN_OFFSET`` alone re-initializes too. In an initialization frame every
 output stores p' = x and a' = 0, and bits [23:0] of its word are 0 in both
-modes. The header of that frame carries flag bit 0, set upstream from the
-same rule. The epoch is 8 bits, so exactly 256 layout changes between two
+modes. The rule holds whether or not the frame emits. An initialization frame
+that does not emit gives no word, and the boxcar then starts from 0 at the
+next frame. The header of the frame that closes the span carries flag bit 0,
+set upstream. The epoch is 8 bits, so exactly 256 layout changes between two
 frames go unseen.
 
 Body word
@@ -127,7 +169,7 @@ Body word
    * - Bits
      - Field
    * - [23:0]
-     - a' or sign-extended d (0 in an initialization frame).
+     - The field of the arithmetic table (0 in an initialization frame).
    * - [24]
      - ``i_fade``.
    * - [27:25]
@@ -141,14 +183,17 @@ e = 1 and m = 4.
 Timing and limits
 -----------------
 
-The frame settings (``ACCUMULATE``, ``HIGHPASS``, ``SHIFT``, the
-initialization decision and r) are taken at ``i_first`` and hold for the
-frame, so at least 4 clocks without output must separate the last output of
-a frame from the first of the next. Consecutive outputs must be at least 2
-clocks apart, which the stream rates of both variants give. An index must
-not arrive again before its state is written back. Frames of more than one
-output, or frames more than 5 clocks apart, always meet this rule. Each rule
-carries an assertion, the last one in S only.
+The frame settings (``ACCUMULATE``, ``HIGHPASS``, ``SHIFT``, ``emit``,
+``decimate_pairs``, the initialization decision and r) are taken at
+``i_first`` and hold for the frame, so at least 4 clocks without output must
+separate the last output of a frame from the first of the next. Consecutive
+outputs must be at least 2 clocks apart, which the stream rates of both
+variants give. An index must not arrive again before its state is written
+back. Frames of more than one output, or frames more than 5 clocks apart,
+always meet this rule. A frame with ``decimate_pairs`` 0 must have ``emit``
+set, because with M of 1 every pair ends its period. Each rule carries an
+assertion, the index rule in S only. Further assertions check that every
+output of an emitting frame, and no other, gives a word 5 clocks later.
 
 Verification
 ------------
