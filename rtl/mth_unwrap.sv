@@ -61,7 +61,6 @@ module mth_unwrap
   logic                    primed_r;
   logic   [   EPOCH_W-1:0] layout_r;
   logic                    init_r;
-  logic                    accumulate_r;
   logic                    leak_enable_r;
   logic                    running_r;
   logic                    boxcar_clear_r;
@@ -156,7 +155,6 @@ module mth_unwrap
       primed_r <= 1'b0;
       layout_r <= '0;
       init_r <= 1'b0;
-      accumulate_r <= 1'b0;
       leak_enable_r <= 1'b0;
       running_r <= 1'b0;
       boxcar_clear_r <= 1'b0;
@@ -168,7 +166,6 @@ module mth_unwrap
       primed_r <= 1'b1;
       layout_r <= i_ctx.layout_epoch;
       init_r <= frame_init;
-      accumulate_r <= i_ctx.accumulate;
       leak_enable_r <= i_ctx.highpass && !frame_boxcar;
       running_r <= i_ctx.accumulate || frame_boxcar;
       boxcar_clear_r <= frame_boxcar && i_ctx.emit;
@@ -446,7 +443,7 @@ module mth_unwrap
       cover_silent_frame_r <= 1'b0;
     end else begin
       cover_pi_step_r <= s3_valid_r && !init_r && (s3_delta_r == PHASE_W'(1 << (PHASE_W - 1)));
-      cover_highpass_accumulate_r <= s4_valid_r && accumulate_r && leak_enable_r;
+      cover_highpass_accumulate_r <= s4_valid_r && running_r && leak_enable_r;
       cover_layout_restart_r <= i_valid && i_first && primed_r && frame_init;
       cover_write_back_deferred_r <= hold_valid_r && !state_read;
       cover_invalid_output_r <= s5_valid_r && s5_invalid_r;
