@@ -11,6 +11,7 @@
 
 #include "../../../rtl/mth_regs.h"
 #include "../../common/bits.h"
+#include "../../common/shot_fields.h"
 #include "../../common/sim_check.h"
 #include "../../common/unit_case.h"
 #include "Vmth_regs.h"
@@ -36,13 +37,13 @@ constexpr uint32_t SENSOR_ENTRIES = 256;
 constexpr int TABLE_LATENCY = 3;
 constexpr uint32_t TICKS_PER_SECOND = 37;
 
-// map items of release 1.2
+// map items of releases 1.2 and 1.3
 constexpr int EVENTS = 14;
 constexpr uint32_t EV_LASER = 13;
 constexpr uint32_t EV_FRAME = 0;
 constexpr uint32_t BANK_WORDS = 16;
 constexpr uint32_t BANK_SPACE = 64;
-constexpr uint32_t VERSION_VALUE = 0x00000102;
+constexpr uint32_t VERSION_VALUE = 0x00000103;
 constexpr uint32_t LASER_STATUS = 0x0034;
 constexpr uint32_t LASER_STATUS_SETTLED = 1u << 3;
 constexpr uint32_t BANK_LASER_AVERAGE = 0x80;
@@ -62,9 +63,19 @@ constexpr uint32_t CAUSE_AUX_LANE = 11;
 constexpr uint32_t CAUSE_LASER_BANDWIDTH = 12;
 constexpr uint32_t TRAILER_BYTES = 4;
 constexpr uint32_t AUX_FIBER = 7;
+constexpr uint32_t BANK_DECIMATE_PAIRS = 0x84;
+constexpr uint32_t BANK_DECIMATE_BINS = 0x88;
+constexpr uint32_t DECIMATE_PAIRS_RESET = 1;
+constexpr uint32_t DECIMATE_BINS_RESET = 1;
+constexpr uint32_t DECIMATE_PAIRS_MASK = 0x1FF;
+constexpr uint32_t DECIMATE_BINS_MASK = 0x1F;
+constexpr uint32_t DECIMATE_PAIRS_MAX = 256;
+constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
+constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
 
-// a bank spans 64 words: sixteen from offset 0x00 and LASER_AVERAGE at 0x80,
-// the others unmapped with reset and mask 0
+// a bank spans 64 words: sixteen from offset 0x00, then LASER_AVERAGE,
+// DECIMATE_PAIRS and DECIMATE_BINS from 0x80, the others unmapped with reset
+// and mask 0
 const uint32_t BANK_RESET[BANK_SPACE] = {
     MTH_BANK_CODE_RESET,      MTH_BANK_BINS_RESET,         MTH_BANK_BIN_OFFSET_RESET,
     MTH_BANK_ROUND_TRIP_RESET, MTH_BANK_GUARD_RESET,       MTH_BANK_GAUGE_RESET,
@@ -72,7 +83,7 @@ const uint32_t BANK_RESET[BANK_SPACE] = {
     MTH_BANK_MOD_DELAY_RESET, MTH_BANK_SEARCH_RESET,       MTH_BANK_BURST_ENERGY_RESET,
     MTH_BANK_BURST_PEAK_RESET, MTH_BANK_CLIP_RESET,        MTH_BANK_LOOP_RESET,
     LASER_RESET,              0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-    LASER_AVERAGE_RESET};
+    LASER_AVERAGE_RESET,      DECIMATE_PAIRS_RESET,        DECIMATE_BINS_RESET};
 const uint32_t BANK_MASK[BANK_SPACE] = {
     MTH_BANK_CODE_MASK,      MTH_BANK_BINS_MASK,         MTH_BANK_BIN_OFFSET_MASK,
     MTH_BANK_ROUND_TRIP_MASK, MTH_BANK_GUARD_MASK,       MTH_BANK_GAUGE_MASK,
@@ -80,11 +91,16 @@ const uint32_t BANK_MASK[BANK_SPACE] = {
     MTH_BANK_MOD_DELAY_MASK, MTH_BANK_SEARCH_MASK,       MTH_BANK_BURST_ENERGY_MASK,
     MTH_BANK_BURST_PEAK_MASK, MTH_BANK_CLIP_MASK,        MTH_BANK_LOOP_MASK,
     LASER_MASK,              0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-    LASER_AVERAGE_MASK};
+    LASER_AVERAGE_MASK,      DECIMATE_PAIRS_MASK,        DECIMATE_BINS_MASK};
 
 uint32_t word_of(uint32_t bank_offset) { return bank_offset / 4; }
 
-bool bank_mapped(uint32_t word) { return word < BANK_WORDS || word == word_of(BANK_LASER_AVERAGE); }
+bool bank_mapped(uint32_t word) {
+  return word < BANK_WORDS || (word >= word_of(BANK_LASER_AVERAGE) && word <= word_of(BANK_DECIMATE_BINS));
+}
+
+// K is one of 1, 2, 4, 8 and 16
+bool bins_power(uint32_t bins) { return bins >= 1 && bins <= 16 && (bins & (bins - 1)) == 0; }
 
 // word indices of the bank words
 std::vector<uint32_t> bank_words() {
@@ -157,6 +173,8 @@ struct Model {
   bool enable = false, pending = false, error = false;
   uint32_t replaced_fibers = 0;
   uint32_t cause = 0;
+  uint32_t cause_other = 0;  // the cause a refused commit left open may also read this
+  uint64_t open_causes = 0;
   bool apply_wait = false, draining = false, drain_idle = false;
   uint32_t drain_shot = 0;
   bool launched = false, done = false;
@@ -188,8 +206,8 @@ struct Model {
 
   static uint32_t popcount(uint32_t value) { return (uint32_t)__builtin_popcount(value); }
 
-  // first failed commit check, 0 when all pass
-  uint32_t commit_cause() const {
+  // first failed commit check, 0 when all pass; check 8 left out on request
+  uint32_t commit_cause(bool skip_frame = false) const {
     uint64_t code = staged[word_of(MTH_BANK_CODE)];
     uint64_t bins = staged[word_of(MTH_BANK_BINS)];
     uint64_t offset = staged[word_of(MTH_BANK_BIN_OFFSET)];
@@ -209,14 +227,7 @@ struct Model {
     if ((unwrap & MTH_UNWRAP_HIGHPASS) && ((unwrap >> MTH_UNWRAP_SHIFT_SHIFT) & 0xF) == 0) {
       return MTH_CAUSE_SHIFT;
     }
-    uint64_t outputs = popcount(fibers) * (bins - gauge);
-    if (VARIANT_S) {
-      outputs = 0;
-      for (uint32_t fiber = 0; fiber < FIBERS; fiber++) {
-        if (fibers >> fiber & 1) outputs += sensors[fiber];
-      }
-    }
-    if (32 + 4 * outputs + TRAILER_BYTES > 4096ull * slot_pages) return MTH_CAUSE_FRAME;
+    if (!skip_frame && !frame_fits(bins_per_output())) return MTH_CAUSE_FRAME;
     uint64_t search = staged[word_of(MTH_BANK_SEARCH)];
     uint64_t widest = std::max(search & 0xFF, (search >> 8) & 0xFF);
     if (mod_delay + 8 * widest + MTH_BURST_LATENCY > 8 * (round_trip + guard)) return MTH_CAUSE_MOD_DELAY;
@@ -225,7 +236,41 @@ struct Model {
     if (VARIANT_S && (laser & LASER_ENABLE) && (fibers >> AUX_FIBER & 1)) return CAUSE_AUX_LANE;
     uint32_t bandwidth = laser >> LASER_BANDWIDTH_SHIFT & 0xF;
     if (bandwidth < LASER_BANDWIDTH_MIN || bandwidth > LASER_BANDWIDTH_MAX) return CAUSE_LASER_BANDWIDTH;
+    uint32_t pairs = staged[word_of(BANK_DECIMATE_PAIRS)];
+    if (pairs < 1 || pairs > DECIMATE_PAIRS_MAX) return CAUSE_DECIMATE_PAIRS;
+    uint32_t decimate = staged[word_of(BANK_DECIMATE_BINS)];
+    if (VARIANT_S ? decimate != 1 : (!bins_power(decimate) || bins - gauge < decimate)) return CAUSE_DECIMATE_BINS;
     return 0;
+  }
+
+  // K as check 8 takes it; the interface fixes the D output count for a K of
+  // check 14 only, so with any other K check 8 is left open
+  uint32_t bins_per_output() const {
+    uint32_t decimate = staged[word_of(BANK_DECIMATE_BINS)];
+    return bins_power(decimate) ? decimate : 1;
+  }
+
+  // check 8: 32 + 4 * outputs + 4 * T bytes at most the slot, T = 2 when M is above 1
+  bool frame_fits(uint32_t decimate) const {
+    uint64_t bins = staged[word_of(MTH_BANK_BINS)];
+    uint64_t gauge = staged[word_of(MTH_BANK_GAUGE)];
+    uint32_t fibers = staged[word_of(MTH_BANK_FIBERS)];
+    uint64_t outputs = popcount(fibers) * ((bins - gauge) / decimate);
+    if (VARIANT_S) {
+      outputs = 0;
+      for (uint32_t fiber = 0; fiber < FIBERS; fiber++) {
+        if (fibers >> fiber & 1) outputs += sensors[fiber];
+      }
+    }
+    uint64_t trailers = staged[word_of(BANK_DECIMATE_PAIRS)] > 1 ? 2 : 1;
+    return 32 + 4 * outputs + TRAILER_BYTES * trailers <= 4096ull * slot_pages;
+  }
+
+  // a D commit whose cause the interface leaves open: K outside check 14 and
+  // a frame that would not fit at K of 1, with checks 1 to 7 passing
+  bool cause_open() const {
+    if (VARIANT_S || bins_power(staged[word_of(BANK_DECIMATE_BINS)])) return false;
+    return commit_cause() == MTH_CAUSE_FRAME && !frame_fits(1);
   }
 
   static bool in_bank(uint32_t addr, uint32_t base) {
@@ -347,9 +392,13 @@ struct Model {
     }
     if (apply) {
       bool layout = false;
-      const uint32_t layout_words[] = {word_of(MTH_BANK_BINS), word_of(MTH_BANK_BIN_OFFSET),
-                                       word_of(MTH_BANK_GAUGE), word_of(MTH_BANK_FIBERS)};
+      const uint32_t layout_words[] = {word_of(MTH_BANK_BINS),      word_of(MTH_BANK_BIN_OFFSET),
+                                       word_of(MTH_BANK_GAUGE),     word_of(MTH_BANK_FIBERS),
+                                       word_of(BANK_DECIMATE_PAIRS), word_of(BANK_DECIMATE_BINS)};
       for (uint32_t word : layout_words) layout |= staged[word] != active[word];
+      uint32_t unwrap_word = word_of(MTH_BANK_UNWRAP);
+      bool accumulate_changed = (staged[unwrap_word] ^ active[unwrap_word]) & MTH_UNWRAP_ACCUMULATE;
+      layout |= accumulate_changed && staged[word_of(BANK_DECIMATE_PAIRS)] > 1;
       std::copy(staged, staged + BANK_SPACE, active);
       epoch = (epoch + 1) & 0xFF;
       if (layout || enable_rise) layout_epoch = (layout_epoch + 1) & 0xFF;
@@ -409,6 +458,8 @@ struct Model {
           if (failed) {
             error = true;
             cause = failed;
+            cause_other = cause_open() ? commit_cause(true) : 0;
+            open_causes += cause_other != 0;
             refusals++;
           } else {
             error = false;
@@ -446,12 +497,22 @@ const std::vector<CfgField> CFG_LAYOUT = {
     {5, 5, 0},  {8, 6, 0},  {16, 7, 0},  {1, 8, 0},   {1, 8, 1},   {4, 8, 4},   {16, 9, 0},
     {8, 10, 0}, {8, 10, 8}, {8, 10, 16}, {4, 10, 24}, {16, 11, 0}, {16, 12, 0}, {10, 13, 0},
     {4, 14, 0}, {4, 14, 4}, {4, 14, 8},  {3, 14, 12}, {1, 15, 0},  {4, 15, 4},  {12, 15, 8},
-    {12, 15, 20}, {4, 32, 0}};
+    {12, 15, 20}, {4, 32, 0},  {9, 33, 0},  {5, 34, 0}};
 
 int cfg_width() {
   int width = 0;
   for (const CfgField &field : CFG_LAYOUT) width += field.width;
   return width;
+}
+
+// lsb of the o_cfg field taken from bit 0 of a bank word
+int cfg_lsb(uint32_t bank_offset) {
+  int lsb = cfg_width();
+  for (const CfgField &field : CFG_LAYOUT) {
+    lsb -= field.width;
+    if (field.word == (int)word_of(bank_offset) && field.shift == 0) return lsb;
+  }
+  return -1;
 }
 
 struct WriteOp {
@@ -709,6 +770,15 @@ class Bench {
     if (modelled) {
       if (read_exec) {
         uint32_t want = model.read(current_read.addr, before);
+        // a cause left open by the interface is settled by the first read of it
+        if (model.cause_other && (current_read.addr & 0xFFFC) == MTH_COMMIT) {
+          uint32_t other = (want & ~MTH_COMMIT_CAUSE_MASK) | model.cause_other << MTH_COMMIT_CAUSE_SHIFT;
+          if (top->o_csr_rdata == other) {
+            model.cause = model.cause_other;
+            want = other;
+          }
+          model.cause_other = 0;
+        }
         if (model.read_known(current_read.addr)) {
           check(top->o_csr_rdata == want, "read 0x%04x: 0x%08x, expected 0x%08x", current_read.addr,
                 top->o_csr_rdata, want);
@@ -976,6 +1046,12 @@ void test_access(Bench &bench) {
           BANK_RESET[word]);
   }
   note("reset values checked");
+  check(cfg_width() == total_width(CFG_FIELDS), "cfg_t of %d bits in the bench, %d in the field list", cfg_width(),
+        total_width(CFG_FIELDS));
+  check(cfg_lsb(BANK_DECIMATE_BINS) == field_lsb(CFG_FIELDS, 0, "decimate_bins") &&
+            cfg_lsb(BANK_DECIMATE_PAIRS) == field_lsb(CFG_FIELDS, 0, "decimate_pairs") &&
+            cfg_lsb(BANK_LASER_AVERAGE) == field_lsb(CFG_FIELDS, 0, "laser_average"),
+        "o_cfg positions of the bank words from 0x80 differ from the field list");
 
   // software builds against the register header, so it must give the same map
   check(MTH_BANK_WORDS == BANK_WORDS && MTH_EV_COUNT == (uint32_t)EVENTS && MTH_VERSION_VALUE == VERSION_VALUE,
@@ -992,11 +1068,11 @@ void test_access(Bench &bench) {
             MTH_LASER_STATUS_SETTLED == LASER_STATUS_SETTLED,
         "register header: LASER_AVERAGE or SETTLED differ from the map");
 
-  // VERSION carries release 1.2 and ignores a write with OKAY
+  // VERSION carries release 1.3 and ignores a write with OKAY
   uint32_t version = bench.read_now(MTH_VERSION);
   uint32_t major = (version & MTH_VERSION_MAJOR_MASK) >> MTH_VERSION_MAJOR_SHIFT;
   uint32_t minor = (version & MTH_VERSION_MINOR_MASK) >> MTH_VERSION_MINOR_SHIFT;
-  check(version == VERSION_VALUE && major == 1 && minor == 2, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
+  check(version == VERSION_VALUE && major == 1 && minor == 3, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
         version, major, minor, VERSION_VALUE);
   uint32_t version_resp = bench.write_now(MTH_VERSION, ~version);
   uint32_t version_after = bench.read_now(MTH_VERSION);
@@ -1172,13 +1248,18 @@ void test_commit(Bench &bench) {
       bench.write(MTH_STAGING + MTH_BANK_UNWRAP, bench.random(256) | 0x10);
       bench.write(MTH_STAGING + MTH_BANK_MOD_DELAY, bench.random(spacing));
       bench.write(MTH_GRID_PERIOD, spacing + bench.random(100));
+      bench.write(MTH_STAGING + BANK_DECIMATE_PAIRS, 1 + bench.random(4));
+      bench.write(MTH_STAGING + BANK_DECIMATE_BINS, 1u << bench.random(3));
     }
-    const uint32_t words[] = {MTH_BANK_CODE, MTH_BANK_BINS,   MTH_BANK_BIN_OFFSET,
-                              MTH_BANK_ROUND_TRIP, MTH_BANK_GUARD, MTH_BANK_GAUGE,
-                              MTH_BANK_FIBERS, MTH_BANK_UNWRAP, MTH_BANK_MOD_DELAY};
-    uint32_t word = words[bench.random(9)];
+    const uint32_t words[] = {MTH_BANK_CODE,   MTH_BANK_BINS,      MTH_BANK_BIN_OFFSET, MTH_BANK_ROUND_TRIP,
+                              MTH_BANK_GUARD,  MTH_BANK_GAUGE,     MTH_BANK_FIBERS,     MTH_BANK_UNWRAP,
+                              MTH_BANK_MOD_DELAY, BANK_DECIMATE_PAIRS, BANK_DECIMATE_BINS};
+    uint32_t word = words[bench.random(11)];
     uint32_t value;
+    const uint32_t pairs[] = {0, 1, 2, 255, 256, 257, 511};
     switch (word) {
+      case BANK_DECIMATE_PAIRS: value = bench.chance(50) ? pairs[bench.random(7)] : bench.random(600); break;
+      case BANK_DECIMATE_BINS: value = bench.random(34); break;
       case MTH_BANK_CODE: value = 5 + bench.random(6); break;
       case MTH_BANK_BINS: value = bench.random(400); break;
       case MTH_BANK_BIN_OFFSET: value = bench.random(100); break;
@@ -1198,8 +1279,9 @@ void test_commit(Bench &bench) {
     if (bench.chance(10)) bench.write(MTH_CONTROL, bench.random(2));
     bench.drain();
   }
-  note("commit: %llu applied, %llu refused", (unsigned long long)bench.model.applies,
-       (unsigned long long)bench.model.refusals);
+  note("commit: %llu applied, %llu refused, %llu of them with a cause left open by the interface",
+       (unsigned long long)bench.model.applies, (unsigned long long)bench.model.refusals,
+       (unsigned long long)bench.model.open_causes);
   check(bench.model.applies > 20 && bench.model.refusals > 20, "commit: too few of either kind");
 }
 
@@ -1906,6 +1988,8 @@ void test_s_commit(Bench &bench) {
     if (bench.chance(15)) bench.write(MTH_GRID_PERIOD, MTH_WALK_CLOCKS - 50 + bench.random(100));
     if (bench.chance(10)) bench.write(MTH_GRID_PERIOD, 30000 + bench.random(10000));
     if (bench.chance(10)) bench.write(MTH_RING_SLOT_PAGES, 1 + bench.random(3));
+    if (bench.chance(15)) bench.write(MTH_STAGING + BANK_DECIMATE_PAIRS, bench.chance(80) ? 1 + bench.random(3) : bench.random(300));
+    if (bench.chance(10)) bench.write(MTH_STAGING + BANK_DECIMATE_BINS, bench.chance(80) ? 1 : bench.random(20));
     if (bench.chance(70)) bench.write(MTH_COMMIT, MTH_COMMIT_PENDING);
     bench.read(MTH_COMMIT);
     bench.read(MTH_EPOCH);
@@ -2405,7 +2489,7 @@ void test_average(Bench &bench) {
     // the first commit also carries the layout of the good bank
     check(shift == 0 || ((epochs_after & 0xFF) == ((epochs + 1) & 0xFF) && (epochs_after >> 8) == (epochs >> 8)),
           "shift %u: EPOCH 0x%04x after 0x%04x", shift, epochs_after, epochs);
-    uint64_t field = get_bits(bench.top->o_cfg, 0, 4);
+    uint64_t field = get_bits(bench.top->o_cfg, cfg_lsb(BANK_LASER_AVERAGE), 4);
     check(field == shift, "o_cfg.laser_average %llu, expected %u", (unsigned long long)field, shift);
   }
   check(bench.write_now(MTH_ACTIVE + BANK_LASER_AVERAGE, 0) == 0 &&
@@ -2472,7 +2556,12 @@ void test_bank_map(Bench &bench) {
       if (!bank_mapped(word) && addr != MTH_EPOCH) unmapped.push_back(addr);
     }
   }
-  check(unmapped.size() == 2 * (BANK_SPACE - BANK_WORDS - 1) - 1, "%zu unmapped bank offsets", unmapped.size());
+  // 0x40 to 0x7C and 0x8C to 0xFC of both banks, but for EPOCH
+  check(unmapped.size() == 2 * (16 + 29) - 1, "%zu unmapped bank offsets", unmapped.size());
+  check(std::find(unmapped.begin(), unmapped.end(), MTH_STAGING + 0x8C) != unmapped.end() &&
+            std::find(unmapped.begin(), unmapped.end(), MTH_ACTIVE + 0xFC) != unmapped.end() &&
+            std::find(unmapped.begin(), unmapped.end(), MTH_STAGING + BANK_DECIMATE_BINS) == unmapped.end(),
+        "bank map: 0x8C and 0xFC not in the unmapped list, or DECIMATE_BINS in it");
   auto sweep = [&](const char *when) {
     unsigned refused = 0, nonzero = 0;
     for (uint32_t addr : unmapped) {
@@ -2495,7 +2584,7 @@ void test_bank_map(Bench &bench) {
   write_good_bank(bench, 7, 100);
   check(commit_cause_now(bench) == 0 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "commit not pending");
   sweep("pending");
-  const uint32_t edges[] = {0x13C, 0x180};
+  const uint32_t edges[] = {0x13C, 0x180, MTH_STAGING + BANK_DECIMATE_PAIRS, MTH_STAGING + BANK_DECIMATE_BINS};
   for (uint32_t offset : edges) {
     check(bench.write_now(offset, 1) == 2, "staging word 0x%04x written while pending", offset);
   }
@@ -2509,6 +2598,280 @@ void test_bank_map(Bench &bench) {
   note("bank map: %zu unmapped offsets swept three times", unmapped.size());
 }
 
+
+// DECIMATE_PAIRS and DECIMATE_BINS: reset values, fields in staging and
+// active, checks 13 and 14 at their edges, check 8 with the second trailer
+// word and K, the order of causes, the layout epoch and the first clock after
+// reset
+uint32_t decimate_commit(Bench &bench, uint32_t pairs, uint32_t bins) {
+  bench.write_now(MTH_STAGING + BANK_DECIMATE_PAIRS, pairs);
+  bench.write_now(MTH_STAGING + BANK_DECIMATE_BINS, bins);
+  return commit_and_wait(bench);
+}
+
+void test_decimate(Bench &bench) {
+  Environment environment = Environment::quiet();
+  bench.environment = std::ref(environment);
+  auto restart = [&](uint32_t period) {
+    bench.reset(3);
+    bench.write_now(MTH_GRID_PERIOD, period);
+    write_good_bank(bench, 7, 100);
+  };
+  restart(5000);
+
+  // reset values, field widths and the active copy
+  for (uint32_t base : {MTH_STAGING, MTH_ACTIVE}) {
+    check(bench.read_now(base + BANK_DECIMATE_PAIRS) == DECIMATE_PAIRS_RESET &&
+              bench.read_now(base + BANK_DECIMATE_BINS) == DECIMATE_BINS_RESET,
+          "0x%04x: DECIMATE_PAIRS 0x%x and DECIMATE_BINS 0x%x after reset", base,
+          bench.read_now(base + BANK_DECIMATE_PAIRS), bench.read_now(base + BANK_DECIMATE_BINS));
+  }
+  check(bench.read_now(MTH_VERSION) == VERSION_VALUE, "VERSION 0x%08x", bench.read_now(MTH_VERSION));
+  for (int round = 0; round < 40; round++) {
+    uint32_t pairs = round == 0 ? 0xFFFFFFFFu : bench.rng();
+    uint32_t bins = round == 0 ? 0xFFFFFFFFu : bench.rng();
+    check(bench.write_now(MTH_STAGING + BANK_DECIMATE_PAIRS, pairs) == 0 &&
+              bench.write_now(MTH_STAGING + BANK_DECIMATE_BINS, bins) == 0,
+          "staging DECIMATE write refused");
+    uint32_t pairs_read = bench.read_now(MTH_STAGING + BANK_DECIMATE_PAIRS);
+    uint32_t bins_read = bench.read_now(MTH_STAGING + BANK_DECIMATE_BINS);
+    check(pairs_read == (pairs & DECIMATE_PAIRS_MASK) && bins_read == (bins & DECIMATE_BINS_MASK),
+          "DECIMATE_PAIRS = 0x%08x reads 0x%x, DECIMATE_BINS = 0x%08x reads 0x%x", pairs, pairs_read, bins,
+          bins_read);
+  }
+  const uint32_t kept[][2] = {{256, 1}, {2, VARIANT_S ? 1u : 16u}, {37, VARIANT_S ? 1u : 4u}, {1, 1}};
+  for (const auto &item : kept) {
+    check(decimate_commit(bench, item[0] | 0xFE00u, item[1] | 0xE0u) == 0, "M %u K %u refused", item[0], item[1]);
+    check(bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS) == item[0] &&
+              bench.read_now(MTH_ACTIVE + BANK_DECIMATE_BINS) == item[1] &&
+              bench.read_now(MTH_STAGING + BANK_DECIMATE_PAIRS) == item[0],
+          "M %u K %u: active 0x%x and 0x%x", item[0], item[1], bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS),
+          bench.read_now(MTH_ACTIVE + BANK_DECIMATE_BINS));
+    check(bench.write_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS, 7) == 0 &&
+              bench.write_now(MTH_ACTIVE + BANK_DECIMATE_BINS, 8) == 0 &&
+              bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS) == item[0] &&
+              bench.read_now(MTH_ACTIVE + BANK_DECIMATE_BINS) == item[1],
+          "active DECIMATE word changed by a write, or the write refused");
+  }
+  note("DECIMATE words: reset, masks and active copies");
+
+  // check 13 on the field as written, M in [8:0]
+  const uint32_t pair_cases[][2] = {{0, CAUSE_DECIMATE_PAIRS},    {1, 0},   {2, 0},   {255, 0}, {256, 0},
+                                    {257, CAUSE_DECIMATE_PAIRS},  {511, CAUSE_DECIMATE_PAIRS},
+                                    {512, CAUSE_DECIMATE_PAIRS},  {0xFFFFFF01u, CAUSE_DECIMATE_PAIRS},
+                                    {0x00000300u, 0}};
+  for (const auto &item : pair_cases) {
+    uint32_t before = bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS);
+    uint32_t cause = decimate_commit(bench, item[0], 1);
+    check(cause == item[1], "M 0x%x: cause %u, expected %u", item[0], cause, item[1]);
+    uint32_t after = bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS);
+    check(after == (item[1] ? before : item[0] & DECIMATE_PAIRS_MASK), "M 0x%x: active reads 0x%x", item[0], after);
+  }
+
+  // check 14: K of 1, 2, 4, 8 or 16, and only 1 in S
+  const uint32_t bin_cases[] = {0, 1, 2, 3, 4, 5, 8, 15, 16, 17, 31, 32, 0x22};
+  for (uint32_t bins : bin_cases) {
+    uint32_t field = bins & DECIMATE_BINS_MASK;
+    bool good = VARIANT_S ? field == 1 : bins_power(field);
+    uint32_t before = bench.read_now(MTH_ACTIVE + BANK_DECIMATE_BINS);
+    uint32_t cause = decimate_commit(bench, 3, bins);
+    check(cause == (good ? 0 : CAUSE_DECIMATE_BINS), "K 0x%x: cause %u, expected %u", bins, cause,
+          good ? 0 : CAUSE_DECIMATE_BINS);
+    uint32_t after = bench.read_now(MTH_ACTIVE + BANK_DECIMATE_BINS);
+    check(after == (good ? field : before), "K 0x%x: active reads 0x%x", bins, after);
+  }
+  decimate_commit(bench, 1, 1);
+
+  // in D, BINS - GAUGE at least K: just below and at K
+  if (!VARIANT_S) {
+    for (uint32_t gauge : {1u, 2u, 16u}) {
+      for (uint32_t bins : {2u, 4u, 8u, 16u}) {
+        for (uint32_t extra = 0; extra < 2; extra++) {
+          uint32_t window = gauge + bins - 1 + extra;
+          bench.write_now(MTH_STAGING + MTH_BANK_GAUGE, gauge);
+          bench.write_now(MTH_STAGING + MTH_BANK_BINS, window);
+          bench.write_now(MTH_STAGING + MTH_BANK_ROUND_TRIP, window + 3);
+          uint32_t cause = decimate_commit(bench, 2, bins);
+          uint32_t want = extra ? 0 : CAUSE_DECIMATE_BINS;
+          check(cause == want, "GAUGE %u BINS %u K %u: cause %u, expected %u", gauge, window, bins, cause, want);
+        }
+      }
+    }
+    write_good_bank(bench, 7, 100);
+    note("check 14 at BINS - GAUGE of K - 1 and K");
+  }
+
+  // check 8: 32 + 4 * outputs + 4 * T bytes in one page, T = 2 when M is above 1
+  struct FrameCase {
+    uint32_t outputs_or_bins, fibers, pairs, bins, cause;
+  };
+  const FrameCase d_frames[] = {
+      {1016, 0x01, 1, 1, 0},      {1016, 0x01, 2, 1, 8},      {1016, 0x01, 256, 1, 8},    {1015, 0x01, 2, 1, 0},
+      {2031, 0x01, 1, 1, 8},      {2031, 0x01, 1, 2, 0},      {2032, 0x01, 1, 2, 0},      {2033, 0x01, 1, 2, 8},
+      {2031, 0x01, 2, 2, 8},      {2031, 0x01, 2, 4, 0},      {2031, 0x03, 2, 4, 0},      {2033, 0x03, 2, 4, 8},
+      {2031, 0x03, 1, 2, 8},      {8129, 0x03, 7, 16, 8},     {8113, 0x03, 7, 16, 0},     {8128, 0x03, 7, 16, 0},
+      {1016, 0x01, 257, 1, 8},    {2031, 0x01, 300, 2, 8}};
+  const FrameCase s_frames[] = {{1015, 0x0F, 1, 1, 0}, {1015, 0x0F, 2, 1, 8},   {1014, 0x0F, 2, 1, 0},
+                                {1014, 0x0F, 256, 1, 0}, {1015, 0x0F, 257, 1, 8}, {1016, 0x0F, 1, 2, 8},
+                                {1014, 0x0F, 2, 2, CAUSE_DECIMATE_BINS}};
+  for (const FrameCase &item : VARIANT_S ? std::vector<FrameCase>(std::begin(s_frames), std::end(s_frames))
+                                         : std::vector<FrameCase>(std::begin(d_frames), std::end(d_frames))) {
+    restart(100000);
+    bench.write_now(MTH_RING_SLOT_PAGES, 1);
+    bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, item.fibers);
+    if (VARIANT_S) {
+      for (uint32_t fiber = 0; fiber < 4; fiber++) {
+        bench.write_now(MTH_SENSORS(fiber), item.outputs_or_bins / 4 + (fiber < item.outputs_or_bins % 4 ? 1 : 0));
+      }
+    } else {
+      bench.write_now(MTH_STAGING + MTH_BANK_GAUGE, 1);
+      bench.write_now(MTH_STAGING + MTH_BANK_BINS, item.outputs_or_bins);
+      bench.write_now(MTH_STAGING + MTH_BANK_ROUND_TRIP, item.outputs_or_bins + 3);
+    }
+    uint32_t cause = decimate_commit(bench, item.pairs, item.bins);
+    check(cause == item.cause, "%s %u, fibers 0x%02x, M %u, K %u: cause %u, expected %u",
+          VARIANT_S ? "sensors" : "BINS", item.outputs_or_bins, item.fibers, item.pairs, item.bins, cause,
+          item.cause);
+  }
+  note("check 8 with T and K");
+
+  // the first failed check is named
+  struct Several {
+    const char *name;
+    uint32_t offset, value, pairs, bins, cause;
+    int variant;  // 0 both, 1 D, 2 S
+  };
+  const Several several[] = {
+      {"M and K", MTH_BANK_FADE, 0, 0, 3, CAUSE_DECIMATE_PAIRS, 0},
+      {"M above 256 and K", MTH_BANK_FADE, 0, 257, 0, CAUSE_DECIMATE_PAIRS, 0},
+      {"bandwidth and M", BANK_LASER, laser_word(false, 15, 1024, 64), 0, 1, CAUSE_LASER_BANDWIDTH, 0},
+      {"bandwidth and K", BANK_LASER, laser_word(false, 1, 1024, 64), 1, 2, CAUSE_LASER_BANDWIDTH, 0},
+      {"gauge and K", MTH_BANK_GAUGE, 17, 1, 3, MTH_CAUSE_GAUGE, 0},
+      {"code and M", MTH_BANK_CODE, 5, 0, 1, MTH_CAUSE_CODE, 0},
+      {"mod delay and K", MTH_BANK_MOD_DELAY, 3000, 1, 3, MTH_CAUSE_MOD_DELAY, 0},
+      {"mod delay and M", MTH_BANK_MOD_DELAY, 3000, 0, 1, MTH_CAUSE_MOD_DELAY, 0},
+      {"shift and M", MTH_BANK_UNWRAP, 0x02, 0, 1, MTH_CAUSE_SHIFT, 0},
+      {"BINS at GAUGE and K", MTH_BANK_BINS, 2, 1, 2, MTH_CAUSE_GAUGE, 1},
+      {"fibers and K", MTH_BANK_FIBERS, 0, 1, 4, MTH_CAUSE_FIBERS, 0},
+      {"aux lane and M", MTH_BANK_FIBERS, 0x81, 0, 1, CAUSE_AUX_LANE, 2},
+      {"K above 1 in S and M", MTH_BANK_FADE, 0, 0, 2, CAUSE_DECIMATE_PAIRS, 2}};
+  for (const Several &item : several) {
+    if ((item.variant == 1 && VARIANT_S) || (item.variant == 2 && !VARIANT_S)) continue;
+    restart(5000);
+    bench.write_now(MTH_STAGING + item.offset, item.value);
+    if (item.offset == MTH_BANK_FIBERS && item.value == 0x81) {
+      bench.write_now(MTH_STAGING + BANK_LASER, laser_word(true, 8, 1024, 64));
+    }
+    uint32_t cause = decimate_commit(bench, item.pairs, item.bins);
+    check(cause == item.cause, "%s: cause %u, expected %u", item.name, cause, item.cause);
+  }
+  if (VARIANT_S) {
+    restart(5000);
+    bench.write_now(MTH_GRID_PERIOD, MTH_WALK_CLOCKS - 1);
+    uint32_t cause = decimate_commit(bench, 1, 2);
+    check(cause == MTH_CAUSE_WALK, "walk and K: cause %u, expected %u", cause, MTH_CAUSE_WALK);
+  }
+  note("first failed check named with checks 13 and 14");
+
+  // layout epoch: M, K, and ACCUMULATE while the new M is above 1
+  struct Step {
+    const char *name;
+    uint32_t pairs, bins, unwrap, fade;
+    bool layout;
+  };
+  const Step steps[] = {{"base", 1, 1, 0x00, 0, true},
+                        {"M 1 to 4", 4, 1, 0x00, 0, true},
+                        {"FADE at M 4", 4, 1, 0x00, 9, false},
+                        {"ACCUMULATE set at M 4", 4, 1, 0x01, 9, true},
+                        {"HIGHPASS set at M 4", 4, 1, 0x33, 9, false},
+                        {"ACCUMULATE cleared at M 4", 4, 1, 0x32, 9, true},
+                        {"M 4 to 1 and ACCUMULATE set", 1, 1, 0x33, 9, true},
+                        {"ACCUMULATE cleared at M 1", 1, 1, 0x32, 9, false},
+                        {"ACCUMULATE set at M 1", 1, 1, 0x33, 9, false},
+                        {"M 1 to 2 and ACCUMULATE cleared", 2, 1, 0x32, 9, true},
+                        {"ACCUMULATE set at M 2", 2, 1, 0x33, 9, true},
+                        {"M 2 to 256", 256, 1, 0x33, 9, true},
+                        {"nothing at M 256", 256, 1, 0x33, 9, false},
+                        {"K 1 to 2", 256, 2, 0x33, 9, true},
+                        {"K 2 to 16", 256, 16, 0x33, 9, true},
+                        {"K 16 at M 1", 1, 16, 0x33, 9, true},
+                        {"ACCUMULATE cleared at K 16 and M 1", 1, 16, 0x32, 9, false},
+                        {"K 16 to 1", 1, 1, 0x32, 9, true}};
+  restart(5000);
+  unsigned layouts = 0;
+  for (const Step &step : steps) {
+    if (VARIANT_S && step.bins != 1) continue;
+    uint32_t before = bench.read_now(MTH_EPOCH);
+    bench.write_now(MTH_STAGING + MTH_BANK_UNWRAP, step.unwrap);
+    bench.write_now(MTH_STAGING + MTH_BANK_FADE, step.fade);
+    uint32_t cause = decimate_commit(bench, step.pairs, step.bins);
+    uint32_t after = bench.read_now(MTH_EPOCH);
+    uint32_t want = ((before + 1) & 0xFF) | (((before >> 8) + (step.layout ? 1 : 0)) & 0xFF) << 8;
+    check(cause == 0 && after == want, "%s: cause %u, EPOCH 0x%04x after 0x%04x, expected 0x%04x", step.name, cause,
+          after, before, want);
+    layouts += step.layout;
+  }
+  note("layout epoch over %zu commits, %u of them new layouts", sizeof steps / sizeof steps[0], layouts);
+
+  // applied at a pair boundary while running, and the staging words guarded while PENDING reads 1
+  bench.in.running = true;
+  bench.write_now(MTH_STAGING + BANK_DECIMATE_PAIRS, 5);
+  uint32_t before = bench.read_now(MTH_EPOCH);
+  check(commit_cause_now(bench) == 0 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "commit not pending");
+  check(bench.write_now(MTH_STAGING + BANK_DECIMATE_PAIRS, 6) == 2 &&
+            bench.write_now(MTH_STAGING + BANK_DECIMATE_BINS, 1) == 2,
+        "DECIMATE write while pending accepted");
+  check(bench.read_now(MTH_STAGING + BANK_DECIMATE_PAIRS) == 5 && bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS) == 1,
+        "DECIMATE_PAIRS staging 0x%x active 0x%x while pending", bench.read_now(MTH_STAGING + BANK_DECIMATE_PAIRS),
+        bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS));
+  bench.in.boundary = true;
+  bench.clock();
+  for (int poll = 0; poll < 20 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
+  bench.in.running = false;
+  uint32_t after = bench.read_now(MTH_EPOCH);
+  check(bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS) == 5 && (after >> 8) == (((before >> 8) + 1) & 0xFF),
+        "M 5 at the boundary: active 0x%x, EPOCH 0x%04x after 0x%04x", bench.read_now(MTH_ACTIVE + BANK_DECIMATE_PAIRS),
+        after, before);
+
+  // an access held through the end of reset is handled in the first clock a
+  // handshake allows, against the reset values
+  for (int round = 0; round < 8; round++) {
+    restart(5000);
+    check(decimate_commit(bench, 9 + round, VARIANT_S ? 1 : 8) == 0, "commit before the reset refused");
+    bench.reset(1 + bench.random(3));
+    bench.back_pressure = false;
+    uint64_t reset_end = bench.cycle;
+    uint64_t exec = 0;
+    uint32_t first_read = 0xFFFFFFFFu;
+    uint32_t offset = round % 4 < 2 ? BANK_DECIMATE_PAIRS : BANK_DECIMATE_BINS;
+    uint32_t addr = (round / 4 ? MTH_ACTIVE : MTH_STAGING) + offset;
+    bool write = round % 2 == 0;
+    uint32_t data = offset == BANK_DECIMATE_PAIRS ? 0x1F0u : 0x18u;
+    if (write) {
+      bench.write(addr, data, [&](uint32_t resp, uint64_t when) {
+        check(resp == 0, "0x%04x write after reset: resp %u", addr, resp);
+        exec = when;
+      });
+    } else {
+      bench.read(addr, [&](uint32_t value, uint64_t when) {
+        first_read = value;
+        exec = when;
+      });
+    }
+    bench.drain();
+    bench.back_pressure = true;
+    check(exec == reset_end + 2, "0x%04x: first access after reset handled at %llu, expected %llu", addr,
+          (unsigned long long)exec, (unsigned long long)(reset_end + 2));
+    if (!write) check(first_read == 1, "first read 0x%04x after reset: 0x%x", addr, first_read);
+    uint32_t staged = bench.read_now(MTH_STAGING + offset);
+    uint32_t active = bench.read_now(MTH_ACTIVE + offset);
+    bool wrote_staging = write && addr < MTH_ACTIVE;
+    check(staged == (wrote_staging ? data : 1u) && active == 1, "0x%02x after reset: staging 0x%x active 0x%x", offset,
+          staged, active);
+    check(bench.read_now(MTH_EPOCH) == 0, "EPOCH 0x%04x after reset", bench.read_now(MTH_EPOCH));
+  }
+  note("DECIMATE words: 8 accesses in the first clock after reset");
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2525,7 +2888,7 @@ int main(int argc, char **argv) {
       {"s_access", test_s_access}, {"s_tables", test_s_tables}, {"s_guard", test_s_guard},
       {"s_commit", test_s_commit}, {"s_meet", test_s_meet},     {"s_reset", test_s_reset},
       {"d_tables", test_d_tables}, {"laser", test_laser},       {"s_laser", test_laser},
-      {"average", test_average},   {"bank_map", test_bank_map}};
+      {"average", test_average},   {"bank_map", test_bank_map}, {"decimate", test_decimate}};
   run_test(tests, test, bench);
   bench.finish(sim_errors().count ? 1 : 0);
   return 0;

@@ -13,6 +13,7 @@ $(eval $(call sim_case,regs_d_tables,regs,mth_regs,+test=d_tables +seed=17))
 $(eval $(call sim_case,regs_laser,regs,mth_regs,+test=laser +seed=18))
 $(eval $(call sim_case,regs_average,regs,mth_regs,+test=average +seed=19))
 $(eval $(call sim_case,regs_bank_map,regs,mth_regs,+test=bank_map +seed=20))
+$(eval $(call sim_case,regs_decimate,regs,mth_regs,+test=decimate +seed=32))
 
 # S with a short window, so the bitmap stays in flops
 REGS_S_FLAGS := -GVARIANT=1 -GMAX_BINS=256 -CFLAGS -DTB_VARIANT_S=1 -CFLAGS -DTB_MAX_BINS=256
@@ -27,6 +28,7 @@ $(eval $(call sim_case,regs_s_reset,regs_s,mth_regs,+test=s_reset +seed=26))
 $(eval $(call sim_case,regs_s_laser,regs_s,mth_regs,+test=s_laser +seed=29))
 $(eval $(call sim_case,regs_s_average,regs_s,mth_regs,+test=average +seed=30))
 $(eval $(call sim_case,regs_s_bank_map,regs_s,mth_regs,+test=bank_map +seed=31))
+$(eval $(call sim_case,regs_s_decimate,regs_s,mth_regs,+test=decimate +seed=33))
 
 # S at full size, both tables on macros
 REGS_S_FULL_FLAGS := -GVARIANT=1 -GMAX_BINS=4096 -CFLAGS -DTB_VARIANT_S=1 -CFLAGS -DTB_MAX_BINS=4096
