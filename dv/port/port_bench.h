@@ -36,16 +36,21 @@ struct BusFrame {
   bool published = false;
   uint64_t closed_cycle = 0;
 
-  // the word after the body, 0 when the frame was cut short
-  uint32_t trailer() const {
-    size_t word = 2 * mth::HEADER_BEATS + header.outputs;
+  // trailer word n after the body, 0 when the frame was cut short
+  uint32_t trailer(unsigned n = 0) const {
+    size_t word = 2 * mth::HEADER_BEATS + header.outputs + n;
     if (word / 2 >= beats.size()) return 0;
     return uint32_t(beats[word / 2] >> (32 * (word % 2)));
   }
 };
 
+// trailer words of a frame, two when header flag 6 is set
+inline unsigned frame_trailers(const mth::Header &header) { return (header.flags >> 6 & 1) ? 2 : 1; }
+
 // header, body and trailer in bytes, padded to whole bursts
-inline uint64_t frame_bytes(unsigned outputs) { return (32 + 4ull * outputs + 4 + 255) / 256 * 256; }
+inline uint64_t frame_bytes(unsigned outputs, unsigned trailers = 1) {
+  return (32 + 4ull * outputs + 4ull * trailers + 255) / 256 * 256;
+}
 
 // The port-only bench: the case schedules every PPS edge itself, every
 // converter sample is kept for the model, and frames are followed on the
@@ -76,7 +81,7 @@ class Bench : public EnvBase {
       std::array<uint64_t, mth::HEADER_BEATS> head;
       for (int beat = 0; beat < mth::HEADER_BEATS; beat++) head[beat] = mem.read64(base + 8 * beat);
       header = mth::Header::unpack(head);
-      uint64_t bytes = std::min(frame_bytes(header.outputs), slot_bytes());
+      uint64_t bytes = std::min(frame_bytes(header.outputs, frame_trailers(header)), slot_bytes());
       for (uint64_t offset = 0; offset < bytes; offset += 8) beats.push_back(mem.read64(base + offset));
       host_frames.push_back(beats);
     }
@@ -150,7 +155,8 @@ class Bench : public EnvBase {
       frame.slot_address = burst.addr;
       for (int beat = 0; beat < mth::HEADER_BEATS; beat++) frame.header_beats[beat] = burst.data[beat];
       frame.header = mth::Header::unpack(frame.header_beats);
-      frame.bursts_expected = unsigned(frame_bytes(frame.header.outputs) / 256);
+      frame.bursts_expected =
+          unsigned(frame_bytes(frame.header.outputs, frame_trailers(frame.header)) / 256);
       bus_frames.push_back(frame);
     } else {
       check(!bus_frames.empty(), "burst 0x%llx before any frame start",

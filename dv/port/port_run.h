@@ -17,6 +17,14 @@ constexpr uint32_t RING_SLOTS = 4;
 constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
 constexpr int S_FIBERS = 8;
 
+// release 1.3 and its bank words
+constexpr uint32_t RELEASE_VERSION = 0x00000103;
+constexpr uint32_t BANK_DECIMATE_PAIRS = 0x84;
+constexpr uint32_t BANK_DECIMATE_BINS = 0x88;
+constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
+constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
+constexpr uint16_t FLAG_TWO_TRAILERS = 1u << 6;
+
 struct Bank {
   mth::Variant variant = mth::Variant::D;
   uint32_t code = 6;
@@ -31,9 +39,12 @@ struct Bank {
   uint32_t mod_delay = 64;
   uint32_t laser = aux::LASER_RESET;
   uint32_t average = LASER_AVERAGE_RESET;
+  uint32_t decimate_pairs = 1;
+  uint32_t decimate_bins = 1;
 
   // D frames only
-  uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * (bins - gauge); }
+  uint32_t outputs() const { return __builtin_popcount(fibers & 0x3) * ((bins - gauge) / decimate_bins); }
+  unsigned trailers() const { return decimate_pairs > 1 ? 2 : 1; }
 
   mth::Config model() const {
     mth::Config config = mth::Config::reset_value(variant);
@@ -47,7 +58,8 @@ struct Bank {
             {MTH_BANK_GUARD, guard},       {MTH_BANK_GAUGE, gauge},
             {MTH_BANK_FIBERS, fibers},     {MTH_BANK_FADE, fade},
             {MTH_BANK_UNWRAP, unwrap},     {MTH_BANK_MOD_DELAY, mod_delay},
-            {BANK_LASER, laser},           {BANK_LASER_AVERAGE, average}};
+            {BANK_LASER, laser},           {BANK_LASER_AVERAGE, average},
+            {BANK_DECIMATE_PAIRS, decimate_pairs}, {BANK_DECIMATE_BINS, decimate_bins}};
   }
 };
 
@@ -129,12 +141,14 @@ inline uint32_t wait_commit(Bench &bench, uint64_t deadline) {
 
 inline void check_active(Bench &bench, const Bank &bank) {
   mth::Config expected = bank.model();
-  for (uint32_t offset = 0; offset <= BANK_LASER_AVERAGE; offset += 4) {
+  for (uint32_t offset = 0; offset <= BANK_DECIMATE_BINS; offset += 4) {
     if (offset > BANK_LASER && offset < BANK_LASER_AVERAGE) continue;
     uint32_t active = bench.read(MTH_ACTIVE + offset);
-    uint32_t value = offset == BANK_LASER     ? bank.laser
-                     : offset == BANK_LASER_AVERAGE ? bank.average
-                                              : expected.read(offset);
+    uint32_t value = offset == BANK_LASER            ? bank.laser
+                     : offset == BANK_LASER_AVERAGE  ? bank.average
+                     : offset == BANK_DECIMATE_PAIRS ? bank.decimate_pairs
+                     : offset == BANK_DECIMATE_BINS  ? bank.decimate_bins
+                                                     : expected.read(offset);
     check(active == value, "active bank word 0x%02x reads 0x%08x, expected 0x%08x", offset,
           active, value);
   }
@@ -249,13 +263,14 @@ inline void check_held(const Run &run, const mth::Header &header) {
         header.phasor_im, header.phase_a, header.phase_b);
 }
 
-// the model's header and body with a trailer word and the padding
-inline std::vector<uint64_t> expected_beats(const mth::Frame &frame, uint32_t trailer) {
+// the model's header and body with its trailer words and the padding
+inline std::vector<uint64_t> expected_beats(const mth::Frame &frame,
+                                            const std::vector<uint32_t> &trailers) {
   std::array<uint64_t, mth::HEADER_BEATS> head = frame.header.pack();
   std::vector<uint64_t> beats(head.begin(), head.end());
   std::vector<uint32_t> words(frame.body.begin(), frame.body.end());
-  words.push_back(trailer);
-  words.resize((frame_bytes(unsigned(frame.body.size())) - 32) / 4, 0);
+  words.insert(words.end(), trailers.begin(), trailers.end());
+  words.resize((frame_bytes(unsigned(frame.body.size()), unsigned(trailers.size())) - 32) / 4, 0);
   for (size_t index = 0; index < words.size(); index += 2)
     beats.push_back(uint64_t{words[index]} | uint64_t{words[index + 1]} << 32);
   return beats;

@@ -92,7 +92,7 @@ unsigned compare_with_model(Bench &bench, const Run &run,
 
     // aux lane of D is converter lane 5, which the optics leave dark here
     check(check_trailer(bench, run.bank, frame, 5), "pair %u: aux lane not dark", header.pair);
-    std::vector<uint64_t> beats = expected_beats(predicted, frame.trailer());
+    std::vector<uint64_t> beats = expected_beats(predicted, {frame.trailer()});
     unsigned wrong =
         words_differing(frame, beats, mask, [&](size_t word, uint32_t seen, uint32_t model_word) {
           if (wrong_words++ < 8)
@@ -513,8 +513,8 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
       check((caps >> MTH_CAPS_CODE_LOG2_SHIFT & 0xF) == MAX_CODE_LOG2, "state %d: CAPS 0x%08x",
             state, caps);
       uint32_t version = bench.read(MTH_VERSION);
-      check(version == VERSION_EXPECTED, "state %d: VERSION 0x%08x, expected 0x%08x", state,
-            version, VERSION_EXPECTED);
+      check(version == RELEASE_VERSION, "state %d: VERSION 0x%08x, expected 0x%08x", state,
+            version, RELEASE_VERSION);
       uint32_t status = bench.read(MTH_STATUS);
       check(status == MTH_STATUS_DMA_IDLE, "state %d: STATUS 0x%02x after reset", state, status);
       for (int clock = 0; clock < 64; clock++) {

@@ -31,16 +31,25 @@ std::vector<BankWord> bank_words(mth::Variant variant) {
           {MTH_BANK_CLIP, 16, 0x3FF, 20},
           {MTH_BANK_LOOP, 0x2644, 0x7FFF, 0x2655},
           {BANK_LASER, 0x04040080, 0xFFFFFFF1, 0x03048070},
-          {BANK_LASER_AVERAGE, LASER_AVERAGE_RESET, 0xF, 15}};
+          {BANK_LASER_AVERAGE, LASER_AVERAGE_RESET, 0xF, 15},
+          {BANK_DECIMATE_PAIRS, 1, 0x1FF, 3},
+          {BANK_DECIMATE_BINS, 1, 0x1F, d ? 2u : 1u}};
 }
 
-// Offsets 0x40 to 0xFC of either bank other than LASER_AVERAGE. Offset 0x40
-// of the active bank is EPOCH, so it is left out.
+size_t word_index(const std::vector<BankWord> &words, uint32_t offset) {
+  for (size_t index = 0; index < words.size(); index++)
+    if (words[index].offset == offset) return index;
+  check(false, "no bank word at 0x%02x", offset);
+  return 0;
+}
+
+// Offsets 0x40 to 0x7C and 0x8C to 0xFC of either bank. Offset 0x40 of the
+// active bank is EPOCH, so it is left out.
 std::vector<uint32_t> unmapped_addresses() {
   std::vector<uint32_t> result;
   for (uint32_t base : {MTH_STAGING, MTH_ACTIVE})
     for (uint32_t offset = 0x40; offset < 0x100; offset += 4)
-      if (offset != BANK_LASER_AVERAGE && base + offset != MTH_EPOCH)
+      if ((offset < BANK_LASER_AVERAGE || offset > BANK_DECIMATE_BINS) && base + offset != MTH_EPOCH)
         result.push_back(base + offset);
   return result;
 }
@@ -114,7 +123,9 @@ CsrResult first_clock_access(Bench &bench, uint32_t write_addr, uint32_t data,
 void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   Bench bench(context, seed, variant == mth::Variant::D ? Layout::D : Layout::S);
   std::vector<BankWord> words = bank_words(variant);
-  size_t average_index = words.size() - 1;
+  size_t average_index = word_index(words, BANK_LASER_AVERAGE);
+  size_t pairs_index = word_index(words, BANK_DECIMATE_PAIRS);
+  size_t bins_index = word_index(words, BANK_DECIMATE_BINS);
 
   // staging write of LASER_AVERAGE and VERSION read at the first chance
   bench.reset(16);
@@ -122,9 +133,9 @@ void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   CsrResult version = first_clock_access(bench, MTH_STAGING + BANK_LASER_AVERAGE, 0xFFFFFFF9u,
                                          MTH_VERSION, &resp);
   check(resp == AXI_OKAY, "LASER_AVERAGE write in the first clock answered %u", resp);
-  check(version.resp == AXI_OKAY && version.data == VERSION_EXPECTED,
+  check(version.resp == AXI_OKAY && version.data == RELEASE_VERSION,
         "VERSION 0x%08x (resp %u) in the first clock, expected 0x%08x", version.data, version.resp,
-        VERSION_EXPECTED);
+        RELEASE_VERSION);
   check_identity(bench, variant);
   uint32_t status = bench.read(MTH_LASER_STATUS), freq = bench.read(MTH_LASER_FREQ);
   check(status == 0 && freq == 0, "LASER_STATUS 0x%08x, LASER_FREQ 0x%08x after reset", status,
@@ -197,6 +208,45 @@ void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   check(!(status & LASER_STATUS_SETTLED), "LASER_STATUS 0x%08x, settled without an update",
         status);
 
+  // the layout epoch follows ACCUMULATE only while the new M is above 1
+  struct Layout {
+    uint32_t unwrap, pairs, epoch;
+  };
+  const Layout layouts[] = {{0x20, 3, 0x0203}, {0x21, 1, 0x0304}, {0x20, 1, 0x0305},
+                            {0x20, 256, 0x0406}, {0x21, 256, 0x0507}};
+  for (const Layout &step : layouts) {
+    bench.write_ok(MTH_STAGING + MTH_BANK_UNWRAP, step.unwrap);
+    bench.write_ok(MTH_STAGING + BANK_DECIMATE_PAIRS, step.pairs);
+    expected.staging[word_index(words, MTH_BANK_UNWRAP)] = expected.active[word_index(words, MTH_BANK_UNWRAP)] =
+        step.unwrap;
+    expected.staging[pairs_index] = expected.active[pairs_index] = step.pairs;
+    bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+    commit = wait_commit(bench, bench.cycle + 400);
+    check(commit == kept, "COMMIT 0x%08x after a commit of UNWRAP 0x%02x and M %u", commit, step.unwrap,
+          step.pairs);
+    uint32_t epochs = bench.read(MTH_EPOCH);
+    check(epochs == step.epoch, "UNWRAP 0x%02x and M %u: EPOCH 0x%04x, expected 0x%04x", step.unwrap, step.pairs,
+          epochs, step.epoch);
+  }
+  check_banks(bench, words, expected, "after the layout commits");
+
+  // checks 13 and 14 refuse, and nothing changes
+  const uint32_t refusals[][3] = {{0, 1, CAUSE_DECIMATE_PAIRS}, {257, 1, CAUSE_DECIMATE_PAIRS},
+                                  {2, 3, CAUSE_DECIMATE_BINS}, {2, variant == mth::Variant::S ? 2u : 0u,
+                                                                CAUSE_DECIMATE_BINS}};
+  for (const auto &item : refusals) {
+    bench.write_ok(MTH_STAGING + BANK_DECIMATE_PAIRS, item[0]);
+    bench.write_ok(MTH_STAGING + BANK_DECIMATE_BINS, item[1]);
+    expected.staging[pairs_index] = item[0];
+    expected.staging[bins_index] = item[1];
+    bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+    commit = bench.read(MTH_COMMIT);
+    uint32_t want = MTH_COMMIT_ERROR | item[2] << MTH_COMMIT_CAUSE_SHIFT;
+    check(commit == want, "M %u K %u: COMMIT 0x%08x, expected 0x%08x", item[0], item[1], commit, want);
+    check_banks(bench, words, expected, "after a refused commit of checks 13 and 14");
+    check(bench.read(MTH_EPOCH) == 0x0507, "EPOCH 0x%04x after a refused commit", bench.read(MTH_EPOCH));
+  }
+
   // reset again: active LASER_AVERAGE read and a staging write in the first clock
   bench.reset(5);
   CsrResult average = first_clock_access(bench, MTH_STAGING + BANK_LASER_AVERAGE, 2,
@@ -208,9 +258,21 @@ void registers(VerilatedContext *context, uint64_t seed, mth::Variant variant) {
   expected.staging[average_index] = 2;
   check_banks(bench, words, expected, "after the second reset");
   check(bench.read(MTH_EPOCH) == 0, "EPOCH not 0 after the second reset");
-  check(bench.read(MTH_VERSION) == VERSION_EXPECTED, "VERSION after the second reset");
+  check(bench.read(MTH_VERSION) == RELEASE_VERSION, "VERSION after the second reset");
   status = bench.read(MTH_LASER_STATUS);
   check(status == 0, "LASER_STATUS 0x%08x after the second reset", status);
+
+  // and a third: DECIMATE_PAIRS written and the active DECIMATE_BINS read in the first clock
+  bench.reset(7);
+  CsrResult bins = first_clock_access(bench, MTH_STAGING + BANK_DECIMATE_PAIRS, 0xFFFF0100u,
+                                      MTH_ACTIVE + BANK_DECIMATE_BINS, &resp);
+  check(resp == AXI_OKAY, "DECIMATE_PAIRS write in the first clock answered %u", resp);
+  check(bins.resp == AXI_OKAY && bins.data == 1, "active DECIMATE_BINS 0x%08x (resp %u) in the first clock",
+        bins.data, bins.resp);
+  expected = reset_banks(words);
+  expected.staging[pairs_index] = 0x100;
+  check_banks(bench, words, expected, "after the third reset");
+  check(bench.read(MTH_EPOCH) == 0, "EPOCH not 0 after the third reset");
   note("bank words %zu, unmapped bank offsets %zu, checked before and after a commit", words.size(),
        unmapped.size());
 }

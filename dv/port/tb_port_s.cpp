@@ -309,7 +309,7 @@ Tally compare_with_model(Bench &bench, const RunS &s) {
 
     // converter lane 8 is fiber 7's lane and the aux lane of S
     tally.aux_dark += check_trailer(bench, epoch.bank, frame, 8);
-    std::vector<uint64_t> beats = expected_beats(predicted, frame.trailer());
+    std::vector<uint64_t> beats = expected_beats(predicted, {frame.trailer()});
     auto report = [&](size_t word, uint32_t seen, uint32_t model_word) {
       if (wrong_words++ >= 12) return;
       if (word >= trace.sensors.size()) {
