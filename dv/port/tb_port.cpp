@@ -481,6 +481,135 @@ void test_settled(Bench &bench) {
   check(first_kept >= 1 && first_kept <= 3, "first kept pair %u", first_kept);
 }
 
+// D frames at M = 2 and K = 2 in increment mode. The reference tap carries
+// no noise, no IF offset and no laser phase noise, and the grid period is a
+// multiple of the IF period, so every pair holds the launch phases that the
+// published headers show. A pair without a frame takes the held values read
+// from LOOP_FREQ and LOOP_DELAY before its A. Every kept pair goes through
+// the bit-true model, and every frame on the bus is compared with it, both
+// trailer words included.
+void test_decimate(Bench &bench) {
+  Run run;
+  run.pairs = 15;
+  run.period = 1032;
+  run.bank.unwrap = 0;
+  run.bank.decimate_pairs = 2;
+  run.bank.decimate_bins = 2;
+  check(run.period % 24 == 0 && 8 * (run.bank.round_trip + (1u << run.bank.code) + run.bank.guard) <= run.period,
+        "grid period %u", run.period);
+
+  bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
+  bench.optics.config.reference_noise = false;
+  bench.optics.config.sense_noise_rms = 4.0;
+  bench.optics.config.modulator_delay = run.bank.mod_delay;
+  bench.optics.config.strain_amplitude = 0.5;
+  bench.optics.config.strain_hz = 20e3;
+  bench.optics.config.strain_lag = 20;
+  bench.mem.config.aw_ready_percent = 70;
+  bench.mem.config.w_ready_percent = 60;
+  bench.mem.config.b_delay_max = 24;
+
+  bring_up(bench, run);
+  enable(bench, run);
+  for (uint32_t pair = 0; pair < run.pairs; pair++) sample_loops(bench, run, pair);
+  stop_and_drain(bench, run, 3);
+  check_host_copies(bench);
+
+  // kept pairs from the first one with timing locked; the odd ones close
+  uint32_t counts[EVENTS];
+  uint32_t expected_counts[EVENTS] = {};
+  uint32_t unlocked = bench.count(MTH_EV_UNLOCKED);
+  check(unlocked >= 1 && unlocked + 4 <= run.pairs, "%u pairs before timing locked", unlocked);
+  std::vector<uint32_t> closing;
+  for (uint32_t pair = unlocked; pair < run.pairs; pair++)
+    if (pair % run.bank.decimate_pairs == run.bank.decimate_pairs - 1) closing.push_back(pair);
+  std::vector<uint32_t> seen;
+  for (const BusFrame &frame : bench.bus_frames) seen.push_back(frame.header.pair);
+  check(seen == closing, "%zu frames on the bus, %zu closing pairs from pair %u", seen.size(), closing.size(),
+        unlocked);
+  expected_counts[MTH_EV_FRAME] = uint32_t(closing.size());
+  expected_counts[MTH_EV_UNLOCKED] = unlocked;
+  note("counters%s", check_counts(bench, expected_counts, counts).c_str());
+
+  const BusFrame *first = bench.bus_frames.empty() ? nullptr : &bench.bus_frames.front();
+  check(first != nullptr, "no frame on the bus");
+  if (!first) return;
+  mth::BitModel model(mth::Variant::D);
+  mth::Config config = run.bank.model();
+  config.decimate_pairs = run.bank.decimate_pairs;
+  config.decimate_bins = run.bank.decimate_bins;
+  config.epoch = run.epoch & 0xFF;
+  config.layout_epoch = run.epoch >> 8 & 0xFF;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + bench.release_cycle;
+    return index < bench.samples.size() ? bench.samples[index][lane] : 0;
+  };
+  uint32_t window = window_chips(run.bank.bin_offset, run.bank.bins, run.bank.code);
+  uint32_t span_start = 0;
+  unsigned compared = 0, matched = 0, wrong_words = 0;
+  size_t next_frame = 0;
+  for (uint32_t pair = unlocked; pair < run.pairs; pair++) {
+    mth::Header header = first->header;
+    header.pair = pair;
+    header.flags = 0;
+    auto loops = run.loops_before_a.find(pair);
+    check(loops != run.loops_before_a.end(), "pair %u: loop registers moving before its A", pair);
+    if (loops != run.loops_before_a.end()) {
+      header.freq = loops->second.first;
+      header.held_delay = loops->second.second;
+    }
+    mth::PairControl control = mth::PairControl::from_header(header);
+    control.a.launch_clock = run.launch(2ull * pair) - bench.release_cycle;
+    control.b.launch_clock = run.launch(2ull * pair + 1) - bench.release_cycle;
+    control.a.code_b = false;
+    control.b.code_b = true;
+    mth::Frame predicted = model.frame(source, control, config);
+    bool closes = pair % run.bank.decimate_pairs == run.bank.decimate_pairs - 1;
+    check(predicted.emitted == closes, "pair %u: model emits %d", pair, predicted.emitted);
+    if (!closes) continue;
+    if (next_frame >= bench.bus_frames.size()) break;
+    const BusFrame &frame = bench.bus_frames[next_frame++];
+    check(frame.header.pair == pair && frame.published, "frame of pair %u (published %d) where pair %u closes",
+          frame.header.pair, frame.published, pair);
+    check(frame.header.phase_a == first->header.phase_a && frame.header.phase_b == first->header.phase_b &&
+              frame.header.phasor_re == first->header.phasor_re &&
+              frame.header.phasor_im == first->header.phasor_im,
+          "pair %u: launch phases or phasor differ from pair %u", pair, first->header.pair);
+    check(frame.header.freq == header.freq && frame.header.held_delay == header.held_delay,
+          "pair %u: held values %d and %u, loop registers %d and %u", pair, frame.header.freq,
+          frame.header.held_delay, header.freq, header.held_delay);
+    check(frame.header.outputs == run.bank.outputs() && run.bank.outputs() == 38, "pair %u: %u outputs, expected %u",
+          pair, frame.header.outputs, run.bank.outputs());
+    uint32_t flags = FLAG_TWO_TRAILERS | (pair == closing.front() ? mth::FLAG_INIT : 0);
+    check(frame.header.flags == flags && predicted.header.flags == flags, "pair %u: flags 0x%04x, model 0x%04x, expected 0x%04x",
+          pair, frame.header.flags, predicted.header.flags, flags);
+
+    // a dark aux lane: every chip of every window skipped, the correction off
+    uint32_t verdicts = pair + 1 - span_start;
+    uint32_t skips = std::min<uint32_t>(aux::SKIP_MAX, verdicts * window);
+    std::vector<uint32_t> trailers = {aux::LOCK_LOST | skips << 4 | skips << 16, pair + 1 - span_start};
+    span_start = pair + 1;
+    check(frame.trailer(0) == trailers[0] && frame.trailer(1) == trailers[1],
+          "pair %u: trailer words 0x%08x 0x%08x, expected 0x%08x 0x%08x", pair, frame.trailer(0), frame.trailer(1),
+          trailers[0], trailers[1]);
+    check(predicted.body_known, "pair %u: the model lost the unwrap state", pair);
+    std::vector<uint64_t> beats = expected_beats(predicted, trailers);
+    unsigned wrong = words_differing(frame, beats, 0xFFFFFFFFu, [&](size_t word, uint32_t value, uint32_t model_word) {
+      if (wrong_words++ < 8) note("pair %u word %zu: 0x%08x, model 0x%08x", pair, word, value, model_word);
+    });
+    unsigned moved = 0;
+    for (uint32_t word : predicted.body) moved += (word & 0xFFFFFF) != 0;
+    note("pair %u: %u outputs, %u with a nonzero boxcar, %u words differ", pair, frame.header.outputs, moved, wrong);
+    compared++;
+    matched += wrong == 0;
+  }
+  check(aux_always_skipped(aux_largest(bench, 5, bench.cycle), LaserField::from(run.bank.laser).aux_min),
+        "aux lane not dark");
+  note("frames compared %u, equal to the model %u, wrong words %u", compared, matched, wrong_words);
+  check(compared == closing.size() && matched == compared && compared >= 5, "%u of %zu frames equal to the model",
+        matched, closing.size());
+}
+
 // Reset from many power-up states: each instance starts from its own random
 // register values, is held in reset for 16 clocks and must then keep every
 // control output quiet, answer ID, CAPS and VERSION, and stay quiet for 64
@@ -538,6 +667,7 @@ const TestCase<Bench> tests[] = {{"frames", test_frames, nullptr},
                                   {"ring_full", test_ring_full, nullptr},
                                   {"reset_states", nullptr, test_reset_states},
                                   {"settled", test_settled, nullptr},
+                                  {"decimate", test_decimate, nullptr},
                                   {"registers", nullptr, test_registers},
                                   {"s_registers", nullptr, test_s_registers},
                                   {"s_frames", nullptr, test_s_frames},

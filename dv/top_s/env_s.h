@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <cstdlib>
 #include <vector>
@@ -20,6 +21,14 @@ constexpr uint32_t INVALID_WORD = 0x01000000;
 constexpr uint32_t BITMAP_WORDS = MAX_BINS / 32;
 constexpr uint32_t FLAG_OVER_MARKS = 1u << 5;
 constexpr uint32_t CAUSE_WALK = 10;
+
+// release 1.3: output decimation
+constexpr uint32_t RELEASE_VERSION = 0x00000103;
+constexpr uint32_t BANK_DECIMATE_PAIRS = 0x84;
+constexpr uint32_t BANK_DECIMATE_BINS = 0x88;
+constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
+constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
+constexpr uint32_t FLAG_TWO_TRAILERS = 1u << 6;
 
 // S tables on the control slave
 inline uint32_t sensors_addr(int fiber) { return MTH_SENSORS(fiber); }
@@ -47,6 +56,9 @@ class Env : public TopEnv {
   std::vector<BurstRun> burst_runs;  // finished or cut-off frames at memory
   uint64_t burst_order_errors = 0;
 
+  // both trailer words of every frame read from the ring, by its first burst's order
+  std::vector<std::array<uint32_t, 2>> trailer_words;
+
   // largest magnitude on the aux lane (fiber 7's) since reset
   int aux_largest = 0;
 
@@ -54,6 +66,12 @@ class Env : public TopEnv {
   void released() override {
     runs_.clear();
     aux_largest = 0;
+  }
+
+  // the words after the body, read from the slot as the host reads the frame
+  void frame_read(const Frame &frame) override {
+    uint64_t trailer = slot_address(frame.slot) + 32 + 4ull * frame.outputs;
+    trailer_words.push_back({mem.read32(trailer), mem.read32(trailer + 4)});
   }
 
   void monitor(bool in_reset) override {
@@ -76,7 +94,8 @@ class Env : public TopEnv {
       run.slot_addr = burst.addr;
       run.pair = uint32_t(burst.data[0]);
       uint32_t outputs = uint32_t(burst.data[0] >> 32) & 0xFFFF;
-      run.expected = (32 + 4 * outputs + 4 + 255) / 256;
+      uint32_t trailers = (burst.data[0] >> 48) & FLAG_TWO_TRAILERS ? 2 : 1;
+      run.expected = (32 + 4 * outputs + 4 * trailers + 255) / 256;
       run.bursts = 1;
       run.first_cycle = cycle;
       runs_.push_back(run);

@@ -54,6 +54,8 @@ struct Snapshot {
   Tables tables;
   uint32_t laser = aux::LASER_RESET;
   uint32_t average = LASER_AVERAGE_RESET;
+  uint32_t decimate_pairs = 1;
+  uint32_t decimate_bins = 1;
 
   bool enabled(int fiber) const { return bank.fibers >> fiber & 1; }
 
@@ -187,12 +189,14 @@ class Host {
     with_laser.laser = laser;
     env.stage_bank(with_laser);
     env.stage(BANK_LASER_AVERAGE, average);
+    env.stage(BANK_DECIMATE_PAIRS, decimate_pairs);
+    env.stage(BANK_DECIMATE_BINS, decimate_bins);
     staged = with_laser;
   }
 
   // the epoch the next apply will carry, with the tables as they stand
   void remember(const Bank &bank, uint32_t epoch) {
-    epochs[epoch & 0xFF] = {bank, shadow, laser, average};
+    epochs[epoch & 0xFF] = {bank, shadow, laser, average, decimate_pairs, decimate_bins};
   }
 
   // the snapshot of the active bank
@@ -252,12 +256,14 @@ class Host {
     check_trailer(frame, snapshot);
 
     uint32_t flags = 0;
+    bool decimated = snapshot.decimate_pairs > 1;
     if (snapshot.bank.unwrap & 1) flags |= 1u << 3;
     if (snapshot.bank.unwrap & 2) flags |= 1u << 4;
+    if (decimated) flags |= FLAG_TWO_TRAILERS;
     for (int fiber = 0; fiber < FIBERS; fiber++)
       if (snapshot.over(fiber)) flags |= FLAG_OVER_MARKS;
-    uint32_t mask = 0x38 | (fault_flags_free ? 0 : 0x6);
-    check((frame.flags & ~0x3Fu) == 0, "pair %u: reserved flags 0x%04x", frame.pair, frame.flags);
+    uint32_t mask = 0x78 | (fault_flags_free ? 0 : 0x6);
+    check((frame.flags & ~0x7Fu) == 0, "pair %u: reserved flags 0x%04x", frame.pair, frame.flags);
     check((frame.flags & mask) == flags, "pair %u: flags 0x%04x, expected 0x%02x under mask 0x%02x",
           frame.pair, frame.flags, flags, mask);
 
@@ -293,7 +299,8 @@ class Host {
       } else {
         bool faded = snapshot.bank.fade && (word >> 24 & 1);
         good = faded || (word >> 24 & 1) == 0;
-        if (init) good = good && (word & 0xFFFFFF) == 0;
+        // with M above 1 the span may hold later pairs than the initializing one
+        if (init && !decimated) good = good && (word & 0xFFFFFF) == 0;
         valid_words++;
       }
       if (!good && wrong < 6)
@@ -310,6 +317,7 @@ class Host {
   // The trailer against what the aux lane fixes. Cases of the correction
   // judge the rest themselves.
   void check_trailer(const Frame &frame, const Snapshot &snapshot) {
+    if (snapshot.decimate_pairs > 1) return;
     uint32_t word = frame.trailer;
     LaserField field = LaserField::from(snapshot.laser);
     bool dark = aux_always_skipped(env.aux_largest, aux_min_min);

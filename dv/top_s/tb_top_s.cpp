@@ -358,8 +358,8 @@ void test_tables(Env &env) {
   uint32_t expected_caps = 1u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
   check(caps == expected_caps, "CAPS 0x%08x, expected 0x%08x", caps, expected_caps);
   uint32_t version = env.read(MTH_VERSION);
-  check(version == VERSION_EXPECTED, "VERSION 0x%08x, expected 0x%08x for release 1.2", version,
-        VERSION_EXPECTED);
+  check(version == RELEASE_VERSION, "VERSION 0x%08x, expected 0x%08x for release 1.3", version,
+        RELEASE_VERSION);
   check(env.read(REG_LASER_STATUS) == 0 && env.read(REG_LASER_FREQ) == 0,
         "LASER_STATUS 0x%08x, LASER_FREQ 0x%08x after reset", env.read(REG_LASER_STATUS),
         env.read(REG_LASER_FREQ));
@@ -2657,6 +2657,473 @@ void test_laser_off(Env &env) {
   env.print_counts("end");
 }
 
+// ---------------------------------------------------------------- decimate
+
+// What a decimated run fixes, pair by pair, from the specification: which
+// pairs are kept and close a span, the bank of every pair, and the trailer
+// words of every closing pair.
+struct DecimateRun {
+  struct Pair {
+    bool complete = false;  // A and B launched, so a verdict is issued
+    bool kept = false;
+    bool closes = false;
+    uint32_t snapshot = 0;  // epoch of the pair's bank
+    uint32_t layout = 0;
+  };
+  std::map<uint32_t, Pair> pairs;
+  std::map<uint32_t, std::array<uint32_t, 2>> trailers;
+  std::map<uint32_t, uint32_t> span_flags;  // flag bit 0 of a span with an initialization pair
+};
+
+// Pairs from 0 to last: complete from the launches, kept unless listed as
+// discarded or launched before timing locked, and the spans they close
+DecimateRun decimate_expect(const Env &env, const Host &host, uint32_t last, uint32_t unlocked,
+                            const std::set<uint32_t> &discarded,
+                            const std::function<uint32_t(uint32_t)> &epoch_of) {
+  DecimateRun run;
+  std::map<int64_t, unsigned> points;
+  for (const Launch &launch : env.launches) {
+    int64_t k = launch.cycle >= env.origin ? env.grid_index(launch.cycle) : -1;
+    if (k >= 0) points[k / 2] |= 1u << (k & 1);
+  }
+  uint32_t span_start = 0, verdicts = 0, degraded = 0, layout_seen = 0xFFFF;
+  bool span_init = false, span_degraded = false;
+  for (uint32_t pair = 0; pair <= last; pair++) {
+    DecimateRun::Pair &item = run.pairs[pair];
+    uint32_t epoch = epoch_of(pair);
+    item.snapshot = epoch & 0xFF;
+    item.layout = epoch >> 8 & 0xFF;
+    const Snapshot &snapshot = host.epochs.at(item.snapshot);
+    item.complete = points[pair] == 3;
+    item.kept = item.complete && pair >= unlocked && !discarded.count(pair);
+    bool enabled = LaserField::from(snapshot.laser).enable;
+
+    // a dark aux lane skips every window chip, the tracker never locks, and
+    // an enabled correction is degraded
+    if (item.complete) {
+      verdicts++;
+      degraded += enabled;
+      span_degraded = span_degraded || enabled;
+    }
+    if (item.kept && item.layout != layout_seen) {
+      span_init = true;
+      layout_seen = item.layout;
+    }
+    uint32_t period = snapshot.decimate_pairs;
+    item.closes = item.kept && pair % period == period - 1;
+    if (!item.closes) continue;
+    const Bank &bank = snapshot.bank;
+    uint32_t window = window_chips(bank.bin_offset, bank.bins, bank.code);
+    uint32_t skips = std::min<uint32_t>(4095, verdicts * window);
+    uint32_t first = (enabled ? aux::ENABLED : 0) | (span_degraded ? aux::DEGRADED : 0) | aux::LOCK_LOST |
+                     skips << 4 | skips << 16;
+    uint32_t second = std::min<uint32_t>(4095, pair + 1 - span_start) | std::min<uint32_t>(1023, degraded) << 22;
+    run.trailers[pair] = {first, second};
+    run.span_flags[pair] = span_init ? 1 : 0;
+    span_start = pair + 1;
+    verdicts = degraded = 0;
+    span_init = span_degraded = false;
+  }
+  return run;
+}
+
+struct DecimateResult {
+  unsigned compared = 0;
+  unsigned matched = 0;
+  unsigned kept = 0;
+  unsigned closing = 0;
+  uint64_t wrong = 0;
+};
+
+// Every kept pair of an origin through the bit-true model, in pair order.
+// The frame of a closing pair that was published is compared word for word,
+// both trailer words included. A pair that gives no frame takes the held
+// values that LOOP_FREQ and LOOP_DELAY showed before its A, and the launch
+// phases and phasor of the published headers, which the case keeps equal
+// for every pair (see test_decimate).
+DecimateResult compare_decimated(Env &env, const Host &host, const DecimateRun &run,
+                                 size_t first_frame, const Frame &phases) {
+  mth::BitModel model(mth::Variant::S);
+  uint64_t clock_zero = env.release_cycle;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + clock_zero;
+    return index < env.samples.size() ? env.samples[index][lane] : 0;
+  };
+  std::map<uint32_t, size_t> published;
+  for (size_t index = first_frame; index < env.frames.size(); index++) published[env.frames[index].pair] = index;
+  DecimateResult result;
+  for (const auto &entry : run.pairs) {
+    uint32_t pair = entry.first;
+    const DecimateRun::Pair &item = entry.second;
+    if (!item.kept) continue;
+    result.kept++;
+    const Snapshot &snapshot = host.epochs.at(item.snapshot);
+    Frame header = phases;
+    header.pair = pair;
+    header.flags = 0;
+    header.epoch = item.snapshot;
+    header.layout_epoch = item.layout;
+    auto sample = env.loop_samples.find(2 * int64_t(pair));
+    bool stable = sample != env.loop_samples.end() && sample->second.stable();
+    check(stable, "pair %u: loop registers moving before its A", pair);
+    if (stable) {
+      header.freq = int32_t(sign_extend(uint32_t(sample->second.frequency()), 24));
+      header.held_delay = sample->second.held_delay();
+    }
+    mth::PairControl control;
+    if (!pair_control(env, header, control)) {
+      check(false, "pair %u: launches not found", pair);
+      continue;
+    }
+    mth::Config config = model_config(snapshot, item.snapshot, item.layout);
+    config.decimate_pairs = snapshot.decimate_pairs;
+    config.decimate_bins = snapshot.decimate_bins;
+    mth::Frame predicted = model.sensor_frame(source, control, config, model_tables(snapshot.tables));
+    check(predicted.emitted == item.closes, "pair %u: model %s, the span rule %s", pair,
+          predicted.emitted ? "emits" : "does not emit", item.closes ? "closes" : "does not close");
+    if (!item.closes) continue;
+    result.closing++;
+    auto found = published.find(pair);
+    if (found == published.end()) continue;
+    const Frame &frame = env.frames[found->second];
+    const std::array<uint32_t, 2> &words = env.trailer_words[found->second];
+    result.compared++;
+    check(frame.held_delay == header.held_delay && frame.freq == header.freq,
+          "pair %u: held delay %u and frequency %d, LOOP_DELAY %u and LOOP_FREQ %d", pair, frame.held_delay,
+          frame.freq, header.held_delay, header.freq);
+    check(frame.phase_a == phases.phase_a && frame.phase_b == phases.phase_b &&
+              frame.phasor_re == phases.phasor_re && frame.phasor_im == phases.phasor_im,
+          "pair %u: launch phases %u and %u, phasor (%d, %d) differ from pair %u", pair, frame.phase_a,
+          frame.phase_b, frame.phasor_re, frame.phasor_im, phases.pair);
+    unsigned wrong = 0;
+    uint32_t mask = predicted.body_known ? 0xFFFFFFFFu : 0xFF000000u;
+    for (size_t index = 0; index < frame.body.size(); index++) {
+      uint32_t expected = index < predicted.body.size() ? predicted.body[index] : 0;
+      if ((frame.body[index] ^ expected) & mask) {
+        if (result.wrong + wrong < 6)
+          note("pair %u output %zu: 0x%08x, model 0x%08x", pair, index, frame.body[index], expected);
+        wrong++;
+      }
+    }
+    check(predicted.body_known, "pair %u: the model lost the unwrap state", pair);
+    check(predicted.body.size() == frame.body.size(), "pair %u: %zu words, model %zu", pair, frame.body.size(),
+          predicted.body.size());
+    check(predicted.header.flags == frame.flags, "pair %u: flags 0x%x, model 0x%x", pair, frame.flags,
+          predicted.header.flags);
+    uint32_t flags = FLAG_TWO_TRAILERS | run.span_flags.at(pair) | (snapshot.bank.unwrap & 3) << 3;
+    check(frame.flags == flags, "pair %u: flags 0x%x, expected 0x%x", pair, frame.flags, flags);
+    const std::array<uint32_t, 2> &expected = run.trailers.at(pair);
+    check(words == expected, "pair %u: trailer words 0x%08x 0x%08x, expected 0x%08x 0x%08x", pair, words[0],
+          words[1], expected[0], expected[1]);
+    check(predicted.span_pairs == (expected[1] & 0xFFF), "pair %u: model span of %u pairs, expected %u", pair,
+          predicted.span_pairs, expected[1] & 0xFFF);
+    result.wrong += wrong;
+    result.matched += wrong == 0;
+  }
+  note("kept pairs %u, closing %u, frames compared %u, matching %u, wrong words %" PRIu64, result.kept,
+       result.closing, result.compared, result.matched, result.wrong);
+  return result;
+}
+
+// published pairs of an origin against the closing pairs, and the counters
+void check_decimated_counts(Env &env, const DecimateRun &run, size_t first_frame, const std::set<uint32_t> &unseen,
+                            const std::vector<uint32_t> &counts, uint32_t unlocked, uint32_t dropped,
+                            uint32_t write_errors, uint32_t missing) {
+  std::vector<uint32_t> expected_pairs, seen_pairs;
+  uint32_t closing = 0, complete = 0, laser = 0;
+  for (const auto &entry : run.pairs) {
+    closing += entry.second.closes;
+    complete += entry.second.complete;
+    if (entry.second.closes && !unseen.count(entry.first)) expected_pairs.push_back(entry.first);
+  }
+  for (size_t index = first_frame; index < env.frames.size(); index++) seen_pairs.push_back(env.frames[index].pair);
+  std::string seen_text, expected_text;
+  for (uint32_t pair : seen_pairs) seen_text += " " + std::to_string(pair);
+  for (uint32_t pair : expected_pairs) expected_text += " " + std::to_string(pair);
+  note("published pairs:%s", seen_text.c_str());
+  check(seen_pairs == expected_pairs, "published pairs differ from the closing pairs:%s", expected_text.c_str());
+  (void)laser;
+  check(counts[EV_FRAME] == seen_pairs.size(), "COUNT[0] %u, frames read %zu", counts[EV_FRAME], seen_pairs.size());
+  check(counts[EV_FRAME] + counts[EV_RING_FULL] + counts[EV_OVERFLOW] + counts[EV_WRITE_ERROR] == closing,
+        "%u closing pairs, %u published, %u and %u dropped, %u not published", closing, counts[EV_FRAME],
+        counts[EV_RING_FULL], counts[EV_OVERFLOW], counts[EV_WRITE_ERROR]);
+  check(counts[EV_RING_FULL] + counts[EV_OVERFLOW] == dropped && counts[EV_WRITE_ERROR] == write_errors,
+        "drops %u and %u, write errors %u, expected %u drops and %u errors", counts[EV_RING_FULL],
+        counts[EV_OVERFLOW], counts[EV_WRITE_ERROR], dropped, write_errors);
+  check(counts[EV_UNLOCKED] == unlocked && counts[EV_MISSING] == missing && counts[EV_CLIPPED] == 0 &&
+            counts[EV_JUMP] == 0 && counts[EV_B_WITHOUT_A] == 0 && counts[EV_A_WITHOUT_B] == 0 &&
+            counts[EV_LAUNCH_SKIP] == 0 && counts[EV_REF_FAULT] == 0 && counts[EV_LOST_LOCK] == 0,
+        "pair counters: unlocked %u, missing %u (expected %u), clipped %u, jump %u, B alone %u, A alone %u, "
+        "skipped %u, faults %u and %u",
+        counts[EV_UNLOCKED], counts[EV_MISSING], missing, counts[EV_CLIPPED], counts[EV_JUMP],
+        counts[EV_B_WITHOUT_A], counts[EV_A_WITHOUT_B], counts[EV_LAUNCH_SKIP], counts[EV_REF_FAULT],
+        counts[EV_LOST_LOCK]);
+  note("complete pairs %u, closing %u, published %zu", complete, closing, seen_pairs.size());
+}
+
+// The reference tap carries no noise, no IF offset and no laser phase noise,
+// and the grid period is a multiple of the IF period, so every A burst sees
+// the same samples and so does every B burst. Every pair then holds the same
+// launch phases and phasor, which the published headers show, while the
+// sensing lanes carry noise and a strain that changes from pair to pair.
+void decimate_scene(Env &env, Host &host, const Bank &bank, std::mt19937_64 &random, bool place_optics) {
+  for (int fiber = 0; fiber < 7; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 2 + fiber % 3; bin < bank.bins; bin += 3) {
+      if (place_optics) env.optics.add(fiber, double(bin + bank.bin_offset), random_reflector(random, 60, 200));
+      mark(bitmap, bin);
+    }
+    uint32_t marks = 0;
+    for (uint32_t word : bitmap) marks += __builtin_popcount(word);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors(16 + fiber);
+    for (auto &sensor : sensors) sensor = {uint32_t(random() % (marks + 1)), uint32_t(random() % marks)};
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+}
+
+void decimate_optics(Env &env, const Bank &bank) {
+  env.optics.config.reference_noise = false;
+  env.optics.config.sense_noise_rms = 3.0;
+  env.optics.config.if_offset_hz = 0.0;
+  env.optics.config.linewidth_hz = 0.0;
+  env.optics.config.strain_amplitude = 0.6;
+  env.optics.config.strain_hz = 3000;
+  env.optics.config.strain_lag = 10 + bank.bin_offset;
+  env.optics.config.strain_fiber = 3;
+  env.record_samples = true;
+}
+
+// the first published frame of an origin, whose launch phases every pair shares
+const Frame *phase_template(const Env &env, size_t first_frame) {
+  return first_frame < env.frames.size() ? &env.frames[first_frame] : nullptr;
+}
+
+// M = 4 in increment mode with a discarded closing pair, a write error, a
+// full ring at a closing pair and back-pressure; then M = 7 in accumulate
+// mode with the correction enabled on a dark aux lane, committed while
+// running; reset in mid-period with an access in the first clock after it;
+// and M = 4 again from the reset values
+void test_decimate(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4416;  // a multiple of 6 and above WALK_CLOCKS
+  setup.slots = 2;
+  Bank &bank = setup.bank;
+  bank.window(8, 40, 0, 40);
+  bank.fibers = 0x7F;
+  bank.unwrap = 0;
+  decimate_optics(env, bank);
+  std::mt19937_64 random(env.seed * 37 + 5);
+  check(setup.period % 24 == 0 && setup.period >= WALK_CLOCKS, "grid period %u", setup.period);
+
+  const uint32_t missing_pair = 11, error_pair = 19, hold_pair = 25, release_pair = 37, commit_pair = 36;
+  const uint32_t reset_pair = 59;
+  bool first_origin = true;
+  env.optics.on_launch = [&](uint64_t, ShotOptics &optics) {
+    if (first_origin && env.grid_index(env.cycle) == 2 * int64_t(missing_pair) + 1) optics.reference_gain = 0.0;
+  };
+  env.mem.config.aw_ready_percent = 60;
+  env.mem.config.w_ready_percent = 50;
+  env.mem.config.b_delay_max = 40;
+  env.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
+    bool header = (burst.addr - RING_BASE) % env.slot_bytes() == 0;
+    return first_origin && header && uint32_t(burst.data[0]) == error_pair ? AXI_SLVERR : AXI_OKAY;
+  };
+
+  host.bring_up(setup);
+  check(env.read(MTH_VERSION) == RELEASE_VERSION, "VERSION 0x%08x", env.read(MTH_VERSION));
+  decimate_scene(env, host, bank, random, true);
+  host.decimate_pairs = 4;
+  check(host.commit_bank(bank), "commit of M 4 refused, COMMIT 0x%08x", env.commit_value);
+  check(env.read(MTH_ACTIVE + BANK_DECIMATE_PAIRS) == 4 && env.read(MTH_ACTIVE + BANK_DECIMATE_BINS) == 1,
+        "active M %u K %u", env.read(MTH_ACTIVE + BANK_DECIMATE_PAIRS), env.read(MTH_ACTIVE + BANK_DECIMATE_BINS));
+  env.sample_loops = true;
+  host.mark_base();
+  env.enable_at_next_pps();
+  size_t first_frame = env.first_frame_of_origin;
+  uint32_t epoch_start = env.read(MTH_EPOCH);
+
+  // M = 4, a missing B burst at closing pair 11, an error response at 19 and
+  // the ring held from 24 so that 35 finds it full
+  env.run_polling_until(env.grid_point(2 * hold_pair));
+  env.release_frames = false;
+  env.run_polling_until(env.grid_point(2 * commit_pair - 1) + 200);
+  uint32_t held = (env.read(MTH_RING_PRODUCER) + 4 - env.consumer) % 4;
+  check(held == setup.slots, "%u frames held in a ring of %u slots", held, setup.slots);
+
+  // M = 7 in accumulate mode with the correction, applied at pair 36
+  host.decimate_pairs = 7;
+  host.laser = laser_word(true, 8);
+  Bank accumulated = bank;
+  accumulated.unwrap = 1;
+  check(host.commit_bank(accumulated), "commit of M 7 refused, COMMIT 0x%08x", env.commit_value);
+  check(env.cycle < env.grid_point(2 * commit_pair + 2), "commit of M 7 completed late");
+  uint32_t epoch_commit = env.read(MTH_EPOCH);
+  check((epoch_commit & 0xFF) == ((epoch_start + 1) & 0xFF) &&
+            (epoch_commit >> 8) == (((epoch_start >> 8) + 1) & 0xFF),
+        "EPOCH 0x%04x after the commit of M 7, 0x%04x before", epoch_commit, epoch_start);
+  env.run_polling_until(env.grid_point(2 * release_pair));
+  env.release_frames = true;
+
+  // reset in mid-period, pair 60 under M = 7
+  env.run_polling_until(env.grid_point(2 * reset_pair + 2) - 1200);
+  std::vector<uint32_t> counts = env.counts();
+  env.poll_ring();
+  check(env.cycle < env.grid_point(2 * reset_pair + 2), "counters read into pair %u", reset_pair + 1);
+  env.run_until(env.grid_point(2 * reset_pair + 2) + env.launch_delay + 1500);
+  auto epoch_of = [&](uint32_t pair) { return pair < commit_pair ? epoch_start : epoch_commit; };
+  uint32_t unlocked = counts[EV_UNLOCKED];
+  check(unlocked >= 1 && unlocked < missing_pair - 3, "%u pairs before timing locked", unlocked);
+  DecimateRun run = decimate_expect(env, host, reset_pair, unlocked, {missing_pair}, epoch_of);
+  check(run.pairs.at(missing_pair).complete && !run.pairs.at(missing_pair).closes &&
+            run.pairs.at(missing_pair + 4).closes && (run.trailers.at(missing_pair + 4)[1] & 0xFFF) == 8,
+        "closing pair %u not discarded, or its period not carried to pair %u", missing_pair, missing_pair + 4);
+  check_decimated_counts(env, run, first_frame, {error_pair, commit_pair - 1}, counts, unlocked, 1, 1, 1);
+  uint32_t laser_pairs = 0;
+  for (const auto &entry : run.pairs) laser_pairs += entry.first >= commit_pair && entry.second.complete;
+  check(counts[EVENT_LASER] == laser_pairs, "COUNT[13] %u, %u complete pairs with the correction", counts[EVENT_LASER],
+        laser_pairs);
+  const Frame *phases = phase_template(env, first_frame);
+  check(phases != nullptr, "no frame published before the reset");
+  if (phases) {
+    DecimateResult result = compare_decimated(env, host, run, first_frame, *phases);
+    check(result.compared >= 9 && result.matched == result.compared, "%u of %u frames equal to the model",
+          result.matched, result.compared);
+  }
+  env.print_counts("before the reset");
+
+  // the reset, then a staging write and an active read in the first clock
+  // after it
+  first_origin = false;
+  env.top->i_rst_n = 0;
+  env.reset(5);
+  env.host.start_write(MTH_STAGING + BANK_DECIMATE_PAIRS, 5);
+  env.host.start_read(MTH_ACTIVE + BANK_DECIMATE_PAIRS);
+  uint64_t first_clock = env.cycle;
+  unsigned waited = 0;
+  while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
+  check(env.host.write_resp() == AXI_OKAY, "DECIMATE_PAIRS write in the first clock answered %u",
+        env.host.write_resp());
+  check(env.host.read_result().data == 1 && env.host.read_result().resp == AXI_OKAY,
+        "active DECIMATE_PAIRS 0x%08x in the first clock", env.host.read_result().data);
+  note("access in the first clock after reset (clock %" PRIu64 "), done %u clocks later", first_clock, waited);
+  check(env.read(MTH_STAGING + BANK_DECIMATE_PAIRS) == 5 && env.read(MTH_ACTIVE + BANK_DECIMATE_BINS) == 1 &&
+            env.read(MTH_STAGING + BANK_DECIMATE_BINS) == 1 && env.read(MTH_EPOCH) == 0,
+        "after reset: staging M %u, K %u and %u, EPOCH 0x%04x", env.read(MTH_STAGING + BANK_DECIMATE_PAIRS),
+        env.read(MTH_ACTIVE + BANK_DECIMATE_BINS), env.read(MTH_STAGING + BANK_DECIMATE_BINS), env.read(MTH_EPOCH));
+  for (int event = 0; event < EVENTS; event++) check(env.count(event) == 0, "COUNT[%d] after reset", event);
+
+  // M = 4 from the reset values, with the tables written anew
+  host.bring_up(setup, false);
+  host.epochs.clear();
+  host.shadow = Tables();
+  host.forget_previous();
+  env.launches.clear();
+  env.frames.clear();
+  env.trailer_words.clear();
+  host.laser = aux::LASER_RESET;
+  host.decimate_pairs = 4;
+  decimate_scene(env, host, bank, random, false);
+  check(host.commit_bank(bank), "commit of M 4 after reset refused, COMMIT 0x%08x", env.commit_value);
+  host.mark_base();
+  env.enable_at_next_pps();
+  first_frame = env.first_frame_of_origin;
+  uint32_t epoch_again = env.read(MTH_EPOCH);
+  const uint32_t last_pair = 15;
+  env.run_polling_until(env.grid_point(2 * last_pair + 1) + 200);
+  env.write_ok(MTH_CONTROL, 0);
+  env.run_polling(4 * setup.period + WALK_CLOCKS);
+  counts = env.counts();
+  DecimateRun again = decimate_expect(env, host, last_pair, counts[EV_UNLOCKED], {},
+                                      [&](uint32_t) { return epoch_again; });
+  check_decimated_counts(env, again, first_frame, {}, counts, counts[EV_UNLOCKED], 0, 0, 0);
+  check(counts[EVENT_LASER] == 0, "COUNT[13] %u with the correction off", counts[EVENT_LASER]);
+  phases = phase_template(env, first_frame);
+  check(phases != nullptr, "no frame published after the reset");
+  if (phases) {
+    DecimateResult result = compare_decimated(env, host, again, first_frame, *phases);
+    check(result.compared >= 2 && result.matched == result.compared, "%u of %u frames equal to the model",
+          result.matched, result.compared);
+  }
+  host.summary();
+  env.print_counts("end");
+}
+
+// A commit of K = 2 in S is refused with cause 14 and changes nothing, so
+// the frames go on as before under the same epoch
+void test_decimate_bins_refused(Env &env) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4400;
+  Bank &bank = setup.bank;
+  bank.window(6, 64, 0, 70);
+  bank.unwrap = 1;
+  bank.fibers = 0x7F;
+  env.optics.config.noise(40, 2.0);
+  env.record_samples = true;
+  host.bring_up(setup);
+  std::mt19937_64 random(env.seed * 41 + 3);
+  for (int fiber = 0; fiber < 7; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 4 + fiber; bin < bank.bins; bin += 9)
+      place(env, bitmap, fiber, bin, random_reflector(random, 80, 200), bank);
+    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 2}, {2, 4}, {0, 5}, {3, 3}});
+  }
+  check(host.commit_bank(bank), "commit refused");
+  start(host, 4);
+
+  const uint32_t words[] = {MTH_BANK_CODE,  MTH_BANK_BINS,   MTH_BANK_BIN_OFFSET, MTH_BANK_ROUND_TRIP,
+                            MTH_BANK_GUARD, MTH_BANK_GAUGE,  MTH_BANK_FIBERS,     MTH_BANK_UNWRAP,
+                            BANK_LASER,     BANK_LASER_AVERAGE, BANK_DECIMATE_PAIRS, BANK_DECIMATE_BINS};
+  std::vector<uint32_t> active;
+  for (uint32_t offset : words) active.push_back(env.read(MTH_ACTIVE + offset));
+  uint32_t epoch = env.read(MTH_EPOCH);
+  struct Trial {
+    uint32_t pairs, bins, cause;
+  };
+  const Trial trials[] = {{1, 2, CAUSE_DECIMATE_BINS}, {1, 16, CAUSE_DECIMATE_BINS}, {6, 2, CAUSE_DECIMATE_BINS},
+                          {1, 4, CAUSE_DECIMATE_BINS}, {0, 2, CAUSE_DECIMATE_PAIRS}, {1, 8, CAUSE_DECIMATE_BINS}};
+  unsigned refused = 0;
+  for (const Trial &trial : trials) {
+    env.run_polling(setup.period);
+    Bank changed = bank;
+    changed.fade = 7;
+    host.decimate_pairs = trial.pairs;
+    host.decimate_bins = trial.bins;
+    host.program(changed);
+    env.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+    uint32_t commit = env.read(MTH_COMMIT);
+    check(commit == (MTH_COMMIT_ERROR | trial.cause << MTH_COMMIT_CAUSE_SHIFT),
+          "M %u K %u: COMMIT 0x%08x, expected cause %u", trial.pairs, trial.bins, commit, trial.cause);
+    check(env.read(MTH_STAGING + BANK_DECIMATE_BINS) == trial.bins, "staging K %u not kept",
+          env.read(MTH_STAGING + BANK_DECIMATE_BINS));
+    refused += (commit & MTH_COMMIT_ERROR) != 0;
+    check(env.read(MTH_EPOCH) == epoch, "M %u K %u: EPOCH 0x%04x, before 0x%04x", trial.pairs, trial.bins,
+          env.read(MTH_EPOCH), epoch);
+    for (size_t index = 0; index < active.size(); index++) {
+      uint32_t value = env.read(MTH_ACTIVE + words[index]);
+      check(value == active[index], "M %u K %u: active word 0x%02x 0x%08x, before 0x%08x", trial.pairs, trial.bins,
+            words[index], value, active[index]);
+    }
+  }
+  host.decimate_pairs = 1;
+  host.decimate_bins = 1;
+  env.run_polling(6 * 2 * setup.period);
+  host.account_pairs();
+  unsigned other_epoch = 0;
+  for (const Frame &frame : env.frames) {
+    other_epoch += frame.epoch != (epoch & 0xFF) || frame.layout_epoch != (epoch >> 8 & 0xFF);
+    check(!(frame.flags & FLAG_TWO_TRAILERS), "pair %u: two trailer words without decimation", frame.pair);
+  }
+  check(other_epoch == 0, "%u frames under another epoch", other_epoch);
+  ModelResult model = compare_with_model(env, host, false, false);
+  check(model.compared >= 12 && model.matched == model.compared, "%u of %u frames equal to the model",
+        model.matched, model.compared);
+  note("refused commits %u of %zu, frames %zu", refused, sizeof trials / sizeof trials[0], env.frames.size());
+  host.summary();
+  env.print_counts("end");
+}
+
 const TestCase<Env> tests[] = {
     {"tables", test_tables, nullptr},
     {"sensors", test_sensors, nullptr},
@@ -2683,6 +3150,8 @@ const TestCase<Env> tests[] = {
     {"laser_target", nullptr, test_laser_target},
     {"laser_frames", test_laser_frames, nullptr},
     {"laser_off", test_laser_off, nullptr},
+    {"decimate", test_decimate, nullptr},
+    {"decimate_bins_refused", test_decimate_bins_refused, nullptr},
 };
 
 }  // namespace

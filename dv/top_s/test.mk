@@ -39,3 +39,5 @@ $(eval $(call sim_case,top_s_laser_strain,top_s,mth_top,+test=laser_strain +seed
 $(eval $(call sim_case,top_s_laser_target,top_s,mth_top,+test=laser_target +seed=1 +laser_values=$(BUILD)/top_s/laser_target))
 $(eval $(call sim_case,top_s_laser_frames,top_s,mth_top,+test=laser_frames +seed=20))
 $(eval $(call sim_case,top_s_laser_off,top_s,mth_top,+test=laser_off +seed=21))
+$(eval $(call sim_case,top_s_decimate,top_s,mth_top,+test=decimate +seed=22))
+$(eval $(call sim_case,top_s_decimate_bins_refused,top_s,mth_top,+test=decimate_bins_refused +seed=23))
