@@ -25,6 +25,7 @@ module mth_dma
     input logic    [WORD_W-1:0] i_word,
 
     // verdict of the laser correction, held from one pair to the next
+    input logic                  i_trailer_valid,
     input logic     [SHOT_W-1:0] i_trailer_shot,
     input trailer_t              i_trailer,
 
@@ -77,7 +78,8 @@ module mth_dma
     INTAKE_BODY,
     INTAKE_PAD,
     INTAKE_DISCARD,
-    INTAKE_TRAILER
+    INTAKE_TRAILER,
+    INTAKE_SPAN
   } intake_e;
 
   // ring position
@@ -101,6 +103,10 @@ module mth_dma
   logic     [              SHOT_W-1:0]                 frame_shot_r;
   logic                                                verdict_match_r;
   trailer_t                                            verdict_r;
+  logic                                                two_trailers_r;
+  logic     [        SPAN_PAIRS_W-1:0]                 span_pairs_r;
+  trailer_t                                            trailer_first;
+  span_t                                               trailer_span;
   logic                                                accept;
   logic                                                refuse;
   logic                                                beat_request;
@@ -108,6 +114,26 @@ module mth_dma
   logic                                                beat_write;
   logic                                                overflow;
   logic                                                burst_filled;
+
+  // verdict sums of the span
+  logic                                                header_close;
+  logic                                                pending_close;
+  logic                                                span_close;
+  logic                                                pending_r;
+  logic     [              SHOT_W-1:0]                 pending_shot_r;
+  logic                                                span_closed_r;
+  logic                                                span_degraded_r;
+  logic                                                span_degraded_nxt;
+  logic                                                span_lock_lost_r;
+  logic                                                span_lock_lost_nxt;
+  logic     [        LASER_SKIP_W-1:0]                 span_skipped_a_r;
+  logic     [        LASER_SKIP_W-1:0]                 span_skipped_a_nxt;
+  logic     [        LASER_SKIP_W-1:0]                 span_skipped_b_r;
+  logic     [        LASER_SKIP_W-1:0]                 span_skipped_b_nxt;
+  logic     [        SPAN_COUNT_W-1:0]                 span_applied_pairs_r;
+  logic     [        SPAN_COUNT_W-1:0]                 span_applied_pairs_nxt;
+  logic     [        SPAN_COUNT_W-1:0]                 span_degraded_pairs_r;
+  logic     [        SPAN_COUNT_W-1:0]                 span_degraded_pairs_nxt;
 
   // frame in flight
   logic                                                frame_active_r;
@@ -174,7 +200,17 @@ module mth_dma
       end
       INTAKE_TRAILER: begin
         beat_request = verdict_match_r;
-        beat = word_half_r ? {verdict_r, word_low_r} : {{WORD_W{1'b0}}, verdict_r};
+        if (word_half_r) begin
+          beat = {trailer_first, word_low_r};
+        end else if (two_trailers_r) begin
+          beat = {trailer_span, trailer_first};
+        end else begin
+          beat = {{WORD_W{1'b0}}, trailer_first};
+        end
+      end
+      INTAKE_SPAN: begin
+        beat_request = 1'b1;
+        beat = {{WORD_W{1'b0}}, trailer_span};
       end
       // zero beats give way to the W channel, because after a stall the fifo
       // can still hold most of four bursts when the body ends
@@ -215,7 +251,19 @@ module mth_dma
           intake_nxt = INTAKE_DISCARD;
         end
       end
+      // an odd body puts the second trailer word in a beat of its own
       INTAKE_TRAILER: begin
+        if (overflow) begin
+          intake_nxt = INTAKE_IDLE;
+        end else if (beat_write && two_trailers_r && word_half_r) begin
+          intake_nxt = INTAKE_SPAN;
+        end else if (beat_write && burst_filled) begin
+          intake_nxt = INTAKE_IDLE;
+        end else if (beat_write) begin
+          intake_nxt = INTAKE_PAD;
+        end
+      end
+      INTAKE_SPAN: begin
         if (overflow || (beat_write && burst_filled)) begin
           intake_nxt = INTAKE_IDLE;
         end else if (beat_write) begin
@@ -279,6 +327,8 @@ module mth_dma
       };
       body_empty_r <= (i_header.outputs == '0);
       frame_shot_r <= i_header_shot;
+      two_trailers_r <= i_header.flags[FLAG_TWO_TRAILERS];
+      span_pairs_r <= i_header.span_pairs;
     end else if (intake_r == INTAKE_HEADER) begin
       header_r <= header_r >> MEM_DATA_W;
     end
@@ -294,6 +344,97 @@ module mth_dma
     verdict_match_r <= (i_trailer_shot == frame_shot_r);
     verdict_r <= i_trailer;
   end
+
+  // Every header closes the span at the verdict of its own B, whether its
+  // frame is taken or not. The sums of a closed span stay in place for the
+  // trailer and restart with the next verdict, which the grid keeps at least
+  // a period behind, so one set of sums serves both.
+  assign header_close = i_header_valid && (i_trailer_shot == i_header_shot);
+  assign pending_close = pending_r && i_trailer_valid && (i_trailer_shot == pending_shot_r);
+  assign span_close = header_close || pending_close;
+
+  function automatic logic [LASER_SKIP_W-1:0] skip_sum(logic [LASER_SKIP_W-1:0] sum,
+                                                       logic [LASER_SKIP_W-1:0] skipped);
+    logic [LASER_SKIP_W:0] total;
+    total = {1'b0, sum} + {1'b0, skipped};
+    return total[LASER_SKIP_W] ? '1 : total[LASER_SKIP_W-1:0];
+  endfunction
+
+  function automatic logic [SPAN_COUNT_W-1:0] count_step(logic [SPAN_COUNT_W-1:0] count,
+                                                         logic step);
+    return (step && (count != '1)) ? count + 1'b1 : count;
+  endfunction
+
+  always_comb begin
+    span_degraded_nxt = span_degraded_r;
+    span_lock_lost_nxt = span_lock_lost_r;
+    span_skipped_a_nxt = span_skipped_a_r;
+    span_skipped_b_nxt = span_skipped_b_r;
+    span_applied_pairs_nxt = span_applied_pairs_r;
+    span_degraded_pairs_nxt = span_degraded_pairs_r;
+    if (i_trailer_valid) begin
+      span_degraded_nxt = (span_degraded_r && !span_closed_r) || i_trailer.degraded;
+      span_lock_lost_nxt = (span_lock_lost_r && !span_closed_r) || i_trailer.lock_lost;
+      span_skipped_a_nxt = skip_sum(span_closed_r ? '0 : span_skipped_a_r, i_trailer.skipped_a);
+      span_skipped_b_nxt = skip_sum(span_closed_r ? '0 : span_skipped_b_r, i_trailer.skipped_b);
+      span_applied_pairs_nxt =
+          count_step(span_closed_r ? '0 : span_applied_pairs_r, i_trailer.applied);
+      span_degraded_pairs_nxt =
+          count_step(span_closed_r ? '0 : span_degraded_pairs_r, i_trailer.degraded);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      span_closed_r <= 1'b0;
+      span_degraded_r <= 1'b0;
+      span_lock_lost_r <= 1'b0;
+      span_skipped_a_r <= '0;
+      span_skipped_b_r <= '0;
+      span_applied_pairs_r <= '0;
+      span_degraded_pairs_r <= '0;
+    end else begin
+      if (i_header_valid) begin
+        pending_r <= !header_close;
+      end else if (pending_close) begin
+        pending_r <= 1'b0;
+      end
+      if (span_close) begin
+        span_closed_r <= 1'b1;
+      end else if (i_trailer_valid) begin
+        span_closed_r <= 1'b0;
+      end
+      span_degraded_r <= span_degraded_nxt;
+      span_lock_lost_r <= span_lock_lost_nxt;
+      span_skipped_a_r <= span_skipped_a_nxt;
+      span_skipped_b_r <= span_skipped_b_nxt;
+      span_applied_pairs_r <= span_applied_pairs_nxt;
+      span_degraded_pairs_r <= span_degraded_pairs_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_header_valid) begin
+      pending_shot_r <= i_header_shot;
+    end
+  end
+
+  // trailer words
+  always_comb begin
+    trailer_first = verdict_r;
+    if (two_trailers_r) begin
+      trailer_first.reserved  = '0;
+      trailer_first.skipped_b = span_skipped_b_r;
+      trailer_first.skipped_a = span_skipped_a_r;
+      trailer_first.lock_lost = span_lock_lost_r;
+      trailer_first.degraded  = span_degraded_r;
+    end
+  end
+
+  assign trailer_span.degraded_pairs = span_degraded_pairs_r;
+  assign trailer_span.applied_pairs = span_applied_pairs_r;
+  assign trailer_span.pairs = span_pairs_r;
 
   // bursts, issued once their data are all in the fifo
   assign unissued = write_ptr_r - issue_ptr_r;
@@ -613,6 +754,28 @@ module mth_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (intake_r == INTAKE_TRAILER) && !body_empty_r |-> verdict_match_r)
   else $error("mth_dma: verdict of the B shot not held by its last body word");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (intake_r == INTAKE_SPAN) |-> two_trailers_r && !word_half_r)
+  else $error("mth_dma: second trailer beat outside a frame of two trailer words");
+
+  // verdict sums
+  assert property (@(posedge i_clk) i_rst_n && $past(
+      i_rst_n
+  ) && !i_trailer_valid |-> $stable(
+      i_trailer_shot
+  ) && $stable(
+      i_trailer
+  ))
+  else $error("mth_dma: verdict changed without its pulse");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_trailer_valid && pending_r |-> (i_trailer_shot == pending_shot_r))
+  else $error("mth_dma: verdict of a later shot before the span closed");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_header_valid |-> !pending_r)
+  else $error("mth_dma: header while the previous span waits for its verdict");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (intake_r == INTAKE_TRAILER) && two_trailers_r && verdict_match_r
+                   |-> span_closed_r && !pending_r)
+  else $error("mth_dma: trailer words of a span not yet closed");
 
   // cover points, registered first since the simulator samples input terms late
   logic cover_ring_full_at_start_r;
@@ -624,6 +787,11 @@ module mth_dma
   logic cover_restart_waits_for_frame_r;
   logic cover_trailer_waits_r;
   logic cover_trailer_high_r;
+  logic cover_span_beat_r;
+  logic cover_close_at_header_r;
+  logic cover_close_at_verdict_r;
+  logic cover_close_refused_r;
+  logic cover_skip_saturated_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -636,6 +804,11 @@ module mth_dma
       cover_restart_waits_for_frame_r <= 1'b0;
       cover_trailer_waits_r <= 1'b0;
       cover_trailer_high_r <= 1'b0;
+      cover_span_beat_r <= 1'b0;
+      cover_close_at_header_r <= 1'b0;
+      cover_close_at_verdict_r <= 1'b0;
+      cover_close_refused_r <= 1'b0;
+      cover_skip_saturated_r <= 1'b0;
     end else begin
       cover_ring_full_at_start_r <= refuse && ring_full;
       cover_previous_frame_waiting_r <= refuse && !ring_full && frame_active_r;
@@ -646,6 +819,11 @@ module mth_dma
       cover_restart_waits_for_frame_r <= restart_r && frame_active_r;
       cover_trailer_waits_r <= (intake_r == INTAKE_TRAILER) && !verdict_match_r;
       cover_trailer_high_r <= (intake_r == INTAKE_TRAILER) && beat_write && word_half_r;
+      cover_span_beat_r <= (intake_r == INTAKE_SPAN) && beat_write;
+      cover_close_at_header_r <= header_close && accept && i_header.flags[FLAG_TWO_TRAILERS];
+      cover_close_at_verdict_r <= pending_close;
+      cover_close_refused_r <= refuse && i_header.flags[FLAG_TWO_TRAILERS];
+      cover_skip_saturated_r <= i_trailer_valid && !span_closed_r && (span_skipped_a_nxt == '1);
     end
   end
 
@@ -667,6 +845,16 @@ module mth_dma
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_trailer_waits_r);
   cover_trailer_high :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_trailer_high_r);
+  cover_span_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_span_beat_r);
+  cover_close_at_header :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_close_at_header_r);
+  cover_close_at_verdict :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_close_at_verdict_r);
+  cover_close_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_close_refused_r);
+  cover_skip_saturated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_skip_saturated_r);
 `endif
 
 endmodule

@@ -440,10 +440,6 @@ module mth_top
       .o_degraded(laser_degraded)
   );
 
-  // the held verdict is read by mth_dma at the end of each frame
-  logic unused_verdict_valid;
-  assign unused_verdict_valid = laser_verdict_valid;
-
   always_comb begin
     laser_events = '0;
     laser_events[EV_LASER] = laser_degraded;
@@ -607,6 +603,7 @@ module mth_top
       .i_first(word_first),
       .i_last(word_last),
       .i_word(word),
+      .i_trailer_valid(laser_verdict_valid),
       .i_trailer_shot(trailer_shot),
       .i_trailer(trailer),
       .o_mem_awvalid(o_mem_awvalid),

@@ -4,8 +4,8 @@ mth_dma
 mth_dma writes one frame per pair into the host ring over the AXI4 write
 channels. It latches the header from mth_pair, packs the body words from
 mth_unwrap two to a beat behind the header, adds the trailer word with the
-verdict of mth_laser, pads the frame with zero beats to whole bursts and
-writes it to slot P mod S in 256-byte bursts. One frame is in
+verdict of mth_laser (two words in a decimated frame), pads the frame with
+zero beats to whole bursts and writes it to slot P mod S in 256-byte bursts. One frame is in
 flight at a time. The frame is published, and P advances, once every response
 of the frame has returned OKAY.
 
@@ -42,13 +42,20 @@ Ports
    * - ``i_header_valid``, ``i_header``, ``i_header_shot``
      - 1, ``header_t``, ``SHOT_W``
      - Header of the next frame and the shot number of its B, one clock.
+       Flag ``FLAG_TWO_TRAILERS`` selects two trailer words, and
+       ``span_pairs`` goes to the second of them, not to the header beats.
    * - ``i_valid``, ``i_first``, ``i_last``, ``i_word``
      - 1, 1, 1, 32
      - Body words in stream order.
+   * - ``i_trailer_valid``
+     - 1
+     - High for one clock when mth_laser presents a new verdict
+       (``o_verdict_valid``).
    * - ``i_trailer_shot``, ``i_trailer``
      - ``SHOT_W``, ``trailer_t``
      - Shot number of the B and trailer word of the latest verdict of
-       mth_laser, held until the next verdict.
+       mth_laser, changed only with ``i_trailer_valid`` and held until the
+       next verdict.
    * - ``*_mem_*``
      - 
      - AXI4 write master, AW, W and B.
@@ -71,7 +78,7 @@ Otherwise the frame is dropped at its start, ``EV_RING_FULL`` is raised and
 its body words are ignored. A frame closes in the clock of its last response,
 so a header in that same clock is dropped and a header in the next clock can
 start. A header with ``outputs`` of 0 gives a frame of the header, one beat
-that holds the trailer word and 27 zero beats.
+that holds the trailer word (or both trailer words) and 27 zero beats.
 
 The whole header is written as it arrives, in the beat layout of the
 interface specification. The datapath must leave at least 4 clocks between
@@ -79,11 +86,19 @@ the header and the first body word, which the latency of mth_phase and
 mth_unwrap gives. Body word 2k goes to the lower half of a beat and word
 2k + 1 to the upper half. The trailer word follows as word ``outputs`` of the
 body, in the upper half of the last body beat when ``outputs`` is odd and in
-the lower half of a beat of its own when it is even. The frame is then padded
-with zero words and zero beats to a multiple of 32 beats.
+the lower half of a beat of its own when it is even. The second trailer word
+of a decimated frame is word ``outputs`` + 1. It shares the beat of the first
+when ``outputs`` is even and takes the lower half of one more beat when it is
+odd. The frame is then padded with zero words and zero beats to a multiple of
+32 beats, so both trailer words count towards the padding.
 
 Trailer
 -------
+
+A header with flag ``FLAG_TWO_TRAILERS`` clear gives one trailer word, the
+verdict of the frame's own pair, as in release 1.2. A header with the flag
+set gives the two words of "Span sums" below, which are written in the same
+clock and under the same condition as the single word.
 
 The trailer word is the verdict of the frame's own pair. mth_laser holds
 each verdict with the shot number of the pair's B, and the unit takes the
@@ -115,6 +130,78 @@ The trailer relies on this order of events for every frame that is taken:
   spacing of the grid gives. This is not checked. A frame without outputs
   whose verdict was replaced before its trailer would wait until reset,
   because no later verdict carries its shot number.
+
+Span sums
+---------
+
+The unit sums the verdicts of the span itself, for every header and whatever
+the flag, so the sums are ready when a decimated frame needs them. Each
+``i_trailer_valid`` adds ``i_trailer`` to the sums:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - Width
+     - Update
+   * - DEGRADED
+     - 1
+     - OR of DEGRADED.
+   * - LOCK_LOST
+     - 1
+     - OR of LOCK_LOST.
+   * - Skipped in A
+     - 12
+     - Sum of the A skip counts, saturating at 4,095.
+   * - Skipped in B
+     - 12
+     - Sum of the B skip counts, saturating at 4,095.
+   * - Applied pairs
+     - 10
+     - Count of verdicts with APPLIED, saturating at 1,023.
+   * - Degraded pairs
+     - 10
+     - Count of verdicts with DEGRADED, saturating at 1,023.
+
+Every header that arrives closes the span, whether its frame is taken,
+dropped at its start or later dropped in mid-frame. The close is taken once
+the verdict of the header's B has been added, which is in the clock of the
+header when ``i_trailer_shot`` already equals ``i_header_shot`` (the S order,
+or a verdict in the same clock) and otherwise in the clock of the
+``i_trailer_valid`` whose shot number matches the one kept from the header
+(the D order). The sums then restart, so the next span begins with the next
+verdict. The restart is carried out by that verdict, which replaces the sums
+instead of adding to them, and the closed sums stay in place for the trailer
+until then.
+
+This relies on the spacing of the grid. The next verdict is at least a grid
+period after the close, and after the trailer of the frame, so one set of
+sums serves the frame and the following span. Assertions fail when a verdict
+of another shot arrives while a close waits, when a header arrives while the
+previous close still waits, when a trailer of two words is due before its
+span has closed, and when ``i_trailer_shot`` or ``i_trailer`` change without
+``i_trailer_valid``.
+
+The two trailer words are formed in the trailer clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - First
+     - ``trailer_t`` with ENABLED and APPLIED of the registered verdict (the
+       frame's own, as for a single word) and the DEGRADED, LOCK_LOST and skip
+       sums of the span, bits [31:28] 0.
+   * - Second
+     - ``span_t`` with ``pairs`` = ``span_pairs`` of the header, and the
+       counts of applied and degraded pairs of the span.
+
+Reset clears the sums, and a header in the first clocks after reset closes a
+span that starts at reset. A rising ``ENABLE`` does not touch them: the PAIRS
+field restarts at the origin through ``span_pairs``, which mth_pair forms,
+while verdicts issued before the origin and after the last close are counted
+in the first span after it.
 
 FIFO and bursts
 ---------------
