@@ -1067,6 +1067,12 @@ void test_access(Bench &bench) {
             MTH_BANK_LASER_AVERAGE_MASK == LASER_AVERAGE_MASK && MTH_LASER_AVERAGE_SHIFT_MASK == LASER_AVERAGE_MASK &&
             MTH_LASER_STATUS_SETTLED == LASER_STATUS_SETTLED,
         "register header: LASER_AVERAGE or SETTLED differ from the map");
+  check(MTH_BANK_DECIMATE_PAIRS == BANK_DECIMATE_PAIRS && MTH_BANK_DECIMATE_BINS == BANK_DECIMATE_BINS &&
+            MTH_BANK_DECIMATE_PAIRS_RESET == DECIMATE_PAIRS_RESET && MTH_BANK_DECIMATE_BINS_RESET == DECIMATE_BINS_RESET &&
+            MTH_BANK_DECIMATE_PAIRS_MASK == DECIMATE_PAIRS_MASK && MTH_BANK_DECIMATE_BINS_MASK == DECIMATE_BINS_MASK &&
+            MTH_CAUSE_DECIMATE_PAIRS == CAUSE_DECIMATE_PAIRS && MTH_CAUSE_DECIMATE_BINS == CAUSE_DECIMATE_BINS &&
+            MTH_DECIMATE_PAIRS_MAX == DECIMATE_PAIRS_MAX && MTH_FLAG_TWO_TRAILERS == (1u << 6),
+        "register header: DECIMATE words, causes 13 and 14 or flag 6 differ from the map");
 
   // VERSION carries release 1.3 and ignores a write with OKAY
   uint32_t version = bench.read_now(MTH_VERSION);
@@ -2690,7 +2696,6 @@ void test_decimate(Bench &bench) {
           uint32_t window = gauge + bins - 1 + extra;
           bench.write_now(MTH_STAGING + MTH_BANK_GAUGE, gauge);
           bench.write_now(MTH_STAGING + MTH_BANK_BINS, window);
-          bench.write_now(MTH_STAGING + MTH_BANK_ROUND_TRIP, window + 3);
           uint32_t cause = decimate_commit(bench, 2, bins);
           uint32_t want = extra ? 0 : CAUSE_DECIMATE_BINS;
           check(cause == want, "GAUGE %u BINS %u K %u: cause %u, expected %u", gauge, window, bins, cause, want);
