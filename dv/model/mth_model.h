@@ -40,6 +40,11 @@ constexpr int BITMAP_WORD_BINS = 32;
 constexpr int REFLECTOR_MAX = 512;
 constexpr int SENSOR_MAX = 256;
 constexpr uint32_t INVALID_SENSOR_WORD = 0x01000000;
+constexpr unsigned DECIMATE_PAIRS_MAX = 256;
+constexpr unsigned DECIMATE_BINS_MAX = 16;
+constexpr unsigned SPAN_PAIRS_MAX = 4095;
+constexpr unsigned SPAN_COUNT_MAX = 1023;
+constexpr unsigned TRAILER_SKIP_MAX = 4095;
 
 enum Event {
   EV_FRAME = 0,
@@ -109,14 +114,34 @@ struct Config {
   uint32_t burst_peak = 0x100;
   uint32_t clip = 16;
   uint32_t loop = 0x2644;
+  unsigned decimate_pairs = 1;  // M as written
+  unsigned decimate_bins = 1;   // K as written
 
   static Config reset_value(Variant variant);
   unsigned code_length() const { return 1u << code_log2; }
+  bool decimated() const { return decimate_pairs > 1; }
 
-  // bank image at byte offsets 0x00 to 0x38
+  // bank image at byte offsets 0x00 to 0x38, 0x84 and 0x88
   uint32_t read(unsigned offset) const;
   void write(unsigned offset, uint32_t value);
 };
+
+// output decimation: outputs per frame, trailer words and the period of a
+// pair (p mod M and whether it ends its period)
+unsigned frame_outputs(const Config &config, Variant variant, unsigned s_outputs = 0);
+unsigned trailer_words(const Config &config);
+unsigned period_index(uint32_t pair, const Config &config);
+bool period_end(uint32_t pair, const Config &config);
+
+// commit checks of the decimation fields: 8 (frame fits its slot), 13 and
+// 14; s_outputs is the sum of SENSORS[f] over the enabled fibers in S
+bool frame_fits(const Config &config, Variant variant, unsigned slot_pages,
+                unsigned s_outputs = 0);
+bool decimate_pairs_valid(const Config &config);
+bool decimate_bins_valid(const Config &config, Variant variant);
+
+// a commit from previous to next increments the layout epoch
+bool layout_changes(const Config &previous, const Config &next);
 
 // what the harness knows of one launch
 struct ShotControl {
@@ -184,16 +209,60 @@ enum HeaderFlag {
   FLAG_REF_FAULT = 1 << 2,
   FLAG_ACCUMULATE = 1 << 3,
   FLAG_HIGHPASS = 1 << 4,
-  FLAG_REFLECTOR_OVERFLOW = 1 << 5
+  FLAG_REFLECTOR_OVERFLOW = 1 << 5,
+  FLAG_TWO_TRAILERS = 1 << 6
 };
+
+// flags a decimated frame ORs over the kept pairs of its span
+constexpr uint16_t SPAN_FLAGS = FLAG_INIT | FLAG_LOST_LOCK | FLAG_REF_FAULT |
+                                FLAG_REFLECTOR_OVERFLOW;
 
 struct Frame {
   Header header;
   std::vector<uint32_t> body;  // one word per output, no padding
   bool body_known = true;      // false when bits [23:0] depend on lost state
+  bool emitted = true;         // a kept pair that ends its period
+  unsigned span_pairs = 0;     // PAIRS of the second trailer word
+  std::vector<uint32_t> trailer;  // filled by the caller, see SpanTrailer
 
-  // header, body and zero padding as 64-bit beats, lower word first
+  // header, body, trailer and zero padding as 64-bit beats, lower word first
   std::vector<uint64_t> beats() const;
+};
+
+// trailer word of one verdict and of a span
+struct VerdictWord {
+  bool enabled = false;
+  bool applied = false;
+  bool degraded = false;
+  bool lock_lost = false;
+  unsigned skipped_a = 0;
+  unsigned skipped_b = 0;
+
+  static VerdictWord unpack(uint32_t word);
+  uint32_t pack() const;
+};
+
+// Sums of the laser verdicts between two closing pairs. Verdicts are added
+// in the order they are issued, and each header closes the span once its own
+// pair's verdict has been added. Reset clears the sums; an origin does not.
+class SpanTrailer {
+ public:
+  void verdict(uint32_t word);
+  // trailer words of a frame: its own verdict alone, or the two words of a
+  // decimated frame; the sums then restart
+  std::vector<uint32_t> close(bool two_words, unsigned span_pairs);
+  void reset() { *this = SpanTrailer(); }
+  unsigned verdicts() const { return count_; }
+
+ private:
+  VerdictWord own_;
+  bool degraded_ = false;
+  bool lock_lost_ = false;
+  unsigned skipped_a_ = 0;
+  unsigned skipped_b_ = 0;
+  unsigned applied_count_ = 0;
+  unsigned degraded_count_ = 0;
+  unsigned count_ = 0;
 };
 
 // per-output result of mth_phase
@@ -335,12 +404,13 @@ class BitModel {
                                            const PairControl &control,
                                            const Config &config) const;
 
-  // gauge products and vectoring, D order: bin-major, enabled fibers
+  // gauge products, their sum over K bins and vectoring, D order:
+  // output-major, enabled fibers ascending
   std::vector<PhaseOut> phase(const std::vector<std::vector<Cplx>> &bins,
                               const Config &config) const;
 
-  // whole chain of one pair that reaches mth_unwrap, updating the
-  // unwrap state
+  // whole chain of one kept pair, updating the unwrap state; a pair that
+  // does not end its period gives a frame with emitted false and no body
   Frame frame(const SampleSource &source, const PairControl &control, const Config &config);
 
   // unwrap and packing of phase outputs, updating the unwrap state
@@ -372,9 +442,21 @@ class BitModel {
   // until the next initialization are then unknown.
   void lose_unwrap_state();
   void reset();
+  // pair numbers restart at an origin, and so does the span
+  void origin() { span_start_ = 0; }
 
  private:
+  struct UnwrapIn {
+    unsigned index;
+    const PhaseOut *out;
+    bool invalid;
+  };
+  Frame unwrap(const std::vector<UnwrapIn> &outputs, unsigned state_size, bool counted,
+               const PairControl &control, const Config &config, uint16_t pair_flags);
+
   Variant variant_;
+  uint16_t span_flags_ = 0;
+  uint32_t span_start_ = 0;
   bool unwrap_valid_ = false;
   bool phase_known_ = true;
   bool accumulator_known_ = true;
@@ -415,6 +497,7 @@ class DoubleModel {
   std::vector<std::vector<CplxD>> pair_bins(const SampleSource &source,
                                             const PairControl &control,
                                             const Config &config) const;
+  // D: products summed over X and Y and over the K bins of each output
   std::vector<DoubleOut> phase(const std::vector<std::vector<CplxD>> &bins,
                                const Config &config) const;
   // [fiber][bin] magnitude of the pair sum, polarizations added in power

@@ -52,14 +52,17 @@ std::vector<bool> select_outputs(const std::vector<DoubleOut> &reference,
                                  double fraction) {
   int fibers = fiber_count(variant);
 
-  // fiber and first bin of every output, bin-major, enabled fibers ascending
+  // fiber and first bin of every output, output-major, enabled fibers
+  // ascending; an output sums the products of K bins from its first
+  unsigned group = config.decimate_bins ? config.decimate_bins : 1;
+  unsigned count = config.bins > config.gauge ? (config.bins - config.gauge) / group : 0;
   std::vector<int> fiber_of;
   std::vector<unsigned> bin_of;
-  for (unsigned bin = 0; bin + config.gauge < config.bins; bin++) {
+  for (unsigned output = 0; output < count; output++) {
     for (int fiber = 0; fiber < fibers; fiber++) {
       if (!((config.fiber_enable >> fiber) & 1)) continue;
       fiber_of.push_back(fiber);
-      bin_of.push_back(bin);
+      bin_of.push_back(output * group);
     }
   }
   if (fiber_of.size() != reference.size()) return {};
@@ -90,8 +93,11 @@ std::vector<bool> select_outputs(const std::vector<DoubleOut> &reference,
     const std::vector<double> &amplitude = amplitudes[fiber_of[output]];
     if (amplitude.size() < config.bins) continue;
     double limit = fraction * mean[fiber_of[output]];
-    unsigned bin = bin_of[output];
-    selected[output] = amplitude[bin] > limit && amplitude[bin + config.gauge] > limit;
+    // with K above 1 every bin of the K products must pass
+    bool above = true;
+    for (unsigned bin = bin_of[output]; bin < bin_of[output] + group; bin++)
+      above = above && amplitude[bin] > limit && amplitude[bin + config.gauge] > limit;
+    selected[output] = above;
   }
   return selected;
 }

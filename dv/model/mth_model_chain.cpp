@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <stdexcept>
 
@@ -113,6 +114,8 @@ Header frame_header(const PairControl &control, const Config &config, bool init,
 BitModel::BitModel(Variant variant) : variant_(variant) {}
 
 void BitModel::reset() {
+  span_flags_ = 0;
+  span_start_ = 0;
   unwrap_valid_ = false;
   phase_known_ = true;
   accumulator_known_ = true;
@@ -168,16 +171,33 @@ std::vector<PhaseOut> BitModel::phase(const std::vector<std::vector<Cplx>> &bins
   std::vector<PhaseOut> outputs;
   int fibers = fiber_count(variant_);
   int per_fiber = lanes_per_fiber(variant_);
-  for (unsigned bin = 0; bin + config.gauge < config.bins; bin++) {
+  unsigned group = config.decimate_bins ? config.decimate_bins : 1;
+  unsigned count = config.bins > config.gauge ? (config.bins - config.gauge) / group : 0;
+  for (unsigned output = 0; output < count; output++) {
     for (int fiber = 0; fiber < fibers; fiber++) {
       if (!((config.fiber_enable >> fiber) & 1)) continue;
-      std::vector<Cplx> first;
-      std::vector<Cplx> second;
-      for (int pol = 0; pol < per_fiber; pol++) {
-        first.push_back(bins[fiber * per_fiber + pol][bin]);
-        second.push_back(bins[fiber * per_fiber + pol][bin + config.gauge]);
+      Cplx sum;
+      int exponent = 0;
+      for (unsigned bin = output * group; bin < (output + 1) * group; bin++) {
+        std::vector<Cplx> first;
+        std::vector<Cplx> second;
+        for (int pol = 0; pol < per_fiber; pol++) {
+          first.push_back(bins[fiber * per_fiber + pol][bin]);
+          second.push_back(bins[fiber * per_fiber + pol][bin + config.gauge]);
+        }
+        int z_exponent = 0;
+        Cplx z = gauge_sum(first, second, &z_exponent);
+        if (bin == output * group) {
+          sum = z;
+          exponent = z_exponent;
+        } else {
+          bin_sum_add(sum, exponent, z, z_exponent);
+        }
       }
-      outputs.push_back(phase_vector(first, second, config.fade));
+      if (saturate(sum.real(), BIN_SUM_W) != sum.real() ||
+          saturate(sum.imag(), BIN_SUM_W) != sum.imag())
+        throw std::runtime_error("spatial sum beyond 36 bits");
+      outputs.push_back(vector_sum(sum, exponent, config.fade));
     }
   }
   return outputs;
@@ -185,41 +205,79 @@ std::vector<PhaseOut> BitModel::phase(const std::vector<std::vector<Cplx>> &bins
 
 Frame BitModel::pack(const std::vector<PhaseOut> &outputs, const PairControl &control,
                      const Config &config) {
+  std::vector<UnwrapIn> inputs;
+  for (size_t index = 0; index < outputs.size(); index++)
+    inputs.push_back({static_cast<unsigned>(index), &outputs[index], false});
+  return unwrap(inputs, static_cast<unsigned>(outputs.size()), true, control, config, 0);
+}
+
+// Unwrap of one kept pair. With M above 1 in increment mode the accumulator
+// is the boxcar of the period, written into the word and cleared at the
+// emitting pair. Only an emitting pair gives body words, and its header
+// carries the flags of the whole span.
+Frame BitModel::unwrap(const std::vector<UnwrapIn> &outputs, unsigned state_size, bool counted,
+                       const PairControl &control, const Config &config, uint16_t pair_flags) {
   Frame frame;
   bool init = !unwrap_valid_ || control.layout_epoch != unwrap_layout_;
   if (init) {
-    previous_phase_.assign(outputs.size(), 0);
-    accumulator_.assign(outputs.size(), 0);
+    previous_phase_.assign(state_size, 0);
+    accumulator_.assign(state_size, 0);
     phase_known_ = true;
     accumulator_known_ = true;
     frame_count_ = 0;
-  } else {
+  } else if (counted) {
     frame_count_ = (frame_count_ + 1) & 0x7fff;
   }
-  previous_phase_.resize(outputs.size(), 0);
-  accumulator_.resize(outputs.size(), 0);
+  previous_phase_.resize(state_size, 0);
+  accumulator_.resize(state_size, 0);
+  bool emit = period_end(control.pair, config);
+  bool boxcar = config.decimated() && !config.accumulate;
   unsigned dither = highpass_dither(frame_count_, config.highpass_shift);
-  frame.body_known = phase_known_ && (accumulator_known_ || !config.accumulate);
-  for (size_t index = 0; index < outputs.size(); index++) {
-    const PhaseOut &out = outputs[index];
+  frame.body_known = phase_known_ && (accumulator_known_ || (!config.accumulate && !boxcar));
+  frame.emitted = emit;
+
+  // an invalid sensor leaves its state alone; its mark count cannot change
+  // within a layout epoch, so that state is never read before the next
+  // initialization
+  for (const UnwrapIn &input : outputs) {
+    if (input.invalid) {
+      if (emit) frame.body.push_back(INVALID_SENSOR_WORD);
+      continue;
+    }
+    unsigned index = input.index;
+    const PhaseOut &out = *input.out;
     int increment = init ? 0 : unwrap_increment(previous_phase_[index], out.phase);
+    unsigned &accumulator = accumulator_[index];
     if (init)
-      accumulator_[index] = 0;
+      accumulator = 0;
+    else if (boxcar)
+      accumulator = accumulate(accumulator, increment);
     else if (config.highpass)
-      accumulator_[index] =
-          highpass(accumulator_[index], increment, config.highpass_shift, dither);
+      accumulator = highpass(accumulator, increment, config.highpass_shift, dither);
     else
-      accumulator_[index] = accumulate(accumulator_[index], increment);
+      accumulator = accumulate(accumulator, increment);
     unsigned value = static_cast<unsigned>(increment) & ((1u << ACC_W) - 1);
-    if (config.accumulate) value = accumulator_[index];
+    if (config.accumulate || boxcar) value = accumulator;
+    if (boxcar && emit) accumulator = 0;
     previous_phase_[index] = out.phase;
-    frame.body.push_back(body_word(value, out.fade, out.magnitude));
+    if (emit) frame.body.push_back(body_word(value, out.fade, out.magnitude));
   }
   unwrap_valid_ = true;
   unwrap_layout_ = control.layout_epoch;
   phase_known_ = true;
+  if (boxcar && emit) accumulator_known_ = true;
 
   frame.header = frame_header(control, config, init, static_cast<unsigned>(outputs.size()));
+  frame.header.flags |= pair_flags;
+  span_flags_ |= frame.header.flags & SPAN_FLAGS;
+  if (emit) {
+    uint32_t pairs = control.pair + 1 - span_start_;
+    frame.span_pairs = std::min<uint32_t>(pairs, SPAN_PAIRS_MAX);
+    span_start_ = control.pair + 1;
+    if (config.decimated())
+      frame.header.flags = (frame.header.flags & ~SPAN_FLAGS) | span_flags_ | FLAG_TWO_TRAILERS;
+    span_flags_ = 0;
+  }
   return frame;
 }
 
@@ -272,13 +330,17 @@ std::vector<DoubleOut> DoubleModel::phase(const std::vector<std::vector<CplxD>> 
   std::vector<DoubleOut> outputs;
   int fibers = fiber_count(variant_);
   int per_fiber = lanes_per_fiber(variant_);
-  for (unsigned bin = 0; bin + config.gauge < config.bins; bin++) {
+  unsigned group = config.decimate_bins ? config.decimate_bins : 1;
+  unsigned count = config.bins > config.gauge ? (config.bins - config.gauge) / group : 0;
+  for (unsigned output = 0; output < count; output++) {
     for (int fiber = 0; fiber < fibers; fiber++) {
       if (!((config.fiber_enable >> fiber) & 1)) continue;
       CplxD product = 0.0;
-      for (int pol = 0; pol < per_fiber; pol++) {
-        int lane = fiber * per_fiber + pol;
-        product += std::conj(bins[lane][bin]) * bins[lane][bin + config.gauge];
+      for (unsigned bin = output * group; bin < (output + 1) * group; bin++) {
+        for (int pol = 0; pol < per_fiber; pol++) {
+          int lane = fiber * per_fiber + pol;
+          product += std::conj(bins[lane][bin]) * bins[lane][bin + config.gauge];
+        }
       }
       outputs.push_back({std::arg(product), std::abs(product)});
     }

@@ -143,52 +143,10 @@ std::vector<SensorOut> BitModel::walk(const std::vector<ReflectorSum> &sums,
 
 Frame BitModel::pack_sensors(const std::vector<SensorOut> &outputs, const PairControl &control,
                              const Config &config, bool overflow) {
-  Frame frame;
-  bool init = !unwrap_valid_ || control.layout_epoch != unwrap_layout_;
-  if (init) {
-    previous_phase_.assign(FIBER_MAX * SENSOR_MAX, 0);
-    accumulator_.assign(FIBER_MAX * SENSOR_MAX, 0);
-    phase_known_ = true;
-    accumulator_known_ = true;
-    frame_count_ = 0;
-  } else if (!outputs.empty()) {
-    frame_count_ = (frame_count_ + 1) & 0x7fff;
-  }
-  previous_phase_.resize(FIBER_MAX * SENSOR_MAX, 0);
-  accumulator_.resize(FIBER_MAX * SENSOR_MAX, 0);
-  unsigned dither = highpass_dither(frame_count_, config.highpass_shift);
-  frame.body_known = phase_known_ && (accumulator_known_ || !config.accumulate);
-
-  // An invalid sensor leaves its state alone. Its mark count cannot change
-  // within a layout epoch, so that state is never read before the next
-  // initialization.
-  for (const SensorOut &sensor : outputs) {
-    if (sensor.invalid) {
-      frame.body.push_back(INVALID_SENSOR_WORD);
-      continue;
-    }
-    unsigned index = sensor.index();
-    const PhaseOut &out = sensor.out;
-    int increment = init ? 0 : unwrap_increment(previous_phase_[index], out.phase);
-    if (init)
-      accumulator_[index] = 0;
-    else if (config.highpass)
-      accumulator_[index] =
-          highpass(accumulator_[index], increment, config.highpass_shift, dither);
-    else
-      accumulator_[index] = accumulate(accumulator_[index], increment);
-    unsigned value = static_cast<unsigned>(increment) & ((1u << ACC_W) - 1);
-    if (config.accumulate) value = accumulator_[index];
-    previous_phase_[index] = out.phase;
-    frame.body.push_back(body_word(value, out.fade, out.magnitude));
-  }
-  unwrap_valid_ = true;
-  unwrap_layout_ = control.layout_epoch;
-  phase_known_ = true;
-
-  frame.header = frame_header(control, config, init, static_cast<unsigned>(outputs.size()));
-  if (overflow) frame.header.flags |= FLAG_REFLECTOR_OVERFLOW;
-  return frame;
+  std::vector<UnwrapIn> inputs;
+  for (const SensorOut &sensor : outputs) inputs.push_back({sensor.index(), &sensor.out, sensor.invalid});
+  return unwrap(inputs, FIBER_MAX * SENSOR_MAX, !outputs.empty(), control, config,
+                overflow ? FLAG_REFLECTOR_OVERFLOW : 0);
 }
 
 Frame BitModel::sensor_frame(const SampleSource &source, const PairControl &control,

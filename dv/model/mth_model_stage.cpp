@@ -307,8 +307,7 @@ PhaseOut vectoring(Cplx value, int exponent, bool *exact) {
   return out;
 }
 
-PhaseOut phase_vector(const std::vector<Cplx> &first, const std::vector<Cplx> &second,
-                      unsigned fade) {
+Cplx gauge_sum(const std::vector<Cplx> &first, const std::vector<Cplx> &second, int *exponent) {
   std::vector<Cplx> products;
   std::vector<int> exponents;
   for (size_t pol = 0; pol < first.size(); pol++) {
@@ -327,14 +326,40 @@ PhaseOut phase_vector(const std::vector<Cplx> &first, const std::vector<Cplx> &s
     sum += Cplx(shift_round_half_away(products[pol].real(), d),
                 shift_round_half_away(products[pol].imag(), d));
   }
+  *exponent = top;
+  return sum;
+}
+
+static Cplx round_to(Cplx value, int shift) {
+  return Cplx(shift_round_half_away(value.real(), shift),
+              shift_round_half_away(value.imag(), shift));
+}
+
+void bin_sum_add(Cplx &sum, int &exponent, Cplx value, int value_exponent) {
+  if (exponent >= value_exponent) {
+    sum += round_to(value, exponent - value_exponent);
+  } else {
+    sum = round_to(sum, value_exponent - exponent) + value;
+    exponent = value_exponent;
+  }
+}
+
+PhaseOut vector_sum(Cplx sum, int exponent, unsigned fade) {
   int sum_shift = 0;
   Cplx normalized = normalize(sum, &sum_shift);
   int bits = static_cast<int>(magnitude_bits(normalized));
   int up = (bits > 0 && bits < NORM_BITS) ? NORM_BITS - bits : 0;
   normalized *= int64_t{1} << up;
-  PhaseOut out = vectoring(normalized, top + sum_shift - up, nullptr);
+  PhaseOut out = vectoring(normalized, exponent + sum_shift - up, nullptr);
   out.fade = out.magnitude < fade;
   return out;
+}
+
+PhaseOut phase_vector(const std::vector<Cplx> &first, const std::vector<Cplx> &second,
+                      unsigned fade) {
+  int exponent = 0;
+  Cplx sum = gauge_sum(first, second, &exponent);
+  return vector_sum(sum, exponent, fade);
 }
 
 }  // namespace mth

@@ -45,6 +45,16 @@ PhaseOut vectoring(Cplx value, int exponent, bool *exact);
 PhaseOut phase_vector(const std::vector<Cplx> &first, const std::vector<Cplx> &second,
                       unsigned fade);
 
+// the steps of phase_vector: the X and Y products of one bin added at the
+// larger exponent (z and E0), a z added to the running sum of its output at
+// the larger exponent, and the normalization and vectoring of a sum
+Cplx gauge_sum(const std::vector<Cplx> &first, const std::vector<Cplx> &second, int *exponent);
+void bin_sum_add(Cplx &sum, int &exponent, Cplx value, int value_exponent);
+PhaseOut vector_sum(Cplx sum, int exponent, unsigned fade);
+
+// w of the spatial sum, 36 bits
+constexpr int BIN_SUM_W = 36;
+
 // chips a shot needs for its bin window
 unsigned shot_chips(const Config &config);
 

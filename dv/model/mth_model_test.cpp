@@ -793,6 +793,319 @@ void test_strain(std::mt19937 &generator) {
               rayleigh.used, rayleigh.rms * 1e3, rayleigh.double_rms * 1e3, rayleigh.worst * 1e3);
 }
 
+// bank words, commit checks 8, 13 and 14, the layout rule and the period
+// fields of output decimation
+void test_decimation_bank() {
+  Config config = Config::reset_value(Variant::D);
+  check(config.decimate_pairs == 1 && config.decimate_bins == 1, "M and K reset to 1");
+  config.write(0x84, 0xfffffe00 | 256);
+  config.write(0x88, 0xffffffe0 | 16);
+  check(config.read(0x84) == 256 && config.read(0x88) == 16, "bank words 0x84 and 0x88");
+  config.write(0x84, 0x3ff);
+  check(config.read(0x84) == 0x1ff, "DECIMATE_PAIRS holds 9 bits");
+
+  check(period_index(517, config) == 517 % 511 && period_end(0, Config()) && period_end(77, Config()),
+        "p mod M, and every pair ends its period at M of 1");
+  Config four = Config();
+  four.decimate_pairs = 4;
+  check(!period_end(0, four) && !period_end(2, four) && period_end(3, four) && period_end(7, four) &&
+            period_index(6, four) == 2,
+        "pair 3 mod 4 ends its period");
+
+  Config bank = Config::reset_value(Variant::D);
+  bool pairs_ok = true;
+  for (unsigned m : {1u, 2u, 255u, 256u}) {
+    bank.decimate_pairs = m;
+    pairs_ok = pairs_ok && decimate_pairs_valid(bank);
+  }
+  for (unsigned m : {0u, 257u, 511u}) {
+    bank.decimate_pairs = m;
+    pairs_ok = pairs_ok && !decimate_pairs_valid(bank);
+  }
+  check(pairs_ok, "check 13 takes M of 1 to 256");
+  bank = Config::reset_value(Variant::D);
+  bool bins_ok = true;
+  for (unsigned k = 0; k < 32; k++) {
+    bank.decimate_bins = k;
+    bool power = k == 1 || k == 2 || k == 4 || k == 8 || k == 16;
+    bins_ok = bins_ok && decimate_bins_valid(bank, Variant::D) == power &&
+              decimate_bins_valid(bank, Variant::S) == (k == 1);
+  }
+  bank.bins = 20;
+  bank.gauge = 4;
+  bank.decimate_bins = 16;
+  bins_ok = bins_ok && decimate_bins_valid(bank, Variant::D);
+  bank.gauge = 5;
+  bins_ok = bins_ok && !decimate_bins_valid(bank, Variant::D);
+  check(bins_ok, "check 14 takes K of 1, 2, 4, 8 or 16 with BINS - GAUGE at least K, S 1 only");
+
+  // one fiber of 1,015 outputs fills a page with one trailer word
+  bank = Config::reset_value(Variant::D);
+  bank.fiber_enable = 1;
+  bank.bins = 1016;
+  bank.gauge = 1;
+  bool fits_one = frame_fits(bank, Variant::D, 1);
+  bank.decimate_pairs = 2;
+  bool fits_two = frame_fits(bank, Variant::D, 1);
+  bank.decimate_bins = 2;
+  bool fits_summed = frame_fits(bank, Variant::D, 1) && frame_outputs(bank, Variant::D) == 507;
+  bank.fiber_enable = 3;
+  bank.decimate_bins = 1;
+  bool fits_two_pages = frame_fits(bank, Variant::D, 2) && !frame_fits(bank, Variant::D, 1);
+  Config s_bank = Config::reset_value(Variant::S);
+  s_bank.decimate_pairs = 3;
+  bool s_fits = frame_fits(s_bank, Variant::S, 1, 1014) && !frame_fits(s_bank, Variant::S, 1, 1015);
+  check(fits_one && !fits_two && fits_summed && fits_two_pages && s_fits,
+        "check 8 counts floor((BINS - GAUGE) / K) outputs per fiber and T trailer words");
+
+  Config before = Config::reset_value(Variant::D);
+  Config after = before;
+  bool layout_ok = !layout_changes(before, after);
+  after.decimate_pairs = 2;
+  layout_ok = layout_ok && layout_changes(before, after);
+  after = before;
+  after.decimate_bins = 2;
+  layout_ok = layout_ok && layout_changes(before, after);
+  after = before;
+  after.accumulate = true;
+  layout_ok = layout_ok && !layout_changes(before, after);
+  before.decimate_pairs = after.decimate_pairs = 8;
+  layout_ok = layout_ok && layout_changes(before, after);
+  after.accumulate = false;
+  after.highpass = true;
+  after.fade = 9;
+  layout_ok = layout_ok && !layout_changes(before, after);
+  after = before;
+  after.bin_offset = 3;
+  layout_ok = layout_ok && layout_changes(before, after);
+  check(layout_ok, "layout epoch: M, K, and ACCUMULATE while the new M is above 1");
+  std::printf("decimation: bank words, checks 8, 13 and 14, layout rule and periods checked\n");
+}
+
+// K-sum of mth_phase: groups of identical products keep the phase of one
+// product and scale the magnitude by K, in both models
+void test_bin_sum(std::mt19937 &generator) {
+  // every component below 2^21 and the larger one of each bin at least
+  // 2^20, so that every lane bin normalizes by the same shift and every
+  // product has the same exponent
+  std::uniform_int_distribution<int> large(1 << 20, (1 << 21) - 1);
+  std::uniform_int_distribution<int> small(-(1 << 20) + 1, (1 << 20) - 1);
+  std::uniform_int_distribution<int> sign(0, 1);
+  Config config = Config::reset_value(Variant::D);
+  config.bins = 40;
+  config.gauge = 4;
+  // lanes of period 4, so that every group of 4 and more bins holds the
+  // same products
+  std::vector<std::vector<Cplx>> bins(sense_lanes(Variant::D), std::vector<Cplx>(config.bins));
+  std::vector<std::vector<CplxD>> double_bins(bins.size(), std::vector<CplxD>(config.bins));
+  for (size_t lane = 0; lane < bins.size(); lane++) {
+    std::vector<Cplx> period;
+    for (int bin = 0; bin < 4; bin++) {
+      int64_t re = large(generator) * (sign(generator) ? -1 : 1);
+      int64_t im = small(generator);
+      period.push_back(sign(generator) ? Cplx(re, im) : Cplx(im, re));
+    }
+    for (unsigned bin = 0; bin < config.bins; bin++) {
+      bins[lane][bin] = period[bin % 4];
+      double_bins[lane][bin] = CplxD(period[bin % 4].real(), period[bin % 4].imag());
+    }
+  }
+  BitModel model(Variant::D);
+  DoubleModel reference(Variant::D);
+  std::vector<DoubleOut> exact_single = reference.phase(double_bins, config);
+  bool same_phase = true;
+  bool scaled = true;
+  bool double_scaled = true;
+  bool counts = true;
+  Config four = config;
+  four.decimate_bins = 4;
+  std::vector<PhaseOut> quads = model.phase(bins, four);
+  for (unsigned k : {2u, 4u, 8u, 16u}) {
+    Config summed = config;
+    summed.decimate_bins = k;
+    std::vector<PhaseOut> outputs = model.phase(bins, summed);
+    std::vector<DoubleOut> exact = reference.phase(double_bins, summed);
+    counts = counts && outputs.size() == 2 * ((config.bins - config.gauge) / k) &&
+             exact.size() == outputs.size() && frame_outputs(summed, Variant::D) == outputs.size();
+    for (size_t index = 0; index < outputs.size(); index++) {
+      size_t fiber = index % 2;
+      size_t group = index / 2;
+      CplxD sum = 0.0;
+      for (unsigned bin = 0; bin < k; bin++) {
+        const DoubleOut &one = exact_single[2 * (group * k + bin) + fiber];
+        sum += std::polar(one.magnitude, one.phase);
+      }
+      double_scaled = double_scaled &&
+                      std::fabs(std::remainder(std::arg(sum) - exact[index].phase, 2 * M_PI)) < 1e-9 &&
+                      std::fabs(std::abs(sum) - exact[index].magnitude) <= 1e-9 * std::abs(sum);
+      if (k < 4) continue;
+      // a sum of k/4 equal groups of exactly added products: the phase
+      // holds and the magnitude scales within the rounding of the last shift
+      const PhaseOut &quad = quads[fiber];
+      same_phase = same_phase && outputs[index].phase == quad.phase;
+      double expected = quad.magnitude * (k / 4.0);
+      scaled = scaled && (outputs[index].magnitude == 65535 ||
+                          std::fabs(outputs[index].magnitude - expected) <= k / 4.0);
+    }
+  }
+  Config one = config;
+  one.decimate_bins = 1;
+  bool unchanged = true;
+  std::vector<PhaseOut> again = model.phase(bins, one);
+  for (size_t index = 0; index < again.size(); index++) {
+    unsigned bin = static_cast<unsigned>(index / 2);
+    unsigned fiber = static_cast<unsigned>(index % 2);
+    PhaseOut direct = phase_vector({bins[2 * fiber][bin], bins[2 * fiber + 1][bin]},
+                                   {bins[2 * fiber][bin + config.gauge],
+                                    bins[2 * fiber + 1][bin + config.gauge]},
+                                   config.fade);
+    unchanged = unchanged && again[index].phase == direct.phase &&
+                again[index].magnitude == direct.magnitude;
+  }
+  check(counts, "floor((BINS - GAUGE) / K) outputs per fiber, output-major");
+  check(unchanged, "K of 1 gives the gauge product of each bin");
+  check(same_phase && scaled, "equal groups keep their phase exactly and scale the magnitude");
+  check(double_scaled, "double model sums the K gauge products");
+
+  // exponents: a small z added to a large w is rounded to w's exponent, and
+  // a large z turns w to its own
+  Cplx w(1000, -1000);
+  int exponent = 3;
+  bin_sum_add(w, exponent, Cplx(5, -6), 1);
+  bool aligned = w == Cplx(1001, -1002) && exponent == 3;
+  bin_sum_add(w, exponent, Cplx(100, 100), 5);
+  aligned = aligned && w == Cplx(250 + 100, -251 + 100) && exponent == 5;
+  check(aligned, "running sum adds at the larger exponent, rounding half away from zero");
+  std::printf("decimation: K-sum of 2 to 16 products in both models checked\n");
+}
+
+// temporal decimation of the unwrap: the boxcar of increments, accumulate
+// as with M of 1, flags and PAIRS over the span
+void test_boxcar(std::mt19937 &generator) {
+  std::uniform_int_distribution<int> step(-8192, 8191);
+  const unsigned outputs = 6;
+  bool boxcar_ok = true;
+  bool accumulate_ok = true;
+  bool flags_ok = true;
+  bool quiet = true;
+  for (int mode = 0; mode < 3; mode++) {
+    Config decimated = Config::reset_value(Variant::D);
+    decimated.decimate_pairs = 5;
+    decimated.accumulate = mode > 0;
+    decimated.highpass = mode == 2;
+    decimated.highpass_shift = 3;
+    Config single = decimated;
+    single.decimate_pairs = 1;
+    BitModel model(Variant::D);
+    BitModel every(Variant::D);
+    std::vector<unsigned> phase(outputs, 0);
+    std::vector<int64_t> span(outputs, 0);
+    uint32_t span_start = 0;
+    bool init_in_span = true;
+    bool ref_in_span = false;
+    for (uint32_t pair = 0; pair < 40; pair++) {
+      // pairs 7, 8 and 14 are discarded; 14 ends its period, so the span
+      // of the frame of pair 19 runs from 10
+      if (pair == 7 || pair == 8 || pair == 14) continue;
+      std::vector<PhaseOut> out(outputs);
+      for (unsigned index = 0; index < outputs; index++) {
+        phase[index] = (phase[index] + step(generator)) & ((1u << PHASE_W) - 1);
+        out[index].phase = phase[index];
+        out[index].magnitude = 100 + index;
+      }
+      PairControl control;
+      control.pair = pair;
+      control.layout_epoch = 1;
+      control.b.ref_failed = pair == 11;
+      Frame frame = model.pack(out, control, decimated);
+      Frame plain = every.pack(out, control, single);
+      ref_in_span = ref_in_span || pair == 11;
+      for (unsigned index = 0; index < outputs; index++) {
+        int64_t increment = sign_extend(plain.body[index], ACC_W);
+        span[index] += (plain.header.flags & FLAG_INIT) ? 0 : increment;
+      }
+      bool ends = pair % 5 == 4;
+      if (frame.emitted != ends || (!ends && !frame.body.empty())) quiet = false;
+      if (!ends) continue;
+      uint16_t expected = (init_in_span ? FLAG_INIT : 0) | (ref_in_span ? FLAG_REF_FAULT : 0) |
+                          FLAG_TWO_TRAILERS | (mode ? FLAG_ACCUMULATE : 0) |
+                          (mode == 2 ? FLAG_HIGHPASS : 0);
+      flags_ok = flags_ok && frame.header.flags == expected &&
+                 frame.span_pairs == pair + 1 - span_start && frame.body.size() == outputs;
+      for (unsigned index = 0; index < outputs; index++) {
+        if (mode == 0)
+          boxcar_ok = boxcar_ok && (frame.body[index] & 0xffffff) ==
+                                       (static_cast<uint64_t>(span[index]) & 0xffffff);
+        else
+          accumulate_ok = accumulate_ok && frame.body[index] == plain.body[index];
+        boxcar_ok = boxcar_ok && (frame.body[index] >> 24) == (plain.body[index] >> 24);
+        span[index] = 0;
+      }
+      span_start = pair + 1;
+      init_in_span = false;
+      ref_in_span = false;
+    }
+  }
+  check(quiet, "only pairs that end their period give words");
+  check(boxcar_ok, "increment mode emits the sum of the span's increments");
+  check(accumulate_ok, "accumulate mode emits the accumulator of M of 1, dither over kept pairs");
+  check(flags_ok, "flags 0 and 2 ORed over the span, flag 6, PAIRS from the span start");
+
+  // an origin restarts the span at pair 0, and reset clears everything
+  BitModel model(Variant::D);
+  Config config = Config::reset_value(Variant::D);
+  config.decimate_pairs = 4;
+  std::vector<PhaseOut> out(2);
+  PairControl control;
+  control.layout_epoch = 2;
+  control.pair = 5;
+  model.pack(out, control, config);
+  model.origin();
+  control.pair = 3;
+  Frame after_origin = model.pack(out, control, config);
+  control.pair = 6;
+  model.pack(out, control, config);
+  model.reset();
+  control.pair = 7;
+  Frame after_reset = model.pack(out, control, config);
+  check(after_origin.span_pairs == 4 && (after_origin.header.flags & FLAG_INIT) &&
+            after_reset.span_pairs == 8 && (after_reset.header.flags & FLAG_INIT),
+        "span starts at pair 0 after an origin and after reset");
+  std::printf("decimation: boxcar, accumulate, span flags and PAIRS over 40 pairs checked\n");
+}
+
+void test_span_trailer() {
+  SpanTrailer span;
+  VerdictWord verdict;
+  verdict.enabled = true;
+  verdict.lock_lost = true;
+  verdict.skipped_a = 1000;
+  verdict.skipped_b = 7;
+  for (int pair = 0; pair < 5; pair++) span.verdict(verdict.pack());
+  VerdictWord own;
+  own.enabled = true;
+  own.applied = true;
+  own.skipped_b = 2;
+  span.verdict(own.pack());
+  std::vector<uint32_t> words = span.close(true, 6);
+  uint32_t first = 1u | 2u | 8u | (4095u << 4) | (37u << 16);
+  uint32_t second = 6u | (1u << 12) | (0u << 22);
+  bool two = words.size() == 2 && words[0] == first && words[1] == second;
+  span.verdict(verdict.pack());
+  std::vector<uint32_t> one = span.close(false, 1);
+  bool single = one.size() == 1 && one[0] == verdict.pack();
+  VerdictWord degraded;
+  degraded.enabled = true;
+  degraded.degraded = true;
+  for (int pair = 0; pair < 1100; pair++) span.verdict(degraded.pack());
+  std::vector<uint32_t> full = span.close(true, 5000);
+  bool saturated = full.size() == 2 && full[1] == (4095u | (0u << 12) | (1023u << 22)) &&
+                   full[0] == (1u | 4u);
+  check(two && single && saturated,
+        "trailer words: own ENABLED and APPLIED, span ORs, sums and counts saturating");
+  std::printf("decimation: trailer words of a span checked\n");
+}
+
 }  // namespace
 
 int sensor_tests(unsigned seed, const std::string &part, Selection selection);
@@ -843,6 +1156,11 @@ int main(int argc, char **argv) {
   in_accuracy = false;
   test_frame_flow();
   test_strain(generator);
+  std::mt19937 decimation_generator(seed * 11 + 5);
+  test_decimation_bank();
+  test_bin_sum(decimation_generator);
+  test_boxcar(decimation_generator);
+  test_span_trailer();
 
   Selection other = selection == Selection::BINS ? Selection::OUTPUTS : Selection::BINS;
   std::printf("by %s: worst scene %.3f mrad rms, all scenes %.3f mrad rms (checked)\n",

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdlib>
 
@@ -39,6 +40,8 @@ uint32_t Config::read(unsigned offset) const {
     case 0x30: return burst_peak & 0xffff;
     case 0x34: return clip & 0x3ff;
     case 0x38: return loop & 0x7fff;
+    case 0x84: return decimate_pairs & 0x1ff;
+    case 0x88: return decimate_bins & 0x1f;
     default: return 0;
   }
 }
@@ -64,8 +67,106 @@ void Config::write(unsigned offset, uint32_t value) {
     case 0x30: burst_peak = value & 0xffff; break;
     case 0x34: clip = value & 0x3ff; break;
     case 0x38: loop = value & 0x7fff; break;
+    case 0x84: decimate_pairs = value & 0x1ff; break;
+    case 0x88: decimate_bins = value & 0x1f; break;
     default: break;
   }
+}
+
+// output decimation
+
+static unsigned enabled_fibers(const Config &config, Variant variant) {
+  unsigned mask = (1u << fiber_count(variant)) - 1;
+  return static_cast<unsigned>(__builtin_popcount(config.fiber_enable & mask));
+}
+
+unsigned frame_outputs(const Config &config, Variant variant, unsigned s_outputs) {
+  if (variant == Variant::S) return s_outputs;
+  if (config.bins <= config.gauge || config.decimate_bins == 0) return 0;
+  return enabled_fibers(config, variant) * ((config.bins - config.gauge) / config.decimate_bins);
+}
+
+unsigned trailer_words(const Config &config) { return config.decimated() ? 2 : 1; }
+
+unsigned period_index(uint32_t pair, const Config &config) {
+  return config.decimate_pairs ? pair % config.decimate_pairs : 0;
+}
+
+bool period_end(uint32_t pair, const Config &config) {
+  return config.decimate_pairs <= 1 || period_index(pair, config) == config.decimate_pairs - 1;
+}
+
+bool frame_fits(const Config &config, Variant variant, unsigned slot_pages, unsigned s_outputs) {
+  uint64_t bytes = 32 + 4ull * frame_outputs(config, variant, s_outputs) +
+                   4ull * trailer_words(config);
+  return bytes <= 4096ull * slot_pages;
+}
+
+bool decimate_pairs_valid(const Config &config) {
+  return config.decimate_pairs >= 1 && config.decimate_pairs <= DECIMATE_PAIRS_MAX;
+}
+
+bool decimate_bins_valid(const Config &config, Variant variant) {
+  unsigned k = config.decimate_bins;
+  if (variant == Variant::S) return k == 1;
+  bool power = k == 1 || k == 2 || k == 4 || k == 8 || k == 16;
+  return power && config.bins >= config.gauge + k;
+}
+
+bool layout_changes(const Config &previous, const Config &next) {
+  return previous.bins != next.bins || previous.bin_offset != next.bin_offset ||
+         previous.gauge != next.gauge || previous.fiber_enable != next.fiber_enable ||
+         previous.decimate_pairs != next.decimate_pairs ||
+         previous.decimate_bins != next.decimate_bins ||
+         (previous.accumulate != next.accumulate && next.decimated());
+}
+
+// trailer words
+
+VerdictWord VerdictWord::unpack(uint32_t word) {
+  VerdictWord verdict;
+  verdict.enabled = word & 1;
+  verdict.applied = (word >> 1) & 1;
+  verdict.degraded = (word >> 2) & 1;
+  verdict.lock_lost = (word >> 3) & 1;
+  verdict.skipped_a = (word >> 4) & 0xfff;
+  verdict.skipped_b = (word >> 16) & 0xfff;
+  return verdict;
+}
+
+uint32_t VerdictWord::pack() const {
+  return (enabled ? 1u : 0u) | (applied ? 2u : 0u) | (degraded ? 4u : 0u) |
+         (lock_lost ? 8u : 0u) | (std::min(skipped_a, TRAILER_SKIP_MAX) << 4) |
+         (std::min(skipped_b, TRAILER_SKIP_MAX) << 16);
+}
+
+void SpanTrailer::verdict(uint32_t word) {
+  own_ = VerdictWord::unpack(word);
+  degraded_ = degraded_ || own_.degraded;
+  lock_lost_ = lock_lost_ || own_.lock_lost;
+  skipped_a_ = std::min(skipped_a_ + own_.skipped_a, TRAILER_SKIP_MAX);
+  skipped_b_ = std::min(skipped_b_ + own_.skipped_b, TRAILER_SKIP_MAX);
+  applied_count_ = std::min(applied_count_ + (own_.applied ? 1u : 0u), SPAN_COUNT_MAX);
+  degraded_count_ = std::min(degraded_count_ + (own_.degraded ? 1u : 0u), SPAN_COUNT_MAX);
+  count_++;
+}
+
+std::vector<uint32_t> SpanTrailer::close(bool two_words, unsigned span_pairs) {
+  std::vector<uint32_t> words;
+  if (!two_words) {
+    words.push_back(own_.pack());
+  } else {
+    VerdictWord first = own_;
+    first.degraded = degraded_;
+    first.lock_lost = lock_lost_;
+    first.skipped_a = skipped_a_;
+    first.skipped_b = skipped_b_;
+    words.push_back(first.pack());
+    words.push_back(std::min(span_pairs, SPAN_PAIRS_MAX) | (applied_count_ << 12) |
+                    (degraded_count_ << 22));
+  }
+  reset();
+  return words;
 }
 
 // golay codes
@@ -213,9 +314,10 @@ Header Header::unpack(const std::array<uint64_t, HEADER_BEATS> &beats) {
 std::vector<uint64_t> Frame::beats() const {
   std::array<uint64_t, HEADER_BEATS> head = header.pack();
   std::vector<uint64_t> out(head.begin(), head.end());
-  size_t bytes = 32 + 4 * body.size();
-  size_t padded = (bytes + BURST_BYTES - 1) / BURST_BYTES * BURST_BYTES;
   std::vector<uint32_t> words(body);
+  words.insert(words.end(), trailer.begin(), trailer.end());
+  size_t bytes = 32 + 4 * words.size();
+  size_t padded = (bytes + BURST_BYTES - 1) / BURST_BYTES * BURST_BYTES;
   words.resize((padded - 32) / 4, 0);
   for (size_t index = 0; index < words.size(); index += 2)
     out.push_back(uint64_t{words[index]} | (uint64_t{words[index + 1]} << 32));
