@@ -384,6 +384,8 @@ class Host {
   bool fault_flags_free = false;
   uint32_t laser = aux::LASER_RESET;  // staged with every bank
   uint32_t average = LASER_AVERAGE_RESET;
+  uint32_t decimate_pairs = 1;  // staged with every bank, like the laser words
+  uint32_t decimate_bins = 1;
   uint32_t shift_min = LaserField::from(aux::LASER_RESET).shift();
   uint32_t aux_min_min = LaserField::from(aux::LASER_RESET).aux_min;
   unsigned trailers_dark = 0, trailers_lit = 0;
