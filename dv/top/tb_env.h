@@ -5,11 +5,13 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <string>
 #include <random>
 #include <vector>
 
 #include "Vmth_top___024root.h"
 #include "golay.h"
+#include "shot_fields.h"
 #include "top_env.h"
 
 // register map from the register header
@@ -187,27 +189,48 @@ class Env : public TopEnv {
     bins.push_back(sample);
   }
 
-  // header_t from the LSB: phasor_im 16, phasor_re 16, phase_b 16, phase_a 16,
-  // freq 32, held_delay 16, layout_epoch 8, epoch 8, ticks 32, seconds 32,
-  // outputs 16, flags 16, pair 32
-  static Frame decode_header(const VlWide<8> &wide) {
+ public:
+  // header_t of the package, from the most significant end
+  static const std::vector<Field> &header_fields() {
+    static const std::vector<Field> fields = {
+        {"pair", 32},       {"flags", 16},     {"outputs", 16},  {"seconds", 32},
+        {"ticks", 32},      {"epoch", 8},      {"layout_epoch", 8}, {"held_delay", 16},
+        {"freq", 32},       {"phase_a", 16},   {"phase_b", 16},  {"phasor_re", 16},
+        {"phasor_im", 16},  {"span_pairs", 12}};
+    return fields;
+  }
+
+  template <size_t WORDS>
+  static uint64_t header_field(const VlWide<WORDS> &wide, const char *name) {
+    const std::vector<Field> &fields = header_fields();
+    for (const Field &field : fields)
+      if (std::string(field.name) == name)
+        return wide_bits(wide, unsigned(field_lsb(fields, 0, name)), unsigned(field.width));
+    return 0;
+  }
+
+  template <size_t WORDS>
+  static Frame decode_header(const VlWide<WORDS> &wide) {
+    static_assert(WORDS * 32 >= 268, "header_t narrower than its fields");
     Frame header;
-    header.phasor_im = int32_t(sign_extend(wide_bits(wide, 0, 16), 16));
-    header.phasor_re = int32_t(sign_extend(wide_bits(wide, 16, 16), 16));
-    header.phase_b = uint32_t(wide_bits(wide, 32, 16));
-    header.phase_a = uint32_t(wide_bits(wide, 48, 16));
-    header.freq = int32_t(uint32_t(wide_bits(wide, 64, 32)));
-    header.held_delay = uint32_t(wide_bits(wide, 96, 16));
-    header.layout_epoch = uint32_t(wide_bits(wide, 112, 8));
-    header.epoch = uint32_t(wide_bits(wide, 120, 8));
-    header.ticks = uint32_t(wide_bits(wide, 128, 32));
-    header.seconds = uint32_t(wide_bits(wide, 160, 32));
-    header.outputs = uint32_t(wide_bits(wide, 192, 16));
-    header.flags = uint32_t(wide_bits(wide, 208, 16));
-    header.pair = uint32_t(wide_bits(wide, 224, 32));
+    header.phasor_im = int32_t(sign_extend(header_field(wide, "phasor_im"), 16));
+    header.phasor_re = int32_t(sign_extend(header_field(wide, "phasor_re"), 16));
+    header.phase_b = uint32_t(header_field(wide, "phase_b"));
+    header.phase_a = uint32_t(header_field(wide, "phase_a"));
+    header.freq = int32_t(uint32_t(header_field(wide, "freq")));
+    header.held_delay = uint32_t(header_field(wide, "held_delay"));
+    header.layout_epoch = uint32_t(header_field(wide, "layout_epoch"));
+    header.epoch = uint32_t(header_field(wide, "epoch"));
+    header.ticks = uint32_t(header_field(wide, "ticks"));
+    header.seconds = uint32_t(header_field(wide, "seconds"));
+    header.outputs = uint32_t(header_field(wide, "outputs"));
+    header.flags = uint32_t(header_field(wide, "flags"));
+    header.pair = uint32_t(header_field(wide, "pair"));
+    header.span_pairs = uint32_t(header_field(wide, "span_pairs"));
     return header;
   }
 
+ private:
   // frames entering mth_dma: header first, then the body words
   void monitor_dma_input() {
     auto *root = top->rootp;

@@ -31,9 +31,9 @@ struct Setup {
 };
 
 
-// D frames hold one output per enabled fiber and bin pair of the gauge
+// D frames hold one output per enabled fiber and group of K gauge products
 uint32_t d_outputs(const Bank &bank) {
-  return __builtin_popcount(bank.fibers & 0x3) * (bank.bins - bank.gauge);
+  return __builtin_popcount(bank.fibers & 0x3) * ((bank.bins - bank.gauge) / bank.decimate_bins);
 }
 
 std::vector<uint32_t> account_pairs(Env &env);
@@ -56,17 +56,21 @@ bool dark_trailer(const Env &env, const Bank &bank, uint32_t pair, uint32_t *wor
   return true;
 }
 
-// header fields the harness can predict without the datapath
-void install_frame_check(Env &env, const Bank &bank) {
+// header fields the harness can predict without the datapath, with the
+// bank of each frame
+void install_frame_check(Env &env, const std::function<Bank(const Frame &)> &bank_of) {
   auto seconds_offset = std::make_shared<int64_t>(INT64_MIN);
   auto offset_origin = std::make_shared<uint64_t>(0);
-  env.on_frame = [&env, bank, seconds_offset, offset_origin](const Frame &frame) {
+  env.on_frame = [&env, bank_of, seconds_offset, offset_origin](const Frame &frame) {
+    Bank bank = bank_of(frame);
     check(frame.outputs == d_outputs(bank), "pair %u: %u outputs, expected %u", frame.pair,
           frame.outputs, d_outputs(bank));
     uint32_t mode = (bank.unwrap & 1 ? 1u << 3 : 0) | (bank.unwrap & 2 ? 1u << 4 : 0);
     check((frame.flags & 0x18) == mode, "pair %u: flags 0x%04x, unwrap mode 0x%02x", frame.pair,
           frame.flags, bank.unwrap);
-    check((frame.flags & ~0x1Fu) == 0, "pair %u: reserved flags 0x%04x", frame.pair, frame.flags);
+    uint32_t two_trailers = bank.decimate_pairs > 1 ? 1u << 6 : 0;
+    check((frame.flags & ~0x1Fu) == two_trailers, "pair %u: flags 0x%04x, M %u", frame.pair,
+          frame.flags, bank.decimate_pairs);
     uint64_t launch = env.grid_point(2ull * frame.pair) + env.launch_delay;
     uint64_t since = launch - env.origin;
     check(frame.ticks == since % CLOCKS_PER_SECOND, "pair %u: A launch ticks %u, expected %llu",
@@ -104,8 +108,9 @@ void install_frame_check(Env &env, const Bank &bank) {
           frame.phasor_im, frame.phase_a, frame.phase_b);
 
     // with the aux lane dark every window chip is skipped and the tracker
-    // never leaves its aid
-    if (!env.optics.aux.enabled) {
+    // never leaves its aid; the sums of a decimated frame are checked by
+    // its case
+    if (!env.optics.aux.enabled && bank.decimate_pairs == 1) {
       uint32_t expected = 0;
       if (dark_trailer(env, bank, frame.pair, &expected))
         check(frame.trailer == expected, "pair %u: trailer 0x%08x, dark aux lane 0x%08x",
@@ -121,6 +126,10 @@ void install_frame_check(Env &env, const Bank &bank) {
             epoch);
     }
   };
+}
+
+void install_frame_check(Env &env, const Bank &bank) {
+  install_frame_check(env, [bank](const Frame &) { return bank; });
 }
 
 // reset, ring, grid and bank; ENABLE stays 0
@@ -3187,6 +3196,926 @@ void test_laser_lock_edge(VerilatedContext *context, uint64_t seed) {
   }
 }
 
+// output decimation cases
+
+// lane bins of one kept pair at the mth_pair output, [lane][bin]
+struct BinFrame {
+  uint64_t cycle = 0;
+  std::vector<std::vector<mth::Cplx>> lanes;
+};
+
+// outputs of one pair at the mth_phase output
+struct PhaseFrame {
+  uint64_t cycle = 0;
+  std::vector<mth::PhaseOut> outputs;
+};
+
+// header and body words of one frame entering mth_dma
+struct DmaFrame {
+  uint64_t cycle = 0;
+  Frame header;
+  std::vector<uint32_t> words;
+};
+
+// bank in use from a clock on, with the epochs EPOCH showed for it
+struct BankEpoch {
+  uint64_t from = 0;
+  Bank bank;
+  uint32_t epoch = 0;
+  uint32_t layout = 0;
+};
+
+// one frame the model expects, with what the model was driven with
+struct ExpectedFrame {
+  uint32_t pair = 0;
+  size_t dma = SIZE_MAX;    // index of its frame at the DMA input
+  size_t phase = SIZE_MAX;  // index of its mth_phase outputs
+  uint64_t release = 0;
+  std::vector<uint32_t> trailer;
+  mth::Frame model;
+  mth::PairControl control;
+  mth::Config config;
+};
+
+// a kept pair, and whether it initialized the unwrap state
+struct KeptPair {
+  uint32_t pair = 0;
+  uint64_t a = 0;
+  bool init = false;
+};
+
+// figures of a run against the model
+struct BoardResult {
+  unsigned kept = 0;
+  unsigned emitted = 0;
+  unsigned published = 0;
+  unsigned dropped = 0;
+  unsigned bins_compared = 0;
+  unsigned outputs_compared = 0;
+  unsigned words_compared = 0;
+  unsigned trailers_compared = 0;
+  unsigned verdicts = 0;
+  std::vector<ExpectedFrame> frames;
+  std::vector<KeptPair> kept_pairs;
+};
+
+// The scoreboard of the decimation cases. It records the lane bins at the
+// mth_pair output, the outputs of mth_phase and the frames entering mth_dma,
+// and keeps its own list of origins, resets and banks. At the end every
+// kept pair runs through the bit-true model in pair order. A pair that gives
+// a header is modelled from the converter samples with the control values of
+// that header, and its lane bins must match. A kept pair that ends no period
+// has no header, so its phasor cannot be seen at the ports, and the model
+// takes its lane bins from the mth_pair output instead. Every phase output,
+// body word, header flag, epoch and trailer word is compared with the model.
+class DecimationBoard {
+ public:
+  explicit DecimationBoard(Env &env) : env_(env) {}
+
+  // after bring_up: the bank applied while stopped and the monitors
+  void begin(const Bank &bank) {
+    releases_.push_back(env_.release_cycle);
+    banks_.push_back({0, Bank(), 0, 0});
+    record_apply(bank, env_.cycle);
+    env_.record_samples = true;
+    env_.on_clock = [this] { sample(); };
+    install_frame_check(env_, [this](const Frame &frame) { return bank_of_epoch(frame); });
+  }
+
+  uint64_t enable() {
+    uint64_t edge = env_.enable_at_next_pps();
+    origins_.push_back(edge);
+    BankEpoch next = banks_.back();
+    next.from = edge;
+    next.layout = (next.layout + 1) & 0xFF;
+    uint32_t value = env_.read(reg::EPOCH);
+    check(value == (next.epoch | next.layout << 8), "ENABLE rising: EPOCH 0x%04x, expected 0x%04x",
+          value, next.epoch | next.layout << 8);
+    banks_.push_back(next);
+    return edge;
+  }
+
+  // A commit while running, written just after a B grid point, so that it
+  // is applied at the next A point. False when refused.
+  bool commit(const Bank &bank) {
+    env_.epoch_expected = -1;
+    uint64_t period = env_.grid_period;
+    uint64_t base = env_.origin + env_.grid_offset;
+    uint64_t k = (env_.cycle + 200 - base) / period + 1;
+    if (k % 2 == 0) k++;
+    env_.run_polling_until(base + k * period + 20);
+    env_.stage_bank(bank);
+    env_.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
+    uint64_t written = env_.cycle;
+    check(written < base + (k + 1) * period - 50, "commit written too close to the pair boundary");
+    for (;;) {
+      uint32_t value = env_.read(MTH_COMMIT);
+      if (value & MTH_COMMIT_ERROR) return false;
+      if (!(value & MTH_COMMIT_PENDING)) break;
+      if (env_.cycle - written > 8 * period) {
+        check(false, "commit still pending after %" PRIu64 " clocks", env_.cycle - written);
+        return false;
+      }
+      env_.poll_ring();
+    }
+    record_apply(bank, base + (k + 1) * period);
+    return true;
+  }
+
+  // reset in the A window of a pair, then the first clock after it with a
+  // write and a read, as the interface allows
+  void reset_with_access() {
+    env_.reset(5);
+    env_.host.start_write(reg::GRID_PERIOD, 1234);
+    env_.host.start_read(reg::ID);
+    env_.run(1);
+    uint64_t waited = 0;
+    while ((env_.host.write_busy() || env_.host.read_busy()) && waited++ < 100) env_.run(1);
+    check(!env_.host.write_busy() && !env_.host.read_busy(), "first accesses after reset hang");
+    check(env_.host.write_resp() == AXI_OKAY, "first write after reset resp %u",
+          env_.host.write_resp());
+    check(env_.host.read_result().data == 0x4D544844, "first read after reset 0x%08x",
+          env_.host.read_result().data);
+    note("first accesses after reset: AW taken %" PRId64 ", W %" PRId64
+         " clocks after the release clock",
+         int64_t(env_.host.aw_cycle - env_.release_cycle),
+         int64_t(env_.host.w_cycle - env_.release_cycle));
+    check(env_.read(reg::GRID_PERIOD) == 1234, "first write after reset lost");
+    check(env_.read(reg::EPOCH) == 0, "EPOCH not reset");
+    releases_.push_back(env_.release_cycle);
+    banks_.push_back({env_.cycle, Bank(), 0, 0});
+  }
+
+  // the grid and bank again after a reset, ENABLE still 0
+  void setup_after_reset(const Setup &setup) {
+    env_.write_ok(reg::IRQ_ENABLE, setup.irq_enable);
+    env_.ring_setup(RING_BASE, setup.slots, setup.pages);
+    env_.write_ok(reg::GRID_PERIOD, setup.period);
+    env_.write_ok(reg::GRID_OFFSET, setup.offset);
+    env_.write_ok(reg::GRID_LAUNCH_DELAY, setup.launch_delay);
+    env_.stage_bank(setup.bank);
+    check(env_.commit(), "commit after reset refused");
+    record_apply(setup.bank, env_.cycle);
+  }
+
+  // counters before a reset clears them
+  void keep_counts() {
+    std::vector<uint32_t> now = env_.counts();
+    for (int event = 0; event < EV_COUNT; event++) counts_before_[event] += now[event];
+  }
+
+  std::vector<uint64_t> total_counts() {
+    std::vector<uint32_t> now = env_.counts();
+    std::vector<uint64_t> total(EV_COUNT);
+    for (int event = 0; event < EV_COUNT; event++) total[event] = counts_before_[event] + now[event];
+    return total;
+  }
+
+  // pair number of the A launched at or after a clock, by the latest origin
+  uint32_t pair_at(uint64_t cycle) const {
+    uint64_t first = env_.origin + env_.grid_offset + env_.launch_delay;
+    if (cycle <= first) return 0;
+    return uint32_t((cycle - first + 2 * env_.grid_period - 1) / (2 * env_.grid_period));
+  }
+
+  uint64_t a_launch(uint32_t pair) const {
+    return env_.grid_point(2ull * pair) + env_.launch_delay;
+  }
+
+  const std::vector<PhaseFrame> &phase_frames() const { return phase_frames_; }
+  const std::vector<DmaFrame> &dma_frames() const { return dma_frames_; }
+
+  // bank of a published frame, by its epoch
+  Bank bank_of_epoch(const Frame &frame) const {
+    for (auto entry = banks_.rbegin(); entry != banks_.rend(); ++entry)
+      if (entry->epoch == frame.epoch && entry->layout == frame.layout_epoch) return entry->bank;
+    check(false, "pair %u: epochs %u/%u never shown by EPOCH", frame.pair, frame.epoch,
+          frame.layout_epoch);
+    return banks_.back().bank;
+  }
+
+  BoardResult compare();
+
+ private:
+  struct Pair {
+    uint64_t a = 0;  // launch clocks
+    uint64_t b = 0;
+    uint32_t chips_a = 0;
+    uint32_t chips_b = 0;
+    uint32_t number = 0;
+    uint64_t release = 0;
+    int bins = -1;  // index of its lane bins, when kept
+  };
+
+  void record_apply(const Bank &bank, uint64_t from) {
+    BankEpoch next;
+    next.from = from;
+    next.bank = bank;
+    next.epoch = (banks_.back().epoch + 1) & 0xFF;
+    bool layout = mth::layout_changes(bank_config(banks_.back().bank, mth::Variant::D),
+                                      bank_config(bank, mth::Variant::D));
+    next.layout = (banks_.back().layout + (layout ? 1 : 0)) & 0xFF;
+    uint32_t value = env_.read(reg::EPOCH);
+    check(value == (next.epoch | next.layout << 8),
+          "EPOCH 0x%04x after a commit, expected 0x%04x (layout %s)", value,
+          next.epoch | next.layout << 8, layout ? "changed" : "kept");
+    banks_.push_back(next);
+  }
+
+  const BankEpoch &bank_at(uint64_t cycle) const {
+    for (auto entry = banks_.rbegin(); entry != banks_.rend(); ++entry)
+      if (entry->from <= cycle) return *entry;
+    return banks_.front();
+  }
+
+  bool in_reset() const { return !env_.top->i_rst_n; }
+
+  void sample() {
+    auto *root = env_.top->rootp;
+    if (in_reset()) {
+      bins_open_ = false;
+      phase_open_ = false;
+      next_words_ = dma_frames_.size();
+      word_frame_ = SIZE_MAX;
+      return;
+    }
+    if (root->mth_top__DOT__bin_valid) {
+      if (root->mth_top__DOT__bin_first) {
+        bin_current_ = BinFrame();
+        bin_current_.cycle = env_.cycle;
+        bin_current_.lanes.assign(SENSE_LANES, {});
+        bins_open_ = true;
+      }
+      uint32_t lane = root->mth_top__DOT__bin_lane;
+      if (bins_open_ && lane < SENSE_LANES)
+        bin_current_.lanes[lane].push_back(mth::Cplx(sign_extend(root->mth_top__DOT__bin_i, 26),
+                                                     sign_extend(root->mth_top__DOT__bin_q, 26)));
+      if (bins_open_ && root->mth_top__DOT__bin_last) {
+        bin_frames_.push_back(bin_current_);
+        bins_open_ = false;
+      }
+    }
+    if (root->mth_top__DOT__phase_valid) {
+      if (root->mth_top__DOT__phase_first) {
+        phase_frames_.emplace_back();
+        phase_frames_.back().cycle = env_.cycle;
+        phase_open_ = true;
+      }
+      if (phase_open_) {
+        mth::PhaseOut out;
+        out.phase = root->mth_top__DOT__phase_value & 0x3FFF;
+        out.magnitude = root->mth_top__DOT__phase_mag & 0xFFFF;
+        out.fade = root->mth_top__DOT__phase_fade;
+        phase_frames_.back().outputs.push_back(out);
+      }
+    }
+    if (root->mth_top__DOT__header_valid) {
+      DmaFrame frame;
+      frame.cycle = env_.cycle;
+      frame.header = Env::decode_header(root->mth_top__DOT__header);
+      dma_frames_.push_back(frame);
+    }
+    if (root->mth_top__DOT__word_valid) {
+      if (root->mth_top__DOT__word_first) {
+        word_frame_ = next_words_++;
+        check(word_frame_ < dma_frames_.size(), "body words without a header at the DMA input");
+      }
+      if (word_frame_ < dma_frames_.size()) dma_frames_[word_frame_].words.push_back(root->mth_top__DOT__word);
+    }
+  }
+
+  Env &env_;
+  std::vector<uint64_t> origins_;
+  std::vector<uint64_t> releases_;
+  std::vector<BankEpoch> banks_;
+  std::vector<BinFrame> bin_frames_;
+  std::vector<PhaseFrame> phase_frames_;
+  std::vector<DmaFrame> dma_frames_;
+  BinFrame bin_current_;
+  bool bins_open_ = false;
+  bool phase_open_ = false;
+  size_t word_frame_ = SIZE_MAX;
+  size_t next_words_ = 0;
+  std::array<uint64_t, EV_COUNT> counts_before_{};
+};
+
+BoardResult DecimationBoard::compare() {
+  BoardResult result;
+  uint64_t clock_zero = 0;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + clock_zero;
+    if (index >= env_.samples.size()) return 0;
+    return env_.samples[index][lane];
+  };
+
+  // launches by origin: grid index, and the pairs whose B followed its A
+  std::vector<Pair> pairs;
+  const Launch *previous = nullptr;
+  int64_t previous_k = -1;
+  size_t previous_origin = SIZE_MAX;
+  for (const Launch &launch : env_.launches) {
+    size_t origin = SIZE_MAX;
+    for (size_t index = 0; index < origins_.size(); index++)
+      if (origins_[index] <= launch.cycle) origin = index;
+    check(origin != SIZE_MAX, "launch at %" PRIu64 " before any origin", launch.cycle);
+    if (origin == SIZE_MAX) continue;
+    uint64_t first = origins_[origin] + env_.grid_offset + env_.launch_delay;
+    bool on_grid = launch.cycle >= first && (launch.cycle - first) % env_.grid_period == 0;
+    check(on_grid, "launch at %" PRIu64 " off the grid", launch.cycle);
+    int64_t k = on_grid ? int64_t((launch.cycle - first) / env_.grid_period) : -1;
+    uint64_t release = 0;
+    for (uint64_t cycle : releases_)
+      if (cycle <= launch.cycle) release = cycle;
+    bool after_reset = previous && release > previous->cycle;
+    if (k >= 0 && (k & 1) && previous && !after_reset && previous_origin == origin &&
+        previous_k == k - 1) {
+      Pair pair;
+      pair.a = previous->cycle;
+      pair.b = launch.cycle;
+      pair.chips_a = uint32_t(previous->clocks / 8);
+      pair.chips_b = uint32_t(launch.clocks / 8);
+      pair.number = uint32_t(k / 2);
+      pair.release = release;
+      pairs.push_back(pair);
+    }
+    previous = &launch;
+    previous_k = k;
+    previous_origin = origin;
+  }
+
+  // each kept pair's lane bins come after its B launch and before the next launch
+  size_t next_pair = 0;
+  for (size_t index = 0; index < bin_frames_.size(); index++) {
+    const BinFrame &frame = bin_frames_[index];
+    while (next_pair + 1 < pairs.size() && pairs[next_pair + 1].b < frame.cycle) next_pair++;
+    bool found = next_pair < pairs.size() && pairs[next_pair].b < frame.cycle &&
+                 pairs[next_pair].bins < 0 &&
+                 frame.cycle < pairs[next_pair].b + 2 * env_.grid_period;
+    check(found, "lane bins at %" PRIu64 " of no complete pair", frame.cycle);
+    if (found) pairs[next_pair].bins = int(index);
+  }
+  std::map<int, size_t> phase_of_bins;
+  {
+    size_t phase = 0;
+    for (size_t index = 0; index < bin_frames_.size(); index++) {
+      uint64_t next = index + 1 < bin_frames_.size() ? bin_frames_[index + 1].cycle : UINT64_MAX;
+      while (phase < phase_frames_.size() && phase_frames_[phase].cycle < bin_frames_[index].cycle)
+        phase++;
+      if (phase < phase_frames_.size() && phase_frames_[phase].cycle < next)
+        phase_of_bins[int(index)] = phase++;
+    }
+  }
+
+  mth::BitModel model(mth::Variant::D);
+  mth::SpanTrailer span;
+  size_t origin_done = 0;
+  size_t release_done = 1;
+  size_t dma_next = 0;
+  unsigned wrong_bins = 0, wrong_outputs = 0, wrong_words = 0, wrong_headers = 0;
+  for (const Pair &pair : pairs) {
+    // resets and origins before this pair
+    while (release_done < releases_.size() && releases_[release_done] <= pair.a) {
+      model.reset();
+      span.reset();
+      release_done++;
+    }
+    while (origin_done < origins_.size() && origins_[origin_done] <= pair.a) {
+      model.origin();
+      origin_done++;
+    }
+    const BankEpoch &epoch = bank_at(pair.a - env_.launch_delay);
+    mth::Config config = bank_config(epoch.bank, mth::Variant::D);
+    config.epoch = epoch.epoch;
+    config.layout_epoch = epoch.layout;
+
+    // the verdict at the end of the B window, unless a reset cut it short
+    bool cut = false;
+    for (uint64_t cycle : releases_) cut = cut || (cycle > pair.b && cycle < pair.b + 2 * env_.grid_period);
+    check(!cut, "pair %u: reset within its B window, no verdict to model", pair.number);
+    uint32_t flags = TRAILER_LOCK_LOST;
+    if (epoch.bank.laser_enable()) flags |= TRAILER_ENABLED | TRAILER_DEGRADED;
+    uint32_t window_a = epoch.bank.bin_offset + epoch.bank.bins + pair.chips_a - 1;
+    uint32_t window_b = epoch.bank.bin_offset + epoch.bank.bins + pair.chips_b - 1;
+    span.verdict(trailer_word(flags, window_a, window_b));
+    result.verdicts++;
+
+    if (pair.bins < 0) continue;
+    result.kept++;
+    const BinFrame &seen = bin_frames_[size_t(pair.bins)];
+    const DmaFrame *dma = nullptr;
+    if (dma_next < dma_frames_.size() && dma_frames_[dma_next].header.pair == pair.number &&
+        dma_frames_[dma_next].cycle > seen.cycle &&
+        dma_frames_[dma_next].cycle < seen.cycle + 2 * env_.grid_period)
+      dma = &dma_frames_[dma_next];
+
+    // control values: from the header when there is one
+    mth::PairControl control;
+    control.pair = pair.number;
+    control.layout_epoch = config.layout_epoch;
+    control.epoch = config.epoch;
+    control.a.launch_clock = pair.a - pair.release;
+    control.b.launch_clock = pair.b - pair.release;
+    control.b.code_b = true;
+    std::vector<std::vector<mth::Cplx>> bins = seen.lanes;
+    bool lanes_complete = bins.size() == size_t(SENSE_LANES);
+    for (const auto &lane : bins) lanes_complete = lanes_complete && lane.size() == config.bins;
+    check(lanes_complete, "pair %u: lane bins not %u per lane", pair.number, config.bins);
+    if (!lanes_complete) continue;
+    if (dma) {
+      const Frame &header = dma->header;
+      control.a.held_delay = control.b.held_delay = header.held_delay;
+      control.a.held_freq = control.b.held_freq = header.freq;
+      control.a.launch_phase = header.phase_a;
+      control.b.launch_phase = header.phase_b;
+      control.phasor_re = header.phasor_re;
+      control.phasor_im = header.phasor_im;
+      control.launch_ticks = header.ticks;
+      control.launch_seconds = header.seconds;
+      control.freq = header.freq;
+      clock_zero = pair.release;
+      mth::ShotTrace a = model.shot(source, control.a, config);
+      mth::ShotTrace b = model.shot(source, control.b, config);
+      std::vector<std::vector<mth::Cplx>> expected = model.pair_bins(a, b, control, config);
+      for (size_t lane = 0; lane < expected.size(); lane++)
+        for (unsigned bin = 0; bin < config.bins; bin++) {
+          result.bins_compared++;
+          if (expected[lane][bin] != bins[lane][bin] && wrong_bins++ < 5)
+            note("pair %u lane %zu bin %u: (%" PRId64 ", %" PRId64 "), model (%" PRId64 ", %" PRId64 ")",
+                 pair.number, lane, bin, bins[lane][bin].real(), bins[lane][bin].imag(),
+                 expected[lane][bin].real(), expected[lane][bin].imag());
+        }
+      bins = expected;
+    }
+
+    std::vector<mth::PhaseOut> outputs = model.phase(bins, config);
+    auto phase = phase_of_bins.find(pair.bins);
+    check(phase != phase_of_bins.end(), "pair %u: no outputs of mth_phase", pair.number);
+    if (phase != phase_of_bins.end()) {
+      const std::vector<mth::PhaseOut> &dut = phase_frames_[phase->second].outputs;
+      check(dut.size() == outputs.size(), "pair %u: %zu phase outputs, model %zu", pair.number,
+            dut.size(), outputs.size());
+      for (size_t index = 0; index < std::min(dut.size(), outputs.size()); index++) {
+        result.outputs_compared++;
+        bool same = dut[index].phase == outputs[index].phase &&
+                    dut[index].magnitude == outputs[index].magnitude &&
+                    dut[index].fade == outputs[index].fade;
+        if (!same && wrong_outputs++ < 5)
+          note("pair %u output %zu: phase %u mag %u fade %d, model %u %u %d", pair.number, index,
+               dut[index].phase, dut[index].magnitude, int(dut[index].fade),
+               outputs[index].phase, outputs[index].magnitude, int(outputs[index].fade));
+      }
+    }
+
+    mth::Frame predicted = model.pack(outputs, control, config);
+    result.kept_pairs.push_back({pair.number, pair.a, (predicted.header.flags & mth::FLAG_INIT) != 0});
+    if (predicted.emitted != (dma != nullptr)) {
+      check(false, "pair %u: %s at the DMA input, the model %s a frame", pair.number,
+            dma ? "a header" : "no header", predicted.emitted ? "expects" : "expects no");
+      if (dma) dma_next++;
+      continue;
+    }
+    if (!dma) continue;
+    dma_next++;
+    result.emitted++;
+    const Frame &header = dma->header;
+    bool header_good = header.flags == predicted.header.flags &&
+                       header.outputs == predicted.header.outputs &&
+                       header.epoch == config.epoch && header.layout_epoch == config.layout_epoch;
+    if (!header_good && wrong_headers++ < 5)
+      note("pair %u: flags 0x%04x outputs %u epochs %u/%u, model 0x%04x %u %u/%u", pair.number,
+           header.flags, header.outputs, header.epoch, header.layout_epoch,
+           predicted.header.flags, predicted.header.outputs, config.epoch, config.layout_epoch);
+    unsigned wrong = 0;
+    check(dma->words.size() == predicted.body.size(), "pair %u: %zu words, model %zu", pair.number,
+          dma->words.size(), predicted.body.size());
+    for (size_t index = 0; index < std::min(dma->words.size(), predicted.body.size()); index++) {
+      result.words_compared++;
+      if (dma->words[index] != predicted.body[index] && wrong_words + wrong++ < 5)
+        note("pair %u word %zu: 0x%08x, model 0x%08x", pair.number, index, dma->words[index],
+             predicted.body[index]);
+    }
+    wrong_words += wrong;
+    ExpectedFrame frame;
+    frame.pair = pair.number;
+    frame.dma = size_t(dma - dma_frames_.data());
+    frame.trailer = span.close(predicted.header.flags & mth::FLAG_TWO_TRAILERS, predicted.span_pairs);
+    frame.model = predicted;
+    frame.control = control;
+    frame.config = config;
+    frame.release = pair.release;
+    if (phase != phase_of_bins.end()) frame.phase = phase->second;
+    result.frames.push_back(frame);
+  }
+  check(dma_next == dma_frames_.size(), "%zu headers at the DMA input, the model expects %zu",
+        dma_frames_.size(), dma_next);
+
+  // published frames against the expected ones, in order
+  size_t expected_index = 0;
+  unsigned wrong_trailers = 0;
+  for (const Frame &frame : env_.frames) {
+    while (expected_index < result.frames.size() &&
+           (result.frames[expected_index].pair != frame.pair ||
+            dma_frames_[result.frames[expected_index].dma].header.epoch != frame.epoch))
+      expected_index++;
+    check(expected_index < result.frames.size(), "published pair %u matches no expected frame",
+          frame.pair);
+    if (expected_index >= result.frames.size()) break;
+    const ExpectedFrame &expected = result.frames[expected_index++];
+    result.published++;
+    bool body = frame.body == dma_frames_[expected.dma].words;
+    check(body, "pair %u: published body differs from the DMA input", frame.pair);
+    std::vector<uint32_t> trailer = {frame.trailer};
+    if (frame.two_trailers()) trailer.push_back(frame.span);
+    result.trailers_compared++;
+    if (trailer != expected.trailer && wrong_trailers++ < 5)
+      note("pair %u: trailer 0x%08x 0x%08x (%zu words), model 0x%08x 0x%08x (%zu)", frame.pair,
+           trailer[0], trailer.size() > 1 ? trailer[1] : 0, trailer.size(), expected.trailer[0],
+           expected.trailer.size() > 1 ? expected.trailer[1] : 0, expected.trailer.size());
+  }
+  result.dropped = unsigned(result.frames.size()) - result.published;
+  note("model run: %zu complete pairs, %u kept, %u frames (%u published, %u not), lane bins %u, "
+       "phase outputs %u, body words %u, trailers %u compared",
+       pairs.size(), result.kept, result.emitted, result.published, result.dropped,
+       result.bins_compared, result.outputs_compared, result.words_compared,
+       result.trailers_compared);
+  check(wrong_bins == 0, "%u lane bins differ from the model", wrong_bins);
+  check(wrong_outputs == 0, "%u phase outputs differ from the model", wrong_outputs);
+  check(wrong_words == 0, "%u body words differ from the model", wrong_words);
+  check(wrong_headers == 0, "%u headers differ from the model", wrong_headers);
+  check(wrong_trailers == 0, "%u trailers differ from the model", wrong_trailers);
+  return result;
+}
+
+// stop, drain and account: every frame the model expects was published or
+// counted once in 10 to 12, and every complete pair kept or counted once
+void account_decimated(Env &env, DecimationBoard &board, const BoardResult &result) {
+  std::vector<uint64_t> total = board.total_counts();
+  uint64_t dropped = total[EV_RING_FULL] + total[EV_OVERFLOW] + total[EV_WRITE_ERROR];
+  note("frames: model %u, published %" PRIu64 " (host read %u), dropped %" PRIu64
+       " (ring full %" PRIu64 ", FIFO %" PRIu64 ", write error %" PRIu64 ")",
+       result.emitted, total[EV_FRAME], result.published, dropped, total[EV_RING_FULL],
+       total[EV_OVERFLOW], total[EV_WRITE_ERROR]);
+  check(total[EV_FRAME] == result.published, "COUNT[0] %" PRIu64 ", host read %u", total[EV_FRAME],
+        result.published);
+  check(total[EV_FRAME] + dropped == result.emitted,
+        "%u frames expected, %" PRIu64 " published and %" PRIu64 " dropped", result.emitted,
+        total[EV_FRAME], dropped);
+  check(total[EV_REF_FAULT] == 0 && total[EV_LOST_LOCK] == 0,
+        "timing faults in a case that models flags 1 and 2 as clear");
+  (void)env;
+}
+
+// the fields of the decimation cases: moving scatterers, so that increments
+// and boxcars are not zero
+void decimation_scene(Env &env, int last_lag) {
+  env.optics.rayleigh(0, last_lag, 300);
+  env.optics.config.noise(35, 2.0);
+  env.optics.config.if_offset_hz = 20e3;
+  env.optics.config.strain_lag = last_lag / 2;
+  env.optics.config.strain_amplitude = 1.5;
+  env.optics.config.strain_hz = 300;
+}
+
+// E1: a commit of DECIMATE_BINS alone while running starts a new layout
+// epoch, and the first frame under it initializes (flag 0, every increment
+// 0). FADE alone keeps the layout. M, and ACCUMULATE while M is above 1,
+// change it, and so does the return to M and K of 1.
+void test_decimate_bins_commit(Env &env) {
+  Setup setup;
+  setup.bank.gauge = 2;
+  decimation_scene(env, 70);
+  bring_up(env, setup);
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  board.enable();
+  env.run_polling(8 * 2 * PERIOD);
+
+  struct Step {
+    const char *what;
+    Bank bank;
+    bool layout;
+    uint32_t epoch = 0;
+  };
+  std::vector<Step> steps;
+  Bank bank = setup.bank;
+  bank.decimate_bins = 2;
+  steps.push_back({"DECIMATE_BINS 2 alone", bank, true});
+  bank.fade = 40;
+  steps.push_back({"FADE alone", bank, false});
+  bank.decimate_pairs = 3;
+  steps.push_back({"DECIMATE_PAIRS 3", bank, true});
+  bank.unwrap = 1;
+  steps.push_back({"ACCUMULATE with M of 3", bank, true});
+  bank.fade = 0;
+  steps.push_back({"FADE with M of 3", bank, false});
+  bank.decimate_pairs = 1;
+  bank.decimate_bins = 1;
+  steps.push_back({"M and K back to 1", bank, true});
+  bank.unwrap = 0;
+  steps.push_back({"ACCUMULATE with M of 1", bank, false});
+  for (Step &step : steps) {
+    uint32_t before = env.read(reg::EPOCH);
+    check(board.commit(step.bank), "%s: commit refused, cause %u", step.what,
+          env.read(reg::COMMIT) >> 8 & 0xFF);
+    step.epoch = env.read(reg::EPOCH);
+    uint32_t layout_step = ((step.epoch >> 8) - (before >> 8)) & 0xFF;
+    note("%s: EPOCH 0x%04x -> 0x%04x", step.what, before, step.epoch);
+    check(layout_step == (step.layout ? 1u : 0u), "%s: layout epoch moved by %u", step.what,
+          layout_step);
+    env.run_polling(7 * 2 * PERIOD);
+  }
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+  BoardResult result = board.compare();
+
+  // the first published frame of each epoch, straight from the interface
+  for (const Step &step : steps) {
+    const Frame *first = nullptr;
+    for (const Frame &frame : env.frames)
+      if (frame.epoch == (step.epoch & 0xFF) && frame.layout_epoch == step.epoch >> 8) {
+        first = &frame;
+        break;
+      }
+    check(first != nullptr, "%s: no frame published under the new bank", step.what);
+    if (!first) continue;
+    bool init = first->flags & 1;
+    unsigned nonzero = 0;
+    for (uint32_t word : first->body) nonzero += (word & 0xFFFFFF) != 0;
+    note("%s: first frame pair %u, flags 0x%04x, %u outputs, %u nonzero increments", step.what,
+         first->pair, first->flags, first->outputs, nonzero);
+    check(init == step.layout, "%s: flag 0 is %d", step.what, int(init));
+    if (step.layout) check(nonzero == 0, "%s: %u nonzero words in an initialization frame",
+                           step.what, nonzero);
+    check(first->outputs == d_outputs(step.bank), "%s: %u outputs, expected %u", step.what,
+          first->outputs, d_outputs(step.bank));
+  }
+  check(result.emitted >= 20, "only %u frames", result.emitted);
+  account_decimated(env, board, result);
+  env.print_counts("end");
+}
+
+// E6: M of 256 on a small layout. Pair 255 ends the first period and loses
+// its reference burst, so its period gives no frame and pair 511 closes a
+// span of 512 pairs. Pair 600 is discarded inside a period. LASER.ENABLE is
+// committed at pair 400 with the aux lane dark, so the later verdicts are
+// DEGRADED. Both trailer words of every frame are checked against the model.
+void test_decimate_pairs_256(Env &env) {
+  Setup setup;
+  setup.bank.window(6, 16, 0, 24);
+  setup.bank.gauge = 2;
+  setup.bank.decimate_pairs = 256;
+  setup.period = setup.bank.spacing() + 5;
+  decimation_scene(env, 20);
+  const std::set<uint64_t> dark_points = {2 * 255, 2 * 600 + 1};
+  env.optics.on_launch = [&env, &dark_points](uint64_t, ShotOptics &light) {
+    int64_t k = env.grid_index(env.cycle);
+    if (env.origin && k >= 0 && dark_points.count(uint64_t(k))) light.reference_gain = 0.0;
+  };
+  bring_up(env, setup);
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  board.enable();
+  env.run_polling_until(board.a_launch(395));
+  Bank degraded = setup.bank;
+  degraded.laser |= 1;
+  check(board.commit(degraded), "LASER.ENABLE commit refused");
+  env.run_polling_until(board.a_launch(770));
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * setup.period);
+  BoardResult result = board.compare();
+
+  std::map<uint32_t, const Frame *> published;
+  for (const Frame &frame : env.frames) published[frame.pair] = &frame;
+  check(!published.count(255), "pair 255 published without its reference burst");
+  const uint32_t spans[][2] = {{511, 512}, {767, 256}};
+  for (const auto &span : spans) {
+    auto frame = published.find(span[0]);
+    check(frame != published.end(), "pair %u not published", span[0]);
+    if (frame == published.end()) continue;
+    const Frame &seen = *frame->second;
+    note("pair %u: flags 0x%04x, trailer 0x%08x 0x%08x: PAIRS %u, APPLIED %u, DEGRADED %u",
+         span[0], seen.flags, seen.trailer, seen.span, seen.span & 0xFFF, seen.span >> 12 & 0x3FF,
+         seen.span >> 22);
+    check(seen.two_trailers(), "pair %u: flag 6 clear", span[0]);
+    check((seen.span & 0xFFF) == span[1], "pair %u: PAIRS %u, expected %u", span[0],
+          seen.span & 0xFFF, span[1]);
+  }
+  std::vector<uint64_t> total = board.total_counts();
+  check(total[EV_MISSING] == 2, "missing bursts counted %" PRIu64 ", expected 2", total[EV_MISSING]);
+  check(result.emitted == 2, "%u frames, expected pairs 511 and 767", result.emitted);
+  account_decimated(env, board, result);
+  env.print_counts("end");
+}
+
+// back-pressure and responses of one step of the mixed case
+void random_memory(Env &env, std::mt19937_64 &random) {
+  env.mem.config.aw_ready_percent = 20 + int(random() % 81);
+  env.mem.config.w_ready_percent = 10 + int(random() % 91);
+  env.mem.config.b_delay_max = 2 + int(random() % 80);
+}
+
+// M of 3 and K of 4, then M of 5 and K of 2 in accumulate mode with the
+// high-pass, under AXI back-pressure and error responses. The host stops
+// releasing until the ring is full at emitting pairs, and a reset falls in
+// mid-period with a register access in the first clock after it.
+void test_decimate_mixed(Env &env) {
+  std::mt19937_64 random(env.seed * 31 + 7);
+  Setup setup;
+  setup.slots = 4;
+  setup.bank.gauge = 2;
+  setup.bank.decimate_pairs = 3;
+  setup.bank.decimate_bins = 4;
+  decimation_scene(env, 70);
+  rare_write_errors(env.mem, random, 6, 8);
+  bring_up(env, setup);
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  board.enable();
+  for (int step = 0; step < 10; step++) {
+    random_memory(env, random);
+    env.run_polling(3 * 2 * PERIOD);
+  }
+
+  // ring full: the host holds its frames over 8 emitting pairs
+  std::vector<uint32_t> before_full = env.counts();
+  env.release_frames = false;
+  env.run_polling(8 * 3 * 2 * PERIOD);
+  std::vector<uint32_t> after_full = env.counts();
+  note("host holding frames: %u dropped with the ring full, %u published",
+       after_full[EV_RING_FULL] - before_full[EV_RING_FULL],
+       after_full[EV_FRAME] - before_full[EV_FRAME]);
+  check(after_full[EV_RING_FULL] > before_full[EV_RING_FULL], "no frame dropped with the ring full");
+  env.release_frames = true;
+
+  Bank second = setup.bank;
+  second.decimate_pairs = 5;
+  second.decimate_bins = 2;
+  second.unwrap = 0x33;
+  check(board.commit(second), "commit of M 5, K 2 refused");
+  for (int step = 0; step < 8; step++) {
+    random_memory(env, random);
+    env.run_polling(3 * 2 * PERIOD);
+  }
+
+  // reset in the A window of a pair in mid-period, with nothing in flight
+  env.mem.config.aw_ready_percent = env.mem.config.w_ready_percent = 100;
+  uint32_t pair = board.pair_at(env.cycle + 4 * PERIOD);
+  while (pair % 5 == 0) pair++;
+  env.run_polling_until(board.a_launch(pair) + 100);
+  note("reset in the A window of pair %u (period index %u of 5)", pair, pair % 5);
+  board.keep_counts();
+  board.reset_with_access();
+  Setup again = setup;
+  again.bank = second;
+  board.setup_after_reset(again);
+  board.enable();
+  for (int step = 0; step < 10; step++) {
+    random_memory(env, random);
+    env.run_polling(3 * 2 * PERIOD);
+  }
+  env.mem.config.aw_ready_percent = env.mem.config.w_ready_percent = 100;
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(8 * PERIOD);
+  BoardResult result = board.compare();
+  std::vector<uint64_t> total = board.total_counts();
+  check(total[EV_WRITE_ERROR] > 0, "no write error response met a frame");
+  check(result.emitted >= 25, "only %u frames", result.emitted);
+  account_decimated(env, board, result);
+  env.print_counts("end");
+}
+
+// phase error of decimated outputs against the double model of the same
+// sum, selected by the modulus of that sum, at K of 4 and then 16
+void test_decimate_accuracy(Env &env) {
+  Setup setup;
+  setup.bank.window(6, 200, 0, 200);
+  setup.bank.decimate_bins = 4;
+  setup.period = setup.bank.spacing() + 3;
+  env.optics.rayleigh(0, 210, 300);
+  env.optics.config.noise(30, 0.0);
+  env.optics.config.if_offset_hz = 40e3;
+  env.optics.config.linewidth_hz = 1000;
+  bring_up(env, setup);
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  board.enable();
+  env.run_polling(16 * 2 * setup.period);
+  Bank sixteen = setup.bank;
+  sixteen.decimate_bins = 16;
+  check(board.commit(sixteen), "commit of K 16 refused");
+  env.run_polling(16 * 2 * setup.period);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * setup.period);
+  BoardResult result = board.compare();
+
+  mth::DoubleModel model(mth::Variant::D);
+  uint64_t clock_zero = 0;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + clock_zero;
+    if (index >= env.samples.size()) return 0;
+    return env.samples[index][lane];
+  };
+  std::map<unsigned, mth::AccuracyTally> tally;
+  std::map<unsigned, unsigned> frames, total;
+  for (const ExpectedFrame &frame : result.frames) {
+    if (frame.phase == SIZE_MAX) continue;
+    const std::vector<mth::PhaseOut> &dut = board.phase_frames()[frame.phase].outputs;
+    clock_zero = frame.release;
+    std::vector<std::vector<mth::CplxD>> sums = model.pair_bins(source, frame.control, frame.config);
+    std::vector<mth::DoubleOut> reference = model.phase(sums, frame.config);
+    mth::Accuracy accuracy =
+        mth::phase_accuracy(dut, reference, model.amplitudes(sums, frame.config), frame.config,
+                            mth::Variant::D, mth::Selection::OUTPUTS);
+    unsigned k = frame.config.decimate_bins;
+    check(accuracy.total == dut.size() && accuracy.total > 0, "pair %u: %zu outputs, model %u",
+          frame.pair, dut.size(), accuracy.total);
+    tally[k].add(accuracy);
+    frames[k]++;
+    total[k] += accuracy.total;
+  }
+  for (unsigned k : {4u, 16u}) {
+    note("K %2u: phase error against the double model %.3f mrad rms, worst %.3f mrad, over %u of "
+         "%u outputs in %u frames (modulus of the summed products above a tenth of the fiber mean)",
+         k, tally[k].rms() * 1e3, tally[k].max_rad * 1e3, tally[k].used, total[k], frames[k]);
+    check(frames[k] >= 10, "K %u: only %u frames", k, frames[k]);
+    check(tally[k].used >= total[k] / 2, "K %u: only %u of %u outputs selected", k, tally[k].used,
+          total[k]);
+    check(tally[k].rms() < 0.002, "K %u: phase error %.3f mrad rms, bound 2 mrad", k,
+          tally[k].rms() * 1e3);
+  }
+  account_decimated(env, board, result);
+  env.print_counts("end");
+}
+
+// the strain scene of top_strain at M of 8 in accumulate mode: the phase
+// of each frame against the strain since the pair that initialized
+void test_decimate_strain(Env &env) {
+  Setup setup;
+  setup.bank.gauge = 4;
+  setup.bank.unwrap = 1;
+  setup.bank.decimate_pairs = 8;
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.strain_lag = 30;
+  env.optics.config.strain_amplitude = 20.0;
+  env.optics.config.strain_hz = 32;
+  bring_up(env, setup);
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  board.enable();
+  env.run_polling(170 * 2 * PERIOD);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+  BoardResult result = board.compare();
+
+  auto truth = [&](uint64_t a_launch) {
+    uint64_t b_launch = a_launch + PERIOD;
+    uint64_t echo = 64 + 8 * 30;
+    return 0.5 * (env.optics.strain_phase(a_launch + echo) + env.optics.strain_phase(b_launch + echo));
+  };
+  const double lsb = 2 * M_PI / 16384;
+  double sum_square = 0, worst = 0, largest = 0;
+  unsigned used = 0, frames = 0;
+  for (const Frame &frame : env.frames) {
+    const KeptPair *init = nullptr;
+    for (const KeptPair &kept : result.kept_pairs)
+      if (kept.init && kept.pair <= frame.pair) init = &kept;
+    check(init != nullptr, "pair %u: no initializing pair before it", frame.pair);
+    if (!init || frame.body.size() != 2 * 60) continue;
+    frames++;
+    double expected = truth(board.a_launch(frame.pair)) - truth(init->a);
+    largest = std::max(largest, std::fabs(expected));
+    double mean_magnitude = 0;
+    for (uint32_t word : frame.body) mean_magnitude += word_magnitude(word);
+    mean_magnitude /= frame.body.size();
+    for (uint32_t bin = 26; bin < 30; bin++) {
+      for (uint32_t fiber = 0; fiber < 2; fiber++) {
+        uint32_t word = frame.body[bin * 2 + fiber];
+        if (word_magnitude(word) < 0.1 * mean_magnitude) continue;
+        double error = double(sign_extend(word & 0xFFFFFF, 24)) * lsb - expected;
+        sum_square += error * error;
+        worst = std::max(worst, std::fabs(error));
+        used++;
+      }
+    }
+    for (uint32_t bin = 0; bin < 20; bin++) {
+      double measured = double(sign_extend(frame.body[bin * 2] & 0xFFFFFF, 24)) * lsb;
+      check(std::fabs(measured) < 0.3, "pair %u bin %u away from the strain moved %.3f rad",
+            frame.pair, bin, measured);
+    }
+  }
+  double rms = used ? std::sqrt(sum_square / used) : 0;
+  note("strain tracking at M of 8 over %u outputs of %u frames: rms %.2f mrad, worst %.2f mrad, "
+       "largest phase %.2f rad",
+       used, frames, rms * 1e3, worst * 1e3, largest);
+  check(frames >= 18, "only %u frames", frames);
+  check(used >= 100, "only %u tracking outputs", used);
+  check(largest > M_PI, "strain phase stayed within half a turn (%.2f rad)", largest);
+  check(rms < 0.020, "tracking error %.2f mrad rms above 20 mrad", rms * 1e3);
+  account_decimated(env, board, result);
+  env.print_counts("end");
+}
+
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
     {"pps_fault", test_pps_fault, nullptr},
@@ -3221,6 +4150,11 @@ const TestCase<Env> tests[] = {
     {"laser_lock_edge", nullptr, test_laser_lock_edge},
     {"laser_target", test_laser_target, nullptr},
     {"laser_strain", nullptr, test_laser_strain},
+    {"decimate_bins_commit", test_decimate_bins_commit, nullptr},
+    {"decimate_pairs_256", test_decimate_pairs_256, nullptr},
+    {"decimate_mixed", test_decimate_mixed, nullptr},
+    {"decimate_accuracy", test_decimate_accuracy, nullptr},
+    {"decimate_strain", test_decimate_strain, nullptr},
 };
 
 }  // namespace

@@ -44,6 +44,11 @@ $(eval $(call sim_case,top_laser_off,top_d,mth_top,+test=laser_off +seed=21))
 $(eval $(call sim_case,top_laser_b_without_a,top_d,mth_top,+test=laser_b_without_a +seed=30))
 $(eval $(call sim_case,top_laser_settle,top_d,mth_top,+test=laser_settle +seed=31))
 $(eval $(call sim_case,top_laser_lock_edge,top_d,mth_top,+test=laser_lock_edge +seed=32))
+$(eval $(call sim_case,top_decimate_bins_commit,top_d,mth_top,+test=decimate_bins_commit +seed=40))
+$(eval $(call sim_case,top_decimate_pairs_256,top_d,mth_top,+test=decimate_pairs_256 +seed=41))
+$(eval $(call sim_case,top_decimate_mixed,top_d,mth_top,+test=decimate_mixed +seed=42))
+$(eval $(call sim_case,top_decimate_accuracy,top_d,mth_top,+test=decimate_accuracy +seed=43))
+$(eval $(call sim_case,top_decimate_strain,top_d,mth_top,+test=decimate_strain +seed=44))
 
 # strain at 45 Hz for seeds 1 to 16, each seed a corrected and an uncorrected
 # run, outside make test; the logs are removed first so that every figure is

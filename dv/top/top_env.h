@@ -30,7 +30,11 @@ struct Frame {
   int32_t phasor_im = 0;
   std::vector<uint32_t> body;
   uint32_t trailer = 0;
+  uint32_t span = 0;        // second trailer word, with flag 6
+  uint32_t span_pairs = 0;  // PAIRS of the header at the DMA input
   std::array<uint64_t, 4> header_beats{};
+
+  bool two_trailers() const { return flags >> 6 & 1; }
 };
 
 // trailer word of a frame
@@ -51,6 +55,10 @@ inline uint32_t trailer_word(uint32_t flags, uint32_t skipped_a, uint32_t skippe
 // LASER bank word
 constexpr uint32_t LASER_RESET = 0x04040080;
 
+// bank offsets of the decimation words
+constexpr uint32_t BANK_DECIMATE_PAIRS = 0x84;
+constexpr uint32_t BANK_DECIMATE_BINS = 0x88;
+
 inline uint32_t laser_field(bool enable, uint32_t bandwidth, uint32_t gain, uint32_t aux_min) {
   return (enable ? 1u : 0u) | (bandwidth & 0xF) << 4 | (gain & 0xFFF) << 8 | (aux_min & 0xFFF) << 20;
 }
@@ -70,6 +78,8 @@ struct Bank {
   uint32_t search = MTH_BANK_SEARCH_RESET;
   uint32_t laser = LASER_RESET;
   uint32_t laser_average = LASER_AVERAGE_RESET;
+  uint32_t decimate_pairs = 1;
+  uint32_t decimate_bins = 1;
 
   bool laser_enable() const { return laser & 1; }
   uint32_t laser_bandwidth() const { return laser >> 4 & 0xF; }
@@ -106,6 +116,8 @@ inline mth::Config bank_config(const Bank &bank, mth::Variant variant) {
   config.highpass = bank.unwrap >> 1 & 1;
   config.highpass_shift = bank.unwrap >> 4 & 0xF;
   config.mod_delay = bank.mod_delay;
+  config.decimate_pairs = bank.decimate_pairs;
+  config.decimate_bins = bank.decimate_bins;
   return config;
 }
 
@@ -237,7 +249,7 @@ class TopEnv : public EnvBase {
     frame.phasor_re = int32_t(sign_extend(beat3 >> 32, 16));
     frame.phasor_im = int32_t(sign_extend(beat3 >> 48, 16));
     uint64_t trailer = 32 + 4ull * frame.outputs;
-    uint64_t bytes = trailer + 4;
+    uint64_t bytes = trailer + (frame.two_trailers() ? 8 : 4);
     uint64_t padded = (bytes + 255) / 256 * 256;
     check(padded <= slot_bytes(), "frame of %u outputs larger than its slot", frame.outputs);
     padded = std::min<uint64_t>(padded, slot_bytes());
@@ -247,6 +259,8 @@ class TopEnv : public EnvBase {
         frame.body.push_back(word);
       else if (offset == trailer)
         frame.trailer = word;
+      else if (offset == trailer + 4 && frame.two_trailers())
+        frame.span = word;
       else
         check(word == 0, "frame pair %u: padding word at byte %llu is 0x%08x", frame.pair,
               (unsigned long long)offset, word);
@@ -318,6 +332,8 @@ class TopEnv : public EnvBase {
     stage(MTH_BANK_SEARCH, bank.search);
     stage(MTH_BANK_LASER, bank.laser);
     stage(MTH_BANK_LASER_AVERAGE, bank.laser_average);
+    stage(BANK_DECIMATE_PAIRS, bank.decimate_pairs);
+    stage(BANK_DECIMATE_BINS, bank.decimate_bins);
   }
 
   uint32_t commit_value = 0;
