@@ -1,6 +1,5 @@
 #pragma once
 
-#include <array>
 #include <cstdint>
 #include <cstdlib>
 #include <vector>
@@ -24,8 +23,6 @@ constexpr uint32_t CAUSE_WALK = 10;
 
 // release 1.3: output decimation
 constexpr uint32_t RELEASE_VERSION = 0x00000103;
-constexpr uint32_t BANK_DECIMATE_PAIRS = 0x84;
-constexpr uint32_t BANK_DECIMATE_BINS = 0x88;
 constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
 constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
 constexpr uint32_t FLAG_TWO_TRAILERS = 1u << 6;
@@ -56,9 +53,6 @@ class Env : public TopEnv {
   std::vector<BurstRun> burst_runs;  // finished or cut-off frames at memory
   uint64_t burst_order_errors = 0;
 
-  // both trailer words of every frame read from the ring, by its first burst's order
-  std::vector<std::array<uint32_t, 2>> trailer_words;
-
   // largest magnitude on the aux lane (fiber 7's) since reset
   int aux_largest = 0;
 
@@ -66,12 +60,6 @@ class Env : public TopEnv {
   void released() override {
     runs_.clear();
     aux_largest = 0;
-  }
-
-  // the words after the body, read from the slot as the host reads the frame
-  void frame_read(const Frame &frame) override {
-    uint64_t trailer = slot_address(frame.slot) + 32 + 4ull * frame.outputs;
-    trailer_words.push_back({mem.read32(trailer), mem.read32(trailer + 4)});
   }
 
   void monitor(bool in_reset) override {

@@ -187,16 +187,19 @@ class Host {
   void program(const Bank &bank) {
     Bank with_laser = bank;
     with_laser.laser = laser;
+    with_laser.decimate_pairs = decimate_pairs;
+    with_laser.decimate_bins = decimate_bins;
     env.stage_bank(with_laser);
     env.stage(BANK_LASER_AVERAGE, average);
-    env.stage(BANK_DECIMATE_PAIRS, decimate_pairs);
-    env.stage(BANK_DECIMATE_BINS, decimate_bins);
     staged = with_laser;
   }
 
   // the epoch the next apply will carry, with the tables as they stand
   void remember(const Bank &bank, uint32_t epoch) {
-    epochs[epoch & 0xFF] = {bank, shadow, laser, average, decimate_pairs, decimate_bins};
+    Bank kept = bank;
+    kept.decimate_pairs = decimate_pairs;
+    kept.decimate_bins = decimate_bins;
+    epochs[epoch & 0xFF] = {kept, shadow, laser, average, decimate_pairs, decimate_bins};
   }
 
   // the snapshot of the active bank

@@ -2786,7 +2786,7 @@ DecimateResult compare_decimated(Env &env, const Host &host, const DecimateRun &
     auto found = published.find(pair);
     if (found == published.end()) continue;
     const Frame &frame = env.frames[found->second];
-    const std::array<uint32_t, 2> &words = env.trailer_words[found->second];
+    const std::array<uint32_t, 2> words = {frame.trailer, frame.span};
     result.compared++;
     check(frame.held_delay == header.held_delay && frame.freq == header.freq,
           "pair %u: held delay %u and frequency %d, LOOP_DELAY %u and LOOP_FREQ %d", pair, frame.held_delay,
@@ -3020,7 +3020,6 @@ void test_decimate(Env &env) {
   host.forget_previous();
   env.launches.clear();
   env.frames.clear();
-  env.trailer_words.clear();
   host.laser = aux::LASER_RESET;
   host.decimate_pairs = 4;
   decimate_scene(env, host, bank, random, false);

@@ -173,8 +173,6 @@ struct Model {
   bool enable = false, pending = false, error = false;
   uint32_t replaced_fibers = 0;
   uint32_t cause = 0;
-  uint32_t cause_other = 0;  // the cause a refused commit left open may also read this
-  uint64_t open_causes = 0;
   bool apply_wait = false, draining = false, drain_idle = false;
   uint32_t drain_shot = 0;
   bool launched = false, done = false;
@@ -206,8 +204,8 @@ struct Model {
 
   static uint32_t popcount(uint32_t value) { return (uint32_t)__builtin_popcount(value); }
 
-  // first failed commit check, 0 when all pass; check 8 left out on request
-  uint32_t commit_cause(bool skip_frame = false) const {
+  // first failed commit check, 0 when all pass
+  uint32_t commit_cause() const {
     uint64_t code = staged[word_of(MTH_BANK_CODE)];
     uint64_t bins = staged[word_of(MTH_BANK_BINS)];
     uint64_t offset = staged[word_of(MTH_BANK_BIN_OFFSET)];
@@ -227,7 +225,7 @@ struct Model {
     if ((unwrap & MTH_UNWRAP_HIGHPASS) && ((unwrap >> MTH_UNWRAP_SHIFT_SHIFT) & 0xF) == 0) {
       return MTH_CAUSE_SHIFT;
     }
-    if (!skip_frame && !frame_fits(bins_per_output())) return MTH_CAUSE_FRAME;
+    if (!frame_fits()) return MTH_CAUSE_FRAME;
     uint64_t search = staged[word_of(MTH_BANK_SEARCH)];
     uint64_t widest = std::max(search & 0xFF, (search >> 8) & 0xFF);
     if (mod_delay + 8 * widest + MTH_BURST_LATENCY > 8 * (round_trip + guard)) return MTH_CAUSE_MOD_DELAY;
@@ -243,19 +241,14 @@ struct Model {
     return 0;
   }
 
-  // K as check 8 takes it; the interface fixes the D output count for a K of
-  // check 14 only, so with any other K check 8 is left open
-  uint32_t bins_per_output() const {
-    uint32_t decimate = staged[word_of(BANK_DECIMATE_BINS)];
-    return bins_power(decimate) ? decimate : 1;
-  }
-
-  // check 8: 32 + 4 * outputs + 4 * T bytes at most the slot, T = 2 when M is above 1
-  bool frame_fits(uint32_t decimate) const {
+  // check 8: 32 + 4 * outputs + 4 * T bytes at most the slot, T = 2 when M
+  // is above 1, with K as written and no outputs for K of 0
+  bool frame_fits() const {
     uint64_t bins = staged[word_of(MTH_BANK_BINS)];
     uint64_t gauge = staged[word_of(MTH_BANK_GAUGE)];
     uint32_t fibers = staged[word_of(MTH_BANK_FIBERS)];
-    uint64_t outputs = popcount(fibers) * ((bins - gauge) / decimate);
+    uint32_t decimate = staged[word_of(BANK_DECIMATE_BINS)];
+    uint64_t outputs = decimate ? popcount(fibers) * ((bins - gauge) / decimate) : 0;
     if (VARIANT_S) {
       outputs = 0;
       for (uint32_t fiber = 0; fiber < FIBERS; fiber++) {
@@ -264,13 +257,6 @@ struct Model {
     }
     uint64_t trailers = staged[word_of(BANK_DECIMATE_PAIRS)] > 1 ? 2 : 1;
     return 32 + 4 * outputs + TRAILER_BYTES * trailers <= 4096ull * slot_pages;
-  }
-
-  // a D commit whose cause the interface leaves open: K outside check 14 and
-  // a frame that would not fit at K of 1, with checks 1 to 7 passing
-  bool cause_open() const {
-    if (VARIANT_S || bins_power(staged[word_of(BANK_DECIMATE_BINS)])) return false;
-    return commit_cause() == MTH_CAUSE_FRAME && !frame_fits(1);
   }
 
   static bool in_bank(uint32_t addr, uint32_t base) {
@@ -458,8 +444,6 @@ struct Model {
           if (failed) {
             error = true;
             cause = failed;
-            cause_other = cause_open() ? commit_cause(true) : 0;
-            open_causes += cause_other != 0;
             refusals++;
           } else {
             error = false;
@@ -770,15 +754,7 @@ class Bench {
     if (modelled) {
       if (read_exec) {
         uint32_t want = model.read(current_read.addr, before);
-        // a cause left open by the interface is settled by the first read of it
-        if (model.cause_other && (current_read.addr & 0xFFFC) == MTH_COMMIT) {
-          uint32_t other = (want & ~MTH_COMMIT_CAUSE_MASK) | model.cause_other << MTH_COMMIT_CAUSE_SHIFT;
-          if (top->o_csr_rdata == other) {
-            model.cause = model.cause_other;
-            want = other;
-          }
-          model.cause_other = 0;
-        }
+
         if (model.read_known(current_read.addr)) {
           check(top->o_csr_rdata == want, "read 0x%04x: 0x%08x, expected 0x%08x", current_read.addr,
                 top->o_csr_rdata, want);
@@ -1285,9 +1261,8 @@ void test_commit(Bench &bench) {
     if (bench.chance(10)) bench.write(MTH_CONTROL, bench.random(2));
     bench.drain();
   }
-  note("commit: %llu applied, %llu refused, %llu of them with a cause left open by the interface",
-       (unsigned long long)bench.model.applies, (unsigned long long)bench.model.refusals,
-       (unsigned long long)bench.model.open_causes);
+  note("commit: %llu applied, %llu refused", (unsigned long long)bench.model.applies,
+       (unsigned long long)bench.model.refusals);
   check(bench.model.applies > 20 && bench.model.refusals > 20, "commit: too few of either kind");
 }
 
@@ -2715,13 +2690,17 @@ void test_decimate(Bench &bench) {
       {2031, 0x01, 1, 1, 8},      {2031, 0x01, 1, 2, 0},      {2032, 0x01, 1, 2, 0},      {2033, 0x01, 1, 2, 8},
       {2031, 0x01, 2, 2, 8},      {2031, 0x01, 2, 4, 0},      {2031, 0x03, 2, 4, 0},      {2033, 0x03, 2, 4, 8},
       {2031, 0x03, 1, 2, 8},      {8129, 0x03, 7, 16, 8},     {8113, 0x03, 7, 16, 0},     {8128, 0x03, 7, 16, 0},
-      {1016, 0x01, 257, 1, 8},    {2031, 0x01, 300, 2, 8}};
+      {1016, 0x01, 257, 1, 8},    {2031, 0x01, 300, 2, 8},
+      // check 8 takes a K that check 14 refuses as written, and none for K of 0
+      {3046, 0x01, 1, 3, 14},     {3049, 0x01, 1, 3, 8},      {5076, 0x01, 1, 5, 14},     {5081, 0x01, 1, 5, 8},
+      {30000, 0x03, 1, 0, 14},    {30000, 0x03, 2, 32, 14},   {30000, 0x03, 1, 31, 8},    {16241, 0x01, 1, 17, 14},
+      {17258, 0x01, 2, 17, 8}};
   const FrameCase s_frames[] = {{1015, 0x0F, 1, 1, 0}, {1015, 0x0F, 2, 1, 8},   {1014, 0x0F, 2, 1, 0},
                                 {1014, 0x0F, 256, 1, 0}, {1015, 0x0F, 257, 1, 8}, {1016, 0x0F, 1, 2, 8},
                                 {1014, 0x0F, 2, 2, CAUSE_DECIMATE_BINS}};
   for (const FrameCase &item : VARIANT_S ? std::vector<FrameCase>(std::begin(s_frames), std::end(s_frames))
                                          : std::vector<FrameCase>(std::begin(d_frames), std::end(d_frames))) {
-    restart(100000);
+    restart(300000);
     bench.write_now(MTH_RING_SLOT_PAGES, 1);
     bench.write_now(MTH_STAGING + MTH_BANK_FIBERS, item.fibers);
     if (VARIANT_S) {
