@@ -194,13 +194,16 @@ Registers and commit
        ignored strobes, the register header.
      - ``regs_access``, ``top_registers``
      - (checked by both cases)
-   * - From the ports alone: ``VERSION`` 0x00000102, every bank word's reset
-       value and reserved bits with ``LASER_AVERAGE`` at staging 0x0180 and
-       active 0x0280, a read-only active bank, a refused commit that copies
-       nothing, and commits of ``LASER_AVERAGE.SHIFT`` 15 and 0. Every
-       unmapped offset of both banks reads 0 and ignores a write of all
-       ones, before and after a commit of a bank without zero words. A write
-       and a read in the first clock after reset, twice.
+   * - From the ports alone: ``VERSION`` 0x00000103, every bank word's reset
+       value and reserved bits with ``LASER_AVERAGE``, ``DECIMATE_PAIRS`` and
+       ``DECIMATE_BINS`` from staging 0x0180 and active 0x0280, a read-only
+       active bank, a refused commit that copies nothing, and commits of
+       ``LASER_AVERAGE.SHIFT`` 15 and 0. The layout epoch follows a change of
+       ``ACCUMULATE`` only while the new M is above 1, and checks 13 and 14
+       refuse with nothing changed. Every unmapped offset of both banks reads
+       0 and ignores a write of all ones, before and after a commit of a bank
+       without zero words. A write and a read in the first clock after
+       reset, three times.
      - ``port_registers``, ``port_s_registers``
      - (checked by both cases)
    * - Refused writes: launch delay floor, ring registers while enabled or
@@ -269,7 +272,7 @@ Registers and commit
      - ``cover_drain_by_shot_done`` (mth_regs)
    * - ``LASER`` bank field with its reset value and reserved bits,
        ``LASER_STATUS`` and ``LASER_FREQ`` read from the tracker in the
-       read clock, ``VERSION`` 1.2, the counter and interrupt bit of event
+       read clock, ``VERSION`` 1.3, the counter and interrupt bit of event
        13, also with another event in the same clock.
      - ``regs_laser``, ``regs_s_laser``, ``regs_access``, ``regs_reset``
      - (checked by the cases)
@@ -280,7 +283,7 @@ Registers and commit
      - ``regs_average``, ``regs_s_average``, ``regs_reset``,
        ``regs_access``, ``top_registers``
      - (checked by the cases)
-   * - The unmapped offsets of both banks (0x40 to 0x7C and 0x84 to 0xFC)
+   * - The unmapped offsets of both banks (0x40 to 0x7C and 0x8C to 0xFC)
        read 0 and take writes with OKAY, also while ``PENDING`` reads 1.
      - ``regs_bank_map``, ``regs_s_bank_map``, ``regs_access``,
        ``top_registers``
@@ -289,6 +292,20 @@ Registers and commit
        bandwidth, check 11 in S only, the first failed check named when
        several fail, and the S table guard with the correction on.
      - ``regs_laser``, ``regs_s_laser``, ``regs_s_commit``
+     - (checked by the cases)
+   * - ``DECIMATE_PAIRS`` and ``DECIMATE_BINS`` with their reset values,
+       masks and active copies. Check 13 at M of 0, 1, 256, 257 and 511, and
+       at a write whose [8:0] is 0. Check 14 at K of 0 to 32, in D at
+       ``BINS`` - ``GAUGE`` of K - 1 and K, and in S for every K above 1.
+       Check 8 with the second trailer word (a bank that fits at M of 1 and
+       fails by 4 bytes at M of 2), with K (a bank that fits only at K of 2
+       or 4) and with a K that check 14 refuses, taken as written. The first
+       failed check named with checks 13 and 14. The layout epoch over M, K
+       and ``ACCUMULATE`` at M of 1 and above. The staging guard while
+       ``PENDING`` reads 1, an apply at a pair boundary, and an access in the
+       first clock after reset.
+     - ``regs_decimate``, ``regs_s_decimate``, ``regs_commit``,
+       ``regs_s_commit``, ``regs_bank_map``, ``regs_access``
      - (checked by the cases)
 
 Reference path and loops
@@ -1120,6 +1137,26 @@ Frame ring
        ``top_fifo_overflow``, ``top_write_error``, ``top_reset``,
        ``top_s_random``, ``port_frames``
      - (checked by the cases)
+   * - S output decimation against the bit-true model: M of 4 in increment
+       mode with a discarded closing pair whose period carries into the
+       next frame, a write error and a full ring at closing pairs, and
+       back-pressure, then M of 7 in accumulate mode with the correction on a
+       dark aux lane, committed while running, and a reset in mid-period
+       with an access in the first clock after it. Every frame word, both
+       trailer words, the flags of the span and every counter are checked,
+       and every kept pair goes through the model.
+     - ``top_s_decimate``
+     - (checked by the case)
+   * - A commit of ``DECIMATE_BINS`` above 1 in S is refused with cause 14
+       while running, and the active bank, the epoch and the frames stay as
+       they were.
+     - ``top_s_decimate_bins_refused``
+     - (checked by the case)
+   * - D frames at M of 2 and K of 2 from the ports alone: the closing
+       pairs, the boxcar of every output, both trailer words and the
+       counters, against the bit-true model.
+     - ``port_decimate``
+     - (checked by the case)
    * - The ring never overwrites a frame the host has not released.
      - ``dma_ring_full``, ``dma_random``, ``top_ring_full``,
        ``top_s_ring_full``, ``port_ring_full``
@@ -1170,8 +1207,8 @@ Each reset is tested alone, in mid-traffic, with an access in the first clock
 after it: ``timebase_reset``, ``regs_reset``, ``regs_s_reset``,
 ``ddc_reset``, ``ddc_ref_reset``, ``ddc_fs4_reset``, ``derot_d_reset``,
 ``derot_s_reset``, ``golay_d_reset``, ``golay_s_reset``, ``laser_reset``,
-``dma_reset``, ``top_reset``, ``top_s_reset``, ``port_registers`` and
-``port_s_registers``. ``phase_s_reset`` resets
+``dma_reset``, ``top_reset``, ``top_s_reset``, ``top_s_decimate``,
+``regs_decimate``, ``port_registers`` and ``port_s_registers``. ``phase_s_reset`` resets
 mth_phase in mid-walk and walks the store again as it was.
 ``port_reset_states`` starts the whole design from 32 random power-up states
 and checks that every control output stays quiet after reset. The reset checks are made by the cases and by the assertions,
