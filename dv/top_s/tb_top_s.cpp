@@ -2830,7 +2830,7 @@ void check_decimated_counts(Env &env, const DecimateRun &run, size_t first_frame
                             const std::vector<uint32_t> &counts, uint32_t unlocked, uint32_t dropped,
                             uint32_t write_errors, uint32_t missing) {
   std::vector<uint32_t> expected_pairs, seen_pairs;
-  uint32_t closing = 0, complete = 0, laser = 0;
+  uint32_t closing = 0, complete = 0;
   for (const auto &entry : run.pairs) {
     closing += entry.second.closes;
     complete += entry.second.complete;
@@ -2842,7 +2842,6 @@ void check_decimated_counts(Env &env, const DecimateRun &run, size_t first_frame
   for (uint32_t pair : expected_pairs) expected_text += " " + std::to_string(pair);
   note("published pairs:%s", seen_text.c_str());
   check(seen_pairs == expected_pairs, "published pairs differ from the closing pairs:%s", expected_text.c_str());
-  (void)laser;
   check(counts[EV_FRAME] == seen_pairs.size(), "COUNT[0] %u, frames read %zu", counts[EV_FRAME], seen_pairs.size());
   check(counts[EV_FRAME] + counts[EV_RING_FULL] + counts[EV_OVERFLOW] + counts[EV_WRITE_ERROR] == closing,
         "%u closing pairs, %u published, %u and %u dropped, %u not published", closing, counts[EV_FRAME],
@@ -2971,6 +2970,8 @@ void test_decimate(Env &env) {
   env.poll_ring();
   check(env.cycle < env.grid_point(2 * reset_pair + 2), "counters read into pair %u", reset_pair + 1);
   env.run_until(env.grid_point(2 * reset_pair + 2) + env.launch_delay + 1500);
+  check(aux_always_skipped(env.aux_largest, LaserField::from(aux::LASER_RESET).aux_min),
+        "aux lane not dark, largest sample %d", env.aux_largest);
   auto epoch_of = [&](uint32_t pair) { return pair < commit_pair ? epoch_start : epoch_commit; };
   uint32_t unlocked = counts[EV_UNLOCKED];
   check(unlocked >= 1 && unlocked < missing_pair - 3, "%u pairs before timing locked", unlocked);
