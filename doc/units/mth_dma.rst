@@ -97,10 +97,11 @@ Trailer
 
 A header with flag ``FLAG_TWO_TRAILERS`` clear gives one trailer word, the
 verdict of the frame's own pair, as in release 1.2. A header with the flag
-set gives the two words of "Span sums" below, which are written in the same
-clock and under the same condition as the single word.
+set gives the two words of "Span sums" below. The beat that holds the first
+of them is written in the same clock and under the same condition as a
+single word.
 
-The trailer word is the verdict of the frame's own pair. mth_laser holds
+mth_laser holds
 each verdict with the shot number of the pair's B, and the unit takes the
 same shot number from ``i_header_shot`` with the header. It registers
 ``i_trailer_shot`` and ``i_trailer`` together in every clock and writes the
@@ -198,10 +199,10 @@ The two trailer words are formed in the trailer clock:
        counts of applied and degraded pairs of the span.
 
 Reset clears the sums, and a header in the first clocks after reset closes a
-span that starts at reset. A rising ``ENABLE`` does not touch them: the PAIRS
-field restarts at the origin through ``span_pairs``, which mth_pair forms,
-while verdicts issued before the origin and after the last close are counted
-in the first span after it.
+span that starts at reset. A rising ``ENABLE`` leaves them as they are. The
+PAIRS field restarts at the origin through ``span_pairs``, which mth_pair
+forms, and the verdicts issued before the origin and after the last close are
+counted in the first span after it.
 
 FIFO and bursts
 ---------------
