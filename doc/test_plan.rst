@@ -491,6 +491,16 @@ Sensing path
        ``unwrap_s_rate``
      - ``cover_highpass_accumulate``, ``cover_layout_restart``,
        ``cover_write_back_deferred`` (mth_unwrap)
+   * - Temporal decimation in mth_unwrap: words for emitting frames only,
+       the increment-mode boxcar over the period written and cleared at the
+       emitting frame and checked against the sums of the increments, the
+       high-pass without effect on it, the dither counter counting every
+       frame in accumulate mode, layouts that start at a frame that does not
+       emit, and M = 1 after them. With M = 256, emitting frames missing so
+       that one frame carries three periods (a boxcar above 2^21), and
+       missing frames inside a period.
+     - ``unwrap_boxcar``, ``unwrap_carry``, ``unwrap_s_boxcar``
+     - (checked word by word)
    * - Unwrapped phase tracking an injected strain, without laser phase
        noise and with a 100 Hz laser, datapath phase error against the
        double-precision model, frames word for word against the bit-true

@@ -34,17 +34,17 @@ constexpr uint64_t WATCHDOG_CYCLES = 20'000'000;
 constexpr uint32_t INVALID_SENSOR_WORD = 0x01000000;
 constexpr unsigned SENSORS_PER_FIBER = 256;
 
-// frame_ctx_t, lsb first
-constexpr int CTX_SHIFT_LSB = 0;
-constexpr int CTX_HIGHPASS = 4;
-constexpr int CTX_ACCUMULATE = 5;
-constexpr int CTX_FADE_LSB = 6;
-constexpr int CTX_FIBERS_LSB = 22;
-constexpr int CTX_GAUGE_LSB = 30;
-constexpr int CTX_BINS_LSB = 35;
-constexpr int CTX_LAYOUT_LSB = 51;
-constexpr int CTX_EPOCH_LSB = 59;
-constexpr int CTX_SHOT_LSB = 67;
+// frame_ctx_t from the most significant field
+struct CtxField {
+  const char *name;
+  int width;
+};
+
+const CtxField CTX_FIELDS[] = {{"shot", 32},          {"epoch", 8},    {"layout_epoch", 8},
+                               {"bin_count", 16},     {"gauge", 5},    {"fiber_enable", 8},
+                               {"fade_threshold", 16}, {"accumulate", 1}, {"highpass", 1},
+                               {"highpass_shift", 4},  {"emit", 1},     {"decimate_pairs", 1},
+                               {"decimate_bins", 5}};
 
 struct Context {
   bool accumulate = false;
@@ -56,6 +56,9 @@ struct Context {
   unsigned gauge = 1;
   unsigned fibers = 3;
   uint32_t shot = 0;
+  // period end of the pair, and M above 1
+  bool emit = true;
+  bool decimate = false;
 };
 
 // index is the sensor index fiber * 256 + sensor in S; in D the position in the frame is the index
@@ -97,18 +100,25 @@ class UnwrapModel {
       }
       int32_t delta = sign_extend(out.phase - phase_[n], PHASE_BITS);
       int32_t acc = sign_extend(acc_[n], 24);
-      int64_t leak = 0;
-      if (ctx.highpass) {
-        int64_t biased = int64_t(acc) + dither;
-        leak = biased >= 0 ? biased >> ctx.shift : -((-biased + (1LL << ctx.shift) - 1) >> ctx.shift);
-      }
-      uint32_t next = uint32_t(int64_t(acc) + delta - leak) & ACC_MASK;
+      uint32_t next;
       uint32_t field;
+      if (ctx.decimate && !ctx.accumulate) {
+        // boxcar of the period: no leak, cleared when the period ends
+        uint32_t sum = uint32_t(int64_t(acc) + delta) & ACC_MASK;
+        field = sum;
+        next = ctx.emit ? 0 : sum;
+      } else {
+        int64_t leak = 0;
+        if (ctx.highpass) {
+          int64_t biased = int64_t(acc) + dither;
+          leak = biased >= 0 ? biased >> ctx.shift : -((-biased + (1LL << ctx.shift) - 1) >> ctx.shift);
+        }
+        next = uint32_t(int64_t(acc) + delta - leak) & ACC_MASK;
+        field = ctx.accumulate ? next : uint32_t(delta) & ACC_MASK;
+      }
       if (init) {
         next = 0;
         field = 0;
-      } else {
-        field = ctx.accumulate ? next : uint32_t(delta) & ACC_MASK;
       }
       phase_[n] = out.phase;
       acc_[n] = next;
@@ -119,6 +129,9 @@ class UnwrapModel {
   }
 
   int32_t acc(size_t n) const { return sign_extend(acc_[n], 24); }
+
+  // undo the count of the latest frame
+  void hold_counter() { count_ = (count_ + 0x7FFF) & 0x7FFF; }
 
   static uint32_t mag_code(uint32_t mag) {
     unsigned position = 0;
@@ -164,6 +177,8 @@ class Bench {
   void reset() {
     top_->i_rst_n = 0;
     top_->i_valid = 0;
+    top_->i_first = 0;
+    top_->i_last = 0;
     for (int cycle = 0; cycle < 8; cycle++) step();
     top_->i_rst_n = 1;
     step();
@@ -171,16 +186,19 @@ class Bench {
 
   void set_ctx(const Context &ctx) {
     for (int word = 0; word < 4; word++) top_->i_ctx[word] = 0;
-    put(CTX_SHIFT_LSB, 4, ctx.shift);
-    put(CTX_HIGHPASS, 1, ctx.highpass);
-    put(CTX_ACCUMULATE, 1, ctx.accumulate);
-    put(CTX_FADE_LSB, 16, 0x1234);
-    put(CTX_FIBERS_LSB, 8, ctx.fibers);
-    put(CTX_GAUGE_LSB, 5, ctx.gauge);
-    put(CTX_BINS_LSB, 16, ctx.bins);
-    put(CTX_LAYOUT_LSB, 8, ctx.layout);
-    put(CTX_EPOCH_LSB, 8, ctx.epoch);
-    put(CTX_SHOT_LSB, 32, ctx.shot);
+    put("shot", ctx.shot);
+    put("epoch", ctx.epoch);
+    put("layout_epoch", ctx.layout);
+    put("bin_count", ctx.bins);
+    put("gauge", ctx.gauge);
+    put("fiber_enable", ctx.fibers);
+    put("fade_threshold", 0x1234);
+    put("accumulate", ctx.accumulate);
+    put("highpass", ctx.highpass);
+    put("highpass_shift", ctx.shift);
+    put("emit", ctx.emit);
+    put("decimate_pairs", ctx.decimate);
+    put("decimate_bins", 1);
   }
 
   // one frame through the unit with random spacing, then drain
@@ -200,7 +218,7 @@ class Bench {
       top_->i_fade = outputs[n].fade;
       top_->i_index = variant_s_ ? outputs[n].index : uint32_t(random_() & 0x7FF);
       top_->i_invalid = variant_s_ && outputs[n].invalid;
-      expected_.push_back({words[n], n == 0, n + 1 == outputs.size(), edge_ + 1});
+      if (ctx.emit) expected_.push_back({words[n], n == 0, n + 1 == outputs.size(), edge_ + 1});
       step();
       top_->i_valid = 0;
       top_->i_invalid = random_() & 1;
@@ -210,26 +228,41 @@ class Bench {
       Context noise = ctx;
       noise.accumulate = random_() & 1;
       noise.layout = ctx.layout + 1;
+      noise.emit = random_() & 1;
+      noise.decimate = random_() & 1;
       set_ctx(noise);
       for (int idle = 1; idle < gap; idle++) step();
     }
     for (int idle = 0; idle < 8; idle++) step();
     check(expected_.empty(), "%zu outputs missing after the frame", expected_.size());
+    frames_++;
+    emitted_ += ctx.emit;
     expected_.clear();
     return results_;
   }
 
   uint64_t edges() const { return edge_; }
+  uint64_t frames() const { return frames_; }
+  uint64_t emitted() const { return emitted_; }
   void set_gap_max_s(int gap) { gap_max_s_ = gap; }
   bool failed() const { return context_->gotError(); }
 
   void finish() { top_->final(); }
 
  private:
-  void put(int lsb, int width, uint64_t value) {
-    for (int bit = 0; bit < width; bit++) {
-      if (value >> bit & 1) top_->i_ctx[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
+  void put(const char *name, uint64_t value) {
+    int lsb = 0;
+    for (const CtxField &field : CTX_FIELDS) lsb += field.width;
+    for (const CtxField &field : CTX_FIELDS) {
+      lsb -= field.width;
+      if (std::strcmp(field.name, name)) continue;
+      for (int bit = 0; bit < field.width; bit++) {
+        if (value >> bit & 1) top_->i_ctx[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
+      }
+      return;
     }
+    std::printf("ERROR: no context field %s\n", name);
+    std::exit(2);
   }
 
   // inputs settle with the clock low, so that the assertions sample them
@@ -272,6 +305,8 @@ class Bench {
   int gap_max_s_ = 4;
   size_t indexes_ = 0;
   uint64_t edge_ = 0;
+  uint64_t frames_ = 0;
+  uint64_t emitted_ = 0;
   std::deque<Expected> expected_;
   std::vector<uint32_t> results_;
 };
@@ -550,6 +585,187 @@ void test_rate(Bench &bench) {
   std::printf("rate: 12 frames of 2048 outputs in %llu clocks\n", (unsigned long long)(bench.edges() - start));
 }
 
+// sums of the increments since the latest emitting frame, per output, from the
+// phases alone: the boxcar that an emitting frame must carry
+class SpanSums {
+ public:
+  explicit SpanSums(size_t indexes) : phase_(indexes), sum_(indexes) {}
+
+  // expected bits [23:0] of every output of an emitting frame
+  std::vector<uint32_t> frame(const std::vector<Output> &outputs, bool init, bool emit, bool variant_s) {
+    std::vector<uint32_t> fields;
+    for (size_t position = 0; position < outputs.size(); position++) {
+      const Output &out = outputs[position];
+      size_t n = variant_s ? out.index : position;
+      if (out.invalid) {
+        fields.push_back(INVALID_SENSOR_WORD & ACC_MASK);
+        continue;
+      }
+      if (init) sum_[n] = 0;
+      else sum_[n] += sign_extend(out.phase - phase_[n], PHASE_BITS);
+      phase_[n] = out.phase;
+      fields.push_back(uint32_t(sum_[n]) & ACC_MASK);
+      peak_ = std::max(peak_, sum_[n] < 0 ? -sum_[n] : sum_[n]);
+      if (emit) sum_[n] = 0;
+    }
+    return fields;
+  }
+
+  int64_t peak() const { return peak_; }
+
+ private:
+  std::vector<uint32_t> phase_;
+  std::vector<int64_t> sum_;
+  int64_t peak_ = 0;
+};
+
+// pair p of period M ends its period when p mod M is M - 1
+void set_period(Context &ctx, uint32_t pair, unsigned pairs) {
+  ctx.decimate = pairs > 1;
+  ctx.emit = pair % pairs == pairs - 1;
+}
+
+// words of an emitting frame against the boxcar sums, fade and magnitude
+// bits left to the model
+int check_boxcar(const std::vector<uint32_t> &words, const std::vector<uint32_t> &fields, uint32_t pair) {
+  check(words.size() == fields.size(), "pair %u: %zu words, expected %zu", pair, words.size(), fields.size());
+  int checked = 0;
+  for (size_t n = 0; n < std::min(words.size(), fields.size()); n++) {
+    check((words[n] & ACC_MASK) == fields[n], "pair %u output %zu: boxcar %06x, expected %06x", pair, n,
+          words[n] & ACC_MASK, fields[n]);
+    checked++;
+  }
+  return checked;
+}
+
+// increment mode with M above 1: the boxcar over the period, written and
+// cleared at the emitting frame, nothing for the other frames, the high-pass
+// without effect; then accumulate mode with the high-pass, whose dither
+// counter counts every frame. Each layout starts at a frame that does not emit.
+void test_boxcar(Bench &bench) {
+  auto &random = bench.random();
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  // the same arithmetic with a dither counter that counts emitting frames only
+  UnwrapModel emitting_only(bench.indexes(), bench.variant_s());
+  SpanSums sums(bench.indexes());
+  Layout layout = bench.variant_s() ? random_layout(random, 300, 10) : position_layout(40);
+  std::vector<uint32_t> phases;
+  Context ctx;
+  int boxcar_words = 0, dither_differs = 0, inits_not_emitting = 0;
+  uint64_t frames_before = bench.frames(), emitted_before = bench.emitted();
+
+  struct Phase {
+    unsigned pairs;
+    bool accumulate;
+    uint32_t first_pair;
+    int frames;
+  };
+  const Phase phases_run[] = {{4, false, 1, 40}, {3, true, 4, 90}, {7, false, 9, 60},
+                              {16, true, 2, 70}, {2, false, 0, 30}, {1, false, 5, 6}};
+  for (const Phase &run : phases_run) {
+    ctx.layout = (ctx.layout + 1) & 0xFF;
+    ctx.accumulate = run.accumulate;
+    if (bench.variant_s()) layout = random_layout(random, 300, 10);
+    uint32_t pair = run.first_pair;
+    for (int frame = 0; frame < run.frames; frame++, pair++) {
+      set_period(ctx, pair, run.pairs);
+      ctx.highpass = run.accumulate ? true : (random() & 1);
+      ctx.shift = run.accumulate ? 3 + unsigned(random() % 4) : 1 + unsigned(random() % 15);
+      ctx.shot = 2 * pair + 1;
+      std::vector<Output> outputs = random_outputs(random, phases, layout.indexes.size());
+      apply_layout(outputs, layout);
+      bool init = false;
+      bool other_init = false;
+      std::vector<uint32_t> other = emitting_only.frame(ctx, outputs, &other_init);
+      std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
+      std::vector<uint32_t> fields = sums.frame(outputs, init, ctx.emit, bench.variant_s());
+      check(init == (frame == 0), "layout %u frame %d: initialization %d", ctx.layout, frame, init);
+      if (init && !ctx.emit) inits_not_emitting++;
+      if (ctx.emit && ctx.decimate && !ctx.accumulate) boxcar_words += check_boxcar(words, fields, pair);
+      if (!ctx.emit) check(words.empty(), "pair %u: %zu words of a frame that does not emit", pair, words.size());
+      if (ctx.emit && words.size() == other.size()) {
+        for (size_t n = 0; n < words.size(); n++) dither_differs += words[n] != other[n];
+      }
+      phases = phases_of(outputs);
+      // the alternative model's counter stands still on frames that do not emit
+      if (!ctx.emit) emitting_only.hold_counter();
+    }
+  }
+  uint64_t frames = bench.frames() - frames_before, emitted = bench.emitted() - emitted_before;
+  std::printf("boxcar: %llu frames, %llu emitting, %d boxcar words checked against the span sums, "
+              "%d initializations at frames that do not emit, %d words that a counter of emitting frames "
+              "would change\n",
+              (unsigned long long)frames, (unsigned long long)emitted, boxcar_words, inits_not_emitting,
+              dither_differs);
+  check(inits_not_emitting >= 5, "only %d initializations at frames that do not emit", inits_not_emitting);
+  check(dither_differs > 0, "the dither counter of every frame is not distinguished from one of emitting frames");
+  check(boxcar_words > 100, "only %d boxcar words", boxcar_words);
+}
+
+// M = 256 in increment mode with emitting frames missing, as when the emitting
+// pair is discarded, and some other frames missing: the sums carry into the
+// next emitting frame, which then covers two or three periods
+void test_carry(Bench &bench) {
+  auto &random = bench.random();
+  constexpr unsigned PAIRS = 256;
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  SpanSums sums(bench.indexes());
+  Layout layout = bench.variant_s() ? sparse_layout() : position_layout(12);
+  size_t count = layout.indexes.size();
+  // steady steps near the largest increments of either sign, then random ones
+  const int32_t steps[] = {8000, -8192, 8191, -7000, 100, -100};
+  std::vector<uint32_t> phase(count, 0);
+  for (size_t n = 0; n < count; n++) phase[n] = uint32_t(random()) & PHASE_MASK;
+  Context ctx;
+  ctx.layout = 5;
+  ctx.accumulate = false;
+  int boxcar_words = 0, carried = 0, missing = 0;
+  uint64_t emitted_before = bench.emitted();
+  for (uint32_t pair = 0; pair < 4 * PAIRS; pair++) {
+    for (size_t n = 0; n < count; n++) {
+      int32_t step = n < 6 ? steps[n] : int32_t(random() % 2001) - 1000;
+      phase[n] = (phase[n] + uint32_t(step)) & PHASE_MASK;
+    }
+    // emitting frames of the first two periods and a run of others missing
+    bool discarded = pair == PAIRS - 1 || pair == 2 * PAIRS - 1 || (pair >= 300 && pair < 305);
+    if (discarded) {
+      missing++;
+      continue;
+    }
+    set_period(ctx, pair, PAIRS);
+    ctx.highpass = random() & 1;
+    ctx.shift = 1 + unsigned(random() % 15);
+    ctx.shot = 2 * pair + 1;
+    std::vector<Output> outputs(count);
+    for (size_t n = 0; n < count; n++) {
+      outputs[n].phase = phase[n];
+      outputs[n].mag = uint32_t(random() & 0xFFFF);
+      outputs[n].fade = random() % 7 == 0;
+    }
+    apply_layout(outputs, layout);
+    bool init = false;
+    std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
+    std::vector<uint32_t> fields = sums.frame(outputs, init, ctx.emit, bench.variant_s());
+    check(init == (pair == 0), "pair %u: initialization %d", pair, init);
+    if (ctx.emit) {
+      boxcar_words += check_boxcar(words, fields, pair);
+      if (pair == 3 * PAIRS - 1) {
+        carried++;
+        // three periods of +8000 and of -8192, less the frames missing in them
+        std::printf("carry: pair %u, boxcar of output 0 %d, of output 1 %d\n", pair, sign_extend(words[0], 24),
+                    sign_extend(words[1], 24));
+      }
+    } else {
+      check(words.empty(), "pair %u: %zu words of a frame that does not emit", pair, words.size());
+    }
+  }
+  std::printf("carry: %llu emitting frames, %d frames missing, %d boxcar words, largest boxcar %lld\n",
+              (unsigned long long)(bench.emitted() - emitted_before), missing, boxcar_words,
+              (long long)sums.peak());
+  check(carried == 1, "the frame that carries three periods was not run");
+  check(sums.peak() > (1 << 21), "largest boxcar %lld, expected above 2^21", (long long)sums.peak());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -567,6 +783,10 @@ int main(int argc, char **argv) {
     test_highpass(bench, 10, 1000, 12000);
     bench.reset();
     test_highpass(bench, 3, 5000, 300);
+  } else if (test == "boxcar") {
+    test_boxcar(bench);
+  } else if (test == "carry") {
+    test_carry(bench);
   } else if (test == "layout") {
     test_layout(bench);
   } else if (test == "invalid" && bench.variant_s()) {

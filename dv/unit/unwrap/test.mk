@@ -12,3 +12,6 @@ $(eval $(call sim_case,unwrap_s_highpass,unwrap_s,mth_unwrap,+test=highpass +var
 $(eval $(call sim_case,unwrap_s_layout,unwrap_s,mth_unwrap,+test=layout +variant_s +seed=18))
 $(eval $(call sim_case,unwrap_s_rate,unwrap_s,mth_unwrap,+test=rate +variant_s +seed=19))
 $(eval $(call sim_case,unwrap_s_invalid,unwrap_s,mth_unwrap,+test=invalid +variant_s +seed=20))
+$(eval $(call sim_case,unwrap_boxcar,unwrap_d,mth_unwrap,+test=boxcar +seed=21))
+$(eval $(call sim_case,unwrap_carry,unwrap_d,mth_unwrap,+test=carry +seed=22))
+$(eval $(call sim_case,unwrap_s_boxcar,unwrap_s,mth_unwrap,+test=boxcar +variant_s +seed=23))
