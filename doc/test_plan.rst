@@ -456,6 +456,14 @@ Sensing path
        its own frame's context and fade level.
      - ``phase_context``
      - (checked output by output)
+   * - Spatial decimation in D: K = 2, 4, 8 and 16, random gauges, bins
+       and data, both fibers and one, products left over at the end
+       dropped, the running sum aligned with the sum's exponent larger,
+       equal and smaller, full-scale coherent groups that reach 2^34, and a
+       decimated frame right after another. Every phase, magnitude, fade
+       flag, frame flag, context and latency against the model.
+     - ``phase_decimate``
+     - (checked output by output)
    * - S reflector store written in every clock, sensors walked fibers
        ascending with no clock lost between fibers, every output, index,
        flag, latency and done pulse against the model, walks of 2,048

@@ -22,25 +22,32 @@ struct FrameCtx {
   uint16_t fade = 0;
   bool accumulate = false, highpass = false;
   uint8_t highpass_shift = 0;
+  bool emit = true, decimate_pairs = false;
+  uint8_t decimate_bins = 1;
 
   bool operator==(const FrameCtx &other) const {
     return shot == other.shot && epoch == other.epoch && layout == other.layout && bins == other.bins &&
            gauge == other.gauge && fibers == other.fibers && fade == other.fade &&
            accumulate == other.accumulate && highpass == other.highpass &&
-           highpass_shift == other.highpass_shift;
+           highpass_shift == other.highpass_shift && emit == other.emit &&
+           decimate_pairs == other.decimate_pairs && decimate_bins == other.decimate_bins;
   }
 };
 
-// frame_ctx_t, 99 bits from the most significant field
+// frame_ctx_t from the most significant field
+constexpr int CTX_BITS = 106;
+
 inline std::vector<std::pair<int, uint64_t>> ctx_fields(const FrameCtx &ctx) {
-  return {{32, ctx.shot}, {8, ctx.epoch}, {8, ctx.layout}, {16, ctx.bins},      {5, ctx.gauge},
-          {8, ctx.fibers}, {16, ctx.fade}, {1, ctx.accumulate}, {1, ctx.highpass}, {4, ctx.highpass_shift}};
+  return {{32, ctx.shot},      {8, ctx.epoch},          {8, ctx.layout},       {16, ctx.bins},
+          {5, ctx.gauge},      {8, ctx.fibers},         {16, ctx.fade},        {1, ctx.accumulate},
+          {1, ctx.highpass},   {4, ctx.highpass_shift}, {1, ctx.emit},         {1, ctx.decimate_pairs},
+          {5, ctx.decimate_bins}};
 }
 
 template <typename W>
 void write_ctx(W &wide, const FrameCtx &ctx) {
   for (int word = 0; word < 4; word++) wide[word] = 0;
-  int position = 99;
+  int position = CTX_BITS;
   for (auto &field : ctx_fields(ctx)) {
     position -= field.first;
     put_bits(wide, position, field.first, field.second);
@@ -50,7 +57,7 @@ void write_ctx(W &wide, const FrameCtx &ctx) {
 template <typename W>
 FrameCtx read_ctx(const W &wide) {
   std::vector<uint64_t> values;
-  int position = 99;
+  int position = CTX_BITS;
   for (auto &field : ctx_fields(FrameCtx())) {
     position -= field.first;
     values.push_back(get_bits(wide, position, field.first));
@@ -66,6 +73,9 @@ FrameCtx read_ctx(const W &wide) {
   ctx.accumulate = values[7];
   ctx.highpass = values[8];
   ctx.highpass_shift = uint8_t(values[9]);
+  ctx.emit = values[10];
+  ctx.decimate_pairs = values[11];
+  ctx.decimate_bins = uint8_t(values[12]);
   return ctx;
 }
 
@@ -192,5 +202,8 @@ inline FrameCtx noise_ctx(std::mt19937_64 &random) {
   noise.gauge = uint8_t(random() % 32);
   noise.fibers = uint8_t(random());
   noise.fade = uint16_t(random());
+  noise.emit = random() & 1;
+  noise.decimate_pairs = random() & 1;
+  noise.decimate_bins = uint8_t(random() % 32);
   return noise;
 }

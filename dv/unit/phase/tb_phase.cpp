@@ -27,9 +27,61 @@ struct Frame {
   std::vector<int64_t> re, im;  // bin * LANES + lane
 };
 
+// alignment of the running sum of a group: z added at a larger, an equal and
+// a smaller exponent than the sum's
+struct GroupStats {
+  uint64_t sum_larger = 0, equal = 0, z_larger = 0;
+  int64_t largest = 0;
+};
+
+GroupStats group_stats;
+
+// the X and Y sum z of fiber bin c, with its exponent E0
+Quad fiber_sum(const Frame &frame, int fiber, int bin) {
+  const FrameCtx &ctx = frame.ctx;
+  Quad q[2];
+  for (int pol = 0; pol < 2; pol++) {
+    int lane = 2 * fiber + pol;
+    Normalized a =
+        normalize(frame.re[(bin - ctx.gauge) * LANES + lane], frame.im[(bin - ctx.gauge) * LANES + lane]);
+    Normalized n = normalize(frame.re[bin * LANES + lane], frame.im[bin * LANES + lane]);
+    q[pol] = conj_product(a, n);
+  }
+  const Quad &big = q[0].exponent >= q[1].exponent ? q[0] : q[1];
+  const Quad &small = q[0].exponent >= q[1].exponent ? q[1] : q[0];
+  int align = big.exponent - small.exponent;
+  Quad z;
+  z.re = big.re + (align ? signed_rnd(small.re, align) : small.re);
+  z.im = big.im + (align ? signed_rnd(small.im, align) : small.im);
+  z.exponent = big.exponent;
+  return z;
+}
+
+// running sum of a group: the operand with the smaller exponent is rounded to
+// the larger one, and the sum counts as X when they are equal
+void add_at_exponent(Quad &w, const Quad &z) {
+  if (w.exponent >= z.exponent) {
+    int align = w.exponent - z.exponent;
+    w.re += align ? signed_rnd(z.re, align) : z.re;
+    w.im += align ? signed_rnd(z.im, align) : z.im;
+    if (align) group_stats.sum_larger++;
+    else group_stats.equal++;
+  } else {
+    int align = z.exponent - w.exponent;
+    w.re = signed_rnd(w.re, align) + z.re;
+    w.im = signed_rnd(w.im, align) + z.im;
+    w.exponent = z.exponent;
+    group_stats.z_larger++;
+  }
+  group_stats.largest = std::max<int64_t>({group_stats.largest, std::llabs(w.re), std::llabs(w.im)});
+}
+
+// outputs of a frame: K products of a fiber per output, output-major, the
+// products left over at the end dropped
 std::vector<Output> model(const Frame &frame) {
   std::vector<Output> outs;
   const FrameCtx &ctx = frame.ctx;
+  int group = std::max(1, int(ctx.decimate_bins));
   int first_fiber = -1, last_fiber = -1;
   for (int fiber = 0; fiber < FIBERS; fiber++) {
     if ((ctx.fibers >> fiber) & 1) {
@@ -37,25 +89,18 @@ std::vector<Output> model(const Frame &frame) {
       last_fiber = fiber;
     }
   }
-  for (int bin = ctx.gauge; bin < ctx.bins; bin++) {
+  int groups = (ctx.bins - ctx.gauge) / group;
+  for (int output = 0; output < groups; output++) {
     for (int fiber = 0; fiber < FIBERS; fiber++) {
       if (!((ctx.fibers >> fiber) & 1)) continue;
-      Quad q[2];
-      for (int pol = 0; pol < 2; pol++) {
-        int lane = 2 * fiber + pol;
-        Normalized a = normalize(frame.re[(bin - ctx.gauge) * LANES + lane],
-                                 frame.im[(bin - ctx.gauge) * LANES + lane]);
-        Normalized n = normalize(frame.re[bin * LANES + lane], frame.im[bin * LANES + lane]);
-        q[pol] = conj_product(a, n);
-      }
-      const Quad &big = q[0].exponent >= q[1].exponent ? q[0] : q[1];
-      const Quad &small = q[0].exponent >= q[1].exponent ? q[1] : q[0];
-      int align = big.exponent - small.exponent;
-      int64_t z_re = big.re + (align ? signed_rnd(small.re, align) : small.re);
-      int64_t z_im = big.im + (align ? signed_rnd(small.im, align) : small.im);
-      Output out = vector_out(z_re, z_im, big.exponent, ctx.fade);
-      out.first = bin == ctx.gauge && fiber == first_fiber;
-      out.last = bin == ctx.bins - 1 && fiber == last_fiber;
+      int first_bin = ctx.gauge + output * group;
+      Quad w = fiber_sum(frame, fiber, first_bin);
+      for (int bin = first_bin + 1; bin < first_bin + group; bin++) add_at_exponent(w, fiber_sum(frame, fiber, bin));
+      check(std::llabs(w.re) < (int64_t(1) << 35) && std::llabs(w.im) < (int64_t(1) << 35),
+            "model: group sum beyond 36 bits");
+      Output out = vector_out(w.re, w.im, w.exponent, ctx.fade);
+      out.first = output == 0 && fiber == first_fiber;
+      out.last = output == groups - 1 && fiber == last_fiber;
       outs.push_back(out);
     }
   }
@@ -167,7 +212,10 @@ struct Bench {
         top->i_i = uint32_t(frame.re[index]) & 0x3ffffff;
         top->i_q = uint32_t(frame.im[index]) & 0x3ffffff;
         int fiber = lane / 2;
-        if ((lane & 1) && bin >= ctx.gauge && ((ctx.fibers >> fiber) & 1)) y_cycles.push_back(cycle);
+        int group = std::max(1, int(ctx.decimate_bins));
+        int product = bin - ctx.gauge;
+        bool closes = product >= 0 && product % group == group - 1 && product / group < (ctx.bins - ctx.gauge) / group;
+        if ((lane & 1) && closes && ((ctx.fibers >> fiber) & 1)) y_cycles.push_back(cycle);
         tick();
       }
     }
@@ -222,6 +270,8 @@ Frame random_frame(std::mt19937_64 &random, uint32_t shot, int bins, int gauge, 
   frame.ctx.accumulate = random() & 1;
   frame.ctx.highpass = random() & 1;
   frame.ctx.highpass_shift = uint8_t(1 + random() % 15);
+  frame.ctx.emit = random() & 1;
+  frame.ctx.decimate_pairs = random() & 1;
   for (int index = 0; index < bins * LANES; index++) {
     frame.re.push_back(random_value(random));
     frame.im.push_back(random_value(random));
@@ -317,6 +367,76 @@ int main(int argc, char **argv) {
     }
     check(bench.ctx_changes >= 120, "%zu context changes on the outputs", bench.ctx_changes);
     return finish(bench, "context");
+  }
+
+  if (name == "decimate") {
+    // K products per output: random bins, gauges and data, both fibers and
+    // one, leftover products, full-scale coherent sums and back-to-back frames
+    const int groups[] = {2, 4, 8, 16};
+    const int selections[] = {3, 1, 2};
+    int leftover = 0, coherent = 0;
+    size_t per_group[17] = {};
+    for (int trial = 0; trial < frames; trial++) {
+      int group = groups[(trial / 6) % 4];
+      int gauge = 1 + int(bench.random() % 16);
+      int bins = gauge + group + int(bench.random() % 70);
+      int fibers = selections[(trial / 24) % 3];
+      Frame frame = random_frame(bench.random, shot++, bins, gauge, fibers);
+      frame.ctx.decimate_bins = uint8_t(group);
+      int kind = trial % 6;
+      if (kind == 0) {
+        // every lane bin alike and at full scale, so that every z is the
+        // largest and the sum of 16 reaches the top of its 36 bits
+        int64_t value = (int64_t(1) << 25) - 1 - int64_t(bench.random() % 4);
+        for (size_t index = 0; index < frame.re.size(); index++) {
+          frame.re[index] = value;
+          frame.im[index] = -value;
+        }
+        coherent++;
+      } else if (kind == 1) {
+        // one lane bin in four large, the others small: exponents of the
+        // products differ by up to 24 within a group
+        for (size_t index = 0; index < frame.re.size(); index++) {
+          int bits = (bench.random() % 4 == 0) ? 25 : 2 + int(bench.random() % 6);
+          int64_t limit = int64_t(1) << (bits - 1);
+          frame.re[index] = int64_t(bench.random() % uint64_t(2 * limit)) - limit;
+          frame.im[index] = int64_t(bench.random() % uint64_t(2 * limit)) - limit;
+        }
+      } else if (kind == 2) {
+        // small values: products with exponent 0 and sums moved up before the CORDIC
+        for (size_t index = 0; index < frame.re.size(); index++) {
+          frame.re[index] = int64_t(bench.random() % 17) - 8;
+          frame.im[index] = int64_t(bench.random() % 17) - 8;
+        }
+      }
+      leftover += (bins - gauge) % group != 0;
+      per_group[group] += size_t((bins - gauge) / group);
+      if (trial % 8 == 7) {
+        // a short decimated frame from the clock after the previous shot end
+        int next_gauge = 1 + int(bench.random() % 16);
+        Frame next = random_frame(bench.random, shot++, next_gauge + group, next_gauge, 3);
+        next.ctx.decimate_bins = uint8_t(group);
+        bench.idle(DONE_DELAY + 1);
+        bench.send(frame);
+        bench.send(next);
+        bench.drain();
+      } else {
+        bench.run(frame);
+      }
+    }
+    std::printf("decimate: outputs per fiber at K = 2, 4, 8, 16: %zu %zu %zu %zu, %d frames with products left "
+                "over, %d coherent full-scale frames\n",
+                per_group[2], per_group[4], per_group[8], per_group[16], leftover, coherent);
+    std::printf("decimate: sums added with the sum's exponent larger %llu, equal %llu, smaller %llu, largest "
+                "component %lld\n",
+                (unsigned long long)group_stats.sum_larger, (unsigned long long)group_stats.equal,
+                (unsigned long long)group_stats.z_larger, (long long)group_stats.largest);
+    check(leftover > 10, "only %d frames with products left over", leftover);
+    check(group_stats.sum_larger > 100 && group_stats.equal > 100 && group_stats.z_larger > 100,
+          "exponent alignment not exercised both ways");
+    check(group_stats.largest >= (int64_t(1) << 34), "largest group sum %lld, expected 2^34 or more",
+          (long long)group_stats.largest);
+    return finish(bench, "decimate");
   }
 
   if (name == "random") {
