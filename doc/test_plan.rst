@@ -180,6 +180,14 @@ Timebase and launch grid
        its own launch, never those of the launch before it.
      - ``timebase_b_without_a``
      - ``cover_b_without_a`` (mth_timebase)
+   * - Period fields of every record: p mod M and PERIOD_END in each B, 0 in
+       each A, M of the bank in the clock after the pair boundary. M of 7,
+       256, 3 and 1 committed at boundaries on a grid that skips four points
+       in five, up to pair 3,400, then a resync to a grid that launches
+       every point, and a launch delay of more than two grid periods. With
+       M = 1 in every other ``timebase_*`` case.
+     - ``timebase_period``, and every other ``timebase_*`` case
+     - (checked at every launch)
 
 Registers and commit
 --------------------

@@ -91,6 +91,8 @@ struct Record {
   uint32_t held_delay, held_freq;
   bool unlocked;
   bool laser_apply;
+  uint32_t period_index;
+  bool period_end;
   bool pps_failed, ref_failed;
   Cfg cfg;
 };
@@ -200,6 +202,7 @@ class Model {
       next_index = 0;
       launches.clear();
       first = true;
+      periods.clear();
     }
     if (grid_on && now == next_point) {
       point = true;
@@ -207,6 +210,7 @@ class Model {
       next_index++;
       next_point = now + (period == 0 ? (1ull << 32) : period);
       boundary = (point_index % 2) == 0;
+      if (boundary) period_pending.push_back({now, point_index / 2});
       if (!cancel) decisions.push_back({now, point_index, first});
       first = false;
     }
@@ -214,6 +218,19 @@ class Model {
       grid_on = false;
       // points two clocks back are still in the decision pipeline
       while (!decisions.empty() && decisions.back().clock + 2 >= now) decisions.pop_back();
+    }
+
+    // the period of a pair is p mod M, M of the bank in the clock after its boundary
+    while (!period_pending.empty() && period_pending.front().first + 1 == now) {
+      uint64_t pair = period_pending.front().second;
+      uint64_t pairs = in.cfg.at("decimate_pairs");
+      period_pending.pop_front();
+      if (pairs == 0) {
+        check(false, "model: DECIMATE_PAIRS of 0 at the boundary of pair %llu", (unsigned long long)pair);
+        pairs = 1;
+      }
+      periods[uint32_t(pair)] = {uint32_t(pair % pairs), pair % pairs == pairs - 1};
+      periods_formed++;
     }
 
     // decisions fall two clocks after their point, with the bank of the clock after it
@@ -266,6 +283,16 @@ class Model {
       record.cfg = before.cfg;
       record.pps_failed = pps_failed;
       record.ref_failed = ref_failed;
+      record.period_index = 0;
+      record.period_end = false;
+      if (record.code_b) {
+        auto found = periods.find(record.pair);
+        check(found != periods.end(), "model: B of pair %u without its boundary", record.pair);
+        if (found != periods.end()) {
+          record.period_index = found->second.first;
+          record.period_end = found->second.second;
+        }
+      }
       // a B keeps the values of its A only when the launch before it was that A
       with_a = record.code_b && previous_a && previous_pair == record.pair;
       if (!with_a) {
@@ -326,6 +353,7 @@ class Model {
   uint32_t time_ticks = 0, time_seconds = 0;
   Record record{};
   uint64_t shot_count = 0;
+  uint64_t periods_formed = 0;
 
  private:
   struct Decision {
@@ -352,6 +380,8 @@ class Model {
   uint64_t period = 0, delay = 0, next_point = 0, next_index = 0;
   std::deque<Decision> decisions;
   std::deque<PendingLaunch> launches;
+  std::deque<std::pair<uint64_t, uint64_t>> period_pending;
+  std::map<uint32_t, std::pair<uint32_t, bool>> periods;
   bool have_last_point = false, have_launch = false;
   uint64_t last_point = 0, last_launch_clock = 0;
   bool code_on = false, code_b = false;
@@ -374,6 +404,8 @@ class Bench {
     in.cfg.at("round_trip") = 64;
     in.cfg.at("guard") = 16;
     in.cfg.at("laser_average") = 6;
+    in.cfg.at("decimate_pairs") = 1;
+    in.cfg.at("decimate_bins") = 1;
   }
 
   ~Bench() { top->final(); }
@@ -470,6 +502,10 @@ class Bench {
   // A launches by bank enable, lock and settled average in the clock before the launch
   uint64_t held_kinds[2][2][2] = {};
   uint64_t b_copies = 0, b_copies_across = 0, b_alone = 0, applied = 0;
+  // B records by the M of their bank: count, period ends and largest index
+  std::map<uint32_t, uint64_t> period_bs, period_ends;
+  std::map<uint32_t, uint32_t> period_top;
+  uint32_t largest_b_pair = 0;
   // the latest launch: its record and the inputs of the clock before it
   Record last_record{};
   Inputs last_before;
@@ -570,6 +606,13 @@ class Bench {
       b_alone++;
     }
     if (model.record.laser_apply) applied++;
+    if (model.record.code_b) {
+      uint32_t pairs = (uint32_t)model.record.cfg.at("decimate_pairs");
+      period_bs[pairs]++;
+      period_ends[pairs] += model.record.period_end;
+      if (model.record.period_index > period_top[pairs]) period_top[pairs] = model.record.period_index;
+      if (model.record.pair > largest_b_pair) largest_b_pair = model.record.pair;
+    }
     last_record = model.record;
     last_before = before;
     last_with_a = model.with_a;
@@ -594,6 +637,8 @@ class Bench {
     got.held_freq = (uint32_t)take(24);
     got.unlocked = take(1);
     got.laser_apply = take(1);
+    got.period_index = (uint32_t)take(8);
+    got.period_end = take(1);
     got.cfg = Cfg::unpack(shot, 0);
     const Record &want = model.record;
     check(got.shot == want.shot, "record shot %u, expected %u", got.shot, want.shot);
@@ -612,6 +657,9 @@ class Bench {
     check(got.pps_failed == want.pps_failed && got.ref_failed == want.ref_failed,
           "record failed checks %d %d, expected %d %d", got.pps_failed, got.ref_failed,
           want.pps_failed, want.ref_failed);
+    check(got.period_index == want.period_index && got.period_end == want.period_end,
+          "record of %s pair %u: period index %u end %d, expected %u %d", want.code_b ? "B" : "A", want.pair,
+          got.period_index, got.period_end, want.period_index, want.period_end);
     check(got.cfg == want.cfg, "record bank differs from the bank at the launch");
   }
 };
@@ -1104,6 +1152,86 @@ void test_b_without_a(Bench &bench) {
         (unsigned long long)(paired - paired_before));
 }
 
+// period fields of the B records: M of 7, 256, 3 and 1 committed at pair
+// boundaries while pair numbers run into the thousands on a short grid that
+// launches every fifth point, then a resync to a grid that launches every
+// point, M changed at a boundary again, and a launch delay of two grid
+// periods, so that a later boundary starts its remainder before the B launch
+void test_period(Bench &bench) {
+  bench.reset(3);
+  bench.in.cfg.at("round_trip") = 0;
+  bench.in.cfg.at("guard") = 0;
+  bench.in.cfg.at("code_log2") = 6;
+  bench.in.cfg.at("decimate_pairs") = 7;
+  bench.in.period = 110;
+  bench.in.offset = 40;
+  bench.in.launch_delay = 8;
+  bench.run(20);
+  bench.in.enable = true;
+
+  // M changes as a commit applies it, in the clock after o_pair_boundary
+  auto run_to_pair = [&](uint32_t pair, int pairs_next) {
+    uint32_t seen = 0;
+    while (true) {
+      bench.pps_and_tick();
+      bool boundary = bench.top->o_pair_boundary;
+      bench.clock();
+      if (!boundary) continue;
+      if (++seen > pair + 1) break;
+    }
+    if (pairs_next > 0) bench.in.cfg.at("decimate_pairs") = (uint64_t)pairs_next;
+  };
+  // the first origin comes at the next PPS, so count from there
+  while (!bench.top->o_running) {
+    bench.pps_and_tick();
+    bench.clock();
+  }
+  run_to_pair(900, 256);
+  run_to_pair(1800, 3);
+  run_to_pair(400, 1);
+  run_to_pair(300, 256);
+  uint32_t fast_top = bench.largest_b_pair;
+  note("short grid: B records up to pair %u", fast_top);
+
+  // every point launched, so every B has its A
+  bench.in.period = 600;
+  bench.in.resync = true;
+  bench.run(CLOCKS_PER_SECOND / 2);
+  while (!bench.top->o_running) {
+    bench.pps_and_tick();
+    bench.clock();
+  }
+  run_to_pair(300, 7);
+  run_to_pair(60, 0);
+
+  // launch delay of two periods and more: a launch every third point
+  bench.in.launch_delay = 1300;
+  bench.in.cfg.at("decimate_pairs") = 3;
+  bench.in.resync = true;
+  bench.run(CLOCKS_PER_SECOND / 2);
+  while (!bench.top->o_running) {
+    bench.pps_and_tick();
+    bench.clock();
+  }
+  run_to_pair(150, 0);
+
+  for (auto &entry : bench.period_bs) {
+    note("M = %u: %llu B records, %llu with PERIOD_END, largest index %u", entry.first,
+         (unsigned long long)entry.second, (unsigned long long)bench.period_ends[entry.first],
+         bench.period_top[entry.first]);
+  }
+  for (uint32_t pairs : {1u, 3u, 7u, 256u}) {
+    check(bench.period_bs[pairs] > 20, "M = %u: only %llu B records", pairs,
+          (unsigned long long)bench.period_bs[pairs]);
+    check(bench.period_ends[pairs] > 0, "M = %u: no B record with PERIOD_END", pairs);
+    check(bench.period_top[pairs] == pairs - 1, "M = %u: largest period index %u", pairs,
+          bench.period_top[pairs]);
+  }
+  check(fast_top > 3000, "largest pair number %u on the short grid", fast_top);
+  check(bench.b_copies > 100 && bench.b_alone > 100, "%llu B records with their A and %llu without",
+        (unsigned long long)bench.b_copies, (unsigned long long)bench.b_alone);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1118,7 +1246,7 @@ int main(int argc, char **argv) {
       {"grid", test_grid},     {"pps", test_pps},       {"ref", test_ref},
       {"skip", test_skip},     {"resync", test_resync}, {"reset", test_reset},
       {"held_average", test_held_average}, {"apply_clock", test_apply_clock},
-      {"b_without_a", test_b_without_a}};
+      {"b_without_a", test_b_without_a}, {"period", test_period}};
   run_test(tests, test, bench);
   note("%llu launches, %llu boundaries, %llu skips, %llu lost-lock, %llu ref faults",
        (unsigned long long)bench.launches, (unsigned long long)bench.boundaries,
