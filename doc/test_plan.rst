@@ -437,6 +437,16 @@ Sensing path
      - ``cover_drop_b_without_a``, ``cover_b_with_nothing_held``,
        ``cover_b_after_epoch_change``, ``cover_drop_a_without_b``,
        ``cover_drop_unlocked``, ``cover_several_causes`` (mth_pair_rules)
+   * - Temporal decimation in the pairing rules: a header only for a kept
+       pair whose B record ends its period, every kept pair streaming its
+       bins (D) or sums and walk (S) with PERIOD_END as ``emit`` in the
+       context, flag bit 6 with M above 1, flags 0, 1, 2 and 5 ORed over
+       the kept pairs of the span, the span length with emitting pairs
+       discarded, skipped and reached by a B alone, restarted by an A of
+       pair 0 in mid-span and saturating at 4,095, and the D output count
+       with K of 2, 4, 8 and 16, then M = 1.
+     - ``pair_decimate``, ``pair_s_decimate``
+     - (checked header by header)
    * - S bitmap lookup and marks: a word request at every eighth window bin
        of an enabled fiber only, each sum with its fiber, reflector index and
        latency against the model, the A store written with a partly filled

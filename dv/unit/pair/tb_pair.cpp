@@ -40,6 +40,7 @@ constexpr int BITMAP_WORDS = 128;
 constexpr int TABLE_READ_LATENCY = 3;
 constexpr int CORR_BITS = 25;
 constexpr uint64_t WATCHDOG_CYCLES = 20'000'000;
+constexpr int HEADER_FLAGS_LSB = 220;
 
 enum Event { EV_MISSING = 4, EV_CLIPPED = 5, EV_JUMP = 6, EV_UNLOCKED = 7, EV_B_WITHOUT_A = 8,
              EV_A_WITHOUT_B = 9 };
@@ -75,6 +76,8 @@ struct Config {
   bool accumulate = false;
   bool highpass = false;
   uint8_t highpass_shift = 0;
+  uint16_t decimate_pairs = 1;
+  uint8_t decimate_bins = 1;
 };
 
 struct Burst {
@@ -99,6 +102,8 @@ struct Shot {
   bool unlocked = false;
   bool pps_failed = false;
   bool ref_failed = false;
+  uint8_t period_index = 0;
+  bool period_end = false;
   Config cfg;
   Burst burst;
   int lags = 0;
@@ -119,6 +124,8 @@ void pack_shot(const Shot &shot, Packer &packer) {
   packer.add(24, shot.held_freq & 0xffffff);
   packer.add(1, shot.unlocked);
   packer.add(1, 0);
+  packer.add(8, shot.period_index);
+  packer.add(1, shot.period_end);
   const Config &cfg = shot.cfg;
   packer.add(8, cfg.epoch);
   packer.add(8, cfg.layout);
@@ -150,6 +157,8 @@ void pack_shot(const Shot &shot, Packer &packer) {
   packer.add(12, 1024);
   packer.add(12, 64);
   packer.add(4, 6);
+  packer.add(9, cfg.decimate_pairs);
+  packer.add(5, cfg.decimate_bins);
 }
 
 void pack_burst(const Burst &burst, Packer &packer) {
@@ -267,6 +276,10 @@ struct ExpectedFrame {
   Config cfg;
   std::vector<ExpectedBin> bins;
   int marks[8] = {};
+  // a closing pair gives a header; the others only stream their bins
+  bool header = true;
+  bool emit = true;
+  uint16_t span_pairs = 0;
 };
 
 struct Checks {
@@ -300,11 +313,18 @@ struct PairModel {
   uint8_t layout = 0;
   uint64_t counts[16] = {};
   std::deque<ExpectedFrame> frames;
+  // span of the next closing pair: its first pair number and the flags of
+  // its kept pairs that did not close
+  uint32_t span_start = 0;
+  uint16_t span_flags = 0;
+  uint64_t closing = 0, not_closing = 0, flags_from_span = 0, span_saturated = 0, origins = 0;
 
   void reset() {
     burst_seen = false;
     held = false;
     layout_seen = false;
+    span_start = 0;
+    span_flags = 0;
   }
 
   void on_burst(const Burst &value) {
@@ -336,6 +356,12 @@ struct PairModel {
     own.clipped = own_burst && burst.clipped;
     own.jump = own_burst && burst.jump;
     if (!shot.code_b) {
+      // only an origin launches the A of pair 0
+      if (shot.pair == 0) {
+        span_start = 0;
+        span_flags = 0;
+        origins++;
+      }
       if (held) count(first_cause(held_checks, held_unlocked, true, EV_A_WITHOUT_B));
       held = true;
       held_next = shot.shot + 1;
@@ -379,7 +405,9 @@ struct PairModel {
     int fibers = (shot.cfg.fibers & 1) + ((shot.cfg.fibers >> 1) & 1);
     frame.flags = (initial ? 1 : 0) | (shot.pps_failed ? 2 : 0) | (shot.ref_failed ? 4 : 0) |
                   (shot.cfg.accumulate ? 8 : 0) | (shot.cfg.highpass ? 16 : 0);
-    frame.outputs = uint16_t(fibers * uint16_t(shot.cfg.bins - shot.cfg.gauge));
+    int group_log2 = 0;
+    while ((1 << (group_log2 + 1)) <= shot.cfg.decimate_bins) group_log2++;
+    frame.outputs = uint16_t(fibers * ((shot.cfg.bins - shot.cfg.gauge) >> group_log2));
     if (VARIANT_S) {
       int outputs = 0;
       for (int fiber = 0; fiber < FIBERS; fiber++) {
@@ -388,6 +416,7 @@ struct PairModel {
       frame.outputs = uint16_t(outputs);
       if (held_reflectors.overflow) frame.flags |= 32;
     }
+    close_span(shot, frame);
     frame.time = held_time;
     frame.epoch = shot.cfg.epoch;
     frame.layout = shot.cfg.layout;
@@ -412,6 +441,29 @@ struct PairModel {
       frame.bins.push_back(bin);
     }
     frames.push_back(frame);
+  }
+
+  // a kept pair closes its span when its B record ends the period
+  void close_span(const Shot &shot, ExpectedFrame &frame) {
+    constexpr uint16_t SPAN_FLAGS = 1 | 2 | 4 | 32;
+    frame.emit = shot.period_end;
+    frame.header = shot.period_end;
+    uint32_t length = shot.pair + 1 - span_start;
+    frame.span_pairs = uint16_t(std::min<uint32_t>(length, 4095));
+    if (shot.cfg.decimate_pairs > 1) frame.flags |= 64;
+    if (!frame.header) {
+      span_flags |= frame.flags & SPAN_FLAGS;
+      not_closing++;
+      return;
+    }
+    if (shot.cfg.decimate_pairs > 1) {
+      if (span_flags & ~frame.flags) flags_from_span++;
+      frame.flags |= span_flags;
+    }
+    span_saturated += length >= 4095;
+    span_start = shot.pair + 1;
+    span_flags = 0;
+    closing++;
   }
 
   // each B reflector is summed with the A reflector of the same fiber and index
@@ -474,6 +526,7 @@ struct Bench {
   size_t sum_run = 0;
   size_t longest_run = 0;
   size_t flagged_headers = 0;
+  size_t headers_seen = 0;
 
   explicit Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -514,12 +567,21 @@ struct Bench {
       check(!model.frames.empty(), "header without an expected frame");
       header_pending = true;
       header_cycle = cycle;
-      if (!model.frames.empty()) check_header(model.frames.front());
+      if (!model.frames.empty()) {
+        check(model.frames.front().header, "header of pair %u, which does not close its span",
+              model.frames.front().pair);
+        check_header(model.frames.front());
+      }
     }
     if (top->o_valid) {
       if (top->o_first) {
         check(!in_frame, "first inside a frame");
-        check(header_pending && header_cycle < cycle, "first bin without an earlier header");
+        bool header = !model.frames.empty() && model.frames.front().header;
+        if (header) {
+          check(header_pending && header_cycle < cycle, "first bin without an earlier header");
+        } else {
+          check(!header_pending, "first bin of a pair that does not close, after a header");
+        }
         header_pending = false;
         in_frame = true;
         bins_checked = 0;
@@ -619,13 +681,22 @@ struct Bench {
       if (model.frames.empty()) {
         check(false, "header without an expected frame");
       } else {
+        check(model.frames.front().header, "header of pair %u, which does not close its span",
+              model.frames.front().pair);
         pending.push_back(model.frames.front());
         model.frames.pop_front();
         check_header(pending.back());
-        flagged_headers += get_bits(top->o_header, 213, 1);
+        flagged_headers += get_bits(top->o_header, HEADER_FLAGS_LSB + 5, 1);
         in_frame = true;
         bins_checked = 0;
       }
+    }
+    // a kept pair that does not close streams its sums and walk without a header
+    if ((top->o_valid || top->o_walk) && !in_frame && !model.frames.empty() && !model.frames.front().header) {
+      pending.push_back(model.frames.front());
+      model.frames.pop_front();
+      in_frame = true;
+      bins_checked = 0;
     }
     if (top->o_valid) {
       ExpectedFrame *open = open_frame("sum");
@@ -675,43 +746,50 @@ struct Bench {
   }
 
   void check_header(const ExpectedFrame &frame) {
+    headers_seen++;
     check(code_b_driven && top->o_header_shot == shot_driven,
           "header shot %u, the shot started is %u (%s)", uint32_t(top->o_header_shot), shot_driven,
           code_b_driven ? "B" : "A");
     check(frame.b_shot == shot_driven, "model: header of shot %u, the shot started is %u", frame.b_shot,
           shot_driven);
     const auto &h = top->o_header;
-    // header_t from bit 255 down
-    check(get_bits(h, 224, 32) == frame.pair, "header pair %llu, expected %u",
-          (unsigned long long)get_bits(h, 224, 32), frame.pair);
-    check(get_bits(h, 208, 16) == frame.flags, "header flags %llx, expected %x",
-          (unsigned long long)get_bits(h, 208, 16), frame.flags);
-    check(get_bits(h, 192, 16) == frame.outputs, "header outputs %llu, expected %u",
-          (unsigned long long)get_bits(h, 192, 16), frame.outputs);
-    check(get_bits(h, 160, 32) == (frame.time >> 32) && get_bits(h, 128, 32) == (frame.time & 0xffffffffu),
+    // header_t from bit 267 down
+    check(get_bits(h, 236, 32) == frame.pair, "header pair %llu, expected %u",
+          (unsigned long long)get_bits(h, 236, 32), frame.pair);
+    check(get_bits(h, HEADER_FLAGS_LSB, 16) == frame.flags, "pair %u: header flags %llx, expected %x", frame.pair,
+          (unsigned long long)get_bits(h, HEADER_FLAGS_LSB, 16), frame.flags);
+    check(get_bits(h, 204, 16) == frame.outputs, "header outputs %llu, expected %u",
+          (unsigned long long)get_bits(h, 204, 16), frame.outputs);
+    check(get_bits(h, 172, 32) == (frame.time >> 32) && get_bits(h, 140, 32) == (frame.time & 0xffffffffu),
           "header launch time");
-    check(get_bits(h, 120, 8) == frame.epoch && get_bits(h, 112, 8) == frame.layout, "header epochs");
-    check(get_bits(h, 96, 16) == frame.held_delay, "header held delay");
-    check(get_bits(h, 64, 32) == uint32_t(sign_extend(frame.freq & 0xffffff, 24)), "header frequency");
-    check(get_bits(h, 48, 16) == frame.phase_a && get_bits(h, 32, 16) == frame.phase_b,
+    check(get_bits(h, 132, 8) == frame.epoch && get_bits(h, 124, 8) == frame.layout, "header epochs");
+    check(get_bits(h, 108, 16) == frame.held_delay, "header held delay");
+    check(get_bits(h, 76, 32) == uint32_t(sign_extend(frame.freq & 0xffffff, 24)), "header frequency");
+    check(get_bits(h, 60, 16) == frame.phase_a && get_bits(h, 44, 16) == frame.phase_b,
           "header launch phases");
-    check(get_bits(h, 16, 16) == uint16_t(frame.phasor_re) &&
-              get_bits(h, 0, 16) == uint16_t(frame.phasor_im),
+    check(get_bits(h, 28, 16) == uint16_t(frame.phasor_re) &&
+              get_bits(h, 12, 16) == uint16_t(frame.phasor_im),
           "header phasor");
+    check(get_bits(h, 0, 12) == frame.span_pairs, "pair %u: span of %llu pairs, expected %u", frame.pair,
+          (unsigned long long)get_bits(h, 0, 12), frame.span_pairs);
   }
 
   void check_ctx(const ExpectedFrame &frame) {
     const auto &c = top->o_ctx;
-    // frame_ctx_t, 99 bits
-    check(get_bits(c, 67, 32) == frame.b_shot, "ctx shot");
-    check(get_bits(c, 59, 8) == frame.cfg.epoch && get_bits(c, 51, 8) == frame.cfg.layout, "ctx epochs");
-    check(get_bits(c, 35, 16) == frame.cfg.bins, "ctx bins");
-    check(get_bits(c, 30, 5) == frame.cfg.gauge, "ctx gauge");
-    check(get_bits(c, 22, 8) == (frame.cfg.fibers & (VARIANT_S ? 0xffu : 3u)), "ctx fibers");
-    check(get_bits(c, 6, 16) == frame.cfg.fade, "ctx fade");
-    check(get_bits(c, 5, 1) == frame.cfg.accumulate && get_bits(c, 4, 1) == frame.cfg.highpass &&
-              get_bits(c, 0, 4) == frame.cfg.highpass_shift,
+    // frame_ctx_t, 106 bits
+    check(get_bits(c, 74, 32) == frame.b_shot, "ctx shot");
+    check(get_bits(c, 66, 8) == frame.cfg.epoch && get_bits(c, 58, 8) == frame.cfg.layout, "ctx epochs");
+    check(get_bits(c, 42, 16) == frame.cfg.bins, "ctx bins");
+    check(get_bits(c, 37, 5) == frame.cfg.gauge, "ctx gauge");
+    check(get_bits(c, 29, 8) == (frame.cfg.fibers & (VARIANT_S ? 0xffu : 3u)), "ctx fibers");
+    check(get_bits(c, 13, 16) == frame.cfg.fade, "ctx fade");
+    check(get_bits(c, 12, 1) == frame.cfg.accumulate && get_bits(c, 11, 1) == frame.cfg.highpass &&
+              get_bits(c, 7, 4) == frame.cfg.highpass_shift,
           "ctx unwrap fields");
+    check(get_bits(c, 6, 1) == frame.emit, "pair %u: ctx emit %d, expected %d", frame.pair,
+          int(get_bits(c, 6, 1)), int(frame.emit));
+    check(get_bits(c, 5, 1) == (frame.cfg.decimate_pairs > 1) && get_bits(c, 0, 5) == frame.cfg.decimate_bins,
+          "pair %u: ctx decimation fields", frame.pair);
   }
 
   void idle(int clocks) {
@@ -839,6 +917,10 @@ struct Sequence {
     shot.code_b = code_b;
     shot.pair = next_pair;
     if (code_b) next_pair++;
+    // the period fields ride in the B record only
+    uint32_t pairs = std::max<uint32_t>(1, cfg.decimate_pairs);
+    shot.period_index = code_b ? uint8_t(shot.pair % pairs) : 0;
+    shot.period_end = code_b && shot.pair % pairs == pairs - 1;
     shot.time = time;
     time += 7777;
     shot.held_delay = 321;
@@ -1338,6 +1420,116 @@ int case_overflow(Bench &bench, Sequence &sequence) {
   return finish(bench, "overflow");
 }
 
+// temporal decimation in the rules: a header only for a kept pair whose B ends
+// its period, flags ORed over the kept pairs of the span, the span length with
+// its restart at an A of pair 0 and its saturation, and the output count with K
+int case_decimate(Bench &bench, Sequence &sequence) {
+  if (MAX_BINS < 40) {
+    check(false, "the decimate case needs MAX_BINS of 40 or more, not %d", MAX_BINS);
+    return finish(bench, "decimate");
+  }
+  size_t kept = 0;
+  int discarded_closing = 0, skipped_closing = 0, alone_closing = 0;
+  auto pair = [&](bool discard) {
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    if (discard) b.burst.missing = true;
+    bench.run_shot(a);
+    bench.run_shot(b);
+    kept += !discard;
+    return b.period_end;
+  };
+  auto commit = [&](uint16_t pairs, uint8_t bins, int gauge, uint8_t fibers) {
+    sequence.cfg.epoch++;
+    sequence.cfg.layout++;
+    sequence.cfg.decimate_pairs = pairs;
+    // S takes K of 1 only
+    sequence.cfg.decimate_bins = VARIANT_S ? 1 : bins;
+    sequence.cfg.gauge = uint8_t(gauge);
+    sequence.cfg.fibers = VARIANT_S ? 0xff : fibers;
+    sequence.cfg.bins = uint16_t(gauge + bins + int(bench.random() % (MAX_BINS - gauge - bins < 24 ? 1 : 24)));
+    if (VARIANT_S) random_tables(bench, sequence.cfg.fibers);
+  };
+  sequence.cfg.offset = 2;
+
+  // M = 4, K = 2: emitting pairs discarded, skipped and reached by a B alone,
+  // so their spans carry into the next period
+  commit(4, 2, 3, 3);
+  int emitting_count = 0;
+  for (int round = 0; round < 48; round++) {
+    uint32_t next = sequence.next_pair;
+    bool emitting = next % 4 == 3;
+    int roll = emitting ? emitting_count++ % 5 : 4;
+    if (emitting && roll == 0) {
+      pair(true);
+      discarded_closing++;
+    } else if (emitting && roll == 1) {
+      sequence.next_pair++;
+      sequence.next_shot += 2;
+      skipped_closing++;
+    } else if (emitting && roll == 2) {
+      sequence.next_shot++;
+      bench.run_shot(sequence.make(true));
+      alone_closing++;
+    } else {
+      pair(bench.random() % 6 == 0);
+    }
+  }
+
+  // an origin in mid-span: the A of pair 0 restarts the span and its flags
+  while (sequence.next_pair % 4 != 1) pair(false);
+  sequence.next_pair = 0;
+  for (int round = 0; round < 12; round++) pair(false);
+
+  // M = 256, K = 16: pair numbers jump by thousands inside a span, which
+  // saturates at 4,095, then a span of the period alone
+  commit(256, 16, 1, 1);
+  sequence.next_pair = 256 + 10;
+  pair(false);
+  sequence.next_pair += 2000;
+  pair(false);
+  sequence.next_pair += 2000;
+  pair(false);
+  while (sequence.next_pair % 256 != 255) sequence.next_pair++;
+  pair(false);
+  sequence.next_pair += 200;
+  pair(false);
+  while (sequence.next_pair % 256 != 254) sequence.next_pair++;
+  pair(false);
+  pair(false);
+
+  // M = 3 with K of 4, 8 and 16 and one fiber or two, a new layout on a pair
+  // that does not close, and M = 1 after it
+  for (int step = 0; step < 9; step++) {
+    const uint8_t groups[] = {4, 8, 16};
+    const uint8_t selections[] = {1, 2, 3};
+    commit(3, groups[step % 3], 1 + int(bench.random() % 16), selections[step / 3]);
+    while (sequence.next_pair % 3 != 0) sequence.next_pair++;
+    for (int round = 0; round < 7; round++) pair(bench.random() % 7 == 0);
+  }
+  commit(1, 1, 2, 3);
+  for (int round = 0; round < 5; round++) pair(false);
+
+  const PairModel &model = bench.model;
+  std::printf("decimate: %zu kept pairs, %llu closing and %llu not, %llu headers with flags from earlier pairs "
+              "of the span, %llu saturated spans, %llu origins, emitting pairs %d discarded, %d skipped and %d "
+              "reached by a B alone\n",
+              kept, (unsigned long long)model.closing, (unsigned long long)model.not_closing,
+              (unsigned long long)model.flags_from_span, (unsigned long long)model.span_saturated,
+              (unsigned long long)model.origins, discarded_closing, skipped_closing, alone_closing);
+  check(bench.frames_seen == kept, "%zu frames, expected %zu", bench.frames_seen, kept);
+  check(bench.headers_seen == model.closing, "%zu headers, expected %llu", bench.headers_seen,
+        (unsigned long long)model.closing);
+  check(model.closing > 20 && model.not_closing > 60, "too few closing or other pairs");
+  check(model.flags_from_span > 3, "flags of earlier pairs in only %llu headers",
+        (unsigned long long)model.flags_from_span);
+  check(model.span_saturated >= 1 && model.origins >= 2, "no saturated span or no origin in mid-span");
+  check(discarded_closing >= 2 && skipped_closing >= 2 && alone_closing >= 2,
+        "emitting pairs without a frame: %d discarded, %d skipped, %d by a B alone", discarded_closing,
+        skipped_closing, alone_closing);
+  return finish(bench, "decimate");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1350,6 +1542,7 @@ int main(int argc, char **argv) {
   if (name == "cancel") return case_cancel(bench, sequence);
   if (name == "random") return case_random(bench, sequence, pairs);
   if (name == "rules") return case_rules(bench, sequence);
+  if (name == "decimate") return case_decimate(bench, sequence);
   if (VARIANT_S && name == "edges") return case_edges(bench, sequence);
   if (VARIANT_S && name == "overflow") return case_overflow(bench, sequence);
   std::printf("unknown case %s\nFAIL\n", name.c_str());
