@@ -1198,6 +1198,17 @@ Frame ring
        reset and after pair numbers restart.
      - ``dma_trailer``, every other ``dma_*`` case
      - ``cover_trailer_waits``, ``cover_trailer_high`` (mth_dma)
+   * - Two trailer words of a decimated frame (flag bit 6) from the
+       verdicts since the previous close: verdicts of other pairs before the
+       header, the frame's own verdict before its header, with it, with a
+       body word or late, frames of one and of two trailer words mixed
+       across the burst boundaries, headers dropped at their start and
+       frames dropped in mid-frame closing their spans, skip sums
+       saturating at 4,095 and counts at 1,023, a ring restart that keeps
+       the sums and a reset that clears them. ``span_pairs`` random in every
+       header of every ``dma_*`` case and absent from its beats.
+     - ``dma_trailer_span``, every other ``dma_*`` case
+     - (checked beat by beat)
 
 Reset
 -----

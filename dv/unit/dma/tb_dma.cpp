@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vmth_dma.h"
+#include "bits.h"
 #include "verilated.h"
 
 namespace {
@@ -21,6 +22,9 @@ constexpr int BURST_BEATS = 32;
 constexpr int BURST_BYTES = 256;
 constexpr int HEADER_BEATS = 4;
 constexpr int TRAILER_BYTES = 4;
+constexpr uint32_t FLAG_TWO_TRAILERS = 1u << 6;
+constexpr uint32_t SKIP_MAX = 4095;
+constexpr uint32_t SPAN_COUNT_MAX = 1023;
 constexpr int EVENTS = 14;
 constexpr uint64_t VERDICT_HOLD = 8;
 constexpr uint32_t RESP_OKAY = 0;
@@ -60,6 +64,35 @@ struct Header {
   uint32_t phase_b = 0;
   uint32_t phasor_re = 0;
   uint32_t phasor_im = 0;
+  uint32_t span_pairs = 0;
+};
+
+// the verdicts of a span as the interface sums them for the two trailer words
+struct SpanSums {
+  bool degraded = false;
+  bool lock_lost = false;
+  uint32_t skipped_a = 0, skipped_b = 0;
+  uint32_t applied_pairs = 0, degraded_pairs = 0;
+  uint32_t verdicts = 0;
+
+  void add(uint32_t verdict) {
+    degraded |= (verdict >> 2) & 1;
+    lock_lost |= (verdict >> 3) & 1;
+    skipped_a = std::min(SKIP_MAX, skipped_a + ((verdict >> 4) & 0xFFF));
+    skipped_b = std::min(SKIP_MAX, skipped_b + ((verdict >> 16) & 0xFFF));
+    applied_pairs = std::min(SPAN_COUNT_MAX, applied_pairs + ((verdict >> 1) & 1));
+    degraded_pairs = std::min(SPAN_COUNT_MAX, degraded_pairs + ((verdict >> 2) & 1));
+    verdicts++;
+  }
+
+  // first word: ENABLED and APPLIED of the frame's own verdict, the rest over the span
+  uint32_t first_word(uint32_t own) const {
+    return (own & 3) | uint32_t(degraded) << 2 | uint32_t(lock_lost) << 3 | skipped_a << 4 | skipped_b << 16;
+  }
+
+  uint32_t second_word(uint32_t pairs) const {
+    return (pairs & 0xFFF) | applied_pairs << 12 | degraded_pairs << 22;
+  }
 };
 
 // a frame is named by the B shot of its pair, which is not in the header
@@ -68,6 +101,11 @@ struct Frame {
   uint32_t shot = 0;
   std::vector<uint32_t> body;
   uint32_t trailer = 0;
+  // the two trailer words of a decimated frame, known once its span closes
+  uint32_t span_first = 0, span_second = 0;
+
+  bool two_trailers() const { return header.flags & FLAG_TWO_TRAILERS; }
+  int trailer_words() const { return two_trailers() ? 2 : 1; }
 
   // beats as the interface page lays them out, padded to whole bursts
   std::vector<uint64_t> beats() const {
@@ -79,7 +117,12 @@ struct Frame {
     out.push_back(uint64_t(header.phase_a) | uint64_t(header.phase_b) << 16 | uint64_t(header.phasor_re) << 32 |
                   uint64_t(header.phasor_im) << 48);
     std::vector<uint32_t> words = body;
-    words.push_back(trailer);
+    if (two_trailers()) {
+      words.push_back(span_first);
+      words.push_back(span_second);
+    } else {
+      words.push_back(trailer);
+    }
     for (size_t word = 0; word < words.size(); word += 2) {
       uint64_t high = word + 1 < words.size() ? words[word + 1] : 0;
       out.push_back(uint64_t(words[word]) | high << 32);
@@ -88,7 +131,9 @@ struct Frame {
     return out;
   }
 
-  int bursts() const { return int((32 + 4 * body.size() + TRAILER_BYTES + BURST_BYTES - 1) / BURST_BYTES); }
+  int bursts() const {
+    return int((32 + 4 * body.size() + TRAILER_BYTES * trailer_words() + BURST_BYTES - 1) / BURST_BYTES);
+  }
 };
 
 struct Burst {
@@ -115,7 +160,8 @@ struct Settings {
   // come, 0 for a verdict no later than the header
   int verdict_late_min = 1;
   int verdict_late_max = 0;
-  // 0 with the header, 1 with a body word, 2 late, -1 any of them
+  // 0 with the header, 1 with a body word, 2 late, 3 some clocks before the
+  // header, -1 any of the first three
   int verdict_mode = -1;
 };
 
@@ -133,6 +179,8 @@ struct Record {
   bool last_sent = false;
   size_t words_sent = 0;
   uint64_t beats_sent = 0;
+  bool closed = false;
+  uint32_t span_verdicts = 0;
 };
 
 class Bench {
@@ -168,6 +216,9 @@ class Bench {
     top_->i_mem_bresp = 0;
     trailer_shot_ = 0;
     trailer_word_ = 0;
+    top_->i_trailer_valid = 0;
+    sums_ = SpanSums();
+    close_waiting_ = -1;
     held_pair_ = 0;
     verdict_pending_ = false;
     verdict_hold_until_ = 0;
@@ -200,9 +251,14 @@ class Bench {
     long verdict_word = -1;
     if (mode == 1) verdict_word = long(random_() % outputs);
     if (mode == 2 && outputs > 0) verdict_word = long(outputs) - 1;
-    if (mode == 0) {
+    if (mode == 0 || mode == 3) {
       while (cycle_now < verdict_hold_until_) step();
       post_verdict(frame, cycle_now);
+    }
+    if (mode == 3) {
+      // the verdict some clocks ahead of its header, as in S
+      while (verdict_pending_) step();
+      idle(1 + int(random_() % 20));
     }
     verdict_modes_[mode]++;
 
@@ -249,6 +305,22 @@ class Bench {
 
   void idle(int cycles) {
     for (int cycle = 0; cycle < cycles; cycle++) step();
+  }
+
+  // verdicts of pairs without a frame of their own, gap clocks apart, with shot
+  // numbers that no header carries
+  void send_verdicts(const std::vector<uint32_t> &words, uint64_t gap) {
+    for (uint32_t word : words) {
+      while (verdict_pending_ || cycle_now < verdict_hold_until_) step();
+      verdict_pending_ = true;
+      verdict_due_ = cycle_now;
+      verdict_shot_ = next_extra_shot_;
+      next_extra_shot_ += 2;
+      verdict_pair_ = 0xFFFFFFFFu;
+      verdict_word_ = word;
+      step();
+      verdict_hold_until_ = cycle_now + gap - 1;
+    }
   }
 
   // until no frame is in flight, so that the next header is in the first clock it can start
@@ -319,6 +391,8 @@ class Bench {
     header.phase_b = uint32_t(random_() & 0xFFFF);
     header.phasor_re = uint32_t(random_() & 0xFFFF);
     header.phasor_im = uint32_t(random_() & 0xFFFF);
+    // only the second trailer word of a decimated frame carries it
+    header.span_pairs = uint32_t(random_() & 0xFFF);
     for (uint32_t word = 0; word < outputs; word++) frame.body.push_back(uint32_t(random_()) | 1u);
     return frame;
   }
@@ -344,11 +418,11 @@ class Bench {
           (unsigned long long)released_, published);
     std::printf("%s: %zu frames, %d published, %d ring full, %d overflow, %d write error, %d resets, "
                 "%llu bursts, %llu beats checked, peak outstanding %d, verdicts with the header %llu, "
-                "with a body word %llu, with the last word or late %llu\n",
+                "with a body word %llu, with the last word or late %llu, before the header %llu\n",
                 name, records_.size(), published, ring_full, overflow, write_error, resets_,
                 (unsigned long long)aw_total_, (unsigned long long)beats_checked_, peak_outstanding_,
                 (unsigned long long)verdict_modes_[0], (unsigned long long)verdict_modes_[1],
-                (unsigned long long)verdict_modes_[2]);
+                (unsigned long long)verdict_modes_[2], (unsigned long long)verdict_modes_[3]);
   }
 
   // a reset drops the frame in flight and the host starts over at C = 0
@@ -379,6 +453,11 @@ class Bench {
   void restart_shots(uint32_t shot) { next_shot_ = shot; }
 
   uint64_t stale_headers() const { return stale_headers_; }
+  uint64_t verdicts() const { return verdicts_; }
+  uint64_t spans_closed() const { return spans_closed_; }
+  uint64_t spans_skip_saturated() const { return spans_skip_saturated_; }
+  uint64_t spans_count_saturated() const { return spans_count_saturated_; }
+  uint64_t spans_several() const { return spans_several_; }
   uint64_t cycles() const { return cycle_now; }
   uint64_t window_w_beats() const { return window_w_beats_; }
   uint64_t window_body_beats() const { return window_body_beats_; }
@@ -406,29 +485,69 @@ class Bench {
     verdict_hold_until_ = std::max(verdict_hold_until_, cycle_now + VERDICT_HOLD);
   }
 
+  // a new verdict is presented for one clock with i_trailer_valid and adds to the
+  // sums of the span; it closes the span of a header that waits for it
   void drive_verdict() {
+    top_->i_trailer_valid = 0;
     if (verdict_pending_ && cycle_now >= verdict_due_) {
       trailer_shot_ = verdict_shot_;
       trailer_word_ = verdict_word_;
       held_pair_ = verdict_pair_;
       verdict_pending_ = false;
       verdict_hold_until_ = cycle_now + VERDICT_HOLD;
+      top_->i_trailer_valid = 1;
+      sums_.add(trailer_word_);
+      verdicts_++;
+      if (close_waiting_ >= 0 && records_[close_waiting_].frame.shot == trailer_shot_) {
+        close_span(size_t(close_waiting_));
+        close_waiting_ = -1;
+      }
     }
     top_->i_trailer_shot = trailer_shot_;
     top_->i_trailer = trailer_word_;
   }
 
+  // a header closes its span once the verdict of its own B is in the sums,
+  // whether its frame is taken or dropped
+  void header_close(size_t index) {
+    check(close_waiting_ < 0, "bench: header of shot %u while the span of shot %u waits for its verdict",
+          records_[index].frame.shot, close_waiting_ >= 0 ? records_[close_waiting_].frame.shot : 0);
+    if (trailer_shot_ == records_[index].frame.shot) {
+      close_span(index);
+    } else {
+      close_waiting_ = int(index);
+    }
+  }
+
+  void close_span(size_t index) {
+    Record &record = records_[index];
+    record.closed = true;
+    record.span_verdicts = sums_.verdicts;
+    record.frame.span_first = sums_.first_word(record.frame.trailer);
+    record.frame.span_second = sums_.second_word(record.frame.header.span_pairs);
+    if (record.frame.two_trailers()) {
+      spans_closed_++;
+      if (sums_.skipped_a == SKIP_MAX || sums_.skipped_b == SKIP_MAX) spans_skip_saturated_++;
+      if (sums_.applied_pairs == SPAN_COUNT_MAX || sums_.degraded_pairs == SPAN_COUNT_MAX) spans_count_saturated_++;
+      if (sums_.verdicts > 1) spans_several_++;
+    }
+    sums_ = SpanSums();
+  }
+
+  // header_t from its most significant field, span_pairs last
   void put_header(const Header &header) {
-    uint32_t words[8];
-    words[0] = header.phasor_im | header.phasor_re << 16;
-    words[1] = header.phase_b | header.phase_a << 16;
-    words[2] = header.freq;
-    words[3] = header.held_delay | header.layout_epoch << 16 | header.epoch << 24;
-    words[4] = header.ticks;
-    words[5] = header.seconds;
-    words[6] = header.outputs | header.flags << 16;
-    words[7] = header.pair;
-    for (int word = 0; word < 8; word++) top_->i_header[word] = words[word];
+    const std::pair<int, uint32_t> fields[] = {
+        {32, header.pair},      {16, header.flags},     {16, header.outputs},     {32, header.seconds},
+        {32, header.ticks},     {8, header.epoch},      {8, header.layout_epoch}, {16, header.held_delay},
+        {32, header.freq},      {16, header.phase_a},   {16, header.phase_b},     {16, header.phasor_re},
+        {16, header.phasor_im}, {12, header.span_pairs}};
+    int lsb = 0;
+    for (const auto &field : fields) lsb += field.first;
+    for (int word = 0; word < (lsb + 31) / 32; word++) top_->i_header[word] = 0;
+    for (const auto &field : fields) {
+      lsb -= field.first;
+      put_bits(top_->i_header, lsb, field.first, field.second);
+    }
   }
 
   uint32_t ring_fill() const {
@@ -457,6 +576,7 @@ class Bench {
 
   void step() {
     drive_verdict();
+    if (top_->i_header_valid && header_index_ >= 0) header_close(size_t(header_index_));
     drive_slave();
     drive_host();
     top_->i_clk = 0;
@@ -601,7 +721,7 @@ class Bench {
     record.fate = Fate::OVERFLOW;
     // the fifo holds 128 beats, so at most 128 + 28 pad beats can be waiting,
     // with the trailer as one more word once the body has ended
-    uint64_t words = record.words_sent + (record.last_sent ? 1 : 0);
+    uint64_t words = record.words_sent + (record.last_sent ? uint64_t(record.frame.trailer_words()) : 0);
     uint64_t written_max = HEADER_BEATS + (words + 1) / 2 + 28;
     check(written_max >= 128 + record.beats_sent, "overflow with %llu beats sent of at most %llu written",
           (unsigned long long)record.beats_sent, (unsigned long long)written_max);
@@ -728,6 +848,11 @@ class Bench {
   uint64_t events_[EVENTS] = {};
   uint32_t trailer_shot_ = 0;
   uint32_t trailer_word_ = 0;
+  SpanSums sums_;
+  int close_waiting_ = -1;
+  uint64_t verdicts_ = 0;
+  uint64_t spans_closed_ = 0, spans_skip_saturated_ = 0, spans_count_saturated_ = 0, spans_several_ = 0;
+  uint32_t next_extra_shot_ = 0x80000001u;
   uint32_t held_pair_ = 0;
   bool verdict_pending_ = false;
   uint64_t verdict_due_ = 0;
@@ -737,7 +862,7 @@ class Bench {
   uint32_t verdict_word_ = 0;
   uint64_t verdict_hold_until_ = 0;
   uint32_t last_trailer_ = 0;
-  uint64_t verdict_modes_[3] = {};
+  uint64_t verdict_modes_[4] = {};
   uint64_t aw_total_ = 0;
   uint64_t beats_checked_ = 0;
   uint64_t released_ = 0;
@@ -1087,6 +1212,147 @@ void test_trailer(Bench &bench) {
               "verdict of their pair number\n", overflows, (unsigned long long)stale);
 }
 
+// a decimated frame: two trailer words, the span of 1 to 4,095 pairs
+Frame span_frame(Bench &bench, uint32_t outputs) {
+  Frame frame = bench.make_frame(outputs);
+  frame.header.flags |= FLAG_TWO_TRAILERS;
+  uint32_t roll = uint32_t(bench.random()() % 4);
+  frame.header.span_pairs = roll == 0 ? 4095 : roll == 1 ? 1 : 1 + uint32_t(bench.random()() % 4095);
+  return frame;
+}
+
+// verdict words of pairs without a frame, every field at random
+std::vector<uint32_t> random_verdicts(Bench &bench, int count) {
+  std::vector<uint32_t> words;
+  for (int index = 0; index < count; index++) {
+    uint32_t skip_a = bench.random()() % 3 ? uint32_t(bench.random()() % 40) : uint32_t(bench.random()() & 0xFFF);
+    uint32_t skip_b = bench.random()() % 3 ? uint32_t(bench.random()() % 40) : uint32_t(bench.random()() & 0xFFF);
+    words.push_back(uint32_t(bench.random()() & 0xF) | skip_a << 4 | skip_b << 16);
+  }
+  return words;
+}
+
+// trailer words of decimated frames from the verdicts since the last close:
+// verdicts of other pairs before the header, the frame's own verdict some
+// clocks before its header, with it, with a body word or late, frames dropped
+// at their start and in mid-frame, skip sums saturating at 4,095 and counts
+// at 1,023, frames of one trailer word among them, a ring restart that leaves
+// the sums alone and a reset that clears them
+void test_trailer_span(Bench &bench) {
+  bench.settings.verdict_late_max = 40;
+  bench.settings.b_delay_max = 10;
+  bench.reset();
+  int published_before = 0;
+
+  // sizes around the burst boundaries with one and with two trailer words,
+  // each verdict order in turn
+  const uint32_t sizes[] = {0, 1, 2, 53, 54, 55, 56, 117, 118, 119};
+  for (int round = 0; round < 4; round++) {
+    for (uint32_t size : sizes) {
+      bench.settings.verdict_mode = round;
+      bench.send_verdicts(random_verdicts(bench, int(bench.random()() % 6)), 8);
+      bench.send_frame(span_frame(bench, size), round % 3);
+      bench.drain(100000);
+    }
+  }
+  check(bench.count(Fate::PUBLISHED) == 40, "boundary frames: %d of 40 published", bench.count(Fate::PUBLISHED));
+
+  // one and two trailer words mixed, every order, back-pressure
+  bench.settings.aw_ready_percent = 60;
+  bench.settings.w_ready_percent = 60;
+  bench.settings.host_delay_max = 400;
+  for (int frame = 0; frame < 80; frame++) {
+    bench.settings.verdict_mode = int(bench.random()() % 4);
+    bench.send_verdicts(random_verdicts(bench, int(bench.random()() % 8)), 2 + bench.random()() % 20);
+    uint32_t outputs = bench.random()() % 3 ? uint32_t(bench.random()() % 300) : 0;
+    bench.send_frame(bench.random()() % 4 ? span_frame(bench, outputs) : bench.make_frame(outputs), 1);
+    bench.idle(int(bench.random()() % 100));
+  }
+  bench.drain(400000);
+
+  // saturation: skip counts of 4,095 in a few verdicts, then 1,100 verdicts
+  // with APPLIED and DEGRADED set
+  bench.settings.aw_ready_percent = 100;
+  bench.settings.w_ready_percent = 100;
+  bench.settings.verdict_mode = 1;
+  bench.send_verdicts({0xFFF0 | 0x0FFF0000u, 0x00010 | 0x00010000u, 0x0FFF0000u}, 8);
+  bench.send_frame(span_frame(bench, 20), 0);
+  bench.drain(100000);
+  bench.send_verdicts(std::vector<uint32_t>(1100, 0x6), 2);
+  bench.send_frame(span_frame(bench, 7), 0);
+  bench.drain(100000);
+  bench.send_verdicts(std::vector<uint32_t>(1030, 0x2), 2);
+  bench.settings.verdict_mode = 3;
+  bench.send_frame(span_frame(bench, 0), 0);
+  bench.drain(100000);
+  check(bench.spans_count_saturated() >= 2 && bench.spans_skip_saturated() >= 1,
+        "%llu spans with a saturated count and %llu with a saturated skip sum",
+        (unsigned long long)bench.spans_count_saturated(), (unsigned long long)bench.spans_skip_saturated());
+
+  // frames dropped at their start: three slots and a slow host, so that
+  // headers meet a full ring and their spans close all the same
+  bench.slots = 3;
+  bench.pages = 1;
+  bench.settings.host_delay_min = 2000;
+  bench.settings.host_delay_max = 5000;
+  bench.settings.b_delay_max = 40;
+  bench.reset();
+  for (int frame = 0; frame < 40; frame++) {
+    bench.settings.verdict_mode = int(bench.random()() % 4);
+    bench.send_verdicts(random_verdicts(bench, int(bench.random()() % 4)), 8);
+    bench.send_frame(span_frame(bench, uint32_t(bench.random()() % 200)), 1);
+    bench.idle(int(bench.random()() % 300));
+  }
+  bench.drain(400000);
+  int refused = bench.count(Fate::RING_FULL);
+  check(refused >= 5, "only %d frames dropped at their start", refused);
+
+  // frames dropped in mid-frame: W stopped during a long body
+  bench.settings.host_delay_min = 10;
+  bench.settings.host_delay_max = 50;
+  bench.settings.b_delay_max = 10;
+  for (int round = 0; round < 3; round++) {
+    bench.settings.verdict_mode = round;
+    bench.send_verdicts(random_verdicts(bench, 3), 8);
+    bench.settings.w_stall_from = bench.cycles() + 50;
+    bench.settings.w_stall_until = bench.cycles() + 3000;
+    bench.send_frame(span_frame(bench, 1500), 0);
+    bench.drain(100000);
+    bench.send_verdicts(random_verdicts(bench, 2), 8);
+    bench.send_frame(span_frame(bench, 30), 0);
+    bench.drain(100000);
+  }
+  check(bench.count(Fate::OVERFLOW) >= 3, "only %d frames dropped in mid-frame", bench.count(Fate::OVERFLOW));
+
+  // ENABLE low and high again between two spans: the verdicts before it count
+  // in the next frame
+  bench.settings.verdict_mode = 1;
+  bench.send_verdicts(random_verdicts(bench, 3), 8);
+  bench.restart_ring();
+  bench.drain(100000);
+  bench.restart_done();
+  bench.send_verdicts(random_verdicts(bench, 2), 8);
+  bench.send_frame(span_frame(bench, 12), 0);
+  bench.drain(100000);
+
+  // a reset clears the sums: verdicts before it are not counted
+  bench.send_verdicts(random_verdicts(bench, 4), 8);
+  bench.reset();
+  bench.restart_shots(0);
+  bench.send_verdicts(random_verdicts(bench, 2), 8);
+  bench.send_frame(span_frame(bench, 5), 0);
+  bench.drain(100000);
+
+  bench.settings.verdict_mode = -1;
+  bench.report("trailer_span");
+  std::printf("trailer_span: %llu verdicts, %llu decimated spans closed, %llu of several verdicts, %d frames "
+              "dropped at their start, %d in mid-frame, %d published\n",
+              (unsigned long long)bench.verdicts(), (unsigned long long)bench.spans_closed(),
+              (unsigned long long)bench.spans_several(), refused, bench.count(Fate::OVERFLOW),
+              bench.count(Fate::PUBLISHED) - published_before);
+  check(bench.spans_several() > 50, "only %llu spans of several verdicts", (unsigned long long)bench.spans_several());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1113,6 +1379,8 @@ int main(int argc, char **argv) {
     test_random(bench);
   } else if (test == "trailer") {
     test_trailer(bench);
+  } else if (test == "trailer_span") {
+    test_trailer_span(bench);
   } else {
     check(false, "unknown test %s", test.c_str());
   }
