@@ -180,6 +180,14 @@ Timebase and launch grid
        its own launch, never those of the launch before it.
      - ``timebase_b_without_a``
      - ``cover_b_without_a`` (mth_timebase)
+   * - Period fields of every record: p mod M and PERIOD_END in each B, 0 in
+       each A, M of the bank in the clock after the pair boundary. M of 7,
+       256, 3 and 1 committed at boundaries on a grid that skips four points
+       in five, up to pair 3,400, then a resync to a grid that launches
+       every point, and a launch delay of more than two grid periods. With
+       M = 1 in every other ``timebase_*`` case.
+     - ``timebase_period``, and every other ``timebase_*`` case
+     - (checked at every launch)
 
 Registers and commit
 --------------------
@@ -446,6 +454,16 @@ Sensing path
      - ``cover_drop_b_without_a``, ``cover_b_with_nothing_held``,
        ``cover_b_after_epoch_change``, ``cover_drop_a_without_b``,
        ``cover_drop_unlocked``, ``cover_several_causes`` (mth_pair_rules)
+   * - Temporal decimation in the pairing rules: a header only for a kept
+       pair whose B record ends its period, every kept pair streaming its
+       bins (D) or sums and walk (S) with PERIOD_END as ``emit`` in the
+       context, flag bit 6 with M above 1, flags 0, 1, 2 and 5 ORed over
+       the kept pairs of the span, the span length with emitting pairs
+       discarded, skipped and reached by a B alone, restarted by an A of
+       pair 0 in mid-span and saturating at 4,095, and the D output count
+       with K of 2, 4, 8 and 16, then M = 1.
+     - ``pair_decimate``, ``pair_s_decimate``
+     - (checked header by header)
    * - S bitmap lookup and marks: a word request at every eighth window bin
        of an enabled fiber only, each sum with its fiber, reflector index and
        latency against the model, the A store written with a partly filled
@@ -472,6 +490,14 @@ Sensing path
    * - Frames back to back from the clock after a shot end, each output with
        its own frame's context and fade level.
      - ``phase_context``
+     - (checked output by output)
+   * - Spatial decimation in D: K = 2, 4, 8 and 16, random gauges, bins
+       and data, both fibers and one, products left over at the end
+       dropped, the running sum aligned with the sum's exponent larger,
+       equal and smaller, full-scale coherent groups that reach 2^34, and a
+       decimated frame right after another. Every phase, magnitude, fade
+       flag, frame flag, context and latency against the model.
+     - ``phase_decimate``
      - (checked output by output)
    * - S reflector store written in every clock, sensors walked fibers
        ascending with no clock lost between fibers, every output, index,
@@ -508,6 +534,16 @@ Sensing path
        ``unwrap_s_rate``
      - ``cover_highpass_accumulate``, ``cover_layout_restart``,
        ``cover_write_back_deferred`` (mth_unwrap)
+   * - Temporal decimation in mth_unwrap: words for emitting frames only,
+       the increment-mode boxcar over the period written and cleared at the
+       emitting frame and checked against the sums of the increments, the
+       high-pass without effect on it, the dither counter counting every
+       frame in accumulate mode, layouts that start at a frame that does not
+       emit, and M = 1 after them. With M = 256, emitting frames missing so
+       that one frame carries three periods (a boxcar above 2^21), and
+       missing frames inside a period.
+     - ``unwrap_boxcar``, ``unwrap_carry``, ``unwrap_s_boxcar``
+     - (checked word by word)
    * - Unwrapped phase tracking an injected strain, without laser phase
        noise and with a 100 Hz laser, datapath phase error against the
        double-precision model, frames word for word against the bit-true
@@ -1199,6 +1235,17 @@ Frame ring
        reset and after pair numbers restart.
      - ``dma_trailer``, every other ``dma_*`` case
      - ``cover_trailer_waits``, ``cover_trailer_high`` (mth_dma)
+   * - Two trailer words of a decimated frame (flag bit 6) from the
+       verdicts since the previous close: verdicts of other pairs before the
+       header, the frame's own verdict before its header, with it, with a
+       body word or late, frames of one and of two trailer words mixed
+       across the burst boundaries, headers dropped at their start and
+       frames dropped in mid-frame closing their spans, skip sums
+       saturating at 4,095 and counts at 1,023, a ring restart that keeps
+       the sums and a reset that clears them. ``span_pairs`` random in every
+       header of every ``dma_*`` case and absent from its beats.
+     - ``dma_trailer_span``, every other ``dma_*`` case
+     - (checked beat by beat)
 
 Reset
 -----
