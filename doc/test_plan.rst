@@ -222,6 +222,22 @@ Registers and commit
    * - Layout epoch when ENABLE rises in the clock of an apply.
      - ``regs_boundary``
      - ``cover_enable_meets_apply`` (mth_regs)
+   * - At the ports, ``DECIMATE_PAIRS`` and ``DECIMATE_BINS`` reset to 1 in
+       both banks with 9 and 5 bits, M of 0, 257 and 511 refused with cause
+       13, K of 0, 3 and 31 and K above ``BINS`` - ``GAUGE`` refused with
+       cause 14, check 8 with the outputs of K of 2, and the layout epoch
+       after commits of M, K, ``ACCUMULATE`` and ``FADE`` with M of 1 and
+       above 1.
+     - ``top_registers``
+     - (checked by the case)
+   * - A commit of ``DECIMATE_BINS`` alone while running (design review
+       E1): a new layout epoch in ``EPOCH`` and in the header, and an
+       initialization frame with every increment 0 and half the outputs.
+       ``FADE`` alone keeps the layout, M and ``ACCUMULATE`` with M of 3
+       and the return to M and K of 1 change it. Every lane bin, phase
+       output, header, body word and trailer against the model.
+     - ``top_decimate_bins_commit``
+     - (checked by the case)
    * - Requests that meet: counter read in the clock of its increment,
        ``IRQ_STATUS`` cleared in the clock of its event, read and write in one
        clock, ``RING_CONSUMER`` written with a publication.
@@ -513,6 +529,14 @@ Sensing path
        ``top_phase_error_bins``, and
        reported by the cases of the row above
      - (measured by the cases)
+   * - Decimated outputs in D: the phase error of the sum of K gauge
+       products against the double-precision model of the same sum, over
+       the outputs whose summed modulus is above a tenth of their fiber's
+       mean, at K of 4 and 16 (2 mrad rms each), and strain tracking at M
+       of 8 in accumulate mode, measured from the pair that initialized.
+       Every frame of both cases is also compared with the bit-true model.
+     - ``top_decimate_accuracy``, ``top_decimate_strain``
+     - (measured by the cases)
    * - An isolated reflector per lane or fiber under exact conditions: a
        sensor that pairs it with an empty marked bin reads a magnitude of
        exactly 0.
@@ -715,6 +739,10 @@ headers.
      - 35 S frames of eight fibers, accumulated phase
      - Both
      - 7 s
+   * - ``top_decimate_accuracy``
+     - 16 D frames at K of 4 and 16 at K of 16
+     - Output magnitude of the sum
+     - 27 s
 
 Laser correction unit
 ---------------------
@@ -1120,6 +1148,25 @@ Frame ring
        ``top_fifo_overflow``, ``top_write_error``, ``top_reset``,
        ``top_s_random``, ``port_frames``
      - (checked by the cases)
+   * - With M above 1, a frame for every kept pair that ends its period
+       and for no other pair, at M of 3 and K of 4 and then at M of 5 and
+       K of 2 in accumulate mode with the high-pass, under random AXI
+       back-pressure and error responses. The host holds its frames until
+       the ring is full, so emitting pairs are dropped and counted once,
+       and a reset falls in the A window of a pair in mid-period with a
+       write and a read in the first clock after it. Every frame the model
+       expects is published or counted once in 10 to 12, and every lane
+       bin, phase output, header, body word and trailer matches the model.
+     - ``top_decimate_mixed``
+     - (checked by the case)
+   * - Both trailer words of decimated frames at M of 256 (design review
+       E6). The emitting pair 255 loses its reference burst, so pair 511
+       closes a span of 512 pairs, and pair 600 is discarded inside a
+       period. ``LASER.ENABLE`` is committed at pair 396 on a dark aux lane,
+       so the span sums carry ENABLED, LOCK_LOST, saturated skip counts and
+       116 DEGRADED verdicts, against the model's span of the verdicts.
+     - ``top_decimate_pairs_256``
+     - (checked by the case)
    * - The ring never overwrites a frame the host has not released.
      - ``dma_ring_full``, ``dma_random``, ``top_ring_full``,
        ``top_s_ring_full``, ``port_ring_full``

@@ -222,6 +222,7 @@ struct Frame {
   std::vector<uint32_t> body;  // one word per output, no padding
   bool body_known = true;      // false when bits [23:0] depend on lost state
   bool emitted = true;         // a kept pair that ends its period
+  bool initialized = false;    // the pair itself initialized the unwrap state
   unsigned span_pairs = 0;     // PAIRS of the second trailer word
   std::vector<uint32_t> trailer;  // filled by the caller, see SpanTrailer
 

@@ -235,6 +235,7 @@ Frame BitModel::unwrap(const std::vector<UnwrapIn> &outputs, unsigned state_size
   unsigned dither = highpass_dither(frame_count_, config.highpass_shift);
   frame.body_known = phase_known_ && (accumulator_known_ || (!config.accumulate && !boxcar));
   frame.emitted = emit;
+  frame.initialized = init;
 
   // an invalid sensor leaves its state alone; its mark count cannot change
   // within a layout epoch, so that state is never read before the next

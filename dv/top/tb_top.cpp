@@ -477,7 +477,7 @@ void test_registers(Env &env) {
   RegReset resets[] = {
       {reg::ID, 0x4D544844, "ID"},
       {reg::CAPS, caps, "CAPS"},
-      {MTH_VERSION, 0x00000102, "VERSION"},
+      {MTH_VERSION, 0x00000103, "VERSION"},
       {reg::LASER_STATUS, 0, "LASER_STATUS"},
       {reg::LASER_FREQ, 0, "LASER_FREQ"},
       {reg::CONTROL, 0, "CONTROL"},
@@ -533,10 +533,16 @@ void test_registers(Env &env) {
   check(average_staging == LASER_AVERAGE_RESET && average_active == LASER_AVERAGE_RESET,
         "reset LASER_AVERAGE staging 0x%08x active 0x%08x, expected %u", average_staging,
         average_active, LASER_AVERAGE_RESET);
+  for (uint32_t offset : {BANK_DECIMATE_PAIRS, BANK_DECIMATE_BINS}) {
+    uint32_t staging = env.read(reg::STAGING + offset);
+    uint32_t active = env.read(reg::ACTIVE + offset);
+    check(staging == 1 && active == 1, "reset bank +0x%02x staging 0x%08x active 0x%08x, "
+          "expected 1", offset, staging, active);
+  }
 
   // unmapped addresses
-  uint32_t unmapped[] = {0x003C, 0x004C, 0x0068, 0x00B8, 0x0140, 0x017C, 0x0184,
-                         0x01FC, 0x0244, 0x027C, 0x0284, 0x02FC, 0x1000, 0xFFFC};
+  uint32_t unmapped[] = {0x003C, 0x004C, 0x0068, 0x00B8, 0x0140, 0x017C, 0x018C,
+                         0x01FC, 0x0244, 0x027C, 0x028C, 0x02FC, 0x1000, 0xFFFC};
   for (uint32_t addr : unmapped) {
     CsrResult result = env.host.read_full(addr);
     check(result.data == 0 && result.resp == AXI_OKAY, "unmapped read 0x%04x = 0x%08x resp %u",
@@ -550,7 +556,8 @@ void test_registers(Env &env) {
                           reg::LOOP_FREQ, reg::LOOP_DELAY, reg::RING_PRODUCER, reg::COUNT,
                           MTH_COUNT(EV_LASER), reg::ACTIVE, reg::EPOCH, reg::LASER_STATUS,
                           reg::LASER_FREQ, reg::ACTIVE + reg::LASER,
-                          reg::ACTIVE + reg::LASER_AVERAGE};
+                          reg::ACTIVE + reg::LASER_AVERAGE, reg::ACTIVE + BANK_DECIMATE_PAIRS,
+                          reg::ACTIVE + BANK_DECIMATE_BINS};
   for (uint32_t addr : read_only) {
     uint32_t before = env.read(addr);
     uint32_t resp = env.write(addr, ~before);
@@ -585,6 +592,12 @@ void test_registers(Env &env) {
   check(env.read(reg::STAGING + reg::LASER_AVERAGE) == 0xF,
         "staging LASER_AVERAGE all ones reads 0x%08x, expected 0xf",
         env.read(reg::STAGING + reg::LASER_AVERAGE));
+  env.stage(BANK_DECIMATE_PAIRS, 0xFFFFFFFF);
+  env.stage(BANK_DECIMATE_BINS, 0xFFFFFFFF);
+  check(env.read(reg::STAGING + BANK_DECIMATE_PAIRS) == 0x1FF &&
+            env.read(reg::STAGING + BANK_DECIMATE_BINS) == 0x1F,
+        "staging DECIMATE_PAIRS and DECIMATE_BINS all ones read 0x%08x and 0x%08x",
+        env.read(reg::STAGING + BANK_DECIMATE_PAIRS), env.read(reg::STAGING + BANK_DECIMATE_BINS));
 
   // launch delay floor
   env.write_ok(reg::GRID_LAUNCH_DELAY, 40);
@@ -633,6 +646,16 @@ void test_registers(Env &env) {
       {reg::LASER, laser_field(false, 14, 4095, 4095), 0},
       {reg::LASER_AVERAGE, 0, 0},
       {reg::LASER_AVERAGE, 15, 0},
+      {BANK_DECIMATE_PAIRS, 0, 13},
+      {BANK_DECIMATE_PAIRS, 257, 13},
+      {BANK_DECIMATE_PAIRS, 511, 13},
+      {BANK_DECIMATE_PAIRS, 256, 0},
+      {BANK_DECIMATE_PAIRS, 2, 0},
+      {BANK_DECIMATE_BINS, 0, 14},
+      {BANK_DECIMATE_BINS, 3, 14},
+      {BANK_DECIMATE_BINS, 31, 14},
+      {BANK_DECIMATE_BINS, 16, 0},
+      {BANK_DECIMATE_BINS, 2, 0},
   };
   for (const Refusal &refusal : refusals) {
     env.stage_bank(good);
@@ -669,10 +692,30 @@ void test_registers(Env &env) {
         "509 bins of gauge 1 on one page not cause 8 (COMMIT 0x%08x)", env.read(reg::COMMIT));
   env.stage(reg::BINS, 508);
   check(env.commit(), "508 bins of gauge 1 on one page refused");
+  // K of 2 halves the outputs: 2 * 255 words fit where 2 * 511 did not
   env.stage(reg::BINS, 512);
+  env.stage(BANK_DECIMATE_BINS, 2);
+  check(env.commit(), "512 bins with K of 2 on one page refused (COMMIT 0x%08x)",
+        env.read(reg::COMMIT));
+  env.stage(BANK_DECIMATE_BINS, 1);
   env.write_ok(reg::RING_SLOT_PAGES, 2);
   check(env.commit(), "512 bins on two pages refused");
   env.write_ok(reg::GRID_PERIOD, 4000);
+  // check 14 counts BINS - GAUGE against K, after check 8
+  env.stage_bank(good);
+  env.stage(reg::BINS, 17);
+  env.stage(reg::GAUGE, 2);
+  env.stage(BANK_DECIMATE_BINS, 16);
+  check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 14,
+        "15 gauge products with K of 16 not cause 14 (COMMIT 0x%08x)", env.read(reg::COMMIT));
+  env.stage(reg::GAUGE, 1);
+  check(env.commit(), "16 gauge products with K of 16 refused (COMMIT 0x%08x)",
+        env.read(reg::COMMIT));
+  env.stage_bank(good);
+  env.stage(BANK_DECIMATE_PAIRS, 0);
+  env.stage(BANK_DECIMATE_BINS, 0);
+  check(!env.commit() && (env.read(reg::COMMIT) >> 8 & 0xFF) == 13,
+        "M and K of 0 not cause 13 (COMMIT 0x%08x)", env.read(reg::COMMIT));
   // first failed check wins
   env.stage_bank(good);
   env.stage(reg::FIBERS, 0);
@@ -698,6 +741,27 @@ void test_registers(Env &env) {
   check((third & 0xFF) == ((next + 1) & 0xFF) && (third >> 8) == (((next >> 8) + 1) & 0xFF),
         "EPOCH after offset change 0x%04x from 0x%04x", third, next);
   check(env.read(reg::ACTIVE + reg::BIN_OFFSET) == 3, "active bank not updated");
+
+  // the layout epoch also moves with M, K, and ACCUMULATE while M is above 1
+  struct LayoutStep {
+    uint32_t offset;
+    uint32_t value;
+    bool layout;
+  };
+  const LayoutStep layout_steps[] = {
+      {reg::UNWRAP, 1, false}, {BANK_DECIMATE_PAIRS, 4, true}, {reg::UNWRAP, 0, true},
+      {reg::FADE, 9, false},   {BANK_DECIMATE_BINS, 8, true},  {BANK_DECIMATE_PAIRS, 1, true},
+      {reg::UNWRAP, 1, false}, {BANK_DECIMATE_BINS, 1, true},
+  };
+  for (const LayoutStep &step : layout_steps) {
+    uint32_t before = env.read(reg::EPOCH);
+    env.stage(step.offset, step.value);
+    check(env.commit(), "bank +0x%02x = %u refused", step.offset, step.value);
+    uint32_t after = env.read(reg::EPOCH);
+    uint32_t expected = ((before + 1) & 0xFF) | ((((before >> 8) + (step.layout ? 1 : 0)) & 0xFF) << 8);
+    check(after == expected, "EPOCH 0x%04x after bank +0x%02x = %u from 0x%04x, expected 0x%04x",
+          after, step.offset, step.value, before, expected);
+  }
 
   // commit while running waits for the pair boundary
   Setup setup;
@@ -3589,13 +3653,14 @@ BoardResult DecimationBoard::compare() {
     config.layout_epoch = epoch.layout;
 
     // the verdict at the end of the B window, unless a reset cut it short
-    bool cut = false;
-    for (uint64_t cycle : releases_) cut = cut || (cycle > pair.b && cycle < pair.b + 2 * env_.grid_period);
-    check(!cut, "pair %u: reset within its B window, no verdict to model", pair.number);
     uint32_t flags = TRAILER_LOCK_LOST;
     if (epoch.bank.laser_enable()) flags |= TRAILER_ENABLED | TRAILER_DEGRADED;
     uint32_t window_a = epoch.bank.bin_offset + epoch.bank.bins + pair.chips_a - 1;
     uint32_t window_b = epoch.bank.bin_offset + epoch.bank.bins + pair.chips_b - 1;
+    uint64_t window_end = pair.b + epoch.bank.mod_delay + 8ull * window_b + 100;
+    bool cut = false;
+    for (uint64_t cycle : releases_) cut = cut || (cycle > pair.b && cycle < window_end);
+    check(!cut, "pair %u: reset within its B window, no verdict to model", pair.number);
     span.verdict(trailer_word(flags, window_a, window_b));
     result.verdicts++;
 
@@ -3604,8 +3669,8 @@ BoardResult DecimationBoard::compare() {
     const BinFrame &seen = bin_frames_[size_t(pair.bins)];
     const DmaFrame *dma = nullptr;
     if (dma_next < dma_frames_.size() && dma_frames_[dma_next].header.pair == pair.number &&
-        dma_frames_[dma_next].cycle > seen.cycle &&
-        dma_frames_[dma_next].cycle < seen.cycle + 2 * env_.grid_period)
+        dma_frames_[dma_next].cycle > pair.b &&
+        dma_frames_[dma_next].cycle < pair.b + 2 * env_.grid_period)
       dma = &dma_frames_[dma_next];
 
     // control values: from the header when there is one
@@ -3667,7 +3732,7 @@ BoardResult DecimationBoard::compare() {
     }
 
     mth::Frame predicted = model.pack(outputs, control, config);
-    result.kept_pairs.push_back({pair.number, pair.a, (predicted.header.flags & mth::FLAG_INIT) != 0});
+    result.kept_pairs.push_back({pair.number, pair.a, predicted.initialized});
     if (predicted.emitted != (dma != nullptr)) {
       check(false, "pair %u: %s at the DMA input, the model %s a frame", pair.number,
             dma ? "a header" : "no header", predicted.emitted ? "expects" : "expects no");
@@ -3844,8 +3909,9 @@ void test_decimate_bins_commit(Env &env) {
     note("%s: first frame pair %u, flags 0x%04x, %u outputs, %u nonzero increments", step.what,
          first->pair, first->flags, first->outputs, nonzero);
     check(init == step.layout, "%s: flag 0 is %d", step.what, int(init));
-    if (step.layout) check(nonzero == 0, "%s: %u nonzero words in an initialization frame",
-                           step.what, nonzero);
+    // with M above 1 the frame holds the pairs after the initializing one
+    if (step.layout && step.bank.decimate_pairs == 1)
+      check(nonzero == 0, "%s: %u nonzero words in an initialization frame", step.what, nonzero);
     check(first->outputs == d_outputs(step.bank), "%s: %u outputs, expected %u", step.what,
           first->outputs, d_outputs(step.bank));
   }
@@ -3961,7 +4027,7 @@ void test_decimate_mixed(Env &env) {
   env.mem.config.aw_ready_percent = env.mem.config.w_ready_percent = 100;
   uint32_t pair = board.pair_at(env.cycle + 4 * PERIOD);
   while (pair % 5 == 0) pair++;
-  env.run_polling_until(board.a_launch(pair) + 100);
+  env.run_polling_until(board.a_launch(pair) + 400);
   note("reset in the A window of pair %u (period index %u of 5)", pair, pair % 5);
   board.keep_counts();
   board.reset_with_access();
