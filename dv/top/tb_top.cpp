@@ -644,8 +644,6 @@ void test_registers(Env &env) {
       {reg::LASER, laser_field(true, 15, 1024, 64), 12},
       {reg::LASER, laser_field(true, 2, 1024, 64), 0},
       {reg::LASER, laser_field(false, 14, 4095, 4095), 0},
-      {reg::LASER_AVERAGE, 0, 0},
-      {reg::LASER_AVERAGE, 15, 0},
       {BANK_DECIMATE_PAIRS, 0, 13},
       {BANK_DECIMATE_PAIRS, 257, 13},
       {BANK_DECIMATE_PAIRS, 511, 13},
@@ -656,6 +654,8 @@ void test_registers(Env &env) {
       {BANK_DECIMATE_BINS, 31, 14},
       {BANK_DECIMATE_BINS, 16, 0},
       {BANK_DECIMATE_BINS, 2, 0},
+      {reg::LASER_AVERAGE, 0, 0},
+      {reg::LASER_AVERAGE, 15, 0},
   };
   for (const Refusal &refusal : refusals) {
     env.stage_bank(good);
