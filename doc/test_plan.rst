@@ -180,6 +180,14 @@ Timebase and launch grid
        its own launch, never those of the launch before it.
      - ``timebase_b_without_a``
      - ``cover_b_without_a`` (mth_timebase)
+   * - Period fields of every record: p mod M and PERIOD_END in each B, 0 in
+       each A, M of the bank in the clock after the pair boundary. M of 7,
+       256, 3 and 1 committed at boundaries on a grid that skips four points
+       in five, up to pair 3,400, then a resync to a grid that launches
+       every point, and a launch delay of more than two grid periods. With
+       M = 1 in every other ``timebase_*`` case.
+     - ``timebase_period``, and every other ``timebase_*`` case
+     - (checked at every launch)
 
 Registers and commit
 --------------------
@@ -194,13 +202,16 @@ Registers and commit
        ignored strobes, the register header.
      - ``regs_access``, ``top_registers``
      - (checked by both cases)
-   * - From the ports alone: ``VERSION`` 0x00000102, every bank word's reset
-       value and reserved bits with ``LASER_AVERAGE`` at staging 0x0180 and
-       active 0x0280, a read-only active bank, a refused commit that copies
-       nothing, and commits of ``LASER_AVERAGE.SHIFT`` 15 and 0. Every
-       unmapped offset of both banks reads 0 and ignores a write of all
-       ones, before and after a commit of a bank without zero words. A write
-       and a read in the first clock after reset, twice.
+   * - From the ports alone: ``VERSION`` 0x00000103, every bank word's reset
+       value and reserved bits with ``LASER_AVERAGE``, ``DECIMATE_PAIRS`` and
+       ``DECIMATE_BINS`` from staging 0x0180 and active 0x0280, a read-only
+       active bank, a refused commit that copies nothing, and commits of
+       ``LASER_AVERAGE.SHIFT`` 15 and 0. The layout epoch follows a change of
+       ``ACCUMULATE`` only while the new M is above 1, and checks 13 and 14
+       refuse with nothing changed. Every unmapped offset of both banks reads
+       0 and ignores a write of all ones, before and after a commit of a bank
+       without zero words. A write and a read in the first clock after
+       reset, three times.
      - ``port_registers``, ``port_s_registers``
      - (checked by both cases)
    * - Refused writes: launch delay floor, ring registers while enabled or
@@ -285,7 +296,7 @@ Registers and commit
      - ``cover_drain_by_shot_done`` (mth_regs)
    * - ``LASER`` bank field with its reset value and reserved bits,
        ``LASER_STATUS`` and ``LASER_FREQ`` read from the tracker in the
-       read clock, ``VERSION`` 1.2, the counter and interrupt bit of event
+       read clock, ``VERSION`` 1.3, the counter and interrupt bit of event
        13, also with another event in the same clock.
      - ``regs_laser``, ``regs_s_laser``, ``regs_access``, ``regs_reset``
      - (checked by the cases)
@@ -296,7 +307,7 @@ Registers and commit
      - ``regs_average``, ``regs_s_average``, ``regs_reset``,
        ``regs_access``, ``top_registers``
      - (checked by the cases)
-   * - The unmapped offsets of both banks (0x40 to 0x7C and 0x84 to 0xFC)
+   * - The unmapped offsets of both banks (0x40 to 0x7C and 0x8C to 0xFC)
        read 0 and take writes with OKAY, also while ``PENDING`` reads 1.
      - ``regs_bank_map``, ``regs_s_bank_map``, ``regs_access``,
        ``top_registers``
@@ -305,6 +316,20 @@ Registers and commit
        bandwidth, check 11 in S only, the first failed check named when
        several fail, and the S table guard with the correction on.
      - ``regs_laser``, ``regs_s_laser``, ``regs_s_commit``
+     - (checked by the cases)
+   * - ``DECIMATE_PAIRS`` and ``DECIMATE_BINS`` with their reset values,
+       masks and active copies. Check 13 at M of 0, 1, 256, 257 and 511, and
+       at a write whose [8:0] is 0. Check 14 at K of 0 to 32, in D at
+       ``BINS`` - ``GAUGE`` of K - 1 and K, and in S for every K above 1.
+       Check 8 with the second trailer word (a bank that fits at M of 1 and
+       fails by 4 bytes at M of 2), with K (a bank that fits only at K of 2
+       or 4) and with a K that check 14 refuses, taken as written. The first
+       failed check named with checks 13 and 14. The layout epoch over M, K
+       and ``ACCUMULATE`` at M of 1 and above. The staging guard while
+       ``PENDING`` reads 1, an apply at a pair boundary, and an access in the
+       first clock after reset.
+     - ``regs_decimate``, ``regs_s_decimate``, ``regs_commit``,
+       ``regs_s_commit``, ``regs_bank_map``, ``regs_access``
      - (checked by the cases)
 
 Reference path and loops
@@ -445,6 +470,16 @@ Sensing path
      - ``cover_drop_b_without_a``, ``cover_b_with_nothing_held``,
        ``cover_b_after_epoch_change``, ``cover_drop_a_without_b``,
        ``cover_drop_unlocked``, ``cover_several_causes`` (mth_pair_rules)
+   * - Temporal decimation in the pairing rules: a header only for a kept
+       pair whose B record ends its period, every kept pair streaming its
+       bins (D) or sums and walk (S) with PERIOD_END as ``emit`` in the
+       context, flag bit 6 with M above 1, flags 0, 1, 2 and 5 ORed over
+       the kept pairs of the span, the span length with emitting pairs
+       discarded, skipped and reached by a B alone, restarted by an A of
+       pair 0 in mid-span and saturating at 4,095, and the D output count
+       with K of 2, 4, 8 and 16, then M = 1.
+     - ``pair_decimate``, ``pair_s_decimate``
+     - (checked header by header)
    * - S bitmap lookup and marks: a word request at every eighth window bin
        of an enabled fiber only, each sum with its fiber, reflector index and
        latency against the model, the A store written with a partly filled
@@ -471,6 +506,14 @@ Sensing path
    * - Frames back to back from the clock after a shot end, each output with
        its own frame's context and fade level.
      - ``phase_context``
+     - (checked output by output)
+   * - Spatial decimation in D: K = 2, 4, 8 and 16, random gauges, bins
+       and data, both fibers and one, products left over at the end
+       dropped, the running sum aligned with the sum's exponent larger,
+       equal and smaller, full-scale coherent groups that reach 2^34, and a
+       decimated frame right after another. Every phase, magnitude, fade
+       flag, frame flag, context and latency against the model.
+     - ``phase_decimate``
      - (checked output by output)
    * - S reflector store written in every clock, sensors walked fibers
        ascending with no clock lost between fibers, every output, index,
@@ -507,6 +550,16 @@ Sensing path
        ``unwrap_s_rate``
      - ``cover_highpass_accumulate``, ``cover_layout_restart``,
        ``cover_write_back_deferred`` (mth_unwrap)
+   * - Temporal decimation in mth_unwrap: words for emitting frames only,
+       the increment-mode boxcar over the period written and cleared at the
+       emitting frame and checked against the sums of the increments, the
+       high-pass without effect on it, the dither counter counting every
+       frame in accumulate mode, layouts that start at a frame that does not
+       emit, and M = 1 after them. With M = 256, emitting frames missing so
+       that one frame carries three periods (a boxcar above 2^21), and
+       missing frames inside a period.
+     - ``unwrap_boxcar``, ``unwrap_carry``, ``unwrap_s_boxcar``
+     - (checked word by word)
    * - Unwrapped phase tracking an injected strain, without laser phase
        noise and with a 100 Hz laser, datapath phase error against the
        double-precision model, frames word for word against the bit-true
@@ -1148,6 +1201,26 @@ Frame ring
        ``top_fifo_overflow``, ``top_write_error``, ``top_reset``,
        ``top_s_random``, ``port_frames``
      - (checked by the cases)
+   * - S output decimation against the bit-true model: M of 4 in increment
+       mode with a discarded closing pair whose period carries into the
+       next frame, a write error and a full ring at closing pairs, and
+       back-pressure, then M of 7 in accumulate mode with the correction on a
+       dark aux lane, committed while running, and a reset in mid-period
+       with an access in the first clock after it. Every frame word, both
+       trailer words, the flags of the span and every counter are checked,
+       and every kept pair goes through the model.
+     - ``top_s_decimate``
+     - (checked by the case)
+   * - A commit of ``DECIMATE_BINS`` above 1 in S is refused with cause 14
+       while running, and the active bank, the epoch and the frames stay as
+       they were.
+     - ``top_s_decimate_bins_refused``
+     - (checked by the case)
+   * - D frames at M of 2 and K of 2 from the ports alone: the closing
+       pairs, the boxcar of every output, both trailer words and the
+       counters, against the bit-true model.
+     - ``port_decimate``
+     - (checked by the case)
    * - With M above 1, a frame for every kept pair that ends its period
        and for no other pair, at M of 3 and K of 4 and then at M of 5 and
        K of 2 in accumulate mode with the high-pass, under random AXI
@@ -1209,6 +1282,17 @@ Frame ring
        reset and after pair numbers restart.
      - ``dma_trailer``, every other ``dma_*`` case
      - ``cover_trailer_waits``, ``cover_trailer_high`` (mth_dma)
+   * - Two trailer words of a decimated frame (flag bit 6) from the
+       verdicts since the previous close: verdicts of other pairs before the
+       header, the frame's own verdict before its header, with it, with a
+       body word or late, frames of one and of two trailer words mixed
+       across the burst boundaries, headers dropped at their start and
+       frames dropped in mid-frame closing their spans, skip sums
+       saturating at 4,095 and counts at 1,023, a ring restart that keeps
+       the sums and a reset that clears them. ``span_pairs`` random in every
+       header of every ``dma_*`` case and absent from its beats.
+     - ``dma_trailer_span``, every other ``dma_*`` case
+     - (checked beat by beat)
 
 Reset
 -----
@@ -1217,8 +1301,8 @@ Each reset is tested alone, in mid-traffic, with an access in the first clock
 after it: ``timebase_reset``, ``regs_reset``, ``regs_s_reset``,
 ``ddc_reset``, ``ddc_ref_reset``, ``ddc_fs4_reset``, ``derot_d_reset``,
 ``derot_s_reset``, ``golay_d_reset``, ``golay_s_reset``, ``laser_reset``,
-``dma_reset``, ``top_reset``, ``top_s_reset``, ``port_registers`` and
-``port_s_registers``. ``phase_s_reset`` resets
+``dma_reset``, ``top_reset``, ``top_s_reset``, ``top_s_decimate``,
+``regs_decimate``, ``port_registers`` and ``port_s_registers``. ``phase_s_reset`` resets
 mth_phase in mid-walk and walks the store again as it was.
 ``port_reset_states`` starts the whole design from 32 random power-up states
 and checks that every control output stays quiet after reset. The reset checks are made by the cases and by the assertions,

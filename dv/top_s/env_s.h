@@ -21,6 +21,12 @@ constexpr uint32_t BITMAP_WORDS = MAX_BINS / 32;
 constexpr uint32_t FLAG_OVER_MARKS = 1u << 5;
 constexpr uint32_t CAUSE_WALK = 10;
 
+// release 1.3: output decimation
+constexpr uint32_t RELEASE_VERSION = 0x00000103;
+constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
+constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
+constexpr uint32_t FLAG_TWO_TRAILERS = 1u << 6;
+
 // S tables on the control slave
 inline uint32_t sensors_addr(int fiber) { return MTH_SENSORS(fiber); }
 inline uint32_t bitmap_addr(int fiber, uint32_t word) { return MTH_BITMAP(fiber, word); }
@@ -76,7 +82,8 @@ class Env : public TopEnv {
       run.slot_addr = burst.addr;
       run.pair = uint32_t(burst.data[0]);
       uint32_t outputs = uint32_t(burst.data[0] >> 32) & 0xFFFF;
-      run.expected = (32 + 4 * outputs + 4 + 255) / 256;
+      uint32_t trailers = (burst.data[0] >> 48) & FLAG_TWO_TRAILERS ? 2 : 1;
+      run.expected = (32 + 4 * outputs + 4 * trailers + 255) / 256;
       run.bursts = 1;
       run.first_cycle = cycle;
       runs_.push_back(run);

@@ -54,6 +54,8 @@ struct Snapshot {
   Tables tables;
   uint32_t laser = aux::LASER_RESET;
   uint32_t average = LASER_AVERAGE_RESET;
+  uint32_t decimate_pairs = 1;
+  uint32_t decimate_bins = 1;
 
   bool enabled(int fiber) const { return bank.fibers >> fiber & 1; }
 
@@ -185,6 +187,8 @@ class Host {
   void program(const Bank &bank) {
     Bank with_laser = bank;
     with_laser.laser = laser;
+    with_laser.decimate_pairs = decimate_pairs;
+    with_laser.decimate_bins = decimate_bins;
     env.stage_bank(with_laser);
     env.stage(BANK_LASER_AVERAGE, average);
     staged = with_laser;
@@ -192,7 +196,10 @@ class Host {
 
   // the epoch the next apply will carry, with the tables as they stand
   void remember(const Bank &bank, uint32_t epoch) {
-    epochs[epoch & 0xFF] = {bank, shadow, laser, average};
+    Bank kept = bank;
+    kept.decimate_pairs = decimate_pairs;
+    kept.decimate_bins = decimate_bins;
+    epochs[epoch & 0xFF] = {kept, shadow, laser, average, decimate_pairs, decimate_bins};
   }
 
   // the snapshot of the active bank
@@ -252,12 +259,14 @@ class Host {
     check_trailer(frame, snapshot);
 
     uint32_t flags = 0;
+    bool decimated = snapshot.decimate_pairs > 1;
     if (snapshot.bank.unwrap & 1) flags |= 1u << 3;
     if (snapshot.bank.unwrap & 2) flags |= 1u << 4;
+    if (decimated) flags |= FLAG_TWO_TRAILERS;
     for (int fiber = 0; fiber < FIBERS; fiber++)
       if (snapshot.over(fiber)) flags |= FLAG_OVER_MARKS;
-    uint32_t mask = 0x38 | (fault_flags_free ? 0 : 0x6);
-    check((frame.flags & ~0x3Fu) == 0, "pair %u: reserved flags 0x%04x", frame.pair, frame.flags);
+    uint32_t mask = 0x78 | (fault_flags_free ? 0 : 0x6);
+    check((frame.flags & ~0x7Fu) == 0, "pair %u: reserved flags 0x%04x", frame.pair, frame.flags);
     check((frame.flags & mask) == flags, "pair %u: flags 0x%04x, expected 0x%02x under mask 0x%02x",
           frame.pair, frame.flags, flags, mask);
 
@@ -293,7 +302,8 @@ class Host {
       } else {
         bool faded = snapshot.bank.fade && (word >> 24 & 1);
         good = faded || (word >> 24 & 1) == 0;
-        if (init) good = good && (word & 0xFFFFFF) == 0;
+        // with M above 1 the span may hold later pairs than the initializing one
+        if (init && !decimated) good = good && (word & 0xFFFFFF) == 0;
         valid_words++;
       }
       if (!good && wrong < 6)
@@ -310,6 +320,7 @@ class Host {
   // The trailer against what the aux lane fixes. Cases of the correction
   // judge the rest themselves.
   void check_trailer(const Frame &frame, const Snapshot &snapshot) {
+    if (snapshot.decimate_pairs > 1) return;
     uint32_t word = frame.trailer;
     LaserField field = LaserField::from(snapshot.laser);
     bool dark = aux_always_skipped(env.aux_largest, aux_min_min);
@@ -376,6 +387,8 @@ class Host {
   bool fault_flags_free = false;
   uint32_t laser = aux::LASER_RESET;  // staged with every bank
   uint32_t average = LASER_AVERAGE_RESET;
+  uint32_t decimate_pairs = 1;  // staged with every bank, like the laser words
+  uint32_t decimate_bins = 1;
   uint32_t shift_min = LaserField::from(aux::LASER_RESET).shift();
   uint32_t aux_min_min = LaserField::from(aux::LASER_RESET).aux_min;
   unsigned trailers_dark = 0, trailers_lit = 0;
