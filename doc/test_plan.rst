@@ -795,7 +795,7 @@ headers.
    * - ``top_decimate_accuracy``
      - 16 D frames at K of 4 and 16 at K of 16
      - Output magnitude of the sum
-     - 27 s
+     - 22 s
 
 Laser correction unit
 ---------------------
