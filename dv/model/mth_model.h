@@ -443,8 +443,12 @@ class BitModel {
   // until the next initialization are then unknown.
   void lose_unwrap_state();
   void reset();
-  // pair numbers restart at an origin, and so does the span
-  void origin() { span_start_ = 0; }
+  // pair numbers restart at an origin, and so does the span with its
+  // flags; the boxcar and the unwrap state carry on
+  void origin() {
+    span_start_ = 0;
+    span_flags_ = 0;
+  }
 
  private:
   struct UnwrapIn {

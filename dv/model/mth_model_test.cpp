@@ -1051,26 +1051,34 @@ void test_boxcar(std::mt19937 &generator) {
   check(accumulate_ok, "accumulate mode emits the accumulator of M of 1, dither over kept pairs");
   check(flags_ok, "flags 0 and 2 ORed over the span, flag 6, PAIRS from the span start");
 
-  // an origin restarts the span at pair 0, and reset clears everything
+  // an origin restarts the span at pair 0 with its flags, and the boxcar
+  // carries; reset clears everything
   BitModel model(Variant::D);
   Config config = Config::reset_value(Variant::D);
   config.decimate_pairs = 4;
   std::vector<PhaseOut> out(2);
   PairControl control;
   control.layout_epoch = 2;
+  control.pair = 4;
+  model.pack(out, control, config);
   control.pair = 5;
+  control.b.ref_failed = true;
+  out[0].phase = 100;
   model.pack(out, control, config);
   model.origin();
   control.pair = 3;
+  control.b.ref_failed = false;
+  out[0].phase = 150;
   Frame after_origin = model.pack(out, control, config);
   control.pair = 6;
   model.pack(out, control, config);
   model.reset();
   control.pair = 7;
   Frame after_reset = model.pack(out, control, config);
-  check(after_origin.span_pairs == 4 && (after_origin.header.flags & FLAG_INIT) &&
-            after_reset.span_pairs == 8 && (after_reset.header.flags & FLAG_INIT),
-        "span starts at pair 0 after an origin and after reset");
+  check(after_origin.span_pairs == 4 && !(after_origin.header.flags & (FLAG_INIT | FLAG_REF_FAULT)) &&
+            (after_origin.body[0] & 0xffffff) == 150 && after_reset.span_pairs == 8 &&
+            (after_reset.header.flags & FLAG_INIT),
+        "span and its flags start at pair 0 after an origin, the boxcar carries, reset clears all");
   std::printf("decimation: boxcar, accumulate, span flags and PAIRS over 40 pairs checked\n");
 }
 
