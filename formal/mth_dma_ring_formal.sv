@@ -19,6 +19,7 @@ module mth_dma_ring_formal
     input logic                                i_first,
     input logic                                i_last,
     input logic     [              WORD_W-1:0] i_word,
+    input logic                                i_trailer_valid,
     input logic     [              SHOT_W-1:0] i_trailer_shot,
     input trailer_t                            i_trailer,
     input logic                                i_mem_awready,
@@ -65,6 +66,10 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n
                    || ((5'(u_dma.outstanding_r) == u_props.aw_open_r + 5'(u_dma.awvalid_r))
                        && (u_dma.outstanding_r <= 4'd8) && (u_props.aw_open_r <= 5'd8)));
+  lemma_f_two :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
+                   || !((u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd2) || (u_dma.intake_r == 3'd5))
+                   || (u_dma.two_trailers_r == u_props.two_r));
   lemma_free :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || (((u_props.fill < 4'(u_props.slots)) || u_props.ring_rewound) && u_props.frame_open_r
@@ -142,7 +147,7 @@ module mth_dma_ring_formal
                        && (u_dma.frame_shot_r == u_props.shot_r)
                        && (u_dma.body_empty_r ? ((u_props.frame_bursts_r == 12'd1) && (u_props.outputs_r == '0))
                            : ((u_props.frame_bursts_r == u_props.frame_bursts(
-      u_props.outputs_r
+      u_props.outputs_r, u_props.two_r
   )) && u_props.in_body_r && (u_props.words_r == '0) && !u_props.verdict_held_r))));
   lemma_f_body :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd2)
@@ -152,7 +157,7 @@ module mth_dma_ring_formal
                        && !u_props.verdict_held_r
                        && (u_props.words_r < u_props.outputs_r) && !u_props.frame_body_done_r
                        && (u_props.frame_bursts_r == u_props.frame_bursts(
-      u_props.outputs_r
+      u_props.outputs_r, u_props.two_r
   ))));
   lemma_f_pad :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd3)
@@ -167,13 +172,19 @@ module mth_dma_ring_formal
                        && u_props.header_seen_r && (u_dma.body_empty_r || u_props.verdict_held_r)
                        && (u_dma.body_empty_r == (u_props.outputs_r == '0))
                        && (u_props.frame_bursts_r == u_props.frame_bursts(
-      u_props.outputs_r
+      u_props.outputs_r, u_props.two_r
   )) && (u_dma.verdict_match_r == u_props.verdict_held_r) &&
       (u_dma.frame_shot_r == u_props.shot_r)));
+  // the second trailer word of an odd body, in a beat of its own; a header
+  // may already follow, so only the frame's own registers are used
+  lemma_f_span :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd6)
+                   || ((beats < needed) && (beats + 24'd32 >= needed) && !dropped
+                       && u_props.frame_body_done_r && !u_dma.word_half_r && u_dma.two_trailers_r));
   lemma_f_rest :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || (u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd2) || (u_dma.intake_r == 3'd3)
-                   || (u_dma.intake_r == 3'd5)
+                   || (u_dma.intake_r == 3'd5) || (u_dma.intake_r == 3'd6)
                    || (((u_dma.intake_r == 3'd0) || (u_dma.intake_r == 3'd4))
                        && (dropped ? (u_dma.write_ptr_r == u_dma.issue_ptr_r)
                                    : ((u_dma.intake_r == 3'd0) && (beats == needed)
@@ -199,7 +210,8 @@ module mth_dma_ring_formal
   logic [31:0] pad_left;
   logic [31:0] work_left;
 
-  assign pad_left = ((u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd3) || (u_dma.intake_r == 3'd5))
+  assign pad_left = ((u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd3) || (u_dma.intake_r == 3'd5)
+                     || (u_dma.intake_r == 3'd6))
                   ? 32'(needed - beats) : '0;
   assign work_left = 7 * pad_left + 6 * 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r))
                    + 161 * 32'(u_dma.awvalid_r) + 5 * 32'(8'(u_dma.grant_ptr_r - u_dma.read_ptr_r))
@@ -231,7 +243,8 @@ module mth_dma_ring_formal
                    || ((level + 32'(u_dma.word_half_r) <= 40) && (unissued_raised <= 34)));
   lemma_p_pad :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
-                   || ((u_dma.intake_r != 3'd3) && (u_dma.intake_r != 3'd5)) || (level + pad_left <= 80));
+                   || ((u_dma.intake_r != 3'd3) && (u_dma.intake_r != 3'd5) && (u_dma.intake_r != 3'd6))
+                   || (level + pad_left <= 80));
   lemma_p_verdict :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
                    || (u_dma.intake_r != 3'd5) || u_props.verdict_held_r);
@@ -260,6 +273,7 @@ module mth_dma_ring_formal
       .i_first(i_first),
       .i_last(i_last),
       .i_word(i_word),
+      .i_trailer_valid(i_trailer_valid),
       .i_trailer_shot(i_trailer_shot),
       .i_trailer(i_trailer),
       .o_mem_awvalid(o_mem_awvalid),

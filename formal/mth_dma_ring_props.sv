@@ -48,7 +48,6 @@ module mth_dma_ring_props
   localparam int COUNT_W = 5;
   localparam int GAP_W = 3;
   localparam int HEADER_GAP = HEADER_BEATS + 1;
-  localparam int TRAILER_WORDS = 1;
   localparam int PROGRESS_W = $clog2(PROGRESS_CLOCKS + 2);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -78,10 +77,10 @@ module mth_dma_ring_props
     return SLOT_W'(index);
   endfunction
 
-  // 256-byte bursts of a frame of 32 + 4 * outputs + 4 bytes
-  function automatic logic [BURSTS_W-1:0] frame_bursts(logic [15:0] outputs);
+  // 256-byte bursts of a frame of 32 + 4 * outputs bytes and one or two trailer words
+  function automatic logic [BURSTS_W-1:0] frame_bursts(logic [15:0] outputs, logic two);
     logic [31:0] bytes;
-    bytes = 32'(HEADER_BEATS * MEM_STRB_W) + ((32'(outputs) + 32'(TRAILER_WORDS)) << 2)
+    bytes = 32'(HEADER_BEATS * MEM_STRB_W) + ((32'(outputs) + 32'(1) + 32'(two)) << 2)
           + 32'(BURST_BYTES - 1);
     return BURSTS_W'(bytes >> BURST_SHIFT);
   endfunction
@@ -186,7 +185,7 @@ module mth_dma_ring_props
     end else if (accept) begin
       frame_seen_r <= 1'b1;
       frame_open_r <= 1'b1;
-      frame_bursts_r <= frame_bursts(i_header.outputs);
+      frame_bursts_r <= frame_bursts(i_header.outputs, i_header.flags[FLAG_TWO_TRAILERS]);
       frame_aw_r <= '0;
       frame_b_r <= '0;
       frame_error_r <= 1'b0;
@@ -237,6 +236,7 @@ module mth_dma_ring_props
   logic              in_body_r;
   logic [      15:0] words_r;
   logic [      15:0] outputs_r;
+  logic              two_r;
   logic [SHOT_W-1:0] shot_r;
   logic [ GAP_W-1:0] gap_r;
   logic              verdict_due;
@@ -249,6 +249,7 @@ module mth_dma_ring_props
       in_body_r <= 1'b0;
       words_r <= '0;
       outputs_r <= '0;
+      two_r <= 1'b0;
       shot_r <= '0;
       gap_r <= '0;
       verdict_held_r <= 1'b0;
@@ -257,6 +258,7 @@ module mth_dma_ring_props
       in_body_r <= (i_header.outputs != '0);
       words_r <= '0;
       outputs_r <= i_header.outputs;
+      two_r <= i_header.flags[FLAG_TWO_TRAILERS];
       shot_r <= i_header_shot;
       gap_r <= GAP_W'(1);
       verdict_held_r <= 1'b0;
@@ -319,7 +321,8 @@ module mth_dma_ring_props
   end
 
   // the commit check of the frame size against the slot
-  assign header_fits = (32'(i_header.outputs) + 32'(HEADER_BEATS * 2 + TRAILER_WORDS))
+  assign header_fits = (32'(i_header.outputs) + 32'(HEADER_BEATS * 2 + 1)
+                       + 32'(i_header.flags[FLAG_TWO_TRAILERS]))
                     <= (32'(i_slot_pages) << (PAGE_SHIFT - 2));
 
   // the verdict of a frame is on the inputs in the clock of its last body
