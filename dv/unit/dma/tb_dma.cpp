@@ -1290,9 +1290,10 @@ void test_trailer_span(Bench &bench) {
         (unsigned long long)bench.spans_count_saturated(), (unsigned long long)bench.spans_skip_saturated());
 
   // frames dropped at their start: three slots and a slow host, so that
-  // headers meet a full ring and their spans close all the same
+  // headers meet a full ring and their spans close all the same. Two pages
+  // per slot hold the long bodies of the mid-frame drops below.
   bench.slots = 3;
-  bench.pages = 1;
+  bench.pages = 2;
   bench.settings.host_delay_min = 2000;
   bench.settings.host_delay_max = 5000;
   bench.settings.b_delay_max = 40;
