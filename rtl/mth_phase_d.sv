@@ -35,6 +35,7 @@ module mth_phase_d
   localparam int MEMBER_W = $clog2(DECIMATE_BINS_MAX);
   localparam int GROUP_W = QUAD_W + MEMBER_W;
   localparam int SCALE_SHIFT = GROUP_W - QUAD_W;
+  localparam logic signed [GROUP_W-1:0] GROUP_LIMIT = GROUP_W'(1) << (GROUP_W - 2);
   localparam int FLAG_W = 6 + FIBER_POS_W;
   localparam int STEP_FLAG_W = 5 + FIBER_POS_W;
   localparam int TAG_W = FLAG_W + ADDR_W;
@@ -558,11 +559,13 @@ module mth_phase_d
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == valid_history_r[LATENCY-1])
   else $error("mth_phase: latency differs from %0d", LATENCY);
 
-  // w stays within 35 bits, so the scaled value fits 32 bits
+  // |w| stays at or below 2^34 (16 products of at most 2^30), so the
+  // scaled value fits 32 bits
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   sum_valid_r |-> (sum_re_r[GROUP_W-1] == sum_re_r[GROUP_W-2])
-                                   && (sum_im_r[GROUP_W-1] == sum_im_r[GROUP_W-2]))
-  else $error("mth_phase: group sum beyond 35 bits");
+                   sum_valid_r |-> ($signed(sum_re_r) <= GROUP_LIMIT) && ($signed(sum_re_r) >= -GROUP_LIMIT)
+                                   && ($signed(sum_im_r) <= GROUP_LIMIT)
+                                   && ($signed(sum_im_r) >= -GROUP_LIMIT))
+  else $error("mth_phase: group sum beyond 2^34");
 
   // the shared align and add path takes one step per clock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pair_step && group_step))

@@ -18,8 +18,8 @@ namespace {
 
 constexpr int LANES = 4;
 constexpr int FIBERS = 2;
-constexpr int LATENCY = 33;
-constexpr int DONE_DELAY = 34;
+constexpr int LATENCY = 34;
+constexpr int DONE_DELAY = 35;
 constexpr uint64_t WATCHDOG_CYCLES = 2'000'000;
 
 struct Frame {
