@@ -435,13 +435,15 @@ ids here. Its E2 to E5 concern event triggers.
      - ``DECIMATE_BINS`` and ``DECIMATE_PAIRS`` are layout fields, and so is
        ``UNWRAP.ACCUMULATE`` while M is above 1, because the accumulator
        field then holds the boxcar.
-     - ``regs_decimate_layout`` (unit), ``top_decimate_bins_commit`` (top)
+     - ``regs_decimate``, ``regs_s_decimate`` (unit),
+       ``top_decimate_bins_commit`` (top)
    * - E6
      - The decimated trailer does not fit one word. At M = 256 the pair
        counts and the skip sums need 44 bits.
-     - Minor
+     - Serious
      - A second trailer word when M is above 1, with the grid pairs of the
        span and the counts of applied and degraded pairs. Commit check 8
        counts both words.
-     - ``dma_trailer_span`` (unit), ``top_decimate_pairs_256``,
-       ``top_s_decimate`` (top)
+     - ``dma_trailer_span``, ``pair_decimate`` (unit),
+       ``top_decimate_pairs_256``, ``top_s_decimate``, ``port_decimate``
+       (top)
