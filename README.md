@@ -1,4 +1,4 @@
-# Methone-DAS 1.2
+# Methone-DAS 1.3
 
 Methone-DAS is the digital back end of a coherent fiber-sensing (DAS)
 interrogator for Golay-coded BPSK probes, written in SystemVerilog for one
@@ -7,12 +7,13 @@ bit and acousto-optic gate, an AXI4 write master that fills a frame ring in
 DDR, and one interrupt go out, with AXI4-Lite control. Two variants build from
 one source: D (two fibers with X and Y lanes, up to 32,768 bins) and S (eight
 single-lane fibers with reflector arrays and up to 256 sensors per fiber).
-This is release 1.2, which the block reports in its read-only `VERSION`
-register (major 1, minor 2). Release 1.1 added the cancellation of laser
-phase noise from an auxiliary interferometer lane. Release 1.2 moves that
-lane's beat to fs/4 with a DDC of its own in both variants, holds a settled
-average of the burst frequencies for corrected pairs, and decides once per
-pair, in its shot record, whether the pair is corrected.
+This is release 1.3, which the block reports in its read-only `VERSION`
+register (major 1, minor 3). Release 1.1 added the cancellation of laser
+phase noise from an auxiliary interferometer lane, and release 1.2 moved
+that lane's beat to fs/4 with a DDC of its own and a settled frequency
+average. Release 1.3 adds output decimation: one frame per period of M grid
+pairs in both variants, and in D the complex sum of K gauge products per
+output, so that a host can keep up with a long fiber at the full shot rate.
 
 ```
  lane 0 ──> mth_ddc (2 dumps/chip) ──> mth_timing <──> mth_carrier
@@ -64,11 +65,23 @@ pair, in its shot record, whether the pair is corrected.
   follow, and a trailer word in every frame with the pair's verdict and
   skip counts. Disabled, every header field and body word is as in
   release 1.0.
+- Output decimation. Temporal, both variants: `DECIMATE_PAIRS` (M, 1 to
+  256) groups the grid pairs from each origin into periods, every kept pair
+  still updates the unwrap state, and only the last pair of a period gives
+  a frame. In increment mode the accumulator field holds the period's
+  boxcar, and in accumulate mode the accumulator is sampled. A period whose
+  last pair is discarded carries into the next frame. A decimated frame has
+  two trailer words with the grid pairs it covers, its applied and
+  degraded pairs and the summed skip counts. Spatial, D only:
+  `DECIMATE_BINS` (K of 1, 2, 4, 8 or 16) sums K gauge products of a fiber
+  before the vectoring CORDIC. Both are layout fields, and neither adds
+  per-bin state.
 - Register file with a staging bank applied at pair boundaries, commit
   checks, table write guards, one counter per event and a maskable
-  interrupt, the `ID`, `CAPS` and `VERSION` registers, and the laser
-  correction's bank words (`LASER`, `LASER_AVERAGE`) and status registers. The C register
-  header is `rtl/mth_regs.h`.
+  interrupt, the `ID`, `CAPS` and `VERSION` registers, the laser
+  correction's bank words (`LASER`, `LASER_AVERAGE`) and status registers,
+  and the decimation words (`DECIMATE_PAIRS`, `DECIMATE_BINS`). The C
+  register header is `rtl/mth_regs.h`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, S tables,
 frames, ring, events), `architecture.rst` (units, contracts, budgets and the
@@ -136,6 +149,9 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 16.47 mrad rms over seeds 1 to 16, against 17.72 without the correction in the same runs (`make laser-strain`), seed 5 13.22 against 14.28 (`top_laser_strain`); S at 100 Hz: 9.2 mrad against 25.9 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
 | Laser tracker acquisition from reset, +100 kHz beat | locked within the time the interface page gives | bandwidth setting 2 at the top level: 158,259 clocks after the first launch against 155,584 expected, frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`). Unit: every setting from 2 to 14 (and 8 at -100 kHz) locked at chip 2^(s+1) + 17,408 within 30 Hz of the offset (`laser_acquire_b2` to `_b9`, `laser_acquire_b8_minus`, and 10 to 14 in `make laser-acquire`) | `make test`, `make laser-acquire` |
 | Frames and trailers with the correction on, against the bit-true model | every word equal | 98 frames in D with back-pressure and write errors (`top_laser_frames`), 44 in S (`top_s_laser_frames`), every trailer equal; with the correction off, 89 frames in D (`top_laser_off`) and 27 in S with fiber 7 on the aux lane (`top_s_laser_off`) equal to the model | `make test` |
+| Decimated outputs against the double-precision model of the same sum, D (the bound's selection, by the summed magnitude) | under 2 mrad rms | 1.766 mrad rms at K = 4 (1,566 of 1,568 outputs selected), 1.572 at K = 16 (377 of 384) (`top_decimate_accuracy`) | `make test` |
+| Strain tracking at M = 8, accumulated output | under 20 mrad rms | 2.98 mrad rms over 168 outputs in 21 frames, no laser noise (`top_decimate_strain`) | `make test` |
+| Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`) | `make test` |
 | Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,352), 99.8% of branches (1,108 of 1,110), 11 exclusions each with its reason in `dv/coverage_waivers.txt`, all 87 cover points of the test plan hit | `make coverage` |
