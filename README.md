@@ -128,7 +128,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 32 ps to spare | `make synth` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 59 ps to spare | `make synth` |
 | Layout of D at 2,048 bins | routed, no DRC, no negative slack | 121,091 cells and 29 macros, 35,598 um^2, 130,230 nets routed, 0 router DRC violations, WC setup +163.6 ps, WC hold +42.6 ps, BC setup +528.3 ps, BC hold +13.7 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
 | Layout of S at 2,048 bins | routed, no DRC, no negative slack | 119,113 cells and 29 macros, 38,213 um^2, 128,245 nets routed, 0 router DRC violations, WC setup +214.2 ps, WC hold +43.4 ps, BC setup +550.3 ps, BC hold +6.5 ps, equivalence passed, reset from X passed | `make pnr` |
 | Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
@@ -164,19 +164,19 @@ um^2, logic without macros):
 
 | Unit | Logic area | Macros |
 |---|---|---|
-| mth_regs | 941 | |
-| mth_timebase | 496 | |
-| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 191 / 149 to 153 / 135 | |
-| mth_timing | 1,605 | |
-| mth_carrier | 2,834 | |
-| mth_derot | 2,079 | |
-| mth_golay | 3,390 | 5,301 (12 macros) |
-| mth_pair | 1,229 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 2,803 | |
-| mth_unwrap | 330 | 107,323 (32 macros of 2048x39) |
-| mth_dma | 424 | 344 (FIFO, one 128x64 RAM) |
-| mth_laser | 751 | |
-| Total | 17,816 | 247,123 |
+| mth_regs | 975 | |
+| mth_timebase | 549 | |
+| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 191 / 149 to 152 / 135 | |
+| mth_timing | 1,602 | |
+| mth_carrier | 2,837 | |
+| mth_derot | 2,098 | |
+| mth_golay | 3,400 | 5,301 (12 macros) |
+| mth_pair | 1,274 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 3,003 | |
+| mth_unwrap | 333 | 107,323 (32 macros of 2048x39) |
+| mth_dma | 503 | 344 (FIFO, one 128x64 RAM) |
+| mth_laser | 759 | |
+| Total | 18,266 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
