@@ -264,6 +264,27 @@ None of these corrupts data or hangs the block.
   frames with the model. The B without its A keeps its own loop values, which
   are not visible at the ports and are checked in the timebase unit case
   only.
+- Output decimation, what the cases do not show. A kept pair that does not
+  end its period has no header, so its held values, launch phases and lane
+  bins are not visible at the ports. The D top-level bench takes the lane
+  bins of those pairs from the output of mth_pair for its model and
+  compares everything after them. The S and port cases read `LOOP_FREQ` and
+  `LOOP_DELAY` before each A and run scenes whose reference bursts are all
+  alike, so they cover no IF offset or laser noise in a decimated run. The
+  top-level decimation cases run with a dark aux lane, so the applied count
+  of the second trailer word is 0 there (`dma_trailer_span` covers nonzero
+  counts and their saturation). Flags 1 and 2 ORed over a span and a
+  mid-frame overflow of a decimated frame are covered by the unit cases
+  only (`pair_decimate`, `dma_trailer_span`). The period remainder is
+  exercised up to pair 3,400 (`timebase_period`); a simulation-only
+  assertion compares it with the pair number modulo M in every run.
+- Output decimation, behaviour to note. Across an origin the verdict sums of
+  a span count every verdict since the previous closing pair, while its
+  PAIRS field counts from pair 0 of the origin, as the interface page
+  states. The group sum adds 4 clocks to mth_phase in D (34 instead of 30).
+  The mth_unwrap of this release was not proved equivalent to release 1.2
+  at M = 1 (the check ran out of time), and frames at M = K = 1 match the
+  model in every earlier case.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
