@@ -110,11 +110,15 @@ counters of a deleted model. Cover points are judged by name and module,
 because two units may use the same name (``cover_empty_walk`` in mth_pair_s
 and mth_phase_s).
 
-The latest run of ``make coverage`` measured 100.0% of lines (1,148 of
-1,148) and 100.0% of branches (1,040 of 1,040), and hit every cover point on
-this page. It took 12 minutes on four jobs of a shared machine. The coverage
-builds of ``top_d``, ``top_s``, ``port_d`` and ``port_s`` took 4.5 to 6
-minutes each, and the cases ran for 7.5 minutes in all. The magnitude clamp of
+The latest run of ``make coverage`` measured 99.9% of lines (1,497 of
+1,499) and 99.7% of branches (1,181 of 1,184), and hit all 101 cover points
+on this page. It took 21 minutes on eight jobs of a machine that was running
+the layouts at the same time. The lines not reached are the overflow branch
+of mth_dma in the clock of a trailer word (a FIFO that fills exactly when
+the trailer is due), whose branch is also one of the three missed branches.
+The others are the second trailer word's beat of mth_dma left by an
+overflow, and the return of mth_laser's tracker to the frequency aid while
+an earlier aid result is still held. The magnitude clamp of
 ``mth_phase_vector.sv`` is excluded, because the rounded magnitude cannot
 exceed 65535 (the reason is in the waiver).
 
@@ -187,7 +191,7 @@ Timebase and launch grid
        every point, and a launch delay of more than two grid periods. With
        M = 1 in every other ``timebase_*`` case.
      - ``timebase_period``, and every other ``timebase_*`` case
-     - (checked at every launch)
+     - ``cover_period_end_decimated`` (mth_timebase)
 
 Registers and commit
 --------------------
@@ -479,7 +483,9 @@ Sensing path
        pair 0 in mid-span and saturating at 4,095, and the D output count
        with K of 2, 4, 8 and 16, then M = 1.
      - ``pair_decimate``, ``pair_s_decimate``
-     - (checked header by header)
+     - ``cover_kept_not_closing``, ``cover_flags_from_span``,
+       ``cover_origin_in_span``, ``cover_span_of_several_pairs``
+       (mth_pair_rules)
    * - S bitmap lookup and marks: a word request at every eighth window bin
        of an enabled fiber only, each sum with its fiber, reflector index and
        latency against the model, the A store written with a partly filled
@@ -514,7 +520,7 @@ Sensing path
        decimated frame right after another. Every phase, magnitude, fade
        flag, frame flag, context and latency against the model.
      - ``phase_decimate``
-     - (checked output by output)
+     - ``cover_group_16``, ``cover_leftover`` (mth_phase_d)
    * - S reflector store written in every clock, sensors walked fibers
        ascending with no clock lost between fibers, every output, index,
        flag, latency and done pulse against the model, walks of 2,048
@@ -559,7 +565,7 @@ Sensing path
        that one frame carries three periods (a boxcar above 2^21), and
        missing frames inside a period.
      - ``unwrap_boxcar``, ``unwrap_carry``, ``unwrap_s_boxcar``
-     - (checked word by word)
+     - ``cover_boxcar_emit``, ``cover_silent_frame`` (mth_unwrap)
    * - Unwrapped phase tracking an injected strain, without laser phase
        noise and with a 100 Hz laser, datapath phase error against the
        double-precision model, frames word for word against the bit-true
@@ -1292,7 +1298,9 @@ Frame ring
        the sums and a reset that clears them. ``span_pairs`` random in every
        header of every ``dma_*`` case and absent from its beats.
      - ``dma_trailer_span``, every other ``dma_*`` case
-     - (checked beat by beat)
+     - ``cover_close_at_header``, ``cover_close_at_verdict``,
+       ``cover_close_refused``, ``cover_skip_saturated``,
+       ``cover_span_beat`` (mth_dma)
 
 Reset
 -----
