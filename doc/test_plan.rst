@@ -113,12 +113,12 @@ and mth_phase_s).
 The latest run of ``make coverage`` measured 99.9% of lines (1,497 of
 1,499) and 99.7% of branches (1,181 of 1,184), and hit all 101 cover points
 on this page. It took 21 minutes on eight jobs of a machine that was running
-the layouts at the same time. The lines not reached are the overflow branch
-of mth_dma in the clock of a trailer word (a FIFO that fills exactly when
-the trailer is due), whose branch is also one of the three missed branches.
-The others are the second trailer word's beat of mth_dma left by an
-overflow, and the return of mth_laser's tracker to the frequency aid while
-an earlier aid result is still held. The magnitude clamp of
+the layouts at the same time. The two lines not reached are the overflow
+branch of mth_dma in the state that writes the first trailer word (a FIFO
+that fills exactly when the trailer is due). Two of the three branches not
+taken are in mth_dma as well, that one and a clock without a beat in the
+state of the second trailer word's beat, and one is in mth_laser. The
+magnitude clamp of
 ``mth_phase_vector.sv`` is excluded, because the rounded magnitude cannot
 exceed 65535 (the reason is in the waiver).
 
