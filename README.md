@@ -129,8 +129,8 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
 | Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 59 ps to spare | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 121,091 cells and 29 macros, 35,598 um^2, 130,230 nets routed, 0 router DRC violations, WC setup +163.6 ps, WC hold +42.6 ps, BC setup +528.3 ps, BC hold +13.7 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 119,113 cells and 29 macros, 38,213 um^2, 128,245 nets routed, 0 router DRC violations, WC setup +214.2 ps, WC hold +43.4 ps, BC setup +550.3 ps, BC hold +6.5 ps, equivalence passed, reset from X passed | `make pnr` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 125,365 cells and 29 macros, 36,087 um^2, 134,480 nets routed, 0 router DRC violations, WC setup +114.4 ps, WC hold +43.0 ps, BC setup +501.2 ps, BC hold +11.3 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 123,457 cells and 29 macros, 38,601 um^2, 132,554 nets routed, 0 router DRC violations, WC setup +49.4 ps, WC hold +39.5 ps, BC setup +455.1 ps, BC hold +12.0 ps, equivalence passed, reset from X passed | `make pnr` |
 | Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
 | The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
@@ -154,7 +154,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`) | `make test` |
 | Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
-| Line and branch coverage of rtl/ | 90% each | 100.0% of lines (1,352), 99.8% of branches (1,108 of 1,110), 11 exclusions each with its reason in `dv/coverage_waivers.txt`, all 87 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each | 99.9% of lines (1,497 of 1,499), 99.7% of branches (1,181 of 1,184), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 101 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 63 rows: 54 killed, 7 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.2 (m59 to m70) killed or proved equivalent | `make mutants` |
