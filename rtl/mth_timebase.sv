@@ -273,13 +273,14 @@ module mth_timebase
   logic          [DECIMATE_PAIRS_W-1:0] period_divisor_r;
   logic          [DECIMATE_PAIRS_W-1:0] period_last_r;
   logic          [  PERIOD_INDEX_W-1:0] period_rest_r;
-  logic                                 period_end_r;
+  logic                                 period_end;
   logic          [DECIMATE_PAIRS_W-1:0] period_trial;
   logic          [  DECIMATE_PAIRS_W:0] period_difference;
   logic          [  PERIOD_INDEX_W-1:0] period_rest_nxt;
 
   // the rest stays below M, so a trial of 2 * rest + 1 fits the width of M
   assign period_trial = {period_rest_r, period_pair_r[PAIR_W-1]};
+  assign period_end = {1'b0, period_rest_r} == period_last_r;
   assign period_difference = {1'b0, period_trial} - {1'b0, period_divisor_r};
   assign period_rest_nxt = period_difference[DECIMATE_PAIRS_W] ? period_trial[PERIOD_INDEX_W-1:0]
       : period_difference[PERIOD_INDEX_W-1:0];
@@ -328,9 +329,6 @@ module mth_timebase
       period_rest_r <= '0;
     end else if (period_state_r == PERIOD_SHIFT) begin
       period_rest_r <= period_rest_nxt;
-    end
-    if (period_state_r == PERIOD_END) begin
-      period_end_r <= ({1'b0, period_rest_r} == period_last_r);
     end
   end
 
@@ -394,7 +392,7 @@ module mth_timebase
       launch_left_r <= delay_less_r;
       launch_index_r <= decide_index_r[1];
       launch_period_index_r <= decide_index_r[1][0] ? period_rest_r : '0;
-      launch_period_end_r <= decide_index_r[1][0] && period_ready_r && period_end_r;
+      launch_period_end_r <= decide_index_r[1][0] && period_ready_r && period_end;
     end else begin
       launch_left_r <= launch_left_r - 1'b1;
     end

@@ -156,8 +156,9 @@ pair number p = k / 2, and in G + 1 it takes M (``DECIMATE_PAIRS``) from
 ``i_cfg``, which is then the bank applied at that boundary. From G + 2 it
 shifts p in from its top bit, one bit per clock, and subtracts M from the
 partial remainder whenever the difference is not negative. After 31 steps
-the remainder is p mod M. PERIOD_END is formed in G + 33 by comparing it with
-M - 1, and the result is ready from G + 34 until the next boundary.
+the remainder is p mod M, and it is ready from G + 34 until the next
+boundary. PERIOD_END compares it with M - 1 when the launch decision copies
+it.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +172,7 @@ M - 1, and the result is ready from G + 34 until the next boundary.
    * - G + 2 to G + 32
      - One bit of p per clock, most significant first.
    * - G + 33
-     - PERIOD_END compared.
+     - Last step done.
    * - G + 34
      - Result ready.
 
