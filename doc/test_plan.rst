@@ -1246,6 +1246,21 @@ Frame ring
        116 DEGRADED verdicts, against the model's span of the verdicts.
      - ``top_decimate_pairs_256``
      - (checked by the case)
+   * - Decimated frames with the laser correction on a lit aux lane, at
+       ``LASER_AVERAGE.SHIFT`` 8 and M of 4, then M of 3 committed while
+       running. Spans before the average settles carry DEGRADED verdicts,
+       later spans APPLIED ones, and a dropout of five aux chips in a
+       corrected pair gives a span with both counts. In each M an emitting
+       pair loses its reference burst, so its span carries. A PPS one clock
+       late falls in a pair that does not close its span, and a missing
+       10 MHz edge in the first period of the carried span of M 3, so flags
+       1 and 2 come from an earlier pair of the span and are clear in the
+       next frame. Every lane bin, phase output, header, body word, held
+       frequency and both trailer words match the bit-true model with the
+       laser model's angles and verdicts, and every counter matches the
+       placed events and the laser model.
+     - ``top_decimate_laser``
+     - (checked by the case)
    * - The ring never overwrites a frame the host has not released.
      - ``dma_ring_full``, ``dma_random``, ``top_ring_full``,
        ``top_s_ring_full``, ``port_ring_full``

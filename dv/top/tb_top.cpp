@@ -1066,7 +1066,10 @@ struct LaserPrediction {
   int64_t first_unknown_burst = -1;
 };
 
-LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &bank_of_pair) {
+// Bursts that a case made fail (by grid point) update neither loop, and a
+// pair without a header takes its held delay from the loop samples.
+LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &bank_of_pair,
+                              const std::set<int64_t> &bad_bursts = {}) {
   LaserPrediction prediction;
   uint64_t zero = env.release_cycle;
   mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
@@ -1091,7 +1094,11 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
     check(k >= 0, "launch at %" PRIu64 " off the grid", launch.cycle);
     if (k < 0) continue;
     auto known = delay_of_pair.find(uint32_t(k / 2));
-    if (known != delay_of_pair.end()) delay = known->second;
+    auto sample = env.loop_samples.find(k & ~int64_t(1));
+    if (known != delay_of_pair.end())
+      delay = known->second;
+    else if (sample != env.loop_samples.end() && sample->second.stable())
+      delay = sample->second.held_delay();
     uint64_t clock = launch.cycle - zero;
     shots.push_back({clock, k, clock + delay});
   }
@@ -1133,6 +1140,7 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
   for (const Event &event : events) {
     const Shot &shot = shots[event.shot];
     if (event.kind == BURST) {
+      if (bad_bursts.count(shot.k)) continue;
       const LoopSample *after = sample_of(shots[event.shot + 1].k);
       if (!after) {
         if (average_known) prediction.first_unknown_burst = shot.k;
@@ -3449,6 +3457,16 @@ class DecimationBoard {
   const std::vector<PhaseFrame> &phase_frames() const { return phase_frames_; }
   const std::vector<DmaFrame> &dma_frames() const { return dma_frames_; }
 
+  Bank bank_of_pair(uint32_t pair) const { return bank_at(env_.grid_point(2ull * pair)).bank; }
+
+  // With a laser prediction the verdicts and the correction angles come
+  // from it, otherwise the aux lane is taken as dark. The clocks of failed
+  // PPS checks and of reference faults set flags 1 and 2 of the pairs whose
+  // boundary to B launch holds them.
+  const LaserPrediction *laser = nullptr;
+  std::vector<uint64_t> pps_failures;
+  std::vector<uint64_t> ref_faults;
+
   // bank of a published frame, by its epoch
   Bank bank_of_epoch(const Frame &frame) const {
     for (auto entry = banks_.rbegin(); entry != banks_.rend(); ++entry)
@@ -3661,7 +3679,13 @@ BoardResult DecimationBoard::compare() {
     bool cut = false;
     for (uint64_t cycle : releases_) cut = cut || (cycle > pair.b && cycle < window_end);
     check(!cut, "pair %u: reset within its B window, no verdict to model", pair.number);
-    span.verdict(trailer_word(flags, window_a, window_b));
+    uint32_t verdict = trailer_word(flags, window_a, window_b);
+    if (laser) {
+      auto word = laser->trailers.find(pair.number);
+      check(word != laser->trailers.end(), "pair %u: no verdict in the laser model", pair.number);
+      if (word != laser->trailers.end()) verdict = word->second;
+    }
+    span.verdict(verdict);
     result.verdicts++;
 
     if (pair.bins < 0) continue;
@@ -3681,6 +3705,17 @@ BoardResult DecimationBoard::compare() {
     control.a.launch_clock = pair.a - pair.release;
     control.b.launch_clock = pair.b - pair.release;
     control.b.code_b = true;
+    uint64_t boundary = pair.b - env_.launch_delay - env_.grid_period;
+    for (uint64_t cycle : pps_failures)
+      control.b.pps_failed = control.b.pps_failed || (cycle >= boundary && cycle < pair.b);
+    for (uint64_t cycle : ref_faults)
+      control.b.ref_failed = control.b.ref_failed || (cycle >= boundary && cycle < pair.b);
+    if (laser) {
+      auto angles_a = laser->angles.find(2 * int64_t(pair.number));
+      auto angles_b = laser->angles.find(2 * int64_t(pair.number) + 1);
+      if (angles_a != laser->angles.end()) control.a.laser_angle = angles_a->second;
+      if (angles_b != laser->angles.end()) control.b.laser_angle = angles_b->second;
+    }
     std::vector<std::vector<mth::Cplx>> bins = seen.lanes;
     bool lanes_complete = bins.size() == size_t(SENSE_LANES);
     for (const auto &lane : bins) lanes_complete = lanes_complete && lane.size() == config.bins;
@@ -3825,8 +3860,11 @@ void account_decimated(Env &env, DecimationBoard &board, const BoardResult &resu
   check(total[EV_FRAME] + dropped == result.emitted,
         "%u frames expected, %" PRIu64 " published and %" PRIu64 " dropped", result.emitted,
         total[EV_FRAME], dropped);
-  check(total[EV_REF_FAULT] == 0 && total[EV_LOST_LOCK] == 0,
-        "timing faults in a case that models flags 1 and 2 as clear");
+  check(total[EV_REF_FAULT] == board.ref_faults.size() &&
+            total[EV_LOST_LOCK] == board.pps_failures.size(),
+        "reference faults %" PRIu64 " and failed PPS checks %" PRIu64 ", the case placed %zu and %zu",
+        total[EV_REF_FAULT], total[EV_LOST_LOCK], board.ref_faults.size(),
+        board.pps_failures.size());
   (void)env;
 }
 
@@ -3969,6 +4007,196 @@ void test_decimate_pairs_256(Env &env) {
   std::vector<uint64_t> total = board.total_counts();
   check(total[EV_MISSING] == 2, "missing bursts counted %" PRIu64 ", expected 2", total[EV_MISSING]);
   check(result.emitted == 2, "%u frames, expected pairs 511 and 767", result.emitted);
+  account_decimated(env, board, result);
+  env.print_counts("end");
+}
+
+// The correction enabled from the first launch at LASER_AVERAGE.SHIFT 8, so
+// that the average settles some 40 pairs after lock, with M of 4 and then 3.
+// Spans before the correction applies hold DEGRADED pairs, and a dropout of
+// the aux lane in a corrected pair gives a span with APPLIED and DEGRADED
+// verdicts. In each M an emitting pair loses its reference burst, so its
+// span carries into the next period. The PPS one second after the origin
+// comes one clock late in a pair that does not close its span, and a
+// missing 10 MHz edge falls in the first period of the carried span of M 3.
+constexpr uint32_t DECIMATE_LASER_SHIFT = 8;
+constexpr uint32_t DECIMATE_LASER_PERIOD = 896;
+
+void test_decimate_laser(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.period = DECIMATE_LASER_PERIOD;
+  // the second PPS after the origin falls 450 clocks into the A part of pair 110
+  setup.offset = 2431;
+  setup.bank.window(6, 16, 0, 20);
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  setup.bank.laser_average = DECIMATE_LASER_SHIFT;
+  setup.bank.decimate_pairs = 4;
+  decimation_scene(env, 20);
+  env.optics.config.linewidth_hz = 500;
+  light_aux(env, 60e3, true);
+  env.sample_loops = true;
+  env.loop_read_early = 150;
+  env.loop_read_late = 40;
+  std::set<int64_t> dark_points;
+  env.optics.on_launch = [&env, &dark_points](uint64_t, ShotOptics &light) {
+    int64_t k = env.grid_index(env.cycle);
+    if (env.origin && k >= 0 && dark_points.count(k)) light.reference_gain = 0.0;
+  };
+  bring_up(env, setup);
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  board.enable();
+  const uint32_t period_clocks = 2 * DECIMATE_LASER_PERIOD;
+
+  // missing burst at the emitting pair 99, PPS one clock late in pair 110
+  const uint32_t carried = 99;
+  dark_points.insert(2 * carried);
+  uint64_t pps_index = env.sources.next_pps_index(env.origin) + 1;
+  env.sources.pps_shift[pps_index] = 1;
+  uint64_t pps_fault = env.sources.pps_edge(pps_index);
+  board.pps_failures.push_back(pps_fault);
+  uint32_t pps_pair = uint32_t((pps_fault - env.grid_point(0)) / period_clocks);
+  uint64_t pps_from = pps_fault - env.grid_point(2ull * pps_pair);
+  note("PPS one clock late at %" PRIu64 ": pair %u, %" PRIu64 " clocks after its boundary",
+       pps_fault, pps_pair, pps_from);
+  check(pps_pair % 4 != 3 && pps_pair > carried + 4 && pps_from < DECIMATE_LASER_PERIOD,
+        "PPS fault in pair %u, %" PRIu64 " clocks in, not inside a span before its close",
+        pps_pair, pps_from);
+
+  // a dark aux lane for 5 chips of the A window of a pair that does not close
+  uint64_t settled = 0;
+  while (env.cycle < env.grid_point(2ull * 200)) {
+    env.run_polling(2000);
+    if (env.read(reg::LASER_STATUS) & reg::LASER_STATUS_SETTLED) {
+      settled = env.cycle;
+      break;
+    }
+  }
+  check(settled != 0, "LASER_STATUS.SETTLED not read by pair 200");
+  uint32_t dropout_pair = board.pair_at(env.cycle + 4000);
+  while (dropout_pair % 4 != 1 || dropout_pair <= pps_pair + 4) dropout_pair++;
+  env.run_polling_until(board.a_launch(dropout_pair) - 600);
+  uint64_t dropout = chip_sample(env, 2ull * dropout_pair, 30);
+  env.optics.aux_burst(dropout, 40, 0.0);
+  note("SETTLED read at pair %u, aux dropout in pair %u", board.pair_at(settled), dropout_pair);
+
+  // M of 3 after the dropout's span has closed
+  env.run_polling_until(board.a_launch(dropout_pair + 4));
+  Bank three = setup.bank;
+  three.decimate_pairs = 3;
+  check(board.commit(three), "commit of M 3 refused");
+
+  // missing 10 MHz edge in the first pair of a period, missing burst at its
+  // emitting pair
+  uint32_t ref_pair = board.pair_at(env.cycle + 4000);
+  while (ref_pair % 3 != 0) ref_pair++;
+  uint64_t boundary = env.grid_point(2ull * ref_pair);
+  uint64_t tick_index = (boundary + 300 - env.sources.tick_phase) / REFERENCE_PERIOD;
+  env.sources.tick_missing.insert(tick_index);
+  uint64_t ref_fault = env.sources.tick_edge(tick_index) + 1;
+  board.ref_faults.push_back(ref_fault);
+  uint32_t ref_carried = ref_pair + 2;
+  dark_points.insert(2ll * ref_carried);
+  note("missing 10 MHz edge at %" PRIu64 " in pair %u, missing burst at pair %u", ref_fault,
+       ref_pair, ref_carried);
+  env.run_polling_until(board.a_launch(ref_carried + 10));
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * DECIMATE_LASER_PERIOD);
+
+  std::set<int64_t> bad_bursts(dark_points.begin(), dark_points.end());
+  LaserPrediction prediction =
+      predict_laser(env, [&board](uint32_t pair) { return board.bank_of_pair(pair); }, bad_bursts);
+  board.laser = &prediction;
+  BoardResult result = board.compare();
+  compare_held(env, prediction);
+
+  // the frames of the placed events, straight from the ring
+  std::map<uint32_t, const Frame *> published;
+  for (const Frame &frame : env.frames) published[frame.pair] = &frame;
+  auto frame_at = [&published](uint32_t pair) -> const Frame * {
+    auto frame = published.find(pair);
+    check(frame != published.end(), "pair %u not published", pair);
+    return frame != published.end() ? frame->second : nullptr;
+  };
+  auto show = [](const char *what, const Frame *frame) {
+    note("%s: pair %u flags 0x%04x, trailer 0x%08x 0x%08x: PAIRS %u, APPLIED %u, DEGRADED %u",
+         what, frame->pair, frame->flags, frame->trailer, frame->span, frame->span & 0xFFF,
+         frame->span >> 12 & 0x3FF, frame->span >> 22);
+  };
+  check(!published.count(carried) && !published.count(ref_carried),
+        "an emitting pair without its reference burst was published");
+  if (const Frame *frame = frame_at(carried + 4)) {
+    show("carried span of M 4", frame);
+    check((frame->span & 0xFFF) == 8, "pair %u: PAIRS %u, expected 8", frame->pair,
+          frame->span & 0xFFF);
+  }
+  uint32_t pps_close = pps_pair | 3;
+  if (const Frame *frame = frame_at(pps_close)) {
+    show("span of the late PPS", frame);
+    check(frame->flags & mth::FLAG_LOST_LOCK, "pair %u: flag 1 clear", frame->pair);
+  }
+  if (const Frame *frame = frame_at(pps_close + 4)) {
+    show("span after it", frame);
+    check(!(frame->flags & mth::FLAG_LOST_LOCK), "pair %u: flag 1 set", frame->pair);
+  }
+  if (const Frame *frame = frame_at(dropout_pair | 3)) {
+    show("span of the aux dropout", frame);
+    check((frame->span >> 12 & 0x3FF) == 4 && (frame->span >> 22) == 1,
+          "pair %u: APPLIED %u and DEGRADED %u, expected 4 and 1", frame->pair,
+          frame->span >> 12 & 0x3FF, frame->span >> 22);
+  }
+  if (const Frame *frame = frame_at(ref_carried + 3)) {
+    show("carried span of M 3 with the reference fault", frame);
+    check((frame->span & 0xFFF) == 6, "pair %u: PAIRS %u, expected 6", frame->pair,
+          frame->span & 0xFFF);
+    check(frame->flags & mth::FLAG_REF_FAULT, "pair %u: flag 2 clear", frame->pair);
+  }
+  if (const Frame *frame = frame_at(ref_carried + 6)) {
+    show("span after it", frame);
+    check(!(frame->flags & mth::FLAG_REF_FAULT), "pair %u: flag 2 set", frame->pair);
+  }
+
+  // span words by kind
+  unsigned mixed = 0, degraded_only = 0, applied_only = 0;
+  for (const Frame &frame : env.frames) {
+    unsigned applied = frame.span >> 12 & 0x3FF, degraded = frame.span >> 22;
+    mixed += applied > 0 && degraded > 0;
+    degraded_only += applied == 0 && degraded > 0;
+    applied_only += applied > 0 && degraded == 0;
+  }
+  note("frames %zu: spans with APPLIED and DEGRADED verdicts %u, DEGRADED only %u, APPLIED "
+       "only %u", env.frames.size(), mixed, degraded_only, applied_only);
+  check(mixed >= 1 && degraded_only >= 1 && applied_only >= 1,
+        "span words do not cover both kinds of verdict");
+
+  // every counter against the model and the placed events; pairs whose A
+  // launched with STATUS.TIMING_LOCKED clear are discarded as event 7
+  unsigned unlocked = 0;
+  for (const auto &entry : env.loop_samples) {
+    bool launched_b = false;
+    for (const Launch &launch : env.launches)
+      launched_b = launched_b || (launch.cycle >= env.origin &&
+                                  env.grid_index(launch.cycle) == entry.first + 1);
+    if (entry.first % 2 == 0 && launched_b) {
+      check(entry.second.stable(), "grid point %" PRId64 ": loop reads not stable", entry.first);
+      unlocked += !entry.second.timing_locked();
+    }
+  }
+  note("pairs launched with timing unlocked %u, degraded verdicts in the laser model %u",
+       unlocked, prediction.degraded);
+  std::vector<uint64_t> total = board.total_counts();
+  const std::pair<int, uint64_t> expected_counts[] = {
+      {EV_REF_FAULT, 1}, {EV_LOST_LOCK, 1}, {EV_LAUNCH_SKIP, 0}, {EV_MISSING, 2}, {EV_CLIPPED, 0},
+      {EV_JUMP, 0}, {EV_UNLOCKED, unlocked}, {EV_B_WITHOUT_A, 0}, {EV_A_WITHOUT_B, 0},
+      {EV_LASER, prediction.degraded}};
+  for (const auto &entry : expected_counts)
+    check(total[entry.first] == entry.second, "COUNT[%d] %" PRIu64 ", expected %" PRIu64,
+          entry.first, total[entry.first], entry.second);
+  check(result.verdicts == prediction.trailers.size(), "%u verdicts modelled, %zu in the laser "
+        "model", result.verdicts, prediction.trailers.size());
+  check(result.emitted >= 30, "only %u frames", result.emitted);
   account_decimated(env, board, result);
   env.print_counts("end");
 }
@@ -4218,6 +4446,7 @@ const TestCase<Env> tests[] = {
     {"laser_strain", nullptr, test_laser_strain},
     {"decimate_bins_commit", test_decimate_bins_commit, nullptr},
     {"decimate_pairs_256", test_decimate_pairs_256, nullptr},
+    {"decimate_laser", test_decimate_laser, nullptr},
     {"decimate_mixed", test_decimate_mixed, nullptr},
     {"decimate_accuracy", test_decimate_accuracy, nullptr},
     {"decimate_strain", test_decimate_strain, nullptr},

@@ -46,6 +46,7 @@ $(eval $(call sim_case,top_laser_settle,top_d,mth_top,+test=laser_settle +seed=3
 $(eval $(call sim_case,top_laser_lock_edge,top_d,mth_top,+test=laser_lock_edge +seed=32))
 $(eval $(call sim_case,top_decimate_bins_commit,top_d,mth_top,+test=decimate_bins_commit +seed=40))
 $(eval $(call sim_case,top_decimate_pairs_256,top_d,mth_top,+test=decimate_pairs_256 +seed=41))
+$(eval $(call sim_case,top_decimate_laser,top_d,mth_top,+test=decimate_laser +seed=45))
 $(eval $(call sim_case,top_decimate_mixed,top_d,mth_top,+test=decimate_mixed +seed=42))
 $(eval $(call sim_case,top_decimate_accuracy,top_d,mth_top,+test=decimate_accuracy +seed=43))
 $(eval $(call sim_case,top_decimate_strain,top_d,mth_top,+test=decimate_strain +seed=44))
