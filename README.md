@@ -151,7 +151,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Frames and trailers with the correction on, against the bit-true model | every word equal | 98 frames in D with back-pressure and write errors (`top_laser_frames`), 44 in S (`top_s_laser_frames`), every trailer equal; with the correction off, 89 frames in D (`top_laser_off`) and 27 in S with fiber 7 on the aux lane (`top_s_laser_off`) equal to the model | `make test` |
 | Decimated outputs against the double-precision model of the same sum, D (the bound's selection, by the summed magnitude) | under 2 mrad rms | 1.766 mrad rms at K = 4 (1,566 of 1,568 outputs selected), 1.572 at K = 16 (377 of 384) (`top_decimate_accuracy`) | `make test` |
 | Strain tracking at M = 8, accumulated output | under 20 mrad rms | 2.98 mrad rms over 168 outputs in 21 frames, no laser noise (`top_decimate_strain`) | `make test` |
-| Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`) | `make test` |
+| Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`). With the laser correction settling in mid-run, a PPS one clock late and a missing reference tick inside spans and two carried spans, 37 frames with their headers, flags and both trailer words equal, applied and degraded counts both nonzero in two of them (`top_decimate_laser`) | `make test` |
 | Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 99.9% of lines (1,497 of 1,499), 99.7% of branches (1,181 of 1,184), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 101 cover points of the test plan hit | `make coverage` |
@@ -270,12 +270,12 @@ None of these corrupts data or hangs the block.
   bins of those pairs from the output of mth_pair for its model and
   compares everything after them. The S and port cases read `LOOP_FREQ` and
   `LOOP_DELAY` before each A and run scenes whose reference bursts are all
-  alike, so they cover no IF offset or laser noise in a decimated run. The
-  top-level decimation cases run with a dark aux lane, so the applied count
-  of the second trailer word is 0 there (`dma_trailer_span` covers nonzero
-  counts and their saturation). Flags 1 and 2 ORed over a span and a
-  mid-frame overflow of a decimated frame are covered by the unit cases
-  only (`pair_decimate`, `dma_trailer_span`). The period remainder is
+  alike, so they cover no IF offset or laser noise in a decimated run. One
+  D case runs decimation with the laser correction and timing faults inside
+  a span (`top_decimate_laser`), with one seed and fixed fault placement.
+  The saturation of the span counts and a mid-frame overflow of a decimated
+  frame are covered by the unit cases only (`dma_trailer_span`). The period
+  remainder is
   exercised up to pair 3,400 (`timebase_period`); a simulation-only
   assertion compares it with the pair number modulo M in every run.
 - Output decimation, behaviour to note. Across an origin the verdict sums of
