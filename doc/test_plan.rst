@@ -521,6 +521,13 @@ Sensing path
        flag, frame flag, context and latency against the model.
      - ``phase_decimate``
      - ``cover_group_16``, ``cover_leftover`` (mth_phase_d)
+   * - Group sums of 2^31 or more at K = 16 and 8 whose real and imaginary
+       parts, of either sign, lie exactly on a rounding tie of the
+       normalization of w or 1 to 15 below or above one. At least 20 exact
+       ties in each component and sign, and 20 near ties on each side. Every
+       phase, magnitude and fade flag against the model.
+     - ``phase_decimate_ties``
+     - (checked output by output)
    * - S reflector store written in every clock, sensors walked fibers
        ascending with no clock lost between fibers, every output, index,
        flag, latency and done pulse against the model, walks of 2,048

@@ -36,6 +36,31 @@ struct GroupStats {
 
 GroupStats group_stats;
 
+// distance of each component of a group sum of 2^31 or more from the
+// rounding tie of its normalization, by component and sign
+struct TieStats {
+  uint64_t wide = 0;
+  uint64_t exact[2][2] = {}, below[2][2] = {}, above[2][2] = {};  // [im][negative]
+};
+
+TieStats tie_stats;
+
+void count_ties(const Quad &w) {
+  int64_t magnitude[2] = {std::llabs(w.re), std::llabs(w.im)};
+  if (std::max(magnitude[0], magnitude[1]) < (int64_t(1) << 31)) return;
+  tie_stats.wide++;
+  int shift = bit_length(uint64_t(magnitude[0] | magnitude[1])) - 14;
+  int64_t half = int64_t(1) << (shift - 1);
+  int64_t values[2] = {w.re, w.im};
+  for (int part = 0; part < 2; part++) {
+    int64_t distance = (magnitude[part] & ((int64_t(1) << shift) - 1)) - half;
+    int negative = values[part] < 0;
+    if (distance == 0) tie_stats.exact[part][negative]++;
+    else if (distance >= -15 && distance < 0) tie_stats.below[part][negative]++;
+    else if (distance > 0 && distance <= 15) tie_stats.above[part][negative]++;
+  }
+}
+
 // the X and Y sum z of fiber bin c, with its exponent E0
 Quad fiber_sum(const Frame &frame, int fiber, int bin) {
   const FrameCtx &ctx = frame.ctx;
@@ -98,6 +123,7 @@ std::vector<Output> model(const Frame &frame) {
       for (int bin = first_bin + 1; bin < first_bin + group; bin++) add_at_exponent(w, fiber_sum(frame, fiber, bin));
       check(std::llabs(w.re) < (int64_t(1) << 35) && std::llabs(w.im) < (int64_t(1) << 35),
             "model: group sum beyond 36 bits");
+      count_ties(w);
       Output out = vector_out(w.re, w.im, w.exponent, ctx.fade);
       out.first = output == 0 && fiber == first_fiber;
       out.last = output == groups - 1 && fiber == last_fiber;
@@ -437,6 +463,143 @@ int main(int argc, char **argv) {
     check(group_stats.largest >= (int64_t(1) << 34), "largest group sum %lld, expected 2^34 or more",
           (long long)group_stats.largest);
     return finish(bench, "decimate");
+  }
+
+  if (name == "decimate_ties") {
+    // groups at K = 16 and 8 whose sum of 2^31 or more sits at a rounding
+    // tie of its normalization, or 1 to 15 below or above one. Gauge 1, and
+    // every lane bin below 2^14 so that every product has exponent 0 and the
+    // sum is exact. Bins 1 to K - 2 of a group turn by a quarter turn times
+    // m per bin and give K - 3 equal full-scale products. Bin K - 1 holds
+    // (1, 0) on X and (STEP, 0) on Y, so the last product is X + STEP * Y of
+    // bin K, which is solved for the target.
+    constexpr int64_t STEP = 16383;
+    constexpr int64_t LIMIT = 16383;
+    int placed = 0, missed = 0;
+    auto nearest = [](int64_t value) {
+      return value >= 0 ? (value + STEP / 2) / STEP : -((-value + STEP / 2) / STEP);
+    };
+    auto turn = [](int64_t &re, int64_t &im, int quarters) {
+      for (int step = 0; step < (quarters & 3); step++) {
+        int64_t old_re = re;
+        re = -im;
+        im = old_re;
+      }
+    };
+    for (int trial = 0; trial < frames; trial++) {
+      int group = (trial % 4 == 3) ? 8 : 16;
+      int groups = 8;
+      int bins = 1 + group * groups;
+      Frame frame = random_frame(bench.random, shot++, bins, 1, 3);
+      frame.ctx.decimate_bins = uint8_t(group);
+      for (int fiber = 0; fiber < FIBERS; fiber++) {
+        int lanes[2] = {2 * fiber, 2 * fiber + 1};
+        auto set = [&](int bin, int pol, int64_t re, int64_t im) {
+          frame.re[bin * LANES + lanes[pol]] = re;
+          frame.im[bin * LANES + lanes[pol]] = im;
+        };
+        set(0, 0, LIMIT, LIMIT);
+        set(0, 1, LIMIT, -LIMIT);
+        for (int output = 0; output < groups; output++) {
+          int start = output * group;
+          int counter = output + fiber * groups + trial * FIBERS * groups;
+
+          // full-scale chain, diagonal or on an axis
+          int turns[2];
+          turns[0] = counter % 4;
+          turns[1] = (counter % 3 == 2) ? turns[0] : (turns[0] + 1) % 4;
+          for (int pol = 0; pol < 2; pol++) {
+            int64_t base_re = LIMIT - int64_t(bench.random() % 64);
+            int64_t base_im = LIMIT - int64_t(bench.random() % 64);
+            for (int step = 1; step <= group - 2; step++) {
+              int64_t re = base_re, im = base_im;
+              turn(re, im, turns[pol] * step);
+              set(start + step, pol, re, im);
+            }
+          }
+          set(start + group - 1, 0, 1, 0);
+          set(start + group - 1, 1, STEP, 0);
+
+          // sum of the products before the last one
+          Quad sum = fiber_sum(frame, fiber, 1 + start);
+          for (int bin = 2 + start; bin < start + group; bin++) add_at_exponent(sum, fiber_sum(frame, fiber, bin));
+
+          // target at a tie or 1 to 15 from one, sign of a small component
+          // chosen in turn
+          int64_t target[2] = {0, 0};
+          int64_t partial[2] = {sum.re, sum.im};
+          int shift = std::max(18, bit_length(uint64_t(std::llabs(sum.re) | std::llabs(sum.im))) - 14);
+          for (int attempt = 0; attempt < 3; attempt++) {
+            for (int part = 0; part < 2; part++) {
+              int64_t distance = 0;
+              if (bench.random() % 3) {
+                distance = 1 + int64_t(bench.random() % 15);
+                if (bench.random() & 1) distance = -distance;
+              }
+              int64_t magnitude = std::llabs(partial[part]);
+              int64_t sign;
+              int64_t multiple;
+              if (magnitude >= (int64_t(1) << (shift + 4))) {
+                sign = partial[part] < 0 ? -1 : 1;
+                multiple = std::max<int64_t>(0, (magnitude >> shift) + int64_t(bench.random() % 9) - 4);
+              } else {
+                sign = ((counter >> (part + 1)) & 1) ? -1 : 1;
+                multiple = int64_t(bench.random() % 16);
+              }
+              target[part] = sign * ((multiple << shift) + (int64_t(1) << (shift - 1)) + distance);
+            }
+            int actual = bit_length(uint64_t(std::llabs(target[0]) | std::llabs(target[1]))) - 14;
+            if (actual == shift) break;
+            shift = std::max(18, actual);
+          }
+
+          // last bin: X carries the remainder below STEP, Y the multiples
+          int64_t free_re[2], free_im[2];
+          int64_t rest_re = target[0] - sum.re, rest_im = target[1] - sum.im;
+          free_re[1] = nearest(rest_re);
+          free_im[1] = nearest(rest_im);
+          free_re[0] = rest_re - STEP * free_re[1];
+          free_im[0] = rest_im - STEP * free_im[1];
+          bool fits = true;
+          for (int pol = 0; pol < 2; pol++) {
+            fits = fits && std::llabs(free_re[pol]) <= LIMIT && std::llabs(free_im[pol]) <= LIMIT;
+          }
+          if (!fits) {
+            missed++;
+            free_re[0] = free_im[0] = free_re[1] = free_im[1] = 0;
+          }
+          for (int pol = 0; pol < 2; pol++) set(start + group, pol, free_re[pol], free_im[pol]);
+
+          // the model's sum of the whole group
+          Quad w = fiber_sum(frame, fiber, 1 + start);
+          for (int bin = 2 + start; bin <= start + group; bin++) add_at_exponent(w, fiber_sum(frame, fiber, bin));
+          if (fits) {
+            check(w.re == target[0] && w.im == target[1] && w.exponent == 0,
+                  "group %d: sum %lld %lld at %d, placed for %lld %lld", counter, (long long)w.re,
+                  (long long)w.im, w.exponent, (long long)target[0], (long long)target[1]);
+            placed++;
+          }
+        }
+      }
+      bench.run(frame);
+    }
+    std::printf("decimate_ties: %d groups placed, %d out of reach\n", placed, missed);
+    const char *parts[2] = {"re", "im"};
+    const char *signs[2] = {"positive", "negative"};
+    std::printf("decimate_ties: %llu sent groups of 2^31 or more\n", (unsigned long long)tie_stats.wide);
+    for (int part = 0; part < 2; part++) {
+      for (int negative = 0; negative < 2; negative++) {
+        std::printf("decimate_ties: %s %s: %llu at a tie, %llu 1 to 15 below, %llu 1 to 15 above\n", parts[part],
+                    signs[negative], (unsigned long long)tie_stats.exact[part][negative],
+                    (unsigned long long)tie_stats.below[part][negative],
+                    (unsigned long long)tie_stats.above[part][negative]);
+        check(tie_stats.exact[part][negative] >= 20, "only %llu %s %s components at a tie",
+              (unsigned long long)tie_stats.exact[part][negative], signs[negative], parts[part]);
+        check(tie_stats.below[part][negative] >= 20 && tie_stats.above[part][negative] >= 20,
+              "too few %s %s components near a tie", signs[negative], parts[part]);
+      }
+    }
+    return finish(bench, "decimate_ties");
   }
 
   if (name == "random") {

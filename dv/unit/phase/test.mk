@@ -11,6 +11,7 @@ $(eval $(call sim_case,phase_fade,phase,mth_phase,+case=fade +seed=43))
 $(eval $(call sim_case,phase_random,phase,mth_phase,+case=random +seed=44 +frames=500))
 $(eval $(call sim_case,phase_context,phase,mth_phase,+case=context +seed=45))
 $(eval $(call sim_case,phase_decimate,phase,mth_phase,+case=decimate +seed=46 +frames=240))
+$(eval $(call sim_case,phase_decimate_ties,phase,mth_phase,+case=decimate_ties +seed=47 +frames=48))
 
 # S: reflector store in two 2048x39 macros, sensor table modelled by the testbench,
 # walk properties of the proofs bound in
