@@ -131,7 +131,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 59 ps to spare | `make synth` |
 | Layout of D at 2,048 bins | routed, no DRC, no negative slack | 125,365 cells and 29 macros, 36,087 um^2, 134,480 nets routed, 0 router DRC violations, WC setup +114.4 ps, WC hold +43.0 ps, BC setup +501.2 ps, BC hold +11.3 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
 | Layout of S at 2,048 bins | routed, no DRC, no negative slack | 123,457 cells and 29 macros, 38,601 um^2, 132,554 nets routed, 0 router DRC violations, WC setup +49.4 ps, WC hold +39.5 ps, BC setup +455.1 ps, BC hold +12.0 ps, equivalence passed, reset from X passed | `make pnr` |
-| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
+| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
 | The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
 | Datapath phase error, S (the bound, same selection) | under 2 mrad rms | 0.775 mrad rms at the top level at 500 Hz (`top_s_frames`); worst model scene 1.136 of 8 (`model_s_accuracy_output`). By bin amplitudes 0.777 and 1.274 (`model_s_accuracy`) | `make test` |
