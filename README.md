@@ -128,9 +128,9 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 59 ps to spare | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 125,365 cells and 29 macros, 36,087 um^2, 134,480 nets routed, 0 router DRC violations, WC setup +114.4 ps, WC hold +43.0 ps, BC setup +501.2 ps, BC hold +11.3 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 123,457 cells and 29 macros, 38,601 um^2, 132,554 nets routed, 0 router DRC violations, WC setup +49.4 ps, WC hold +39.5 ps, BC setup +455.1 ps, BC hold +12.0 ps, equivalence passed, reset from X passed | `make pnr` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 34 ps to spare | `make synth` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 127,730 cells and 29 macros, 36,247 um^2, 136,874 nets routed, 0 router DRC violations, WC setup +119.5 ps, WC hold +34.4 ps, BC setup +516.7 ps, BC hold +11.1 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 121,563 cells and 29 macros, 38,473 um^2, 130,679 nets routed, 0 router DRC violations, WC setup +162.1 ps, WC hold +41.5 ps, BC setup +516.9 ps, BC hold +11.1 ps, equivalence passed, reset from X passed | `make pnr` |
 | Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
 | The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
@@ -165,18 +165,18 @@ um^2, logic without macros):
 | Unit | Logic area | Macros |
 |---|---|---|
 | mth_regs | 975 | |
-| mth_timebase | 549 | |
-| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 191 / 149 to 152 / 135 | |
-| mth_timing | 1,602 | |
-| mth_carrier | 2,837 | |
+| mth_timebase | 550 | |
+| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 190 / 150 to 152 / 134 | |
+| mth_timing | 1,603 | |
+| mth_carrier | 2,838 | |
 | mth_derot | 2,098 | |
-| mth_golay | 3,400 | 5,301 (12 macros) |
-| mth_pair | 1,274 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 3,003 | |
-| mth_unwrap | 333 | 107,323 (32 macros of 2048x39) |
-| mth_dma | 503 | 344 (FIFO, one 128x64 RAM) |
-| mth_laser | 759 | |
-| Total | 18,266 | 247,123 |
+| mth_golay | 3,402 | 5,301 (12 macros) |
+| mth_pair | 1,273 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 3,008 | |
+| mth_unwrap | 332 | 107,323 (32 macros of 2048x39) |
+| mth_dma | 499 | 344 (FIFO, one 128x64 RAM) |
+| mth_laser | 772 | |
+| Total | 18,281 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
