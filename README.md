@@ -157,7 +157,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Line and branch coverage of rtl/ | 90% each | 99.9% of lines (1,497 of 1,499), 99.7% of branches (1,181 of 1,184), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 101 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 73 rows: 63 killed, 8 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.3 (m71 to m82) killed or proved equivalent, m77 after a new case, and m75 left with its line | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 72 rows: 62 killed, 8 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.3 (m71 to m82) killed or proved equivalent, m77 after a new case; m75 left with its line, and m81 because slang refuses its code (an element past the end of an array) | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
 um^2, logic without macros):
