@@ -109,8 +109,11 @@ make laser-acquire # tracker acquisition from reset at LASER.BANDWIDTH 10 to 14 
 The test command is `make test`. CI runs `bash .ci/run`, which calls
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants-ci` (every row of the mutant table) and ends with the line
-`N passed, N failed` (222 passed, 0 failed in 41 minutes on 8 cores for
-this release). Test cases that fail and are listed as known issues
+`N passed, N failed`. For this release the last full run on a clean clone
+gave 241 passed and 1 failed in 48.5 minutes on 8 cores. The failed check
+was the mutant run, whose row m81 then left the table as code that does not
+build (`dv/mutants/README.rst`), after which `make mutants-ci` passed on a
+clean clone (72 rows, 0 failing). Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
 `VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
