@@ -110,10 +110,9 @@ counters of a deleted model. Cover points are judged by name and module,
 because two units may use the same name (``cover_empty_walk`` in mth_pair_s
 and mth_phase_s).
 
-The latest run of ``make coverage`` measured 99.9% of lines (1,497 of
-1,499) and 99.7% of branches (1,181 of 1,184), and hit all 101 cover points
-on this page. It took 21 minutes on eight jobs of a machine that was running
-the layouts at the same time. The two lines not reached are the overflow
+The latest run of ``make coverage``, in CI on a clean clone, measured 99.9%
+of lines (1,497 of 1,499) and 99.7% of branches (1,179 of 1,182), and hit
+all 101 cover points on this page. The two lines not reached are the overflow
 branch of mth_dma in the state that writes the first trailer word (a FIFO
 that fills exactly when the trailer is due). Two of the three branches not
 taken are in mth_dma as well, that one and a clock without a beat in the

@@ -157,7 +157,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`). With the laser correction settling in mid-run, a PPS one clock late and a missing reference tick inside spans and two carried spans, 37 frames with their headers, flags and both trailer words equal, applied and degraded counts both nonzero in two of them (`top_decimate_laser`) | `make test` |
 | Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
-| Line and branch coverage of rtl/ | 90% each | 99.9% of lines (1,497 of 1,499), 99.7% of branches (1,181 of 1,184), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 101 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each | 99.9% of lines (1,497 of 1,499), 99.7% of branches (1,179 of 1,182), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 101 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 72 rows: 62 killed, 8 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.3 (m71 to m82) killed or proved equivalent, m77 after a new case; m75 left with its line, and m81 because slang refuses its code (an element past the end of an array) | `make mutants` |
