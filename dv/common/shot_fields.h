@@ -26,6 +26,18 @@ inline const std::vector<Field> SHOT_FIELDS = {
     {"launch_time", 64}, {"held_delay", 16}, {"held_freq", 24}, {"unlocked", 1},
     {"laser_apply", 1},  {"period_index", 8}, {"period_end", 1}};
 
+// fields of the packed frame_ctx_t and header_t, from the most significant end
+inline const std::vector<Field> FRAME_CTX_FIELDS = {
+    {"shot", 32},           {"epoch", 8},    {"layout_epoch", 8},   {"bin_count", 16},
+    {"gauge", 5},           {"fiber_enable", 8}, {"fade_threshold", 16}, {"accumulate", 1},
+    {"highpass", 1},        {"highpass_shift", 4}, {"emit", 1},       {"decimate_pairs", 1},
+    {"decimate_bins", 5}};
+
+inline const std::vector<Field> HEADER_FIELDS = {
+    {"pair", 32},      {"flags", 16},   {"outputs", 16},      {"seconds", 32},   {"ticks", 32},
+    {"epoch", 8},      {"layout_epoch", 8}, {"held_delay", 16}, {"freq", 32},     {"phase_a", 16},
+    {"phase_b", 16},   {"phasor_re", 16}, {"phasor_im", 16},  {"span_pairs", 12}};
+
 inline int total_width(const std::vector<Field> &fields) {
   int width = 0;
   for (const Field &field : fields) width += field.width;

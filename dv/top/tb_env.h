@@ -191,14 +191,7 @@ class Env : public TopEnv {
 
  public:
   // header_t of the package, from the most significant end
-  static const std::vector<Field> &header_fields() {
-    static const std::vector<Field> fields = {
-        {"pair", 32},       {"flags", 16},     {"outputs", 16},  {"seconds", 32},
-        {"ticks", 32},      {"epoch", 8},      {"layout_epoch", 8}, {"held_delay", 16},
-        {"freq", 32},       {"phase_a", 16},   {"phase_b", 16},  {"phasor_re", 16},
-        {"phasor_im", 16},  {"span_pairs", 12}};
-    return fields;
-  }
+  static const std::vector<Field> &header_fields() { return HEADER_FIELDS; }
 
   template <size_t WORDS>
   static uint64_t header_field(const VlWide<WORDS> &wide, const char *name) {

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vmth_unwrap.h"
+#include "shot_fields.h"
 #include "verilated.h"
 
 namespace {
@@ -34,18 +35,6 @@ constexpr uint32_t ACC_MASK = (1u << 24) - 1;
 constexpr uint64_t WATCHDOG_CYCLES = 20'000'000;
 constexpr uint32_t INVALID_SENSOR_WORD = 0x01000000;
 constexpr unsigned SENSORS_PER_FIBER = 256;
-
-// frame_ctx_t from the most significant field
-struct CtxField {
-  const char *name;
-  int width;
-};
-
-const CtxField CTX_FIELDS[] = {{"shot", 32},          {"epoch", 8},    {"layout_epoch", 8},
-                               {"bin_count", 16},     {"gauge", 5},    {"fiber_enable", 8},
-                               {"fade_threshold", 16}, {"accumulate", 1}, {"highpass", 1},
-                               {"highpass_shift", 4},  {"emit", 1},     {"decimate_pairs", 1},
-                               {"decimate_bins", 5}};
 
 struct Context {
   bool accumulate = false;
@@ -252,18 +241,13 @@ class Bench {
 
  private:
   void put(const char *name, uint64_t value) {
-    int lsb = 0;
-    for (const CtxField &field : CTX_FIELDS) lsb += field.width;
-    for (const CtxField &field : CTX_FIELDS) {
-      lsb -= field.width;
-      if (std::strcmp(field.name, name)) continue;
-      for (int bit = 0; bit < field.width; bit++) {
-        if (value >> bit & 1) top_->i_ctx[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
-      }
-      return;
+    int lsb = field_lsb(FRAME_CTX_FIELDS, 0, name);
+    int width = 0;
+    for (const Field &field : FRAME_CTX_FIELDS)
+      if (std::strcmp(field.name, name) == 0) width = field.width;
+    for (int bit = 0; bit < width; bit++) {
+      if (value >> bit & 1) top_->i_ctx[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
     }
-    std::printf("ERROR: no context field %s\n", name);
-    std::exit(2);
   }
 
   // inputs settle with the clock low, so that the assertions sample them
