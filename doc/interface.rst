@@ -236,7 +236,7 @@ to clear), W1S (write 1 to start, reads as described).
      - RO
      - 0x10
      - [0] RUNNING, [1] LOST_LOCK, [2] REF_FAULT, [3] TIMING_LOCKED,
-       [4] DMA_IDLE.
+       [4] DMA_IDLE, no frame and no event group in flight.
    * - 0x0014
      - ``IRQ_STATUS``
      - W1C
@@ -275,8 +275,8 @@ to clear), W1S (write 1 to start, reads as described).
    * - 0x0030
      - ``VERSION``
      - RO
-     - 0x00000103
-     - Release of the block, 1.3: [15:8] major, [7:0] minor.
+     - 0x00000104
+     - Release of the block, 1.4: [15:8] major, [7:0] minor.
    * - 0x0034
      - ``LASER_STATUS``
      - RO
@@ -337,17 +337,43 @@ to clear), W1S (write 1 to start, reads as described).
      - RW
      - 0
      - Consumer index C, 0 to 2S - 1, written by the host.
+   * - 0x0068
+     - ``EVENT_BASE_LO``
+     - RW
+     - 0
+     - [31:12] bits 31:12 of the event ring base. Bits 11:0 read 0.
+   * - 0x006C
+     - ``EVENT_BASE_HI``
+     - RW
+     - 0
+     - [7:0] bits 39:32 of the event ring base.
+   * - 0x0070
+     - ``EVENT_RECORDS``
+     - RW
+     - 8
+     - [16:0] number of records R of the event ring, a power of two from
+       ``EVENT_RECORDS_MIN`` (8) to ``EVENT_RECORDS_MAX`` (65,536).
+   * - 0x0074
+     - ``EVENT_PRODUCER``
+     - RO
+     - 0
+     - [16:0] event producer index, 0 to 2R - 1.
+   * - 0x0078
+     - ``EVENT_CONSUMER``
+     - RW
+     - 0
+     - [16:0] event consumer index, 0 to 2R - 1, written by the host.
    * - 0x0080 + 4e
-     - ``COUNT[e]``
+     - ``COUNT[e]``, e = 0 to 16
      - RO
      - 0
      - Counter of event e, wraps at 2^32.
-   * - 0x0100 to 0x013C, 0x0180 to 0x0188
+   * - 0x0100 to 0x013C, 0x0180 to 0x018C
      - staging bank
      - RW
      - see below
      - Configuration to commit.
-   * - 0x0200 to 0x023C, 0x0280 to 0x0288
+   * - 0x0200 to 0x023C, 0x0280 to 0x028C
      - active bank
      - RO
      - see below
@@ -363,6 +389,13 @@ to clear), W1S (write 1 to start, reads as described).
      - 0
      - [8:0] sensor count of fiber f, 0 to 256. A write whose [8:0] is
        above 256 is refused with SLVERR.
+   * - 0x0400 + 256f + 4z
+     - ``THRESHOLD[f][z]``
+     - RW
+     - none
+     - [13:0] trigger threshold of zone z of fiber f, z = 0 to 63, f over
+       the fibers of the variant. Other bits are ignored and read 0. See
+       "Event triggers".
    * - 0x4000 + 512f + 4w
      - ``BITMAP[f][w]``
      - RW, S only
@@ -376,14 +409,18 @@ to clear), W1S (write 1 to start, reads as described).
      - Sensor s of fiber f, s = 0 to 255. [8:0] FIRST and [24:16] SECOND,
        reflector indices 0 to 511. Other bits are ignored and read 0.
 
-In D the S table addresses are unmapped. The S tables are described in
-their own section below.
+In D the S table addresses and the thresholds of fibers 2 to 7 (0x0600 to
+0x0BFC) are unmapped. The S tables are described in their own section
+below.
 
-Writes of the four ring registers other than ``RING_CONSUMER`` are refused
+Writes of the four ring registers other than ``RING_CONSUMER``, and of
+``EVENT_BASE_LO``, ``EVENT_BASE_HI`` and ``EVENT_RECORDS``, are refused
 with SLVERR while ENABLE is 1 or ``STATUS.DMA_IDLE`` is 0. Writes of values
 out of range (``RING_SLOTS`` of 0 or above ``RING_SLOTS_MAX``,
-``RING_SLOT_PAGES`` of 0, ``RING_CONSUMER`` of 2S or more) are refused with
-SLVERR. A refused write changes nothing.
+``RING_SLOT_PAGES`` of 0, ``RING_CONSUMER`` of 2S or more, an
+``EVENT_RECORDS`` that is not a power of two from 8 to 65,536, an
+``EVENT_CONSUMER`` of 2R or more) are refused with SLVERR. A refused write
+changes nothing.
 
 Configuration bank
 ~~~~~~~~~~~~~~~~~~
@@ -391,7 +428,7 @@ Configuration bank
 The staging bank is written by the host. A commit copies it into the active
 bank. Offsets are given within the bank (0x0100 + offset for staging, 0x0200 +
 offset for active). The bank holds the words at offsets 0x00 to 0x3C and
-0x80 to 0x88. Offsets 0x40 to 0x7C and 0x8C to 0xFC of the staging bank are
+0x80 to 0x8C. Offsets 0x40 to 0x7C and 0x90 to 0xFC of the staging bank are
 unmapped, and so are those of the active bank apart from ``EPOCH`` at
 0x0240.
 
@@ -489,6 +526,12 @@ unmapped, and so are those of the active bank apart from ``EPOCH`` at
      - 1
      - [4:0] K, 1, 2, 4, 8 or 16, gauge products summed into one output.
        S takes 1 only.
+   * - 0x8C
+     - ``EVENT``
+     - 0x4000
+     - [0] ENABLE of the event triggers. [7:4] ZONE Z, 0 to 15, the zone
+       size is 2^Z outputs. [14:8] LIMIT, 1 to 64, most records of one pair
+       (see "Event triggers").
 
 The meaning of the loop fields is fixed in the pages of mth_carrier and
 mth_timing, and that of ``LASER`` in the page of mth_laser and in "Laser
@@ -547,6 +590,8 @@ commit. A write of 1 while ``PENDING`` reads 1 has no effect.
    * - 14
      - ``DECIMATE_BINS`` one of 1, 2, 4, 8 and 16, and in D ``BINS`` -
        ``GAUGE`` at least K. In S, ``DECIMATE_BINS`` of 1.
+   * - 15
+     - ``EVENT.LIMIT`` from 1 to 64, whether or not ENABLE is set.
 
 A pending commit is applied at the next pair boundary, or at once while
 ``STATUS.RUNNING`` is 0. No shot is launched while RUNNING is 0 (ENABLE is 0,
@@ -620,6 +665,15 @@ Each event increments its counter and sets its ``IRQ_STATUS`` bit.
    * - 13
      - Laser correction degraded (see "Laser correction").
      - Pair kept, trailer bit DEGRADED set.
+   * - 14
+     - Event group published (see "Event triggers").
+     - ``EVENT_PRODUCER`` advanced.
+   * - 15
+     - Write error response to an event group.
+     - Group not published.
+   * - 16
+     - Trigger beyond the allowance of its pair, one per trigger.
+     - No record, the output stays armed.
 
 Event 13 is not a drop. It is raised at the end of the B window of a pair
 whose correction is enabled and degraded, whether or not the pair is
@@ -784,8 +838,9 @@ mth_laser.
 
 Each burst is 256 bytes: 32 beats, INCR, size 8 bytes, ID 0, all strobes
 set, ``AWCACHE`` 0011, ``AWPROT`` 000, ``AWLOCK`` 0, ``AWQOS`` 0. At most
-eight bursts are outstanding. A burst's address is issued only once all its
-data are in the FIFO, and its data follow the address order.
+eight bursts are outstanding, frame and event bursts together. A frame
+burst's address is issued only once all its data are in the FIFO, and the
+data of every burst follow the address order.
 
 Output decimation
 -----------------
@@ -938,6 +993,178 @@ Error cases
        frame after it, unless ENABLE rising re-initializes.
    * - Reset in mid-period.
      - Everything restarts as after any reset.
+
+Event triggers
+--------------
+
+An event trigger tells the host which outputs changed by more than a set
+amount, without reading frames. Triggers are evaluated for every kept pair
+(see "Output decimation"), whether or not the pair emits a frame, and their
+records go to an event ring of their own. With ``EVENT.ENABLE`` at 0 no
+record is written and every frame is as in release 1.3.
+
+Statistic and thresholds
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The statistic of an output is |d|, the magnitude of its 14-bit increment d
+in the unwrap arithmetic (unit page of mth_unwrap), from 0 to 8,192. It is
+the increment of the pair itself, whatever the temporal decimation and the
+unwrap mode.
+
+Output j of fiber f is the output's index within its fiber: in D the index
+of the decimated output within the fiber's body order (the bin with K of 1),
+in S the sensor number. It lies in zone z = min(floor(j / 2^Z), 63), with Z
+= ``EVENT.ZONE`` of the pair's bank, and its threshold is T =
+``THRESHOLD[f][z]``, 14 bits unsigned. The threshold RAM is not reset, so
+the host writes the zones of every enabled fiber before it sets
+``EVENT.ENABLE``. A threshold write is accepted at any time and takes effect
+for the outputs that read the RAM after it. It is not part of the bank and
+changes no layout, so it never initializes a pair. The outputs of the pair
+in progress may read the old or the new value (see "Meeting requests").
+
+Hysteresis
+~~~~~~~~~~
+
+Every output index has one armed bit, kept with its unwrap state. An
+initialization pair sets every armed bit and triggers nothing. Outputs of
+other kept pairs follow this table, with F the output's fade flag, A its
+armed bit before the pair and E = ``EVENT.ENABLE`` of the pair's bank:
+
+.. list-table::
+   :header-rows: 1
+
+   * - F
+     - A
+     - Condition
+     - Outcome
+   * - 1
+     - any
+     - 
+     - Disarmed, no trigger.
+   * - 0
+     - 1
+     - E is 1 and |d| >= T.
+     - A trigger.
+   * - 0
+     - 1
+     - Otherwise.
+     - Stays armed.
+   * - 0
+     - 0
+     - 2 |d| < T.
+     - Re-armed, no trigger.
+   * - 0
+     - 0
+     - 2 |d| >= T.
+     - Stays disarmed.
+
+So a faded output disarms without a record, and the first increment after a
+fade, which starts from a faded phase, cannot trigger. The armed bit follows
+the table whether or not E is set, so enabling the triggers at a pair
+boundary starts from the fades of the pairs before. An S sensor with the
+invalid word has no state and never triggers.
+
+Admission
+~~~~~~~~~
+
+At the first output of a kept pair the block takes the pair's allowance L:
+
+- 0 when ``EVENT.ENABLE`` of the pair's bank is 0;
+- 0 while an earlier group is held, from the first record of that group up
+  to its last write response;
+- otherwise the smaller of ``EVENT.LIMIT`` and the room of the event ring,
+  R - ((P - C) mod 2R), with R, P and C those of the event ring.
+
+The triggers of the pair are taken in output order (body order in D, walk
+order in S). The first L of them each make a record and disarm their
+output. Every later trigger is counted as event 16 and leaves its output
+armed, so a later pair reports it when it still holds. The records admitted
+always fit the ring, because its room can only grow until they are written,
+so nothing is dropped after admission.
+
+Records
+~~~~~~~
+
+A record is one 64-bit beat:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [30:0]
+     - Pair number of the pair, its low 31 bits.
+   * - [31]
+     - MORE, set in the last record of a group when a trigger of the same
+       pair was counted as event 16. 0 in the other records.
+   * - [45:32]
+     - Increment d, 14-bit two's complement.
+   * - [48:46]
+     - Fiber f.
+   * - [63:49]
+     - Output j within the fiber.
+
+The records of one pair form its group, in output order. A pair without an
+admitted trigger has no group, and its counted triggers appear only in
+``COUNT[16]``.
+
+Event ring
+~~~~~~~~~~
+
+The event ring is R records of 8 bytes from the event ring base, which is
+4 KB aligned. The producer index P and the consumer index C count records
+from 0 to 2R - 1 and wrap to 0. Record index i is written at base + 8 (i mod
+R). The ring holds (P - C) mod 2R records. When ENABLE rises, P returns to
+0 and the next record goes to the base, so the host writes
+``EVENT_CONSUMER`` to 0 before it sets ENABLE. A group still in flight when
+ENABLE rises completes and is published first, and P returns to 0 after
+it.
+
+A group of n records is written, once the pair's last output has been
+evaluated, to the indexes P to P + n - 1. It is written in bursts, each of
+the records of one aligned block of 8 indexes (64 bytes), so a burst has 1
+to 8 beats and never crosses a 4 KB boundary or the end of the ring. The
+bursts of a group are issued in index order. Event bursts are INCR, size 8
+bytes, ID 0, with all strobes set and the other AW fields of frame bursts.
+A group is written only when no earlier group awaits responses, which the
+allowance rule above guarantees. When every response of the group has
+returned OKAY, P advances by n (the group is published) and event 14 is
+raised. A group with any response other than OKAY is not published and
+raises event 15 once. Its records may be in memory beyond P, and the next
+group is written to the same indexes.
+
+Event bursts and frame bursts share the write channels and the eight
+outstanding bursts. The kinds are interleaved at burst boundaries, each
+kind in its own order, and the data of every burst follow the address
+order. A full DMA FIFO, a frame dropped in mid-frame or a ring without a
+free slot does not delay or change the records, and a held group does not
+delay frames.
+
+Error cases
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - More triggers in a pair than its allowance.
+     - The rest are counted (event 16) and stay armed. The last record has
+       MORE set.
+   * - Event ring full, or an earlier group still held, at the first output
+       of a pair.
+     - Allowance 0. Every trigger of the pair is counted and stays armed.
+   * - Error response to an event burst.
+     - The group is not published (event 15) and the next group reuses its
+       indexes. Pairs that took allowance 0 while it was held report their
+       triggers later.
+   * - Fade at an armed output.
+     - Disarmed without a record. It re-arms on a clear pair with 2 |d| < T.
+   * - Commit of ``EVENT`` alone.
+     - Takes effect at the next pair boundary. No new layout epoch.
+   * - Reset in mid-group.
+     - Everything restarts as after any reset. The records in memory beyond
+       P are not published.
 
 S tables
 --------
@@ -1255,6 +1482,20 @@ Meeting requests
      - Judged against the banks as they are before that clock's change.
    * - Event 13 in the clock of another event of the same pair.
      - Both are counted.
+   * - ``THRESHOLD`` write while the outputs of a pair are evaluated.
+     - The outputs of that pair read the old or the new value, and which
+       outputs read which is free. The write is accepted at once and
+       changes no layout, so no pair is initialized by it.
+   * - Host and datapath on the threshold RAM.
+     - The datapath has priority. The host access waits for a free clock.
+   * - ``EVENT_CONSUMER`` write in the clock of a group publication.
+     - Both take effect.
+   * - Last response of an event group, or an ``EVENT_CONSUMER`` write,
+       within 8 clocks of the first output of the next pair.
+     - The allowance of that pair may count the group as held or not, and
+       the consumer write as made or not. Which is free.
+   * - Frame burst and event burst ready in the same clock.
+     - Either is issued first. Each kind keeps its own order.
 
 Invariants and accuracy
 -----------------------

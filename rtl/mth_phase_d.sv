@@ -520,7 +520,8 @@ module mth_phase_d
   assign o_last  = o_valid && vector_flags[0];
 
   logic unused_ctx;
-  assign unused_ctx = ^{i_ctx.shot, i_ctx.epoch, i_ctx.layout_epoch, i_ctx.accumulate, i_ctx.fade_threshold,
+  assign unused_ctx = ^{i_ctx.pair, i_ctx.event_enable, i_ctx.event_zone, i_ctx.event_limit,
+                        i_ctx.shot, i_ctx.epoch, i_ctx.layout_epoch, i_ctx.accumulate, i_ctx.fade_threshold,
                         i_ctx.highpass, i_ctx.highpass_shift, i_ctx.emit, i_ctx.decimate_pairs,
                         i_ctx.fiber_enable[FIBER_MAX-1:FIBERS], i_lane[LANE_W-1:POS_W]};
 

@@ -6,9 +6,9 @@ package mth_pkg;
     VARIANT_S = 1'b1
   } variant_e;
 
-  // release 1.3, read through VERSION as a major and a minor byte
+  // release 1.4, read through VERSION as a major and a minor byte
   localparam int RELEASE_MAJOR = 1;
-  localparam int RELEASE_MINOR = 3;
+  localparam int RELEASE_MINOR = 4;
   localparam int RELEASE_FIELD_W = 8;
 
   // converter side
@@ -117,6 +117,22 @@ package mth_pkg;
   localparam int SPAN_PAIRS_W = 12;
   localparam int SPAN_COUNT_W = 10;
   localparam int FLAG_TWO_TRAILERS = 6;
+
+  // event triggers
+  localparam int EVENT_THRESHOLD_W = 14;
+  localparam int EVENT_ZONES = 64;
+  localparam int EVENT_ZONE_W = 6;
+  localparam int EVENT_ZONE_SHIFT_W = 4;
+  localparam int THRESHOLD_ADDR_W = FIBER_W + EVENT_ZONE_W;
+  localparam int EVENT_LIMIT_W = 7;
+  localparam int EVENT_LIMIT_MAX = 64;
+  localparam int EVENT_BUFFER_RECORDS = 64;
+  localparam int EVENT_OUTPUT_W = 15;
+  localparam int EVENT_PAIR_W = 31;
+  localparam int EVENT_BURST_BEATS = 8;
+  localparam int EVENT_RECORDS_MIN = 8;
+  localparam int EVENT_RECORDS_MAX = 65536;
+  localparam int EVENT_INDEX_W = 17;
 
   // converter lane of the aux interferometer
   function automatic int aux_lane(variant_e variant);
@@ -296,6 +312,9 @@ package mth_pkg;
     logic [LASER_AVERAGE_W-1:0] laser_average;
     logic [DECIMATE_PAIRS_W-1:0] decimate_pairs;
     logic [DECIMATE_BINS_W-1:0] decimate_bins;
+    logic                   event_enable;
+    logic [EVENT_ZONE_SHIFT_W-1:0] event_zone;
+    logic [EVENT_LIMIT_W-1:0] event_limit;
   } cfg_t;
 
   // grid fields, taken at the origin PPS only
@@ -329,6 +348,10 @@ package mth_pkg;
 
   // context that follows the bin stream from mth_pair to mth_dma
   typedef struct packed {
+    logic [SHOT_W-1:0]    pair;
+    logic                 event_enable;
+    logic [EVENT_ZONE_SHIFT_W-1:0] event_zone;
+    logic [EVENT_LIMIT_W-1:0] event_limit;
     logic [SHOT_W-1:0]    shot;
     logic [EPOCH_W-1:0]   epoch;
     logic [EPOCH_W-1:0]   layout_epoch;
@@ -348,6 +371,10 @@ package mth_pkg;
   function automatic frame_ctx_t frame_context(shot_t record, logic [FIBER_MAX-1:0] fiber_mask);
     frame_ctx_t frame;
     frame = '0;
+    frame.pair = record.pair;
+    frame.event_enable = record.cfg.event_enable;
+    frame.event_zone = record.cfg.event_zone;
+    frame.event_limit = record.cfg.event_limit;
     frame.shot = record.shot;
     frame.epoch = record.cfg.epoch;
     frame.layout_epoch = record.cfg.layout_epoch;
@@ -411,6 +438,13 @@ package mth_pkg;
     logic [SPAN_PAIRS_W-1:0] pairs;
   } span_t;
 
+  // one trigger of an output, the upper word of its event record
+  typedef struct packed {
+    logic [EVENT_OUTPUT_W-1:0] output_index;
+    logic [FIBER_W-1:0]        fiber;
+    logic [PHASE_W-1:0]        increment;
+  } event_t;
+
   // live state of the laser tracker
   typedef struct packed {
     logic                     settled;
@@ -436,7 +470,10 @@ package mth_pkg;
     EV_OVERFLOW    = 11,
     EV_WRITE_ERROR = 12,
     EV_LASER       = 13,
-    EV_COUNT       = 14
+    EV_EVENT_GROUP = 14,
+    EV_EVENT_ERROR = 15,
+    EV_EVENT_LIMIT = 16,
+    EV_COUNT       = 17
   } event_e;
 
 endpackage

@@ -19,7 +19,8 @@ inline const std::vector<Field> CFG_FIELDS = {
     {"jump_tolerance", 8},  {"miss_limit", 4},       {"energy_min", 16},     {"peak_min", 16},
     {"clip_max", 10},       {"carrier_kp", 4},       {"carrier_ki", 4},      {"timing_gain", 4},
     {"timing_hysteresis", 3}, {"laser_enable", 1},   {"laser_bandwidth", 4}, {"laser_gain", 12},
-    {"aux_min", 12},        {"laser_average", 4},   {"decimate_pairs", 9},  {"decimate_bins", 5}};
+    {"aux_min", 12},        {"laser_average", 4},   {"decimate_pairs", 9},  {"decimate_bins", 5},
+    {"event_enable", 1},    {"event_zone", 4},      {"event_limit", 7}};
 
 inline const std::vector<Field> SHOT_FIELDS = {
     {"pps_failed", 1},   {"ref_failed", 1},  {"shot", 32},      {"pair", 32},   {"code_b", 1},
@@ -28,6 +29,7 @@ inline const std::vector<Field> SHOT_FIELDS = {
 
 // fields of the packed frame_ctx_t and header_t, from the most significant end
 inline const std::vector<Field> FRAME_CTX_FIELDS = {
+    {"pair", 32},           {"event_enable", 1}, {"event_zone", 4},  {"event_limit", 7},
     {"shot", 32},           {"epoch", 8},    {"layout_epoch", 8},   {"bin_count", 16},
     {"gauge", 5},           {"fiber_enable", 8}, {"fade_threshold", 16}, {"accumulate", 1},
     {"highpass", 1},        {"highpass_shift", 4}, {"emit", 1},       {"decimate_pairs", 1},
