@@ -72,138 +72,155 @@ module mth_top
   localparam int SLOT_W = $clog2(RING_SLOTS_MAX);
 
   // control
-  cfg_t                                                     cfg;
-  grid_t                                                    grid;
-  logic                                                     enable;
-  logic                                                     resync;
-  logic                                                     seconds_set;
-  logic          [       SECONDS_W-1:0]                     seconds_value;
-  logic          [      MEM_ADDR_W-1:0]                     ring_base;
-  logic          [            SLOT_W:0]                     ring_slots;
-  logic          [                15:0]                     slot_pages;
-  logic          [            SLOT_W:0]                     consumer;
-  logic          [            SLOT_W:0]                     producer;
-  logic                                                     dma_idle;
-  logic          [        EV_COUNT-1:0]                     events;
+  cfg_t                                                      cfg;
+  grid_t                                                     grid;
+  logic                                                      enable;
+  logic                                                      resync;
+  logic                                                      seconds_set;
+  logic          [        SECONDS_W-1:0]                     seconds_value;
+  logic          [       MEM_ADDR_W-1:0]                     ring_base;
+  logic          [             SLOT_W:0]                     ring_slots;
+  logic          [                 15:0]                     slot_pages;
+  logic          [             SLOT_W:0]                     consumer;
+  logic          [             SLOT_W:0]                     producer;
+  logic                                                      dma_idle;
+  logic          [         EV_COUNT-1:0]                     events;
+
+  // event triggers
+  logic          [       MEM_ADDR_W-1:0]                     event_base;
+  logic          [    EVENT_INDEX_W-1:0]                     event_records;
+  logic          [    EVENT_INDEX_W-1:0]                     event_consumer;
+  logic          [    EVENT_INDEX_W-1:0]                     event_producer;
+  logic                                                      threshold_read;
+  logic          [ THRESHOLD_ADDR_W-1:0]                     threshold_addr;
+  logic          [EVENT_THRESHOLD_W-1:0]                     threshold;
+  logic          [    EVENT_LIMIT_W-1:0]                     event_room;
+  logic                                                      event_valid;
+  event_t                                                    event_record;
+  logic                                                      event_limited;
+  logic                                                      group_end;
+  logic                                                      group_more;
+  logic          [           SHOT_W-1:0]                     group_pair;
+  logic          [         EV_COUNT-1:0]                     unwrap_events;
 
   // S tables
-  logic                                                     bitmap_read;
-  logic          [   BITMAP_ADDR_W-1:0]                     bitmap_addr;
-  logic          [BITMAP_WORD_BINS-1:0]                     bitmap_data;
-  logic                                                     sensor_read;
-  logic          [   SENSOR_ADDR_W-1:0]                     sensor_addr;
-  sensor_t                                                  sensor_data;
-  logic          [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] sensor_count;
+  logic                                                      bitmap_read;
+  logic          [    BITMAP_ADDR_W-1:0]                     bitmap_addr;
+  logic          [ BITMAP_WORD_BINS-1:0]                     bitmap_data;
+  logic                                                      sensor_read;
+  logic          [    SENSOR_ADDR_W-1:0]                     sensor_addr;
+  sensor_t                                                   sensor_data;
+  logic          [        FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] sensor_count;
 
   // timebase
-  logic                                                     launch;
-  shot_t                                                    shot;
-  logic                                                     pair_boundary;
-  logic                                                     running;
-  time_t                                                    now;
-  logic                                                     lost_lock;
-  logic                                                     ref_fault;
-  logic          [        EV_COUNT-1:0]                     timebase_events;
+  logic                                                      launch;
+  shot_t                                                     shot;
+  logic                                                      pair_boundary;
+  logic                                                      running;
+  time_t                                                     now;
+  logic                                                      lost_lock;
+  logic                                                      ref_fault;
+  logic          [         EV_COUNT-1:0]                     timebase_events;
 
   // reference path
-  logic          [         DELAY_W-1:0]                     ref_delay;
-  logic                                                     ref_valid;
-  logic                                                     ref_first;
-  logic                                                     ref_mid;
-  logic          [          CHIP_W-1:0]                     ref_i;
-  logic          [          CHIP_W-1:0]                     ref_q;
-  logic                                                     unused_ref_clip;
-  logic          [         DELAY_W-1:0]                     track_delay;
-  logic          [          FREQ_W-1:0]                     track_freq;
-  logic          [          FREQ_W-1:0]                     freq_average;
-  logic                                                     timing_locked;
-  logic                                                     burst_valid;
-  burst_t                                                   burst;
-  logic          [                 7:0]                     ref_window;
-  logic                                                     verdict_valid;
-  logic                                                     verdict_missing;
-  logic                                                     verdict_jump;
-  logic                                                     verdict_update;
-  logic                                                     result_valid;
-  logic                                                     result_clipped;
-  logic signed   [                11:0]                     result_offset;
+  logic          [          DELAY_W-1:0]                     ref_delay;
+  logic                                                      ref_valid;
+  logic                                                      ref_first;
+  logic                                                      ref_mid;
+  logic          [           CHIP_W-1:0]                     ref_i;
+  logic          [           CHIP_W-1:0]                     ref_q;
+  logic                                                      unused_ref_clip;
+  logic          [          DELAY_W-1:0]                     track_delay;
+  logic          [           FREQ_W-1:0]                     track_freq;
+  logic          [           FREQ_W-1:0]                     freq_average;
+  logic                                                      timing_locked;
+  logic                                                      burst_valid;
+  burst_t                                                    burst;
+  logic          [                  7:0]                     ref_window;
+  logic                                                      verdict_valid;
+  logic                                                      verdict_missing;
+  logic                                                      verdict_jump;
+  logic                                                      verdict_update;
+  logic                                                      result_valid;
+  logic                                                      result_clipped;
+  logic signed   [                 11:0]                     result_offset;
 
   // sensing lanes
-  logic          [           LANES-1:0]                     chip_valid;
-  logic          [           LANES-1:0]                     chip_first;
-  logic          [           LANES-1:0]                     chip_clip;
-  logic          [           LANES-1:0][        CHIP_W-1:0] chip_i;
-  logic          [           LANES-1:0][        CHIP_W-1:0] chip_q;
+  logic          [            LANES-1:0]                     chip_valid;
+  logic          [            LANES-1:0]                     chip_first;
+  logic          [            LANES-1:0]                     chip_clip;
+  logic          [            LANES-1:0][        CHIP_W-1:0] chip_i;
+  logic          [            LANES-1:0][        CHIP_W-1:0] chip_q;
 
   // laser correction
-  logic                                                     aux_valid;
-  logic                                                     aux_first;
-  logic                                                     aux_clip;
-  logic          [          CHIP_W-1:0]                     aux_i;
-  logic          [          CHIP_W-1:0]                     aux_q;
-  logic                                                     angle_valid;
-  logic                                                     angle_first;
-  logic          [           NCO_W-1:0]                     angle;
-  laser_status_t                                            laser_status;
-  logic                                                     laser_verdict_valid;
-  logic          [          SHOT_W-1:0]                     trailer_shot;
-  trailer_t                                                 trailer;
-  logic                                                     laser_degraded;
-  logic          [        EV_COUNT-1:0]                     laser_events;
+  logic                                                      aux_valid;
+  logic                                                      aux_first;
+  logic                                                      aux_clip;
+  logic          [           CHIP_W-1:0]                     aux_i;
+  logic          [           CHIP_W-1:0]                     aux_q;
+  logic                                                      angle_valid;
+  logic                                                      angle_first;
+  logic          [            NCO_W-1:0]                     angle;
+  laser_status_t                                             laser_status;
+  logic                                                      laser_verdict_valid;
+  logic          [           SHOT_W-1:0]                     trailer_shot;
+  trailer_t                                                  trailer;
+  logic                                                      laser_degraded;
+  logic          [         EV_COUNT-1:0]                     laser_events;
 
   // slot stream
-  logic                                                     derot_valid;
-  logic                                                     derot_first;
-  logic          [          LANE_W-1:0]                     derot_lane;
-  logic          [          CHIP_W-1:0]                     derot_i;
-  logic          [          CHIP_W-1:0]                     derot_q;
-  shot_t                                                    derot_ctx;
+  logic                                                      derot_valid;
+  logic                                                      derot_first;
+  logic          [           LANE_W-1:0]                     derot_lane;
+  logic          [           CHIP_W-1:0]                     derot_i;
+  logic          [           CHIP_W-1:0]                     derot_q;
+  shot_t                                                     derot_ctx;
 
-  logic                                                     corr_valid;
-  logic                                                     corr_first;
-  logic          [          LANE_W-1:0]                     corr_lane;
-  logic          [          CORR_W-1:0]                     corr_a_i;
-  logic          [          CORR_W-1:0]                     corr_a_q;
-  logic          [          CORR_W-1:0]                     corr_b_i;
-  logic          [          CORR_W-1:0]                     corr_b_q;
-  shot_t                                                    corr_ctx;
+  logic                                                      corr_valid;
+  logic                                                      corr_first;
+  logic          [           LANE_W-1:0]                     corr_lane;
+  logic          [           CORR_W-1:0]                     corr_a_i;
+  logic          [           CORR_W-1:0]                     corr_a_q;
+  logic          [           CORR_W-1:0]                     corr_b_i;
+  logic          [           CORR_W-1:0]                     corr_b_q;
+  shot_t                                                     corr_ctx;
 
   // bin stream
-  logic                                                     bin_valid;
-  logic                                                     bin_first;
-  logic                                                     bin_last;
-  logic          [          LANE_W-1:0]                     bin_lane;
-  logic          [           SUM_W-1:0]                     bin_i;
-  logic          [           SUM_W-1:0]                     bin_q;
-  frame_ctx_t                                               bin_ctx;
-  logic          [     REFLECTOR_W-1:0]                     bin_index;
-  logic                                                     walk;
-  logic          [       FIBER_MAX-1:0][        MARK_W-1:0] marks;
-  logic                                                     header_valid;
-  header_t                                                  header;
-  logic          [          SHOT_W-1:0]                     header_shot;
-  logic                                                     shot_end;
-  logic          [          SHOT_W-1:0]                     shot_end_num;
-  logic          [        EV_COUNT-1:0]                     pair_events;
+  logic                                                      bin_valid;
+  logic                                                      bin_first;
+  logic                                                      bin_last;
+  logic          [           LANE_W-1:0]                     bin_lane;
+  logic          [            SUM_W-1:0]                     bin_i;
+  logic          [            SUM_W-1:0]                     bin_q;
+  frame_ctx_t                                                bin_ctx;
+  logic          [      REFLECTOR_W-1:0]                     bin_index;
+  logic                                                      walk;
+  logic          [        FIBER_MAX-1:0][        MARK_W-1:0] marks;
+  logic                                                      header_valid;
+  header_t                                                   header;
+  logic          [           SHOT_W-1:0]                     header_shot;
+  logic                                                      shot_end;
+  logic          [           SHOT_W-1:0]                     shot_end_num;
+  logic          [         EV_COUNT-1:0]                     pair_events;
 
-  logic                                                     phase_valid;
-  logic                                                     phase_first;
-  logic                                                     phase_last;
-  logic          [         PHASE_W-1:0]                     phase_value;
-  logic          [           MAG_W-1:0]                     phase_mag;
-  logic                                                     phase_fade;
-  frame_ctx_t                                               phase_ctx;
-  logic          [  SENSOR_INDEX_W-1:0]                     phase_index;
-  logic                                                     phase_invalid;
-  logic                                                     shot_done;
-  logic          [          SHOT_W-1:0]                     shot_done_num;
+  logic                                                      phase_valid;
+  logic                                                      phase_first;
+  logic                                                      phase_last;
+  logic          [          PHASE_W-1:0]                     phase_value;
+  logic          [            MAG_W-1:0]                     phase_mag;
+  logic                                                      phase_fade;
+  frame_ctx_t                                                phase_ctx;
+  logic          [   SENSOR_INDEX_W-1:0]                     phase_index;
+  logic                                                      phase_invalid;
+  logic                                                      shot_done;
+  logic          [           SHOT_W-1:0]                     shot_done_num;
 
-  logic                                                     word_valid;
-  logic                                                     word_first;
-  logic                                                     word_last;
-  logic          [          WORD_W-1:0]                     word;
+  logic                                                      word_valid;
+  logic                                                      word_first;
+  logic                                                      word_last;
+  logic          [           WORD_W-1:0]                     word;
 
-  logic          [        EV_COUNT-1:0]                     dma_events;
+  logic          [         EV_COUNT-1:0]                     dma_events;
 
   // registers
   mth_regs #(
@@ -245,6 +262,13 @@ module mth_top
       .o_consumer(consumer),
       .i_producer(producer),
       .i_dma_idle(dma_idle),
+      .o_event_base(event_base),
+      .o_event_records(event_records),
+      .o_event_consumer(event_consumer),
+      .i_event_producer(event_producer),
+      .i_threshold_read(threshold_read),
+      .i_threshold_addr(threshold_addr),
+      .o_threshold(threshold),
       .i_pair_boundary(pair_boundary),
       .i_running(running),
       .i_launch(launch),
@@ -578,11 +602,26 @@ module mth_top
       .i_ctx(phase_ctx),
       .i_index(phase_index),
       .i_invalid(phase_invalid),
+      .o_threshold_read(threshold_read),
+      .o_threshold_addr(threshold_addr),
+      .i_threshold(threshold),
+      .i_event_room(event_room),
+      .o_event_valid(event_valid),
+      .o_event(event_record),
+      .o_event_limited(event_limited),
+      .o_group_end(group_end),
+      .o_group_more(group_more),
+      .o_group_pair(group_pair),
       .o_valid(word_valid),
       .o_first(word_first),
       .o_last(word_last),
       .o_word(word)
   );
+
+  always_comb begin
+    unwrap_events = '0;
+    unwrap_events[EV_EVENT_LIMIT] = event_limited;
+  end
 
   mth_dma #(
       .RING_SLOTS_MAX(RING_SLOTS_MAX)
@@ -606,6 +645,16 @@ module mth_top
       .i_trailer_valid(laser_verdict_valid),
       .i_trailer_shot(trailer_shot),
       .i_trailer(trailer),
+      .i_event_base(event_base),
+      .i_event_records(event_records),
+      .i_event_consumer(event_consumer),
+      .o_event_producer(event_producer),
+      .i_event_valid(event_valid),
+      .i_event(event_record),
+      .i_group_end(group_end),
+      .i_group_more(group_more),
+      .i_group_pair(group_pair),
+      .o_event_room(event_room),
       .o_mem_awvalid(o_mem_awvalid),
       .i_mem_awready(i_mem_awready),
       .o_mem_awid(o_mem_awid),
@@ -630,7 +679,7 @@ module mth_top
   );
 
   // each unit drives only its own event bits
-  assign events = timebase_events | pair_events | dma_events | laser_events;
+  assign events = timebase_events | pair_events | dma_events | laser_events | unwrap_events;
 
   // lanes 6 to 8 carry nothing in D
   if (AUX_LANE < LANE_COUNT - 1) begin : g_unused_lanes
@@ -653,18 +702,18 @@ module mth_top
   // have been written since the origin.
   localparam int SPACING_W = TICKS_W + 1;
 
-  logic [SPACING_W-1:0] launch_clocks_r;
-  logic                 launch_a_r;
-  logic [   SHOT_W-1:0] launch_pair_r;
-  logic [          1:0] spacing_valid_r;
-  logic [1:0][SHOT_W-1:0] spacing_shot_r;
-  logic [1:0][SPACING_W-1:0] spacing_r;
-  logic [SPACING_W-1:0] header_spacing;
-  logic                 header_spacing_found;
-  logic                 empty_wait_r;
-  logic [   SHOT_W-1:0] empty_shot_r;
-  logic [SPACING_W-1:0] empty_limit_r;
-  logic [SPACING_W-1:0] empty_clocks_r;
+  logic [SPACING_W-1:0]                launch_clocks_r;
+  logic                                launch_a_r;
+  logic [   SHOT_W-1:0]                launch_pair_r;
+  logic [          1:0]                spacing_valid_r;
+  logic [          1:0][   SHOT_W-1:0] spacing_shot_r;
+  logic [          1:0][SPACING_W-1:0] spacing_r;
+  logic [SPACING_W-1:0]                header_spacing;
+  logic                                header_spacing_found;
+  logic                                empty_wait_r;
+  logic [   SHOT_W-1:0]                empty_shot_r;
+  logic [SPACING_W-1:0]                empty_limit_r;
+  logic [SPACING_W-1:0]                empty_clocks_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -701,17 +750,17 @@ module mth_top
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      empty_wait_r <= 1'b0;
-      empty_shot_r <= '0;
-      empty_limit_r <= '0;
+      empty_wait_r   <= 1'b0;
+      empty_shot_r   <= '0;
+      empty_limit_r  <= '0;
       empty_clocks_r <= '0;
     end else if (header_valid && header.outputs == '0) begin
-      empty_wait_r <= (trailer_shot != header_shot);
-      empty_shot_r <= header_shot;
-      empty_limit_r <= header_spacing;
+      empty_wait_r   <= (trailer_shot != header_shot);
+      empty_shot_r   <= header_shot;
+      empty_limit_r  <= header_spacing;
       empty_clocks_r <= SPACING_W'(1);
     end else if (empty_wait_r) begin
-      empty_wait_r <= (trailer_shot != empty_shot_r);
+      empty_wait_r   <= (trailer_shot != empty_shot_r);
       empty_clocks_r <= empty_clocks_r + 1'b1;
     end
   end
