@@ -371,6 +371,34 @@ one adder path, and a decimated output leaves 34 clocks after the last lane
 bin of its group (30 before). Neither kind of decimation adds per-bin state, so the D state
 stays at 87.75 macro bits per fiber bin.
 
+Event triggers
+--------------
+
+The trigger decision must set the armed bit that is written back, so it
+sits in the read-modify-write of mth_unwrap, which already holds the
+increment of every output of every kept pair. The armed bit takes the spare
+39th bit of the unwrap state word, so D keeps 87.75 macro bits per fiber
+bin. The threshold of an output is read from a small RAM in mth_regs in the
+same clock as its state, three clocks ahead of the compare. The host shares
+that RAM with the datapath on a free clock, as it does the S tables, and
+because thresholds shape no layout they need no bank.
+
+Admission is settled in mth_unwrap too, from an allowance taken at the
+pair's first output, so that a trigger that cannot be recorded stays armed.
+The allowance comes from mth_dma, which holds the room of the event ring and
+knows whether the buffer is busy. The buffer keeps the 32 bits of each
+record that differ within a pair (output, fiber, increment) in flops, 64 x
+32 bits, and adds the pair number and the MORE bit when it reads a record
+out, so it costs half of whole records.
+
+mth_dma writes a group after the pair's last output in bursts of aligned
+8-record blocks, and the write channels are shared at burst boundaries with
+the frame bursts. A queue of burst kinds in address order steers the W data
+and the write responses, because the responses of both kinds return in order
+on one ID. The buffer is held from a group's first record to its last
+response, so a group is written only after the previous one has its
+responses, and the allowance of a pair that comes while it is held is 0.
+
 Budgets
 -------
 
