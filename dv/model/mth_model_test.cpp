@@ -1117,6 +1117,7 @@ void test_span_trailer() {
 }  // namespace
 
 int sensor_tests(unsigned seed, const std::string &part, Selection selection);
+int event_tests(unsigned seed);
 
 int main(int argc, char **argv) {
   unsigned seed = 1;
@@ -1133,6 +1134,7 @@ int main(int argc, char **argv) {
   }
   Selection selection = selection_arg == "output" ? Selection::OUTPUTS : Selection::BINS;
   if (part.compare(0, 2, "s_") == 0) return sensor_tests(seed, part, selection);
+  if (part == "events") return event_tests(seed);
   std::mt19937 generator(seed);
 
   for (int stage = 0; stage < STAGE_COUNT; stage++)

@@ -16,6 +16,7 @@ $(eval $(call sim_case,model_accuracy_output,model,mth_model_test,+seed=1 +part=
 $(eval $(call sim_case,model_s_selftest,model,mth_model_test,+seed=1 +part=s_core))
 $(eval $(call sim_case,model_s_accuracy,model,mth_model_test,+seed=1 +part=s_accuracy))
 $(eval $(call sim_case,model_s_accuracy_output,model,mth_model_test,+seed=1 +part=s_accuracy +selection=output))
+$(eval $(call sim_case,model_events,model,mth_model_test,+seed=1 +part=events))
 $(eval $(call sim_case,model_budget,model,mth_model_budget,+seed=1 +scenes=12 +prototypes))
 $(eval $(call sim_case,model_budget_output,model,mth_model_budget,+seed=1 +scenes=12 +prototypes +selection=output))
 $(eval $(call sim_case,model_budget_output_60,model,mth_model_budget,+seed=7 +scenes=60 +prototypes +selection=output))
