@@ -4,12 +4,16 @@
 #include <cstdio>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
+#include <utility>
 #include <vector>
 
 #include "Vmth_unwrap.h"
+#include "model/mth_model_events.h"
 #include "shot_fields.h"
 #include "verilated.h"
 
@@ -49,6 +53,10 @@ struct Context {
   // period end of the pair, and M above 1
   bool emit = true;
   bool decimate = false;
+  uint32_t pair = 0;
+  bool event_enable = false;
+  unsigned event_zone = 0;
+  unsigned event_limit = 64;
 };
 
 // index is the sensor index fiber * 256 + sensor in S; in D the position in the frame is the index
@@ -119,6 +127,7 @@ class UnwrapModel {
   }
 
   int32_t acc(size_t n) const { return sign_extend(acc_[n], 24); }
+  uint32_t phase(size_t n) const { return phase_[n]; }
 
   // undo the count of the latest frame
   void hold_counter() { count_ = (count_ + 0x7FFF) & 0x7FFF; }
@@ -148,6 +157,36 @@ struct Expected {
   uint64_t edge;
 };
 
+// the trigger ports exist only in units of release 1.4 and later; the
+// cases of the words build without them
+template <class Top, class = void>
+struct HasTriggers : std::false_type {};
+template <class Top>
+struct HasTriggers<Top, std::void_t<decltype(std::declval<Top &>().o_threshold_read)>> : std::true_type {};
+
+constexpr unsigned ROOM_MAX = 64;
+constexpr unsigned THRESHOLD_MASK = (1u << mth_events::THRESHOLD_W) - 1;
+constexpr uint64_t GROUP_WAIT_CYCLES = 400;
+
+struct GroupSeen {
+  std::vector<uint32_t> events;
+  unsigned limited = 0;
+  bool more = false;
+  uint32_t pair = 0;
+  uint64_t end_edge = 0;
+};
+
+struct TriggerTally {
+  uint64_t groups = 0;
+  uint64_t records = 0;
+  uint64_t limited = 0;
+  uint64_t more = 0;
+  uint64_t ambiguous = 0;
+  uint64_t read_new = 0;
+  uint64_t read_old = 0;
+  uint64_t group_delay_max = 0;
+};
+
 class Bench {
  public:
   Bench(int argc, char **argv) : context_(new VerilatedContext) {
@@ -157,12 +196,14 @@ class Bench {
     variant_s_ = std::string(context_->commandArgsPlusMatch("variant_s")).size() > 0;
     const char *seed = context_->commandArgsPlusMatch("seed=");
     if (seed[0]) random_.seed(std::strtoul(seed + 6, nullptr, 10));
+    noise_.seed(random_() ^ 0x5A5A);
     indexes_ = variant_s_ ? 2048 : 2 * 64;
   }
 
   bool variant_s() const { return variant_s_; }
   size_t indexes() const { return indexes_; }
   std::mt19937_64 &random() { return random_; }
+  static constexpr bool has_triggers() { return HasTriggers<Vmth_unwrap>::value; }
 
   void reset() {
     top_->i_rst_n = 0;
@@ -171,11 +212,18 @@ class Bench {
     top_->i_last = 0;
     for (int cycle = 0; cycle < 8; cycle++) step();
     top_->i_rst_n = 1;
+    responses_.clear();
+    groups_seen_.clear();
+    open_ = GroupSeen();
     step();
   }
 
   void set_ctx(const Context &ctx) {
-    for (int word = 0; word < 4; word++) top_->i_ctx[word] = 0;
+    for (size_t word = 0; word < sizeof(top_->i_ctx) / sizeof(top_->i_ctx[0]); word++) top_->i_ctx[word] = 0;
+    put("pair", ctx.pair);
+    put("event_enable", ctx.event_enable);
+    put("event_zone", ctx.event_zone);
+    put("event_limit", ctx.event_limit);
     put("shot", ctx.shot);
     put("epoch", ctx.epoch);
     put("layout_epoch", ctx.layout);
@@ -191,11 +239,28 @@ class Bench {
     put("decimate_bins", 1);
   }
 
+  // threshold table, room and the clock of a table change
+  mth_events::Thresholds &thresholds() { return table_; }
+  void set_room(unsigned room, bool exact_clock) {
+    room_ = room;
+    room_exact_ = exact_clock;
+  }
+  void change_table_at(const mth_events::Thresholds &table, uint64_t clocks_after_first) {
+    pending_table_ = table;
+    change_after_first_ = clocks_after_first;
+    change_pending_ = true;
+  }
+  const TriggerTally &tally() const { return tally_; }
+  const mth_events::Group &last_group() const { return last_group_; }
+  mth_events::Triggers &triggers() { return triggers_; }
+
   // one frame through the unit with random spacing, then drain
   std::vector<uint32_t> run_frame(UnwrapModel &model, const Context &ctx, const std::vector<Output> &outputs,
                                   bool *init) {
+    std::vector<mth_events::Output> trigger_outputs = trigger_view(model, ctx, outputs);
     std::vector<uint32_t> words = model.frame(ctx, outputs, init);
     results_.clear();
+    frame_table_ = table_;
     int gap_min = 2;
     int gap_max = variant_s_ ? gap_max_s_ : 6;
     for (size_t n = 0; n < outputs.size(); n++) {
@@ -209,6 +274,10 @@ class Bench {
       top_->i_index = variant_s_ ? outputs[n].index : uint32_t(random_() & 0x7FF);
       top_->i_invalid = variant_s_ && outputs[n].invalid;
       if (ctx.emit) expected_.push_back({words[n], n == 0, n + 1 == outputs.size(), edge_ + 1});
+      if (n == 0) {
+        room_edge_ = edge_ + 1 + 3;
+        change_edge_ = edge_ + 1 + change_after_first_;
+      }
       step();
       top_->i_valid = 0;
       top_->i_invalid = random_() & 1;
@@ -220,11 +289,18 @@ class Bench {
       noise.layout = ctx.layout + 1;
       noise.emit = random_() & 1;
       noise.decimate = random_() & 1;
+      noise.pair = uint32_t(noise_());
+      noise.event_enable = noise_() & 1;
+      noise.event_zone = unsigned(noise_() % 16);
+      noise.event_limit = 1 + unsigned(noise_() % ROOM_MAX);
       set_ctx(noise);
       for (int idle = 1; idle < gap; idle++) step();
     }
+    uint64_t last_edge = edge_;
     for (int idle = 0; idle < 8; idle++) step();
     check(expected_.empty(), "%zu outputs missing after the frame", expected_.size());
+    if (has_triggers()) check_group(ctx, *init, trigger_outputs, last_edge);
+    change_pending_ = false;
     frames_++;
     emitted_ += ctx.emit;
     expected_.clear();
@@ -250,8 +326,123 @@ class Bench {
     }
   }
 
+  // fiber, j and increment of every output, from the state before the frame
+  std::vector<mth_events::Output> trigger_view(const UnwrapModel &model, const Context &ctx,
+                                               const std::vector<Output> &outputs) const {
+    std::vector<mth_events::Output> view(outputs.size());
+    for (size_t position = 0; position < outputs.size(); position++) {
+      const Output &out = outputs[position];
+      mth_events::Output &entry = view[position];
+      if (variant_s_) {
+        entry.state = out.index;
+        mth_events::s_position(out.index, entry.fiber, entry.j);
+        entry.invalid = out.invalid;
+      } else {
+        entry.state = unsigned(position);
+        mth_events::d_position(unsigned(position), ctx.fibers, entry.fiber, entry.j);
+      }
+      entry.d = sign_extend(out.phase - model.phase(entry.state), PHASE_BITS);
+      entry.fade = out.fade;
+    }
+    return view;
+  }
+
+  // a threshold changed in mid-frame may be read old or new by each output;
+  // the records seen tell which, because every output is armed and the
+  // allowance covers all of them in the cases that change it
+  void check_group(const Context &ctx, bool init, const std::vector<mth_events::Output> &outputs,
+                   uint64_t last_edge) {
+    while (groups_seen_.empty() && edge_ < last_edge + GROUP_WAIT_CYCLES) step();
+    if (groups_seen_.empty()) {
+      check(false, "pair %u: no group end within %llu clocks", ctx.pair, (unsigned long long)GROUP_WAIT_CYCLES);
+      return;
+    }
+    GroupSeen seen = groups_seen_.front();
+    groups_seen_.pop_front();
+    check(groups_seen_.empty(), "pair %u: %zu more group ends", ctx.pair, groups_seen_.size());
+    groups_seen_.clear();
+    tally_.group_delay_max = std::max(tally_.group_delay_max, seen.end_edge - last_edge);
+
+    mth_events::PairSettings settings;
+    settings.pair = ctx.pair;
+    settings.initialization = init;
+    settings.enable = ctx.event_enable;
+    settings.zone_shift = ctx.event_zone;
+    settings.limit = ctx.event_limit;
+    settings.room = room_;
+    auto threshold_of = [&](unsigned, const mth_events::Output &output) -> unsigned {
+      unsigned before = frame_table_.of(output.fiber, output.j, ctx.event_zone);
+      unsigned after = table_.of(output.fiber, output.j, ctx.event_zone);
+      if (before == after) return before;
+      tally_.ambiguous++;
+      bool recorded = false;
+      for (uint32_t event : seen.events)
+        recorded |= (event >> 17) == output.j && ((event >> 14) & 7) == output.fiber;
+      unsigned size = mth_events::magnitude(output.d);
+      unsigned chosen = recorded ? std::min(before, after) : std::max(before, after);
+      if ((size >= before) != (size >= after)) (chosen == after ? tally_.read_new : tally_.read_old)++;
+      return chosen;
+    };
+    mth_events::Group group = triggers_.evaluate(settings, outputs, threshold_of);
+    last_group_ = group;
+
+    tally_.groups += !group.records.empty();
+    tally_.records += group.records.size();
+    tally_.limited += group.limited;
+    tally_.more += group.more;
+    check(seen.pair == ctx.pair, "group end of pair %08x, expected %08x", seen.pair, ctx.pair);
+    check(seen.more == group.more, "pair %u: more %d, expected %d", ctx.pair, seen.more, group.more);
+    check(seen.limited == group.limited, "pair %u: %u triggers beyond the allowance, expected %u", ctx.pair,
+          seen.limited, group.limited);
+    check(seen.events.size() == group.records.size(), "pair %u: %zu records, expected %zu (allowance %u)", ctx.pair,
+          seen.events.size(), group.records.size(), group.allowance);
+    for (size_t index = 0; index < std::min(seen.events.size(), group.records.size()); index++) {
+      uint32_t want = mth_events::event_word(group.records[index]);
+      check(seen.events[index] == want, "pair %u record %zu: %08x, expected %08x (fiber %u j %u d %d)", ctx.pair,
+            index, seen.events[index], want, group.records[index].fiber, group.records[index].j,
+            group.records[index].d);
+    }
+  }
+
+  // table answers and room set with the clock low, before the edge that samples them
+  template <class Top>
+  void drive_events(Top &top) {
+    if constexpr (HasTriggers<Top>::value) {
+      uint64_t clock = edge_ + 1;
+      if (change_pending_ && clock == change_edge_) table_ = pending_table_;
+      auto found = responses_.find(clock);
+      if (found != responses_.end()) {
+        top.i_threshold = found->second;
+        responses_.erase(found);
+      } else {
+        top.i_threshold = uint32_t(noise_()) & THRESHOLD_MASK;
+      }
+      top.i_event_room = (room_exact_ && clock != room_edge_) ? unsigned(noise_() % (ROOM_MAX + 1)) : room_;
+    }
+  }
+
+  template <class Top>
+  void sample_events(Top &top) {
+    if constexpr (HasTriggers<Top>::value) {
+      if (top.o_threshold_read) {
+        unsigned address = top.o_threshold_addr;
+        responses_[edge_ + 4] = table_.value[(address >> 6) & 7][address & 63];
+      }
+      if (top.o_event_valid) open_.events.push_back(top.o_event);
+      if (top.o_event_limited) open_.limited++;
+      if (top.o_group_end) {
+        open_.more = top.o_group_more;
+        open_.pair = top.o_group_pair;
+        open_.end_edge = edge_;
+        groups_seen_.push_back(open_);
+        open_ = GroupSeen();
+      }
+    }
+  }
+
   // inputs settle with the clock low, so that the assertions sample them
   void step() {
+    drive_events(*top_);
     top_->i_clk = 0;
     top_->eval();
     context_->timeInc(1);
@@ -264,7 +455,10 @@ class Bench {
       std::printf("ERROR: watchdog after %llu cycles\n", (unsigned long long)edge_);
       std::exit(2);
     }
-    if (top_->i_rst_n) sample();
+    if (top_->i_rst_n) {
+      sample();
+      sample_events(*top_);
+    }
   }
 
   void sample() {
@@ -286,6 +480,9 @@ class Bench {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmth_unwrap> top_;
   std::mt19937_64 random_{1};
+  // inputs outside their sampling clocks draw from a generator of their own,
+  // so the stimulus of the word cases stays as it was
+  std::mt19937_64 noise_{2};
   bool variant_s_ = false;
   int gap_max_s_ = 4;
   size_t indexes_ = 0;
@@ -294,6 +491,22 @@ class Bench {
   uint64_t emitted_ = 0;
   std::deque<Expected> expected_;
   std::vector<uint32_t> results_;
+
+  mth_events::Triggers triggers_;
+  mth_events::Thresholds table_;
+  mth_events::Thresholds frame_table_;
+  mth_events::Thresholds pending_table_;
+  bool change_pending_ = false;
+  uint64_t change_after_first_ = 0;
+  uint64_t change_edge_ = 0;
+  unsigned room_ = ROOM_MAX;
+  bool room_exact_ = false;
+  uint64_t room_edge_ = 0;
+  std::map<uint64_t, uint32_t> responses_;
+  std::deque<GroupSeen> groups_seen_;
+  GroupSeen open_;
+  mth_events::Group last_group_;
+  TriggerTally tally_;
 };
 
 std::vector<Output> random_outputs(std::mt19937_64 &random, const std::vector<uint32_t> &previous, size_t count) {
@@ -751,6 +964,297 @@ void test_carry(Bench &bench) {
   check(sums.peak() > (1 << 21), "largest boxcar %lld, expected above 2^21", (long long)sums.peak());
 }
 
+
+// thresholds of every zone of every fiber: mostly in the range of the steps,
+// some at the ends of the 14 bits and around |d| of 8192
+void fill_thresholds(std::mt19937_64 &random, mth_events::Thresholds &table) {
+  const uint16_t edges[] = {0, 1, 8191, 8192, 8193, 16383};
+  for (unsigned fiber = 0; fiber < mth_events::FIBERS; fiber++) {
+    for (unsigned zone = 0; zone < mth_events::ZONES; zone++) {
+      unsigned roll = unsigned(random() % 16);
+      table.value[fiber][zone] = roll == 0 ? edges[random() % 6] : uint16_t(50 + random() % 1500);
+    }
+  }
+}
+
+void print_tally(const char *name, const TriggerTally &tally) {
+  std::printf("%s: %llu groups, %llu records, %llu beyond the allowance, %llu with MORE, %llu outputs "
+              "with a changed threshold (%llu decided by the new value, %llu by the old), group end at most %llu clocks "
+              "after the last output\n",
+              name, (unsigned long long)tally.groups, (unsigned long long)tally.records,
+              (unsigned long long)tally.limited, (unsigned long long)tally.more,
+              (unsigned long long)tally.ambiguous, (unsigned long long)tally.read_new, (unsigned long long)tally.read_old,
+              (unsigned long long)tally.group_delay_max);
+}
+
+bool require_triggers(Bench &bench) {
+  if (Bench::has_triggers()) return true;
+  check(false, "the unit has no trigger ports");
+  return false;
+}
+
+void settle_pair(Context &ctx, std::mt19937_64 &random) {
+  ctx.event_enable = random() % 8 != 0;
+  ctx.event_zone = random() % 4 == 0 ? unsigned(random() % 16) : unsigned(random() % 4);
+  ctx.event_limit = random() % 3 == 0 ? 1 + unsigned(random() % 8) : 1 + unsigned(random() % 64);
+}
+
+// random increments, fades, thresholds, zones and limits over many pairs, in
+// D with either fiber and both, in S on random layouts with invalid sensors
+void test_trigger(Bench &bench, int frames) {
+  if (!require_triggers(bench)) return;
+  auto &random = bench.random();
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  fill_thresholds(random, bench.thresholds());
+  Context ctx;
+  const unsigned fiber_masks[] = {1, 2, 3};
+  ctx.fibers = 3;
+  Layout layout = bench.variant_s() ? random_layout(random, 2048, 12) : position_layout(100);
+  std::vector<uint32_t> phases;
+  uint64_t clamped = 0;
+  for (int frame = 0; frame < frames; frame++) {
+    ctx.pair = uint32_t(frame) + (frame > frames / 2 ? 0xFFFFFE00u : 0);
+    ctx.shot = 2 * ctx.pair + 1;
+    ctx.accumulate = random() & 1;
+    settle_pair(ctx, random);
+    if (random() % 30 == 0) {
+      ctx.layout = (ctx.layout + 1) & 0xFF;
+      ctx.fibers = fiber_masks[random() % 3];
+      layout = bench.variant_s() ? random_layout(random, 2048, int(random() % 30))
+                                 : position_layout(1 + random() % bench.indexes());
+    }
+    if (random() % 10 == 0) fill_thresholds(random, bench.thresholds());
+    unsigned room = random() % 4 == 0 ? unsigned(random() % 65) : ROOM_MAX;
+    bench.set_room(room, false);
+    std::vector<Output> outputs = random_outputs(random, phases, layout.indexes.size());
+    apply_layout(outputs, layout);
+    bool init = false;
+    bench.run_frame(model, ctx, outputs, &init);
+    for (const mth_events::Record &record : bench.last_group().records)
+      clamped += (record.j >> ctx.event_zone) > 63;
+    phases = phases_of(outputs);
+  }
+  const TriggerTally &tally = bench.tally();
+  print_tally("trigger", tally);
+  std::printf("trigger: %llu records in the clamped zone 63\n", (unsigned long long)clamped);
+  check(tally.records > 500, "only %llu records", (unsigned long long)tally.records);
+  check(tally.limited > 50, "only %llu triggers beyond the allowance", (unsigned long long)tally.limited);
+  check(clamped > 0, "no record in the clamped zone");
+}
+
+// E3: five times more triggers than the allowance, then quiet pairs in which
+// the outputs left armed report their triggers
+void test_trigger_limit(Bench &bench) {
+  if (!require_triggers(bench)) return;
+  auto &random = bench.random();
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  for (unsigned fiber = 0; fiber < mth_events::FIBERS; fiber++)
+    for (unsigned zone = 0; zone < mth_events::ZONES; zone++) bench.thresholds().value[fiber][zone] = 400;
+  Layout layout = bench.variant_s() ? random_layout(random, 120, 0) : position_layout(120);
+  size_t count = layout.indexes.size();
+  Context ctx;
+  ctx.event_enable = true;
+  std::vector<Output> outputs(count);
+  for (size_t n = 0; n < count; n++) outputs[n] = {uint32_t(random()) & PHASE_MASK, 1000, false};
+  apply_layout(outputs, layout);
+  bool init = false;
+  bench.run_frame(model, ctx, outputs, &init);
+
+  uint64_t reported_later = 0, more_seen = 0;
+  std::vector<bool> left_armed(count, false);
+  for (uint32_t pair = 1; pair < 40; pair++) {
+    ctx.pair = pair;
+    ctx.event_limit = 1 + unsigned(random() % 12);
+    // every output keeps stepping by 450, so a trigger left armed holds
+    for (size_t n = 0; n < count; n++) outputs[n].phase = (outputs[n].phase + 450) & PHASE_MASK;
+    // the disarmed outputs re-arm in a quiet pair now and then
+    if (pair % 5 == 0)
+      for (size_t n = 0; n < count; n++) outputs[n].phase = (outputs[n].phase - 450) & PHASE_MASK;
+    if (pair % 5 == 1)
+      for (size_t n = 0; n < count; n++) outputs[n].phase = (outputs[n].phase + 8192) & PHASE_MASK;
+    bench.run_frame(model, ctx, outputs, &init);
+    const mth_events::Group &group = bench.last_group();
+    more_seen += group.more;
+    for (const mth_events::Record &record : group.records) {
+      if (left_armed[record.position]) reported_later++;
+      left_armed[record.position] = false;
+    }
+    for (unsigned position : group.limited_positions) left_armed[position] = true;
+  }
+  print_tally("trigger_limit", bench.tally());
+  std::printf("trigger_limit: %llu records of triggers counted beyond the allowance in an earlier pair\n",
+              (unsigned long long)reported_later);
+  check(more_seen > 10, "only %llu groups with MORE", (unsigned long long)more_seen);
+  check(reported_later > 20, "only %llu later reports", (unsigned long long)reported_later);
+}
+
+// E4: a fade disarms without a record, the clear pair after it cannot
+// trigger, and only a pair with 2|d| < T re-arms
+void test_trigger_fade(Bench &bench) {
+  if (!require_triggers(bench)) return;
+  auto &random = bench.random();
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  for (unsigned fiber = 0; fiber < mth_events::FIBERS; fiber++)
+    for (unsigned zone = 0; zone < mth_events::ZONES; zone++) bench.thresholds().value[fiber][zone] = 1000;
+  Layout layout = bench.variant_s() ? sparse_layout() : position_layout(16);
+  size_t count = layout.indexes.size();
+  Context ctx;
+  ctx.event_enable = true;
+  std::vector<Output> outputs(count);
+  for (size_t n = 0; n < count; n++) outputs[n] = {uint32_t(n * 900), 1000, false};
+  apply_layout(outputs, layout);
+  bool init = false;
+  bench.run_frame(model, ctx, outputs, &init);
+
+  // per pair: step of every output, fade of the odd ones, and the records expected
+  struct Row {
+    int step;
+    bool fade_odd;
+    size_t records;
+  };
+  const Row rows[] = {
+      {3000, true, count / 2},  // even outputs trigger, odd ones fade
+      {3000, false, 0},         // odd ones after the fade, even ones disarmed: nothing
+      {-500, false, 0},         // 2|d| = T: nothing re-arms
+      {3000, false, 0},
+      {499, false, 0},          // 2|d| < T: all re-arm
+      {1000, false, count},     // |d| = T: all trigger
+      {-8192, true, 0},         // the even ones stay disarmed, the odd ones fade
+      {100, false, 0},          // all re-arm
+      {-8192, false, count},
+  };
+  uint32_t pair = 1;
+  for (const Row &row : rows) {
+    ctx.pair = pair++;
+    for (size_t n = 0; n < count; n++) {
+      outputs[n].phase = (outputs[n].phase + uint32_t(row.step)) & PHASE_MASK;
+      outputs[n].fade = row.fade_odd && (n & 1);
+    }
+    bench.run_frame(model, ctx, outputs, &init);
+    check(bench.last_group().records.size() == row.records, "fade pair %u: model gives %zu records, table %zu",
+          ctx.pair, bench.last_group().records.size(), row.records);
+  }
+  (void)random;
+  print_tally("trigger_fade", bench.tally());
+}
+
+// room 0 and small rooms, each held for its own sampling clock only
+void test_trigger_room(Bench &bench) {
+  if (!require_triggers(bench)) return;
+  auto &random = bench.random();
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  for (unsigned fiber = 0; fiber < mth_events::FIBERS; fiber++)
+    for (unsigned zone = 0; zone < mth_events::ZONES; zone++) bench.thresholds().value[fiber][zone] = 300;
+  Layout layout = bench.variant_s() ? random_layout(random, 200, 5) : position_layout(100);
+  Context ctx;
+  std::vector<uint32_t> phases;
+  uint64_t room_zero = 0;
+  for (uint32_t pair = 0; pair < 200; pair++) {
+    ctx.pair = pair;
+    ctx.event_enable = true;
+    ctx.event_limit = random() % 4 == 0 ? 1 + unsigned(random() % 64) : 64;
+    unsigned roll = unsigned(random() % 4);
+    unsigned room = roll == 0 ? 0 : roll == 1 ? 1 + unsigned(random() % 3) : unsigned(random() % 65);
+    room_zero += room == 0;
+    bench.set_room(room, true);
+    std::vector<Output> outputs = random_outputs(random, phases, layout.indexes.size());
+    apply_layout(outputs, layout);
+    bool init = false;
+    bench.run_frame(model, ctx, outputs, &init);
+    phases = phases_of(outputs);
+  }
+  print_tally("trigger_room", bench.tally());
+  std::printf("trigger_room: %llu pairs with room 0\n", (unsigned long long)room_zero);
+  check(bench.tally().limited > 100, "only %llu triggers beyond the allowance",
+        (unsigned long long)bench.tally().limited);
+}
+
+// E5: the table changes at a random clock of a pair; every output is armed
+// and the allowance covers every trigger, so the records show which value
+// each output read. No pair initializes, which the words show.
+void test_trigger_threshold_write(Bench &bench) {
+  if (!require_triggers(bench)) return;
+  auto &random = bench.random();
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  fill_thresholds(random, bench.thresholds());
+  for (unsigned fiber = 0; fiber < mth_events::FIBERS; fiber++)
+    for (unsigned zone = 0; zone < mth_events::ZONES; zone++) bench.thresholds().value[fiber][zone] |= 64;
+  Layout layout = bench.variant_s() ? random_layout(random, 60, 10) : position_layout(60);
+  size_t count = layout.indexes.size();
+  Context ctx;
+  ctx.event_enable = true;
+  ctx.accumulate = true;
+  ctx.event_zone = bench.variant_s() ? 2 : 0;
+  std::vector<Output> outputs(count);
+  for (size_t n = 0; n < count; n++) outputs[n] = {uint32_t(random()) & PHASE_MASK, 500, false};
+  apply_layout(outputs, layout);
+  bool init = false;
+  bench.run_frame(model, ctx, outputs, &init);
+  uint32_t pair = 1;
+  for (int round = 0; round < 60; round++) {
+    // quiet pair: every output re-arms (T is at least 64)
+    ctx.pair = pair++;
+    bench.run_frame(model, ctx, outputs, &init);
+    check(!init, "quiet pair %u initialized", ctx.pair);
+
+    // the changing pair: steps between the old and the new threshold
+    mth_events::Thresholds changed = bench.thresholds();
+    for (unsigned fiber = 0; fiber < mth_events::FIBERS; fiber++)
+      for (unsigned zone = 0; zone < mth_events::ZONES; zone++)
+        changed.value[fiber][zone] = uint16_t(64 + random() % 1500);
+    ctx.pair = pair++;
+    for (size_t n = 0; n < count; n++)
+      outputs[n].phase = (outputs[n].phase + uint32_t(int32_t(random() % 3001) - 1500)) & PHASE_MASK;
+    bench.change_table_at(changed, 1 + random() % (4 * count));
+    bench.run_frame(model, ctx, outputs, &init);
+    check(!init, "pair %u with a threshold write initialized", ctx.pair);
+    check(bench.last_group().limited == 0, "pair %u: allowance exceeded, the case cannot tell", ctx.pair);
+  }
+  print_tally("trigger_threshold_write", bench.tally());
+  const TriggerTally &tally = bench.tally();
+  check(tally.read_new + tally.read_old > 10, "only %llu outputs whose decision the change could alter",
+        (unsigned long long)(tally.read_new + tally.read_old));
+}
+
+// M above 1: every kept pair triggers, emitting or not, and the words are those
+// of the boxcar
+void test_trigger_decimate(Bench &bench) {
+  if (!require_triggers(bench)) return;
+  auto &random = bench.random();
+  UnwrapModel model(bench.indexes(), bench.variant_s());
+  SpanSums sums(bench.indexes());
+  fill_thresholds(random, bench.thresholds());
+  Layout layout = bench.variant_s() ? random_layout(random, 300, 10) : position_layout(64);
+  std::vector<uint32_t> phases;
+  Context ctx;
+  ctx.layout = 3;
+  uint64_t silent_records = 0, boxcar_words = 0;
+  const unsigned periods[] = {4, 3, 16};
+  uint32_t pair = 0;
+  for (unsigned pairs : periods) {
+    ctx.layout++;
+    for (int frame = 0; frame < 50; frame++, pair++) {
+      ctx.pair = pair;
+      set_period(ctx, pair, pairs);
+      settle_pair(ctx, random);
+      ctx.event_enable = true;
+      std::vector<Output> outputs = random_outputs(random, phases, layout.indexes.size());
+      apply_layout(outputs, layout);
+      bool init = false;
+      std::vector<uint32_t> words = bench.run_frame(model, ctx, outputs, &init);
+      std::vector<uint32_t> fields = sums.frame(outputs, init, ctx.emit, bench.variant_s());
+      if (ctx.emit) boxcar_words += check_boxcar(words, fields, pair);
+      else check(words.empty(), "pair %u: words of a pair that does not emit", pair);
+      if (!ctx.emit) silent_records += bench.last_group().records.size();
+      phases = phases_of(outputs);
+    }
+  }
+  print_tally("trigger_decimate", bench.tally());
+  std::printf("trigger_decimate: %llu records of pairs that do not emit, %llu boxcar words\n",
+              (unsigned long long)silent_records, (unsigned long long)boxcar_words);
+  check(silent_records > 100, "only %llu records of pairs that do not emit", (unsigned long long)silent_records);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -772,6 +1276,18 @@ int main(int argc, char **argv) {
     test_boxcar(bench);
   } else if (test == "carry") {
     test_carry(bench);
+  } else if (test == "trigger") {
+    test_trigger(bench, bench.variant_s() ? 150 : 400);
+  } else if (test == "trigger_limit") {
+    test_trigger_limit(bench);
+  } else if (test == "trigger_fade") {
+    test_trigger_fade(bench);
+  } else if (test == "trigger_room") {
+    test_trigger_room(bench);
+  } else if (test == "trigger_threshold_write") {
+    test_trigger_threshold_write(bench);
+  } else if (test == "trigger_decimate") {
+    test_trigger_decimate(bench);
   } else if (test == "layout") {
     test_layout(bench);
   } else if (test == "invalid" && bench.variant_s()) {

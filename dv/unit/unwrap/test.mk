@@ -15,3 +15,17 @@ $(eval $(call sim_case,unwrap_s_invalid,unwrap_s,mth_unwrap,+test=invalid +varia
 $(eval $(call sim_case,unwrap_boxcar,unwrap_d,mth_unwrap,+test=boxcar +seed=21))
 $(eval $(call sim_case,unwrap_carry,unwrap_d,mth_unwrap,+test=carry +seed=22))
 $(eval $(call sim_case,unwrap_s_boxcar,unwrap_s,mth_unwrap,+test=boxcar +variant_s +seed=23))
+
+# event triggers
+$(BUILD)/unwrap_d/Vmth_unwrap $(BUILD)/unwrap_s/Vmth_unwrap: dv/model/mth_model_events.h
+$(eval $(call sim_case,unwrap_trigger,unwrap_d,mth_unwrap,+test=trigger +seed=31))
+$(eval $(call sim_case,unwrap_trigger_limit,unwrap_d,mth_unwrap,+test=trigger_limit +seed=32))
+$(eval $(call sim_case,unwrap_trigger_fade,unwrap_d,mth_unwrap,+test=trigger_fade +seed=33))
+$(eval $(call sim_case,unwrap_trigger_room,unwrap_d,mth_unwrap,+test=trigger_room +seed=34))
+$(eval $(call sim_case,unwrap_trigger_threshold_write,unwrap_d,mth_unwrap,+test=trigger_threshold_write +seed=35))
+$(eval $(call sim_case,unwrap_trigger_decimate,unwrap_d,mth_unwrap,+test=trigger_decimate +seed=36))
+$(eval $(call sim_case,unwrap_s_trigger,unwrap_s,mth_unwrap,+test=trigger +variant_s +seed=37))
+$(eval $(call sim_case,unwrap_s_trigger_limit,unwrap_s,mth_unwrap,+test=trigger_limit +variant_s +seed=38))
+$(eval $(call sim_case,unwrap_s_trigger_fade,unwrap_s,mth_unwrap,+test=trigger_fade +variant_s +seed=39))
+$(eval $(call sim_case,unwrap_s_trigger_room,unwrap_s,mth_unwrap,+test=trigger_room +variant_s +seed=40))
+$(eval $(call sim_case,unwrap_s_trigger_threshold_write,unwrap_s,mth_unwrap,+test=trigger_threshold_write +variant_s +seed=41))
