@@ -274,6 +274,7 @@ class Bench {
       top_->i_index = variant_s_ ? outputs[n].index : uint32_t(random_() & 0x7FF);
       top_->i_invalid = variant_s_ && outputs[n].invalid;
       if (ctx.emit) expected_.push_back({words[n], n == 0, n + 1 == outputs.size(), edge_ + 1});
+      last_input_clock_ = edge_ + 1;
       if (n == 0) {
         room_edge_ = edge_ + 1 + 3;
         change_edge_ = edge_ + 1 + change_after_first_;
@@ -296,10 +297,9 @@ class Bench {
       set_ctx(noise);
       for (int idle = 1; idle < gap; idle++) step();
     }
-    uint64_t last_edge = edge_;
     for (int idle = 0; idle < 8; idle++) step();
     check(expected_.empty(), "%zu outputs missing after the frame", expected_.size());
-    if (has_triggers()) check_group(ctx, *init, trigger_outputs, last_edge);
+    if (has_triggers()) check_group(ctx, *init, trigger_outputs);
     change_pending_ = false;
     frames_++;
     emitted_ += ctx.emit;
@@ -350,9 +350,8 @@ class Bench {
   // a threshold changed in mid-frame may be read old or new by each output;
   // the records seen tell which, because every output is armed and the
   // allowance covers all of them in the cases that change it
-  void check_group(const Context &ctx, bool init, const std::vector<mth_events::Output> &outputs,
-                   uint64_t last_edge) {
-    while (groups_seen_.empty() && edge_ < last_edge + GROUP_WAIT_CYCLES) step();
+  void check_group(const Context &ctx, bool init, const std::vector<mth_events::Output> &outputs) {
+    while (groups_seen_.empty() && edge_ < last_input_clock_ + GROUP_WAIT_CYCLES) step();
     if (groups_seen_.empty()) {
       check(false, "pair %u: no group end within %llu clocks", ctx.pair, (unsigned long long)GROUP_WAIT_CYCLES);
       return;
@@ -361,7 +360,10 @@ class Bench {
     groups_seen_.pop_front();
     check(groups_seen_.empty(), "pair %u: %zu more group ends", ctx.pair, groups_seen_.size());
     groups_seen_.clear();
-    tally_.group_delay_max = std::max(tally_.group_delay_max, seen.end_edge - last_edge);
+    check(seen.end_edge >= last_input_clock_, "pair %u: group end in clock %llu, before the last output in %llu",
+          ctx.pair, (unsigned long long)seen.end_edge, (unsigned long long)last_input_clock_);
+    if (seen.end_edge >= last_input_clock_)
+      tally_.group_delay_max = std::max(tally_.group_delay_max, seen.end_edge - last_input_clock_);
 
     mth_events::PairSettings settings;
     settings.pair = ctx.pair;
@@ -404,7 +406,7 @@ class Bench {
     }
   }
 
-  // table answers and room set with the clock low, before the edge that samples them
+  // table answers and room of the clock about to end
   template <class Top>
   void drive_events(Top &top) {
     if constexpr (HasTriggers<Top>::value) {
@@ -421,19 +423,22 @@ class Bench {
     }
   }
 
+  // the trigger outputs are taken before the edge, as the next unit takes
+  // them, because the threshold read may follow i_valid in the same clock
   template <class Top>
   void sample_events(Top &top) {
     if constexpr (HasTriggers<Top>::value) {
+      uint64_t clock = edge_ + 1;
       if (top.o_threshold_read) {
         unsigned address = top.o_threshold_addr;
-        responses_[edge_ + 4] = table_.value[(address >> 6) & 7][address & 63];
+        responses_[clock + 3] = table_.value[(address >> 6) & 7][address & 63];
       }
       if (top.o_event_valid) open_.events.push_back(top.o_event);
       if (top.o_event_limited) open_.limited++;
       if (top.o_group_end) {
         open_.more = top.o_group_more;
         open_.pair = top.o_group_pair;
-        open_.end_edge = edge_;
+        open_.end_edge = clock;
         groups_seen_.push_back(open_);
         open_ = GroupSeen();
       }
@@ -445,6 +450,7 @@ class Bench {
     drive_events(*top_);
     top_->i_clk = 0;
     top_->eval();
+    if (top_->i_rst_n) sample_events(*top_);
     context_->timeInc(1);
     top_->i_clk = 1;
     top_->eval();
@@ -455,10 +461,7 @@ class Bench {
       std::printf("ERROR: watchdog after %llu cycles\n", (unsigned long long)edge_);
       std::exit(2);
     }
-    if (top_->i_rst_n) {
-      sample();
-      sample_events(*top_);
-    }
+    if (top_->i_rst_n) sample();
   }
 
   void sample() {
@@ -502,6 +505,7 @@ class Bench {
   unsigned room_ = ROOM_MAX;
   bool room_exact_ = false;
   uint64_t room_edge_ = 0;
+  uint64_t last_input_clock_ = 0;
   std::map<uint64_t, uint32_t> responses_;
   std::deque<GroupSeen> groups_seen_;
   GroupSeen open_;
@@ -1020,8 +1024,9 @@ void test_trigger(Bench &bench, int frames) {
     if (random() % 30 == 0) {
       ctx.layout = (ctx.layout + 1) & 0xFF;
       ctx.fibers = fiber_masks[random() % 3];
-      layout = bench.variant_s() ? random_layout(random, 2048, int(random() % 30))
-                                 : position_layout(1 + random() % bench.indexes());
+      // a D fiber has at most MAX_BINS - 1 outputs (BINS above GAUGE)
+      size_t most = (ctx.fibers == 3 ? 2 : 1) * (bench.indexes() / 2 - 1);
+      layout = bench.variant_s() ? random_layout(random, 2048, int(random() % 30)) : position_layout(1 + random() % most);
     }
     if (random() % 10 == 0) fill_thresholds(random, bench.thresholds());
     unsigned room = random() % 4 == 0 ? unsigned(random() % 65) : ROOM_MAX;
@@ -1039,7 +1044,8 @@ void test_trigger(Bench &bench, int frames) {
   std::printf("trigger: %llu records in the clamped zone 63\n", (unsigned long long)clamped);
   check(tally.records > 500, "only %llu records", (unsigned long long)tally.records);
   check(tally.limited > 50, "only %llu triggers beyond the allowance", (unsigned long long)tally.limited);
-  check(clamped > 0, "no record in the clamped zone");
+  // D with MAX_BINS of 64 has j of 62 at most, below the clamp
+  if (bench.variant_s()) check(clamped > 0, "no record in the clamped zone");
 }
 
 // E3: five times more triggers than the allowance, then quiet pairs in which
