@@ -9,6 +9,8 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
+#include <utility>
 #include <vector>
 
 #include "Vmth_dma.h"
@@ -38,6 +40,26 @@ constexpr int EV_WRITE_ERROR = 12;
 
 uint64_t error_count = 0;
 uint64_t cycle_now = 0;
+
+// the event ring ports exist from release 1.4; the frame cases keep them idle
+template <class Top, class = void>
+struct HasEventRing : std::false_type {};
+template <class Top>
+struct HasEventRing<Top, std::void_t<decltype(std::declval<Top &>().i_event_valid)>> : std::true_type {};
+
+template <class Top>
+void idle_event_ring(Top &top) {
+  if constexpr (HasEventRing<Top>::value) {
+    top.i_event_base = 0x40'0000'0000ull;
+    top.i_event_records = 8;
+    top.i_event_consumer = 0;
+    top.i_event_valid = 0;
+    top.i_event = 0;
+    top.i_group_end = 0;
+    top.i_group_more = 0;
+    top.i_group_pair = 0;
+  }
+}
 
 void check(bool condition, const char *format, ...) {
   if (condition) return;
@@ -203,6 +225,7 @@ class Bench {
   void reset() {
     top_->i_rst_n = 0;
     top_->i_enable = 0;
+    idle_event_ring(*top_);
     top_->i_header_valid = 0;
     top_->i_header_shot = 0;
     top_->i_valid = 0;

@@ -13,3 +13,14 @@ $(eval $(call sim_case,dma_w_stall,dma,mth_dma,+test=w_stall +seed=27))
 $(eval $(call sim_case,dma_empty_frames,dma,mth_dma,+test=empty_frames +seed=28))
 $(eval $(call sim_case,dma_trailer,dma,mth_dma,+test=trailer +seed=29))
 $(eval $(call sim_case,dma_trailer_span,dma,mth_dma,+test=trailer_span +seed=30))
+
+# event ring
+$(eval $(call sim_build,dma_events,mth_dma,$(DMA_FILES),dv/unit/dma/tb_dma_events.cpp,-GRING_SLOTS_MAX=16))
+$(BUILD)/dma_events/Vmth_dma: dv/model/mth_model_events.h
+$(eval $(call sim_case,dma_event_groups,dma_events,mth_dma,+test=groups +seed=41))
+$(eval $(call sim_case,dma_event_full,dma_events,mth_dma,+test=full +seed=42))
+$(eval $(call sim_case,dma_event_error,dma_events,mth_dma,+test=error +seed=43))
+$(eval $(call sim_case,dma_event_interleave,dma_events,mth_dma,+test=interleave +seed=44))
+$(eval $(call sim_case,dma_event_overflow,dma_events,mth_dma,+test=overflow +seed=45))
+$(eval $(call sim_case,dma_event_reset,dma_events,mth_dma,+test=reset +seed=46))
+$(eval $(call sim_case,dma_event_enable,dma_events,mth_dma,+test=enable +seed=47))
