@@ -24,6 +24,7 @@ namespace {
 constexpr uint64_t WATCHDOG_CYCLES = 3'000'000;
 constexpr unsigned FRAME_BEATS = 32;
 constexpr unsigned OUTSTANDING_MAX = 8;
+constexpr uint64_t OPTIONAL_WAIT_CYCLES = 500;
 constexpr uint32_t RESP_OKAY = 0;
 constexpr uint32_t RESP_SLVERR = 2;
 constexpr uint64_t RING_BASE = 0x12'3456'7000ull;
@@ -53,7 +54,7 @@ struct GroupIn {
   unsigned bursts_issued = 0;
   unsigned responses = 0;
   bool error = false;
-  uint64_t first_record_clock = 0;
+  uint64_t first_record_clock = UINT64_MAX;
   uint64_t last_response_clock = 0;
   bool written = false;
   bool closed = false;
@@ -148,7 +149,14 @@ class Bench {
     for (int step = 0; step < 8; step++) tick();
     top_->i_rst_n = 1;
     top_->i_enable = 1;
-    if (!access_after) tick();
+    reset_clock_ = clock_;
+    // ENABLE rises with the end of reset here, so the ring restarts once no
+    // group is in flight, and the room is 0 meanwhile
+    restart_pending_ = true;
+    if (!access_after) {
+      idle(12);
+      if (!group_open()) restart_now();
+    }
   }
 
   // one group as mth_unwrap gives it: records 2 to 5 clocks apart, the group
@@ -224,6 +232,10 @@ class Bench {
     uint64_t start = clock_;
     while (clock_ - start < limit) {
       bool open = !bursts_.empty() || group_open() || writing_ >= 0;
+      // a group that the unit may leave out gets some clocks to start
+      for (const GroupIn &group : groups_)
+        open |= !group.closed && group.optional && group.first_record_clock != UINT64_MAX &&
+                clock_ < group.first_record_clock + OPTIONAL_WAIT_CYCLES;
       if (!open) break;
       tick();
     }
@@ -233,6 +245,7 @@ class Bench {
             group.pair, (unsigned long long)limit);
       group.closed = true;
     }
+    if (restart_pending_ && top_->i_enable) restart_now();
     check(unsigned(top_->o_event_producer) == ring_.producer(), "event producer %u after the drain, expected %u",
           unsigned(top_->o_event_producer), ring_.producer());
   }
@@ -270,7 +283,7 @@ class Bench {
 
   bool group_open() const {
     for (const GroupIn &group : groups_)
-      if (!group.closed && !group.optional) return true;
+      if (!group.closed && (!group.optional || group.written)) return true;
     return false;
   }
 
@@ -358,12 +371,13 @@ class Bench {
     check(room <= mth_events::LIMIT_MAX, "event room %u", room);
     bool held = false;
     for (const GroupIn &group : groups_) {
-      if (group.events.empty() || group.optional) continue;
+      if (group.events.empty() || (group.optional && !group.written)) continue;
       uint64_t end = group.closed ? group.last_response_clock : UINT64_MAX;
-      if (clock_ > group.first_record_clock + 1 && clock_ < end) held = true;
+      if (group.first_record_clock != UINT64_MAX && clock_ > group.first_record_clock + 1 && clock_ < end)
+        held = true;
     }
     if (held) check(room == 0, "event room %u while a group is held", room);
-    bool quiet = !held && !restart_pending_ && clock_ > consumer_clock_ + 3 && clock_ > last_close_clock_ + 3 &&
+    bool quiet = !held && !restart_pending_ && clock_ > reset_clock_ + 8 && clock_ > consumer_clock_ + 3 && clock_ > last_close_clock_ + 3 &&
                  !top_->i_event_valid;
     for (const GroupIn &group : groups_)
       quiet &= group.closed && (group.events.empty() || clock_ > group.last_response_clock + 3);
@@ -534,6 +548,7 @@ class Bench {
   int writing_ = -1;
   uint64_t host_due_ = 0;
   uint64_t consumer_clock_ = 0;
+  uint64_t reset_clock_ = 0;
   uint64_t last_close_clock_ = 0;
   uint32_t frame_consumer_ = 0;
   bool restart_pending_ = false;
@@ -576,12 +591,12 @@ void test_groups(Bench &bench) {
       unsigned roll = unsigned(bench.random()() % 8);
       unsigned wanted = roll == 0 ? 0 : roll == 1 ? 64 : 1 + unsigned(bench.random()() % 20);
       bench.give_group(pair++, admitted(bench, wanted), bench.random()() & 1);
-      bench.idle(int(bench.random()() % 30));
+      bench.idle(10 + int(bench.random()() % 30));
     }
     bench.drain(20000);
   }
   report(bench, "event_groups");
-  check(bench.published() > 150, "only %llu groups published", (unsigned long long)bench.published());
+  check(bench.published() > 100, "only %llu groups published", (unsigned long long)bench.published());
 }
 
 // a host that takes nothing: the ring fills, the room reaches 0 and no group is given
@@ -606,9 +621,9 @@ void test_full(Bench &bench) {
   report(bench, "event_full");
 }
 
-// E2: an error response on one group, and another pair's records given while
-// it awaits responses; whatever is published must be a whole group at its
-// own indexes under its own pair
+// E2: an error response on one group, and the next pair while it awaits its
+// responses; that pair sees room 0, the failed group is not published, and the
+// group after it takes the same indexes
 void test_error(Bench &bench) {
   bench.configure(0x00AB'CDEF'0000ull, 64);
   bench.reset();
@@ -619,7 +634,9 @@ void test_error(Bench &bench) {
     bench.error_bursts = {bench.event_bursts() + 1};
     bench.give_group(pair++, admitted(bench, 11), true);
     bench.idle(2);
-    bench.give_group(pair++, 6, false, true);
+    unsigned second = admitted(bench, 6);
+    check(second == 0, "room %u for the pair after a group still awaiting responses", bench.room());
+    bench.give_group(pair++, second, false);
     bench.drain(20000);
     bench.error_bursts.clear();
     bench.give_group(pair++, admitted(bench, 9), false);
@@ -683,8 +700,7 @@ void test_reset(Bench &bench) {
     bench.drain(20000);
     bench.give_group(pair++, admitted(bench, 12), false);
     bench.drain(20000);
-    check(bench.ring().producer() == 12 || bench.ring().producer() == 17, "producer %u after reset",
-          bench.ring().producer());
+    check(bench.ring().producer() == 12, "producer %u after reset", bench.ring().producer());
   }
   report(bench, "event_reset");
 }
