@@ -4,9 +4,11 @@ mth_unwrap
 mth_unwrap turns the wrapped phase of each output into a phase increment or
 an accumulated phase, and packs it with the fade flag and a short magnitude
 code into the 32-bit body word of the frame. Every output index keeps its
-previous phase and an accumulator from one pair to the next. Every frame
-that reaches the unit updates the state, and only the frames of emitting
-pairs (see "Output decimation" in the interface) give body words.
+previous phase, an accumulator and the armed bit of its event trigger from
+one pair to the next. Every frame that reaches the unit updates the state
+and evaluates the triggers, and only the frames of emitting pairs (see
+"Output decimation" in the interface) give body words. The trigger records
+of a frame, and the end of its group, go to mth_dma.
 
 Ports
 -----
@@ -33,7 +35,8 @@ Ports
      - ``frame_ctx_t``
      - Frame context, read with the first output of a frame. The unit uses
        ``layout_epoch``, ``accumulate``, ``highpass``, ``highpass_shift``,
-       ``emit`` and ``decimate_pairs``.
+       ``emit``, ``decimate_pairs``, ``pair``, ``event_enable``,
+       ``event_zone``, ``event_limit`` and, in D, ``fiber_enable``.
    * - ``i_index``
      - 11
      - S: sensor index, fiber * 256 + sensor. Ignored in D.
@@ -46,6 +49,36 @@ Ports
    * - ``o_word``
      - 32
      - Body word.
+   * - ``o_threshold_read``
+     - 1
+     - Read of the threshold RAM in mth_regs, one per output with a state.
+   * - ``o_threshold_addr``
+     - 9
+     - Threshold address, fiber * 64 + zone.
+   * - ``i_threshold``
+     - 14
+     - Threshold T, 3 clocks after ``o_threshold_read``.
+   * - ``i_event_room``
+     - 7
+     - Room of the event ring and record buffer, 0 to 64, from mth_dma.
+   * - ``o_event_valid``
+     - 1
+     - An admitted trigger.
+   * - ``o_event``
+     - ``event_t``
+     - Its output j, fiber f and increment d, the upper word of the record.
+   * - ``o_event_limited``
+     - 1
+     - A trigger beyond the allowance (event 16).
+   * - ``o_group_end``
+     - 1
+     - End of the triggers of a frame, one per frame.
+   * - ``o_group_more``
+     - 1
+     - With ``o_group_end``, a trigger of the frame was beyond the allowance.
+   * - ``o_group_pair``
+     - 32
+     - With ``o_group_end``, the pair number of the frame (``i_ctx.pair``).
 
 The outputs of an emitting frame leave exactly 5 clocks after they enter, in
 the same order and with the same flags. A frame whose ``emit`` is 0 updates
@@ -58,12 +91,13 @@ Output index and state
 In D the output index n counts the outputs of a frame from 0 at
 ``i_first``, so it is the fiber bin in stream order (bin-major, enabled
 fibers ascending). In S it is ``i_index``, so a sensor keeps its state when
-other fibers or sensors are missing from the frame. Index n holds a 38-bit
-state word: the phase p[n] of its latest output (14 bits) and an accumulator
-a[n] (24 bits, two's complement). The state sits in one single-port RAM, read
-when the output arrives and written back 5 clocks later (6 when a read takes
-the RAM in that clock). D keeps 2 * ``MAX_BINS`` words, S keeps 2,048 words
-in one 2048x39 macro.
+other fibers or sensors are missing from the frame. Index n holds a 39-bit
+state word {armed, p[n], a[n]}: the armed bit of its trigger, the phase p[n]
+of its latest output (14 bits) and an accumulator a[n] (24 bits, two's
+complement). The state sits in one single-port RAM, read when the output
+arrives and written back 5 clocks later (6 when a read takes the RAM in that
+clock). D keeps 2 * ``MAX_BINS`` words, S keeps 2,048 words in one 2048x39
+macro, whose spare bit holds the armed bit.
 
 An output with ``i_invalid`` gives the word ``INVALID_SENSOR_WORD``
 (0x0100_0000) whatever the mode and the initialization, and its state is
@@ -180,20 +214,123 @@ Body word
 For a magnitude below 8 the bits below bit 0 are taken as 0, so mag = 3 gives
 e = 1 and m = 4.
 
+Event triggers
+--------------
+
+The trigger of an output compares ``|d|``, the magnitude of its increment in
+the arithmetic above (0 to 8,192), with the threshold of its zone. The
+increment is that of the pair itself in every mode, so the boxcar and the
+accumulator have no effect on it.
+
+Position and threshold
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every output has a fiber f and an index j within its fiber. In D they come
+from the output count n of the frame and the fiber enable of its context.
+With both fibers enabled the outputs alternate, so f = n mod 2 and j =
+floor(n / 2). With one fiber enabled f is that fiber and j = n. In S, f is
+``i_index[10:8]`` and j is ``i_index[7:0]``. The zone is z = min(floor(j /
+2^Z), 63), with Z of ``event_zone``.
+
+The threshold read is issued in the clock of the output, together with the
+state read, at address f * 64 + z. ``i_threshold`` is taken 3 clocks later.
+An invalid S sensor issues no read.
+
+Hysteresis
+~~~~~~~~~~
+
+The armed bit written back follows the hysteresis table of the interface
+("Event triggers") in every frame, whatever ``event_enable``. An
+initialization frame writes the armed bit as 1 for every output, faded or
+not, and triggers nothing. An invalid S sensor neither triggers nor changes
+its armed bit, because its state is not written. An armed output that
+triggers stays armed when its trigger is beyond the allowance, and is
+disarmed when it is admitted.
+
+Admission
+~~~~~~~~~
+
+The allowance of a frame is
+
+.. code-block:: text
+
+   L = min(event_limit, i_event_room)   if event_enable, else 0
+
+taken once, from ``i_event_room`` in the clock 3 clocks after ``i_valid``
+with ``i_first``. mth_dma holds the room at 0 while an earlier group is
+held. The triggers of the frame are taken in output order. The first L make
+a record and the later ones pulse ``o_event_limited``, one clock per
+trigger.
+
+Records and group end
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Clock
+     - Content
+   * - ``o_event_valid``, ``o_event``
+     - 5 clocks after the output, with its body word.
+     - j, f and d (14 bits) of an admitted trigger.
+   * - ``o_event_limited``
+     - 5 clocks after the output.
+     - A trigger beyond the allowance.
+   * - ``o_group_end``
+     - 5 clocks after the last output of the frame, in the clock of its
+       record if it has one.
+     - ``o_group_more`` and ``o_group_pair``.
+
+``o_group_end`` is raised for every frame, emitting or not and with or
+without records. The next frame's first record comes at least 5 clocks
+later. A frame that has no outputs never reaches the unit and gives no
+group end.
+
+Pipeline
+~~~~~~~~
+
+The trigger decision sits in the read-modify-write of the state, so the
+body word latency and the write-back stay as before. The increment is
+formed in the clock in which the state read data arrive, its magnitude in
+the next one, in parallel with the sum, and the compares with T and the
+admission in the clock after that, in parallel with the new accumulator.
+The allowance left is kept as a down counter, so admission needs only a
+test for zero.
+
 Timing and limits
 -----------------
 
 The frame settings (``ACCUMULATE``, ``HIGHPASS``, ``SHIFT``, ``emit``,
-``decimate_pairs``, the initialization decision and r) are taken at
+``decimate_pairs``, the trigger fields and pair number of the context, the
+initialization decision and r) are taken at
 ``i_first`` and hold for the frame, so at least 4 clocks without output must
 separate the last output of a frame from the first of the next. Consecutive
 outputs must be at least 2 clocks apart, which the stream rates of both
 variants give. An index must not arrive again before its state is written
 back. Frames of more than one output, or frames more than 5 clocks apart,
 always meet this rule. A frame with ``decimate_pairs`` 0 must have ``emit``
-set, because with M of 1 every pair ends its period. Each rule carries an
-assertion, the index rule in S only. Further assertions check that every
-output of an emitting frame, and no other, gives a word 5 clocks later.
+set, because with M of 1 every pair ends its period. ``i_event_room`` must
+not exceed 64 when it is sampled in a frame with ``event_enable`` set. Each
+rule carries an assertion, the index rule in S only. Further assertions
+check that every output of an emitting frame, and no other, gives a word 5
+clocks later.
+
+The trigger assertions work from the ports and check that:
+
+- no record exceeds the allowance of its frame, and a trigger is counted
+  beyond it only once the allowance is used up
+- no output both makes a record and is counted
+- a trigger comes from an output that was valid, not faded and (in S) not
+  invalid 5 clocks before, in a frame that is not an initialization frame
+  and has ``event_enable`` set
+- the ``|d|`` of a trigger is at least the threshold returned for its output
+- ``o_group_end`` follows the last output of a frame by 5 clocks, once per
+  frame and before the next frame's first record, and ``o_group_more`` comes
+  only with it
+
+Cover points record an admitted trigger, a trigger beyond the allowance, a
+re-arm and a disarm by fade.
 
 Verification
 ------------
@@ -203,7 +340,9 @@ checks every body word, its flags and its latency. It runs D with
 ``MAX_BINS`` of 64 and outputs 2 to 6 clocks apart, and S at full size with
 outputs 2 to 4 clocks apart, so that write-backs meet reads. The S layouts
 take random fibers with 0 to 256 sensors each, so indices skip, and mark a
-share of the sensors invalid, fixed for the layout epoch.
+share of the sensors invalid, fixed for the layout epoch. These cases leave
+``event_enable`` at 0, so no trigger is made, and they do not check the
+armed bit.
 
 .. list-table::
    :header-rows: 1
