@@ -4,32 +4,33 @@ module mth_unwrap
     parameter variant_e VARIANT = VARIANT_D,
     parameter int MAX_BINS = 32768
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_valid,
-    input  logic                            i_first,
-    input  logic                            i_last,
-    input  logic       [       PHASE_W-1:0] i_phase,
-    input  logic       [         MAG_W-1:0] i_mag,
-    input  logic                            i_fade,
-    input  frame_ctx_t                      i_ctx,
-    input  logic       [SENSOR_INDEX_W-1:0] i_index,
-    input  logic                            i_invalid,
-    output logic                            o_valid,
-    output logic                            o_first,
-    output logic                            o_last,
-    output logic       [        WORD_W-1:0] o_word,
-
-    output logic                           o_threshold_read,
-    output logic   [ THRESHOLD_ADDR_W-1:0] o_threshold_addr,
-    input  logic   [EVENT_THRESHOLD_W-1:0] i_threshold,
-    input  logic   [    EVENT_LIMIT_W-1:0] i_event_room,
-    output logic                           o_event_valid,
-    output event_t                         o_event,
-    output logic                           o_event_limited,
-    output logic                           o_group_end,
-    output logic                           o_group_more,
-    output logic   [           SHOT_W-1:0] o_group_pair
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_valid,
+    input  logic                               i_first,
+    input  logic                               i_last,
+    input  logic       [          PHASE_W-1:0] i_phase,
+    input  logic       [            MAG_W-1:0] i_mag,
+    input  logic                               i_fade,
+    input  frame_ctx_t                         i_ctx,
+    input  logic       [   SENSOR_INDEX_W-1:0] i_index,
+    input  logic                               i_invalid,
+    output logic                               o_valid,
+    output logic                               o_first,
+    output logic                               o_last,
+    output logic       [           WORD_W-1:0] o_word,
+    // thresholds
+    output logic                               o_threshold_read,
+    output logic       [ THRESHOLD_ADDR_W-1:0] o_threshold_addr,
+    input  logic       [EVENT_THRESHOLD_W-1:0] i_threshold,
+    // admission and records
+    input  logic       [    EVENT_LIMIT_W-1:0] i_event_room,
+    output logic                               o_event_valid,
+    output event_t                             o_event,
+    output logic                               o_event_limited,
+    output logic                               o_group_end,
+    output logic                               o_group_more,
+    output logic       [           SHOT_W-1:0] o_group_pair
 );
 
   localparam int INDEXES_PER_FIBER = (VARIANT == VARIANT_D) ? MAX_BINS : SENSOR_MAX;
@@ -382,13 +383,14 @@ module mth_unwrap
     s4_fiber_r <= s3_fiber_r;
     s4_armed_r <= s3_armed_r;
     s4_magnitude_r <= magnitude_nxt;
+    // the threshold read with the state arrives in this stage
     s4_threshold_r <= i_threshold;
     s4_increment_r <= ACC_W'($signed(s3_delta_r));
     s4_sum_r <= s3_acc_r + ACC_W'($signed(s3_delta_r));
     s4_leak_r <= leak;
   end
 
-  // allowance of the frame
+  // allowance of the frame, from the room 3 clocks after its first output
   assign room = (i_event_room < event_limit_r) ? i_event_room : event_limit_r;
 
   always_ff @(posedge i_clk) begin
@@ -453,6 +455,8 @@ module mth_unwrap
   assign o_event_limited = limited_r;
   assign o_group_end = group_end_r;
   assign o_group_more = group_more_r;
+  // pair_r still holds in the clock of the group end, because the next frame
+  // can start no earlier than that clock
   assign o_group_pair = pair_r;
 
   // new accumulator and body word
