@@ -447,3 +447,52 @@ ids here. Its E2 to E5 concern event triggers.
      - ``dma_trailer_span``, ``pair_decimate`` (unit),
        ``top_decimate_pairs_256``, ``top_s_decimate``, ``port_decimate``
        (top)
+
+Event triggers
+--------------
+
+The plan of the event triggers was reviewed in the same review as output
+decimation. Its findings keep the review's ids E2 to E5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E2
+     - Record groups of consecutive pairs overlap. Pairs end 5.6 us apart
+       while the responses of a group can take 8 us. If the group of pair p
+       fails and that of p + 1 is written behind it, publishing p + 1
+       publishes the failed records of p or hands them to the host as those
+       of p + 1.
+     - Serious
+     - The frame rule: a group is written only when no earlier group awaits
+       responses, and the allowance is 0 while the buffer is held.
+     - TBD
+   * - E3
+     - Outputs disarm when their record is not kept. With 64 records of a
+       passing vehicle, a pump at bin 3,000 that triggers in the same pair is
+       only counted, disarms and never re-arms while it runs.
+     - Serious
+     - Admission is decided in the read-modify-write from an allowance taken
+       at the pair's first output, and a trigger beyond it stays armed.
+     - TBD
+   * - E4
+     - The trigger fires on an increment from a faded phase. A faded output
+       1.5 rad off at pair p gives |d| of 3,900 at p + 1.
+     - Minor
+     - A faded output disarms without a record and re-arms only on a clear
+       pair with 2 |d| below the threshold.
+     - TBD
+   * - E5
+     - A threshold change re-initializes every output when the thresholds
+       are guarded like the S tables, because two commits that change the
+       fibers are needed.
+     - Minor
+     - Threshold writes are accepted at any time, one entry per host word,
+       and the order within the pair in progress is free and stated.
+     - TBD

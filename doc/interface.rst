@@ -420,7 +420,9 @@ out of range (``RING_SLOTS`` of 0 or above ``RING_SLOTS_MAX``,
 ``RING_SLOT_PAGES`` of 0, ``RING_CONSUMER`` of 2S or more, an
 ``EVENT_RECORDS`` that is not a power of two from 8 to 65,536, an
 ``EVENT_CONSUMER`` of 2R or more) are refused with SLVERR. A refused write
-changes nothing.
+changes nothing. The range checks of ``EVENT_RECORDS`` and
+``EVENT_CONSUMER`` take the field [16:0] alone, and the bits above it are
+ignored and read 0.
 
 Configuration bank
 ~~~~~~~~~~~~~~~~~~
