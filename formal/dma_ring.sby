@@ -26,7 +26,7 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_ring_formal.sv --top mth_dma_ring_formal
+read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma_events.sv mth_dma.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_ring_formal.sv --top mth_dma_ring_formal
 prep -top mth_dma_ring_formal
 flatten
 pointers: select -set keep n:*pointers_fill n:*pointers_reset n:*pointers_restart n:*pointers_hold %u %u %u
@@ -51,6 +51,7 @@ rtl/mth_fifo.sv
 rtl/mth_ram_sp.sv
 dv/models/mth_macro_ram.sv
 dv/models/fakeram7_128x64.sv
+rtl/mth_dma_events.sv
 rtl/mth_dma.sv
 formal/mth_dma_ring_props.sv
 formal/mth_formal_start.sv
