@@ -29,6 +29,20 @@ module mth_dma
     input logic     [SHOT_W-1:0] i_trailer_shot,
     input trailer_t              i_trailer,
 
+    // event ring registers
+    input  logic [   MEM_ADDR_W-1:0] i_event_base,
+    input  logic [EVENT_INDEX_W-1:0] i_event_records,
+    input  logic [EVENT_INDEX_W-1:0] i_event_consumer,
+    output logic [EVENT_INDEX_W-1:0] o_event_producer,
+
+    // event records
+    input  logic                       i_event_valid,
+    input  event_t                     i_event,
+    input  logic                       i_group_end,
+    input  logic                       i_group_more,
+    input  logic   [       SHOT_W-1:0] i_group_pair,
+    output logic   [EVENT_LIMIT_W-1:0] o_event_room,
+
     // write master
     output logic                  o_mem_awvalid,
     input  logic                  i_mem_awready,
@@ -68,6 +82,10 @@ module mth_dma
   localparam int PREFETCH_COUNT_W = $clog2(PREFETCH_DEPTH + 1);
   localparam int OUTSTANDING_MAX = 8;
   localparam int OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
+  localparam int KIND_DEPTH = OUTSTANDING_MAX;
+  localparam int KIND_INDEX_W = $clog2(KIND_DEPTH);
+  localparam int KIND_PTR_W = KIND_INDEX_W + 1;
+  localparam int EVENT_LEN_W = $clog2(EVENT_BURST_BEATS);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
@@ -152,14 +170,52 @@ module mth_dma
   logic     [          FIFO_PTR_W-1:0]                 used;
   logic                                                fifo_full;
 
-  // write channels
+  // write channels, shared by frame and event bursts
   logic                                                awvalid_r;
+  logic                                                aw_event_r;
+  logic     [          MEM_ADDR_W-1:0]                 aw_addr_r;
+  logic     [                     7:0]                 aw_len_r;
   logic     [        BURST_ADDR_W-1:0]                 burst_addr_r;
+  logic                                                frame_want;
+  logic                                                raise_free;
   logic                                                issue;
+  logic                                                event_issue;
+  logic                                                prefer_event_r;
   logic                                                aw_done;
+  logic                                                frame_aw_done;
   logic     [       OUTSTANDING_W-1:0]                 outstanding_r;
+  logic     [       OUTSTANDING_W-1:0]                 frame_outstanding_r;
   logic                                                bready_r;
   logic                                                b_done;
+  logic                                                frame_b_done;
+  logic                                                b_error;
+
+  // kind of every accepted burst, read in order by the W and B sides
+  logic     [          KIND_DEPTH-1:0]                 kind_event_r;
+  logic     [          KIND_PTR_W-1:0]                 kind_write_r;
+  logic     [          KIND_PTR_W-1:0]                 kind_write_nxt;
+  logic     [          KIND_PTR_W-1:0]                 kind_w_r;
+  logic     [          KIND_PTR_W-1:0]                 kind_w_nxt;
+  logic     [          KIND_PTR_W-1:0]                 kind_b_r;
+  logic     [          KIND_PTR_W-1:0]                 kind_b_nxt;
+  logic                                                w_head_valid_r;
+  logic                                                w_head_event_r;
+  logic                                                b_head_valid_r;
+  logic                                                b_head_event_r;
+  logic                                                w_any_done;
+  logic                                                w_burst_done;
+
+  // event path
+  logic                                                event_request;
+  logic     [          MEM_ADDR_W-1:0]                 event_addr;
+  logic     [         EVENT_LEN_W-1:0]                 event_len;
+  logic                                                event_beat_valid;
+  logic     [          MEM_DATA_W-1:0]                 event_beat;
+  logic                                                event_beat_last;
+  logic                                                event_beat_ready;
+  logic                                                event_idle;
+  logic                                                event_published;
+  logic                                                event_failed;
   logic                                                read_due;
   logic                                                read_go;
   logic     [                     1:0]                 read_pending_r;
@@ -167,6 +223,7 @@ module mth_dma
   logic     [          MEM_DATA_W-1:0]                 ram_rdata;
   logic                                                prefetch_ready;
   logic                                                prefetch_valid;
+  logic     [          MEM_DATA_W-1:0]                 prefetch_data;
   logic     [    PREFETCH_COUNT_W-1:0]                 prefetch_count;
   logic     [              BEAT_W-1:0]                 w_beat_r;
   logic                                                w_done;
@@ -436,12 +493,18 @@ module mth_dma
   assign trailer_span.applied_pairs = span_applied_pairs_r;
   assign trailer_span.pairs = span_pairs_r;
 
-  // bursts, issued once their data are all in the fifo
+  // Frame bursts are raised once their data are all in the fifo. The two
+  // kinds take turns when both are ready.
   assign unissued = write_ptr_r - issue_ptr_r;
-  assign issue = !awvalid_r && (unissued >= FIFO_PTR_W'(BURST_BEATS))
-                 && (outstanding_r < OUTSTANDING_W'(OUTSTANDING_MAX));
+  assign frame_want = (unissued >= FIFO_PTR_W'(BURST_BEATS));
+  assign raise_free = !awvalid_r && (outstanding_r < OUTSTANDING_W'(OUTSTANDING_MAX));
+  assign issue = raise_free && frame_want && (!event_request || !prefer_event_r);
+  assign event_issue = raise_free && event_request && (!frame_want || prefer_event_r);
   assign aw_done = awvalid_r && i_mem_awready;
+  assign frame_aw_done = aw_done && !aw_event_r;
   assign b_done = i_mem_bvalid && bready_r;
+  assign frame_b_done = b_done && !b_head_event_r;
+  assign b_error = (i_mem_bresp != RESP_OKAY);
   assign issue_ptr_nxt = issue ? issue_ptr_r + FIFO_PTR_W'(BURST_BEATS) : issue_ptr_r;
 
   // a drop in mid-frame rewinds to the first burst not yet issued
@@ -460,39 +523,96 @@ module mth_dma
       issue_ptr_r <= '0;
       grant_ptr_r <= '0;
       awvalid_r <= 1'b0;
+      aw_event_r <= 1'b0;
+      prefer_event_r <= 1'b0;
       outstanding_r <= '0;
+      frame_outstanding_r <= '0;
       bready_r <= 1'b0;
     end else begin
       write_ptr_r <= write_ptr_nxt;
       issue_ptr_r <= issue_ptr_nxt;
-      if (aw_done) begin
+      if (frame_aw_done) begin
         grant_ptr_r <= grant_ptr_r + FIFO_PTR_W'(BURST_BEATS);
       end
-      if (issue) begin
-        awvalid_r <= 1'b1;
+      if (issue || event_issue) begin
+        awvalid_r  <= 1'b1;
+        aw_event_r <= event_issue;
       end else if (aw_done) begin
         awvalid_r <= 1'b0;
       end
-      outstanding_r <= outstanding_r + OUTSTANDING_W'(issue) - OUTSTANDING_W'(b_done);
+      if (issue) begin
+        prefer_event_r <= 1'b1;
+      end else if (event_issue) begin
+        prefer_event_r <= 1'b0;
+      end
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(issue || event_issue)
+                       - OUTSTANDING_W'(b_done);
+      frame_outstanding_r <= frame_outstanding_r + OUTSTANDING_W'(issue)
+                             - OUTSTANDING_W'(frame_b_done);
       bready_r <= 1'b1;
     end
   end
 
-  // the address register holds the raised burst and steps when it is accepted
+  // the frame address steps when its burst is accepted
   always_ff @(posedge i_clk) begin
     if (accept) begin
       burst_addr_r <= BURST_ADDR_W'({slot_page_r, {(PAGE_SHIFT - BURST_SHIFT) {1'b0}}});
-    end else if (aw_done) begin
+    end else if (frame_aw_done) begin
       burst_addr_r <= burst_addr_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      aw_addr_r <= {burst_addr_r, {BURST_SHIFT{1'b0}}};
+      aw_len_r  <= 8'(BURST_BEATS - 1);
+    end else if (event_issue) begin
+      aw_addr_r <= event_addr;
+      aw_len_r  <= 8'(event_len);
+    end
+  end
+
+  // The kind queue is written at each accepted address. Its two heads are
+  // registered, because they steer the W mux and the frame close.
+  assign w_any_done = o_mem_wvalid && i_mem_wready;
+  assign w_burst_done = w_any_done && o_mem_wlast;
+  assign kind_write_nxt = kind_write_r + KIND_PTR_W'(aw_done);
+  assign kind_w_nxt = kind_w_r + KIND_PTR_W'(w_burst_done);
+  assign kind_b_nxt = kind_b_r + KIND_PTR_W'(b_done);
+
+  always_ff @(posedge i_clk) begin
+    if (aw_done) begin
+      kind_event_r[kind_write_r[KIND_INDEX_W-1:0]] <= aw_event_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kind_write_r <= '0;
+      kind_w_r <= '0;
+      kind_b_r <= '0;
+      w_head_valid_r <= 1'b0;
+      w_head_event_r <= 1'b0;
+      b_head_valid_r <= 1'b0;
+      b_head_event_r <= 1'b0;
+    end else begin
+      kind_write_r <= kind_write_nxt;
+      kind_w_r <= kind_w_nxt;
+      kind_b_r <= kind_b_nxt;
+      w_head_valid_r <= (kind_w_nxt != kind_write_nxt);
+      w_head_event_r <= (kind_w_nxt == kind_write_r) ? aw_event_r
+                        : kind_event_r[kind_w_nxt[KIND_INDEX_W-1:0]];
+      b_head_valid_r <= (kind_b_nxt != kind_write_nxt);
+      b_head_event_r <= (kind_b_nxt == kind_write_r) ? aw_event_r
+                        : kind_event_r[kind_b_nxt[KIND_INDEX_W-1:0]];
     end
   end
 
   // frame close in the clock of its last response
   assign frame_done = frame_active_r && (intake_r == INTAKE_IDLE) && (unissued == '0)
-                      && !awvalid_r
-                      && ((outstanding_r == '0) || ((outstanding_r == OUTSTANDING_W'(1)) && b_done));
-  assign publish = frame_done && !frame_error_r && !frame_dropped_r
-                   && !(b_done && (i_mem_bresp != RESP_OKAY));
+                      && ((frame_outstanding_r == '0)
+                          || ((frame_outstanding_r == OUTSTANDING_W'(1)) && frame_b_done));
+  assign publish = frame_done && !frame_error_r && !frame_dropped_r && !(frame_b_done && b_error);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -508,7 +628,7 @@ module mth_dma
         if (frame_done) begin
           frame_active_r <= 1'b0;
         end
-        if (b_done && (i_mem_bresp != RESP_OKAY)) begin
+        if (frame_b_done && b_error) begin
           frame_error_r <= 1'b1;
         end
         if (overflow) begin
@@ -598,12 +718,42 @@ module mth_dma
       .o_ready(prefetch_ready),
       .i_data (ram_rdata),
       .o_valid(prefetch_valid),
-      .i_ready(i_mem_wready),
-      .o_data (o_mem_wdata),
+      .i_ready(i_mem_wready && w_head_valid_r && !w_head_event_r),
+      .o_data (prefetch_data),
       .o_count(prefetch_count)
   );
 
-  assign w_done = prefetch_valid && i_mem_wready;
+  assign w_done = prefetch_valid && i_mem_wready && w_head_valid_r && !w_head_event_r;
+  assign event_beat_ready = i_mem_wready && w_head_valid_r && w_head_event_r;
+
+  mth_dma_events u_events (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (i_enable),
+      .i_event_base    (i_event_base),
+      .i_event_records (i_event_records),
+      .i_event_consumer(i_event_consumer),
+      .o_event_producer(o_event_producer),
+      .o_event_room    (o_event_room),
+      .i_event_valid   (i_event_valid),
+      .i_event         (i_event),
+      .i_group_end     (i_group_end),
+      .i_group_more    (i_group_more),
+      .i_group_pair    (i_group_pair),
+      .o_burst_valid   (event_request),
+      .o_burst_addr    (event_addr),
+      .o_burst_len     (event_len),
+      .i_burst_raise   (event_issue),
+      .o_beat_valid    (event_beat_valid),
+      .o_beat          (event_beat),
+      .o_beat_last     (event_beat_last),
+      .i_beat_ready    (event_beat_ready),
+      .i_response      (b_done && b_head_event_r),
+      .i_response_okay (!b_error),
+      .o_idle          (event_idle),
+      .o_published     (event_published),
+      .o_failed        (event_failed)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -623,28 +773,32 @@ module mth_dma
       events_r[EV_RING_FULL] <= refuse;
       events_r[EV_OVERFLOW] <= overflow;
       events_r[EV_WRITE_ERROR] <= frame_done && !frame_dropped_r
-                                  && (frame_error_r || (b_done && (i_mem_bresp != RESP_OKAY)));
+                                  && (frame_error_r || (frame_b_done && b_error));
+      events_r[EV_EVENT_GROUP] <= event_published;
+      events_r[EV_EVENT_ERROR] <= event_failed;
     end
   end
 
   assign o_events = events_r;
   assign o_producer = producer_r;
-  assign o_idle = !frame_active_r && !awvalid_r && (outstanding_r == '0);
+  assign o_idle = !frame_active_r && !awvalid_r && (outstanding_r == '0) && event_idle;
 
   // valids and bready are forced low in the first clock of a reset too
   assign o_mem_awvalid = awvalid_r && i_rst_n;
-  assign o_mem_wvalid = prefetch_valid && i_rst_n;
+  assign o_mem_wvalid = w_head_valid_r && (w_head_event_r ? event_beat_valid : prefetch_valid)
+                        && i_rst_n;
   assign o_mem_awid = '0;
-  assign o_mem_awaddr = {burst_addr_r, {BURST_SHIFT{1'b0}}};
-  assign o_mem_awlen = 8'(BURST_BEATS - 1);
+  assign o_mem_awaddr = aw_addr_r;
+  assign o_mem_awlen = aw_len_r;
   assign o_mem_awsize = 3'($clog2(MEM_STRB_W));
   assign o_mem_awburst = BURST_INCR;
   assign o_mem_awlock = 1'b0;
   assign o_mem_awcache = CACHE_MODIFIABLE_BUFFERABLE;
   assign o_mem_awprot = 3'b000;
   assign o_mem_awqos = 4'b0000;
+  assign o_mem_wdata = w_head_event_r ? event_beat : prefetch_data;
   assign o_mem_wstrb = '1;
-  assign o_mem_wlast = (w_beat_r == '1);
+  assign o_mem_wlast = w_head_event_r ? event_beat_last : (w_beat_r == '1);
   assign o_mem_bready = bready_r && i_rst_n;
 
   // the ring base is page aligned
@@ -678,7 +832,7 @@ module mth_dma
       w_count <= 0;
     end else begin
       aw_count <= aw_count + 32'(aw_done);
-      w_last_count <= w_last_count + 32'(w_done && o_mem_wlast);
+      w_last_count <= w_last_count + 32'(w_burst_done);
       w_count <= w_count + 32'(w_done);
     end
   end
@@ -696,8 +850,14 @@ module mth_dma
   ))
   else $error("mth_dma: address dropped or changed while stalled");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_mem_awvalid |-> o_mem_awaddr[PAGE_SHIFT-1:0] <= 12'(4096 - BURST_BYTES))
+                   o_mem_awvalid |-> 32'(o_mem_awaddr[PAGE_SHIFT-1:0])
+                   + ((32'(o_mem_awlen) + 1) << $clog2(
+      MEM_STRB_W
+  )) <= 32'(4096))
   else $error("mth_dma: burst crosses 4 KB");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_mem_awvalid && !aw_event_r |-> o_mem_awlen == 8'(BURST_BEATS - 1))
+  else $error("mth_dma: frame burst of another length");
 
   // write data channel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -718,6 +878,45 @@ module mth_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    w_done |-> o_mem_wlast == (w_count % BURST_BEATS == BURST_BEATS - 1))
   else $error("mth_dma: wlast not on beat 32");
+
+  // beats of every burst against its length, kept in a copy of the kind queue
+  logic [7:0] kind_len_r[KIND_DEPTH];
+  logic [7:0] w_burst_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (aw_done) begin
+      kind_len_r[kind_write_r[KIND_INDEX_W-1:0]] <= o_mem_awlen;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_burst_beat_r <= '0;
+    end else if (w_burst_done) begin
+      w_burst_beat_r <= '0;
+    end else if (w_any_done) begin
+      w_burst_beat_r <= w_burst_beat_r + 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   w_any_done |-> o_mem_wlast == (w_burst_beat_r == kind_len_r[kind_w_r[KIND_INDEX_W-1:0]]))
+  else $error("mth_dma: write beats of a burst differ from its length");
+
+  // kind queue
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   KIND_PTR_W'(kind_write_r - kind_b_r) <= KIND_PTR_W'(KIND_DEPTH)
+                   && KIND_PTR_W'(kind_w_r - kind_b_r) <= KIND_PTR_W'(kind_write_r - kind_b_r))
+  else $error("mth_dma: kind queue beyond depth or out of order");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   aw_done |-> KIND_PTR_W'(kind_write_r - kind_b_r) < KIND_PTR_W'(KIND_DEPTH))
+  else $error("mth_dma: burst accepted with the kind queue full");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_wvalid |-> w_head_valid_r)
+  else $error("mth_dma: write data without an accepted burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_head_valid_r && (kind_b_r != kind_w_r))
+  else $error("mth_dma: response before the last write beat of its burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_outstanding_r <= outstanding_r)
+  else $error("mth_dma: more frame bursts than bursts outstanding");
 
   // responses
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= OUTSTANDING_W'(OUTSTANDING_MAX))
@@ -792,6 +991,27 @@ module mth_dma
   logic cover_close_at_verdict_r;
   logic cover_close_refused_r;
   logic cover_skip_saturated_r;
+  logic cover_kinds_interleaved_r;
+  logic cover_room_zero_at_body_r;
+  logic frame_burst_seen_r;
+  logic event_between_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_burst_seen_r <= 1'b0;
+      event_between_r <= 1'b0;
+    end else if (accept) begin
+      frame_burst_seen_r <= 1'b0;
+      event_between_r <= 1'b0;
+    end else begin
+      if (frame_aw_done) begin
+        frame_burst_seen_r <= 1'b1;
+        event_between_r <= 1'b0;
+      end else if (aw_done && frame_active_r && frame_burst_seen_r) begin
+        event_between_r <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -809,6 +1029,8 @@ module mth_dma
       cover_close_at_verdict_r <= 1'b0;
       cover_close_refused_r <= 1'b0;
       cover_skip_saturated_r <= 1'b0;
+      cover_kinds_interleaved_r <= 1'b0;
+      cover_room_zero_at_body_r <= 1'b0;
     end else begin
       cover_ring_full_at_start_r <= refuse && ring_full;
       cover_previous_frame_waiting_r <= refuse && !ring_full && frame_active_r;
@@ -824,6 +1046,8 @@ module mth_dma
       cover_close_at_verdict_r <= pending_close;
       cover_close_refused_r <= refuse && i_header.flags[FLAG_TWO_TRAILERS];
       cover_skip_saturated_r <= i_trailer_valid && !span_closed_r && (span_skipped_a_nxt == '1);
+      cover_kinds_interleaved_r <= frame_aw_done && event_between_r;
+      cover_room_zero_at_body_r <= i_valid && i_first && (o_event_room == '0);
     end
   end
 
@@ -855,6 +1079,10 @@ module mth_dma
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_close_refused_r);
   cover_skip_saturated :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_skip_saturated_r);
+  cover_kinds_interleaved :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_kinds_interleaved_r);
+  cover_room_zero_at_body :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_room_zero_at_body_r);
 `endif
 
 endmodule
