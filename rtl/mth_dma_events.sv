@@ -160,7 +160,7 @@ module mth_dma_events
 
   // bursts of the aligned blocks of 8 indexes, in index order
   assign block_space = BEATS_W'(EVENT_BURST_BEATS) - BEATS_W'(burst_position_r[BLOCK_W-1:0]);
-  assign burst_beats = (BEATS_W'(burst_left_r) < block_space) ? BEATS_W'(burst_left_r) : block_space;
+  assign burst_beats = (burst_left_r < COUNT_W'(block_space)) ? BEATS_W'(burst_left_r) : block_space;
   assign burst_offset = {burst_position_r, {RECORD_SHIFT{1'b0}}};
   assign burst_compute = (group_r == GROUP_WRITE) && (burst_left_r != '0) && !request_valid_r;
   assign position_mask = ring_mask_r >> 1;
