@@ -9,6 +9,12 @@ zero beats to whole bursts and writes it to slot P mod S in 256-byte bursts. One
 flight at a time. The frame is published, and P advances, once every response
 of the frame has returned OKAY.
 
+The unit also writes the event ring. The records that mth_unwrap admits for a
+pair are collected in a buffer of 64 records, and the group is written to the
+event ring once the pair ends. Event bursts and frame bursts share the AW, W
+and B channels and the eight outstanding bursts. The event path sits in the
+submodule mth_dma_events.
+
 Ports
 -----
 
@@ -38,7 +44,8 @@ Ports
      - P, 0 to 2S - 1.
    * - ``o_idle``
      - 1
-     - No frame in flight and no burst outstanding (``STATUS.DMA_IDLE``).
+     - No frame in flight, no event group held and no burst outstanding
+       (``STATUS.DMA_IDLE``).
    * - ``i_header_valid``, ``i_header``, ``i_header_shot``
      - 1, ``header_t``, ``SHOT_W``
      - Header of the next frame and the shot number of its B, one clock.
@@ -56,13 +63,36 @@ Ports
      - Shot number of the B and trailer word of the latest verdict of
        mth_laser, changed only with ``i_trailer_valid`` and held until the
        next verdict.
+   * - ``i_event_base``
+     - 40
+     - Event ring base, 4 KB aligned (bits 11:0 are ignored).
+   * - ``i_event_records``
+     - ``EVENT_INDEX_W``
+     - R, a power of two from 8 to 65,536.
+   * - ``i_event_consumer``
+     - ``EVENT_INDEX_W``
+     - Event consumer index C, 0 to 2R - 1.
+   * - ``o_event_producer``
+     - ``EVENT_INDEX_W``
+     - Event producer index P, 0 to 2R - 1.
+   * - ``i_event_valid``, ``i_event``
+     - 1, ``event_t``
+     - One admitted record, at most one every two clocks.
+   * - ``i_group_end``, ``i_group_more``, ``i_group_pair``
+     - 1, 1, ``SHOT_W``
+     - End of the records of a pair, once per frame, with MORE and the pair
+       number.
+   * - ``o_event_room``
+     - ``EVENT_LIMIT_W``
+     - Room for records, 0 to 64, registered.
    * - ``*_mem_*``
      - 
      - AXI4 write master, AW, W and B.
    * - ``o_events``
      - ``EV_COUNT``
-     - Bits ``EV_FRAME``, ``EV_RING_FULL``, ``EV_OVERFLOW`` and
-       ``EV_WRITE_ERROR``, one clock each.
+     - Bits ``EV_FRAME``, ``EV_RING_FULL``, ``EV_OVERFLOW``,
+       ``EV_WRITE_ERROR``, ``EV_EVENT_GROUP`` and ``EV_EVENT_ERROR``, one
+       clock each. ``EV_EVENT_LIMIT`` is driven by mth_top.
 
 Frame start
 -----------
@@ -233,9 +263,9 @@ written. Four pointers run over the FIFO, all counted in beats:
    * - read
      - One per beat read towards the W channel, never past grant.
 
-A burst address is raised once 32 beats lie between issue and write and fewer
-than eight bursts are outstanding (address raised and response not yet
-received). Its address is the slot address plus 256 times the burst number
+A burst address is raised once 32 beats lie between issue and write, fewer
+than eight bursts of either kind are outstanding (address raised and response
+not yet received) and no other address is raised and waiting. Its address is the slot address plus 256 times the burst number
 of the frame. Slots and bursts are aligned, so no burst crosses 4 KB. W data
 are read only for accepted addresses, so they follow the address order and
 never lead it. Every burst is 32 beats, INCR, 8 bytes a beat, ID 0, all
@@ -260,7 +290,7 @@ responses return within about 2 us.
 Responses and publication
 -------------------------
 
-Responses are counted against the bursts of the frame. The frame closes when
+Responses are counted against the frame bursts only. The frame closes when
 its body has been taken (or dropped), every burst has been raised and every
 response has returned. At the close exactly one event is raised for the
 frame:
@@ -294,6 +324,70 @@ soon as no frame is in flight. Before it sets ``ENABLE`` the host must
 therefore write ``RING_CONSUMER`` to 0 and take any frames it still wants
 from the ring. A header that arrives while the restart waits for a frame in
 flight is dropped as ``EV_RING_FULL``.
+
+Event ring
+----------
+
+Records arrive in output order and are stored in a buffer of 64 records of
+32 bits in flops. The pair number and MORE are the same for the whole group,
+so they are kept once and added to each beat as it is read out. A group is
+held from its first record until its last response. ``i_group_end`` closes
+the group, and a record in the clock of the group end belongs to it. A group
+end without records writes nothing. A record that arrives after the group end
+and before the group is released fails an assertion, because admission gives
+no room in that time.
+
+A group of n records goes to the indexes P to P + n - 1, record index i at
+the event base plus 8 (i mod R). It is written in bursts that each cover the
+records of one aligned block of 8 indexes, so a burst has 1 to 8 beats and
+the bursts of a group are raised in index order. The burst address is formed
+one clock ahead in a register. Event bursts are INCR, 8 bytes a beat, ID 0,
+with all strobes and the AW fields of frame bursts. Beat k of the group is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Content
+   * - [30:0]
+     - Pair number, its low 31 bits.
+   * - [31]
+     - MORE of the group in the last record, 0 in the others.
+   * - [63:32]
+     - ``event_t`` of record k.
+
+The group closes in the clock of its last response. With every response OKAY,
+P advances by n, wrapping modulo 2R, and ``EV_EVENT_GROUP`` is raised.
+Otherwise P stays, ``EV_EVENT_ERROR`` is raised once and the records are
+discarded. In both cases the buffer is released in that clock.
+
+The room is min(64, R - ((P - C) mod 2R)), taken from the fill of the
+previous clock. ``o_event_room`` is 0 while a group is held, from the clock
+after its first record, while the ring restarts, and for two clocks after P
+moves, because the fill lags P by a clock. The room given to a pair therefore
+never exceeds what the ring can take when its group is written.
+
+P returns to 0 when ``ENABLE`` rises, as the frame ring does, once no group
+is held. A group in flight at the rising edge completes and is published
+first. The event ring does not wait for the frame ring, or the frame ring for
+the event ring.
+
+Channel sharing
+---------------
+
+Both kinds raise their addresses into one AW register, which holds a single
+address until it is accepted. A frame burst and an event burst that are ready
+in the same clock take turns, so neither kind can hold back the other for more
+than one burst. Each kind keeps its own order. The eight outstanding bursts
+are counted over both kinds, and the frame close counts its own bursts only.
+
+Every accepted address writes its kind into a queue of eight entries. The W
+side reads the queue in order and takes the data of a frame burst from the
+prefetch and those of an event burst from a register of the event path, so
+the W data follow the address order. The B side reads the same queue, again
+in order, to route each response to its kind. The heads of both sides are
+registered. A full DMA FIFO, a dropped frame or a full frame ring never stops
+the event path, because event beats do not pass through the FIFO.
 
 Reset
 -----
