@@ -581,13 +581,8 @@ module mth_dma
   assign kind_b_nxt = kind_b_r + KIND_PTR_W'(b_done);
 
   always_ff @(posedge i_clk) begin
-    if (aw_done) begin
-      kind_event_r[kind_write_r[KIND_INDEX_W-1:0]] <= aw_event_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      kind_event_r <= '0;
       kind_write_r <= '0;
       kind_w_r <= '0;
       kind_b_r <= '0;
@@ -596,6 +591,9 @@ module mth_dma
       b_head_valid_r <= 1'b0;
       b_head_event_r <= 1'b0;
     end else begin
+      if (aw_done) begin
+        kind_event_r[kind_write_r[KIND_INDEX_W-1:0]] <= aw_event_r;
+      end
       kind_write_r <= kind_write_nxt;
       kind_w_r <= kind_w_nxt;
       kind_b_r <= kind_b_nxt;
