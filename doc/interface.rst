@@ -842,7 +842,9 @@ Each burst is 256 bytes: 32 beats, INCR, size 8 bytes, ID 0, all strobes
 set, ``AWCACHE`` 0011, ``AWPROT`` 000, ``AWLOCK`` 0, ``AWQOS`` 0. At most
 eight bursts are outstanding, frame and event bursts together. A frame
 burst's address is issued only once all its data are in the FIFO, and the
-data of every burst follow the address order.
+data of every burst follow the address order. The first data beat of a
+burst is presented only after its address has been accepted, so the
+interconnect must accept an address without waiting for its write data.
 
 Output decimation
 -----------------
