@@ -8,6 +8,7 @@ rtl/mth_cordic_stage.sv
 rtl/mth_cordic.sv
 rtl/mth_regs_check.sv
 rtl/mth_regs_tables.sv
+rtl/mth_regs_thresholds.sv
 rtl/mth_regs.sv
 rtl/mth_timebase.sv
 rtl/mth_ddc.sv

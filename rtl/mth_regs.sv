@@ -46,6 +46,12 @@ module mth_regs
     input  logic [$clog2(RING_SLOTS_MAX):0] i_producer,
     input  logic                            i_dma_idle,
 
+    // event ring
+    output logic [   MEM_ADDR_W-1:0] o_event_base,
+    output logic [EVENT_INDEX_W-1:0] o_event_records,
+    output logic [EVENT_INDEX_W-1:0] o_event_consumer,
+    input  logic [EVENT_INDEX_W-1:0] i_event_producer,
+
     // launches and drain
     input logic              i_pair_boundary,
     input logic              i_running,
@@ -63,6 +69,11 @@ module mth_regs
     output sensor_t                                            o_sensor_data,
     output logic    [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] o_sensor_count,
 
+    // thresholds, datapath side
+    input  logic                         i_threshold_read,
+    input  logic [ THRESHOLD_ADDR_W-1:0] i_threshold_addr,
+    output logic [EVENT_THRESHOLD_W-1:0] o_threshold,
+
     // status
     input  time_t                        i_time,
     input  logic                         i_lost_lock,
@@ -78,7 +89,7 @@ module mth_regs
   localparam int INDEX_W = $clog2(RING_SLOTS_MAX) + 1;
   localparam int WORD_ADDR_W = CSR_ADDR_W - 2;
   localparam int BANK_WORDS = 16;
-  localparam int TAIL_WORDS = 3;
+  localparam int TAIL_WORDS = 4;
   localparam logic [LASER_AVERAGE_W-1:0] LASER_AVERAGE_RESET = LASER_AVERAGE_W'(6);
   localparam int FIBERS = fiber_count(VARIANT);
   localparam logic [FIBER_MAX-1:0] FIBER_MASK = FIBER_MAX'((1 << FIBERS) - 1);
@@ -120,6 +131,11 @@ module mth_regs
   localparam logic [WORD_ADDR_W-1:0] ADDR_SLOT_PAGES = WORD_ADDR_W'('h05C >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_PRODUCER = WORD_ADDR_W'('h060 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_CONSUMER = WORD_ADDR_W'('h064 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_EVENT_BASE_LO = WORD_ADDR_W'('h068 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_EVENT_BASE_HI = WORD_ADDR_W'('h06C >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_EVENT_RECORDS = WORD_ADDR_W'('h070 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_EVENT_PRODUCER = WORD_ADDR_W'('h074 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_EVENT_CONSUMER = WORD_ADDR_W'('h078 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_COUNT = WORD_ADDR_W'('h080 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING = WORD_ADDR_W'('h100 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_STAGING_TAIL = WORD_ADDR_W'('h180 >> 2);
@@ -127,6 +143,8 @@ module mth_regs
   localparam logic [WORD_ADDR_W-1:0] ADDR_ACTIVE_TAIL = WORD_ADDR_W'('h280 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_EPOCH = WORD_ADDR_W'('h240 >> 2);
   localparam logic [WORD_ADDR_W-1:0] ADDR_SENSORS = WORD_ADDR_W'('h300 >> 2);
+  localparam logic [WORD_ADDR_W-1:0] ADDR_THRESHOLD = WORD_ADDR_W'('h400 >> 2);
+  localparam int THRESHOLD_WORDS = FIBERS * EVENT_ZONES;
 
   // S tables: bitmap at 0x4000 + 512f + 4w, sensor table at 0x8000 + 1024f + 4s
   localparam int BITMAP_SPACE_W = BITMAP_ADDR_W;
@@ -160,7 +178,8 @@ module mth_regs
   typedef enum logic [1:0] {
     TAIL_LASER_AVERAGE  = 2'd0,
     TAIL_DECIMATE_PAIRS = 2'd1,
-    TAIL_DECIMATE_BINS  = 2'd2
+    TAIL_DECIMATE_BINS  = 2'd2,
+    TAIL_EVENT          = 2'd3
   } tail_word_e;
 
   function automatic cfg_t bank_reset();
@@ -190,6 +209,7 @@ module mth_regs
     bank.laser_average = LASER_AVERAGE_RESET;
     bank.decimate_pairs = DECIMATE_PAIRS_W'(1);
     bank.decimate_bins = DECIMATE_BINS_W'(1);
+    bank.event_limit = EVENT_LIMIT_W'(EVENT_LIMIT_MAX);
     return bank;
   endfunction
 
@@ -199,7 +219,14 @@ module mth_regs
     logic [CSR_DATA_W-1:0] word;
     logic unused_fields;
     unused_fields = ^{
-      bank.epoch, bank.layout_epoch, bank.laser_average, bank.decimate_pairs, bank.decimate_bins
+      bank.epoch,
+      bank.layout_epoch,
+      bank.laser_average,
+      bank.decimate_pairs,
+      bank.decimate_bins,
+      bank.event_enable,
+      bank.event_zone,
+      bank.event_limit
     };
     word = '0;
     case (index)
@@ -273,13 +300,15 @@ module mth_regs
 
   function automatic logic [CSR_DATA_W-1:0] bank_tail_read(
       logic [LASER_AVERAGE_W-1:0] average, logic [DECIMATE_PAIRS_W-1:0] pairs,
-      logic [DECIMATE_BINS_W-1:0] bin_group, logic [1:0] index);
+      logic [DECIMATE_BINS_W-1:0] bin_group, logic event_enable,
+      logic [EVENT_ZONE_SHIFT_W-1:0] zone, logic [EVENT_LIMIT_W-1:0] limit, logic [1:0] index);
     logic [CSR_DATA_W-1:0] word;
     word = '0;
     case (index)
       TAIL_LASER_AVERAGE: word[LASER_AVERAGE_W-1:0] = average;
       TAIL_DECIMATE_PAIRS: word[DECIMATE_PAIRS_W-1:0] = pairs;
       TAIL_DECIMATE_BINS: word[DECIMATE_BINS_W-1:0] = bin_group;
+      TAIL_EVENT: word[14:0] = {limit, zone, 3'b000, event_enable};
       default: word = '0;
     endcase
     return word;
@@ -289,12 +318,17 @@ module mth_regs
                                            logic [CSR_DATA_W-1:0] word);
     cfg_t result;
     logic unused_bits;
-    unused_bits = ^word[CSR_DATA_W-1:DECIMATE_PAIRS_W];
+    unused_bits = ^word[CSR_DATA_W-1:15];
     result = bank;
     case (index)
       TAIL_LASER_AVERAGE: result.laser_average = word[LASER_AVERAGE_W-1:0];
       TAIL_DECIMATE_PAIRS: result.decimate_pairs = word[DECIMATE_PAIRS_W-1:0];
       TAIL_DECIMATE_BINS: result.decimate_bins = word[DECIMATE_BINS_W-1:0];
+      TAIL_EVENT: begin
+        result.event_enable = word[0];
+        result.event_zone   = word[7:4];
+        result.event_limit  = word[14:8];
+      end
       default: result = bank;
     endcase
     return result;
@@ -307,10 +341,6 @@ module mth_regs
 
   function automatic logic is_tail(logic [WORD_ADDR_W-1:0] address, logic [WORD_ADDR_W-1:0] base);
     return (address >= base) && (address < base + WORD_ADDR_W'(TAIL_WORDS));
-  endfunction
-
-  function automatic logic is_count(logic [WORD_ADDR_W-1:0] address);
-    return (address >= ADDR_COUNT) && (address < ADDR_COUNT + WORD_ADDR_W'(EV_COUNT));
   endfunction
 
   function automatic logic is_sensors(logic [WORD_ADDR_W-1:0] address);
@@ -326,89 +356,106 @@ module mth_regs
     return HAS_TABLES && (space == SENSOR_SPACE);
   endfunction
 
+  function automatic logic is_threshold(logic [WORD_ADDR_W-1:0] address);
+    return (address >= ADDR_THRESHOLD) && (address < ADDR_THRESHOLD + WORD_ADDR_W'(THRESHOLD_WORDS));
+  endfunction
+
   // host channels
-  logic                                          alive_r;
-  logic                                          aw_held_r;
-  logic [   WORD_ADDR_W-1:0]                     aw_addr_r;
-  logic                                          w_held_r;
-  logic [    CSR_DATA_W-1:0]                     w_data_r;
-  logic                                          bvalid_r;
-  logic [               1:0]                     bresp_r;
-  logic                                          ar_held_r;
-  logic [   WORD_ADDR_W-1:0]                     ar_addr_r;
-  logic                                          rvalid_r;
-  logic [    CSR_DATA_W-1:0]                     rdata_r;
-  logic                                          write_go;
-  logic                                          read_go;
-  logic                                          write_stall;
+  logic                                            alive_r;
+  logic                                            aw_held_r;
+  logic [     WORD_ADDR_W-1:0]                     aw_addr_r;
+  logic                                            w_held_r;
+  logic [      CSR_DATA_W-1:0]                     w_data_r;
+  logic                                            bvalid_r;
+  logic [                 1:0]                     bresp_r;
+  logic                                            ar_held_r;
+  logic [     WORD_ADDR_W-1:0]                     ar_addr_r;
+  logic                                            rvalid_r;
+  logic [      CSR_DATA_W-1:0]                     rdata_r;
+  logic                                            write_go;
+  logic                                            read_go;
+  logic                                            write_stall;
 
   // register state
-  logic                                          enable_r;
-  logic                                          resync_r;
-  logic                                          pending_r;
-  logic [     FIBER_MAX-1:0]                     replaced_fibers_r;
-  logic                                          error_r;
-  logic [       CAUSE_W-1:0]                     cause_r;
-  logic                                          apply_wait_r;
-  logic                                          draining_r;
-  logic                                          drain_idle_r;
-  logic [        SHOT_W-1:0]                     drain_shot_r;
-  logic                                          launched_r;
-  logic [        SHOT_W-1:0]                     launched_shot_r;
-  logic                                          done_r;
-  logic [        SHOT_W-1:0]                     done_shot_r;
-  logic [      EV_COUNT-1:0]                     irq_status_r;
-  logic [      EV_COUNT-1:0]                     irq_enable_r;
-  logic                                          irq_r;
-  logic [     SECONDS_W-1:0]                     seconds_value_r;
-  logic                                          seconds_set_r;
-  logic [     SECONDS_W-1:0]                     seconds_latch_r;
-  logic [       TICKS_W-1:0]                     grid_period_r;
-  logic [       TICKS_W-1:0]                     grid_offset_r;
-  logic [              15:0]                     launch_delay_r;
-  logic [             31:12]                     ring_base_lo_r;
-  logic [               7:0]                     ring_base_hi_r;
-  logic [       INDEX_W-1:0]                     ring_slots_r;
-  logic [              15:0]                     slot_pages_r;
-  logic [       INDEX_W-1:0]                     consumer_r;
-  logic [    CSR_DATA_W-1:0]                     count_r           [EV_COUNT];
-  cfg_t                                          staged_r;
-  cfg_t                                          active_r;
-  logic [               1:0]                     check_wait_r;
-  logic [     FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] sensor_count_r;
+  logic                                            enable_r;
+  logic                                            resync_r;
+  logic                                            pending_r;
+  logic [       FIBER_MAX-1:0]                     replaced_fibers_r;
+  logic                                            error_r;
+  logic [         CAUSE_W-1:0]                     cause_r;
+  logic                                            apply_wait_r;
+  logic                                            draining_r;
+  logic                                            drain_idle_r;
+  logic [          SHOT_W-1:0]                     drain_shot_r;
+  logic                                            launched_r;
+  logic [          SHOT_W-1:0]                     launched_shot_r;
+  logic                                            done_r;
+  logic [          SHOT_W-1:0]                     done_shot_r;
+  logic [        EV_COUNT-1:0]                     irq_status_r;
+  logic [        EV_COUNT-1:0]                     irq_enable_r;
+  logic                                            irq_r;
+  logic [       SECONDS_W-1:0]                     seconds_value_r;
+  logic                                            seconds_set_r;
+  logic [       SECONDS_W-1:0]                     seconds_latch_r;
+  logic [         TICKS_W-1:0]                     grid_period_r;
+  logic [         TICKS_W-1:0]                     grid_offset_r;
+  logic [                15:0]                     launch_delay_r;
+  logic [               31:12]                     ring_base_lo_r;
+  logic [                 7:0]                     ring_base_hi_r;
+  logic [         INDEX_W-1:0]                     ring_slots_r;
+  logic [                15:0]                     slot_pages_r;
+  logic [         INDEX_W-1:0]                     consumer_r;
+  logic [               31:12]                     event_base_lo_r;
+  logic [                 7:0]                     event_base_hi_r;
+  logic [   EVENT_INDEX_W-1:0]                     event_records_r;
+  logic [   EVENT_INDEX_W-1:0]                     event_consumer_r;
+  logic [      CSR_DATA_W-1:0]                     count_r              [EV_COUNT];
+  cfg_t                                            staged_r;
+  cfg_t                                            active_r;
+  logic [                 1:0]                     check_wait_r;
+  logic [       FIBER_MAX-1:0][SENSOR_COUNT_W-1:0] sensor_count_r;
 
   // table accesses
-  logic                                          waddr_bitmap;
-  logic                                          waddr_sensor;
-  logic                                          waddr_table;
-  logic                                          raddr_bitmap;
-  logic                                          raddr_sensor;
-  logic                                          raddr_table;
-  logic                                          waddr_sensors;
-  logic [       FIBER_W-1:0]                     waddr_fiber;
-  logic                                          table_refused;
-  logic                                          table_busy;
-  logic                                          table_read_s1_r;
-  logic                                          table_read_s2_r;
-  logic                                          table_sensor_s1_r;
-  logic                                          table_sensor_s2_r;
-  logic                                          bitmap_busy;
-  logic                                          sensor_busy;
-  logic                                          host_bitmap;
-  logic                                          host_sensor;
-  logic [SENSOR_SPACE_W-1:0]                     host_addr;
-  logic [    CSR_DATA_W-1:0]                     table_word;
+  logic                                            waddr_bitmap;
+  logic                                            waddr_sensor;
+  logic                                            waddr_table;
+  logic                                            raddr_bitmap;
+  logic                                            raddr_sensor;
+  logic                                            raddr_table;
+  logic                                            waddr_sensors;
+  logic [         FIBER_W-1:0]                     waddr_fiber;
+  logic                                            table_refused;
+  logic                                            table_busy;
+  logic                                            table_read_s1_r;
+  logic                                            table_read_s2_r;
+  logic                                            table_sensor_s1_r;
+  logic                                            table_sensor_s2_r;
+  logic                                            bitmap_busy;
+  logic                                            sensor_busy;
+  logic                                            host_bitmap;
+  logic                                            host_sensor;
+  logic [  SENSOR_SPACE_W-1:0]                     host_addr;
+  logic [      CSR_DATA_W-1:0]                     table_word;
+  logic                                            waddr_threshold;
+  logic                                            raddr_threshold;
+  logic                                            raddr_ram;
+  logic                                            threshold_busy;
+  logic                                            host_threshold;
+  logic [THRESHOLD_ADDR_W-1:0]                     threshold_addr;
+  logic                                            table_threshold_s1_r;
+  logic                                            table_threshold_s2_r;
+  logic [        EV_COUNT-1:0]                     count_select;
 
   // decoded write and read
-  logic [   WORD_ADDR_W-1:0]                     waddr;
-  logic [   WORD_ADDR_W-1:0]                     raddr;
-  logic [    CSR_DATA_W-1:0]                     wdata;
-  logic                                          ring_locked;
-  logic                                          write_error;
-  logic                                          staging_write;
-  logic                                          waddr_tail;
-  logic                                          check_input_write;
-  logic                                          commit_request;
+  logic [     WORD_ADDR_W-1:0]                     waddr;
+  logic [     WORD_ADDR_W-1:0]                     raddr;
+  logic [      CSR_DATA_W-1:0]                     wdata;
+  logic                                            ring_locked;
+  logic                                            write_error;
+  logic                                            staging_write;
+  logic                                            waddr_tail;
+  logic                                            check_input_write;
+  logic                                            commit_request;
 
   assign waddr = aw_addr_r;
   assign wdata = w_data_r;
@@ -428,6 +475,9 @@ module mth_regs
   assign raddr_bitmap = is_bitmap(raddr[WORD_ADDR_W-1:BITMAP_SPACE_W], raddr[BITMAP_WORD_W-1:0]);
   assign raddr_sensor = is_sensor(raddr[WORD_ADDR_W-1:SENSOR_SPACE_W]);
   assign raddr_table = raddr_bitmap || raddr_sensor;
+  assign waddr_threshold = is_threshold(waddr);
+  assign raddr_threshold = is_threshold(raddr);
+  assign raddr_ram = raddr_table || raddr_threshold;
   assign waddr_fiber = waddr_sensor ? waddr[SENSOR_SPACE_W-1-:FIBER_W]
       : (waddr_bitmap ? waddr[BITMAP_SPACE_W-1-:FIBER_W] : waddr[FIBER_W-1:0]);
   // the walk of the replaced bank can run after the new bank is applied
@@ -450,6 +500,13 @@ module mth_regs
         write_error = ring_locked || (wdata == '0) || (wdata > CSR_DATA_W'(RING_SLOTS_MAX));
         ADDR_SLOT_PAGES: write_error = ring_locked || (wdata[15:0] == '0);
         ADDR_CONSUMER: write_error = ({1'b0, wdata} >= (CSR_DATA_W + 1)'({ring_slots_r, 1'b0}));
+        ADDR_EVENT_BASE_LO: write_error = ring_locked;
+        ADDR_EVENT_BASE_HI: write_error = ring_locked;
+        ADDR_EVENT_RECORDS:
+        write_error = ring_locked || !$onehot(wdata) || (wdata < CSR_DATA_W'(EVENT_RECORDS_MIN)) ||
+            (wdata > CSR_DATA_W'(EVENT_RECORDS_MAX));
+        ADDR_EVENT_CONSUMER:
+        write_error = ({1'b0, wdata} >= (CSR_DATA_W + 1)'({event_records_r, 1'b0}));
         default: write_error = 1'b0;
       endcase
     end
@@ -460,10 +517,12 @@ module mth_regs
   // end of a table read, so that the read returns the table as it was handled
   assign table_busy = table_read_s1_r || table_read_s2_r;
   assign write_stall = (commit_request && (check_wait_r != '0)) || table_busy
-      || (waddr_bitmap && bitmap_busy) || (waddr_sensor && sensor_busy);
+      || (waddr_bitmap && bitmap_busy) || (waddr_sensor && sensor_busy)
+      || (waddr_threshold && threshold_busy);
   assign write_go = aw_held_r && w_held_r && !bvalid_r && !write_stall;
   assign read_go = ar_held_r && !rvalid_r && !write_go && !table_busy
-      && !(raddr_bitmap && bitmap_busy) && !(raddr_sensor && sensor_busy);
+      && !(raddr_bitmap && bitmap_busy) && !(raddr_sensor && sensor_busy)
+      && !(raddr_threshold && threshold_busy);
 
   assign o_csr_awready = alive_r && i_rst_n && !aw_held_r;
   assign o_csr_wready = alive_r && i_rst_n && !w_held_r;
@@ -506,9 +565,9 @@ module mth_regs
       end else if (read_go) begin
         ar_held_r <= 1'b0;
       end
-      table_read_s1_r <= read_go && raddr_table;
+      table_read_s1_r <= read_go && raddr_ram;
       table_read_s2_r <= table_read_s1_r;
-      if ((read_go && !raddr_table) || table_read_s2_r) begin
+      if ((read_go && !raddr_ram) || table_read_s2_r) begin
         rvalid_r <= 1'b1;
       end else if (i_csr_rready) begin
         rvalid_r <= 1'b0;
@@ -657,6 +716,10 @@ module mth_regs
       ring_slots_r <= INDEX_W'(1);
       slot_pages_r <= 16'd1;
       consumer_r <= '0;
+      event_base_lo_r <= '0;
+      event_base_hi_r <= '0;
+      event_records_r <= EVENT_INDEX_W'(EVENT_RECORDS_MIN);
+      event_consumer_r <= '0;
       staged_r <= bank_reset();
       check_wait_r <= 2'(CHECK_CLOCKS);
       sensor_count_r <= '0;
@@ -714,6 +777,10 @@ module mth_regs
           ADDR_RING_SLOTS: ring_slots_r <= INDEX_W'(wdata);
           ADDR_SLOT_PAGES: slot_pages_r <= wdata[15:0];
           ADDR_CONSUMER: consumer_r <= INDEX_W'(wdata);
+          ADDR_EVENT_BASE_LO: event_base_lo_r <= wdata[31:12];
+          ADDR_EVENT_BASE_HI: event_base_hi_r <= wdata[7:0];
+          ADDR_EVENT_RECORDS: event_records_r <= EVENT_INDEX_W'(wdata);
+          ADDR_EVENT_CONSUMER: event_consumer_r <= EVENT_INDEX_W'(wdata);
           default: ;
         endcase
       end
@@ -735,10 +802,16 @@ module mth_regs
   logic [CSR_DATA_W-1:0] read_word;
 
   always_comb begin
+    for (int event_index = 0; event_index < EV_COUNT; event_index++) begin
+      count_select[event_index] = raddr == ADDR_COUNT + WORD_ADDR_W'(event_index);
+    end
+  end
+
+  always_comb begin
     read_word = '0;
-    if (is_count(raddr)) begin
+    if (count_select != '0) begin
       for (int event_index = 0; event_index < EV_COUNT; event_index++) begin
-        if (raddr == ADDR_COUNT + WORD_ADDR_W'(event_index)) begin
+        if (count_select[event_index]) begin
           read_word = count_r[event_index];
         end
       end
@@ -751,6 +824,9 @@ module mth_regs
         staged_r.laser_average,
         staged_r.decimate_pairs,
         staged_r.decimate_bins,
+        staged_r.event_enable,
+        staged_r.event_zone,
+        staged_r.event_limit,
         2'(raddr - ADDR_STAGING_TAIL)
       );
     end else if (is_tail(raddr, ADDR_ACTIVE_TAIL)) begin
@@ -758,6 +834,9 @@ module mth_regs
         active_r.laser_average,
         active_r.decimate_pairs,
         active_r.decimate_bins,
+        active_r.event_enable,
+        active_r.event_zone,
+        active_r.event_limit,
         2'(raddr - ADDR_ACTIVE_TAIL)
       );
     end else if (is_sensors(raddr)) begin
@@ -794,6 +873,11 @@ module mth_regs
         ADDR_SLOT_PAGES: read_word[15:0] = slot_pages_r;
         ADDR_PRODUCER: read_word[INDEX_W-1:0] = i_producer;
         ADDR_CONSUMER: read_word[INDEX_W-1:0] = consumer_r;
+        ADDR_EVENT_BASE_LO: read_word[31:12] = event_base_lo_r;
+        ADDR_EVENT_BASE_HI: read_word[7:0] = event_base_hi_r;
+        ADDR_EVENT_RECORDS: read_word[EVENT_INDEX_W-1:0] = event_records_r;
+        ADDR_EVENT_PRODUCER: read_word[EVENT_INDEX_W-1:0] = i_event_producer;
+        ADDR_EVENT_CONSUMER: read_word[EVENT_INDEX_W-1:0] = event_consumer_r;
         ADDR_EPOCH: read_word[15:0] = {active_r.layout_epoch, active_r.epoch};
         default: read_word = '0;
       endcase
@@ -803,7 +887,11 @@ module mth_regs
   always_ff @(posedge i_clk) begin
     table_sensor_s1_r <= raddr_sensor;
     table_sensor_s2_r <= table_sensor_s1_r;
-    if (table_read_s2_r) begin
+    table_threshold_s1_r <= raddr_threshold;
+    table_threshold_s2_r <= table_threshold_s1_r;
+    if (table_read_s2_r && table_threshold_s2_r) begin
+      rdata_r <= CSR_DATA_W'(o_threshold);
+    end else if (table_read_s2_r) begin
       rdata_r <= table_word;
     end else if (read_go) begin
       rdata_r <= read_word;
@@ -823,6 +911,9 @@ module mth_regs
   assign o_ring_slots = ring_slots_r;
   assign o_slot_pages = slot_pages_r;
   assign o_consumer = consumer_r;
+  assign o_event_base = {event_base_hi_r, event_base_lo_r, 12'h000};
+  assign o_event_records = event_records_r;
+  assign o_event_consumer = event_consumer_r;
   assign o_irq = irq_r && i_rst_n;
 
   // protection and write strobes are not used by this slave
@@ -834,6 +925,25 @@ module mth_regs
   assign host_sensor = (write_go && waddr_sensor && !write_error) || (read_go && raddr_sensor);
   assign host_addr = write_go ? waddr[SENSOR_SPACE_W-1:0] : raddr[SENSOR_SPACE_W-1:0];
   assign o_sensor_count = sensor_count_r;
+
+  // thresholds
+  assign host_threshold = (write_go && waddr_threshold) || (read_go && raddr_threshold);
+  assign threshold_addr = THRESHOLD_ADDR_W'(write_go ? waddr - ADDR_THRESHOLD : raddr - ADDR_THRESHOLD);
+
+  mth_regs_thresholds #(
+      .VARIANT(VARIANT)
+  ) u_thresholds (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_threshold_read(i_threshold_read),
+      .i_threshold_addr(i_threshold_addr),
+      .o_threshold(o_threshold),
+      .o_busy(threshold_busy),
+      .i_host_access(host_threshold),
+      .i_host_write(write_go),
+      .i_host_addr(threshold_addr),
+      .i_host_data(wdata[EVENT_THRESHOLD_W-1:0])
+  );
 
   if (HAS_TABLES) begin : g_tables
     sensor_t host_sensor_data;
@@ -910,6 +1020,24 @@ module mth_regs
   ))
   else $error("mth_regs: active bank changed outside an apply");
 
+  // A threshold access waits only for the datapath and for a table read in
+  // flight, so it is handled in the first clock that leaves the RAM free.
+  logic threshold_write_waiting;
+  logic threshold_read_waiting;
+
+  assign threshold_write_waiting = aw_held_r && w_held_r && !bvalid_r && waddr_threshold;
+  assign threshold_read_waiting  = ar_held_r && !rvalid_r && raddr_threshold;
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      threshold_write_waiting && !threshold_busy && !table_busy |-> write_go)
+  else $error("mth_regs: threshold write not handled in a free clock");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      threshold_read_waiting && !threshold_busy && !table_busy && !write_go |-> read_go)
+  else $error("mth_regs: threshold read not handled in a free clock");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_go && waddr_threshold |-> !write_error)
+  else $error("mth_regs: threshold write refused");
+
   // the active bank only ever takes a bank that passed checks 13 and 14
   logic active_pairs_ok;
   logic active_bins_ok;
@@ -951,6 +1079,8 @@ module mth_regs
   logic cover_table_waits_for_datapath_r;
   logic cover_table_write_refused_by_staging_r;
   logic cover_table_write_meets_apply_r;
+  logic threshold_waited_r;
+  logic cover_threshold_waits_for_datapath_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -970,6 +1100,8 @@ module mth_regs
       cover_table_waits_for_datapath_r <= 1'b0;
       cover_table_write_refused_by_staging_r <= 1'b0;
       cover_table_write_meets_apply_r <= 1'b0;
+      threshold_waited_r <= 1'b0;
+      cover_threshold_waits_for_datapath_r <= 1'b0;
     end else begin
       cover_commit_at_boundary_r <= apply && i_running && i_pair_boundary;
       cover_commit_while_stopped_r <= apply && !i_running;
@@ -979,9 +1111,7 @@ module mth_regs
       cover_staging_write_refused_r <= write_go && staging_write && pending_r;
       cover_enable_meets_apply_r <= enable_rise && apply;
       cover_irq_clear_meets_event_r <= write_go && (waddr == ADDR_IRQ_STATUS) && |(wdata[EV_COUNT-1:0] & i_events);
-      cover_count_read_meets_increment_r <= read_go && is_count(
-          raddr
-      ) && i_events[4'(raddr-ADDR_COUNT)];
+      cover_count_read_meets_increment_r <= read_go && ((count_select & i_events) != '0);
       cover_ticks_read_at_wrap_r <= read_go && (raddr == ADDR_TICKS) && (i_time.ticks == '0);
       cover_read_waits_for_write_r <= write_go && ar_held_r && !rvalid_r;
       consumer_write_r <= write_go && !write_error && (waddr == ADDR_CONSUMER);
@@ -993,6 +1123,12 @@ module mth_regs
       cover_table_write_refused_by_staging_r <= write_go && waddr_table
           && !active_r.fiber_enable[waddr_fiber] && pending_r && staged_r.fiber_enable[waddr_fiber];
       cover_table_write_meets_apply_r <= write_go && waddr_table && apply;
+      if (host_threshold) begin
+        threshold_waited_r <= 1'b0;
+      end else if ((threshold_write_waiting || threshold_read_waiting) && threshold_busy) begin
+        threshold_waited_r <= 1'b1;
+      end
+      cover_threshold_waits_for_datapath_r <= host_threshold && threshold_waited_r;
     end
   end
 
@@ -1026,6 +1162,8 @@ module mth_regs
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_table_write_refused_by_staging_r);
   cover_table_write_meets_apply :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_table_write_meets_apply_r);
+  cover_threshold_waits_for_datapath :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_threshold_waits_for_datapath_r);
 `endif
 
 endmodule

@@ -19,7 +19,7 @@ module mth_regs_check
   localparam int SPAN_W = BIN_W + 1;
   localparam int FRAME_W = 20;
   localparam int CAUSE_W = 8;
-  localparam int CHECKS = 14;
+  localparam int CHECKS = 15;
   localparam int WORD_BYTES = WORD_W / 8;
   localparam int HEADER_BYTES = HEADER_BEATS * MEM_STRB_W;
   localparam int HEADER_WORDS = HEADER_BYTES / WORD_BYTES;
@@ -44,9 +44,10 @@ module mth_regs_check
   logic               check_bandwidth_r;
   logic               check_pairs_r;
   logic               check_group_r;
+  logic               check_limit_r;
   logic [ SPAN_W-1:0] window_r;
   logic [ SPAN_W-1:0] span_r;
-  logic [        8:0] early_r;
+  logic [        9:0] early_r;
   logic               check_window_r;
   logic               check_period_r;
   logic               check_delay_r;
@@ -219,10 +220,13 @@ module mth_regs_check
         i_staged.decimate_bins
     ) && ({1'b0, i_staged.bin_count} >= SPAN_W'(i_staged.gauge) + SPAN_W'(i_staged.decimate_bins)))
         : (i_staged.decimate_bins == DECIMATE_BINS_W'(1));
+    check_limit_r <= (i_staged.event_limit != '0)
+        && (i_staged.event_limit <= EVENT_LIMIT_W'(EVENT_LIMIT_MAX));
     window_r <= SPAN_W'(i_staged.bin_offset) + SPAN_W'(i_staged.bin_count);
     span_r <= SPAN_W'(i_staged.round_trip) + (SPAN_W'(1) << i_staged.code_log2) + SPAN_W'(i_staged.guard);
 
     early_r <= {
+      check_limit_r,
       check_group_r,
       check_pairs_r,
       check_bandwidth_r,
@@ -245,6 +249,7 @@ module mth_regs_check
   end
 
   assign checks_ok = {
+    early_r[9],
     early_r[8],
     early_r[7],
     early_r[6],
@@ -266,7 +271,8 @@ module mth_regs_check
                          i_staged.jump_tolerance, i_staged.miss_limit, i_staged.energy_min,
                          i_staged.peak_min, i_staged.clip_max, i_staged.carrier_kp,
                          i_staged.carrier_ki, i_staged.timing_gain, i_staged.timing_hysteresis,
-                         i_staged.laser_gain, i_staged.aux_min, i_staged.laser_average};
+                         i_staged.laser_gain, i_staged.aux_min, i_staged.laser_average,
+                         i_staged.event_enable, i_staged.event_zone};
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) ##1 ((o_cause == '0) == !o_fail))

@@ -1,5 +1,5 @@
 REGS_SV := rtl/mth_pkg.sv rtl/mth_ram_sp.sv $(MACRO_FILES) rtl/mth_regs_check.sv rtl/mth_regs_tables.sv \
-  rtl/mth_regs.sv
+  rtl/mth_regs_thresholds.sv rtl/mth_regs.sv
 
 $(eval $(call sim_build,regs,mth_regs,$(REGS_SV),dv/unit/regs/tb_regs.cpp))
 $(BUILD)/regs/Vmth_regs: rtl/mth_regs.h
