@@ -27,10 +27,18 @@
 #define MTH_RING_SLOT_PAGES        0x005Cu
 #define MTH_RING_PRODUCER          0x0060u
 #define MTH_RING_CONSUMER          0x0064u
+#define MTH_EVENT_BASE_LO          0x0068u
+#define MTH_EVENT_BASE_HI          0x006Cu
+#define MTH_EVENT_RECORDS          0x0070u
+#define MTH_EVENT_PRODUCER         0x0074u
+#define MTH_EVENT_CONSUMER         0x0078u
 #define MTH_COUNT(e)               (0x0080u + 4u * (e))
 #define MTH_STAGING                0x0100u
 #define MTH_ACTIVE                 0x0200u
 #define MTH_EPOCH                  0x0240u
+
+/* trigger thresholds, zones 0 to 63 of each fiber of the variant */
+#define MTH_THRESHOLD(f, z)        (0x0400u + 256u * (f) + 4u * (z))
 
 /* S tables, unmapped in D: sensor counts, reflector bitmaps, sensor entries */
 #define MTH_SENSORS(f)             (0x0300u + 4u * (f))
@@ -38,7 +46,7 @@
 #define MTH_SENSOR(f, s)           (0x8000u + 1024u * (f) + 4u * (s))
 
 /* bank words, offsets within the staging or active bank: sixteen words from
-   0x00 and three from 0x80; the other offsets are unmapped */
+   0x00 and four from 0x80; the other offsets are unmapped */
 #define MTH_BANK_CODE              0x00u
 #define MTH_BANK_BINS              0x04u
 #define MTH_BANK_BIN_OFFSET        0x08u
@@ -59,7 +67,8 @@
 #define MTH_BANK_LASER_AVERAGE     0x80u
 #define MTH_BANK_DECIMATE_PAIRS    0x84u
 #define MTH_BANK_DECIMATE_BINS     0x88u
-#define MTH_BANK_TAIL_WORDS        3u
+#define MTH_BANK_EVENT             0x8Cu
+#define MTH_BANK_TAIL_WORDS        4u
 
 /* reset values */
 #define MTH_ID_VALUE               0x4D544844u
@@ -86,6 +95,8 @@
 #define MTH_BANK_LASER_AVERAGE_RESET 6u
 #define MTH_BANK_DECIMATE_PAIRS_RESET 1u
 #define MTH_BANK_DECIMATE_BINS_RESET 1u
+#define MTH_BANK_EVENT_RESET       0x4000u
+#define MTH_EVENT_RECORDS_RESET    8u
 
 /* field masks of the bank words */
 #define MTH_BANK_CODE_MASK         0x0000000Fu
@@ -107,14 +118,15 @@
 #define MTH_BANK_LASER_AVERAGE_MASK 0x0000000Fu
 #define MTH_BANK_DECIMATE_PAIRS_MASK 0x000001FFu
 #define MTH_BANK_DECIMATE_BINS_MASK 0x0000001Fu
+#define MTH_BANK_EVENT_MASK        0x00007FF1u
 
-/* VERSION, release 1.3 */
+/* VERSION, release 1.4 */
 #define MTH_VERSION_MAJOR_SHIFT    8u
 #define MTH_VERSION_MAJOR_MASK     (0xFFu << 8)
 #define MTH_VERSION_MINOR_SHIFT    0u
 #define MTH_VERSION_MINOR_MASK     0xFFu
 #define MTH_RELEASE_MAJOR          1u
-#define MTH_RELEASE_MINOR          3u
+#define MTH_RELEASE_MINOR          4u
 #define MTH_VERSION_VALUE \
   ((MTH_RELEASE_MAJOR << MTH_VERSION_MAJOR_SHIFT) | (MTH_RELEASE_MINOR << MTH_VERSION_MINOR_SHIFT))
 
@@ -150,6 +162,7 @@
 #define MTH_CAUSE_LASER_BANDWIDTH  12u
 #define MTH_CAUSE_DECIMATE_PAIRS   13u
 #define MTH_CAUSE_DECIMATE_BINS    14u
+#define MTH_CAUSE_EVENT_LIMIT      15u
 #define MTH_WALK_CLOCKS            4224u
 #define MTH_BURST_LATENCY          96u
 
@@ -192,6 +205,16 @@
 #define MTH_DECIMATE_BINS_SHIFT    0u
 #define MTH_DECIMATE_BINS_MAX      16u
 
+/* EVENT bank word: ENABLE, zone size 2^Z outputs, LIMIT records per pair */
+#define MTH_EVENT_ENABLE           (1u << 0)
+#define MTH_EVENT_ZONE_SHIFT       4u
+#define MTH_EVENT_ZONE_MASK        (0xFu << 4)
+#define MTH_EVENT_LIMIT_SHIFT      8u
+#define MTH_EVENT_LIMIT_MASK       (0x7Fu << 8)
+#define MTH_EVENT_LIMIT_MIN        1u
+#define MTH_EVENT_LIMIT_MAX        64u
+#define MTH_EVENT_ZONES            64u
+
 /* LASER_STATUS, and LASER_FREQ in turns per chip times 2^32 */
 #define MTH_LASER_STATUS_LOCKED    (1u << 0)
 #define MTH_LASER_STATUS_STAGE_SHIFT 1u
@@ -209,6 +232,17 @@
 #define MTH_RING_SLOT_PAGES_MASK   0x0000FFFFu
 #define MTH_GRID_LAUNCH_DELAY_MASK 0x0000FFFFu
 #define MTH_LAUNCH_DELAY_MIN       8u
+
+/* event ring, R records of 8 bytes, R a power of two */
+#define MTH_EVENT_BASE_LO_MASK     0xFFFFF000u
+#define MTH_EVENT_BASE_HI_MASK     0x000000FFu
+#define MTH_EVENT_INDEX_MASK       0x0001FFFFu
+#define MTH_EVENT_RECORDS_MIN      8u
+#define MTH_EVENT_RECORDS_MAX      65536u
+#define MTH_EVENT_RECORD_BYTES     8u
+
+/* THRESHOLD */
+#define MTH_THRESHOLD_MASK         0x00003FFFu
 
 /* SENSORS, BITMAP and SENSOR */
 #define MTH_SENSORS_MASK           0x000001FFu
@@ -243,7 +277,10 @@
 #define MTH_EV_OVERFLOW            11u
 #define MTH_EV_WRITE_ERROR         12u
 #define MTH_EV_LASER               13u
-#define MTH_EV_COUNT               14u
+#define MTH_EV_EVENT_GROUP         14u
+#define MTH_EV_EVENT_ERROR         15u
+#define MTH_EV_EVENT_LIMIT         16u
+#define MTH_EV_COUNT               17u
 
 /* frame header, flags in bits [63:48] of beat 0 */
 #define MTH_FLAG_INIT              (1u << 0)
@@ -272,6 +309,17 @@
 #define MTH_SPAN_APPLIED_MASK      (0x3FFu << 12)
 #define MTH_SPAN_DEGRADED_SHIFT    22u
 #define MTH_SPAN_DEGRADED_MASK     (0x3FFu << 22)
+
+/* event record, one 64-bit beat: pair and MORE in the low word, the trigger
+   in the high word */
+#define MTH_RECORD_PAIR_MASK       0x7FFFFFFFu
+#define MTH_RECORD_MORE            (1u << 31)
+#define MTH_RECORD_INCREMENT_SHIFT 0u
+#define MTH_RECORD_INCREMENT_MASK  0x3FFFu
+#define MTH_RECORD_FIBER_SHIFT     14u
+#define MTH_RECORD_FIBER_MASK      (0x7u << 14)
+#define MTH_RECORD_OUTPUT_SHIFT    17u
+#define MTH_RECORD_OUTPUT_MASK     (0x7FFFu << 17)
 
 /* body word of a sensor with an index not below its fiber's mark count */
 #define MTH_INVALID_SENSOR_WORD    0x01000000u
