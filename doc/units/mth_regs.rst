@@ -7,8 +7,9 @@ and the interrupt. The register map and its rules are those of the Registers,
 Configuration bank, Commit, Events, Meeting requests and Reset sections of the
 interface specification. Software sees the block through ``rtl/mth_regs.h``,
 which gives every offset, field, reset value, commit cause and event index of
-that map. The commit checks sit in their own module, ``mth_regs_check``, and
-the S table RAMs in ``mth_regs_tables``, which is built in S only.
+that map. The commit checks sit in their own module, ``mth_regs_check``, the
+S table RAMs in ``mth_regs_tables``, which is built in S only, and the
+threshold RAM of the event triggers in ``mth_regs_thresholds``.
 
 Host channels
 -------------
@@ -28,11 +29,12 @@ write first. With no back-pressure a transfer takes two clocks from its
 handshake to its response, and the slave handles at most one write every two
 clocks. Reads never return an error.
 
-A read of ``BITMAP`` or ``SENSOR`` goes through the table RAM, so
+A read of ``BITMAP``, ``SENSOR`` or ``THRESHOLD`` goes through a RAM, so
 ``o_csr_rvalid`` rises three clocks after the read is handled instead of one.
 No other read and no write is handled in the two clocks between, so the read
-returns the table as it was in the clock it was handled. An access to a table
-RAM is handled only in a clock that the datapath leaves free (see S tables).
+returns the RAM as it was in the clock it was handled. An access to a RAM is
+handled only in a clock that the datapath leaves free (see S tables and
+Thresholds).
 
 Every ready and valid is forced low while ``i_rst_n`` is low. They come from
 registers that leave reset one clock after ``i_rst_n`` returns high, so a
@@ -51,15 +53,15 @@ indices are ``$clog2(RING_SLOTS_MAX)`` + 1 bits wide, enough for 2S - 1 at
 the largest S.
 
 ``VERSION`` is built from ``RELEASE_MAJOR`` and ``RELEASE_MINOR`` of
-``mth_pkg`` and reads 0x00000103. ``LASER_STATUS`` and ``LASER_FREQ`` are
+``mth_pkg`` and reads 0x00000104. ``LASER_STATUS`` and ``LASER_FREQ`` are
 not stored in the unit. A read returns ``i_laser_status``
 (``laser_status_t``) as it is in the clock in which the read is handled, so
 LOCKED, STAGE, SETTLED, the magnitude and the frequency of one read all come
 from the same clock. SETTLED ([3]) is the ``settled`` member, which
 mth_timebase drives. There are
-``EV_COUNT`` (14) events, each with its counter and its ``IRQ_STATUS`` and
-``IRQ_ENABLE`` bit. Event 13 (``EV_LASER``) arrives on ``i_events`` like the
-others.
+``EV_COUNT`` (17) events, each with its counter and its ``IRQ_STATUS`` and
+``IRQ_ENABLE`` bit, and the counters lie at 0x0080 to 0x00C0. Events 13 to
+16 arrive on ``i_events`` like the others.
 
 The ``LASER`` bank word is packed into ``cfg_t`` as follows. Bits [3:1] are
 not stored and read 0.
@@ -88,7 +90,7 @@ not stored and read 0.
      - ``aux_min``
      - 64
 
-The three bank words from offset 0x80 hold one field each, stored as
+The first three bank words from offset 0x80 hold one field each, stored as
 written. The bits above the field are not stored and read 0.
 
 .. list-table::
@@ -115,14 +117,39 @@ written. The bits above the field are not stored and read 0.
      - ``decimate_bins``
      - 1
 
+The ``EVENT`` word at offset 0x8C holds three fields. Bits [3:1] and [31:15]
+are not stored and read 0, so the word resets to 0x4000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - ``cfg_t`` member
+     - Reset
+   * - [0]
+     - ENABLE
+     - ``event_enable``
+     - 0
+   * - [7:4]
+     - ZONE
+     - ``event_zone``
+     - 0
+   * - [14:8]
+     - LIMIT
+     - ``event_limit``
+     - 64
+
 No commit check reads ``LASER_AVERAGE``, so every shift from 0 to 15 is
-accepted. ``DECIMATE_PAIRS`` and ``DECIMATE_BINS`` take any value in a write
-and are range-checked at the commit (checks 13 and 14).
+accepted. ``DECIMATE_PAIRS``, ``DECIMATE_BINS`` and ``EVENT.LIMIT`` take any
+value in a write and are range-checked at the commit (checks 13, 14 and 15).
+``EVENT`` is not a layout field, so a commit that changes only ``EVENT``
+keeps the layout epoch.
 
 The sixteen bank words at offsets 0x00 to 0x3C are decoded as one range and
-the three at offsets 0x80 to 0x88 (0x0180 to 0x0188 and 0x0280 to 0x0288) as
+the four at offsets 0x80 to 0x8C (0x0180 to 0x018C and 0x0280 to 0x028C) as
 a second one. The other offsets of the two 256-byte bank spaces, 0x40 to 0x7C
-and 0x8C to 0xFC, are unmapped: they read 0, and a write to one is ignored
+and 0x90 to 0xFC, are unmapped: they read 0, and a write to one is ignored
 with OKAY even while ``PENDING`` reads 1, because only the bank words are
 guarded. ``EPOCH`` at 0x0240 lies in the active space but is a register of
 its own.
@@ -141,6 +168,44 @@ its own.
        the seconds of C.
    * - Staging write with ``PENDING`` 1 in C
      - SLVERR, nothing changes.
+
+Event ring registers
+--------------------
+
+The event ring registers drive mth_dma directly. ``o_event_base`` is
+``EVENT_BASE_HI`` and ``EVENT_BASE_LO`` with 12 zero bits below, and
+``o_event_records`` and ``o_event_consumer`` are the 17-bit registers.
+``EVENT_PRODUCER`` is not stored and returns ``i_event_producer`` as it is in
+the clock in which the read is handled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Stored
+     - Reset
+     - Refused with SLVERR
+   * - ``EVENT_BASE_LO``
+     - [31:12]
+     - 0
+     - ENABLE is 1 or ``i_dma_idle`` is 0
+   * - ``EVENT_BASE_HI``
+     - [7:0]
+     - 0
+     - ENABLE is 1 or ``i_dma_idle`` is 0
+   * - ``EVENT_RECORDS``
+     - [16:0]
+     - 8
+     - ENABLE is 1, ``i_dma_idle`` is 0, or the written word is not one of
+       8, 16, ..., 65,536
+   * - ``EVENT_CONSUMER``
+     - [16:0]
+     - 0
+     - the written word is 2R or more, R being ``EVENT_RECORDS`` before the
+       write
+
+The range rules compare the whole written word, as for the frame ring, so a
+word with bits set above the stored field is refused.
 
 S tables
 --------
@@ -191,10 +256,49 @@ nine-bit ``SENSORS`` registers, which reset to 0. ``FIBERS`` resets to 0x00
 in both banks in S and to 0x03 in D. In D the table addresses and
 ``SENSORS`` are unmapped, no table RAM is built and the datapath ports read 0.
 
+Thresholds
+----------
+
+The thresholds sit in one single-port RAM behind ``mth_ram_sp`` in
+``mth_regs_thresholds``, without reset. The RAM holds 64 words of 14 bits
+for every fiber of the variant, at address {fiber, zone}.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Words
+     - Host addresses
+     - Storage
+   * - D
+     - 128
+     - 0x0400 to 0x05FC
+     - flops (1,792 bits)
+   * - S
+     - 512
+     - 0x0400 to 0x0BFC
+     - two 256x32 macros
+
+In D, 0x0600 to 0x0BFC are unmapped. A host write stores [13:0] and a host
+read returns them with the other bits 0. Host reads and writes of
+``THRESHOLD`` are never refused, whatever ENABLE, ``PENDING`` and the banks
+hold.
+
+The datapath port serves mth_unwrap. ``i_threshold_addr`` is {fiber (3
+bits), zone (6 bits)}, and in D the fiber must be 0 or 1. A request on
+``i_threshold_read`` is registered and reaches the RAM in the next clock, and
+its word is on ``o_threshold`` exactly ``TABLE_READ_LATENCY`` (3) clocks after
+the request. ``o_threshold`` also carries the data of host reads in other
+clocks, so it is valid only in the clock given. Every datapath request is
+served. A host access waits while the registered request holds the RAM and
+is handled in the first clock that it leaves free, so a datapath that reads
+in every clock holds the host off for as long as it does. A datapath read in
+clock t returns every host write handled up to clock t.
+
 Commit
 ------
 
-The fourteen checks of the interface specification are computed all the
+The fifteen checks of the interface specification are computed all the
 time from the staging bank, ``GRID_PERIOD``, ``RING_SLOT_PAGES`` and, in S,
 the ``SENSORS`` registers in three registered stages, one add, compare or
 short product per stage. After a write of any of these, a commit write is
@@ -223,7 +327,9 @@ Check 13 accepts ``DECIMATE_PAIRS`` from 1 to 256. Check 14 accepts a
 ``GRID_PERIOD`` with ``WALK_CLOCKS`` in S and always passes in D. Check 11
 refuses ``LASER.ENABLE`` together with bit 7 of ``FIBERS`` in S, because
 fiber 7's lane is the aux lane, and always passes in D. Check 12 refuses a
-``LASER.BANDWIDTH`` outside 2 to 14. Every check has its own flag, and
+``LASER.BANDWIDTH`` outside 2 to 14. Check 15 accepts an ``EVENT.LIMIT``
+from 1 to 64 whatever ``EVENT.ENABLE`` holds, and sits in the first stage
+with the other range checks. Every check has its own flag, and
 ``CAUSE`` takes the lowest-numbered check that fails, so a bank that fails
 checks 6 and 12 is refused with cause 6.
 
@@ -277,6 +383,16 @@ request and every host table read, and checks that no host table access is
 handled in a clock the datapath holds. Words not written since reset are not
 compared. D runs at full size, S at ``MAX_BINS`` = 256 (tables in flops) and
 4,096 (tables on macros).
+
+The figures of the table below were measured on release 1.3. The testbench
+does not yet cover the event ring registers, the ``EVENT`` bank word, check
+15, counters 14 to 16 or the threshold RAM. For the threshold RAM the unit
+carries its own assertions: every datapath read is compared, three clocks
+later, with a copy of the host writes kept beside the RAM (words not written
+since reset are skipped), no host access may meet a datapath clock, and a
+waiting ``THRESHOLD`` access must be handled in the first clock that leaves
+the RAM free. A cover point counts host threshold accesses that waited for
+the datapath.
 
 .. list-table::
    :header-rows: 1
