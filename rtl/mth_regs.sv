@@ -503,10 +503,10 @@ module mth_regs
         ADDR_EVENT_BASE_LO: write_error = ring_locked;
         ADDR_EVENT_BASE_HI: write_error = ring_locked;
         ADDR_EVENT_RECORDS:
-        write_error = ring_locked || !$onehot(wdata) || (wdata < CSR_DATA_W'(EVENT_RECORDS_MIN)) ||
-            (wdata > CSR_DATA_W'(EVENT_RECORDS_MAX));
+        write_error = ring_locked || !$onehot(wdata[EVENT_INDEX_W-1:0]) ||
+            (wdata[EVENT_INDEX_W-1:0] < EVENT_INDEX_W'(EVENT_RECORDS_MIN));
         ADDR_EVENT_CONSUMER:
-        write_error = ({1'b0, wdata} >= (CSR_DATA_W + 1)'({event_records_r, 1'b0}));
+        write_error = ({1'b0, wdata[EVENT_INDEX_W-1:0]} >= {event_records_r, 1'b0});
         default: write_error = 1'b0;
       endcase
     end

@@ -196,16 +196,15 @@ the clock in which the read is handled.
    * - ``EVENT_RECORDS``
      - [16:0]
      - 8
-     - ENABLE is 1, ``i_dma_idle`` is 0, or the written word is not one of
-       8, 16, ..., 65,536
+     - ENABLE is 1, ``i_dma_idle`` is 0, or [16:0] is not one of 8, 16,
+       ..., 65,536
    * - ``EVENT_CONSUMER``
      - [16:0]
      - 0
-     - the written word is 2R or more, R being ``EVENT_RECORDS`` before the
-       write
+     - [16:0] is 2R or more, R being ``EVENT_RECORDS`` before the write
 
-The range rules compare the whole written word, as for the frame ring, so a
-word with bits set above the stored field is refused.
+Unlike the frame ring registers, the range rules of the event ring take the
+stored field alone, and the bits above it are ignored.
 
 S tables
 --------
