@@ -37,13 +37,13 @@ constexpr uint32_t SENSOR_ENTRIES = 256;
 constexpr int TABLE_LATENCY = 3;
 constexpr uint32_t TICKS_PER_SECOND = 37;
 
-// map items of releases 1.2 and 1.3
-constexpr int EVENTS = 14;
+// map items of releases 1.2 to 1.4
+constexpr int EVENTS = 17;
 constexpr uint32_t EV_LASER = 13;
 constexpr uint32_t EV_FRAME = 0;
 constexpr uint32_t BANK_WORDS = 16;
 constexpr uint32_t BANK_SPACE = 64;
-constexpr uint32_t VERSION_VALUE = 0x00000103;
+constexpr uint32_t VERSION_VALUE = 0x00000104;
 constexpr uint32_t LASER_STATUS = 0x0034;
 constexpr uint32_t LASER_STATUS_SETTLED = 1u << 3;
 constexpr uint32_t BANK_LASER_AVERAGE = 0x80;
@@ -72,10 +72,41 @@ constexpr uint32_t DECIMATE_BINS_MASK = 0x1F;
 constexpr uint32_t DECIMATE_PAIRS_MAX = 256;
 constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
 constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
+constexpr uint32_t EV_EVENT_GROUP = 14;
+constexpr uint32_t EV_EVENT_ERROR = 15;
+constexpr uint32_t EV_EVENT_LIMIT = 16;
+constexpr uint32_t EVENT_BASE_LO = 0x0068;
+constexpr uint32_t EVENT_BASE_HI = 0x006C;
+constexpr uint32_t EVENT_RECORDS = 0x0070;
+constexpr uint32_t EVENT_PRODUCER = 0x0074;
+constexpr uint32_t EVENT_CONSUMER = 0x0078;
+constexpr uint32_t EVENT_BASE_LO_MASK = 0xFFFFF000;
+constexpr uint32_t EVENT_BASE_HI_MASK = 0xFF;
+constexpr uint32_t EVENT_INDEX_MASK = 0x1FFFF;
+constexpr uint32_t EVENT_RECORDS_RESET = 8;
+constexpr uint32_t EVENT_RECORDS_MIN = 8;
+constexpr uint32_t EVENT_RECORDS_MAX = 65536;
+constexpr uint32_t BANK_EVENT = 0x8C;
+constexpr uint32_t EVENT_RESET = 0x4000;
+constexpr uint32_t EVENT_MASK = 0x7FF1;
+constexpr uint32_t EVENT_ENABLE = 1u << 0;
+constexpr int EVENT_ZONE_SHIFT = 4;
+constexpr int EVENT_LIMIT_SHIFT = 8;
+constexpr uint32_t EVENT_LIMIT_MAX = 64;
+constexpr uint32_t CAUSE_EVENT_LIMIT = 15;
+constexpr uint32_t THRESHOLD_BASE = 0x0400;
+constexpr uint32_t THRESHOLD_ZONES = 64;
+constexpr uint32_t THRESHOLD_MASK = 0x3FFF;
+
+uint32_t threshold_addr(uint32_t fiber, uint32_t zone) { return THRESHOLD_BASE + 256 * fiber + 4 * zone; }
+
+uint32_t event_word(bool enable, uint32_t zone, uint32_t limit) {
+  return (enable ? EVENT_ENABLE : 0) | zone << EVENT_ZONE_SHIFT | limit << EVENT_LIMIT_SHIFT;
+}
 
 // a bank spans 64 words: sixteen from offset 0x00, then LASER_AVERAGE,
-// DECIMATE_PAIRS and DECIMATE_BINS from 0x80, the others unmapped with reset
-// and mask 0
+// DECIMATE_PAIRS, DECIMATE_BINS and EVENT from 0x80, the others unmapped with
+// reset and mask 0
 const uint32_t BANK_RESET[BANK_SPACE] = {
     MTH_BANK_CODE_RESET,      MTH_BANK_BINS_RESET,         MTH_BANK_BIN_OFFSET_RESET,
     MTH_BANK_ROUND_TRIP_RESET, MTH_BANK_GUARD_RESET,       MTH_BANK_GAUGE_RESET,
@@ -83,7 +114,8 @@ const uint32_t BANK_RESET[BANK_SPACE] = {
     MTH_BANK_MOD_DELAY_RESET, MTH_BANK_SEARCH_RESET,       MTH_BANK_BURST_ENERGY_RESET,
     MTH_BANK_BURST_PEAK_RESET, MTH_BANK_CLIP_RESET,        MTH_BANK_LOOP_RESET,
     LASER_RESET,              0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-    LASER_AVERAGE_RESET,      DECIMATE_PAIRS_RESET,        DECIMATE_BINS_RESET};
+    LASER_AVERAGE_RESET,      DECIMATE_PAIRS_RESET,        DECIMATE_BINS_RESET,
+    EVENT_RESET};
 const uint32_t BANK_MASK[BANK_SPACE] = {
     MTH_BANK_CODE_MASK,      MTH_BANK_BINS_MASK,         MTH_BANK_BIN_OFFSET_MASK,
     MTH_BANK_ROUND_TRIP_MASK, MTH_BANK_GUARD_MASK,       MTH_BANK_GAUGE_MASK,
@@ -91,12 +123,13 @@ const uint32_t BANK_MASK[BANK_SPACE] = {
     MTH_BANK_MOD_DELAY_MASK, MTH_BANK_SEARCH_MASK,       MTH_BANK_BURST_ENERGY_MASK,
     MTH_BANK_BURST_PEAK_MASK, MTH_BANK_CLIP_MASK,        MTH_BANK_LOOP_MASK,
     LASER_MASK,              0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0,
-    LASER_AVERAGE_MASK,      DECIMATE_PAIRS_MASK,        DECIMATE_BINS_MASK};
+    LASER_AVERAGE_MASK,      DECIMATE_PAIRS_MASK,        DECIMATE_BINS_MASK,
+    EVENT_MASK};
 
 uint32_t word_of(uint32_t bank_offset) { return bank_offset / 4; }
 
 bool bank_mapped(uint32_t word) {
-  return word < BANK_WORDS || (word >= word_of(BANK_LASER_AVERAGE) && word <= word_of(BANK_DECIMATE_BINS));
+  return word < BANK_WORDS || (word >= word_of(BANK_LASER_AVERAGE) && word <= word_of(BANK_EVENT));
 }
 
 // K is one of 1, 2, 4, 8 and 16
@@ -166,7 +199,19 @@ struct Inputs {
   uint32_t laser_stage = 0, laser_freq = 0, laser_mag = 0;
   bool bitmap_read = false, sensor_read = false;
   uint32_t bitmap_addr = 0, sensor_addr = 0;
+  uint32_t event_producer = 0;
+  bool threshold_read = false;
+  uint32_t threshold_addr = 0;
 };
+
+// fiber and zone of a mapped THRESHOLD address
+bool threshold_of(uint32_t addr, uint32_t &fiber, uint32_t &zone) {
+  addr &= 0xFFFC;
+  if (addr < THRESHOLD_BASE || addr >= THRESHOLD_BASE + 256 * FIBERS) return false;
+  fiber = (addr - THRESHOLD_BASE) / 256;
+  zone = (addr & 0xFF) / 4;
+  return true;
+}
 
 // register file as the interface specification and the unit page describe it
 struct Model {
@@ -196,6 +241,12 @@ struct Model {
   bool bitmap_known[8][128] = {};
   uint32_t sensor[8][256] = {};
   bool sensor_known[8][256] = {};
+
+  // event ring registers and the threshold RAM, whose words are undefined
+  // until written; each write is kept with the clock it was handled in
+  uint32_t event_lo = 0, event_hi = 0, event_records = EVENT_RECORDS_RESET, event_consumer = 0;
+  std::vector<std::pair<uint64_t, uint32_t>> threshold_writes[8][THRESHOLD_ZONES];
+  uint64_t now = 0;
 
   Model() {
     std::copy(BANK_RESET, BANK_RESET + BANK_SPACE, staged);
@@ -238,6 +289,8 @@ struct Model {
     if (pairs < 1 || pairs > DECIMATE_PAIRS_MAX) return CAUSE_DECIMATE_PAIRS;
     uint32_t decimate = staged[word_of(BANK_DECIMATE_BINS)];
     if (VARIANT_S ? decimate != 1 : (!bins_power(decimate) || bins - gauge < decimate)) return CAUSE_DECIMATE_BINS;
+    uint32_t limit = staged[word_of(BANK_EVENT)] >> EVENT_LIMIT_SHIFT & 0x7F;
+    if (limit < 1 || limit > EVENT_LIMIT_MAX) return CAUSE_EVENT_LIMIT;
     return 0;
   }
 
@@ -259,6 +312,10 @@ struct Model {
     return 32 + 4 * outputs + TRAILER_BYTES * trailers <= 4096ull * slot_pages;
   }
 
+  static bool records_valid(uint32_t records) {
+    return records >= EVENT_RECORDS_MIN && records <= EVENT_RECORDS_MAX && (records & (records - 1)) == 0;
+  }
+
   static bool in_bank(uint32_t addr, uint32_t base) {
     return addr >= base && addr < base + 4 * BANK_SPACE && bank_mapped((addr - base) / 4);
   }
@@ -274,6 +331,10 @@ struct Model {
 
   // false for a RAM word not written since reset, whose read is undefined
   bool read_known(uint32_t addr) const {
+    uint32_t threshold_fiber, threshold_zone, threshold;
+    if (threshold_of(addr, threshold_fiber, threshold_zone)) {
+      return threshold_value(threshold_fiber, threshold_zone, threshold);
+    }
     uint32_t fiber = table_fiber(addr), index = table_index(addr);
     switch (table_of(addr)) {
       case Table::BITMAP: return bitmap_known[fiber][index];
@@ -282,8 +343,40 @@ struct Model {
     }
   }
 
+  // latest threshold value, and whether the word has been written
+  bool threshold_value(uint32_t fiber, uint32_t zone, uint32_t &value) const {
+    const auto &history = threshold_writes[fiber][zone];
+    if (history.empty()) return false;
+    value = history.back().second;
+    return true;
+  }
+
+  // values a read may see when the RAM is read in clock from and answered
+  // in clock to: the value before from and every value written up to to,
+  // with a margin of 4 clocks before from for a write still on its way into
+  // the RAM
+  std::vector<uint32_t> threshold_choices(uint32_t fiber, uint32_t zone, uint64_t from, uint64_t to) const {
+    std::vector<uint32_t> values;
+    bool before_seen = false;
+    uint32_t before_value = 0;
+    for (const auto &write : threshold_writes[fiber][zone]) {
+      if (write.first + 4 < from) {
+        before_seen = true;
+        before_value = write.second;
+      } else if (write.first <= to) {
+        values.push_back(write.second);
+      }
+    }
+    if (before_seen) values.push_back(before_value);
+    return values;
+  }
+
   uint32_t read(uint32_t addr, const Inputs &in) const {
     addr &= 0xFFFC;
+    uint32_t threshold_fiber, threshold_zone, threshold;
+    if (threshold_of(addr, threshold_fiber, threshold_zone)) {
+      return threshold_value(threshold_fiber, threshold_zone, threshold) ? threshold : 0;
+    }
     switch (table_of(addr)) {
       case Table::SENSORS: return sensors[table_fiber(addr)];
       case Table::BITMAP: return bitmap[table_fiber(addr)][table_index(addr)];
@@ -327,6 +420,11 @@ struct Model {
       case MTH_RING_PRODUCER: return in.producer;
       case MTH_RING_CONSUMER: return consumer;
       case MTH_EPOCH: return epoch | (layout_epoch << MTH_EPOCH_LAYOUT_SHIFT);
+      case EVENT_BASE_LO: return event_lo;
+      case EVENT_BASE_HI: return event_hi;
+      case EVENT_RECORDS: return event_records;
+      case EVENT_PRODUCER: return in.event_producer & EVENT_INDEX_MASK;
+      case EVENT_CONSUMER: return event_consumer;
       default: return 0;
     }
   }
@@ -347,6 +445,10 @@ struct Model {
       case MTH_RING_SLOTS: error_resp = ring_locked(in) || data == 0 || data > RING_SLOTS_MAX; break;
       case MTH_RING_SLOT_PAGES: error_resp = ring_locked(in) || (data & 0xFFFF) == 0; break;
       case MTH_RING_CONSUMER: error_resp = data >= 2ull * ring_slots; break;
+      case EVENT_BASE_LO:
+      case EVENT_BASE_HI: error_resp = ring_locked(in); break;
+      case EVENT_RECORDS: error_resp = ring_locked(in) || !records_valid(data); break;
+      case EVENT_CONSUMER: error_resp = data >= 2ull * event_records; break;
       default: break;
     }
     return error_resp ? 2 : 0;
@@ -416,6 +518,10 @@ struct Model {
     if (read && raddr == MTH_TIME_TICKS) seconds_latch = in.seconds;
 
     if (!write_ok) return;
+    uint32_t threshold_fiber, threshold_zone;
+    if (threshold_of(waddr, threshold_fiber, threshold_zone)) {
+      threshold_writes[threshold_fiber][threshold_zone].push_back({now, wdata & THRESHOLD_MASK});
+    }
     uint32_t fiber = table_fiber(waddr), index = table_index(waddr);
     switch (table_of(waddr)) {
       case Table::SENSORS: sensors[fiber] = wdata & MTH_SENSORS_MASK; break;
@@ -465,6 +571,10 @@ struct Model {
       case MTH_RING_SLOTS: ring_slots = wdata; break;
       case MTH_RING_SLOT_PAGES: slot_pages = wdata & 0xFFFF; break;
       case MTH_RING_CONSUMER: consumer = wdata; break;
+      case EVENT_BASE_LO: event_lo = wdata & EVENT_BASE_LO_MASK; break;
+      case EVENT_BASE_HI: event_hi = wdata & EVENT_BASE_HI_MASK; break;
+      case EVENT_RECORDS: event_records = wdata & EVENT_INDEX_MASK; break;
+      case EVENT_CONSUMER: event_consumer = wdata & EVENT_INDEX_MASK; break;
       default: break;
     }
   }
@@ -481,7 +591,7 @@ const std::vector<CfgField> CFG_LAYOUT = {
     {5, 5, 0},  {8, 6, 0},  {16, 7, 0},  {1, 8, 0},   {1, 8, 1},   {4, 8, 4},   {16, 9, 0},
     {8, 10, 0}, {8, 10, 8}, {8, 10, 16}, {4, 10, 24}, {16, 11, 0}, {16, 12, 0}, {10, 13, 0},
     {4, 14, 0}, {4, 14, 4}, {4, 14, 8},  {3, 14, 12}, {1, 15, 0},  {4, 15, 4},  {12, 15, 8},
-    {12, 15, 20}, {4, 32, 0},  {9, 33, 0},  {5, 34, 0}};
+    {12, 15, 20}, {4, 32, 0},  {9, 33, 0},  {5, 34, 0},  {1, 35, 0},  {4, 35, 4},  {7, 35, 8}};
 
 int cfg_width() {
   int width = 0;
@@ -572,6 +682,7 @@ class Bench {
     in.events = 0;
     in.bitmap_read = false;
     in.sensor_read = false;
+    in.threshold_read = false;
   }
 
   void reset(int clocks) {
@@ -586,18 +697,20 @@ class Bench {
     writes.clear();
     reads.clear();
     table_due.clear();
+    threshold_due.clear();
   }
 
   void finish(int code) {
     top->final();
     std::printf("%s: %llu clocks, %llu writes, %llu reads, %llu slverr, %llu commits applied, "
                 "%llu refused, %llu datapath table reads checked, %llu host table accesses, "
-                "%llu errors\n",
+                "%llu threshold reads checked (%llu near a write), %llu errors\n",
                 code ? "FAIL" : "done", (unsigned long long)cycle,
                 (unsigned long long)writes_done, (unsigned long long)reads_done,
                 (unsigned long long)slverrs, (unsigned long long)model.applies,
                 (unsigned long long)model.refusals, (unsigned long long)table_checks,
-                (unsigned long long)host_table_accesses, (unsigned long long)sim_errors().count);
+                (unsigned long long)host_table_accesses, (unsigned long long)threshold_checks,
+                (unsigned long long)threshold_near_writes, (unsigned long long)sim_errors().count);
     std::exit(code);
   }
 
@@ -612,6 +725,7 @@ class Bench {
   uint64_t writes_done = 0, reads_done = 0, slverrs = 0;
   uint64_t table_checks = 0, table_unknown = 0, host_table_accesses = 0;
   uint64_t table_writes_in_apply = 0, table_writes_in_drain = 0;
+  uint64_t threshold_checks = 0, threshold_unknown = 0, threshold_near_writes = 0;
   uint64_t table_writes_refused_in_apply = 0;
   std::vector<uint8_t> datapath_requests;
   uint64_t last_write_exec = 0, last_read_exec = 0;
@@ -676,6 +790,9 @@ class Bench {
     top->i_bitmap_addr = in.bitmap_addr;
     top->i_sensor_read = in.sensor_read;
     top->i_sensor_addr = in.sensor_addr;
+    top->i_event_producer = in.event_producer;
+    top->i_threshold_read = in.threshold_read;
+    top->i_threshold_addr = in.threshold_addr;
     datapath_requests.push_back(in.rst_n ? (in.bitmap_read ? 1 : 0) | (in.sensor_read ? 2 : 0) : 0);
   }
 
@@ -686,6 +803,32 @@ class Bench {
     uint32_t data;
     bool known;
   };
+
+  struct ThresholdRead {
+    uint64_t request, due;
+    uint32_t addr;
+  };
+
+  // a threshold read made in the reset or its last clock is not checked
+  void check_thresholds() {
+    while (!threshold_due.empty() && threshold_due.front().due <= cycle) {
+      ThresholdRead want = threshold_due.front();
+      threshold_due.pop_front();
+      check(want.due == cycle, "threshold read due at %llu missed", (unsigned long long)want.due);
+      uint32_t fiber = want.addr >> 6 & 7, zone = want.addr & 63;
+      std::vector<uint32_t> choices = model.threshold_choices(fiber, zone, want.request, want.due);
+      if (choices.empty()) {
+        threshold_unknown++;
+        continue;
+      }
+      threshold_checks++;
+      if (choices.size() > 1) threshold_near_writes++;
+      uint32_t got = top->o_threshold;
+      check(std::find(choices.begin(), choices.end(), got) != choices.end(),
+            "threshold read of fiber %u zone %u at %llu: 0x%04x, expected 0x%04x", fiber, zone,
+            (unsigned long long)want.request, got, choices.back());
+    }
+  }
 
   // the RAM of a host access in clock c is free when no request was made in c - 1
   bool ram_free(uint64_t clock, bool sensor) const {
@@ -712,6 +855,7 @@ class Bench {
   // datapath request of the clock just modelled, answered TABLE_LATENCY clocks after it
   void expect_datapath() {
     uint64_t due = cycle - 1 + TABLE_LATENCY;
+    if (before.threshold_read) threshold_due.push_back({cycle - 1, due, before.threshold_addr});
     if (before.bitmap_read) {
       uint32_t fiber = before.bitmap_addr >> 7, word = before.bitmap_addr & 0x7F;
       uint32_t data = VARIANT_S ? model.bitmap[fiber][word] : 0;
@@ -754,8 +898,15 @@ class Bench {
     if (modelled) {
       if (read_exec) {
         uint32_t want = model.read(current_read.addr, before);
-
-        if (model.read_known(current_read.addr)) {
+        uint32_t threshold_fiber, threshold_zone;
+        bool threshold_read = threshold_of(current_read.addr, threshold_fiber, threshold_zone);
+        if (threshold_read) {
+          std::vector<uint32_t> choices = model.threshold_choices(threshold_fiber, threshold_zone, cycle - 8, cycle);
+          if (!choices.empty()) {
+            check(std::find(choices.begin(), choices.end(), top->o_csr_rdata) != choices.end(),
+                  "read THRESHOLD 0x%04x: 0x%08x, expected 0x%08x", current_read.addr, top->o_csr_rdata, want);
+          }
+        } else if (model.read_known(current_read.addr)) {
           check(top->o_csr_rdata == want, "read 0x%04x: 0x%08x, expected 0x%08x", current_read.addr,
                 top->o_csr_rdata, want);
         }
@@ -778,7 +929,9 @@ class Bench {
       }
       // the first clock after reset starts from the reset state
       check_datapath();
+      check_thresholds();
       if (before.rst_n) {
+        model.now = cycle - 1;
         model.step(before, write_exec, current_write.addr, current_write.data, read_exec,
                    current_read.addr);
         expect_datapath();
@@ -841,6 +994,13 @@ class Bench {
     check(top->o_slot_pages == m.slot_pages, "o_slot_pages");
     check(top->o_consumer == m.consumer, "o_consumer %u, expected %u", top->o_consumer,
           m.consumer);
+    uint64_t event_base = ((uint64_t)m.event_hi << 32) | m.event_lo;
+    check(top->o_event_base == event_base, "o_event_base 0x%llx, expected 0x%llx",
+          (unsigned long long)top->o_event_base, (unsigned long long)event_base);
+    check(top->o_event_records == m.event_records, "o_event_records %u, expected %u", top->o_event_records,
+          m.event_records);
+    check(top->o_event_consumer == m.event_consumer, "o_event_consumer %u, expected %u", top->o_event_consumer,
+          m.event_consumer);
     for (uint32_t fiber = 0; fiber < 8; fiber++) {
       uint32_t got = (uint32_t)(get_bits(top->o_sensor_count, 9 * fiber, 9));
       check(got == m.sensors[fiber], "o_sensor_count[%u] %u, expected %u", fiber, got, m.sensors[fiber]);
@@ -874,6 +1034,7 @@ class Bench {
   bool aw_done = false, w_done = false, b_seen = false, ar_done = false, r_seen = false;
   uint32_t b_resp = 0, r_data = 0;
   std::deque<TableRead> table_due;
+  std::deque<ThresholdRead> threshold_due;
 };
 
 // time, status and loop inputs keep moving; launches and drains follow a simple grid
@@ -884,6 +1045,8 @@ struct Environment {
   uint32_t shot = 0;
   int event_percent = 3;
   int laser_percent = 5;
+  int threshold_percent = 0;
+  bool threshold_alternate = false;
   bool grid = false;
   bool random_status = true;
   std::deque<std::pair<uint64_t, uint32_t>> in_flight;
@@ -919,10 +1082,15 @@ struct Environment {
       in.track_delay = bench.random(0x10000);
       in.track_freq = bench.random(0x1000000);
       in.producer = bench.random(2 * RING_SLOTS_MAX);
+      in.event_producer = bench.random(2 * EVENT_RECORDS_MAX);
       if (bench.chance(laser_percent)) randomize_laser(bench);
     }
     for (int event = 0; event < EVENTS; event++) {
       if (bench.chance(event_percent)) in.events |= 1u << event;
+    }
+    if (threshold_alternate ? bench.cycle % 2 == 0 : bench.chance(threshold_percent)) {
+      in.threshold_read = true;
+      in.threshold_addr = bench.random(FIBERS) << 6 | bench.random(THRESHOLD_ZONES);
     }
     if (grid && in.running) {
       phase++;
@@ -948,7 +1116,9 @@ uint32_t all_addresses[] = {
     MTH_TIME_TICKS,   MTH_TIME_SECONDS, MTH_LOOP_FREQ,        MTH_LOOP_DELAY,
     MTH_VERSION,      MTH_GRID_PERIOD,  MTH_GRID_OFFSET,  MTH_GRID_LAUNCH_DELAY, MTH_RING_BASE_LO,
     MTH_RING_BASE_HI, MTH_RING_SLOTS,   MTH_RING_SLOT_PAGES,  MTH_RING_PRODUCER,
-    MTH_RING_CONSUMER, MTH_EPOCH,       LASER_STATUS,         LASER_FREQ};
+    MTH_RING_CONSUMER, MTH_EPOCH,       LASER_STATUS,         LASER_FREQ,
+    EVENT_BASE_LO,    EVENT_BASE_HI,    EVENT_RECORDS,        EVENT_PRODUCER,
+    EVENT_CONSUMER};
 
 std::vector<uint32_t> mapped_addresses() {
   std::vector<uint32_t> list(std::begin(all_addresses), std::end(all_addresses));
@@ -1005,7 +1175,12 @@ void test_access(Bench &bench) {
       {MTH_RING_CONSUMER, 0},
       {MTH_EPOCH, 0},
       {LASER_STATUS, 0},
-      {LASER_FREQ, 0}};
+      {LASER_FREQ, 0},
+      {EVENT_BASE_LO, 0},
+      {EVENT_BASE_HI, 0},
+      {EVENT_RECORDS, EVENT_RECORDS_RESET},
+      {EVENT_PRODUCER, 0},
+      {EVENT_CONSUMER, 0}};
   for (const Expect &expect : resets) {
     uint32_t value = bench.read_now(expect.addr);
     check(value == expect.value, "reset 0x%04x: 0x%08x, expected 0x%08x", expect.addr, value,
@@ -1050,11 +1225,11 @@ void test_access(Bench &bench) {
             MTH_DECIMATE_PAIRS_MAX == DECIMATE_PAIRS_MAX && MTH_FLAG_TWO_TRAILERS == (1u << 6),
         "register header: DECIMATE words, causes 13 and 14 or flag 6 differ from the map");
 
-  // VERSION carries release 1.3 and ignores a write with OKAY
+  // VERSION carries release 1.4 and ignores a write with OKAY
   uint32_t version = bench.read_now(MTH_VERSION);
   uint32_t major = (version & MTH_VERSION_MAJOR_MASK) >> MTH_VERSION_MAJOR_SHIFT;
   uint32_t minor = (version & MTH_VERSION_MINOR_MASK) >> MTH_VERSION_MINOR_SHIFT;
-  check(version == VERSION_VALUE && major == 1 && minor == 3, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
+  check(version == VERSION_VALUE && major == 1 && minor == 4, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
         version, major, minor, VERSION_VALUE);
   uint32_t version_resp = bench.write_now(MTH_VERSION, ~version);
   uint32_t version_after = bench.read_now(MTH_VERSION);
@@ -1072,6 +1247,9 @@ void test_access(Bench &bench) {
       if (addr == MTH_CONTROL) data &= ~MTH_CONTROL_ENABLE;
       if (addr == MTH_COMMIT) continue;
       if (addr == MTH_IRQ_ENABLE) data = 0;
+      // bits above the index field are left clear, because the page does not
+      // say whether the range check of these two sees them
+      if (addr == EVENT_RECORDS || addr == EVENT_CONSUMER) data &= EVENT_INDEX_MASK;
       bench.write(addr, data);
       bench.read(addr);
       if (bench.chance(30)) bench.read(addresses[bench.random(addresses.size())]);
@@ -2537,12 +2715,12 @@ void test_bank_map(Bench &bench) {
       if (!bank_mapped(word) && addr != MTH_EPOCH) unmapped.push_back(addr);
     }
   }
-  // 0x40 to 0x7C and 0x8C to 0xFC of both banks, but for EPOCH
-  check(unmapped.size() == 2 * (16 + 29) - 1, "%zu unmapped bank offsets", unmapped.size());
-  check(std::find(unmapped.begin(), unmapped.end(), MTH_STAGING + 0x8C) != unmapped.end() &&
+  // 0x40 to 0x7C and 0x90 to 0xFC of both banks, but for EPOCH
+  check(unmapped.size() == 2 * (16 + 28) - 1, "%zu unmapped bank offsets", unmapped.size());
+  check(std::find(unmapped.begin(), unmapped.end(), MTH_STAGING + 0x90) != unmapped.end() &&
             std::find(unmapped.begin(), unmapped.end(), MTH_ACTIVE + 0xFC) != unmapped.end() &&
-            std::find(unmapped.begin(), unmapped.end(), MTH_STAGING + BANK_DECIMATE_BINS) == unmapped.end(),
-        "bank map: 0x8C and 0xFC not in the unmapped list, or DECIMATE_BINS in it");
+            std::find(unmapped.begin(), unmapped.end(), MTH_STAGING + BANK_EVENT) == unmapped.end(),
+        "bank map: 0x90 and 0xFC not in the unmapped list, or EVENT in it");
   auto sweep = [&](const char *when) {
     unsigned refused = 0, nonzero = 0;
     for (uint32_t addr : unmapped) {
@@ -2565,7 +2743,8 @@ void test_bank_map(Bench &bench) {
   write_good_bank(bench, 7, 100);
   check(commit_cause_now(bench) == 0 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "commit not pending");
   sweep("pending");
-  const uint32_t edges[] = {0x13C, 0x180, MTH_STAGING + BANK_DECIMATE_PAIRS, MTH_STAGING + BANK_DECIMATE_BINS};
+  const uint32_t edges[] = {0x13C, 0x180, MTH_STAGING + BANK_DECIMATE_PAIRS, MTH_STAGING + BANK_DECIMATE_BINS,
+                            MTH_STAGING + BANK_EVENT};
   for (uint32_t offset : edges) {
     check(bench.write_now(offset, 1) == 2, "staging word 0x%04x written while pending", offset);
   }
@@ -2856,6 +3035,290 @@ void test_decimate(Bench &bench) {
   }
   note("DECIMATE words: 8 accesses in the first clock after reset");
 }
+
+// event ring registers, the EVENT bank word, check 15, events 14 to 16
+void test_event(Bench &bench) {
+  Environment environment = Environment::quiet();
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  check(cfg_width() == total_width(CFG_FIELDS) && cfg_lsb(BANK_EVENT) == field_lsb(CFG_FIELDS, 0, "event_enable"),
+        "o_cfg position of EVENT differs from the field list");
+
+  // reset values
+  const std::pair<uint32_t, uint32_t> resets[] = {{EVENT_BASE_LO, 0},        {EVENT_BASE_HI, 0},
+                                                  {EVENT_RECORDS, 8},        {EVENT_PRODUCER, 0},
+                                                  {EVENT_CONSUMER, 0},       {MTH_STAGING + BANK_EVENT, 0x4000},
+                                                  {MTH_ACTIVE + BANK_EVENT, 0x4000}};
+  for (const auto &reset : resets) {
+    uint32_t value = bench.read_now(reset.first);
+    check(value == reset.second, "reset 0x%04x: 0x%08x, expected 0x%08x", reset.first, value, reset.second);
+  }
+  check(bench.read_now(0x018C) == 0x4000 && bench.read_now(0x028C) == 0x4000, "EVENT not at 0x018C and 0x028C");
+
+  // base fields
+  check(bench.write_now(EVENT_BASE_LO, 0xFFFFFFFF) == 0 && bench.read_now(EVENT_BASE_LO) == 0xFFFFF000,
+        "EVENT_BASE_LO does not keep [31:12] only");
+  check(bench.write_now(EVENT_BASE_HI, 0xFFFFFFFF) == 0 && bench.read_now(EVENT_BASE_HI) == 0xFF,
+        "EVENT_BASE_HI does not keep [7:0] only");
+  bench.write_now(EVENT_BASE_LO, 0x12345ABC);
+  bench.write_now(EVENT_BASE_HI, 0x9A);
+  check(bench.top->o_event_base == 0x9A12345000ull, "o_event_base 0x%llx",
+        (unsigned long long)bench.top->o_event_base);
+
+  // EVENT_RECORDS: powers of two from 8 to 65536, nothing else
+  uint32_t accepted = 0;
+  for (uint32_t records = 8; records <= 65536; records *= 2) {
+    accepted += bench.write_now(EVENT_RECORDS, records) == 0 && bench.read_now(EVENT_RECORDS) == records;
+  }
+  check(accepted == 14, "%u of the 14 valid EVENT_RECORDS values accepted", accepted);
+  bench.write_now(EVENT_RECORDS, 64);
+  const uint32_t bad_records[] = {0, 1, 2, 4, 6, 7, 9, 12, 24, 96, 65535, 65537, 98304, 131072, 0x1FFFF};
+  for (uint32_t records : bad_records) {
+    uint32_t resp = bench.write_now(EVENT_RECORDS, records);
+    uint32_t after = bench.read_now(EVENT_RECORDS);
+    check(resp == 2 && after == 64, "EVENT_RECORDS = %u: resp %u, reads %u", records, resp, after);
+  }
+
+  // locked while ENABLE is set or DMA_IDLE is low, consumer not locked
+  struct Lock {
+    bool enable, idle;
+  };
+  for (Lock lock : {Lock{true, true}, Lock{false, false}, Lock{true, false}}) {
+    bench.in.dma_idle = lock.idle;
+    bench.write_now(MTH_CONTROL, lock.enable ? MTH_CONTROL_ENABLE : 0);
+    uint32_t lo = bench.write_now(EVENT_BASE_LO, 0x77777000);
+    uint32_t hi = bench.write_now(EVENT_BASE_HI, 0x11);
+    uint32_t records = bench.write_now(EVENT_RECORDS, 256);
+    uint32_t consumer = bench.write_now(EVENT_CONSUMER, 100);
+    check(lo == 2 && hi == 2 && records == 2, "enable %d idle %d: base and records resp %u %u %u", lock.enable,
+          lock.idle, lo, hi, records);
+    check(consumer == 0 && bench.read_now(EVENT_CONSUMER) == 100, "enable %d idle %d: consumer resp %u",
+          lock.enable, lock.idle, consumer);
+    check(bench.read_now(EVENT_RECORDS) == 64 && bench.read_now(EVENT_BASE_HI) == 0x9A, "locked write took effect");
+    bench.write_now(EVENT_CONSUMER, 0);
+  }
+  bench.write_now(MTH_CONTROL, 0);
+  bench.in.dma_idle = true;
+
+  // EVENT_CONSUMER below 2R
+  for (uint32_t records : {8u, 64u, 65536u}) {
+    bench.write_now(EVENT_RECORDS, records);
+    uint32_t top_ok = bench.write_now(EVENT_CONSUMER, 2 * records - 1);
+    uint32_t top_value = bench.read_now(EVENT_CONSUMER);
+    uint32_t over = bench.write_now(EVENT_CONSUMER, 2 * records);
+    uint32_t after = bench.read_now(EVENT_CONSUMER);
+    check(top_ok == 0 && top_value == 2 * records - 1 && over == 2 && after == 2 * records - 1,
+          "R %u: consumer 2R-1 resp %u reads %u, 2R resp %u reads %u", records, top_ok, top_value, over, after);
+    check(bench.top->o_event_consumer == 2 * records - 1, "o_event_consumer %u", bench.top->o_event_consumer);
+  }
+  bench.write_now(EVENT_RECORDS, 8);
+  check(bench.write_now(EVENT_CONSUMER, 3) == 0, "consumer 3 at R 8 refused");
+
+  // producer from the DMA
+  for (uint32_t producer : {0u, 1u, 77u, 65535u, 131071u}) {
+    bench.in.event_producer = producer;
+    check(bench.write_now(EVENT_PRODUCER, 5) == 0, "EVENT_PRODUCER write not OKAY");
+    uint32_t value = bench.read_now(EVENT_PRODUCER);
+    check(value == producer, "EVENT_PRODUCER %u, expected %u", value, producer);
+  }
+
+  // EVENT word fields
+  check(bench.write_now(MTH_STAGING + BANK_EVENT, 0xFFFFFFFF) == 0 &&
+            bench.read_now(MTH_STAGING + BANK_EVENT) == EVENT_MASK,
+        "staging EVENT does not keep [0], [7:4] and [14:8]");
+  check(bench.write_now(MTH_ACTIVE + BANK_EVENT, 0x0101) == 0 && bench.read_now(MTH_ACTIVE + BANK_EVENT) == 0x4000,
+        "active EVENT written");
+
+  // check 15 whether or not ENABLE is set, and after the other checks
+  bench.write_now(MTH_GRID_PERIOD, 5000);
+  write_good_bank(bench, 7, 100);
+  struct Limit {
+    uint32_t limit;
+    bool enable;
+    uint32_t cause;
+  };
+  const Limit limits[] = {{0, false, 15},  {0, true, 15},  {65, false, 15}, {65, true, 15}, {127, true, 15},
+                          {1, false, 0},   {1, true, 0},   {64, true, 0},   {64, false, 0}, {33, true, 0}};
+  for (const Limit &item : limits) {
+    uint32_t word = event_word(item.enable, bench.random(16), item.limit);
+    uint32_t active = bench.read_now(MTH_ACTIVE + BANK_EVENT);
+    bench.write_now(MTH_STAGING + BANK_EVENT, word);
+    uint32_t cause = commit_and_wait(bench);
+    uint32_t commit = bench.read_now(MTH_COMMIT);
+    uint32_t after = bench.read_now(MTH_ACTIVE + BANK_EVENT);
+    check(cause == item.cause, "EVENT 0x%04x: cause %u, expected %u", word, cause, item.cause);
+    check(after == (item.cause ? active : word), "EVENT 0x%04x: active 0x%04x", word, after);
+    if (item.cause) {
+      check((commit & MTH_COMMIT_ERROR) && !(commit & MTH_COMMIT_PENDING), "EVENT 0x%04x: COMMIT 0x%x", word,
+            commit);
+    }
+  }
+  bench.write_now(MTH_STAGING + BANK_EVENT, event_word(true, 2, 0));
+  bench.write_now(MTH_STAGING + BANK_DECIMATE_PAIRS, 0);
+  check(commit_and_wait(bench) == CAUSE_DECIMATE_PAIRS, "M of 0 and LIMIT of 0 not refused with cause 13");
+  bench.write_now(MTH_STAGING + BANK_DECIMATE_PAIRS, 1);
+  bench.write_now(MTH_STAGING + BANK_EVENT, EVENT_RESET);
+
+  // a commit of EVENT alone keeps the layout epoch, while stopped and at a boundary
+  check(commit_and_wait(bench) == 0, "base bank refused");
+  for (int round = 0; round < 6; round++) {
+    bool running = round >= 3;
+    bench.in.running = running;
+    uint32_t epochs = bench.read_now(MTH_EPOCH);
+    uint32_t word = event_word(bench.chance(50), bench.random(16), 1 + bench.random(64));
+    bench.write_now(MTH_STAGING + BANK_EVENT, word);
+    check(commit_cause_now(bench) == 0, "EVENT 0x%04x refused", word);
+    if (running) {
+      settle(bench, 5);
+      bench.in.boundary = true;
+      bench.clock();
+    }
+    for (int poll = 0; poll < 100 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING); poll++) bench.clock();
+    uint32_t after = bench.read_now(MTH_EPOCH);
+    check((after & 0xFF) == ((epochs + 1) & 0xFF) && (after >> 8) == (epochs >> 8),
+          "EVENT 0x%04x alone (running %d): EPOCH 0x%04x to 0x%04x", word, running, epochs, after);
+    check(bench.read_now(MTH_ACTIVE + BANK_EVENT) == word, "EVENT 0x%04x not active", word);
+  }
+  bench.in.running = false;
+
+  // events 14 to 16: counters, status bits and the interrupt
+  bench.write_now(MTH_IRQ_ENABLE, 0xFFFFFFFF);
+  check(bench.read_now(MTH_IRQ_ENABLE) == 0x1FFFF, "IRQ_ENABLE 0x%08x", bench.read_now(MTH_IRQ_ENABLE));
+  bench.write_now(MTH_IRQ_ENABLE, 0);
+  for (uint32_t event : {EV_EVENT_GROUP, EV_EVENT_ERROR, EV_EVENT_LIMIT}) {
+    uint32_t times = 1 + bench.random(5);
+    for (uint32_t time = 0; time < times; time++) {
+      bench.in.events = 1u << event;
+      bench.clock();
+      bench.clock();
+    }
+    settle(bench, 2);
+    check(bench.read_now(MTH_COUNT(event)) == times, "COUNT[%u] %u, expected %u", event,
+          bench.read_now(MTH_COUNT(event)), times);
+    check(bench.read_now(MTH_IRQ_STATUS) == 1u << event, "IRQ_STATUS 0x%05x after event %u",
+          bench.read_now(MTH_IRQ_STATUS), event);
+    check(!bench.top->o_irq, "o_irq with IRQ_ENABLE 0");
+    bench.write_now(MTH_IRQ_ENABLE, 1u << event);
+    settle(bench, 2);
+    check(bench.top->o_irq, "o_irq low with bit %u set and enabled", event);
+    bench.write_now(MTH_IRQ_STATUS, 1u << event);
+    settle(bench, 2);
+    check(!bench.top->o_irq && bench.read_now(MTH_IRQ_STATUS) == 0, "bit %u not cleared", event);
+    bench.write_now(MTH_IRQ_ENABLE, 0);
+  }
+  check(bench.read_now(MTH_COUNT(17)) == 0 && bench.write_now(MTH_COUNT(17), 1) == 0, "0x00C4 not unmapped");
+
+  // all together with random events and producers, checked by the model
+  Environment busy;
+  busy.event_percent = 20;
+  bench.environment = std::ref(busy);
+  for (int round = 0; round < 300; round++) {
+    uint32_t addr = bench.chance(50) ? MTH_COUNT(14 + bench.random(3)) : EVENT_PRODUCER;
+    bench.read(addr);
+    if (bench.chance(20)) bench.write(MTH_IRQ_STATUS, bench.rng());
+    if (bench.chance(20)) bench.write(MTH_IRQ_ENABLE, bench.rng());
+    if (bench.chance(20)) bench.write(EVENT_CONSUMER, bench.random(20));
+  }
+  bench.drain();
+  note("event registers: %llu writes, %llu refused", (unsigned long long)bench.writes_done,
+       (unsigned long long)bench.slverrs);
+}
+
+// THRESHOLD words: fields, unmapped fibers of D, access at any time, and the
+// datapath port with priority over the host
+void test_threshold(Bench &bench) {
+  Environment environment = Environment::quiet();
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+
+  // fields and map
+  uint32_t shadow[8][THRESHOLD_ZONES];
+  for (uint32_t fiber = 0; fiber < 8; fiber++) {
+    for (uint32_t zone = 0; zone < THRESHOLD_ZONES; zone++) {
+      shadow[fiber][zone] = bench.rng();
+      bench.write(threshold_addr(fiber, zone), shadow[fiber][zone], [&, fiber, zone](uint32_t resp, uint64_t) {
+        check(resp == 0, "THRESHOLD[%u][%u] write resp %u", fiber, zone, resp);
+      });
+    }
+  }
+  bench.drain();
+  uint32_t wrong = 0, mapped_fibers = 0;
+  for (uint32_t fiber = 0; fiber < 8; fiber++) {
+    uint32_t mapped = 0;
+    for (uint32_t zone = 0; zone < THRESHOLD_ZONES; zone++) {
+      uint32_t value = bench.read_now(threshold_addr(fiber, zone));
+      uint32_t want = fiber < FIBERS ? shadow[fiber][zone] & THRESHOLD_MASK : 0;
+      wrong += value != want;
+      mapped += value != 0;
+    }
+    mapped_fibers += mapped > 0;
+  }
+  check(wrong == 0 && mapped_fibers == FIBERS, "THRESHOLD map: %u words wrong, %u fibers hold data", wrong,
+        mapped_fibers);
+  check(bench.read_now(0x03FC) == 0 && bench.read_now(THRESHOLD_BASE + 256 * FIBERS) == 0,
+        "words next to the THRESHOLD range not unmapped");
+
+  // the datapath port, 3 clocks after each read, with no host access
+  environment.threshold_percent = 60;
+  settle(bench, 400);
+  environment.threshold_percent = 0;
+  uint64_t quiet_checks = bench.threshold_checks;
+  check(quiet_checks > 150, "%llu datapath threshold reads checked", (unsigned long long)quiet_checks);
+
+  // accepted while ENABLE is set, while a commit is pending and while the ring is busy
+  bench.write_now(MTH_GRID_PERIOD, 5000);
+  write_good_bank(bench, 7, 100);
+  bench.in.running = true;
+  bench.in.dma_idle = false;
+  bench.write_now(MTH_CONTROL, MTH_CONTROL_ENABLE);
+  check(commit_cause_now(bench) == 0 && (bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "commit not pending");
+  for (int round = 0; round < 64; round++) {
+    uint32_t fiber = bench.random(FIBERS), zone = bench.random(THRESHOLD_ZONES), data = bench.rng();
+    uint32_t resp = bench.write_now(threshold_addr(fiber, zone), data);
+    uint32_t value = bench.read_now(threshold_addr(fiber, zone));
+    check(resp == 0 && value == (data & THRESHOLD_MASK), "THRESHOLD[%u][%u] while enabled and pending: resp %u, 0x%x",
+          fiber, zone, resp, value);
+  }
+  check(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING, "threshold writes ended the pending commit");
+  uint32_t epochs = bench.read_now(MTH_EPOCH);
+
+  // host accesses while the datapath reads every other clock, all complete
+  environment.threshold_alternate = true;
+  uint64_t before_checks = bench.threshold_checks;
+  uint64_t start = bench.cycle;
+  int completed = 0;
+  for (int round = 0; round < 200; round++) {
+    uint32_t fiber = bench.random(FIBERS), zone = bench.random(THRESHOLD_ZONES);
+    bench.write(threshold_addr(fiber, zone), bench.rng(), [&](uint32_t resp, uint64_t) { completed += resp == 0; });
+    bench.read(threshold_addr(bench.random(FIBERS), bench.random(THRESHOLD_ZONES)),
+               [&](uint32_t, uint64_t) { completed++; });
+  }
+  bench.drain();
+  environment.threshold_alternate = false;
+  settle(bench, 5);
+  check(completed == 400, "%d of 400 host threshold accesses completed in %llu clocks", completed,
+        (unsigned long long)(bench.cycle - start));
+  check(bench.threshold_checks - before_checks > (bench.cycle - start) / 2 - 10,
+        "%llu datapath reads checked in %llu clocks", (unsigned long long)(bench.threshold_checks - before_checks),
+        (unsigned long long)(bench.cycle - start));
+  check(bench.read_now(MTH_EPOCH) == epochs, "threshold writes changed EPOCH");
+
+  // random mix with datapath reads in half the clocks
+  environment.threshold_percent = 50;
+  bench.back_pressure = true;
+  for (int round = 0; round < 300; round++) {
+    uint32_t fiber = bench.random(8), zone = bench.random(THRESHOLD_ZONES);
+    if (bench.chance(50)) bench.write(threshold_addr(fiber, zone), bench.rng());
+    bench.read(threshold_addr(bench.random(8), zone));
+  }
+  bench.drain();
+  environment.threshold_percent = 0;
+  settle(bench, 5);
+  bench.in.running = false;
+  bench.in.dma_idle = true;
+  note("threshold: %llu datapath reads checked, %llu of them near a write", (unsigned long long)bench.threshold_checks,
+       (unsigned long long)bench.threshold_near_writes);
+}
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2872,7 +3335,8 @@ int main(int argc, char **argv) {
       {"s_access", test_s_access}, {"s_tables", test_s_tables}, {"s_guard", test_s_guard},
       {"s_commit", test_s_commit}, {"s_meet", test_s_meet},     {"s_reset", test_s_reset},
       {"d_tables", test_d_tables}, {"laser", test_laser},       {"s_laser", test_laser},
-      {"average", test_average},   {"bank_map", test_bank_map}, {"decimate", test_decimate}};
+      {"average", test_average},   {"bank_map", test_bank_map}, {"decimate", test_decimate},
+      {"event", test_event},       {"threshold", test_threshold}};
   run_test(tests, test, bench);
   bench.finish(sim_errors().count ? 1 : 0);
   return 0;

@@ -14,6 +14,8 @@ $(eval $(call sim_case,regs_laser,regs,mth_regs,+test=laser +seed=18))
 $(eval $(call sim_case,regs_average,regs,mth_regs,+test=average +seed=19))
 $(eval $(call sim_case,regs_bank_map,regs,mth_regs,+test=bank_map +seed=20))
 $(eval $(call sim_case,regs_decimate,regs,mth_regs,+test=decimate +seed=32))
+$(eval $(call sim_case,regs_event,regs,mth_regs,+test=event +seed=34))
+$(eval $(call sim_case,regs_threshold,regs,mth_regs,+test=threshold +seed=35))
 
 # S with a short window, so the bitmap stays in flops
 REGS_S_FLAGS := -GVARIANT=1 -GMAX_BINS=256 -CFLAGS -DTB_VARIANT_S=1 -CFLAGS -DTB_MAX_BINS=256
@@ -29,6 +31,8 @@ $(eval $(call sim_case,regs_s_laser,regs_s,mth_regs,+test=s_laser +seed=29))
 $(eval $(call sim_case,regs_s_average,regs_s,mth_regs,+test=average +seed=30))
 $(eval $(call sim_case,regs_s_bank_map,regs_s,mth_regs,+test=bank_map +seed=31))
 $(eval $(call sim_case,regs_s_decimate,regs_s,mth_regs,+test=decimate +seed=33))
+$(eval $(call sim_case,regs_s_event,regs_s,mth_regs,+test=event +seed=36))
+$(eval $(call sim_case,regs_s_threshold,regs_s,mth_regs,+test=threshold +seed=37))
 
 # S at full size, both tables on macros
 REGS_S_FULL_FLAGS := -GVARIANT=1 -GMAX_BINS=4096 -CFLAGS -DTB_VARIANT_S=1 -CFLAGS -DTB_MAX_BINS=4096
