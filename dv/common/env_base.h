@@ -54,7 +54,10 @@ enum Event {
   EV_OVERFLOW = MTH_EV_OVERFLOW,
   EV_WRITE_ERROR = MTH_EV_WRITE_ERROR,
   EV_LASER = 13,
-  EV_COUNT = 14
+  EV_EVENT_GROUP = 14,
+  EV_EVENT_ERROR = 15,
+  EV_EVENT_LIMIT = 16,
+  EV_COUNT = 17
 };
 
 inline int64_t sign_extend(uint64_t value, int width) {

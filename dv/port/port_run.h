@@ -17,13 +17,14 @@ constexpr uint32_t RING_SLOTS = 4;
 constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
 constexpr int S_FIBERS = 8;
 
-// release 1.3 and its bank words
-constexpr uint32_t RELEASE_VERSION = 0x00000103;
+// releases 1.3 and 1.4 and their bank words
+constexpr uint32_t RELEASE_VERSION = 0x00000104;
 constexpr uint32_t BANK_DECIMATE_PAIRS = 0x84;
 constexpr uint32_t BANK_DECIMATE_BINS = 0x88;
 constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
 constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
 constexpr uint16_t FLAG_TWO_TRAILERS = 1u << 6;
+constexpr uint32_t BANK_EVENT = 0x8C;
 
 struct Bank {
   mth::Variant variant = mth::Variant::D;

@@ -33,7 +33,8 @@ std::vector<BankWord> bank_words(mth::Variant variant) {
           {BANK_LASER, 0x04040080, 0xFFFFFFF1, 0x03048070},
           {BANK_LASER_AVERAGE, LASER_AVERAGE_RESET, 0xF, 15},
           {BANK_DECIMATE_PAIRS, 1, 0x1FF, 3},
-          {BANK_DECIMATE_BINS, 1, 0x1F, d ? 2u : 1u}};
+          {BANK_DECIMATE_BINS, 1, 0x1F, d ? 2u : 1u},
+          {BANK_EVENT, 0x4000, 0x7FF1, 0x2350}};
 }
 
 size_t word_index(const std::vector<BankWord> &words, uint32_t offset) {
@@ -43,13 +44,13 @@ size_t word_index(const std::vector<BankWord> &words, uint32_t offset) {
   return 0;
 }
 
-// Offsets 0x40 to 0x7C and 0x8C to 0xFC of either bank. Offset 0x40 of the
+// Offsets 0x40 to 0x7C and 0x90 to 0xFC of either bank. Offset 0x40 of the
 // active bank is EPOCH, so it is left out.
 std::vector<uint32_t> unmapped_addresses() {
   std::vector<uint32_t> result;
   for (uint32_t base : {MTH_STAGING, MTH_ACTIVE})
     for (uint32_t offset = 0x40; offset < 0x100; offset += 4)
-      if ((offset < BANK_LASER_AVERAGE || offset > BANK_DECIMATE_BINS) && base + offset != MTH_EPOCH)
+      if ((offset < BANK_LASER_AVERAGE || offset > BANK_EVENT) && base + offset != MTH_EPOCH)
         result.push_back(base + offset);
   return result;
 }
