@@ -18,6 +18,8 @@ struct MemBurst {
   uint64_t data_cycle = 0;
   uint64_t due_cycle = 0;
   uint32_t resp = AXI_OKAY;
+  unsigned beats = 0;
+  bool event = false;  // a burst of the event ring
 };
 
 struct MemSlaveConfig {
@@ -75,7 +77,15 @@ class AxiMemSlave {
     // address channel
     if (top_->o_mem_awvalid && top_->i_mem_awready) {
       uint64_t addr = top_->o_mem_awaddr;
-      check(top_->o_mem_awlen == config.beats - 1, "mem: awlen %u", top_->o_mem_awlen);
+      bool event = event_ring && event_ring(addr);
+      unsigned beats = event ? top_->o_mem_awlen + 1u : config.beats;
+      if (event) {
+        check(beats <= 8 && (addr & 7) == 0 && (addr & 63) / 8 + beats <= 8,
+              "mem: event burst 0x%llx of %u beats leaves its block of 8 records", (unsigned long long)addr, beats);
+      } else {
+        check(top_->o_mem_awlen == config.beats - 1, "mem: awlen %u", top_->o_mem_awlen);
+        check((addr & 0xFF) == 0, "mem: burst address 0x%llx not 256-byte aligned", (unsigned long long)addr);
+      }
       check(top_->o_mem_awsize == 3, "mem: awsize %u", top_->o_mem_awsize);
       check(top_->o_mem_awburst == 1, "mem: awburst %u", top_->o_mem_awburst);
       check(top_->o_mem_awid == 0, "mem: awid %u", top_->o_mem_awid);
@@ -83,14 +93,14 @@ class AxiMemSlave {
       check(top_->o_mem_awprot == 0, "mem: awprot %u", top_->o_mem_awprot);
       check(top_->o_mem_awlock == 0, "mem: awlock %u", top_->o_mem_awlock);
       check(top_->o_mem_awqos == 0, "mem: awqos %u", top_->o_mem_awqos);
-      check((addr & 0xFF) == 0, "mem: burst address 0x%llx not 256-byte aligned",
-            (unsigned long long)addr);
       check(outstanding() < config.max_outstanding, "mem: more than %u bursts outstanding",
             config.max_outstanding);
       MemBurst burst;
       burst.index = burst_count_++;
       burst.addr = addr;
       burst.aw_cycle = cycle;
+      burst.beats = beats;
+      burst.event = event;
       last_address = addr;
       bursts_.push_back(burst);
       while (!orphan_beats_.empty() && !complete(bursts_.back())) {
@@ -163,9 +173,11 @@ class AxiMemSlave {
   // every burst once its last beat has arrived, before it is written
   std::function<void(const MemBurst &)> on_burst;
   std::function<void(const MemBurst &)> on_response;
+  // addresses of the event ring, whose bursts hold 1 to 8 beats
+  std::function<bool(uint64_t)> event_ring;
 
  private:
-  bool complete(const MemBurst &burst) const { return burst.data.size() == config.beats; }
+  bool complete(const MemBurst &burst) const { return burst.data.size() == burst.beats; }
 
   bool percent(int value) {
     if (value >= 100) return true;
@@ -183,7 +195,7 @@ class AxiMemSlave {
     burst.due_cycle = cycle + config.b_delay_min + (span > 0 ? random_() % span : 0);
     burst.resp = response_for ? response_for(burst) : AXI_OKAY;
     if (on_burst) on_burst(burst);
-    for (unsigned beat = 0; beat < config.beats; beat++)
+    for (unsigned beat = 0; beat < burst.beats; beat++)
       memory[burst.addr + 8ull * beat] = burst.data[beat];
     history.push_back(burst);
   }

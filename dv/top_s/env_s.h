@@ -4,6 +4,8 @@
 #include <cstdlib>
 #include <vector>
 
+#include "mth_model_events.h"
+
 #include "aux_trailer.h"
 #include "top_env.h"
 
@@ -26,6 +28,27 @@ constexpr uint32_t RELEASE_VERSION = 0x00000104;
 constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
 constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
 constexpr uint32_t FLAG_TWO_TRAILERS = 1u << 6;
+
+// event ring registers, the EVENT bank word and the thresholds
+constexpr uint32_t EVENT_BASE_LO = 0x0068;
+constexpr uint32_t EVENT_BASE_HI = 0x006C;
+constexpr uint32_t EVENT_RECORDS = 0x0070;
+constexpr uint32_t EVENT_PRODUCER = 0x0074;
+constexpr uint32_t EVENT_CONSUMER = 0x0078;
+constexpr uint32_t BANK_EVENT = 0x8C;
+constexpr uint32_t CAUSE_EVENT_LIMIT = 15;
+
+inline uint32_t threshold_addr(int fiber, uint32_t zone) { return 0x0400 + 256u * fiber + 4 * zone; }
+inline uint32_t event_field(bool enable, uint32_t zone, uint32_t limit) {
+  return (enable ? 1u : 0u) | (zone & 0xF) << 4 | (limit & 0x7F) << 8;
+}
+
+// one record as the host read it from the event ring
+struct EventSeen {
+  uint64_t beat = 0;
+  uint32_t index = 0;  // ring index, 0 to 2R - 1
+  uint64_t seen_cycle = 0;
+};
 
 // S tables on the control slave
 inline uint32_t sensors_addr(int fiber) { return MTH_SENSORS(fiber); }
@@ -53,6 +76,69 @@ class Env : public TopEnv {
   std::vector<BurstRun> burst_runs;  // finished or cut-off frames at memory
   uint64_t burst_order_errors = 0;
 
+  // event ring as the host set it up; records 0 while it is not in use
+  uint64_t event_base = 0;
+  uint32_t event_records = 0;
+  uint32_t event_consumer = 0;
+  uint32_t event_seen = 0;
+  bool release_events = true;
+  std::vector<MemBurst> event_bursts;  // in address order at memory
+  std::vector<EventSeen> events_seen;  // in ring order, as published
+  uint64_t event_polls = 0;
+
+  void event_setup(uint64_t base, uint32_t records) {
+    write_ok(EVENT_BASE_LO, uint32_t(base));
+    write_ok(EVENT_BASE_HI, uint32_t(base >> 32));
+    write_ok(EVENT_RECORDS, records);
+    write_ok(EVENT_CONSUMER, 0);
+    event_base = base;
+    event_records = records;
+    event_consumer = 0;
+    event_seen = 0;
+    mem.event_ring = [this](uint64_t addr) {
+      return event_records && addr >= event_base && addr < event_base + 8ull * event_records;
+    };
+  }
+
+  void write_thresholds(const mth_events::Thresholds &table, uint32_t fiber_mask) {
+    for (int fiber = 0; fiber < FIBERS; fiber++) {
+      if (!(fiber_mask >> fiber & 1)) continue;
+      for (uint32_t zone = 0; zone < mth_events::ZONES; zone++)
+        write_ok(threshold_addr(fiber, zone), table.value[fiber][zone]);
+    }
+  }
+
+  // host side of the event ring: read P, take the new records, release them
+  void poll_events() {
+    uint32_t producer = read(EVENT_PRODUCER);
+    uint32_t wrap = 2 * event_records;
+    event_polls++;
+    check(producer < wrap, "EVENT_PRODUCER %u out of range", producer);
+    uint32_t fresh = (producer + wrap - event_seen) % wrap;
+    uint32_t held = (producer + wrap - event_consumer) % wrap;
+    check(held <= event_records, "event ring holds %u records in %u (P %u C %u)", held, event_records, producer,
+          event_consumer);
+    for (uint32_t step = 0; step < fresh && held <= event_records; step++) {
+      uint32_t index = (event_seen + step) % wrap;
+      events_seen.push_back({mem.read64(event_base + 8ull * (index % event_records)), index, cycle});
+    }
+    event_seen = producer;
+    if (release_events && held) {
+      event_consumer = producer;
+      write_ok(EVENT_CONSUMER, event_consumer);
+    }
+  }
+
+  void poll_ring() {
+    TopEnv::poll_ring();
+    if (event_records) poll_events();
+  }
+  void run_polling(uint64_t clocks) { run_polling_until(cycle + clocks); }
+  void run_polling_until(uint64_t target) {
+    while (cycle + 40 < target) poll_ring();
+    run_until(target);
+  }
+
   // largest magnitude on the aux lane (fiber 7's) since reset
   int aux_largest = 0;
 
@@ -60,6 +146,17 @@ class Env : public TopEnv {
   void released() override {
     runs_.clear();
     aux_largest = 0;
+    event_records = 0;
+    event_base = 0;
+    mem.event_ring = nullptr;
+  }
+
+  // the producer returns to 0 when ENABLE rises, so the host takes C back first
+  void origin_cleared() override {
+    if (!event_records) return;
+    write_ok(EVENT_CONSUMER, 0);
+    event_consumer = 0;
+    event_seen = 0;
   }
 
   void monitor(bool in_reset) override {
@@ -74,6 +171,12 @@ class Env : public TopEnv {
   // A burst at offset 0 starts a frame, and its first beat names the pair.
   // A frame cut off by a mid-frame drop simply stops.
   void watch_burst(const MemBurst &burst) override {
+    if (burst.event) {
+      event_bursts.push_back(burst);
+      return;
+    }
+    check(!event_records || burst.addr + 256 <= event_base || burst.addr >= event_base + 8ull * event_records,
+          "frame burst 0x%llx in the event ring", (unsigned long long)burst.addr);
     TopEnv::watch_burst(burst);
     if (ring_slots == 0) return;
     uint64_t offset = (burst.addr - ring_base) % slot_bytes();

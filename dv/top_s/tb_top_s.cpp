@@ -191,9 +191,11 @@ struct ModelResult {
 //
 // With the correction, angles holds the correction angles of every shot by
 // its launch clock from the release, and a shot not in it has none.
+using FrameVisit = std::function<void(const Frame &, const mth::Frame &, const mth::SensorTrace &)>;
+
 ModelResult compare_with_model(
     Env &env, const Host &host, bool drops, bool phase_error,
-    const std::map<uint64_t, std::vector<uint32_t>> *angles = nullptr) {
+    const std::map<uint64_t, std::vector<uint32_t>> *angles = nullptr, const FrameVisit &visit = nullptr) {
   mth::BitModel model(mth::Variant::S);
   mth::DoubleModel reference(mth::Variant::S);
   uint64_t clock_zero = env.release_cycle;
@@ -250,6 +252,7 @@ ModelResult compare_with_model(
     result.words += frame.body.size();
     result.wrong += wrong;
     result.matched += wrong == 0;
+    if (visit) visit(frame, predicted, trace);
 
     if (!phase_error) continue;
     mth::SensorReference exact = reference.sensors(source, control, config, tables);
@@ -3124,6 +3127,287 @@ void test_decimate_bins_refused(Env &env) {
   env.print_counts("end");
 }
 
+// ---------------------------------------------------------------- event triggers
+
+constexpr uint64_t EVENT_BASE = 0x0BCD000000ull;
+
+struct EventPlan {
+  uint32_t fibers = 0x2D;
+  uint32_t zone_shift = 1;
+  uint32_t limit = 64;
+  bool enable = true;
+  uint32_t records = 4096;
+  unsigned pairs = 40;
+  unsigned sensors_min = 60;
+  unsigned sensors_spread = 100;
+  // share of zones with a threshold of 0, low, middle and never reached, in percent
+  unsigned zero = 10, low = 40, middle = 30;
+};
+
+struct EventResult {
+  std::vector<mth_events::Group> groups;
+  std::vector<std::vector<std::pair<unsigned, unsigned>>> limited_outputs;  // fiber and j, per group
+  std::vector<uint32_t> end;
+  uint64_t triggers = 0, limited = 0, records = 0, invalid = 0, faded = 0, rearmed_checks = 0;
+  unsigned increments_checked = 0, increments_wrong = 0;
+};
+
+uint16_t plan_threshold(const EventPlan &plan, std::mt19937_64 &random) {
+  unsigned draw = unsigned(random() % 100);
+  if (draw < plan.zero) return 0;
+  if (draw < plan.zero + plan.low) return uint16_t(2 + random() % 40);
+  if (draw < plan.zero + plan.low + plan.middle) return uint16_t(100 + random() % 1500);
+  return 16383;
+}
+
+// Sensors over several fibers with a strained span, thresholds per zone, and
+// the model fed with the S model's own increments and fades, pair by pair
+EventResult event_scene(Env &env, const EventPlan &plan) {
+  Host host(env);
+  Setup setup;
+  setup.period = 4300;
+  setup.pages = 2;
+  Bank &bank = setup.bank;
+  bank.window(7, 100, 4, 110);
+  bank.unwrap = 0;
+  bank.fibers = plan.fibers;
+  bank.fade = 600;
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.linewidth_hz = 300;
+  env.optics.config.strain_amplitude = 6.0;
+  env.optics.config.strain_hz = 150;
+  env.optics.config.strain_fiber = 3;
+  env.optics.config.strain_lag = 40 + bank.bin_offset;
+  env.record_samples = true;
+  host.bring_up(setup);
+  env.event_setup(EVENT_BASE, plan.records);
+  std::mt19937_64 random(env.seed * 37 + 11);
+
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    if (!(plan.fibers >> fiber & 1)) continue;
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = random() % 3; bin < bank.bins; bin += 2 + random() % 4) {
+      double low = random() % 5 == 0 ? 4 : 40;
+      place(env, bitmap, fiber, bin, random_reflector(random, low, 200), bank);
+    }
+    uint32_t marks = 0;
+    for (uint32_t word : bitmap) marks += __builtin_popcount(word);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors(plan.sensors_min + random() % plan.sensors_spread);
+    for (auto &sensor : sensors) {
+      uint32_t first = uint32_t(random() % marks);
+      uint32_t second = std::min(marks + 1, first + 1 + uint32_t(random() % 6));
+      sensor = {first, second};
+    }
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+  mth_events::Thresholds thresholds;
+  for (int fiber = 0; fiber < FIBERS; fiber++)
+    for (uint32_t zone = 0; zone < mth_events::ZONES; zone++)
+      thresholds.value[fiber][zone] = plan_threshold(plan, random);
+  env.write_thresholds(thresholds, plan.fibers);
+  uint32_t word = event_field(plan.enable, plan.zone_shift, plan.limit);
+  env.stage(BANK_EVENT, word);
+  check(host.commit_bank(bank), "commit refused");
+  check(env.read(MTH_ACTIVE + BANK_EVENT) == word, "active EVENT 0x%08x, staged 0x%08x",
+        env.read(MTH_ACTIVE + BANK_EVENT), word);
+
+  start(host, 4);
+  env.run_polling(plan.pairs * 2 * setup.period);
+  EventResult result;
+  result.end = host.account_pairs();
+  env.poll_events();
+  uint32_t drops = result.end[EV_RING_FULL] + result.end[EV_OVERFLOW] + result.end[EV_WRITE_ERROR];
+  check(drops == 0, "%u frames dropped, so the triggers of their pairs are unknown", drops);
+
+  // the model, pair by pair
+  mth_events::Triggers triggers;
+  std::map<unsigned, unsigned> previous;
+  auto visit = [&](const Frame &frame, const mth::Frame &predicted, const mth::SensorTrace &trace) {
+    bool init = frame.flags & 1;
+    std::vector<mth_events::Output> outputs;
+    for (size_t index = 0; index < trace.sensors.size(); index++) {
+      const mth::SensorOut &sensor = trace.sensors[index];
+      mth_events::Output output;
+      output.state = sensor.index();
+      output.fiber = sensor.fiber;
+      output.j = sensor.sensor;
+      output.invalid = sensor.invalid;
+      output.fade = sensor.out.fade;
+      if (!sensor.invalid) {
+        output.d = init ? 0 : mth::unwrap_increment(previous[output.state], sensor.out.phase);
+        previous[output.state] = sensor.out.phase;
+        if (!init && index < predicted.body.size()) {
+          int body = int(sign_extend(predicted.body[index] & 0xFFFFFF, 24));
+          result.increments_checked++;
+          result.increments_wrong += body != output.d;
+        }
+      }
+      result.invalid += sensor.invalid;
+      result.faded += !sensor.invalid && sensor.out.fade;
+      outputs.push_back(output);
+    }
+    mth_events::PairSettings settings;
+    settings.pair = frame.pair;
+    settings.initialization = init;
+    settings.enable = plan.enable;
+    settings.zone_shift = plan.zone_shift;
+    settings.limit = plan.limit;
+    settings.room = mth_events::LIMIT_MAX;
+    mth_events::Group group = triggers.evaluate(settings, outputs, thresholds);
+    std::vector<std::pair<unsigned, unsigned>> limited;
+    for (unsigned position : group.limited_positions) limited.push_back({outputs[position].fiber, outputs[position].j});
+    result.limited_outputs.push_back(limited);
+    result.triggers += group.triggers;
+    result.limited += group.limited;
+    result.records += group.records.size();
+    result.groups.push_back(group);
+  };
+  compare_with_model(env, host, false, false, nullptr, visit);
+  check(result.increments_wrong == 0, "%u of %u increments differ from the body words", result.increments_wrong,
+        result.increments_checked);
+
+  // records at the host and bursts at memory against the model's ring
+  std::vector<uint64_t> expected;
+  std::vector<mth_events::Burst> bursts;
+  mth_events::EventRing ring(EVENT_BASE, plan.records);
+  unsigned groups_with_records = 0;
+  for (const mth_events::Group &group : result.groups) {
+    if (group.records.empty()) continue;
+    groups_with_records++;
+    for (const mth_events::Burst &burst : ring.bursts(unsigned(group.records.size()))) bursts.push_back(burst);
+    for (const mth_events::Record &record : group.records) expected.push_back(record.beat);
+    ring.publish(unsigned(group.records.size()));
+  }
+  unsigned wrong = 0;
+  for (size_t index = 0; index < std::max(expected.size(), env.events_seen.size()); index++) {
+    uint64_t want = index < expected.size() ? expected[index] : 0;
+    uint64_t got = index < env.events_seen.size() ? env.events_seen[index].beat : 0;
+    if (want != got && wrong++ < 6)
+      note("record %zu: 0x%016" PRIx64 ", model 0x%016" PRIx64, index, got, want);
+  }
+  check(wrong == 0 && expected.size() == env.events_seen.size(), "%u records differ, %zu read, model %zu", wrong,
+        env.events_seen.size(), expected.size());
+  unsigned burst_wrong = 0;
+  for (size_t index = 0; index < std::max(bursts.size(), env.event_bursts.size()); index++) {
+    bool good = index < bursts.size() && index < env.event_bursts.size() &&
+                bursts[index].address == env.event_bursts[index].addr &&
+                bursts[index].beats == env.event_bursts[index].beats;
+    if (!good && burst_wrong++ < 4)
+      note("event burst %zu: 0x%llx of %u beats, model 0x%llx of %u", index,
+           index < env.event_bursts.size() ? (unsigned long long)env.event_bursts[index].addr : 0ull,
+           index < env.event_bursts.size() ? env.event_bursts[index].beats : 0u,
+           index < bursts.size() ? (unsigned long long)bursts[index].address : 0ull,
+           index < bursts.size() ? bursts[index].beats : 0u);
+  }
+  check(burst_wrong == 0, "%u event bursts differ from the model's (%zu seen, %zu expected)", burst_wrong,
+        env.event_bursts.size(), bursts.size());
+
+  // counters and the producer
+  check(result.end[EV_EVENT_GROUP] == groups_with_records, "COUNT[14] %u, model groups %u",
+        result.end[EV_EVENT_GROUP], groups_with_records);
+  check(result.end[EV_EVENT_ERROR] == 0, "COUNT[15] %u", result.end[EV_EVENT_ERROR]);
+  check(result.end[EV_EVENT_LIMIT] == result.limited, "COUNT[16] %u, model %" PRIu64, result.end[EV_EVENT_LIMIT],
+        result.limited);
+  uint32_t producer = env.read(EVENT_PRODUCER);
+  check(producer == ring.producer(), "EVENT_PRODUCER %u, model %u", producer, ring.producer());
+  check(env.read(MTH_STATUS) & MTH_STATUS_DMA_IDLE, "DMA_IDLE low after the drain");
+
+  // what follows from the page alone: no invalid sensor triggers, the
+  // pair number and MORE of each group
+  std::set<std::pair<unsigned, unsigned>> invalid;
+  for (const Frame &frame : env.frames) {
+    const Snapshot *snapshot = snapshot_of(host, frame);
+    if (!snapshot) continue;
+    for (const Snapshot::Output &output : snapshot->layout())
+      if (!output.valid) invalid.insert({unsigned(output.fiber), output.sensor});
+    break;
+  }
+  unsigned from_invalid = 0;
+  for (const EventSeen &seen : env.events_seen) {
+    unsigned fiber = unsigned(seen.beat >> 46 & 7), j = unsigned(seen.beat >> 49);
+    from_invalid += invalid.count({fiber, j});
+  }
+  check(from_invalid == 0, "%u records of invalid sensors", from_invalid);
+  note("pairs %zu, outputs invalid %" PRIu64 ", faded %" PRIu64 ", triggers %" PRIu64 ", records %" PRIu64
+       " in %u groups, beyond the allowance %" PRIu64 ", event bursts %zu, host polls %" PRIu64,
+       result.groups.size(), result.invalid, result.faded, result.triggers, result.records, groups_with_records,
+       result.limited, env.event_bursts.size(), env.event_polls);
+  host.summary();
+  env.print_counts("end");
+  return result;
+}
+
+void test_event(Env &env) {
+  EventPlan plan;
+  EventResult result = event_scene(env, plan);
+  check(result.records >= 40 && result.groups.size() >= 30, "only %" PRIu64 " records in %zu pairs",
+        result.records, result.groups.size());
+  unsigned zones = 0;
+  std::set<unsigned> seen_zones;
+  for (const mth_events::Group &group : result.groups)
+    for (const mth_events::Record &record : group.records)
+      seen_zones.insert(record.fiber * 64 + mth_events::zone_of(record.j, plan.zone_shift));
+  zones = unsigned(seen_zones.size());
+  check(zones >= 8, "records from only %u zones", zones);
+  check(result.invalid > 0 && result.faded > 0, "scene without invalid (%" PRIu64 ") or faded (%" PRIu64
+        ") outputs", result.invalid, result.faded);
+}
+
+// LIMIT 3 over many zones at threshold 0: each walk admits three, counts the
+// rest, and the later pairs report them
+void test_event_limit(Env &env) {
+  EventPlan plan;
+  plan.limit = 3;
+  plan.zone_shift = 3;
+  plan.zero = 50;
+  plan.low = 20;
+  plan.middle = 10;
+  plan.pairs = 40;
+  EventResult result = event_scene(env, plan);
+  unsigned more = 0, full = 0;
+  for (const mth_events::Group &group : result.groups) {
+    if (!group.limited) continue;
+    full++;
+    more += group.records.back().more;
+    check(group.records.size() == plan.limit, "pair %u: %zu records for %u triggers", group.pair,
+          group.records.size(), group.triggers);
+  }
+
+  // outputs counted in one pair and recorded by a later one, from the records read
+  std::map<std::pair<unsigned, unsigned>, uint32_t> counted;
+  for (size_t index = 0; index < result.groups.size(); index++)
+    for (const auto &output : result.limited_outputs[index])
+      counted.emplace(output, result.groups[index].pair);
+  unsigned more_seen = 0, reported_later = 0;
+  for (const EventSeen &seen : env.events_seen) {
+    more_seen += seen.beat >> 31 & 1;
+    auto found = counted.find({unsigned(seen.beat >> 46 & 7), unsigned(seen.beat >> 49)});
+    if (found != counted.end() && uint32_t(seen.beat & 0x7FFFFFFF) > found->second) {
+      reported_later++;
+      counted.erase(found);
+    }
+  }
+  check(reported_later >= 10, "only %u outputs counted beyond the allowance were recorded later", reported_later);
+  check(full >= 5 && result.limited >= 20, "only %u pairs beyond their allowance, %" PRIu64 " triggers counted",
+        full, result.limited);
+  check(more_seen == more && more == full, "MORE set in %u records read, model %u, pairs beyond %u", more_seen,
+        more, full);
+}
+
+// triggers disabled: the armed bits move, nothing is written
+void test_event_off(Env &env) {
+  EventPlan plan;
+  plan.enable = false;
+  plan.zero = 40;
+  EventResult result = event_scene(env, plan);
+  check(result.triggers == 0 && result.records == 0, "model triggers %" PRIu64 " with ENABLE 0", result.triggers);
+  check(env.event_bursts.empty() && env.events_seen.empty(), "%zu event bursts, %zu records with ENABLE 0",
+        env.event_bursts.size(), env.events_seen.size());
+  check(result.end[EV_EVENT_GROUP] == 0 && result.end[EV_EVENT_LIMIT] == 0, "COUNT[14] %u COUNT[16] %u",
+        result.end[EV_EVENT_GROUP], result.end[EV_EVENT_LIMIT]);
+  check(result.groups.size() >= 30, "only %zu pairs", result.groups.size());
+}
+
 const TestCase<Env> tests[] = {
     {"tables", test_tables, nullptr},
     {"sensors", test_sensors, nullptr},
@@ -3152,6 +3436,9 @@ const TestCase<Env> tests[] = {
     {"laser_off", test_laser_off, nullptr},
     {"decimate", test_decimate, nullptr},
     {"decimate_bins_refused", test_decimate_bins_refused, nullptr},
+    {"event", test_event, nullptr},
+    {"event_limit", test_event_limit, nullptr},
+    {"event_off", test_event_off, nullptr},
 };
 
 }  // namespace

@@ -41,3 +41,6 @@ $(eval $(call sim_case,top_s_laser_frames,top_s,mth_top,+test=laser_frames +seed
 $(eval $(call sim_case,top_s_laser_off,top_s,mth_top,+test=laser_off +seed=21))
 $(eval $(call sim_case,top_s_decimate,top_s,mth_top,+test=decimate +seed=22))
 $(eval $(call sim_case,top_s_decimate_bins_refused,top_s,mth_top,+test=decimate_bins_refused +seed=23))
+$(eval $(call sim_case,top_s_event,top_s,mth_top,+test=event +seed=24))
+$(eval $(call sim_case,top_s_event_limit,top_s,mth_top,+test=event_limit +seed=25))
+$(eval $(call sim_case,top_s_event_off,top_s,mth_top,+test=event_off +seed=26))
