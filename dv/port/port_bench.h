@@ -93,8 +93,26 @@ class Bench : public EnvBase {
     }
   }
 
+  // event ring; records 0 while it is not in use
+  void event_setup(uint64_t base, uint32_t records) {
+    write_ok(0x0068, uint32_t(base));
+    write_ok(0x006C, uint32_t(base >> 32));
+    write_ok(0x0070, records);
+    write_ok(0x0078, 0);
+    event_base = base;
+    event_records = records;
+    mem.event_ring = [this](uint64_t addr) {
+      return event_records && addr >= event_base && addr < event_base + 8ull * event_records;
+    };
+  }
+
   uint32_t producer_model = 0;
   std::vector<std::vector<uint64_t>> host_frames;
+
+  uint64_t event_base = 0;
+  uint32_t event_records = 0;
+  std::vector<MemBurst> event_bursts;
+  unsigned event_responses = 0, event_error_responses = 0;
 
   std::vector<BusFrame> bus_frames;
   std::vector<uint64_t> publications;
@@ -132,6 +150,10 @@ class Bench : public EnvBase {
 
   // bursts in address order; a burst at a slot start opens a frame
   void take_burst(const MemBurst &burst) {
+    if (burst.event) {
+      event_bursts.push_back(burst);
+      return;
+    }
     uint64_t ring_bytes = slot_bytes() * ring_slots;
     check(burst.addr >= ring_base && burst.addr < ring_base + ring_bytes,
           "burst 0x%llx outside the ring", (unsigned long long)burst.addr);
@@ -174,6 +196,11 @@ class Bench : public EnvBase {
   }
 
   void take_response(const MemBurst &burst) {
+    if (burst.event) {
+      event_responses++;
+      event_error_responses += burst.resp != AXI_OKAY;
+      return;
+    }
     for (BusFrame &frame : bus_frames) {
       if (std::find(frame.burst_indices.begin(), frame.burst_indices.end(), burst.index) ==
           frame.burst_indices.end())

@@ -3,21 +3,24 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <functional>
 #include <map>
 #include <set>
 #include <memory>
 #include <string>
 
+#include "mth_model_events.h"
 #include "port_run.h"
 
 namespace {
 
-void bring_up(Bench &bench, const Run &run) {
+void bring_up(Bench &bench, const Run &run, const std::function<void()> &extra = nullptr) {
   bench.reset(16);
   bench.run_until(bench.cycle + 4);
   check_identity(bench, mth::Variant::D);
   setup_host(bench, run);
   write_staging(bench, run.bank);
+  if (extra) extra();
 
   // stopped, so the commit applies at once
   bench.write_ok(MTH_COMMIT, MTH_COMMIT_PENDING);
@@ -610,6 +613,151 @@ void test_decimate(Bench &bench) {
         matched, closing.size());
 }
 
+// Triggers of both D fibers in a short scene, seen at the write channels:
+// thresholds per zone of four outputs, LIMIT 4, and an event ring that the
+// case never releases, large enough to leave room for every pair
+void test_event(Bench &bench) {
+  Run run;
+  run.pairs = 14;
+  run.period = 1032;
+  run.bank.unwrap = 0;
+  run.bank.fade = 40;
+  const uint32_t limit = 4, zone_shift = 2, records = 128;
+  const uint64_t event_base = 0x3456780000ull;
+  check(run.period % 24 == 0 && 8 * (run.bank.round_trip + (1u << run.bank.code) + run.bank.guard) <= run.period,
+        "grid period %u", run.period);
+
+  bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
+  bench.optics.config.reference_noise = false;
+  bench.optics.config.sense_noise_rms = 6.0;
+  bench.optics.config.modulator_delay = run.bank.mod_delay;
+  bench.optics.config.strain_amplitude = 1.5;
+  bench.optics.config.strain_hz = 20e3;
+  bench.optics.config.strain_lag = 20;
+  bench.mem.config.aw_ready_percent = 70;
+  bench.mem.config.w_ready_percent = 60;
+  bench.mem.config.b_delay_max = 24;
+
+  std::mt19937_64 random(bench.seed * 13 + 3);
+  mth_events::Thresholds thresholds;
+  const uint16_t levels[] = {0, 6, 30, 200, 1200, 16383};
+  for (unsigned fiber = 0; fiber < 2; fiber++)
+    for (unsigned zone = 0; zone < mth_events::ZONES; zone++) thresholds.value[fiber][zone] = levels[random() % 6];
+  bring_up(bench, run, [&]() {
+    bench.event_setup(event_base, records);
+    for (unsigned fiber = 0; fiber < 2; fiber++)
+      for (unsigned zone = 0; zone < mth_events::ZONES; zone++)
+        bench.write_ok(0x0400 + 256 * fiber + 4 * zone, thresholds.value[fiber][zone]);
+    bench.write_ok(MTH_STAGING + BANK_EVENT, 1u | zone_shift << 4 | limit << 8);
+  });
+  check(bench.read(MTH_ACTIVE + BANK_EVENT) == (1u | zone_shift << 4 | limit << 8), "active EVENT 0x%08x",
+        bench.read(MTH_ACTIVE + BANK_EVENT));
+  enable(bench, run);
+  for (uint32_t pair = 0; pair < run.pairs; pair++) sample_loops(bench, run, pair);
+  stop_and_drain(bench, run, 3);
+  check_host_copies(bench);
+
+  // frames of the kept pairs against the model, and the model's increments
+  // and fades into the trigger model
+  uint32_t unlocked = bench.count(MTH_EV_UNLOCKED);
+  check(unlocked >= 1 && unlocked + 4 <= run.pairs, "%u pairs before timing locked", unlocked);
+  check(bench.bus_frames.size() == run.pairs - unlocked, "%zu frames for %u kept pairs", bench.bus_frames.size(),
+        run.pairs - unlocked);
+  mth::BitModel model(mth::Variant::D);
+  mth::Config config = run.bank.model();
+  config.epoch = run.epoch & 0xFF;
+  config.layout_epoch = run.epoch >> 8 & 0xFF;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + bench.release_cycle;
+    return index < bench.samples.size() ? bench.samples[index][lane] : 0;
+  };
+  mth_events::Triggers triggers;
+  mth_events::EventRing ring(event_base, records);
+  std::vector<mth_events::Burst> bursts;
+  std::vector<uint64_t> expected;
+  unsigned groups = 0, limited = 0, wrong_words = 0, more = 0;
+  for (size_t index = 0; index < bench.bus_frames.size(); index++) {
+    const BusFrame &frame = bench.bus_frames[index];
+    uint32_t pair = unlocked + uint32_t(index);
+    check(frame.header.pair == pair && frame.published, "frame of pair %u where pair %u was kept", frame.header.pair,
+          pair);
+    mth::PairControl control = mth::PairControl::from_header(frame.header);
+    control.a.launch_clock = run.launch(2ull * pair) - bench.release_cycle;
+    control.b.launch_clock = run.launch(2ull * pair + 1) - bench.release_cycle;
+    control.a.code_b = false;
+    control.b.code_b = true;
+    mth::Frame predicted = model.frame(source, control, config);
+    std::vector<uint32_t> trailers = {frame.trailer(0)};
+    unsigned wrong = words_differing(frame, expected_beats(predicted, trailers), 0xFFFFFFFFu,
+                                     [&](size_t word, uint32_t value, uint32_t model_word) {
+                                       if (wrong_words++ < 8)
+                                         note("pair %u word %zu: 0x%08x, model 0x%08x", pair, word, value, model_word);
+                                     });
+    check(wrong == 0 && predicted.body_known, "pair %u: %u words differ from the model", pair, wrong);
+
+    std::vector<mth_events::Output> outputs;
+    for (unsigned position = 0; position < predicted.body.size(); position++) {
+      uint32_t word = predicted.body[position];
+      mth_events::Output output;
+      output.state = position;
+      mth_events::d_position(position, run.bank.fibers, output.fiber, output.j);
+      output.d = int(sign_extend(word & 0xFFFFFF, 24));
+      output.fade = word >> 24 & 1;
+      outputs.push_back(output);
+    }
+    mth_events::PairSettings settings;
+    settings.pair = pair;
+    settings.initialization = predicted.initialized;
+    settings.enable = true;
+    settings.zone_shift = zone_shift;
+    settings.limit = limit;
+    settings.room = std::min(ring.room_port(), unsigned(mth_events::LIMIT_MAX));
+    mth_events::Group group = triggers.evaluate(settings, outputs, thresholds);
+    limited += group.limited;
+    if (group.records.empty()) continue;
+    groups++;
+    more += group.more;
+    for (const mth_events::Burst &burst : ring.bursts(unsigned(group.records.size()))) bursts.push_back(burst);
+    for (const mth_events::Record &record : group.records) expected.push_back(record.beat);
+    ring.publish(unsigned(group.records.size()));
+  }
+
+  // bursts on the bus and records in memory
+  std::vector<uint64_t> bus;
+  unsigned burst_wrong = 0;
+  for (size_t index = 0; index < std::max(bursts.size(), bench.event_bursts.size()); index++) {
+    bool good = index < bursts.size() && index < bench.event_bursts.size() &&
+                bursts[index].address == bench.event_bursts[index].addr &&
+                bursts[index].beats == bench.event_bursts[index].beats;
+    if (!good && burst_wrong++ < 4) note("event burst %zu differs from the model's", index);
+    if (index < bench.event_bursts.size())
+      bus.insert(bus.end(), bench.event_bursts[index].data.begin(), bench.event_bursts[index].data.end());
+  }
+  check(burst_wrong == 0, "%u of %zu event bursts differ from the model's %zu", burst_wrong,
+        bench.event_bursts.size(), bursts.size());
+  check(bus == expected, "records on the bus differ from the model (%zu, model %zu)", bus.size(), expected.size());
+  uint32_t producer = bench.read(0x0074);
+  check(producer == ring.producer(), "EVENT_PRODUCER %u, model %u", producer, ring.producer());
+  unsigned memory_wrong = 0;
+  for (uint32_t index = 0; index < producer && index < expected.size(); index++)
+    memory_wrong += bench.mem.read64(event_base + 8ull * index) != expected[index];
+  check(memory_wrong == 0, "%u records in memory differ from the model", memory_wrong);
+  check(bench.event_responses == bench.event_bursts.size() && bench.event_error_responses == 0,
+        "%u responses to %zu event bursts", bench.event_responses, bench.event_bursts.size());
+
+  uint32_t counts[EVENTS];
+  uint32_t expected_counts[EVENTS] = {};
+  expected_counts[MTH_EV_FRAME] = uint32_t(bench.bus_frames.size());
+  expected_counts[MTH_EV_UNLOCKED] = unlocked;
+  expected_counts[14] = groups;
+  expected_counts[16] = limited;
+  note("counters%s", check_counts(bench, expected_counts, counts).c_str());
+  note("records %zu in %u groups, %u of them with MORE, %u triggers beyond the allowance", expected.size(), groups,
+       more, limited);
+  check(expected.size() >= 8 && limited >= 1, "scene with %zu records and %u counted triggers", expected.size(),
+        limited);
+}
+
 // Reset from many power-up states: each instance starts from its own random
 // register values, is held in reset for 16 clocks and must then keep every
 // control output quiet, answer ID, CAPS and VERSION, and stay quiet for 64
@@ -668,6 +816,7 @@ const TestCase<Bench> tests[] = {{"frames", test_frames, nullptr},
                                   {"reset_states", nullptr, test_reset_states},
                                   {"settled", test_settled, nullptr},
                                   {"decimate", test_decimate, nullptr},
+                                  {"event", test_event, nullptr},
                                   {"registers", nullptr, test_registers},
                                   {"s_registers", nullptr, test_s_registers},
                                   {"s_frames", nullptr, test_s_frames},

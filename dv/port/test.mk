@@ -18,6 +18,7 @@ $(eval $(call sim_case,port_ring_full,port_d,mth_top,+test=ring_full +seed=3))
 $(eval $(call sim_case,port_registers,port_d,mth_top,+test=registers +seed=1))
 $(eval $(call sim_case,port_settled,port_d,mth_top,+test=settled +seed=4))
 $(eval $(call sim_case,port_decimate,port_d,mth_top,+test=decimate +seed=5))
+$(eval $(call sim_case,port_event,port_d,mth_top,+test=event +seed=6))
 
 # variant S at the same sizes
 PORT_S_FLAGS := -GVARIANT=1 -GMAX_BINS=$(PORT_BINS) -GMAX_CODE_LOG2=$(PORT_CODE_LOG2) \
