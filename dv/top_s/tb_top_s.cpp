@@ -3171,7 +3171,7 @@ EventResult event_scene(Env &env, const EventPlan &plan) {
   bank.window(7, 100, 4, 110);
   bank.unwrap = 0;
   bank.fibers = plan.fibers;
-  bank.fade = 600;
+  bank.fade = 60;
   env.optics.config.noise(40, 1.0);
   env.optics.config.linewidth_hz = 300;
   env.optics.config.strain_amplitude = 6.0;
