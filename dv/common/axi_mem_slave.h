@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -17,7 +18,10 @@ struct MemBurst {
   uint64_t aw_cycle = 0;
   uint64_t data_cycle = 0;
   uint64_t due_cycle = 0;
+  uint64_t response_cycle = 0;
   uint32_t resp = AXI_OKAY;
+  unsigned beats = 0;
+  bool event = false;
 };
 
 struct MemSlaveConfig {
@@ -75,7 +79,13 @@ class AxiMemSlave {
     // address channel
     if (top_->o_mem_awvalid && top_->i_mem_awready) {
       uint64_t addr = top_->o_mem_awaddr;
-      check(top_->o_mem_awlen == config.beats - 1, "mem: awlen %u", top_->o_mem_awlen);
+      MemBurst burst;
+      burst.event = in_event_ring(addr);
+      burst.beats = burst.event ? top_->o_mem_awlen + 1u : config.beats;
+      if (burst.event)
+        check_event_address(addr, burst.beats);
+      else
+        check(top_->o_mem_awlen == config.beats - 1, "mem: awlen %u", top_->o_mem_awlen);
       check(top_->o_mem_awsize == 3, "mem: awsize %u", top_->o_mem_awsize);
       check(top_->o_mem_awburst == 1, "mem: awburst %u", top_->o_mem_awburst);
       check(top_->o_mem_awid == 0, "mem: awid %u", top_->o_mem_awid);
@@ -83,16 +93,17 @@ class AxiMemSlave {
       check(top_->o_mem_awprot == 0, "mem: awprot %u", top_->o_mem_awprot);
       check(top_->o_mem_awlock == 0, "mem: awlock %u", top_->o_mem_awlock);
       check(top_->o_mem_awqos == 0, "mem: awqos %u", top_->o_mem_awqos);
-      check((addr & 0xFF) == 0, "mem: burst address 0x%llx not 256-byte aligned",
-            (unsigned long long)addr);
+      if (!burst.event)
+        check((addr & 0xFF) == 0, "mem: burst address 0x%llx not 256-byte aligned",
+              (unsigned long long)addr);
       check(outstanding() < config.max_outstanding, "mem: more than %u bursts outstanding",
             config.max_outstanding);
-      MemBurst burst;
       burst.index = burst_count_++;
       burst.addr = addr;
       burst.aw_cycle = cycle;
       last_address = addr;
       bursts_.push_back(burst);
+      peak_outstanding = std::max(peak_outstanding, outstanding());
       while (!orphan_beats_.empty() && !complete(bursts_.back())) {
         take_beat(bursts_.back(), orphan_beats_.front().first, orphan_beats_.front().second, cycle);
         orphan_beats_.pop_front();
@@ -122,6 +133,7 @@ class AxiMemSlave {
       check(!bursts_.empty(), "mem: response without burst");
       if (!bursts_.empty()) {
         responses_++;
+        bursts_.front().response_cycle = cycle;
         if (on_response) on_response(bursts_.front());
         bursts_.pop_front();
       }
@@ -134,7 +146,8 @@ class AxiMemSlave {
     top_->i_mem_bvalid = 0;
     top_->i_mem_bresp = 0;
     top_->i_mem_bid = 0;
-    if (!bursts_.empty() && complete(bursts_.front()) && cycle >= bursts_.front().due_cycle) {
+    if (!bursts_.empty() && complete(bursts_.front()) && cycle >= bursts_.front().due_cycle &&
+        !(hold_responses && hold_responses(bursts_.front()))) {
       top_->i_mem_bvalid = 1;
       top_->i_mem_bresp = bursts_.front().resp;
     }
@@ -154,8 +167,22 @@ class AxiMemSlave {
     return (addr & 4) ? uint32_t(beat >> 32) : uint32_t(beat);
   }
 
+  // bursts into [event_base, event_base + event_bytes) are event bursts:
+  // 1 to 8 beats within one aligned block of 64 bytes, the other rules as
+  // for frame bursts
+  void set_event_ring(uint64_t base, uint64_t bytes) {
+    event_base = base;
+    event_bytes = bytes;
+  }
+  bool in_event_ring(uint64_t addr) const {
+    return addr >= event_base && addr < event_base + event_bytes;
+  }
+
   MemSlaveConfig config;
+  uint64_t event_base = 0;
+  uint64_t event_bytes = 0;
   uint64_t last_address = 0;
+  unsigned peak_outstanding = 0;
   std::unordered_map<uint64_t, uint64_t> memory;
   std::vector<MemBurst> history;
   // resp for a burst by its index and address, OKAY unless a test says so
@@ -163,9 +190,21 @@ class AxiMemSlave {
   // every burst once its last beat has arrived, before it is written
   std::function<void(const MemBurst &)> on_burst;
   std::function<void(const MemBurst &)> on_response;
+  // true while the response of a complete burst is to be held back
+  std::function<bool(const MemBurst &)> hold_responses;
 
  private:
-  bool complete(const MemBurst &burst) const { return burst.data.size() == config.beats; }
+  bool complete(const MemBurst &burst) const { return burst.data.size() == burst.beats; }
+
+  void check_event_address(uint64_t addr, unsigned beats) {
+    check(beats >= 1 && beats <= 8, "mem: event burst 0x%llx of %u beats",
+          (unsigned long long)addr, beats);
+    check((addr & 7) == 0, "mem: event burst 0x%llx not on a record", (unsigned long long)addr);
+    check((addr & 63) + 8ull * beats <= 64, "mem: event burst 0x%llx of %u beats crosses a "
+          "64-byte block", (unsigned long long)addr, beats);
+    check(addr + 8ull * beats <= event_base + event_bytes, "mem: event burst 0x%llx of %u beats "
+          "runs past the end of the ring", (unsigned long long)addr, beats);
+  }
 
   bool percent(int value) {
     if (value >= 100) return true;
@@ -183,7 +222,7 @@ class AxiMemSlave {
     burst.due_cycle = cycle + config.b_delay_min + (span > 0 ? random_() % span : 0);
     burst.resp = response_for ? response_for(burst) : AXI_OKAY;
     if (on_burst) on_burst(burst);
-    for (unsigned beat = 0; beat < config.beats; beat++)
+    for (unsigned beat = 0; beat < burst.beats; beat++)
       memory[burst.addr + 8ull * beat] = burst.data[beat];
     history.push_back(burst);
   }
