@@ -39,6 +39,29 @@ constexpr uint64_t REFERENCE_PERIOD = 48;
 #define MTH_BANK_LASER_AVERAGE 0x80u
 #endif
 
+// and of release 1.4
+#ifndef MTH_EVENT_BASE_LO
+#define MTH_EVENT_BASE_LO 0x0068u
+#endif
+#ifndef MTH_EVENT_BASE_HI
+#define MTH_EVENT_BASE_HI 0x006Cu
+#endif
+#ifndef MTH_EVENT_RECORDS
+#define MTH_EVENT_RECORDS 0x0070u
+#endif
+#ifndef MTH_EVENT_PRODUCER
+#define MTH_EVENT_PRODUCER 0x0074u
+#endif
+#ifndef MTH_EVENT_CONSUMER
+#define MTH_EVENT_CONSUMER 0x0078u
+#endif
+#ifndef MTH_BANK_EVENT
+#define MTH_BANK_EVENT 0x8Cu
+#endif
+#ifndef MTH_THRESHOLD
+#define MTH_THRESHOLD(f, z) (0x0400u + 256u * (f) + 4u * (z))
+#endif
+
 enum Event {
   EV_FRAME = MTH_EV_FRAME,
   EV_REF_FAULT = MTH_EV_REF_FAULT,
@@ -54,7 +77,10 @@ enum Event {
   EV_OVERFLOW = MTH_EV_OVERFLOW,
   EV_WRITE_ERROR = MTH_EV_WRITE_ERROR,
   EV_LASER = 13,
-  EV_COUNT = 14
+  EV_EVENT_GROUP = 14,
+  EV_EVENT_ERROR = 15,
+  EV_EVENT_LIMIT = 16,
+  EV_COUNT = 17
 };
 
 inline int64_t sign_extend(uint64_t value, int width) {
