@@ -41,6 +41,11 @@ constexpr uint32_t STAGING = MTH_STAGING;
 constexpr uint32_t ACTIVE = MTH_ACTIVE;
 constexpr uint32_t EPOCH = MTH_EPOCH;
 constexpr uint32_t COUNT = MTH_COUNT(0);
+constexpr uint32_t EVENT_BASE_LO = MTH_EVENT_BASE_LO;
+constexpr uint32_t EVENT_BASE_HI = MTH_EVENT_BASE_HI;
+constexpr uint32_t EVENT_RECORDS = MTH_EVENT_RECORDS;
+constexpr uint32_t EVENT_PRODUCER = MTH_EVENT_PRODUCER;
+constexpr uint32_t EVENT_CONSUMER = MTH_EVENT_CONSUMER;
 
 // bank offsets
 constexpr uint32_t CODE = MTH_BANK_CODE;
@@ -143,6 +148,7 @@ class Env : public TopEnv {
 
   void released() override {
     seconds_set_clock = UINT64_MAX;
+    events_released();
     origin_cleared();
   }
 

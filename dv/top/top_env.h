@@ -58,7 +58,50 @@ constexpr uint32_t LASER_RESET = 0x04040080;
 // bank offsets of the decimation words
 constexpr uint32_t BANK_DECIMATE_PAIRS = 0x84;
 constexpr uint32_t BANK_DECIMATE_BINS = 0x88;
+constexpr uint32_t BANK_EVENT = MTH_BANK_EVENT;
 
+// EVENT bank word and the event ring after reset
+constexpr uint32_t EVENT_RESET = 0x4000;
+constexpr uint32_t EVENT_RECORDS_RESET = 8;
+constexpr uint32_t THRESHOLD_MAX = 0x3FFF;
+
+inline uint32_t event_field(bool enable, uint32_t zone, uint32_t limit) {
+  return (enable ? 1u : 0u) | (zone & 0xF) << 4 | (limit & 0x7F) << 8;
+}
+
+// one record of the event ring
+struct EventRecord {
+  uint64_t raw = 0;
+  uint32_t pair = 0;  // low 31 bits
+  bool more = false;
+  int increment = 0;
+  uint32_t fiber = 0;
+  uint32_t output = 0;
+
+  static EventRecord unpack(uint64_t beat) {
+    EventRecord record;
+    record.raw = beat;
+    record.pair = uint32_t(beat) & 0x7FFFFFFF;
+    record.more = beat >> 31 & 1;
+    record.increment = int(sign_extend(beat >> 32, 14));
+    record.fiber = uint32_t(beat >> 46) & 0x7;
+    record.output = uint32_t(beat >> 49) & 0x7FFF;
+    return record;
+  }
+};
+
+// an event group as it left on the write channel, burst by burst
+struct EventGroup {
+  uint32_t pair = 0;
+  uint32_t first_index = 0;  // ring index mod R of its first record
+  std::vector<EventRecord> records;
+  std::vector<uint64_t> bursts;  // burst indexes of the memory slave
+  uint64_t first_aw = 0;
+  uint64_t last_response = UINT64_MAX;  // until every response is in
+  unsigned responses = 0;
+  bool error = false;
+  bool cut = false;  // a reset came before its last response
+};
 inline uint32_t laser_field(bool enable, uint32_t bandwidth, uint32_t gain, uint32_t aux_min) {
   return (enable ? 1u : 0u) | (bandwidth & 0xF) << 4 | (gain & 0xFFF) << 8 | (aux_min & 0xFFF) << 20;
 }
@@ -80,7 +123,11 @@ struct Bank {
   uint32_t laser_average = LASER_AVERAGE_RESET;
   uint32_t decimate_pairs = 1;
   uint32_t decimate_bins = 1;
+  uint32_t event = EVENT_RESET;
 
+  bool event_enable() const { return event & 1; }
+  uint32_t event_zone() const { return event >> 4 & 0xF; }
+  uint32_t event_limit() const { return event >> 8 & 0x7F; }
   bool laser_enable() const { return laser & 1; }
   uint32_t laser_bandwidth() const { return laser >> 4 & 0xF; }
   uint32_t laser_gain() const { return laser >> 8 & 0xFFF; }
@@ -169,6 +216,10 @@ class TopEnv : public EnvBase {
       : EnvBase(context, seed, layout, clocks_per_second),
         clocks_per_second_(clocks_per_second) {
     mem.on_burst = [this](const MemBurst &burst) { watch_burst(burst); };
+    mem.on_response = [this](const MemBurst &burst) {
+      if (burst.event) take_event_response(burst);
+    };
+    mem.set_event_ring(0, 8 * EVENT_RECORDS_RESET);
   }
 
   // commit and wait until PENDING reads 0; false when refused
@@ -200,6 +251,13 @@ class TopEnv : public EnvBase {
       producer_seen = 0;
       write_ok(MTH_RING_CONSUMER, 0);
     }
+    if (event_records) {
+      event_consumer = 0;
+      event_producer_seen = 0;
+      uint64_t start = cycle;
+      write_ok(MTH_EVENT_CONSUMER, 0);
+      consumer_writes.push_back({start, cycle, 0});
+    }
     first_frame_of_origin = frames.size();
     loop_samples.clear();
     loop_reads_.clear();
@@ -219,6 +277,7 @@ class TopEnv : public EnvBase {
     check(seen != sources.pps_edges.end() && *seen == edge, "no PPS edge driven at %llu",
           (unsigned long long)edge);
     origin = edge;
+    enable_rises.push_back(written);
     return edge;
   }
 
@@ -300,7 +359,10 @@ class TopEnv : public EnvBase {
 
   // polls stop short of the target so that it is not overshot
   void run_polling_until(uint64_t target) {
-    while (cycle + 40 < target) poll_ring();
+    while (cycle + 40 < target) {
+      poll_ring();
+      if (cycle + 40 < target) poll_events();
+    }
     run_until(target);
   }
 
@@ -334,7 +396,86 @@ class TopEnv : public EnvBase {
     stage(MTH_BANK_LASER_AVERAGE, bank.laser_average);
     stage(BANK_DECIMATE_PAIRS, bank.decimate_pairs);
     stage(BANK_DECIMATE_BINS, bank.decimate_bins);
+    stage(BANK_EVENT, bank.event);
   }
+
+  // event ring registers, taken only with ENABLE 0 and the DMA idle
+  void event_setup(uint64_t base, uint32_t records) {
+    event_base = base;
+    event_records = records;
+    write_ok(MTH_EVENT_BASE_LO, uint32_t(base));
+    write_ok(MTH_EVENT_BASE_HI, uint32_t(base >> 32));
+    write_ok(MTH_EVENT_RECORDS, records);
+    mem.set_event_ring(base, 8ull * records);
+    event_consumer = 0;
+    event_producer_seen = 0;
+  }
+
+  // thresholds, with the clocks between which each write took effect
+  void write_threshold(uint32_t fiber, uint32_t zone, uint32_t value) {
+    uint64_t start = cycle;
+    write_ok(MTH_THRESHOLD(fiber, zone), value);
+    threshold_writes.push_back({start, cycle, fiber, zone, value & THRESHOLD_MAX});
+  }
+
+  void write_thresholds(uint32_t fiber, const std::vector<uint32_t> &zones) {
+    for (uint32_t zone = 0; zone < zones.size(); zone++) write_threshold(fiber, zone, zones[zone]);
+  }
+
+  // host side of the event ring: P against the groups seen, new records
+  // read from memory, released at once unless the case holds them
+  void poll_events() {
+    if (!event_records) return;
+    uint64_t asked = cycle;
+    uint32_t producer = read(MTH_EVENT_PRODUCER);
+    uint32_t wrap = 2 * event_records;
+    check(producer < wrap, "EVENT_PRODUCER %u out of range", producer);
+    producer_reads.push_back({asked, cycle, producer});
+    uint32_t fresh = (producer + wrap - event_producer_seen) % wrap;
+    uint32_t held = (producer + wrap - event_consumer) % wrap;
+    check(held <= event_records, "event ring holds %u records of %u (P %u C %u)", held,
+          event_records, producer, event_consumer);
+    for (uint32_t index = 0; index < fresh && held <= event_records; index++) {
+      uint32_t slot = (event_producer_seen + index) % event_records;
+      published.push_back(EventRecord::unpack(mem.read64(event_base + 8ull * slot)));
+    }
+    event_producer_seen = producer;
+    if (release_events && held) release_records(held);
+  }
+
+  void release_records(uint32_t count_records) {
+    event_consumer = (event_consumer + count_records) % (2 * event_records);
+    uint64_t start = cycle;
+    write_ok(MTH_EVENT_CONSUMER, event_consumer);
+    consumer_writes.push_back({start, cycle, event_consumer});
+  }
+
+  // a register write that took effect between two clocks
+  struct TimedWrite {
+    uint64_t start = 0;
+    uint64_t end = 0;
+    uint32_t value = 0;
+  };
+  struct ThresholdWrite {
+    uint64_t start = 0;
+    uint64_t end = 0;
+    uint32_t fiber = 0;
+    uint32_t zone = 0;
+    uint32_t value = 0;
+  };
+
+  uint64_t event_base = 0;
+  uint32_t event_records = 0;
+  uint32_t event_consumer = 0;
+  uint32_t event_producer_seen = 0;
+  bool release_events = true;
+  std::vector<EventRecord> published;
+  std::vector<EventGroup> groups;
+  std::vector<TimedWrite> consumer_writes;
+  std::vector<TimedWrite> producer_reads;
+  std::vector<ThresholdWrite> threshold_writes;
+  std::vector<uint64_t> enable_rises;
+  uint64_t event_bursts = 0;
 
   uint32_t commit_value = 0;
   uint64_t origin = 0;
@@ -397,6 +538,10 @@ class TopEnv : public EnvBase {
   // the first burst after ENABLE rose goes to slot 0, and no burst lands on
   // a published slot the host has not released
   virtual void watch_burst(const MemBurst &burst) {
+    if (burst.event) {
+      take_event_burst(burst);
+      return;
+    }
     if (ring_slots == 0) return;
     if (expect_first_slot) {
       check(burst.addr == ring_base, "first burst after ENABLE rose at 0x%llx, slot 0 at 0x%llx",
@@ -412,6 +557,60 @@ class TopEnv : public EnvBase {
       check(slot != (consumer + index) % ring_slots,
             "burst 0x%llx overwrites slot %u, published and not released (P %u C %u)",
             (unsigned long long)burst.addr, slot, producer_seen, consumer);
+  }
+
+  // Groups are rebuilt from the bursts: a burst continues the group before
+  // it when its records carry the same pair and follow on in the ring.
+  void take_event_burst(const MemBurst &burst) {
+    event_bursts++;
+    check(event_records != 0, "event burst at 0x%llx without an event ring",
+          (unsigned long long)burst.addr);
+    if (!event_records) return;
+    uint32_t index = uint32_t((burst.addr - event_base) / 8);
+    std::vector<EventRecord> records;
+    for (uint64_t beat : burst.data) records.push_back(EventRecord::unpack(beat));
+    uint32_t pair = records.empty() ? 0 : records[0].pair;
+    for (const EventRecord &record : records)
+      check(record.pair == pair, "event burst 0x%llx holds pairs %u and %u",
+            (unsigned long long)burst.addr, pair, record.pair);
+    bool joins = false;
+    if (!groups.empty()) {
+      const EventGroup &last = groups.back();
+      uint32_t next = (last.first_index + uint32_t(last.records.size())) % event_records;
+      joins = !last.cut && last.pair == pair && next == index;
+    }
+    if (!joins) {
+      groups.emplace_back();
+      groups.back().pair = pair;
+      groups.back().first_index = index;
+      groups.back().first_aw = burst.aw_cycle;
+    }
+    EventGroup &group = groups.back();
+    for (EventRecord &record : records) group.records.push_back(record);
+    group.bursts.push_back(burst.index);
+  }
+
+  void take_event_response(const MemBurst &burst) {
+    for (auto group = groups.rbegin(); group != groups.rend(); ++group) {
+      if (std::find(group->bursts.begin(), group->bursts.end(), burst.index) == group->bursts.end())
+        continue;
+      group->responses++;
+      group->error = group->error || burst.resp != AXI_OKAY;
+      if (group->responses == group->bursts.size()) group->last_response = burst.response_cycle;
+      return;
+    }
+  }
+
+  // a reset cuts off the groups in flight and returns the event ring
+  // registers to their reset values
+  void events_released() {
+    for (EventGroup &group : groups)
+      if (group.responses < group.bursts.size()) group.cut = true;
+    event_records = 0;
+    event_base = 0;
+    event_consumer = 0;
+    event_producer_seen = 0;
+    mem.set_event_ring(0, 8 * EVENT_RECORDS_RESET);
   }
 
  private:
