@@ -469,7 +469,10 @@ void test_registers(Env &env) {
       {reg::STAGING, 0x0100},
       {reg::ACTIVE, 0x0200},       {reg::EPOCH, 0x0240},         {reg::LOOP, 0x38},
       {reg::CLIP, 0x34},           {reg::MOD_DELAY, 0x24},       {reg::FIBERS, 0x18},
-      {reg::LASER, 0x3C},          {reg::LASER_AVERAGE, 0x80}};
+      {reg::LASER, 0x3C},          {reg::LASER_AVERAGE, 0x80},   {reg::EVENT_BASE_LO, 0x0068},
+      {reg::EVENT_BASE_HI, 0x006C}, {reg::EVENT_RECORDS, 0x0070}, {reg::EVENT_PRODUCER, 0x0074},
+      {reg::EVENT_CONSUMER, 0x0078}, {MTH_COUNT(EV_EVENT_LIMIT), 0x00C0}, {BANK_EVENT, 0x8C},
+      {MTH_THRESHOLD(1, 63), 0x05FC}};
   for (const auto &pair : header_offsets)
     check(pair[0] == pair[1], "register header offset 0x%04x, table 0x%04x", pair[0], pair[1]);
 
@@ -477,7 +480,7 @@ void test_registers(Env &env) {
   RegReset resets[] = {
       {reg::ID, 0x4D544844, "ID"},
       {reg::CAPS, caps, "CAPS"},
-      {MTH_VERSION, 0x00000103, "VERSION"},
+      {MTH_VERSION, 0x00000104, "VERSION"},
       {reg::LASER_STATUS, 0, "LASER_STATUS"},
       {reg::LASER_FREQ, 0, "LASER_FREQ"},
       {reg::CONTROL, 0, "CONTROL"},
@@ -503,6 +506,13 @@ void test_registers(Env &env) {
     check(value == entry.value, "reset %s = 0x%08x, expected 0x%08x", entry.name, value,
           entry.value);
   }
+      {reg::EVENT_BASE_LO, 0, "EVENT_BASE_LO"},
+      {reg::EVENT_BASE_HI, 0, "EVENT_BASE_HI"},
+      {reg::EVENT_RECORDS, 8, "EVENT_RECORDS"},
+      {reg::EVENT_PRODUCER, 0, "EVENT_PRODUCER"},
+      {reg::EVENT_CONSUMER, 0, "EVENT_CONSUMER"},
+      {reg::STAGING + BANK_EVENT, EVENT_RESET, "staging EVENT"},
+      {reg::ACTIVE + BANK_EVENT, EVENT_RESET, "active EVENT"},
   // the held delay is 0 in reset and takes the prediction, MOD_DELAY, right after
   uint32_t loop_delay = env.read(reg::LOOP_DELAY);
   check(loop_delay == 0 || loop_delay == 64, "reset LOOP_DELAY = 0x%08x, expected 0 or 64",
@@ -541,8 +551,9 @@ void test_registers(Env &env) {
   }
 
   // unmapped addresses
-  uint32_t unmapped[] = {0x003C, 0x004C, 0x0068, 0x00B8, 0x0140, 0x017C, 0x018C,
-                         0x01FC, 0x0244, 0x027C, 0x028C, 0x02FC, 0x1000, 0xFFFC};
+  uint32_t unmapped[] = {0x003C, 0x004C, 0x007C, 0x00C4, 0x0140, 0x017C, 0x0190,
+                         0x01FC, 0x0244, 0x027C, 0x0290, 0x02FC, 0x0600, 0x0BFC,
+                         0x1000, 0xFFFC};
   for (uint32_t addr : unmapped) {
     CsrResult result = env.host.read_full(addr);
     check(result.data == 0 && result.resp == AXI_OKAY, "unmapped read 0x%04x = 0x%08x resp %u",
@@ -557,7 +568,9 @@ void test_registers(Env &env) {
                           MTH_COUNT(EV_LASER), reg::ACTIVE, reg::EPOCH, reg::LASER_STATUS,
                           reg::LASER_FREQ, reg::ACTIVE + reg::LASER,
                           reg::ACTIVE + reg::LASER_AVERAGE, reg::ACTIVE + BANK_DECIMATE_PAIRS,
-                          reg::ACTIVE + BANK_DECIMATE_BINS};
+                          reg::ACTIVE + BANK_DECIMATE_BINS, reg::EVENT_PRODUCER,
+                          MTH_COUNT(EV_EVENT_GROUP), MTH_COUNT(EV_EVENT_LIMIT),
+                          reg::ACTIVE + BANK_EVENT};
   for (uint32_t addr : read_only) {
     uint32_t before = env.read(addr);
     uint32_t resp = env.write(addr, ~before);
@@ -580,7 +593,7 @@ void test_registers(Env &env) {
   env.host.write(reg::GRID_OFFSET, 0x12345678, 0x1);
   check(env.read(reg::GRID_OFFSET) == 0x12345678, "write strobes not ignored");
   env.write_ok(reg::IRQ_ENABLE, 0xFFFFFFFF);
-  check(env.read(reg::IRQ_ENABLE) == 0x3FFF, "IRQ_ENABLE = 0x%08x", env.read(reg::IRQ_ENABLE));
+  check(env.read(reg::IRQ_ENABLE) == 0x1FFFF, "IRQ_ENABLE = 0x%08x", env.read(reg::IRQ_ENABLE));
   env.write_ok(reg::IRQ_ENABLE, 0);
   for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
     env.stage(4 * word, 0xFFFFFFFF);
@@ -604,6 +617,41 @@ void test_registers(Env &env) {
   check(env.write(reg::GRID_LAUNCH_DELAY, 7) == AXI_SLVERR, "launch delay 7 not refused");
   check(env.read(reg::GRID_LAUNCH_DELAY) == 40, "refused launch delay changed the register");
   env.write_ok(reg::GRID_LAUNCH_DELAY, 8);
+  env.stage(BANK_EVENT, 0xFFFFFFFF);
+  check(env.read(reg::STAGING + BANK_EVENT) == 0x7FF1, "staging EVENT all ones reads 0x%08x",
+        env.read(reg::STAGING + BANK_EVENT));
+
+  // event ring registers and their ranges
+  env.write_ok(reg::EVENT_BASE_LO, 0xFFFFFFFF);
+  check(env.read(reg::EVENT_BASE_LO) == 0xFFFFF000, "EVENT_BASE_LO = 0x%08x",
+        env.read(reg::EVENT_BASE_LO));
+  env.write_ok(reg::EVENT_BASE_HI, 0xFFFFFFFF);
+  check(env.read(reg::EVENT_BASE_HI) == 0xFF, "EVENT_BASE_HI = 0x%08x",
+        env.read(reg::EVENT_BASE_HI));
+  env.write_ok(reg::EVENT_BASE_LO, 0);
+  env.write_ok(reg::EVENT_BASE_HI, 0);
+  for (uint32_t records : {0u, 4u, 12u, 65537u, 131072u, 0xFFFFFFFFu})
+    check(env.write(reg::EVENT_RECORDS, records) == AXI_SLVERR, "EVENT_RECORDS %u not refused",
+          records);
+  check(env.read(reg::EVENT_RECORDS) == 8, "refused EVENT_RECORDS changed the register");
+  env.write_ok(reg::EVENT_RECORDS, 65536);
+  check(env.read(reg::EVENT_RECORDS) == 65536, "EVENT_RECORDS 65536 reads 0x%x",
+        env.read(reg::EVENT_RECORDS));
+  env.write_ok(reg::EVENT_RECORDS, 16);
+  check(env.write(reg::EVENT_CONSUMER, 32) == AXI_SLVERR, "EVENT_CONSUMER 2R not refused");
+  env.write_ok(reg::EVENT_CONSUMER, 31);
+  check(env.read(reg::EVENT_CONSUMER) == 31, "EVENT_CONSUMER 31 not taken");
+  env.write_ok(reg::EVENT_CONSUMER, 0);
+  env.write_ok(reg::EVENT_RECORDS, 8);
+
+  // thresholds: 14 bits of every zone of fibers 0 and 1
+  env.write_ok(MTH_THRESHOLD(1, 63), 0xFFFFFFFF);
+  env.write_ok(MTH_THRESHOLD(0, 0), 0x1234);
+  env.write_ok(MTH_THRESHOLD(0, 17), 0x2AAA);
+  check(env.read(MTH_THRESHOLD(1, 63)) == 0x3FFF && env.read(MTH_THRESHOLD(0, 0)) == 0x1234 &&
+            env.read(MTH_THRESHOLD(0, 17)) == 0x2AAA,
+        "THRESHOLD reads 0x%08x 0x%08x 0x%08x", env.read(MTH_THRESHOLD(1, 63)),
+        env.read(MTH_THRESHOLD(0, 0)), env.read(MTH_THRESHOLD(0, 17)));
 
   // ring registers and their ranges
   env.write_ok(reg::RING_BASE_LO, 0);
@@ -660,6 +708,12 @@ void test_registers(Env &env) {
   for (const Refusal &refusal : refusals) {
     env.stage_bank(good);
     env.stage(refusal.offset, refusal.value);
+      {BANK_EVENT, event_field(false, 0, 0), 15},
+      {BANK_EVENT, event_field(true, 3, 0), 15},
+      {BANK_EVENT, event_field(false, 0, 65), 15},
+      {BANK_EVENT, event_field(true, 0, 127), 15},
+      {BANK_EVENT, event_field(true, 15, 64), 0},
+      {BANK_EVENT, event_field(false, 0, 1), 0},
     bool applied = env.commit();
     uint32_t commit = env.read(reg::COMMIT);
     if (refusal.cause == 0) {
@@ -758,6 +812,7 @@ void test_registers(Env &env) {
     env.stage(step.offset, step.value);
     check(env.commit(), "bank +0x%02x = %u refused", step.offset, step.value);
     uint32_t after = env.read(reg::EPOCH);
+      {BANK_EVENT, event_field(true, 3, 10), false}, {BANK_EVENT, EVENT_RESET, false},
     uint32_t expected = ((before + 1) & 0xFF) | ((((before >> 8) + (step.layout ? 1 : 0)) & 0xFF) << 8);
     check(after == expected, "EPOCH 0x%04x after bank +0x%02x = %u from 0x%04x, expected 0x%04x",
           after, step.offset, step.value, before, expected);
@@ -786,6 +841,9 @@ void test_registers(Env &env) {
   check(env.read(reg::ACTIVE + reg::CODE) == 6, "commit applied before the boundary");
   uint64_t pending_until = 0;
   while (env.cycle < commit_cycle + 6 * setup.period) {
+  check(env.write(reg::EVENT_RECORDS, 16) == AXI_SLVERR, "EVENT_RECORDS write while running "
+        "not refused");
+  check(env.read(reg::EVENT_RECORDS) == 8, "refused EVENT_RECORDS write changed the register");
     if (!(env.read(reg::COMMIT) & 1)) {
       pending_until = env.cycle;
       break;
