@@ -8,6 +8,7 @@
 #include <string>
 
 #include "mth_model.h"
+#include "mth_model_events.h"
 #include "mth_model_laser.h"
 #include "tb_env.h"
 
@@ -18,6 +19,7 @@ constexpr uint32_t PERIOD = 1203;
 constexpr uint32_t OFFSET = 517;
 constexpr uint32_t LAUNCH_DELAY = 40;
 constexpr uint64_t RING_BASE = 0x1234500000ull;
+constexpr uint64_t EVENT_BASE = 0x0456780000ull;
 
 
 struct Setup {
@@ -28,6 +30,8 @@ struct Setup {
   uint32_t pages = 1;
   uint32_t irq_enable = 0x1FFF;
   Bank bank;
+  uint32_t event_records = 0;  // no event ring when 0
+  std::vector<uint32_t> thresholds[2];
 };
 
 
@@ -145,6 +149,8 @@ void bring_up(Env &env, const Setup &setup) {
   env.grid_period = setup.period;
   env.grid_offset = setup.offset;
   env.launch_delay = setup.launch_delay;
+  if (setup.event_records) env.event_setup(EVENT_BASE, setup.event_records);
+  for (uint32_t fiber = 0; fiber < 2; fiber++) env.write_thresholds(fiber, setup.thresholds[fiber]);
   env.stage_bank(setup.bank);
   bool applied = env.commit();
   check(applied, "commit of the test bank refused, cause %u", env.read(reg::COMMIT) >> 8 & 0xFF);
@@ -500,12 +506,6 @@ void test_registers(Env &env) {
       {reg::RING_PRODUCER, 0, "RING_PRODUCER"},
       {reg::RING_CONSUMER, 0, "RING_CONSUMER"},
       {reg::EPOCH, 0, "EPOCH"},
-  };
-  for (const RegReset &entry : resets) {
-    uint32_t value = env.read(entry.addr);
-    check(value == entry.value, "reset %s = 0x%08x, expected 0x%08x", entry.name, value,
-          entry.value);
-  }
       {reg::EVENT_BASE_LO, 0, "EVENT_BASE_LO"},
       {reg::EVENT_BASE_HI, 0, "EVENT_BASE_HI"},
       {reg::EVENT_RECORDS, 8, "EVENT_RECORDS"},
@@ -513,6 +513,12 @@ void test_registers(Env &env) {
       {reg::EVENT_CONSUMER, 0, "EVENT_CONSUMER"},
       {reg::STAGING + BANK_EVENT, EVENT_RESET, "staging EVENT"},
       {reg::ACTIVE + BANK_EVENT, EVENT_RESET, "active EVENT"},
+  };
+  for (const RegReset &entry : resets) {
+    uint32_t value = env.read(entry.addr);
+    check(value == entry.value, "reset %s = 0x%08x, expected 0x%08x", entry.name, value,
+          entry.value);
+  }
   // the held delay is 0 in reset and takes the prediction, MOD_DELAY, right after
   uint32_t loop_delay = env.read(reg::LOOP_DELAY);
   check(loop_delay == 0 || loop_delay == 64, "reset LOOP_DELAY = 0x%08x, expected 0 or 64",
@@ -611,12 +617,6 @@ void test_registers(Env &env) {
             env.read(reg::STAGING + BANK_DECIMATE_BINS) == 0x1F,
         "staging DECIMATE_PAIRS and DECIMATE_BINS all ones read 0x%08x and 0x%08x",
         env.read(reg::STAGING + BANK_DECIMATE_PAIRS), env.read(reg::STAGING + BANK_DECIMATE_BINS));
-
-  // launch delay floor
-  env.write_ok(reg::GRID_LAUNCH_DELAY, 40);
-  check(env.write(reg::GRID_LAUNCH_DELAY, 7) == AXI_SLVERR, "launch delay 7 not refused");
-  check(env.read(reg::GRID_LAUNCH_DELAY) == 40, "refused launch delay changed the register");
-  env.write_ok(reg::GRID_LAUNCH_DELAY, 8);
   env.stage(BANK_EVENT, 0xFFFFFFFF);
   check(env.read(reg::STAGING + BANK_EVENT) == 0x7FF1, "staging EVENT all ones reads 0x%08x",
         env.read(reg::STAGING + BANK_EVENT));
@@ -652,6 +652,12 @@ void test_registers(Env &env) {
             env.read(MTH_THRESHOLD(0, 17)) == 0x2AAA,
         "THRESHOLD reads 0x%08x 0x%08x 0x%08x", env.read(MTH_THRESHOLD(1, 63)),
         env.read(MTH_THRESHOLD(0, 0)), env.read(MTH_THRESHOLD(0, 17)));
+
+  // launch delay floor
+  env.write_ok(reg::GRID_LAUNCH_DELAY, 40);
+  check(env.write(reg::GRID_LAUNCH_DELAY, 7) == AXI_SLVERR, "launch delay 7 not refused");
+  check(env.read(reg::GRID_LAUNCH_DELAY) == 40, "refused launch delay changed the register");
+  env.write_ok(reg::GRID_LAUNCH_DELAY, 8);
 
   // ring registers and their ranges
   env.write_ok(reg::RING_BASE_LO, 0);
@@ -702,18 +708,18 @@ void test_registers(Env &env) {
       {BANK_DECIMATE_BINS, 31, 14},
       {BANK_DECIMATE_BINS, 16, 0},
       {BANK_DECIMATE_BINS, 2, 0},
-      {reg::LASER_AVERAGE, 0, 0},
-      {reg::LASER_AVERAGE, 15, 0},
-  };
-  for (const Refusal &refusal : refusals) {
-    env.stage_bank(good);
-    env.stage(refusal.offset, refusal.value);
       {BANK_EVENT, event_field(false, 0, 0), 15},
       {BANK_EVENT, event_field(true, 3, 0), 15},
       {BANK_EVENT, event_field(false, 0, 65), 15},
       {BANK_EVENT, event_field(true, 0, 127), 15},
       {BANK_EVENT, event_field(true, 15, 64), 0},
       {BANK_EVENT, event_field(false, 0, 1), 0},
+      {reg::LASER_AVERAGE, 0, 0},
+      {reg::LASER_AVERAGE, 15, 0},
+  };
+  for (const Refusal &refusal : refusals) {
+    env.stage_bank(good);
+    env.stage(refusal.offset, refusal.value);
     bool applied = env.commit();
     uint32_t commit = env.read(reg::COMMIT);
     if (refusal.cause == 0) {
@@ -806,13 +812,13 @@ void test_registers(Env &env) {
       {reg::UNWRAP, 1, false}, {BANK_DECIMATE_PAIRS, 4, true}, {reg::UNWRAP, 0, true},
       {reg::FADE, 9, false},   {BANK_DECIMATE_BINS, 8, true},  {BANK_DECIMATE_PAIRS, 1, true},
       {reg::UNWRAP, 1, false}, {BANK_DECIMATE_BINS, 1, true},
+      {BANK_EVENT, event_field(true, 3, 10), false}, {BANK_EVENT, EVENT_RESET, false},
   };
   for (const LayoutStep &step : layout_steps) {
     uint32_t before = env.read(reg::EPOCH);
     env.stage(step.offset, step.value);
     check(env.commit(), "bank +0x%02x = %u refused", step.offset, step.value);
     uint32_t after = env.read(reg::EPOCH);
-      {BANK_EVENT, event_field(true, 3, 10), false}, {BANK_EVENT, EVENT_RESET, false},
     uint32_t expected = ((before + 1) & 0xFF) | ((((before >> 8) + (step.layout ? 1 : 0)) & 0xFF) << 8);
     check(after == expected, "EPOCH 0x%04x after bank +0x%02x = %u from 0x%04x, expected 0x%04x",
           after, step.offset, step.value, before, expected);
@@ -835,15 +841,15 @@ void test_registers(Env &env) {
   env.write_ok(reg::COMMIT, 1);
   uint64_t commit_cycle = env.cycle;
   check(env.read(reg::COMMIT) & 1, "PENDING not set while running");
+  check(env.write(reg::EVENT_RECORDS, 16) == AXI_SLVERR, "EVENT_RECORDS write while running "
+        "not refused");
+  check(env.read(reg::EVENT_RECORDS) == 8, "refused EVENT_RECORDS write changed the register");
   check(env.write(reg::STAGING + reg::BINS, 100) == AXI_SLVERR,
         "staging write while PENDING not refused");
   check(env.read(reg::STAGING + reg::BINS) == 64, "refused staging write changed the bank");
   check(env.read(reg::ACTIVE + reg::CODE) == 6, "commit applied before the boundary");
   uint64_t pending_until = 0;
   while (env.cycle < commit_cycle + 6 * setup.period) {
-  check(env.write(reg::EVENT_RECORDS, 16) == AXI_SLVERR, "EVENT_RECORDS write while running "
-        "not refused");
-  check(env.read(reg::EVENT_RECORDS) == 8, "refused EVENT_RECORDS write changed the register");
     if (!(env.read(reg::COMMIT) & 1)) {
       pending_until = env.cycle;
       break;
@@ -3337,6 +3343,7 @@ struct BinFrame {
 // outputs of one pair at the mth_phase output
 struct PhaseFrame {
   uint64_t cycle = 0;
+  uint64_t last_cycle = 0;
   std::vector<mth::PhaseOut> outputs;
 };
 
@@ -3374,6 +3381,18 @@ struct KeptPair {
   bool init = false;
 };
 
+// the model's outputs of a kept pair, emitting or not, and the clocks of
+// its first and last output at mth_phase
+struct KeptOutputs {
+  uint32_t pair = 0;
+  uint64_t release = 0;
+  Bank bank;
+  bool init = false;
+  std::vector<mth::PhaseOut> outputs;
+  uint64_t first_clock = 0;
+  uint64_t last_clock = 0;
+};
+
 // figures of a run against the model
 struct BoardResult {
   unsigned kept = 0;
@@ -3387,6 +3406,7 @@ struct BoardResult {
   unsigned verdicts = 0;
   std::vector<ExpectedFrame> frames;
   std::vector<KeptPair> kept_pairs;
+  std::vector<KeptOutputs> kept_outputs;
 };
 
 // The scoreboard of the decimation cases. It records the lane bins at the
@@ -3607,6 +3627,7 @@ class DecimationBoard {
         out.magnitude = root->mth_top__DOT__phase_mag & 0xFFFF;
         out.fade = root->mth_top__DOT__phase_fade;
         phase_frames_.back().outputs.push_back(out);
+        phase_frames_.back().last_cycle = env_.cycle;
       }
     }
     if (root->mth_top__DOT__header_valid) {
@@ -3826,6 +3847,17 @@ BoardResult DecimationBoard::compare() {
 
     mth::Frame predicted = model.pack(outputs, control, config);
     result.kept_pairs.push_back({pair.number, pair.a, predicted.initialized});
+    if (phase != phase_of_bins.end()) {
+      KeptOutputs kept;
+      kept.pair = pair.number;
+      kept.release = pair.release;
+      kept.bank = epoch.bank;
+      kept.init = predicted.initialized;
+      kept.outputs = outputs;
+      kept.first_clock = phase_frames_[phase->second].cycle;
+      kept.last_clock = phase_frames_[phase->second].last_cycle;
+      result.kept_outputs.push_back(kept);
+    }
     if (predicted.emitted != (dma != nullptr)) {
       check(false, "pair %u: %s at the DMA input, the model %s a frame", pair.number,
             dma ? "a header" : "no header", predicted.emitted ? "expects" : "expects no");
@@ -4468,6 +4500,808 @@ void test_decimate_strain(Env &env) {
   env.print_counts("end");
 }
 
+// event trigger cases
+
+
+// figures of an event run against the prediction
+struct EventResult {
+  unsigned pairs = 0;
+  unsigned groups = 0;
+  unsigned records = 0;
+  unsigned predicted = 0;     // records of the model
+  unsigned records_of_silent_pairs = 0;  // pairs that emit no frame
+  unsigned choices = 0;       // pairs whose allowance the timing left open
+  unsigned guesses = 0;       // outputs that a threshold write left open
+  unsigned limited_pairs = 0;
+  unsigned fade_exits = 0;    // clear outputs after a fade at or above their threshold
+  uint64_t counted_min = 0;   // triggers beyond the allowance
+  uint64_t counted_max = 0;
+  unsigned published = 0;     // groups whose responses were all OKAY
+  unsigned failed = 0;
+  unsigned wrong = 0;
+};
+
+// The trigger prediction. Every kept pair is taken in pair order with the
+// model's phase outputs and the increments of its unwrap arithmetic. The
+// allowance of a pair is worked out from the groups, responses and consumer
+// writes seen around its first output, and where that window leaves it open
+// every value it allows is tried and the one that the records show is kept.
+// An armed bit may be unknown only after a threshold write that met the
+// outputs of a pair, and it is then settled by the records of later pairs.
+class EventCheck {
+ public:
+  EventCheck(Env &env, uint32_t ring_records) : env_(env), ring_records_(ring_records) {}
+
+  EventResult run(const BoardResult &board) {
+    EventResult result;
+    size_t next_group = 0;
+    uint64_t release = UINT64_MAX;
+    for (const KeptOutputs &kept : board.kept_outputs) {
+      if (kept.release != release) {
+        release = kept.release;
+        triggers_.clear();
+        unknown_.clear();
+        previous_.clear();
+        while (next_group < env_.groups.size() && env_.groups[next_group].first_aw < release)
+          next_group++;
+        first_group_ = next_group;
+      }
+      const EventGroup *seen = nullptr;
+      if (next_group < env_.groups.size() &&
+          env_.groups[next_group].pair == (kept.pair & 0x7FFFFFFF) &&
+          env_.groups[next_group].first_aw > kept.first_clock)
+        seen = &env_.groups[next_group];
+      evaluate(kept, seen, next_group, result);
+      if (seen) next_group++;
+      result.pairs++;
+    }
+    for (size_t index = next_group; index < env_.groups.size(); index++) {
+      check(false, "group of pair %u (%zu records) at 0x%llx matches no prediction",
+            env_.groups[index].pair, env_.groups[index].records.size(),
+            (unsigned long long)(env_.event_base + 8ull * env_.groups[index].first_index));
+      result.wrong++;
+    }
+    for (const EventGroup &group : env_.groups) {
+      if (group.cut) continue;
+      check(group.responses == group.bursts.size(), "group of pair %u still awaits responses",
+            group.pair);
+      if (group.error)
+        result.failed++;
+      else
+        result.published++;
+    }
+    check_published();
+    check_producer_reads();
+    note("event prediction: %u kept pairs, %u groups of %u records (model %u, %u of pairs without "
+         "a frame), %u pairs limited, counted %" PRIu64 " to %" PRIu64 ", %u allowances and %u thresholds "
+         "left open by timing, %u outputs left a fade above their threshold, %u groups published, "
+         "%u failed",
+         result.pairs, result.groups, result.records, result.predicted,
+         result.records_of_silent_pairs,
+         result.limited_pairs, result.counted_min, result.counted_max, result.choices,
+         result.guesses, result.fade_exits, result.published, result.failed);
+    check(result.wrong == 0, "%u pairs differ from the trigger prediction", result.wrong);
+    return result;
+  }
+
+  // counters 14 to 16 against the run, totals over resets
+  void check_counts(const std::vector<uint64_t> &total, const EventResult &result) {
+    check(total[EV_EVENT_GROUP] == result.published, "COUNT[14] %" PRIu64 ", %u groups published",
+          total[EV_EVENT_GROUP], result.published);
+    check(total[EV_EVENT_ERROR] == result.failed, "COUNT[15] %" PRIu64 ", %u groups failed",
+          total[EV_EVENT_ERROR], result.failed);
+    check(total[EV_EVENT_LIMIT] >= result.counted_min && total[EV_EVENT_LIMIT] <= result.counted_max,
+          "COUNT[16] %" PRIu64 ", prediction %" PRIu64 " to %" PRIu64, total[EV_EVENT_LIMIT],
+          result.counted_min, result.counted_max);
+  }
+
+ private:
+  struct Outcome {
+    mth_events::Triggers triggers;
+    std::set<unsigned> unknown;
+    mth_events::Group group;
+    std::vector<uint64_t> records;
+    uint64_t counted_min = 0;
+    uint64_t counted_max = 0;
+    unsigned guesses = 0;
+    bool more_open = false;
+  };
+
+
+  // values a threshold can hold for the outputs read between two clocks
+  std::vector<uint32_t> thresholds(uint32_t fiber, uint32_t zone, uint64_t from,
+                                   uint64_t until) const {
+    std::vector<uint32_t> values;
+    bool before = false;
+    uint32_t old_value = 0;
+    for (const auto &write : env_.threshold_writes) {
+      if (write.fiber != fiber || write.zone != zone) continue;
+      if (write.end < from) {
+        before = true;
+        old_value = write.value;
+      } else if (write.start <= until) {
+        values.push_back(write.value);
+      }
+    }
+    check(before, "threshold of fiber %u zone %u read before any write", fiber, zone);
+    values.push_back(old_value);
+    std::sort(values.begin(), values.end());
+    values.erase(std::unique(values.begin(), values.end()), values.end());
+    return values;
+  }
+
+  // producer index after the groups published before a clock
+  uint32_t producer_at(uint64_t clock) const {
+    uint64_t start = 0;
+    for (uint64_t rise : env_.enable_rises)
+      if (rise <= clock) start = std::max(start, rise);
+    uint32_t producer = 0;
+    for (size_t index = 0; index < env_.groups.size(); index++) {
+      const EventGroup &group = env_.groups[index];
+      if (group.cut || group.error || group.last_response == UINT64_MAX) continue;
+      if (group.last_response < start || group.last_response >= clock) continue;
+      producer = (producer + uint32_t(group.records.size())) % (2 * ring_records_);
+    }
+    return producer;
+  }
+
+  // consumer indexes the block can hold at a clock
+  std::vector<uint32_t> consumers_at(uint64_t clock) const {
+    std::vector<uint32_t> values = {0};
+    for (const auto &write : env_.consumer_writes) {
+      if (write.end < clock) values = {write.value};
+      else if (write.start <= clock) values.push_back(write.value);
+    }
+    return values;
+  }
+
+  // allowances a pair can take in the clocks around its first output
+  std::vector<uint32_t> allowances(const KeptOutputs &kept, size_t next_group) const {
+    std::vector<uint32_t> values;
+    if (!kept.bank.event_enable()) return {0};
+    for (uint64_t clock = kept.first_clock - 8; clock <= kept.first_clock + 16; clock++) {
+      bool held = false;
+      for (size_t index = first_group_; index < next_group; index++) {
+        const EventGroup &group = env_.groups[index];
+        if (!group.cut && group.last_response >= clock) held = true;
+      }
+      if (held) {
+        values.push_back(0);
+        continue;
+      }
+      uint32_t producer = producer_at(clock);
+      for (uint32_t consumer : consumers_at(clock)) {
+        uint32_t fill = (producer + 2 * ring_records_ - consumer) % (2 * ring_records_);
+        uint32_t room = fill <= ring_records_ ? ring_records_ - fill : 0;
+        values.push_back(std::min(kept.bank.event_limit(), room));
+      }
+    }
+    std::sort(values.begin(), values.end());
+    values.erase(std::unique(values.begin(), values.end()), values.end());
+    return values;
+  }
+
+  // One pair under one allowance, run through the trigger model. Where an
+  // armed bit is unknown or a threshold write met the pair, the output's
+  // state or threshold is taken from the records when they can show it, the
+  // record being seen exactly when the output triggered within the allowance.
+  Outcome trial(const KeptOutputs &kept, const std::vector<mth_events::Output> &outputs,
+                const std::vector<std::vector<uint32_t>> &levels, uint32_t allowance,
+                const EventGroup *seen) const {
+    Outcome outcome;
+    outcome.triggers = triggers_;
+    outcome.unknown = unknown_;
+    const Bank &bank = kept.bank;
+    std::map<unsigned, size_t> recorded;
+    if (seen)
+      for (size_t index = 0; index < seen->records.size(); index++)
+        for (size_t position = 0; position < outputs.size(); position++)
+          if (outputs[position].fiber == seen->records[index].fiber &&
+              outputs[position].j == seen->records[index].output)
+            recorded[unsigned(position)] = index;
+    size_t seen_count = seen ? seen->records.size() : 0;
+    unsigned last_seen = recorded.empty() ? 0 : recorded.rbegin()->first;
+    auto visible = [&](unsigned position) {
+      return seen_count < allowance || position < last_seen;
+    };
+    std::vector<uint32_t> chosen(outputs.size());
+    unsigned open_more = 0, open_less = 0;
+    for (unsigned position = 0; position < outputs.size(); position++) {
+      const mth_events::Output &output = outputs[position];
+      const std::vector<uint32_t> &options = levels[position];
+      unsigned size = mth_events::magnitude(output.d);
+      bool unknown = outcome.unknown.count(position);
+      bool may_trigger = !output.fade && bank.event_enable() && size >= options.front();
+      bool must_trigger = !output.fade && bank.event_enable() && size >= options.back();
+      chosen[position] = options.back();
+      if (options.size() > 1) outcome.guesses++;
+      if (output.fade || (!unknown && !outcome.triggers.armed(position)) || !may_trigger) {
+        // a disarmed output re-arms below the threshold it reads, which
+        // stays open when the options fall on both sides of 2 |d|
+        bool low = 2 * size < options.front(), high = 2 * size < options.back();
+        if (!output.fade && !outcome.triggers.armed(position) && low != high)
+          outcome.unknown.insert(position);
+        else if (!output.fade && unknown && !(low && high))
+          ;
+        else
+          outcome.unknown.erase(position);
+        continue;
+      }
+      if (visible(position)) {
+        bool fired = recorded.count(position) != 0;
+        if (unknown) {
+          outcome.triggers.set_armed(position, fired || !must_trigger);
+          outcome.unknown.erase(position);
+        }
+        if (fired) chosen[position] = options.front();
+      } else if (unknown) {
+        outcome.triggers.set_armed(position, true);
+        if (must_trigger)
+          open_less++;
+        else
+          open_more++;
+      } else if (!must_trigger) {
+        open_more++;
+      }
+    }
+    mth_events::PairSettings settings;
+    settings.pair = kept.pair;
+    settings.enable = bank.event_enable();
+    settings.zone_shift = bank.event_zone();
+    settings.limit = bank.event_limit();
+    settings.room = allowance;
+    outcome.group = outcome.triggers.evaluate(
+        settings, outputs, [&](unsigned position, const mth_events::Output &) {
+          return chosen[position];
+        });
+    outcome.counted_max = outcome.group.limited + open_more;
+    outcome.counted_min = outcome.group.limited - std::min(outcome.group.limited, open_less);
+    outcome.more_open = open_more + open_less > 0;
+    for (const mth_events::Record &record : outcome.group.records)
+      outcome.records.push_back(record.beat);
+    return outcome;
+  }
+
+  bool matches(const Outcome &outcome, const EventGroup *seen) const {
+    size_t count = seen ? seen->records.size() : 0;
+    if (seen && seen->cut) return count <= outcome.records.size();
+    if (count != outcome.records.size()) return false;
+    for (size_t index = 0; index < count; index++) {
+      uint64_t mask = outcome.more_open && index + 1 == count ? ~(1ull << 31) : ~0ull;
+      if ((seen->records[index].raw & mask) != (outcome.records[index] & mask)) return false;
+    }
+    return true;
+  }
+
+  void evaluate(const KeptOutputs &kept, const EventGroup *seen, size_t next_group,
+                EventResult &result) {
+    const Bank &bank = kept.bank;
+    size_t count = kept.outputs.size();
+    std::vector<mth_events::Output> outputs(count);
+    for (size_t position = 0; position < count; position++) {
+      mth_events::Output &output = outputs[position];
+      output.state = unsigned(position);
+      mth_events::d_position(unsigned(position), bank.fibers, output.fiber, output.j);
+      output.fade = kept.outputs[position].fade;
+      if (!kept.init && previous_.size() == count)
+        output.d = mth::unwrap_increment(previous_[position], kept.outputs[position].phase);
+    }
+    bool fresh = kept.init || previous_.size() != count;
+    check(kept.init || previous_.size() == count,
+          "pair %u: %zu outputs after %zu without initialization", kept.pair, count,
+          previous_.size());
+    previous_.clear();
+    for (const mth::PhaseOut &out : kept.outputs) previous_.push_back(out.phase);
+
+    if (fresh) {
+      mth_events::PairSettings settings;
+      settings.pair = kept.pair;
+      settings.initialization = true;
+      triggers_.clear();
+      unknown_.clear();
+      triggers_.evaluate(settings, outputs, mth_events::Thresholds());
+      faded_.assign(count, false);
+      for (size_t position = 0; position < count; position++) faded_[position] = outputs[position].fade;
+      if (seen) {
+        check(false, "pair %u initializes and has a group of %zu records", kept.pair,
+              seen->records.size());
+        result.wrong++;
+      }
+      return;
+    }
+
+    std::vector<std::vector<uint32_t>> levels(count);
+    for (size_t position = 0; position < count; position++) {
+      uint32_t zone = mth_events::zone_of(outputs[position].j, bank.event_zone());
+      levels[position] = thresholds(outputs[position].fiber, zone, kept.first_clock - 8,
+                                    kept.last_clock + 40);
+      unsigned size = mth_events::magnitude(outputs[position].d);
+      if (faded_[position] && !outputs[position].fade && bank.event_enable() &&
+          size >= levels[position].front())
+        result.fade_exits++;
+      faded_[position] = outputs[position].fade;
+    }
+
+    std::vector<uint32_t> choices = allowances(kept, next_group);
+    if (choices.size() > 1) result.choices++;
+    std::vector<Outcome> outcomes;
+    for (uint32_t allowance : choices)
+      outcomes.push_back(trial(kept, outputs, levels, allowance, seen));
+    const Outcome *chosen = nullptr;
+    for (const Outcome &outcome : outcomes)
+      if (matches(outcome, seen)) {
+        chosen = &outcome;
+        break;
+      }
+    if (!chosen) {
+      chosen = &outcomes.back();
+      if (result.wrong++ < 6) {
+        std::string allowed;
+        for (uint32_t allowance : choices) allowed += " " + std::to_string(allowance);
+        note("pair %u: %zu records, model %zu (allowance%s)", kept.pair,
+             seen ? seen->records.size() : size_t(0), chosen->records.size(), allowed.c_str());
+        size_t shown = std::max(seen ? seen->records.size() : 0, chosen->records.size());
+        for (size_t index = 0; index < std::min<size_t>(shown, 4); index++)
+          note("  record %zu: 0x%016" PRIx64 ", model 0x%016" PRIx64, index,
+               seen && index < seen->records.size() ? seen->records[index].raw : 0,
+               index < chosen->records.size() ? chosen->records[index] : 0);
+      }
+    }
+    triggers_ = chosen->triggers;
+    unknown_ = chosen->unknown;
+    result.counted_min += chosen->counted_min;
+    result.counted_max += chosen->counted_max;
+    result.guesses += chosen->guesses;
+    result.predicted += unsigned(chosen->records.size());
+    if (chosen->counted_max) result.limited_pairs++;
+    if (seen) {
+      result.groups++;
+      result.records += unsigned(seen->records.size());
+      if (!mth::period_end(kept.pair, bank_config(kept.bank, mth::Variant::D)))
+        result.records_of_silent_pairs += unsigned(seen->records.size());
+    }
+  }
+
+  // the records the host read are those of the groups answered OKAY, in order
+  void check_published() const {
+    std::vector<uint64_t> expected;
+    for (const EventGroup &group : env_.groups)
+      if (!group.cut && !group.error && group.last_response != UINT64_MAX)
+        for (const EventRecord &record : group.records) expected.push_back(record.raw);
+    size_t wrong = 0;
+    for (size_t index = 0; index < env_.published.size(); index++) {
+      bool same = index < expected.size() && env_.published[index].raw == expected[index];
+      if (!same && wrong++ < 4)
+        note("published record %zu: 0x%016" PRIx64 ", written 0x%016" PRIx64, index,
+             env_.published[index].raw, index < expected.size() ? expected[index] : 0);
+    }
+    check(wrong == 0, "%zu published records differ from the groups answered OKAY", wrong);
+    check(env_.published.size() <= expected.size(), "host read %zu records, %zu published",
+          env_.published.size(), expected.size());
+  }
+
+  // every EVENT_PRODUCER read shows the groups answered before it
+  void check_producer_reads() const {
+    unsigned wrong = 0;
+    for (const auto &read : env_.producer_reads) {
+      bool found = false;
+      for (uint64_t clock = read.start > 4 ? read.start - 4 : 0; clock <= read.end + 4 && !found;
+           clock++)
+        found = producer_at(clock) == read.value;
+      if (!found && wrong++ < 4)
+        note("EVENT_PRODUCER %u read at %" PRIu64 ", groups give %u", read.value, read.end,
+             producer_at(read.end));
+    }
+    check(wrong == 0, "%u EVENT_PRODUCER reads differ from the groups answered", wrong);
+  }
+
+  Env &env_;
+  uint32_t ring_records_;
+  size_t first_group_ = 0;
+  mth_events::Triggers triggers_;
+  std::set<unsigned> unknown_;
+  std::vector<bool> faded_;
+  std::vector<unsigned> previous_;
+};
+
+// thresholds of one fiber, zone by zone
+std::vector<uint32_t> zone_levels(uint32_t first, uint32_t step, uint32_t cycle) {
+  std::vector<uint32_t> levels;
+  for (uint32_t zone = 0; zone < 64; zone++) levels.push_back(first + step * (zone % cycle));
+  return levels;
+}
+
+// Rayleigh backscatter with a strain near lag 33, so that the outputs there
+// move by a large share of a turn from pair to pair and the others by noise
+void event_scene(Env &env, Setup &setup, uint32_t limit) {
+  setup.bank.gauge = 3;
+  setup.bank.unwrap = 1;
+  setup.bank.event = event_field(true, 2, limit);
+  setup.event_records = 256;
+  setup.thresholds[0] = zone_levels(450, 150, 6);
+  setup.thresholds[1] = zone_levels(550, 180, 5);
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.noise(30, 4.0);
+  env.optics.config.if_offset_hz = -60e3;
+  env.optics.config.linewidth_hz = 2000;
+  env.optics.config.strain_lag = 33;
+  env.optics.config.strain_amplitude = 2.0;
+  env.optics.config.strain_hz = 300;
+}
+
+// board, origin and the run of an event case; ENABLE is cleared at the end
+// so that every group has completed before the comparison
+struct EventRun {
+  EventRun(Env &env, const Setup &setup) : env(env), board(env), setup(setup) {
+    bring_up(env, setup);
+    board.begin(setup.bank);
+  }
+
+  void finish(bool account = true) {
+    env.write_ok(reg::CONTROL, 0);
+    env.mem.hold_responses = nullptr;
+    env.run_polling(6 * env.grid_period);
+    board_result = board.compare();
+    EventCheck check_events(env, setup.event_records);
+    events = check_events.run(board_result);
+    check_events.check_counts(board.total_counts(), events);
+    if (account) account_decimated(env, board, board_result);
+  }
+
+  // the clock of the first output at mth_phase of the latest pair, and the
+  // distance from its B launch
+  uint64_t output_delay() const {
+    const auto &frames = board.phase_frames();
+    if (frames.empty()) return 0;
+    uint64_t first = frames.back().cycle;
+    uint64_t b = 0;
+    for (const Launch &launch : env.launches)
+      if (launch.cycle < first) b = launch.cycle;
+    return first - b;
+  }
+
+  Env &env;
+  DecimationBoard board;
+  Setup setup;
+  BoardResult board_result;
+  EventResult events;
+};
+
+void test_event_basic(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(30 * 2 * PERIOD);
+  run.finish();
+  check(run.events.groups >= 5 && run.events.records >= 20, "only %u groups of %u records",
+        run.events.groups, run.events.records);
+  check(run.board_result.emitted >= 25, "only %u frames", run.board_result.emitted);
+  env.print_counts("end");
+}
+
+// E3: a low threshold and LIMIT 3, so that pairs have more triggers than
+// their allowance
+void test_event_limit(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 3);
+  setup.thresholds[0] = zone_levels(300, 40, 4);
+  setup.thresholds[1] = zone_levels(350, 50, 3);
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(30 * 2 * PERIOD);
+  run.finish();
+  unsigned more = 0, after_more = 0;
+  for (size_t index = 0; index < env.groups.size(); index++) {
+    const EventGroup &group = env.groups[index];
+    check(group.records.size() <= 3, "group of pair %u has %zu records over LIMIT 3", group.pair,
+          group.records.size());
+    for (size_t record = 0; record + 1 < group.records.size(); record++)
+      check(!group.records[record].more, "pair %u: MORE on record %zu of %zu", group.pair,
+            record, group.records.size());
+    if (!group.records.empty() && group.records.back().more) {
+      more++;
+      if (index + 1 < env.groups.size()) after_more++;
+    }
+  }
+  note("groups with MORE %u, followed by later groups %u", more, after_more);
+  check(run.events.limited_pairs >= 5, "only %u pairs beyond their allowance",
+        run.events.limited_pairs);
+  check(more >= 5 && after_more >= 4, "MORE on %u groups, %u of them followed", more, after_more);
+  check(env.count(EV_EVENT_LIMIT) > 0, "COUNT[16] stayed 0");
+  env.print_counts("end");
+}
+
+// E4: weak scatterers and a fade level that flags some outputs in some
+// pairs only, so that outputs leave a fade with a large first increment
+void test_event_fade(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.bank.fade = 150;
+  setup.thresholds[0] = zone_levels(500, 100, 5);
+  setup.thresholds[1] = zone_levels(550, 120, 4);
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(40 * 2 * PERIOD);
+  std::vector<unsigned> magnitudes;
+  unsigned faded = 0;
+  for (const PhaseFrame &frame : run.board.phase_frames())
+    for (const mth::PhaseOut &out : frame.outputs) {
+      magnitudes.push_back(out.magnitude);
+      faded += out.fade;
+    }
+  std::sort(magnitudes.begin(), magnitudes.end());
+  if (!magnitudes.empty())
+    note("output magnitudes: 10%% %u, 25%% %u, median %u, %u of %zu faded",
+         magnitudes[magnitudes.size() / 10], magnitudes[magnitudes.size() / 4],
+         magnitudes[magnitudes.size() / 2], faded, magnitudes.size());
+  run.finish();
+  check(run.events.fade_exits >= 3, "only %u outputs left a fade above their threshold",
+        run.events.fade_exits);
+  env.print_counts("end");
+}
+
+// E5: threshold writes while the outputs of pairs are evaluated. No
+// initialization follows, and each output may read the old or the new value.
+void test_event_threshold_write(Env &env) {
+  std::mt19937_64 random(env.seed * 17 + 3);
+  Setup setup;
+  event_scene(env, setup, 64);
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(4 * 2 * PERIOD);
+  uint32_t epoch = env.read(reg::EPOCH);
+  unsigned writes = 0;
+  for (int pair = 0; pair < 24; pair++) {
+    uint64_t delay = run.output_delay();
+    uint64_t b = env.grid_point(2 * (run.board.pair_at(env.cycle) + 1) + 1) + env.launch_delay;
+    env.run_polling_until(b + delay - 30 + random() % 60);
+    for (int write = 0; write < 6; write++) {
+      uint32_t fiber = random() % 2, zone = random() % 18;
+      env.write_threshold(fiber, zone, 300 + random() % 2500);
+      writes++;
+    }
+  }
+  env.run_polling(2 * 2 * PERIOD);
+  check(env.read(reg::EPOCH) == epoch, "EPOCH 0x%04x after threshold writes, 0x%04x before",
+        env.read(reg::EPOCH), epoch);
+  run.finish();
+  unsigned initialized = 0;
+  for (const Frame &frame : env.frames)
+    if (frame.pair > 2 && (frame.flags & 1)) initialized++;
+  check(initialized == 0, "%u frames flagged as initialization after threshold writes",
+        initialized);
+  note("threshold writes %u", writes);
+  env.print_counts("end");
+}
+
+// E2: one event group answered SLVERR, its response held until the next
+// pair has taken its allowance, so that pair finds it held
+void test_event_error(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.thresholds[0] = zone_levels(400, 60, 4);
+  setup.thresholds[1] = zone_levels(450, 70, 3);
+  EventRun run(env, setup);
+  bool armed = false;
+  uint64_t bad_burst = UINT64_MAX, hold_until = 0;
+  env.mem.response_for = [&](const MemBurst &burst) -> uint32_t {
+    if (armed && burst.event && bad_burst == UINT64_MAX) {
+      bad_burst = burst.index;
+      hold_until = env.cycle + 2 * PERIOD + 400;
+    }
+    return burst.index == bad_burst ? AXI_SLVERR : AXI_OKAY;
+  };
+  env.mem.hold_responses = [&](const MemBurst &burst) {
+    return bad_burst != UINT64_MAX && burst.index >= bad_burst && env.cycle < hold_until;
+  };
+  run.board.enable();
+  env.run_polling(10 * 2 * PERIOD);
+  armed = true;
+  env.run_polling(12 * 2 * PERIOD);
+  run.finish();
+  check(bad_burst != UINT64_MAX, "no event burst to answer SLVERR");
+  const EventGroup *failed = nullptr, *next = nullptr;
+  for (const EventGroup &group : env.groups) {
+    if (failed && !next) next = &group;
+    if (group.error && !failed) failed = &group;
+  }
+  check(failed && next, "no group after the failed one");
+  if (failed && next) {
+    note("failed group of pair %u at index %u, next group of pair %u at index %u", failed->pair,
+         failed->first_index, next->pair, next->first_index);
+    check(next->first_index == failed->first_index, "next group at index %u, failed one at %u",
+          next->first_index, failed->first_index);
+    check(next->pair >= failed->pair + 2, "pair %u has a group while the failed group of pair %u "
+          "was held", next->pair, failed->pair);
+  }
+  check(env.count(EV_EVENT_ERROR) == 1, "COUNT[15] %u", env.count(EV_EVENT_ERROR));
+  check(env.count(EV_EVENT_LIMIT) > 0, "no trigger counted while the failed group was held");
+  check(env.read(reg::IRQ_STATUS) & (1u << EV_EVENT_ERROR), "event 15 not raised");
+  env.print_counts("end");
+}
+
+// a host that stops consuming fills a ring of 8 records, so pairs take an
+// allowance of 0 and count their triggers, until it consumes again
+void test_event_ring_full(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.event_records = 8;
+  EventRun run(env, setup);
+  run.board.enable();
+  env.release_events = false;
+  env.run_polling(12 * 2 * PERIOD);
+  uint32_t producer = env.read(reg::EVENT_PRODUCER);
+  uint32_t limited = env.count(EV_EVENT_LIMIT);
+  size_t groups = env.groups.size();
+  note("with the host holding the ring: P %u, COUNT[16] %u, %zu groups", producer, limited,
+       groups);
+  check(producer == 8, "EVENT_PRODUCER %u with the ring held full", producer);
+  check(limited > 0, "no trigger counted with the ring full");
+  env.run_polling(6 * 2 * PERIOD);
+  check(env.groups.size() == groups, "groups written into a full ring");
+  env.release_events = true;
+  env.run_polling(12 * 2 * PERIOD);
+  check(env.groups.size() > groups + 3, "records did not resume after consuming");
+  run.finish();
+  env.print_counts("end");
+}
+
+// a slow write channel: frame and event bursts share it and interleave
+void test_event_slow(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.thresholds[0] = zone_levels(450, 60, 4);
+  setup.thresholds[1] = zone_levels(500, 70, 3);
+  EventRun run(env, setup);
+  env.mem.config.w_ready_percent = 35;
+  env.mem.config.aw_ready_percent = 50;
+  env.mem.config.b_delay_max = 40;
+  run.board.enable();
+  env.run_polling(30 * 2 * PERIOD);
+  run.finish();
+  unsigned between = 0;
+  const auto &history = env.mem.history;
+  for (size_t index = 1; index + 1 < history.size(); index++) {
+    if (!history[index].event || history[index - 1].event) continue;
+    for (size_t after = index + 1; after < history.size(); after++) {
+      if (history[after].event) continue;
+      uint64_t slot_before = (history[index - 1].addr - RING_BASE) / 4096;
+      uint64_t slot_after = (history[after].addr - RING_BASE) / 4096;
+      if (slot_before == slot_after) between++;
+      break;
+    }
+  }
+  // interleaving is allowed, not required, so it is only reported
+  note("event bursts between two bursts of one frame %u, outstanding at most %u", between,
+       env.mem.peak_outstanding);
+  check(run.events.records >= 20, "only %u records", run.events.records);
+  env.print_counts("end");
+}
+
+// a frame dropped in mid-frame by a stalled channel while the records of
+// its pair are pending: the group is still written and published
+void test_event_frame_drop(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.bank.bins = MAX_BINS;
+  setup.bank.round_trip = MAX_BINS;
+  setup.period = 8 * (MAX_BINS + 64 + 16) + 5;
+  setup.pages = 2;
+  setup.bank.event = event_field(true, 4, 64);
+  setup.thresholds[0] = zone_levels(450, 60, 4);
+  setup.thresholds[1] = zone_levels(500, 70, 3);
+  env.optics.rayleigh(0, MAX_BINS - 1, 150);
+  env.optics.config.strain_lag = 200;
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(6 * 2 * setup.period);
+  uint64_t bursts = env.mem.burst_count();
+  while (env.mem.burst_count() == bursts || env.mem.in_event_ring(env.mem.last_address) ||
+         (env.mem.last_address - RING_BASE) % (2 * 4096))
+    env.run(1);
+  env.mem.config.aw_ready_percent = 0;
+  env.mem.config.w_ready_percent = 0;
+  env.run_polling(3 * 2 * setup.period);
+  env.mem.config.aw_ready_percent = 100;
+  env.mem.config.w_ready_percent = 100;
+  env.run_polling(6 * 2 * setup.period);
+  run.finish();
+  check(env.count(EV_OVERFLOW) > 0, "no mid-frame drop");
+  std::set<uint32_t> published_pairs;
+  for (const Frame &frame : env.frames) published_pairs.insert(frame.pair);
+  unsigned groups_of_dropped = 0;
+  for (const DmaFrame &frame : run.board.dma_frames())
+    if (!published_pairs.count(frame.header.pair))
+      for (const EventGroup &group : env.groups)
+        if (group.pair == frame.header.pair && !group.error) groups_of_dropped++;
+  note("groups published for pairs whose frame was dropped %u", groups_of_dropped);
+  check(groups_of_dropped >= 1, "no group of a pair whose frame was dropped");
+  env.print_counts("end");
+}
+
+// M of 4: every kept pair evaluates, and the pairs without a frame write
+// records too
+void test_event_decimate(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.bank.decimate_pairs = 4;
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(40 * 2 * PERIOD);
+  run.finish();
+  check(run.events.records_of_silent_pairs >= 10, "only %u records of pairs without a frame",
+        run.events.records_of_silent_pairs);
+  env.print_counts("end");
+}
+
+// reset with an event group in flight, its responses held, then a host
+// access in the first clock after it and a fresh start
+void test_event_reset(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(8 * 2 * PERIOD);
+  bool hold = true;
+  env.mem.hold_responses = [&](const MemBurst &burst) { return hold && burst.event; };
+  size_t groups = env.groups.size();
+  uint64_t waited = 0;
+  while (env.groups.size() == groups && waited++ < 20 * PERIOD) env.run(1);
+  check(env.groups.size() > groups, "no event group to hold");
+  uint64_t next_a = run.board.a_launch(run.board.pair_at(env.cycle));
+  env.run_until(next_a + 200);
+  check(env.mem.outstanding() > 0, "no event burst in flight at the reset");
+  run.board.keep_counts();
+  run.board.reset_with_access();
+  hold = false;
+  const std::pair<uint32_t, uint32_t> resets[] = {
+      {reg::EVENT_BASE_LO, 0}, {reg::EVENT_BASE_HI, 0},  {reg::EVENT_RECORDS, 8},
+      {reg::EVENT_PRODUCER, 0}, {reg::EVENT_CONSUMER, 0}, {reg::ACTIVE + BANK_EVENT, EVENT_RESET},
+      {reg::STAGING + BANK_EVENT, EVENT_RESET}, {MTH_COUNT(EV_EVENT_GROUP), 0},
+      {MTH_COUNT(EV_EVENT_ERROR), 0}, {MTH_COUNT(EV_EVENT_LIMIT), 0}};
+  for (const auto &entry : resets)
+    check(env.read(entry.first) == entry.second, "0x%04x reads 0x%08x after reset, expected 0x%x",
+          entry.first, env.read(entry.first), entry.second);
+  env.event_setup(EVENT_BASE, setup.event_records);
+  for (uint32_t fiber = 0; fiber < 2; fiber++) env.write_thresholds(fiber, setup.thresholds[fiber]);
+  run.board.setup_after_reset(setup);
+  run.board.enable();
+  env.run_polling(16 * 2 * PERIOD);
+
+  // a frame whose responses the reset cut off is neither published nor
+  // counted, so the frame account allows one
+  run.finish(false);
+  std::vector<uint64_t> total = run.board.total_counts();
+  uint64_t ended = total[EV_FRAME] + total[EV_RING_FULL] + total[EV_OVERFLOW] + total[EV_WRITE_ERROR];
+  note("frames: model %u, published or dropped %" PRIu64, run.board_result.emitted, ended);
+  check(ended <= run.board_result.emitted && ended + 1 >= run.board_result.emitted,
+        "%u frames expected, %" PRIu64 " published or dropped", run.board_result.emitted, ended);
+  size_t after = 0;
+  for (const EventGroup &group : env.groups) after += !group.cut && group.first_aw > env.release_cycle;
+  check(after >= 3, "only %zu groups after the reset", after);
+  env.print_counts("end");
+}
+
+// triggers disabled over the scene of top_frames: no event burst, counters
+// 14 to 16 at 0, and frames as the model gives them
+void test_event_off(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.bank.event = EVENT_RESET;
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(30 * 2 * PERIOD);
+  run.finish();
+  check(env.event_bursts == 0, "%" PRIu64 " event bursts with the triggers disabled",
+        env.event_bursts);
+  for (int event : {EV_EVENT_GROUP, EV_EVENT_ERROR, EV_EVENT_LIMIT})
+    check(env.count(event) == 0, "COUNT[%d] = %u with the triggers disabled", event,
+          env.count(event));
+  check(run.board_result.emitted >= 25, "only %u frames", run.board_result.emitted);
+  env.print_counts("end");
+}
+
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
     {"pps_fault", test_pps_fault, nullptr},
@@ -4508,6 +5342,17 @@ const TestCase<Env> tests[] = {
     {"decimate_mixed", test_decimate_mixed, nullptr},
     {"decimate_accuracy", test_decimate_accuracy, nullptr},
     {"decimate_strain", test_decimate_strain, nullptr},
+    {"event_basic", test_event_basic, nullptr},
+    {"event_limit", test_event_limit, nullptr},
+    {"event_fade", test_event_fade, nullptr},
+    {"event_threshold_write", test_event_threshold_write, nullptr},
+    {"event_error", test_event_error, nullptr},
+    {"event_ring_full", test_event_ring_full, nullptr},
+    {"event_slow", test_event_slow, nullptr},
+    {"event_frame_drop", test_event_frame_drop, nullptr},
+    {"event_decimate", test_event_decimate, nullptr},
+    {"event_reset", test_event_reset, nullptr},
+    {"event_off", test_event_off, nullptr},
 };
 
 }  // namespace

@@ -50,6 +50,17 @@ $(eval $(call sim_case,top_decimate_laser,top_d,mth_top,+test=decimate_laser +se
 $(eval $(call sim_case,top_decimate_mixed,top_d,mth_top,+test=decimate_mixed +seed=42))
 $(eval $(call sim_case,top_decimate_accuracy,top_d,mth_top,+test=decimate_accuracy +seed=43))
 $(eval $(call sim_case,top_decimate_strain,top_d,mth_top,+test=decimate_strain +seed=44))
+$(eval $(call sim_case,top_event_basic,top_d,mth_top,+test=event_basic +seed=50))
+$(eval $(call sim_case,top_event_limit,top_d,mth_top,+test=event_limit +seed=51))
+$(eval $(call sim_case,top_event_fade,top_d,mth_top,+test=event_fade +seed=52))
+$(eval $(call sim_case,top_event_threshold_write,top_d,mth_top,+test=event_threshold_write +seed=53))
+$(eval $(call sim_case,top_event_error,top_d,mth_top,+test=event_error +seed=54))
+$(eval $(call sim_case,top_event_ring_full,top_d,mth_top,+test=event_ring_full +seed=55))
+$(eval $(call sim_case,top_event_slow,top_d,mth_top,+test=event_slow +seed=56))
+$(eval $(call sim_case,top_event_frame_drop,top_d,mth_top,+test=event_frame_drop +seed=57))
+$(eval $(call sim_case,top_event_decimate,top_d,mth_top,+test=event_decimate +seed=58))
+$(eval $(call sim_case,top_event_reset,top_d,mth_top,+test=event_reset +seed=59))
+$(eval $(call sim_case,top_event_off,top_d,mth_top,+test=event_off +seed=60))
 
 # strain at 45 Hz for seeds 1 to 16, each seed a corrected and an uncorrected
 # run, outside make test; the logs are removed first so that every figure is
