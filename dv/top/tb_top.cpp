@@ -637,10 +637,13 @@ void test_registers(Env &env) {
   env.write_ok(reg::EVENT_RECORDS, 65536);
   check(env.read(reg::EVENT_RECORDS) == 65536, "EVENT_RECORDS 65536 reads 0x%x",
         env.read(reg::EVENT_RECORDS));
-  env.write_ok(reg::EVENT_RECORDS, 16);
+  env.write_ok(reg::EVENT_RECORDS, 0x20010);
+  check(env.read(reg::EVENT_RECORDS) == 16, "EVENT_RECORDS 0x20010 reads 0x%x, field 16",
+        env.read(reg::EVENT_RECORDS));
   check(env.write(reg::EVENT_CONSUMER, 32) == AXI_SLVERR, "EVENT_CONSUMER 2R not refused");
-  env.write_ok(reg::EVENT_CONSUMER, 31);
-  check(env.read(reg::EVENT_CONSUMER) == 31, "EVENT_CONSUMER 31 not taken");
+  env.write_ok(reg::EVENT_CONSUMER, 0x2001F);
+  check(env.read(reg::EVENT_CONSUMER) == 31, "EVENT_CONSUMER 0x2001F reads 0x%x, field 31",
+        env.read(reg::EVENT_CONSUMER));
   env.write_ok(reg::EVENT_CONSUMER, 0);
   env.write_ok(reg::EVENT_RECORDS, 8);
 
@@ -4551,6 +4554,9 @@ class EventCheck {
           env_.groups[next_group].pair == (kept.pair & 0x7FFFFFFF) &&
           env_.groups[next_group].first_aw > kept.first_clock)
         seen = &env_.groups[next_group];
+      if (seen)
+        check(seen->first_aw > kept.last_clock, "group of pair %u written at %" PRIu64
+              " before the last output at %" PRIu64, kept.pair, seen->first_aw, kept.last_clock);
       evaluate(kept, seen, next_group, result);
       if (seen) next_group++;
       result.pairs++;
@@ -4561,6 +4567,7 @@ class EventCheck {
             (unsigned long long)(env_.event_base + 8ull * env_.groups[index].first_index));
       result.wrong++;
     }
+    check_bursts();
     for (const EventGroup &group : env_.groups) {
       if (group.cut) continue;
       check(group.responses == group.bursts.size(), "group of pair %u still awaits responses",
@@ -4860,6 +4867,35 @@ class EventCheck {
       if (!mth::period_end(kept.pair, bank_config(kept.bank, mth::Variant::D)))
         result.records_of_silent_pairs += unsigned(seen->records.size());
     }
+  }
+
+  // Each group starts at P, after every response of the group before it,
+  // and takes one burst per aligned block of 8 records, in index order.
+  void check_bursts() const {
+    unsigned wrong = 0;
+    const EventGroup *previous = nullptr;
+    for (const EventGroup &group : env_.groups) {
+      if (group.cut) {
+        previous = nullptr;
+        continue;
+      }
+      bool after = !previous || group.first_aw > previous->last_response;
+      uint32_t producer = producer_at(group.first_aw) % ring_records_;
+      mth_events::EventRing ring(env_.event_base, ring_records_);
+      ring.publish(group.first_index);
+      std::vector<mth_events::Burst> expected = ring.bursts(unsigned(group.records.size()));
+      bool split = expected.size() == group.addresses.size();
+      for (size_t index = 0; split && index < expected.size(); index++)
+        split = expected[index].address == group.addresses[index] &&
+                expected[index].beats == group.beats[index];
+      if ((!after || producer != group.first_index || !split) && wrong++ < 4)
+        note("group of pair %u: first burst at %" PRIu64 " %s the last response before it, index "
+             "%u with P %u, %zu bursts for %zu in the model%s", group.pair, group.first_aw,
+             after ? "after" : "before", group.first_index, producer, group.addresses.size(),
+             expected.size(), split ? "" : ", split differs");
+      previous = &group;
+    }
+    check(wrong == 0, "%u groups break the rules of the event ring", wrong);
   }
 
   // the records the host read are those of the groups answered OKAY, in order

@@ -96,6 +96,8 @@ struct EventGroup {
   uint32_t first_index = 0;  // ring index mod R of its first record
   std::vector<EventRecord> records;
   std::vector<uint64_t> bursts;  // burst indexes of the memory slave
+  std::vector<uint64_t> addresses;
+  std::vector<unsigned> beats;
   uint64_t first_aw = 0;
   uint64_t last_response = UINT64_MAX;  // until every response is in
   unsigned responses = 0;
@@ -588,6 +590,8 @@ class TopEnv : public EnvBase {
     EventGroup &group = groups.back();
     for (EventRecord &record : records) group.records.push_back(record);
     group.bursts.push_back(burst.index);
+    group.addresses.push_back(burst.addr);
+    group.beats.push_back(burst.beats);
   }
 
   void take_event_response(const MemBurst &burst) {
