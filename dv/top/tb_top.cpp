@@ -4904,16 +4904,25 @@ class EventCheck {
     for (const EventGroup &group : env_.groups)
       if (!group.cut && !group.error && group.last_response != UINT64_MAX)
         for (const EventRecord &record : group.records) expected.push_back(record.raw);
-    size_t wrong = 0;
+
+    // a reset loses the records published and not yet read
+    size_t next = 0, skipped = 0, wrong = 0;
     for (size_t index = 0; index < env_.published.size(); index++) {
-      bool same = index < expected.size() && env_.published[index].raw == expected[index];
-      if (!same && wrong++ < 4)
-        note("published record %zu: 0x%016" PRIx64 ", written 0x%016" PRIx64, index,
-             env_.published[index].raw, index < expected.size() ? expected[index] : 0);
+      size_t found = next;
+      while (found < expected.size() && expected[found] != env_.published[index].raw) found++;
+      if (found == expected.size()) {
+        if (wrong++ < 4)
+          note("published record %zu: 0x%016" PRIx64 " in no group answered OKAY", index,
+               env_.published[index].raw);
+        continue;
+      }
+      skipped += found - next;
+      next = found + 1;
     }
-    check(wrong == 0, "%zu published records differ from the groups answered OKAY", wrong);
-    check(env_.published.size() <= expected.size(), "host read %zu records, %zu published",
-          env_.published.size(), expected.size());
+    check(wrong == 0, "%zu published records in no group answered OKAY", wrong);
+    check(env_.ring_resets > 0 || (skipped == 0 && next == expected.size()),
+          "host read %zu records, %zu published (%zu skipped)", env_.published.size(),
+          expected.size(), skipped);
   }
 
   // every EVENT_PRODUCER read shows the groups answered before it

@@ -478,6 +478,7 @@ class TopEnv : public EnvBase {
   std::vector<ThresholdWrite> threshold_writes;
   std::vector<uint64_t> enable_rises;
   uint64_t event_bursts = 0;
+  unsigned ring_resets = 0;
 
   uint32_t commit_value = 0;
   uint64_t origin = 0;
@@ -610,6 +611,7 @@ class TopEnv : public EnvBase {
   void events_released() {
     for (EventGroup &group : groups)
       if (group.responses < group.bursts.size()) group.cut = true;
+    if (event_records) ring_resets++;
     event_records = 0;
     event_base = 0;
     event_consumer = 0;
