@@ -110,7 +110,17 @@ class AxiMemSlave {
       }
     }
 
-    // data channel
+    // data channel; a beat is presented only once its address was accepted
+    // in an earlier clock
+    if (top_->o_mem_wvalid) {
+      bool addressed = false;
+      for (const auto &burst : bursts_)
+        if (!complete(burst)) {
+          addressed = burst.aw_cycle < cycle;
+          break;
+        }
+      check(addressed, "mem: write data presented before their address was accepted");
+    }
     if (top_->o_mem_wvalid && top_->i_mem_wready) {
       check(top_->o_mem_wstrb == 0xFF, "mem: wstrb 0x%02x", top_->o_mem_wstrb);
       MemBurst *target = nullptr;
