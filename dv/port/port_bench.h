@@ -101,9 +101,7 @@ class Bench : public EnvBase {
     write_ok(0x0078, 0);
     event_base = base;
     event_records = records;
-    mem.event_ring = [this](uint64_t addr) {
-      return event_records && addr >= event_base && addr < event_base + 8ull * event_records;
-    };
+    mem.set_event_ring(base, 8ull * records);
   }
 
   uint32_t producer_model = 0;

@@ -95,9 +95,7 @@ class Env : public TopEnv {
     event_records = records;
     event_consumer = 0;
     event_seen = 0;
-    mem.event_ring = [this](uint64_t addr) {
-      return event_records && addr >= event_base && addr < event_base + 8ull * event_records;
-    };
+    mem.set_event_ring(base, 8ull * records);
   }
 
   void write_thresholds(const mth_events::Thresholds &table, uint32_t fiber_mask) {
@@ -148,7 +146,7 @@ class Env : public TopEnv {
     aux_largest = 0;
     event_records = 0;
     event_base = 0;
-    mem.event_ring = nullptr;
+    mem.set_event_ring(0, 0);
   }
 
   // the producer returns to 0 when ENABLE rises, so the host takes C back first
