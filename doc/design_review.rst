@@ -483,10 +483,10 @@ decimation. Its findings keep the review's ids E2 to E5.
      - TBD
    * - E4
      - The trigger fires on an increment from a faded phase. A faded output
-       1.5 rad off at pair p gives |d| of 3,900 at p + 1.
+       1.5 rad off at pair p gives ``|d|`` of 3,900 at p + 1.
      - Minor
      - A faded output disarms without a record and re-arms only on a clear
-       pair with 2 |d| below the threshold.
+       pair with 2 ``|d|`` below the threshold.
      - TBD
    * - E5
      - A threshold change re-initializes every output when the thresholds

@@ -1010,7 +1010,7 @@ record is written and every frame is as in release 1.3.
 Statistic and thresholds
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The statistic of an output is |d|, the magnitude of its 14-bit increment d
+The statistic of an output is ``|d|``, the magnitude of its 14-bit increment d
 in the unwrap arithmetic (unit page of mth_unwrap), from 0 to 8,192. It is
 the increment of the pair itself, whatever the temporal decimation and the
 unwrap mode.
@@ -1047,7 +1047,7 @@ armed bit before the pair and E = ``EVENT.ENABLE`` of the pair's bank:
      - Disarmed, no trigger.
    * - 0
      - 1
-     - E is 1 and |d| >= T.
+     - E is 1 and ``|d|`` >= T.
      - A trigger.
    * - 0
      - 1
@@ -1055,11 +1055,11 @@ armed bit before the pair and E = ``EVENT.ENABLE`` of the pair's bank:
      - Stays armed.
    * - 0
      - 0
-     - 2 |d| < T.
+     - 2 ``|d|`` < T.
      - Re-armed, no trigger.
    * - 0
      - 0
-     - 2 |d| >= T.
+     - 2 ``|d|`` >= T.
      - Stays disarmed.
 
 So a faded output disarms without a record, and the first increment after a
@@ -1163,7 +1163,7 @@ Error cases
        indexes. Pairs that took allowance 0 while it was held report their
        triggers later.
    * - Fade at an armed output.
-     - Disarmed without a record. It re-arms on a clear pair with 2 |d| < T.
+     - Disarmed without a record. It re-arms on a clear pair with 2 ``|d|`` < T.
    * - Commit of ``EVENT`` alone.
      - Takes effect at the next pair boundary. No new layout epoch.
    * - Reset in mid-group.

@@ -35,13 +35,9 @@ constexpr uint32_t EVENT_BASE_HI = 0x006C;
 constexpr uint32_t EVENT_RECORDS = 0x0070;
 constexpr uint32_t EVENT_PRODUCER = 0x0074;
 constexpr uint32_t EVENT_CONSUMER = 0x0078;
-constexpr uint32_t BANK_EVENT = 0x8C;
 constexpr uint32_t CAUSE_EVENT_LIMIT = 15;
 
 inline uint32_t threshold_addr(int fiber, uint32_t zone) { return 0x0400 + 256u * fiber + 4 * zone; }
-inline uint32_t event_field(bool enable, uint32_t zone, uint32_t limit) {
-  return (enable ? 1u : 0u) | (zone & 0xF) << 4 | (limit & 0x7F) << 8;
-}
 
 // one record as the host read it from the event ring
 struct EventSeen {

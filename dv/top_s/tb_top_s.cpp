@@ -3206,7 +3206,7 @@ EventResult event_scene(Env &env, const EventPlan &plan) {
       thresholds.value[fiber][zone] = plan_threshold(plan, random);
   env.write_thresholds(thresholds, plan.fibers);
   uint32_t word = event_field(plan.enable, plan.zone_shift, plan.limit);
-  env.stage(BANK_EVENT, word);
+  bank.event = word;
   check(host.commit_bank(bank), "commit refused");
   check(env.read(MTH_ACTIVE + BANK_EVENT) == word, "active EVENT 0x%08x, staged 0x%08x",
         env.read(MTH_ACTIVE + BANK_EVENT), word);

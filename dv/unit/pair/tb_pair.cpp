@@ -159,6 +159,9 @@ void pack_shot(const Shot &shot, Packer &packer) {
   packer.add(4, 6);
   packer.add(9, cfg.decimate_pairs);
   packer.add(5, cfg.decimate_bins);
+  packer.add(1, 0);
+  packer.add(4, 0);
+  packer.add(7, 64);
 }
 
 void pack_burst(const Burst &burst, Packer &packer) {

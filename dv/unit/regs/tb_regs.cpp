@@ -447,8 +447,8 @@ struct Model {
       case MTH_RING_CONSUMER: error_resp = data >= 2ull * ring_slots; break;
       case EVENT_BASE_LO:
       case EVENT_BASE_HI: error_resp = ring_locked(in); break;
-      case EVENT_RECORDS: error_resp = ring_locked(in) || !records_valid(data); break;
-      case EVENT_CONSUMER: error_resp = data >= 2ull * event_records; break;
+      case EVENT_RECORDS: error_resp = ring_locked(in) || !records_valid(data & EVENT_INDEX_MASK); break;
+      case EVENT_CONSUMER: error_resp = (data & EVENT_INDEX_MASK) >= 2ull * event_records; break;
       default: break;
     }
     return error_resp ? 2 : 0;
@@ -3107,9 +3107,12 @@ void test_event(Bench &bench) {
     uint32_t top_value = bench.read_now(EVENT_CONSUMER);
     uint32_t over = bench.write_now(EVENT_CONSUMER, 2 * records);
     uint32_t after = bench.read_now(EVENT_CONSUMER);
-    check(top_ok == 0 && top_value == 2 * records - 1 && over == 2 && after == 2 * records - 1,
+    // 2R of the largest ring has its field [16:0] at 0, which is in range
+    bool wraps = 2 * records > EVENT_INDEX_MASK;
+    uint32_t expected = wraps ? 0 : 2 * records - 1;
+    check(top_ok == 0 && top_value == 2 * records - 1 && over == (wraps ? 0u : 2u) && after == expected,
           "R %u: consumer 2R-1 resp %u reads %u, 2R resp %u reads %u", records, top_ok, top_value, over, after);
-    check(bench.top->o_event_consumer == 2 * records - 1, "o_event_consumer %u", bench.top->o_event_consumer);
+    check(bench.top->o_event_consumer == expected, "o_event_consumer %u", bench.top->o_event_consumer);
   }
   bench.write_now(EVENT_RECORDS, 8);
   check(bench.write_now(EVENT_CONSUMER, 3) == 0, "consumer 3 at R 8 refused");
