@@ -254,6 +254,7 @@ module mth_dma_ring_formal
                        ? (32'(u_props.progress_r) + work_left + 2 <= PROGRESS_CLOCKS)
                        : (u_props.progress_r == '0)));
 
+  // no records, so every burst is a frame burst
   mth_dma #(
       .RING_SLOTS_MAX(RING_SLOTS_MAX)
   ) u_dma (
@@ -276,6 +277,16 @@ module mth_dma_ring_formal
       .i_trailer_valid(i_trailer_valid),
       .i_trailer_shot(i_trailer_shot),
       .i_trailer(i_trailer),
+      .i_event_base('0),
+      .i_event_records(EVENT_INDEX_W'(EVENT_RECORDS_MIN)),
+      .i_event_consumer('0),
+      .o_event_producer(),
+      .i_event_valid(1'b0),
+      .i_event('0),
+      .i_group_end(1'b0),
+      .i_group_more(1'b0),
+      .i_group_pair('0),
+      .o_event_room(),
       .o_mem_awvalid(o_mem_awvalid),
       .i_mem_awready(i_mem_awready),
       .o_mem_awid(o_mem_awid),
