@@ -122,7 +122,9 @@ FORMAL_RUNS := dma_ring.pointers dma_ring.start dma_ring.burst dma_ring.alone dm
   dma_ring.address dma_ring.outcome dma_ring.advance dma_ring.progress dma_ring.drop dma_ring.cover \
   pair_rules.prove pair_rules.cover pair_frame.frame pair_frame.cover \
   pair_rules.s_prove pair_rules.s_cover phase_walk.prove phase_walk.cover \
-  pair_marks.prove pair_marks.cover pair_marks.limit
+  pair_marks.prove pair_marks.cover pair_marks.limit \
+  dma_events.ring dma_events.order dma_events.room dma_events.progress dma_events.shared \
+  dma_events.prove dma_events.cover
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_RUNS)))
 	@failed=0; for run in $(FORMAL_RUNS); do \
