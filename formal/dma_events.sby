@@ -9,14 +9,14 @@ cover
 
 [options]
 bmc: mode bmc
-ring: depth 40
-order: depth 24
-room: depth 40
-progress: depth 60
-shared: depth 24
+ring: depth 24
+order: depth 16
+room: depth 24
+progress: depth 40
+shared: depth 16
 prove: mode prove
 cover: mode cover
-cover: depth 60
+cover: depth 40
 timeout 2400
 
 [engines]

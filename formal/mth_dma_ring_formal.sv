@@ -75,6 +75,28 @@ module mth_dma_ring_formal
                    || (((u_props.fill < 4'(u_props.slots)) || u_props.ring_rewound) && u_props.frame_open_r
                        && u_props.header_seen_r));
 
+  // no records reach the unit, so the event path stays empty and every burst
+  // in the kind queue is a frame burst
+  lemma_e_quiet :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || ((u_dma.u_events.group_r == '0) && !u_dma.u_events.request_valid_r
+                       && !u_dma.u_events.beat_valid_r && (u_dma.u_events.open_r == '0)
+                       && (u_dma.u_events.count_r == '0)));
+  lemma_k_frames :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || (!u_dma.aw_event_r && (u_dma.kind_event_r == '0) && !u_dma.w_head_event_r
+                       && !u_dma.b_head_event_r && (u_dma.frame_outstanding_r == u_dma.outstanding_r)));
+  lemma_k_accepted :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || (32'(4'(u_dma.kind_write_r - u_dma.kind_b_r)) == 32'(u_props.aw_open_r)));
+  lemma_w_kinds :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || (32'(4'(u_dma.kind_w_r - u_dma.kind_b_r)) == 32'(u_props.w_open_r)));
+  lemma_k_heads :
+  assert property (@(posedge i_clk) !i_rst_n
+                   || ((u_dma.w_head_valid_r == (u_dma.kind_w_r != u_dma.kind_write_r))
+                       && (u_dma.b_head_valid_r == (u_dma.kind_b_r != u_dma.kind_write_r))));
+
   // slot position and burst address
   logic [27:0] slot_page_expected;
   logic [31:0] burst_expected;
