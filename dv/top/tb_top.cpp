@@ -4667,10 +4667,11 @@ class EventCheck {
     std::vector<uint32_t> values;
     if (!kept.bank.event_enable()) return {0};
     for (uint64_t clock = kept.first_clock - 8; clock <= kept.first_clock + 16; clock++) {
+      // a group whose responses a reset cut off stays held up to the reset
       bool held = false;
       for (size_t index = first_group_; index < next_group; index++) {
         const EventGroup &group = env_.groups[index];
-        if (!group.cut && group.last_response >= clock) held = true;
+        if (group.last_response >= clock) held = true;
       }
       if (held) {
         values.push_back(0);
