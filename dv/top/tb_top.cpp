@@ -647,7 +647,7 @@ void test_registers(Env &env) {
   env.write_ok(reg::EVENT_CONSUMER, 0);
   env.write_ok(reg::EVENT_RECORDS, 8);
 
-  // thresholds: 14 bits of every zone of fibers 0 and 1
+  // thresholds of both fibers
   env.write_ok(MTH_THRESHOLD(1, 63), 0xFFFFFFFF);
   env.write_ok(MTH_THRESHOLD(0, 0), 0x1234);
   env.write_ok(MTH_THRESHOLD(0, 17), 0x2AAA);
@@ -4994,8 +4994,7 @@ struct EventRun {
     if (account) account_decimated(env, board, board_result);
   }
 
-  // the clock of the first output at mth_phase of the latest pair, and the
-  // distance from its B launch
+  // clocks from the B launch of the latest pair to its first output at mth_phase
   uint64_t output_delay() const {
     const auto &frames = board.phase_frames();
     if (frames.empty()) return 0;
@@ -5058,8 +5057,8 @@ void test_event_limit(Env &env) {
   env.print_counts("end");
 }
 
-// E4: weak scatterers and a fade level that flags some outputs in some
-// pairs only, so that outputs leave a fade with a large first increment
+// E4: a fade level near the low end of the magnitudes flags some outputs
+// in some pairs only, so that outputs leave a fade with a large increment
 void test_event_fade(Env &env) {
   Setup setup;
   event_scene(env, setup, 64);
