@@ -5196,15 +5196,25 @@ void test_event_ring_full(Env &env) {
 void test_event_slow(Env &env) {
   Setup setup;
   event_scene(env, setup, 64);
-  setup.thresholds[0] = zone_levels(450, 60, 4);
-  setup.thresholds[1] = zone_levels(500, 70, 3);
+  setup.thresholds[0] = zone_levels(250, 30, 4);
+  setup.thresholds[1] = zone_levels(280, 40, 3);
   EventRun run(env, setup);
   env.mem.config.w_ready_percent = 35;
   env.mem.config.aw_ready_percent = 50;
   env.mem.config.b_delay_max = 40;
   run.board.enable();
-  env.run_polling(30 * 2 * PERIOD);
+  env.run_polling(10 * 2 * PERIOD);
+
+  // responses held for a while now and then, so that bursts pile up
+  uint64_t hold_until = 0;
+  env.mem.hold_responses = [&](const MemBurst &) { return env.cycle < hold_until; };
+  for (int step = 0; step < 6; step++) {
+    hold_until = env.cycle + PERIOD + 400 * step;
+    env.run_polling(3 * 2 * PERIOD);
+  }
   run.finish();
+  check(env.mem.peak_outstanding >= 6, "at most %u bursts outstanding, the scene wants more",
+        env.mem.peak_outstanding);
   unsigned between = 0;
   const auto &history = env.mem.history;
   for (size_t index = 1; index + 1 < history.size(); index++) {
