@@ -647,7 +647,7 @@ void test_registers(Env &env) {
   env.write_ok(reg::EVENT_CONSUMER, 0);
   env.write_ok(reg::EVENT_RECORDS, 8);
 
-  // thresholds: 14 bits of every zone of fibers 0 and 1
+  // thresholds of both fibers
   env.write_ok(MTH_THRESHOLD(1, 63), 0xFFFFFFFF);
   env.write_ok(MTH_THRESHOLD(0, 0), 0x1234);
   env.write_ok(MTH_THRESHOLD(0, 17), 0x2AAA);
@@ -4667,10 +4667,11 @@ class EventCheck {
     std::vector<uint32_t> values;
     if (!kept.bank.event_enable()) return {0};
     for (uint64_t clock = kept.first_clock - 8; clock <= kept.first_clock + 16; clock++) {
+      // a group whose responses a reset cut off stays held up to the reset
       bool held = false;
       for (size_t index = first_group_; index < next_group; index++) {
         const EventGroup &group = env_.groups[index];
-        if (!group.cut && group.last_response >= clock) held = true;
+        if (group.last_response >= clock) held = true;
       }
       if (held) {
         values.push_back(0);
@@ -4993,8 +4994,7 @@ struct EventRun {
     if (account) account_decimated(env, board, board_result);
   }
 
-  // the clock of the first output at mth_phase of the latest pair, and the
-  // distance from its B launch
+  // clocks from the B launch of the latest pair to its first output at mth_phase
   uint64_t output_delay() const {
     const auto &frames = board.phase_frames();
     if (frames.empty()) return 0;
@@ -5057,8 +5057,8 @@ void test_event_limit(Env &env) {
   env.print_counts("end");
 }
 
-// E4: weak scatterers and a fade level that flags some outputs in some
-// pairs only, so that outputs leave a fade with a large first increment
+// E4: a fade level near the low end of the magnitudes flags some outputs
+// in some pairs only, so that outputs leave a fade with a large increment
 void test_event_fade(Env &env) {
   Setup setup;
   event_scene(env, setup, 64);
@@ -5196,15 +5196,25 @@ void test_event_ring_full(Env &env) {
 void test_event_slow(Env &env) {
   Setup setup;
   event_scene(env, setup, 64);
-  setup.thresholds[0] = zone_levels(450, 60, 4);
-  setup.thresholds[1] = zone_levels(500, 70, 3);
+  setup.thresholds[0] = zone_levels(250, 30, 4);
+  setup.thresholds[1] = zone_levels(280, 40, 3);
   EventRun run(env, setup);
   env.mem.config.w_ready_percent = 35;
   env.mem.config.aw_ready_percent = 50;
   env.mem.config.b_delay_max = 40;
   run.board.enable();
-  env.run_polling(30 * 2 * PERIOD);
+  env.run_polling(10 * 2 * PERIOD);
+
+  // responses held for a while now and then, so that bursts pile up
+  uint64_t hold_until = 0;
+  env.mem.hold_responses = [&](const MemBurst &) { return env.cycle < hold_until; };
+  for (int step = 0; step < 6; step++) {
+    hold_until = env.cycle + PERIOD + 400 * step;
+    env.run_polling(3 * 2 * PERIOD);
+  }
   run.finish();
+  check(env.mem.peak_outstanding >= 6, "at most %u bursts outstanding, the scene wants more",
+        env.mem.peak_outstanding);
   unsigned between = 0;
   const auto &history = env.mem.history;
   for (size_t index = 1; index + 1 < history.size(); index++) {
