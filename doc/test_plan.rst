@@ -1323,6 +1323,92 @@ Frame ring
        ``cover_close_refused``, ``cover_skip_saturated``,
        ``cover_span_beat`` (mth_dma)
 
+Event triggers
+--------------
+
+The trigger model (``dv/model/mth_model_events.h``) holds the armed bits,
+the admission and the event ring, written from the interface
+specification. Its self-test ``model_events`` works the rows of the
+hysteresis table, the limit, a fade followed by a clear pair, the zone
+clamp and the burst split by hand. The D and S top benches feed it the
+bit-true model's increments, fade flags and initialization of every kept
+pair, emitting or not, and take the allowance of each pair from the groups,
+responses and consumer writes around its first output.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Cases
+     - Cover points (module)
+   * - Hysteresis, zones and admission in mth_unwrap against the model, D
+       (both fibers) and S (invalid sensors included), with the threshold
+       RAM answering three clocks after each read and the room input
+       random.
+     - ``unwrap_trigger``, ``unwrap_s_trigger``, ``unwrap_trigger_room``,
+       ``unwrap_s_trigger_room``
+     - ``cover_trigger_admitted`` (mth_unwrap)
+   * - More triggers in a pair than its allowance: the rest are counted and
+       stay armed, MORE on the last record, later pairs report them (design
+       review E3).
+     - ``unwrap_trigger_limit``, ``unwrap_s_trigger_limit``,
+       ``top_event_limit``, ``top_s_event_limit``
+     - ``cover_trigger_limited`` (mth_unwrap)
+   * - A fade followed by a clear pair gives no record, and an output
+       re-arms only with 2 ``|d|`` below its threshold (design review E4).
+     - ``unwrap_trigger_fade``, ``unwrap_s_trigger_fade``,
+       ``top_event_fade``
+     - ``cover_fade_disarm``, ``cover_rearm`` (mth_unwrap)
+   * - Threshold writes under traffic: each output reads the old or the new
+       value, and no pair is initialized (design review E5). Host accesses
+       that wait for the datapath.
+     - ``unwrap_trigger_threshold_write``,
+       ``unwrap_s_trigger_threshold_write``, ``top_event_threshold_write``,
+       ``regs_threshold``, ``regs_s_threshold``
+     - ``cover_threshold_waits_for_datapath`` (mth_regs_thresholds)
+   * - Triggers of every kept pair with M above 1, emitting or not.
+     - ``unwrap_trigger_decimate``, ``top_event_decimate``
+     - (checked by the cases)
+   * - Records, bursts of aligned blocks of 8 records, producer, room and
+       events 14 and 15 of mth_dma, groups of up to 64 records.
+     - ``dma_event_groups``, ``dma_event_full``, ``top_event_basic``,
+       ``top_s_event``, ``port_event``
+     - ``cover_full_group``, ``cover_group_at_end`` (mth_dma_events)
+   * - An error response on one group followed at once by another pair's
+       triggers: nothing published out of order or under another pair, the
+       next group reuses the indexes (design review E2).
+     - ``dma_event_error``, ``top_event_error``
+     - ``cover_group_error`` (mth_dma_events)
+   * - A full event ring: allowance 0, triggers counted, records resume
+       once the host releases them.
+     - ``dma_event_full``, ``top_event_ring_full``
+     - ``cover_room_zero_at_body`` (mth_dma)
+   * - A slow write channel with frame and record bursts interleaved, at
+       most eight outstanding, each kind in its own order.
+     - ``dma_event_interleave``, ``top_event_slow``
+     - ``cover_kinds_interleaved`` (mth_dma)
+   * - A frame dropped in mid-frame while records of its pair are pending.
+     - ``dma_event_overflow``, ``top_event_frame_drop``
+     - (checked by the cases)
+   * - Reset in mid-traffic with a group in flight, an access in the first
+       clock after it, and the ring restart when ENABLE rises.
+     - ``dma_event_reset``, ``dma_event_enable``, ``top_event_reset``
+     - ``cover_restart_waits`` (mth_dma_events)
+   * - Triggers disabled: no event burst, counters 14 to 16 at 0, frames as
+       in release 1.3.
+     - ``top_event_off``, ``top_s_event_off``
+     - (checked by the cases)
+   * - Event ring registers, the ``EVENT`` bank word, commit check 15,
+       counters and interrupt bits 14 to 16.
+     - ``regs_event``, ``regs_s_event``, ``top_registers``
+     - (checked by the cases)
+   * - Event ring properties at the ports of mth_dma: records never
+       overwrite unreleased ones, groups published in pair order and only
+       after OKAY responses, nothing lost or duplicated, burst shape, room.
+     - ``make formal`` (``dma_events.*``), and the same properties as
+       concurrent assertions bound in the DMA unit cases
+     - (proved to the stated depth)
+
 Reset
 -----
 

@@ -766,6 +766,9 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
   const int states = 32;
   unsigned failed = 0;
   std::set<std::string> signatures;
+  // control outputs over the clocks after reset, which must not depend on the
+  // power-up state: a 2-state stand-in for "every control output known"
+  std::set<std::string> settled;
   context->randReset(2);
   for (int state = 0; state < states; state++) {
     uint64_t errors = sim_errors().count;
@@ -794,12 +797,21 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
             version, RELEASE_VERSION);
       uint32_t status = bench.read(MTH_STATUS);
       check(status == MTH_STATUS_DMA_IDLE, "state %d: STATUS 0x%02x after reset", state, status);
+      std::string controls;
       for (int clock = 0; clock < 64; clock++) {
         check(!bench.top->o_ao_gate && !bench.top->o_code_bit && !bench.top->o_irq &&
                   !bench.top->o_mem_awvalid && !bench.top->o_mem_wvalid,
               "state %d: control output high after reset", state);
+        const auto *top = bench.top.get();
+        char clock_controls[16];
+        std::snprintf(clock_controls, sizeof clock_controls, "%d%d%d%d%d%d%d%d%d%d%d%d ",
+                      top->o_ao_gate, top->o_code_bit, top->o_irq, top->o_mem_awvalid,
+                      top->o_mem_wvalid, top->o_mem_wlast, top->o_mem_bready, top->o_csr_awready,
+                      top->o_csr_wready, top->o_csr_arready, top->o_csr_bvalid, top->o_csr_rvalid);
+        controls += clock_controls;
         bench.tick();
       }
+      settled.insert(controls);
     }
     if (sim_errors().count != errors) {
       failed++;
@@ -809,6 +821,8 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
   note("power-up states %d, failed %u, distinct outputs before reset %zu", states, failed,
        signatures.size());
   check(signatures.size() > 1, "every power-up state showed the same outputs");
+  check(settled.size() == 1, "control outputs after reset differ between %zu power-up states",
+        settled.size());
 }
 
 const TestCase<Bench> tests[] = {{"frames", test_frames, nullptr},

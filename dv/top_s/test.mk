@@ -5,11 +5,12 @@ TOP_S_FLAGS := -GVARIANT=1 -GMAX_BINS=1024 -GCLOCKS_PER_SECOND=200000 \
   -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/model/laser \
   -CFLAGS -I$(CURDIR)/rtl
 
-# the pairing, mark and walk properties of the proofs bound in, so that their
+# the pairing, mark, walk and event ring properties of the proofs bound in, so that their
 # environment rules are checked against the neighbouring units
 TOP_S_PROPS := formal/mth_props_terms.sv formal/mth_pair_stream_props.sv formal/mth_pair_rules_props.sv \
   formal/mth_pair_marks_props.sv formal/mth_pair_s_bind.sv formal/mth_phase_walk_props.sv \
-  formal/mth_phase_walk_bind.sv
+  formal/mth_phase_walk_bind.sv \
+  formal/mth_dma_events_props.sv formal/mth_dma_events_bind.sv
 
 $(eval $(call sim_build,top_s,mth_top,$(RTL_FILES) $(MACRO_FILES) $(TOP_S_PROPS),$(TOP_S_CPP),$(TOP_S_FLAGS)))
 $(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/*.h dv/model/*.h dv/model/laser/*.h)
