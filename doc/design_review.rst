@@ -472,7 +472,8 @@ decimation. Its findings keep the review's ids E2 to E5.
      - Serious
      - The frame rule: a group is written only when no earlier group awaits
        responses, and the allowance is 0 while the buffer is held.
-     - TBD
+     - ``dma_event_error`` (unit), ``top_event_error`` (top), the
+       ``dma_events`` runs of ``make formal``
    * - E3
      - Outputs disarm when their record is not kept. With 64 records of a
        passing vehicle, a pump at bin 3,000 that triggers in the same pair is
@@ -480,14 +481,16 @@ decimation. Its findings keep the review's ids E2 to E5.
      - Serious
      - Admission is decided in the read-modify-write from an allowance taken
        at the pair's first output, and a trigger beyond it stays armed.
-     - TBD
+     - ``unwrap_trigger_limit``, ``unwrap_s_trigger_limit`` (unit),
+       ``top_event_limit``, ``top_s_event_limit`` (top)
    * - E4
      - The trigger fires on an increment from a faded phase. A faded output
        1.5 rad off at pair p gives ``|d|`` of 3,900 at p + 1.
      - Minor
      - A faded output disarms without a record and re-arms only on a clear
        pair with 2 ``|d|`` below the threshold.
-     - TBD
+     - ``unwrap_trigger_fade``, ``unwrap_s_trigger_fade`` (unit),
+       ``top_event_fade`` (top)
    * - E5
      - A threshold change re-initializes every output when the thresholds
        are guarded like the S tables, because two commits that change the
@@ -495,4 +498,6 @@ decimation. Its findings keep the review's ids E2 to E5.
      - Minor
      - Threshold writes are accepted at any time, one entry per host word,
        and the order within the pair in progress is free and stated.
-     - TBD
+     - ``unwrap_trigger_threshold_write``,
+       ``unwrap_s_trigger_threshold_write``, ``regs_threshold`` (unit),
+       ``top_event_threshold_write`` (top)
