@@ -270,9 +270,12 @@ module mth_dma_events
   end
 
   // Room is 0 from the first record of a group and for two clocks after the
-  // producer moves, because the fill below lags the producer by a clock.
+  // producer moves, because the fill below lags the producer by a clock. The
+  // rising edge of enable blocks it as well, because the restart is registered
+  // a clock later and no group may be admitted against the old P.
   assign space = FILL_W'(i_event_records) - FILL_W'(fill_r);
-  assign room_blocked = (group_r != GROUP_EMPTY) || i_event_valid || restart_r || (settle_r != '0);
+  assign room_blocked = (group_r != GROUP_EMPTY) || i_event_valid || restart_r || (settle_r != '0)
+                        || (i_enable && !enable_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

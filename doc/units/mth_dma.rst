@@ -363,13 +363,16 @@ discarded. In both cases the buffer is released in that clock.
 
 The room is min(64, R - ((P - C) mod 2R)), taken from the fill of the
 previous clock. ``o_event_room`` is 0 while a group is held, from the clock
-after its first record, while the ring restarts, and for two clocks after P
-moves, because the fill lags P by a clock. The room given to a pair therefore
+after its first record, while the ring restarts, from the clock after the
+rising edge of ``ENABLE``, and for two clocks after P moves, because the fill
+lags P by a clock. The room given to a pair therefore
 never exceeds what the ring can take when its group is written.
 
 P returns to 0 when ``ENABLE`` rises, as the frame ring does, once no group
-is held. A group in flight at the rising edge completes and is published
-first. The event ring does not wait for the frame ring, or the frame ring for
+is held. A group in flight at the rising edge, which was admitted against the
+room offered before the edge, completes and is published first. A record
+that arrives after the edge therefore belongs to such a group, and P returns
+to 0 after its publication. The event ring does not wait for the frame ring, or the frame ring for
 the event ring.
 
 Channel sharing
