@@ -911,6 +911,21 @@ module mth_dma
   else $error("mth_dma: burst accepted with the kind queue full");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_wvalid |-> w_head_valid_r)
   else $error("mth_dma: write data without an accepted burst");
+
+  // the registered heads against the pointers and entries they copy; an empty
+  // queue's head holds the kind of the burst raised in the clock before
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (w_head_valid_r == (kind_w_r != kind_write_r))
+                   && (b_head_valid_r == (kind_b_r != kind_write_r)))
+  else $error("mth_dma: queue head valid differs from its pointers");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   w_head_event_r == ((kind_w_r != kind_write_r)
+                                      ? kind_event_r[kind_w_r[KIND_INDEX_W-1:0]] : $past(aw_event_r)))
+  else $error("mth_dma: W head differs from the kind of its burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   b_head_event_r == ((kind_b_r != kind_write_r)
+                                      ? kind_event_r[kind_b_r[KIND_INDEX_W-1:0]] : $past(aw_event_r)))
+  else $error("mth_dma: B head differs from the kind of its burst");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_head_valid_r && (kind_b_r != kind_w_r))
   else $error("mth_dma: response before the last write beat of its burst");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_outstanding_r <= outstanding_r)
