@@ -16,7 +16,7 @@ progress: depth 40
 shared: depth 16
 prove: mode prove
 cover: mode cover
-cover: depth 40
+cover: depth 60
 timeout 2400
 
 [engines]
