@@ -124,7 +124,7 @@ FORMAL_RUNS := dma_ring.pointers dma_ring.start dma_ring.burst dma_ring.alone dm
   pair_rules.s_prove pair_rules.s_cover phase_walk.prove phase_walk.cover \
   pair_marks.prove pair_marks.cover pair_marks.limit \
   dma_events.ring dma_events.order dma_events.room dma_events.progress dma_events.shared \
-  dma_events.prove dma_events.cover
+  dma_events.cover
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_RUNS)))
 	@failed=0; for run in $(FORMAL_RUNS); do \

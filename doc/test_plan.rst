@@ -1453,6 +1453,22 @@ length.
        outcomes, progress (mth_dma).
      - Induction, depth 8. ``dma_ring.advance`` is a BMC of depth 100.
      - Four ring slots of one page
+   * - ``dma_events.ring``, ``.order``, ``.room``, ``.progress``,
+       ``.shared``
+     - Event ring of mth_dma at its ports. The producer within R of the
+       consumer, 0 after reset and after a restart, moving only at a
+       publication. Every event burst inside the free part of the ring.
+       Bursts of a group at the next index, the rest of their 8-record
+       block, with the AW fields and at most eight outstanding. Write data
+       after their address, WLAST and strobes, one chosen record of each
+       group bit for bit at its index. Publication only after OKAY
+       responses, by the group's size, never after an error. Room 0 while a
+       group is held or the ring restarts, and equal to min(64, R - fill)
+       8 clocks after the last change. A group closes within 64 clocks
+       when the memory never stalls. ``.shared`` runs frames beside the
+       records.
+     - BMC, depths 24, 16, 24, 40 and 16
+     - ``EVENT_RECORDS`` 8 or 16, two ring slots
    * - ``pair_rules.prove``, ``pair_rules.s_prove``
      - Headers only for a B whose A is the launch before it, header fields,
        every count of the shot start table, one frame or one count per
@@ -1497,7 +1513,8 @@ length.
    * - ``*.cover``
      - Reachability of kept pairs, counts, walks over several fibers, empty
        walks, invalid outputs and dropped B shots.
-     - Cover, depth 16 to 80
+     - Cover, depth 16 to 80 (``dma_events.cover`` 60, with a wrap of the
+       event producer)
      -
 
 The ring proof takes the verdict of mth_laser as part of its environment. The
@@ -1543,6 +1560,9 @@ proof are met by the neighbouring units, not by a testbench.
      - ``dma_sizes``, ``dma_ring_full``, ``dma_overflow``, ``dma_error``,
        ``dma_random``, ``dma_reset``, ``dma_w_stall``, ``dma_empty_frames``,
        ``dma_trailer``
+   * - ``mth_dma_events_props``
+     - ``dma_events.*``
+     - the D and S top-level cases (``top_*``, ``top_s_*``)
    * - ``mth_pair_rules_props``, D
      - ``pair_rules.prove``, ``pair_rules.cover``
      - ``pair_cancel``, ``pair_random``, ``pair_rules``,

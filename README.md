@@ -1,4 +1,4 @@
-# Methone-DAS 1.3
+# Methone-DAS 1.4
 
 Methone-DAS is the digital back end of a coherent fiber-sensing (DAS)
 interrogator for Golay-coded BPSK probes, written in SystemVerilog for one
@@ -7,19 +7,24 @@ bit and acousto-optic gate, an AXI4 write master that fills a frame ring in
 DDR, and one interrupt go out, with AXI4-Lite control. Two variants build from
 one source: D (two fibers with X and Y lanes, up to 32,768 bins) and S (eight
 single-lane fibers with reflector arrays and up to 256 sensors per fiber).
-This is release 1.3, which the block reports in its read-only `VERSION`
-register (major 1, minor 3). Release 1.1 added the cancellation of laser
+This is release 1.4, which the block reports in its read-only `VERSION`
+register (major 1, minor 4). Release 1.1 added the cancellation of laser
 phase noise from an auxiliary interferometer lane, and release 1.2 moved
 that lane's beat to fs/4 with a DDC of its own and a settled frequency
 average. Release 1.3 adds output decimation: one frame per period of M grid
 pairs in both variants, and in D the complex sum of K gauge products per
 output, so that a host can keep up with a long fiber at the full shot rate.
+Release 1.4 adds per-output event triggers: each output of every kept pair
+is compared with the threshold of its zone, with hysteresis, and each
+trigger becomes a 64-bit record in an event ring of its own, so that a
+host can watch where activity is without reading frames.
 
 ```
  lane 0 ──> mth_ddc (2 dumps/chip) ──> mth_timing <──> mth_carrier
                                           │ held delay, frequency, phasor, verdict
  lanes 1..L ──> mth_ddc x L ──> mth_derot ──> mth_golay ──> mth_pair
-        ──> mth_phase ──> mth_unwrap ──> mth_dma ──> AXI4 write (frame ring)
+        ──> mth_phase ──> mth_unwrap ──> mth_dma ──> AXI4 write (frame ring, event ring)
+                              │ triggers ──> mth_dma (records)
  aux lane ──> mth_ddc (fs/4) ──> mth_laser ──> angle per chip ──> mth_derot
                               │ verdict ──> mth_dma (trailer), status ──> mth_regs
  PPS, 10 MHz ──> mth_timebase ──> code bit, AO gate, launches, shot records
@@ -76,11 +81,26 @@ output, so that a host can keep up with a long fiber at the full shot rate.
   `DECIMATE_BINS` (K of 1, 2, 4, 8 or 16) sums K gauge products of a fiber
   before the vectoring CORDIC. Both are layout fields, and neither adds
   per-bin state.
+- Event triggers, both variants. Every output index has an armed bit in the
+  spare bit of its unwrap state word, so D gains no state. An armed output
+  whose fade flag is clear triggers when the magnitude of its increment
+  reaches the threshold of its zone (64 zones per fiber, 14 bits, a
+  power-of-two zone size in the bank). A fade disarms without a record, and
+  an output re-arms on a clear pair below half its threshold. Each pair
+  takes an allowance (`EVENT.LIMIT`, 1 to 64, and the room of the ring, 0
+  while an earlier group awaits its responses). Triggers within it make a
+  record and disarm, later ones are counted and stay armed. A pair's
+  records are collected in a 64-record buffer and written in bursts of
+  aligned 8-record blocks, interleaved with frame bursts, and the event
+  producer advances only after every response of the group is OKAY.
+  Thresholds are written at any time and never re-initialize. Disabled,
+  every frame and register is as in release 1.3 apart from `VERSION`.
 - Register file with a staging bank applied at pair boundaries, commit
   checks, table write guards, one counter per event and a maskable
   interrupt, the `ID`, `CAPS` and `VERSION` registers, the laser
   correction's bank words (`LASER`, `LASER_AVERAGE`) and status registers,
-  and the decimation words (`DECIMATE_PAIRS`, `DECIMATE_BINS`). The C
+  the decimation words (`DECIMATE_PAIRS`, `DECIMATE_BINS`), the `EVENT`
+  bank word, the event ring registers and the threshold table. The C
   register header is `rtl/mth_regs.h`.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, S tables,
@@ -96,7 +116,7 @@ make test        # every unit and top-level case in the simulator, prints "N pas
 make elab        # synthesis reads the design: no latch, loop, undriven or multiply driven net
 make synth       # D at full size: cell area per unit, macros, timing estimate
 make coverage    # the same cases built by Verilator: line and branch coverage, and the cover points
-make formal      # ring-pointer, pair-formation, mark and sensor-walk proofs
+make formal      # frame and event ring, pair-formation, mark and sensor-walk proofs
 make mutants     # the mutant table in dv/mutants/, each mutant in its own copy
 make pnr         # layout of both variants at 2,048 bins and 64-chip codes
 make gate-top    # the port-only top-level cases on the synthesized D netlist
@@ -288,6 +308,37 @@ None of these corrupts data or hangs the block.
   The mth_unwrap of this release was not proved equivalent to release 1.2
   at M = 1 (the check ran out of time), and frames at M = K = 1 match the
   model in every earlier case.
+- Event triggers, port rule. mth_dma presents the write data of a burst
+  only after its address has been accepted, as in every earlier release,
+  so the interconnect must accept an address without waiting for its data
+  (the interface page states it). An AXI slave that waits for WVALID
+  before it raises AWREADY would stall the block.
+- Event triggers, what the proofs and cases do not show. The event ring
+  properties are bounded proofs (BMC to depths 16 to 40 at 8 or 16
+  records, `make formal`), not inductive ones, and each checks one chosen
+  record of a group bit for bit. An unbounded attempt (the `prove` task of
+  `formal/dma_events.sby`) gave no answer in 15 minutes and is not in
+  `FORMAL_RUNS`. The top-level cases never met a pair whose allowance the
+  interface leaves open (a group's last response or a consumer write
+  within 8 clocks of the pair's first output), so the bench's path that
+  accepts either outcome was not exercised. `EVENT.ZONE` above 4,
+  `EVENT.ENABLE` committed while running and a wrap of a ring larger than
+  8 records are not exercised at the top level. The S top cases assume
+  every pair gets its full `EVENT.LIMIT` and do not check it. Where a
+  threshold write meets a pair (`top_event_threshold_write`), the case
+  only checks that each record agrees with the old or the new threshold.
+- Event triggers, behaviour to note. A record holds the low 31 bits of the
+  pair number. The armed bits follow the hysteresis whether or not
+  triggers are enabled, so before the host writes the thresholds (the RAM
+  is not reset) an output that a random threshold left disarmed cannot
+  trigger until a clear pair re-arms it. An S pair without sensors has no
+  group.
+- Event triggers, area. The 64-record buffer (2,048 bits) and the D
+  threshold table (128 x 14 bits) are kept in flops and add about
+  2,400 um^2 of logic in D (`make synth`). In S the threshold table of
+  512 x 14 bits takes two 256x32 macros. `rtl/mth_regs.sv` (1,169 lines)
+  and `rtl/mth_dma.sv` (1,100 lines) are past the size at which the house
+  style splits a module.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
