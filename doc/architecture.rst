@@ -399,6 +399,33 @@ on one ID. The buffer is held from a group's first record to its last
 response, so a group is written only after the previous one has its
 responses, and the allowance of a pair that comes while it is held is 0.
 
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Contract (both variants)
+   * - mth_unwrap
+     - mth_regs
+     - ``o_threshold_read`` with ``o_threshold_addr`` = {fiber, zone}, in
+       the clock of the output's state read. The threshold is on
+       ``o_threshold`` exactly ``TABLE_READ_LATENCY`` clocks later. Every
+       request is served, and a host access waits for a free clock.
+   * - mth_dma
+     - mth_unwrap
+     - ``o_event_room`` is min(64, room of the event ring), or 0 from the
+       first record of a group to its last response, while the ring
+       restarts and in the clock in which ENABLE rises. mth_unwrap takes it
+       3 clocks after the first output of a frame.
+   * - mth_unwrap
+     - mth_dma
+     - One ``o_event_valid`` per admitted trigger, with ``o_event``
+       (output, fiber, increment), at most one every two clocks and never
+       beyond the allowance. ``o_group_end`` once per frame, in the clock
+       of its last record or later and before the next frame's first, with
+       ``o_group_more`` and ``o_group_pair``. ``o_event_limited`` once per
+       trigger beyond the allowance (event 16).
+
 Budgets
 -------
 
