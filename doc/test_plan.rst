@@ -1406,7 +1406,7 @@ responses and consumer writes around its first output.
        overwrite unreleased ones, groups published in pair order and only
        after OKAY responses, nothing lost or duplicated, burst shape, room.
      - ``make formal`` (``dma_events.*``), and the same properties as
-       concurrent assertions bound in the DMA unit cases
+       concurrent assertions bound in the S top-level cases
      - (proved to the stated depth)
 
 Reset
@@ -1562,7 +1562,10 @@ proof are met by the neighbouring units, not by a testbench.
        ``dma_trailer``
    * - ``mth_dma_events_props``
      - ``dma_events.*``
-     - the D and S top-level cases (``top_*``, ``top_s_*``)
+     - the S top-level cases (``top_s_*``). The D top-level build does not
+       bind them, because ``top_registers`` writes ``EVENT_CONSUMER``
+       values outside the host behaviour that the proofs assume, and the
+       DMA unit cases feed records outside the allowance on purpose.
    * - ``mth_pair_rules_props``, D
      - ``pair_rules.prove``, ``pair_rules.cover``
      - ``pair_cancel``, ``pair_random``, ``pair_rules``,

@@ -2,11 +2,12 @@ TOP_CPP := dv/top/tb_top.cpp $(filter-out dv/model/mth_model_test.cpp,$(wildcard
 TOP_FLAGS := -GVARIANT=0 -GMAX_BINS=512 -GCLOCKS_PER_SECOND=200000 \
   -CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/rtl
 
-# the pairing, frame and event ring properties of the proofs bound in, so that their
-# environment rules are checked against the correlator and the reference path
+# the pairing and frame properties of the proofs bound in, so that their
+# environment rules are checked against the correlator and the reference path;
+# the event ring properties are not, because top_registers writes
+# EVENT_CONSUMER values outside the host behaviour that their proofs assume
 TOP_PROPS := formal/mth_props_terms.sv formal/mth_pair_stream_props.sv formal/mth_pair_rules_props.sv \
-  formal/mth_pair_frame_props.sv formal/mth_pair_bind.sv \
-  formal/mth_dma_events_props.sv formal/mth_dma_events_bind.sv
+  formal/mth_pair_frame_props.sv formal/mth_pair_bind.sv
 
 $(eval $(call sim_build,top_d,mth_top,$(RTL_FILES) $(MACRO_FILES) dv/top/tb_top.vlt $(TOP_PROPS),$(TOP_CPP),$(TOP_FLAGS)))
 $(BUILD)/top_d/Vmth_top: $(wildcard dv/top/*.h dv/model/*.h)
