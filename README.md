@@ -151,10 +151,10 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 34 ps to spare | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 127,730 cells and 29 macros, 36,247 um^2, 136,874 nets routed, 0 router DRC violations, WC setup +119.5 ps, WC hold +34.4 ps, BC setup +516.7 ps, BC hold +11.1 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 121,563 cells and 29 macros, 38,473 um^2, 130,679 nets routed, 0 router DRC violations, WC setup +162.1 ps, WC hold +41.5 ps, BC setup +516.9 ps, BC hold +11.1 ps, equivalence passed, reset from X passed | `make pnr` |
-| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 46 ps to spare | `make synth` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 144,259 cells and 29 macros, 38,857 um^2, 153,403 nets routed, 0 router DRC violations, WC setup +124.5 ps, WC hold +44.2 ps, BC setup +509.0 ps, BC hold +13.5 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 131,579 cells and 31 macros, 40,734 um^2, 140,766 nets routed, 0 router DRC violations, WC setup +191.5 ps, WC hold +36.5 ps, BC setup +595.4 ps, BC hold +10.3 ps, equivalence passed, reset from X passed | `make pnr` |
+| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate`, `port_event` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
 | The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
 | Datapath phase error, S (the bound, same selection) | under 2 mrad rms | 0.775 mrad rms at the top level at 500 Hz (`top_s_frames`); worst model scene 1.136 of 8 (`model_s_accuracy_output`). By bin amplitudes 0.777 and 1.274 (`model_s_accuracy`) | `make test` |
@@ -175,6 +175,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Decimated outputs against the double-precision model of the same sum, D (the bound's selection, by the summed magnitude) | under 2 mrad rms | 1.766 mrad rms at K = 4 (1,566 of 1,568 outputs selected), 1.572 at K = 16 (377 of 384) (`top_decimate_accuracy`) | `make test` |
 | Strain tracking at M = 8, accumulated output | under 20 mrad rms | 2.98 mrad rms over 168 outputs in 21 frames, no laser noise (`top_decimate_strain`) | `make test` |
 | Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`). With the laser correction settling in mid-run, a PPS one clock late and a missing reference tick inside spans and two carried spans, 37 frames with their headers, flags and both trailer words equal, applied and degraded counts both nonzero in two of them (`top_decimate_laser`) | `make test` |
+| Event records against the trigger model | every record, burst and count equal | D: 62 records in 25 groups over 29 frames (`top_event_basic`); LIMIT 3 with 205 triggers counted and MORE on the last records (`top_event_limit`); 8 fades above threshold without a record (`top_event_fade`); 144 threshold writes under traffic without an initialization (`top_event_threshold_write`); an error response on a group followed at once by another pair's triggers, the next group at the same indexes (`top_event_error`); a full ring of 8 records (`top_event_ring_full`); 8 bursts outstanding with 24 event bursts inside frames (`top_event_slow`); a dropped frame's group published (`top_event_frame_drop`); M of 4 with 92 of 117 records from pairs without a frame (`top_event_decimate`); reset with a group in flight (`top_event_reset`); triggers off, no event burst (`top_event_off`). S: 687 records in 42 groups over 43 frames, invalid sensors never triggering (`top_s_event`), `top_s_event_limit`, `top_s_event_off`. Ports only: 48 records in 12 groups (`port_event`) | `make test` |
 | Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 99.9% of lines (1,497 of 1,499), 99.7% of branches (1,179 of 1,182), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 101 cover points of the test plan hit | `make coverage` |
@@ -187,19 +188,19 @@ um^2, logic without macros):
 
 | Unit | Logic area | Macros |
 |---|---|---|
-| mth_regs | 975 | |
-| mth_timebase | 550 | |
-| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 190 / 150 to 152 / 134 | |
-| mth_timing | 1,603 | |
+| mth_regs | 2,104 (1,792 bits of thresholds in flops) | |
+| mth_timebase | 553 | |
+| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 191 / 149 to 152 / 135 | |
+| mth_timing | 1,608 | |
 | mth_carrier | 2,838 | |
-| mth_derot | 2,098 | |
-| mth_golay | 3,402 | 5,301 (12 macros) |
-| mth_pair | 1,273 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 3,008 | |
-| mth_unwrap | 332 | 107,323 (32 macros of 2048x39) |
-| mth_dma | 499 | 344 (FIFO, one 128x64 RAM) |
-| mth_laser | 772 | |
-| Total | 18,281 | 247,123 |
+| mth_derot | 2,127 | |
+| mth_golay | 3,406 | 5,301 (12 macros) |
+| mth_pair | 1,279 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 3,051 | |
+| mth_unwrap | 423 | 107,323 (32 macros of 2048x39) |
+| mth_dma | 1,799 (the 64-record event buffer in flops) | 344 (FIFO, one 128x64 RAM) |
+| mth_laser | 759 | |
+| Total | 20,879 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
@@ -334,8 +335,9 @@ None of these corrupts data or hangs the block.
   trigger until a clear pair re-arms it. An S pair without sensors has no
   group.
 - Event triggers, area. The 64-record buffer (2,048 bits) and the D
-  threshold table (128 x 14 bits) are kept in flops and add about
-  2,400 um^2 of logic in D (`make synth`). In S the threshold table of
+  threshold table (128 x 14 bits) are kept in flops. With them mth_dma
+  grew by 1,300 um^2 and mth_regs by 1,129 um^2, and the logic of D at
+  full size went from 18,281 to 20,879 um^2 (`make synth`). In S the threshold table of
   512 x 14 bits takes two 256x32 macros. `rtl/mth_regs.sv` (1,169 lines)
   and `rtl/mth_dma.sv` (1,100 lines) are past the size at which the house
   style splits a module.
