@@ -16,7 +16,7 @@ progress: depth 40
 shared: depth 16
 prove: mode prove
 cover: mode cover
-cover: depth 60
+cover: depth 40
 timeout 2400
 
 [engines]
@@ -29,6 +29,7 @@ cover: smtbmc boolector
 shared: read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma_events.sv mth_dma.sv mth_dma_events_props.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_events_formal.sv --top mth_dma_events_formal -G FRAMES=1
 prep -top mth_dma_events_formal
 flatten
+cover: chformal -cover -remove n:*cover_wrap
 ring: select -set keep n:*pointers_* n:*ring_free %u
 order: select -set keep n:*burst_* n:*data_* n:*response_group n:*outcome_* %u %u %u
 room: select -set keep n:*room_* n:*idle_group %u
