@@ -1513,8 +1513,8 @@ length.
    * - ``*.cover``
      - Reachability of kept pairs, counts, walks over several fibers, empty
        walks, invalid outputs and dropped B shots.
-     - Cover, depth 16 to 80 (``dma_events.cover`` 60, with a wrap of the
-       event producer)
+     - Cover, depth 16 to 80 (``dma_events.cover`` 40, without the wrap of
+       the event producer, which depth 60 did not reach)
      -
 
 The ring proof takes the verdict of mth_laser as part of its environment. The

@@ -180,7 +180,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 99.9% of lines (1,497 of 1,499), 99.7% of branches (1,179 of 1,182), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 101 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
-| Proof properties in simulation | every property set bound into a simulation | the ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases (test plan, "Proofs") | `make test` |
+| Proof properties in simulation | every property set bound into a simulation | the frame ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases, and the event ring properties in the S top-level cases (test plan, "Proofs") | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 72 rows: 62 killed, 8 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.3 (m71 to m82) killed or proved equivalent, m77 after a new case; m75 left with its line, and m81 because slang refuses its code (an element past the end of an array) | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
@@ -319,7 +319,10 @@ None of these corrupts data or hangs the block.
   records, `make formal`), not inductive ones, and each checks one chosen
   record of a group bit for bit. An unbounded attempt (the `prove` task of
   `formal/dma_events.sby`) gave no answer in 15 minutes and is not in
-  `FORMAL_RUNS`. The top-level cases never met a pair whose allowance the
+  `FORMAL_RUNS`. The cover run reaches a publication, an error, a full
+  ring and a restart, but not a wrap of the event producer, which depth 60
+  did not reach in 36 minutes, so that cover is left out of the run (the
+  unit and top cases wrap the ring in simulation). The top-level cases never met a pair whose allowance the
   interface leaves open (a group's last response or a consumer write
   within 8 clocks of the pair's first output), so the bench's path that
   accepts either outcome was not exercised. `EVENT.ZONE` above 4,
