@@ -110,13 +110,15 @@ counters of a deleted model. Cover points are judged by name and module,
 because two units may use the same name (``cover_empty_walk`` in mth_pair_s
 and mth_phase_s).
 
-The latest run of ``make coverage``, in CI on a clean clone, measured 99.9%
-of lines (1,497 of 1,499) and 99.7% of branches (1,179 of 1,182), and hit
-all 101 cover points on this page. The two lines not reached are the overflow
-branch of mth_dma in the state that writes the first trailer word (a FIFO
-that fills exactly when the trailer is due). Two of the three branches not
-taken are in mth_dma as well, that one and a clock without a beat in the
-state of the second trailer word's beat, and one is in mth_laser. The
+The latest run of ``make coverage``, in CI on a clean clone, measured 99.7%
+of lines (1,620 of 1,625) and 99.8% of branches (1,267 of 1,270), and hit
+all 112 cover points on this page. Two of the lines not reached are the
+overflow branch of mth_dma in the state that writes the first trailer word
+(a FIFO that fills exactly when the trailer is due), and three are the
+default item of the group state case of mth_dma_events, which lists every
+state. Two of the three branches not taken are in mth_dma, that overflow
+and a clock without a beat in the state of the second trailer word's beat,
+and one is in mth_laser. The
 magnitude clamp of
 ``mth_phase_vector.sv`` is excluded, because the rounded magnitude cannot
 exceed 65535 (the reason is in the waiver).

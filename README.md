@@ -130,10 +130,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which calls
 `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
 `make mutants-ci` (every row of the mutant table) and ends with the line
 `N passed, N failed`. For this release the last full run on a clean clone
-gave 241 passed and 1 failed in 48.5 minutes on 8 cores. The failed check
-was the mutant run, whose row m81 then left the table as code that does not
-build (`dv/mutants/README.rst`), after which `make mutants-ci` passed on a
-clean clone (72 rows, 0 failing). Test cases that fail and are listed as known issues
+gave 280 passed and 0 failed in 43 minutes on 8 cores. Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
 `VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
@@ -178,10 +175,10 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Event records against the trigger model | every record, burst and count equal | D: 62 records in 25 groups over 29 frames (`top_event_basic`); LIMIT 3 with 205 triggers counted and MORE on the last records (`top_event_limit`); 8 fades above threshold without a record (`top_event_fade`); 144 threshold writes under traffic without an initialization (`top_event_threshold_write`); an error response on a group followed at once by another pair's triggers, the next group at the same indexes (`top_event_error`); a full ring of 8 records (`top_event_ring_full`); 8 bursts outstanding with 24 event bursts inside frames (`top_event_slow`); a dropped frame's group published (`top_event_frame_drop`); M of 4 with 92 of 117 records from pairs without a frame (`top_event_decimate`); reset with a group in flight (`top_event_reset`); triggers off, no event burst (`top_event_off`). S: 687 records in 42 groups over 43 frames, invalid sensors never triggering (`top_s_event`), `top_s_event_limit`, `top_s_event_off`. Ports only: 48 records in 12 groups (`port_event`) | `make test` |
 | Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
-| Line and branch coverage of rtl/ | 90% each | 99.9% of lines (1,497 of 1,499), 99.7% of branches (1,179 of 1,182), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 101 cover points of the test plan hit | `make coverage` |
-| Proofs | pass | 22 of 22 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100, the others are proofs by induction at small sizes (the test plan gives each depth) | `make formal` |
+| Line and branch coverage of rtl/ | 90% each | 99.7% of lines (1,620 of 1,625), 99.8% of branches (1,267 of 1,270), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 112 cover points of the test plan hit | `make coverage` |
+| Proofs | pass | 28 of 28 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100 and the event ring runs `dma_events.*` depths 16 to 40 (BMC), the others are proofs by induction or PDR at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the frame ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases, and the event ring properties in the S top-level cases (test plan, "Proofs") | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 72 rows: 62 killed, 8 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.3 (m71 to m82) killed or proved equivalent, m77 after a new case; m75 left with its line, and m81 because slang refuses its code (an element past the end of an array) | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 83 rows: 72 killed, 9 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.4 (m83 to m94) killed or proved equivalent, m84 and m89 after new assertions in mth_dma; m43 left with its line | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
 um^2, logic without macros):
