@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "axi_lite_host.h"
+#include "axi_write_order.h"
 #include "sim_check.h"
 
 struct MemBurst {
@@ -31,20 +32,23 @@ struct MemSlaveConfig {
   int b_delay_max = 6;
   unsigned max_outstanding = 8;
   unsigned beats = 32;
+  // held W ready low over [w_stall_from, w_stall_until)
+  uint64_t w_stall_from = 0;
+  uint64_t w_stall_until = 0;
 };
 
 // AXI4 write slave on the i_mem_* / o_mem_* ports: random back-pressure on
-// AW and W, delayed responses on B, injected error responses, and a sparse
+// AW and W, the address taken before the data, after the first beat or after
+// the last, delayed responses on B, injected error responses, and a sparse
 // memory of 64-bit beats that keeps every write
 template <class Top>
 class AxiMemSlave {
  public:
-  AxiMemSlave(Top *top, uint64_t seed) : top_(top), random_(seed) { reset(); }
+  AxiMemSlave(Top *top, uint64_t seed) : order(seed), top_(top), random_(seed) { reset(); }
 
   void reset() {
     bursts_.clear();
-    orphan_beats_.clear();
-    aw_seen_valid_ = w_seen_valid_ = false;
+    order.reset();
     top_->i_mem_awready = 0;
     top_->i_mem_wready = 0;
     top_->i_mem_bvalid = 0;
@@ -60,21 +64,11 @@ class AxiMemSlave {
       return;
     }
 
-    // held requests must not change
-    if (aw_seen_valid_) {
-      check(top_->o_mem_awvalid, "mem: awvalid dropped before awready");
-      check(top_->o_mem_awaddr == aw_held_addr_, "mem: awaddr changed while waiting");
-    }
-    if (w_seen_valid_) {
-      check(top_->o_mem_wvalid, "mem: wvalid dropped before wready");
-      check(top_->o_mem_wdata == w_held_data_ && top_->o_mem_wlast == w_held_last_,
-            "mem: wdata or wlast changed while waiting");
-    }
-    aw_seen_valid_ = top_->o_mem_awvalid && !top_->i_mem_awready;
-    aw_held_addr_ = top_->o_mem_awaddr;
-    w_seen_valid_ = top_->o_mem_wvalid && !top_->i_mem_wready;
-    w_held_data_ = top_->o_mem_wdata;
-    w_held_last_ = top_->o_mem_wlast;
+    // held requests stay, and no beat goes ahead of its burst's AWVALID
+    bool addressed_open = false;
+    for (const auto &burst : bursts_) addressed_open |= !complete(burst);
+    for (const std::string &fault : order.check(write_channels(*top_), addressed_open))
+      check(false, "mem: %s", fault.c_str());
 
     // address channel
     if (top_->o_mem_awvalid && top_->i_mem_awready) {
@@ -104,23 +98,17 @@ class AxiMemSlave {
       last_address = addr;
       bursts_.push_back(burst);
       peak_outstanding = std::max(peak_outstanding, outstanding());
-      while (!orphan_beats_.empty() && !complete(bursts_.back())) {
-        take_beat(bursts_.back(), orphan_beats_.front().first, orphan_beats_.front().second, cycle);
-        orphan_beats_.pop_front();
+      order.address_taken();
+      while (!order.early.empty() && !complete(bursts_.back())) {
+        take_beat(bursts_.back(), order.early.front().data, order.early.front().last, cycle);
+        order.early.pop_front();
       }
+      check(order.early.empty(), "mem: %zu beats left over past the burst at 0x%llx", order.early.size(),
+            (unsigned long long)addr);
+      order.early.clear();
     }
 
-    // data channel; a beat is presented only once its address was accepted
-    // in an earlier clock
-    if (top_->o_mem_wvalid) {
-      bool addressed = false;
-      for (const auto &burst : bursts_)
-        if (!complete(burst)) {
-          addressed = burst.aw_cycle < cycle;
-          break;
-        }
-      check(addressed, "mem: write data presented before their address was accepted");
-    }
+    // data channel; a beat with no address open waits for the raised one
     if (top_->o_mem_wvalid && top_->i_mem_wready) {
       check(top_->o_mem_wstrb == 0xFF, "mem: wstrb 0x%02x", top_->o_mem_wstrb);
       MemBurst *target = nullptr;
@@ -133,8 +121,7 @@ class AxiMemSlave {
       if (target) {
         take_beat(*target, top_->o_mem_wdata, top_->o_mem_wlast, cycle);
       } else {
-        orphan_beats_.push_back({top_->o_mem_wdata, top_->o_mem_wlast});
-        check(orphan_beats_.size() <= config.beats, "mem: data run ahead of every address");
+        order.take_early(top_->o_mem_wdata, top_->o_mem_wlast);
       }
     }
 
@@ -151,8 +138,9 @@ class AxiMemSlave {
   }
 
   void drive(uint64_t cycle) {
-    top_->i_mem_awready = percent(config.aw_ready_percent);
-    top_->i_mem_wready = percent(config.w_ready_percent);
+    bool stall = cycle >= config.w_stall_from && cycle < config.w_stall_until;
+    top_->i_mem_awready = percent(config.aw_ready_percent) && order.address_allowed();
+    top_->i_mem_wready = percent(config.w_ready_percent) && !stall;
     top_->i_mem_bvalid = 0;
     top_->i_mem_bresp = 0;
     top_->i_mem_bid = 0;
@@ -189,6 +177,7 @@ class AxiMemSlave {
   }
 
   MemSlaveConfig config;
+  WriteOrder order;
   uint64_t event_base = 0;
   uint64_t event_bytes = 0;
   uint64_t last_address = 0;
@@ -240,9 +229,5 @@ class AxiMemSlave {
   Top *top_;
   std::mt19937_64 random_;
   std::deque<MemBurst> bursts_;
-  std::deque<std::pair<uint64_t, bool>> orphan_beats_;
-  bool aw_seen_valid_ = false, w_seen_valid_ = false;
-  uint64_t aw_held_addr_ = 0, w_held_data_ = 0;
-  bool w_held_last_ = false;
   uint64_t burst_count_ = 0, responses_ = 0;
 };

@@ -166,6 +166,13 @@ class EnvBase {
         host(top.get(), [this] { tick(); }),
         mem(top.get(), seed * 7 + 1),
         optics(seed * 13 + 5, layout) {
+    // +order= sets when the memory takes each address against its data
+    std::string order_text = context->commandArgsPlusMatch("order=");
+    if (!order_text.empty()) order_text = order_text.substr(7);
+    SlaveOrder order = SlaveOrder::ADDRESS_FIRST;
+    check(parse_order(order_text, order), "unknown slave order '%s'", order_text.c_str());
+    mem.order.set_order(order);
+    if (order != SlaveOrder::ADDRESS_FIRST) std::printf("memory slave order %s\n", order_name(order));
     top->i_rst_n = 0;
     top->i_clk = 0;
     top->i_pps = 0;
@@ -174,7 +181,19 @@ class EnvBase {
     sources.pps_period = clocks_per_second;
   }
 
-  virtual ~EnvBase() { top->final(); }
+  // a run under another order must have seen it: data ahead of an address,
+  // and under the mixed order every kind of burst
+  virtual ~EnvBase() {
+    top->final();
+    const WriteOrder &order = mem.order;
+    if (order.order() == SlaveOrder::ADDRESS_FIRST) return;
+    std::printf("memory slave %s\n", order.summary().c_str());
+    check(order.bursts_early() > 0, "no burst had data ahead of its address");
+    if (order.order() == SlaveOrder::MIXED)
+      check(order.bursts(SlaveOrder::ADDRESS_FIRST) && order.bursts(SlaveOrder::AFTER_FIRST_BEAT) &&
+                order.bursts(SlaveOrder::AFTER_LAST_BEAT),
+            "mixed order without every kind of burst");
+  }
 
   // one clock: inputs of this clock are set, the low phase settles, the
   // monitors look at the handshakes, then the rising edge

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vmth_dma.h"
+#include "axi_write_order.h"
 #include "bits.h"
 #include "verilated.h"
 
@@ -212,7 +213,14 @@ class Bench {
     context_->randReset(2);
     top_.reset(new Vmth_dma(context_.get()));
     const char *seed = context_->commandArgsPlusMatch("seed=");
-    if (seed[0]) random_.seed(std::strtoul(seed + 6, nullptr, 10));
+    uint64_t seed_value = seed[0] ? std::strtoul(seed + 6, nullptr, 10) : 1;
+    random_.seed(seed_value);
+    order_ = WriteOrder(seed_value);
+    std::string order_text = context_->commandArgsPlusMatch("order=");
+    if (!order_text.empty()) order_text = order_text.substr(7);
+    SlaveOrder order = SlaveOrder::ADDRESS_FIRST;
+    check(parse_order(order_text, order), "unknown slave order '%s'", order_text.c_str());
+    order_.set_order(order);
   }
 
   Settings settings;
@@ -246,6 +254,7 @@ class Bench {
     verdict_pending_ = false;
     verdict_hold_until_ = 0;
     bursts_.clear();
+    order_.reset();
     b_taken_ = false;
     abandon_frames();
     for (int cycle = 0; cycle < 8; cycle++) step();
@@ -446,6 +455,15 @@ class Bench {
                 (unsigned long long)aw_total_, (unsigned long long)beats_checked_, peak_outstanding_,
                 (unsigned long long)verdict_modes_[0], (unsigned long long)verdict_modes_[1],
                 (unsigned long long)verdict_modes_[2], (unsigned long long)verdict_modes_[3]);
+    if (order_.order() == SlaveOrder::ADDRESS_FIRST) return;
+
+    // a run under another order must have seen it
+    std::printf("%s: slave %s\n", name, order_.summary().c_str());
+    check(order_.bursts_early() > 0, "no burst had data ahead of its address");
+    if (order_.order() == SlaveOrder::MIXED)
+      check(order_.bursts(SlaveOrder::ADDRESS_FIRST) && order_.bursts(SlaveOrder::AFTER_FIRST_BEAT) &&
+                order_.bursts(SlaveOrder::AFTER_LAST_BEAT),
+            "mixed order without every kind of burst");
   }
 
   // a reset drops the frame in flight and the host starts over at C = 0
@@ -623,7 +641,7 @@ class Bench {
       b_taken_ = false;
     }
     bool stall = cycle_now >= settings.w_stall_from && cycle_now < settings.w_stall_until;
-    top_->i_mem_awready = int(random_() % 100) < settings.aw_ready_percent;
+    top_->i_mem_awready = int(random_() % 100) < settings.aw_ready_percent && order_.address_allowed();
     top_->i_mem_wready = !stall && int(random_() % 100) < settings.w_ready_percent;
     if (!top_->i_mem_bvalid && !bursts_.empty()) {
       const Burst &burst = bursts_.front();
@@ -681,6 +699,10 @@ class Bench {
       window_w_beats_ += top_->o_mem_wvalid && top_->i_mem_wready;
     }
 
+    bool addressed_open = false;
+    for (const Burst &burst : bursts_) addressed_open |= burst.beats < BURST_BEATS;
+    for (const std::string &fault : order_.check(write_channels(*top_), addressed_open))
+      check(false, "%s", fault.c_str());
     handshake_aw();
     handshake_w();
     handshake_b();
@@ -788,10 +810,22 @@ class Bench {
     }
     if (settings.error_percent && int(random_() % 100) < settings.error_percent) burst.resp = RESP_SLVERR;
     bursts_.push_back(burst);
+
+    // beats that came ahead of this address are its first ones
+    order_.address_taken();
+    while (!order_.early.empty() && bursts_.back().beats < BURST_BEATS) {
+      take_beat(bursts_.back(), order_.early.front().data, order_.early.front().last);
+      order_.early.pop_front();
+    }
+    check(order_.early.empty(), "%zu beats left over past the burst at %llx", order_.early.size(),
+          (unsigned long long)addr);
+    order_.early.clear();
   }
 
   void handshake_w() {
     if (!(top_->o_mem_wvalid && top_->i_mem_wready)) return;
+    check(top_->o_mem_wstrb == 0xFF, "strobes %x", top_->o_mem_wstrb);
+    if (current_ >= 0) records_[current_].beats_sent++;
     Burst *target = nullptr;
     for (Burst &burst : bursts_) {
       if (burst.beats < BURST_BEATS) {
@@ -799,13 +833,19 @@ class Bench {
         break;
       }
     }
-    check(target != nullptr, "write data without an address");
-    if (!target) return;
-    check(top_->o_mem_wstrb == 0xFF, "strobes %x", top_->o_mem_wstrb);
-    check(bool(top_->o_mem_wlast) == (target->beats == BURST_BEATS - 1), "wlast on beat %d", target->beats + 1);
-    memory_[target->addr + uint64_t(target->beats) * 8] = top_->o_mem_wdata;
+    if (target) {
+      take_beat(*target, top_->o_mem_wdata, top_->o_mem_wlast);
+    } else {
+      order_.take_early(top_->o_mem_wdata, top_->o_mem_wlast);
+    }
+  }
+
+  void take_beat(Burst &burst, uint64_t data, bool last) {
+    Burst *target = &burst;
+    check(last == (target->beats == BURST_BEATS - 1), "wlast %d on beat %d of the burst at %llx", last,
+          target->beats + 1, (unsigned long long)target->addr);
+    memory_[target->addr + uint64_t(target->beats) * 8] = data;
     target->beats++;
-    if (current_ >= 0) records_[current_].beats_sent++;
     if (target->beats == BURST_BEATS) {
       target->due = cycle_now + settings.b_delay_min +
                     random_() % uint64_t(settings.b_delay_max - settings.b_delay_min + 1);
@@ -850,6 +890,7 @@ class Bench {
   std::mt19937_64 random_{1};
   std::mt19937 junk_{7};
   std::deque<Burst> bursts_;
+  WriteOrder order_{1};
   std::map<uint64_t, uint64_t> memory_;
   std::vector<Record> records_;
   std::deque<std::pair<size_t, uint64_t>> host_queue_;

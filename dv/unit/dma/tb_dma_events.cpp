@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vmth_dma.h"
+#include "axi_write_order.h"
 #include "bits.h"
 #include "model/mth_model_events.h"
 #include "shot_fields.h"
@@ -84,8 +85,16 @@ class Bench {
     context_->commandArgs(argc, argv);
     context_->randReset(2);
     top_.reset(new Vmth_dma(context_.get()));
-    random_.seed(plusarg_number(argc, argv, "seed", 1));
+    uint64_t seed = plusarg_number(argc, argv, "seed", 1);
+    random_.seed(seed);
+    order_ = WriteOrder(seed);
+    std::string order_text = plusarg_text(argc, argv, "order");
+    SlaveOrder order = SlaveOrder::ADDRESS_FIRST;
+    check(parse_order(order_text, order), "unknown slave order '%s'", order_text.c_str());
+    order_.set_order(order);
   }
+
+  const WriteOrder &order() const { return order_; }
 
   // memory side
   int aw_ready_percent = 100;
@@ -139,6 +148,7 @@ class Bench {
     top_->i_event_records = event_records_;
     top_->i_event_consumer = 0;
     bursts_.clear();
+    order_.reset();
     for (GroupIn &group : groups_)
       if (!group.closed) group.closed = group.optional = true;
     writing_ = -1;
@@ -231,7 +241,7 @@ class Bench {
   void drain(uint64_t limit) {
     uint64_t start = clock_;
     while (clock_ - start < limit) {
-      bool open = !bursts_.empty() || group_open() || writing_ >= 0;
+      bool open = !bursts_.empty() || group_open() || writing_ >= 0 || top_->o_mem_awvalid;
       // a group that the unit may leave out gets some clocks to start
       for (const GroupIn &group : groups_)
         open |= !group.closed && group.optional && group.first_record_clock != UINT64_MAX &&
@@ -314,7 +324,7 @@ class Bench {
 
   void drive() {
     bool stall = clock_ >= w_stall_from && clock_ < w_stall_until;
-    top_->i_mem_awready = int(random_() % 100) < aw_ready_percent;
+    top_->i_mem_awready = int(random_() % 100) < aw_ready_percent && order_.address_allowed();
     top_->i_mem_wready = !stall && int(random_() % 100) < w_ready_percent;
     top_->i_mem_bvalid = 0;
     top_->i_mem_bresp = 0;
@@ -356,6 +366,10 @@ class Bench {
     if (events >> EV_EVENT_GROUP & 1) close_group(true);
     if (events >> EV_EVENT_ERROR & 1) close_group(false);
 
+    bool addressed_open = false;
+    for (const BurstOut &burst : bursts_) addressed_open |= burst.received < burst.beats;
+    for (const std::string &fault : order_.check(write_channels(*top_), addressed_open))
+      check(false, "%s", fault.c_str());
     handshake_aw();
     handshake_w();
     handshake_b();
@@ -460,10 +474,21 @@ class Bench {
     if (error_percent && int(random_() % 100) < error_percent) burst.resp = RESP_SLVERR;
     for (uint64_t index : error_bursts) burst.resp = index == event_bursts_ && event ? RESP_SLVERR : burst.resp;
     bursts_.push_back(burst);
+
+    // beats that came ahead of this address are its first ones
+    order_.address_taken();
+    while (!order_.early.empty() && bursts_.back().received < bursts_.back().beats) {
+      take_beat(bursts_.back(), order_.early.front().data, order_.early.front().last);
+      order_.early.pop_front();
+    }
+    check(order_.early.empty(), "%zu beats left over past the burst at %llx", order_.early.size(),
+          (unsigned long long)address);
+    order_.early.clear();
   }
 
   void handshake_w() {
     if (!(top_->o_mem_wvalid && top_->i_mem_wready)) return;
+    check(top_->o_mem_wstrb == 0xFF, "strobes %x", top_->o_mem_wstrb);
     BurstOut *target = nullptr;
     for (BurstOut &burst : bursts_) {
       if (burst.received < burst.beats) {
@@ -471,12 +496,17 @@ class Bench {
         break;
       }
     }
-    check(target != nullptr, "write data without an address");
-    if (!target) return;
-    check(top_->o_mem_wstrb == 0xFF, "strobes %x", top_->o_mem_wstrb);
-    check(bool(top_->o_mem_wlast) == (target->received + 1 == target->beats), "wlast on beat %u of %u",
-          target->received + 1, target->beats);
-    uint64_t data = top_->o_mem_wdata;
+    if (target) {
+      take_beat(*target, top_->o_mem_wdata, top_->o_mem_wlast);
+    } else {
+      order_.take_early(top_->o_mem_wdata, top_->o_mem_wlast);
+    }
+  }
+
+  void take_beat(BurstOut &burst, uint64_t data, bool last) {
+    BurstOut *target = &burst;
+    check(last == (target->received + 1 == target->beats), "wlast %d on beat %u of %u at %llx", last,
+          target->received + 1, target->beats, (unsigned long long)target->address);
     memory_[target->address + 8ull * target->received] = data;
     if (target->event && target->group >= 0) {
       const GroupIn &group = groups_[target->group];
@@ -543,6 +573,7 @@ class Bench {
   unsigned event_records_ = 64;
   mth_events::EventRing ring_;
   std::deque<BurstOut> bursts_;
+  WriteOrder order_{1};
   std::deque<GroupIn> groups_;
   std::map<uint64_t, uint64_t> memory_;
   int writing_ = -1;
@@ -576,6 +607,16 @@ void report(Bench &bench, const char *name) {
               (unsigned long long)bench.events(EV_WRITE_ERROR));
   check(bench.events(EV_EVENT_GROUP) == bench.published(), "event 14 count differs from publications");
   check(bench.events(EV_EVENT_ERROR) == bench.failed_groups(), "event 15 count differs from failed groups");
+  const WriteOrder &order = bench.order();
+  if (order.order() == SlaveOrder::ADDRESS_FIRST) return;
+
+  // a run under another order must have seen it
+  std::printf("%s: slave %s\n", name, order.summary().c_str());
+  check(order.bursts_early() > 0, "no burst had data ahead of its address");
+  if (order.order() == SlaveOrder::MIXED)
+    check(order.bursts(SlaveOrder::ADDRESS_FIRST) && order.bursts(SlaveOrder::AFTER_FIRST_BEAT) &&
+              order.bursts(SlaveOrder::AFTER_LAST_BEAT),
+          "mixed order without every kind of burst");
 }
 
 // groups of 0 to 64 records over rings of 8 to 256 records, wrapping many times
