@@ -825,7 +825,15 @@ void test_reset_states(VerilatedContext *context, uint64_t seed) {
         settled.size());
 }
 
+// the frames of test_frames with the memory taking each address first, after
+// the burst's first beat or after its last, at random per burst
+void test_frames_order(Bench &bench) {
+  bench.mem.order.set_order(SlaveOrder::MIXED);
+  test_frames(bench);
+}
+
 const TestCase<Bench> tests[] = {{"frames", test_frames, nullptr},
+                                  {"frames_order", test_frames_order, nullptr},
                                   {"ring_full", test_ring_full, nullptr},
                                   {"reset_states", nullptr, test_reset_states},
                                   {"settled", test_settled, nullptr},

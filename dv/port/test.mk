@@ -13,6 +13,7 @@ $(eval $(call sim_build,port_d,mth_top,$(RTL_FILES) $(MACRO_FILES),$(PORT_CPP),$
 $(BUILD)/port_d/Vmth_top: $(wildcard dv/port/*.h dv/model/*.h)
 
 $(eval $(call sim_case,port_frames,port_d,mth_top,+test=frames +seed=1))
+$(eval $(call sim_case,port_frames_order,port_d,mth_top,+test=frames_order +seed=1))
 $(eval $(call sim_case,port_reset_states,port_d,mth_top,+test=reset_states +seed=1))
 $(eval $(call sim_case,port_ring_full,port_d,mth_top,+test=ring_full +seed=3))
 $(eval $(call sim_case,port_registers,port_d,mth_top,+test=registers +seed=1))

@@ -64,6 +64,16 @@ $(eval $(call sim_case,top_event_decimate,top_d,mth_top,+test=event_decimate +se
 $(eval $(call sim_case,top_event_reset,top_d,mth_top,+test=event_reset +seed=59))
 $(eval $(call sim_case,top_event_off,top_d,mth_top,+test=event_off +seed=60))
 
+# scenes above with the memory taking each address first, after the burst's
+# first beat or after its last, chosen at random per burst; the last case
+# takes every address after its burst's last beat
+$(eval $(call sim_case,top_frames_order,top_d,mth_top,+test=frames +seed=16 +order=mixed))
+$(eval $(call sim_case,top_ring_full_order,top_d,mth_top,+test=ring_full +seed=10 +order=mixed))
+$(eval $(call sim_case,top_write_error_order,top_d,mth_top,+test=write_error +seed=12 +order=mixed))
+$(eval $(call sim_case,top_fifo_overflow_order,top_d,mth_top,+test=fifo_overflow +seed=11 +order=mixed))
+$(eval $(call sim_case,top_event_slow_order,top_d,mth_top,+test=event_slow +seed=56 +order=mixed))
+$(eval $(call sim_case,top_w3_last_beat,top_d,mth_top,+test=frames +seed=16 +order=last_beat))
+
 # strain at 45 Hz for seeds 1 to 16, each seed a corrected and an uncorrected
 # run, outside make test; the logs are removed first so that every figure is
 # measured again

@@ -18,6 +18,7 @@ $(BUILD)/top_s/Vmth_top: $(wildcard dv/top_s/*.h dv/top/*.h dv/model/*.h dv/mode
 $(eval $(call sim_case,top_s_tables,top_s,mth_top,+test=tables +seed=1))
 $(eval $(call sim_case,top_s_sensors,top_s,mth_top,+test=sensors +seed=2))
 $(eval $(call sim_case,top_s_frames,top_s,mth_top,+test=frames +seed=13))
+$(eval $(call sim_case,top_s_frames_order,top_s,mth_top,+test=frames +seed=13 +order=mixed))
 $(eval $(call sim_case,top_s_random,top_s,mth_top,+test=random +seed=16))
 $(eval $(call sim_case,top_s_marks,top_s,mth_top,+test=marks +seed=3))
 $(eval $(call sim_case,top_s_adjacent,top_s,mth_top,+test=adjacent +seed=4))

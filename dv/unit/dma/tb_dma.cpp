@@ -173,6 +173,8 @@ struct Settings {
   int b_delay_max = 4;
   uint64_t w_stall_from = 0;
   uint64_t w_stall_until = 0;
+  uint64_t aw_stall_from = 0;
+  uint64_t aw_stall_until = 0;
   uint64_t window_from = 0;
   uint64_t window_until = 0;
   std::vector<uint64_t> error_bursts;
@@ -339,6 +341,20 @@ class Bench {
     for (int cycle = 0; cycle < cycles; cycle++) step();
   }
 
+  // once burst raise_index of the next frame is raised, AWREADY stays low for
+  // length clocks and W stops ahead clocks later, for length clocks; the
+  // channel released last is released release_gap clocks after the other
+  void hold_at_raise(int raise_index, uint64_t ahead, uint64_t length, long release_gap) {
+    hold_raise_ = raise_index;
+    hold_ahead_ = ahead;
+    hold_length_ = length;
+    hold_release_gap_ = release_gap;
+    hold_record_ = records_.size();
+    hold_armed_ = true;
+  }
+
+  uint64_t holds() const { return holds_; }
+
   // verdicts of pairs without a frame of their own, gap clocks apart, with shot
   // numbers that no header carries
   void send_verdicts(const std::vector<uint32_t> &words, uint64_t gap) {
@@ -449,10 +465,11 @@ class Bench {
     check(released_ + abandoned_ == uint64_t(published), "host released %llu of %d published frames",
           (unsigned long long)released_, published);
     std::printf("%s: %zu frames, %d published, %d ring full, %d overflow, %d write error, %d resets, "
-                "%llu bursts, %llu beats checked, peak outstanding %d, verdicts with the header %llu, "
-                "with a body word %llu, with the last word or late %llu, before the header %llu\n",
+                "%llu bursts, %llu beats checked, %llu in whole bursts, peak outstanding %d, verdicts with the "
+                "header %llu, with a body word %llu, with the last word or late %llu, before the header %llu\n",
                 name, records_.size(), published, ring_full, overflow, write_error, resets_,
-                (unsigned long long)aw_total_, (unsigned long long)beats_checked_, peak_outstanding_,
+                (unsigned long long)aw_total_, (unsigned long long)beats_checked_,
+                (unsigned long long)bursts_beats_checked_, peak_outstanding_,
                 (unsigned long long)verdict_modes_[0], (unsigned long long)verdict_modes_[1],
                 (unsigned long long)verdict_modes_[2], (unsigned long long)verdict_modes_[3]);
     if (order_.order() == SlaveOrder::ADDRESS_FIRST) return;
@@ -640,8 +657,11 @@ class Bench {
       top_->i_mem_bvalid = 0;
       b_taken_ = false;
     }
+    arm_hold();
     bool stall = cycle_now >= settings.w_stall_from && cycle_now < settings.w_stall_until;
-    top_->i_mem_awready = int(random_() % 100) < settings.aw_ready_percent && order_.address_allowed();
+    bool aw_stall = cycle_now >= settings.aw_stall_from && cycle_now < settings.aw_stall_until;
+    top_->i_mem_awready =
+        int(random_() % 100) < settings.aw_ready_percent && !aw_stall && order_.address_allowed();
     top_->i_mem_wready = !stall && int(random_() % 100) < settings.w_ready_percent;
     if (!top_->i_mem_bvalid && !bursts_.empty()) {
       const Burst &burst = bursts_.front();
@@ -651,6 +671,20 @@ class Bench {
         top_->i_mem_bid = 0;
       }
     }
+  }
+
+  void arm_hold() {
+    if (!hold_armed_ || hold_record_ >= records_.size() || current_ != int(hold_record_)) return;
+    const Record &record = records_[hold_record_];
+    if (!top_->o_mem_awvalid || record.bursts_issued != hold_raise_) return;
+    uint64_t aw_end = cycle_now + hold_length_ + uint64_t(std::max(0l, hold_release_gap_));
+    uint64_t w_end = cycle_now + hold_length_ + uint64_t(std::max(0l, -hold_release_gap_));
+    settings.aw_stall_from = cycle_now;
+    settings.aw_stall_until = aw_end;
+    settings.w_stall_from = cycle_now + hold_ahead_;
+    settings.w_stall_until = std::max(w_end, settings.w_stall_from);
+    hold_armed_ = false;
+    holds_++;
   }
 
   void drive_host() {
@@ -846,6 +880,7 @@ class Bench {
           target->beats + 1, (unsigned long long)target->addr);
     memory_[target->addr + uint64_t(target->beats) * 8] = data;
     target->beats++;
+    if (target->beats == BURST_BEATS) check_burst(*target);
     if (target->beats == BURST_BEATS) {
       target->due = cycle_now + settings.b_delay_min +
                     random_() % uint64_t(settings.b_delay_max - settings.b_delay_min + 1);
@@ -864,6 +899,28 @@ class Bench {
       Record &record = records_[current_];
       record.responses++;
       record.error_seen |= burst.resp != RESP_OKAY;
+    }
+  }
+
+  // every whole burst, of a dropped frame too, holds its own frame's header
+  // and body beats; the beat of the trailer and the padding are checked when
+  // the frame is published
+  void check_burst(const Burst &burst) {
+    if (current_ < 0) return;
+    const Record &record = records_[current_];
+    uint64_t base = slot_address(record.slot);
+    if (burst.addr < base) return;
+    std::vector<uint64_t> beats = record.frame.beats();
+    size_t known = HEADER_BEATS + record.frame.body.size() / 2;
+    size_t first = size_t((burst.addr - base) / 8);
+    int wrong = 0;
+    for (size_t beat = first; beat < first + BURST_BEATS && beat < known; beat++) {
+      uint64_t value = memory_[base + beat * 8];
+      if (value != beats[beat] && wrong++ < 2)
+        check(false, "frame of shot %u (%s) beat %zu: %016llx, expected %016llx", record.frame.shot,
+              record.fate == Fate::OVERFLOW ? "dropped" : "in flight", beat, (unsigned long long)value,
+              (unsigned long long)beats[beat]);
+      bursts_beats_checked_++;
     }
   }
 
@@ -932,6 +989,13 @@ class Bench {
   uint64_t released_ = 0;
   uint64_t abandoned_ = 0;
   int resets_ = 0;
+  bool hold_armed_ = false;
+  int hold_raise_ = 0;
+  uint64_t hold_ahead_ = 0, hold_length_ = 0;
+  long hold_release_gap_ = 0;
+  size_t hold_record_ = 0;
+  uint64_t holds_ = 0;
+  uint64_t bursts_beats_checked_ = 0;
   int peak_outstanding_ = 0;
   bool odd_word_ = false;
   uint64_t window_w_beats_ = 0;
@@ -1276,6 +1340,62 @@ void test_trailer(Bench &bench) {
               "verdict of their pair number\n", overflows, (unsigned long long)stale);
 }
 
+// A frame dropped in mid-frame while a raised burst waits for its address.
+// AWREADY is held low from the clock in which burst k of the frame is raised,
+// W runs on for 0 to 80 clocks, so that none, some or all beats of that burst
+// go ahead of its address under the orders that allow it, then stops until
+// the FIFO has overflowed. Either channel is released first. The bursts
+// already raised complete with their own beats, and the frames behind are
+// compared word for word.
+void test_raised_overflow(Bench &bench) {
+  bench.settings.b_delay_max = 10;
+  bench.reset();
+  const uint64_t aheads[] = {0, 1, 5, 16, 31, 32, 33, 40, 80};
+  int rounds = 0;
+  int published_expected = 0;
+  for (uint64_t ahead : aheads) {
+    for (long release_gap : {-150l, 0l, 150l}) {
+      int raise_index = int(bench.random()() % 4);
+      int overflow_before = bench.count(Fate::OVERFLOW);
+      bench.hold_at_raise(raise_index, ahead, 1500, release_gap);
+      bench.send_frame(bench.make_frame(2500 + uint32_t(bench.random()() % 1500)), 0);
+      bench.drain(100000);
+      check(bench.count(Fate::OVERFLOW) == overflow_before + 1,
+            "burst %d raised, W %llu clocks on, release gap %ld: frame not dropped in mid-frame", raise_index,
+            (unsigned long long)ahead, release_gap);
+      for (int frame = 0; frame < 3; frame++) {
+        bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 1200)), int(bench.random()() % 2));
+        bench.drain(100000);
+      }
+      published_expected += 3;
+      rounds++;
+    }
+  }
+
+  // the same on a channel with random back-pressure
+  bench.settings.aw_ready_percent = 60;
+  bench.settings.w_ready_percent = 60;
+  bench.settings.b_delay_max = 40;
+  for (int round = 0; round < 10; round++) {
+    bench.hold_at_raise(int(bench.random()() % 5), bench.random()() % 90, 2000, long(bench.random()() % 301) - 150);
+    bench.send_frame(bench.make_frame(3000 + uint32_t(bench.random()() % 1000)), 0);
+    bench.drain(100000);
+    for (int frame = 0; frame < 2; frame++) {
+      bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 2000)), 1 + int(bench.random()() % 2));
+      bench.drain(100000);
+    }
+    published_expected += 2;
+    rounds++;
+  }
+  bench.report("raised_overflow");
+  check(bench.holds() == uint64_t(rounds), "%llu holds placed in %d rounds", (unsigned long long)bench.holds(),
+        rounds);
+  check(bench.count(Fate::OVERFLOW) >= rounds - 10 + 5, "only %d frames dropped in mid-frame",
+        bench.count(Fate::OVERFLOW));
+  check(bench.count(Fate::PUBLISHED) == published_expected, "%d frames published, expected %d",
+        bench.count(Fate::PUBLISHED), published_expected);
+}
+
 // a decimated frame: two trailer words, the span of 1 to 4,095 pairs
 Frame span_frame(Bench &bench, uint32_t outputs) {
   Frame frame = bench.make_frame(outputs);
@@ -1446,6 +1566,8 @@ int main(int argc, char **argv) {
     test_trailer(bench);
   } else if (test == "trailer_span") {
     test_trailer_span(bench);
+  } else if (test == "raised_overflow") {
+    test_raised_overflow(bench);
   } else {
     check(false, "unknown test %s", test.c_str());
   }
