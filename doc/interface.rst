@@ -841,10 +841,13 @@ mth_laser.
 Each burst is 256 bytes: 32 beats, INCR, size 8 bytes, ID 0, all strobes
 set, ``AWCACHE`` 0011, ``AWPROT`` 000, ``AWLOCK`` 0, ``AWQOS`` 0. At most
 eight bursts are outstanding, frame and event bursts together. A frame
-burst's address is issued only once all its data are in the FIFO, and the
-data of every burst follow the address order. The first data beat of a
-burst is presented only after its address has been accepted, so the
-interconnect must accept an address without waiting for its write data.
+burst's address is raised only once all its data are in the FIFO. One
+address is raised at a time and held until it is accepted. The data of a
+burst can be presented from the clock in which its address is raised, but
+never before, so the data of a later burst never pass an earlier address.
+The slave may accept an address before, with or after any or all of the
+burst's data beats. Responses must return in address order, which the
+single ID gives, and ``BREADY`` is high in every clock after reset.
 
 Output decimation
 -----------------

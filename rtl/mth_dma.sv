@@ -164,7 +164,6 @@ module mth_dma
   logic     [          FIFO_PTR_W-1:0]                 write_ptr_nxt;
   logic     [          FIFO_PTR_W-1:0]                 issue_ptr_r;
   logic     [          FIFO_PTR_W-1:0]                 issue_ptr_nxt;
-  logic     [          FIFO_PTR_W-1:0]                 grant_ptr_r;
   logic     [          FIFO_PTR_W-1:0]                 read_ptr_r;
   logic     [          FIFO_PTR_W-1:0]                 unissued;
   logic     [          FIFO_PTR_W-1:0]                 used;
@@ -180,6 +179,7 @@ module mth_dma
   logic                                                raise_free;
   logic                                                issue;
   logic                                                event_issue;
+  logic                                                raise;
   logic                                                prefer_event_r;
   logic                                                aw_done;
   logic                                                frame_aw_done;
@@ -190,7 +190,7 @@ module mth_dma
   logic                                                frame_b_done;
   logic                                                b_error;
 
-  // kind of every accepted burst, read in order by the W and B sides
+  // kind of every raised burst, read in order by the W and B sides
   logic     [          KIND_DEPTH-1:0]                 kind_event_r;
   logic     [          KIND_PTR_W-1:0]                 kind_write_r;
   logic     [          KIND_PTR_W-1:0]                 kind_write_nxt;
@@ -500,6 +500,7 @@ module mth_dma
   assign raise_free = !awvalid_r && (outstanding_r < OUTSTANDING_W'(OUTSTANDING_MAX));
   assign issue = raise_free && frame_want && (!event_request || !prefer_event_r);
   assign event_issue = raise_free && event_request && (!frame_want || prefer_event_r);
+  assign raise = issue || event_issue;
   assign aw_done = awvalid_r && i_mem_awready;
   assign frame_aw_done = aw_done && !aw_event_r;
   assign b_done = i_mem_bvalid && bready_r;
@@ -521,7 +522,6 @@ module mth_dma
     if (!i_rst_n) begin
       write_ptr_r <= '0;
       issue_ptr_r <= '0;
-      grant_ptr_r <= '0;
       awvalid_r <= 1'b0;
       aw_event_r <= 1'b0;
       prefer_event_r <= 1'b0;
@@ -531,10 +531,7 @@ module mth_dma
     end else begin
       write_ptr_r <= write_ptr_nxt;
       issue_ptr_r <= issue_ptr_nxt;
-      if (frame_aw_done) begin
-        grant_ptr_r <= grant_ptr_r + FIFO_PTR_W'(BURST_BEATS);
-      end
-      if (issue || event_issue) begin
+      if (raise) begin
         awvalid_r  <= 1'b1;
         aw_event_r <= event_issue;
       end else if (aw_done) begin
@@ -545,8 +542,7 @@ module mth_dma
       end else if (event_issue) begin
         prefer_event_r <= 1'b0;
       end
-      outstanding_r <= outstanding_r + OUTSTANDING_W'(issue || event_issue)
-                       - OUTSTANDING_W'(b_done);
+      outstanding_r <= outstanding_r + OUTSTANDING_W'(raise) - OUTSTANDING_W'(b_done);
       frame_outstanding_r <= frame_outstanding_r + OUTSTANDING_W'(issue)
                              - OUTSTANDING_W'(frame_b_done);
       bready_r <= 1'b1;
@@ -572,11 +568,12 @@ module mth_dma
     end
   end
 
-  // The kind queue is written at each accepted address. Its two heads are
-  // registered, because they steer the W mux and the frame close.
+  // The kind queue is written as each address is raised, so the W side can
+  // start in the clock AWVALID rises. Its two heads are registered, because
+  // they steer the W mux and the frame close.
   assign w_any_done = o_mem_wvalid && i_mem_wready;
   assign w_burst_done = w_any_done && o_mem_wlast;
-  assign kind_write_nxt = kind_write_r + KIND_PTR_W'(aw_done);
+  assign kind_write_nxt = kind_write_r + KIND_PTR_W'(raise);
   assign kind_w_nxt = kind_w_r + KIND_PTR_W'(w_burst_done);
   assign kind_b_nxt = kind_b_r + KIND_PTR_W'(b_done);
 
@@ -591,17 +588,17 @@ module mth_dma
       b_head_valid_r <= 1'b0;
       b_head_event_r <= 1'b0;
     end else begin
-      if (aw_done) begin
-        kind_event_r[kind_write_r[KIND_INDEX_W-1:0]] <= aw_event_r;
+      if (raise) begin
+        kind_event_r[kind_write_r[KIND_INDEX_W-1:0]] <= event_issue;
       end
       kind_write_r <= kind_write_nxt;
       kind_w_r <= kind_w_nxt;
       kind_b_r <= kind_b_nxt;
       w_head_valid_r <= (kind_w_nxt != kind_write_nxt);
-      w_head_event_r <= (kind_w_nxt == kind_write_r) ? aw_event_r
+      w_head_event_r <= (kind_w_nxt == kind_write_r) ? event_issue
                         : kind_event_r[kind_w_nxt[KIND_INDEX_W-1:0]];
       b_head_valid_r <= (kind_b_nxt != kind_write_nxt);
-      b_head_event_r <= (kind_b_nxt == kind_write_r) ? aw_event_r
+      b_head_event_r <= (kind_b_nxt == kind_write_r) ? event_issue
                         : kind_event_r[kind_b_nxt[KIND_INDEX_W-1:0]];
     end
   end
@@ -674,7 +671,7 @@ module mth_dma
 
   // fifo store on one port: a beat write takes the port, reads use the other
   // clocks, and only a padding beat waits for a clock without a read
-  assign read_due = (read_ptr_r != grant_ptr_r)
+  assign read_due = (read_ptr_r != issue_ptr_r)
                     && ((32'(prefetch_count) - 32'(w_done) + 32'(read_pending_r[0])
                          + 32'(read_pending_r[1])) < PREFETCH_DEPTH);
   assign read_go = !beat_write && read_due;
@@ -804,11 +801,22 @@ module mth_dma
   assign unused_base = ^i_ring_base[PAGE_SHIFT-1:0];
 
 `ifndef SYNTHESIS
-  int unsigned aw_count;
-  int unsigned w_last_count;
-  int unsigned w_count;
-  logic        expect_first;
-  logic        in_body;
+  localparam int RAISED_DEPTH = 16;
+
+  int unsigned                  raised_count;
+  int unsigned                  aw_count;
+  int unsigned                  w_last_count;
+  int unsigned                  w_count;
+  int unsigned                  b_count;
+  logic                         aw_waiting_r;
+  logic                         aw_raised;
+  logic        [           7:0] raised_len_r   [RAISED_DEPTH];
+  logic        [           7:0] w_len;
+  logic        [           7:0] w_burst_beat_r;
+  logic        [FIFO_PTR_W-1:0] raised_end_r;
+  logic        [FIFO_PTR_W-1:0] raised_end;
+  logic                         expect_first;
+  logic                         in_body;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -823,15 +831,44 @@ module mth_dma
     end
   end
 
+  // bursts seen on the ports: an address is raised in the first clock it is
+  // shown, and a frame burst is the only one of 32 beats
+  assign aw_raised = o_mem_awvalid && !aw_waiting_r;
+  assign raised_end = raised_end_r
+                      + ((aw_raised && (o_mem_awlen == 8'(BURST_BEATS - 1)))
+                         ? FIFO_PTR_W'(BURST_BEATS) : '0);
+  assign w_len = (w_last_count == raised_count) ? o_mem_awlen
+                 : raised_len_r[w_last_count%RAISED_DEPTH];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      aw_waiting_r <= 1'b0;
+      raised_count <= 0;
       aw_count <= 0;
       w_last_count <= 0;
       w_count <= 0;
+      b_count <= 0;
+      w_burst_beat_r <= '0;
+      raised_end_r <= '0;
     end else begin
+      aw_waiting_r <= o_mem_awvalid && !i_mem_awready;
+      raised_count <= raised_count + 32'(aw_raised);
       aw_count <= aw_count + 32'(aw_done);
       w_last_count <= w_last_count + 32'(w_burst_done);
       w_count <= w_count + 32'(w_done);
+      b_count <= b_count + 32'(b_done);
+      if (w_burst_done) begin
+        w_burst_beat_r <= '0;
+      end else if (w_any_done) begin
+        w_burst_beat_r <= w_burst_beat_r + 1'b1;
+      end
+      raised_end_r <= raised_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_raised) begin
+      raised_len_r[raised_count%RAISED_DEPTH] <= o_mem_awlen;
     end
   end
 
@@ -844,9 +881,22 @@ module mth_dma
   // write address channel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_mem_awvalid && !i_mem_awready |=> o_mem_awvalid && $stable(
-      o_mem_awaddr
+      {
+        o_mem_awid,
+        o_mem_awaddr,
+        o_mem_awlen,
+        o_mem_awsize,
+        o_mem_awburst,
+        o_mem_awlock,
+        o_mem_awcache,
+        o_mem_awprot,
+        o_mem_awqos
+      }
   ))
   else $error("mth_dma: address dropped or changed while stalled");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   raised_count + 32'(aw_raised) - aw_count == 32'(o_mem_awvalid))
+  else $error("mth_dma: more than one address raised at a time");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_mem_awvalid |-> 32'(o_mem_awaddr[PAGE_SHIFT-1:0])
                    + ((32'(o_mem_awlen) + 1) << $clog2(
@@ -854,84 +904,33 @@ module mth_dma
   )) <= 32'(4096))
   else $error("mth_dma: burst crosses 4 KB");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_mem_awvalid && !aw_event_r |-> o_mem_awlen == 8'(BURST_BEATS - 1))
-  else $error("mth_dma: frame burst of another length");
+                   o_mem_awvalid |-> (aw_event_r ? (o_mem_awlen < 8'(EVENT_BURST_BEATS))
+                                      : (o_mem_awlen == 8'(BURST_BEATS - 1))))
+  else $error("mth_dma: burst of another length than its kind");
 
   // write data channel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_mem_wvalid && !i_mem_wready |=>
-                   o_mem_wvalid && $stable(
-      o_mem_wdata
-  ) && $stable(
-      o_mem_wlast
+                   o_mem_wvalid && !i_mem_wready |=> o_mem_wvalid && $stable(
+      {o_mem_wdata, o_mem_wstrb, o_mem_wlast}
   ))
   else $error("mth_dma: write data dropped or changed while stalled");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   w_done && o_mem_wlast |-> (w_last_count < aw_count))
-  else $error("mth_dma: write data ahead of their address");
+                   o_mem_wvalid |-> (w_last_count < raised_count + 32'(aw_raised)))
+  else $error("mth_dma: write data of a burst not yet raised");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_mem_wvalid |-> (32'(w_last_count) < aw_count))
-  else $error("mth_dma: write data without an address");
-
+                   o_mem_wvalid |-> o_mem_wlast == (w_burst_beat_r == w_len))
+  else $error("mth_dma: wlast not on the last beat of its burst");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    w_done |-> o_mem_wlast == (w_count % BURST_BEATS == BURST_BEATS - 1))
-  else $error("mth_dma: wlast not on beat 32");
+  else $error("mth_dma: wlast not on beat 32 of a frame burst");
 
-  // beats of every burst against its length, kept in a copy of the kind queue
-  logic [7:0] kind_len_r[KIND_DEPTH];
-  logic [7:0] w_burst_beat_r;
-
-  always_ff @(posedge i_clk) begin
-    if (aw_done) begin
-      kind_len_r[kind_write_r[KIND_INDEX_W-1:0]] <= o_mem_awlen;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_burst_beat_r <= '0;
-    end else if (w_burst_done) begin
-      w_burst_beat_r <= '0;
-    end else if (w_any_done) begin
-      w_burst_beat_r <= w_burst_beat_r + 1'b1;
-    end
-  end
-
+  // responses, from the slave after the address and the last beat
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   w_any_done |-> o_mem_wlast == (w_burst_beat_r == kind_len_r[kind_w_r[KIND_INDEX_W-1:0]]))
-  else $error("mth_dma: write beats of a burst differ from its length");
-
-  // kind queue
+                   b_done |-> (b_count < aw_count) && (b_count < w_last_count))
+  else $error("mth_dma: response before its address or its last write beat");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   KIND_PTR_W'(kind_write_r - kind_b_r) <= KIND_PTR_W'(KIND_DEPTH)
-                   && KIND_PTR_W'(kind_w_r - kind_b_r) <= KIND_PTR_W'(kind_write_r - kind_b_r))
-  else $error("mth_dma: kind queue beyond depth or out of order");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   aw_done |-> KIND_PTR_W'(kind_write_r - kind_b_r) < KIND_PTR_W'(KIND_DEPTH))
-  else $error("mth_dma: burst accepted with the kind queue full");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_wvalid |-> w_head_valid_r)
-  else $error("mth_dma: write data without an accepted burst");
-
-  // the registered heads against the pointers and entries they copy; an empty
-  // queue's head holds the kind of the burst raised in the clock before
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (w_head_valid_r == (kind_w_r != kind_write_r))
-                   && (b_head_valid_r == (kind_b_r != kind_write_r)))
-  else $error("mth_dma: queue head valid differs from its pointers");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   w_head_event_r == ((kind_w_r != kind_write_r)
-                                      ? kind_event_r[kind_w_r[KIND_INDEX_W-1:0]] : $past(aw_event_r)))
-  else $error("mth_dma: W head differs from the kind of its burst");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   b_head_event_r == ((kind_b_r != kind_write_r)
-                                      ? kind_event_r[kind_b_r[KIND_INDEX_W-1:0]] : $past(aw_event_r)))
-  else $error("mth_dma: B head differs from the kind of its burst");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_head_valid_r && (kind_b_r != kind_w_r))
-  else $error("mth_dma: response before the last write beat of its burst");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_outstanding_r <= outstanding_r)
-  else $error("mth_dma: more frame bursts than bursts outstanding");
-
-  // responses
+                   raised_count + 32'(aw_raised) - b_count <= OUTSTANDING_MAX)
+  else $error("mth_dma: more than eight bursts raised and not answered");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= OUTSTANDING_W'(OUTSTANDING_MAX))
   else $error("mth_dma: more than eight bursts outstanding");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> (outstanding_r != '0))
@@ -939,13 +938,47 @@ module mth_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> (i_mem_bid == '0))
   else $error("mth_dma: response with another id");
 
-  // fifo
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= FIFO_PTR_W'(FIFO_BEATS))
-  else $error("mth_dma: fifo beyond depth");
+  // kind queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   FIFO_PTR_W'(issue_ptr_r - read_ptr_r) <= used
-                   && FIFO_PTR_W'(grant_ptr_r - read_ptr_r) <= FIFO_PTR_W'(issue_ptr_r - read_ptr_r))
+                   KIND_PTR_W'(kind_write_r - kind_b_r) <= KIND_PTR_W'(KIND_DEPTH)
+                   && KIND_PTR_W'(kind_w_r - kind_b_r) <= KIND_PTR_W'(kind_write_r - kind_b_r))
+  else $error("mth_dma: kind queue beyond depth or out of order");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(outstanding_r) == 32'(KIND_PTR_W'(kind_write_r - kind_b_r)))
+  else $error("mth_dma: outstanding count differs from the kind queue");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   raise |-> KIND_PTR_W'(kind_write_r - kind_b_r) < KIND_PTR_W'(KIND_DEPTH))
+  else $error("mth_dma: burst raised with the kind queue full");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mem_wvalid |-> w_head_valid_r)
+  else $error("mth_dma: write data without a raised burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (w_head_valid_r == (kind_w_r != kind_write_r))
+                   && (b_head_valid_r == (kind_b_r != kind_write_r)))
+  else $error("mth_dma: queue head valid differs from its pointers");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   w_head_valid_r |-> w_head_event_r == kind_event_r[kind_w_r[KIND_INDEX_W-1:0]])
+  else $error("mth_dma: W head differs from the kind of its burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   b_head_valid_r |-> b_head_event_r == kind_event_r[kind_b_r[KIND_INDEX_W-1:0]])
+  else $error("mth_dma: B head differs from the kind of its burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_done |-> b_head_valid_r && (kind_b_r != kind_w_r))
+  else $error("mth_dma: response before the last write beat of its burst");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_outstanding_r <= outstanding_r)
+  else $error("mth_dma: more frame bursts than bursts outstanding");
+
+  // fifo, with the raised frame bursts between the read and write pointers
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used <= FIFO_PTR_W'(FIFO_BEATS))
+  else $error("mth_dma: fifo fill outside 0 to 128 beats");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   FIFO_PTR_W'(issue_ptr_r - read_ptr_r) <= used)
   else $error("mth_dma: fifo pointers out of order");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   FIFO_PTR_W'(raised_end - read_ptr_r) <= used)
+  else $error("mth_dma: raised frame burst outside the fifo");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      overflow && i_rst_n
+  ) |-> (write_ptr_r == raised_end))
+  else $error("mth_dma: rewind short of or past the end of the last raised burst");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r[1] |-> prefetch_ready)
   else $error("mth_dma: prefetch overrun");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> (used == '0))
@@ -1006,6 +1039,8 @@ module mth_dma
   logic cover_skip_saturated_r;
   logic cover_kinds_interleaved_r;
   logic cover_room_zero_at_body_r;
+  logic cover_data_before_address_r;
+  logic cover_rewind_data_sent_r;
   logic frame_burst_seen_r;
   logic event_between_r;
 
@@ -1044,6 +1079,8 @@ module mth_dma
       cover_skip_saturated_r <= 1'b0;
       cover_kinds_interleaved_r <= 1'b0;
       cover_room_zero_at_body_r <= 1'b0;
+      cover_data_before_address_r <= 1'b0;
+      cover_rewind_data_sent_r <= 1'b0;
     end else begin
       cover_ring_full_at_start_r <= refuse && ring_full;
       cover_previous_frame_waiting_r <= refuse && !ring_full && frame_active_r;
@@ -1061,6 +1098,10 @@ module mth_dma
       cover_skip_saturated_r <= i_trailer_valid && !span_closed_r && (span_skipped_a_nxt == '1);
       cover_kinds_interleaved_r <= frame_aw_done && event_between_r;
       cover_room_zero_at_body_r <= i_valid && i_first && (o_event_room == '0);
+      cover_data_before_address_r <= w_any_done && o_mem_awvalid && !i_mem_awready
+                                     && (w_last_count == aw_count);
+      cover_rewind_data_sent_r <= overflow && o_mem_awvalid && !aw_event_r
+                                  && (w_last_count == raised_count);
     end
   end
 
@@ -1096,6 +1137,10 @@ module mth_dma
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_kinds_interleaved_r);
   cover_room_zero_at_body :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_room_zero_at_body_r);
+  cover_data_before_address :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_data_before_address_r);
+  cover_rewind_data_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_rewind_data_sent_r);
 `endif
 
 endmodule

@@ -247,7 +247,7 @@ flop prefetch sits in front of the W channel, so that ``wvalid`` can be held
 through the RAM's two-clock read. A read is started when the prefetch, less
 the beat that leaves in that clock, and the reads in flight hold fewer than
 three beats, which keeps the W channel at one beat per clock while no beat is
-written. Four pointers run over the FIFO, all counted in beats:
+written. Three pointers run over the FIFO, all counted in beats:
 
 .. list-table::
    :header-rows: 1
@@ -258,17 +258,16 @@ written. Four pointers run over the FIFO, all counted in beats:
      - One per beat written. Rewinds on an overflow.
    * - issue
      - 32 when a burst address is raised.
-   * - grant
-     - 32 when the burst address is accepted.
    * - read
-     - One per beat read towards the W channel, never past grant.
+     - One per beat read towards the W channel, never past issue.
 
 A burst address is raised once 32 beats lie between issue and write, fewer
 than eight bursts of either kind are outstanding (address raised and response
 not yet received) and no other address is raised and waiting. Its address is the slot address plus 256 times the burst number
-of the frame. Slots and bursts are aligned, so no burst crosses 4 KB. W data
-are read only for accepted addresses, so they follow the address order and
-never lead it. Every burst is 32 beats, INCR, 8 bytes a beat, ID 0, all
+of the frame. Slots and bursts are aligned, so no burst crosses 4 KB. Beats
+are read only for raised bursts, so the W data follow the address order.
+They do not wait for ``awready``, and the first beat of a burst can be
+presented in the clock in which its address is raised. Every burst is 32 beats, INCR, 8 bytes a beat, ID 0, all
 strobes set, cache 0011, prot, lock and QoS 0.
 
 When a beat must be written and the FIFO holds 128 beats, the frame is
@@ -384,8 +383,10 @@ in the same clock take turns, so neither kind can hold back the other for more
 than one burst. Each kind keeps its own order. The eight outstanding bursts
 are counted over both kinds, and the frame close counts its own bursts only.
 
-Every accepted address writes its kind into a queue of eight entries. The W
-side reads the queue in order and takes the data of a frame burst from the
+Every address writes its kind into a queue of eight entries in the clock in
+which it is raised, so a burst is issued at its raise for the kind queue, the
+outstanding count, the FIFO reads and the rewind target alike. The W side
+reads the queue in order and takes the data of a frame burst from the
 prefetch and those of an event burst from a register of the event path, so
 the W data follow the address order. The B side reads the same queue, again
 in order, to route each response to its kind. The heads of both sides are
@@ -448,5 +449,39 @@ against the frame built from the input, at publication and again at release.
        different trailer in every frame, back-pressure, and a W channel
        stopped over frames of 245 to 250 outputs, of which 248 and more
        overflow at the trailer or its padding.
+   * - ``dma_trailer_span``
+     - Frames of one and two trailer words around the burst boundaries in
+       every verdict order, mixed under back-pressure, saturated sums, and
+       spans closed by frames dropped at their start and in mid-frame.
    * - ``dma_random``
      - Everything above at random.
+
+A second testbench (the same directory) drives the event records with
+frames, checks every event burst and record beat against the event model
+and every room against the admission rule, and plays a host that releases
+records or takes none.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Content
+   * - ``dma_event_groups``
+     - Groups of 0 to 64 records over rings of 8 to 256 records, wrapping
+       many times.
+   * - ``dma_event_full``
+     - A host that takes nothing, so the ring fills and the room reaches 0.
+   * - ``dma_event_error``
+     - An error response on one group while the next pair waits, which sees
+       room 0. The failed group is not published and the next one takes its
+       indexes.
+   * - ``dma_event_interleave``
+     - Frames and groups together on a slow write channel.
+   * - ``dma_event_overflow``
+     - A frame dropped in mid-frame by a stopped W channel while the records
+       of its pair wait.
+   * - ``dma_event_reset``
+     - Reset with event bursts outstanding, then a record in the first clock
+       after reset.
+   * - ``dma_event_enable``
+     - ``ENABLE`` rising while a group is in flight.

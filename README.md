@@ -306,11 +306,13 @@ None of these corrupts data or hangs the block.
   The mth_unwrap of this release was not proved equivalent to release 1.2
   at M = 1 (the check ran out of time), and frames at M = K = 1 match the
   model in every earlier case.
-- Event triggers, port rule. mth_dma presents the write data of a burst
-  only after its address has been accepted, as in every earlier release,
-  so the interconnect must accept an address without waiting for its data
-  (the interface page states it). An AXI slave that waits for WVALID
-  before it raises AWREADY would stall the block.
+- Write channels. mth_dma presents the write data of a burst from the
+  clock in which its address is raised, without waiting for AWREADY, so a
+  slave may take the address before, with or after the data (the interface
+  page gives the order). The slaves of the unit and top testbenches still
+  report a W beat presented or taken before its address was accepted as an
+  error, so the DMA cases with AWREADY below 100 % and the top cases with
+  event bursts fail until they hold such beats for the next address.
 - Event triggers, what the proofs and cases do not show. The event ring
   properties are bounded proofs (BMC to depths 16 to 40 at 8 or 16
   records, `make formal`), not inductive ones, and each checks one chosen
