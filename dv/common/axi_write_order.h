@@ -51,6 +51,7 @@ struct WriteChannels {
   uint64_t wdata = 0;
   bool wlast = false;
   unsigned wstrb = 0;
+  bool bready = false;
 };
 
 template <class Top>
@@ -65,6 +66,7 @@ WriteChannels write_channels(const Top &top) {
   channels.wdata = top.o_mem_wdata;
   channels.wlast = top.o_mem_wlast;
   channels.wstrb = top.o_mem_wstrb;
+  channels.bready = top.o_mem_bready;
   return channels;
 }
 
@@ -87,6 +89,8 @@ class WriteOrder {
   void reset() {
     early.clear();
     aw_waiting_ = w_waiting_ = false;
+    aw_wait_ = 0;
+    after_reset_ = true;
     next_ = draw();
   }
 
@@ -118,6 +122,8 @@ class WriteOrder {
   std::vector<std::string> check(const WriteChannels &now, bool addressed_open) {
     std::vector<std::string> faults;
     char text[160];
+    if (!now.bready && !after_reset_) faults.push_back("BREADY low after reset");
+    after_reset_ = false;
     if (aw_waiting_) {
       if (!now.awvalid) faults.push_back("AWVALID dropped before AWREADY");
       else if (now.awaddr != aw_addr_ || now.awlen != aw_len_) {
@@ -130,6 +136,13 @@ class WriteOrder {
       if (!now.wvalid) faults.push_back("WVALID dropped before WREADY");
       else if (now.wdata != w_data_ || now.wlast != w_last_ || now.wstrb != w_strb_)
         faults.push_back("WDATA, WLAST or WSTRB changed while waiting");
+    }
+    // a write channel that hangs is reported once, not left to the run's end
+    aw_wait_ = aw_waiting_ ? aw_wait_ + 1 : 0;
+    if (aw_wait_ == AW_WAIT_MAX) {
+      std::snprintf(text, sizeof text, "address %llx waiting for %llu clocks, %zu of its beats taken",
+                    (unsigned long long)aw_addr_, (unsigned long long)AW_WAIT_MAX, early.size());
+      faults.push_back(text);
     }
     aw_waiting_ = now.awvalid && !now.awready;
     aw_addr_ = now.awaddr;
@@ -177,13 +190,17 @@ class WriteOrder {
     return SlaveOrder(random_() % 3);
   }
 
+  static constexpr uint64_t AW_WAIT_MAX = 100000;
+
   std::mt19937_64 random_;
+  uint64_t aw_wait_ = 0;
   SlaveOrder order_ = SlaveOrder::ADDRESS_FIRST;
   SlaveOrder next_ = SlaveOrder::ADDRESS_FIRST;
   bool aw_waiting_ = false, w_waiting_ = false;
   uint64_t aw_addr_ = 0, w_data_ = 0;
   unsigned aw_len_ = 0, w_strb_ = 0;
   bool w_last_ = false;
+  bool after_reset_ = true;
   uint64_t bursts_[3] = {};
   uint64_t early_beats_ = 0, bursts_early_ = 0, bursts_whole_early_ = 0;
 };

@@ -354,6 +354,10 @@ class Bench {
   }
 
   uint64_t holds() const { return holds_; }
+  uint64_t overflow_raised() const { return overflow_raised_; }
+  uint64_t overflow_beats_ahead() const { return overflow_beats_ahead_; }
+  uint64_t overflow_burst_ahead() const { return overflow_burst_ahead_; }
+  SlaveOrder order() const { return order_.order(); }
 
   // verdicts of pairs without a frame of their own, gap clocks apart, with shot
   // numbers that no header carries
@@ -798,6 +802,11 @@ class Bench {
     Record &record = records_[current_];
     record.overflow = true;
     record.fate = Fate::OVERFLOW;
+    if (top_->o_mem_awvalid) {
+      overflow_raised_++;
+      if (!order_.early.empty()) overflow_beats_ahead_++;
+      if (!order_.early.empty() && order_.early.back().last) overflow_burst_ahead_++;
+    }
     // the fifo holds 128 beats, so at most 128 + 28 pad beats can be waiting,
     // with the trailer as one more word once the body has ended
     uint64_t words = record.words_sent + (record.last_sent ? uint64_t(record.frame.trailer_words()) : 0);
@@ -995,6 +1004,7 @@ class Bench {
   long hold_release_gap_ = 0;
   size_t hold_record_ = 0;
   uint64_t holds_ = 0;
+  uint64_t overflow_raised_ = 0, overflow_beats_ahead_ = 0, overflow_burst_ahead_ = 0;
   uint64_t bursts_beats_checked_ = 0;
   int peak_outstanding_ = 0;
   bool odd_word_ = false;
@@ -1342,15 +1352,16 @@ void test_trailer(Bench &bench) {
 
 // A frame dropped in mid-frame while a raised burst waits for its address.
 // AWREADY is held low from the clock in which burst k of the frame is raised,
-// W runs on for 0 to 80 clocks, so that none, some or all beats of that burst
+// W runs on for 0 to 130 clocks, so that none, some or all beats of that burst
 // go ahead of its address under the orders that allow it, then stops until
-// the FIFO has overflowed. Either channel is released first. The bursts
+// the FIFO has overflowed. Body words come one a clock, so W takes a beat in
+// about every other clock. Either channel is released first. The bursts
 // already raised complete with their own beats, and the frames behind are
 // compared word for word.
 void test_raised_overflow(Bench &bench) {
   bench.settings.b_delay_max = 10;
   bench.reset();
-  const uint64_t aheads[] = {0, 1, 5, 16, 31, 32, 33, 40, 80};
+  const uint64_t aheads[] = {0, 1, 5, 16, 31, 40, 62, 64, 66, 90, 130};
   int rounds = 0;
   int published_expected = 0;
   for (uint64_t ahead : aheads) {
@@ -1377,7 +1388,7 @@ void test_raised_overflow(Bench &bench) {
   bench.settings.w_ready_percent = 60;
   bench.settings.b_delay_max = 40;
   for (int round = 0; round < 10; round++) {
-    bench.hold_at_raise(int(bench.random()() % 5), bench.random()() % 90, 2000, long(bench.random()() % 301) - 150);
+    bench.hold_at_raise(int(bench.random()() % 5), bench.random()() % 160, 2000, long(bench.random()() % 301) - 150);
     bench.send_frame(bench.make_frame(3000 + uint32_t(bench.random()() % 1000)), 0);
     bench.drain(100000);
     for (int frame = 0; frame < 2; frame++) {
@@ -1388,6 +1399,14 @@ void test_raised_overflow(Bench &bench) {
     rounds++;
   }
   bench.report("raised_overflow");
+  std::printf("raised_overflow: %d rounds, %llu overflows with an address waiting, %llu of them with beats of "
+              "its burst taken, %llu with all of them\n", rounds, (unsigned long long)bench.overflow_raised(),
+              (unsigned long long)bench.overflow_beats_ahead(), (unsigned long long)bench.overflow_burst_ahead());
+  check(bench.overflow_raised() >= uint64_t(rounds) - 10, "only %llu overflows with an address waiting",
+        (unsigned long long)bench.overflow_raised());
+  if (bench.order() != SlaveOrder::ADDRESS_FIRST)
+    check(bench.overflow_burst_ahead() >= 5, "only %llu overflows with a whole burst ahead of its address",
+          (unsigned long long)bench.overflow_burst_ahead());
   check(bench.holds() == uint64_t(rounds), "%llu holds placed in %d rounds", (unsigned long long)bench.holds(),
         rounds);
   check(bench.count(Fate::OVERFLOW) >= rounds - 10 + 5, "only %d frames dropped in mid-frame",

@@ -695,6 +695,12 @@ void test_interleave(Bench &bench) {
   bench.w_ready_percent = 50;
   bench.b_delay_min = 5;
   bench.b_delay_max = 60;
+  // a slave that takes addresses after their data holds each burst for a
+  // shorter time, so slower responses keep both kinds outstanding together
+  if (bench.order().order() != SlaveOrder::ADDRESS_FIRST) {
+    bench.b_delay_min = 60;
+    bench.b_delay_max = 240;
+  }
   uint32_t pair = 500;
   for (int round = 0; round < 40; round++) {
     unsigned records = admitted(bench, 1 + unsigned(bench.random()() % 40));
