@@ -109,5 +109,5 @@ $(1): $(BUILD)/$(2)/Vmth_top
 	done; [ $$$$failed -eq 0 ]
 endef
 
-$(eval $(call gate_top,gate-top,gate_top,d,0,frames:1 ring_full:1 reset_states:1 registers:1 decimate:5 event:6))
+$(eval $(call gate_top,gate-top,gate_top,d,0,frames:1 frames_order:1 ring_full:1 reset_states:1 registers:1 decimate:5 event:6))
 $(eval $(call gate_top,gate-top-s,gate_top_s,s,1,s_frames:1 s_tables:2 s_registers:1))
