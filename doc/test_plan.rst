@@ -20,7 +20,10 @@ port-only cases (``dv/port``) share one environment
 (``dv/common/env_base.h``). It holds the clock loop and reset, the PPS and
 10 MHz sources with their faults, the converter lanes from the optics model,
 the AXI4-Lite host, the write memory with its back-pressure and error
-responses, and the choice of case by ``+test`` and ``+seed``. The D and S
+responses, and the choice of case by ``+test`` and ``+seed``. The memory
+takes each address before its data unless ``+order`` asks for
+``first_beat``, ``last_beat`` or ``mixed`` (the unit cases of mth_dma take
+the same option). The D and S
 cases add a host that commits banks, takes an origin at a PPS edge and polls
 the frame ring (``dv/top/top_env.h``). The port-only cases judge every frame
 from the write channels and the memory alone, so they also run on the
@@ -1297,6 +1300,33 @@ Frame ring
    * - Write error response, frame not published.
      - ``dma_error``, ``top_write_error``
      - ``cover_write_error`` (mth_dma)
+   * - Write channel order. The memory takes each address before the data
+       of its burst, after the first beat, after the last beat, or one of
+       the three at random per burst from the seed. Beats taken ahead of
+       their address are bound to the addresses in AW order. No beat is
+       presented before its burst's ``AWVALID``, ``WLAST`` is on the last
+       beat, AW and W hold while waiting, ``BREADY`` is high after reset,
+       and every burst, frame and record is compared word for word. A run
+       under the mixed order must see all three.
+     - ``dma_random_first_beat``, ``dma_random_last_beat``,
+       ``dma_random_mixed``, ``dma_sizes_mixed``, ``dma_overflow_mixed``,
+       ``dma_error_mixed``, ``dma_reset_mixed``, ``top_frames_order``,
+       ``top_ring_full_order``, ``top_write_error_order``,
+       ``top_fifo_overflow_order``, ``top_s_frames_order``,
+       ``port_frames_order`` (also on the synthesized D netlist)
+     - (checked at every beat)
+   * - A memory that takes every address only after the last beat of its
+       burst. Frames are published and match the model.
+     - ``top_w3_last_beat``
+     - (checked by the case)
+   * - FIFO full in mid-frame while a raised burst waits for its address
+       with none, some or all of its beats taken (design review W3), under
+       each order, with either channel released first. The bursts already
+       raised complete with their own beats, and the frames behind match
+       word for word.
+     - ``dma_raised_overflow``, ``dma_raised_overflow_first_beat``,
+       ``dma_raised_overflow_last_beat``, ``dma_raised_overflow_mixed``
+     - (checked by the cases)
    * - Ring restarted when ENABLE rises while a frame is in flight, a header
        in the meantime dropped.
      - ``dma_reset``
@@ -1389,6 +1419,15 @@ responses and consumer writes around its first output.
        most eight outstanding, each kind in its own order.
      - ``dma_event_interleave``, ``top_event_slow``
      - ``cover_kinds_interleaved`` (mth_dma)
+   * - Groups alone and among frames, a frame dropped in mid-frame and an
+       error response, with the memory taking addresses after the first or
+       the last beat of their burst, or at random per burst.
+     - ``dma_event_groups_first_beat``, ``dma_event_groups_last_beat``,
+       ``dma_event_groups_mixed``, ``dma_event_interleave_first_beat``,
+       ``dma_event_interleave_last_beat``, ``dma_event_interleave_mixed``,
+       ``dma_event_overflow_mixed``, ``dma_event_error_mixed``,
+       ``top_event_slow_order``
+     - (checked by the cases)
    * - A frame dropped in mid-frame while records of its pair are pending.
      - ``dma_event_overflow``, ``top_event_frame_drop``
      - (checked by the cases)
