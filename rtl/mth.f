@@ -36,5 +36,7 @@ rtl/mth_phase_s.sv
 rtl/mth_phase.sv
 rtl/mth_unwrap.sv
 rtl/mth_dma_events.sv
+rtl/mth_dma_frame.sv
+rtl/mth_dma_channels.sv
 rtl/mth_dma.sv
 rtl/mth_top.sv

@@ -12,8 +12,14 @@ of the frame has returned OKAY.
 The unit also writes the event ring. The records that mth_unwrap admits for a
 pair are collected in a buffer of 64 records, and the group is written to the
 event ring once the pair ends. Event bursts and frame bursts share the AW, W
-and B channels and the eight outstanding bursts. The event path sits in the
-submodule mth_dma_events.
+and B channels and the eight outstanding bursts.
+
+The unit is built from three submodules. mth_dma_frame takes the header,
+body and trailer, keeps the verdict sums and holds the FIFO with its
+prefetch. mth_dma_channels raises the burst addresses of both kinds and
+drives the W and B channels through the kind queue. mth_dma_events holds the
+event path. mth_dma itself keeps the ring position and the start, close and
+events of each frame.
 
 Ports
 -----

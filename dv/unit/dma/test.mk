@@ -1,4 +1,4 @@
-DMA_FILES := rtl/mth_pkg.sv rtl/mth_ram_sp.sv rtl/mth_fifo.sv $(MACRO_FILES) rtl/mth_dma_events.sv rtl/mth_dma.sv
+DMA_FILES := rtl/mth_pkg.sv rtl/mth_ram_sp.sv rtl/mth_fifo.sv $(MACRO_FILES) rtl/mth_dma_events.sv rtl/mth_dma_frame.sv rtl/mth_dma_channels.sv rtl/mth_dma.sv
 
 # ring properties of the proofs bound in
 DMA_PROPS := formal/mth_props_terms.sv formal/mth_dma_ring_props.sv formal/mth_dma_ring_bind.sv

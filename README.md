@@ -341,8 +341,7 @@ None of these corrupts data or hangs the block.
   grew by 1,300 um^2 and mth_regs by 1,129 um^2, and the logic of D at
   full size went from 18,281 to 20,879 um^2 (`make synth`). In S the threshold table of
   512 x 14 bits takes two 256x32 macros. `rtl/mth_regs.sv` (1,169 lines)
-  and `rtl/mth_dma.sv` (1,100 lines) are past the size at which the house
-  style splits a module.
+  is past the size at which the house style splits a module.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
