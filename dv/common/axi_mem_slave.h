@@ -32,9 +32,6 @@ struct MemSlaveConfig {
   int b_delay_max = 6;
   unsigned max_outstanding = 8;
   unsigned beats = 32;
-  // held W ready low over [w_stall_from, w_stall_until)
-  uint64_t w_stall_from = 0;
-  uint64_t w_stall_until = 0;
 };
 
 // AXI4 write slave on the i_mem_* / o_mem_* ports: random back-pressure on
@@ -138,9 +135,8 @@ class AxiMemSlave {
   }
 
   void drive(uint64_t cycle) {
-    bool stall = cycle >= config.w_stall_from && cycle < config.w_stall_until;
     top_->i_mem_awready = percent(config.aw_ready_percent) && order.address_allowed();
-    top_->i_mem_wready = percent(config.w_ready_percent) && !stall;
+    top_->i_mem_wready = percent(config.w_ready_percent);
     top_->i_mem_bvalid = 0;
     top_->i_mem_bresp = 0;
     top_->i_mem_bid = 0;
