@@ -5357,6 +5357,8 @@ void test_event_off(Env &env) {
   env.print_counts("end");
 }
 
+#include "tb_top_events.h"
+
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
     {"pps_fault", test_pps_fault, nullptr},
@@ -5408,6 +5410,10 @@ const TestCase<Env> tests[] = {
     {"event_decimate", test_event_decimate, nullptr},
     {"event_reset", test_event_reset, nullptr},
     {"event_off", test_event_off, nullptr},
+    {"event_wrap_16", test_event_wrap_16, nullptr},
+    {"event_wrap_64", test_event_wrap_64, nullptr},
+    {"event_zone_5", test_event_zone_5, nullptr},
+    {"event_zone_15", test_event_zone_15, nullptr},
 };
 
 }  // namespace

@@ -63,6 +63,10 @@ $(eval $(call sim_case,top_event_frame_drop,top_d,mth_top,+test=event_frame_drop
 $(eval $(call sim_case,top_event_decimate,top_d,mth_top,+test=event_decimate +seed=58))
 $(eval $(call sim_case,top_event_reset,top_d,mth_top,+test=event_reset +seed=59))
 $(eval $(call sim_case,top_event_off,top_d,mth_top,+test=event_off +seed=60))
+$(eval $(call sim_case,top_event_wrap_16,top_d,mth_top,+test=event_wrap_16 +seed=61))
+$(eval $(call sim_case,top_event_wrap_64,top_d,mth_top,+test=event_wrap_64 +seed=62))
+$(eval $(call sim_case,top_event_zone_5,top_d,mth_top,+test=event_zone_5 +seed=63))
+$(eval $(call sim_case,top_event_zone_15,top_d,mth_top,+test=event_zone_15 +seed=64))
 
 # strain at 45 Hz for seeds 1 to 16, each seed a corrected and an uncorrected
 # run, outside make test; the logs are removed first so that every figure is
