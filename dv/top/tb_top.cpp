@@ -4514,6 +4514,7 @@ struct EventResult {
   unsigned predicted = 0;     // records of the model
   unsigned records_of_silent_pairs = 0;  // pairs that emit no frame
   unsigned choices = 0;       // pairs whose allowance the timing left open
+  unsigned choices_shown = 0;  // those whose records tell the allowances apart
   unsigned guesses = 0;       // outputs that a threshold write left open
   unsigned limited_pairs = 0;
   unsigned fade_exits = 0;    // clear outputs after a fade at or above their threshold
@@ -4580,13 +4581,13 @@ class EventCheck {
     check_published();
     check_producer_reads();
     note("event prediction: %u kept pairs, %u groups of %u records (model %u, %u of pairs without "
-         "a frame), %u pairs limited, counted %" PRIu64 " to %" PRIu64 ", %u allowances and %u thresholds "
-         "left open by timing, %u outputs left a fade above their threshold, %u groups published, "
-         "%u failed",
+         "a frame), %u pairs limited, counted %" PRIu64 " to %" PRIu64 ", %u allowances (%u of them "
+         "told apart by the records) and %u thresholds left open by timing, %u outputs left a fade "
+         "above their threshold, %u groups published, %u failed",
          result.pairs, result.groups, result.records, result.predicted,
          result.records_of_silent_pairs,
          result.limited_pairs, result.counted_min, result.counted_max, result.choices,
-         result.guesses, result.fade_exits, result.published, result.failed);
+         result.choices_shown, result.guesses, result.fade_exits, result.published, result.failed);
     check(result.wrong == 0, "%u pairs differ from the trigger prediction", result.wrong);
     return result;
   }
@@ -4841,6 +4842,9 @@ class EventCheck {
         chosen = &outcome;
         break;
       }
+    bool shown = false;
+    for (const Outcome &outcome : outcomes) shown = shown || outcome.records != outcomes[0].records;
+    if (shown) result.choices_shown++;
     if (!chosen) {
       chosen = &outcomes.back();
       if (result.wrong++ < 6) {
@@ -5414,6 +5418,8 @@ const TestCase<Env> tests[] = {
     {"event_wrap_64", test_event_wrap_64, nullptr},
     {"event_zone_5", test_event_zone_5, nullptr},
     {"event_zone_15", test_event_zone_15, nullptr},
+    {"event_enable_commit", test_event_enable_commit, nullptr},
+    {"event_open_allowance", test_event_open_allowance, nullptr},
 };
 
 }  // namespace

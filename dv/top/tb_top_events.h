@@ -212,3 +212,225 @@ void event_zone(Env &env, uint32_t zone_shift) {
 
 void test_event_zone_5(Env &env) { event_zone(env, 5); }
 void test_event_zone_15(Env &env) { event_zone(env, 15); }
+
+// EVENT.ENABLE committed on, off and on again while pairs run. A commit of
+// EVENT alone keeps the layout epoch and takes effect at the next pair
+// boundary, so the last pair before each boundary follows the old bank and
+// the first pair after it the new one. Under ENABLE 0 no burst is written
+// and counters 14 to 16 stay, while the armed bits follow the hysteresis.
+void test_event_enable_commit(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.bank.event = event_field(false, 2, 64);
+  setup.thresholds[0] = zone_levels(200, 60, 5);
+  setup.thresholds[1] = zone_levels(220, 70, 4);
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(4 * 2 * PERIOD);
+  uint64_t delay = run.output_delay();
+  check(delay > 0, "no pair reached mth_phase");
+
+  const int events[] = {EV_EVENT_GROUP, EV_EVENT_ERROR, EV_EVENT_LIMIT};
+  auto counts = [&] {
+    std::vector<uint64_t> values;
+    for (int event : events) values.push_back(env.count(event));
+    values.push_back(env.event_bursts);
+    return values;
+  };
+  std::vector<uint64_t> quiet_from;
+  for (bool enable : {true, false, true}) {
+    if (enable && !quiet_from.empty())
+      check(counts() == quiet_from, "counters 14 to 16 or event bursts moved with ENABLE 0");
+    Bank bank = setup.bank;
+    bank.event = event_field(enable, 2, 64);
+    check(run.board.commit(bank), "commit of EVENT.ENABLE %d refused", enable);
+    uint32_t first = run.board.pair_at(env.cycle);
+    while (first > 0 && run.board.bank_of_pair(first - 1).event_enable() == enable) first--;
+    note("EVENT.ENABLE %d from pair %u", enable, first);
+
+    // the first pair under ENABLE 0 has been evaluated and the group of
+    // the pair before it has been answered
+    uint64_t first_output = env.grid_point(2ull * first + 1) + env.launch_delay + delay;
+    env.run_polling_until(first_output + 800);
+    if (!enable) quiet_from = counts();
+    env.run_polling(4 * 2 * PERIOD);
+  }
+  run.finish();
+
+  // around each boundary the pair before and the pair after follow their
+  // own banks, with records where the bank enables them
+  std::set<uint32_t> with_group;
+  for (const EventGroup &group : env.groups) with_group.insert(group.pair);
+  uint32_t last = run.board_result.kept_outputs.empty() ? 0 : run.board_result.kept_outputs.back().pair;
+  unsigned boundaries = 0;
+  for (uint32_t pair = 1; pair <= last; pair++) {
+    bool before = run.board.bank_of_pair(pair - 1).event_enable();
+    bool after = run.board.bank_of_pair(pair).event_enable();
+    if (!after)
+      check(!with_group.count(pair), "pair %u has a group under EVENT.ENABLE 0", pair);
+    if (before == after) continue;
+    boundaries++;
+    note("boundary at pair %u, ENABLE %d to %d: group of pair %u %s, of pair %u %s", pair, before,
+         after, pair - 1, with_group.count(pair - 1) ? "written" : "none", pair,
+         with_group.count(pair) ? "written" : "none");
+    check(with_group.count(before ? pair - 1 : pair), "no group at the ENABLE 1 side of the "
+          "boundary at pair %u, the scene must show it", pair);
+  }
+  check(boundaries == 3, "%u boundaries of EVENT.ENABLE, 3 committed", boundaries);
+  check(run.events.records >= 20, "only %u records", run.events.records);
+  env.print_counts("end");
+}
+
+// One held group of a pair and the next pair's first output, the
+// response released at a chosen offset from it
+struct HeldGroup {
+  uint32_t held_pair = 0;
+  uint32_t next_pair = 0;
+  int offset = 0;
+};
+
+// A consumer write that empties a full ring at a chosen offset from the
+// first output of a pair, and the clocks in which it was under way
+struct ConsumerWrite {
+  uint32_t pair = 0;
+  int offset = 0;
+  uint64_t start = 0;
+  uint64_t end = 0;
+};
+
+// The allowances that the interface leaves open. First the last response
+// of a group is held until a chosen clock around the first output of the
+// next pair, then the host lets the ring of 16 records fill and empties it
+// with one consumer write at a chosen clock around a first output. Within 8
+// clocks of the first output the allowance may take the response or the
+// write or not, so the trigger prediction tries both, and the case counts
+// how often it did. Further out the allowance is fixed: a response more
+// than 8 clocks after the first output, or a write begun that late into a
+// full ring, leaves the pair without a group.
+void test_event_open_allowance(Env &env) {
+  Setup setup;
+  event_scene(env, setup, 64);
+  setup.event_records = 16;
+  setup.thresholds[0] = zone_levels(160, 40, 5);
+  setup.thresholds[1] = zone_levels(180, 50, 4);
+  EventRun run(env, setup);
+  run.board.enable();
+  env.run_polling(4 * 2 * PERIOD);
+  uint64_t delay = run.output_delay();
+  check(delay > 0, "no pair reached mth_phase");
+  note("first output %" PRIu64 " clocks after the B launch", delay);
+  auto first_output = [&](uint32_t pair) {
+    return env.grid_point(2ull * pair + 1) + env.launch_delay + delay;
+  };
+  auto next_pair = [&](uint64_t after) {
+    uint32_t pair = run.board.pair_at(env.cycle);
+    while (pair > 0 && first_output(pair - 1) > after) pair--;
+    while (first_output(pair) < after) pair++;
+    return pair;
+  };
+
+  uint64_t hold_from = UINT64_MAX, release_at = 0;
+  env.mem.hold_responses = [&](const MemBurst &burst) {
+    return burst.event && burst.aw_cycle >= hold_from && env.cycle < release_at;
+  };
+  const int offsets[] = {-14, -11, -9, -7, -5, -4, -3, -2, -1, 0, 1,
+                         2,   3,   4,  5,  6,  7,  9,  11, 14, 18};
+  std::vector<HeldGroup> held;
+  for (int offset : offsets) {
+    uint32_t pair = next_pair(env.cycle + 100);
+    hold_from = env.cycle;
+    release_at = first_output(pair + 1) + offset;
+    held.push_back({pair, pair + 1, offset});
+    env.run_polling_until(first_output(pair + 1) + 600);
+  }
+  env.mem.hold_responses = nullptr;
+
+  const int write_offsets[] = {-16, -12, -9, -7, -5, -3, -2, -1, 0, 1, 2, 4, 6, 9, 12, 16};
+  std::vector<ConsumerWrite> writes;
+  PacedHost host(env, env.seed, 1);
+  for (int offset : write_offsets) {
+    uint64_t limit = env.cycle + 12 * 2 * PERIOD;
+    while (host.held() < env.event_records && env.cycle < limit) env.run_polling(200);
+    check(host.held() == env.event_records, "ring not filled by the pairs (%u of %u records)",
+          host.held(), env.event_records);
+    uint32_t pair = next_pair(env.cycle + 200);
+    env.run_polling_until(first_output(pair) + offset);
+    env.release_records(host.held());
+    writes.push_back({pair, offset, env.consumer_writes.back().start, env.consumer_writes.back().end});
+    env.run_polling_until(first_output(pair) + 600);
+  }
+  env.release_events = true;
+  run.finish();
+
+  std::map<uint32_t, const EventGroup *> group_of;
+  for (const EventGroup &group : env.groups)
+    if (!group.cut) group_of[group.pair] = &group;
+  std::map<uint32_t, uint64_t> first_of;
+  for (const KeptOutputs &kept : run.board_result.kept_outputs) first_of[kept.pair] = kept.first_clock;
+
+  // each held group against the first output of the next pair
+  unsigned open = 0, open_without = 0, late = 0, used = 0;
+  for (const HeldGroup &sample : held) {
+    auto group = group_of.find(sample.held_pair);
+    auto first = first_of.find(sample.next_pair);
+    if (group == group_of.end() || first == first_of.end()) {
+      note("pair %u %s, pair %u %s", sample.held_pair, group == group_of.end() ? "has no group" : "",
+           sample.next_pair, first == first_of.end() ? "not kept" : "");
+      continue;
+    }
+    used++;
+    int64_t offset = int64_t(group->second->last_response) - int64_t(first->second);
+    bool has_group = group_of.count(sample.next_pair) != 0;
+    note("group of pair %u answered %+" PRId64 " clocks from the first output of pair %u "
+         "(aimed at %+d): pair %u %s", sample.held_pair, offset, sample.next_pair, sample.offset,
+         sample.next_pair, has_group ? "has a group" : "has none");
+    if (offset > 8) {
+      late++;
+      check(!has_group, "pair %u has a group, the group of pair %u was answered %" PRId64
+            " clocks after its first output", sample.next_pair, sample.held_pair, offset);
+    } else if (offset >= -8) {
+      open++;
+      open_without += !has_group;
+    }
+  }
+  note("held groups %u, answered within 8 clocks of the next first output %u (%u of them "
+       "taken as held), more than 8 clocks after it %u", used, open, open_without, late);
+
+  // each consumer write against the first output of its pair
+  unsigned writes_open = 0, writes_without = 0, writes_late = 0;
+  for (const ConsumerWrite &write : writes) {
+    auto first = first_of.find(write.pair);
+    if (first == first_of.end()) {
+      note("pair %u not kept", write.pair);
+      continue;
+    }
+    int64_t start = int64_t(write.start) - int64_t(first->second);
+    int64_t end = int64_t(write.end) - int64_t(first->second);
+    bool has_group = group_of.count(write.pair) != 0;
+    note("consumer write %+" PRId64 " to %+" PRId64 " clocks from the first output of pair %u "
+         "(aimed at %+d): pair %u %s", start, end, write.pair, write.offset, write.pair,
+         has_group ? "has a group" : "has none");
+    if (start > 8) {
+      writes_late++;
+      check(!has_group, "pair %u has a group, the ring was full until a write begun %" PRId64
+            " clocks after its first output", write.pair, start);
+    } else if (end >= -8) {
+      writes_open++;
+      writes_without += !has_group;
+    }
+  }
+  note("consumer writes %zu, within 8 clocks of the first output %u (%u of them taken as not "
+       "made), begun more than 8 clocks after it %u", writes.size(), writes_open, writes_without,
+       writes_late);
+  note("allowances left open in the prediction %u, told apart by the records %u",
+       run.events.choices, run.events.choices_shown);
+  check(open >= 8, "only %u groups answered within 8 clocks of the next first output", open);
+  check(late >= 2, "only %u groups answered more than 8 clocks after the next first output", late);
+  check(writes_open >= 6, "only %u consumer writes within 8 clocks of the first output",
+        writes_open);
+  check(writes_late >= 2, "only %u consumer writes begun more than 8 clocks after the first "
+        "output", writes_late);
+  check(run.events.choices > 0, "the prediction never took an allowance left open");
+  check(run.events.choices_shown > 0, "no allowance left open was told apart by the records");
+  env.print_counts("end");
+}

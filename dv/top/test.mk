@@ -67,6 +67,8 @@ $(eval $(call sim_case,top_event_wrap_16,top_d,mth_top,+test=event_wrap_16 +seed
 $(eval $(call sim_case,top_event_wrap_64,top_d,mth_top,+test=event_wrap_64 +seed=62))
 $(eval $(call sim_case,top_event_zone_5,top_d,mth_top,+test=event_zone_5 +seed=63))
 $(eval $(call sim_case,top_event_zone_15,top_d,mth_top,+test=event_zone_15 +seed=64))
+$(eval $(call sim_case,top_event_enable_commit,top_d,mth_top,+test=event_enable_commit +seed=65))
+$(eval $(call sim_case,top_event_open_allowance,top_d,mth_top,+test=event_open_allowance +seed=66))
 
 # strain at 45 Hz for seeds 1 to 16, each seed a corrected and an uncorrected
 # run, outside make test; the logs are removed first so that every figure is
