@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vmth_dma.h"
+#include "axi_write_order.h"
 #include "bits.h"
 #include "verilated.h"
 
@@ -172,6 +173,8 @@ struct Settings {
   int b_delay_max = 4;
   uint64_t w_stall_from = 0;
   uint64_t w_stall_until = 0;
+  uint64_t aw_stall_from = 0;
+  uint64_t aw_stall_until = 0;
   uint64_t window_from = 0;
   uint64_t window_until = 0;
   std::vector<uint64_t> error_bursts;
@@ -212,7 +215,14 @@ class Bench {
     context_->randReset(2);
     top_.reset(new Vmth_dma(context_.get()));
     const char *seed = context_->commandArgsPlusMatch("seed=");
-    if (seed[0]) random_.seed(std::strtoul(seed + 6, nullptr, 10));
+    uint64_t seed_value = seed[0] ? std::strtoul(seed + 6, nullptr, 10) : 1;
+    random_.seed(seed_value);
+    order_ = WriteOrder(seed_value);
+    std::string order_text = context_->commandArgsPlusMatch("order=");
+    if (!order_text.empty()) order_text = order_text.substr(7);
+    SlaveOrder order = SlaveOrder::ADDRESS_FIRST;
+    check(parse_order(order_text, order), "unknown slave order '%s'", order_text.c_str());
+    order_.set_order(order);
   }
 
   Settings settings;
@@ -246,6 +256,7 @@ class Bench {
     verdict_pending_ = false;
     verdict_hold_until_ = 0;
     bursts_.clear();
+    order_.reset();
     b_taken_ = false;
     abandon_frames();
     for (int cycle = 0; cycle < 8; cycle++) step();
@@ -329,6 +340,24 @@ class Bench {
   void idle(int cycles) {
     for (int cycle = 0; cycle < cycles; cycle++) step();
   }
+
+  // once burst raise_index of the next frame is raised, AWREADY stays low for
+  // length clocks and W stops ahead clocks later, for length clocks; the
+  // channel released last is released release_gap clocks after the other
+  void hold_at_raise(int raise_index, uint64_t ahead, uint64_t length, long release_gap) {
+    hold_raise_ = raise_index;
+    hold_ahead_ = ahead;
+    hold_length_ = length;
+    hold_release_gap_ = release_gap;
+    hold_record_ = records_.size();
+    hold_armed_ = true;
+  }
+
+  uint64_t holds() const { return holds_; }
+  uint64_t overflow_raised() const { return overflow_raised_; }
+  uint64_t overflow_beats_ahead() const { return overflow_beats_ahead_; }
+  uint64_t overflow_burst_ahead() const { return overflow_burst_ahead_; }
+  SlaveOrder order() const { return order_.order(); }
 
   // verdicts of pairs without a frame of their own, gap clocks apart, with shot
   // numbers that no header carries
@@ -440,12 +469,22 @@ class Bench {
     check(released_ + abandoned_ == uint64_t(published), "host released %llu of %d published frames",
           (unsigned long long)released_, published);
     std::printf("%s: %zu frames, %d published, %d ring full, %d overflow, %d write error, %d resets, "
-                "%llu bursts, %llu beats checked, peak outstanding %d, verdicts with the header %llu, "
-                "with a body word %llu, with the last word or late %llu, before the header %llu\n",
+                "%llu bursts, %llu beats checked, %llu in whole bursts, peak outstanding %d, verdicts with the "
+                "header %llu, with a body word %llu, with the last word or late %llu, before the header %llu\n",
                 name, records_.size(), published, ring_full, overflow, write_error, resets_,
-                (unsigned long long)aw_total_, (unsigned long long)beats_checked_, peak_outstanding_,
+                (unsigned long long)aw_total_, (unsigned long long)beats_checked_,
+                (unsigned long long)bursts_beats_checked_, peak_outstanding_,
                 (unsigned long long)verdict_modes_[0], (unsigned long long)verdict_modes_[1],
                 (unsigned long long)verdict_modes_[2], (unsigned long long)verdict_modes_[3]);
+    if (order_.order() == SlaveOrder::ADDRESS_FIRST) return;
+
+    // a run under another order must have seen it
+    std::printf("%s: slave %s\n", name, order_.summary().c_str());
+    check(order_.bursts_early() > 0, "no burst had data ahead of its address");
+    if (order_.order() == SlaveOrder::MIXED)
+      check(order_.bursts(SlaveOrder::ADDRESS_FIRST) && order_.bursts(SlaveOrder::AFTER_FIRST_BEAT) &&
+                order_.bursts(SlaveOrder::AFTER_LAST_BEAT),
+            "mixed order without every kind of burst");
   }
 
   // a reset drops the frame in flight and the host starts over at C = 0
@@ -622,8 +661,11 @@ class Bench {
       top_->i_mem_bvalid = 0;
       b_taken_ = false;
     }
+    arm_hold();
     bool stall = cycle_now >= settings.w_stall_from && cycle_now < settings.w_stall_until;
-    top_->i_mem_awready = int(random_() % 100) < settings.aw_ready_percent;
+    bool aw_stall = cycle_now >= settings.aw_stall_from && cycle_now < settings.aw_stall_until;
+    top_->i_mem_awready =
+        int(random_() % 100) < settings.aw_ready_percent && !aw_stall && order_.address_allowed();
     top_->i_mem_wready = !stall && int(random_() % 100) < settings.w_ready_percent;
     if (!top_->i_mem_bvalid && !bursts_.empty()) {
       const Burst &burst = bursts_.front();
@@ -633,6 +675,20 @@ class Bench {
         top_->i_mem_bid = 0;
       }
     }
+  }
+
+  void arm_hold() {
+    if (!hold_armed_ || hold_record_ >= records_.size() || current_ != int(hold_record_)) return;
+    const Record &record = records_[hold_record_];
+    if (!top_->o_mem_awvalid || record.bursts_issued != hold_raise_) return;
+    uint64_t aw_end = cycle_now + hold_length_ + uint64_t(std::max(0l, hold_release_gap_));
+    uint64_t w_end = cycle_now + hold_length_ + uint64_t(std::max(0l, -hold_release_gap_));
+    settings.aw_stall_from = cycle_now;
+    settings.aw_stall_until = aw_end;
+    settings.w_stall_from = cycle_now + hold_ahead_;
+    settings.w_stall_until = std::max(w_end, settings.w_stall_from);
+    hold_armed_ = false;
+    holds_++;
   }
 
   void drive_host() {
@@ -681,6 +737,10 @@ class Bench {
       window_w_beats_ += top_->o_mem_wvalid && top_->i_mem_wready;
     }
 
+    bool addressed_open = false;
+    for (const Burst &burst : bursts_) addressed_open |= burst.beats < BURST_BEATS;
+    for (const std::string &fault : order_.check(write_channels(*top_), addressed_open))
+      check(false, "%s", fault.c_str());
     handshake_aw();
     handshake_w();
     handshake_b();
@@ -742,6 +802,11 @@ class Bench {
     Record &record = records_[current_];
     record.overflow = true;
     record.fate = Fate::OVERFLOW;
+    if (top_->o_mem_awvalid) {
+      overflow_raised_++;
+      if (!order_.early.empty()) overflow_beats_ahead_++;
+      if (!order_.early.empty() && order_.early.back().last) overflow_burst_ahead_++;
+    }
     // the fifo holds 128 beats, so at most 128 + 28 pad beats can be waiting,
     // with the trailer as one more word once the body has ended
     uint64_t words = record.words_sent + (record.last_sent ? uint64_t(record.frame.trailer_words()) : 0);
@@ -788,10 +853,22 @@ class Bench {
     }
     if (settings.error_percent && int(random_() % 100) < settings.error_percent) burst.resp = RESP_SLVERR;
     bursts_.push_back(burst);
+
+    // beats that came ahead of this address are its first ones
+    order_.address_taken();
+    while (!order_.early.empty() && bursts_.back().beats < BURST_BEATS) {
+      take_beat(bursts_.back(), order_.early.front().data, order_.early.front().last);
+      order_.early.pop_front();
+    }
+    check(order_.early.empty(), "%zu beats left over past the burst at %llx", order_.early.size(),
+          (unsigned long long)addr);
+    order_.early.clear();
   }
 
   void handshake_w() {
     if (!(top_->o_mem_wvalid && top_->i_mem_wready)) return;
+    check(top_->o_mem_wstrb == 0xFF, "strobes %x", top_->o_mem_wstrb);
+    if (current_ >= 0) records_[current_].beats_sent++;
     Burst *target = nullptr;
     for (Burst &burst : bursts_) {
       if (burst.beats < BURST_BEATS) {
@@ -799,13 +876,20 @@ class Bench {
         break;
       }
     }
-    check(target != nullptr, "write data without an address");
-    if (!target) return;
-    check(top_->o_mem_wstrb == 0xFF, "strobes %x", top_->o_mem_wstrb);
-    check(bool(top_->o_mem_wlast) == (target->beats == BURST_BEATS - 1), "wlast on beat %d", target->beats + 1);
-    memory_[target->addr + uint64_t(target->beats) * 8] = top_->o_mem_wdata;
+    if (target) {
+      take_beat(*target, top_->o_mem_wdata, top_->o_mem_wlast);
+    } else {
+      order_.take_early(top_->o_mem_wdata, top_->o_mem_wlast);
+    }
+  }
+
+  void take_beat(Burst &burst, uint64_t data, bool last) {
+    Burst *target = &burst;
+    check(last == (target->beats == BURST_BEATS - 1), "wlast %d on beat %d of the burst at %llx", last,
+          target->beats + 1, (unsigned long long)target->addr);
+    memory_[target->addr + uint64_t(target->beats) * 8] = data;
     target->beats++;
-    if (current_ >= 0) records_[current_].beats_sent++;
+    if (target->beats == BURST_BEATS) check_burst(*target);
     if (target->beats == BURST_BEATS) {
       target->due = cycle_now + settings.b_delay_min +
                     random_() % uint64_t(settings.b_delay_max - settings.b_delay_min + 1);
@@ -824,6 +908,28 @@ class Bench {
       Record &record = records_[current_];
       record.responses++;
       record.error_seen |= burst.resp != RESP_OKAY;
+    }
+  }
+
+  // every whole burst, of a dropped frame too, holds its own frame's header
+  // and body beats; the beat of the trailer and the padding are checked when
+  // the frame is published
+  void check_burst(const Burst &burst) {
+    if (current_ < 0) return;
+    const Record &record = records_[current_];
+    uint64_t base = slot_address(record.slot);
+    if (burst.addr < base) return;
+    std::vector<uint64_t> beats = record.frame.beats();
+    size_t known = HEADER_BEATS + record.frame.body.size() / 2;
+    size_t first = size_t((burst.addr - base) / 8);
+    int wrong = 0;
+    for (size_t beat = first; beat < first + BURST_BEATS && beat < known; beat++) {
+      uint64_t value = memory_[base + beat * 8];
+      if (value != beats[beat] && wrong++ < 2)
+        check(false, "frame of shot %u (%s) beat %zu: %016llx, expected %016llx", record.frame.shot,
+              record.fate == Fate::OVERFLOW ? "dropped" : "in flight", beat, (unsigned long long)value,
+              (unsigned long long)beats[beat]);
+      bursts_beats_checked_++;
     }
   }
 
@@ -850,6 +956,7 @@ class Bench {
   std::mt19937_64 random_{1};
   std::mt19937 junk_{7};
   std::deque<Burst> bursts_;
+  WriteOrder order_{1};
   std::map<uint64_t, uint64_t> memory_;
   std::vector<Record> records_;
   std::deque<std::pair<size_t, uint64_t>> host_queue_;
@@ -891,6 +998,14 @@ class Bench {
   uint64_t released_ = 0;
   uint64_t abandoned_ = 0;
   int resets_ = 0;
+  bool hold_armed_ = false;
+  int hold_raise_ = 0;
+  uint64_t hold_ahead_ = 0, hold_length_ = 0;
+  long hold_release_gap_ = 0;
+  size_t hold_record_ = 0;
+  uint64_t holds_ = 0;
+  uint64_t overflow_raised_ = 0, overflow_beats_ahead_ = 0, overflow_burst_ahead_ = 0;
+  uint64_t bursts_beats_checked_ = 0;
   int peak_outstanding_ = 0;
   bool odd_word_ = false;
   uint64_t window_w_beats_ = 0;
@@ -1235,6 +1350,71 @@ void test_trailer(Bench &bench) {
               "verdict of their pair number\n", overflows, (unsigned long long)stale);
 }
 
+// A frame dropped in mid-frame while a raised burst waits for its address.
+// AWREADY is held low from the clock in which burst k of the frame is raised,
+// W runs on for 0 to 130 clocks, so that none, some or all beats of that burst
+// go ahead of its address under the orders that allow it, then stops until
+// the FIFO has overflowed. Body words come one a clock, so W takes a beat in
+// about every other clock. Either channel is released first. The bursts
+// already raised complete with their own beats, and the frames behind are
+// compared word for word.
+void test_raised_overflow(Bench &bench) {
+  bench.settings.b_delay_max = 10;
+  bench.reset();
+  const uint64_t aheads[] = {0, 1, 5, 16, 31, 40, 62, 64, 66, 90, 130};
+  int rounds = 0;
+  int published_expected = 0;
+  for (uint64_t ahead : aheads) {
+    for (long release_gap : {-150l, 0l, 150l}) {
+      int raise_index = int(bench.random()() % 4);
+      int overflow_before = bench.count(Fate::OVERFLOW);
+      bench.hold_at_raise(raise_index, ahead, 1500, release_gap);
+      bench.send_frame(bench.make_frame(2500 + uint32_t(bench.random()() % 1500)), 0);
+      bench.drain(100000);
+      check(bench.count(Fate::OVERFLOW) == overflow_before + 1,
+            "burst %d raised, W %llu clocks on, release gap %ld: frame not dropped in mid-frame", raise_index,
+            (unsigned long long)ahead, release_gap);
+      for (int frame = 0; frame < 3; frame++) {
+        bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 1200)), int(bench.random()() % 2));
+        bench.drain(100000);
+      }
+      published_expected += 3;
+      rounds++;
+    }
+  }
+
+  // the same on a channel with random back-pressure
+  bench.settings.aw_ready_percent = 60;
+  bench.settings.w_ready_percent = 60;
+  bench.settings.b_delay_max = 40;
+  for (int round = 0; round < 10; round++) {
+    bench.hold_at_raise(int(bench.random()() % 5), bench.random()() % 160, 2000, long(bench.random()() % 301) - 150);
+    bench.send_frame(bench.make_frame(3000 + uint32_t(bench.random()() % 1000)), 0);
+    bench.drain(100000);
+    for (int frame = 0; frame < 2; frame++) {
+      bench.send_frame(bench.make_frame(1 + uint32_t(bench.random()() % 2000)), 1 + int(bench.random()() % 2));
+      bench.drain(100000);
+    }
+    published_expected += 2;
+    rounds++;
+  }
+  bench.report("raised_overflow");
+  std::printf("raised_overflow: %d rounds, %llu overflows with an address waiting, %llu of them with beats of "
+              "its burst taken, %llu with all of them\n", rounds, (unsigned long long)bench.overflow_raised(),
+              (unsigned long long)bench.overflow_beats_ahead(), (unsigned long long)bench.overflow_burst_ahead());
+  check(bench.overflow_raised() >= uint64_t(rounds) - 10, "only %llu overflows with an address waiting",
+        (unsigned long long)bench.overflow_raised());
+  if (bench.order() != SlaveOrder::ADDRESS_FIRST)
+    check(bench.overflow_burst_ahead() >= 5, "only %llu overflows with a whole burst ahead of its address",
+          (unsigned long long)bench.overflow_burst_ahead());
+  check(bench.holds() == uint64_t(rounds), "%llu holds placed in %d rounds", (unsigned long long)bench.holds(),
+        rounds);
+  check(bench.count(Fate::OVERFLOW) >= rounds - 10 + 5, "only %d frames dropped in mid-frame",
+        bench.count(Fate::OVERFLOW));
+  check(bench.count(Fate::PUBLISHED) == published_expected, "%d frames published, expected %d",
+        bench.count(Fate::PUBLISHED), published_expected);
+}
+
 // a decimated frame: two trailer words, the span of 1 to 4,095 pairs
 Frame span_frame(Bench &bench, uint32_t outputs) {
   Frame frame = bench.make_frame(outputs);
@@ -1405,6 +1585,8 @@ int main(int argc, char **argv) {
     test_trailer(bench);
   } else if (test == "trailer_span") {
     test_trailer_span(bench);
+  } else if (test == "raised_overflow") {
+    test_raised_overflow(bench);
   } else {
     check(false, "unknown test %s", test.c_str());
   }
