@@ -116,47 +116,78 @@ std::vector<uint32_t> distinct_levels(uint32_t fiber, uint32_t lowest, uint32_t 
   return levels;
 }
 
-// Records of the kept pairs of a run under other zones or tables, from the
-// trigger model with the allowance taken as LIMIT. Pairs whose records
-// differ from those of the bank's own zones show that the scene tells the
-// zones apart.
-unsigned pairs_that_differ(const BoardResult &result, const Setup &setup, unsigned zone_shift,
-                           bool swap_fibers) {
-  mth_events::Thresholds table, other;
-  for (uint32_t fiber = 0; fiber < 2; fiber++)
-    for (uint32_t zone = 0; zone < 64; zone++) {
-      table.value[fiber][zone] = uint16_t(setup.thresholds[fiber][zone] & THRESHOLD_MAX);
-      other.value[swap_fibers ? 1 - fiber : fiber][zone] = table.value[fiber][zone];
-    }
-  mth_events::Triggers own, changed;
+// The outputs of every kept pair of a run as the trigger model takes them,
+// with the increments of the unwrap arithmetic
+struct ModelPair {
+  const KeptOutputs *kept = nullptr;
+  bool fresh = false;
+  std::vector<mth_events::Output> outputs;
+};
+
+std::vector<ModelPair> model_pairs(const BoardResult &result) {
+  std::vector<ModelPair> pairs;
   std::vector<unsigned> previous;
-  unsigned differ = 0;
   for (const KeptOutputs &kept : result.kept_outputs) {
-    std::vector<mth_events::Output> outputs(kept.outputs.size());
-    bool fresh = kept.init || previous.size() != outputs.size();
-    for (size_t position = 0; position < outputs.size(); position++) {
-      mth_events::Output &output = outputs[position];
+    ModelPair pair;
+    pair.kept = &kept;
+    pair.fresh = kept.init || previous.size() != kept.outputs.size();
+    pair.outputs.resize(kept.outputs.size());
+    for (size_t position = 0; position < kept.outputs.size(); position++) {
+      mth_events::Output &output = pair.outputs[position];
       output.state = unsigned(position);
       mth_events::d_position(unsigned(position), kept.bank.fibers, output.fiber, output.j);
       output.fade = kept.outputs[position].fade;
-      if (!fresh) output.d = mth::unwrap_increment(previous[position], kept.outputs[position].phase);
+      if (!pair.fresh)
+        output.d = mth::unwrap_increment(previous[position], kept.outputs[position].phase);
     }
     previous.clear();
     for (const mth::PhaseOut &out : kept.outputs) previous.push_back(out.phase);
-    mth_events::PairSettings settings;
-    settings.pair = kept.pair;
-    settings.initialization = fresh;
-    settings.enable = kept.bank.event_enable();
-    settings.zone_shift = kept.bank.event_zone();
-    settings.limit = kept.bank.event_limit();
-    settings.room = kept.bank.event_limit();
-    mth_events::Group expected = own.evaluate(settings, outputs, table);
+    pairs.push_back(pair);
+  }
+  return pairs;
+}
+
+mth_events::PairSettings model_settings(const ModelPair &pair) {
+  mth_events::PairSettings settings;
+  settings.pair = pair.kept->pair;
+  settings.initialization = pair.fresh;
+  settings.enable = pair.kept->bank.event_enable();
+  settings.zone_shift = pair.kept->bank.event_zone();
+  settings.limit = pair.kept->bank.event_limit();
+  settings.room = settings.limit;
+  return settings;
+}
+
+bool same_records(const mth_events::Group &one, const mth_events::Group &other) {
+  if (one.records.size() != other.records.size()) return false;
+  for (size_t index = 0; index < one.records.size(); index++)
+    if (one.records[index].beat != other.records[index].beat) return false;
+  return true;
+}
+
+mth_events::Thresholds model_table(const Setup &setup, bool swap_fibers) {
+  mth_events::Thresholds table;
+  for (uint32_t fiber = 0; fiber < 2; fiber++)
+    for (uint32_t zone = 0; zone < 64; zone++)
+      table.value[swap_fibers ? 1 - fiber : fiber][zone] =
+          uint16_t(setup.thresholds[fiber][zone] & THRESHOLD_MAX);
+  return table;
+}
+
+// Pairs of a run whose records change under another zone size or with the
+// tables of the two fibers swapped, from the trigger model with the
+// allowance taken as LIMIT. A scene in which they change tells the zones
+// apart.
+unsigned pairs_that_differ(const BoardResult &result, const Setup &setup, unsigned zone_shift,
+                           bool swap_fibers) {
+  mth_events::Thresholds table = model_table(setup, false), other = model_table(setup, swap_fibers);
+  mth_events::Triggers own, changed;
+  unsigned differ = 0;
+  for (const ModelPair &pair : model_pairs(result)) {
+    mth_events::PairSettings settings = model_settings(pair);
+    mth_events::Group expected = own.evaluate(settings, pair.outputs, table);
     settings.zone_shift = zone_shift;
-    mth_events::Group wrong = changed.evaluate(settings, outputs, other);
-    bool same = expected.records.size() == wrong.records.size();
-    for (size_t index = 0; same && index < expected.records.size(); index++)
-      same = expected.records[index].beat == wrong.records[index].beat;
-    differ += !same;
+    differ += !same_records(expected, changed.evaluate(settings, pair.outputs, other));
   }
   return differ;
 }
@@ -277,6 +308,29 @@ void test_event_enable_commit(Env &env) {
           "boundary at pair %u, the scene must show it", pair);
   }
   check(boundaries == 3, "%u boundaries of EVENT.ENABLE, 3 committed", boundaries);
+
+  // the scene tells the hysteresis under ENABLE 0 apart from armed bits
+  // that stand still while disabled, or that are all set when enabled
+  mth_events::Thresholds table = model_table(setup, false);
+  mth_events::Triggers own, frozen, rearmed;
+  unsigned differ_frozen = 0, differ_rearmed = 0;
+  bool enabled_before = false;
+  for (const ModelPair &pair : model_pairs(run.board_result)) {
+    mth_events::PairSettings settings = model_settings(pair);
+    mth_events::Group expected = own.evaluate(settings, pair.outputs, table);
+    mth_events::Group still;
+    if (settings.enable || settings.initialization)
+      still = frozen.evaluate(settings, pair.outputs, table);
+    if (settings.enable && !enabled_before)
+      for (const mth_events::Output &output : pair.outputs) rearmed.set_armed(output.state, true);
+    differ_frozen += !same_records(expected, still);
+    differ_rearmed += !same_records(expected, rearmed.evaluate(settings, pair.outputs, table));
+    enabled_before = settings.enable;
+  }
+  note("pairs whose records change with armed bits that stand still under ENABLE 0 %u, that are "
+       "all set at ENABLE 1 %u", differ_frozen, differ_rearmed);
+  check(differ_frozen > 0 && differ_rearmed > 0, "the scene does not tell the hysteresis under "
+        "ENABLE 0 apart");
   check(run.events.records >= 20, "only %u records", run.events.records);
   env.print_counts("end");
 }

@@ -78,6 +78,12 @@ $(eval $(call sim_case,top_ring_full_order,top_d,mth_top,+test=ring_full +seed=1
 $(eval $(call sim_case,top_write_error_order,top_d,mth_top,+test=write_error +seed=12 +order=mixed))
 $(eval $(call sim_case,top_fifo_overflow_order,top_d,mth_top,+test=fifo_overflow +seed=11 +order=mixed))
 $(eval $(call sim_case,top_event_slow_order,top_d,mth_top,+test=event_slow +seed=56 +order=mixed))
+$(eval $(call sim_case,top_event_wrap_16_order,top_d,mth_top,+test=event_wrap_16 +seed=61 +order=mixed))
+$(eval $(call sim_case,top_event_wrap_64_order,top_d,mth_top,+test=event_wrap_64 +seed=62 +order=mixed))
+$(eval $(call sim_case,top_event_zone_5_order,top_d,mth_top,+test=event_zone_5 +seed=63 +order=mixed))
+$(eval $(call sim_case,top_event_zone_15_order,top_d,mth_top,+test=event_zone_15 +seed=64 +order=mixed))
+$(eval $(call sim_case,top_event_enable_commit_order,top_d,mth_top,+test=event_enable_commit +seed=65 +order=mixed))
+$(eval $(call sim_case,top_event_open_allowance_order,top_d,mth_top,+test=event_open_allowance +seed=66 +order=mixed))
 $(eval $(call sim_case,top_w3_last_beat,top_d,mth_top,+test=frames +seed=16 +order=last_beat))
 
 # strain at 45 Hz for seeds 1 to 16, each seed a corrected and an uncorrected
