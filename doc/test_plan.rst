@@ -1435,6 +1435,44 @@ responses and consumer writes around its first output.
        clock after it, and the ring restart when ENABLE rises.
      - ``dma_event_reset``, ``dma_event_enable``, ``top_event_reset``
      - ``cover_restart_waits`` (mth_dma_events)
+   * - Event rings of 16 and of 64 records whose producer wraps its index
+       space of 2R four times. The host reads the records as they are
+       published and releases them in batches at its own pace, and is busy
+       now and then until the ring is nearly full, so that pairs find less
+       room than they have triggers. Groups that run past the end of the
+       ring are split there.
+     - ``top_event_wrap_16``, ``top_event_wrap_64``, and the same under the
+       mixed slave order (``*_order``)
+     - (checked by the cases)
+   * - ``EVENT.ZONE`` of 5 and of 15 over 253 outputs a fiber, each zone of
+       each fiber with a threshold of its own and records in every zone.
+       The trigger model shows that every other zone size that groups the
+       outputs differently, and the tables of the two fibers swapped, would
+       change the records.
+     - ``top_event_zone_5``, ``top_event_zone_15``, and the same under the
+       mixed slave order
+     - (checked by the cases)
+   * - ``EVENT.ENABLE`` committed on, off and on again while pairs run. No
+       new layout epoch, the pair before each boundary and the pair after it
+       follow their own banks, and under ENABLE 0 no burst is written and
+       counters 14 to 16 stay. The armed bits follow the hysteresis while
+       disabled, and the trigger model shows that armed bits standing still
+       under ENABLE 0, or all set at ENABLE 1, would change the records.
+     - ``top_event_enable_commit``, and the same under the mixed slave
+       order
+     - (checked by the cases)
+   * - The allowances that the interface leaves open. A group's last
+       response is held until a chosen clock from 14 clocks before to 18
+       after the next pair's first output, and a consumer write empties a
+       full ring from 16 clocks before to 16 after a pair's first output.
+       The prediction tries every allowance that the timing allows and the
+       case counts how often the records had to decide, failing when they
+       never did. Further out the allowance is fixed, and a pair whose
+       held group or full ring was released more than 8 clocks after its
+       first output has no group.
+     - ``top_event_open_allowance``, and the same under the mixed slave
+       order
+     - (checked by the case)
    * - Triggers disabled: no event burst, counters 14 to 16 at 0, frames as
        in release 1.3.
      - ``top_event_off``, ``top_s_event_off``

@@ -321,12 +321,14 @@ None of these corrupts data or hangs the block.
   `FORMAL_RUNS`. The cover run reaches a publication, an error, a full
   ring and a restart, but not a wrap of the event producer, which depth 60
   did not reach in 36 minutes, so that cover is left out of the run (the
-  unit and top cases wrap the ring in simulation). The top-level cases never met a pair whose allowance the
-  interface leaves open (a group's last response or a consumer write
-  within 8 clocks of the pair's first output), so the bench's path that
-  accepts either outcome was not exercised. `EVENT.ZONE` above 4,
-  `EVENT.ENABLE` committed while running and a wrap of a ring larger than
-  8 records are not exercised at the top level. The S top cases assume
+  unit and top cases wrap the ring in simulation). The D top bench takes the allowance of a pair
+  from the groups and consumer writes between 8 clocks before and 16
+  clocks after its first output and accepts any value they allow. That is
+  wider than the 8 clocks the interface leaves open, so a response or a
+  write 9 to 16 clocks after the first output is checked only by
+  `top_event_open_allowance`, for the responses and writes that it places.
+  The zone clamp at 63 is not reached at the top level (`EVENT.ZONE` of 5
+  and 15 over 253 outputs a fiber). The S top cases assume
   every pair gets its full `EVENT.LIMIT` and do not check it. Where a
   threshold write meets a pair (`top_event_threshold_write`), the case
   only checks that each record agrees with the old or the new threshold.
