@@ -1,9 +1,7 @@
 #pragma once
 
-// Event trigger cases of the event ring wrap, the zones, the enable commits
-// and the allowances that the interface leaves open. The file is included by
-// tb_top.cpp ahead of its case table, because the cases share its boards,
-// scene and trigger prediction.
+// included by tb_top.cpp ahead of its case table, because these cases share
+// the boards, the scene and the trigger prediction of that file
 
 // |d| of every output from one pair to the next at mth_phase, by quantile
 void note_increments(const DecimationBoard &board) {
@@ -23,6 +21,12 @@ void note_increments(const DecimationBoard &board) {
        sizes[sizes.size() * 99 / 100], sizes.size());
 }
 
+// records the host has read and not released
+uint32_t records_read(const Env &env) {
+  uint32_t wrap = 2 * env.event_records;
+  return (env.event_producer_seen + wrap - env.event_consumer) % wrap;
+}
+
 // The host reads the records as they are published and releases them in
 // batches of its own size and at its own pace, so the room that each pair
 // finds varies. Now and then it is busy and lets the ring fill up to a few
@@ -33,20 +37,15 @@ struct PacedHost {
     env.release_events = false;
   }
 
-  uint32_t held() const {
-    uint32_t wrap = 2 * env.event_records;
-    return (env.event_producer_seen + wrap - env.event_consumer) % wrap;
-  }
-
   void run(uint64_t clocks) {
     uint64_t end = env.cycle + clocks;
     while (env.cycle + 100 < end) {
       env.run_polling(std::min<uint64_t>(end - env.cycle, 300 + random() % longest_wait));
-      if (busy_until > env.cycle && held() + 4 < env.event_records) continue;
+      if (busy_until > env.cycle && records_read(env) + 4 < env.event_records) continue;
       if (busy_until > env.cycle) full_spells++;
       busy_until = 0;
-      if (held() && random() % 4) {
-        env.release_records(1 + uint32_t(random() % held()));
+      if (records_read(env) && random() % 4) {
+        env.release_records(1 + uint32_t(random() % records_read(env)));
         releases++;
       }
       if (random() % 3 == 0) busy_until = env.cycle + 16 * PERIOD;
@@ -73,8 +72,22 @@ unsigned producer_wraps(const Env &env) {
   return wraps;
 }
 
+// Records published before the group of the latest event burst and not
+// yet released by the host. The group in flight is left out, because its
+// responses can all be in before its last burst is.
+uint32_t records_held(const Env &env) {
+  uint32_t wrap = 2 * env.event_records, producer = 0;
+  for (size_t index = 0; index + 1 < env.groups.size(); index++) {
+    const EventGroup &group = env.groups[index];
+    if (!group.cut && !group.error && group.last_response != UINT64_MAX)
+      producer = (producer + uint32_t(group.records.size())) % wrap;
+  }
+  return (producer + wrap - env.event_consumer) % wrap;
+}
+
 // EVENT_RECORDS of 16 or 64 with enough triggers that the producer wraps
-// its index space at least three times
+// its index space four times. Every event burst is also checked against the
+// records that the host holds when it arrives.
 void event_wrap(Env &env, uint32_t records) {
   Setup setup;
   event_scene(env, setup, 64);
@@ -82,6 +95,21 @@ void event_wrap(Env &env, uint32_t records) {
   setup.thresholds[0] = zone_levels(120, 40, 5);
   setup.thresholds[1] = zone_levels(140, 50, 4);
   EventRun run(env, setup);
+  unsigned overwrites = 0, bursts_near_full = 0;
+  auto watch = env.mem.on_burst;
+  env.mem.on_burst = [&env, &overwrites, &bursts_near_full, watch](const MemBurst &burst) {
+    watch(burst);
+    if (!burst.event || !env.event_records) return;
+    uint32_t held = records_held(env), first = uint32_t((burst.addr - env.event_base) / 8);
+    bursts_near_full += held + 8 >= env.event_records;
+    for (uint32_t index = 0; index < held; index++) {
+      uint32_t slot = (env.event_consumer + index) % env.event_records;
+      bool hit = slot >= first && slot < first + burst.beats;
+      if (hit && overwrites++ < 4)
+        note("event burst 0x%llx of %u beats over record %u, held by the host (C %u, %u held)",
+             (unsigned long long)burst.addr, burst.beats, slot, env.event_consumer, held);
+    }
+  };
   run.board.enable();
   PacedHost host(env, env.seed * 31 + records, 250ull * records);
   const uint32_t wrap = 2 * records;
@@ -101,7 +129,10 @@ void event_wrap(Env &env, uint32_t records) {
   check(env.published.size() >= 4 * wrap, "%zu records for 4 wraps of %u indexes",
         env.published.size(), wrap);
   check(across >= 2, "only %u groups run past the end of the ring", across);
-  check(run.events.limited_pairs > 0, "no pair found less room than it had triggers");
+  note("event bursts written with at most 8 records free %u", bursts_near_full);
+  check(overwrites == 0, "%u records held by the host overwritten", overwrites);
+  check(bursts_near_full > 0, "no event burst met a ring with at most 8 records free");
+  check(run.events.limited_pairs > 0, "no pair had more triggers than its allowance");
   env.print_counts("end");
 }
 
@@ -401,15 +432,15 @@ void test_event_open_allowance(Env &env) {
 
   const int write_offsets[] = {-16, -12, -9, -7, -5, -3, -2, -1, 0, 1, 2, 4, 6, 9, 12, 16};
   std::vector<ConsumerWrite> writes;
-  PacedHost host(env, env.seed, 1);
+  env.release_events = false;
   for (int offset : write_offsets) {
     uint64_t limit = env.cycle + 12 * 2 * PERIOD;
-    while (host.held() < env.event_records && env.cycle < limit) env.run_polling(200);
-    check(host.held() == env.event_records, "ring not filled by the pairs (%u of %u records)",
-          host.held(), env.event_records);
+    while (records_read(env) < env.event_records && env.cycle < limit) env.run_polling(200);
+    check(records_read(env) == env.event_records, "ring not filled by the pairs (%u of %u records)",
+          records_read(env), env.event_records);
     uint32_t pair = next_pair(env.cycle + 200);
     env.run_polling_until(first_output(pair) + offset);
-    env.release_records(host.held());
+    env.release_records(records_read(env));
     writes.push_back({pair, offset, env.consumer_writes.back().start, env.consumer_writes.back().end});
     env.run_polling_until(first_output(pair) + 600);
   }
@@ -428,8 +459,7 @@ void test_event_open_allowance(Env &env) {
     auto group = group_of.find(sample.held_pair);
     auto first = first_of.find(sample.next_pair);
     if (group == group_of.end() || first == first_of.end()) {
-      note("pair %u %s, pair %u %s", sample.held_pair, group == group_of.end() ? "has no group" : "",
-           sample.next_pair, first == first_of.end() ? "not kept" : "");
+      note("pair %u without a group or pair %u not kept", sample.held_pair, sample.next_pair);
       continue;
     }
     used++;
