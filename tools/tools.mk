@@ -76,6 +76,23 @@ mutant-proof:
 	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) MUTANT_PROOF_BUDGET=$(MUTANT_PROOF_BUDGET) \
 	  tools/mutant_eqcheck.sh $(MUTANT_PROOF) gold rtl $(BUILD)/proofs/$(MUTANT_PROOF)
 
+# split-proof: rtl/ against the rtl/ of commit SPLIT_GOLD, for a module split
+# into files of other names; the defaults prove the split of mth_dma
+SPLIT_GOLD ?= 8e73d24
+SPLIT_TOP ?= mth_dma
+SPLIT_PARAMETERS ?= -
+SPLIT_BOXES ?= mth_ram_sp mth_dma_events
+SPLIT_COMMON := mth_pkg.sv mth_ram_sp.sv mth_fifo.sv mth_dma_events.sv
+SPLIT_GOLD_SOURCES ?= $(SPLIT_COMMON) mth_dma.sv
+SPLIT_SOURCES ?= $(SPLIT_COMMON) mth_dma_frame.sv mth_dma_channels.sv mth_dma.sv
+SPLIT_DIR = $(BUILD)/proofs/split_$(SPLIT_TOP)
+.PHONY: split-proof
+split-proof:
+	rm -rf $(SPLIT_DIR) && mkdir -p $(SPLIT_DIR)/gold
+	git archive $(SPLIT_GOLD) rtl | tar -x -C $(SPLIT_DIR)/gold
+	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) tools/split_eqcheck.sh $(SPLIT_TOP) "$(SPLIT_PARAMETERS)" \
+	  "$(SPLIT_BOXES)" $(SPLIT_DIR)/gold/rtl "$(SPLIT_GOLD_SOURCES)" rtl "$(SPLIT_SOURCES)" $(SPLIT_DIR)/work
+
 # gate-top, gate-top-s: the port-only top-level test (dv/port) on the
 # synthesized netlist of variant D or S at the layout's sizes, built by poppy
 # verilate with the platform's cell models; synthesis runs first when the
