@@ -113,10 +113,10 @@ and mth_phase_s).
 The latest run of ``make coverage``, in CI on a clean clone, measured 99.7%
 of lines (1,620 of 1,625) and 99.8% of branches (1,267 of 1,270), and hit
 all 112 cover points on this page. Two of the lines not reached are the
-overflow branch of mth_dma in the state that writes the first trailer word
+overflow branch of mth_dma_frame in the state that writes the first trailer word
 (a FIFO that fills exactly when the trailer is due), and three are the
 default item of the group state case of mth_dma_events, which lists every
-state. Two of the three branches not taken are in mth_dma, that overflow
+state. Two of the three branches not taken are in mth_dma_frame, that overflow
 and a clock without a beat in the state of the second trailer word's beat,
 and one is in mth_laser. The
 magnitude clamp of
@@ -1208,7 +1208,8 @@ Frame ring
    * - Frame format, padding, 256-byte bursts, at most eight outstanding,
        producer wrap at 2S.
      - ``dma_sizes``, ``dma_random``, ``top_frames``
-     - ``cover_eight_outstanding``, ``cover_producer_wrap`` (mth_dma)
+     - ``cover_eight_outstanding`` (mth_dma_channels),
+       ``cover_producer_wrap`` (mth_dma)
    * - Every complete pair gives exactly one published frame, in pair order,
        or exactly one count of events 10 to 12.
      - ``top_random``, ``top_bad_burst``, ``top_ring_full``,
@@ -1281,7 +1282,7 @@ Frame ring
    * - DMA FIFO full in mid-frame, also in the middle of an S walk of
        2,048 sensors.
      - ``dma_overflow``, ``top_fifo_overflow``, ``top_s_full_load``
-     - ``cover_overflow_mid_frame`` (mth_dma)
+     - ``cover_overflow_mid_frame`` (mth_dma_frame)
    * - W channel stopped and released while beats are written, on the
        single-port FIFO.
      - ``dma_w_stall``
@@ -1310,7 +1311,7 @@ Frame ring
        verdict of the same pair number and an older shot is held, after a
        reset and after pair numbers restart.
      - ``dma_trailer``, every other ``dma_*`` case
-     - ``cover_trailer_waits``, ``cover_trailer_high`` (mth_dma)
+     - ``cover_trailer_waits``, ``cover_trailer_high`` (mth_dma_frame)
    * - Two trailer words of a decimated frame (flag bit 6) from the
        verdicts since the previous close: verdicts of other pairs before the
        header, the frame's own verdict before its header, with it, with a
@@ -1323,7 +1324,7 @@ Frame ring
      - ``dma_trailer_span``, every other ``dma_*`` case
      - ``cover_close_at_header``, ``cover_close_at_verdict``,
        ``cover_close_refused``, ``cover_skip_saturated``,
-       ``cover_span_beat`` (mth_dma)
+       ``cover_span_beat`` (mth_dma_frame)
 
 Event triggers
 --------------

@@ -416,7 +416,10 @@ Verification
 The testbench (dv/unit/dma) drives headers and bodies into the unit, models
 the memory as an AXI4 slave with random back-pressure on AW and W, delayed
 responses and injected SLVERR, and models a host that checks and releases each
-published slot. It predicts the start decision of every header from P, C and
+published slot. The slave takes each address first, after the first beat of
+its burst, after the last beat, or one of the three at random per burst
+(``+order=``). Beats taken ahead of their address are held for the next
+address, and a beat ahead of its burst's ``awvalid`` is an error. It predicts the start decision of every header from P, C and
 the responses it has returned, and checks every beat of every published slot
 against the frame built from the input, at publication and again at release.
 
@@ -461,6 +464,19 @@ against the frame built from the input, at publication and again at release.
        spans closed by frames dropped at their start and in mid-frame.
    * - ``dma_random``
      - Everything above at random.
+   * - ``dma_random_first_beat``, ``dma_random_last_beat``,
+       ``dma_random_mixed``
+     - ``dma_random`` with the address taken after the first beat, after
+       the last beat, or in either order or first per burst.
+   * - ``dma_sizes_mixed``, ``dma_overflow_mixed``, ``dma_error_mixed``,
+       ``dma_reset_mixed``
+     - The cases of those names with the orders mixed per burst.
+   * - ``dma_raised_overflow`` and its ``_first_beat``, ``_last_beat`` and
+       ``_mixed`` forms
+     - A frame dropped in mid-frame while a raised burst waits for its
+       address, with none, some or all of its beats taken ahead of it.
+       The raised bursts complete with their own beats, and the frames
+       behind are checked word for word.
 
 A second testbench (the same directory) drives the event records with
 frames, checks every event burst and record beat against the event model
@@ -491,3 +507,7 @@ records or takes none.
        after reset.
    * - ``dma_event_enable``
      - ``ENABLE`` rising while a group is in flight.
+   * - ``dma_event_groups``, ``dma_event_interleave`` with ``_first_beat``,
+       ``_last_beat`` and ``_mixed``, ``dma_event_overflow_mixed``,
+       ``dma_event_error_mixed``
+     - The cases of those names under the other slave orders.

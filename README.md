@@ -309,10 +309,9 @@ None of these corrupts data or hangs the block.
 - Write channels. mth_dma presents the write data of a burst from the
   clock in which its address is raised, without waiting for AWREADY, so a
   slave may take the address before, with or after the data (the interface
-  page gives the order). The slaves of the unit and top testbenches still
-  report a W beat presented or taken before its address was accepted as an
-  error, so the DMA cases with AWREADY below 100 % and the top cases with
-  event bursts fail until they hold such beats for the next address.
+  page gives the order). The event ring properties, bound in the S top
+  build, still count a burst from its accepted address and report the
+  beats of an event burst taken ahead of it as an error.
 - Event triggers, what the proofs and cases do not show. The event ring
   properties are bounded proofs (BMC to depths 16 to 40 at 8 or 16
   records, `make formal`), not inductive ones, and each checks one chosen
