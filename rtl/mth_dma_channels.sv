@@ -233,6 +233,10 @@ module mth_dma_channels
   // reset
   assert property (@(posedge i_clk) i_rst_n && !$past(i_rst_n) |-> !awvalid_r && !bready_r)
   else $error("mth_dma_channels: transfer possible in the clock after reset");
+  assert property (@(posedge i_clk) i_rst_n && !$past(
+      i_rst_n
+  ) |-> !w_head_valid_r && !w_head_event_r && !b_head_valid_r && !b_head_event_r)
+  else $error("mth_dma_channels: kind queue heads not at their reset state after reset");
 
   // bursts of each kind
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && event_issue))
