@@ -501,3 +501,39 @@ decimation. Its findings keep the review's ids E2 to E5.
      - ``unwrap_trigger_threshold_write``,
        ``unwrap_s_trigger_threshold_write``, ``regs_threshold`` (unit),
        ``top_event_threshold_write`` (top)
+
+Write channels
+--------------
+
+The change that lets the write data of a burst go ahead of its address was
+reviewed before design work. Its findings keep the review's ids.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W3
+     - A raised burst has sent all its beats and waits for ``awready`` when
+       the frame overflows. A rewind to the first burst not yet accepted
+       leaves the read pointer past the write pointer, and every later frame
+       is shifted by a burst.
+     - Serious
+     - A burst is issued when its address is raised, for the kind queue,
+       the outstanding count, the FIFO reads and the rewind target alike.
+       Assertions hold the raised bursts between the read and write
+       pointers, the rewind on the end of the last raised burst and the
+       fill within 0 to 128 beats.
+     - ``dma_raised_overflow`` under each slave order (unit),
+       ``top_w3_last_beat``, ``top_fifo_overflow_order`` (top)
+   * - W5
+     - The write-channel change and the split of mth_dma touch the same
+       logic, so a split made first would be proved against the wrong file.
+     - Minor
+     - The change is made in the unsplit file, and the split is proved
+       equivalent to that commit. Mutant rows follow their text.
+     - ``make split-proof``, the mutant rows m71, m72, m84, m88 and m89
