@@ -435,7 +435,7 @@ Reference path and loops
        every clock.
      - ``refpath_average_shift``, ``refpath_average_count``
      - ``cover_average_shift_limited``, ``cover_average_tie_positive``,
-       ``cover_average_tie_negative`` (mth_carrier)
+       ``cover_average_tie_negative`` (mth_carrier_average)
 
 Sensing path
 ------------

@@ -13,6 +13,10 @@ rtl/mth_regs.sv
 rtl/mth_timebase.sv
 rtl/mth_ddc.sv
 rtl/mth_carrier_fit.sv
+rtl/mth_carrier_clip.sv
+rtl/mth_carrier_segment.sv
+rtl/mth_carrier_ted.sv
+rtl/mth_carrier_average.sv
 rtl/mth_timing.sv
 rtl/mth_carrier.sv
 rtl/mth_laser_shot.sv

@@ -15,9 +15,28 @@ frequency and the phase at chip 0. For a 64-chip code the line runs through
 the two 32-chip half sums, so the frequency is the argument of the cross
 product of the half sums, as in a cross-product frequency aid. A rotating
 CORDIC turns the timing-detector sums of each segment by minus the segment
-phase and forms the phasor. The loop and the line sit in the submodule
-mth_carrier_fit, which holds the only multiplier of the unit (34 x 19 bits,
-registered inputs and output, used once per burst).
+phase and forms the phasor.
+
+mth_carrier holds the shot values, the two CORDICs with their input
+selection, the phasor and the publication. Five submodules hold the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Contents
+   * - mth_carrier_clip
+     - Clip check on lane 0.
+   * - mth_carrier_segment
+     - Chip stream, code wipe and segment sums.
+   * - mth_carrier_fit
+     - Burst loop and least-squares line. It holds the only multiplier of
+       the unit (34 x 19 bits, registered inputs and output, used once per
+       burst).
+   * - mth_carrier_ted
+     - Timing-detector sums over the burst and the scaling of the offset.
+   * - mth_carrier_average
+     - Frequency average and its update count.
 
 Ports
 -----

@@ -159,6 +159,6 @@ module tb_refpath
   // white-box probes, so the harness can count line fits per burst and check
   // the average below the rounding of its output
   assign o_fit_done = u_carrier.fit_done;
-  assign o_average = u_carrier.average_r;
+  assign o_average = u_carrier.u_average.average_r;
 
 endmodule

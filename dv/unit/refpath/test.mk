@@ -1,5 +1,7 @@
 REFPATH_FILES := rtl/mth_pkg.sv rtl/mth_cordic_pkg.sv rtl/mth_cordic_stage.sv rtl/mth_ddc_pkg.sv \
-  rtl/mth_ddc.sv rtl/mth_cordic.sv rtl/mth_carrier_fit.sv rtl/mth_timing.sv rtl/mth_carrier.sv \
+  rtl/mth_ddc.sv rtl/mth_cordic.sv rtl/mth_carrier_fit.sv rtl/mth_carrier_clip.sv \
+  rtl/mth_carrier_segment.sv rtl/mth_carrier_ted.sv rtl/mth_carrier_average.sv rtl/mth_timing.sv \
+  rtl/mth_carrier.sv \
   dv/unit/refpath/tb_refpath.sv
 
 $(eval $(call sim_build,refpath,tb_refpath,$(REFPATH_FILES),dv/unit/refpath/tb_refpath.cpp,-CFLAGS -I$(CURDIR)/dv/common))
