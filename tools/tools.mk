@@ -111,3 +111,31 @@ endef
 
 $(eval $(call gate_top,gate-top,gate_top,d,0,frames:1 ring_full:1 reset_states:1 registers:1 decimate:5 event:6))
 $(eval $(call gate_top,gate-top-s,gate_top_s,s,1,s_frames:1 s_tables:2 s_registers:1))
+
+# split-proofs: each unit split into submodules against the same unit before
+# the split, whose rtl folder SPLIT_GOLD names (for example a copy of rtl/ at
+# that commit); the unchanged submodules stay black boxes on both sides
+SPLIT_GOLD ?= $(BUILD)/split_gold/rtl
+SPLIT_PROOF_BUDGET ?= 900
+SPLIT_CARRIER_GOLD := mth_pkg.sv mth_cordic_pkg.sv mth_cordic_stage.sv mth_cordic.sv mth_carrier_fit.sv \
+  mth_carrier.sv
+SPLIT_CARRIER := mth_pkg.sv mth_cordic_pkg.sv mth_cordic_stage.sv mth_cordic.sv mth_carrier_fit.sv \
+  mth_carrier_clip.sv mth_carrier_segment.sv mth_carrier_ted.sv mth_carrier_average.sv mth_carrier.sv
+SPLIT_REGS_GOLD := mth_pkg.sv mth_ram_sp.sv mth_regs_check.sv mth_regs_tables.sv mth_regs_thresholds.sv \
+  mth_regs.sv
+SPLIT_REGS := mth_pkg.sv mth_regs_pkg.sv mth_ram_sp.sv mth_regs_check.sv mth_regs_tables.sv \
+  mth_regs_thresholds.sv mth_regs_host.sv mth_regs_bank.sv mth_regs_irq.sv mth_regs.sv
+SPLIT_PROOF = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) SPLIT_PROOF_BUDGET=$(SPLIT_PROOF_BUDGET) tools/split_eqcheck.sh
+.PHONY: split-proofs
+split-proofs:
+	@[ -d $(SPLIT_GOLD) ] || { echo "no unsplit rtl folder: $(SPLIT_GOLD)"; exit 1; }
+	-$(SPLIT_PROOF) mth_carrier - "mth_cordic mth_carrier_fit" $(SPLIT_GOLD) "$(SPLIT_CARRIER_GOLD)" \
+	  rtl "$(SPLIT_CARRIER)" $(BUILD)/split_proofs/carrier
+	-$(SPLIT_PROOF) mth_regs VARIANT=0 mth_regs_thresholds $(SPLIT_GOLD) "$(filter-out mth_regs_tables.sv,$(SPLIT_REGS_GOLD))" \
+	  rtl "$(filter-out mth_regs_tables.sv,$(SPLIT_REGS))" $(BUILD)/split_proofs/regs_d
+	-$(SPLIT_PROOF) mth_regs VARIANT=1 "mth_regs_tables mth_regs_thresholds" $(SPLIT_GOLD) "$(SPLIT_REGS_GOLD)" \
+	  rtl "$(SPLIT_REGS)" $(BUILD)/split_proofs/regs_s
+	@failed=0; for proof in carrier regs_d regs_s; do \
+	  result=$$(cat $(BUILD)/split_proofs/$$proof/result 2>/dev/null || echo "no result"); \
+	  echo "split proof $$proof: $$result"; [ "$$result" = equivalent ] || failed=1; \
+	done; [ $$failed -eq 0 ]
