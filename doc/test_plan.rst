@@ -222,22 +222,22 @@ Registers and commit
    * - Refused writes: launch delay floor, ring registers while enabled or
        busy, out-of-range values, staging writes while ``PENDING`` is 1.
      - ``regs_slverr``, ``top_registers``
-     - ``cover_staging_write_refused`` (mth_regs)
+     - ``cover_staging_write_refused`` (mth_regs_bank)
    * - Each commit check alone, the first failed check named in ``CAUSE``.
      - ``regs_commit``, ``top_registers``
-     - ``cover_commit_refused`` (mth_regs)
+     - ``cover_commit_refused`` (mth_regs_bank)
    * - Commit applied at a pair boundary while running and at once while
        stopped, ``PENDING`` held until the last shot of the old epoch has
        left mth_phase.
      - ``regs_boundary``, ``top_registers``
      - ``cover_commit_at_boundary``, ``cover_commit_while_stopped``,
-       ``cover_drain_by_shot_done`` (mth_regs)
+       ``cover_drain_by_shot_done`` (mth_regs_bank)
    * - Commit written in the clock of a pair boundary.
      - ``regs_boundary``, ``top_registers``
-     - ``cover_commit_meets_boundary`` (mth_regs)
+     - ``cover_commit_meets_boundary`` (mth_regs_bank)
    * - Layout epoch when ENABLE rises in the clock of an apply.
      - ``regs_boundary``
-     - ``cover_enable_meets_apply`` (mth_regs)
+     - ``cover_enable_meets_apply`` (mth_regs_bank)
    * - At the ports, ``DECIMATE_PAIRS`` and ``DECIMATE_BINS`` reset to 1 in
        both banks with 9 and 5 bits, M of 0, 257 and 511 refused with cause
        13, K of 0, 3 and 31 and K above ``BINS`` - ``GAUGE`` refused with
@@ -258,9 +258,9 @@ Registers and commit
        ``IRQ_STATUS`` cleared in the clock of its event, read and write in one
        clock, ``RING_CONSUMER`` written with a publication.
      - ``regs_meet``, ``regs_access``
-     - ``cover_count_read_meets_increment``, ``cover_irq_clear_meets_event``,
-       ``cover_read_waits_for_write``, ``cover_consumer_meets_frame``
-       (mth_regs)
+     - ``cover_count_read_meets_increment``, ``cover_irq_clear_meets_event``
+       (mth_regs_irq), ``cover_read_waits_for_write`` (mth_regs_host),
+       ``cover_consumer_meets_frame`` (mth_regs)
    * - D: the S table space reads 0 and takes writes without effect, the
        datapath table ports read 0.
      - ``regs_d_tables``
@@ -298,7 +298,7 @@ Registers and commit
        only after its last sensor left mth_phase.
      - ``regs_s_meet``, ``top_s_commit``, ``top_s_commit_slack``,
        ``top_s_drain_write``
-     - ``cover_drain_by_shot_done`` (mth_regs)
+     - ``cover_drain_by_shot_done`` (mth_regs_bank)
    * - ``LASER`` bank field with its reset value and reserved bits,
        ``LASER_STATUS`` and ``LASER_FREQ`` read from the tracker in the
        read clock, ``VERSION`` 1.3, the counter and interrupt bit of event
@@ -1367,7 +1367,7 @@ responses and consumer writes around its first output.
      - ``unwrap_trigger_threshold_write``,
        ``unwrap_s_trigger_threshold_write``, ``top_event_threshold_write``,
        ``regs_threshold``, ``regs_s_threshold``
-     - ``cover_threshold_waits_for_datapath`` (mth_regs_thresholds)
+     - ``cover_threshold_waits_for_datapath`` (mth_regs)
    * - Triggers of every kept pair with M above 1, emitting or not.
      - ``unwrap_trigger_decimate``, ``top_event_decimate``
      - (checked by the cases)

@@ -1,6 +1,7 @@
 rtl/mth_pkg.sv
 rtl/mth_cordic_pkg.sv
 rtl/mth_ddc_pkg.sv
+rtl/mth_regs_pkg.sv
 rtl/mth_ram_sp.sv
 rtl/mth_ram_1r1w.sv
 rtl/mth_fifo.sv
@@ -9,6 +10,9 @@ rtl/mth_cordic.sv
 rtl/mth_regs_check.sv
 rtl/mth_regs_tables.sv
 rtl/mth_regs_thresholds.sv
+rtl/mth_regs_host.sv
+rtl/mth_regs_bank.sv
+rtl/mth_regs_irq.sv
 rtl/mth_regs.sv
 rtl/mth_timebase.sv
 rtl/mth_ddc.sv

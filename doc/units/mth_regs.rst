@@ -7,9 +7,32 @@ and the interrupt. The register map and its rules are those of the Registers,
 Configuration bank, Commit, Events, Meeting requests and Reset sections of the
 interface specification. Software sees the block through ``rtl/mth_regs.h``,
 which gives every offset, field, reset value, commit cause and event index of
-that map. The commit checks sit in their own module, ``mth_regs_check``, the
-S table RAMs in ``mth_regs_tables``, which is built in S only, and the
-threshold RAM of the event triggers in ``mth_regs_thresholds``.
+that map.
+
+mth_regs decodes the addresses, holds the registers outside the banks and
+forms the read data. The rest sits in submodules, and the register map, the
+bank words and the functions that read and write a bank are in the package
+``mth_regs_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Contents
+   * - mth_regs_host
+     - Holding registers of the host channels, the write and read handshakes
+       and the responses.
+   * - mth_regs_bank
+     - Staging and active banks, commit, apply and drain. It holds
+       mth_regs_check.
+   * - mth_regs_check
+     - Commit checks.
+   * - mth_regs_irq
+     - Event counters, ``IRQ_STATUS``, ``IRQ_ENABLE`` and the interrupt.
+   * - mth_regs_tables
+     - S table RAMs, built in S only.
+   * - mth_regs_thresholds
+     - Threshold RAM of the event triggers.
 
 Host channels
 -------------

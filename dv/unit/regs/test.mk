@@ -1,5 +1,6 @@
-REGS_SV := rtl/mth_pkg.sv rtl/mth_ram_sp.sv $(MACRO_FILES) rtl/mth_regs_check.sv rtl/mth_regs_tables.sv \
-  rtl/mth_regs_thresholds.sv rtl/mth_regs.sv
+REGS_SV := rtl/mth_pkg.sv rtl/mth_regs_pkg.sv rtl/mth_ram_sp.sv $(MACRO_FILES) rtl/mth_regs_check.sv \
+  rtl/mth_regs_tables.sv rtl/mth_regs_thresholds.sv rtl/mth_regs_host.sv rtl/mth_regs_bank.sv \
+  rtl/mth_regs_irq.sv rtl/mth_regs.sv
 
 $(eval $(call sim_build,regs,mth_regs,$(REGS_SV),dv/unit/regs/tb_regs.cpp))
 $(BUILD)/regs/Vmth_regs: rtl/mth_regs.h
