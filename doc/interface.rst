@@ -275,8 +275,8 @@ to clear), W1S (write 1 to start, reads as described).
    * - 0x0030
      - ``VERSION``
      - RO
-     - 0x00000104
-     - Release of the block, 1.4: [15:8] major, [7:0] minor.
+     - 0x00000105
+     - Release of the block, 1.5: [15:8] major, [7:0] minor.
    * - 0x0034
      - ``LASER_STATUS``
      - RO

@@ -207,7 +207,7 @@ Registers and commit
        ignored strobes, the register header.
      - ``regs_access``, ``top_registers``
      - (checked by both cases)
-   * - From the ports alone: ``VERSION`` 0x00000103, every bank word's reset
+   * - From the ports alone: ``VERSION`` 0x00000105, every bank word's reset
        value and reserved bits with ``LASER_AVERAGE``, ``DECIMATE_PAIRS`` and
        ``DECIMATE_BINS`` from staging 0x0180 and active 0x0280, a read-only
        active bank, a refused commit that copies nothing, and commits of

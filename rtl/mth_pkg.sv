@@ -6,9 +6,9 @@ package mth_pkg;
     VARIANT_S = 1'b1
   } variant_e;
 
-  // release 1.4, read through VERSION as a major and a minor byte
+  // release 1.5, read through VERSION as a major and a minor byte
   localparam int RELEASE_MAJOR = 1;
-  localparam int RELEASE_MINOR = 4;
+  localparam int RELEASE_MINOR = 5;
   localparam int RELEASE_FIELD_W = 8;
 
   // converter side

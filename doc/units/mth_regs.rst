@@ -76,7 +76,7 @@ indices are ``$clog2(RING_SLOTS_MAX)`` + 1 bits wide, enough for 2S - 1 at
 the largest S.
 
 ``VERSION`` is built from ``RELEASE_MAJOR`` and ``RELEASE_MINOR`` of
-``mth_pkg`` and reads 0x00000104. ``LASER_STATUS`` and ``LASER_FREQ`` are
+``mth_pkg`` and reads 0x00000105. ``LASER_STATUS`` and ``LASER_FREQ`` are
 not stored in the unit. A read returns ``i_laser_status``
 (``laser_status_t``) as it is in the clock in which the read is handled, so
 LOCKED, STAGE, SETTLED, the magnitude and the frequency of one read all come

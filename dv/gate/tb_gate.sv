@@ -17,7 +17,7 @@ module tb_gate
   localparam logic [CSR_ADDR_W-1:0] ADDR_STAGING_LASER_AVERAGE = 'h0180;
   localparam logic [CSR_ADDR_W-1:0] ADDR_ACTIVE_LASER_AVERAGE = 'h0280;
   localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h4D54_4844;
-  localparam logic [CSR_DATA_W-1:0] VERSION_VALUE = 32'h0000_0104;
+  localparam logic [CSR_DATA_W-1:0] VERSION_VALUE = 32'h0000_0105;
   localparam logic [CSR_DATA_W-1:0] LASER_AVERAGE_VALUE = 32'd6;
   localparam logic [CSR_DATA_W-1:0] CAPS_VALUE = {
     16'(EXPECTED_BINS), 8'h00, 4'(EXPECTED_CODE_LOG2), 3'b000, EXPECTED_VARIANT

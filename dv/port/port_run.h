@@ -18,7 +18,7 @@ constexpr uint32_t SECONDS_AT_ORIGIN = 1000;
 constexpr int S_FIBERS = 8;
 
 // releases 1.3 and 1.4 and their bank words
-constexpr uint32_t RELEASE_VERSION = 0x00000104;
+constexpr uint32_t RELEASE_VERSION = 0x00000105;
 constexpr uint32_t BANK_DECIMATE_PAIRS = 0x84;
 constexpr uint32_t BANK_DECIMATE_BINS = 0x88;
 constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;

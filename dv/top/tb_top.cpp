@@ -486,7 +486,7 @@ void test_registers(Env &env) {
   RegReset resets[] = {
       {reg::ID, 0x4D544844, "ID"},
       {reg::CAPS, caps, "CAPS"},
-      {MTH_VERSION, 0x00000104, "VERSION"},
+      {MTH_VERSION, 0x00000105, "VERSION"},
       {reg::LASER_STATUS, 0, "LASER_STATUS"},
       {reg::LASER_FREQ, 0, "LASER_FREQ"},
       {reg::CONTROL, 0, "CONTROL"},

@@ -24,7 +24,7 @@ constexpr uint32_t FLAG_OVER_MARKS = 1u << 5;
 constexpr uint32_t CAUSE_WALK = 10;
 
 // releases 1.3 and 1.4: output decimation and event triggers
-constexpr uint32_t RELEASE_VERSION = 0x00000104;
+constexpr uint32_t RELEASE_VERSION = 0x00000105;
 constexpr uint32_t CAUSE_DECIMATE_PAIRS = 13;
 constexpr uint32_t CAUSE_DECIMATE_BINS = 14;
 constexpr uint32_t FLAG_TWO_TRAILERS = 1u << 6;

@@ -361,7 +361,7 @@ void test_tables(Env &env) {
   uint32_t expected_caps = 1u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
   check(caps == expected_caps, "CAPS 0x%08x, expected 0x%08x", caps, expected_caps);
   uint32_t version = env.read(MTH_VERSION);
-  check(version == RELEASE_VERSION, "VERSION 0x%08x, expected 0x%08x for release 1.4", version,
+  check(version == RELEASE_VERSION, "VERSION 0x%08x, expected 0x%08x for release 1.5", version,
         RELEASE_VERSION);
   check(env.read(REG_LASER_STATUS) == 0 && env.read(REG_LASER_FREQ) == 0,
         "LASER_STATUS 0x%08x, LASER_FREQ 0x%08x after reset", env.read(REG_LASER_STATUS),

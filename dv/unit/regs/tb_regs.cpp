@@ -43,7 +43,7 @@ constexpr uint32_t EV_LASER = 13;
 constexpr uint32_t EV_FRAME = 0;
 constexpr uint32_t BANK_WORDS = 16;
 constexpr uint32_t BANK_SPACE = 64;
-constexpr uint32_t VERSION_VALUE = 0x00000104;
+constexpr uint32_t VERSION_VALUE = 0x00000105;
 constexpr uint32_t LASER_STATUS = 0x0034;
 constexpr uint32_t LASER_STATUS_SETTLED = 1u << 3;
 constexpr uint32_t BANK_LASER_AVERAGE = 0x80;
@@ -1225,11 +1225,11 @@ void test_access(Bench &bench) {
             MTH_DECIMATE_PAIRS_MAX == DECIMATE_PAIRS_MAX && MTH_FLAG_TWO_TRAILERS == (1u << 6),
         "register header: DECIMATE words, causes 13 and 14 or flag 6 differ from the map");
 
-  // VERSION carries release 1.4 and ignores a write with OKAY
+  // VERSION carries release 1.5 and ignores a write with OKAY
   uint32_t version = bench.read_now(MTH_VERSION);
   uint32_t major = (version & MTH_VERSION_MAJOR_MASK) >> MTH_VERSION_MAJOR_SHIFT;
   uint32_t minor = (version & MTH_VERSION_MINOR_MASK) >> MTH_VERSION_MINOR_SHIFT;
-  check(version == VERSION_VALUE && major == 1 && minor == 4, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
+  check(version == VERSION_VALUE && major == 1 && minor == 5, "VERSION 0x%08x (release %u.%u), expected 0x%08x",
         version, major, minor, VERSION_VALUE);
   uint32_t version_resp = bench.write_now(MTH_VERSION, ~version);
   uint32_t version_after = bench.read_now(MTH_VERSION);
