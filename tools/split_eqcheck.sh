@@ -1,18 +1,20 @@
 #!/bin/bash
-# equivalence of an RTL tree against a gold tree whose files differ, as after
-# a module is split: words are the top, its parameters (NAME=VALUE, or -), the
-# black boxes (or -), the gold rtl folder and its sources (quoted list), the
-# new rtl folder and its sources, and the working folder; exit 0 only when
-# proved equivalent, and the outcome in WORK/result
+# equivalence of a split unit with the unit before the split: words are the
+# top module, its parameters (- for none), the submodules kept as black boxes
+# (- for none), the unsplit rtl folder with its sources, the split rtl folder
+# with its sources and the working folder; sources are one word each,
+# separated by spaces. The split tree is synthesized and checked against the
+# reference written from the unsplit tree. Exit 0 only when proved
+# equivalent, and the outcome in WORK/result
 set -euo pipefail
 top=$1
 parameters=$2
 blackboxes=$3
 gold=$(realpath "$4")
 gold_sources=$5
-new=$(realpath "$6")
-new_sources=$7
-budget=${PROOF_BUDGET:-1800}
+split=$(realpath "$6")
+split_sources=$7
+budget=${SPLIT_PROOF_BUDGET:-900}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 options=(--top "$top")
@@ -29,11 +31,15 @@ work=$(realpath "$8")
 rm -rf "$work/in"
 mkdir -p "$work/in"
 cd "$work"
+rm -f result
 
+status=0
 "${GATESYN:-gatesyn}" "${options[@]}" "${lib_options[@]}" --same-polarity --stages in/stages -o in/gate.v \
-  $(printf "$new/%s " $new_sources) > synth.log 2>&1
+  $(printf "$split/%s " $split_sources) > synth.log 2>&1 || status=$?
+[ $status = 0 ] || { echo "no answer, synthesis exit $status" > result; exit 2; }
 "${GATESYN:-gatesyn}" ref "${options[@]}" -o in/ref.v --findings ref_findings.txt \
-  $(printf "$gold/%s " $gold_sources) > ref.log 2>&1
+  $(printf "$gold/%s " $gold_sources) > ref.log 2>&1 || status=$?
+[ $status = 0 ] || { echo "no answer, reference exit $status" > result; exit 2; }
 touch in/ref.v.boxes
 
 cat > job.yaml <<JOB
@@ -55,7 +61,6 @@ threads: 2
 report_json: report.json
 log_file: eqcheck.log
 JOB
-status=0
 "${EQCHECK:-eqcheck}" --config job.yaml > eqcheck.out 2>&1 || status=$?
 case $status in
   0) echo equivalent ;;
