@@ -76,23 +76,6 @@ mutant-proof:
 	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) MUTANT_PROOF_BUDGET=$(MUTANT_PROOF_BUDGET) \
 	  tools/mutant_eqcheck.sh $(MUTANT_PROOF) gold rtl $(BUILD)/proofs/$(MUTANT_PROOF)
 
-# split-proof: rtl/ against the rtl/ of commit SPLIT_GOLD, for a module split
-# into files of other names; the defaults prove the split of mth_dma
-SPLIT_GOLD ?= 8e73d24
-SPLIT_TOP ?= mth_dma
-SPLIT_PARAMETERS ?= -
-SPLIT_BOXES ?= mth_ram_sp mth_dma_events
-SPLIT_COMMON := mth_pkg.sv mth_ram_sp.sv mth_fifo.sv mth_dma_events.sv
-SPLIT_GOLD_SOURCES ?= $(SPLIT_COMMON) mth_dma.sv
-SPLIT_SOURCES ?= $(SPLIT_COMMON) mth_dma_frame.sv mth_dma_channels.sv mth_dma.sv
-SPLIT_DIR = $(BUILD)/proofs/split_$(SPLIT_TOP)
-.PHONY: split-proof
-split-proof:
-	rm -rf $(SPLIT_DIR) && mkdir -p $(SPLIT_DIR)/gold
-	git archive $(SPLIT_GOLD) rtl | tar -x -C $(SPLIT_DIR)/gold
-	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) tools/split_eqcheck.sh $(SPLIT_TOP) "$(SPLIT_PARAMETERS)" \
-	  "$(SPLIT_BOXES)" $(SPLIT_DIR)/gold/rtl "$(SPLIT_GOLD_SOURCES)" rtl "$(SPLIT_SOURCES)" $(SPLIT_DIR)/work
-
 # gate-top, gate-top-s: the port-only top-level test (dv/port) on the
 # synthesized netlist of variant D or S at the layout's sizes, built by poppy
 # verilate with the platform's cell models; synthesis runs first when the
@@ -129,30 +112,35 @@ endef
 $(eval $(call gate_top,gate-top,gate_top,d,0,frames:1 frames_order:1 ring_full:1 reset_states:1 registers:1 decimate:5 event:6))
 $(eval $(call gate_top,gate-top-s,gate_top_s,s,1,s_frames:1 s_tables:2 s_registers:1))
 
-# split-proofs: each unit split into submodules against the same unit before
-# the split, whose rtl folder SPLIT_GOLD names (for example a copy of rtl/ at
-# that commit); the unchanged submodules stay black boxes on both sides
-SPLIT_GOLD ?= $(BUILD)/split_gold/rtl
+# split-proofs: each unit split into submodules, taken at the commit of its
+# split, against the same unit at the commit before it; the submodules that
+# the split did not touch stay black boxes on both sides
 SPLIT_PROOF_BUDGET ?= 900
-SPLIT_CARRIER_GOLD := mth_pkg.sv mth_cordic_pkg.sv mth_cordic_stage.sv mth_cordic.sv mth_carrier_fit.sv \
-  mth_carrier.sv
-SPLIT_CARRIER := mth_pkg.sv mth_cordic_pkg.sv mth_cordic_stage.sv mth_cordic.sv mth_carrier_fit.sv \
-  mth_carrier_clip.sv mth_carrier_segment.sv mth_carrier_ted.sv mth_carrier_average.sv mth_carrier.sv
-SPLIT_REGS_GOLD := mth_pkg.sv mth_ram_sp.sv mth_regs_check.sv mth_regs_tables.sv mth_regs_thresholds.sv \
-  mth_regs.sv
-SPLIT_REGS := mth_pkg.sv mth_regs_pkg.sv mth_ram_sp.sv mth_regs_check.sv mth_regs_tables.sv \
-  mth_regs_thresholds.sv mth_regs_host.sv mth_regs_bank.sv mth_regs_irq.sv mth_regs.sv
-SPLIT_PROOF = GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) SPLIT_PROOF_BUDGET=$(SPLIT_PROOF_BUDGET) tools/split_eqcheck.sh
+SPLIT_PROOFS := dma carrier regs_d regs_s
+SPLIT_DMA_COMMON := mth_pkg.sv mth_ram_sp.sv mth_fifo.sv mth_dma_events.sv
+SPLIT_CARRIER_COMMON := mth_pkg.sv mth_cordic_pkg.sv mth_cordic_stage.sv mth_cordic.sv mth_carrier_fit.sv
+SPLIT_REGS_COMMON := mth_pkg.sv mth_ram_sp.sv mth_regs_check.sv mth_regs_thresholds.sv
+SPLIT_REGS_NEW := mth_regs_pkg.sv mth_regs_host.sv mth_regs_bank.sv mth_regs_irq.sv mth_regs.sv
+# commit, top, parameters, black boxes, sources before, sources after
+split_dma := 3e7e76b mth_dma - "mth_ram_sp mth_dma_events" "$(SPLIT_DMA_COMMON) mth_dma.sv" \
+  "$(SPLIT_DMA_COMMON) mth_dma_frame.sv mth_dma_channels.sv mth_dma.sv"
+split_carrier := 5af5dda mth_carrier - "mth_cordic mth_carrier_fit" "$(SPLIT_CARRIER_COMMON) mth_carrier.sv" \
+  "$(SPLIT_CARRIER_COMMON) mth_carrier_clip.sv mth_carrier_segment.sv mth_carrier_ted.sv \
+  mth_carrier_average.sv mth_carrier.sv"
+split_regs_d := ea92b95 mth_regs VARIANT=0 mth_regs_thresholds "$(SPLIT_REGS_COMMON) mth_regs.sv" \
+  "$(SPLIT_REGS_COMMON) $(SPLIT_REGS_NEW)"
+split_regs_s := ea92b95 mth_regs VARIANT=1 "mth_regs_tables mth_regs_thresholds" \
+  "$(SPLIT_REGS_COMMON) mth_regs_tables.sv mth_regs.sv" "$(SPLIT_REGS_COMMON) mth_regs_tables.sv $(SPLIT_REGS_NEW)"
+
 .PHONY: split-proofs
-split-proofs:
-	@[ -d $(SPLIT_GOLD) ] || { echo "no unsplit rtl folder: $(SPLIT_GOLD)"; exit 1; }
-	-$(SPLIT_PROOF) mth_carrier - "mth_cordic mth_carrier_fit" $(SPLIT_GOLD) "$(SPLIT_CARRIER_GOLD)" \
-	  rtl "$(SPLIT_CARRIER)" $(BUILD)/split_proofs/carrier
-	-$(SPLIT_PROOF) mth_regs VARIANT=0 mth_regs_thresholds $(SPLIT_GOLD) "$(filter-out mth_regs_tables.sv,$(SPLIT_REGS_GOLD))" \
-	  rtl "$(filter-out mth_regs_tables.sv,$(SPLIT_REGS))" $(BUILD)/split_proofs/regs_d
-	-$(SPLIT_PROOF) mth_regs VARIANT=1 "mth_regs_tables mth_regs_thresholds" $(SPLIT_GOLD) "$(SPLIT_REGS_GOLD)" \
-	  rtl "$(SPLIT_REGS)" $(BUILD)/split_proofs/regs_s
-	@failed=0; for proof in carrier regs_d regs_s; do \
-	  result=$$(cat $(BUILD)/split_proofs/$$proof/result 2>/dev/null || echo "no result"); \
+split-proofs: $(foreach proof,$(SPLIT_PROOFS),$(BUILD)/split_proofs/$(proof)/result)
+	@failed=0; for proof in $(SPLIT_PROOFS); do \
+	  result=$$(cat $(BUILD)/split_proofs/$$proof/work/result 2>/dev/null || echo "no result"); \
 	  echo "split proof $$proof: $$result"; [ "$$result" = equivalent ] || failed=1; \
 	done; [ $$failed -eq 0 ]
+
+$(BUILD)/split_proofs/%/result:
+	rm -rf $(@D) && mkdir -p $(@D)/before $(@D)/after
+	set -- $(split_$*); git archive $$1^ rtl | tar -x -C $(@D)/before && git archive $$1 rtl | tar -x -C $(@D)/after \
+	  && GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) SPLIT_PROOF_BUDGET=$(SPLIT_PROOF_BUDGET) tools/split_eqcheck.sh \
+	  "$$2" "$$3" "$$4" $(@D)/before/rtl "$$5" $(@D)/after/rtl "$$6" $(@D)/work; echo "exit $$?" > $@
