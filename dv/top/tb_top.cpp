@@ -5372,6 +5372,7 @@ const TestCase<Env> tests[] = {
     {"strain", test_strain, nullptr},
     {"strain_laser", test_strain_laser, nullptr},
     {"phase_error", test_phase_error, nullptr},
+    {"phase_error_bins", test_phase_error_bins, nullptr},
     {"frames", test_frames, nullptr},
     {"random", test_random, nullptr},
     {"bad_burst", test_bad_burst, nullptr},
