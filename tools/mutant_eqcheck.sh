@@ -49,7 +49,7 @@ reset: {i_rst_n: 0}
 reset_cycles: 2
 hints: ['in/stages']
 budget_wall_s: $budget
-threads: 2
+threads: 1
 report_json: report.json
 log_file: eqcheck.log
 JOB
