@@ -10,7 +10,9 @@ MACRO_FILES := $(shell cat rtl/macros.f)
 
 VERILATOR ?= verilator
 SLANG ?= slang
-VERILATOR_SIM_FLAGS := --cc --exe --build -j 2 --assert --timing -O2 \
+# Verilator runs its build without -j, so that the compiles of a model take
+# job slots from the make that called it and make -jN holds N jobs in all
+VERILATOR_SIM_FLAGS := --cc --exe --build --assert --timing -O2 \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv -I$(CURDIR)/rtl"
 VARIANT_D := -GVARIANT=0
@@ -61,6 +63,7 @@ endef
 # $(call sim_case,CASE,BUILD_NAME,TOP,ARGS)
 define sim_case
 TEST_CASES += $(1)
+CASES_OF_$(2) += $(1)
 $(BUILD)/results/$(1): $(BUILD)/$(call sim_dir,$(2),$(1))/V$(3)
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
 	@if timeout 900 $(BUILD)/$(call sim_dir,$(2),$(1))/V$(3) $(4) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
@@ -72,7 +75,29 @@ include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 
 KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 
-test: $(addprefix $(BUILD)/results/,$(TEST_CASES))
+# the cases that run longest, longest first, then the cases of the builds
+# that take longest, so that make -j starts these chains ahead of the rest;
+# the order comes from the run times of a full make test and make coverage
+LONG_CASES := top_laser_settle top_s_laser_target top_s_laser_full top_s_reset top_s_laser_strain \
+  top_s_ring_full top_laser_strain top_decimate_pairs_256 top_s_window \
+  top_s_strain_laser top_s_strain top_s_decimate top_s_full_load top_s_sensors \
+  top_s_adjacent top_s_random top_s_pairing top_s_reflector top_s_laser_frames \
+  top_s_pi_step top_s_laser_refused top_laser_lock_edge top_s_commit_slack \
+  top_s_commit top_s_frames top_s_drain_write top_s_empty top_s_event_off \
+  top_pps_fault top_s_marks top_s_event_limit top_laser_target top_laser_tau_short \
+  top_s_event top_s_laser_off top_laser_tau_long refpath_average_count \
+  top_decimate_strain top_launch_grid top_event_reset top_registers \
+  top_event_frame_drop top_decimate_mixed top_laser_dropout laser_acquire_b9 \
+  top_decimate_laser top_strain top_strain_laser top_laser_reset \
+  top_s_decimate_bins_refused laser_acquire_b8_minus top_decimate_accuracy \
+  laser_acquire_b8 top_laser_frames top_delay_drift top_laser_off top_event_off \
+  top_laser_commit model_laser_bit_true
+LONG_BUILDS := port_s port_d refpath laser
+CASE_ORDER = $(foreach case,$(LONG_CASES),$(filter $(case),$(TEST_CASES))) \
+  $(foreach build,$(LONG_BUILDS),$(filter-out $(LONG_CASES),$(CASES_OF_$(build)))) \
+  $(filter-out $(LONG_CASES) $(foreach build,$(LONG_BUILDS),$(CASES_OF_$(build))),$(TEST_CASES))
+
+test: $(addprefix $(BUILD)/results/,$(CASE_ORDER))
 	@passed=0; failed=0; known=0; \
 	for case in $(TEST_CASES); do \
 	  result=$$(cat $(BUILD)/results/$$case); \
@@ -104,11 +129,22 @@ COVERAGE_BUILD ?= $(BUILD)/cov
 COVERAGE_FLAGS = $(if $(COVERAGE),--coverage-line --coverage-user \
   +define+COVERAGE_TOP=$(1) dv/coverage_final.sv dv/coverage_write.cpp)
 
-coverage:
+.PHONY: coverage-cases coverage-report
+coverage: coverage-cases
+	@$(MAKE) --no-print-directory coverage-report
+
+# the cases alone, which CI runs beside those of make test; under a make -jN
+# the sub-make takes its jobs from the same N
+coverage-cases:
 	rm -rf $(COVERAGE_BUILD)
 	@mkdir -p $(COVERAGE_BUILD)/data
-	COVERAGE_DATA=$(COVERAGE_BUILD)/data $(MAKE) --no-print-directory -j $(JOBS) \
-	  BUILD=$(COVERAGE_BUILD) COVERAGE=1 $(addprefix $(COVERAGE_BUILD)/results/,$(TEST_CASES))
+	COVERAGE_DATA=$(COVERAGE_BUILD)/data $(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS)) \
+	  BUILD=$(COVERAGE_BUILD) COVERAGE=1 $(addprefix $(COVERAGE_BUILD)/results/,$(CASE_ORDER)) \
+	  > $(COVERAGE_BUILD)/cases.log 2>&1 || (tail -40 $(COVERAGE_BUILD)/cases.log; false)
+	@touch $(COVERAGE_BUILD)/cases.done
+
+coverage-report:
+	@[ -f $(COVERAGE_BUILD)/cases.done ] || { echo "coverage: not every coverage case ran"; false; }
 	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $(COVERAGE_BUILD)/data/*.dat
 	verilator_coverage --annotate $(COVERAGE_BUILD)/annotated $(COVERAGE_BUILD)/merged.dat > /dev/null
 	python3 dv/coverage_report.py $(COVERAGE_BUILD)
