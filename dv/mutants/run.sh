@@ -71,6 +71,14 @@ row_cases() {
   rows | awk -F'\t' -v unit="$1" '$7 == unit { print $8 }' | sort -u
 }
 
+# true when slang takes the design of both variants
+slang_accepts() {
+  local variant
+  for variant in VARIANT_D VARIANT_S; do
+    "${SLANG:-slang}" -q --top mth_top -f rtl/mth.f -f rtl/macros.f -G VARIANT=mth_pkg::$variant || return 1
+  done
+}
+
 # every proof of a row at once; true when each one is proved equivalent
 prove() {
   local dir=$1 proof equivalent=1
@@ -116,6 +124,13 @@ mutant() {
   NEW=$new awk -v at="$at" 'NR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } { print }' \
     "$dir/$file" > "$dir/mutated.sv"
   mv "$dir/mutated.sv" "$dir/$file"
+
+  # a change that slang refuses in either shipped build does not build
+  if [ "$wrong" = 0 ] && ! (cd "$dir" && slang_accepts) > "$dir/slang.log" 2>&1; then
+    echo "no-build, refused by slang" > "$dir/status"
+    return
+  fi
+
   if [ "$wrong" = 1 ]; then
     prove "$dir" $proofs
     echo "proof fails as it should" > "$dir/status"
@@ -125,6 +140,12 @@ mutant() {
     done
     return
   fi
+  # the unchanged model of the base run, so that only the changed RTL is
+  # built again and the harness objects are kept
+  if [ -d "$out/base/$(dirname "$binary")" ]; then
+    mkdir -p "$dir/build"
+    cp -a "$out/base/$(dirname "$binary")" "$dir/build/"
+  fi
   if ! make -C "$dir" BUILD=build "$binary" > "$dir/make.log" 2>&1; then
     echo "no-build" > "$dir/status"
     return
@@ -133,6 +154,7 @@ mutant() {
   make -C "$dir" BUILD=build "build/results/$test" >> "$dir/make.log" 2>&1
   elapsed=$(($(date +%s) - start))
   result=$(cat "$dir/build/results/$test" 2>/dev/null)
+  rm -rf "$dir/$(dirname "$binary")"
   if [ "$result" = pass ] && [ -n "$proofs" ]; then
     if prove "$dir" $proofs; then
       echo "equivalent" > "$dir/status"
@@ -149,7 +171,7 @@ mutant() {
     echo "no result" > "$dir/status"
   fi
 }
-export -f mutant prove locate copy_tree case_binary
+export -f mutant prove locate copy_tree case_binary slang_accepts
 export out check wrong limit
 
 for id in $(rows | cut -f1); do
