@@ -10,11 +10,17 @@ MACRO_FILES := $(shell cat rtl/macros.f)
 
 VERILATOR ?= verilator
 SLANG ?= slang
-# Verilator runs its build without -j, so that the compiles of a model take
-# job slots from the make that called it and make -jN holds N jobs in all
-VERILATOR_SIM_FLAGS := --cc --exe --build --assert --timing -O2 \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv -I$(CURDIR)/rtl"
+SIM_FLAGS := --cc --exe --build --assert --timing -O2 \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+SIM_CFLAGS := -std=c++17 -I$(CURDIR)/dv/common -I$(CURDIR)/dv -I$(CURDIR)/rtl
+VERILATOR_SIM_FLAGS := $(SIM_FLAGS) -CFLAGS "-O2 $(SIM_CFLAGS)"
+# Verilator builds run without -j, so that the compiles of a model take job
+# slots from the make that called them and make -jN holds N jobs in all. The
+# code that constructs the model, which runs once and registers every
+# coverage point, stays at Verilator's default of no optimization, and the
+# rest is compiled at -O2.
+VERILATOR_BUILD_FLAGS := $(SIM_FLAGS) -CFLAGS "$(SIM_CFLAGS)" \
+  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
 VARIANT_D := -GVARIANT=0
 VARIANT_S := -GVARIANT=1
 
@@ -45,7 +51,7 @@ sim_dir = $(1)$(if $(COVERAGE),,$(if $(filter $(2),$(VERILATOR_CASES)),-verilato
 # $(call sim_compile,TOOL,DIR,TOP,FILES,CPP,EXTRA_FLAGS)
 define sim_compile
 	@mkdir -p $(2)
-	@$(1) $(VERILATOR_SIM_FLAGS) --top-module $(3) -Mdir $(2) $(6) $$(call COVERAGE_FLAGS,$(3)) \
+	@$(1) $(if $(filter $(VERILATOR),$(1)),$(VERILATOR_BUILD_FLAGS),$(VERILATOR_SIM_FLAGS)) --top-module $(3) -Mdir $(2) $(6) $$(call COVERAGE_FLAGS,$(3)) \
 	  $(4) $(5) -o V$(3) > $(2)/build.log 2>&1 || (tail -40 $(2)/build.log; false)
 endef
 
