@@ -178,7 +178,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Line and branch coverage of rtl/ | 90% each | 99.7% of lines (1,620 of 1,625), 99.8% of branches (1,267 of 1,270), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 112 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 28 of 28 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100 and the event ring runs `dma_events.*` depths 16 to 40 (BMC), the others are proofs by induction or PDR at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the frame ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases, and the event ring properties in the S top-level cases (test plan, "Proofs") | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 83 rows: 72 killed, 9 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.4 (m83 to m94) killed or proved equivalent, m84 and m89 after new assertions in mth_dma; m43 left with its line | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 76 rows: 66 killed, 8 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.4 (m83 to m94) killed or proved equivalent, m84 and m89 after new assertions in mth_dma; m43 left with its line, and m15, m35, m37, m42, m47, m51 and m64 because slang refuses them | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
 um^2, logic without macros):
