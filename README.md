@@ -127,10 +127,12 @@ make laser-acquire # tracker acquisition from reset at LASER.BANDWIDTH 10 to 14 
 ```
 
 The test command is `make test`. CI runs `bash .ci/run`, which calls
-`make lint`, `make elab`, `make test`, `make coverage`, `make formal` and
-`make mutants-ci` (every row of the mutant table) and ends with the line
-`N passed, N failed`. For this release the last full run on a clean clone
-gave 280 passed and 0 failed in 43 minutes on 8 cores. Test cases that fail and are listed as known issues
+`make lint` and `make elab`, then runs the cases of `make test`, the
+coverage cases (`make coverage-cases`) and the proofs of `make formal` in
+one make with one job per core, judges each of them (`make coverage-report`
+merges and reports the coverage data), runs `make mutants-ci` (every row of
+the mutant table) and ends with the line `N passed, N failed`. Each phase
+prints its wall time. Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
 `VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
