@@ -75,7 +75,7 @@ row_cases() {
 slang_accepts() {
   local variant
   for variant in VARIANT_D VARIANT_S; do
-    "${SLANG:-slang}" -q --top mth_top -f rtl/mth.f -f rtl/macros.f -G VARIANT=mth_pkg::$variant || return 1
+    "${SLANG:-slang}" -q --threads 1 --top mth_top -f rtl/mth.f -f rtl/macros.f -G VARIANT=mth_pkg::$variant || return 1
   done
 }
 
