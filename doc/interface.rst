@@ -171,8 +171,8 @@ copies them from the loops in its own launch clock instead, so it never
 carries the values of another pair. The record also carries APPLIED, which
 says whether the laser correction is applied to the pair. It is formed once,
 from the values of the clock before the launch clock of the A, as
-``LASER.ENABLE`` of the A's bank and
-``LASER_STATUS.LOCKED`` and the frequency average settled (see "Laser
+``LASER.ENABLE`` of the A's bank and ``LASER_STATUS.LOCKED`` and the
+frequency average settled and no change of ``LASER`` at the A (see "Laser
 correction"), and it is repeated for the B. A B without its A has APPLIED
 0. For a pair with APPLIED set, the held frequency is the frequency average
 in place of the latest estimate. Both choices take the same bit, so a pair
@@ -283,7 +283,8 @@ to clear), W1S (write 1 to start, reads as described).
      - 0
      - [0] LOCKED, [2:1] STAGE of the tracker (0 aid, 1 wide, 2 narrow),
        [3] SETTLED, the frequency average has taken at least 2^k updates,
-       k = ``LASER_AVERAGE.SHIFT`` of the active bank, [31:16] magnitude of
+       k = ``LASER_AVERAGE.SHIFT`` of the active bank (see "Frequency
+       average"), [31:16] magnitude of
        the latest aux chip.
    * - 0x0038
      - ``LASER_FREQ``
@@ -1250,6 +1251,9 @@ scale:
      - Aux chips above 16 * ``AUX_MIN`` and no sample at full scale. The
        targets assume 60 dB of chip power over noise variance per chip at the
        aux mth_ddc output.
+   * - Converter offset
+     - Within +-2,047 LSB. The aux mth_ddc removes it ahead of its mixer with a
+       time constant of 16,384 samples (34 us).
 
 In S the aux lane is fiber 7's lane. Its aux mth_ddc sits beside fiber 7's
 own fs/6 mth_ddc, so fiber 7 works as before while the correction is
@@ -1262,10 +1266,20 @@ sensing chip m cover the same samples.
 The tracker starts from reset at the first launch. A frequency aid averages
 the phase step of 16,384 consecutive aux chips, a wide loop then runs for
 2^(s+1) chips, and the narrow loop follows. ``LASER_STATUS.LOCKED`` is set
-after the narrow loop has held its residual for 1,024 chips, about
-2^(s+1) + 17,400 chips after the first launch (2.5 ms at s = 16, 140 ms at
-s = 22). A pair is corrected only when the tracker was locked at its A
-launch, and A and B of a pair are always corrected alike.
+only after the narrow loop has run for a dwell of three of its time
+constants (3 * 2^(s+1) chips) with its residual below the lock limit
+throughout, about 2^(s+3) + 16,400 chips after the first launch (9.0 ms at
+s = 16, 560 ms at s = 22). A pair is corrected only when the tracker was
+locked at its A launch, and A and B of a pair are always corrected alike.
+
+A change of the active ``LASER.BANDWIDTH``, and a commit that sets
+``LASER.ENABLE`` in the active bank, clear ``LASER_STATUS.LOCKED`` and
+restart the dwell at the new setting. The A launched under such a change is
+not corrected either, although the tracker may not have seen the change by
+then. An A has a change of ``LASER`` unless its ``LASER.BANDWIDTH`` equals
+that of the previous launch since reset and its ``LASER.ENABLE`` is 0 or
+that of the previous launch was 1. Before the first launch after reset the
+previous values count as ``LASER.ENABLE`` 0.
 
 Frequency average
 ~~~~~~~~~~~~~~~~~
@@ -1290,13 +1304,24 @@ held estimate. With k = ``LASER_AVERAGE.SHIFT`` of that burst's bank:
 where rsym(v, s) is v / 2^s rounded to the nearest integer with ties away
 from zero (v itself for s = 0), and the difference is formed exactly. The
 first update sets A = f * 2^15, and up to n = 2^k the average is close to
-the mean of all bursts so far. The average is *settled* while n >= 2^k, k
-of the active bank, which ``LASER_STATUS.SETTLED`` shows. A pair is
-corrected (APPLIED) only when ``LASER.ENABLE`` is set, the tracker is locked
-and the average is settled, all in the clock before the launch clock of its
-A. The
-recommended k and the error that the average leaves are given under
-"Targets" below.
+the mean of all bursts so far.
+
+A launch whose ``LASER_AVERAGE.SHIFT`` differs from that of the previous
+launch since reset (0 before the first) restarts the count. In its launch
+clock n becomes min(n, 2^min(k_old, k_new)), taken after the update of a
+burst in the same clock, which keeps its own k. A is kept, and a count
+already below the limit is not raised. A raised k therefore waits for
+2^k_new - 2^k_old further updates, and a lowered k is settled as soon as n
+reaches 2^k_new.
+
+The average is *settled* while n >= 2^k, with k of the active bank, and k
+is not above the ``LASER_AVERAGE.SHIFT`` of the latest launch before the
+current clock. ``LASER_STATUS.SETTLED`` shows it. The second term covers the
+clocks from a commit that raises k to the launch that restarts n. A pair is
+corrected (APPLIED) only when ``LASER.ENABLE`` is set, the tracker is
+locked, the average is settled and the A has no change of ``LASER``, all in
+the clock before the launch clock of its A. The recommended k and the error
+that the average leaves are given under "Targets" below.
 
 Loop bandwidth
 ~~~~~~~~~~~~~~
@@ -1344,10 +1369,10 @@ beyond 27,962 chips, so D at its full range of 32,768 chips is one step
 short with ``LASER.BANDWIDTH`` 14. In S the rule is met at every round trip.
 
 The rule is not checked at commit. A wider loop acquires faster and corrects
-less at long range. ``LASER_STATUS.LOCKED`` is set 1,024 chips into the
-narrow stage, before the narrow loop has settled, so the corrected pairs of
-the first three narrow-loop time constants (3 * 2^(s+1) chips) after the
-wide stage keep more of the laser noise than the targets assume.
+less at long range. The narrow loop's time constant is 2^(s+1) chips, and
+the dwell before ``LASER_STATUS.LOCKED`` lets it settle for three of them,
+so that its start transient has fallen below e^-3 of its size when the
+first pair is corrected.
 
 Error cases
 ~~~~~~~~~~~
@@ -1362,15 +1387,21 @@ Error cases
      - The chip adds nothing to the sum and the loop coasts on its
        frequency. It is counted in the trailer, and the pair is DEGRADED
        when the correction is enabled.
-   * - Tracker unlocked at the A launch, after reset or a loss of lock.
+   * - Tracker unlocked at the A launch (after reset, a loss of lock or a
+       change of ``LASER``, until the dwell ends), or a change of ``LASER``
+       at the A itself.
      - Both shots uncorrected, as with the correction disabled. DEGRADED,
        event 13.
    * - Frequency average not settled at the A launch (fewer than 2^k
-       updates since reset).
+       updates since reset, or n not yet back at 2^k after a launch that
+       raised k).
      - Both shots uncorrected and derotated by the latest estimate, as
        with the correction disabled. DEGRADED, event 13.
    * - Lock lost during a pair.
      - Corrected as decided at the A launch. LOCK_LOST, DEGRADED, event 13.
+   * - Mean residual of 1/16 turn or more over 1,024 chips in the narrow
+       stage.
+     - The tracker reads unlocked and restarts its dwell.
    * - Mean residual of 1/8 turn or more over 1,024 chips (an aux lane
        without light, more than half the chips skipped, or a beat the loop
        cannot follow).
@@ -1384,7 +1415,12 @@ Error cases
      - Commit refused, cause 12.
    * - A commit that changes ``LASER``.
      - Takes effect at the next pair boundary like every bank field. The
-       tracker keeps running.
+       tracker keeps running. A change of BANDWIDTH or a set ENABLE clears
+       the lock and restarts the dwell, and the pair of that boundary is not
+       corrected.
+   * - A commit that changes ``LASER_AVERAGE.SHIFT``.
+     - The average is kept and its count restarts at the next launch. A
+       raised k leaves the average unsettled until n reaches 2^k again.
 
 Targets
 ~~~~~~~

@@ -264,6 +264,13 @@ in 40 bits, and A' always lies between A and f * 2^15. A, n and
 so they read their new values in the publication clock. ``o_freq_average``
 reads 0 until the first update, which sets A = f * 2^15.
 
+In the launch clock of a shot whose ``LASER_AVERAGE.SHIFT`` k_new differs
+from the k_old of the previous launch (0 after reset), n is set to
+min(n'', 2^min(k_old, k_new)), where n'' is n' when a verdict updates the
+average in the same clock and n otherwise. A and ``o_freq_average`` are
+kept. The update of that clock uses k_old, the shift of its own burst's
+record. The new n is read from the clock after the launch clock.
+
 A 40-bit add, a variable shift and a rounding do not fit one clock, so the
 new values are formed every clock by a five-stage pipeline from the current
 A, n, f and k, and the verdict only loads them. Each 40-bit add is split
@@ -293,8 +300,8 @@ s - 1 of d is set and either d >= 0 or a bit below s - 1 is set.
 
 The loaded values are exact only when A, n, f and k did not change in the
 five clocks before the verdict. The fit sets f at least 11 clocks before
-its verdict, k is taken at the launch, and A and n change only at verdicts,
-which come one per burst. An assertion checks the five clocks. The average
+its verdict, k is taken at the launch, n is restarted only at a launch, and
+A and n change otherwise only at verdicts, which come one per burst. An assertion checks the five clocks. The average
 is held by mth_timebase for the pairs that mth_laser corrects, because the
 burst frequency of such a pair still carries the laser frequency noise at
 the reference tap.

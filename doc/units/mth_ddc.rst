@@ -10,9 +10,10 @@ samples after its launch. The reference lane (``REFERENCE`` = 1) also dumps in
 the middle of every chip for the timing detector.
 
 The aux lane instance is built with ``MIXER`` = ``MIXER_FS4``, which mixes at
-fs/4 (120 MHz) instead. Its half-band, dump schedule, latency and chip gain
-are those of the sensing lanes, so aux chip m and sensing chip m cover the
-same samples and have the same scale.
+fs/4 (120 MHz) instead and removes the converter offset ahead of the mixer.
+Its half-band, dump schedule, latency and chip gain are those of the sensing
+lanes, so aux chip m and sensing chip m cover the same samples and have the
+same scale.
 
 The unit contains no multiplier. The LO and filter weights are 0, 1, 2 or 4
 in magnitude, the dump weights are 0 or 1, and at fs/6 the gain of the
@@ -150,6 +151,46 @@ Both rails have the same gain, so the quadrature rail needs no restore. A
 tone x(c) = A cos(pi k(c)/2 + phi) comes out as o_i + j o_q close to
 3A exp(j phi), and a carrier above 120 MHz turns the output
 counter-clockwise.
+
+Offset removal
+--------------
+
+With ``MIXER_FS4`` the mixer takes x'(c) in place of x(c), the sample less an
+estimate of the converter offset. A constant offset would otherwise reach
+the rails at fs/4, which the kernel passes (see "Response at fs/4"). The
+estimate is a leaky integrator E with 14 fraction bits, and its rounded
+value e is subtracted:
+
+.. code-block:: text
+
+   e(c)  = rsym(E(c-1), 14)
+   v(c)  = x(c) - e(c)
+   E(c)  = E(c-1) + v(c-2)
+   x'(c) = x(c) - min(2047, max(-2047, e(c)))
+
+with E(c0) = e(c0) = v(c0 - 1) = 0 for the first clock c0 after reset, and
+rsym(v, n) = R(v, n) of "Output scaling", which rounds half away from zero.
+E is 29 bits, e and v are 16 bits, and none of them wraps. Every step is
+odd-symmetric, so a negated input still gives exactly the negated output.
+The estimate runs in every clock from reset, with or without launches.
+``o_clip`` still looks at x(c), the converter sample itself.
+
+E(c) - E(c-1) is x - e two clocks earlier, so E settles where e equals the
+mean of x, with a time constant of 2^14 samples (16,384 clocks, 34 us,
+2,048 chips). A constant offset d within +-2,047 is removed exactly once
+e = d. Until then the aux chips carry the part r of the offset not yet
+removed, which falls by e^-1 every 2^14 samples, as an on-time output of
+magnitude 0.707 r. A full offset of 2,047 falls below one LSB of the sample
+after 7.6 time constants (125,000 samples, 260 us), so it is gone before the
+frequency aid of mth_laser, which takes 16,384 chips (273 us) from the first
+launch, has ended. An offset beyond +-2,047 keeps its excess. A beat
+of amplitude A moves E by about A / sqrt(2) around its mean, which is less
+than half an LSB of e at full scale.
+
+x' lies within +-10,239 and needs 15 bits, so the sample taps of the fs/4
+build are 15 bits wide. The half-band output then stays within +-40,956 and
+the dump within +-245,736, inside the widths of the package, and the largest
+output for any input is 30,716 in magnitude.
 
 Half-band and dump
 ------------------
@@ -452,7 +493,8 @@ stays below -131 dB up to 1 MHz (-191 dB at 100 kHz).
 
 The kernel folded modulo 4 is (5, 7, 7, 5), not a constant, so a component
 at fs/4 on the rails is not removed. It comes from a constant offset or an
-fs/2 component at the converter. A constant input d gives an on-time output
+fs/2 component at the converter, and the offset removal above takes the
+constant part out ahead of the mixer. A constant input d gives an on-time output
 of magnitude 0.707 d at every alignment (5.657 d before the output shift),
 0.236 of the output of a tone of amplitude d. It is the same on every chip
 of a schedule, because a chip is two LO periods long.
@@ -688,8 +730,14 @@ is armed.
        and with ``MIXER_FS4`` from y_Q as the I output is from y_I. They are
        presented in clock s + 12.
 
-The fs/4 build has no path that the fs/6 build lacks. Its half-band taps are
-0, 2 or 4 in magnitude, and its Q output stage is a copy of the I stage.
+The fs/4 build adds the offset removal ahead of the first sample tap. In
+every clock e is loaded from E, v from the input sample and e, and E adds v,
+so E(c) = E(c-1) + v(c-2) comes from three registers and a single 29-bit add
+per clock. e and its clamp are formed from E in the clock before, so the
+input sample passes one 15-bit subtract ahead of the tap. Otherwise its
+half-band taps are 0, 2 or 4 in magnitude, and its Q output stage is a copy
+of the I stage. The full-scale test of ``o_clip`` reads the converter
+samples, so the fs/4 build delays that flag by three clocks beside the taps.
 
 .. list-table::
    :header-rows: 1
@@ -698,8 +746,11 @@ The fs/4 build has no path that the fs/6 build lacks. Its half-band taps are
      - Bits
      - Use
    * - Samples
-     - 3 x 14
+     - 3 x 14 (3 x 15 at fs/4)
      - Half-band taps.
+   * - Offset removal
+     - 29 + 16 + 16 + 12 + 3 (fs/4 only)
+     - E, v, e and its clamp, full-scale flags.
    * - Half-band output
      - 17 + 16 (17 + 17 at fs/4)
      - u_I, u_Q.
@@ -720,7 +771,8 @@ The fs/4 build has no path that the fs/6 build lacks. Its half-band taps are
 Results
 -------
 
-Synthesis of the unit alone at the slow corner gives:
+Synthesis of the unit alone at the slow corner gave the figures below
+before the offset removal was added to the fs/4 build:
 
 .. list-table::
    :header-rows: 1

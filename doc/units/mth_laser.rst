@@ -34,8 +34,8 @@ Ports
    * - ``i_cfg``
      - in
      - ``cfg_t``
-     - Active bank. ``LASER.BANDWIDTH`` and ``LASER.AUX_MIN`` are read in
-       the ``i_valid`` clock of every chip.
+     - Active bank. ``LASER.ENABLE``, ``LASER.BANDWIDTH`` and
+       ``LASER.AUX_MIN`` are read in the ``i_valid`` clock of every chip.
    * - ``i_valid``
      - in
      - 1
@@ -193,31 +193,49 @@ stage at the next chip.
 Lock indicator
 ~~~~~~~~~~~~~~
 
+The lock indicator waits for the narrow loop to settle. It is set only
+after a dwell of R = 3 * 2^(s+1) chips in the narrow stage, three time
+constants of the narrow loop, in which every window held its mean residual
+below the lock limit.
+
 In stages 1 and 2 each chip adds to a window sum W: 2^14 for a skipped chip
 and ``|e|`` otherwise (``|e|`` of -2^15 is 2^15). After 2^10 chips the window ends
-and W and its chip count return to 0. At the end of a window, with the stage
-before the chip:
+and W and its chip count return to 0. In stage 2 each chip, skipped or not,
+adds 1 to the dwell count C, which saturates at R. At the end of a window,
+with the stage before the chip and C counting the chip:
 
 .. code-block:: text
 
-   W >= 2^23:              stage = 0 (D and K cleared), locked = 0
-   W <  2^22 and stage 2:  locked = 1
-   otherwise:              locked = 0
+   W >= 2^23:                       stage = 0 (D and K cleared), locked = 0
+   stage 2 and W >= 2^22:           locked = 0, C = 0
+   stage 2 and W < 2^22 and C = R:  locked = 1
+   otherwise:                       locked = 0
 
 The window is judged after the tracker steps of its last chip. When the
 same chip ends the wide stage, a return to stage 0 takes precedence. The
 window restarts when stage 1 is entered. In stage 0 the window is held at 0
-and locked is 0. So the tracker reads locked once its narrow loop
-has held a mean residual below 1/16 turn over 1,024 chips, and it starts
+and locked is 0. So the tracker reads locked once its narrow loop has held a
+mean residual below 1/16 turn over every window of the dwell, and it starts
 again from the aid when the mean reaches 1/8 turn, which a window in which
 more than half the chips are skipped does too.
 
+C returns to 0 with the chip that ends the wide stage, with a window of
+stage 2 whose W is 2^22 or more, and with a chip of stage 2 that reads a
+``LASER.BANDWIDTH`` other than that of the previous chip or a
+``LASER.ENABLE`` of 1 where the previous chip read 0. Such a chip also sets
+locked = 0, whatever its window gives. The first chip after reset is compared with
+``BANDWIDTH`` 0 and ``ENABLE`` 0. A change in stage 0 or 1 does nothing more
+than the tracker rules above, because the dwell starts with the narrow
+stage.
+
 Counting the first chip after reset as chip 0, with chips 8 clocks apart and
-none skipped, the aid ends with chip 16,384, the narrow stage starts with
-chip 16,384 + 2^(s+1) and its first window ends 1,024 chips later. A
-tracker that holds its residual below the lock limit from there shows
-``o_locked`` first with chip 2^(s+1) + 17,408 (19,456 at ``BANDWIDTH`` 2 and
-8,406,016 at 14).
+none skipped, the aid ends with chip 16,384, the wide stage with chip
+16,384 + 2^(s+1), and the dwell with chip 16,384 + 2^(s+3), which also ends
+a window. A tracker that holds its residual below the lock limit from there
+shows ``o_locked`` first with chip 2^(s+3) + 16,384 (24,576 at
+``BANDWIDTH`` 2 and 33,570,816 at 14). A change that restarts the dwell in
+stage 2 sets ``o_locked`` again at the first window end at least R chips
+later, or exactly R chips after a window that failed the limit.
 
 Shots and the sum
 -----------------
@@ -225,9 +243,11 @@ Shots and the sum
 In the launch clock of an A, the unit records the shot's ``LASER.ENABLE``,
 ``LASER.GAIN``, window and pair number, and takes the decision of the pair
 from the record: the pair is *applied* when ``laser_apply`` is 1. mth_timebase
-forms that bit from ``LASER.ENABLE``, ``o_locked`` and the frequency average
-of the clock before the launch clock, and uses it for the held frequency too, so the unit does
-not read its own lock indicator for the decision. A B takes the decision of
+forms that bit from ``LASER.ENABLE``, ``o_locked``, the frequency average
+and the change of ``LASER`` at the A (interface specification, "Laser
+correction") of the clock before the launch clock, and uses it for the held
+frequency too, so the unit does not read its own lock indicator for the
+decision. A B takes the decision of
 its A when the previous launch was the A of the same pair number, and its
 own ``laser_apply`` is not read. Otherwise (a B without its A) it is not
 applied and gets no verdict.
@@ -298,7 +318,10 @@ a pair that a later unit discards.
 
 An assertion at the end of mth_laser keeps the record bits of the latest
 four launches and traces every verdict to the launch before its B, which
-must be an A. APPLIED must equal that A's ``laser_apply``.
+must be an A. APPLIED must equal that A's ``laser_apply``. Another checks
+at every A launch with ``laser_apply`` that ``o_locked`` was 1 in the clock
+before and that the chips since the start of its dwell, counted apart from
+C, reached R at the ``BANDWIDTH`` of the A's record.
 
 The window of A counts only when the A was the current shot just before
 its B. An A whose chip 0 never came, because a later launch cancelled its
@@ -308,7 +331,8 @@ LOCK_LOST from the window of B alone.
 Reset
 -----
 
-Reset returns the stage to 0, clears p, f, D, K, T, W, the lock indicator,
+Reset returns the stage to 0, clears p, f, D, K, T, C, W, the lock indicator,
+the ``BANDWIDTH`` and ``ENABLE`` of the previous chip,
 the shot state, the held verdict (shot 0, word 0) and the magnitude of the
 latest aux chip (``o_mag`` reads 0), and ``o_angle`` is 0
 until the next chip 0 of an applied pair.
@@ -373,7 +397,9 @@ outputs of mth_ddc do.
 p is kept as the upper 40 bits of a 64-bit sum whose lower 24 bits hold the
 fraction of (f * n) >>> 24, and they are cleared when p is written. The aid
 sum D and count K share their registers with W and its chip count, because
-stage 0 holds the window at 0.
+stage 0 holds the window at 0. T and C share one 25-bit register, because T
+is used in stage 1 only and C in stage 2 only. R is formed from
+``BANDWIDTH`` in clock 8 and compared with the count in clocks 9 and 10.
 
 mth_derot steps the NCO of lane 0 about 62 clocks after the ``i_valid`` of a
 sensing chip, so the correction angle arrives 47 clocks ahead of its use when

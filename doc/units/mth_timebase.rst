@@ -71,7 +71,8 @@ Ports
    * - ``o_laser_settled``
      - 1
      - ``LASER_STATUS.SETTLED``: ``i_average_count`` >= 2^k, with k the
-       ``LASER_AVERAGE.SHIFT`` of ``i_cfg``, in the same clock.
+       ``LASER_AVERAGE.SHIFT`` of ``i_cfg``, in the same clock, and k not
+       above the shift of the latest launch before that clock.
 
 Time and checks
 ---------------
@@ -80,7 +81,7 @@ Ticks and seconds run in two registers with a precomputed seconds + 1, so a
 wrap needs no adder. The origin clock itself must read tick 0, so
 ``o_time``, ``o_running`` and, for a ``GRID_OFFSET`` of 0, ``o_pair_boundary``
 are muxed from ``i_pps`` after the registers. ``o_laser_settled`` is a
-compare of two inputs. Everything else is registered, ``o_shot`` included.
+compare of two inputs and a register. Everything else is registered, ``o_shot`` included.
 The origin is armed in the clock after ``i_enable`` is first seen high or
 after a RESYNC pulse while enabled, so a PPS edge in the clock of the enable
 write itself is not an origin.
@@ -131,8 +132,15 @@ input that it takes is sampled in the clock before ``o_launch`` is high
 ``i_average_count``. Only the period fields are taken earlier, at the
 launch decision (see "Period of the pair"). An A sets APPLIED
 (``laser_apply``) when, in clock G + D - 1, ``LASER.ENABLE`` of ``i_cfg``
-is set, ``i_laser_locked`` is 1 and the average is settled (the value of
-``o_laser_settled``). Its held frequency is ``i_freq_average`` when APPLIED
+is set, ``i_laser_locked`` is 1, the average is settled (the value of
+``o_laser_settled``) and ``i_cfg`` has no change of ``LASER`` against the
+previous launch. Two registers hold the ``LASER.BANDWIDTH`` and
+``LASER.ENABLE`` of the latest record, loaded with it and reset to 0, and a
+third holds its ``LASER_AVERAGE.SHIFT``, loaded in the launch clock and
+reset to 0, so that it changes in the clock in which mth_carrier restarts
+its count. The change term makes APPLIED 0 for the A of a commit that
+changes ``LASER.BANDWIDTH`` or sets ``LASER.ENABLE``, however late mth_laser
+clears ``i_laser_locked``. Its held frequency is ``i_freq_average`` when APPLIED
 is set and ``i_track_freq`` otherwise, chosen in front of the record
 register from the same bit. A lock or settled change first seen in clock
 G + D - 1 therefore decides the pair, and one first seen in the launch clock
