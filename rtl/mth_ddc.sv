@@ -24,6 +24,8 @@ module mth_ddc
   localparam int HALF_BAND_Q_W = MIXER_HALF_BAND_Q_W[MIXER];
   localparam int DUMP_I_W = MIXER_DUMP_I_W[MIXER];
   localparam int DUMP_Q_W = MIXER_DUMP_Q_W[MIXER];
+  localparam bit OFFSET_REMOVAL = (MIXER == MIXER_FS4);
+  localparam int TAP_W = OFFSET_REMOVAL ? SAMPLE_W + 1 : SAMPLE_W;
 
   localparam int POSITION_W = CHIP_SAMPLES_LOG2;
   localparam logic [POSITION_W-1:0] WINDOW_LAST = POSITION_W'(CHIP_SAMPLES - 1);
@@ -40,7 +42,8 @@ module mth_ddc
   typedef logic signed [DUMP_Q_W-1:0] dump_q_t;
 
   // sample taps, newest first
-  logic signed [SAMPLE_W-1:0] tap_r[HALF_BAND_TAPS];
+  logic signed [TAP_W-1:0] tap_r[HALF_BAND_TAPS];
+  logic signed [TAP_W-1:0] mixer_in;
   logic [LO_PHASES-1:0] lo_phase_r;
 
   // start request and marks
@@ -115,8 +118,80 @@ module mth_ddc
     end
   end
 
+  // converter offset, removed ahead of the fs/4 mixer
+  if (OFFSET_REMOVAL) begin : g_offset
+    localparam int ESTIMATE_W = 29;
+    localparam int ESTIMATE_FRAC = 14;
+    localparam int OFFSET_W = 16;
+    localparam int CLAMP_W = 12;
+    localparam logic signed [OFFSET_W-1:0] CLAMP_HIGH = OFFSET_W'((1 << (CLAMP_W - 1)) - 1);
+    localparam logic signed [OFFSET_W-1:0] CLAMP_LOW = -CLAMP_HIGH;
+
+    logic signed [ESTIMATE_W-1:0] estimate_r;
+    logic signed [OFFSET_W-1:0] offset_r;
+    logic signed [CLAMP_W-1:0] clamped_r;
+    logic signed [OFFSET_W-1:0] error_r;
+    logic offset_round;
+    logic signed [OFFSET_W-1:0] offset_nxt;
+    logic signed [CLAMP_W-1:0] clamped_nxt;
+
+    // E rounded half away from zero, taken as a carry into the shifted value
+    assign offset_round = estimate_r[ESTIMATE_FRAC-1]
+        && (!estimate_r[ESTIMATE_W-1] || estimate_r[ESTIMATE_FRAC-2:0] != '0);
+    assign offset_nxt = OFFSET_W'(estimate_r >>> ESTIMATE_FRAC) + OFFSET_W'(offset_round);
+
+    always_comb begin
+      if (offset_nxt > CLAMP_HIGH) begin
+        clamped_nxt = CLAMP_W'(CLAMP_HIGH);
+      end else if (offset_nxt < CLAMP_LOW) begin
+        clamped_nxt = CLAMP_W'(CLAMP_LOW);
+      end else begin
+        clamped_nxt = CLAMP_W'(offset_nxt);
+      end
+    end
+
+    // The estimate adds x - e two clocks late, so that each register takes a
+    // single add. The loop is 2^14 samples slow, so the delay does not matter.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        estimate_r <= '0;
+        offset_r <= '0;
+        clamped_r <= '0;
+        error_r <= '0;
+      end else begin
+        estimate_r <= estimate_r + ESTIMATE_W'(error_r);
+        offset_r <= offset_nxt;
+        clamped_r <= clamped_nxt;
+        error_r <= OFFSET_W'($signed(i_sample)) - offset_r;
+      end
+    end
+
+    assign mixer_in = TAP_W'($signed(i_sample)) - TAP_W'(clamped_r);
+
+`ifndef SYNTHESIS
+    a_estimate_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      estimate_r[ESTIMATE_W-1] == estimate_r[ESTIMATE_W-2])
+    else $error("mth_ddc: offset estimate beyond its range");
+
+    localparam logic signed [TAP_W-1:0] MIXER_IN_HIGH = TAP_W'(FULL_SCALE_HIGH) + TAP_W'(CLAMP_HIGH) + 1'b1;
+
+    a_mixer_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mixer_in >= -MIXER_IN_HIGH && mixer_in <= MIXER_IN_HIGH)
+    else $error("mth_ddc: sample less offset beyond +-10239");
+
+    a_clamp_symmetric :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      OFFSET_W'(clamped_r) >= CLAMP_LOW && OFFSET_W'(clamped_r) <= CLAMP_HIGH)
+    else $error("mth_ddc: offset clamp beyond +-2047");
+`endif
+  end else begin : g_no_offset
+    assign mixer_in = i_sample;
+  end
+
   always_ff @(posedge i_clk) begin
-    tap_r[0] <= i_sample;
+    tap_r[0] <= mixer_in;
     for (int tap = 1; tap < HALF_BAND_TAPS; tap++) begin
       tap_r[tap] <= tap_r[tap-1];
     end
@@ -159,7 +234,7 @@ module mth_ddc
   // half-band with the LO folded into its taps
   // A negative term is inverted here and its +1 goes in as a carry, so the
   // three terms and the carries form one sum.
-  function automatic logic [TERM_W-1:0] weigh(logic signed [SAMPLE_W-1:0] sample,
+  function automatic logic [TERM_W-1:0] weigh(logic signed [TAP_W-1:0] sample,
                                               tap_weight_t weight);
     logic signed [TERM_W-1:0] shifted;
     shifted = TERM_W'(sample) <<< weight.shift;
@@ -226,9 +301,22 @@ module mth_ddc
 
   // full-scale samples s to s+7
   // The oldest tap holds x(s+p) at window position p, so the flag follows
-  // the converter samples of the window and not the half-band output.
-  assign full_scale = (tap_r[HALF_BAND_TAPS-1] == FULL_SCALE_HIGH)
-      || (tap_r[HALF_BAND_TAPS-1] == FULL_SCALE_LOW);
+  // the converter samples of the window and not the half-band output. The
+  // fs/4 taps hold the sample less its offset, so there the flag of the
+  // converter sample travels beside them.
+  if (OFFSET_REMOVAL) begin : g_full_scale_flags
+    logic [HALF_BAND_TAPS-1:0] full_scale_r;
+
+    always_ff @(posedge i_clk) begin
+      full_scale_r <= {full_scale_r[HALF_BAND_TAPS-2:0],
+                       ($signed(i_sample) == FULL_SCALE_HIGH) || ($signed(i_sample) == FULL_SCALE_LOW)};
+    end
+
+    assign full_scale = full_scale_r[HALF_BAND_TAPS-1];
+  end else begin : g_full_scale_taps
+    assign full_scale = (tap_r[HALF_BAND_TAPS-1] == FULL_SCALE_HIGH)
+        || (tap_r[HALF_BAND_TAPS-1] == FULL_SCALE_LOW);
+  end
   assign clip_seen = full_scale || ((position != '0) && clip_r);
 
   always_ff @(posedge i_clk) begin

@@ -71,10 +71,11 @@ module mth_laser
   localparam logic [LASER_FREQ_W-1:0] FREQ_MAX = {1'b0, {(LASER_FREQ_W - 1) {1'b1}}};
   localparam logic [LASER_FREQ_W-1:0] FREQ_MIN = {1'b1, {(LASER_FREQ_W - 1) {1'b0}}};
 
-  // aid and lock window
+  // aid, lock window and dwell
   localparam int TALLY_W = 30;
   localparam int COUNT_W = 14;
-  localparam int WIDE_W = 24;
+  localparam int STAGE_COUNT_W = 25;
+  localparam int DWELL_CONSTANTS = 3;
   localparam logic [COUNT_W-1:0] AID_LAST = COUNT_W'((1 << 14) - 1);
   localparam logic [COUNT_W-1:0] WINDOW_LAST = COUNT_W'((1 << 10) - 1);
   localparam logic [TALLY_W-1:0] SKIP_WEIGHT = TALLY_W'(1 << 14);
@@ -153,6 +154,8 @@ module mth_laser
   logic [2:0] extra_r;
   logic [AUX_MIN_W-1:0] aux_min_r;
   logic [LASER_BANDWIDTH_W-1:0] bandwidth_r;
+  logic enable_r;
+  logic change_r;
 
   // vectoring
   logic folding;
@@ -183,6 +186,8 @@ module mth_laser
   logic [SHIFT_AMOUNT_W-1:0] phase_shift_r;
   logic [SHIFT_AMOUNT_W-1:0] freq_shift_r;
   logic [LOOP_SHIFT_W-1:0] wide_shift_r;
+  logic [STAGE_COUNT_W-1:0] dwell_limit_r;
+  logic change_back_r;
   logic prev_skip_r;
   logic prev_seen_r;
 
@@ -225,8 +230,11 @@ module mth_laser
   logic [LASER_PHASE_W:0] residual_wide;
   logic [LASER_PHASE_W:0] residual_abs;
   logic [COUNT_W-1:0] count_r;
-  logic [WIDE_W-1:0] wide_r;
+  logic [STAGE_COUNT_W-1:0] stage_count_r;
   logic wide_done;
+  logic dwell_full;
+  logic dwell_restart;
+  logic window_failed;
   logic aid_done;
   logic aid_end_r;
   logic window_end_r;
@@ -284,7 +292,19 @@ module mth_laser
       regular_r <= (chip_gap == GAP_W'(CHIP_SAMPLES));
       extra_r <= chip_gap[2:0];
       aux_min_r <= i_cfg.aux_min;
+    end
+  end
+
+  // a new bandwidth or a set enable restarts the dwell
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bandwidth_r <= '0;
+      enable_r <= 1'b0;
+      change_r <= 1'b0;
+    end else if (i_valid) begin
       bandwidth_r <= i_cfg.laser_bandwidth;
+      enable_r <= i_cfg.laser_enable;
+      change_r <= (i_cfg.laser_bandwidth != bandwidth_r) || (i_cfg.laser_enable && !enable_r);
     end
   end
 
@@ -353,6 +373,8 @@ module mth_laser
       phase_shift_r <= phase_shift;
       freq_shift_r <= freq_shift;
       wide_shift_r <= loop_shift + 1'b1;
+      dwell_limit_r <= STAGE_COUNT_W'(DWELL_CONSTANTS) << (loop_shift + 1'b1);
+      change_back_r <= change_r;
     end
   end
 
@@ -475,21 +497,26 @@ module mth_laser
     end else begin
       tally_add = TALLY_W'(residual_abs);
     end
-    wide_done = (wide_r >> wide_shift_r) != '0;
+    wide_done = (stage_count_r >> wide_shift_r) != '0;
+    dwell_full = (stage_count_r >= dwell_limit_r);
+    window_failed = window_end_r && (tally_r >= LOCK_SUM);
+    dwell_restart = (stage_r == STAGE_NARROW) && (change_back_r || window_failed);
   end
 
+  // T of the wide stage and the dwell count C of the narrow stage share a
+  // register, because each stage uses only its own
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tally_r <= '0;
       count_r <= '0;
-      wide_r <= '0;
+      stage_count_r <= '0;
       aid_end_r <= 1'b0;
       window_end_r <= 1'b0;
     end else if (pipe_r[TRACK_LOW]) begin
       tally_r <= tally_r + tally_add;
       count_r <= count_r + COUNT_W'(!aid_r || counted_r);
-      if (stage_r == STAGE_WIDE) begin
-        wide_r <= wide_r + 1'b1;
+      if (stage_r == STAGE_WIDE || (stage_r == STAGE_NARROW && !dwell_full)) begin
+        stage_count_r <= stage_count_r + 1'b1;
       end
       aid_end_r <= aid_done;
       window_end_r <= !aid_r && (count_r == WINDOW_LAST);
@@ -498,8 +525,8 @@ module mth_laser
         tally_r <= '0;
         count_r <= '0;
       end
-      if (aid_end_r) begin
-        wide_r <= '0;
+      if (aid_end_r || dwell_restart || (stage_r == STAGE_WIDE && stage_nxt == STAGE_NARROW)) begin
+        stage_count_r <= '0;
       end
     end
   end
@@ -518,8 +545,11 @@ module mth_laser
         stage_nxt  = STAGE_AID;
         locked_nxt = 1'b0;
       end else begin
-        locked_nxt = (tally_r < LOCK_SUM) && (stage_r == STAGE_NARROW);
+        locked_nxt = (tally_r < LOCK_SUM) && (stage_r == STAGE_NARROW) && dwell_full;
       end
+    end
+    if (change_back_r) begin
+      locked_nxt = 1'b0;
     end
   end
 
@@ -642,6 +672,56 @@ module mth_laser
   a_locked_in_narrow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> stage_r == STAGE_NARROW)
   else $error("mth_laser: locked outside the narrow stage");
+
+  // The dwell is counted again here, apart from the register that it shares
+  // with T, and the shown lock of an applied A must carry a full one.
+  localparam int CHECK_RUN_W = STAGE_COUNT_W + 1;
+
+  function automatic logic [CHECK_RUN_W-1:0] check_dwell(logic [LASER_BANDWIDTH_W-1:0] bandwidth);
+    return CHECK_RUN_W'(DWELL_CONSTANTS) << (LASER_SHIFT_BASE + 1 + int'(bandwidth));
+  endfunction
+
+  logic [      CHECK_RUN_W-1:0] check_run_r;
+  logic [      CHECK_RUN_W-1:0] check_shown_run_r;
+  logic [LASER_BANDWIDTH_W-1:0] check_bandwidth_r;
+  logic [LASER_BANDWIDTH_W-1:0] check_shown_bandwidth_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_run_r <= '0;
+      check_shown_run_r <= '0;
+      check_bandwidth_r <= '0;
+      check_shown_bandwidth_r <= '0;
+    end else begin
+      if (pipe_r[PHASE_STEP]) begin
+        check_bandwidth_r <= bandwidth_r;
+      end
+      if (pipe_r[TRACK_HIGH]) begin
+        if (stage_r != STAGE_NARROW || change_back_r || window_failed) begin
+          check_run_r <= '0;
+        end else if (check_run_r != '1) begin
+          check_run_r <= check_run_r + 1'b1;
+        end
+      end
+      if (pipe_r[LASER_LATENCY-1]) begin
+        check_shown_run_r <= check_run_r;
+        check_shown_bandwidth_r <= check_bandwidth_r;
+      end
+    end
+  end
+
+  a_lock_after_dwell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && locked_nxt |->
+      check_run_r + 1'b1 >= check_dwell(check_bandwidth_r) && !change_back_r)
+  else $error("mth_laser: locked before a full dwell in the narrow stage");
+
+  a_applied_after_dwell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_launch && !i_shot.code_b && i_shot.laser_apply && $past(o_locked) |->
+      $past(check_shown_run_r) >= check_dwell(i_shot.cfg.laser_bandwidth)
+      && $past(check_shown_bandwidth_r) == i_shot.cfg.laser_bandwidth)
+  else $error("mth_laser: applied A without a full dwell at the bandwidth of its record");
 
   // The verdict's APPLIED is traced to the record of the launch before its B,
   // which is the pair's A. The launches after that B up to its verdict are

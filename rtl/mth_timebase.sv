@@ -433,11 +433,16 @@ module mth_timebase
     end
   end
 
-  logic  [SHOT_W-1:0] shot_count_r;
-  shot_t              shot_r;
-  logic               settled;
-  logic               apply;
-  logic               take_loops;
+  logic  [           SHOT_W-1:0] shot_count_r;
+  shot_t                         shot_r;
+  logic  [LASER_BANDWIDTH_W-1:0] launch_bandwidth_r;
+  logic                          launch_enable_r;
+  logic  [  LASER_AVERAGE_W-1:0] launch_average_r;
+  logic                          settled;
+  logic                          average_settled;
+  logic                          laser_change;
+  logic                          apply;
+  logic                          take_loops;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -448,8 +453,32 @@ module mth_timebase
   end
 
   // laser correction of the pair
+  // A raised shift reads unsettled from its commit until mth_carrier
+  // restarts the count in the launch clock, when the latest shift follows.
+  // A new bandwidth or a set enable is not applied at its own A, whatever
+  // the lock reads by then.
   assign settled = (i_average_count >> i_cfg.laser_average) != '0;
-  assign apply = !launch_index_r[0] && i_cfg.laser_enable && i_laser_locked && settled;
+  assign average_settled = settled && (i_cfg.laser_average <= launch_average_r);
+  assign laser_change = (i_cfg.laser_bandwidth != launch_bandwidth_r)
+      || (i_cfg.laser_enable && !launch_enable_r);
+  assign apply = !launch_index_r[0] && i_cfg.laser_enable && i_laser_locked && average_settled
+      && !laser_change;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      launch_bandwidth_r <= '0;
+      launch_enable_r <= 1'b0;
+      launch_average_r <= '0;
+    end else begin
+      if (fire) begin
+        launch_bandwidth_r <= i_cfg.laser_bandwidth;
+        launch_enable_r <= i_cfg.laser_enable;
+      end
+      if (launch_r) begin
+        launch_average_r <= shot_r.cfg.laser_average;
+      end
+    end
+  end
 
   // A B takes the loop values itself unless the launch before it was its own
   // A. The record still holds that launch when the next one fires, and the
@@ -480,7 +509,7 @@ module mth_timebase
   end
 
   assign o_shot = shot_r;
-  assign o_laser_settled = settled;
+  assign o_laser_settled = average_settled;
 
   // code generator, one chip per 8 clocks from the launch clock
   logic                         code_on_r;
@@ -586,9 +615,36 @@ module mth_timebase
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_launch && !o_shot.code_b |-> o_shot.laser_apply == $past(
-      i_cfg.laser_enable && i_laser_locked && settled
+      i_cfg.laser_enable && i_laser_locked && average_settled && !laser_change
   ))
   else $error("mth_timebase: APPLIED of an A not taken in the clock before its launch");
+
+  // the laser fields of an applied A equal those of the launch before it
+  logic                         check_launched_r;
+  logic [LASER_BANDWIDTH_W-1:0] check_bandwidth_r;
+  logic                         check_enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_launched_r <= 1'b0;
+    end else if (o_launch) begin
+      check_launched_r <= 1'b1;
+    end
+    if (o_launch) begin
+      check_bandwidth_r <= o_shot.cfg.laser_bandwidth;
+      check_enable_r <= o_shot.cfg.laser_enable;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && !o_shot.code_b && o_shot.laser_apply |-> check_launched_r && check_enable_r
+      && check_bandwidth_r == o_shot.cfg.laser_bandwidth)
+  else $error("mth_timebase: APPLIED at an A that changes LASER");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && !o_shot.code_b && o_shot.laser_apply |-> $past(
+      (i_average_count >> i_cfg.laser_average) != '0
+  ))
+  else $error("mth_timebase: APPLIED with fewer than 2^k updates of the average");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_launch && !o_shot.code_b && o_shot.laser_apply |-> o_shot.held_freq == $past(
       i_freq_average

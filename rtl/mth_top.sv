@@ -771,6 +771,17 @@ module mth_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    empty_wait_r |-> empty_clocks_r < empty_limit_r)
   else $error("mth_top: frame without outputs still waits for its verdict after a grid period");
+
+  // An applied A was locked in the clock before its launch, and the average
+  // holds 2^k updates once mth_carrier has restarted its count at the launch.
+  // mth_laser checks that the lock carried a full dwell.
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   launch && !shot.code_b && shot.laser_apply |-> $past(laser_status.locked))
+  else $error("mth_top: applied A without the lock in the clock before its launch");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   launch && !shot.code_b && shot.laser_apply
+                   |=> (average_count >> shot.cfg.laser_average) != '0)
+  else $error("mth_top: applied A with fewer than 2^k updates of the frequency average");
 `endif
 
 endmodule
