@@ -46,13 +46,26 @@ module mth_carrier_average
   logic signed [   AVERAGE_W-1:0] candidate;
   logic                           output_carry;
   logic                           average_update;
+  logic                           restart;
+  logic        [     SHIFT_W-1:0] restart_shift;
+  logic        [   UPDATES_W-1:0] restart_limit;
+  logic        [   UPDATES_W-1:0] count_kept;
 
   // shift limit of the shot, taken in the launch clock
   always_ff @(posedge i_clk) begin
-    if (i_launch) begin
+    if (!i_rst_n) begin
+      shift_limit_r <= '0;
+    end else if (i_launch) begin
       shift_limit_r <= i_shift_limit;
     end
   end
+
+  // A new shift restarts the count at 2^min(old, new), after an update in the
+  // same clock, and never raises it.
+  assign restart = i_launch && (i_shift_limit != shift_limit_r);
+  assign restart_shift = (i_shift_limit < shift_limit_r) ? i_shift_limit : shift_limit_r;
+  assign restart_limit = UPDATES_W'(1) << restart_shift;
+  assign count_kept = average_update ? count_next_r : average_count_r;
 
   // update count and step shift
   assign average_update = i_verdict_valid && i_verdict_update;
@@ -118,12 +131,20 @@ module mth_carrier_average
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       average_r <= '0;
-      average_count_r <= '0;
       freq_average_r <= '0;
     end else if (average_update) begin
       average_r <= candidate;
-      average_count_r <= count_next_r;
       freq_average_r <= FREQ_W'(candidate >>> LASER_AVERAGE_FRAC) + FREQ_W'(output_carry);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      average_count_r <= '0;
+    end else if (restart && count_kept > restart_limit) begin
+      average_count_r <= restart_limit;
+    end else if (average_update) begin
+      average_count_r <= count_next_r;
     end
   end
 
@@ -148,22 +169,40 @@ module mth_carrier_average
 
   a_average_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      {average_r, average_count_r, freq_average_r}
+      {average_r, freq_average_r}
   ) |-> $past(
       average_update
   ));
+
+  a_count_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      average_count_r
+  ) |-> $past(
+      average_update || restart
+  ));
+
+  a_count_restarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    restart |=> average_count_r <= $past(restart_limit) && average_count_r <= $past(count_kept))
+  else $error("mth_carrier_average: count above 2^min(old, new) after a new shift, or raised");
 
   // cover points, registered first since the simulator samples input terms late
   logic cover_average_shift_limited_r;
   logic cover_average_tie_positive_r;
   logic cover_average_tie_negative_r;
+  logic cover_average_restart_lowered_r;
+  logic cover_average_restart_with_update_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cover_average_shift_limited_r <= 1'b0;
       cover_average_tie_positive_r  <= 1'b0;
       cover_average_tie_negative_r  <= 1'b0;
+      cover_average_restart_lowered_r <= 1'b0;
+      cover_average_restart_with_update_r <= 1'b0;
     end else begin
+      cover_average_restart_lowered_r <= restart && count_kept > restart_limit;
+      cover_average_restart_with_update_r <= restart && average_update;
       cover_average_shift_limited_r <= average_update && step_shift_r < count_log2;
       cover_average_tie_positive_r <= average_update && step_half && !step_below_half
           && !difference[DIFFERENCE_W-1];
@@ -178,6 +217,10 @@ module mth_carrier_average
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_average_tie_positive_r);
   cover_average_tie_negative :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_average_tie_negative_r);
+  cover_average_restart_lowered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_average_restart_lowered_r);
+  cover_average_restart_with_update :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_average_restart_with_update_r);
 `endif
 
 endmodule

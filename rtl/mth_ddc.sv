@@ -119,21 +119,35 @@ module mth_ddc
   end
 
   // converter offset, removed ahead of the fs/4 mixer
+  // The estimate moves once per LO period of four samples, whose sum holds
+  // no fs/4 tone, so the beat does not dither it.
   if (OFFSET_REMOVAL) begin : g_offset
     localparam int ESTIMATE_W = 29;
     localparam int ESTIMATE_FRAC = 14;
     localparam int OFFSET_W = 16;
+    localparam int BLOCK_W = OFFSET_W + 2;
     localparam int CLAMP_W = 12;
     localparam logic signed [OFFSET_W-1:0] CLAMP_HIGH = OFFSET_W'((1 << (CLAMP_W - 1)) - 1);
     localparam logic signed [OFFSET_W-1:0] CLAMP_LOW = -CLAMP_HIGH;
+
+    // LO index of the sample at the port, from the index of the newest tap
+    logic sample_first;
+    logic sample_last;
+    logic held_first;
 
     logic signed [ESTIMATE_W-1:0] estimate_r;
     logic signed [OFFSET_W-1:0] offset_r;
     logic signed [CLAMP_W-1:0] clamped_r;
     logic signed [OFFSET_W-1:0] error_r;
+    logic signed [BLOCK_W-1:0] partial_r;
+    logic signed [BLOCK_W-1:0] block_r;
     logic offset_round;
     logic signed [OFFSET_W-1:0] offset_nxt;
     logic signed [CLAMP_W-1:0] clamped_nxt;
+
+    assign sample_first = lo_phase_r[LO_PHASES-1];
+    assign sample_last = lo_phase_r[LO_PHASES-2];
+    assign held_first = lo_phase_r[0];
 
     // E rounded half away from zero, taken as a carry into the shifted value
     assign offset_round = estimate_r[ESTIMATE_FRAC-1]
@@ -150,31 +164,44 @@ module mth_ddc
       end
     end
 
-    // The estimate adds x - e two clocks late, so that each register takes a
-    // single add. The loop is 2^14 samples slow, so the delay does not matter.
+    // error_r holds x - e of the previous sample, so a period's sum is
+    // complete in the clock of the next period's first sample
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         estimate_r <= '0;
         offset_r <= '0;
         clamped_r <= '0;
         error_r <= '0;
+        partial_r <= '0;
+        block_r <= '0;
       end else begin
-        estimate_r <= estimate_r + ESTIMATE_W'(error_r);
-        offset_r <= offset_nxt;
-        clamped_r <= clamped_nxt;
         error_r <= OFFSET_W'($signed(i_sample)) - offset_r;
+        if (sample_first) begin
+          block_r <= partial_r + BLOCK_W'(error_r);
+        end else if (held_first) begin
+          partial_r <= BLOCK_W'(error_r);
+        end else begin
+          partial_r <= partial_r + BLOCK_W'(error_r);
+        end
+        if (held_first) begin
+          estimate_r <= estimate_r + ESTIMATE_W'(block_r);
+        end
+        if (sample_last) begin
+          offset_r <= offset_nxt;
+          clamped_r <= clamped_nxt;
+        end
       end
     end
 
     assign mixer_in = TAP_W'($signed(i_sample)) - TAP_W'(clamped_r);
 
 `ifndef SYNTHESIS
+    localparam logic signed [TAP_W-1:0] MIXER_IN_HIGH = TAP_W'(FULL_SCALE_HIGH) + TAP_W'(CLAMP_HIGH) + 1'b1;
+
     a_estimate_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       estimate_r[ESTIMATE_W-1] == estimate_r[ESTIMATE_W-2])
     else $error("mth_ddc: offset estimate beyond its range");
-
-    localparam logic signed [TAP_W-1:0] MIXER_IN_HIGH = TAP_W'(FULL_SCALE_HIGH) + TAP_W'(CLAMP_HIGH) + 1'b1;
 
     a_mixer_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -185,6 +212,11 @@ module mth_ddc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       OFFSET_W'(clamped_r) >= CLAMP_LOW && OFFSET_W'(clamped_r) <= CLAMP_HIGH)
     else $error("mth_ddc: offset clamp beyond +-2047");
+
+    a_offset_per_period :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && !$past(sample_last) |-> $stable(offset_r) && $stable(clamped_r))
+    else $error("mth_ddc: offset estimate changed inside an LO period");
 `endif
   end else begin : g_no_offset
     assign mixer_in = i_sample;

@@ -158,24 +158,28 @@ Offset removal
 With ``MIXER_FS4`` the mixer takes x'(c) in place of x(c), the sample less an
 estimate of the converter offset. A constant offset would otherwise reach
 the rails at fs/4, which the kernel passes (see "Response at fs/4"). The
-estimate is a leaky integrator E with 14 fraction bits, and its rounded
-value e is subtracted:
+estimate is a leaky integrator E with 14 fraction bits. It moves once per LO
+period, because the four samples of a period sum to 0 for a tone at fs/4,
+so the aux beat does not dither it. Block j holds the samples c0 + 4j to
+c0 + 4j + 3, with c0 the first clock after reset, and e_j is the rounded
+estimate used throughout block j:
 
 .. code-block:: text
 
-   e(c)  = rsym(E(c-1), 14)
-   v(c)  = x(c) - e(c)
-   E(c)  = E(c-1) + v(c-2)
-   x'(c) = x(c) - min(2047, max(-2047, e(c)))
+   v(c)  = x(c) - e_j                          c in block j
+   S_j   = v(c0 + 4j) + ... + v(c0 + 4j + 3)
+   E_j   = S_0 + S_1 + ... + S_(j-1),           E_0 = 0
+   e_j   = rsym(E_(j-1), 14),                    e_0 = 0
+   x'(c) = x(c) - min(2047, max(-2047, e_j))
 
-with E(c0) = e(c0) = v(c0 - 1) = 0 for the first clock c0 after reset, and
-rsym(v, n) = R(v, n) of "Output scaling", which rounds half away from zero.
-E is 29 bits, e and v are 16 bits, and none of them wraps. Every step is
-odd-symmetric, so a negated input still gives exactly the negated output.
-The estimate runs in every clock from reset, with or without launches.
-``o_clip`` still looks at x(c), the converter sample itself.
+with rsym(v, n) = R(v, n) of "Output scaling", which rounds half away from
+zero. E is 29 bits, e and v are 16 bits and S is 18 bits, and none of them
+wraps. Every step is odd-symmetric, so a negated input still gives exactly
+the negated output. The estimate runs in every clock from reset, with or
+without launches. ``o_clip`` still looks at x(c), the converter sample
+itself.
 
-E(c) - E(c-1) is x - e two clocks earlier, so E settles where e equals the
+Each block adds 4 (x - e) to E on average, so E settles where e equals the
 mean of x, with a time constant of 2^14 samples (16,384 clocks, 34 us,
 2,048 chips). A constant offset d within +-2,047 is removed exactly once
 e = d. Until then the aux chips carry the part r of the offset not yet
@@ -183,9 +187,7 @@ removed, which falls by e^-1 every 2^14 samples, as an on-time output of
 magnitude 0.707 r. A full offset of 2,047 falls below one LSB of the sample
 after 7.6 time constants (125,000 samples, 260 us), so it is gone before the
 frequency aid of mth_laser, which takes 16,384 chips (273 us) from the first
-launch, has ended. An offset beyond +-2,047 keeps its excess. A beat
-of amplitude A moves E by about A / sqrt(2) around its mean, which is less
-than half an LSB of e at full scale.
+launch, has ended. An offset beyond +-2,047 keeps its excess.
 
 x' lies within +-10,239 and needs 15 bits, so the sample taps of the fs/4
 build are 15 bits wide. The half-band output then stays within +-40,956 and
@@ -730,11 +732,12 @@ is armed.
        and with ``MIXER_FS4`` from y_Q as the I output is from y_I. They are
        presented in clock s + 12.
 
-The fs/4 build adds the offset removal ahead of the first sample tap. In
-every clock e is loaded from E, v from the input sample and e, and E adds v,
-so E(c) = E(c-1) + v(c-2) comes from three registers and a single 29-bit add
-per clock. e and its clamp are formed from E in the clock before, so the
-input sample passes one 15-bit subtract ahead of the tap. Otherwise its
+The fs/4 build adds the offset removal ahead of the first sample tap. v is
+registered, the partial sum of a period adds one v per clock and is handed
+on with the last one in the clock of the next period's first sample, E adds
+it one clock later (LO index 1), and e and its clamp are loaded from E in the
+clock of index 3, so each register takes a single add. The input sample
+passes one 15-bit subtract ahead of the tap. Otherwise its
 half-band taps are 0, 2 or 4 in magnitude, and its Q output stage is a copy
 of the I stage. The full-scale test of ``o_clip`` reads the converter
 samples, so the fs/4 build delays that flag by three clocks beside the taps.
@@ -749,8 +752,8 @@ samples, so the fs/4 build delays that flag by three clocks beside the taps.
      - 3 x 14 (3 x 15 at fs/4)
      - Half-band taps.
    * - Offset removal
-     - 29 + 16 + 16 + 12 + 3 (fs/4 only)
-     - E, v, e and its clamp, full-scale flags.
+     - 29 + 18 + 18 + 16 + 16 + 12 + 3 (fs/4 only)
+     - E, partial and period sums, v, e and its clamp, full-scale flags.
    * - Half-band output
      - 17 + 16 (17 + 17 at fs/4)
      - u_I, u_Q.
