@@ -20,6 +20,7 @@ rtl/mth_carrier_average.sv
 rtl/mth_timing.sv
 rtl/mth_carrier.sv
 rtl/mth_laser_shot.sv
+rtl/mth_laser_vector.sv
 rtl/mth_laser.sv
 rtl/mth_derot.sv
 rtl/mth_golay_stage.sv

@@ -1,6 +1,5 @@
 module mth_laser
   import mth_pkg::*;
-  import mth_cordic_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -42,14 +41,6 @@ module mth_laser
   localparam int GAIN_STEPS = LASER_GAIN_W / 2;
   localparam int STEP_W = 3;
 
-  // vectoring
-  localparam int XY_W = 18;
-  localparam int TURN_W = 18;
-  localparam int CORDIC_STAGES = 2 * FOLD_STEPS;
-  localparam int SHIFT_W = 4;
-  localparam logic [TURN_W-1:0] HALF_TURN = TURN_W'(1 << (TURN_W - 1));
-  localparam logic [MAG_W-1:0] MAG_MAX = '1;
-
   // prediction, p in the upper 40 bits of a 64-bit sum
   localparam int PREDICT_W = 64;
   localparam int HALF_W = PREDICT_W / 2;
@@ -86,60 +77,6 @@ module mth_laser
   localparam logic [LASER_STAGE_W-1:0] STAGE_WIDE = 2'd1;
   localparam logic [LASER_STAGE_W-1:0] STAGE_NARROW = 2'd2;
 
-  typedef struct packed {
-    logic [XY_W-1:0]   x;
-    logic [XY_W-1:0]   y;
-    logic [TURN_W-1:0] w;
-  } vector_t;
-
-  // atan(2^-k) rounded to 18 bits
-  function automatic logic [CORDIC_STAGES-1:0][TURN_W-1:0] atan_angles();
-    logic [CORDIC_STAGES-1:0][TURN_W-1:0] angles;
-    for (int stage = 0; stage < CORDIC_STAGES; stage++) begin
-      angles[stage] = TURN_W'((ATAN_TURNS[stage] + ATAN_W'(1 << (ATAN_W - TURN_W - 1)))
-                              >> (ATAN_W - TURN_W));
-    end
-    return angles;
-  endfunction
-
-  localparam logic [CORDIC_STAGES-1:0][TURN_W-1:0] ATAN_ANGLE = atan_angles();
-
-  function automatic logic round_up(logic [XY_W-1:0] value, logic [SHIFT_W-1:0] shift);
-    logic [XY_W-1:0] below;
-    if (shift == '0) begin
-      return 1'b0;
-    end
-    below = (XY_W'(1) << (shift - 1'b1)) - 1'b1;
-    return ((value & (below + 1'b1)) != '0) && (!value[XY_W-1] || ((value & below) != '0));
-  endfunction
-
-  // A chip with negative I is turned by half a turn without negating x and y.
-  // They run negated through the stages, which the odd symmetry of the
-  // rounding allows, so the decision becomes y > 0 instead of y < 0.
-  function automatic vector_t rotate(vector_t value, logic [SHIFT_W-1:0] shift, logic flip);
-    logic    [XY_W-1:0] x_shifted;
-    logic    [XY_W-1:0] y_shifted;
-    logic               x_round;
-    logic               y_round;
-    logic               turn_up;
-    vector_t            result;
-    x_shifted = XY_W'($signed(value.x) >>> shift);
-    y_shifted = XY_W'($signed(value.y) >>> shift);
-    x_round   = round_up(value.x, shift);
-    y_round   = round_up(value.y, shift);
-    turn_up   = flip ? ($signed(value.y) > 0) : value.y[XY_W-1];
-    if (turn_up) begin
-      result.x = value.x + ~y_shifted + XY_W'(!y_round);
-      result.y = value.y + x_shifted + XY_W'(x_round);
-      result.w = value.w - ATAN_ANGLE[shift];
-    end else begin
-      result.x = value.x + y_shifted + XY_W'(y_round);
-      result.y = value.y + ~x_shifted + XY_W'(!x_round);
-      result.w = value.w + ATAN_ANGLE[shift];
-    end
-    return result;
-  endfunction
-
   // chip tokens
   logic [LASER_LATENCY:1] pipe_r;
   logic [STEP_W-1:0] fold_step;
@@ -147,7 +84,6 @@ module mth_laser
   // chip front, held for 8 clocks
   logic [GAP_W-1:0] gap_r;
   logic [GAP_W-1:0] chip_gap;
-  logic flip_r;
   logic clip_r;
   logic first_r;
   logic regular_r;
@@ -157,19 +93,10 @@ module mth_laser
   logic enable_r;
   logic change_r;
 
-  // vectoring
-  logic folding;
-  vector_t fold_in;
-  logic fold_flip;
-  vector_t fold_half;
-  vector_t fold_full;
-  vector_t cordic_r;
-
   // phase step
-  logic [XY_W-1:0] x_abs;
+  logic folding;
   logic [MAG_W-1:0] mag;
   logic skip;
-  logic turn_round;
   logic [LASER_PHASE_W-1:0] phase;
   logic [LASER_PHASE_W-1:0] reference;
   logic [LASER_PHASE_W-1:0] difference;
@@ -286,7 +213,6 @@ module mth_laser
   // chip front
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      flip_r <= i_i[CHIP_W-1];
       clip_r <= i_clip;
       first_r <= i_first;
       regular_r <= (chip_gap == GAP_W'(CHIP_SAMPLES));
@@ -308,41 +234,28 @@ module mth_laser
     end
   end
 
-  // vectoring, two stages per clock
+  // phase and magnitude of the chip, two CORDIC stages per clock
   assign folding = |pipe_r[FOLD_STEPS-1:1];
 
-  // The ports feed the stages whenever no chip is folding, so i_valid only
-  // enables the registers. i_i and i_q pass two stages in their own clock and
-  // must come straight from registers.
-  always_comb begin
-    if (folding) begin
-      fold_in   = cordic_r;
-      fold_flip = flip_r;
-    end else begin
-      fold_in.x = XY_W'($signed(i_i));
-      fold_in.y = XY_W'($signed(i_q));
-      fold_in.w = i_i[CHIP_W-1] ? HALF_TURN : '0;
-      fold_flip = i_i[CHIP_W-1];
-    end
-    fold_half = rotate(fold_in, {fold_step, 1'b0}, fold_flip);
-    fold_full = rotate(fold_half, {fold_step, 1'b1}, fold_flip);
-  end
+  mth_laser_vector #(
+      .STEP_W(STEP_W)
+  ) u_vector (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_folding(folding),
+      .i_step(fold_step),
+      .i_i(i_i),
+      .i_q(i_q),
+      .o_phase(phase),
+      .o_mag(mag)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid || folding) begin
-      cordic_r <= fold_full;
-    end
-  end
-
-  // phase, magnitude and residual
+  // skip and residual
   always_comb begin
-    x_abs = flip_r ? -cordic_r.x : cordic_r.x;
-    mag = (x_abs > XY_W'(MAG_MAX)) ? MAG_MAX : x_abs[MAG_W-1:0];
     skip = clip_r || (mag < {aux_min_r, 4'b0});
-    turn_round = cordic_r.w[TURN_W-1] ? (&cordic_r.w[1:0]) : cordic_r.w[1];
-    phase = cordic_r.w[TURN_W-1:2] + LASER_PHASE_W'(turn_round);
     reference = (stage_r == STAGE_AID) ? a_prev_r : acc_high_r[HALF_W-1-:LASER_PHASE_W];
-    difference = cordic_r.w[TURN_W-1:2] + LASER_PHASE_W'(turn_round) - reference;
+    difference = phase - reference;
     counted = (stage_r == STAGE_AID) && !skip && !prev_skip_r && prev_seen_r && regular_r;
     loop_shift = LOOP_SHIFT_W'(LASER_SHIFT_BASE) + LOOP_SHIFT_W'(bandwidth_r);
     if (stage_r == STAGE_WIDE) begin

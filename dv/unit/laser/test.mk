@@ -1,4 +1,4 @@
-LASER_FILES := rtl/mth_pkg.sv rtl/mth_cordic_pkg.sv rtl/mth_laser_shot.sv rtl/mth_laser.sv
+LASER_FILES := rtl/mth_pkg.sv rtl/mth_cordic_pkg.sv rtl/mth_laser_shot.sv rtl/mth_laser_vector.sv rtl/mth_laser.sv
 
 $(eval $(call sim_build,laser,mth_laser,$(LASER_FILES),dv/unit/laser/tb_laser.cpp,-CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/model))
 $(BUILD)/laser/Vmth_laser: dv/model/mth_model_laser.h
