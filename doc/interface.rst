@@ -1292,7 +1292,7 @@ average A is a signed value of 24 + 15 bits in turns per chip * 2^39, and n
 counts its updates, saturating at 65,535. Both are 0 after reset and change
 only in the clock in which the burst frequency f of a burst that updates the
 loops (neither missing, clipped nor jumped, and aligned) is taken as the
-held estimate. With k = ``LASER_AVERAGE.SHIFT`` of that burst's bank:
+held estimate, and n also at a restart (below). With k = ``LASER_AVERAGE.SHIFT`` of that burst's bank:
 
 .. code-block:: text
 
@@ -1310,9 +1310,9 @@ A launch whose ``LASER_AVERAGE.SHIFT`` differs from that of the previous
 launch since reset (0 before the first) restarts the count. In its launch
 clock n becomes min(n, 2^min(k_old, k_new)), taken after the update of a
 burst in the same clock, which keeps its own k. A is kept, and a count
-already below the limit is not raised. A raised k therefore waits for
-2^k_new - 2^k_old further updates, and a lowered k is settled as soon as n
-reaches 2^k_new.
+already below the limit is not raised. A raised k is therefore settled
+again after 2^k_new - min(n, 2^k_old) further updates, and a lowered k as
+soon as n reaches 2^k_new.
 
 The average is *settled* while n >= 2^k, with k of the active bank, and k
 is not above the ``LASER_AVERAGE.SHIFT`` of the latest launch before the
@@ -1416,7 +1416,7 @@ Error cases
    * - A commit that changes ``LASER``.
      - Takes effect at the next pair boundary like every bank field. The
        tracker keeps running. A change of BANDWIDTH or a set ENABLE clears
-       the lock and restarts the dwell, and the pair of that boundary is not
+       the lock and restarts the dwell, and the next A launched is not
        corrected.
    * - A commit that changes ``LASER_AVERAGE.SHIFT``.
      - The average is kept and its count restarts at the next launch. A

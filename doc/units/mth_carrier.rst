@@ -320,8 +320,8 @@ s - 1 of d is set and either d >= 0 or a bit below s - 1 is set.
 The loaded values are exact only when A, n, f and k did not change in the
 five clocks before the verdict. The fit sets f at least 11 clocks before
 its verdict, k is taken at the launch, n is restarted only at a launch, and
-A and n change otherwise only at verdicts, which come one per burst. An assertion checks the five clocks. The average
-is held by mth_timebase for the pairs that mth_laser corrects, because the
+A and n change otherwise only at verdicts, which come one per burst. An
+assertion checks the five clocks. The average is held by mth_timebase for the pairs that mth_laser corrects, because the
 burst frequency of such a pair still carries the laser frequency noise at
 the reference tap.
 

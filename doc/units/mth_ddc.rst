@@ -798,7 +798,9 @@ before the offset removal was added to the fs/4 build:
      - 164 ps
 
 Synthesis spends spare time on area, so the fs/4 build shows less slack
-although its logic is shallower. Built for speed, the fs/4 build reaches a
+although its logic is shallower. With the offset removal, synthesis of the
+fs/4 build alone at the same corner gave 209 um^2 and 296 flip-flops, and
+met 2.083 ns with 98 ps to spare by its estimate of the layout. Built for speed, the fs/4 build reaches a
 period of 515 ps and the fs/6 build 657 ps, which is set by the sqrt(3)
 stage.
 

@@ -387,7 +387,9 @@ after its ``i_valid`` as follows:
    * - 15
      - ``o_valid`` with ``o_angle``, and ``o_locked`` of the chip.
 
-A chip with negative I is not negated. Its x and y run through the stages
+The CORDIC with the phase and magnitude steps of clock 8 sits in the
+submodule mth_laser_vector, which takes the fold step from the chip tokens
+of mth_laser. A chip with negative I is not negated. Its x and y run through the stages
 with the decision mirrored (y > 0 in place of y < 0), which gives exactly
 -x and -y of the stage rule above because the rounding is odd-symmetric, and x
 is negated for the magnitude. Because ``i_i`` and ``i_q`` feed the first two
