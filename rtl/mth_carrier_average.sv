@@ -182,8 +182,11 @@ module mth_carrier_average
   ));
 
   a_count_restarted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    restart |=> average_count_r <= $past(restart_limit) && average_count_r <= $past(count_kept))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |=> average_count_r <= $past(
+      restart_limit
+  ) && average_count_r <= $past(
+      count_kept
+  ))
   else $error("mth_carrier_average: count above 2^min(old, new) after a new shift, or raised");
 
   // cover points, registered first since the simulator samples input terms late
@@ -196,8 +199,8 @@ module mth_carrier_average
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cover_average_shift_limited_r <= 1'b0;
-      cover_average_tie_positive_r  <= 1'b0;
-      cover_average_tie_negative_r  <= 1'b0;
+      cover_average_tie_positive_r <= 1'b0;
+      cover_average_tie_negative_r <= 1'b0;
       cover_average_restart_lowered_r <= 1'b0;
       cover_average_restart_with_update_r <= 1'b0;
     end else begin

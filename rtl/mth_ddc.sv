@@ -187,7 +187,7 @@ module mth_ddc
           estimate_r <= estimate_r + ESTIMATE_W'(block_r);
         end
         if (sample_last) begin
-          offset_r <= offset_nxt;
+          offset_r  <= offset_nxt;
           clamped_r <= clamped_nxt;
         end
       end
@@ -214,8 +214,15 @@ module mth_ddc
     else $error("mth_ddc: offset clamp beyond +-2047");
 
     a_offset_per_period :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_rst_n) && !$past(sample_last) |-> $stable(offset_r) && $stable(clamped_r))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && !$past(
+        sample_last
+    ) |-> $stable(
+        offset_r
+    ) && $stable(
+        clamped_r
+    ))
     else $error("mth_ddc: offset estimate changed inside an LO period");
 `endif
   end else begin : g_no_offset
@@ -266,8 +273,7 @@ module mth_ddc
   // half-band with the LO folded into its taps
   // A negative term is inverted here and its +1 goes in as a carry, so the
   // three terms and the carries form one sum.
-  function automatic logic [TERM_W-1:0] weigh(logic signed [TAP_W-1:0] sample,
-                                              tap_weight_t weight);
+  function automatic logic [TERM_W-1:0] weigh(logic signed [TAP_W-1:0] sample, tap_weight_t weight);
     logic signed [TERM_W-1:0] shifted;
     shifted = TERM_W'(sample) <<< weight.shift;
     if (weight.zero) begin
@@ -340,8 +346,10 @@ module mth_ddc
     logic [HALF_BAND_TAPS-1:0] full_scale_r;
 
     always_ff @(posedge i_clk) begin
-      full_scale_r <= {full_scale_r[HALF_BAND_TAPS-2:0],
-                       ($signed(i_sample) == FULL_SCALE_HIGH) || ($signed(i_sample) == FULL_SCALE_LOW)};
+      full_scale_r <= {
+        full_scale_r[HALF_BAND_TAPS-2:0],
+        ($signed(i_sample) == FULL_SCALE_HIGH) || ($signed(i_sample) == FULL_SCALE_LOW)
+      };
     end
 
     assign full_scale = full_scale_r[HALF_BAND_TAPS-1];

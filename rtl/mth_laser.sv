@@ -626,14 +626,22 @@ module mth_laser
   a_lock_after_dwell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pipe_r[TRACK_HIGH] && locked_nxt |->
-      check_run_r + 1'b1 >= check_dwell(check_bandwidth_r) && !change_back_r)
+      (CHECK_RUN_W + 1)'(check_run_r) + 1'b1 >= (CHECK_RUN_W + 1)'(check_dwell(
+      check_bandwidth_r
+  )) && !change_back_r)
   else $error("mth_laser: locked before a full dwell in the narrow stage");
 
   a_applied_after_dwell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_launch && !i_shot.code_b && i_shot.laser_apply && $past(o_locked) |->
-      $past(check_shown_run_r) >= check_dwell(i_shot.cfg.laser_bandwidth)
-      && $past(check_shown_bandwidth_r) == i_shot.cfg.laser_bandwidth)
+    i_launch && !i_shot.code_b && i_shot.laser_apply && $past(
+      o_locked
+  ) |-> $past(
+      check_shown_run_r
+  ) >= check_dwell(
+      i_shot.cfg.laser_bandwidth
+  ) && $past(
+      check_shown_bandwidth_r
+  ) == i_shot.cfg.laser_bandwidth)
   else $error("mth_laser: applied A without a full dwell at the bandwidth of its record");
 
   // The verdict's APPLIED is traced to the record of the launch before its B,

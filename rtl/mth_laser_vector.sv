@@ -124,7 +124,7 @@ module mth_laser_vector
   end
 
   assign o_phase = phase;
-  assign o_mag = (x_abs > XY_W'(MAG_MAX)) ? MAG_MAX : x_abs[MAG_W-1:0];
+  assign o_mag   = (x_abs > XY_W'(MAG_MAX)) ? MAG_MAX : x_abs[MAG_W-1:0];
 
 `ifndef SYNTHESIS
   localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(CHIP_SAMPLES - 1);
@@ -135,12 +135,21 @@ module mth_laser_vector
 
   a_fold_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_folding |-> i_step != '0 && (i_step == STEP_W'(1) ? $past(i_valid) : $past(i_step) == i_step - 1'b1))
+    i_folding |-> i_step != '0 && (i_step == STEP_W'(1) ? $past(
+      i_valid
+  ) : $past(
+      i_step
+  ) == i_step - 1'b1))
   else $error("mth_laser_vector: fold steps out of order");
 
   a_magnitude_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_folding) && $past(i_step) == STEP_LAST && $past(i_rst_n) |-> !x_abs[XY_W-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_folding
+  ) && $past(
+      i_step
+  ) == STEP_LAST && $past(
+      i_rst_n
+  ) |-> !x_abs[XY_W-1])
   else $error("mth_laser_vector: negative magnitude after the last stage");
 `endif
 

@@ -776,7 +776,9 @@ module mth_top
   // holds 2^k updates once mth_carrier has restarted its count at the launch.
   // mth_laser checks that the lock carried a full dwell.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   launch && !shot.code_b && shot.laser_apply |-> $past(laser_status.locked))
+                   launch && !shot.code_b && shot.laser_apply |-> $past(
+      laser_status.locked
+  ))
   else $error("mth_top: applied A without the lock in the clock before its launch");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    launch && !shot.code_b && shot.laser_apply
