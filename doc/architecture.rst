@@ -1317,11 +1317,11 @@ settled tracker halves the corrected figure, and with ideal values the
 model then gives 18.0 dB, close to the study scene. Of the 4.3 dB between
 the study and the block, the unsettled tracker takes 5.9 dB and the
 datapath 0.2 dB, while the held frequency returns 1.6 dB and the scene
-0.2 dB. Note that ``LASER_STATUS.LOCKED`` does not mean that the narrow
-loop has settled. A measurement of the target on the block must take its
-corrected pairs from about three narrow-loop time constants
-(3 * 2^(s+1) chips) after the wide stage, and its uncorrected reference
-carries the ramp of the latest estimate.
+0.2 dB. ``LASER_STATUS.LOCKED`` therefore waits for a dwell of three
+narrow-loop time constants (3 * 2^(s+1) chips) in the narrow stage
+(interface specification, "Laser correction"), so that the block corrects
+no pair before the narrow loop has settled. The uncorrected reference of a
+measurement still carries the ramp of the latest estimate.
 
 With the beat at fs/4 and a settled tracker the same scene gives 25.0 and
 23.4 dB with ideal values. With the block's values the 64-burst average
