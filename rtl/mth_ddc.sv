@@ -224,6 +224,20 @@ module mth_ddc
         clamped_r
     ))
     else $error("mth_ddc: offset estimate changed inside an LO period");
+
+    // registered first since the simulator samples input terms late
+    logic cover_offset_clamped_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cover_offset_clamped_r <= 1'b0;
+      end else begin
+        cover_offset_clamped_r <= OFFSET_W'(clamped_r) != offset_r;
+      end
+    end
+
+    cover_offset_clamped :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_offset_clamped_r);
 `endif
   end else begin : g_no_offset
     assign mixer_in = i_sample;

@@ -707,6 +707,15 @@ module mth_laser
   cover_laser_freq_clamp :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     pipe_r[TRACK_HIGH] && (aid_end_r ? aid_clamped : freq_over));
+  cover_laser_dwell_changed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && stage_r == STAGE_NARROW && change_back_r);
+  cover_laser_dwell_failed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && stage_r == STAGE_NARROW && window_failed && tally_r < UNLOCK_SUM);
+  cover_laser_locked_after_dwell :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && locked_nxt && !locked_r);
 `endif
 
 endmodule

@@ -703,6 +703,7 @@ module mth_timebase
   logic cover_seconds_set_at_wrap_r;
   logic cover_b_without_a_r;
   logic cover_laser_applied_r;
+  logic cover_laser_change_at_a_r;
   logic cover_period_end_decimated_r;
 
   always_ff @(posedge i_clk) begin
@@ -719,6 +720,7 @@ module mth_timebase
       cover_seconds_set_at_wrap_r <= 1'b0;
       cover_b_without_a_r <= 1'b0;
       cover_laser_applied_r <= 1'b0;
+      cover_laser_change_at_a_r <= 1'b0;
       cover_period_end_decimated_r <= 1'b0;
     end else begin
       cover_pps_one_early_r <= lock_fail && pps_edge && tick_last;
@@ -733,6 +735,8 @@ module mth_timebase
       cover_seconds_set_at_wrap_r <= tick_last && seconds_load && !origin;
       cover_b_without_a_r <= fire && launch_index_r[0] && take_loops;
       cover_laser_applied_r <= fire && apply;
+      cover_laser_change_at_a_r <= fire && !launch_index_r[0] && i_cfg.laser_enable && i_laser_locked
+          && average_settled && laser_change;
       cover_period_end_decimated_r <= fire && launch_period_end_r
           && (period_divisor_r > DECIMATE_PAIRS_W'(1));
     end
@@ -762,6 +766,8 @@ module mth_timebase
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_without_a_r);
   cover_laser_applied :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_laser_applied_r);
+  cover_laser_change_at_a :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_laser_change_at_a_r);
   cover_period_end_decimated :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_period_end_decimated_r);
 `endif
