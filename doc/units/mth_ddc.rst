@@ -188,9 +188,10 @@ magnitude 0.707 r. A full offset of 2,047 falls below one LSB of the sample
 after 7.6 time constants (125,000 samples, 260 us), so it is gone before the
 frequency aid of mth_laser, which takes 16,384 chips (273 us) from the first
 launch, has ended. An offset beyond +-2,047 keeps its excess. A beat of
-amplitude A within 100 kHz of fs/4 moves E by about A / sqrt(2) around its
-mean whatever its offset from fs/4, which stays below 2^13 for any beat
-within full scale, so a beat without noise leaves e at the offset.
+amplitude A within 100 kHz of fs/4 swings E by about A / sqrt(2) either way
+whatever its offset from fs/4. For any beat within full scale the swing is
+less than the 2^14 that one step of e spans, so once settled a beat without
+noise leaves e at the offset.
 
 x' lies within +-10,239 and needs 15 bits, so the sample taps of the fs/4
 build are 15 bits wide. The half-band output then stays within +-40,956 and
