@@ -257,13 +257,14 @@ rail (887 = 1024 - 128 - 8 - 1). It is 2.1e-4 high, which leaves the Q rail
      - 24573
    * - Largest output for any input
      - 32766 (I), 28382 (Q)
-     - 24575 (I and Q)
+     - 30716 (I and Q), 24575 with the offset estimate at 0
    * - Noise gain against an 8-sample boxcar
      - -0.67 dB (efficiency 0.857)
      - -0.67 dB (efficiency 0.857)
 
 The largest outputs come from a square wave at full scale that follows the
-signs of g(t) a(k), so clipped input cannot overflow ``CHIP_W``.
+signs of g(t) a(k), at fs/4 with the offset estimate at its clamp, so
+clipped input cannot overflow ``CHIP_W``.
 
 Dump schedule
 -------------
@@ -852,5 +853,6 @@ measure the following:
        the output magnitude to the amplitude is 2.9987 to 3.0020. At zero
        offset every chip equals the code times chip 0.
    * - fs/4: worst-case square wave at full scale (``ddc_fs4_fullscale``)
-     - Largest output 24575 (I and Q), and every output of a negated input
-       exactly negated.
+     - Largest output 24577 (I) and 24576 (Q), with a removed estimate of up
+       to 4 LSB, within 24575 plus three times the estimate and within
+       30,716, and every output of a negated input exactly negated.
