@@ -1,6 +1,5 @@
 module mth_laser
   import mth_pkg::*;
-  import mth_cordic_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -42,14 +41,6 @@ module mth_laser
   localparam int GAIN_STEPS = LASER_GAIN_W / 2;
   localparam int STEP_W = 3;
 
-  // vectoring
-  localparam int XY_W = 18;
-  localparam int TURN_W = 18;
-  localparam int CORDIC_STAGES = 2 * FOLD_STEPS;
-  localparam int SHIFT_W = 4;
-  localparam logic [TURN_W-1:0] HALF_TURN = TURN_W'(1 << (TURN_W - 1));
-  localparam logic [MAG_W-1:0] MAG_MAX = '1;
-
   // prediction, p in the upper 40 bits of a 64-bit sum
   localparam int PREDICT_W = 64;
   localparam int HALF_W = PREDICT_W / 2;
@@ -71,10 +62,11 @@ module mth_laser
   localparam logic [LASER_FREQ_W-1:0] FREQ_MAX = {1'b0, {(LASER_FREQ_W - 1) {1'b1}}};
   localparam logic [LASER_FREQ_W-1:0] FREQ_MIN = {1'b1, {(LASER_FREQ_W - 1) {1'b0}}};
 
-  // aid and lock window
+  // aid, lock window and dwell
   localparam int TALLY_W = 30;
   localparam int COUNT_W = 14;
-  localparam int WIDE_W = 24;
+  localparam int STAGE_COUNT_W = 25;
+  localparam int DWELL_CONSTANTS = 3;
   localparam logic [COUNT_W-1:0] AID_LAST = COUNT_W'((1 << 14) - 1);
   localparam logic [COUNT_W-1:0] WINDOW_LAST = COUNT_W'((1 << 10) - 1);
   localparam logic [TALLY_W-1:0] SKIP_WEIGHT = TALLY_W'(1 << 14);
@@ -85,60 +77,6 @@ module mth_laser
   localparam logic [LASER_STAGE_W-1:0] STAGE_WIDE = 2'd1;
   localparam logic [LASER_STAGE_W-1:0] STAGE_NARROW = 2'd2;
 
-  typedef struct packed {
-    logic [XY_W-1:0]   x;
-    logic [XY_W-1:0]   y;
-    logic [TURN_W-1:0] w;
-  } vector_t;
-
-  // atan(2^-k) rounded to 18 bits
-  function automatic logic [CORDIC_STAGES-1:0][TURN_W-1:0] atan_angles();
-    logic [CORDIC_STAGES-1:0][TURN_W-1:0] angles;
-    for (int stage = 0; stage < CORDIC_STAGES; stage++) begin
-      angles[stage] = TURN_W'((ATAN_TURNS[stage] + ATAN_W'(1 << (ATAN_W - TURN_W - 1)))
-                              >> (ATAN_W - TURN_W));
-    end
-    return angles;
-  endfunction
-
-  localparam logic [CORDIC_STAGES-1:0][TURN_W-1:0] ATAN_ANGLE = atan_angles();
-
-  function automatic logic round_up(logic [XY_W-1:0] value, logic [SHIFT_W-1:0] shift);
-    logic [XY_W-1:0] below;
-    if (shift == '0) begin
-      return 1'b0;
-    end
-    below = (XY_W'(1) << (shift - 1'b1)) - 1'b1;
-    return ((value & (below + 1'b1)) != '0) && (!value[XY_W-1] || ((value & below) != '0));
-  endfunction
-
-  // A chip with negative I is turned by half a turn without negating x and y.
-  // They run negated through the stages, which the odd symmetry of the
-  // rounding allows, so the decision becomes y > 0 instead of y < 0.
-  function automatic vector_t rotate(vector_t value, logic [SHIFT_W-1:0] shift, logic flip);
-    logic    [XY_W-1:0] x_shifted;
-    logic    [XY_W-1:0] y_shifted;
-    logic               x_round;
-    logic               y_round;
-    logic               turn_up;
-    vector_t            result;
-    x_shifted = XY_W'($signed(value.x) >>> shift);
-    y_shifted = XY_W'($signed(value.y) >>> shift);
-    x_round   = round_up(value.x, shift);
-    y_round   = round_up(value.y, shift);
-    turn_up   = flip ? ($signed(value.y) > 0) : value.y[XY_W-1];
-    if (turn_up) begin
-      result.x = value.x + ~y_shifted + XY_W'(!y_round);
-      result.y = value.y + x_shifted + XY_W'(x_round);
-      result.w = value.w - ATAN_ANGLE[shift];
-    end else begin
-      result.x = value.x + y_shifted + XY_W'(y_round);
-      result.y = value.y + ~x_shifted + XY_W'(!x_round);
-      result.w = value.w + ATAN_ANGLE[shift];
-    end
-    return result;
-  endfunction
-
   // chip tokens
   logic [LASER_LATENCY:1] pipe_r;
   logic [STEP_W-1:0] fold_step;
@@ -146,27 +84,19 @@ module mth_laser
   // chip front, held for 8 clocks
   logic [GAP_W-1:0] gap_r;
   logic [GAP_W-1:0] chip_gap;
-  logic flip_r;
   logic clip_r;
   logic first_r;
   logic regular_r;
   logic [2:0] extra_r;
   logic [AUX_MIN_W-1:0] aux_min_r;
   logic [LASER_BANDWIDTH_W-1:0] bandwidth_r;
-
-  // vectoring
-  logic folding;
-  vector_t fold_in;
-  logic fold_flip;
-  vector_t fold_half;
-  vector_t fold_full;
-  vector_t cordic_r;
+  logic enable_r;
+  logic change_r;
 
   // phase step
-  logic [XY_W-1:0] x_abs;
+  logic folding;
   logic [MAG_W-1:0] mag;
   logic skip;
-  logic turn_round;
   logic [LASER_PHASE_W-1:0] phase;
   logic [LASER_PHASE_W-1:0] reference;
   logic [LASER_PHASE_W-1:0] difference;
@@ -183,6 +113,8 @@ module mth_laser
   logic [SHIFT_AMOUNT_W-1:0] phase_shift_r;
   logic [SHIFT_AMOUNT_W-1:0] freq_shift_r;
   logic [LOOP_SHIFT_W-1:0] wide_shift_r;
+  logic [STAGE_COUNT_W-1:0] dwell_limit_r;
+  logic change_back_r;
   logic prev_skip_r;
   logic prev_seen_r;
 
@@ -225,8 +157,11 @@ module mth_laser
   logic [LASER_PHASE_W:0] residual_wide;
   logic [LASER_PHASE_W:0] residual_abs;
   logic [COUNT_W-1:0] count_r;
-  logic [WIDE_W-1:0] wide_r;
+  logic [STAGE_COUNT_W-1:0] stage_count_r;
   logic wide_done;
+  logic dwell_full;
+  logic dwell_restart;
+  logic window_failed;
   logic aid_done;
   logic aid_end_r;
   logic window_end_r;
@@ -278,51 +213,49 @@ module mth_laser
   // chip front
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      flip_r <= i_i[CHIP_W-1];
       clip_r <= i_clip;
       first_r <= i_first;
       regular_r <= (chip_gap == GAP_W'(CHIP_SAMPLES));
       extra_r <= chip_gap[2:0];
       aux_min_r <= i_cfg.aux_min;
-      bandwidth_r <= i_cfg.laser_bandwidth;
     end
   end
 
-  // vectoring, two stages per clock
+  // a new bandwidth or a set enable restarts the dwell
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bandwidth_r <= '0;
+      enable_r <= 1'b0;
+      change_r <= 1'b0;
+    end else if (i_valid) begin
+      bandwidth_r <= i_cfg.laser_bandwidth;
+      enable_r <= i_cfg.laser_enable;
+      change_r <= (i_cfg.laser_bandwidth != bandwidth_r) || (i_cfg.laser_enable && !enable_r);
+    end
+  end
+
+  // phase and magnitude of the chip, two CORDIC stages per clock
   assign folding = |pipe_r[FOLD_STEPS-1:1];
 
-  // The ports feed the stages whenever no chip is folding, so i_valid only
-  // enables the registers. i_i and i_q pass two stages in their own clock and
-  // must come straight from registers.
-  always_comb begin
-    if (folding) begin
-      fold_in   = cordic_r;
-      fold_flip = flip_r;
-    end else begin
-      fold_in.x = XY_W'($signed(i_i));
-      fold_in.y = XY_W'($signed(i_q));
-      fold_in.w = i_i[CHIP_W-1] ? HALF_TURN : '0;
-      fold_flip = i_i[CHIP_W-1];
-    end
-    fold_half = rotate(fold_in, {fold_step, 1'b0}, fold_flip);
-    fold_full = rotate(fold_half, {fold_step, 1'b1}, fold_flip);
-  end
+  mth_laser_vector #(
+      .STEP_W(STEP_W)
+  ) u_vector (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_folding(folding),
+      .i_step(fold_step),
+      .i_i(i_i),
+      .i_q(i_q),
+      .o_phase(phase),
+      .o_mag(mag)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (i_valid || folding) begin
-      cordic_r <= fold_full;
-    end
-  end
-
-  // phase, magnitude and residual
+  // skip and residual
   always_comb begin
-    x_abs = flip_r ? -cordic_r.x : cordic_r.x;
-    mag = (x_abs > XY_W'(MAG_MAX)) ? MAG_MAX : x_abs[MAG_W-1:0];
     skip = clip_r || (mag < {aux_min_r, 4'b0});
-    turn_round = cordic_r.w[TURN_W-1] ? (&cordic_r.w[1:0]) : cordic_r.w[1];
-    phase = cordic_r.w[TURN_W-1:2] + LASER_PHASE_W'(turn_round);
     reference = (stage_r == STAGE_AID) ? a_prev_r : acc_high_r[HALF_W-1-:LASER_PHASE_W];
-    difference = cordic_r.w[TURN_W-1:2] + LASER_PHASE_W'(turn_round) - reference;
+    difference = phase - reference;
     counted = (stage_r == STAGE_AID) && !skip && !prev_skip_r && prev_seen_r && regular_r;
     loop_shift = LOOP_SHIFT_W'(LASER_SHIFT_BASE) + LOOP_SHIFT_W'(bandwidth_r);
     if (stage_r == STAGE_WIDE) begin
@@ -353,6 +286,8 @@ module mth_laser
       phase_shift_r <= phase_shift;
       freq_shift_r <= freq_shift;
       wide_shift_r <= loop_shift + 1'b1;
+      dwell_limit_r <= STAGE_COUNT_W'(DWELL_CONSTANTS) << (loop_shift + 1'b1);
+      change_back_r <= change_r;
     end
   end
 
@@ -475,21 +410,26 @@ module mth_laser
     end else begin
       tally_add = TALLY_W'(residual_abs);
     end
-    wide_done = (wide_r >> wide_shift_r) != '0;
+    wide_done = (stage_count_r >> wide_shift_r) != '0;
+    dwell_full = (stage_count_r >= dwell_limit_r);
+    window_failed = window_end_r && (tally_r >= LOCK_SUM);
+    dwell_restart = (stage_r == STAGE_NARROW) && (change_back_r || window_failed);
   end
 
+  // T of the wide stage and the dwell count C of the narrow stage share a
+  // register, because each stage uses only its own
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tally_r <= '0;
       count_r <= '0;
-      wide_r <= '0;
+      stage_count_r <= '0;
       aid_end_r <= 1'b0;
       window_end_r <= 1'b0;
     end else if (pipe_r[TRACK_LOW]) begin
       tally_r <= tally_r + tally_add;
       count_r <= count_r + COUNT_W'(!aid_r || counted_r);
-      if (stage_r == STAGE_WIDE) begin
-        wide_r <= wide_r + 1'b1;
+      if (stage_r == STAGE_WIDE || (stage_r == STAGE_NARROW && !dwell_full)) begin
+        stage_count_r <= stage_count_r + 1'b1;
       end
       aid_end_r <= aid_done;
       window_end_r <= !aid_r && (count_r == WINDOW_LAST);
@@ -498,8 +438,8 @@ module mth_laser
         tally_r <= '0;
         count_r <= '0;
       end
-      if (aid_end_r) begin
-        wide_r <= '0;
+      if (aid_end_r || dwell_restart || (stage_r == STAGE_WIDE && stage_nxt == STAGE_NARROW)) begin
+        stage_count_r <= '0;
       end
     end
   end
@@ -518,8 +458,11 @@ module mth_laser
         stage_nxt  = STAGE_AID;
         locked_nxt = 1'b0;
       end else begin
-        locked_nxt = (tally_r < LOCK_SUM) && (stage_r == STAGE_NARROW);
+        locked_nxt = (tally_r < LOCK_SUM) && (stage_r == STAGE_NARROW) && dwell_full;
       end
+    end
+    if (change_back_r) begin
+      locked_nxt = 1'b0;
     end
   end
 
@@ -643,6 +586,64 @@ module mth_laser
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked_r |-> stage_r == STAGE_NARROW)
   else $error("mth_laser: locked outside the narrow stage");
 
+  // The dwell is counted again here, apart from the register that it shares
+  // with T, and the shown lock of an applied A must carry a full one.
+  localparam int CHECK_RUN_W = STAGE_COUNT_W + 1;
+
+  function automatic logic [CHECK_RUN_W-1:0] check_dwell(logic [LASER_BANDWIDTH_W-1:0] bandwidth);
+    return CHECK_RUN_W'(DWELL_CONSTANTS) << (LASER_SHIFT_BASE + 1 + int'(bandwidth));
+  endfunction
+
+  logic [      CHECK_RUN_W-1:0] check_run_r;
+  logic [      CHECK_RUN_W-1:0] check_shown_run_r;
+  logic [LASER_BANDWIDTH_W-1:0] check_bandwidth_r;
+  logic [LASER_BANDWIDTH_W-1:0] check_shown_bandwidth_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_run_r <= '0;
+      check_shown_run_r <= '0;
+      check_bandwidth_r <= '0;
+      check_shown_bandwidth_r <= '0;
+    end else begin
+      if (pipe_r[PHASE_STEP]) begin
+        check_bandwidth_r <= bandwidth_r;
+      end
+      if (pipe_r[TRACK_HIGH]) begin
+        if (stage_r != STAGE_NARROW || change_back_r || window_failed) begin
+          check_run_r <= '0;
+        end else if (check_run_r != '1) begin
+          check_run_r <= check_run_r + 1'b1;
+        end
+      end
+      if (pipe_r[LASER_LATENCY-1]) begin
+        check_shown_run_r <= check_run_r;
+        check_shown_bandwidth_r <= check_bandwidth_r;
+      end
+    end
+  end
+
+  a_lock_after_dwell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && locked_nxt |->
+      (CHECK_RUN_W + 1)'(check_run_r) + 1'b1 >= (CHECK_RUN_W + 1)'(check_dwell(
+      check_bandwidth_r
+  )) && !change_back_r)
+  else $error("mth_laser: locked before a full dwell in the narrow stage");
+
+  a_applied_after_dwell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_launch && !i_shot.code_b && i_shot.laser_apply && $past(
+      o_locked
+  ) |-> $past(
+      check_shown_run_r
+  ) >= check_dwell(
+      i_shot.cfg.laser_bandwidth
+  ) && $past(
+      check_shown_bandwidth_r
+  ) == i_shot.cfg.laser_bandwidth)
+  else $error("mth_laser: applied A without a full dwell at the bandwidth of its record");
+
   // The verdict's APPLIED is traced to the record of the launch before its B,
   // which is the pair's A. The launches after that B up to its verdict are
   // few, because the next chip 0 closes its window.
@@ -706,6 +707,15 @@ module mth_laser
   cover_laser_freq_clamp :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     pipe_r[TRACK_HIGH] && (aid_end_r ? aid_clamped : freq_over));
+  cover_laser_dwell_changed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && stage_r == STAGE_NARROW && change_back_r);
+  cover_laser_dwell_failed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && stage_r == STAGE_NARROW && window_failed && tally_r < UNLOCK_SUM);
+  cover_laser_locked_after_dwell :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pipe_r[TRACK_HIGH] && locked_nxt && !locked_r);
 `endif
 
 endmodule

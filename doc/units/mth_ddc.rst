@@ -10,9 +10,10 @@ samples after its launch. The reference lane (``REFERENCE`` = 1) also dumps in
 the middle of every chip for the timing detector.
 
 The aux lane instance is built with ``MIXER`` = ``MIXER_FS4``, which mixes at
-fs/4 (120 MHz) instead. Its half-band, dump schedule, latency and chip gain
-are those of the sensing lanes, so aux chip m and sensing chip m cover the
-same samples and have the same scale.
+fs/4 (120 MHz) instead and removes the converter offset ahead of the mixer.
+Its half-band, dump schedule, latency and chip gain are those of the sensing
+lanes, so aux chip m and sensing chip m cover the same samples and have the
+same scale.
 
 The unit contains no multiplier. The LO and filter weights are 0, 1, 2 or 4
 in magnitude, the dump weights are 0 or 1, and at fs/6 the gain of the
@@ -151,6 +152,52 @@ tone x(c) = A cos(pi k(c)/2 + phi) comes out as o_i + j o_q close to
 3A exp(j phi), and a carrier above 120 MHz turns the output
 counter-clockwise.
 
+Offset removal
+--------------
+
+With ``MIXER_FS4`` the mixer takes x'(c) in place of x(c), the sample less an
+estimate of the converter offset. A constant offset would otherwise reach
+the rails at fs/4, which the kernel passes (see "Response at fs/4"). The
+estimate is a leaky integrator E with 14 fraction bits. It moves once per LO
+period, because the four samples of a period sum to 0 for a tone at fs/4,
+so the aux beat does not dither it. Block j holds the samples c0 + 4j to
+c0 + 4j + 3, with c0 the first clock after reset, and e_j is the rounded
+estimate used throughout block j:
+
+.. code-block:: text
+
+   v(c)  = x(c) - e_j                          c in block j
+   S_j   = v(c0 + 4j) + ... + v(c0 + 4j + 3)
+   E_j   = S_0 + S_1 + ... + S_(j-1),           E_0 = 0
+   e_j   = rsym(E_(j-1), 14),                    e_0 = 0
+   x'(c) = x(c) - min(2047, max(-2047, e_j))
+
+with rsym(v, n) = R(v, n) of "Output scaling", which rounds half away from
+zero. E is 29 bits, e and v are 16 bits and S is 18 bits, and none of them
+wraps. Every step is odd-symmetric, so a negated input still gives exactly
+the negated output. The estimate runs in every clock from reset, with or
+without launches. ``o_clip`` still looks at x(c), the converter sample
+itself.
+
+Each block adds 4 (x - e) to E on average, so E settles where e equals the
+mean of x, with a time constant of 2^14 samples (16,384 clocks, 34 us,
+2,048 chips). A constant offset d within +-2,047 is removed exactly once
+e = d. Until then the aux chips carry the part r of the offset not yet
+removed, which falls by e^-1 every 2^14 samples, as an on-time output of
+magnitude 0.707 r. A full offset of 2,047 falls below one LSB of the sample
+after 7.6 time constants (125,000 samples, 260 us), so it is gone before the
+frequency aid of mth_laser, which takes 16,384 chips (273 us) from the first
+launch, has ended. An offset beyond +-2,047 keeps its excess. A beat of
+amplitude A within 100 kHz of fs/4 swings E by about A / sqrt(2) either way
+whatever its offset from fs/4. For any beat within full scale the swing is
+less than the 2^14 that one step of e spans, so once settled a beat without
+noise leaves e at the offset.
+
+x' lies within +-10,239 and needs 15 bits, so the sample taps of the fs/4
+build are 15 bits wide. The half-band output then stays within +-40,956 and
+the dump within +-245,736, inside the widths of the package, and the largest
+output for any input is 30,716 in magnitude.
+
 Half-band and dump
 ------------------
 
@@ -210,13 +257,14 @@ rail (887 = 1024 - 128 - 8 - 1). It is 2.1e-4 high, which leaves the Q rail
      - 24573
    * - Largest output for any input
      - 32766 (I), 28382 (Q)
-     - 24575 (I and Q)
+     - 30716 (I and Q), 24575 with the offset estimate at 0
    * - Noise gain against an 8-sample boxcar
      - -0.67 dB (efficiency 0.857)
      - -0.67 dB (efficiency 0.857)
 
 The largest outputs come from a square wave at full scale that follows the
-signs of g(t) a(k), so clipped input cannot overflow ``CHIP_W``.
+signs of g(t) a(k), at fs/4 with the offset estimate at its clamp, so
+clipped input cannot overflow ``CHIP_W``.
 
 Dump schedule
 -------------
@@ -452,7 +500,8 @@ stays below -131 dB up to 1 MHz (-191 dB at 100 kHz).
 
 The kernel folded modulo 4 is (5, 7, 7, 5), not a constant, so a component
 at fs/4 on the rails is not removed. It comes from a constant offset or an
-fs/2 component at the converter. A constant input d gives an on-time output
+fs/2 component at the converter, and the offset removal above takes the
+constant part out ahead of the mixer. A constant input d gives an on-time output
 of magnitude 0.707 d at every alignment (5.657 d before the output shift),
 0.236 of the output of a tone of amplitude d. It is the same on every chip
 of a schedule, because a chip is two LO periods long.
@@ -688,8 +737,15 @@ is armed.
        and with ``MIXER_FS4`` from y_Q as the I output is from y_I. They are
        presented in clock s + 12.
 
-The fs/4 build has no path that the fs/6 build lacks. Its half-band taps are
-0, 2 or 4 in magnitude, and its Q output stage is a copy of the I stage.
+The fs/4 build adds the offset removal ahead of the first sample tap. v is
+registered, the partial sum of a period adds one v per clock and is handed
+on with the last one in the clock of the next period's first sample, E adds
+it one clock later (LO index 1), and e and its clamp are loaded from E in the
+clock of index 3, so each register takes a single add. The input sample
+passes one 15-bit subtract ahead of the tap. Otherwise its
+half-band taps are 0, 2 or 4 in magnitude, and its Q output stage is a copy
+of the I stage. The full-scale test of ``o_clip`` reads the converter
+samples, so the fs/4 build delays that flag by three clocks beside the taps.
 
 .. list-table::
    :header-rows: 1
@@ -698,8 +754,11 @@ The fs/4 build has no path that the fs/6 build lacks. Its half-band taps are
      - Bits
      - Use
    * - Samples
-     - 3 x 14
+     - 3 x 14 (3 x 15 at fs/4)
      - Half-band taps.
+   * - Offset removal
+     - 29 + 18 + 18 + 16 + 16 + 12 + 3 (fs/4 only)
+     - E, partial and period sums, v, e and its clamp, full-scale flags.
    * - Half-band output
      - 17 + 16 (17 + 17 at fs/4)
      - u_I, u_Q.
@@ -720,7 +779,8 @@ The fs/4 build has no path that the fs/6 build lacks. Its half-band taps are
 Results
 -------
 
-Synthesis of the unit alone at the slow corner gives:
+Synthesis of the unit alone at the slow corner gave the figures below
+before the offset removal was added to the fs/4 build:
 
 .. list-table::
    :header-rows: 1
@@ -743,7 +803,9 @@ Synthesis of the unit alone at the slow corner gives:
      - 164 ps
 
 Synthesis spends spare time on area, so the fs/4 build shows less slack
-although its logic is shallower. Built for speed, the fs/4 build reaches a
+although its logic is shallower. With the offset removal, synthesis of the
+fs/4 build alone at the same corner gave 209 um^2 and 296 flip-flops, and
+met 2.083 ns with 98 ps to spare by its estimate of the layout. Built for speed, the fs/4 build reaches a
 period of 515 ps and the fs/6 build 657 ps, which is set by the sqrt(3)
 stage.
 
@@ -791,5 +853,6 @@ measure the following:
        the output magnitude to the amplitude is 2.9987 to 3.0020. At zero
        offset every chip equals the code times chip 0.
    * - fs/4: worst-case square wave at full scale (``ddc_fs4_fullscale``)
-     - Largest output 24575 (I and Q), and every output of a negated input
-       exactly negated.
+     - Largest output 24577 (I) and 24576 (Q), with a removed estimate of up
+       to 4 LSB, within 24575 plus three times the estimate and within
+       30,716, and every output of a negated input exactly negated.
