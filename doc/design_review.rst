@@ -502,11 +502,13 @@ decimation. Its findings keep the review's ids E2 to E5.
        ``unwrap_s_trigger_threshold_write``, ``regs_threshold`` (unit),
        ``top_event_threshold_write`` (top)
 
-Write channels
---------------
+Write channels and laser lock
+-----------------------------
 
-The change that lets the write data of a burst go ahead of its address was
-reviewed before design work. Its findings keep the review's ids.
+The changes that let the write data of a burst go ahead of its address and
+make the laser lock wait for the narrow loop were reviewed before design
+work. Their findings keep the review's ids W1 to W6. W7 is the port rule
+that earlier releases listed as a known issue, and that this change removes.
 
 .. list-table::
    :header-rows: 1
@@ -517,6 +519,43 @@ reviewed before design work. Its findings keep the review's ids.
      - Severity
      - Fix
      - Covered by
+   * - W7
+     - An AXI4 slave may take an address only after some or all of its
+       write data. With the first write beat presented only after
+       ``awready``, a slave that waits for ``wlast`` before it raises
+       ``awready`` never gets a beat, and the first frame hangs.
+     - Serious
+     - The W side of a burst starts in the clock its address is raised, and
+       the data of a later burst never pass an earlier address. The
+       interface page states the order of AW, W and B and accepts both
+       slave orders.
+     - ``dma_*_first_beat``, ``dma_*_last_beat``, ``dma_*_mixed`` (unit),
+       ``top_w3_last_beat`` (every address after its last beat),
+       ``top_frames_order`` and the other ``*_order`` cases (top),
+       ``port_frames_order`` (top, also on the synthesized netlist), the
+       ``dma_ring`` and ``dma_events`` runs of ``make formal`` with a slave
+       that may hold ``awready`` until ``wlast``
+   * - W1
+     - A commit from ``LASER.BANDWIDTH`` 12 to 15 leaves the lock set, so the
+       next A is corrected with no dwell at the new setting. A commit from
+       ``LASER_AVERAGE.SHIFT`` 4 to 10 is settled at once with a 16-update
+       average.
+     - Serious
+     - A change of the active bandwidth, the enabling commit included,
+       clears the lock and restarts the dwell, and the A at that boundary
+       is not applied. On a change of the shift the update count restarts
+       at the smaller of its value and 2^min(old, new), and SETTLED waits
+       for the launch that restarts it.
+     - ``laser_dwell`` (unit), ``timebase_apply_clock``,
+       ``refpath_average_shift`` (unit), ``top_laser_bandwidth_up``,
+       ``top_laser_bandwidth_down``, ``top_laser_shift_up`` (top)
+   * - W2
+     - An aux bias step in the B window after an applied A launch corrupts
+       the pair.
+     - Minor
+     - None needed. LOCK_LOST, and so DEGRADED, is set when the tracker is
+       unlocked in any chip of either window.
+     - ``top_laser_bias_step`` (a step in each window)
    * - W3
      - A raised burst has sent all its beats and waits for ``awready`` when
        the frame overflows. A rewind to the first burst not yet accepted
@@ -536,4 +575,24 @@ reviewed before design work. Its findings keep the review's ids.
      - Minor
      - The change is made in the unsplit file, and the split is proved
        equivalent to that commit. Mutant rows follow their text.
-     - ``make split-proof``, the mutant rows m71, m72, m84, m88 and m89
+     - ``make split-proofs``, the mutant rows m71, m72, m84, m88 and m89
+   * - W4
+     - The lock dwell alone may not reach the S target. The model gave 18.0 dB
+       for a settled tracker, and the 20.9 dB of the block came from a window
+       chosen after the results.
+     - Serious
+     - The double-precision model was run over exactly the pairs that the
+       dwell rule corrects, with the block's held values, one cause at a
+       time. The held frequency at the reset shift of 6 is the main cause,
+       the loop width the second (architecture page, model study). The
+       dwell is built in any case, and the S target case runs at
+       ``LASER_AVERAGE.SHIFT`` 8 and measures every APPLIED pair.
+     - ``make laser-study`` (part dwell), ``top_s_laser_target``
+   * - W6
+     - A 30-minute run on 8 cores does not bound a run on 2, and ``make -j2``
+       does not limit tools that size their own parallelism.
+     - Minor
+     - Every build and proof takes its jobs from one limit, and CI prints
+       the wall time of each phase. The run is measured on a clean clone on
+       8 cores and on 2 under ``taskset -c 0,1``.
+     - ``bash .ci/run`` (README, "Build and test")
