@@ -5,6 +5,7 @@ burst kind lean
 alone kind
 count kind
 address kind
+data kind
 outcome kind
 advance bmc
 progress kind
@@ -31,10 +32,11 @@ prep -top mth_dma_ring_formal
 flatten
 pointers: select -set keep n:*pointers_fill n:*pointers_reset n:*pointers_restart n:*pointers_hold %u %u %u
 start: select -set keep n:*start_decision n:*start_no_header n:*start_idle %u %u
-burst: select -set keep n:*burst_free n:*burst_shape n:*burst_outstanding n:*burst_response %u %u %u
+burst: select -set keep n:*burst_free n:*burst_shape n:*burst_outstanding n:*burst_response n:*burst_held %u %u %u %u
 alone: select -set keep n:*start_alone
 count: select -set keep n:*burst_count
 address: select -set keep n:*burst_address
+data: select -set keep n:*data_*
 outcome: select -set keep n:*outcome_*
 advance: select -set keep n:*pointers_advance
 progress: select -set keep n:*progress_bound

@@ -4,7 +4,8 @@ module mth_dma_events_formal
     parameter int RING_SLOTS_MAX = 2,
     parameter int RECORDS_MAX    = 16,
     parameter int FRAMES         = 0,
-    parameter int GROUP_CLOCKS   = 64
+    parameter int GROUP_CLOCKS   = 8,
+    parameter int BURST_CLOCKS   = 6
 ) (
     input logic                                i_clk,
     input logic                                i_rst_n,
@@ -154,7 +155,8 @@ module mth_dma_events_formal
   );
 
   mth_dma_events_props #(
-      .GROUP_CLOCKS(GROUP_CLOCKS)
+      .GROUP_CLOCKS(GROUP_CLOCKS),
+      .BURST_CLOCKS(BURST_CLOCKS)
   ) u_props (
       .*
   );

@@ -1,7 +1,8 @@
 module mth_dma_events_props
   import mth_pkg::*;
 #(
-    parameter int GROUP_CLOCKS = 160,
+    parameter int GROUP_CLOCKS = 8,
+    parameter int BURST_CLOCKS = 6,
     parameter int ROOM_CLOCKS  = 8
 ) (
     input logic                           i_clk,
@@ -52,7 +53,9 @@ module mth_dma_events_props
   localparam int OPEN_W = QUEUE_W + 1;
   localparam int OUTSTANDING_MAX = 8;
   localparam int ROOM_W = $clog2(ROOM_CLOCKS + 1);
-  localparam int PROGRESS_W = $clog2(GROUP_CLOCKS + 2);
+  localparam int PROGRESS_MAX = GROUP_CLOCKS + EVENT_BUFFER_RECORDS
+                              + BURST_CLOCKS * (EVENT_BUFFER_RECORDS / EVENT_BURST_BEATS + 1);
+  localparam int PROGRESS_W = $clog2(PROGRESS_MAX + 2);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
@@ -146,23 +149,30 @@ module mth_dma_events_props
 
   // bursts on the bus in address order. Every entry is pushed at its address,
   // left by the W channel at its last beat and by the B channel at its response.
+  // The W channel may run ahead into the burst raised on AW and no further,
+  // whose kind and length are then read off the AW channel.
   logic [QUEUE_SIZE-1:0] queue_event_r;
-  logic [QUEUE_SIZE-1:0][BLOCK_W-1:0] queue_last_r;
+  logic [QUEUE_SIZE-1:0][7:0] queue_last_r;
   logic [QUEUE_W-1:0] aw_ptr_r;
   logic [QUEUE_W-1:0] w_ptr_r;
   logic [QUEUE_W-1:0] b_ptr_r;
   logic [OPEN_W-1:0] aw_open_r;
   logic [OPEN_W-1:0] w_open_r;
   logic [7:0] w_beat_r;
-  logic w_burst_known;
+  logic w_accepted;
+  logic w_raised;
+  logic w_ahead;
+  logic both_open;
   logic w_event;
-  logic [BLOCK_W-1:0] w_last_beat;
+  logic [7:0] w_last_beat;
   logic b_event;
 
-  // a W beat may belong to the address accepted in its own clock
-  assign w_burst_known = (aw_open_r != w_open_r) || aw_done;
-  assign w_event = (aw_open_r != w_open_r) ? queue_event_r[w_ptr_r] : event_aw;
-  assign w_last_beat = (aw_open_r != w_open_r) ? queue_last_r[w_ptr_r] : BLOCK_W'(o_mem_awlen);
+  assign w_accepted = w_open_r < aw_open_r;
+  assign w_raised = w_accepted || ((w_open_r == aw_open_r) && o_mem_awvalid);
+  assign w_ahead = w_open_r > aw_open_r;
+  assign both_open = (aw_open_r != '0) && (w_open_r != '0);
+  assign w_event = w_accepted ? queue_event_r[w_ptr_r] : event_aw;
+  assign w_last_beat = w_accepted ? queue_last_r[w_ptr_r] : o_mem_awlen;
   assign b_event = queue_event_r[b_ptr_r];
 
   always_ff @(posedge i_clk) begin
@@ -178,7 +188,7 @@ module mth_dma_events_props
     end else begin
       if (aw_done) begin
         queue_event_r[aw_ptr_r] <= event_aw;
-        queue_last_r[aw_ptr_r] <= BLOCK_W'(o_mem_awlen);
+        queue_last_r[aw_ptr_r] <= o_mem_awlen;
         aw_ptr_r <= aw_ptr_r + 1'b1;
       end
       if (w_done && o_mem_wlast) begin
@@ -194,6 +204,54 @@ module mth_dma_events_props
       w_open_r  <= w_open_r + OPEN_W'(w_done && o_mem_wlast) - OPEN_W'(b_done);
     end
   end
+
+  // AW and W held while stalled
+  logic aw_wait_r;
+  logic w_wait_r;
+  logic [MEM_ID_W-1:0] awid_prev_r;
+  logic [MEM_ADDR_W-1:0] awaddr_prev_r;
+  logic [7:0] awlen_prev_r;
+  logic [2:0] awsize_prev_r;
+  logic [1:0] awburst_prev_r;
+  logic awlock_prev_r;
+  logic [3:0] awcache_prev_r;
+  logic [2:0] awprot_prev_r;
+  logic [3:0] awqos_prev_r;
+  logic [MEM_DATA_W-1:0] wdata_prev_r;
+  logic [MEM_STRB_W-1:0] wstrb_prev_r;
+  logic wlast_prev_r;
+  logic aw_held;
+  logic w_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_wait_r <= 1'b0;
+      w_wait_r  <= 1'b0;
+    end else begin
+      aw_wait_r <= o_mem_awvalid && !i_mem_awready;
+      w_wait_r  <= o_mem_wvalid && !i_mem_wready;
+    end
+    awid_prev_r <= o_mem_awid;
+    awaddr_prev_r <= o_mem_awaddr;
+    awlen_prev_r <= o_mem_awlen;
+    awsize_prev_r <= o_mem_awsize;
+    awburst_prev_r <= o_mem_awburst;
+    awlock_prev_r <= o_mem_awlock;
+    awcache_prev_r <= o_mem_awcache;
+    awprot_prev_r <= o_mem_awprot;
+    awqos_prev_r <= o_mem_awqos;
+    wdata_prev_r <= o_mem_wdata;
+    wstrb_prev_r <= o_mem_wstrb;
+    wlast_prev_r <= o_mem_wlast;
+  end
+
+  assign aw_held = o_mem_awvalid && (o_mem_awid == awid_prev_r) && (o_mem_awaddr == awaddr_prev_r)
+                 && (o_mem_awlen == awlen_prev_r) && (o_mem_awsize == awsize_prev_r)
+                 && (o_mem_awburst == awburst_prev_r) && (o_mem_awlock == awlock_prev_r)
+                 && (o_mem_awcache == awcache_prev_r) && (o_mem_awprot == awprot_prev_r)
+                 && (o_mem_awqos == awqos_prev_r);
+  assign w_held = o_mem_wvalid && (o_mem_wdata == wdata_prev_r) && (o_mem_wstrb == wstrb_prev_r)
+                && (o_mem_wlast == wlast_prev_r);
 
   // records from the datapath, counted per group
   logic event_valid_prev_r;
@@ -236,17 +294,24 @@ module mth_dma_events_props
   logic group_error_r;
   logic group_stalled_r;
   logic [PROGRESS_W-1:0] progress_r;
+  logic [PROGRESS_W-1:0] group_bound_r;
   logic [COUNT_W-1:0] chosen_r;
   logic [WORD_W-1:0] chosen_event_r;
   logic group_first;
   logic group_done;
   logic stall_now;
 
+  // blocks of 8 indexes that the group's bursts cover
+  logic [COUNT_W-1:0] group_blocks;
+
+  assign group_blocks = (COUNT_W'(o_event_producer[BLOCK_W-1:0]) + taken_now
+                         + COUNT_W'(EVENT_BURST_BEATS - 1)) >> BLOCK_W;
   assign group_first = i_event_valid && (taken_r == '0);
   assign group_done = group_ended_r && (group_aw_r == WIDE_W'(group_records_r))
                     && (group_w_r == WIDE_W'(group_records_r)) && (group_b_r == group_bursts_r);
-  assign stall_now = (o_mem_awvalid && !i_mem_awready) || (o_mem_wvalid && !i_mem_wready)
-                   || ((w_open_r != '0) && !i_mem_bvalid)
+  // the slave may hold AWREADY low until it has taken WLAST of the burst
+  assign stall_now = (o_mem_awvalid && !i_mem_awready && w_ahead) || (o_mem_wvalid && !i_mem_wready)
+                   || (both_open && !i_mem_bvalid)
                    || (i_mem_bvalid && (i_mem_bresp != RESP_OKAY))
                    || (o_mem_awvalid && !event_aw) || (aw_open_r != group_bursts_r - group_b_r)
                    || event_restart_r;
@@ -256,6 +321,7 @@ module mth_dma_events_props
       group_active_r <= 1'b0;
       group_ended_r <= 1'b0;
       group_records_r <= '0;
+      group_bound_r <= '0;
       group_more_r <= 1'b0;
       group_pair_r <= '0;
       group_aw_r <= '0;
@@ -283,6 +349,8 @@ module mth_dma_events_props
       if (i_group_end && (taken_now != '0)) begin
         group_ended_r <= 1'b1;
         group_records_r <= taken_now;
+        group_bound_r <= PROGRESS_W'(GROUP_CLOCKS) + PROGRESS_W'(taken_now)
+                       + PROGRESS_W'(BURST_CLOCKS) * PROGRESS_W'(group_blocks);
         group_more_r <= i_group_more;
         group_pair_r <= EVENT_PAIR_W'(i_group_pair);
       end
@@ -493,9 +561,11 @@ module mth_dma_events_props
     BURST_BLOCK,
     BURST_FIELDS,
     BURST_OUTSTANDING,
-    DATA_ORDER,
+    BURST_HELD,
+    DATA_RAISED,
     DATA_LAST,
     DATA_STROBES,
+    DATA_HELD,
     DATA_COUNT,
     DATA_RECORD,
     RESPONSE_GROUP,
@@ -568,14 +638,18 @@ module mth_dma_events_props
                                 && (o_mem_awqos == '0));
   assign check[BURST_OUTSTANDING] = 32'(aw_open_r) + 32'(o_mem_awvalid) <= OUTSTANDING_MAX;
 
-  // write data of the group, in address order
-  assign check[DATA_ORDER] = !o_mem_wvalid || w_burst_known;
-  assign check[DATA_LAST] = !o_mem_wvalid || !w_burst_known || !w_event
-                         || ((w_beat_r <= 8'(w_last_beat)) && (o_mem_wlast == (w_beat_r == 8'(w_last_beat))));
-  assign check[DATA_STROBES] = !o_mem_wvalid || !w_burst_known || !w_event || (o_mem_wstrb == '1);
-  assign check[DATA_COUNT] = !o_mem_wvalid || !w_burst_known || !w_event
+  assign check[BURST_HELD] = !aw_wait_r || aw_held;
+
+  // write data in address order, never of a burst not yet raised, and of
+  // frame and event bursts alike the length their address gives
+  assign check[DATA_RAISED] = !o_mem_wvalid || w_raised;
+  assign check[DATA_LAST] = !o_mem_wvalid || !w_raised
+                         || ((w_beat_r <= w_last_beat) && (o_mem_wlast == (w_beat_r == w_last_beat)));
+  assign check[DATA_STROBES] = !o_mem_wvalid || (o_mem_wstrb == '1);
+  assign check[DATA_HELD] = !w_wait_r || w_held;
+  assign check[DATA_COUNT] = !o_mem_wvalid || !w_raised || !w_event
                           || (group_active_r && group_ended_r && (group_w_r < WIDE_W'(group_records_r)));
-  assign check[DATA_RECORD] = !o_mem_wvalid || !w_burst_known || !w_event || (group_w_r != chosen_offset)
+  assign check[DATA_RECORD] = !o_mem_wvalid || !w_raised || !w_event || (group_w_r != chosen_offset)
                            || (o_mem_wdata == chosen_beat);
 
   // responses and outcome of the group
@@ -599,8 +673,9 @@ module mth_dma_events_props
   assign check[IDLE_GROUP] = !o_idle || outcome_now
                           || (!(group_ended_r && ended_prev_r) && !event_aw && (group_bursts_r == group_b_r));
 
-  // progress with a slave that never stalls and no frame on the channels
-  assign check[PROGRESS_GROUP] = !group_ended_r || group_stalled_r || (32'(progress_r) <= GROUP_CLOCKS);
+  // progress with a slave that never stalls and no frame on the channels, in
+  // clocks after the group end per group, record and burst
+  assign check[PROGRESS_GROUP] = !group_ended_r || group_stalled_r || (progress_r <= group_bound_r);
 
 `ifdef FORMAL
   // environment, one assumption a term, so that a run can leave some out
@@ -655,12 +730,16 @@ module mth_dma_events_props
   assert property (@(posedge i_clk) !i_rst_n || check[BURST_FIELDS]);
   burst_outstanding :
   assert property (@(posedge i_clk) !i_rst_n || check[BURST_OUTSTANDING]);
-  data_order :
-  assert property (@(posedge i_clk) !i_rst_n || check[DATA_ORDER]);
+  burst_held :
+  assert property (@(posedge i_clk) !i_rst_n || check[BURST_HELD]);
+  data_raised :
+  assert property (@(posedge i_clk) !i_rst_n || check[DATA_RAISED]);
   data_last :
   assert property (@(posedge i_clk) !i_rst_n || check[DATA_LAST]);
   data_strobes :
   assert property (@(posedge i_clk) !i_rst_n || check[DATA_STROBES]);
+  data_held :
+  assert property (@(posedge i_clk) !i_rst_n || check[DATA_HELD]);
   data_count :
   assert property (@(posedge i_clk) !i_rst_n || check[DATA_COUNT]);
   data_record :
@@ -750,15 +829,21 @@ module mth_dma_events_props
   burst_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_OUTSTANDING])
   else $error("mth_dma_events_props: more than eight bursts outstanding");
-  data_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_ORDER])
-  else $error("mth_dma_events_props: write data ahead of their address");
+  burst_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_HELD])
+  else $error("mth_dma_events_props: address dropped or changed while stalled");
+  data_raised :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_RAISED])
+  else $error("mth_dma_events_props: write data of a burst not yet raised");
   data_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_LAST])
-  else $error("mth_dma_events_props: WLAST not on the last beat of an event burst");
+  else $error("mth_dma_events_props: WLAST not on the last beat of a burst");
   data_strobes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_STROBES])
-  else $error("mth_dma_events_props: event beat without all strobes");
+  else $error("mth_dma_events_props: write beat without all strobes");
+  data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_HELD])
+  else $error("mth_dma_events_props: write beat dropped or changed while stalled");
   data_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_COUNT])
   else $error("mth_dma_events_props: more event beats than records");

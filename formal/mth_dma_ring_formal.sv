@@ -86,9 +86,10 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n
                    || (!u_dma.aw_event_r && (u_dma.kind_event_r == '0) && !u_dma.w_head_event_r
                        && !u_dma.b_head_event_r && (u_dma.frame_outstanding_r == u_dma.outstanding_r)));
-  lemma_k_accepted :
+  lemma_k_raised :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (32'(4'(u_dma.kind_write_r - u_dma.kind_b_r)) == 32'(u_props.aw_open_r)));
+                   || (32'(4'(u_dma.kind_write_r - u_dma.kind_b_r))
+                       == 32'(u_props.aw_open_r) + 32'(u_dma.awvalid_r)));
   lemma_w_kinds :
   assert property (@(posedge i_clk) !i_rst_n
                    || (32'(4'(u_dma.kind_w_r - u_dma.kind_b_r)) == 32'(u_props.w_open_r)));
@@ -115,20 +116,26 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || (u_dma.burst_addr_r == burst_expected));
 
-  // write data follow the granted addresses
-  logic [9:0] granted_unsent;
+  // write data follow the raised addresses, at most into the one on AW
+  logic [9:0] raised_unsent;
   logic [9:0] open_data;
 
-  assign granted_unsent = 10'(8'(u_dma.grant_ptr_r - u_dma.read_ptr_r)) + 10'(u_dma.read_pending_r[0])
-                        + 10'(u_dma.read_pending_r[1]) + 10'(u_dma.prefetch_count) + 10'(u_dma.w_beat_r);
-  assign open_data = 10'(u_props.aw_open_r - u_props.w_open_r) << 5;
+  assign raised_unsent = 10'(8'(u_dma.issue_ptr_r - u_dma.read_ptr_r)) + 10'(u_dma.read_pending_r[0])
+                       + 10'(u_dma.read_pending_r[1]) + 10'(u_dma.prefetch_count) + 10'(u_dma.w_beat_r);
+  assign open_data = 10'(u_props.aw_open_r + 5'(u_dma.awvalid_r) - u_props.w_open_r) << 5;
 
   lemma_w_order :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((u_props.w_open_r <= u_props.aw_open_r) && (granted_unsent == open_data)));
-  lemma_w_issue :
+                   || ((u_props.w_open_r <= u_props.aw_open_r + 5'(u_dma.awvalid_r))
+                       && (raised_unsent == open_data)));
+  lemma_w_beat :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dma.w_beat_r == u_props.w_beat_r));
+  // the prefetch pointers one count apart, so a push never lands on the head
+  lemma_w_prefetch_ring :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (8'(u_dma.issue_ptr_r - u_dma.grant_ptr_r) == (u_dma.awvalid_r ? 8'd32 : 8'd0)));
+                   || ((u_dma.u_prefetch.read_ptr_r < 2'd3) && (u_dma.u_prefetch.count_r <= 2'd3)
+                       && (32'(u_dma.u_prefetch.write_ptr_r)
+                           == (32'(u_dma.u_prefetch.read_ptr_r) + 32'(u_dma.u_prefetch.count_r)) % 3)));
   lemma_w_prefetch :
   assert property (@(posedge i_clk) !i_rst_n
                    || (32'(u_dma.prefetch_count) + 32'(u_dma.read_pending_r[0]) + 32'(u_dma.read_pending_r[1])
@@ -153,9 +160,7 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n
                    || ((8'(u_dma.write_ptr_r - u_dma.read_ptr_r) <= 8'd128)
                        && (8'(u_dma.issue_ptr_r - u_dma.read_ptr_r)
-                           <= 8'(u_dma.write_ptr_r - u_dma.read_ptr_r))
-                       && (8'(u_dma.grant_ptr_r - u_dma.read_ptr_r)
-                           <= 8'(u_dma.issue_ptr_r - u_dma.read_ptr_r))));
+                           <= 8'(u_dma.write_ptr_r - u_dma.read_ptr_r))));
   lemma_f_bound :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || ((beats <= needed) && (u_props.frame_bursts_r != '0)
@@ -216,7 +221,8 @@ module mth_dma_ring_formal
                    || (dropped && !u_props.frame_body_done_r && u_props.in_body_r));
   lemma_f_responses :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
-                   || (u_props.frame_b_r + 12'(u_props.aw_open_r) == u_props.frame_aw_r));
+                   || ((u_props.frame_b_r + 12'(u_props.aw_open_r) == u_props.frame_aw_r)
+                       && (u_props.frame_b_r <= u_props.frame_aw_r)));
   lemma_f_flags :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || ((u_dma.frame_error_r == u_props.frame_error_r)
@@ -236,7 +242,7 @@ module mth_dma_ring_formal
                      || (u_dma.intake_r == 3'd6))
                   ? 32'(needed - beats) : '0;
   assign work_left = 7 * pad_left + 6 * 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r))
-                   + 161 * 32'(u_dma.awvalid_r) + 5 * 32'(8'(u_dma.grant_ptr_r - u_dma.read_ptr_r))
+                   + 32'(u_dma.awvalid_r) + 5 * 32'(8'(u_dma.issue_ptr_r - u_dma.read_ptr_r))
                    + 4 * 32'(u_dma.read_pending_r[0]) + 3 * 32'(u_dma.read_pending_r[1])
                    + 2 * 32'(u_dma.prefetch_count) + 32'(u_props.w_open_r);
 
@@ -262,7 +268,22 @@ module mth_dma_ring_formal
   lemma_p_body :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
                    || (u_dma.intake_r != 3'd2)
-                   || ((level + 32'(u_dma.word_half_r) <= 40) && (unissued_raised <= 34)));
+                   || ((level + 32'(u_dma.word_half_r) <= 40) && (unissued_raised <= 48)));
+  // The slave may take a raised address only after its last beat, and
+  // meanwhile the body adds at most one beat for three that leave, so three
+  // unraised beats weigh as one beat owed to the W channel. A burst is raised
+  // as soon as its 32 beats are in, and by then no earlier beat is owed.
+  logic [31:0] unraised;
+  logic [31:0] owed;
+
+  assign unraised = 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r));
+  assign owed = 32'(raised_unsent) - 32'(u_dma.w_beat_r);
+
+  lemma_p_raised :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
+                   || (u_dma.intake_r != 3'd2)
+                   || ((u_dma.awvalid_r || (unraised <= 32))
+                       && ((!u_dma.awvalid_r && (owed == '0)) || (3 * unraised + owed <= 44))));
   lemma_p_pad :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
                    || ((u_dma.intake_r != 3'd3) && (u_dma.intake_r != 3'd5) && (u_dma.intake_r != 3'd6))

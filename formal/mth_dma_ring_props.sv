@@ -23,12 +23,19 @@ module mth_dma_ring_props
     input logic    [              SHOT_W-1:0] i_trailer_shot,
     input logic                               o_mem_awvalid,
     input logic                               i_mem_awready,
+    input logic    [            MEM_ID_W-1:0] o_mem_awid,
     input logic    [          MEM_ADDR_W-1:0] o_mem_awaddr,
     input logic    [                     7:0] o_mem_awlen,
     input logic    [                     2:0] o_mem_awsize,
     input logic    [                     1:0] o_mem_awburst,
+    input logic                               o_mem_awlock,
+    input logic    [                     3:0] o_mem_awcache,
+    input logic    [                     2:0] o_mem_awprot,
+    input logic    [                     3:0] o_mem_awqos,
     input logic                               o_mem_wvalid,
     input logic                               i_mem_wready,
+    input logic    [          MEM_DATA_W-1:0] o_mem_wdata,
+    input logic    [          MEM_STRB_W-1:0] o_mem_wstrb,
     input logic                               o_mem_wlast,
     input logic                               i_mem_bvalid,
     input logic                               o_mem_bready,
@@ -49,8 +56,10 @@ module mth_dma_ring_props
   localparam int GAP_W = 3;
   localparam int HEADER_GAP = HEADER_BEATS + 1;
   localparam int PROGRESS_W = $clog2(PROGRESS_CLOCKS + 2);
+  localparam int BEAT_W = $clog2(BURST_BEATS);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
 
   // (P - C) mod 2S
   function automatic logic [FILL_W-1:0] ring_fill(
@@ -112,6 +121,7 @@ module mth_dma_ring_props
   logic restart_pending_r;
   logic restart_prev_r;
   logic header_prev_r;
+  logic word_prev_r;
   logic accept_prev_r;
   logic [INDEX_W-1:0] producer_prev_r;
 
@@ -126,6 +136,7 @@ module mth_dma_ring_props
       restart_pending_r <= 1'b1;
       restart_prev_r <= 1'b0;
       header_prev_r <= 1'b0;
+      word_prev_r <= 1'b0;
       accept_prev_r <= 1'b0;
       producer_prev_r <= '0;
     end else begin
@@ -133,24 +144,74 @@ module mth_dma_ring_props
       restart_pending_r <= rise || (restart_pending_r && !o_idle);
       restart_prev_r <= restart_now;
       header_prev_r <= i_header_valid;
+      word_prev_r <= i_valid;
       accept_prev_r <= accept;
       producer_prev_r <= o_producer;
     end
   end
 
-  // bursts on the bus
+  // bursts on the bus. The W channel may run ahead of the address it waits
+  // for, but only into the burst raised on AW, so w_open_r may pass
+  // aw_open_r by that one burst.
   logic [COUNT_W-1:0] aw_open_r;
   logic [COUNT_W-1:0] w_open_r;
+  logic [ BEAT_W-1:0] w_beat_r;
+  logic               w_raised;
+  logic               w_ahead;
+  logic               both_open;
+
+  assign w_raised  = w_open_r < aw_open_r + COUNT_W'(o_mem_awvalid);
+  assign w_ahead   = w_open_r > aw_open_r;
+  assign both_open = (aw_open_r != '0) && (w_open_r != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_open_r <= '0;
       w_open_r  <= '0;
+      w_beat_r  <= '0;
     end else begin
       aw_open_r <= aw_open_r + COUNT_W'(aw_done) - COUNT_W'(b_done);
       w_open_r  <= w_open_r + COUNT_W'(w_last_done) - COUNT_W'(b_done);
+      if (o_mem_wvalid && i_mem_wready) begin
+        w_beat_r <= w_beat_r + 1'b1;
+      end
     end
   end
+
+  // AW and W held while stalled
+  logic                  aw_wait_r;
+  logic                  w_wait_r;
+  logic [MEM_ADDR_W-1:0] awaddr_prev_r;
+  logic [           7:0] awlen_prev_r;
+  logic [           2:0] awsize_prev_r;
+  logic [           1:0] awburst_prev_r;
+  logic [MEM_DATA_W-1:0] wdata_prev_r;
+  logic [MEM_STRB_W-1:0] wstrb_prev_r;
+  logic                  wlast_prev_r;
+  logic                  aw_held;
+  logic                  w_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_wait_r <= 1'b0;
+      w_wait_r  <= 1'b0;
+    end else begin
+      aw_wait_r <= o_mem_awvalid && !i_mem_awready;
+      w_wait_r  <= o_mem_wvalid && !i_mem_wready;
+    end
+    awaddr_prev_r <= o_mem_awaddr;
+    awlen_prev_r <= o_mem_awlen;
+    awsize_prev_r <= o_mem_awsize;
+    awburst_prev_r <= o_mem_awburst;
+    wdata_prev_r <= o_mem_wdata;
+    wstrb_prev_r <= o_mem_wstrb;
+    wlast_prev_r <= o_mem_wlast;
+  end
+
+  assign aw_held = o_mem_awvalid && (o_mem_awaddr == awaddr_prev_r) && (o_mem_awlen == awlen_prev_r)
+                 && (o_mem_awsize == awsize_prev_r) && (o_mem_awburst == awburst_prev_r);
+  assign w_held = o_mem_wvalid && (o_mem_wdata == wdata_prev_r) && (o_mem_wstrb == wstrb_prev_r)
+                && (o_mem_wlast == wlast_prev_r);
 
   // frame in flight
   logic frame_seen_r;
@@ -165,9 +226,13 @@ module mth_dma_ring_props
   logic [1:0] frame_outcomes_r;
   logic [PROGRESS_W-1:0] progress_r;
 
-  assign stall_now = (o_mem_awvalid && !i_mem_awready) || (o_mem_wvalid && !i_mem_wready)
-                   || ((w_open_r != '0) && !i_mem_bvalid)
-                   || (i_mem_bvalid && (i_mem_bresp != RESP_OKAY)) || verdict_wait;
+  // The slave may hold AWREADY low until it has taken WLAST of the burst.
+  // Body words in consecutive clocks, above the S peak of one word every two
+  // clocks, count as a stall as well.
+  assign stall_now = (o_mem_awvalid && !i_mem_awready && w_ahead) || (o_mem_wvalid && !i_mem_wready)
+                   || (both_open && !i_mem_bvalid)
+                   || (i_mem_bvalid && (i_mem_bresp != RESP_OKAY)) || verdict_wait
+                   || (i_valid && word_prev_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -367,6 +432,11 @@ module mth_dma_ring_props
     BURST_SHAPE,
     BURST_OUTSTANDING,
     BURST_RESPONSE,
+    BURST_HELD,
+    DATA_RAISED,
+    DATA_LAST,
+    DATA_STROBES,
+    DATA_HELD,
     OUTCOME_PUBLISH,
     OUTCOME_ERROR,
     OUTCOME_ONCE,
@@ -438,9 +508,18 @@ module mth_dma_ring_props
                                && (o_mem_awlen == 8'(BURST_BEATS - 1))
                                && (o_mem_awsize == 3'($clog2(
       MEM_STRB_W
-  ))) && (o_mem_awburst == BURST_INCR));
+  ))) && (o_mem_awburst == BURST_INCR) && (o_mem_awid == '0) && !o_mem_awlock
+                               && (o_mem_awcache == CACHE_MODIFIABLE) && (o_mem_awprot == '0)
+                               && (o_mem_awqos == '0));
   assign check[BURST_OUTSTANDING] = 32'(aw_open_r) + 32'(o_mem_awvalid) <= OUTSTANDING_MAX;
   assign check[BURST_RESPONSE] = !b_done || frame_open_r;
+  assign check[BURST_HELD] = !aw_wait_r || aw_held;
+
+  // write data, never of a burst not yet raised
+  assign check[DATA_RAISED] = !o_mem_wvalid || w_raised;
+  assign check[DATA_LAST] = !o_mem_wvalid || (o_mem_wlast == (w_beat_r == '1));
+  assign check[DATA_STROBES] = !o_mem_wvalid || (o_mem_wstrb == '1);
+  assign check[DATA_HELD] = !w_wait_r || w_held;
 
   // outcome of every frame
   assign check[OUTCOME_PUBLISH] = !o_events[EV_FRAME]
@@ -521,6 +600,16 @@ module mth_dma_ring_props
   assert property (@(posedge i_clk) !i_rst_n || check[BURST_OUTSTANDING]);
   burst_response :
   assert property (@(posedge i_clk) !i_rst_n || check[BURST_RESPONSE]);
+  burst_held :
+  assert property (@(posedge i_clk) !i_rst_n || check[BURST_HELD]);
+  data_raised :
+  assert property (@(posedge i_clk) !i_rst_n || check[DATA_RAISED]);
+  data_last :
+  assert property (@(posedge i_clk) !i_rst_n || check[DATA_LAST]);
+  data_strobes :
+  assert property (@(posedge i_clk) !i_rst_n || check[DATA_STROBES]);
+  data_held :
+  assert property (@(posedge i_clk) !i_rst_n || check[DATA_HELD]);
   outcome_publish :
   assert property (@(posedge i_clk) !i_rst_n || check[OUTCOME_PUBLISH]);
   outcome_error :
@@ -596,13 +685,28 @@ module mth_dma_ring_props
   else $error("mth_dma_ring_props: more bursts than the frame needs");
   burst_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_SHAPE])
-  else $error("mth_dma_ring_props: burst not 32 beats of 8 bytes at a 256-byte boundary");
+  else $error("mth_dma_ring_props: burst not 32 beats of 8 bytes at a 256-byte boundary with the fixed AW fields");
   burst_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_OUTSTANDING])
   else $error("mth_dma_ring_props: more than eight bursts outstanding");
   burst_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_RESPONSE])
   else $error("mth_dma_ring_props: response outside a frame");
+  burst_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_HELD])
+  else $error("mth_dma_ring_props: address dropped or changed while stalled");
+  data_raised :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_RAISED])
+  else $error("mth_dma_ring_props: write data of a burst not yet raised");
+  data_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_LAST])
+  else $error("mth_dma_ring_props: WLAST not on beat 32 of a burst");
+  data_strobes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_STROBES])
+  else $error("mth_dma_ring_props: write beat without all strobes");
+  data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[DATA_HELD])
+  else $error("mth_dma_ring_props: write beat dropped or changed while stalled");
   outcome_publish :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[OUTCOME_PUBLISH])
   else $error("mth_dma_ring_props: frame published before all its responses were OKAY");
