@@ -12,8 +12,14 @@ of the frame has returned OKAY.
 The unit also writes the event ring. The records that mth_unwrap admits for a
 pair are collected in a buffer of 64 records, and the group is written to the
 event ring once the pair ends. Event bursts and frame bursts share the AW, W
-and B channels and the eight outstanding bursts. The event path sits in the
-submodule mth_dma_events.
+and B channels and the eight outstanding bursts.
+
+The unit is built from three submodules. mth_dma_frame takes the header,
+body and trailer, keeps the verdict sums and holds the FIFO with its
+prefetch. mth_dma_channels raises the burst addresses of both kinds and
+drives the W and B channels through the kind queue. mth_dma_events holds the
+event path. mth_dma itself keeps the ring position and the start, close and
+events of each frame.
 
 Ports
 -----
@@ -410,7 +416,10 @@ Verification
 The testbench (dv/unit/dma) drives headers and bodies into the unit, models
 the memory as an AXI4 slave with random back-pressure on AW and W, delayed
 responses and injected SLVERR, and models a host that checks and releases each
-published slot. It predicts the start decision of every header from P, C and
+published slot. The slave takes each address first, after the first beat of
+its burst, after the last beat, or one of the three at random per burst
+(``+order=``). Beats taken ahead of their address are held for the next
+address, and a beat ahead of its burst's ``awvalid`` is an error. It predicts the start decision of every header from P, C and
 the responses it has returned, and checks every beat of every published slot
 against the frame built from the input, at publication and again at release.
 
@@ -455,6 +464,19 @@ against the frame built from the input, at publication and again at release.
        spans closed by frames dropped at their start and in mid-frame.
    * - ``dma_random``
      - Everything above at random.
+   * - ``dma_random_first_beat``, ``dma_random_last_beat``,
+       ``dma_random_mixed``
+     - ``dma_random`` with the address taken after the first beat, after
+       the last beat, or in either order or first per burst.
+   * - ``dma_sizes_mixed``, ``dma_overflow_mixed``, ``dma_error_mixed``,
+       ``dma_reset_mixed``
+     - The cases of those names with the orders mixed per burst.
+   * - ``dma_raised_overflow`` and its ``_first_beat``, ``_last_beat`` and
+       ``_mixed`` forms
+     - A frame dropped in mid-frame while a raised burst waits for its
+       address, with none, some or all of its beats taken ahead of it.
+       The raised bursts complete with their own beats, and the frames
+       behind are checked word for word.
 
 A second testbench (the same directory) drives the event records with
 frames, checks every event burst and record beat against the event model
@@ -485,3 +507,7 @@ records or takes none.
        after reset.
    * - ``dma_event_enable``
      - ``ENABLE`` rising while a group is in flight.
+   * - ``dma_event_groups``, ``dma_event_interleave`` with ``_first_beat``,
+       ``_last_beat`` and ``_mixed``, ``dma_event_overflow_mixed``,
+       ``dma_event_error_mixed``
+     - The cases of those names under the other slave orders.
