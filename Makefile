@@ -118,13 +118,14 @@ coverage:
 # formal: one SymbiYosys run per task of formal/*.sby; a failed or undecided
 # proof fails the target
 SBY ?= sby
-FORMAL_RUNS := dma_ring.pointers dma_ring.start dma_ring.burst dma_ring.alone dma_ring.count \
-  dma_ring.address dma_ring.outcome dma_ring.advance dma_ring.progress dma_ring.drop dma_ring.cover \
+# the longest runs are listed first, so that a parallel make starts them first
+FORMAL_RUNS := dma_ring.cover pair_marks.prove dma_events.cover \
+  dma_ring.pointers dma_ring.start dma_ring.burst dma_ring.alone dma_ring.count \
+  dma_ring.address dma_ring.data dma_ring.outcome dma_ring.advance dma_ring.progress dma_ring.drop \
   pair_rules.prove pair_rules.cover pair_frame.frame pair_frame.cover \
   pair_rules.s_prove pair_rules.s_cover phase_walk.prove phase_walk.cover \
-  pair_marks.prove pair_marks.cover pair_marks.limit \
-  dma_events.ring dma_events.order dma_events.room dma_events.progress dma_events.shared \
-  dma_events.cover
+  pair_marks.cover pair_marks.limit \
+  dma_events.ring dma_events.order dma_events.room dma_events.progress dma_events.shared
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_RUNS)))
 	@failed=0; for run in $(FORMAL_RUNS); do \

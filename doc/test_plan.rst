@@ -1452,9 +1452,11 @@ length.
      - Method
      - Size
    * - ``dma_ring.*``
-     - Ring pointers, frame start, burst shape and count, addresses,
-       outcomes, progress (mth_dma).
-     - Induction, depth 8. ``dma_ring.advance`` is a BMC of depth 100.
+     - Ring pointers, frame start, burst shape, AW fields and count,
+       addresses, outcomes, progress (mth_dma). Write data only of a raised
+       burst, WLAST on beat 32, all strobes, AW and W held while stalled
+       (``dma_ring.data``).
+     - Induction, depth 8
      - Four ring slots of one page
    * - ``dma_events.ring``, ``.order``, ``.room``, ``.progress``,
        ``.shared``
@@ -1463,13 +1465,15 @@ length.
        publication. Every event burst inside the free part of the ring.
        Bursts of a group at the next index, the rest of their 8-record
        block, with the AW fields and at most eight outstanding. Write data
-       after their address, WLAST and strobes, one chosen record of each
-       group bit for bit at its index. Publication only after OKAY
-       responses, by the group's size, never after an error. Room 0 while a
-       group is held or the ring restarts, and equal to min(64, R - fill)
-       8 clocks after the last change. A group closes within 64 clocks
-       when the memory never stalls. ``.shared`` runs frames beside the
-       records.
+       only of a raised burst and in address order, WLAST on the last beat
+       of every frame and event burst, all strobes, AW and W held while
+       stalled, one chosen record of each group bit for bit at its index.
+       Publication only after OKAY responses, by the group's size, never
+       after an error. Room 0 while a group is held or the ring restarts,
+       and equal to min(64, R - fill) 8 clocks after the last change. A
+       group of n records in b bursts closes within 8 + n + 6b clocks of
+       its end when the memory never stalls. ``.shared`` runs frames beside
+       the records.
      - BMC, depths 24, 16, 24, 40 and 16
      - ``EVENT_RECORDS`` 8 or 16, two ring slots
    * - ``pair_rules.prove``, ``pair_rules.s_prove``
@@ -1517,8 +1521,25 @@ length.
      - Reachability of kept pairs, counts, walks over several fibers, empty
        walks, invalid outputs and dropped B shots.
      - Cover, depth 16 to 80 (``dma_events.cover`` 40, without the wrap of
-       the event producer, which depth 60 did not reach)
+       the event producer, which depth 60 did not reach). The DMA covers
+       are sought from step 70 (``dma_ring.cover``) and step 30
+       (``dma_events.cover``) on, a few steps before the first step at
+       which their reach was found.
      -
+
+The DMA proofs share one slave on the write channels. It may accept an
+address before, with or after any beat of its burst, takes the beats of a
+burst before its address if they come, answers a burst only once it has its
+address and its last beat, in address order, with ID 0 and any response. It
+never sees a beat of a burst not yet raised, because the properties forbid
+one. The progress properties hold for a slave that takes every beat when it
+is offered, takes an address at the latest in the clock after the last beat
+of its burst and answers every burst with OKAY as soon as it may. Any other
+clock of the slave counts as a stall, as do body words in consecutive
+clocks in the frame ring proof, above the S peak of one word every two
+clocks on the mth_dma page. With the write channel of release 1.4, which
+showed a burst's data only after its address was accepted, the event group
+progress fails at depth 23 against a slave that waits for the last beat.
 
 The ring proof takes the verdict of mth_laser as part of its environment. The
 header's shot number (``i_header_shot``) is on ``i_trailer_shot`` in the clock
@@ -1526,7 +1547,7 @@ of the last body word. In a frame without outputs it can come later, and once pr
 stays until the fourth clock after the header. The next header after a frame
 without outputs waits for that verdict and comes at least five clocks after
 the header. Frames whose verdict is late count as stalled in the progress
-properties.
+properties as well.
 
 The environment of the walk proof is that of the mth_phase page: table data
 exactly three clocks after each request and free in every other clock, no

@@ -17,6 +17,7 @@ shared: depth 16
 prove: mode prove
 cover: mode cover
 cover: depth 40
+cover: skip 30
 timeout 2400
 
 [engines]
@@ -25,8 +26,8 @@ prove: abc pdr
 cover: smtbmc boolector
 
 [script]
-~shared: read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma_events.sv mth_dma.sv mth_dma_events_props.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_events_formal.sv --top mth_dma_events_formal
-shared: read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma_events.sv mth_dma.sv mth_dma_events_props.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_events_formal.sv --top mth_dma_events_formal -G FRAMES=1
+~shared: read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma_events.sv mth_dma_frame.sv mth_dma_channels.sv mth_dma.sv mth_dma_events_props.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_events_formal.sv --top mth_dma_events_formal
+shared: read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma_events.sv mth_dma_frame.sv mth_dma_channels.sv mth_dma.sv mth_dma_events_props.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_events_formal.sv --top mth_dma_events_formal -G FRAMES=1
 prep -top mth_dma_events_formal
 flatten
 cover: chformal -cover -remove n:*cover_wrap
@@ -47,6 +48,8 @@ rtl/mth_ram_sp.sv
 dv/models/mth_macro_ram.sv
 dv/models/fakeram7_128x64.sv
 rtl/mth_dma_events.sv
+rtl/mth_dma_frame.sv
+rtl/mth_dma_channels.sv
 rtl/mth_dma.sv
 formal/mth_dma_events_props.sv
 formal/mth_dma_ring_props.sv

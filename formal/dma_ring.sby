@@ -7,7 +7,7 @@ count kind
 address kind
 data kind
 outcome kind
-advance bmc
+advance kind
 progress kind
 drop kind
 cover
@@ -15,19 +15,17 @@ cover
 [options]
 kind: mode prove
 kind: depth 8
-bmc: mode bmc
-bmc: depth 100
 cover: mode cover
 cover: depth 80
+cover: skip 70
 timeout 2400
 
 [engines]
 kind: smtbmc yices
-bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma_events.sv mth_dma.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_ring_formal.sv --top mth_dma_ring_formal
+read_slang -D FORMAL mth_pkg.sv mth_fifo.sv mth_ram_sp.sv mth_macro_ram.sv fakeram7_128x64.sv mth_dma_events.sv mth_dma_frame.sv mth_dma_channels.sv mth_dma.sv mth_dma_ring_props.sv mth_formal_start.sv mth_dma_ring_formal.sv --top mth_dma_ring_formal
 prep -top mth_dma_ring_formal
 flatten
 pointers: select -set keep n:*pointers_fill n:*pointers_reset n:*pointers_restart n:*pointers_hold %u %u %u
@@ -44,7 +42,6 @@ drop: select -set keep n:*progress_no_drop
 kind: select -set keep @keep n:*lemma_* n:*pointers_fill %u %u
 lean: select -set keep @keep n:*lemma_w_* n:*lemma_f_* n:*lemma_a_* n:*lemma_p_* %u %u %u %d
 kind: chformal -assert -remove t:$check @keep %d
-bmc: chformal -assert -remove t:$check @keep %d
 lean: chformal -assume -remove n:*env_header n:*env_body_* n:*env_response %u %u
 
 [files]
@@ -54,6 +51,8 @@ rtl/mth_ram_sp.sv
 dv/models/mth_macro_ram.sv
 dv/models/fakeram7_128x64.sv
 rtl/mth_dma_events.sv
+rtl/mth_dma_frame.sv
+rtl/mth_dma_channels.sv
 rtl/mth_dma.sv
 formal/mth_dma_ring_props.sv
 formal/mth_formal_start.sv

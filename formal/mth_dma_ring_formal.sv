@@ -60,16 +60,16 @@ module mth_dma_ring_formal
   assert property (@(posedge i_clk) !i_rst_n || (u_props.enable_prev_r == u_dma.enable_r));
   lemma_idle :
   assert property (@(posedge i_clk) !i_rst_n || u_dma.frame_active_r
-                   || ((u_dma.intake_r == '0) && !u_dma.awvalid_r
-                       && (u_dma.write_ptr_r == u_dma.issue_ptr_r) && (u_dma.outstanding_r == '0)));
+                   || ((u_dma.u_frame.intake_r == '0) && !u_dma.u_channels.awvalid_r
+                       && (u_dma.u_frame.write_ptr_r == u_dma.u_frame.issue_ptr_r) && (u_dma.u_channels.outstanding_r == '0)));
   lemma_outstanding :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((5'(u_dma.outstanding_r) == u_props.aw_open_r + 5'(u_dma.awvalid_r))
-                       && (u_dma.outstanding_r <= 4'd8) && (u_props.aw_open_r <= 5'd8)));
+                   || ((5'(u_dma.u_channels.outstanding_r) == u_props.aw_open_r + 5'(u_dma.u_channels.awvalid_r))
+                       && (u_dma.u_channels.outstanding_r <= 4'd8) && (u_props.aw_open_r <= 5'd8)));
   lemma_f_two :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
-                   || !((u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd2) || (u_dma.intake_r == 3'd5))
-                   || (u_dma.two_trailers_r == u_props.two_r));
+                   || !((u_dma.u_frame.intake_r == 3'd1) || (u_dma.u_frame.intake_r == 3'd2) || (u_dma.u_frame.intake_r == 3'd5))
+                   || (u_dma.u_frame.two_trailers_r == u_props.two_r));
   lemma_free :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || (((u_props.fill < 4'(u_props.slots)) || u_props.ring_rewound) && u_props.frame_open_r
@@ -84,19 +84,19 @@ module mth_dma_ring_formal
                        && (u_dma.u_events.count_r == '0)));
   lemma_k_frames :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (!u_dma.aw_event_r && (u_dma.kind_event_r == '0) && !u_dma.w_head_event_r
-                       && !u_dma.b_head_event_r && (u_dma.frame_outstanding_r == u_dma.outstanding_r)));
+                   || (!u_dma.u_channels.aw_event_r && (u_dma.u_channels.kind_event_r == '0) && !u_dma.u_channels.w_head_event_r
+                       && !u_dma.u_channels.b_head_event_r && (u_dma.u_channels.frame_outstanding_r == u_dma.u_channels.outstanding_r)));
   lemma_k_raised :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (32'(4'(u_dma.kind_write_r - u_dma.kind_b_r))
-                       == 32'(u_props.aw_open_r) + 32'(u_dma.awvalid_r)));
+                   || (32'(4'(u_dma.u_channels.kind_write_r - u_dma.u_channels.kind_b_r))
+                       == 32'(u_props.aw_open_r) + 32'(u_dma.u_channels.awvalid_r)));
   lemma_w_kinds :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (32'(4'(u_dma.kind_w_r - u_dma.kind_b_r)) == 32'(u_props.w_open_r)));
+                   || (32'(4'(u_dma.u_channels.kind_w_r - u_dma.u_channels.kind_b_r)) == 32'(u_props.w_open_r)));
   lemma_k_heads :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((u_dma.w_head_valid_r == (u_dma.kind_w_r != u_dma.kind_write_r))
-                       && (u_dma.b_head_valid_r == (u_dma.kind_b_r != u_dma.kind_write_r))));
+                   || ((u_dma.u_channels.w_head_valid_r == (u_dma.u_channels.kind_w_r != u_dma.u_channels.kind_write_r))
+                       && (u_dma.u_channels.b_head_valid_r == (u_dma.u_channels.kind_b_r != u_dma.u_channels.kind_write_r))));
 
   // slot position and burst address
   logic [27:0] slot_page_expected;
@@ -114,31 +114,31 @@ module mth_dma_ring_formal
                    || (u_dma.slot_page_r == slot_page_expected));
   lemma_a_burst :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
-                   || (u_dma.burst_addr_r == burst_expected));
+                   || (u_dma.u_channels.burst_addr_r == burst_expected));
 
   // write data follow the raised addresses, at most into the one on AW
   logic [9:0] raised_unsent;
   logic [9:0] open_data;
 
-  assign raised_unsent = 10'(8'(u_dma.issue_ptr_r - u_dma.read_ptr_r)) + 10'(u_dma.read_pending_r[0])
-                       + 10'(u_dma.read_pending_r[1]) + 10'(u_dma.prefetch_count) + 10'(u_dma.w_beat_r);
-  assign open_data = 10'(u_props.aw_open_r + 5'(u_dma.awvalid_r) - u_props.w_open_r) << 5;
+  assign raised_unsent = 10'(8'(u_dma.u_frame.issue_ptr_r - u_dma.u_frame.read_ptr_r)) + 10'(u_dma.u_frame.read_pending_r[0])
+                       + 10'(u_dma.u_frame.read_pending_r[1]) + 10'(u_dma.u_frame.prefetch_count) + 10'(u_dma.u_frame.beat_count_r);
+  assign open_data = 10'(u_props.aw_open_r + 5'(u_dma.u_channels.awvalid_r) - u_props.w_open_r) << 5;
 
   lemma_w_order :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((u_props.w_open_r <= u_props.aw_open_r + 5'(u_dma.awvalid_r))
+                   || ((u_props.w_open_r <= u_props.aw_open_r + 5'(u_dma.u_channels.awvalid_r))
                        && (raised_unsent == open_data)));
   lemma_w_beat :
-  assert property (@(posedge i_clk) !i_rst_n || (u_dma.w_beat_r == u_props.w_beat_r));
+  assert property (@(posedge i_clk) !i_rst_n || (u_dma.u_frame.beat_count_r == u_props.w_beat_r));
   // the prefetch pointers one count apart, so a push never lands on the head
   lemma_w_prefetch_ring :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((u_dma.u_prefetch.read_ptr_r < 2'd3) && (u_dma.u_prefetch.count_r <= 2'd3)
-                       && (32'(u_dma.u_prefetch.write_ptr_r)
-                           == (32'(u_dma.u_prefetch.read_ptr_r) + 32'(u_dma.u_prefetch.count_r)) % 3)));
+                   || ((u_dma.u_frame.u_prefetch.read_ptr_r < 2'd3) && (u_dma.u_frame.u_prefetch.count_r <= 2'd3)
+                       && (32'(u_dma.u_frame.u_prefetch.write_ptr_r)
+                           == (32'(u_dma.u_frame.u_prefetch.read_ptr_r) + 32'(u_dma.u_frame.u_prefetch.count_r)) % 3)));
   lemma_w_prefetch :
   assert property (@(posedge i_clk) !i_rst_n
-                   || (32'(u_dma.prefetch_count) + 32'(u_dma.read_pending_r[0]) + 32'(u_dma.read_pending_r[1])
+                   || (32'(u_dma.u_frame.prefetch_count) + 32'(u_dma.u_frame.read_pending_r[0]) + 32'(u_dma.u_frame.read_pending_r[1])
                        <= 3));
 
   // beats of the frame in flight against the bursts it needs
@@ -147,77 +147,77 @@ module mth_dma_ring_formal
   logic [23:0] needed;
   logic        dropped;
 
-  assign issued  = 24'(u_props.frame_aw_r) + 24'(u_dma.awvalid_r);
-  assign beats   = (issued << 5) + 24'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r));
+  assign issued  = 24'(u_props.frame_aw_r) + 24'(u_dma.u_channels.awvalid_r);
+  assign beats   = (issued << 5) + 24'(8'(u_dma.u_frame.write_ptr_r - u_dma.u_frame.issue_ptr_r));
   assign needed  = 24'(u_props.frame_bursts_r) << 5;
   assign dropped = u_dma.frame_dropped_r;
 
   lemma_f_align :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((u_dma.issue_ptr_r[4:0] == '0)
-                       && (u_dma.frame_active_r || (u_dma.write_ptr_r[4:0] == '0))));
+                   || ((u_dma.u_frame.issue_ptr_r[4:0] == '0)
+                       && (u_dma.frame_active_r || (u_dma.u_frame.write_ptr_r[4:0] == '0))));
   lemma_f_fifo :
   assert property (@(posedge i_clk) !i_rst_n
-                   || ((8'(u_dma.write_ptr_r - u_dma.read_ptr_r) <= 8'd128)
-                       && (8'(u_dma.issue_ptr_r - u_dma.read_ptr_r)
-                           <= 8'(u_dma.write_ptr_r - u_dma.read_ptr_r))));
+                   || ((8'(u_dma.u_frame.write_ptr_r - u_dma.u_frame.read_ptr_r) <= 8'd128)
+                       && (8'(u_dma.u_frame.issue_ptr_r - u_dma.u_frame.read_ptr_r)
+                           <= 8'(u_dma.u_frame.write_ptr_r - u_dma.u_frame.read_ptr_r))));
   lemma_f_bound :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
                    || ((beats <= needed) && (u_props.frame_bursts_r != '0)
                        && (32'(u_props.frame_bursts_r) <= 32'(i_slot_pages) << 4)
                        && (32'(u_props.outputs_r) + 9 <= 32'(i_slot_pages) << 10)));
   lemma_f_header :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd1)
-                   || ((beats == 24'(u_dma.header_beat_r)) && !dropped
-                       && (u_props.frame_body_done_r == u_dma.body_empty_r)
-                       && (32'(u_props.gap_r) == 32'(u_dma.header_beat_r) + 1)
-                       && (u_dma.frame_shot_r == u_props.shot_r)
-                       && (u_dma.body_empty_r ? ((u_props.frame_bursts_r == 12'd1) && (u_props.outputs_r == '0))
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.u_frame.intake_r != 3'd1)
+                   || ((beats == 24'(u_dma.u_frame.header_beat_r)) && !dropped
+                       && (u_props.frame_body_done_r == u_dma.u_frame.body_empty_r)
+                       && (32'(u_props.gap_r) == 32'(u_dma.u_frame.header_beat_r) + 1)
+                       && (u_dma.u_frame.frame_shot_r == u_props.shot_r)
+                       && (u_dma.u_frame.body_empty_r ? ((u_props.frame_bursts_r == 12'd1) && (u_props.outputs_r == '0))
                            : ((u_props.frame_bursts_r == u_props.frame_bursts(
       u_props.outputs_r, u_props.two_r
   )) && u_props.in_body_r && (u_props.words_r == '0) && !u_props.verdict_held_r))));
   lemma_f_body :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd2)
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.u_frame.intake_r != 3'd2)
                    || ((beats == 24'(HEADER_BEATS) + 24'(u_props.words_r >> 1)) && !dropped
-                       && (u_dma.word_half_r == u_props.words_r[0]) && u_props.in_body_r
-                       && (u_dma.frame_shot_r == u_props.shot_r) && !u_dma.body_empty_r
+                       && (u_dma.u_frame.word_half_r == u_props.words_r[0]) && u_props.in_body_r
+                       && (u_dma.u_frame.frame_shot_r == u_props.shot_r) && !u_dma.u_frame.body_empty_r
                        && !u_props.verdict_held_r
                        && (u_props.words_r < u_props.outputs_r) && !u_props.frame_body_done_r
                        && (u_props.frame_bursts_r == u_props.frame_bursts(
       u_props.outputs_r, u_props.two_r
   ))));
   lemma_f_pad :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd3)
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.u_frame.intake_r != 3'd3)
                    || ((beats < needed) && (beats + 24'd32 > needed) && !dropped
                        && u_props.frame_body_done_r));
   // the trailer waits for the verdict of the frame's B shot
   lemma_f_trailer :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd5)
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.u_frame.intake_r != 3'd5)
                    || ((beats == 24'(HEADER_BEATS) + 24'(u_props.outputs_r >> 1)) && !dropped
-                       && u_props.frame_body_done_r && (u_dma.word_half_r == u_props.outputs_r[0])
+                       && u_props.frame_body_done_r && (u_dma.u_frame.word_half_r == u_props.outputs_r[0])
                        && !u_props.in_body_r && (u_props.words_r == u_props.outputs_r)
-                       && u_props.header_seen_r && (u_dma.body_empty_r || u_props.verdict_held_r)
-                       && (u_dma.body_empty_r == (u_props.outputs_r == '0))
+                       && u_props.header_seen_r && (u_dma.u_frame.body_empty_r || u_props.verdict_held_r)
+                       && (u_dma.u_frame.body_empty_r == (u_props.outputs_r == '0))
                        && (u_props.frame_bursts_r == u_props.frame_bursts(
       u_props.outputs_r, u_props.two_r
-  )) && (u_dma.verdict_match_r == u_props.verdict_held_r) &&
-      (u_dma.frame_shot_r == u_props.shot_r)));
+  )) && (u_dma.u_frame.verdict_match_r == u_props.verdict_held_r) &&
+      (u_dma.u_frame.frame_shot_r == u_props.shot_r)));
   // the second trailer word of an odd body, in a beat of its own; a header
   // may already follow, so only the frame's own registers are used
   lemma_f_span :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd6)
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.u_frame.intake_r != 3'd6)
                    || ((beats < needed) && (beats + 24'd32 >= needed) && !dropped
-                       && u_props.frame_body_done_r && !u_dma.word_half_r && u_dma.two_trailers_r));
+                       && u_props.frame_body_done_r && !u_dma.u_frame.word_half_r && u_dma.u_frame.two_trailers_r));
   lemma_f_rest :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
-                   || (u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd2) || (u_dma.intake_r == 3'd3)
-                   || (u_dma.intake_r == 3'd5) || (u_dma.intake_r == 3'd6)
-                   || (((u_dma.intake_r == 3'd0) || (u_dma.intake_r == 3'd4))
-                       && (dropped ? (u_dma.write_ptr_r == u_dma.issue_ptr_r)
-                                   : ((u_dma.intake_r == 3'd0) && (beats == needed)
+                   || (u_dma.u_frame.intake_r == 3'd1) || (u_dma.u_frame.intake_r == 3'd2) || (u_dma.u_frame.intake_r == 3'd3)
+                   || (u_dma.u_frame.intake_r == 3'd5) || (u_dma.u_frame.intake_r == 3'd6)
+                   || (((u_dma.u_frame.intake_r == 3'd0) || (u_dma.u_frame.intake_r == 3'd4))
+                       && (dropped ? (u_dma.u_frame.write_ptr_r == u_dma.u_frame.issue_ptr_r)
+                                   : ((u_dma.u_frame.intake_r == 3'd0) && (beats == needed)
                                       && u_props.frame_body_done_r))));
   lemma_f_discard :
-  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.intake_r != 3'd4)
+  assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || (u_dma.u_frame.intake_r != 3'd4)
                    || (dropped && !u_props.frame_body_done_r && u_props.in_body_r));
   lemma_f_responses :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r
@@ -238,18 +238,18 @@ module mth_dma_ring_formal
   logic [31:0] pad_left;
   logic [31:0] work_left;
 
-  assign pad_left = ((u_dma.intake_r == 3'd1) || (u_dma.intake_r == 3'd3) || (u_dma.intake_r == 3'd5)
-                     || (u_dma.intake_r == 3'd6))
+  assign pad_left = ((u_dma.u_frame.intake_r == 3'd1) || (u_dma.u_frame.intake_r == 3'd3) || (u_dma.u_frame.intake_r == 3'd5)
+                     || (u_dma.u_frame.intake_r == 3'd6))
                   ? 32'(needed - beats) : '0;
-  assign work_left = 7 * pad_left + 6 * 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r))
-                   + 32'(u_dma.awvalid_r) + 5 * 32'(8'(u_dma.issue_ptr_r - u_dma.read_ptr_r))
-                   + 4 * 32'(u_dma.read_pending_r[0]) + 3 * 32'(u_dma.read_pending_r[1])
-                   + 2 * 32'(u_dma.prefetch_count) + 32'(u_props.w_open_r);
+  assign work_left = 7 * pad_left + 6 * 32'(8'(u_dma.u_frame.write_ptr_r - u_dma.u_frame.issue_ptr_r))
+                   + 32'(u_dma.u_channels.awvalid_r) + 5 * 32'(8'(u_dma.u_frame.issue_ptr_r - u_dma.u_frame.read_ptr_r))
+                   + 4 * 32'(u_dma.u_frame.read_pending_r[0]) + 3 * 32'(u_dma.u_frame.read_pending_r[1])
+                   + 2 * 32'(u_dma.u_frame.prefetch_count) + 32'(u_props.w_open_r);
 
   lemma_p_room :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
-                   || ((8'(u_dma.write_ptr_r - u_dma.read_ptr_r) <= 8'd96)
-                       && (u_dma.outstanding_r <= 4'd6)));
+                   || ((8'(u_dma.u_frame.write_ptr_r - u_dma.u_frame.read_ptr_r) <= 8'd96)
+                       && (u_dma.u_channels.outstanding_r <= 4'd6)));
   lemma_p_clean :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
                    || (!u_dma.frame_error_r && !dropped));
@@ -259,16 +259,16 @@ module mth_dma_ring_formal
   logic [31:0] level;
   logic [31:0] unissued_raised;
 
-  assign level = 32'(8'(u_dma.write_ptr_r - u_dma.read_ptr_r));
-  assign unissued_raised = 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r)) + (32'(u_dma.awvalid_r) << 5);
+  assign level = 32'(8'(u_dma.u_frame.write_ptr_r - u_dma.u_frame.read_ptr_r));
+  assign unissued_raised = 32'(8'(u_dma.u_frame.write_ptr_r - u_dma.u_frame.issue_ptr_r)) + (32'(u_dma.u_channels.awvalid_r) << 5);
 
   lemma_p_prefetch :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
-                   || (u_dma.prefetch_count <= 2'd1));
+                   || (u_dma.u_frame.prefetch_count <= 2'd1));
   lemma_p_body :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
-                   || (u_dma.intake_r != 3'd2)
-                   || ((level + 32'(u_dma.word_half_r) <= 40) && (unissued_raised <= 48)));
+                   || (u_dma.u_frame.intake_r != 3'd2)
+                   || ((level + 32'(u_dma.u_frame.word_half_r) <= 40) && (unissued_raised <= 48)));
   // The slave may take a raised address only after its last beat, and
   // meanwhile the body adds at most one beat for three that leave, so three
   // unraised beats weigh as one beat owed to the W channel. A burst is raised
@@ -276,21 +276,21 @@ module mth_dma_ring_formal
   logic [31:0] unraised;
   logic [31:0] owed;
 
-  assign unraised = 32'(8'(u_dma.write_ptr_r - u_dma.issue_ptr_r));
-  assign owed = 32'(raised_unsent) - 32'(u_dma.w_beat_r);
+  assign unraised = 32'(8'(u_dma.u_frame.write_ptr_r - u_dma.u_frame.issue_ptr_r));
+  assign owed = 32'(raised_unsent) - 32'(u_dma.u_frame.beat_count_r);
 
   lemma_p_raised :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
-                   || (u_dma.intake_r != 3'd2)
-                   || ((u_dma.awvalid_r || (unraised <= 32))
-                       && ((!u_dma.awvalid_r && (owed == '0)) || (3 * unraised + owed <= 44))));
+                   || (u_dma.u_frame.intake_r != 3'd2)
+                   || ((u_dma.u_channels.awvalid_r || (unraised <= 32))
+                       && ((!u_dma.u_channels.awvalid_r && (owed == '0)) || (3 * unraised + owed <= 44))));
   lemma_p_pad :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
-                   || ((u_dma.intake_r != 3'd3) && (u_dma.intake_r != 3'd5) && (u_dma.intake_r != 3'd6))
+                   || ((u_dma.u_frame.intake_r != 3'd3) && (u_dma.u_frame.intake_r != 3'd5) && (u_dma.u_frame.intake_r != 3'd6))
                    || (level + pad_left <= 80));
   lemma_p_verdict :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
-                   || (u_dma.intake_r != 3'd5) || u_props.verdict_held_r);
+                   || (u_dma.u_frame.intake_r != 3'd5) || u_props.verdict_held_r);
   lemma_p_work :
   assert property (@(posedge i_clk) !i_rst_n || !u_dma.frame_active_r || u_props.frame_stalled_r
                    || (u_props.frame_body_done_r
