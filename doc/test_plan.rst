@@ -1522,9 +1522,10 @@ length.
        walks, invalid outputs and dropped B shots.
      - Cover, depth 16 to 80 (``dma_events.cover`` 40, without the wrap of
        the event producer, which depth 60 did not reach). The DMA covers
-       are sought from step 70 (``dma_ring.cover``) and step 30
-       (``dma_events.cover``) on, a few steps before the first step at
-       which their reach was found.
+       are sought from step 72 (``dma_ring.cover``) and step 32
+       (``dma_events.cover``) on, one or two steps before the first step
+       at which they were reached, because the steps before cost most of
+       the run.
      -
 
 The DMA proofs share one slave on the write channels. It may accept an
@@ -1535,7 +1536,7 @@ never sees a beat of a burst not yet raised, because the properties forbid
 one. The progress properties hold for a slave that takes every beat when it
 is offered, takes an address at the latest in the clock after the last beat
 of its burst and answers every burst with OKAY as soon as it may. Any other
-clock of the slave counts as a stall, as do body words in consecutive
+choice of the slave counts as a stall, as do body words in consecutive
 clocks in the frame ring proof, above the S peak of one word every two
 clocks on the mth_dma page. With the write channel of release 1.4, which
 showed a burst's data only after its address was accepted, the event group

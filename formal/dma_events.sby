@@ -17,7 +17,7 @@ shared: depth 16
 prove: mode prove
 cover: mode cover
 cover: depth 40
-cover: skip 30
+cover: skip 32
 timeout 2400
 
 [engines]

@@ -17,11 +17,11 @@ kind: mode prove
 kind: depth 8
 cover: mode cover
 cover: depth 80
-cover: skip 70
+cover: skip 72
 timeout 2400
 
 [engines]
-kind: smtbmc yices
+kind: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

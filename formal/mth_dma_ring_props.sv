@@ -199,13 +199,13 @@ module mth_dma_ring_props
       aw_wait_r <= o_mem_awvalid && !i_mem_awready;
       w_wait_r  <= o_mem_wvalid && !i_mem_wready;
     end
-    awaddr_prev_r <= o_mem_awaddr;
-    awlen_prev_r <= o_mem_awlen;
-    awsize_prev_r <= o_mem_awsize;
+    awaddr_prev_r  <= o_mem_awaddr;
+    awlen_prev_r   <= o_mem_awlen;
+    awsize_prev_r  <= o_mem_awsize;
     awburst_prev_r <= o_mem_awburst;
-    wdata_prev_r <= o_mem_wdata;
-    wstrb_prev_r <= o_mem_wstrb;
-    wlast_prev_r <= o_mem_wlast;
+    wdata_prev_r   <= o_mem_wdata;
+    wstrb_prev_r   <= o_mem_wstrb;
+    wlast_prev_r   <= o_mem_wlast;
   end
 
   assign aw_held = o_mem_awvalid && (o_mem_awaddr == awaddr_prev_r) && (o_mem_awlen == awlen_prev_r)
@@ -508,9 +508,8 @@ module mth_dma_ring_props
                                && (o_mem_awlen == 8'(BURST_BEATS - 1))
                                && (o_mem_awsize == 3'($clog2(
       MEM_STRB_W
-  ))) && (o_mem_awburst == BURST_INCR) && (o_mem_awid == '0) && !o_mem_awlock
-                               && (o_mem_awcache == CACHE_MODIFIABLE) && (o_mem_awprot == '0)
-                               && (o_mem_awqos == '0));
+  ))) && (o_mem_awburst == BURST_INCR) && (o_mem_awid == '0) && !o_mem_awlock &&
+      (o_mem_awcache == CACHE_MODIFIABLE) && (o_mem_awprot == '0) && (o_mem_awqos == '0));
   assign check[BURST_OUTSTANDING] = 32'(aw_open_r) + 32'(o_mem_awvalid) <= OUTSTANDING_MAX;
   assign check[BURST_RESPONSE] = !b_done || frame_open_r;
   assign check[BURST_HELD] = !aw_wait_r || aw_held;
@@ -685,7 +684,10 @@ module mth_dma_ring_props
   else $error("mth_dma_ring_props: more bursts than the frame needs");
   burst_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_SHAPE])
-  else $error("mth_dma_ring_props: burst not 32 beats of 8 bytes at a 256-byte boundary with the fixed AW fields");
+  else
+    $error(
+        "mth_dma_ring_props: burst not 32 beats of 8 bytes at a 256-byte boundary with the fixed AW fields"
+    );
   burst_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[BURST_OUTSTANDING])
   else $error("mth_dma_ring_props: more than eight bursts outstanding");

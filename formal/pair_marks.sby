@@ -13,7 +13,7 @@ limit: depth 2
 timeout 2400
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 limit: smtbmc yices
 

@@ -10,7 +10,7 @@ cover: depth 60
 timeout 2400
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
