@@ -254,7 +254,7 @@ compared with grid points computed from the observed PPS clock alone.
      - ``LASER.ENABLE``, ``i_laser_locked`` and ``i_average_count`` around
        2^k changed every few clocks, k of 0, 3, 6 and 15, 162 launches
      - every record as modelled, A launches seen for each of the eight
-       combinations of enable, lock and settled (6 to 13 each), and 14 of
+       combinations of enable, lock and settled (3 to 16 each), and 6 of
        81 B launches whose own values would decide otherwise
    * - ``timebase_apply_clock``
      - ``i_laser_locked`` or the settled average changed for one clock at
@@ -268,3 +268,14 @@ compared with grid points computed from the observed PPS clock alone.
      - 29 and 15 B launches without their A, each with APPLIED 0 and the
        loop values of the clock before its own launch, none of the launch
        before it
+   * - ``timebase_laser_change``
+     - ``LASER.BANDWIDTH``, ``LASER.ENABLE`` or ``LASER_AVERAGE.SHIFT``
+       (2 to 10) changed in the clock after most pair boundaries, 49 times
+       in the clock before an A launch or in its launch clock, lock held
+       and 1,024 updates, 400 launches
+     - APPLIED only for the 48 A launches with no change of ``LASER`` and
+       no raised shift (11 of them after a lowered shift), none of the 40
+       after a bandwidth change, 14 after ENABLE set and 13 after a raised
+       shift. SETTLED low in 19,690 clocks for the shift of the latest
+       launch alone, and back in the clock after 12 of the 13 launches that
+       raised it

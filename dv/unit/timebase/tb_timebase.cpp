@@ -79,9 +79,17 @@ struct Inputs {
   uint32_t average_count = 0;
 };
 
-// the frequency average has taken 2^k updates, k of the bank
-bool settled(const Inputs &in) {
-  return in.average_count >= (1u << in.cfg.at("laser_average"));
+// the frequency average has taken 2^k updates, k of the bank, and k is not
+// above the shift of the latest launch before this clock
+bool settled(const Inputs &in, uint64_t launch_shift) {
+  uint64_t shift = in.cfg.at("laser_average");
+  return in.average_count >= (1u << shift) && shift <= launch_shift;
+}
+
+// LASER.BANDWIDTH differs from the latest launch's, or LASER.ENABLE is set
+// after 0
+bool laser_change(const Cfg &cfg, uint64_t bandwidth, uint64_t enable) {
+  return cfg.at("laser_bandwidth") != bandwidth || (cfg.at("laser_enable") && !enable);
 }
 
 struct Record {
@@ -112,6 +120,8 @@ class Model {
     events = 0;
     launch = false;
     boundary = false;
+    settled_before = settled_out;
+    settled_out = settled(in, launch_shift);
 
     // reference tick
     bool ref_edge = in.ref_tick && !ref_prev;
@@ -295,15 +305,19 @@ class Model {
       }
       // a B keeps the values of its A only when the launch before it was that A
       with_a = record.code_b && previous_a && previous_pair == record.pair;
+      changed = laser_change(before.cfg, launch_bandwidth, launch_enable);
+      apply_own = before.cfg.at("laser_enable") && before.laser_locked && settled_before && !changed;
       if (!with_a) {
-        record.laser_apply = !record.code_b && before.cfg.at("laser_enable") &&
-                             before.laser_locked && settled(before);
+        record.laser_apply = !record.code_b && apply_own;
         record.held_delay = before.track_delay;
         record.held_freq = record.laser_apply ? before.freq_average : before.track_freq;
         record.unlocked = !before.timing_locked;
       }
       previous_a = !record.code_b;
       previous_pair = record.pair;
+      launch_bandwidth = record.cfg.at("laser_bandwidth");
+      launch_enable = record.cfg.at("laser_enable");
+      launch_shift = record.cfg.at("laser_average");
       code_on = true;
       code_start = now;
       code_b = record.code_b;
@@ -331,7 +345,6 @@ class Model {
     }
     running = in.enable && (running || origin);
     before_enable = in.enable;
-    settled_out = settled(in);
   }
 
   // clock and grid index of the next launch already decided
@@ -347,7 +360,11 @@ class Model {
   bool pps_failed = false, ref_failed = false, boundary_before = false;
   bool gate = false, code_bit = false;
   bool lost_lock = false, ref_fault = false;
-  bool settled_out = false;
+  bool settled_out = false, settled_before = false;
+  // the A rule of this launch's own inputs, and its change of LASER
+  bool apply_own = false, changed = false;
+  // bank fields of the latest launch, 0 after reset
+  uint64_t launch_bandwidth = 0, launch_enable = 0, launch_shift = 0;
   bool with_a = false;
   uint32_t events = 0;
   uint32_t time_ticks = 0, time_seconds = 0;
@@ -596,9 +613,9 @@ class Bench {
   }
 
   void count_held() {
-    bool own = before.cfg.at("laser_enable") && before.laser_locked && settled(before);
+    bool own = model.apply_own;
     if (!model.record.code_b) {
-      held_kinds[before.cfg.at("laser_enable")][before.laser_locked][settled(before)]++;
+      held_kinds[before.cfg.at("laser_enable")][before.laser_locked][model.settled_before]++;
     } else if (model.with_a) {
       b_copies++;
       if (own != model.record.laser_apply) b_copies_across++;
@@ -1029,8 +1046,9 @@ void test_apply_clock(Bench &bench) {
   uint64_t checked = 0;
   while (checked < 8 * 16) {
     uint64_t clock = 0, index = 0;
-    if (!planned && bench.model.next_launch(clock, index) && index % 2 == 0 &&
-        clock > bench.cycle + 4) {
+    // the first A has a change of LASER (ENABLE 1 after reset), so it is not planned
+    if (!planned && bench.model.shot_count > 0 && bench.model.next_launch(clock, index) &&
+        index % 2 == 0 && clock > bench.cycle + 4) {
       planned = true;
       planned_clock = clock;
       signal = plan % 2;
@@ -1071,6 +1089,114 @@ void test_apply_clock(Bench &bench) {
             signals[which], at - 2);
     }
   }
+}
+
+// APPLIED and SETTLED against changes of LASER.BANDWIDTH, LASER.ENABLE and
+// LASER_AVERAGE.SHIFT, mostly in the clock after a pair boundary, some in
+// the clock before an A launch, in it or in the middle of a pair
+void test_laser_change(Bench &bench) {
+  bench.reset(3);
+  bench.laser_random = false;
+  bench.in.laser_locked = true;
+  bench.in.average_count = 1u << 10;
+  bench.in.period = 1235;
+  bench.in.offset = 50 + bench.rng() % 500;
+  bench.in.launch_delay = 40;
+  bench.in.cfg.at("code_log2") = 6;
+  bench.in.cfg.at("laser_enable") = 1;
+  bench.in.cfg.at("laser_bandwidth") = 6;
+  bench.in.cfg.at("laser_average") = 6;
+  bench.run(20);
+  bench.in.enable = true;
+
+  enum Cause { NONE, BANDWIDTH, ENABLE_SET, ENABLE_CLEARED, SHIFT_RAISED, SHIFT_LOWERED, CAUSES };
+  const char *names[CAUSES] = {"no change", "bandwidth changed", "enable set", "enable cleared",
+                               "shift raised", "shift lowered"};
+  uint64_t seen[CAUSES][2] = {};
+  uint64_t unsettled_clocks = 0, at_launch[2] = {}, raised_settled_after = 0;
+  std::mt19937 change_rng(bench.rng());
+  bool after_boundary = false;
+  bool check_settled_after = false;
+  uint64_t settled_check_clock = 0;
+
+  // one bank field changed, the others kept
+  auto change = [&]() {
+    Cfg &cfg = bench.in.cfg;
+    switch (change_rng() % 5) {
+      case 0: cfg.at("laser_bandwidth") = 2 + (cfg.at("laser_bandwidth") - 2 + 1 + change_rng() % 12) % 13; break;
+      case 1: cfg.at("laser_enable") ^= 1; break;
+      case 2:
+      case 3: cfg.at("laser_average") = 2 + change_rng() % 9; break;
+      default: break;
+    }
+  };
+
+  while (bench.model.shot_count < 400) {
+    uint64_t clock = 0, index = 0;
+    bool next = bench.model.next_launch(clock, index);
+    if (after_boundary && change_rng() % 3 != 0) change();
+    if (next && index % 2 == 0 && (clock == bench.cycle + 1 || clock == bench.cycle) &&
+        change_rng() % 8 == 0) {
+      change();
+      at_launch[clock == bench.cycle]++;
+    }
+    if (change_rng() % 4000 == 0) change();
+    bench.pps_and_tick();
+    uint64_t launches = bench.model.shot_count;
+    Record previous = bench.last_record;
+    bool first = launches == 0;
+    bench.clock();
+    after_boundary = bench.model.boundary;
+
+    // the second term alone holds SETTLED low
+    uint64_t shift = bench.before.cfg.at("laser_average");
+    if (!first && bench.before.average_count >= (1u << shift) && shift > bench.last_record.cfg.at("laser_average") &&
+        bench.model.shot_count == launches) {
+      unsettled_clocks++;
+    }
+    // the clock after a launch that raised the shift, compared with the model
+    if (check_settled_after && bench.cycle == settled_check_clock) {
+      check_settled_after = false;
+      if (bench.model.settled_out) raised_settled_after++;
+    }
+    if (bench.model.shot_count == launches) continue;
+
+    const Record &record = bench.last_record;
+    if (record.code_b || first) continue;
+    const Cfg &cfg = record.cfg;
+    Cause cause = NONE;
+    if (cfg.at("laser_bandwidth") != previous.cfg.at("laser_bandwidth")) cause = BANDWIDTH;
+    else if (cfg.at("laser_enable") && !previous.cfg.at("laser_enable")) cause = ENABLE_SET;
+    else if (!cfg.at("laser_enable")) cause = ENABLE_CLEARED;
+    else if (cfg.at("laser_average") > previous.cfg.at("laser_average")) cause = SHIFT_RAISED;
+    else if (cfg.at("laser_average") < previous.cfg.at("laser_average")) cause = SHIFT_LOWERED;
+    bool want = cause == NONE || (cause == SHIFT_LOWERED && cfg.at("laser_average") <= 10);
+    if (cfg.at("laser_average") > 10) want = false;
+    check(record.laser_apply == want, "A of pair %u with %s (shift %llu after %llu): APPLIED %d",
+          record.pair, names[cause], (unsigned long long)cfg.at("laser_average"),
+          (unsigned long long)previous.cfg.at("laser_average"), record.laser_apply);
+    seen[cause][record.laser_apply]++;
+    if (cause == SHIFT_RAISED) {
+      check_settled_after = true;
+      settled_check_clock = bench.cycle + 1;
+      check(!bench.model.settled_before, "model: settled before a launch that raised the shift");
+    }
+  }
+  for (int cause = 0; cause < CAUSES; cause++) {
+    note("A launches with %s: %llu applied, %llu not", names[cause],
+         (unsigned long long)seen[cause][1], (unsigned long long)seen[cause][0]);
+    check(seen[cause][0] + seen[cause][1] > 0, "no A launch with %s", names[cause]);
+  }
+  check(seen[NONE][1] > 0 && seen[SHIFT_LOWERED][1] > 0, "no APPLIED after a lowered shift");
+  note("changes in the clock before an A launch %llu, in its launch clock %llu",
+       (unsigned long long)at_launch[0], (unsigned long long)at_launch[1]);
+  note("clocks with 2^k updates and k above the latest launch's shift: %llu",
+       (unsigned long long)unsettled_clocks);
+  check(at_launch[0] > 0 && at_launch[1] > 0, "no change next to an A launch");
+  check(unsettled_clocks > 0, "no clock that only the shift of the latest launch holds unsettled");
+  note("launches that raised the shift with SETTLED 1 from the next clock: %llu",
+       (unsigned long long)raised_settled_after);
+  check(raised_settled_after > 0, "SETTLED never back after a launch that raised the shift");
 }
 
 // B launches without their A: Bs alone after a bank change that skips the A
@@ -1246,7 +1372,8 @@ int main(int argc, char **argv) {
       {"grid", test_grid},     {"pps", test_pps},       {"ref", test_ref},
       {"skip", test_skip},     {"resync", test_resync}, {"reset", test_reset},
       {"held_average", test_held_average}, {"apply_clock", test_apply_clock},
-      {"b_without_a", test_b_without_a}, {"period", test_period}};
+      {"b_without_a", test_b_without_a}, {"period", test_period},
+      {"laser_change", test_laser_change}};
   run_test(tests, test, bench);
   note("%llu launches, %llu boundaries, %llu skips, %llu lost-lock, %llu ref faults",
        (unsigned long long)bench.launches, (unsigned long long)bench.boundaries,

@@ -11,3 +11,4 @@ $(eval $(call sim_case,timebase_held_average,timebase,mth_timebase,+test=held_av
 $(eval $(call sim_case,timebase_apply_clock,timebase,mth_timebase,+test=apply_clock +seed=8))
 $(eval $(call sim_case,timebase_b_without_a,timebase,mth_timebase,+test=b_without_a +seed=9))
 $(eval $(call sim_case,timebase_period,timebase,mth_timebase,+test=period +seed=10))
+$(eval $(call sim_case,timebase_laser_change,timebase,mth_timebase,+test=laser_change +seed=11))
