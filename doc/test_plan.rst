@@ -167,8 +167,10 @@ Timebase and launch grid
      - ``cover_seconds_set_at_wrap`` (mth_timebase),
        ``cover_ticks_read_at_wrap`` (mth_regs)
    * - APPLIED of an A launch set when ``LASER.ENABLE`` of the record is
-       set, the laser tracker is locked and the frequency average is
-       settled in the clock before the launch clock, its held frequency
+       set, the laser tracker is locked, the frequency average is settled
+       (n >= 2^k and k not above the shift of the latest launch) and the
+       record has no change of ``LASER`` against the latest launch, all in
+       the clock before the launch clock, its held frequency
        taken from the average when APPLIED is set and from the carrier loop
        otherwise, both repeated by its B. All three change every few clocks
        around the launches, k of 0, 3, 6 and 15. ``LASER_STATUS.SETTLED`` in
@@ -182,6 +184,15 @@ Timebase and launch grid
        APPLIED and the held frequency.
      - ``timebase_apply_clock``
      - (checked at every A launch)
+   * - The change term and the shift term: ``LASER.BANDWIDTH`` changed,
+       ``LASER.ENABLE`` set and cleared, ``LASER_AVERAGE.SHIFT`` raised and
+       lowered, mostly in the clock after a pair boundary and some in the
+       clock before an A launch or in its launch clock. No APPLIED after a
+       bandwidth change, a set ENABLE or a raised shift, APPLIED after a
+       lowered shift, SETTLED low from a raised shift up to the clock after
+       the next launch.
+     - ``timebase_laser_change``
+     - (checked at every A launch and in every clock)
    * - A B without its A, after a bank change that skips the A points and
        after a resync whose spacing launches every third point (each B
        following the A of another pair): APPLIED 0 and the loop values of
@@ -435,8 +446,13 @@ Reference path and loops
        s = 9 at least, s held at k below floor(log2 n), and ties of the
        step and of the output rounded away from zero on both signs, and n
        saturated at 65,535 with updates after it, against the model in
-       every clock.
-     - ``refpath_average_shift``, ``refpath_average_count``
+       every clock. The count restarted to min(n, 2^min(k_old, k_new)) at
+       each launch with a new k, for k raised and lowered with n above and
+       at or below the limit, and at launches from six clocks before the
+       publication of an updating burst to two clocks after it, the same
+       clock included.
+     - ``refpath_average_shift``, ``refpath_average_count``,
+       ``refpath_average_restart``
      - ``cover_average_shift_limited``, ``cover_average_tie_positive``,
        ``cover_average_tie_negative`` (mth_carrier_average)
 

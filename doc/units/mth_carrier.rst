@@ -395,9 +395,19 @@ middle of a burst.
        signs with k drawn for every burst, then 1,100 bursts at k = 15, at
        k = 8 from burst 560 and with k drawn again from burst 900
      - A, n and ``o_freq_average`` matched the model in every clock (1,269
-       steps). Updates at every s from 0 to 10, 476 with s = k below
-       floor(log2 n), 349 changes of k between updates, step ties 14
-       positive and 16 negative, output ties 4 and 4
+       steps). Updates at every s from 0 to 9, 107 with s = k below
+       floor(log2 n), 349 changes of k between updates, step ties 23
+       positive and 23 negative, output ties 1 and 9. Restarts with k
+       raised 133 with n at or below 2^min(k_old, k_new) and 56 above it,
+       with k lowered 126 and 56
+   * - ``refpath_average_restart``
+     - 64 chips. Six runs of 99 bursts from reset, k drawn from 0 to 7 for
+       every shot, the next launch placed in the publication clock of
+       the burst before it or one or two clocks later
+     - A, n and ``o_freq_average`` matched the model in every clock (583
+       steps). Restarts with k raised 118 with n at or below the limit and
+       148 above it, with k lowered 129 and 144. Restarting launches in the
+       clock of an update 137, one clock after it 168, two clocks 154
    * - ``refpath_average_count``
      - 64 chips, k = 15, 65,600 bursts
      - A, n and ``o_freq_average`` matched the model in every clock. n

@@ -43,6 +43,7 @@ struct Setup {
   int tap_delay = 20;
   int laser_average = 6;
   bool random_shift = false;
+  int shift_max = 15;
 };
 
 // truth of one shot
@@ -122,6 +123,10 @@ struct FrequencyAverage {
     value += round_symmetric(difference, shift);
   }
   int32_t output() const { return (int32_t)round_symmetric(value, FRACTION); }
+  // launch with a shift other than the previous launch's
+  void restart(int shift_old, int shift_new) {
+    count = std::min(count, int64_t(1) << std::min(shift_old, shift_new));
+  }
 };
 
 // what the average cases saw of the arithmetic
@@ -136,6 +141,10 @@ struct AverageTally {
   int limit_changes = 0;
   int step_ties[2] = {};
   int output_ties[2] = {};
+  // restarts by raised or lowered shift, count cut or already below 2^min
+  int restarts[2][2] = {};
+  // restarting launches in the clock of an update and up to two clocks after it
+  int restart_near_update[3] = {};
 };
 
 struct Bench {
@@ -165,6 +174,8 @@ struct Bench {
   FrequencyAverage average;
   AverageTally tally;
   int previous_limit = -1;
+  int launch_shift = 0;
+  uint64_t last_update_cycle = 0;
 
   Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -336,6 +347,18 @@ struct Bench {
       check(inside == average.value, "average %lld * 2^-39, model %lld", (long long)inside,
             (long long)average.value);
     }
+    if (launch) {
+      int shift = shots.back().shift_limit;
+      if (shift != launch_shift) {
+        int64_t limit = int64_t(1) << std::min(shift, launch_shift);
+        tally.restarts[shift > launch_shift][average.count > limit]++;
+        if (cycle >= last_update_cycle && cycle - last_update_cycle <= 2 && last_update_cycle > 0) {
+          tally.restart_near_update[cycle - last_update_cycle]++;
+        }
+        average.restart(launch_shift, shift);
+      }
+      launch_shift = shift;
+    }
   }
 
   // the average moves in the clock the held frequency takes the burst
@@ -358,6 +381,7 @@ struct Bench {
     }
     if (previous_limit >= 0 && previous_limit != shot.shift_limit) tally.limit_changes++;
     previous_limit = shot.shift_limit;
+    last_update_cycle = cycle;
     average.take(shot.freq, shot.shift_limit);
     tally.shifts[average.shift]++;
     if (average.count_log2 > shot.shift_limit) tally.limited++;
@@ -377,6 +401,8 @@ struct Bench {
     phase0 = phase;
     average = FrequencyAverage();
     previous_limit = -1;
+    launch_shift = 0;
+    last_update_cycle = 0;
     top->i_rst_n = 0;
     for (int k = 0; k < 8; k++) step(false);
     top->i_rst_n = 1;
@@ -387,7 +413,7 @@ struct Bench {
   // LASER_AVERAGE.SHIFT of the next shot's bank
   int shift_limit() {
     if (!setup.random_shift) return setup.laser_average;
-    return (int)(random() % 16);
+    return (int)(random() % (setup.shift_max + 1));
   }
 
   // a launch whose burst is cut by a reset after the given clocks
@@ -961,6 +987,23 @@ int case_average(Bench &bench, int noise_shots) {
   return 0;
 }
 
+// restarts of the update count by kind
+void report_restarts(const AverageTally &tally) {
+  std::printf("  restarts: shift raised with the count at or below 2^min %d, above %d; "
+              "lowered at or below %d, above %d\n",
+              tally.restarts[1][0], tally.restarts[1][1], tally.restarts[0][0],
+              tally.restarts[0][1]);
+  std::printf("  restarting launches in the clock of an update, one and two clocks after it:");
+  for (int offset = 0; offset < 3; offset++) std::printf(" %d", tally.restart_near_update[offset]);
+  std::printf("\n");
+  for (int raised = 0; raised < 2; raised++) {
+    for (int above = 0; above < 2; above++) {
+      check(tally.restarts[raised][above] > 0, "no restart with the shift %s and the count %s 2^min",
+            raised ? "raised" : "lowered", above ? "above" : "at or below");
+    }
+  }
+}
+
 // the average's shift and rounding against the model: the shift limit drawn
 // anew for every burst after eight resets at offsets of both signs, then a ramp
 // at a limit of 15, a limit of 8 from 560 updates on and random limits again
@@ -1007,6 +1050,7 @@ int case_average_shift(Bench &bench) {
   std::printf("  step ties %d positive and %d negative, output ties %d positive and %d "
               "negative\n",
               tally.step_ties[0], tally.step_ties[1], tally.output_ties[0], tally.output_ties[1]);
+  report_restarts(tally);
   check(tally.loads == 9, "%d loads of the average, 9 resets", tally.loads);
   check(updates > 1000, "%d updates in the long run", updates);
   for (int shift = 0; shift <= 9; shift++) {
@@ -1018,6 +1062,51 @@ int case_average_shift(Bench &bench) {
         tally.step_ties[0], tally.step_ties[1]);
   check(tally.output_ties[0] > 0 && tally.output_ties[1] > 0,
         "output ties %d positive, %d negative", tally.output_ties[0], tally.output_ties[1]);
+  return 0;
+}
+
+// restarts at launches placed in the publication clock of an updating burst
+// and one or two clocks after it, with the shift drawn from 0 to 7 for every
+// shot, so that the count lies above and below 2^min. Commit check 9 keeps
+// every estimate ahead of the next launch, so no launch is placed earlier.
+int case_average_restart(Bench &bench) {
+  std::uniform_real_distribution<double> offset(20e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.average_checked = true;
+  bench.setup.random_shift = true;
+  bench.setup.shift_max = 7;
+  const int normal_period = bench.setup.period;
+  for (int trial = 0; trial < 6; trial++) {
+    double start = bench.setup.mod_delay + (unit(bench.random) - 0.5) * 8.0;
+    double sign = trial % 2 ? -1.0 : 1.0;
+    bench.setup.period = normal_period;
+    bench.reset(sign * offset(bench.random), TWO_PI * unit(bench.random));
+    for (int k = 0; k < 8; k++) bench.shot(start, bench.setup.amplitude);
+    const Shot &measured = bench.shots[6];
+    check(measured.published && measured.update, "trial %d: shot 6 not used", trial);
+    int latency = (int)(measured.publish_cycle - measured.launch);
+
+    // the next launch in the publication clock or up to two clocks after it
+    for (int k = 0; k < 90; k++) {
+      bench.setup.period = latency + k % 3;
+      bench.shot(start, bench.setup.amplitude);
+    }
+    bench.setup.period = normal_period;
+    bench.shot(start, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    check_first_load(bench, "restarts");
+  }
+  bench.setup.period = normal_period;
+  const AverageTally &tally = bench.tally;
+  std::printf("average against its model: %d loads, %d steps, %d bursts held\n", tally.loads,
+              tally.steps, tally.holds);
+  report_restarts(tally);
+  for (int offset = 0; offset < 3; offset++) {
+    check(tally.restart_near_update[offset] > 0, "no restarting launch %d clocks after an update",
+          offset);
+  }
+  check(tally.loads == 6, "%d loads of the average, 6 resets", tally.loads);
   return 0;
 }
 
@@ -1105,6 +1194,8 @@ int main(int argc, char **argv) {
     case_average(bench, trials);
   } else if (test_case == "average_shift") {
     case_average_shift(bench);
+  } else if (test_case == "average_restart") {
+    case_average_restart(bench);
   } else if (test_case == "average_count") {
     case_average_count(bench, trials);
   } else if (test_case == "reacquire") {

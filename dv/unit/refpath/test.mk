@@ -26,3 +26,4 @@ $(eval $(call sim_case,refpath_acquire_512_tap,refpath,tb_refpath,+case=acquire 
 $(eval $(call sim_case,refpath_average,refpath,tb_refpath,+case=average +trials=1600 +seed=31))
 $(eval $(call sim_case,refpath_average_shift,refpath,tb_refpath,+case=average_shift +seed=32))
 $(eval $(call sim_case,refpath_average_count,refpath,tb_refpath,+case=average_count +trials=65600 +seed=33))
+$(eval $(call sim_case,refpath_average_restart,refpath,tb_refpath,+case=average_restart +seed=34))
