@@ -2110,6 +2110,11 @@ struct TargetRun {
 constexpr uint32_t TARGET_SPACING = 80;
 constexpr unsigned TARGET_PAIRS = 100;
 
+unsigned target_pairs(VerilatedContext *context) {
+  std::string pairs = context->commandArgsPlusMatch("pairs=");
+  return pairs.empty() ? TARGET_PAIRS : unsigned(std::stoul(pairs.substr(std::strlen("+pairs="))));
+}
+
 TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth, bool corrected) {
   Env env(context, seed);
   Host host(env);
@@ -2138,7 +2143,7 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
   host.mark_base();
   env.enable_at_next_pps();
   std::map<uint64_t, LaunchLook> looks;
-  run_looking(env, 2ull * (TARGET_PAIRS + 1), looks);
+  run_looking(env, 2ull * (target_pairs(context) + 1), looks);
   TargetRun run;
   if (corrected) {
     check(env.read(REG_LASER_STATUS) & 1, "tracker not locked at the end of the run");
@@ -2147,7 +2152,7 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
   host.account_pairs();
   HeldCheck held = check_held_values(env, looks, [&](uint32_t) { return snapshot; });
   held.report(corrected ? "held values with the correction" : "held values without the laser");
-  run.first_settled = run.first_applied = TARGET_PAIRS + 1;
+  run.first_settled = run.first_applied = target_pairs(context) + 1;
   for (const auto &entry : held.settled)
     if (entry.second == 1) {
       run.first_settled = uint32_t(entry.first / 2);
@@ -2227,6 +2232,9 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
         std::fputc(launch.bits[clock] ? '1' : '0', file);
       std::fputc('\n', file);
     }
+    for (const auto &entry : looks)
+      std::fprintf(file, "look %" PRIu64 " %u %u\n", entry.first, entry.second.freq,
+                   entry.second.status_before);
     for (const Frame &frame : env.frames) {
       std::fprintf(file, "frame %u %u %u %d %u %u %d %d %u", frame.pair, frame.flags,
                    frame.held_delay, frame.freq, frame.phase_a, frame.phase_b, frame.phasor_re,

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <array>
 #include <atomic>
+#include <cinttypes>
 #include <chrono>
 #include <cmath>
 #include <cstdarg>
@@ -1608,6 +1609,12 @@ void part_sensitivity(unsigned pairs) {
 }
 
 
+int64_t round_symmetric_study(int64_t value, unsigned shift) {
+  if (shift == 0) return value;
+  int64_t half = int64_t(1) << (shift - 1);
+  return value >= 0 ? (value + half) >> shift : -((-value + half) >> shift);
+}
+
 // The top-level target case of S from the launches and frames that it wrote:
 // the converter samples are made again with the testbench optics, and the
 // double chain is driven by the block's own control values.
@@ -1617,10 +1624,16 @@ struct TopLaunch {
   std::string chips;  // code bit of every chip, '1' for -1
 };
 
+struct TopLook {
+  uint32_t freq = 0;  // LOOP_FREQ before the launch
+  uint32_t status = 0;
+};
+
 struct TopRun {
   uint64_t release = 0;
   int aux_period = 6;
   std::vector<TopLaunch> launches;
+  std::map<int64_t, TopLook> looks;  // by grid index
   std::vector<laser::PairValues> pairs;
   laser::RunPhases block;
   std::map<uint32_t, int32_t> freq;
@@ -1655,6 +1668,11 @@ TopRun read_top_run(const std::string &path) {
       if (std::fscanf(file, "%llu %lld %1023s", &cycle, &grid, chips) != 3) break;
       run.launches.push_back({cycle, grid, chips});
       if (grid >= 0) by_grid[grid] = cycle;
+    } else if (kind == "look") {
+      long long grid = 0;
+      TopLook look;
+      if (std::fscanf(file, "%lld %u %u", &grid, &look.freq, &look.status) != 3) break;
+      run.looks[grid] = look;
     } else if (kind == "frame") {
       unsigned pair, flags, delay, phase_a, phase_b, trailer;
       int freq, phasor_re, phasor_im;
@@ -1891,6 +1909,167 @@ void part_block_values(const std::string &prefix) {
   }
 }
 
+
+// The run of the S target case again, with LOCKED taken from the dwell rule:
+// a pair is corrected when the block corrected it and its A launch lies at
+// least 16,384 + 4 * 2^(s+1) + 1,024 chips after the first launch (the aid,
+// the wide stage, three narrow time constants and the lock window). Other
+// pairs hold the LOOP_FREQ read before their A, as the block then holds it.
+// One cause at a time is changed in the double model over those pairs: the
+// tracker's settling, the held frequency (the average at other shifts,
+// formed from the block's own burst estimates, or exact) and the loop width.
+int32_t top_average(const TopRun &run, int64_t launch, unsigned shift) {
+  int64_t average = 0;
+  uint32_t count = 0;
+  for (auto entry = run.looks.begin(); entry != run.looks.end() && entry->first <= launch;
+       ++entry) {
+    if (entry->first == 0) continue;
+    int32_t freq = int32_t(entry->second.freq << 8) >> 8;
+    count = std::min<uint32_t>(count + 1, 65535);
+    unsigned log2 = 31 - unsigned(__builtin_clz(count));
+    unsigned step = std::min(shift, log2);
+    average += round_symmetric_study(int64_t(freq) * 32768 - average, step);
+  }
+  return int32_t(round_symmetric_study(average, 15));
+}
+
+void part_dwell(const std::string &prefix) {
+  auto start = std::chrono::steady_clock::now();
+  TopRun laser_run = read_top_run(prefix + ".laser");
+  TopRun dark_run = read_top_run(prefix + ".dark");
+  expect(laser_run.aux_period == 4 && !laser_run.looks.empty(),
+         "the case wrote an fs/4 run with its LOOP_FREQ reads (aux fs/%d, %zu reads)",
+         laser_run.aux_period, laser_run.looks.size());
+  const unsigned bandwidth = 6, shift = 8 + bandwidth, block_average = 6;
+  uint64_t first = 0;
+  for (const TopLaunch &launch : laser_run.launches)
+    if (launch.grid >= 0) {
+      first = launch.cycle;
+      break;
+    }
+  uint64_t lock_chips = 16384 + 4 * (uint64_t(1) << (shift + 1)) + 1024;
+  uint64_t lock_clock = first + 8 * lock_chips;
+
+  // the held values of the dwell rule, and the average made again from LOOP_FREQ
+  std::vector<laser::PairValues> pairs;
+  unsigned applied = 0, held_same = 0, held_checked = 0, first_applied = 0;
+  for (laser::PairValues values : laser_run.pairs) {
+    auto look = laser_run.looks.find(2 * int64_t(values.pair));
+    if (values.applied) {
+      held_checked++;
+      held_same += top_average(laser_run, 2 * int64_t(values.pair), block_average) ==
+                   values.held_freq;
+    }
+    if (values.applied && values.launch_a + laser_run.release < lock_clock) {
+      values.applied = false;
+      if (look == laser_run.looks.end()) continue;
+      values.held_freq = int32_t(look->second.freq << 8) >> 8;
+    }
+    if (values.applied && !applied++) first_applied = values.pair;
+    pairs.push_back(values);
+  }
+  expect(held_checked > 0 && held_same == held_checked,
+         "the average at SHIFT %u made again from LOOP_FREQ is the held frequency of every "
+         "corrected pair (%u of %u)",
+         block_average, held_same, held_checked);
+  std::printf("S target scene, %zu pairs, lock by the dwell rule %" PRIu64
+              " chips after the first launch: %u pairs corrected from pair %u\n",
+              pairs.size(), lock_chips, applied, first_applied);
+
+  std::vector<laser::DriveLaunch> launches;
+  unsigned delay = 64;
+  for (const TopLaunch &launch : laser_run.launches) {
+    if (launch.cycle < laser_run.release) continue;
+    for (const laser::PairValues &values : laser_run.pairs)
+      if (values.launch_a == launch.cycle - laser_run.release) delay = values.held_delay;
+    launches.push_back({launch.cycle - laser_run.release, delay, (launch.grid & 1) == 1});
+  }
+  std::vector<std::array<int16_t, LANES>> with_samples = top_samples(laser_run, LINEWIDTH, 4);
+  std::vector<std::array<int16_t, LANES>> dark_samples = top_samples(dark_run, 0.0, 4);
+  auto source_of = [](const std::vector<std::array<int16_t, LANES>> &samples, uint64_t release) {
+    return mth::SampleSource([&samples, release](uint64_t clock, int lane) -> int {
+      uint64_t index = clock + release;
+      return index < samples.size() ? samples[index][lane] : 0;
+    });
+  };
+  auto setup_of = [&](bool seeded, unsigned width) {
+    laser::DriveSetup setup = top_setup(4);
+    setup.bandwidth = width;
+    double frequency = (2.0 * M_PI * 73e3 + 2.0) / laser::RATE;
+    setup.seeded = seeded;
+    setup.seed_phase = 1.0 + 2.0 * M_PI * double(laser_run.release % 4) / 4 +
+                       frequency * (double(laser_run.release) + 3.5);
+    setup.seed_frequency = frequency;
+    return setup;
+  };
+
+  // the run without the laser is never corrected, so one drive serves every case
+  std::vector<laser::DriveLaunch> dark_launches;
+  for (const TopLaunch &launch : dark_run.launches) {
+    if (launch.cycle < dark_run.release) continue;
+    unsigned dark_delay = 64;
+    for (const laser::PairValues &values : dark_run.pairs)
+      if (values.launch_a == launch.cycle - dark_run.release) dark_delay = values.held_delay;
+    dark_launches.push_back({launch.cycle - dark_run.release, dark_delay, (launch.grid & 1) == 1});
+  }
+  laser::DoubleDrive dark_drive(setup_of(false, bandwidth));
+  TopPhases dark = dark_drive.run(source_of(dark_samples, dark_run.release), dark_launches,
+                                  dark_run.pairs);
+
+  struct Case {
+    const char *name;
+    bool seeded;
+    unsigned width;
+    unsigned average;  // SHIFT of the held average, 0 for the block's own
+    int drive;
+  };
+  const Case cases[] = {
+      {"as the case: acquired, BANDWIDTH 6, SHIFT 6", false, 6, 0, laser::BLOCK_VALUES},
+      {"tracker settled", true, 6, 0, laser::BLOCK_VALUES},
+      {"held average at SHIFT 8", false, 6, 8, laser::BLOCK_VALUES},
+      {"held average at SHIFT 10", false, 6, 10, laser::BLOCK_VALUES},
+      {"held frequency exact", false, 6, 0, laser::BLOCK_PHASES},
+      {"BANDWIDTH 7, settled", true, 7, 0, laser::BLOCK_VALUES},
+      {"BANDWIDTH 8, settled", true, 8, 0, laser::BLOCK_VALUES},
+      {"tracker settled, SHIFT 8", true, 6, 8, laser::BLOCK_VALUES},
+      {"tracker settled, held frequency exact", true, 6, 0, laser::BLOCK_PHASES},
+      {"BANDWIDTH 7, settled, SHIFT 8", true, 7, 8, laser::BLOCK_VALUES},
+      {"BANDWIDTH 8, settled, SHIFT 8", true, 8, 8, laser::BLOCK_VALUES},
+      {"BANDWIDTH 8, settled, held frequency exact", true, 8, 0, laser::BLOCK_PHASES},
+  };
+  const char *spans[2] = {"80 chips", "160 chips"};
+  std::printf("  laser-induced phase, mrad rms on uncorrected / corrected pairs (reduction)\n");
+  std::printf("    %-48s %-26s %-26s %s\n", "change", spans[0], spans[1], "held error, Hz rms");
+  for (const Case &one : cases) {
+    std::vector<laser::PairValues> held = pairs;
+    Rms error;
+    for (laser::PairValues &values : held) {
+      if (!values.applied) continue;
+      if (one.average)
+        values.held_freq = top_average(laser_run, 2 * int64_t(values.pair), one.average);
+      auto dark_freq = dark_run.freq.find(values.pair);
+      if (dark_freq != dark_run.freq.end())
+        error.add(one.drive == laser::BLOCK_PHASES
+                      ? 0.0
+                      : double(values.held_freq - dark_freq->second) * laser::RATE / laser::CHIP /
+                            16777216.0);
+    }
+    laser::DoubleDrive drive(setup_of(one.seeded, one.width));
+    TopPhases with = drive.run(source_of(with_samples, laser_run.release), launches, held);
+    std::printf("    %-48s", one.name);
+    for (int far = 0; far < 2; far++) {
+      auto chosen = [far](size_t index) { return (index % 3 == 2) == (far == 1); };
+      laser::LaserFigure figure = laser::laser_figure(with[one.drive], dark[one.drive], chosen);
+      char text[64];
+      std::snprintf(text, sizeof text, "%6.1f / %5.1f (%4.1f dB)", 1e3 * figure.uncorrected,
+                    1e3 * figure.corrected, figure.reduction_db());
+      std::printf(" %-26s", text);
+    }
+    std::printf(" %6.0f\n", error.rms());
+    std::fflush(stdout);
+  }
+  std::printf("  %.1f s\n", seconds_since(start));
+}
 
 // sensors from the first reflector to reflectors first to last, spans of 80 r chips
 Mask s_reach_mask(unsigned reflectors, unsigned first, unsigned last) {
@@ -2273,6 +2452,8 @@ int main(int argc, char **argv) {
     part_bit_true(bins ? bins : 400, pairs ? pairs : 16, seed, seeds_given ? seeds : 1);
   } else if (part == "block_values") {
     part_block_values(values);
+  } else if (part == "dwell") {
+    part_dwell(values);
   } else if (part == "sensitivity") {
     part_sensitivity(pairs ? pairs : 16);
   } else {
