@@ -28,6 +28,7 @@ struct LaserShot {
 struct LaserBank {
   unsigned bandwidth = 8;
   unsigned aux_min = 0;
+  bool enable = false;
 };
 
 struct LaserChip {
@@ -95,7 +96,17 @@ class FreqAverage {
     value_ += rsym(int64_t(freq) * (int64_t(1) << FRAC) - value_, step);
   }
 
-  bool settled(unsigned shift) const { return count_ >= (1u << shift); }
+  // settled at the bank's shift, which must not be above that of the latest launch
+  bool settled(unsigned shift) const {
+    return count_ >= (1u << shift) && shift <= launch_shift_;
+  }
+
+  // a launch with its bank's shift: a change of shift restarts the count at
+  // 2^min(old, new), after any update of the same clock
+  void launch(unsigned shift) {
+    if (shift != launch_shift_) count_ = std::min(count_, 1u << std::min(shift, launch_shift_));
+    launch_shift_ = shift;
+  }
   int32_t held() const { return int32_t(rsym(value_, FRAC)); }
   unsigned count() const { return count_; }
   int64_t value() const { return value_; }
@@ -110,20 +121,36 @@ class FreqAverage {
  private:
   int64_t value_ = 0;
   unsigned count_ = 0;
+  unsigned launch_shift_ = 0;
 };
 
 // APPLIED and the held frequency of an A launch, from the bank's ENABLE and
-// SHIFT, the lock, the average and the loop estimate, all as they are in the
-// clock before the launch clock
+// SHIFT, the lock, the average, the loop estimate and whether the A changes
+// LASER against the previous launch, all as they are in the clock before the
+// launch clock
 struct HeldChoice {
   bool apply = false;
   int32_t freq = 0;
 };
 
+// BANDWIDTH and ENABLE of the latest launch since reset, 0 before the first
+struct LaserChange {
+  unsigned bandwidth = 0;
+  bool enable = false;
+
+  // the launch has a change of LASER; its values become the latest
+  bool launch(unsigned new_bandwidth, bool new_enable) {
+    bool change = new_bandwidth != bandwidth || (new_enable && !enable);
+    bandwidth = new_bandwidth;
+    enable = new_enable;
+    return change;
+  }
+};
+
 inline HeldChoice held_choice(bool enable, bool locked, const FreqAverage &average,
-                              unsigned shift, int32_t estimate) {
+                              unsigned shift, int32_t estimate, bool change = false) {
   HeldChoice choice;
-  choice.apply = enable && locked && average.settled(shift);
+  choice.apply = enable && locked && average.settled(shift) && !change;
   choice.freq = choice.apply ? average.held() : estimate;
   return choice;
 }
@@ -243,6 +270,10 @@ class LaserModel {
     bool skipped = in.clip || magnitude < 16 * bank.aux_min;
     int s = SHIFT_BASE + int(bank.bandwidth);
     int stage = stage_;
+    bool change = bank.bandwidth != prev_bandwidth_ || (bank.enable && !prev_enable_);
+    prev_bandwidth_ = bank.bandwidth;
+    prev_enable_ = bank.enable;
+    bool was_locked = locked_;
 
     int64_t q = (p_ + ((f_ * int64_t(n)) >> 24)) & TRACK_MASK;
     int e = int(wrap_signed(int64_t(phase) - (q >> 24), 16));
@@ -273,14 +304,21 @@ class LaserModel {
       p_ = (q + int64_t(e) * (int64_t(1) << (24 - kp))) & TRACK_MASK;
       f_ = clamp(f_ + int64_t(e) * (int64_t(1) << (45 - ki)));
     }
+    // the dwell count C shares T's register and starts with the narrow stage
+    int64_t dwell_end = 3 * (int64_t(1) << (s + 1));
     if (stage == STAGE_WIDE) {
       wide_chips_++;
-      if (wide_chips_ >= (int64_t(1) << (s + 1))) stage_ = STAGE_NARROW;
+      if (wide_chips_ >= (int64_t(1) << (s + 1))) {
+        stage_ = STAGE_NARROW;
+        dwell_ = 0;
+      }
+    } else if (stage == STAGE_NARROW) {
+      dwell_ = std::min(dwell_ + 1, dwell_end);
+      if (change) dwell_ = 0;
     }
 
     // lock window
     bool restarted = false;
-    bool was_locked = locked_;
     if (stage != STAGE_AID) {
       lock_sum_ += skipped ? SKIP_WEIGHT : std::abs(int64_t(e));
       lock_chips_++;
@@ -289,14 +327,18 @@ class LaserModel {
           enter_aid();
           restarted = true;
           locked_ = false;
+        } else if (stage == STAGE_NARROW && lock_sum_ >= LOCK_BELOW) {
+          locked_ = false;
+          dwell_ = 0;
         } else {
-          locked_ = lock_sum_ < LOCK_BELOW && stage == STAGE_NARROW;
+          locked_ = stage == STAGE_NARROW && dwell_ == dwell_end;
         }
-        if (locked_ != was_locked) lock_edges.push_back({clock + LOCKED_LATENCY, locked_});
         lock_sum_ = 0;
         lock_chips_ = 0;
       }
     }
+    if (stage == STAGE_NARROW && change) locked_ = false;
+    if (locked_ != was_locked) lock_edges.push_back({clock + LOCKED_LATENCY, locked_});
     // the chip that restarts the aid is not a previous chip of it
     a_prev_ = phase;
     prev_skipped_ = skipped;
@@ -338,6 +380,7 @@ class LaserModel {
   int64_t frequency() const { return f_; }
   int64_t phase() const { return p_; }
   unsigned aid_count() const { return unsigned(aid_count_); }
+  int64_t dwell() const { return dwell_; }
 
  private:
   struct Record {
@@ -433,6 +476,9 @@ class LaserModel {
   int64_t aid_sum_ = 0;
   int64_t aid_count_ = 0;
   int64_t wide_chips_ = 0;
+  int64_t dwell_ = 0;
+  unsigned prev_bandwidth_ = 0;
+  bool prev_enable_ = false;
   int64_t lock_sum_ = 0;
   int64_t lock_chips_ = 0;
   unsigned a_prev_ = 0;

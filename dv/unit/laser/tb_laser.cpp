@@ -29,6 +29,9 @@ constexpr unsigned VERDICT_LATENCY = 12;
 constexpr uint64_t WATCHDOG = 4'000'000;
 constexpr int AID_CHIPS = 1 << 14;
 constexpr int LOCK_WINDOW = 1 << 10;
+// wide stage and lock dwell, 2^(s+1) + 3 * 2^(s+1) chips, at BANDWIDTH 2 and 3
+constexpr int WIDE_AND_DWELL_B2 = 1 << 13;
+constexpr int WIDE_AND_DWELL_B3 = 1 << 14;
 
 const int CFG_BITS = total_width(CFG_FIELDS);
 const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
@@ -595,6 +598,7 @@ class Bench {
     for (size_t word = 0; word < sizeof(top_->i_cfg) / 4; word++) top_->i_cfg[word] = 0;
     put_cfg(top_->i_cfg, 0, "laser_bandwidth", bank.bandwidth);
     put_cfg(top_->i_cfg, 0, "aux_min", bank.aux_min);
+    put_cfg(top_->i_cfg, 0, "laser_enable", bank.enable);
     put_cfg(top_->i_cfg, 0, "code_log2", 6);
     put_cfg(top_->i_cfg, 0, "bin_count", 64);
     put_cfg(top_->i_cfg, 0, "laser_gain", 1024);
@@ -698,7 +702,7 @@ void case_track(Case &test) {
   beat.laser_sigma = 0.03;
   Scenario scenario(test.seed, beat);
   mth::LaserBank bank{3, 200};
-  scenario.chip_count(AID_CHIPS + 2048 * 2 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B3 + 3 * LOCK_WINDOW);
   scenario.pairs(12, 100, enabled_shot(), 8 * 180 + 4, 70);
   scenario.bank_at(scenario.clock, {2, 200});
   scenario.pairs(12, 112, enabled_shot(), 8 * 180, 66);
@@ -753,7 +757,8 @@ void case_aid(Case &test) {
     beat.laser_sigma = 0.02;
     Scenario scenario(test.seed + uint64_t(offset + 1e6), beat);
     unsigned aid_end = AID_CHIPS;
-    unsigned lock_chip = aid_end + LOCK_WINDOW * ((1u << (s + 1)) / LOCK_WINDOW + 1);
+    // the wide stage and a dwell of three narrow time constants, which ends a window
+    unsigned lock_chip = aid_end + (1u << (s + 3));
     scenario.chip_count(lock_chip + 1);
     mth::LaserShot shot = enabled_shot();
     shot.pair = 5;
@@ -815,7 +820,7 @@ void case_skip(Case &test) {
   beat.laser_sigma = 0.02;
   Scenario scenario(test.seed, beat);
   mth::LaserBank bank{2, 400};
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   std::mt19937_64 &random = scenario.random();
   uint32_t pair = 0;
   for (int round = 0; round < 10; round++) {
@@ -849,7 +854,7 @@ void case_skip(Case &test) {
   longer.code_b = true;
   scenario.shot(longer, 40);
   scenario.chip_count(4500);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   scenario.pairs(4, pair, enabled_shot(), 8 * 170 + 4, 40);
 
   Bench bench(test.context, bank);
@@ -907,7 +912,7 @@ void case_realign(Case &test) {
   beat.offset_hz = -40e3;
   beat.laser_sigma = 0.03;
   Scenario scenario(test.seed, beat);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   scenario.pairs(10, 7, enabled_shot(), 8 * 170 + 4, 45);
   std::mt19937_64 &random = scenario.random();
   std::vector<unsigned> intervals(16, 0);
@@ -953,7 +958,7 @@ void case_verdict(Case &test) {
   // a pair launched before lock: not applied, DEGRADED
   scenario.chip_count(2000);
   scenario.pairs(1, 1, shot, 8 * 170, 40);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B3 + 3 * LOCK_WINDOW);
 
   // enabled and disabled pairs
   scenario.pairs(3, 2, shot, 8 * 170 + 4, 40);
@@ -1051,7 +1056,7 @@ void case_random(Case &test) {
   scenario.beat().offset_hz = 300e3;
   scenario.chip_count(AID_CHIPS + 4 * LOCK_WINDOW);
   scenario.beat().offset_hz = 75e3;
-  scenario.chip_count(AID_CHIPS + 2048 + 2 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 2 * LOCK_WINDOW);
 
   // the narrow loop at the widest shifts, s = 22
   scenario.bank_at(scenario.last + 3, {14, 100});
@@ -1139,7 +1144,7 @@ void case_reset(Case &test) {
   scenario.chip_count(9000);
   scenario.reset_at(scenario.last + 5, 6);
   scenario.chip_at(scenario.last + 11, false);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   scenario.pairs(3, 1, enabled_shot(), 8 * 170 + 4, 40);
   mth::LaserShot shot = enabled_shot();
   shot.pair = 4;
@@ -1151,7 +1156,7 @@ void case_reset(Case &test) {
   shot.code_b = true;
   scenario.shot(shot, 40);
   scenario.chip_count(200);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   scenario.pairs(3, 5, enabled_shot(), 8 * 170 + 4, 40);
 
   Bench bench(test.context, {2, 100});
@@ -1359,14 +1364,14 @@ void case_apply_random(Case &test) {
   };
 
   scenario.chip_count(AID_CHIPS / 2);
-  traffic(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  traffic(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   traffic(scenario.chips.size() + 20000);
 
   // a dark aux lane restarts the tracker from the aid
   scenario.amplitude_scale = 0.01;
   scenario.chip_count(2 * LOCK_WINDOW);
   scenario.amplitude_scale = 1.0;
-  traffic(scenario.chips.size() + AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  traffic(scenario.chips.size() + AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
 
   Bench bench(test.context, {2, 100});
   if (!bench.ports_fit()) std::exit(1);
@@ -1400,7 +1405,8 @@ void case_apply_random(Case &test) {
 void case_acquire(Case &test) {
   const unsigned bandwidth = test.bandwidth;
   const int s = 8 + int(bandwidth);
-  const uint64_t bound = (uint64_t(1) << (s + 1)) + 17408;
+  // aid, wide stage and a dwell of three narrow time constants, chips 8 clocks apart
+  const uint64_t bound = (uint64_t(1) << (s + 3)) + 16384;
   Beat beat;
   beat.offset_hz = test.offset_hz;
   beat.bias = 2.5;
@@ -1435,11 +1441,106 @@ void case_acquire(Case &test) {
        seconds);
   check(bandwidth >= 2 && bandwidth <= 14, "BANDWIDTH %u out of range", bandwidth);
   check(sequence == "012", "stage sequence %s, expected 012", sequence.c_str());
-  check(locked_at >= 0 && uint64_t(locked_at) <= bound, "locked at chip %lld, expected by chip %llu",
+  check(locked_at >= 0 && uint64_t(locked_at) == bound, "locked at chip %lld, expected at chip %llu",
         (long long)locked_at, (unsigned long long)bound);
   check(result.last_status.locked, "unlocked at the end of the run");
   check(std::fabs(freq - test.offset_hz) < 1e3, "tracker frequency %.1f Hz for an offset of %.0f Hz", freq,
         test.offset_hz);
+}
+
+// The lock dwell after a change in the narrow stage: a wider and a narrower
+// BANDWIDTH, ENABLE set and cleared, and a window above the lock limit. Each
+// change that restarts the dwell drops o_locked with its own chip, and the
+// lock returns at the first window end R chips or more later.
+void case_dwell(Case &test) {
+  Beat beat;
+  beat.offset_hz = 60e3;
+  beat.laser_sigma = 0.02;
+  Scenario scenario(test.seed, beat);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 2 * LOCK_WINDOW);
+
+  // bank changes, each with its chip index and whether it restarts the dwell
+  struct Change {
+    size_t chip;
+    mth::LaserBank bank;
+    bool restarts;
+  };
+  std::vector<Change> changes;
+  auto change_at = [&](const mth::LaserBank &bank, bool restarts, unsigned chips_after) {
+    scenario.bank_at(scenario.last + 3, bank);
+    changes.push_back({scenario.chips.size(), bank, restarts});
+    scenario.chip_count(chips_after);
+  };
+  change_at({3, 100, false}, true, 3 * (1u << 12) + 2 * LOCK_WINDOW + 300);
+  change_at({3, 100, true}, true, 3 * (1u << 12) + 2 * LOCK_WINDOW + 500);
+  change_at({3, 100, false}, false, 3000);
+  change_at({3, 120, false}, false, 2000);
+  change_at({2, 100, false}, true, 3 * (1u << 11) + 2 * LOCK_WINDOW + 700);
+  // a change back within the dwell restarts it again
+  change_at({3, 100, false}, true, 5000);
+  change_at({2, 100, false}, true, 3 * (1u << 11) + 2 * LOCK_WINDOW);
+
+  // a stretch of noisy chips whose mean residual lies between 1/16 and 1/8 turn
+  scenario.beat().laser_sigma = 0.7;
+  size_t noisy = scenario.chips.size();
+  scenario.chip_count(2 * LOCK_WINDOW);
+  scenario.beat().laser_sigma = 0.02;
+  scenario.chip_count(3 * (1u << 11) + 3 * LOCK_WINDOW);
+
+  Bench bench(test.context, {2, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  bench.keep_outputs = false;
+  Result result = bench.run(scenario);
+
+  // o_locked of every chip from the ports, by chip index
+  std::vector<std::pair<uint64_t, bool>> edges;
+  for (const StatusChange &change : result.changes)
+    if (edges.empty() || edges.back().second != change.status.locked)
+      edges.push_back({change.chip, change.status.locked});
+  auto locked_at = [&](size_t chip) {
+    bool locked = false;
+    for (const auto &edge : edges)
+      if (edge.first <= chip) locked = edge.second;
+    return locked;
+  };
+  auto next_rise = [&](size_t chip) -> int64_t {
+    for (const auto &edge : edges)
+      if (edge.first >= chip && edge.second) return int64_t(edge.first);
+    return -1;
+  };
+  for (const Change &change : changes) {
+    size_t chip = change.chip;
+    bool before = locked_at(chip - 1), after = locked_at(chip);
+    int s = 8 + int(change.bank.bandwidth);
+    int64_t dwell = 3 * (int64_t(1) << (s + 1));
+    int64_t rise = next_rise(chip);
+    note("BANDWIDTH %u ENABLE %d AUX_MIN %u at chip %zu: locked %d before, %d with it, next rise at "
+         "chip %lld (%lld after)",
+         change.bank.bandwidth, change.bank.enable, change.bank.aux_min, chip, before, after,
+         (long long)rise, (long long)(rise - int64_t(chip)));
+    check(change.restarts ? !after : after == before, "chip %zu: locked %d with the change", chip,
+          after);
+    if (change.restarts && rise >= 0)
+      check(rise - int64_t(chip) >= dwell && rise - int64_t(chip) < dwell + LOCK_WINDOW,
+            "chip %zu: locked again %lld chips later, dwell %lld", chip,
+            (long long)(rise - int64_t(chip)), (long long)dwell);
+  }
+  int64_t last_rise = -1, fall = -1;
+  for (const auto &edge : edges) {
+    if (edge.first >= noisy && !edge.second && fall < 0) fall = int64_t(edge.first);
+    if (edge.second) last_rise = int64_t(edge.first);
+  }
+  note("noisy chips from chip %zu: lock fell at chip %lld, rose at %lld", noisy, (long long)fall,
+       (long long)last_rise);
+  // the noise covers one or two whole windows and a part of a third
+  int64_t after_fall = last_rise - fall;
+  check(fall >= 0 && last_rise > fall && after_fall % LOCK_WINDOW == 0 &&
+            after_fall >= 3 * (1 << 11) && after_fall <= 3 * (1 << 11) + 2 * LOCK_WINDOW,
+        "after a window above the limit the lock returns R chips after the last such window "
+        "(%lld to %lld)",
+        (long long)fall, (long long)last_rise);
+  check(result.last_status.locked && result.last_status.stage == 2,
+        "unlocked at the end of the run, stage %u", result.last_status.stage);
 }
 
 }  // namespace
@@ -1456,7 +1557,7 @@ int main(int argc, char **argv) {
       {"track", case_track},   {"aid", case_aid},       {"skip", case_skip},
       {"realign", case_realign}, {"verdict", case_verdict}, {"random", case_random},
       {"reset", case_reset},   {"apply", case_apply},   {"apply_random", case_apply_random},
-      {"acquire", case_acquire}};
+      {"acquire", case_acquire}, {"dwell", case_dwell}};
   run_test(tests, name, test);
   if (context->gotError()) check(false, "assertion failed in the unit");
   if (sim_errors().count) {

@@ -12,6 +12,7 @@ $(eval $(call sim_case,laser_random,laser,mth_laser,+test=random +seed=36))
 $(eval $(call sim_case,laser_reset,laser,mth_laser,+test=reset +seed=37))
 $(eval $(call sim_case,laser_apply,laser,mth_laser,+test=apply +seed=38))
 $(eval $(call sim_case,laser_apply_random,laser,mth_laser,+test=apply_random +seed=39))
+$(eval $(call sim_case,laser_dwell,laser,mth_laser,+test=dwell +seed=40))
 
 # acquisition from reset at every BANDWIDTH, +100 kHz, and -100 kHz at 8
 LASER_ACQUIRE_SHORT := 2 3 4 5 6 7 8 9
