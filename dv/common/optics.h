@@ -75,6 +75,10 @@ struct AuxOptics {
   double offset_hz = 0.0;
   double bias = 0.0;   // theta at the start, rad
   double drift = 0.0;  // theta drift, rad/s
+  double dc_offset = 0.0;  // constant converter offset of the lane, LSB, dark or lit
+
+  // theta steps by the second value from the clock of the first on
+  std::vector<std::pair<uint64_t, double>> bias_steps;
 
   // The beat is dark before this clock, and its shift, offset and theta run
   // from it, so moving the start by whole chips moves a noiseless aux scene
@@ -226,7 +230,10 @@ class Optics {
   double aux_beat_phase(uint64_t cycle) const {
     double seconds = double(cycle - std::min(cycle, aux.start)) / SAMPLE_RATE;
     double offset = 2 * M_PI * std::fmod(aux.offset_hz * seconds, 1.0);
-    return aux.bias + aux.drift * seconds + offset;
+    double steps = 0.0;
+    for (const auto &step : aux.bias_steps)
+      if (cycle >= step.first) steps += step.second;
+    return aux.bias + aux.drift * seconds + offset + steps;
   }
 
   // light leaving the modulator in this clock
@@ -389,6 +396,7 @@ class Optics {
     double carrier = 2.0 * M_PI / aux.if_period * double(since % uint64_t(aux.if_period));
     double laser = laser_phase(cycle) - laser_phase_before(cycle, aux.delay);
     double value = aux.amplitude * gain * std::cos(carrier + aux_beat_phase(cycle) + laser);
+    value += aux.dc_offset;
     if (aux.noise) value += std::normal_distribution<double>(0.0, aux.noise_sigma())(aux_random_);
     return quantize(value, &aux_clipped);
   }
