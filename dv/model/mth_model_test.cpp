@@ -335,6 +335,7 @@ void test_average(std::mt19937 &generator) {
 
   // settled exactly at 2^k updates, count saturating
   FreqAverage count;
+  count.launch(15);
   bool settled = true;
   for (unsigned update = 1; update <= 70000; update++) {
     count.update(small(generator), 15);
@@ -370,6 +371,7 @@ void test_average(std::mt19937 &generator) {
 
   // the choice of an A launch
   FreqAverage few;
+  few.launch(2);
   few.update(700, 2);
   few.update(900, 2);
   few.update(800, 2);
@@ -382,6 +384,38 @@ void test_average(std::mt19937 &generator) {
   check(late.apply && late.freq == few.held(), "settled, locked and enabled holds the average");
   check(!unlocked.apply && unlocked.freq == 1234 && !disabled.apply && disabled.freq == 1234,
         "unlocked or disabled holds the estimate");
+  HeldChoice changed = held_choice(true, true, few, 2, 1234, true);
+  check(!changed.apply && changed.freq == 1234, "an A that changes LASER holds the estimate");
+
+  // a change of shift at a launch restarts the count at 2^min(old, new), never higher
+  FreqAverage shifted;
+  shifted.launch(4);
+  for (int update = 0; update < 40; update++) shifted.update(small(generator), 4);
+  bool restart = shifted.count() == 40 && shifted.settled(4) && !shifted.settled(10);
+  int64_t kept = shifted.value();
+  shifted.launch(10);
+  restart = restart && shifted.count() == 16 && shifted.value() == kept && !shifted.settled(10);
+  for (int update = 0; update < 1008; update++) shifted.update(small(generator), 10);
+  restart = restart && shifted.count() == 1024 && shifted.settled(10);
+  shifted.launch(3);
+  restart = restart && shifted.count() == 8 && shifted.settled(3);
+  shifted.launch(3);
+  restart = restart && shifted.count() == 8;
+  FreqAverage raised;
+  raised.launch(6);
+  for (int update = 0; update < 64; update++) raised.update(small(generator), 6);
+  // a bank that raises k before its launch restarts the count is not yet settled
+  restart = restart && raised.settled(6) && !raised.settled(8) && !raised.settled(7);
+  raised.launch(2);
+  restart = restart && raised.count() == 4 && raised.settled(2);
+  check(restart, "a changed shift restarts the count at 2^min(old, new) and keeps the average");
+
+  // a change of LASER at a launch: BANDWIDTH differs or ENABLE rises, from 0 and 0 at reset
+  LaserChange change;
+  bool changes = change.launch(8, false) && !change.launch(8, false) && change.launch(8, true) &&
+                 !change.launch(8, true) && !change.launch(8, false) && change.launch(9, false) &&
+                 change.launch(2, false) && change.launch(2, true) && !change.launch(2, true);
+  check(changes, "a change of LASER at a launch");
   std::printf("frequency average: exact for a constant, ties away from zero, worst %.3f of "
               "the recursion bound\n",
               worst);
