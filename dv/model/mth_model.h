@@ -352,9 +352,17 @@ struct AuxChip {
 };
 
 // aux dumps of the schedule that starts at sample start and runs until the
-// next start (windows that end before it)
+// next start (windows that end before it); mixed, when given, holds the
+// samples that reach the mixer, and the full-scale flag reads source
 std::vector<AuxChip> aux_chips(const SampleSource &source, int lane, uint64_t start,
-                               uint64_t next_start, Mixer mixer = Mixer::FS4);
+                               uint64_t next_start, Mixer mixer = Mixer::FS4,
+                               const SampleSource *mixed = nullptr);
+
+// Offset removal of the fs/4 aux mth_ddc, clock 0 being the first clock after
+// reset: x'(c) = x(c) - clamp(e(c)), e(c) = rsym(E(c-1), 14) and
+// E(c) = E(c-1) + x(c-2) - e(c-2). The samples of the lane are read in clock
+// order once, and the result of every clock is kept.
+SampleSource aux_offset_removed(const SampleSource &source, int lane);
 
 // golay codes, chip value +1 or -1, own recursion
 int golay_chip(bool code_b, unsigned code_log2, unsigned index);

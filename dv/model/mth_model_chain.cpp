@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cmath>
+#include <memory>
 #include <stdexcept>
 
 #include "mth_model.h"
@@ -65,12 +66,12 @@ const char *stage_name(Stage stage) { return stage_status[stage].name; }
 std::string stage_note(Stage stage) { return stage_status[stage].note; }
 
 std::vector<AuxChip> aux_chips(const SampleSource &source, int lane, uint64_t start,
-                               uint64_t next_start, Mixer mixer) {
+                               uint64_t next_start, Mixer mixer, const SampleSource *mixed) {
   std::vector<AuxChip> chips;
   for (uint64_t window = start; window + CHIP_SAMPLES - 1 < next_start; window += CHIP_SAMPLES) {
     AuxChip chip;
     chip.clock = window + DDC_PRESENT_CLOCKS;
-    chip.value = ddc_window(source, lane, window, nullptr, mixer);
+    chip.value = ddc_window(mixed ? *mixed : source, lane, window, nullptr, mixer);
     chip.first = window == start;
     for (int t = 0; t < CHIP_SAMPLES; t++) {
       int sample = source(window + t, lane);
@@ -79,6 +80,34 @@ std::vector<AuxChip> aux_chips(const SampleSource &source, int lane, uint64_t st
     chips.push_back(chip);
   }
   return chips;
+}
+
+SampleSource aux_offset_removed(const SampleSource &source, int lane) {
+  struct State {
+    SampleSource source;
+    int lane = 0;
+    std::vector<int> mixed;
+    int64_t sum = 0;        // E, 14 fraction bits
+    int64_t removed_1 = 0;  // v one and two clocks back
+    int64_t removed_2 = 0;
+  };
+  auto state = std::make_shared<State>();
+  state->source = source;
+  state->lane = lane;
+  return [state](uint64_t clock, int lane) -> int {
+    if (lane != state->lane) return state->source(clock, lane);
+    while (state->mixed.size() <= clock) {
+      uint64_t now = state->mixed.size();
+      int64_t sample = state->source(now, lane);
+      int64_t estimate = now == 0 ? 0 : shift_round_half_away(state->sum, 14);
+      if (now != 0) state->sum += state->removed_2;
+      state->removed_2 = state->removed_1;
+      state->removed_1 = sample - estimate;
+      int64_t limited = std::min<int64_t>(2047, std::max<int64_t>(-2047, estimate));
+      state->mixed.push_back(int(sample - limited));
+    }
+    return state->mixed[clock];
+  };
 }
 
 unsigned shot_chips(const Config &config) {

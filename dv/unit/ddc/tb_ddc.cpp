@@ -50,6 +50,8 @@ constexpr double RESPONSE_MAIN[CHIP] = {1.0, 0.9583, 0.8333, 0.6667, 0.5, 0.3333
 constexpr double SIXTH_IMAGE[CHIP] = {0.0, 0.0417, 0.1102, 0.1102, 0.0722, 0.1102, 0.1102, 0.0417};
 constexpr double QUARTER_IMAGE[CHIP] = {0.0, 0.0417, 0.0833, 0.0833, 0.0833, 0.0833, 0.0833, 0.0417};
 constexpr const double *RESPONSE_IMAGE = QUARTER ? QUARTER_IMAGE : SIXTH_IMAGE;
+constexpr int OFFSET_SHIFT = 14;
+constexpr int OFFSET_LIMIT = 2047;
 
 int64_t round_away(int64_t value, int shift) {
   int64_t half = int64_t{1} << (shift - 1);
@@ -88,8 +90,24 @@ class Model {
       origin_ = clock;
       after_reset_ = false;
       launches_after_reset += launch;
+      estimate_sum_ = 0;
+      removed_1_ = 0;
+      removed_2_ = 0;
     }
-    samples_[clock] = {sample, int((clock - origin_) % LO_PERIOD)};
+
+    // offset removal of the fs/4 build: e from E of the clock before, E adds
+    // v of two clocks before, and e = E = v(c0 - 1) = 0 in the first clock
+    int mixed = sample;
+    if (QUARTER) {
+      int64_t estimate = clock == origin_ ? 0 : round_away(estimate_sum_, OFFSET_SHIFT);
+      int64_t removed = sample - estimate;
+      if (clock != origin_) estimate_sum_ += removed_2_;
+      removed_2_ = removed_1_;
+      removed_1_ = removed;
+      mixed = sample - int(std::min<int64_t>(OFFSET_LIMIT, std::max<int64_t>(-OFFSET_LIMIT, estimate)));
+      largest_estimate = std::max<int64_t>(largest_estimate, std::abs(sample - mixed));
+    }
+    samples_[clock] = {mixed, int((clock - origin_) % LO_PERIOD), sample};
     if (launch) {
       if (requested_) cancelled++;
       requested_ = true;
@@ -113,9 +131,23 @@ class Model {
 
  private:
   struct Stored {
-    int value = 0;
+    int value = 0;  // into the mixer
     int lo = 0;
+    int raw = 0;  // converter sample, for the full-scale flag
   };
+  int64_t estimate_sum_ = 0;
+  int64_t removed_1_ = 0;
+  int64_t removed_2_ = 0;
+
+ public:
+  int64_t largest_estimate = 0;  // of |x - x'| since the start
+
+  // x - x', the clamped estimate subtracted in a clock
+  int removed_at(uint64_t clock) const {
+    return clock < samples_.size() ? samples_[clock].raw - samples_[clock].value : 0;
+  }
+
+ private:
   std::vector<Stored> samples_;
   bool after_reset_ = true;
   uint64_t origin_ = 0;
@@ -134,7 +166,7 @@ class Model {
       const Stored &s = samples_[window + t];
       sum_i += int64_t{KERNEL[t]} * LO_I[s.lo] * s.value;
       sum_q += int64_t{KERNEL[t]} * LO_Q[s.lo] * s.value;
-      clip |= s.value == SAMPLE_MAX || s.value == SAMPLE_MIN;
+      clip |= s.raw == SAMPLE_MAX || s.raw == SAMPLE_MIN;
     }
     Dump dump;
     dump.clock = window + LATENCY;
@@ -415,7 +447,10 @@ void case_realign(Bench &bench) {
 
 // isolated chips at fs/6: on time, then at every phase
 void case_response(Bench &bench) {
-  const double amplitude = 8000.0;
+  // At fs/4 the partial sums of an isolated chip stay below 2^13 up to an
+  // amplitude of about 5,790, so the offset estimate stays 0 and the chip
+  // reaches the mixer as it is.
+  const double amplitude = QUARTER ? 5000.0 : 8000.0;
   struct Result {
     int main_i, main_q, previous_i, previous_q;
   };
@@ -676,6 +711,14 @@ void case_golay_offset(Bench &bench) {
         gain_low = std::min(gain_low, gain);
         gain_high = std::max(gain_high, gain);
       }
+      // the offset estimate that the unit removes, through the mixer and kernel
+      for (int t = 0; t < CHIP && QUARTER; t++) {
+        uint64_t clock = on_time[m].window + t;
+        int lo = lo_index(origin, clock);
+        double removed = bench.model.removed_at(clock);
+        want_i -= KERNEL[t] * LO_I[lo] * removed / (1 << I_SHIFT);
+        want_q -= KERNEL[t] * LO_Q[lo] * removed / (1 << I_SHIFT);
+      }
       double error_i = on_time[m].i - want_i;
       double error_q = on_time[m].q - want_q;
       check(std::fabs(error_i) <= bound_i && std::fabs(error_q) <= bound_q,
@@ -739,8 +782,18 @@ void case_fullscale(Bench &bench) {
   bench.idle(40);
   std::printf("worst-case square wave: largest |o_i| %d (page %d), |o_q| %d (page %d)\n", bench.largest_i,
               LARGEST_I, bench.largest_q, LARGEST_Q);
-  check(bench.largest_i == LARGEST_I, "largest I output %d", bench.largest_i);
-  check(bench.largest_q == LARGEST_Q, "largest Q output %d", bench.largest_q);
+  if (QUARTER) {
+    // the removed estimate adds up to 3 per LSB on a rail, within the page's bound for any input
+    int spread = int(3 * bench.model.largest_estimate);
+    std::printf("largest removed offset estimate %lld LSB\n", (long long)bench.model.largest_estimate);
+    check(bench.largest_i >= LARGEST_I && bench.largest_i <= std::min(LARGEST_I + spread, 30716),
+          "largest I output %d", bench.largest_i);
+    check(bench.largest_q >= LARGEST_Q && bench.largest_q <= std::min(LARGEST_Q + spread, 30716),
+          "largest Q output %d", bench.largest_q);
+  } else {
+    check(bench.largest_i == LARGEST_I, "largest I output %d", bench.largest_i);
+    check(bench.largest_q == LARGEST_Q, "largest Q output %d", bench.largest_q);
+  }
 
   // clipped sine with chips, three times full scale
   launch.delay = 3;
@@ -888,6 +941,80 @@ void case_clip(Bench &bench) {
 
 }  // namespace
 
+// fs/4: a constant converter offset under a tone, removed ahead of the mixer
+// with a time constant of 2^14 samples. The chips are compared with those of
+// the tone alone, dumped by the formula of the unit page, and the residual
+// with its exponential decay. Offsets of +-2047, inside that and beyond it,
+// and the negated input from the same reset.
+void case_offset(Bench &bench) {
+  constexpr double TAU = 16384.0;
+  const int offsets[] = {2047, -2047, 1000, -64, 3000, -3000};
+  const double amplitude = 5000.0;
+  for (int offset : offsets) {
+    std::vector<std::vector<Dump>> runs;
+    for (int sign : {1, -1}) {
+      bench.reset(2);
+      uint64_t origin = bench.clock;
+      double phase = 0.7;
+      auto tone = [&](uint64_t clock) {
+        return int(std::lround(amplitude * std::cos(M_PI / 2 * double(clock - origin) + phase)));
+      };
+      size_t before = bench.seen.size();
+      Inputs launch;
+      launch.launch = true;
+      launch.delay = 3;
+      launch.sample = sign * (tone(bench.clock) + offset);
+      bench.cycle(launch);
+      while (bench.clock < origin + uint64_t(9 * TAU))
+        bench.idle(1, sign * (tone(bench.clock) + offset));
+      std::vector<Dump> on_time;
+      for (size_t n = before; n < bench.seen.size(); n++)
+        if (!bench.seen[n].mid) on_time.push_back(bench.seen[n]);
+      runs.push_back(on_time);
+
+      if (sign < 0) continue;
+      // residual against the tone alone: 0.707 r on the rails, r = d e^(-t / tau)
+      int kept = std::abs(offset) > OFFSET_LIMIT ? offset - (offset > 0 ? OFFSET_LIMIT : -OFFSET_LIMIT) : 0;
+      double worst_late = 0, ratio_low = 1e9, ratio_high = 0;
+      for (const Dump &dump : on_time) {
+        int64_t sum_i = 0, sum_q = 0;
+        for (int t = 0; t < CHIP; t++) {
+          uint64_t clock = dump.window + t;
+          int lo = int((clock - origin) % LO_PERIOD);
+          int value = tone(clock);
+          sum_i += int64_t{KERNEL[t]} * LO_I[lo] * value;
+          sum_q += int64_t{KERNEL[t]} * LO_Q[lo] * value;
+        }
+        double error = std::hypot(dump.i - double(round_away(sum_i, I_SHIFT)),
+                                  dump.q - double(round_away(sum_q, Q_SHIFT)));
+        double t = double(dump.window - origin);
+        // e follows d, and the clamp keeps what lies beyond 2047
+        double residual = std::max<double>(std::abs(kept), std::abs(offset) * std::exp(-t / TAU));
+        if (t >= 8 * TAU) worst_late = std::max(worst_late, std::fabs(error - 0.7071 * std::fabs(kept)));
+        if (t >= 0.5 * TAU && t <= 3 * TAU && 0.7071 * residual >= 20) {
+          double ratio = error / (0.7071 * residual);
+          ratio_low = std::min(ratio_low, ratio);
+          ratio_high = std::max(ratio_high, ratio);
+        }
+      }
+      std::printf("offset %+5d: %zu chips, residual against 0.707 d e^(-t / 2^14) from 0.5 to 3 time "
+                  "constants %.3f to %.3f, after 8 time constants within %.2f LSB of %.1f\n",
+                  offset, on_time.size(), ratio_low, ratio_high, worst_late, 0.7071 * std::fabs(kept));
+      check(on_time.size() > 9 * TAU / CHIP - 4, "offset %d: %zu chips", offset, on_time.size());
+      check(ratio_low > 0.9 && ratio_high < 1.1,
+            "offset %d: residual %.3f to %.3f of its exponential decay", offset, ratio_low, ratio_high);
+      // at 8 time constants one LSB of the sample can be left (0.71 LSB out), and both rails round
+      check(worst_late <= 2.5, "offset %d: %.2f LSB off the kept part after 8 time constants", offset,
+            worst_late);
+    }
+    bool negated = runs[0].size() == runs[1].size();
+    for (size_t n = 0; negated && n < runs[0].size(); n++)
+      negated = runs[1][n].i == -runs[0][n].i && runs[1][n].q == -runs[0][n].q;
+    check(negated, "offset %d: the negated input does not give the negated chips", offset);
+  }
+  summary(bench);
+}
+
 int main(int argc, char **argv) {
   Bench bench(argc, argv);
   std::string name = "random";
@@ -921,6 +1048,8 @@ int main(int argc, char **argv) {
     case_fullscale(bench);
   } else if (name == "clip") {
     case_clip(bench);
+  } else if (name == "offset" && QUARTER) {
+    case_offset(bench);
   } else {
     check(false, "unknown case %s", name.c_str());
   }

@@ -27,3 +27,4 @@ $(eval $(call sim_case,ddc_fs4_reset,ddc_fs4,mth_ddc,+case=reset +seed=20 +clock
 $(eval $(call sim_case,ddc_fs4_random,ddc_fs4,mth_ddc,+case=random +seed=21 +clocks=400000))
 $(eval $(call sim_case,ddc_fs4_realign,ddc_fs4,mth_ddc,+case=realign +seed=22))
 $(eval $(call sim_case,ddc_fs4_fullscale,ddc_fs4,mth_ddc,+case=fullscale +seed=23))
+$(eval $(call sim_case,ddc_fs4_offset,ddc_fs4,mth_ddc,+case=offset +seed=24))
