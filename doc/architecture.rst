@@ -1654,6 +1654,77 @@ doubling of the code, to 9, 6 and 4 at 128, 256 and 512 chips (3 in D at
 2^k bursts, so at 1.8 kHz and k = 13 a step of the frequency shifter's
 offset takes about 4.6 s to be followed.
 
+Release 1.5: lock dwell and the S target
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the dwell of the interface specification the tracker reads locked
+three narrow-loop time constants into the narrow stage. The S target scene
+of ``top_s_laser_target`` (seed 1, reflectors at bins 20, 100 and 180 of
+fibers 0 to 6, ``LASER.BANDWIDTH`` 6, beat at fs/4) was run on the block of
+release 1.4 for 220 pairs with ``LASER_AVERAGE.SHIFT`` at its reset value
+of 6, and the double model was run over exactly the pairs that the dwell
+corrects. These are the pairs whose A launch lies at least
+16,384 + 4 * 2^15 + 1,024 chips after the first launch, pairs 135 to 219.
+The other pairs hold the ``LOOP_FREQ`` read before their A, as the block
+then holds it. The average at any shift is formed again from the block's
+own ``LOOP_FREQ`` reads, and at shift 6 it equals the held frequency of all
+175 pairs that the block corrected. One cause is changed at a time.
+"Settled" is the narrow loop started at the true beat. The figures are the
+laser-induced phase on the uncorrected and on the corrected pairs in mrad
+rms, with the reduction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - 80 chips
+     - 160 chips
+     - Held error of corrected pairs
+   * - None (acquired, ``BANDWIDTH`` 6, ``SHIFT`` 6)
+     - 151.4 / 13.5 (21.0 dB)
+     - 262.5 / 26.7 (19.8 dB)
+     - 1,294 Hz
+   * - Tracker settled
+     - 151.4 / 13.8 (20.8 dB)
+     - 262.5 / 27.2 (19.7 dB)
+     - 1,294 Hz
+   * - ``SHIFT`` 8
+     - 151.4 / 9.1 (24.4 dB)
+     - 262.5 / 17.8 (23.4 dB)
+     - 494 Hz
+   * - Held frequency exact, in both sets of pairs
+     - 120.4 / 8.0 (23.6 dB)
+     - 187.6 / 15.3 (21.8 dB)
+     - 0
+   * - ``BANDWIDTH`` 7, settled
+     - 151.4 / 10.9 (22.9 dB)
+     - 262.5 / 21.3 (21.8 dB)
+     - 1,294 Hz
+   * - ``BANDWIDTH`` 8, settled
+     - 151.4 / 9.8 (23.8 dB)
+     - 262.5 / 19.1 (22.8 dB)
+     - 1,294 Hz
+   * - ``BANDWIDTH`` 7, settled, ``SHIFT`` 8
+     - 151.4 / 6.1 (27.9 dB)
+     - 262.5 / 11.4 (27.2 dB)
+     - 494 Hz
+   * - ``BANDWIDTH`` 8, settled, ``SHIFT`` 8
+     - 151.4 / 5.0 (29.6 dB)
+     - 262.5 / 9.0 (29.3 dB)
+     - 494 Hz
+
+After the dwell a settled tracker gains nothing, so the loop's settling no
+longer limits the figure. The held frequency does: at the reset shift the
+average leaves 1,294 Hz rms, a ramp of 10.9 mrad over 80 chips, and shift 8
+brings the scene to 24.4 and 23.4 dB. The loop width comes second.
+``BANDWIDTH`` 6 is one step below the bandwidth rule at a round trip of 200
+chips, and the rule's setting gains 1.9 and 2.0 dB. The target needs no
+change of the unit. ``top_s_laser_target`` therefore runs at ``SHIFT`` 8,
+which settles after 256 bursts, before the lock at about pair 135, and for
+200 pairs. It keeps ``BANDWIDTH`` 6, because at 7 the lock comes after
+about 253 pairs. ``make laser-study`` gives the table for the case's own
+run as the part ``dwell``.
+
 Make targets and what was not run
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

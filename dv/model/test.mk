@@ -35,12 +35,14 @@ $(eval $(call sim_case,model_laser_bit_true,model,mth_laser_study,+part=bit_true
 
 # figures of the laser study, outside make test; each part writes its log
 LASER_PARTS := reflectors rayleigh isl sensitivity strain quarter bandwidth average block_values \
-  full floor
+  dwell full floor
 LASER_LOGS := $(addprefix $(BUILD)/laser/,$(addsuffix .log,$(LASER_PARTS)))
 
 # the double model driven by the control values that the S target case wrote
 $(BUILD)/laser/block_values.log: $(BUILD)/results/top_s_laser_target
 $(BUILD)/laser/block_values.log: LASER_ARGS := +values=$(BUILD)/top_s/laser_target
+$(BUILD)/laser/dwell.log: $(BUILD)/results/top_s_laser_target
+$(BUILD)/laser/dwell.log: LASER_ARGS := +values=$(BUILD)/top_s/laser_target
 
 $(LASER_LOGS): $(BUILD)/laser/%.log: $(BUILD)/model/Vmth_laser_study
 	@mkdir -p $(BUILD)/laser
