@@ -1181,13 +1181,15 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
     mth::AuxChip chip;
   };
   std::vector<Event> events;
+  int aux_lane = mth::aux_lane(mth::Variant::D);
+  mth::SampleSource mixed = mth::aux_offset_removed(source, aux_lane);
   for (size_t index = 0; index < shots.size(); index++) {
     events.push_back({shots[index].clock, LAUNCH, index, mth::AuxChip()});
     if (index + 1 < shots.size())
       events.push_back({shots[index + 1].clock - 1, BURST, index, mth::AuxChip()});
     uint64_t next = index + 1 < shots.size() ? shots[index + 1].start : end;
     for (const mth::AuxChip &chip :
-         mth::aux_chips(source, mth::aux_lane(mth::Variant::D), shots[index].start, next))
+         mth::aux_chips(source, aux_lane, shots[index].start, next, mth::Mixer::FS4, &mixed))
       events.push_back({chip.clock, CHIP, index, chip});
   }
   std::stable_sort(events.begin(), events.end(), [](const Event &x, const Event &y) {
@@ -1202,6 +1204,7 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
 
   mth::LaserModel model;
   mth::FreqAverage average;
+  mth::LaserChange change;
   bool average_known = true;
   int32_t previous_freq = 0;
   for (const Event &event : events) {
@@ -1235,12 +1238,13 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
       record.bin_offset = bank.bin_offset;
       record.bins = bank.bins;
       record.code_log2 = bank.code;
+      bool changed = change.launch(bank.laser_bandwidth(), record.enable);
       if (!record.code_b) {
         const LoopSample *before = sample_of(shot.k);
         bool locked = model.locked_before(event.clock);
         mth::HeldChoice choice = mth::held_choice(record.enable, locked, average,
                                                   bank.average_shift(),
-                                                  before ? before->frequency() : 0);
+                                                  before ? before->frequency() : 0, changed);
         // without the average only a disabled or unlocked pair is decided
         bool decided = average_known || !record.enable || !locked;
         if (!decided || !before) prediction.held_unknown.insert(record.pair);
@@ -1248,6 +1252,7 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
         prediction.held[record.pair] = choice;
         prediction.updates_at_a[record.pair] = average.count();
       }
+      average.launch(bank.average_shift());
       model.launch(event.clock, record);
       continue;
     }
@@ -1259,6 +1264,7 @@ LaserPrediction predict_laser(Env &env, const std::function<Bank(uint32_t)> &ban
     mth::LaserBank fields;
     fields.bandwidth = bank.laser_bandwidth();
     fields.aux_min = bank.laser_aux_min();
+    fields.enable = bank.laser_enable();
     mth::LaserChip chip;
     chip.i = int(event.chip.value.real());
     chip.q = int(event.chip.value.imag());
@@ -2026,8 +2032,14 @@ const Frame *frame_of(const Env &env, uint32_t pair) {
   return nullptr;
 }
 
-// chips the tracker needs from the first launch, as the interface page gives them
-uint64_t lock_chips(uint32_t bandwidth) { return (1ull << (8 + bandwidth + 1)) + 17400; }
+// chips the tracker needs from the first launch, as the interface page gives them: the
+// aid, the wide stage and a dwell of three narrow time constants
+uint64_t lock_chips(uint32_t bandwidth) { return (1ull << (8 + bandwidth + 3)) + 16400; }
+
+// the fewest clocks from the first launch to the lock: chips are at least 8 clocks apart
+uint64_t lock_clocks_least(uint32_t bandwidth) {
+  return 8 * ((1ull << (8 + bandwidth + 3)) + 16384);
+}
 
 // polls LASER_STATUS; the clock of the first read with LOCKED, 0 if none
 uint64_t wait_for_lock(Env &env, uint64_t limit) {
@@ -2244,6 +2256,9 @@ void test_laser_acquire(Env &env) {
         "narrow %d", int(stages.count(0)), int(stages.count(1)), int(stages.count(2)));
   note("locked %llu clocks after the first launch, %llu expected from the interface page",
        (unsigned long long)(locked - first), (unsigned long long)(lock_chips(2) * 8));
+  check(locked - first >= lock_clocks_least(2), "locked %llu clocks after the first launch, "
+        "before the aid, the wide stage and the dwell (%llu clocks)",
+        (unsigned long long)(locked - first), (unsigned long long)lock_clocks_least(2));
   double offset = laser_freq_hz(env);
   note("LASER_FREQ %.1f Hz", offset);
   check(std::fabs(offset - 100e3) < 3000, "LASER_FREQ gives %.1f Hz for a +100 kHz beat",
@@ -2322,6 +2337,11 @@ void aux_window_start(Env &env, Setup &setup, LaserEpochs &epochs) {
         "commit of LASER.ENABLE refused");
   epochs.committed(env, setup.bank.laser);
   setup.bank = disabled;
+  // setting ENABLE restarts the lock dwell at the next pair boundary
+  env.run_polling(2 * 2 * setup.period);
+  check(!(env.read(reg::LASER_STATUS) & 1), "still locked after the commit that sets ENABLE");
+  uint64_t relocked = wait_for_lock(env, 8 * ((3ull << 11) + 2048) + 4 * setup.period);
+  check(relocked != 0, "no lock after the dwell that the commit of ENABLE restarted");
   env.run_polling(4 * 2 * setup.period);
 }
 
@@ -2479,17 +2499,25 @@ void test_laser_commit(Env &env) {
                             laser_field(false, 2, 900, AUX_MIN),
                             laser_field(true, 2, 1100, AUX_MIN),
                             laser_field(true, 2, 1024, AUX_MIN)};
+  bool enabled_before = false;
   for (uint32_t word : words) {
     env.run_polling(5 * 2 * PERIOD + random() % (2 * PERIOD));
     check(commit_laser(env, setup.bank, word), "commit of LASER 0x%08x refused", word);
     epochs.committed(env, word);
+    // setting ENABLE restarts the lock dwell, 3 * 2^11 chips
+    if ((word & 1) && !enabled_before) env.run_polling(8 * ((3ull << 11) + 2048));
+    enabled_before = word & 1;
   }
   const std::map<uint32_t, uint32_t> &laser_of_epoch = epochs.words;
   env.run_polling(4 * 2 * PERIOD);
   env.write_ok(reg::CONTROL, 0);
   env.run_polling(6 * PERIOD);
 
-  unsigned checked = 0, enabled = 0;
+  // an epoch that sets ENABLE starts with pairs in the dwell: uncorrected,
+  // DEGRADED and LOCK_LOST, the first of them at the boundary
+  unsigned checked = 0, enabled = 0, dwelling = 0, boundaries = 0;
+  uint32_t previous_epoch = UINT32_MAX;
+  bool previous_enable = false, in_dwell = false;
   for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
     const Frame &seen = env.frames[index];
     if (seen.pair < locked_from) continue;
@@ -2498,16 +2526,29 @@ void test_laser_commit(Env &env) {
           seen.epoch);
     if (word == laser_of_epoch.end()) continue;
     bool enable = word->second & 1;
-    uint32_t expected = enable ? TRAILER_ENABLED | TRAILER_APPLIED : 0;
-    check(seen.trailer == expected, "pair %u of epoch %u (LASER 0x%08x): trailer 0x%08x",
-          seen.pair, seen.epoch, word->second, seen.trailer);
+    if (seen.epoch != previous_epoch) {
+      in_dwell = enable && !previous_enable && previous_epoch != UINT32_MAX;
+      boundaries += in_dwell;
+      previous_epoch = seen.epoch;
+      previous_enable = enable;
+    }
+    if (in_dwell && (seen.trailer & TRAILER_APPLIED)) in_dwell = false;
+    uint32_t expected = !enable ? 0
+                        : in_dwell ? TRAILER_ENABLED | TRAILER_DEGRADED | TRAILER_LOCK_LOST
+                                   : TRAILER_ENABLED | TRAILER_APPLIED;
+    check(seen.trailer == expected, "pair %u of epoch %u (LASER 0x%08x): trailer 0x%08x, "
+          "expected 0x%08x", seen.pair, seen.epoch, word->second, seen.trailer, expected);
     checked++;
-    if (enable) enabled++;
+    if (enable && !in_dwell) enabled++;
+    dwelling += in_dwell;
   }
-  note("frames checked %u, with the correction %u, epochs %zu", checked, enabled,
-       laser_of_epoch.size());
+  note("frames checked %u, with the correction %u, in the dwell after a set ENABLE %u, epochs "
+       "%zu", checked, enabled, dwelling, laser_of_epoch.size());
   check(checked >= 30 && enabled >= 15, "frames %u, corrected %u", checked, enabled);
-  check(env.count(EV_LASER) == 0, "COUNT[13] %u in a locked run", env.count(EV_LASER));
+  check(boundaries == 2 && dwelling >= 2 * ((3u << 11) / (2 * PERIOD / 8)),
+        "%u epochs that set ENABLE, %u pairs in their dwell", boundaries, dwelling);
+  check(env.count(EV_LASER) == dwelling, "COUNT[13] %u, pairs in the dwell %u",
+        env.count(EV_LASER), dwelling);
   compare_laser_run(env, base, epochs);
   env.print_counts("end");
 }
@@ -3254,6 +3295,194 @@ EdgeRun lock_edge_run(VerilatedContext *context, uint64_t seed, const EdgeScene 
           end[EV_LASER], laser.degraded);
   }
   return run;
+}
+
+// A commit of LASER or LASER_AVERAGE.SHIFT while corrected pairs run. The
+// pair of the boundary is never corrected. A change of BANDWIDTH clears the
+// lock, and pairs stay uncorrected, DEGRADED and LOCK_LOST until the dwell
+// of the new setting has ended (at least 3 * 2^(s+1) chips of 8 clocks or
+// more). A raised shift keeps the lock and restarts the average's count at
+// 2^(old shift), so 2^new - 2^old further bursts, two per pair, pass
+// uncorrected. Frames, held values and trailers against the bit-true model.
+struct ChangeScene {
+  uint32_t bandwidth = 2;
+  uint32_t shift = 2;
+  uint32_t new_bandwidth = 2;
+  uint32_t new_shift = 2;
+};
+
+void laser_change_scene(Env &env, const ChangeScene &scene) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(true, scene.bandwidth, GAIN_ONE, AUX_MIN);
+  setup.bank.laser_average = scene.shift;
+  env.optics.rayleigh(0, 70, 300);
+  env.optics.config.noise(35, 3.0);
+  env.optics.config.linewidth_hz = 500;
+  light_aux(env, 60e3, true);
+  env.record_samples = true;
+  env.sample_loops = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  LaserEpochs epochs;
+  epochs.committed(env, setup.bank.laser, scene.shift);
+  expect_locked(env, first_launch_after(env, env.origin), scene.bandwidth);
+  env.run_polling(12 * 2 * PERIOD);
+
+  // the commit, applied at the next pair boundary
+  Bank changed = setup.bank;
+  changed.laser = laser_field(true, scene.new_bandwidth, GAIN_ONE, AUX_MIN);
+  changed.laser_average = scene.new_shift;
+  env.epoch_expected = -1;
+  env.stage(MTH_BANK_LASER, changed.laser);
+  env.stage(MTH_BANK_LASER_AVERAGE, changed.laser_average);
+  check(env.commit(), "commit of LASER 0x%08x and SHIFT %u refused", changed.laser,
+        scene.new_shift);
+  uint32_t new_epoch = env.read(reg::EPOCH) & 0xFF;
+  epochs.committed(env, changed.laser, scene.new_shift);
+  uint64_t dwell = 3ull << (8 + scene.new_bandwidth + 1);
+  uint64_t waits = scene.new_bandwidth != scene.bandwidth
+                       ? 8 * (dwell + 2048)
+                       : ((1ull << scene.new_shift) - (1ull << std::min(scene.shift, scene.new_shift))) *
+                             PERIOD;
+  env.run_polling(waits + 20 * 2 * PERIOD);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * PERIOD);
+
+  // frames of the run: corrected before, the boundary and a run of
+  // uncorrected pairs, then corrected again
+  uint32_t boundary = UINT32_MAX, back = UINT32_MAX;
+  unsigned before = 0, between = 0, after = 0, wrong = 0, lock_lost = 0;
+  for (size_t index = env.first_frame_of_origin; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    bool applied = seen.trailer & TRAILER_APPLIED;
+    if (seen.epoch != new_epoch) {
+      if (applied) before++;
+      continue;
+    }
+    if (boundary == UINT32_MAX) {
+      boundary = seen.pair;
+      check(!applied, "pair %u at the boundary applied, trailer 0x%08x", seen.pair, seen.trailer);
+    }
+    if (applied) {
+      if (back == UINT32_MAX) back = seen.pair;
+      after++;
+      wrong += seen.trailer != (TRAILER_ENABLED | TRAILER_APPLIED);
+      continue;
+    }
+    wrong += back != UINT32_MAX || !(seen.trailer & TRAILER_DEGRADED);
+    lock_lost += (seen.trailer & TRAILER_LOCK_LOST) != 0;
+    between++;
+  }
+  uint64_t boundary_launch = boundary != UINT32_MAX ? launch_clock(env, 2 * uint64_t(boundary)) : 0;
+  uint64_t back_launch = back != UINT32_MAX ? launch_clock(env, 2 * uint64_t(back)) : 0;
+  note("BANDWIDTH %u to %u, SHIFT %u to %u: %u corrected pairs before the boundary pair %u, %u "
+       "uncorrected from it (%u with LOCK_LOST), %u corrected from pair %u, %llu clocks after "
+       "the boundary launch",
+       scene.bandwidth, scene.new_bandwidth, scene.shift, scene.new_shift, before, boundary,
+       between, lock_lost, after, back, (unsigned long long)(back_launch - boundary_launch));
+  check(before >= 10 && after >= 10, "corrected pairs %u before the change and %u after it", before,
+        after);
+  check(wrong == 0, "%u pairs out of order or with a wrong trailer", wrong);
+  if (scene.new_bandwidth != scene.bandwidth) {
+    check(back_launch - boundary_launch >= 8 * dwell &&
+              back_launch - boundary_launch <= 8 * (dwell + 2048) + 4 * PERIOD,
+          "corrected again %llu clocks after the boundary launch, dwell %llu chips",
+          (unsigned long long)(back_launch - boundary_launch), (unsigned long long)dwell);
+    check(lock_lost == between, "%u of %u uncorrected pairs with LOCK_LOST", lock_lost, between);
+  } else {
+    // the A launches of the waiting pairs carry 2 bursts each, the boundary's first
+    unsigned needed = unsigned((1u << scene.new_shift) - (1u << std::min(scene.shift, scene.new_shift)));
+    check(between >= needed / 2 && between <= needed / 2 + 1,
+          "%u uncorrected pairs, %u further updates needed", between, needed);
+    check(lock_lost == 0, "%u pairs with LOCK_LOST at a change of SHIFT", lock_lost);
+  }
+
+  LaserPrediction laser = predict_laser(env, epochs.banks(env, setup.bank));
+  ModelResult result = compare_with_model(env, setup.bank, nullptr, &laser);
+  check(result.compared >= before + between + after, "%u frames compared", result.compared);
+  compare_held(env, laser);
+  compare_trailers(env, laser);
+  std::vector<uint32_t> end = account_pairs(env);
+  check(end[EV_LASER] == laser.degraded, "COUNT[13] %u, degraded verdicts in the model %u",
+        end[EV_LASER], laser.degraded);
+  env.print_counts("end");
+}
+
+void test_laser_bandwidth_up(Env &env) { laser_change_scene(env, {2, 2, 3, 2}); }
+
+void test_laser_bandwidth_down(Env &env) { laser_change_scene(env, {3, 2, 2, 2}); }
+
+void test_laser_shift_up(Env &env) { laser_change_scene(env, {2, 2, 2, 5}); }
+
+// Aux bias steps of 2 rad after applied A launches: one early in the window
+// of an A, and, once the tracker has locked again, one early in the window
+// of a B. The windows are longer than two lock windows, so the lock falls
+// inside them. Both pairs keep their correction, and read LOCK_LOST and
+// DEGRADED, counted as event 13.
+void test_laser_bias_step(Env &env) {
+  Setup setup;
+  setup.irq_enable = 0x3FFF;
+  setup.period = 18000;
+  setup.bank.window(6, 200, 1900, 2100);
+  setup.bank.gauge = 2;
+  setup.bank.laser = laser_field(true, 2, GAIN_ONE, AUX_MIN);
+  setup.bank.laser_average = 2;
+  env.optics.rayleigh(1880, 2170, 300);
+  env.optics.config.noise(35, 3.0);
+  env.optics.config.linewidth_hz = 500;
+  light_aux(env, 60e3, true);
+  env.record_samples = true;
+  env.sample_loops = true;
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+  uint64_t first = first_launch_after(env, env.origin);
+  expect_locked(env, first, 2);
+  env.run_polling(2 * setup.period);
+
+  const uint64_t delay = uint64_t(env.optics.config.modulator_delay);
+  std::vector<uint32_t> stepped;
+  for (int shot = 0; shot < 2; shot++) {
+    uint32_t pair = pair_after(env, 2000);
+    uint64_t launch = launch_clock(env, 2 * uint64_t(pair) + uint64_t(shot));
+    env.optics.aux.bias_steps.push_back({launch + delay + 8 * 40, 2.0});
+    stepped.push_back(pair);
+    note("bias step of 2 rad at chip 40 of the %s window of pair %u", shot ? "B" : "A", pair);
+    env.run_polling_until(launch + 4 * setup.period);
+    if (shot == 0) {
+      uint64_t relocked = wait_for_lock(env, 2 * 8 * lock_chips(2) + 400000);
+      check(relocked != 0, "no lock after the first step");
+      env.run_polling(2 * setup.period);
+    }
+  }
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(3 * setup.period);
+
+  for (uint32_t pair : stepped) {
+    const Frame *seen = frame_of(env, pair);
+    check(seen != nullptr, "pair %u: no frame", pair);
+    if (!seen) continue;
+    note("pair %u: trailer 0x%08x", pair, seen->trailer);
+    check((seen->trailer & 0xF) ==
+              (TRAILER_ENABLED | TRAILER_APPLIED | TRAILER_DEGRADED | TRAILER_LOCK_LOST),
+          "pair %u: trailer 0x%08x, expected applied, DEGRADED and LOCK_LOST", pair,
+          seen->trailer);
+  }
+  Bank bank = setup.bank;
+  LaserPrediction laser = predict_laser(env, [bank](uint32_t) { return bank; });
+  ModelResult result = compare_with_model(env, setup.bank, nullptr, &laser);
+  check(result.compared >= 8, "only %u frames compared", result.compared);
+  compare_held(env, laser);
+  compare_trailers(env, laser);
+  TrailerTally tally = tally_trailers(env);
+  std::vector<uint32_t> end = account_pairs(env);
+  note("frames %u, applied %u, degraded %u, LOCK_LOST %u", tally.frames, tally.applied,
+       tally.degraded, tally.lock_lost);
+  check(end[EV_LASER] == laser.degraded && end[EV_LASER] == tally.degraded + unpublished_pairs(end),
+        "COUNT[13] %u, degraded verdicts in the model %u, degraded frames %u", end[EV_LASER],
+        laser.degraded, tally.degraded);
+  env.print_counts("end");
 }
 
 // Lock, loss of lock and relock of the tracker placed one clock before an A
@@ -5389,6 +5618,10 @@ const TestCase<Env> tests[] = {
     {"laser_b_without_a", test_laser_b_without_a, nullptr},
     {"laser_settle", test_laser_settle, nullptr},
     {"laser_lock_edge", nullptr, test_laser_lock_edge},
+    {"laser_bandwidth_up", test_laser_bandwidth_up, nullptr},
+    {"laser_bandwidth_down", test_laser_bandwidth_down, nullptr},
+    {"laser_shift_up", test_laser_shift_up, nullptr},
+    {"laser_bias_step", test_laser_bias_step, nullptr},
     {"laser_target", test_laser_target, nullptr},
     {"laser_strain", nullptr, test_laser_strain},
     {"decimate_bins_commit", test_decimate_bins_commit, nullptr},

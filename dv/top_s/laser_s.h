@@ -117,8 +117,21 @@ class AverageTrack {
     states_ = next;
   }
 
-  // 1 or 0 when every state agrees, -1 otherwise
+  // a launch with its bank's shift restarts the count at 2^min(old, new)
+  void launch(unsigned shift) {
+    if (shift != launch_shift_) {
+      for (State &state : states_)
+        state.count = std::min(state.count, 1u << std::min(shift, launch_shift_));
+      std::sort(states_.begin(), states_.end());
+      states_.erase(std::unique(states_.begin(), states_.end()), states_.end());
+    }
+    launch_shift_ = shift;
+  }
+
+  // 1 or 0 when every state agrees, -1 otherwise; the shift must not be
+  // above that of the latest launch
   int settled(unsigned shift) const {
+    if (shift > launch_shift_) return 0;
     bool any = false, all = true;
     for (const State &state : states_) {
       bool done = state.count >= (1u << shift);
@@ -163,6 +176,7 @@ class AverageTrack {
   }
 
   std::vector<State> states_ = {State()};
+  unsigned launch_shift_ = 0;
 };
 
 // Held frequency and APPLIED of every frame against the registers read
@@ -198,6 +212,7 @@ inline HeldCheck check_held_values(const Env &env, const std::map<uint64_t, Laun
                                    std::function<const Snapshot *(uint32_t pair)> bank_of) {
   HeldCheck result;
   AverageTrack track;
+  mth::LaserChange change;
   std::map<uint32_t, const Frame *> frames;
   for (const Frame &frame : env.frames) frames[frame.pair] = &frame;
   const LaunchLook *previous = nullptr;
@@ -225,14 +240,17 @@ inline HeldCheck check_held_values(const Env &env, const std::map<uint64_t, Laun
     }
     if (settled == 1 && !result.first_settled_launch) result.first_settled_launch = look.launch;
 
+    bool enabled = snapshot && LaserField::from(snapshot->laser).enable;
+    unsigned bandwidth = snapshot ? LaserField::from(snapshot->laser).bandwidth : 0;
+    bool changed = change.launch(bandwidth, enabled);
+    track.launch(shift);
     if (k % 2) continue;
     auto found = frames.find(uint32_t(k / 2));
     if (found == frames.end()) continue;
     const Frame &frame = *found->second;
     result.frames++;
     bool applied = frame.trailer & aux::APPLIED;
-    bool enabled = snapshot && LaserField::from(snapshot->laser).enable;
-    int expected = !enabled ? 0 : look.locked() == 0 ? 0 : settled == 0 ? 0
+    int expected = !enabled || changed ? 0 : look.locked() == 0 ? 0 : settled == 0 ? 0
                    : look.locked() == 1 && settled == 1 ? 1 : -1;
     if (expected < 0) {
       result.applied_undecided++;
@@ -248,7 +266,7 @@ inline HeldCheck check_held_values(const Env &env, const std::map<uint64_t, Laun
         note("pair %u: applied with frequency %d, not an average of %u to %u updates", frame.pair,
              frame.freq, track.count_low(), track.count_high());
     } else {
-      if (enabled && look.locked() == 1) track.not_settled(shift);
+      if (enabled && !changed && look.locked() == 1) track.not_settled(shift);
       if (frame.freq != look.held_freq()) {
         if (result.freq_wrong++ < 4)
           note("pair %u: not applied, frequency %d, LOOP_FREQ %d before its A%s", frame.pair,

@@ -2108,14 +2108,19 @@ struct TargetRun {
 };
 
 constexpr uint32_t TARGET_SPACING = 80;
-constexpr unsigned TARGET_PAIRS = 100;
+// The lock dwell ends about 135 pairs after the first launch at BANDWIDTH 6.
+constexpr unsigned TARGET_PAIRS = 200;
+// The average of SHIFT 8 settles after 256 bursts (128 pairs), before the
+// lock, and the reset value of 6 would add 1.3 kHz rms to the held frequency.
+constexpr uint32_t TARGET_SHIFT = 8;
 
 unsigned target_pairs(VerilatedContext *context) {
   std::string pairs = context->commandArgsPlusMatch("pairs=");
   return pairs.empty() ? TARGET_PAIRS : unsigned(std::stoul(pairs.substr(std::strlen("+pairs="))));
 }
 
-TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth, bool corrected) {
+TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth, bool corrected,
+                     double aux_offset = 0.0) {
   Env env(context, seed);
   Host host(env);
   Setup setup;
@@ -2127,9 +2132,11 @@ TargetRun target_run(VerilatedContext *context, uint64_t seed, double linewidth,
   env.optics.config.noise(40, 1.0);
   env.optics.config.linewidth_hz = linewidth;
   nominal_aux(env);
+  env.optics.aux.dc_offset = aux_offset;
   env.record_samples = true;
   const uint32_t bandwidth = 6;
   host.laser = laser_word(corrected, bandwidth);
+  host.average = TARGET_SHIFT;
   host.bring_up(setup);
   std::mt19937_64 random(77);
   for (int fiber = 0; fiber < 7; fiber++) {
@@ -2355,32 +2362,86 @@ void test_laser_target(VerilatedContext *context, uint64_t seed) {
         gain_near);
   check(gain_far >= 20.0, "laser-induced phase noise over 160 chips %.1f dB lower, target 20 dB",
         gain_far);
-  // corrected pairs of the later half only, further from the lock
-  std::vector<uint32_t> applied_pairs;
-  for (const auto &entry : laser.block)
-    if (entry.second.applied) applied_pairs.push_back(entry.first);
-  uint32_t later = applied_pairs.empty() ? 0 : applied_pairs[applied_pairs.size() / 2];
-  auto later_only = [later](const laser::RunPhases &phases) {
-    laser::RunPhases kept;
-    for (const auto &entry : phases)
-      if (!entry.second.applied || entry.first >= later) kept.insert(entry);
-    return kept;
-  };
-  for (int far = 0; far < 2; far++) {
-    auto chosen = [far](size_t index) { return (index % 3 == 2) == (far == 1); };
-    laser::LaserFigure block = laser::laser_figure(later_only(laser.block), dark.block, chosen);
-    laser::LaserFigure model = laser::laser_figure(later_only(laser.model[laser::BLOCK_VALUES]),
-                                                   dark.model[laser::BLOCK_VALUES], chosen);
-    note("over %s chips, corrected pairs from pair %u on: block %.2f mrad (%.1f dB), double "
-         "model with the block's values %.2f mrad (%.1f dB)",
-         spans[far], later, block.corrected * 1e3, block.reduction_db(), model.corrected * 1e3,
-         model.reduction_db());
-  }
-
   for (int far = 0; far < 2; far++)
     check(std::fabs(block_db[far] - model_db[far]) <= 1.0,
           "over %s chips the block reaches %.1f dB, the double model with its values %.1f dB",
           spans[far], block_db[far], model_db[far]);
+}
+
+// The S target scene with a converter offset of 64 LSB on the aux lane. The
+// run with the laser is made again with the offset, and its figures are
+// formed against the run without the laser that top_s_laser_target wrote,
+// beside the figures of that case's own run with the laser. The aux mth_ddc
+// removes the offset long before the first launch, so both must agree
+// within 0.5 dB, and the tracker, the lock and APPLIED must not move.
+laser::RunPhases read_target_phases(const std::string &path, bool *ok) {
+  laser::RunPhases phases;
+  FILE *file = std::fopen(path.c_str(), "r");
+  *ok = file != nullptr;
+  check(*ok, "cannot read %s, written by top_s_laser_target", path.c_str());
+  if (!file) return phases;
+  char word[16];
+  while (std::fscanf(file, "%15s", word) == 1) {
+    if (std::string(word) != "frame") continue;
+    unsigned pair, flags, delay, phase_a, phase_b, trailer;
+    int freq, phasor_re, phasor_im;
+    if (std::fscanf(file, "%u %u %u %d %u %u %d %d %u", &pair, &flags, &delay, &freq, &phase_a,
+                    &phase_b, &phasor_re, &phasor_im, &trailer) != 9) {
+      *ok = false;
+      break;
+    }
+    laser::PairPhases &entry = phases[pair];
+    entry.applied = trailer & aux::APPLIED;
+    entry.init = flags & 1;
+    for (int index = 0; index < 21; index++) {
+      unsigned body = 0;
+      if (std::fscanf(file, "%u", &body) != 1) *ok = false;
+      entry.phase.push_back(word_phase(body));
+    }
+  }
+  std::fclose(file);
+  check(*ok && !phases.empty(), "%s: unreadable frame lines", path.c_str());
+  return phases;
+}
+
+void test_laser_offset(VerilatedContext *context, uint64_t seed) {
+  const double offset = 64.0;
+  std::string prefix = context->commandArgsPlusMatch("target_values=");
+  check(!prefix.empty(), "+target_values= not given");
+  if (prefix.empty()) return;
+  prefix = prefix.substr(std::strlen("+target_values="));
+  bool read_laser = false, read_dark = false;
+  laser::RunPhases plain = read_target_phases(prefix + ".laser", &read_laser);
+  laser::RunPhases dark = read_target_phases(prefix + ".dark", &read_dark);
+  if (!read_laser || !read_dark) return;
+  std::printf("aux converter offset %.0f LSB, laser linewidth 5000 Hz\n", offset);
+  TargetRun shifted = target_run(context, seed, 5000.0, true, offset);
+
+  unsigned same_applied = 0, compared = 0;
+  for (const auto &entry : shifted.block) {
+    auto other = plain.find(entry.first);
+    if (other == plain.end()) continue;
+    compared++;
+    same_applied += other->second.applied == entry.second.applied;
+  }
+  note("APPLIED of %u pairs against the run without the offset: %u equal", compared, same_applied);
+  check(compared >= 150 && same_applied == compared, "APPLIED differs in %u of %u pairs",
+        compared - same_applied, compared);
+  const char *spans[2] = {"80", "160"};
+  for (int far = 0; far < 2; far++) {
+    auto chosen = [far](size_t index) { return (index % 3 == 2) == (far == 1); };
+    laser::LaserFigure without = laser::laser_figure(plain, dark, chosen);
+    laser::LaserFigure with = laser::laser_figure(shifted.block, dark, chosen);
+    note("over %s chips: without the offset %.2f to %.2f mrad (%.1f dB), with %.0f LSB %.2f to "
+         "%.2f mrad (%.1f dB), %u corrected outputs",
+         spans[far], without.uncorrected * 1e3, without.corrected * 1e3, without.reduction_db(),
+         offset, with.uncorrected * 1e3, with.corrected * 1e3, with.reduction_db(),
+         with.corrected_count);
+    check(with.corrected_count >= 400, "only %u corrected outputs", with.corrected_count);
+    check(std::fabs(with.reduction_db() - without.reduction_db()) <= 0.5,
+          "over %s chips %.2f dB with the offset against %.2f dB without", spans[far],
+          with.reduction_db(), without.reduction_db());
+  }
 }
 
 // The bit-true mth_laser over the recorded aux lane. Every launch restarts
@@ -2433,10 +2494,12 @@ LaserReplay replay_laser(Env &env, const Bank &bank, uint32_t laser,
   }
   check(missing == 0, "held delay unknown for %u launches", missing);
   uint64_t end = env.samples.size() - zero;
+  int aux_lane = mth::aux_lane(mth::Variant::S);
+  mth::SampleSource mixed = mth::aux_offset_removed(source, aux_lane);
   for (size_t index = 0; index < starts.size(); index++) {
     uint64_t next = index + 1 < starts.size() ? starts[index + 1] : end;
     for (const mth::AuxChip &chip :
-         mth::aux_chips(source, mth::aux_lane(mth::Variant::S), starts[index], next))
+         mth::aux_chips(source, aux_lane, starts[index], next, mth::Mixer::FS4, &mixed))
       steps.push_back({chip.clock, -1, chip});
   }
   std::stable_sort(steps.begin(), steps.end(), [](const Step &left, const Step &right) {
@@ -2446,7 +2509,8 @@ LaserReplay replay_laser(Env &env, const Bank &bank, uint32_t laser,
 
   mth::LaserModel tracker;
   LaserField field = LaserField::from(laser);
-  mth::LaserBank laser_bank{field.bandwidth, field.aux_min};
+  mth::LaserBank laser_bank{field.bandwidth, field.aux_min, field.enable};
+  mth::LaserChange change;
   unsigned window = window_chips(bank.bin_offset, bank.bins, bank.code);
   std::vector<mth::LaserVerdict> given;
   int64_t current = -1, latest = -1;
@@ -2460,7 +2524,8 @@ LaserReplay replay_laser(Env &env, const Bank &bank, uint32_t laser,
       shot.bin_offset = bank.bin_offset;
       shot.bins = bank.bins;
       shot.code_log2 = bank.code;
-      if (!shot.code_b && field.enable && tracker.shown(step.clock).locked) {
+      bool changed = change.launch(field.bandwidth, field.enable);
+      if (!shot.code_b && field.enable && !changed && tracker.shown(step.clock).locked) {
         auto found = held.settled.find(uint64_t(step.launch));
         int settled = found == held.settled.end() ? -1 : found->second;
         if (settled < 0) {
@@ -3440,6 +3505,7 @@ const TestCase<Env> tests[] = {
     {"laser_full", test_laser_full, nullptr},
     {"laser_strain", test_laser_strain, nullptr},
     {"laser_target", nullptr, test_laser_target},
+    {"laser_offset", nullptr, test_laser_offset},
     {"laser_frames", test_laser_frames, nullptr},
     {"laser_off", test_laser_off, nullptr},
     {"decimate", test_decimate, nullptr},
