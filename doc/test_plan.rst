@@ -71,7 +71,7 @@ lighting the aux lane leaves every other lane unchanged.
    * - ``top_frames``, ``port_frames``, ``port_settled``,
        ``top_s_laser_frames``
      - 2 kHz
-   * - ``top_s_laser_target``
+   * - ``top_s_laser_target``, ``top_s_laser_offset``
      - 5 kHz
    * - Every other top-level and port-only case
      - 0
@@ -360,6 +360,17 @@ Reference path and loops
        chip.
      - ``ddc_fs4_response``, ``ddc_fs4_golay``, ``ddc_fs4_fullscale``,
        ``ddc_fs4_random``
+     - (checked sample by sample)
+   * - Offset removal ahead of the fs/4 mixer. Constant offsets of +-2,047,
+       1,000, -64 and +-3,000 LSB under a tone of 5,000 LSB, from reset. The
+       chips against those of the tone alone carry 0.707 of the part not yet
+       removed, within 10 % of its decay d e^(-t / 2^14) from 0.5 to 3 time
+       constants, and after 8 time constants they are within 2.5 LSB of the
+       tone alone (of 0.707 of the excess beyond 2,047). A negated input
+       gives the negated chips. The bit-true model of the testbench follows
+       the estimate of the unit page, and the Golay and full-scale cases
+       subtract the estimate it removed.
+     - ``ddc_fs4_offset``
      - (checked sample by sample)
    * - Dump counter realigned at every launch, also inside a running dump
        and with no delay.
@@ -716,11 +727,15 @@ Sensing path
    * - Laser-induced phase noise of S sensors over reflectors 80 chips apart
        (and 160), 64-chip codes, a 5 kHz laser, 60 dB aux SNR per chip, tau_a
        of one chip, the aux beat at fs/4 plus 73 kHz, ``LASER.BANDWIDTH`` 6
-       and ``LASER_AVERAGE.SHIFT`` 6: at least 20 dB lower with the
-       correction over both spans. The run with the laser corrects the pairs
-       launched once the tracker is locked and the average settled, and
-       leaves those before uncorrected, and a run without the laser on the
-       same scatterers gives the reference phases. The double-precision
+       and ``LASER_AVERAGE.SHIFT`` 8, 200 pairs: at least 20 dB lower with
+       the correction over both spans, measured over every pair whose
+       trailer reads APPLIED. The run with the laser corrects the pairs
+       launched once the tracker is locked after its dwell and the average
+       settled, and leaves those before uncorrected, and a run without the
+       laser on the same scatterers gives the reference phases. Shift 8
+       settles after 256 bursts, before the lock, and its choice follows the
+       model study of the architecture ("Release 1.5: lock dwell and the S
+       target"). The double-precision
        chain of the model study, run on the recorded samples of both runs
        and driven by the block's launches, held delays, held frequencies,
        launch phases and APPLIED, must reach a reduction within 1 dB of the
@@ -728,14 +743,18 @@ Sensing path
        share of the held frequency fitted out, because the frequency held
        for an uncorrected pair follows the laser seen by the reference tap
        and turns the two reflectors of a sensor by a ramp over its span.
-       The latest run reached 15.0 dB over 80 chips and 13.8 dB over 160
-       chips (151.0 to 26.8 mrad and 260.4 to 53.4 mrad), and the double
-       model driven by the block's values 15.7 and 14.4 dB, so the case is a
-       known failure. The average settled from pair 32 and the first pair
-       was corrected at the lock, pair 46. Over the corrected pairs from
-       pair 73 on the block reached 20.9 and 19.8 dB and the double model
-       22.4 and 21.3 dB.
+       The latest run reached 24.5 dB over 80 chips and 23.5 dB over 160
+       chips (151.4 to 9.0 mrad and 262.5 to 17.5 mrad over the 66
+       corrected pairs from pair 135), and the double model driven by the
+       block's values 24.4 and 23.4 dB. The average settled from pair 128.
      - ``top_s_laser_target``
+     - (measured by the case)
+   * - The scene of ``top_s_laser_target`` with a constant converter offset
+       of 64 LSB on the aux lane. Its run with the laser is made again and
+       measured against the run without the laser that
+       ``top_s_laser_target`` wrote. APPLIED of every pair and both
+       reductions must be within 0.5 dB of that case's own run.
+     - ``top_s_laser_offset``
      - (measured by the case)
    * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
        scatter over 400 bins at gauge 16, 64-chip codes, a 5 kHz laser,
@@ -881,8 +900,8 @@ case checks the following from its stimulus and the ports alone.
    * - ``laser_aid``
      - From reset at offsets of -100, 0 and +100 kHz, the stage reads 0, 1
        and 2 in that order, the wide stage starts at chip 16,384, the narrow
-       stage 2^(s+1) chips later, and the lock indicator is set at the first
-       window end in the narrow stage. An A launched 14, 15 or 16 clocks
+       stage 2^(s+1) chips later, and the lock indicator is set after the
+       dwell, at chip 16,384 + 2^(s+3). An A launched 14, 15 or 16 clocks
        after the chip that sets the lock indicator, whose record bit the
        testbench forms from ``o_locked`` of its launch clock as mth_timebase
        does, is applied only when ``o_locked`` reads 1 in that clock.
@@ -906,6 +925,15 @@ case checks the following from its stimulus and the ports alone.
        bandwidth, the narrow loop runs 3,000 chips at s = 22, and a 300 kHz
        beat drives the frequency to its limit. Shot numbers start at
        2^32 - 256, so the verdicts name shots on both sides of the wrap.
+   * - ``laser_dwell``
+     - Locked at ``BANDWIDTH`` 2, commits of ``BANDWIDTH`` 3 (wider dwell),
+       ``ENABLE`` 1, ``ENABLE`` 0, ``AUX_MIN``, ``BANDWIDTH`` 2, 3 within the
+       dwell and 2 again, then 2,048 chips whose mean residual lies between
+       1/16 and 1/8 turn. A change of ``BANDWIDTH`` or a set ``ENABLE``
+       drops the lock with its own chip and the lock returns at the first
+       window end at least R = 3 * 2^(s+1) chips later, while a cleared
+       ``ENABLE`` and ``AUX_MIN`` leave it. After the windows above the
+       limit the lock returns exactly R chips after the last of them.
    * - ``laser_reset``
      - Reset in mid-acquisition and in the A shot of a pair, each followed
        by a chip in the first clock after it. The angle is 0 until the next
@@ -927,7 +955,7 @@ case checks the following from its stimulus and the ports alone.
      - From reset, +100 kHz (-100 kHz in ``_minus``), 60 dB per chip, 5 kHz
        Lorentzian linewidth over tau_a of one chip, a bias drifting at
        1e-7 rad per chip. The stages read 0, 1, 2 without a restart, the
-       lock indicator is set by chip 2^(s+1) + 17,408 and holds to the end,
+       lock indicator is set exactly at chip 2^(s+3) + 16,384 and holds to the end,
        and the tracker frequency ends within 1 kHz of the offset. The
        settings from 10 up run under ``make laser-acquire``, outside
        ``make test``, because together they take about 17 minutes of CPU.
@@ -1066,7 +1094,30 @@ before that.
        chips (restart from the aid, unapplied pairs, relock).
    * - ``top_laser_commit``
      - ``LASER.ENABLE`` and ``GAIN`` (1024, 900, 1100) committed at random
-       points of a pair. Each trailer follows the epoch of its pair.
+       points of a pair. Each trailer follows the epoch of its pair. The two
+       commits that set ``ENABLE`` restart the lock dwell, and the pairs from
+       their boundary until the lock returns read ENABLED, DEGRADED and
+       LOCK_LOST, at least 20 pairs each, as ``COUNT[13]`` counts them.
+   * - ``top_laser_bandwidth_up``, ``top_laser_bandwidth_down``
+     - Locked and corrected at ``BANDWIDTH`` 2 (3), a commit of 3 (2) while
+       pairs run. The pair of the boundary and every pair until the lock
+       returns are uncorrected, DEGRADED and LOCK_LOST, and the first pair
+       corrected again launches between 8 R and 8 (R + 2,048) + 4 periods
+       clocks after the boundary launch, R = 3 * 2^(s+1) chips of the new
+       setting. Held frequencies, APPLIED, trailers and frames equal the
+       model, and ``COUNT[13]`` its degraded verdicts.
+   * - ``top_laser_shift_up``
+     - Locked and corrected at ``LASER_AVERAGE.SHIFT`` 2, a commit of 5
+       while pairs run. The boundary pair and the next pairs until the count
+       has taken 2^5 - 2^2 further bursts are uncorrected and DEGRADED
+       without LOCK_LOST (14 or 15 pairs), then every pair is corrected.
+       Held frequencies, APPLIED, trailers and frames equal the model.
+   * - ``top_laser_bias_step``
+     - Windows of 2,163 chips, ``BANDWIDTH`` 2. An aux bias step of 2 rad at
+       chip 40 of the A window of an applied pair, and after the relock one
+       at chip 40 of the B window of another. Both pairs read APPLIED,
+       DEGRADED and LOCK_LOST, frames and trailers equal the model, and
+       ``COUNT[13]`` equals the model's degraded verdicts.
    * - ``top_laser_tau_short``, ``top_laser_tau_long``
      - tau_a of 7.2 and 8.8 samples with ``GAIN`` 1138 and 931, the reflector
        scene of ``top_laser_target`` at ``BANDWIDTH`` 7. The laser-induced
@@ -1106,8 +1157,8 @@ before that.
        three runs move the aux start and the modulator delay so that the
        lock falls one clock before an A launch, in its launch clock and one
        clock after it. A dropout of 300 chips then drops the lock at the A
-       launch four pairs on, and the tracker locks again at the A launch
-       two pairs after that. The model must place the three edges as
+       launch four pairs on, and the tracker locks again after the dwell at
+       the A launch twelve pairs after that. The model must place the three edges as
        planned. APPLIED and the held frequency of each A at an edge and of
        the A before it follow ``o_locked`` of the clock before the launch
        clock, so only the edge one clock before the launch decides its pair,

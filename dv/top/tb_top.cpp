@@ -3490,8 +3490,8 @@ void test_laser_bias_step(Env &env) {
 // lock clock from the model. Each later run moves the aux start and the
 // modulator delay by the distance to the chosen A launch, so that the lock
 // falls there, and a dropout of 300 chips in the second window after it
-// drops the lock at a later A launch, 16,384 clocks on, and the next window
-// locks again 8,192 clocks after that. APPLIED follows o_locked of the
+// drops the lock at a later A launch, 16,384 clocks on, and the tracker
+// locks again after the dwell, 49,152 clocks after that. APPLIED follows o_locked of the
 // clock before the launch clock, so only the edge one clock before the
 // launch decides the pair at the edge.
 void test_laser_lock_edge(VerilatedContext *context, uint64_t seed) {
@@ -3519,14 +3519,16 @@ void test_laser_lock_edge(VerilatedContext *context, uint64_t seed) {
     scene.aux_start = probe.aux_start + shift;
     scene.delay_offset = uint32_t(shift % 8);
     scene.dropout = target + EDGE_WINDOW + 1000;
-    scene.until = target + 3 * EDGE_WINDOW + 3 * 2 * EDGE_PERIOD;
+    // the window that the dropout fails restarts the dwell of 3 * 2^11 chips,
+    // six lock windows, so the lock returns eight windows after the first
+    scene.until = target + 9 * EDGE_WINDOW + 3 * 2 * EDGE_PERIOD;
     EdgeRun run = lock_edge_run(context, seed, scene, true);
     check(run.origin == first.origin, "origin %" PRIu64 ", %" PRIu64 " in the first run",
           run.origin, first.origin);
 
     // the model must place lock, loss and relock as planned
     std::vector<std::pair<uint64_t, bool>> planned = {
-        {target, true}, {target + 2 * EDGE_WINDOW, false}, {target + 3 * EDGE_WINDOW, true}};
+        {target, true}, {target + 2 * EDGE_WINDOW, false}, {target + 8 * EDGE_WINDOW, true}};
     bool placed = run.edges.size() >= 3;
     for (size_t index = 0; placed && index < 3; index++) placed = run.edges[index] == planned[index];
     std::string seen;
@@ -3537,7 +3539,7 @@ void test_laser_lock_edge(VerilatedContext *context, uint64_t seed) {
     check(placed, "offset %+d: lock edges not where placed", offset);
 
     // the three A launches at an edge and the ones before them
-    const uint32_t at_edge[] = {pair, pair + 4, pair + 6};
+    const uint32_t at_edge[] = {pair, pair + 4, pair + 16};
     const bool locked_after[] = {true, false, true};
     for (int edge = 0; edge < 3; edge++) {
       for (uint32_t which : {at_edge[edge] - 1, at_edge[edge]}) {

@@ -925,10 +925,10 @@ void check_locked_status(Env &env) {
         beat_hz, env.optics.aux.offset_hz);
 }
 
-// chips until LOCKED from the first launch: 2^(s+1) + 17,400, with room for
-// the aid's and the windows' rounding
+// chips until LOCKED from the first launch: the aid, the wide stage and the
+// dwell, 2^(s+3) + 16,400, with room for the realignments and the windows
 uint64_t lock_clocks(uint32_t bandwidth) {
-  return 8ull * ((2ull << (8 + bandwidth)) + 17400) * 3 / 2;
+  return 8ull * ((8ull << (8 + bandwidth)) + 16400) * 3 / 2;
 }
 
 // Design review S6: a common reference reflector paired with 40 others, two

@@ -267,11 +267,14 @@ class Decision {
     last_ = Record();
     current_ = Record();
     sum_ = 0;
+    change_ = mth::LaserChange();
   }
 
-  // APPLIED of the record, from the rule of the launch and o_locked
-  bool launch(const LaunchEvent &launch, bool locked) {
+  // APPLIED of the record, from the rule of the launch and o_locked, and,
+  // as mth_timebase forms it, never at a launch that changes LASER
+  bool launch(const LaunchEvent &launch, bool locked, unsigned bandwidth) {
     const mth::LaserShot &shot = launch.shot;
+    bool changed = change_.launch(bandwidth, shot.enable);
     bool has_a = last_.valid && !last_.code_b && last_.pair == shot.pair;
     Record record;
     record.valid = true;
@@ -280,7 +283,9 @@ class Decision {
     switch (launch.apply) {
       case Apply::ONE: record.bit = true; break;
       case Apply::ZERO: record.bit = false; break;
-      default: record.bit = shot.code_b ? has_a && last_.bit : shot.enable && locked; break;
+      default:
+        record.bit = shot.code_b ? has_a && last_.bit : shot.enable && locked && !changed;
+        break;
     }
     if (!shot.code_b) {
       record.applied = record.bit;
@@ -335,6 +340,7 @@ class Decision {
   };
 
   Record last_;
+  mth::LaserChange change_;
   Record current_;
   uint32_t sum_ = 0;
   std::map<uint32_t, bool> applied_b_;
@@ -433,7 +439,7 @@ class Bench {
         if (!in_reset) {
           top_->i_launch = 1;
           bool locked = model.shown(clock).locked;
-          bool record_apply = decision.launch(launch, locked);
+          bool record_apply = decision.launch(launch, locked, bank_.bandwidth);
           set_shot(launch, clock, record_apply);
           model.launch(clock, launch.shot);
           result.launches.push_back({clock, launch.shot, record_apply, locked});
@@ -704,9 +710,12 @@ void case_track(Case &test) {
   mth::LaserBank bank{3, 200};
   scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B3 + 3 * LOCK_WINDOW);
   scenario.pairs(12, 100, enabled_shot(), 8 * 180 + 4, 70);
+  // each commit of BANDWIDTH restarts the lock dwell, 3 * 2^(s+1) chips
   scenario.bank_at(scenario.clock, {2, 200});
+  scenario.chip_count(3 * (1u << 11) + 2 * LOCK_WINDOW);
   scenario.pairs(12, 112, enabled_shot(), 8 * 180, 66);
   scenario.bank_at(scenario.clock, {4, 100});
+  scenario.chip_count(3 * (1u << 13) + 2 * LOCK_WINDOW);
   scenario.pairs(12, 124, enabled_shot(), 8 * 176 + 3, 61);
   scenario.chip_count(100);
 
@@ -735,11 +744,16 @@ void case_track(Case &test) {
   note("tracker frequency %.0f Hz", freq_hz(freq));
   check(std::fabs(freq_hz(freq) - 100e3) < 2e3, "tracker frequency %.0f Hz for a 100 kHz beat",
         freq_hz(freq));
-  unsigned with_applied = 0;
-  for (const mth::LaserVerdict &verdict : result.verdicts)
-    with_applied += (verdict.word & mth::TRAILER_APPLIED) != 0;
-  check(result.verdicts.size() == 36 && with_applied == 36, "%zu verdicts, %u applied, expected 36",
-        result.verdicts.size(), with_applied);
+  // the first A after a commit of BANDWIDTH changes LASER and is not applied
+  unsigned with_applied = 0, first_after = 0;
+  for (const mth::LaserVerdict &verdict : result.verdicts) {
+    bool applied = (verdict.word & mth::TRAILER_APPLIED) != 0;
+    with_applied += applied;
+    if ((verdict.pair == 112 || verdict.pair == 124) && !applied) first_after++;
+  }
+  check(result.verdicts.size() == 36 && with_applied == 34 && first_after == 2,
+        "%zu verdicts, %u applied, expected 34 with pairs 112 and 124 not applied (%u)",
+        result.verdicts.size(), with_applied, first_after);
 }
 
 // acquisition from reset at three offsets: the stage sequence and the chip of lock
@@ -1259,10 +1273,10 @@ void case_apply(Case &test) {
   Scenario scenario(test.seed, beat);
   mth::LaserShot shot = enabled_shot();
 
-  // the wide stage at BANDWIDTH 2 runs from chip 16,384 to 18,432
+  // the wide stage at BANDWIDTH 2 runs from chip 16,384 to 18,432, the dwell to 24,576
   scenario.chip_count(AID_CHIPS + 500);
   pair_with(scenario, 1, shot, Apply::ONE, Apply::LOCK);
-  scenario.chip_count(2048 + 2 * LOCK_WINDOW);
+  scenario.chip_count(WIDE_AND_DWELL_B2 + 2 * LOCK_WINDOW);
 
   pair_with(scenario, 2, shot, Apply::ZERO, Apply::LOCK);
   pair_with(scenario, 3, shot, Apply::LOCK, Apply::LOCK);
@@ -1508,8 +1522,16 @@ void case_dwell(Case &test) {
       if (edge.first >= chip && edge.second) return int64_t(edge.first);
     return -1;
   };
-  for (const Change &change : changes) {
+  for (size_t index = 0; index < changes.size(); index++) {
+    const Change &change = changes[index];
     size_t chip = change.chip;
+    // a later change that restarts the dwell before it ends takes over
+    size_t superseded = SIZE_MAX;
+    for (size_t later = index + 1; later < changes.size(); later++)
+      if (changes[later].restarts) {
+        superseded = changes[later].chip;
+        break;
+      }
     bool before = locked_at(chip - 1), after = locked_at(chip);
     int s = 8 + int(change.bank.bandwidth);
     int64_t dwell = 3 * (int64_t(1) << (s + 1));
@@ -1520,7 +1542,10 @@ void case_dwell(Case &test) {
          (long long)rise, (long long)(rise - int64_t(chip)));
     check(change.restarts ? !after : after == before, "chip %zu: locked %d with the change", chip,
           after);
-    if (change.restarts && rise >= 0)
+    if (change.restarts && rise >= 0 && uint64_t(rise) > superseded)
+      check(int64_t(superseded) - int64_t(chip) < dwell,
+            "chip %zu: no lock within the dwell, next change at chip %zu", chip, superseded);
+    else if (change.restarts && rise >= 0)
       check(rise - int64_t(chip) >= dwell && rise - int64_t(chip) < dwell + LOCK_WINDOW,
             "chip %zu: locked again %lld chips later, dwell %lld", chip,
             (long long)(rise - int64_t(chip)), (long long)dwell);

@@ -163,8 +163,8 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
 | S sensor walk of 2,048 sensors | within `WALK_CLOCKS` (4,224) | 4,127 clocks (`phase_s_full`) | `make test` |
 | Isolated reflector with the laser correction on, `GRID_PERIOD` 4 mod 8, noiseless aux beat at +100 kHz | other bins below 1e-5 of the reflector's power | largest 1.22e-6 in 12 frames (`top_laser_realign`) | `make test` |
-| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 15.0 dB over 80 chips and 13.8 dB over 160 (`top_s_laser_target`); D gauge-16 products 10.6 dB (`top_laser_target`); both known issues. With tau_a of 0.9 and 1.1 chips and the matching gain, D 9.1 and 8.8 dB (`top_laser_tau_short`, `_long`) | `make test` |
-| The same, block against the double-precision model driven by the block's own control values | within 1 dB | S: 15.0 against 15.7 dB over 80 chips, 13.8 against 14.4 dB over 160 (`top_s_laser_target`) | `make test` |
+| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 24.5 dB over 80 chips and 23.5 dB over 160 over every corrected pair after the lock dwell, at `LASER_AVERAGE.SHIFT` 8 (`top_s_laser_target`), and the same figures, with APPLIED equal in all 200 pairs, with a 64 LSB converter offset on the aux lane (`top_s_laser_offset`); D gauge-16 products 10.6 dB (`top_laser_target`), a known issue. With tau_a of 0.9 and 1.1 chips and the matching gain, D 9.1 and 8.8 dB (`top_laser_tau_short`, `_long`) | `make test` |
+| The same, block against the double-precision model driven by the block's own control values | within 1 dB | S: 24.5 against 24.4 dB over 80 chips, 23.5 against 23.4 dB over 160 (`top_s_laser_target`) | `make test` |
 | Laser-induced phase noise on Rayleigh scatter, 400 bins, gauge 16, 5 kHz, aux beat at fs/6 | bit-true chain within 1 dB of the double-precision model's reduction | 6.37 dB against 6.55 dB (`model_laser_bit_true`) | `make test` |
 | Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 16.47 mrad rms over seeds 1 to 16, against 17.72 without the correction in the same runs (`make laser-strain`), seed 5 13.22 against 14.28 (`top_laser_strain`); S at 100 Hz: 9.2 mrad against 25.9 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
 | Laser tracker acquisition from reset, +100 kHz beat | locked within the time the interface page gives | bandwidth setting 2 at the top level: 158,259 clocks after the first launch against 155,584 expected, frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`). Unit: every setting from 2 to 14 (and 8 at -100 kHz) locked at chip 2^(s+1) + 17,408 within 30 Hz of the offset (`laser_acquire_b2` to `_b9`, `laser_acquire_b8_minus`, and 10 to 14 in `make laser-acquire`) | `make test`, `make laser-acquire` |
@@ -231,28 +231,16 @@ None of these corrupts data or hangs the block.
   burst is 2245 Hz rms at 64 chips (`refpath_acquire_64_tap`), above the 2 kHz
   target. The laser's own frequency noise over the tap path sets it. Over a
   20-sample path, and at 512 chips over either path, the target is met.
-- Laser correction on reflectors. The planned reduction of laser-induced
-  phase noise by 20 dB at a 5 kHz linewidth is not reached in the block.
-  S sensors over reflectors 80 chips apart gain 15.0 dB, and 13.8 dB over
-  160 chips (`top_s_laser_target`), measured over the corrected pairs after
-  the average has settled. The double-precision model driven by the block's
-  own control values gives 15.7 and 14.4 dB, so the datapath is within
-  1 dB. `LASER_STATUS.LOCKED` is set 1,024 chips into the narrow stage,
-  before the narrow loop has settled, and the corrected pairs of this case
-  start at the lock. With a settled tracker the model reaches 26.6 and
-  22.9 dB with the fs/4 beat (`model_laser_target_s` passes), and in the
-  same block run the corrected pairs from pair 73 on gave 20.9 and 19.8 dB,
-  a window chosen after the results were seen, so it is reported and not
-  counted. A lock indicator that waits for the narrow loop to settle would
-  remove that cause; it was not built in this release. D gauge-16
-  products gain 10.6 dB (`top_laser_target`), and an ideal aux lane is
-  within 0.3 dB of the fs/4 beat in the model (`model_laser_target_d`, 13.0
-  dB on its own pairs), because the two reflectors of a product lie 16
-  chips apart, inside a 64-chip code, and keep the transmit-time sidelobes.
-  That is a physical limit of a receive-side correction. Release 1.1 tried
-  a reference burst corrected by the same angle (not kept) and a 64-burst
-  average (13.5 dB in S), and release 1.2 the fs/4 beat with the settled
-  average.
+- Laser correction on reflectors in D. The planned reduction of
+  laser-induced phase noise by 20 dB at a 5 kHz linewidth is not reached
+  on D gauge-16 products: they gain 10.6 dB (`top_laser_target`), and an
+  ideal aux lane is within 0.3 dB of the fs/4 beat in the model
+  (`model_laser_target_d`, 13.0 dB on its own pairs), because the two
+  reflectors of a product lie 16 chips apart, inside a 64-chip code, and
+  keep the transmit-time sidelobes. That is a physical limit of a
+  receive-side correction. S sensors meet the target since the lock waits
+  for a dwell of three narrow-loop time constants (24.5 and 23.5 dB over
+  80 and 160 chips in `top_s_laser_target`, at `LASER_AVERAGE.SHIFT` 8).
 - Laser correction on strain. At 45 Hz in D the correction holds the strain
   bound over seeds 1 to 16 (16.47 mrad rms, `make laser-strain`), against
   17.72 mrad in the same runs without it, a gain of 0.6 dB. Seeds 2 and 10
