@@ -1758,9 +1758,10 @@ Make targets and what was not run
    * - ``make laser-study``
      - The reflector, Rayleigh (400 bins), sidelobe, sensitivity and
        strain figures of release 1.1, and the fs/4 beat, bandwidth sweep,
-       frequency average and control-value figures of release 1.2, one log
-       each in ``build/laser``. The last runs ``top_s_laser_target`` first.
-     - 98 s, 26 s, 24 s, 365 s, 796 s, 332 s, 1,460 s, 852 s, 12 s
+       frequency average and control-value figures of release 1.2 and the
+       dwell figures of release 1.5, one log each in ``build/laser``. The
+       last two run ``top_s_laser_target`` first.
+     - 98 s, 26 s, 24 s, 365 s, 796 s, 332 s, 1,460 s, 852 s, 12 s, 17 s
    * - ``make laser-full-range``
      - The full-range Rayleigh figures, and the correction alone at full
        range for 60, 70 and 80 dB per chip (seed 1, 4 pairs).

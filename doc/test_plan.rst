@@ -895,8 +895,11 @@ case checks the following from its stimulus and the ports alone.
    * - ``laser_track``
      - With a locked tracker on a +100 kHz beat and commits of
        ``BANDWIDTH`` and ``AUX_MIN`` in mid-run, the mean residual taken
-       from the angles of corrected shots is below 1/256 turn, the tracker
-       frequency is within 2 kHz of the beat, and all 36 pairs are applied.
+       from the angles of corrected shots is below 1/256 turn and the tracker
+       frequency is within 2 kHz of the beat. Each commit of ``BANDWIDTH``
+       is followed by its dwell, and the record bits are formed as
+       mth_timebase forms them, so 34 of the 36 pairs are applied and the
+       first pair after each commit is not.
    * - ``laser_aid``
      - From reset at offsets of -100, 0 and +100 kHz, the stage reads 0, 1
        and 2 in that order, the wide stage starts at chip 16,384, the narrow
@@ -958,11 +961,15 @@ case checks the following from its stimulus and the ports alone.
        lock indicator is set exactly at chip 2^(s+3) + 16,384 and holds to the end,
        and the tracker frequency ends within 1 kHz of the offset. The
        settings from 10 up run under ``make laser-acquire``, outside
-       ``make test``, because together they take about 17 minutes of CPU.
+       ``make test``, because together they take about 40 minutes of CPU
+       (estimated from the rate of setting 9).
 
-Every acquisition case locked exactly at chip 2^(s+1) + 17,408 and stayed
-locked. The CPU times were measured on a shared machine, with the simulator
-taking most of each run.
+Every acquisition case from 2 to 9 locked exactly at chip 2^(s+3) + 16,384
+and stayed locked. The settings from 10 to 14 lock at 2,113,536 to
+33,570,816 chips and were not all run with the dwell, because together
+they take about 40 minutes of CPU. The
+CPU times were measured on a shared machine, with the simulator taking most
+of each run.
 
 .. list-table::
    :header-rows: 1
@@ -973,75 +980,50 @@ taking most of each run.
      - Frequency at the end
      - CPU
    * - 2
-     - 19,456
-     - 0.32 ms
-     - 99,970.6 Hz
-     - 1.4 s
+     - 24,576
+     - 0.41 ms
+     - 99,999.9 Hz
+     - 0.8 s
    * - 3
-     - 21,504
-     - 0.36 ms
-     - 100,016.0 Hz
-     - 1.7 s
+     - 32,768
+     - 0.55 ms
+     - 99,999.2 Hz
+     - 1.2 s
    * - 4
-     - 25,600
-     - 0.43 ms
-     - 99,996.2 Hz
-     - 1.8 s
+     - 49,152
+     - 0.82 ms
+     - 100,001.5 Hz
+     - 1.6 s
    * - 5
-     - 33,792
-     - 0.56 ms
-     - 100,004.3 Hz
+     - 81,920
+     - 1.37 ms
+     - 100,000.7 Hz
      - 2.5 s
    * - 6
-     - 50,176
-     - 0.84 ms
-     - 100,003.3 Hz
-     - 3.9 s
-   * - 7
-     - 82,944
-     - 1.38 ms
-     - 99,999.7 Hz
-     - 6.3 s
-   * - 8
-     - 148,480
-     - 2.47 ms
-     - 100,001.3 Hz
-     - 10.2 s
-   * - 8, -100 kHz
-     - 148,480
-     - 2.47 ms
-     - -99,999.0 Hz
-     - 11.4 s
-   * - 9
-     - 279,552
-     - 4.66 ms
-     - 100,001.0 Hz
-     - 19.7 s
-   * - 10
-     - 541,696
-     - 9.03 ms
+     - 147,456
+     - 2.46 ms
      - 100,000.9 Hz
-     - 38.2 s
-   * - 11
-     - 1,065,984
-     - 17.8 ms
+     - 4.7 s
+   * - 7
+     - 278,528
+     - 4.64 ms
      - 100,001.0 Hz
-     - 80.7 s
-   * - 12
-     - 2,114,560
-     - 35.2 ms
-     - 100,001.0 Hz
-     - 135 s
-   * - 13
-     - 4,211,712
-     - 70.2 ms
-     - 100,001.0 Hz
-     - 278 s
-   * - 14
-     - 8,406,016
-     - 140 ms
-     - 100,001.0 Hz
-     - 513 s
+     - 10.1 s
+   * - 8
+     - 540,672
+     - 9.01 ms
+     - 100,000.9 Hz
+     - 17.5 s
+   * - 8, -100 kHz
+     - 540,672
+     - 9.01 ms
+     - -99,999.1 Hz
+     - 17.9 s
+   * - 9
+     - 1,064,960
+     - 17.7 ms
+     - 100,000.9 Hz
+     - 39.5 s
 
 Laser correction at the top level
 ---------------------------------

@@ -2160,6 +2160,23 @@ void test_laser_realign(Env &env) {
 
   check(commit_laser(env, setup.bank, laser_field(true, 2, GAIN_ONE, AUX_MIN)),
         "commit of LASER.ENABLE refused");
+  // setting ENABLE restarts the lock dwell; the pairs until the lock returns
+  // are uncorrected
+  size_t dwell_frame = env.frames.size();
+  env.run_polling(2 * 2 * setup.period);
+  uint64_t relocked = wait_for_lock(env, 8 * ((3ull << 11) + 2048) + 4 * setup.period);
+  check(relocked != 0, "no lock after the dwell that the commit of ENABLE restarted");
+  env.run_polling(2 * 2 * setup.period);
+  unsigned dwelling = 0;
+  for (size_t index = dwell_frame; index < env.frames.size(); index++) {
+    const Frame &seen = env.frames[index];
+    if (!(seen.trailer & TRAILER_ENABLED) || (seen.trailer & TRAILER_APPLIED)) continue;
+    check(seen.trailer == (TRAILER_ENABLED | TRAILER_DEGRADED | TRAILER_LOCK_LOST),
+          "pair %u in the dwell: trailer 0x%08x", seen.pair, seen.trailer);
+    dwelling++;
+  }
+  note("pairs in the dwell after the commit of ENABLE %u", dwelling);
+  check(dwelling >= (3u << 11) / (2 * setup.period / 8), "only %u pairs in the dwell", dwelling);
   size_t first_frame = env.frames.size();
   env.record_bins = true;
   env.run_polling(12 * 2 * setup.period);

@@ -21,7 +21,7 @@ $(foreach b,$(LASER_ACQUIRE_SHORT),$(eval $(call sim_case,laser_acquire_b$(b),la
   +test=acquire +bandwidth=$(b) +seed=$(b)40)))
 $(eval $(call sim_case,laser_acquire_b8_minus,laser,mth_laser,+test=acquire +bandwidth=8 +offset=-100000 +seed=841))
 
-# From BANDWIDTH 10 on a case runs 2^(s+1) chips, up to about ten minutes of
+# From BANDWIDTH 10 on a case runs 2^(s+3) chips, up to about 20 minutes of
 # CPU at 14, so these stay out of make test and have an hour each.
 LASER_ACQUIRE_CASES := $(addprefix laser_acquire_b,$(LASER_ACQUIRE_LONG))
 
