@@ -898,8 +898,8 @@ case checks the following from its stimulus and the ports alone.
        from the angles of corrected shots is below 1/256 turn and the tracker
        frequency is within 2 kHz of the beat. Each commit of ``BANDWIDTH``
        is followed by its dwell, and the record bits are formed as
-       mth_timebase forms them, so 34 of the 36 pairs are applied and the
-       first pair after each commit is not.
+       mth_timebase forms them, so 33 of the 36 pairs are applied, all but
+       the first pair after reset and after each commit.
    * - ``laser_aid``
      - From reset at offsets of -100, 0 and +100 kHz, the stage reads 0, 1
        and 2 in that order, the wide stage starts at chip 16,384, the narrow
@@ -948,11 +948,11 @@ case checks the following from its stimulus and the ports alone.
        read 0xF, 0x5, 0x3, 0x5, 0x3 and 0x0 in bits [3:0], and every chip
        of an applied shot has a nonzero angle while the others have none.
    * - ``laser_apply_random``
-     - 201 verdicts over random record bits through acquisition, lock, a
+     - 231 verdicts over random record bits through acquisition, lock, a
        restart from a dark aux lane and a second acquisition. Each APPLIED
-       equals the record bit of the launch before its B: 34 applied while
-       unlocked, 39 not applied while locked, 53 applied while locked and
-       75 neither.
+       equals the record bit of the launch before its B: 53 applied while
+       unlocked, 38 not applied while locked, 53 applied while locked and
+       87 neither.
    * - ``laser_acquire_b2`` to ``laser_acquire_b14``,
        ``laser_acquire_b8_minus``
      - From reset, +100 kHz (-100 kHz in ``_minus``), 60 dB per chip, 5 kHz

@@ -744,15 +744,17 @@ void case_track(Case &test) {
   note("tracker frequency %.0f Hz", freq_hz(freq));
   check(std::fabs(freq_hz(freq) - 100e3) < 2e3, "tracker frequency %.0f Hz for a 100 kHz beat",
         freq_hz(freq));
-  // the first A after a commit of BANDWIDTH changes LASER and is not applied
+  // the first A after reset and after a commit of BANDWIDTH changes LASER and
+  // is not applied
   unsigned with_applied = 0, first_after = 0;
   for (const mth::LaserVerdict &verdict : result.verdicts) {
     bool applied = (verdict.word & mth::TRAILER_APPLIED) != 0;
     with_applied += applied;
-    if ((verdict.pair == 112 || verdict.pair == 124) && !applied) first_after++;
+    if ((verdict.pair == 100 || verdict.pair == 112 || verdict.pair == 124) && !applied)
+      first_after++;
   }
-  check(result.verdicts.size() == 36 && with_applied == 34 && first_after == 2,
-        "%zu verdicts, %u applied, expected 34 with pairs 112 and 124 not applied (%u)",
+  check(result.verdicts.size() == 36 && with_applied == 33 && first_after == 3,
+        "%zu verdicts, %u applied, expected 33 with pairs 100, 112 and 124 not applied (%u)",
         result.verdicts.size(), with_applied, first_after);
 }
 
