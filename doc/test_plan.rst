@@ -1058,9 +1058,11 @@ before that.
    * - ``top_laser_realign``
      - ``GRID_PERIOD`` 1,212 (4 mod 8), isolated reflector, noiseless aux
        beat at +100 kHz without laser noise, ``BANDWIDTH`` 2, correction
-       committed after lock. The other bins of every lane hold less than
-       1e-5 of the reflector's power, every trailer reads ENABLED and
-       APPLIED, and the count of nonzero bins is printed.
+       committed after lock. The commit restarts the lock dwell, and the
+       pairs until the lock returns read ENABLED, DEGRADED and LOCK_LOST.
+       After it the other bins of every lane hold less than 1e-5 of the
+       reflector's power, every trailer reads ENABLED and APPLIED, and the
+       count of nonzero bins is printed.
    * - ``top_laser_acquire``
      - Correction enabled from reset, +100 kHz beat, ``BANDWIDTH`` 2. Frames
        before lock equal the model without the correction and read DEGRADED
@@ -1148,8 +1150,10 @@ before that.
    * - ``top_laser_target``
      - Gauge-16 products of reflector pairs 16 chips apart in groups 96
        chips apart, a 5 kHz laser, 60 dB aux, ``BANDWIDTH`` 7 (the rule for
-       a round trip of 240 chips). At least 20 dB lower laser-induced phase
-       noise is required.
+       a round trip of 240 chips). The correction is committed after the
+       lock, and the pairs of the dwell that the commit restarts give the
+       uncorrected figure. At least 20 dB lower laser-induced phase noise is
+       required.
    * - ``top_laser_strain``
      - The scene of ``top_strain`` with a 45 Hz laser and ``BANDWIDTH`` 5,
        run twice from seed 5 with a commit of ``LASER`` after the lock, once
