@@ -359,9 +359,9 @@ std::vector<AuxChip> aux_chips(const SampleSource &source, int lane, uint64_t st
                                const SampleSource *mixed = nullptr);
 
 // Offset removal of the fs/4 aux mth_ddc, clock 0 being the first clock after
-// reset: x'(c) = x(c) - clamp(e(c)), e(c) = rsym(E(c-1), 14) and
-// E(c) = E(c-1) + x(c-2) - e(c-2). The samples of the lane are read in clock
-// order once, and the result of every clock is kept.
+// reset: over LO period j, x'(c) = x(c) - clamp(e_j), with e_j rounded from
+// the sums of x - e over the periods before j - 1. The samples of the lane are
+// read in clock order once, and the result of every clock is kept.
 SampleSource aux_offset_removed(const SampleSource &source, int lane);
 
 // golay codes, chip value +1 or -1, own recursion

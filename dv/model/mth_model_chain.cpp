@@ -87,9 +87,10 @@ SampleSource aux_offset_removed(const SampleSource &source, int lane) {
     SampleSource source;
     int lane = 0;
     std::vector<int> mixed;
-    int64_t sum = 0;        // E, 14 fraction bits
-    int64_t removed_1 = 0;  // v one and two clocks back
-    int64_t removed_2 = 0;
+    int64_t block_sum = 0;  // S of the LO period in progress
+    int64_t sum = 0;        // E of the periods before it
+    int64_t sum_before = 0;  // E one period earlier, which e is rounded from
+    int64_t estimate = 0;
   };
   auto state = std::make_shared<State>();
   state->source = source;
@@ -98,12 +99,15 @@ SampleSource aux_offset_removed(const SampleSource &source, int lane) {
     if (lane != state->lane) return state->source(clock, lane);
     while (state->mixed.size() <= clock) {
       uint64_t now = state->mixed.size();
+      if (now % AUX_IF_PERIOD == 0 && now > 0) {
+        state->sum_before = state->sum;
+        state->sum += state->block_sum;
+        state->block_sum = 0;
+        state->estimate = shift_round_half_away(state->sum_before, 14);
+      }
       int64_t sample = state->source(now, lane);
-      int64_t estimate = now == 0 ? 0 : shift_round_half_away(state->sum, 14);
-      if (now != 0) state->sum += state->removed_2;
-      state->removed_2 = state->removed_1;
-      state->removed_1 = sample - estimate;
-      int64_t limited = std::min<int64_t>(2047, std::max<int64_t>(-2047, estimate));
+      state->block_sum += sample - state->estimate;
+      int64_t limited = std::min<int64_t>(2047, std::max<int64_t>(-2047, state->estimate));
       state->mixed.push_back(int(sample - limited));
     }
     return state->mixed[clock];

@@ -90,20 +90,25 @@ class Model {
       origin_ = clock;
       after_reset_ = false;
       launches_after_reset += launch;
+      block_sum_ = 0;
       estimate_sum_ = 0;
-      removed_1_ = 0;
-      removed_2_ = 0;
+      sum_before_ = 0;
+      estimate_ = 0;
     }
 
-    // offset removal of the fs/4 build: e from E of the clock before, E adds
-    // v of two clocks before, and e = E = v(c0 - 1) = 0 in the first clock
+    // offset removal of the fs/4 build, once per LO period j from reset:
+    // e_j is rounded from E_(j-1), the sum of x - e over periods 0 to j - 2
     int mixed = sample;
     if (QUARTER) {
-      int64_t estimate = clock == origin_ ? 0 : round_away(estimate_sum_, OFFSET_SHIFT);
-      int64_t removed = sample - estimate;
-      if (clock != origin_) estimate_sum_ += removed_2_;
-      removed_2_ = removed_1_;
-      removed_1_ = removed;
+      uint64_t since = clock - origin_;
+      if (since % LO_PERIOD == 0 && since > 0) {
+        sum_before_ = estimate_sum_;
+        estimate_sum_ += block_sum_;
+        block_sum_ = 0;
+        estimate_ = round_away(sum_before_, OFFSET_SHIFT);
+      }
+      int64_t estimate = estimate_;
+      block_sum_ += sample - estimate;
       mixed = sample - int(std::min<int64_t>(OFFSET_LIMIT, std::max<int64_t>(-OFFSET_LIMIT, estimate)));
       largest_estimate = std::max<int64_t>(largest_estimate, std::abs(sample - mixed));
     }
@@ -135,9 +140,10 @@ class Model {
     int lo = 0;
     int raw = 0;  // converter sample, for the full-scale flag
   };
+  int64_t block_sum_ = 0;
   int64_t estimate_sum_ = 0;
-  int64_t removed_1_ = 0;
-  int64_t removed_2_ = 0;
+  int64_t sum_before_ = 0;
+  int64_t estimate_ = 0;
 
  public:
   int64_t largest_estimate = 0;  // of |x - x'| since the start
