@@ -1664,7 +1664,7 @@ fibers 0 to 6, ``LASER.BANDWIDTH`` 6, beat at fs/4) was run on the block of
 release 1.4 for 220 pairs with ``LASER_AVERAGE.SHIFT`` at its reset value
 of 6, and the double model was run over exactly the pairs that the dwell
 corrects. These are the pairs whose A launch lies at least
-16,384 + 4 * 2^15 + 1,024 chips after the first launch, pairs 135 to 219.
+16,384 + 4 * 2^15 chips after the first launch, pairs 135 to 219.
 The other pairs hold the ``LOOP_FREQ`` read before their A, as the block
 then holds it. The average at any shift is formed again from the block's
 own ``LOOP_FREQ`` reads, and at shift 6 it equals the held frequency of all

@@ -1912,8 +1912,8 @@ void part_block_values(const std::string &prefix) {
 
 // The run of the S target case again, with LOCKED taken from the dwell rule:
 // a pair is corrected when the block corrected it and its A launch lies at
-// least 16,384 + 4 * 2^(s+1) + 1,024 chips after the first launch (the aid,
-// the wide stage, three narrow time constants and the lock window). Other
+// least 16,384 + 4 * 2^(s+1) chips after the first launch (the aid, the wide
+// stage and three narrow time constants, which end a lock window). Other
 // pairs hold the LOOP_FREQ read before their A, as the block then holds it.
 // One cause at a time is changed in the double model over those pairs: the
 // tracker's settling, the held frequency (the average at other shifts,
@@ -1957,7 +1957,7 @@ void part_dwell(const std::string &prefix) {
       first = launch.cycle;
       break;
     }
-  uint64_t lock_chips = 16384 + 4 * (uint64_t(1) << (shift + 1)) + 1024;
+  uint64_t lock_chips = 16384 + 4 * (uint64_t(1) << (shift + 1));
   uint64_t lock_clock = first + 8 * lock_chips;
 
   // the held values of the dwell rule, and the average made again from LOOP_FREQ
