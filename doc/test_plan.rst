@@ -371,7 +371,7 @@ Reference path and loops
        the estimate of the unit page, and the Golay and full-scale cases
        subtract the estimate it removed.
      - ``ddc_fs4_offset``
-     - (checked sample by sample)
+     - ``cover_offset_clamped`` (mth_ddc)
    * - Dump counter realigned at every launch, also inside a running dump
        and with no delay.
      - ``ddc_realign``, ``ddc_ref_realign``, ``ddc_fs4_realign``,
@@ -881,6 +881,12 @@ and verdict with the bit-true model of the unit page.
    * - Reset in traffic, angles 0 until the next applied chip 0.
      - ``laser_reset``
      - (checked by the case)
+   * - Lock after the dwell of three narrow time constants, the dwell
+       restarted by a change of ``BANDWIDTH``, by a set ``ENABLE`` and by a
+       window above the lock limit.
+     - ``laser_dwell``
+     - ``cover_laser_dwell_changed``, ``cover_laser_dwell_failed``,
+       ``cover_laser_locked_after_dwell`` (mth_laser)
 
 The model is ``dv/model/mth_model_laser.h``. The testbench compares the
 status outputs in every clock, each at the latency the unit page gives it,
