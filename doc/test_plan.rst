@@ -913,7 +913,9 @@ case checks the following from its stimulus and the ports alone.
        dwell, at chip 16,384 + 2^(s+3). An A launched 14, 15 or 16 clocks
        after the chip that sets the lock indicator, whose record bit the
        testbench forms from ``o_locked`` of its launch clock as mth_timebase
-       does, is applied only when ``o_locked`` reads 1 in that clock.
+       does, is applied only when ``o_locked`` reads 1 in that clock. A lone
+       B early in the aid keeps that A from being the first launch after
+       reset.
    * - ``laser_skip``
      - The skip counts of each window match the weak and clipped chips of
        the stimulus, and a pair with skipped chips is DEGRADED. A dropout of
@@ -921,7 +923,9 @@ case checks the following from its stimulus and the ports alone.
        LOCK_LOST and restarts the tracker from the aid, which locks again.
    * - ``laser_realign``
      - Chip 0 comes 8 to 15 clocks after the previous aux chip, launch
-       periods include 4 mod 8 clocks, and all 34 pairs are applied.
+       periods include 4 mod 8 clocks, and 33 of the 34 pairs are applied, all
+       but the first after reset, which changes ``LASER`` against the reset
+       values.
    * - ``laser_verdict``
      - One verdict per pair whose A and B were launched, in pair order, each
        with the shot number of the pair's B launch, and none for a B without

@@ -772,10 +772,18 @@ void case_aid(Case &test) {
     beat.bias = -2.0;
     beat.laser_sigma = 0.02;
     Scenario scenario(test.seed + uint64_t(offset + 1e6), beat);
+    // a lone B early in the aid, so that the A near the lock is not the
+    // first launch after reset, which always changes LASER
+    scenario.chip_count(1000);
+    mth::LaserShot lone = enabled_shot();
+    lone.code_b = true;
+    lone.pair = 4;
+    scenario.launch_at(scenario.last + 3, lone);
+    scenario.chip0_at(scenario.last + CHIP_CLOCKS);
     unsigned aid_end = AID_CHIPS;
     // the wide stage and a dwell of three narrow time constants, which ends a window
     unsigned lock_chip = aid_end + (1u << (s + 3));
-    scenario.chip_count(lock_chip + 1);
+    scenario.chip_count(lock_chip + 1 - unsigned(scenario.chips.size()));
     mth::LaserShot shot = enabled_shot();
     shot.pair = 5;
     scenario.launch_at(scenario.last + launch_after[run++], shot);
@@ -955,11 +963,17 @@ void case_realign(Case &test) {
   Bench bench(test.context, {2, 100});
   if (!bench.ports_fit()) std::exit(1);
   Result result = bench.run(scenario);
+  // the first pair after reset changes LASER against the reset values
   unsigned applied = 0;
-  for (const mth::LaserVerdict &verdict : result.verdicts)
-    applied += (verdict.word & mth::TRAILER_APPLIED) != 0;
-  check(result.verdicts.size() == 34 && applied == 34, "%zu verdicts, %u applied, expected 34",
-        result.verdicts.size(), applied);
+  bool first_applied = true;
+  for (const mth::LaserVerdict &verdict : result.verdicts) {
+    bool bit = (verdict.word & mth::TRAILER_APPLIED) != 0;
+    applied += bit;
+    if (verdict.pair == 7) first_applied = bit;
+  }
+  check(result.verdicts.size() == 34 && applied == 33 && !first_applied,
+        "%zu verdicts, %u applied, expected 33 with pair 7 not applied", result.verdicts.size(),
+        applied);
 }
 
 // pairs and their verdicts: disabled pairs, B without its A, an A before lock,
