@@ -1160,10 +1160,9 @@ before that.
    * - ``top_laser_target``
      - Gauge-16 products of reflector pairs 16 chips apart in groups 96
        chips apart, a 5 kHz laser, 60 dB aux, ``BANDWIDTH`` 7 (the rule for
-       a round trip of 240 chips). The correction is committed after the
-       lock, and the pairs of the dwell that the commit restarts give the
-       uncorrected figure. At least 20 dB lower laser-induced phase noise is
-       required.
+       a round trip of 240 chips). The correction is committed while the
+       tracker acquires, and the pairs before its lock give the uncorrected
+       figure. At least 20 dB lower laser-induced phase noise is required.
    * - ``top_laser_strain``
      - The scene of ``top_strain`` with a 45 Hz laser and ``BANDWIDTH`` 5,
        run twice from seed 5 with a commit of ``LASER`` after the lock, once

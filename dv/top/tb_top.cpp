@@ -2625,15 +2625,11 @@ LaserNoise reflector_laser_noise(Env &env, double tau, uint32_t gain, uint32_t b
 
   env.optics.config.linewidth_hz = linewidth;
   uint32_t laser_from = pair_after(env, 0);
-  expect_locked(env, first_launch_after(env, env.origin), bandwidth);
+  // ENABLE set while the tracker acquires; the pairs until its lock stay
+  // uncorrected with the latest estimate held, as with the correction disabled
   check(commit_laser(env, setup.bank, laser_field(true, bandwidth, gain, AUX_MIN)),
         "commit of LASER.ENABLE refused");
-  // setting ENABLE restarts the lock dwell, and its pairs stay uncorrected
-  // with the latest estimate held, as with the correction disabled
-  env.run_polling(2 * 2 * setup.period);
-  uint64_t dwell_clocks = 8 * ((3ull << (8 + bandwidth + 1)) + 2048) + 4 * setup.period;
-  check(wait_for_lock(env, dwell_clocks) != 0, "no lock within %llu clocks of the commit of ENABLE",
-        (unsigned long long)dwell_clocks);
+  expect_locked(env, first_launch_after(env, env.origin), bandwidth);
   uint32_t corrected_from = pair_after(env, 0);
   env.run_polling(uint64_t(corrected_pairs + 2) * 2 * setup.period);
 
