@@ -1722,8 +1722,8 @@ chips, and the rule's setting gains 1.9 and 2.0 dB. The target needs no
 change of the unit. ``top_s_laser_target`` therefore runs at ``SHIFT`` 8,
 which settles after 256 bursts, before the lock at about pair 135, and for
 200 pairs. It keeps ``BANDWIDTH`` 6, because at 7 the lock comes after
-about 253 pairs. On the block of this release the case corrects pairs 135
-to 199 and reaches 24.5 and 23.5 dB, and the double model driven by its
+about 253 pairs. On the block of this release the case corrects the 66 pairs
+from pair 135 on and reaches 24.5 and 23.5 dB, and the double model driven by its
 values 24.4 and 23.4 dB. ``make laser-study`` gives the table for the case's
 own run as the part ``dwell``.
 
