@@ -720,8 +720,9 @@ Sensing path
        mrad rms over the corrected pairs, with ``LASER.BANDWIDTH`` 6 from the
        bandwidth rule for a round trip of 110 chips. Every pair launched
        once LOCKED and SETTLED read 1 is corrected. The pairs before give
-       the figure without the correction. The latest run gave 9.2 mrad rms
-       over the 50 corrected pairs and 25.9 mrad before them.
+       the figure without the correction. The latest run, with the lock
+       dwell, gave 5.9 mrad rms over 1,150 corrected sensor outputs and
+       26.2 mrad over the 3,151 before the lock.
      - ``top_s_laser_strain``
      - (measured by the case)
    * - Laser-induced phase noise of S sensors over reflectors 80 chips apart
