@@ -975,10 +975,9 @@ case checks the following from its stimulus and the ports alone.
        ``make test``, because together they take about 40 minutes of CPU
        (estimated from the rate of setting 9).
 
-Every acquisition case from 2 to 9 locked exactly at chip 2^(s+3) + 16,384
-and stayed locked. The settings from 10 to 14 lock at 2,113,536 to
-33,570,816 chips and were not all run with the dwell, because together
-they take about 40 minutes of CPU. The
+Every acquisition case from 2 to 10 locked exactly at chip 2^(s+3) + 16,384
+and stayed locked. The settings from 11 to 14 lock at 4,210,688 to
+33,570,816 chips and were not run with the dwell. The
 CPU times were measured on a shared machine, with the simulator taking most
 of each run.
 
@@ -1035,6 +1034,11 @@ of each run.
      - 17.7 ms
      - 100,000.9 Hz
      - 39.5 s
+   * - 10
+     - 2,113,536
+     - 35.2 ms
+     - 100,001.0 Hz
+     - 95.2 s
 
 Laser correction at the top level
 ---------------------------------

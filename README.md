@@ -163,7 +163,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
 | S sensor walk of 2,048 sensors | within `WALK_CLOCKS` (4,224) | 4,127 clocks (`phase_s_full`) | `make test` |
 | Isolated reflector with the laser correction on, `GRID_PERIOD` 4 mod 8, noiseless aux beat at +100 kHz | other bins below 1e-5 of the reflector's power | largest 1.22e-6 in 12 frames (`top_laser_realign`) | `make test` |
-| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 24.5 dB over 80 chips and 23.5 dB over 160 over every corrected pair after the lock dwell, at `LASER_AVERAGE.SHIFT` 8 (`top_s_laser_target`), and the same figures, with APPLIED equal in all 200 pairs, with a 64 LSB converter offset on the aux lane (`top_s_laser_offset`); D gauge-16 products 10.6 dB (`top_laser_target`), a known issue. With tau_a of 0.9 and 1.1 chips and the matching gain, D 9.1 and 8.8 dB (`top_laser_tau_short`, `_long`) | `make test` |
+| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 24.5 dB over 80 chips and 23.5 dB over 160 over every corrected pair after the lock dwell, at `LASER_AVERAGE.SHIFT` 8 (`top_s_laser_target`), and the same figures, with APPLIED equal in all 200 pairs, with a 64 LSB converter offset on the aux lane (`top_s_laser_offset`); D gauge-16 products 10.6 dB (`top_laser_target`), a known issue. With tau_a of 0.9 and 1.1 chips and the matching gain, D 11.7 and 12.2 dB (`top_laser_tau_short`, `_long`) | `make test` |
 | The same, block against the double-precision model driven by the block's own control values | within 1 dB | S: 24.5 against 24.4 dB over 80 chips, 23.5 against 23.4 dB over 160 (`top_s_laser_target`) | `make test` |
 | Laser-induced phase noise on Rayleigh scatter, 400 bins, gauge 16, 5 kHz, aux beat at fs/6 | bit-true chain within 1 dB of the double-precision model's reduction | 6.37 dB against 6.55 dB (`model_laser_bit_true`) | `make test` |
 | Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 16.47 mrad rms over seeds 1 to 16, against 17.72 without the correction in the same runs (`make laser-strain`), seed 5 13.22 against 14.28 (`top_laser_strain`); S at 100 Hz: 5.9 mrad against 26.2 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
