@@ -1183,8 +1183,9 @@ The reflector scenes have no noise other than the laser and the aux lane,
 so their accumulated phases stay constant without laser, which the first
 pairs of each run check. The laser is then switched on. The laser-induced
 phase noise of a set of pairs is the rms over pairs and products of the
-accumulated phase less its mean per product. The uncorrected set is taken
-while the tracker locks, the corrected one after the commit.
+accumulated phase less its mean per product. The correction is committed
+while the tracker acquires, the uncorrected set is taken before the lock and
+the corrected one after it.
 
 .. list-table::
    :header-rows: 1
@@ -1194,17 +1195,17 @@ while the tracker locks, the corrected one after the commit.
      - Corrected
      - Reduction
    * - ``top_laser_target`` (tau_a 8 samples)
-     - 37.8 mrad
-     - 11.1 mrad
-     - 10.6 dB
+     - 39.8 mrad
+     - 10.6 mrad
+     - 11.5 dB
    * - ``top_laser_tau_short`` (7.2 samples)
-     - 37.2 mrad
-     - 13.0 mrad
-     - 9.1 dB
+     - 39.7 mrad
+     - 10.3 mrad
+     - 11.7 dB
    * - ``top_laser_tau_long`` (8.8 samples)
-     - 37.2 mrad
-     - 13.5 mrad
-     - 8.8 dB
+     - 39.7 mrad
+     - 9.8 mrad
+     - 12.2 dB
    * - ``top_laser_strain`` (45 Hz, strain error, seed 5)
      - 14.3 mrad
      - 13.2 mrad
