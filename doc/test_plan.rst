@@ -975,8 +975,8 @@ case checks the following from its stimulus and the ports alone.
        ``make test``, because together they take about 40 minutes of CPU
        (estimated from the rate of setting 9).
 
-Every acquisition case from 2 to 10 locked exactly at chip 2^(s+3) + 16,384
-and stayed locked. The settings from 11 to 14 lock at 4,210,688 to
+Every acquisition case from 2 to 11 locked exactly at chip 2^(s+3) + 16,384
+and stayed locked. The settings from 12 to 14 lock at 8,404,992 to
 33,570,816 chips and were not run with the dwell. The
 CPU times were measured on a shared machine, with the simulator taking most
 of each run.
@@ -1039,6 +1039,11 @@ of each run.
      - 35.2 ms
      - 100,001.0 Hz
      - 95.2 s
+   * - 11
+     - 4,210,688
+     - 70.2 ms
+     - 100,001.0 Hz
+     - 230 s
 
 Laser correction at the top level
 ---------------------------------
