@@ -2785,11 +2785,14 @@ StrainRun laser_strain_run(VerilatedContext *context, uint64_t seed, const Strai
   light_aux(env, 73e3, true);
   bring_up(env, setup);
   env.enable_at_next_pps();
-  expect_locked(env, first_launch_after(env, env.origin), STRAIN_BANDWIDTH);
+  // the commit lands while the tracker acquires, where a set ENABLE does not
+  // restart the lock dwell
+  env.run_polling(4 * 2 * PERIOD);
   uint32_t word = laser_field(enable, STRAIN_BANDWIDTH, GAIN_ONE, AUX_MIN);
   check(commit_laser(env, setup.bank, word), "commit of LASER 0x%08x refused", word);
   StrainRun run;
   run.after_commit = pair_after(env, 0);
+  expect_locked(env, first_launch_after(env, env.origin), STRAIN_BANDWIDTH);
   env.run_polling(172 * 2 * PERIOD);
   for (const Frame &frame : env.frames)
     if (frame.seen_cycle >= env.origin) run.frames[frame.pair] = frame;
@@ -3135,12 +3138,12 @@ void test_laser_b_without_a(Env &env) {
   env.print_counts("end");
 }
 
-// Acquisition from reset at LASER_AVERAGE.SHIFT 12 with the correction
-// enabled throughout. The tracker locks after about 170 bursts, so the pairs
-// from lock until the average has taken 4,096 updates are uncorrected and
-// DEGRADED, and the pairs after it corrected. A shift of 13 would take
-// twice the bursts and run near the limit of a case, 15 four times more.
-constexpr uint32_t SETTLE_SHIFT = 12;
+// Acquisition from reset at LASER_AVERAGE.SHIFT 9 with the correction
+// enabled throughout. The tracker locks after its dwell, about 220 bursts, so
+// the pairs from lock until the average has taken 512 updates are
+// uncorrected and DEGRADED, and the pairs after it corrected. Each step of
+// the shift doubles the run, and 12 took most of the time of a case.
+constexpr uint32_t SETTLE_SHIFT = 9;
 constexpr uint32_t SETTLE_PERIOD = 896;
 
 void test_laser_settle(Env &env) {
@@ -3214,7 +3217,7 @@ void test_laser_settle(Env &env) {
        SETTLE_SHIFT, unlocked, waiting, lock_pair, corrected, settle_pair, count_at_settle,
        count_before);
   check(out_of_order == 0, "%u uncorrected frames after the first corrected one", out_of_order);
-  check(waiting >= 1000 && corrected >= 20, "frames waiting for the average %u, corrected %u",
+  check(waiting >= 120 && corrected >= 20, "frames waiting for the average %u, corrected %u",
         waiting, corrected);
   check(count_at_settle >= (1u << SETTLE_SHIFT) && count_before < (1u << SETTLE_SHIFT),
         "first corrected pair %u at a model count of %u, %u at the pair before", settle_pair,
