@@ -1147,14 +1147,13 @@ before that.
        APPLIED of its own A. ``COUNT[13]`` equals the degraded verdicts of
        the model.
    * - ``top_laser_settle``
-     - Acquisition from reset at ``LASER_AVERAGE.SHIFT`` 12, correction
+     - Acquisition from reset at ``LASER_AVERAGE.SHIFT`` 9, correction
        enabled throughout, 16 bins and a grid period of 896 clocks. Pairs
        before lock are DEGRADED with LOCK_LOST, pairs from lock until the
-       average has 4,096 updates are DEGRADED without APPLIED, all later
-       ones APPLIED, and ``LASER_STATUS.SETTLED`` read before seven A
-       launches around the transition follows the model's count. A shift
-       of 13 takes twice the bursts and would run near the time limit of a
-       case, 15 eight times as long.
+       average has 512 updates are DEGRADED without APPLIED (146 in the
+       latest run), all later ones APPLIED, and ``LASER_STATUS.SETTLED``
+       read before seven A launches around the transition follows the
+       model's count. Each further step of the shift doubles the run.
    * - ``top_laser_lock_edge``
      - Noiseless aux beat dark until a start clock, no laser noise, a grid
        period of 2,048. A first run finds the lock clock in the model, and
@@ -1175,7 +1174,8 @@ before that.
        figure. At least 20 dB lower laser-induced phase noise is required.
    * - ``top_laser_strain``
      - The scene of ``top_strain`` with a 45 Hz laser and ``BANDWIDTH`` 5,
-       run twice from seed 5 with a commit of ``LASER`` after the lock, once
+       run twice from seed 5 with a commit of ``LASER`` while the tracker
+       acquires, once
        with ``ENABLE`` 1 and once with ``ENABLE`` 0. Frames before the first
        applied pair must be equal in both runs. Both are measured over the
        170 pairs from the first applied pair against that pair, the

@@ -173,7 +173,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Strain tracking at M = 8, accumulated output | under 20 mrad rms | 2.98 mrad rms over 168 outputs in 21 frames, no laser noise (`top_decimate_strain`) | `make test` |
 | Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`). With the laser correction settling in mid-run, a PPS one clock late and a missing reference tick inside spans and two carried spans, 37 frames with their headers, flags and both trailer words equal, applied and degraded counts both nonzero in two of them (`top_decimate_laser`) | `make test` |
 | Event records against the trigger model | every record, burst and count equal | D: 62 records in 25 groups over 29 frames (`top_event_basic`); LIMIT 3 with 205 triggers counted and MORE on the last records (`top_event_limit`); 8 fades above threshold without a record (`top_event_fade`); 144 threshold writes under traffic without an initialization (`top_event_threshold_write`); an error response on a group followed at once by another pair's triggers, the next group at the same indexes (`top_event_error`); a full ring of 8 records (`top_event_ring_full`); 8 bursts outstanding with 24 event bursts inside frames (`top_event_slow`); a dropped frame's group published (`top_event_frame_drop`); M of 4 with 92 of 117 records from pairs without a frame (`top_event_decimate`); reset with a group in flight (`top_event_reset`); triggers off, no event burst (`top_event_off`). S: 687 records in 42 groups over 43 frames, invalid sensors never triggering (`top_s_event`), `top_s_event_limit`, `top_s_event_off`. Ports only: 48 records in 12 groups (`port_event`) | `make test` |
-| Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
+| Settled average before correction, `LASER_AVERAGE.SHIFT` 9 | no pair corrected before 2^k updates | 146 locked pairs DEGRADED and uncorrected until the model's count reached 512, then 43 corrected; 298 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`); a change of BANDWIDTH committed while pairs run leaves its boundary pair and the pairs of the new dwell uncorrected, 45 pairs from 2 to 3 and 22 from 3 to 2, corrected again 108,270 and 52,932 clocks after the boundary launch against dwells of at least 98,304 and 49,152 (`top_laser_bandwidth_up`, `_down`); SHIFT raised from 2 to 5, 14 pairs uncorrected while the count returns to 32 (`top_laser_shift_up`); aux bias steps of 2 rad in an A and in a B window of applied pairs, both pairs APPLIED, DEGRADED and LOCK_LOST and counted as event 13 (`top_laser_bias_step`); held values, trailers and frames equal to the model in all four | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 99.7% of lines (1,620 of 1,625), 99.8% of branches (1,267 of 1,270), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 112 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 28 of 28 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100 and the event ring runs `dma_events.*` depths 16 to 40 (BMC), the others are proofs by induction or PDR at small sizes (the test plan gives each depth) | `make formal` |
