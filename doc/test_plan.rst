@@ -1212,9 +1212,9 @@ the corrected one after it.
      - 9.8 mrad
      - 12.2 dB
    * - ``top_laser_strain`` (45 Hz, strain error, seed 5)
-     - 14.3 mrad
-     - 13.2 mrad
-     - 0.7 dB
+     - 39.4 mrad
+     - 15.4 mrad
+     - 8.2 dB
 
 ``top_laser_target`` is a known failure. Its frames and trailers are not
 checked against the model, but those of every other laser case are, so the
