@@ -74,7 +74,7 @@ lighting the aux lane leaves every other lane unchanged.
    * - ``top_frames``, ``port_frames``, ``port_settled``,
        ``top_s_laser_frames``
      - 2 kHz
-   * - ``top_s_laser_target``
+   * - ``top_s_laser_target``, ``top_s_laser_offset``
      - 5 kHz
    * - Every other top-level and port-only case
      - 0
@@ -375,6 +375,17 @@ Reference path and loops
      - ``ddc_fs4_response``, ``ddc_fs4_golay``, ``ddc_fs4_fullscale``,
        ``ddc_fs4_random``
      - (checked sample by sample)
+   * - Offset removal ahead of the fs/4 mixer. Constant offsets of +-2,047,
+       1,000, -64 and +-3,000 LSB under a tone of 5,000 LSB, from reset. The
+       chips against those of the tone alone carry 0.707 of the part not yet
+       removed, within 10 % of its decay d e^(-t / 2^14) from 0.5 to 3 time
+       constants, and after 8 time constants they are within 2.5 LSB of the
+       tone alone (of 0.707 of the excess beyond 2,047). A negated input
+       gives the negated chips. The bit-true model of the testbench follows
+       the estimate of the unit page, and the Golay and full-scale cases
+       subtract the estimate it removed.
+     - ``ddc_fs4_offset``
+     - ``cover_offset_clamped`` (mth_ddc)
    * - Dump counter realigned at every launch, also inside a running dump
        and with no delay.
      - ``ddc_realign``, ``ddc_ref_realign``, ``ddc_fs4_realign``,
@@ -728,18 +739,23 @@ Sensing path
        mrad rms over the corrected pairs, with ``LASER.BANDWIDTH`` 6 from the
        bandwidth rule for a round trip of 110 chips. Every pair launched
        once LOCKED and SETTLED read 1 is corrected. The pairs before give
-       the figure without the correction. The latest run gave 9.2 mrad rms
-       over the 50 corrected pairs and 25.9 mrad before them.
+       the figure without the correction. The latest run, with the lock
+       dwell, gave 5.9 mrad rms over 1,150 corrected sensor outputs and
+       26.2 mrad over the 3,151 before the lock.
      - ``top_s_laser_strain``
      - (measured by the case)
    * - Laser-induced phase noise of S sensors over reflectors 80 chips apart
        (and 160), 64-chip codes, a 5 kHz laser, 60 dB aux SNR per chip, tau_a
        of one chip, the aux beat at fs/4 plus 73 kHz, ``LASER.BANDWIDTH`` 6
-       and ``LASER_AVERAGE.SHIFT`` 6: at least 20 dB lower with the
-       correction over both spans. The run with the laser corrects the pairs
-       launched once the tracker is locked and the average settled, and
-       leaves those before uncorrected, and a run without the laser on the
-       same scatterers gives the reference phases. The double-precision
+       and ``LASER_AVERAGE.SHIFT`` 8, 200 pairs: at least 20 dB lower with
+       the correction over both spans, measured over every pair whose
+       trailer reads APPLIED. The run with the laser corrects the pairs
+       launched once the tracker is locked after its dwell and the average
+       settled, and leaves those before uncorrected, and a run without the
+       laser on the same scatterers gives the reference phases. Shift 8
+       settles after 256 bursts, before the lock, and its choice follows the
+       model study of the architecture ("Release 1.5: lock dwell and the S
+       target"). The double-precision
        chain of the model study, run on the recorded samples of both runs
        and driven by the block's launches, held delays, held frequencies,
        launch phases and APPLIED, must reach a reduction within 1 dB of the
@@ -747,14 +763,18 @@ Sensing path
        share of the held frequency fitted out, because the frequency held
        for an uncorrected pair follows the laser seen by the reference tap
        and turns the two reflectors of a sensor by a ramp over its span.
-       The latest run reached 15.0 dB over 80 chips and 13.8 dB over 160
-       chips (151.0 to 26.8 mrad and 260.4 to 53.4 mrad), and the double
-       model driven by the block's values 15.7 and 14.4 dB, so the case is a
-       known failure. The average settled from pair 32 and the first pair
-       was corrected at the lock, pair 46. Over the corrected pairs from
-       pair 73 on the block reached 20.9 and 19.8 dB and the double model
-       22.4 and 21.3 dB.
+       The latest run reached 24.5 dB over 80 chips and 23.5 dB over 160
+       chips (151.4 to 9.0 mrad and 262.5 to 17.5 mrad over the 66
+       corrected pairs from pair 135), and the double model driven by the
+       block's values 24.4 and 23.4 dB. The average settled from pair 128.
      - ``top_s_laser_target``
+     - (measured by the case)
+   * - The scene of ``top_s_laser_target`` with a constant converter offset
+       of 64 LSB on the aux lane. Its run with the laser is made again and
+       measured against the run without the laser that
+       ``top_s_laser_target`` wrote. APPLIED of every pair and both
+       reductions must be within 0.5 dB of that case's own run.
+     - ``top_s_laser_offset``
      - (measured by the case)
    * - The bit-true chain with the correction (``dv/model``) on D Rayleigh
        scatter over 400 bins at gauge 16, 64-chip codes, a 5 kHz laser,
@@ -881,6 +901,12 @@ and verdict with the bit-true model of the unit page.
    * - Reset in traffic, angles 0 until the next applied chip 0.
      - ``laser_reset``
      - (checked by the case)
+   * - Lock after the dwell of three narrow time constants, the dwell
+       restarted by a change of ``BANDWIDTH``, by a set ``ENABLE`` and by a
+       window above the lock limit.
+     - ``laser_dwell``
+     - ``cover_laser_dwell_changed``, ``cover_laser_dwell_failed``,
+       ``cover_laser_locked_after_dwell`` (mth_laser)
 
 The model is ``dv/model/mth_model_laser.h``. The testbench compares the
 status outputs in every clock, each at the latency the unit page gives it,
@@ -895,16 +921,21 @@ case checks the following from its stimulus and the ports alone.
    * - ``laser_track``
      - With a locked tracker on a +100 kHz beat and commits of
        ``BANDWIDTH`` and ``AUX_MIN`` in mid-run, the mean residual taken
-       from the angles of corrected shots is below 1/256 turn, the tracker
-       frequency is within 2 kHz of the beat, and all 36 pairs are applied.
+       from the angles of corrected shots is below 1/256 turn and the tracker
+       frequency is within 2 kHz of the beat. Each commit of ``BANDWIDTH``
+       is followed by its dwell, and the record bits are formed as
+       mth_timebase forms them, so 33 of the 36 pairs are applied, all but
+       the first pair after reset and after each commit.
    * - ``laser_aid``
      - From reset at offsets of -100, 0 and +100 kHz, the stage reads 0, 1
        and 2 in that order, the wide stage starts at chip 16,384, the narrow
-       stage 2^(s+1) chips later, and the lock indicator is set at the first
-       window end in the narrow stage. An A launched 14, 15 or 16 clocks
+       stage 2^(s+1) chips later, and the lock indicator is set after the
+       dwell, at chip 16,384 + 2^(s+3). An A launched 14, 15 or 16 clocks
        after the chip that sets the lock indicator, whose record bit the
        testbench forms from ``o_locked`` of its launch clock as mth_timebase
-       does, is applied only when ``o_locked`` reads 1 in that clock.
+       does, is applied only when ``o_locked`` reads 1 in that clock. A lone
+       B early in the aid keeps that A from being the first launch after
+       reset.
    * - ``laser_skip``
      - The skip counts of each window match the weak and clipped chips of
        the stimulus, and a pair with skipped chips is DEGRADED. A dropout of
@@ -912,7 +943,9 @@ case checks the following from its stimulus and the ports alone.
        LOCK_LOST and restarts the tracker from the aid, which locks again.
    * - ``laser_realign``
      - Chip 0 comes 8 to 15 clocks after the previous aux chip, launch
-       periods include 4 mod 8 clocks, and all 34 pairs are applied.
+       periods include 4 mod 8 clocks, and 33 of the 34 pairs are applied, all
+       but the first after reset, which changes ``LASER`` against the reset
+       values.
    * - ``laser_verdict``
      - One verdict per pair whose A and B were launched, in pair order, each
        with the shot number of the pair's B launch, and none for a B without
@@ -925,6 +958,15 @@ case checks the following from its stimulus and the ports alone.
        bandwidth, the narrow loop runs 3,000 chips at s = 22, and a 300 kHz
        beat drives the frequency to its limit. Shot numbers start at
        2^32 - 256, so the verdicts name shots on both sides of the wrap.
+   * - ``laser_dwell``
+     - Locked at ``BANDWIDTH`` 2, commits of ``BANDWIDTH`` 3 (wider dwell),
+       ``ENABLE`` 1, ``ENABLE`` 0, ``AUX_MIN``, ``BANDWIDTH`` 2, 3 within the
+       dwell and 2 again, then 2,048 chips whose mean residual lies between
+       1/16 and 1/8 turn. A change of ``BANDWIDTH`` or a set ``ENABLE``
+       drops the lock with its own chip and the lock returns at the first
+       window end at least R = 3 * 2^(s+1) chips later, while a cleared
+       ``ENABLE`` and ``AUX_MIN`` leave it. After the windows above the
+       limit the lock returns exactly R chips after the last of them.
    * - ``laser_reset``
      - Reset in mid-acquisition and in the A shot of a pair, each followed
        by a chip in the first clock after it. The angle is 0 until the next
@@ -936,24 +978,27 @@ case checks the following from its stimulus and the ports alone.
        read 0xF, 0x5, 0x3, 0x5, 0x3 and 0x0 in bits [3:0], and every chip
        of an applied shot has a nonzero angle while the others have none.
    * - ``laser_apply_random``
-     - 201 verdicts over random record bits through acquisition, lock, a
+     - 231 verdicts over random record bits through acquisition, lock, a
        restart from a dark aux lane and a second acquisition. Each APPLIED
-       equals the record bit of the launch before its B: 34 applied while
-       unlocked, 39 not applied while locked, 53 applied while locked and
-       75 neither.
+       equals the record bit of the launch before its B: 53 applied while
+       unlocked, 38 not applied while locked, 53 applied while locked and
+       87 neither.
    * - ``laser_acquire_b2`` to ``laser_acquire_b14``,
        ``laser_acquire_b8_minus``
      - From reset, +100 kHz (-100 kHz in ``_minus``), 60 dB per chip, 5 kHz
        Lorentzian linewidth over tau_a of one chip, a bias drifting at
        1e-7 rad per chip. The stages read 0, 1, 2 without a restart, the
-       lock indicator is set by chip 2^(s+1) + 17,408 and holds to the end,
+       lock indicator is set exactly at chip 2^(s+3) + 16,384 and holds to the end,
        and the tracker frequency ends within 1 kHz of the offset. The
        settings from 10 up run under ``make laser-acquire``, outside
-       ``make test``, because together they take about 17 minutes of CPU.
+       ``make test``, because together they take about 40 minutes of CPU
+       (estimated from the rate of setting 9).
 
-Every acquisition case locked exactly at chip 2^(s+1) + 17,408 and stayed
-locked. The CPU times were measured on a shared machine, with the simulator
-taking most of each run.
+Every acquisition case from 2 to 11 locked exactly at chip 2^(s+3) + 16,384
+and stayed locked. The settings from 12 to 14 lock at 8,404,992 to
+33,570,816 chips and were not run with the dwell. The
+CPU times were measured on a shared machine, with the simulator taking most
+of each run.
 
 .. list-table::
    :header-rows: 1
@@ -964,75 +1009,60 @@ taking most of each run.
      - Frequency at the end
      - CPU
    * - 2
-     - 19,456
-     - 0.32 ms
-     - 99,970.6 Hz
-     - 1.4 s
+     - 24,576
+     - 0.41 ms
+     - 99,999.9 Hz
+     - 0.8 s
    * - 3
-     - 21,504
-     - 0.36 ms
-     - 100,016.0 Hz
-     - 1.7 s
+     - 32,768
+     - 0.55 ms
+     - 99,999.2 Hz
+     - 1.2 s
    * - 4
-     - 25,600
-     - 0.43 ms
-     - 99,996.2 Hz
-     - 1.8 s
+     - 49,152
+     - 0.82 ms
+     - 100,001.5 Hz
+     - 1.6 s
    * - 5
-     - 33,792
-     - 0.56 ms
-     - 100,004.3 Hz
+     - 81,920
+     - 1.37 ms
+     - 100,000.7 Hz
      - 2.5 s
    * - 6
-     - 50,176
-     - 0.84 ms
-     - 100,003.3 Hz
-     - 3.9 s
-   * - 7
-     - 82,944
-     - 1.38 ms
-     - 99,999.7 Hz
-     - 6.3 s
-   * - 8
-     - 148,480
-     - 2.47 ms
-     - 100,001.3 Hz
-     - 10.2 s
-   * - 8, -100 kHz
-     - 148,480
-     - 2.47 ms
-     - -99,999.0 Hz
-     - 11.4 s
-   * - 9
-     - 279,552
-     - 4.66 ms
-     - 100,001.0 Hz
-     - 19.7 s
-   * - 10
-     - 541,696
-     - 9.03 ms
+     - 147,456
+     - 2.46 ms
      - 100,000.9 Hz
-     - 38.2 s
-   * - 11
-     - 1,065,984
-     - 17.8 ms
+     - 4.7 s
+   * - 7
+     - 278,528
+     - 4.64 ms
      - 100,001.0 Hz
-     - 80.7 s
-   * - 12
-     - 2,114,560
+     - 10.1 s
+   * - 8
+     - 540,672
+     - 9.01 ms
+     - 100,000.9 Hz
+     - 17.5 s
+   * - 8, -100 kHz
+     - 540,672
+     - 9.01 ms
+     - -99,999.1 Hz
+     - 17.9 s
+   * - 9
+     - 1,064,960
+     - 17.7 ms
+     - 100,000.9 Hz
+     - 39.5 s
+   * - 10
+     - 2,113,536
      - 35.2 ms
      - 100,001.0 Hz
-     - 135 s
-   * - 13
-     - 4,211,712
+     - 95.2 s
+   * - 11
+     - 4,210,688
      - 70.2 ms
      - 100,001.0 Hz
-     - 278 s
-   * - 14
-     - 8,406,016
-     - 140 ms
-     - 100,001.0 Hz
-     - 513 s
+     - 230 s
 
 Laser correction at the top level
 ---------------------------------
@@ -1067,9 +1097,11 @@ before that.
    * - ``top_laser_realign``
      - ``GRID_PERIOD`` 1,212 (4 mod 8), isolated reflector, noiseless aux
        beat at +100 kHz without laser noise, ``BANDWIDTH`` 2, correction
-       committed after lock. The other bins of every lane hold less than
-       1e-5 of the reflector's power, every trailer reads ENABLED and
-       APPLIED, and the count of nonzero bins is printed.
+       committed after lock. The commit restarts the lock dwell, and the
+       pairs until the lock returns read ENABLED, DEGRADED and LOCK_LOST.
+       After it the other bins of every lane hold less than 1e-5 of the
+       reflector's power, every trailer reads ENABLED and APPLIED, and the
+       count of nonzero bins is printed.
    * - ``top_laser_acquire``
      - Correction enabled from reset, +100 kHz beat, ``BANDWIDTH`` 2. Frames
        before lock equal the model without the correction and read DEGRADED
@@ -1085,7 +1117,30 @@ before that.
        chips (restart from the aid, unapplied pairs, relock).
    * - ``top_laser_commit``
      - ``LASER.ENABLE`` and ``GAIN`` (1024, 900, 1100) committed at random
-       points of a pair. Each trailer follows the epoch of its pair.
+       points of a pair. Each trailer follows the epoch of its pair. The two
+       commits that set ``ENABLE`` restart the lock dwell, and the pairs from
+       their boundary until the lock returns read ENABLED, DEGRADED and
+       LOCK_LOST, at least 20 pairs each, as ``COUNT[13]`` counts them.
+   * - ``top_laser_bandwidth_up``, ``top_laser_bandwidth_down``
+     - Locked and corrected at ``BANDWIDTH`` 2 (3), a commit of 3 (2) while
+       pairs run. The pair of the boundary and every pair until the lock
+       returns are uncorrected, DEGRADED and LOCK_LOST, and the first pair
+       corrected again launches between 8 R and 8 (R + 2,048) + 4 periods
+       clocks after the boundary launch, R = 3 * 2^(s+1) chips of the new
+       setting. Held frequencies, APPLIED, trailers and frames equal the
+       model, and ``COUNT[13]`` its degraded verdicts.
+   * - ``top_laser_shift_up``
+     - Locked and corrected at ``LASER_AVERAGE.SHIFT`` 2, a commit of 5
+       while pairs run. The boundary pair and the next pairs until the count
+       has taken 2^5 - 2^2 further bursts are uncorrected and DEGRADED
+       without LOCK_LOST (14 or 15 pairs), then every pair is corrected.
+       Held frequencies, APPLIED, trailers and frames equal the model.
+   * - ``top_laser_bias_step``
+     - Windows of 2,163 chips, ``BANDWIDTH`` 2. An aux bias step of 2 rad at
+       chip 40 of the A window of an applied pair, and after the relock one
+       at chip 40 of the B window of another. Both pairs read APPLIED,
+       DEGRADED and LOCK_LOST, frames and trailers equal the model, and
+       ``COUNT[13]`` equals the model's degraded verdicts.
    * - ``top_laser_tau_short``, ``top_laser_tau_long``
      - tau_a of 7.2 and 8.8 samples with ``GAIN`` 1138 and 931, the reflector
        scene of ``top_laser_target`` at ``BANDWIDTH`` 7. The laser-induced
@@ -1111,22 +1166,21 @@ before that.
        APPLIED of its own A. ``COUNT[13]`` equals the degraded verdicts of
        the model.
    * - ``top_laser_settle``
-     - Acquisition from reset at ``LASER_AVERAGE.SHIFT`` 12, correction
+     - Acquisition from reset at ``LASER_AVERAGE.SHIFT`` 9, correction
        enabled throughout, 16 bins and a grid period of 896 clocks. Pairs
        before lock are DEGRADED with LOCK_LOST, pairs from lock until the
-       average has 4,096 updates are DEGRADED without APPLIED, all later
-       ones APPLIED, and ``LASER_STATUS.SETTLED`` read before seven A
-       launches around the transition follows the model's count. A shift
-       of 13 takes twice the bursts and would run near the time limit of a
-       case, 15 eight times as long.
+       average has 512 updates are DEGRADED without APPLIED (146 in the
+       latest run), all later ones APPLIED, and ``LASER_STATUS.SETTLED``
+       read before seven A launches around the transition follows the
+       model's count. Each further step of the shift doubles the run.
    * - ``top_laser_lock_edge``
      - Noiseless aux beat dark until a start clock, no laser noise, a grid
        period of 2,048. A first run finds the lock clock in the model, and
        three runs move the aux start and the modulator delay so that the
        lock falls one clock before an A launch, in its launch clock and one
        clock after it. A dropout of 300 chips then drops the lock at the A
-       launch four pairs on, and the tracker locks again at the A launch
-       two pairs after that. The model must place the three edges as
+       launch four pairs on, and the tracker locks again after the dwell at
+       the A launch twelve pairs after that. The model must place the three edges as
        planned. APPLIED and the held frequency of each A at an edge and of
        the A before it follow ``o_locked`` of the clock before the launch
        clock, so only the edge one clock before the launch decides its pair,
@@ -1134,11 +1188,13 @@ before that.
    * - ``top_laser_target``
      - Gauge-16 products of reflector pairs 16 chips apart in groups 96
        chips apart, a 5 kHz laser, 60 dB aux, ``BANDWIDTH`` 7 (the rule for
-       a round trip of 240 chips). At least 20 dB lower laser-induced phase
-       noise is required.
+       a round trip of 240 chips). The correction is committed while the
+       tracker acquires, and the pairs before its lock give the uncorrected
+       figure. At least 20 dB lower laser-induced phase noise is required.
    * - ``top_laser_strain``
      - The scene of ``top_strain`` with a 45 Hz laser and ``BANDWIDTH`` 5,
-       run twice from seed 5 with a commit of ``LASER`` after the lock, once
+       run twice from seed 5 with a commit of ``LASER`` while the tracker
+       acquires, once
        with ``ENABLE`` 1 and once with ``ENABLE`` 0. Frames before the first
        applied pair must be equal in both runs. Both are measured over the
        170 pairs from the first applied pair against that pair, the
@@ -1151,8 +1207,9 @@ The reflector scenes have no noise other than the laser and the aux lane,
 so their accumulated phases stay constant without laser, which the first
 pairs of each run check. The laser is then switched on. The laser-induced
 phase noise of a set of pairs is the rms over pairs and products of the
-accumulated phase less its mean per product. The uncorrected set is taken
-while the tracker locks, the corrected one after the commit.
+accumulated phase less its mean per product. The correction is committed
+while the tracker acquires, the uncorrected set is taken before the lock and
+the corrected one after it.
 
 .. list-table::
    :header-rows: 1
@@ -1162,21 +1219,21 @@ while the tracker locks, the corrected one after the commit.
      - Corrected
      - Reduction
    * - ``top_laser_target`` (tau_a 8 samples)
-     - 37.8 mrad
-     - 11.1 mrad
-     - 10.6 dB
+     - 39.8 mrad
+     - 10.6 mrad
+     - 11.5 dB
    * - ``top_laser_tau_short`` (7.2 samples)
-     - 37.2 mrad
-     - 13.0 mrad
-     - 9.1 dB
+     - 39.7 mrad
+     - 10.3 mrad
+     - 11.7 dB
    * - ``top_laser_tau_long`` (8.8 samples)
-     - 37.2 mrad
-     - 13.5 mrad
-     - 8.8 dB
+     - 39.7 mrad
+     - 9.8 mrad
+     - 12.2 dB
    * - ``top_laser_strain`` (45 Hz, strain error, seed 5)
-     - 14.3 mrad
-     - 13.2 mrad
-     - 0.7 dB
+     - 39.4 mrad
+     - 15.4 mrad
+     - 8.2 dB
 
 ``top_laser_target`` is a known failure. Its frames and trailers are not
 checked against the model, but those of every other laser case are, so the

@@ -29,6 +29,9 @@ constexpr unsigned VERDICT_LATENCY = 12;
 constexpr uint64_t WATCHDOG = 4'000'000;
 constexpr int AID_CHIPS = 1 << 14;
 constexpr int LOCK_WINDOW = 1 << 10;
+// wide stage and lock dwell, 2^(s+1) + 3 * 2^(s+1) chips, at BANDWIDTH 2 and 3
+constexpr int WIDE_AND_DWELL_B2 = 1 << 13;
+constexpr int WIDE_AND_DWELL_B3 = 1 << 14;
 
 const int CFG_BITS = total_width(CFG_FIELDS);
 const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
@@ -264,11 +267,14 @@ class Decision {
     last_ = Record();
     current_ = Record();
     sum_ = 0;
+    change_ = mth::LaserChange();
   }
 
-  // APPLIED of the record, from the rule of the launch and o_locked
-  bool launch(const LaunchEvent &launch, bool locked) {
+  // APPLIED of the record, from the rule of the launch and o_locked, and,
+  // as mth_timebase forms it, never at a launch that changes LASER
+  bool launch(const LaunchEvent &launch, bool locked, unsigned bandwidth) {
     const mth::LaserShot &shot = launch.shot;
+    bool changed = change_.launch(bandwidth, shot.enable);
     bool has_a = last_.valid && !last_.code_b && last_.pair == shot.pair;
     Record record;
     record.valid = true;
@@ -277,7 +283,9 @@ class Decision {
     switch (launch.apply) {
       case Apply::ONE: record.bit = true; break;
       case Apply::ZERO: record.bit = false; break;
-      default: record.bit = shot.code_b ? has_a && last_.bit : shot.enable && locked; break;
+      default:
+        record.bit = shot.code_b ? has_a && last_.bit : shot.enable && locked && !changed;
+        break;
     }
     if (!shot.code_b) {
       record.applied = record.bit;
@@ -332,6 +340,7 @@ class Decision {
   };
 
   Record last_;
+  mth::LaserChange change_;
   Record current_;
   uint32_t sum_ = 0;
   std::map<uint32_t, bool> applied_b_;
@@ -430,7 +439,7 @@ class Bench {
         if (!in_reset) {
           top_->i_launch = 1;
           bool locked = model.shown(clock).locked;
-          bool record_apply = decision.launch(launch, locked);
+          bool record_apply = decision.launch(launch, locked, bank_.bandwidth);
           set_shot(launch, clock, record_apply);
           model.launch(clock, launch.shot);
           result.launches.push_back({clock, launch.shot, record_apply, locked});
@@ -595,6 +604,7 @@ class Bench {
     for (size_t word = 0; word < sizeof(top_->i_cfg) / 4; word++) top_->i_cfg[word] = 0;
     put_cfg(top_->i_cfg, 0, "laser_bandwidth", bank.bandwidth);
     put_cfg(top_->i_cfg, 0, "aux_min", bank.aux_min);
+    put_cfg(top_->i_cfg, 0, "laser_enable", bank.enable);
     put_cfg(top_->i_cfg, 0, "code_log2", 6);
     put_cfg(top_->i_cfg, 0, "bin_count", 64);
     put_cfg(top_->i_cfg, 0, "laser_gain", 1024);
@@ -698,11 +708,14 @@ void case_track(Case &test) {
   beat.laser_sigma = 0.03;
   Scenario scenario(test.seed, beat);
   mth::LaserBank bank{3, 200};
-  scenario.chip_count(AID_CHIPS + 2048 * 2 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B3 + 3 * LOCK_WINDOW);
   scenario.pairs(12, 100, enabled_shot(), 8 * 180 + 4, 70);
+  // each commit of BANDWIDTH restarts the lock dwell, 3 * 2^(s+1) chips
   scenario.bank_at(scenario.clock, {2, 200});
+  scenario.chip_count(3 * (1u << 11) + 2 * LOCK_WINDOW);
   scenario.pairs(12, 112, enabled_shot(), 8 * 180, 66);
   scenario.bank_at(scenario.clock, {4, 100});
+  scenario.chip_count(3 * (1u << 13) + 2 * LOCK_WINDOW);
   scenario.pairs(12, 124, enabled_shot(), 8 * 176 + 3, 61);
   scenario.chip_count(100);
 
@@ -731,11 +744,18 @@ void case_track(Case &test) {
   note("tracker frequency %.0f Hz", freq_hz(freq));
   check(std::fabs(freq_hz(freq) - 100e3) < 2e3, "tracker frequency %.0f Hz for a 100 kHz beat",
         freq_hz(freq));
-  unsigned with_applied = 0;
-  for (const mth::LaserVerdict &verdict : result.verdicts)
-    with_applied += (verdict.word & mth::TRAILER_APPLIED) != 0;
-  check(result.verdicts.size() == 36 && with_applied == 36, "%zu verdicts, %u applied, expected 36",
-        result.verdicts.size(), with_applied);
+  // the first A after reset and after a commit of BANDWIDTH changes LASER and
+  // is not applied
+  unsigned with_applied = 0, first_after = 0;
+  for (const mth::LaserVerdict &verdict : result.verdicts) {
+    bool applied = (verdict.word & mth::TRAILER_APPLIED) != 0;
+    with_applied += applied;
+    if ((verdict.pair == 100 || verdict.pair == 112 || verdict.pair == 124) && !applied)
+      first_after++;
+  }
+  check(result.verdicts.size() == 36 && with_applied == 33 && first_after == 3,
+        "%zu verdicts, %u applied, expected 33 with pairs 100, 112 and 124 not applied (%u)",
+        result.verdicts.size(), with_applied, first_after);
 }
 
 // acquisition from reset at three offsets: the stage sequence and the chip of lock
@@ -752,9 +772,18 @@ void case_aid(Case &test) {
     beat.bias = -2.0;
     beat.laser_sigma = 0.02;
     Scenario scenario(test.seed + uint64_t(offset + 1e6), beat);
+    // a lone B early in the aid, so that the A near the lock is not the
+    // first launch after reset, which always changes LASER
+    scenario.chip_count(1000);
+    mth::LaserShot lone = enabled_shot();
+    lone.code_b = true;
+    lone.pair = 4;
+    scenario.launch_at(scenario.last + 3, lone);
+    scenario.chip0_at(scenario.last + CHIP_CLOCKS);
     unsigned aid_end = AID_CHIPS;
-    unsigned lock_chip = aid_end + LOCK_WINDOW * ((1u << (s + 1)) / LOCK_WINDOW + 1);
-    scenario.chip_count(lock_chip + 1);
+    // the wide stage and a dwell of three narrow time constants, which ends a window
+    unsigned lock_chip = aid_end + (1u << (s + 3));
+    scenario.chip_count(lock_chip + 1 - unsigned(scenario.chips.size()));
     mth::LaserShot shot = enabled_shot();
     shot.pair = 5;
     scenario.launch_at(scenario.last + launch_after[run++], shot);
@@ -815,7 +844,7 @@ void case_skip(Case &test) {
   beat.laser_sigma = 0.02;
   Scenario scenario(test.seed, beat);
   mth::LaserBank bank{2, 400};
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   std::mt19937_64 &random = scenario.random();
   uint32_t pair = 0;
   for (int round = 0; round < 10; round++) {
@@ -849,7 +878,7 @@ void case_skip(Case &test) {
   longer.code_b = true;
   scenario.shot(longer, 40);
   scenario.chip_count(4500);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   scenario.pairs(4, pair, enabled_shot(), 8 * 170 + 4, 40);
 
   Bench bench(test.context, bank);
@@ -907,7 +936,7 @@ void case_realign(Case &test) {
   beat.offset_hz = -40e3;
   beat.laser_sigma = 0.03;
   Scenario scenario(test.seed, beat);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   scenario.pairs(10, 7, enabled_shot(), 8 * 170 + 4, 45);
   std::mt19937_64 &random = scenario.random();
   std::vector<unsigned> intervals(16, 0);
@@ -934,11 +963,17 @@ void case_realign(Case &test) {
   Bench bench(test.context, {2, 100});
   if (!bench.ports_fit()) std::exit(1);
   Result result = bench.run(scenario);
+  // the first pair after reset changes LASER against the reset values
   unsigned applied = 0;
-  for (const mth::LaserVerdict &verdict : result.verdicts)
-    applied += (verdict.word & mth::TRAILER_APPLIED) != 0;
-  check(result.verdicts.size() == 34 && applied == 34, "%zu verdicts, %u applied, expected 34",
-        result.verdicts.size(), applied);
+  bool first_applied = true;
+  for (const mth::LaserVerdict &verdict : result.verdicts) {
+    bool bit = (verdict.word & mth::TRAILER_APPLIED) != 0;
+    applied += bit;
+    if (verdict.pair == 7) first_applied = bit;
+  }
+  check(result.verdicts.size() == 34 && applied == 33 && !first_applied,
+        "%zu verdicts, %u applied, expected 33 with pair 7 not applied", result.verdicts.size(),
+        applied);
 }
 
 // pairs and their verdicts: disabled pairs, B without its A, an A before lock,
@@ -953,7 +988,7 @@ void case_verdict(Case &test) {
   // a pair launched before lock: not applied, DEGRADED
   scenario.chip_count(2000);
   scenario.pairs(1, 1, shot, 8 * 170, 40);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B3 + 3 * LOCK_WINDOW);
 
   // enabled and disabled pairs
   scenario.pairs(3, 2, shot, 8 * 170 + 4, 40);
@@ -1051,7 +1086,7 @@ void case_random(Case &test) {
   scenario.beat().offset_hz = 300e3;
   scenario.chip_count(AID_CHIPS + 4 * LOCK_WINDOW);
   scenario.beat().offset_hz = 75e3;
-  scenario.chip_count(AID_CHIPS + 2048 + 2 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 2 * LOCK_WINDOW);
 
   // the narrow loop at the widest shifts, s = 22
   scenario.bank_at(scenario.last + 3, {14, 100});
@@ -1139,7 +1174,7 @@ void case_reset(Case &test) {
   scenario.chip_count(9000);
   scenario.reset_at(scenario.last + 5, 6);
   scenario.chip_at(scenario.last + 11, false);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   scenario.pairs(3, 1, enabled_shot(), 8 * 170 + 4, 40);
   mth::LaserShot shot = enabled_shot();
   shot.pair = 4;
@@ -1151,7 +1186,7 @@ void case_reset(Case &test) {
   shot.code_b = true;
   scenario.shot(shot, 40);
   scenario.chip_count(200);
-  scenario.chip_count(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   scenario.pairs(3, 5, enabled_shot(), 8 * 170 + 4, 40);
 
   Bench bench(test.context, {2, 100});
@@ -1254,10 +1289,10 @@ void case_apply(Case &test) {
   Scenario scenario(test.seed, beat);
   mth::LaserShot shot = enabled_shot();
 
-  // the wide stage at BANDWIDTH 2 runs from chip 16,384 to 18,432
+  // the wide stage at BANDWIDTH 2 runs from chip 16,384 to 18,432, the dwell to 24,576
   scenario.chip_count(AID_CHIPS + 500);
   pair_with(scenario, 1, shot, Apply::ONE, Apply::LOCK);
-  scenario.chip_count(2048 + 2 * LOCK_WINDOW);
+  scenario.chip_count(WIDE_AND_DWELL_B2 + 2 * LOCK_WINDOW);
 
   pair_with(scenario, 2, shot, Apply::ZERO, Apply::LOCK);
   pair_with(scenario, 3, shot, Apply::LOCK, Apply::LOCK);
@@ -1359,14 +1394,14 @@ void case_apply_random(Case &test) {
   };
 
   scenario.chip_count(AID_CHIPS / 2);
-  traffic(AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  traffic(AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
   traffic(scenario.chips.size() + 20000);
 
   // a dark aux lane restarts the tracker from the aid
   scenario.amplitude_scale = 0.01;
   scenario.chip_count(2 * LOCK_WINDOW);
   scenario.amplitude_scale = 1.0;
-  traffic(scenario.chips.size() + AID_CHIPS + 2048 + 3 * LOCK_WINDOW);
+  traffic(scenario.chips.size() + AID_CHIPS + WIDE_AND_DWELL_B2 + 3 * LOCK_WINDOW);
 
   Bench bench(test.context, {2, 100});
   if (!bench.ports_fit()) std::exit(1);
@@ -1400,7 +1435,8 @@ void case_apply_random(Case &test) {
 void case_acquire(Case &test) {
   const unsigned bandwidth = test.bandwidth;
   const int s = 8 + int(bandwidth);
-  const uint64_t bound = (uint64_t(1) << (s + 1)) + 17408;
+  // aid, wide stage and a dwell of three narrow time constants, chips 8 clocks apart
+  const uint64_t bound = (uint64_t(1) << (s + 3)) + 16384;
   Beat beat;
   beat.offset_hz = test.offset_hz;
   beat.bias = 2.5;
@@ -1435,11 +1471,117 @@ void case_acquire(Case &test) {
        seconds);
   check(bandwidth >= 2 && bandwidth <= 14, "BANDWIDTH %u out of range", bandwidth);
   check(sequence == "012", "stage sequence %s, expected 012", sequence.c_str());
-  check(locked_at >= 0 && uint64_t(locked_at) <= bound, "locked at chip %lld, expected by chip %llu",
+  check(locked_at >= 0 && uint64_t(locked_at) == bound, "locked at chip %lld, expected at chip %llu",
         (long long)locked_at, (unsigned long long)bound);
   check(result.last_status.locked, "unlocked at the end of the run");
   check(std::fabs(freq - test.offset_hz) < 1e3, "tracker frequency %.1f Hz for an offset of %.0f Hz", freq,
         test.offset_hz);
+}
+
+// The lock dwell after a change in the narrow stage: a wider and a narrower
+// BANDWIDTH, ENABLE set and cleared, and a window above the lock limit. Each
+// change that restarts the dwell drops o_locked with its own chip, and the
+// lock returns at the first window end R chips or more later.
+void case_dwell(Case &test) {
+  Beat beat;
+  beat.offset_hz = 60e3;
+  beat.laser_sigma = 0.02;
+  Scenario scenario(test.seed, beat);
+  scenario.chip_count(AID_CHIPS + WIDE_AND_DWELL_B2 + 2 * LOCK_WINDOW);
+
+  // bank changes, each with its chip index and whether it restarts the dwell
+  struct Change {
+    size_t chip;
+    mth::LaserBank bank;
+    bool restarts;
+  };
+  std::vector<Change> changes;
+  auto change_at = [&](const mth::LaserBank &bank, bool restarts, unsigned chips_after) {
+    scenario.bank_at(scenario.last + 3, bank);
+    changes.push_back({scenario.chips.size(), bank, restarts});
+    scenario.chip_count(chips_after);
+  };
+  change_at({3, 100, false}, true, 3 * (1u << 12) + 2 * LOCK_WINDOW + 300);
+  change_at({3, 100, true}, true, 3 * (1u << 12) + 2 * LOCK_WINDOW + 500);
+  change_at({3, 100, false}, false, 3000);
+  change_at({3, 120, false}, false, 2000);
+  change_at({2, 100, false}, true, 3 * (1u << 11) + 2 * LOCK_WINDOW + 700);
+  // a change back within the dwell restarts it again
+  change_at({3, 100, false}, true, 5000);
+  change_at({2, 100, false}, true, 3 * (1u << 11) + 2 * LOCK_WINDOW);
+
+  // a stretch of noisy chips whose mean residual lies between 1/16 and 1/8 turn
+  scenario.beat().laser_sigma = 0.7;
+  size_t noisy = scenario.chips.size();
+  scenario.chip_count(2 * LOCK_WINDOW);
+  scenario.beat().laser_sigma = 0.02;
+  scenario.chip_count(3 * (1u << 11) + 3 * LOCK_WINDOW);
+
+  Bench bench(test.context, {2, 100});
+  if (!bench.ports_fit()) std::exit(1);
+  bench.keep_outputs = false;
+  Result result = bench.run(scenario);
+
+  // o_locked of every chip from the ports, by chip index
+  std::vector<std::pair<uint64_t, bool>> edges;
+  for (const StatusChange &change : result.changes)
+    if (edges.empty() || edges.back().second != change.status.locked)
+      edges.push_back({change.chip, change.status.locked});
+  auto locked_at = [&](size_t chip) {
+    bool locked = false;
+    for (const auto &edge : edges)
+      if (edge.first <= chip) locked = edge.second;
+    return locked;
+  };
+  auto next_rise = [&](size_t chip) -> int64_t {
+    for (const auto &edge : edges)
+      if (edge.first >= chip && edge.second) return int64_t(edge.first);
+    return -1;
+  };
+  for (size_t index = 0; index < changes.size(); index++) {
+    const Change &change = changes[index];
+    size_t chip = change.chip;
+    // a later change that restarts the dwell before it ends takes over
+    size_t superseded = SIZE_MAX;
+    for (size_t later = index + 1; later < changes.size(); later++)
+      if (changes[later].restarts) {
+        superseded = changes[later].chip;
+        break;
+      }
+    bool before = locked_at(chip - 1), after = locked_at(chip);
+    int s = 8 + int(change.bank.bandwidth);
+    int64_t dwell = 3 * (int64_t(1) << (s + 1));
+    int64_t rise = next_rise(chip);
+    note("BANDWIDTH %u ENABLE %d AUX_MIN %u at chip %zu: locked %d before, %d with it, next rise at "
+         "chip %lld (%lld after)",
+         change.bank.bandwidth, change.bank.enable, change.bank.aux_min, chip, before, after,
+         (long long)rise, (long long)(rise - int64_t(chip)));
+    check(change.restarts ? !after : after == before, "chip %zu: locked %d with the change", chip,
+          after);
+    if (change.restarts && rise >= 0 && uint64_t(rise) > superseded)
+      check(int64_t(superseded) - int64_t(chip) < dwell,
+            "chip %zu: no lock within the dwell, next change at chip %zu", chip, superseded);
+    else if (change.restarts && rise >= 0)
+      check(rise - int64_t(chip) >= dwell && rise - int64_t(chip) < dwell + LOCK_WINDOW,
+            "chip %zu: locked again %lld chips later, dwell %lld", chip,
+            (long long)(rise - int64_t(chip)), (long long)dwell);
+  }
+  int64_t last_rise = -1, fall = -1;
+  for (const auto &edge : edges) {
+    if (edge.first >= noisy && !edge.second && fall < 0) fall = int64_t(edge.first);
+    if (edge.second) last_rise = int64_t(edge.first);
+  }
+  note("noisy chips from chip %zu: lock fell at chip %lld, rose at %lld", noisy, (long long)fall,
+       (long long)last_rise);
+  // the noise covers one or two whole windows and a part of a third
+  int64_t after_fall = last_rise - fall;
+  check(fall >= 0 && last_rise > fall && after_fall % LOCK_WINDOW == 0 &&
+            after_fall >= 3 * (1 << 11) && after_fall <= 3 * (1 << 11) + 2 * LOCK_WINDOW,
+        "after a window above the limit the lock returns R chips after the last such window "
+        "(%lld to %lld)",
+        (long long)fall, (long long)last_rise);
+  check(result.last_status.locked && result.last_status.stage == 2,
+        "unlocked at the end of the run, stage %u", result.last_status.stage);
 }
 
 }  // namespace
@@ -1456,7 +1598,7 @@ int main(int argc, char **argv) {
       {"track", case_track},   {"aid", case_aid},       {"skip", case_skip},
       {"realign", case_realign}, {"verdict", case_verdict}, {"random", case_random},
       {"reset", case_reset},   {"apply", case_apply},   {"apply_random", case_apply_random},
-      {"acquire", case_acquire}};
+      {"acquire", case_acquire}, {"dwell", case_dwell}};
   run_test(tests, name, test);
   if (context->gotError()) check(false, "assertion failed in the unit");
   if (sim_errors().count) {

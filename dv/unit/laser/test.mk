@@ -12,6 +12,7 @@ $(eval $(call sim_case,laser_random,laser,mth_laser,+test=random +seed=36))
 $(eval $(call sim_case,laser_reset,laser,mth_laser,+test=reset +seed=37))
 $(eval $(call sim_case,laser_apply,laser,mth_laser,+test=apply +seed=38))
 $(eval $(call sim_case,laser_apply_random,laser,mth_laser,+test=apply_random +seed=39))
+$(eval $(call sim_case,laser_dwell,laser,mth_laser,+test=dwell +seed=40))
 
 # acquisition from reset at every BANDWIDTH, +100 kHz, and -100 kHz at 8
 LASER_ACQUIRE_SHORT := 2 3 4 5 6 7 8 9
@@ -20,7 +21,7 @@ $(foreach b,$(LASER_ACQUIRE_SHORT),$(eval $(call sim_case,laser_acquire_b$(b),la
   +test=acquire +bandwidth=$(b) +seed=$(b)40)))
 $(eval $(call sim_case,laser_acquire_b8_minus,laser,mth_laser,+test=acquire +bandwidth=8 +offset=-100000 +seed=841))
 
-# From BANDWIDTH 10 on a case runs 2^(s+1) chips, up to about ten minutes of
+# From BANDWIDTH 10 on a case runs 2^(s+3) chips, up to about 20 minutes of
 # CPU at 14, so these stay out of make test and have an hour each.
 LASER_ACQUIRE_CASES := $(addprefix laser_acquire_b,$(LASER_ACQUIRE_LONG))
 

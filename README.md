@@ -165,18 +165,18 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
 | S sensor walk of 2,048 sensors | within `WALK_CLOCKS` (4,224) | 4,127 clocks (`phase_s_full`) | `make test` |
 | Isolated reflector with the laser correction on, `GRID_PERIOD` 4 mod 8, noiseless aux beat at +100 kHz | other bins below 1e-5 of the reflector's power | largest 1.22e-6 in 12 frames (`top_laser_realign`) | `make test` |
-| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 15.0 dB over 80 chips and 13.8 dB over 160 (`top_s_laser_target`); D gauge-16 products 10.6 dB (`top_laser_target`); both known issues. With tau_a of 0.9 and 1.1 chips and the matching gain, D 9.1 and 8.8 dB (`top_laser_tau_short`, `_long`) | `make test` |
-| The same, block against the double-precision model driven by the block's own control values | within 1 dB | S: 15.0 against 15.7 dB over 80 chips, 13.8 against 14.4 dB over 160 (`top_s_laser_target`) | `make test` |
+| Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 24.5 dB over 80 chips and 23.5 dB over 160 over every corrected pair after the lock dwell, at `LASER_AVERAGE.SHIFT` 8 (`top_s_laser_target`), and the same figures, with APPLIED equal in all 200 pairs, with a 64 LSB converter offset on the aux lane (`top_s_laser_offset`); D gauge-16 products 11.5 dB (`top_laser_target`), a known issue. With tau_a of 0.9 and 1.1 chips and the matching gain, D 11.7 and 12.2 dB (`top_laser_tau_short`, `_long`) | `make test` |
+| The same, block against the double-precision model driven by the block's own control values | within 1 dB | S: 24.5 against 24.4 dB over 80 chips, 23.5 against 23.4 dB over 160 (`top_s_laser_target`) | `make test` |
 | Laser-induced phase noise on Rayleigh scatter, 400 bins, gauge 16, 5 kHz, aux beat at fs/6 | bit-true chain within 1 dB of the double-precision model's reduction | 6.37 dB against 6.55 dB (`model_laser_bit_true`) | `make test` |
-| Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 16.47 mrad rms over seeds 1 to 16, against 17.72 without the correction in the same runs (`make laser-strain`), seed 5 13.22 against 14.28 (`top_laser_strain`); S at 100 Hz: 9.2 mrad against 25.9 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
-| Laser tracker acquisition from reset, +100 kHz beat | locked within the time the interface page gives | bandwidth setting 2 at the top level: 158,259 clocks after the first launch against 155,584 expected, frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`). Unit: every setting from 2 to 14 (and 8 at -100 kHz) locked at chip 2^(s+1) + 17,408 within 30 Hz of the offset (`laser_acquire_b2` to `_b9`, `laser_acquire_b8_minus`, and 10 to 14 in `make laser-acquire`) | `make test`, `make laser-acquire` |
+| Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 16.47 mrad rms over seeds 1 to 16, against 17.72 without the correction in the same runs (`make laser-strain`), seed 5 15.40 against 39.39 over pairs 274 to 443 with the lock dwell (`top_laser_strain`); the 16-seed figures are those of release 1.4 and were not run again; S at 100 Hz: 5.9 mrad against 26.2 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
+| Laser tracker acquisition from reset, +100 kHz beat | locked within the time the interface page gives | bandwidth setting 2 at the top level: 200,364 clocks after the first launch against 196,736 expected after the lock dwell, frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`). Unit: every setting from 2 to 9 (and 8 at -100 kHz) locked exactly at chip 2^(s+3) + 16,384 within 3 Hz of the offset (`laser_acquire_b2` to `_b9`, `laser_acquire_b8_minus`); 10 and 11 under `make laser-acquire` locked exactly at 2,113,536 and 4,210,688 chips, and 12 to 14 were not run with the dwell | `make test`, `make laser-acquire` |
 | Frames and trailers with the correction on, against the bit-true model | every word equal | 98 frames in D with back-pressure and write errors (`top_laser_frames`), 44 in S (`top_s_laser_frames`), every trailer equal; with the correction off, 89 frames in D (`top_laser_off`) and 27 in S with fiber 7 on the aux lane (`top_s_laser_off`) equal to the model | `make test` |
 | Decimated outputs against the double-precision model of the same sum, D (the bound's selection, by the summed magnitude) | under 2 mrad rms | 1.766 mrad rms at K = 4 (1,566 of 1,568 outputs selected), 1.572 at K = 16 (377 of 384) (`top_decimate_accuracy`) | `make test` |
 | Strain tracking at M = 8, accumulated output | under 20 mrad rms | 2.98 mrad rms over 168 outputs in 21 frames, no laser noise (`top_decimate_strain`) | `make test` |
 | Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`). With the laser correction settling in mid-run, a PPS one clock late and a missing reference tick inside spans and two carried spans, 37 frames with their headers, flags and both trailer words equal, applied and degraded counts both nonzero in two of them (`top_decimate_laser`) | `make test` |
 | Event records against the trigger model | every record, burst and count equal | D: 62 records in 25 groups over 29 frames (`top_event_basic`); LIMIT 3 with 205 triggers counted and MORE on the last records (`top_event_limit`); 8 fades above threshold without a record (`top_event_fade`); 144 threshold writes under traffic without an initialization (`top_event_threshold_write`); an error response on a group followed at once by another pair's triggers, the next group at the same indexes (`top_event_error`); a full ring of 8 records (`top_event_ring_full`); 8 bursts outstanding with 24 event bursts inside frames (`top_event_slow`); a dropped frame's group published (`top_event_frame_drop`); M of 4 with 92 of 117 records from pairs without a frame (`top_event_decimate`); reset with a group in flight (`top_event_reset`); triggers off, no event burst (`top_event_off`); rings of 16 and 64 records wrapped 4 times by a host of its own pace, 149 and 559 records, no held record overwritten (`top_event_wrap_16`, `top_event_wrap_64`); `EVENT.ZONE` 5 over 8 zones a fiber and 15, 504 and 646 records, every other zone size changing the records of every pair in the model (`top_event_zone_5`, `top_event_zone_15`); `EVENT.ENABLE` committed on, off and on, no burst or count while off (`top_event_enable_commit`); 33 allowances left open by a response or a consumer write near a pair's first output, 32 of them decided by the records, and 8 responses or writes more than 8 clocks late leaving the pair without a group (`top_event_open_allowance`); the last six also under the mixed slave order. S: 687 records in 42 groups over 43 frames, invalid sensors never triggering (`top_s_event`), `top_s_event_limit`, `top_s_event_off`. Ports only: 48 records in 12 groups (`port_event`) | `make test` |
-| Settled average before correction, `LASER_AVERAGE.SHIFT` 12 | no pair corrected before 2^k updates | 1,961 locked pairs DEGRADED and uncorrected until the model's count reached 4,096, then 43 corrected; 2,090 frames equal to the model (`top_laser_settle`) | `make test` |
-| APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`) | `make test` |
+| Settled average before correction, `LASER_AVERAGE.SHIFT` 9 | no pair corrected before 2^k updates | 146 locked pairs DEGRADED and uncorrected until the model's count reached 512, then 43 corrected; 298 frames equal to the model (`top_laser_settle`) | `make test` |
+| APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`); a change of BANDWIDTH committed while pairs run leaves its boundary pair and the pairs of the new dwell uncorrected, 45 pairs from 2 to 3 and 22 from 3 to 2, corrected again 108,270 and 52,932 clocks after the boundary launch against dwells of at least 98,304 and 49,152 (`top_laser_bandwidth_up`, `_down`); SHIFT raised from 2 to 5, 14 pairs uncorrected while the count returns to 32 (`top_laser_shift_up`); aux bias steps of 2 rad in an A and in a B window of applied pairs, both pairs APPLIED, DEGRADED and LOCK_LOST and counted as event 13 (`top_laser_bias_step`); held values, trailers and frames equal to the model in all four | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 99.7% of lines (1,620 of 1,625), 99.8% of branches (1,267 of 1,270), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 112 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 28 of 28 SymbiYosys runs pass; the BMC run `dma_ring.advance` has depth 100 and the event ring runs `dma_events.*` depths 16 to 40 (BMC), the others are proofs by induction or PDR at small sizes (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the frame ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases, and the event ring properties in the S top-level cases (test plan, "Proofs") | `make test` |
@@ -233,28 +233,16 @@ None of these corrupts data or hangs the block.
   burst is 2245 Hz rms at 64 chips (`refpath_acquire_64_tap`), above the 2 kHz
   target. The laser's own frequency noise over the tap path sets it. Over a
   20-sample path, and at 512 chips over either path, the target is met.
-- Laser correction on reflectors. The planned reduction of laser-induced
-  phase noise by 20 dB at a 5 kHz linewidth is not reached in the block.
-  S sensors over reflectors 80 chips apart gain 15.0 dB, and 13.8 dB over
-  160 chips (`top_s_laser_target`), measured over the corrected pairs after
-  the average has settled. The double-precision model driven by the block's
-  own control values gives 15.7 and 14.4 dB, so the datapath is within
-  1 dB. `LASER_STATUS.LOCKED` is set 1,024 chips into the narrow stage,
-  before the narrow loop has settled, and the corrected pairs of this case
-  start at the lock. With a settled tracker the model reaches 26.6 and
-  22.9 dB with the fs/4 beat (`model_laser_target_s` passes), and in the
-  same block run the corrected pairs from pair 73 on gave 20.9 and 19.8 dB,
-  a window chosen after the results were seen, so it is reported and not
-  counted. A lock indicator that waits for the narrow loop to settle would
-  remove that cause; it was not built in this release. D gauge-16
-  products gain 10.6 dB (`top_laser_target`), and an ideal aux lane is
-  within 0.3 dB of the fs/4 beat in the model (`model_laser_target_d`, 13.0
-  dB on its own pairs), because the two reflectors of a product lie 16
-  chips apart, inside a 64-chip code, and keep the transmit-time sidelobes.
-  That is a physical limit of a receive-side correction. Release 1.1 tried
-  a reference burst corrected by the same angle (not kept) and a 64-burst
-  average (13.5 dB in S), and release 1.2 the fs/4 beat with the settled
-  average.
+- Laser correction on reflectors in D. The planned reduction of
+  laser-induced phase noise by 20 dB at a 5 kHz linewidth is not reached
+  on D gauge-16 products: they gain 11.5 dB (`top_laser_target`), and an
+  ideal aux lane is within 0.3 dB of the fs/4 beat in the model
+  (`model_laser_target_d`, 13.0 dB on its own pairs), because the two
+  reflectors of a product lie 16 chips apart, inside a 64-chip code, and
+  keep the transmit-time sidelobes. That is a physical limit of a
+  receive-side correction. S sensors meet the target since the lock waits
+  for a dwell of three narrow-loop time constants (24.5 and 23.5 dB over
+  80 and 160 chips in `top_s_laser_target`, at `LASER_AVERAGE.SHIFT` 8).
 - Laser correction on strain. At 45 Hz in D the correction holds the strain
   bound over seeds 1 to 16 (16.47 mrad rms, `make laser-strain`), against
   17.72 mrad in the same runs without it, a gain of 0.6 dB. Seeds 2 and 10
