@@ -1175,8 +1175,7 @@ before that.
    * - ``top_laser_strain``
      - The scene of ``top_strain`` with a 45 Hz laser and ``BANDWIDTH`` 5,
        run twice from seed 5 with a commit of ``LASER`` while the tracker
-       acquires, once
-       with ``ENABLE`` 1 and once with ``ENABLE`` 0. Frames before the first
+       acquires, once with ``ENABLE`` 1 and once with ``ENABLE`` 0. Frames before the first
        applied pair must be equal in both runs. Both are measured over the
        170 pairs from the first applied pair against that pair, the
        uncorrected figure is printed and the corrected one must be under 20
@@ -1231,7 +1230,9 @@ double-precision model of the targets holds the frequency at 0.
 every seed, the rms over the 16 runs of each setting and the runs at or
 above 20 mrad. It fails when the corrected rms is not under 20 mrad, when a
 run gives no figures, or when a run reports an error other than its own
-bound. The latest run took 22 minutes with two jobs.
+bound. The figures below are those of release 1.4, before the lock dwell,
+and were not run again for this release (the run took 22 minutes with two
+jobs).
 
 .. list-table::
    :header-rows: 1
