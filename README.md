@@ -1,4 +1,4 @@
-# Methone-DAS 1.4
+# Methone-DAS 1.5
 
 Methone-DAS is the digital back end of a coherent fiber-sensing (DAS)
 interrogator for Golay-coded BPSK probes, written in SystemVerilog for one
@@ -7,8 +7,8 @@ bit and acousto-optic gate, an AXI4 write master that fills a frame ring in
 DDR, and one interrupt go out, with AXI4-Lite control. Two variants build from
 one source: D (two fibers with X and Y lanes, up to 32,768 bins) and S (eight
 single-lane fibers with reflector arrays and up to 256 sensors per fiber).
-This is release 1.4, which the block reports in its read-only `VERSION`
-register (major 1, minor 4). Release 1.1 added the cancellation of laser
+This is release 1.5, which the block reports in its read-only `VERSION`
+register (major 1, minor 5). Release 1.1 added the cancellation of laser
 phase noise from an auxiliary interferometer lane, and release 1.2 moved
 that lane's beat to fs/4 with a DDC of its own and a settled frequency
 average. Release 1.3 adds output decimation: one frame per period of M grid
@@ -17,7 +17,11 @@ output, so that a host can keep up with a long fiber at the full shot rate.
 Release 1.4 adds per-output event triggers: each output of every kept pair
 is compared with the threshold of its zone, with hysteresis, and each
 trigger becomes a 64-bit record in an event ring of its own, so that a
-host can watch where activity is without reading frames.
+host can watch where activity is without reading frames. Release 1.5 lets
+the write data of a burst start with its address, so that the block works
+with any AXI4 slave, makes the laser lock wait until the narrow loop has
+settled, removes a converter offset from the aux lane, and splits mth_dma,
+mth_regs, mth_carrier and mth_laser into submodules.
 
 ```
  lane 0 ──> mth_ddc (2 dumps/chip) ──> mth_timing <──> mth_carrier
@@ -55,20 +59,26 @@ host can watch where activity is without reading frames.
   word, header-only frames for pairs without sensors).
 - Per-output unwrap with a dithered leaky high-pass, and a DMA writing whole
   frames in 256-byte bursts with at most eight outstanding, its FIFO in a
-  single-port RAM macro.
+  single-port RAM macro. The write data of a burst may start in the clock
+  its address is raised, one address is raised at a time, and the slave
+  may take an address before, with or after any of its data.
 - Laser phase-noise correction from an unbalanced interferometer beating at
   fs/4 on an aux lane (lane 5 in D, lane 8 in S, where it replaces fiber 7
   while the correction is enabled): an fs/4 mth_ddc of its own in both
   variants (in S beside fiber 7's fs/6 one), a folded vectoring CORDIC per
   aux chip, a tracker with a frequency aid, a wide and a narrow
-  second-order loop and a lock indicator, the per-chip sum of the laser
+  second-order loop and a lock indicator that rises only after three
+  narrow-loop time constants with the residual below its limit and
+  restarts that dwell when the bandwidth changes or the correction is
+  enabled, a converter offset removed ahead of the fs/4 mixer, the per-chip sum of the laser
   phase change from each code start added to the derotator angle of every
   sensing lane, weak and clipped aux chips skipped, a first-order average
   of the burst frequencies with its shift in the bank, held for corrected
   pairs, an APPLIED bit of the shot record (enabled, locked and the average
   settled at the A launch) that both the held frequency and the correction
-  follow, and a trailer word in every frame with the pair's verdict and
-  skip counts. Disabled, every header field and body word is as in
+  follow (never at the A of a change of `LASER`, and after a change of the
+  shift only once the update count has come back to 2^k), and a trailer
+  word in every frame with the pair's verdict and skip counts. Disabled, every header field and body word is as in
   release 1.0.
 - Output decimation. Temporal, both variants: `DECIMATE_PAIRS` (M, 1 to
   256) groups the grid pairs from each origin into periods, every kept pair
@@ -263,12 +273,19 @@ None of these corrupts data or hangs the block.
   while the interface page recommends 13 for 64-chip codes, where the reset
   value triples the corrected residual over 160 chips. At 13 the average
   settles after 0.41 s in S at 20 kHz and 4.6 s in D at 1.8 kHz, and no pair
-  is corrected before that. The top-level settle case runs at a shift of 12
-  (`top_laser_settle`), because 13 and above exceed the case time limit.
-- Laser correction, weaknesses. A constant offset of the aux converter is
-  not removed by the fs/4 aux DDC (it leaves 0.24 of the gain of a tone of
-  the same amplitude, the mth_ddc page gives the figures), and the optics
-  model has no converter offset. The top-level benches infer the updates of
+  is corrected before that. The top-level settle case runs at a shift of 9
+  (`top_laser_settle`), which asserts the same rule in fewer pairs than 13
+  would need. The S target case runs at a shift of 8, the setting that the
+  model study of this release points to, and at `LASER.BANDWIDTH` 6, one
+  step below the bandwidth rule for its round trip, to keep the run short.
+- Laser correction, weaknesses. The first A launched after reset always
+  counts as a change of `LASER`, which is harmless because the tracker
+  cannot be locked then. The aux offset removal handles offsets up to
+  2,047 LSB and settles with a time constant of 16,384 samples, and the
+  S offset case forms its figures from the files that `top_s_laser_target`
+  writes, so it runs after that case. `laser_acquire_b12` to `_b14` and
+  `make laser-strain` were not run again with the lock dwell, so the
+  16-seed strain figures above are those of release 1.4. The top-level benches infer the updates of
   the frequency average from register reads rather than from the bursts,
   which holds in their scenes (no bad reference bursts). `top_laser_target`,
   the tau cases and the strain cases measure figures and do not compare
@@ -296,12 +313,15 @@ None of these corrupts data or hangs the block.
   The mth_unwrap of this release was not proved equivalent to release 1.2
   at M = 1 (the check ran out of time), and frames at M = K = 1 match the
   model in every earlier case.
-- Write channels. mth_dma presents the write data of a burst from the
-  clock in which its address is raised, without waiting for AWREADY, so a
-  slave may take the address before, with or after the data (the interface
-  page gives the order). The event ring properties, bound in the S top
-  build, still count a burst from its accepted address and report the
-  beats of an event burst taken ahead of it as an error.
+- Write channels, what the proofs do not show. The frame ring proof
+  claims progress only while body words arrive at most every other clock,
+  the S peak of the unit page. With a word every clock and a slave that
+  takes each address only after its last beat, the FIFO can gain about
+  2.5 beats a burst, and that case is not proved. Neither ring proof
+  checks the write data against the frame, only the beat count and order;
+  the DMA cases check every beat. The port case under mixed orders
+  (`port_frames_order`) writes 14 bursts, 3 of them with all their data
+  ahead of the address.
 - Event triggers, what the proofs and cases do not show. The event ring
   properties are bounded proofs (BMC to depths 16 to 40 at 8 or 16
   records, `make formal`), not inductive ones, and each checks one chosen
@@ -331,8 +351,7 @@ None of these corrupts data or hangs the block.
   threshold table (128 x 14 bits) are kept in flops. With them mth_dma
   grew by 1,300 um^2 and mth_regs by 1,129 um^2, and the logic of D at
   full size went from 18,281 to 20,879 um^2 (`make synth`). In S the threshold table of
-  512 x 14 bits takes two 256x32 macros. `rtl/mth_regs.sv` (1,169 lines)
-  is past the size at which the house style splits a module.
+  512 x 14 bits takes two 256x32 macros.
 - Scatterers between chip boundaries pass part of the fs/3 image of the
   converter lane. For Rayleigh backscatter at continuous delays the image
   floor is about -19 dB and strain tracking is far worse than at whole-chip
