@@ -142,5 +142,5 @@ split-proofs: $(foreach proof,$(SPLIT_PROOFS),$(BUILD)/split_proofs/$(proof)/res
 $(BUILD)/split_proofs/%/result:
 	rm -rf $(@D) && mkdir -p $(@D)/before $(@D)/after
 	set -- $(split_$*); git archive $$1^ rtl | tar -x -C $(@D)/before && git archive $$1 rtl | tar -x -C $(@D)/after \
-	  && GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) SPLIT_PROOF_BUDGET=$(SPLIT_PROOF_BUDGET) tools/split_eqcheck.sh \
+	  && GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_BUDGET=$(SPLIT_PROOF_BUDGET) EQ_THREADS=2 tools/rtl_eqcheck.sh \
 	  "$$2" "$$3" "$$4" $(@D)/before/rtl "$$5" $(@D)/after/rtl "$$6" $(@D)/work; echo "exit $$?" > $@

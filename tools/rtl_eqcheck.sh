@@ -1,20 +1,21 @@
 #!/bin/bash
-# equivalence of a split unit with the unit before the split: words are the
-# top module, its parameters (- for none), the submodules kept as black boxes
-# (- for none), the unsplit rtl folder with its sources, the split rtl folder
-# with its sources and the working folder; sources are one word each,
-# separated by spaces. The split tree is synthesized and checked against the
-# reference written from the unsplit tree. Exit 0 only when proved
-# equivalent, and the outcome in WORK/result
+# equivalence of two rtl trees: words are the top module, its parameters (-
+# for none), the submodules kept as black boxes (- for none), the gold rtl
+# folder with its sources, the new rtl folder with its sources and the
+# working folder; sources are one word each, separated by spaces. The new
+# tree is synthesized and checked against the reference written from the
+# gold tree, within EQ_BUDGET seconds on EQ_THREADS threads. Exit 0 only when
+# proved equivalent, and the outcome in WORK/result
 set -euo pipefail
 top=$1
 parameters=$2
 blackboxes=$3
 gold=$(realpath "$4")
 gold_sources=$5
-split=$(realpath "$6")
-split_sources=$7
-budget=${SPLIT_PROOF_BUDGET:-900}
+new=$(realpath "$6")
+new_sources=$7
+budget=${EQ_BUDGET:-900}
+threads=${EQ_THREADS:-1}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 options=(--top "$top")
@@ -35,7 +36,7 @@ rm -f result
 
 status=0
 "${GATESYN:-gatesyn}" "${options[@]}" "${lib_options[@]}" --same-polarity --stages in/stages -o in/gate.v \
-  $(printf "$split/%s " $split_sources) > synth.log 2>&1 || status=$?
+  $(printf "$new/%s " $new_sources) > synth.log 2>&1 || status=$?
 [ $status = 0 ] || { echo "no answer, synthesis exit $status" > result; exit 2; }
 "${GATESYN:-gatesyn}" ref "${options[@]}" -o in/ref.v --findings ref_findings.txt \
   $(printf "$gold/%s " $gold_sources) > ref.log 2>&1 || status=$?
@@ -57,7 +58,7 @@ reset: {i_rst_n: 0}
 reset_cycles: 2
 hints: ['in/stages']
 budget_wall_s: $budget
-threads: 2
+threads: $threads
 report_json: report.json
 log_file: eqcheck.log
 JOB
