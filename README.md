@@ -160,10 +160,10 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 46 ps to spare | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 144,259 cells and 29 macros, 38,857 um^2, 153,403 nets routed, 0 router DRC violations, WC setup +124.5 ps, WC hold +44.2 ps, BC setup +509.0 ps, BC hold +13.5 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 131,579 cells and 31 macros, 40,734 um^2, 140,766 nets routed, 0 router DRC violations, WC setup +191.5 ps, WC hold +36.5 ps, BC setup +595.4 ps, BC hold +10.3 ps, equivalence passed, reset from X passed | `make pnr` |
-| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate`, `port_event` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 4 ps to spare (the latest path is in the spatial group sum of mth_phase) | `make synth` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 146,750 cells and 29 macros, 39,068 um^2, 155,964 nets routed, 0 router DRC violations, WC setup +118.7 ps, WC hold +30.8 ps, BC setup +521.3 ps, BC hold +10.6 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 136,272 cells and 31 macros, 41,095 um^2, 145,523 nets routed, 0 router DRC violations, WC setup +117.1 ps, WC hold +37.7 ps, BC setup +460.1 ps, BC hold +11.8 ps, equivalence passed, reset from X passed | `make pnr` |
+| Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_frames_order` (mixed slave orders), `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate`, `port_event` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
 | The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
 | Datapath phase error, S (the bound, same selection) | under 2 mrad rms | 0.775 mrad rms at the top level at 500 Hz (`top_s_frames`); worst model scene 1.136 of 8 (`model_s_accuracy_output`). By bin amplitudes 0.777 and 1.274 (`model_s_accuracy`) | `make test` |
@@ -198,18 +198,18 @@ um^2, logic without macros):
 | Unit | Logic area | Macros |
 |---|---|---|
 | mth_regs | 2,104 (1,792 bits of thresholds in flops) | |
-| mth_timebase | 553 | |
-| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 191 / 149 to 152 / 135 | |
-| mth_timing | 1,608 | |
-| mth_carrier | 2,838 | |
-| mth_derot | 2,127 | |
+| mth_timebase | 547 | |
+| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 190 / 150 to 153 / 213 (with the offset removal) | |
+| mth_timing | 1,606 | |
+| mth_carrier | 2,856 | |
+| mth_derot | 2,111 | |
 | mth_golay | 3,406 | 5,301 (12 macros) |
-| mth_pair | 1,279 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 3,051 | |
-| mth_unwrap | 423 | 107,323 (32 macros of 2048x39) |
-| mth_dma | 1,799 (the 64-record event buffer in flops) | 344 (FIFO, one 128x64 RAM) |
-| mth_laser | 759 | |
-| Total | 20,879 | 247,123 |
+| mth_pair | 1,277 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 3,034 | |
+| mth_unwrap | 428 | 107,323 (32 macros of 2048x39) |
+| mth_dma | 1,793 (the 64-record event buffer in flops) | 344 (FIFO, one 128x64 RAM) |
+| mth_laser | 761 | |
+| Total | 20,931 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
