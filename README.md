@@ -131,6 +131,7 @@ make mutants     # the mutant table in dv/mutants/, each mutant in its own copy
 make pnr         # layout of both variants at 2,048 bins and 64-chip codes
 make gate-top    # the port-only top-level cases on the synthesized D netlist
 make gate-top-s  # the same for S
+make split-proofs # each unit split into submodules proved equal to the unit before its split
 make laser-study # double-precision model study of the laser correction
 make laser-strain # strain at a 45 Hz laser over seeds 1 to 16, with and without the correction
 make laser-acquire # tracker acquisition from reset at LASER.BANDWIDTH 10 to 14 (2 to 9 run in make test)
