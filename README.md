@@ -179,7 +179,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Laser-induced phase noise on reflectors more than N chips apart, 5 kHz, 64 chips, tau_a one chip, 60 dB aux, measured over the corrected pairs after the average has settled | at least 20 dB lower with the correction | S sensors 24.5 dB over 80 chips and 23.5 dB over 160 over every corrected pair after the lock dwell, at `LASER_AVERAGE.SHIFT` 8 (`top_s_laser_target`), and the same figures, with APPLIED equal in all 200 pairs, with a 64 LSB converter offset on the aux lane (`top_s_laser_offset`); D gauge-16 products 11.5 dB (`top_laser_target`), a known issue. With tau_a of 0.9 and 1.1 chips and the matching gain, D 11.7 and 12.2 dB (`top_laser_tau_short`, `_long`) | `make test` |
 | The same, block against the double-precision model driven by the block's own control values | within 1 dB | S: 24.5 against 24.4 dB over 80 chips, 23.5 against 23.4 dB over 160 (`top_s_laser_target`) | `make test` |
 | Laser-induced phase noise on Rayleigh scatter, 400 bins, gauge 16, 5 kHz, aux beat at fs/6 | bit-true chain within 1 dB of the double-precision model's reduction | 6.37 dB against 6.55 dB (`model_laser_bit_true`) | `make test` |
-| Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 16.47 mrad rms over seeds 1 to 16, against 17.72 without the correction in the same runs (`make laser-strain`), seed 5 15.40 against 39.39 over pairs 274 to 443 with the lock dwell (`top_laser_strain`); the 16-seed figures are those of release 1.4 and were not run again; S at 100 Hz: 5.9 mrad against 26.2 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
+| Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 12.75 mrad rms over seeds 1 to 16, against 19.55 without the correction in the same runs, no corrected seed above 20 (`make laser-strain`), seed 5 15.40 against 39.39 over pairs 274 to 443 with the lock dwell (`top_laser_strain`); S at 100 Hz: 5.9 mrad against 26.2 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
 | Laser tracker acquisition from reset, +100 kHz beat | locked within the time the interface page gives | bandwidth setting 2 at the top level: 200,364 clocks after the first launch against 196,736 expected after the lock dwell, frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`). Unit: every setting from 2 to 9 (and 8 at -100 kHz) locked exactly at chip 2^(s+3) + 16,384 within 3 Hz of the offset (`laser_acquire_b2` to `_b9`, `laser_acquire_b8_minus`); 10 and 11 under `make laser-acquire` locked exactly at 2,113,536 and 4,210,688 chips, and 12 to 14 were not run with the dwell | `make test`, `make laser-acquire` |
 | Frames and trailers with the correction on, against the bit-true model | every word equal | 98 frames in D with back-pressure and write errors (`top_laser_frames`), 44 in S (`top_s_laser_frames`), every trailer equal; with the correction off, 89 frames in D (`top_laser_off`) and 27 in S with fiber 7 on the aux lane (`top_s_laser_off`) equal to the model | `make test` |
 | Decimated outputs against the double-precision model of the same sum, D (the bound's selection, by the summed magnitude) | under 2 mrad rms | 1.766 mrad rms at K = 4 (1,566 of 1,568 outputs selected), 1.572 at K = 16 (377 of 384) (`top_decimate_accuracy`) | `make test` |
@@ -255,9 +255,12 @@ None of these corrupts data or hangs the block.
   for a dwell of three narrow-loop time constants (24.5 and 23.5 dB over
   80 and 160 chips in `top_s_laser_target`, at `LASER_AVERAGE.SHIFT` 8).
 - Laser correction on strain. At 45 Hz in D the correction holds the strain
-  bound over seeds 1 to 16 (16.47 mrad rms, `make laser-strain`), against
-  17.72 mrad in the same runs without it, a gain of 0.6 dB. Seeds 2 and 10
-  are still at or above 20 mrad on their own.
+  bound over seeds 1 to 16 (12.75 mrad rms, `make laser-strain`), against
+  19.55 mrad in the same runs without it, a gain of 3.7 dB, and every
+  corrected seed is below 20 mrad (5 uncorrected seeds are above). The
+  uncorrected figure differs from the 17.72 mrad of release 1.4 because
+  both runs measure the pairs from the first corrected one, which the lock
+  dwell moves later, so they cover other pairs of each scene.
 - Laser correction range. The loop bandwidth rule s >= log2(150
   `ROUND_TRIP`) cannot be met beyond 27,962 chips, so D at its full range
   of 32,768 chips is one step short at `LASER.BANDWIDTH` 14. The aux noise
@@ -284,9 +287,8 @@ None of these corrupts data or hangs the block.
   cannot be locked then. The aux offset removal handles offsets up to
   2,047 LSB and settles with a time constant of 16,384 samples, and the
   S offset case forms its figures from the files that `top_s_laser_target`
-  writes, so it runs after that case. `laser_acquire_b12` to `_b14` and
-  `make laser-strain` were not run again with the lock dwell, so the
-  16-seed strain figures above are those of release 1.4. The top-level benches infer the updates of
+  writes, so it runs after that case. `laser_acquire_b12` to `_b14` were
+  not run again with the lock dwell. The top-level benches infer the updates of
   the frequency average from register reads rather than from the bursts,
   which holds in their scenes (no bad reference bursts). `top_laser_target`,
   the tau cases and the strain cases measure figures and do not compare
