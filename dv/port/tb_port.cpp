@@ -341,8 +341,9 @@ void test_settled(Bench &bench) {
   run.pairs = 40;
   run.bank.laser = aux::LASER_RESET | aux::ENABLED;
   run.bank.average = 3;
-  // SETTLED rises at 8 updates, falls at pair 12, rises at 32 updates, stays
-  // at SHIFT 0, falls at pair 30 and rises at pair 34
+  // SETTLED rises at 8 updates, falls at pair 12 and rises once the count,
+  // lowered to 8 there, reaches 32, stays at SHIFT 0, falls at pair 30 and
+  // rises at pair 34
   const std::map<uint32_t, uint32_t> commits = {{12, 5}, {26, 0}, {30, 15}, {34, 1}};
 
   bench.optics.rayleigh(0, run.bank.round_trip - 1, 300);
@@ -416,19 +417,32 @@ void test_settled(Bench &bench) {
 
   // An interval between two launches holds at most one burst, so a change
   // of LOOP_FREQ is exactly one update and an unchanged value at most one.
+  // A launch whose shift differs from that of the launch before it (0 after
+  // reset) lowers the count to 2^min(old, new) at most, and SETTLED also
+  // needs a shift not above that of the latest launch.
   unsigned low = 0, high = 0, zeros = 0, ones = 0, open = 0, wrong = 0, rises = 0, falls = 0;
-  unsigned moving = 0, other_bits = 0;
+  unsigned moving = 0, other_bits = 0, restarts = 0, updates = 0;
   int previous = -1;
+  uint32_t latest_shift = 0;
   for (size_t k = 0; k < looks.size(); k++) {
     const Look &look = looks[k];
     if (k > 0) {
+      uint32_t before = k >= 2 ? looks[k - 2].shift : 0;
+      latest_shift = looks[k - 1].shift;
+      if (latest_shift != before) {
+        unsigned limit = 1u << std::min(before, latest_shift);
+        low = std::min(low, limit);
+        high = std::min(high, limit);
+        restarts++;
+      }
       bool changed = look.freq != looks[k - 1].freq;
       low += changed;
       high++;
+      updates += changed;
     }
     moving += look.moving;
     uint64_t needed = 1ull << look.shift;
-    int expected = high < needed ? 0 : low >= needed ? 1 : -1;
+    int expected = look.shift > latest_shift ? 0 : high < needed ? 0 : low >= needed ? 1 : -1;
     int seen = (look.status & LASER_STATUS_SETTLED) ? 1 : 0;
     if (expected < 0) {
       open++;
@@ -444,14 +458,15 @@ void test_settled(Bench &bench) {
     other_bits += (look.status & 0xFFFF) != (look.status & LASER_STATUS_SETTLED);
   }
   note("SETTLED read before %zu launches: %u decided 0, %u decided 1, %u open, %u wrong, rises %u, "
-       "falls %u; updates seen %u of at most %u, LOOP_FREQ moving in %u",
-       looks.size(), zeros, ones, open, wrong, rises, falls, low, high, moving);
+       "falls %u; updates seen %u, count %u to %u at the end after %u restarts, LOOP_FREQ moving in %u",
+       looks.size(), zeros, ones, open, wrong, rises, falls, updates, low, high, restarts, moving);
   check(wrong == 0, "SETTLED differs from the update count before %u launches", wrong);
   check(zeros >= 20 && ones >= 20 && rises >= 3 && falls >= 2,
         "SETTLED decided 0 at %u and 1 at %u launches, rose %u and fell %u times", zeros, ones,
         rises, falls);
   check(open <= 12, "SETTLED undecided before %u launches", open);
-  check(low >= 60, "only %u frequency updates seen", low);
+  check(updates >= 60, "only %u frequency updates seen", updates);
+  check(restarts == 5, "%u restarts of the count, expected 5", restarts);
   check(other_bits == 0, "LASER_STATUS [15:0] other than SETTLED set before %u launches",
         other_bits);
 
