@@ -143,7 +143,26 @@ coverage cases (`make coverage-cases`) and the proofs of `make formal` in
 one make with one job per core, judges each of them (`make coverage-report`
 merges and reports the coverage data), runs `make mutants-ci` (every row of
 the mutant table) and ends with the line `N passed, N failed`. Each phase
-prints its wall time. Test cases that fail and are listed as known issues
+prints its wall time and the processor time of all that it ran. On a clean
+clone with an empty HOME, the run of this release on 8 cores gave 329
+passed and 0 failed in 25.8 minutes:
+
+| Phase | Wall | Processor |
+|---|---|---|
+| lint, elab | 7 s | 0.1 core-minutes |
+| test cases (`make test`) | 23.9 min, beside the next two | 99.4 core-minutes |
+| coverage cases | 21.4 min, beside the test cases | 58.8 core-minutes |
+| proofs (`make formal`) | 4.4 min, beside the test cases | 11.2 core-minutes |
+| coverage report | 10 s | 0.2 core-minutes |
+| mutants (`make mutants-ci`) | 1.6 min | 11.7 core-minutes |
+| total | 25.8 min | 181 core-minutes |
+
+The same run held to 2 cores (`taskset -c 0,1`) took 96.0 minutes, with 6
+other cores busy on other work. It was made one commit earlier, before the
+proof run was marked phony in `.ci/run`, so its proofs ran after the test
+and coverage cases instead of beside them (80.3, 9.8 and 5.6 minutes for
+the shared cases, the proofs and the mutants); its port case `port_settled`
+and mutant row m102 then failed, and both were mended before the 8-core run. Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
 `VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
