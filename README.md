@@ -158,9 +158,9 @@ passed and 0 failed in 25.8 minutes:
 | total | 25.8 min | 181 core-minutes |
 
 The same run held to 2 cores (`taskset -c 0,1`) took 96.0 minutes, with 6
-other cores busy on other work. It was made one commit earlier, before the
-proof run was marked phony in `.ci/run`, so its proofs ran after the test
-and coverage cases instead of beside them (80.3, 9.8 and 5.6 minutes for
+other cores busy on other work. It ran on an earlier commit of this
+release, before the proof run was marked phony in `.ci/run`, so its proofs
+ran after the test and coverage cases instead of beside them (80.3, 9.8 and 5.6 minutes for
 the shared cases, the proofs and the mutants); its port case `port_settled`
 and mutant row m102 then failed, and both were mended before the 8-core run. Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
