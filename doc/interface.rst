@@ -88,7 +88,8 @@ The origin is the first PPS edge after ``CONTROL.ENABLE`` rises, or the first
 after a write of ``CONTROL.RESYNC`` while enabled. At the origin, ticks are
 set to 0 in the PPS clock (so that clock reads 0) and seconds increment as at
 a wrap. The grid registers are copied at the origin and used until the next.
-``STATUS.RUNNING`` is high from the origin until enable is cleared.
+``STATUS.RUNNING`` is high from the origin until enable is cleared, through any
+resync.
 
 After the origin each PPS edge must fall in a clock whose tick count is 0.
 The check is made once per window, which runs from tick
@@ -102,7 +103,7 @@ failed check increments the lost-lock counter and raises its event. The time
 and the grid go on from the free count, and ticks are not realigned.
 ``STATUS.LOST_LOCK`` shows the result of the latest check. It is set by a
 failure, cleared by an edge at tick 0 in a window that has not failed, and
-cleared at the origin. The PPS edge of an origin is not checked, and the
+cleared at the origin. An origin starts a new window. The PPS edge of an origin is not checked, and the
 check runs from the origin until ``CONTROL.ENABLE`` is cleared.
 
 A write of ``TIME_SECONDS_SET`` takes effect at the next wrap or origin: the
@@ -152,8 +153,9 @@ without its A.
 
 A write of ``CONTROL.RESYNC``, or clearing ``CONTROL.ENABLE``, stops the grid
 at once: no launch fires after the clock of that request, and the grid
-restarts at the next origin. A code already being sent is finished. A
-``GRID_PERIOD`` of 0 is taken as 2^32.
+restarts at the next origin. A code already being sent is finished, unless a
+launch of the new origin starts inside it, which cuts it and restarts the
+generator. A ``GRID_PERIOD`` of 0 is taken as 2^32.
 
 Every even grid point is a pair boundary, including a skipped one. A pending
 commit is applied there, and the A launched from that point uses the newly
@@ -421,9 +423,9 @@ out of range (``RING_SLOTS`` of 0 or above ``RING_SLOTS_MAX``,
 ``RING_SLOT_PAGES`` of 0, ``RING_CONSUMER`` of 2S or more, an
 ``EVENT_RECORDS`` that is not a power of two from 8 to 65,536, an
 ``EVENT_CONSUMER`` of 2R or more) are refused with SLVERR. A refused write
-changes nothing. The range checks of ``EVENT_RECORDS`` and
-``EVENT_CONSUMER`` take the field [16:0] alone, and the bits above it are
-ignored and read 0.
+changes nothing. The range checks of ``RING_SLOT_PAGES`` take the field
+[15:0] alone, and those of ``EVENT_RECORDS`` and ``EVENT_CONSUMER`` the field
+[16:0], and the bits above are ignored and read 0.
 
 Configuration bank
 ~~~~~~~~~~~~~~~~~~
@@ -596,9 +598,12 @@ commit. A write of 1 while ``PENDING`` reads 1 has no effect.
    * - 15
      - ``EVENT.LIMIT`` from 1 to 64, whether or not ENABLE is set.
 
+Checks 5 and 10 take ``GRID_PERIOD`` as written, so a ``GRID_PERIOD`` of 0
+fails them.
+
 A pending commit is applied at the next pair boundary, or at once while
 ``STATUS.RUNNING`` is 0. No shot is launched while RUNNING is 0 (ENABLE is 0,
-or the block waits for its origin PPS), so a stopped block applies a commit
+or the block waits for its first origin after ENABLE rises), so a stopped block applies a commit
 at once and clears ``PENDING`` as soon as nothing of the previous epoch is in
 flight. Applying copies the staging bank into the active bank
 and increments the epoch. It also increments the layout epoch when ``BINS``,
@@ -687,7 +692,9 @@ exactly one published frame, in pair order, or increments exactly one of the
 counters 10 to 12. Other pairs give no frame. With ``DECIMATE_PAIRS`` of 1
 every pair ends its period. An A is counted as abandoned
 (event 9) when the next shot is not its B. An A after which no shot is
-launched at all, because ENABLE was cleared, is not counted.
+launched at all, because ENABLE was cleared, is not counted. A shot whose code
+is cut in that way is discarded with its pair, which is counted once as an A
+not followed by its B (event 9, or a lower cause of the A).
 
 Frame ring
 ----------
