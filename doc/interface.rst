@@ -62,6 +62,33 @@ Every port is synchronous to ``i_clk``. Inputs are sampled at the rising edge.
      - 1
      - Interrupt, high while any enabled status bit is set.
 
+Port timing
+~~~~~~~~~~~
+
+Every port apart from ``i_clk`` is signed off against one budget, in
+picoseconds from the rising edge of ``i_clk`` at its pin (period 2,083 ps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Latest change
+     - Earliest change
+   * - Inputs, ``i_rst_n`` included
+     - 600 ps after the edge. The block takes the value at the next edge.
+     - 50 ps after the edge. The block still takes the old value at this edge.
+   * - Outputs
+     - 1,433 ps after the edge, so 600 ps before the next edge, with 50 ps of
+       clock uncertainty.
+     - 50 ps after the edge, with a further 10 ps of clock uncertainty in
+       the hold check.
+
+Each side gives what the other assumes. A driver that holds its outputs for
+50 ps after the edge meets the inputs, and the outputs meet a receiver of
+the same convention, a second instance of the block included. In
+``syn/mth.sdc`` these are input delays of 600 ps (maximum) and 50 ps
+(minimum) and output delays of 600 ps (maximum) and -50 ps (minimum).
+
 Reset
 -----
 

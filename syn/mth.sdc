@@ -3,7 +3,8 @@ set clock_period 2083
 set input_max 600
 set input_min 50
 set output_max 600
-set output_min 50
+# outputs hold for 50 ps after the edge, as the inputs assume of their driver
+set output_min -50
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]

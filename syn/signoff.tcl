@@ -33,6 +33,20 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# paths that end at the outputs, whose hold check stands for the receiver
+foreach corner $::env(CORNERS) {
+  foreach {check side} {setup max hold min} {
+    set path [lindex [find_timing_paths -path_delay $side -to [all_outputs] -corner $corner \
+      -sort_by_slack -group_path_count 1] 0]
+    if {$path eq ""} {
+      puts $report "$corner outputs $check: fail, no path to an output was timed"
+    } else {
+      puts $report [format "%s outputs %s: worst slack %s ps at %s" $corner $check \
+        [sta::format_time [$path slack] 1] [get_full_name [$path pin]]]
+    }
+  }
+}
+
 # routing
 set signal_nets 0
 set unrouted 0
