@@ -424,7 +424,9 @@ module mth_carrier
     !(segment_step && (rotate_mid_pending_r || phasor_request_r)));
 
   a_freq_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
       held_freq_r
   ) |-> $past(
       i_verdict_valid && i_verdict_update

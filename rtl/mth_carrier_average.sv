@@ -156,9 +156,11 @@ module mth_carrier_average
 
   assign average_source = {i_burst_freq, shift_limit_r, average_r, average_count_r};
 
+  // Each check starts back clocks ahead of the update, so a reset in any of
+  // those clocks disables it and no value from before the reset is compared.
   for (genvar back = 1; back <= AVERAGE_STAGES; back++) begin : g_average_source
     a_average_source_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) average_update |-> $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ##back average_update |-> $past(
         average_source, back
     ) == average_source);
   end
@@ -168,14 +170,18 @@ module mth_carrier_average
     average_update |-> candidate_wide[DIFFERENCE_W-1] == candidate_wide[AVERAGE_W-1]);
 
   a_average_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
       {average_r, freq_average_r}
   ) |-> $past(
       average_update
   ));
 
   a_count_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
       average_count_r
   ) |-> $past(
       average_update || restart

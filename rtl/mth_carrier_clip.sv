@@ -70,7 +70,9 @@ module mth_carrier_clip
 
 `ifndef SYNTHESIS
   a_clip_count_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
       clip_count_r
   ) |-> $past(
       i_launch

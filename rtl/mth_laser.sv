@@ -634,7 +634,7 @@ module mth_laser
   a_applied_after_dwell :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_launch && !i_shot.code_b && i_shot.laser_apply && $past(
-      o_locked
+      o_locked && i_rst_n
   ) |-> $past(
       check_shown_run_r
   ) >= check_dwell(

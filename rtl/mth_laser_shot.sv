@@ -216,7 +216,9 @@ module mth_laser_shot
   else $error("mth_laser_shot: verdict longer than one clock");
 
   a_verdict_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_verdict_valid |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !o_verdict_valid |-> $stable(
       o_verdict_shot
   ) && $stable(
       o_verdict

@@ -622,7 +622,9 @@ module mth_timing
     decide |-> result_pending_r && search_done_r && energy_done_r);
 
   a_held_outside_hysteresis :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
       held_r
   ) |-> $past(
       held_diff_r > hysteresis_pos || held_diff_r < -hysteresis_pos
@@ -646,7 +648,9 @@ module mth_timing
   cover_half_chip_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) decide && half_step);
   cover_held_delay_moves :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) ($past(
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && ($past(
       held_r
   ) != '0) && $changed(
       held_r
