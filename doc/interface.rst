@@ -72,9 +72,10 @@ and ``o_mem_bready`` are low, ``o_csr_bvalid``, ``o_csr_rvalid``,
 ``o_ao_gate`` and ``o_irq`` are low. The first clock after the one in which
 ``i_rst_n`` is sampled high can accept a transfer. Every register returns to
 its reset value, every counter to zero and every held loop value to its reset
-value. The block has one clock domain, so reset of the block is the only
-reset. A write master cannot abandon a burst, so the AXI interconnect and the
-memory must be reset with the block.
+value. A reset has no minimum length, and one clock with ``i_rst_n`` low
+leaves the block in the same state as a longer reset. The block has one clock
+domain, so reset of the block is the only reset. A write master cannot abandon
+a burst, so the AXI interconnect and the memory must be reset with the block.
 
 Timebase
 --------
