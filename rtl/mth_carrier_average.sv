@@ -156,7 +156,7 @@ module mth_carrier_average
 
   assign average_source = {i_burst_freq, shift_limit_r, average_r, average_count_r};
 
-  // Each check starts back clocks ahead of the update, so a reset in any of
+  // each check starts back clocks ahead of the update, so a reset in any of
   // those clocks disables it and no value from before the reset is compared.
   for (genvar back = 1; back <= AVERAGE_STAGES; back++) begin : g_average_source
     a_average_source_stable :
