@@ -3730,8 +3730,8 @@ class DecimationBoard {
 
   // reset in the A window of a pair, then the first clock after it with a
   // write and a read, as the interface allows
-  void reset_with_access() {
-    env_.reset(5);
+  void reset_with_access(uint64_t clocks = 5) {
+    env_.reset(clocks);
     env_.host.start_write(reg::GRID_PERIOD, 1234);
     env_.host.start_read(reg::ID);
     env_.run(1);
@@ -5615,6 +5615,7 @@ void test_event_off(Env &env) {
 }
 
 #include "tb_top_events.h"
+#include "tb_top_reset_one.h"
 
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
@@ -5678,6 +5679,11 @@ const TestCase<Env> tests[] = {
     {"event_zone_15", test_event_zone_15, nullptr},
     {"event_enable_commit", test_event_enable_commit, nullptr},
     {"event_open_allowance", test_event_open_allowance, nullptr},
+    {"reset_one_idle", test_reset_one_idle, nullptr},
+    {"reset_one_code", test_reset_one_code, nullptr},
+    {"reset_one_bursts", test_reset_one_bursts, nullptr},
+    {"reset_one_w_data", test_reset_one_w_data, nullptr},
+    {"reset_one_traffic", test_reset_one_traffic, nullptr},
 };
 
 }  // namespace

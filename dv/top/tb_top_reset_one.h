@@ -1,0 +1,276 @@
+#pragma once
+
+// included by tb_top.cpp ahead of its case table, because these cases share
+// the scoreboard and the bring-up of that file
+
+// every register at its reset value, with GRID_PERIOD as the first write
+// after the reset left it
+void check_reset_registers(Env &env, uint32_t grid_period) {
+  const uint32_t caps = 0u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
+  const RegReset resets[] = {
+      {reg::ID, 0x4D544844, "ID"},
+      {reg::CAPS, caps, "CAPS"},
+      {MTH_VERSION, 0x00000105, "VERSION"},
+      {reg::LASER_STATUS, 0, "LASER_STATUS"},
+      {reg::LASER_FREQ, 0, "LASER_FREQ"},
+      {reg::CONTROL, 0, "CONTROL"},
+      {reg::COMMIT, 0, "COMMIT"},
+      {reg::STATUS, 0x10, "STATUS"},
+      {reg::IRQ_STATUS, 0, "IRQ_STATUS"},
+      {reg::IRQ_ENABLE, 0, "IRQ_ENABLE"},
+      {reg::TIME_SECONDS_SET, 0, "TIME_SECONDS_SET"},
+      {reg::TIME_SECONDS, 0, "TIME_SECONDS"},
+      {reg::LOOP_FREQ, 0, "LOOP_FREQ"},
+      {reg::GRID_PERIOD, grid_period, "GRID_PERIOD"},
+      {reg::GRID_OFFSET, 0, "GRID_OFFSET"},
+      {reg::GRID_LAUNCH_DELAY, 8, "GRID_LAUNCH_DELAY"},
+      {reg::RING_BASE_LO, 0, "RING_BASE_LO"},
+      {reg::RING_BASE_HI, 0, "RING_BASE_HI"},
+      {reg::RING_SLOTS, 1, "RING_SLOTS"},
+      {reg::RING_SLOT_PAGES, 1, "RING_SLOT_PAGES"},
+      {reg::RING_PRODUCER, 0, "RING_PRODUCER"},
+      {reg::RING_CONSUMER, 0, "RING_CONSUMER"},
+      {reg::EPOCH, 0, "EPOCH"},
+      {reg::EVENT_BASE_LO, 0, "EVENT_BASE_LO"},
+      {reg::EVENT_BASE_HI, 0, "EVENT_BASE_HI"},
+      {reg::EVENT_RECORDS, 8, "EVENT_RECORDS"},
+      {reg::EVENT_PRODUCER, 0, "EVENT_PRODUCER"},
+      {reg::EVENT_CONSUMER, 0, "EVENT_CONSUMER"},
+      {reg::STAGING + reg::LASER_AVERAGE, LASER_AVERAGE_RESET, "staging LASER_AVERAGE"},
+      {reg::ACTIVE + reg::LASER_AVERAGE, LASER_AVERAGE_RESET, "active LASER_AVERAGE"},
+      {reg::STAGING + BANK_DECIMATE_PAIRS, 1, "staging DECIMATE_PAIRS"},
+      {reg::ACTIVE + BANK_DECIMATE_PAIRS, 1, "active DECIMATE_PAIRS"},
+      {reg::STAGING + BANK_DECIMATE_BINS, 1, "staging DECIMATE_BINS"},
+      {reg::ACTIVE + BANK_DECIMATE_BINS, 1, "active DECIMATE_BINS"},
+      {reg::STAGING + BANK_EVENT, EVENT_RESET, "staging EVENT"},
+      {reg::ACTIVE + BANK_EVENT, EVENT_RESET, "active EVENT"},
+  };
+  unsigned wrong = 0;
+  for (const RegReset &entry : resets) {
+    uint32_t value = env.read(entry.addr);
+    if (value != entry.value) wrong++;
+    check(value == entry.value, "%s = 0x%08x after a one-clock reset, expected 0x%08x",
+          entry.name, value, entry.value);
+  }
+
+  // the held delay takes MOD_DELAY in the clock after its reset value
+  uint32_t loop_delay = env.read(reg::LOOP_DELAY);
+  check(loop_delay == 0 || loop_delay == 64, "LOOP_DELAY = 0x%08x after a one-clock reset",
+        loop_delay);
+  for (int event = 0; event < EV_COUNT; event++) {
+    uint32_t value = env.count(event);
+    if (value) wrong++;
+    check(value == 0, "COUNT[%d] = %u after a one-clock reset", event, value);
+  }
+
+  const uint32_t bank_reset[reg::BANK_WORDS] = {6,     64,    0,     64, 16,     1,
+                                                0x3,   0,     0,     64, 0x04020810,
+                                                0x100, 0x100, 16,    0x2644, 0x04040080};
+  for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
+    uint32_t staging = env.read(reg::STAGING + 4 * word);
+    uint32_t active = env.read(reg::ACTIVE + 4 * word);
+    if (staging != bank_reset[word] || active != bank_reset[word]) wrong++;
+    check(staging == bank_reset[word] && active == bank_reset[word],
+          "bank +0x%02x after a one-clock reset: staging 0x%08x, active 0x%08x, expected 0x%08x",
+          4 * word, staging, active, bank_reset[word]);
+  }
+  note("registers after the one-clock reset: %u differ from their reset values", wrong);
+}
+
+// the interval of a B launch that the scoreboard must see whole, from the
+// launch to its last laser window chip and the verdict after it
+bool in_b_window(const Env &env, const Bank &bank) {
+  if (env.launches.empty()) return false;
+  const Launch &launch = env.launches.back();
+  int64_t k = env.grid_index(launch.cycle);
+  if (k < 0 || !(k & 1)) return false;
+  uint64_t end = launch.cycle + bank.mod_delay + 8ull * bank.window_chips(bank.code) + 100;
+  return env.cycle < end;
+}
+
+enum class ResetPoint { CODE, BURSTS, W_DATA };
+
+const char *point_name(ResetPoint point) {
+  switch (point) {
+    case ResetPoint::CODE: return "in an A code";
+    case ResetPoint::BURSTS: return "with bursts awaiting their responses";
+    default: return "with a W beat held";
+  }
+}
+
+// the host polls now and then while it waits, so that the ring does not fill
+void run_to_point(Env &env, const Bank &bank, ResetPoint point, uint64_t code_clocks) {
+  uint64_t limit = env.cycle + 20 * env.grid_period;
+  auto reached = [&] {
+    if (in_b_window(env, bank)) return false;
+    auto *top = env.top.get();
+    switch (point) {
+      case ResetPoint::CODE:
+        return top->o_ao_gate && env.cycle >= env.launches.back().cycle + code_clocks;
+      case ResetPoint::BURSTS:
+        return env.mem.outstanding() > 0 && !top->o_mem_wvalid && !top->o_mem_awvalid;
+      default:
+        return top->o_mem_wvalid && !top->i_mem_wready && env.mem.outstanding() > 0;
+    }
+  };
+  uint64_t polled = env.cycle;
+  while (!reached() && env.cycle < limit) {
+    if (env.cycle > polled + 600) {
+      env.poll_ring();
+      polled = env.cycle;
+    } else {
+      env.run(1);
+    }
+  }
+  check(env.cycle < limit, "no clock %s within 20 grid points", point_name(point));
+  note("one-clock reset at %" PRIu64 " %s: %u bursts outstanding, AW %d, W %d, gate %d",
+       env.cycle, point_name(point), env.mem.outstanding(), env.top->o_mem_awvalid,
+       env.top->o_mem_wvalid, env.top->o_ao_gate);
+}
+
+// frames of every segment before the last reset: each frame that entered
+// the DMA was read by the host unless it was still in flight at the reset
+void check_cut_segments(const Env &env, const DecimationBoard &board, const BoardResult &result,
+                        const std::vector<uint64_t> &releases) {
+  unsigned read = 0, cut = 0;
+  for (const ExpectedFrame &frame : result.frames) {
+    auto next = std::upper_bound(releases.begin(), releases.end(), frame.release);
+    if (next == releases.end()) continue;
+    bool published = false;
+    for (const Frame &seen : env.frames)
+      published = published || (seen.pair == frame.pair && seen.seen_cycle > frame.release &&
+                                 seen.seen_cycle < *next);
+    uint64_t entered = board.dma_frames()[frame.dma].cycle;
+    if (published) {
+      read++;
+      continue;
+    }
+    cut++;
+    check(entered + 3 * env.grid_period > *next,
+          "pair %u entered the DMA at %" PRIu64 ", %" PRIu64 " clocks before the reset, and "
+          "was never read", frame.pair, entered, *next - entered);
+  }
+  note("frames before the last reset: %u read by the host, %u cut by a reset", read, cut);
+}
+
+// the last segment: counters from the reset on against the frames
+void check_last_segment(const Env &env, const BoardResult &result, uint64_t release,
+                        const std::vector<uint32_t> &end) {
+  unsigned expected = 0, read = 0;
+  for (const ExpectedFrame &frame : result.frames) expected += frame.release == release;
+  for (const Frame &seen : env.frames) read += seen.seen_cycle > release;
+  uint32_t dropped = end[EV_RING_FULL] + end[EV_OVERFLOW] + end[EV_WRITE_ERROR];
+  note("after the last reset: model %u frames, host read %u, COUNT[0] %u, dropped %u", expected,
+       read, end[EV_FRAME], dropped);
+  check(end[EV_FRAME] == read, "COUNT[0] %u, host read %u frames", end[EV_FRAME], read);
+  check(end[EV_FRAME] + dropped == expected, "%u frames expected, %u published and %u dropped",
+        expected, end[EV_FRAME], dropped);
+  check(end[EV_REF_FAULT] == 0 && end[EV_LOST_LOCK] == 0 && end[EV_B_WITHOUT_A] == 0,
+        "COUNT[1] %u, COUNT[2] %u, COUNT[8] %u after the last reset", end[EV_REF_FAULT],
+        end[EV_LOST_LOCK], end[EV_B_WITHOUT_A]);
+  check(expected >= 10, "only %u frames after the last reset", expected);
+}
+
+// one-clock resets at the given points, each followed by a write and a
+// read in the first clock after the release clock, the register check and
+// traffic from a fresh setup; every frame goes through the bit-true model
+void reset_one_scene(Env &env, const std::vector<ResetPoint> &points) {
+  std::mt19937_64 random(env.seed * 53 + 11);
+  Setup setup;
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.noise(35, 2.0);
+  bring_up(env, setup);
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  std::vector<uint64_t> releases = {env.release_cycle};
+  board.enable();
+  env.run_polling(6 * 2 * PERIOD);
+
+  uint64_t code_clocks = 8ull << setup.bank.code;
+  for (ResetPoint point : points) {
+    env.mem.config.w_ready_percent = point == ResetPoint::W_DATA ? 30 : 100;
+    env.mem.config.b_delay_min = point == ResetPoint::BURSTS ? 40 : 2;
+    env.mem.config.b_delay_max = point == ResetPoint::BURSTS ? 120 : 6;
+    env.run_polling(2 * 2 * PERIOD);
+    run_to_point(env, setup.bank, point, 1 + random() % (code_clocks - 2));
+    board.reset_with_access(1);
+    releases.push_back(env.release_cycle);
+    check_reset_registers(env, 1234);
+    env.mem.config.w_ready_percent = 100;
+    env.mem.config.b_delay_min = 2;
+    env.mem.config.b_delay_max = 6;
+    board.setup_after_reset(setup);
+    board.enable();
+    env.run_polling(8 * 2 * PERIOD);
+  }
+
+  std::vector<uint32_t> end = account_pairs(env);
+  BoardResult result = board.compare();
+  check_cut_segments(env, board, result, releases);
+  check_last_segment(env, result, releases.back(), end);
+  env.print_counts("end");
+}
+
+// the block at its default configuration, reset for one clock 5 to 40
+// clocks after the first reset with nothing written in between
+void test_reset_one_idle(Env &env) {
+  std::mt19937_64 random(env.seed * 59 + 5);
+  Setup setup;
+  env.optics.rayleigh(0, 63, 300);
+  env.optics.config.noise(35, 2.0);
+  install_frame_check(env, setup.bank);
+  env.reset(16);
+  uint64_t idle = 5 + random() % 36;
+  env.run(idle);
+  note("one-clock reset %" PRIu64 " clocks after the first reset", idle);
+  env.reset(1);
+
+  env.host.start_write(reg::GRID_PERIOD, 1234);
+  env.host.start_read(reg::ID);
+  env.run(1);
+  uint64_t waited = 0;
+  while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
+  check(!env.host.write_busy() && !env.host.read_busy(), "first accesses after reset hang");
+  check(env.host.write_resp() == AXI_OKAY, "first write after reset resp %u",
+        env.host.write_resp());
+  check(env.host.read_result().data == 0x4D544844, "first read after reset 0x%08x",
+        env.host.read_result().data);
+  note("first accesses after reset: AW taken %" PRId64 ", W %" PRId64
+       " clocks after the release clock",
+       int64_t(env.host.aw_cycle - env.release_cycle),
+       int64_t(env.host.w_cycle - env.release_cycle));
+  check_reset_registers(env, 1234);
+
+  // traffic from this reset on, against the model
+  env.write_ok(reg::IRQ_ENABLE, setup.irq_enable);
+  env.ring_setup(RING_BASE, setup.slots, setup.pages);
+  env.write_ok(reg::GRID_PERIOD, setup.period);
+  env.write_ok(reg::GRID_OFFSET, setup.offset);
+  env.write_ok(reg::GRID_LAUNCH_DELAY, setup.launch_delay);
+  env.grid_period = setup.period;
+  env.grid_offset = setup.offset;
+  env.launch_delay = setup.launch_delay;
+  env.stage_bank(setup.bank);
+  check(env.commit(), "commit after the one-clock reset refused");
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  board.enable();
+  uint64_t start = env.cycle;
+  env.run_polling(16 * 2 * PERIOD);
+  check_launches(env, start, env.cycle, setup.bank.code, true);
+  std::vector<uint32_t> end = account_pairs(env);
+  BoardResult result = board.compare();
+  check_last_segment(env, result, env.release_cycle, end);
+  env.print_counts("end");
+}
+
+void test_reset_one_code(Env &env) { reset_one_scene(env, {ResetPoint::CODE}); }
+
+void test_reset_one_bursts(Env &env) { reset_one_scene(env, {ResetPoint::BURSTS}); }
+
+void test_reset_one_w_data(Env &env) { reset_one_scene(env, {ResetPoint::W_DATA}); }
+
+void test_reset_one_traffic(Env &env) {
+  reset_one_scene(env, {ResetPoint::W_DATA, ResetPoint::CODE, ResetPoint::BURSTS,
+                        ResetPoint::CODE, ResetPoint::W_DATA});
+}
