@@ -3608,6 +3608,7 @@ struct DmaFrame {
   uint64_t cycle = 0;
   Frame header;
   std::vector<uint32_t> words;
+  bool cut = false;  // a reset came before its last word
 };
 
 // bank in use from a clock on, with the epochs EPOCH showed for it
@@ -3660,6 +3661,7 @@ struct BoardResult {
   unsigned words_compared = 0;
   unsigned trailers_compared = 0;
   unsigned verdicts = 0;
+  unsigned cut = 0;
   std::vector<ExpectedFrame> frames;
   std::vector<KeptPair> kept_pairs;
   std::vector<KeptOutputs> kept_outputs;
@@ -3849,6 +3851,11 @@ class DecimationBoard {
   void sample() {
     auto *root = env_.top->rootp;
     if (in_reset()) {
+      for (size_t index = dma_frames_.size(); index-- > 0;) {
+        DmaFrame &frame = dma_frames_[index];
+        if (frame.cut || frame.words.size() >= frame.header.outputs) break;
+        frame.cut = true;
+      }
       bins_open_ = false;
       phase_open_ = false;
       next_words_ = dma_frames_.size();
@@ -4026,6 +4033,9 @@ BoardResult DecimationBoard::compare() {
     if (pair.bins < 0) continue;
     result.kept++;
     const BinFrame &seen = bin_frames_[size_t(pair.bins)];
+    while (dma_next < dma_frames_.size() && dma_frames_[dma_next].cut &&
+           dma_frames_[dma_next].cycle < pair.a)
+      dma_next++;
     const DmaFrame *dma = nullptr;
     if (dma_next < dma_frames_.size() && dma_frames_[dma_next].header.pair == pair.number &&
         dma_frames_[dma_next].cycle > pair.b &&
@@ -4084,6 +4094,20 @@ BoardResult DecimationBoard::compare() {
 
     std::vector<mth::PhaseOut> outputs = model.phase(bins, config);
     auto phase = phase_of_bins.find(pair.bins);
+
+    // outputs that a reset cut short leave nothing to compare
+    uint64_t outputs_from = phase != phase_of_bins.end() ? phase_frames_[phase->second].cycle
+                                                         : seen.cycle;
+    bool released = false;
+    for (uint64_t cycle : releases_)
+      released = released || (cycle > outputs_from && cycle < outputs_from + 2 * env_.grid_period);
+    bool short_outputs = phase == phase_of_bins.end() ||
+                         phase_frames_[phase->second].outputs.size() < outputs.size();
+    if ((dma && dma->cut) || (released && short_outputs)) {
+      result.cut++;
+      if (dma) dma_next++;
+      continue;
+    }
     check(phase != phase_of_bins.end(), "pair %u: no outputs of mth_phase", pair.number);
     if (phase != phase_of_bins.end()) {
       const std::vector<mth::PhaseOut> &dut = phase_frames_[phase->second].outputs;
@@ -4152,6 +4176,7 @@ BoardResult DecimationBoard::compare() {
     if (phase != phase_of_bins.end()) frame.phase = phase->second;
     result.frames.push_back(frame);
   }
+  while (dma_next < dma_frames_.size() && dma_frames_[dma_next].cut) dma_next++;
   check(dma_next == dma_frames_.size(), "%zu headers at the DMA input, the model expects %zu",
         dma_frames_.size(), dma_next);
 
@@ -4179,9 +4204,9 @@ BoardResult DecimationBoard::compare() {
            expected.trailer.size() > 1 ? expected.trailer[1] : 0, expected.trailer.size());
   }
   result.dropped = unsigned(result.frames.size()) - result.published;
-  note("model run: %zu complete pairs, %u kept, %u frames (%u published, %u not), lane bins %u, "
-       "phase outputs %u, body words %u, trailers %u compared",
-       pairs.size(), result.kept, result.emitted, result.published, result.dropped,
+  note("model run: %zu complete pairs, %u kept (%u cut short by a reset), %u frames (%u published, "
+       "%u not), lane bins %u, phase outputs %u, body words %u, trailers %u compared",
+       pairs.size(), result.kept, result.cut, result.emitted, result.published, result.dropped,
        result.bins_compared, result.outputs_compared, result.words_compared,
        result.trailers_compared);
   check(wrong_bins == 0, "%u lane bins differ from the model", wrong_bins);

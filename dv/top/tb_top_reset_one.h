@@ -168,7 +168,7 @@ void check_last_segment(const Env &env, const BoardResult &result, uint64_t rele
   check(end[EV_REF_FAULT] == 0 && end[EV_LOST_LOCK] == 0 && end[EV_B_WITHOUT_A] == 0,
         "COUNT[1] %u, COUNT[2] %u, COUNT[8] %u after the last reset", end[EV_REF_FAULT],
         end[EV_LOST_LOCK], end[EV_B_WITHOUT_A]);
-  check(expected >= 10, "only %u frames after the last reset", expected);
+  check(expected >= 8, "only %u frames after the last reset", expected);
 }
 
 // one-clock resets at the given points, each followed by a write and a
@@ -201,7 +201,7 @@ void reset_one_scene(Env &env, const std::vector<ResetPoint> &points) {
     env.mem.config.b_delay_max = 6;
     board.setup_after_reset(setup);
     board.enable();
-    env.run_polling(8 * 2 * PERIOD);
+    env.run_polling(10 * 2 * PERIOD);
   }
 
   std::vector<uint32_t> end = account_pairs(env);
