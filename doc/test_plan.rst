@@ -1577,6 +1577,43 @@ mth_phase in mid-walk and walks the store again as it was.
 and checks that every control output stays quiet after reset. The reset checks are made by the cases and by the assertions,
 and have no cover points.
 
+A reset of one clock must leave the block as a longer one does. The cases
+below hold ``i_rst_n`` low for exactly one clock with every assertion on, so
+an assertion that compares across the reset fails them in the clock after it.
+After each reset a write and a read are started in the first clock after the
+release clock, and every register and counter is read back at its reset
+value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Cases
+     - Cover points (module)
+   * - One-clock reset 5 to 40 clocks after the first reset, with nothing
+       written in between, then traffic from a new setup. Every frame is
+       compared with the bit-true model and the counters account for every
+       complete pair.
+     - ``top_reset_one_idle``, ``top_s_reset_one_idle``
+     - (checked by the cases)
+   * - D: one-clock resets in an A code, with bursts awaiting their
+       responses and with a W beat held, each followed by traffic from a new
+       setup. Every frame that entered the DMA is compared with the
+       bit-true model, a frame that a reset cut short is not, and every other
+       frame before a reset was read by the host. The counters after the
+       last reset account for every frame.
+     - ``top_reset_one_code``, ``top_reset_one_bursts``,
+       ``top_reset_one_w_data``, and ``top_reset_one_traffic`` with five
+       such resets in a row
+     - (checked by the cases)
+   * - S: one-clock resets in a sensor walk, in an A code, with bursts
+       awaiting their responses and with a W beat held. The frames of each
+       round are compared with the bit-true model before its reset, and the
+       last round is drained and accounted.
+     - ``top_s_reset_one_walk``, and ``top_s_reset_one_traffic`` with the
+       four points in a row
+     - (checked by the cases)
+
 Proofs
 ------
 
