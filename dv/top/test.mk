@@ -2,20 +2,26 @@ TOP_CPP := dv/top/tb_top.cpp $(filter-out dv/model/mth_model_test.cpp,$(wildcard
 TOP_FLAGS := -GVARIANT=0 -GMAX_BINS=512 -GCLOCKS_PER_SECOND=200000 \
   -CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/rtl
 
-# the pairing and frame properties of the proofs bound in, so that their
-# environment rules are checked against the correlator and the reference path;
-# the event ring properties are not, because top_registers writes
-# EVENT_CONSUMER values outside the host behaviour that their proofs assume
+# the pairing, frame and event ring properties of the proofs bound in, so
+# that their environment rules are checked against the neighbouring units
 TOP_PROPS := formal/mth_props_terms.sv formal/mth_pair_stream_props.sv formal/mth_pair_rules_props.sv \
-  formal/mth_pair_frame_props.sv formal/mth_pair_bind.sv
+  formal/mth_pair_frame_props.sv formal/mth_pair_bind.sv \
+  formal/mth_dma_events_props.sv formal/mth_dma_events_bind.sv
 
 $(eval $(call sim_build,top_d,mth_top,$(RTL_FILES) $(MACRO_FILES) dv/top/tb_top.vlt $(TOP_PROPS),$(TOP_CPP),$(TOP_FLAGS)))
 $(BUILD)/top_d/Vmth_top: $(wildcard dv/top/*.h dv/model/*.h)
 
+# top_registers writes EVENT_CONSUMER values outside the host behaviour that
+# the event ring proofs assume, so it runs in a build without those properties
+TOP_REGISTERS_PROPS := $(filter-out formal/mth_dma_events_%,$(TOP_PROPS))
+
+$(eval $(call sim_build,top_d_registers,mth_top,$(RTL_FILES) $(MACRO_FILES) dv/top/tb_top.vlt $(TOP_REGISTERS_PROPS),$(TOP_CPP),$(TOP_FLAGS)))
+$(BUILD)/top_d_registers/Vmth_top: $(wildcard dv/top/*.h dv/model/*.h)
+
 $(eval $(call sim_case,top_launch_grid,top_d,mth_top,+test=launch_grid +seed=1))
 $(eval $(call sim_case,top_pps_fault,top_d,mth_top,+test=pps_fault +seed=2))
 $(eval $(call sim_case,top_ref_fault,top_d,mth_top,+test=ref_fault +seed=14))
-$(eval $(call sim_case,top_registers,top_d,mth_top,+test=registers +seed=3))
+$(eval $(call sim_case,top_registers,top_d_registers,mth_top,+test=registers +seed=3))
 $(eval $(call sim_case,top_reflector,top_d,mth_top,+test=reflector +seed=4))
 $(eval $(call sim_case,top_strain,top_d,mth_top,+test=strain +seed=5))
 $(eval $(call sim_case,top_strain_laser,top_d,mth_top,+test=strain_laser +seed=5))
