@@ -1560,7 +1560,8 @@ responses and consumer writes around its first output.
        overwrite unreleased ones, groups published in pair order and only
        after OKAY responses, nothing lost or duplicated, burst shape, room.
      - ``make formal`` (``dma_events.*``), and the same properties as
-       concurrent assertions bound in the S top-level cases
+       concurrent assertions bound in the D and S top-level cases, apart
+       from ``top_registers``
      - (proved to the stated depth)
 
 Reset
@@ -1719,11 +1720,15 @@ counts are compared with the bitmap words that the unit read
 be read once and in order. The proof holds both.
 
 Each property set runs in these simulation cases. The D pair builds and the D
-top-level build bind the pairing and frame properties
+top-level builds bind the pairing and frame properties
 (``formal/mth_pair_bind.sv``). The S pair builds bind the pairing and mark
 properties (``formal/mth_pair_s_bind.sv``), and the S top-level build binds
-these and the walk properties. In a top-level case the environment rules of a
-proof are met by the neighbouring units, not by a testbench.
+these and the walk properties. Both top-level variants bind the event ring
+properties (``formal/mth_dma_events_bind.sv``), except that ``top_registers``
+runs in a D build of its own without them, because it writes
+``EVENT_CONSUMER`` values outside the host behaviour that the proofs assume.
+In a top-level case the environment rules of a proof are met by the
+neighbouring units, not by a testbench.
 
 .. list-table::
    :header-rows: 1
@@ -1738,35 +1743,34 @@ proof are met by the neighbouring units, not by a testbench.
        ``dma_trailer``
    * - ``mth_dma_events_props``
      - ``dma_events.*``
-     - the S top-level cases (``top_s_*``). The D top-level build does not
-       bind them, because ``top_registers`` writes ``EVENT_CONSUMER``
-       values outside the host behaviour that the proofs assume, and the
-       DMA unit cases feed records outside the allowance on purpose.
+     - every D top-level case (``top_*``) but ``top_registers``, and every
+       S top-level case (``top_s_*``). The DMA unit cases do not bind them,
+       because they feed records outside the allowance on purpose.
    * - ``mth_pair_rules_props``, D
      - ``pair_rules.prove``, ``pair_rules.cover``
      - ``pair_cancel``, ``pair_random``, ``pair_rules``,
        ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
-       and the 17 D top-level cases (``top_*``)
+       and every D top-level case (``top_*``)
    * - ``mth_pair_rules_props``, S
      - ``pair_rules.s_prove``, ``pair_rules.s_cover``
      - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
        ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
-       ``pair_s_full_overflow``, and the 18 S top-level cases (``top_s_*``)
+       ``pair_s_full_overflow``, and every S top-level case (``top_s_*``)
    * - ``mth_pair_frame_props``
      - ``pair_frame.frame``, ``pair_frame.cover``
      - ``pair_cancel``, ``pair_random``, ``pair_rules``,
        ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
-       and the 17 D top-level cases (``top_*``)
+       and every D top-level case (``top_*``)
    * - ``mth_pair_marks_props``
      - ``pair_marks.prove``, ``pair_marks.cover``, ``pair_marks.limit``
      - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
        ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
-       ``pair_s_full_overflow``, and the 18 S top-level cases (``top_s_*``)
+       ``pair_s_full_overflow``, and every S top-level case (``top_s_*``)
    * - ``mth_phase_walk_props``
      - ``phase_walk.prove``, ``phase_walk.cover``
      - ``phase_s_random``, ``phase_s_reference``, ``phase_s_order``,
        ``phase_s_marks``, ``phase_s_counts``, ``phase_s_full``,
-       ``phase_s_stream``, ``phase_s_reset``, and the 18 S top-level cases
+       ``phase_s_stream``, ``phase_s_reset``, and every S top-level case
        (``top_s_*``)
 
 Open cover points

@@ -209,7 +209,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`); a change of BANDWIDTH committed while pairs run leaves its boundary pair and the pairs of the new dwell uncorrected, 45 pairs from 2 to 3 and 22 from 3 to 2, corrected again 108,270 and 52,932 clocks after the boundary launch against dwells of at least 98,304 and 49,152 (`top_laser_bandwidth_up`, `_down`); SHIFT raised from 2 to 5, 14 pairs uncorrected while the count returns to 32 (`top_laser_shift_up`); aux bias steps of 2 rad in an A and in a B window of applied pairs, both pairs APPLIED, DEGRADED and LOCK_LOST and counted as event 13 (`top_laser_bias_step`); held values, trailers and frames equal to the model in all four | `make test` |
 | Line and branch coverage of rtl/ | 90% each | 99.7% of lines (1,542 of 1,547), 99.8% of branches (1,303 of 1,306), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 116 cover points of the test plan hit | `make coverage` |
 | Proofs | pass | 29 of 29 SymbiYosys runs pass, with a memory slave that may take each address before, with or after any of its write data; the event ring runs `dma_events.*` are BMC at depths 16 to 40, the others proofs by induction or PDR at small sizes, and the two cover runs check from step 72 and 32 (the test plan gives each depth) | `make formal` |
-| Proof properties in simulation | every property set bound into a simulation | the frame ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases, and the event ring properties in the S top-level cases (test plan, "Proofs") | `make test` |
+| Proof properties in simulation | every property set bound into a simulation | the frame ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases, and the event ring properties in every D and S top-level case but `top_registers`, which runs in a D build of its own without them (test plan, "Proofs") | `make test` |
 | Mutants | every one killed or proved equivalent, at most two waived | 88 rows: 77 killed, 9 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.5 (m95 to m110) killed, m102 proved equivalent; m15, m35, m37, m42, m47, m51 and m64 left the table, and m97, m99, m107, m109 and m111 were drawn and left it, because slang refuses them | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
