@@ -20,6 +20,7 @@ $(eval $(call sim_case,model_events,model,mth_model_test,+seed=1 +part=events))
 $(eval $(call sim_case,model_budget,model,mth_model_budget,+seed=1 +scenes=12 +prototypes))
 $(eval $(call sim_case,model_budget_output,model,mth_model_budget,+seed=1 +scenes=12 +prototypes +selection=output))
 $(eval $(call sim_case,model_budget_output_60,model,mth_model_budget,+seed=7 +scenes=60 +prototypes +selection=output))
+$(eval $(call sim_case,model_budget_60,model,mth_model_budget,+seed=7 +scenes=60 +prototypes))
 
 LASER_SOURCES := dv/model/laser/mth_laser_study.cpp $(filter-out %_test.cpp,$(MODEL_SOURCES))
 LASER_HEADERS := $(wildcard dv/model/laser/*.h) $(MODEL_HEADERS) dv/common/optics.h dv/common/sim_check.h
