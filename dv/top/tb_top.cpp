@@ -4687,6 +4687,168 @@ void test_decimate_accuracy(Env &env) {
   env.print_counts("end");
 }
 
+// Fiber 0 alone, with two gauge products of equal phase turn that nearly
+// cancel in one output: summed by K of 2 (bins 4 and 5), or as the X and Y
+// products of bin 4. Each scene runs at gauges 1 to 8 with a few random
+// draws of the reflector phases, and the product phase turns from pair to
+// pair. At gauge 1 bin 5 is both the far bin of the first product and the
+// near bin of the second, so the phases follow the lag to keep both turns
+// equal.
+void test_phase_error_cancel(Env &env) {
+  constexpr unsigned DRAWS = 3;
+  constexpr unsigned PAIRS = 4;
+  std::mt19937_64 random(env.seed * 977 + 3);
+  std::uniform_real_distribution<double> angle(-M_PI, M_PI);
+  Setup setup;
+  setup.bank.window(6, 32, 0, 32);
+  setup.bank.fibers = 0x1;
+  setup.bank.decimate_bins = 2;
+  setup.period = setup.bank.spacing() + 3;
+  bring_up(env, setup);
+  DecimationBoard board(env);
+  board.begin(setup.bank);
+  board.enable();
+  env.run_polling(4 * 2 * setup.period);
+
+  struct Scene {
+    bool polarizations;
+    uint32_t gauge;
+    unsigned draw;
+  };
+  std::vector<Scene> scenes;
+  std::map<uint32_t, size_t> scene_of_pair;
+
+  // reflectors of a draw before the A of the next pair, once the last B
+  // has no echo left
+  auto place = [&](const Scene &scene, double alpha, double beta, double psi, double turn) {
+    uint64_t base = env.origin + env.grid_offset;
+    uint64_t k = env.cycle + 200 > base ? (env.cycle + 200 - base) / env.grid_period + 1 : 0;
+    if (k % 2) k++;
+    uint64_t at = base + k * env.grid_period - 150;
+    env.run_polling_until(at);
+    env.optics.clear();
+    double product = psi + turn;
+    uint32_t g = scene.gauge;
+    if (scene.polarizations) {
+      env.optics.set(0, 4, std::polar(2000.0, alpha));
+      env.optics.set(0, 4 + g, std::polar(2000.0, alpha + product));
+      env.optics.set(1, 4, std::polar(2000.0, beta));
+      env.optics.set(1, 4 + g, std::polar(1800.0, beta + product + M_PI));
+    } else if (g == 1) {
+      env.optics.set(0, 4, std::polar(2000.0, alpha));
+      env.optics.set(0, 5, std::polar(2000.0, alpha + product));
+      env.optics.set(0, 6, std::polar(1800.0, alpha + 2 * product + M_PI));
+    } else {
+      env.optics.set(0, 4, std::polar(2000.0, alpha));
+      env.optics.set(0, 4 + g, std::polar(2000.0, alpha + product));
+      env.optics.set(0, 5, std::polar(2000.0, beta));
+      env.optics.set(0, 5 + g, std::polar(1800.0, beta + product + M_PI));
+    }
+    scene_of_pair[board.pair_at(at)] = scenes.size() - 1;
+  };
+
+  // gauges 1 to 8 for each way of summing
+  Bank bank = setup.bank;
+  bool first = true;
+  for (bool polarizations : {false, true}) {
+    for (uint32_t gauge = 1; gauge <= 8; gauge++) {
+      bank.gauge = gauge;
+      bank.decimate_bins = polarizations ? 1 : 2;
+      if (!first)
+        check(board.commit(bank), "commit of gauge %u, K %u refused", gauge, bank.decimate_bins);
+      first = false;
+      for (unsigned draw = 0; draw < DRAWS; draw++) {
+        scenes.push_back({polarizations, gauge, draw});
+        double alpha = angle(random), beta = angle(random), psi = angle(random);
+        for (unsigned pair = 0; pair < PAIRS; pair++)
+          place(scenes.back(), alpha, beta, psi, angle(random));
+      }
+    }
+  }
+  env.run_polling(2 * 2 * setup.period);
+  env.write_ok(reg::CONTROL, 0);
+  env.run_polling(6 * setup.period);
+  BoardResult result = board.compare();
+
+  // the requirement's selection, and the output magnitude selection beside it
+  mth::DoubleModel model(mth::Variant::D);
+  uint64_t clock_zero = 0;
+  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + clock_zero;
+    if (index >= env.samples.size()) return 0;
+    return env.samples[index][lane];
+  };
+  std::vector<mth::AccuracyTally> by_bins(scenes.size()), by_output(scenes.size());
+  std::vector<double> ratio(scenes.size(), 1.0);
+  unsigned misplaced = 0;
+  for (const ExpectedFrame &frame : result.frames) {
+    auto scene = scene_of_pair.find(frame.pair);
+    if (frame.phase == SIZE_MAX || scene == scene_of_pair.end()) continue;
+    const Scene &where = scenes[scene->second];
+    if (frame.config.gauge != where.gauge) continue;
+    const std::vector<mth::PhaseOut> &dut = board.phase_frames()[frame.phase].outputs;
+    clock_zero = frame.release;
+    std::vector<std::vector<mth::CplxD>> sums = model.pair_bins(source, frame.control, frame.config);
+    std::vector<mth::DoubleOut> reference = model.phase(sums, frame.config);
+    std::vector<std::vector<double>> amplitudes = model.amplitudes(sums, frame.config);
+    std::vector<bool> selected = mth::select_outputs(reference, amplitudes, frame.config,
+                                                     mth::Variant::D, mth::Selection::BINS);
+    unsigned output = where.polarizations ? 4 : 2;
+    unsigned count = 0;
+    for (bool chosen : selected) count += chosen;
+    if (count != 1 || !selected[output]) misplaced++;
+
+    // the output's magnitude over the sum of its two product magnitudes
+    uint32_t g = frame.config.gauge;
+    mth::CplxD x = std::conj(sums[0][4]) * sums[0][4 + g];
+    mth::CplxD y = where.polarizations ? std::conj(sums[1][4]) * sums[1][4 + g]
+                                       : std::conj(sums[0][5]) * sums[0][5 + g];
+    ratio[scene->second] = std::min(ratio[scene->second],
+                                    reference[output].magnitude / (std::abs(x) + std::abs(y)));
+
+    by_bins[scene->second].add(mth::phase_accuracy(dut, reference, amplitudes, frame.config,
+                                                   mth::Variant::D, mth::Selection::BINS));
+    by_output[scene->second].add(mth::phase_accuracy(dut, reference, amplitudes, frame.config,
+                                                     mth::Variant::D, mth::Selection::OUTPUTS));
+  }
+
+  // each gauge and way of summing over its draws
+  mth::AccuracyTally all;
+  unsigned above = 0;
+  for (size_t index = 0; index < scenes.size(); index += DRAWS) {
+    mth::AccuracyTally tally, output;
+    double least = 1.0, worst = 0.0;
+    for (size_t draw = index; draw < index + DRAWS; draw++) {
+      check(by_bins[draw].used >= PAIRS - 1, "%s, gauge %u, draw %u: %u outputs measured",
+            scenes[draw].polarizations ? "X and Y" : "K 2", scenes[draw].gauge, scenes[draw].draw,
+            by_bins[draw].used);
+      tally.add({by_bins[draw].rms(), by_bins[draw].max_rad, by_bins[draw].used, 0});
+      output.add({by_output[draw].rms(), by_output[draw].max_rad, by_output[draw].used, 0});
+      all.add({by_bins[draw].rms(), by_bins[draw].max_rad, by_bins[draw].used, 0});
+      least = std::min(least, ratio[draw]);
+      worst = std::max(worst, by_bins[draw].rms());
+      above += !(by_bins[draw].rms() < 0.002);
+    }
+    note("%s, gauge %u: %.3f mrad rms over %u outputs, worst draw %.3f, worst output %.3f mrad "
+         "(output magnitude selection %.3f mrad rms), magnitude ratio down to %.3f",
+         scenes[index].polarizations ? "X and Y sum" : "K of 2", scenes[index].gauge,
+         tally.rms() * 1e3, tally.used, worst * 1e3, tally.max_rad * 1e3, output.rms() * 1e3,
+         least);
+  }
+  note("phase error against the double model by bin amplitudes: %.3f mrad rms over %u outputs, "
+       "worst draw %.3f mrad, worst output %.3f mrad, %u of %zu draws at 2 mrad or above",
+       all.rms() * 1e3, all.used, all.largest() * 1e3, all.max_rad * 1e3, above, scenes.size());
+  note("sense samples clipped %" PRIu64, env.optics.sense_clipped);
+  check(env.optics.sense_clipped == 0, "%" PRIu64 " sense samples clipped",
+        env.optics.sense_clipped);
+  check(misplaced == 0, "%u frames selecting other than the cancelling output", misplaced);
+  check(above == 0, "%u of %zu draws at 2 mrad rms or above", above, scenes.size());
+  check(all.rms() < 0.002, "phase error by bin amplitudes %.3f mrad rms, bound 2 mrad",
+        all.rms() * 1e3);
+  account_decimated(env, board, result);
+  env.print_counts("end");
+}
+
 // the strain scene of top_strain at M of 8 in accumulate mode: the phase
 // of each frame against the strain since the pair that initialized
 void test_decimate_strain(Env &env) {
@@ -5660,6 +5822,7 @@ const TestCase<Env> tests[] = {
     {"decimate_laser", test_decimate_laser, nullptr},
     {"decimate_mixed", test_decimate_mixed, nullptr},
     {"decimate_accuracy", test_decimate_accuracy, nullptr},
+    {"phase_error_cancel", test_phase_error_cancel, nullptr},
     {"decimate_strain", test_decimate_strain, nullptr},
     {"event_basic", test_event_basic, nullptr},
     {"event_limit", test_event_limit, nullptr},

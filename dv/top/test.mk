@@ -61,6 +61,7 @@ $(eval $(call sim_case,top_decimate_pairs_256,top_d,mth_top,+test=decimate_pairs
 $(eval $(call sim_case,top_decimate_laser,top_d,mth_top,+test=decimate_laser +seed=45))
 $(eval $(call sim_case,top_decimate_mixed,top_d,mth_top,+test=decimate_mixed +seed=42))
 $(eval $(call sim_case,top_decimate_accuracy,top_d,mth_top,+test=decimate_accuracy +seed=43))
+$(eval $(call sim_case,top_phase_error_cancel,top_d,mth_top,+test=phase_error_cancel +seed=67))
 $(eval $(call sim_case,top_decimate_strain,top_d,mth_top,+test=decimate_strain +seed=44))
 $(eval $(call sim_case,top_event_basic,top_d,mth_top,+test=event_basic +seed=50))
 $(eval $(call sim_case,top_event_limit,top_d,mth_top,+test=event_limit +seed=51))
