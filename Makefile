@@ -95,8 +95,8 @@ LONG_CASES := top_laser_settle top_s_laser_target top_s_laser_full top_s_reset t
   top_decimate_strain top_launch_grid top_event_reset top_registers \
   top_event_frame_drop top_decimate_mixed top_laser_dropout laser_acquire_b9 \
   top_decimate_laser top_strain top_strain_laser top_laser_reset \
-  top_s_decimate_bins_refused laser_acquire_b8_minus top_decimate_accuracy \
-  laser_acquire_b8 top_laser_frames top_delay_drift top_laser_off top_event_off \
+  top_s_decimate_bins_refused laser_acquire_b8_minus top_phase_error_cancel \
+  top_decimate_accuracy laser_acquire_b8 top_laser_frames top_delay_drift top_laser_off top_event_off \
   top_laser_commit model_laser_bit_true
 LONG_BUILDS := port_s port_d refpath laser
 CASE_ORDER = $(foreach case,$(LONG_CASES),$(filter $(case),$(TEST_CASES))) \
