@@ -464,20 +464,20 @@ Error budget
 The phase error of the D chain is split by stage in the bit-true model.
 Each column of the table below computes one stage in double precision and
 keeps every other stage bit-true, and the outputs are compared with the
-double-precision model over the selection of the accuracy bound, the outputs
-above one tenth of their fiber's mean output magnitude (Interface
-specification, "Invariants and accuracy"). A value with fraction bits that
-enters a bit-true stage is rounded on that stage's own first grid, which is
-the 4 fraction bits of the rotator or the 14-bit normalization of mth_pair
-and mth_phase, so the stage rounds as it would with a wider input. The
+double-precision model over the outputs above one tenth of their fiber's mean
+output magnitude, the extra selection of the interface specification
+("Invariants and accuracy"). A value with fraction bits that enters a
+bit-true stage is rounded on that stage's own first grid, which is the 4
+fraction bits of the rotator or the 14-bit normalization of mth_pair and
+mth_phase, so the stage rounds as it would with a wider input. The
 scenes are those of the model's accuracy test (a Rayleigh scatterer per chip
 at a random fraction of a chip on each of four lanes, converter noise of 4
 LSB, an IF offset of up to 100 kHz, 200 bins), drawn by the same code.
 
-The budget program checks the bound on every bit-true scene, that the chain
-with every stage exact gives the double model within 1e-9 rad, and that its
-phases give the same figure through the model's accuracy function. It prints
-every table under both selections and checks the bound on one of them. Each
+The budget program checks 2 mrad rms on every bit-true scene over the
+selection it is given, that the chain with every stage exact gives the double
+model within 1e-9 rad, and that its phases give the same figure through the
+model's accuracy function. It prints every table under both selections. Each
 case runs in ``make test`` and alone as ``make build/results/<case>``.
 
 .. list-table::
@@ -485,7 +485,7 @@ case runs in ``make test`` and alone as ``make build/results/<case>``.
 
    * - Case
      - Scenes
-     - Bound checked on
+     - 2 mrad checked on
      - Runtime
    * - ``model_budget_output``
      - 12 from seed 1
@@ -493,19 +493,24 @@ case runs in ``make test`` and alone as ``make build/results/<case>``.
      - 5 s
    * - ``model_budget``
      - 12 from seed 1
-     - Bin amplitudes
+     - Bin amplitudes, the bound
      - 5 s
    * - ``model_budget_output_60``
      - 60 from seed 7
      - Output magnitude
      - 25 s
+   * - ``model_budget_60``
+     - 60 from seed 7
+     - Bin amplitudes, the bound
+     - 12 s
 
 The table below is from ``model_budget_output``. Each entry is the rms and
 the worst error over the selected outputs, in mrad. The bin phase row is the
 phase error of the pair sums themselves over bins above a tenth of their
 fiber's mean amplitude, each polarization weighted by its share of the bin,
 with no gauge product involved, and does not depend on the selection. The
-last two rows give the same scenes over the bin-amplitude selection.
+last two rows give the same scenes over the bin-amplitude selection, the
+selection of the bound.
 
 .. list-table::
    :header-rows: 1
@@ -630,9 +635,10 @@ last two rows give the same scenes over the bin-amplitude selection.
      - 0 of 12
      - 3 of 12
 
-Every scene is within the bound, the largest at 1.560 mrad rms. The two
-10-bit quantizations in mth_pair, of the stored A and of the rotated B, set
-the error. Making mth_pair exact lowers the bin error from 0.544 to 0.125
+By output magnitude every scene is under 2 mrad rms, the largest at 1.560
+mrad. By bin amplitudes, the selection of the bound, 3 of the 12 scenes are
+at 2 mrad or above. The two 10-bit quantizations in mth_pair, of the stored A
+and of the rotated B, set the error. Making mth_pair exact lowers the bin error from 0.544 to 0.125
 mrad and the output error from 1.368 to 0.365 mrad, while an exact mth_ddc
 or mth_derot lowers the bin error by 0.018 and 0.016 mrad (0.14 and 0.13
 mrad in quadrature). mth_golay is exact and mth_phase adds nothing
@@ -640,12 +646,12 @@ measurable. The output error of the other columns moves up or down by up to
 0.21 mrad from scene to scene, because a change anywhere moves the pair
 roundings of the outputs that dominate the rms.
 
-Those outputs are the ones whose X and Y gauge products nearly cancel. The
-phase error of such an output is the bin error divided by the ratio of the
-output's magnitude to the sum of the magnitudes of its X and Y products. The
-bin-amplitude selection keeps outputs with a small ratio, because their bins
-are strong, and its scene rms is then set by its one or two worst-conditioned
-outputs. Over the 60 scenes of ``model_budget_output_60`` the selection by output
+Those outputs are the ones whose X and Y gauge products nearly cancel (or
+the K products of a decimated output). The phase error of such an output is
+the bin error divided by the ratio of the output's magnitude to the sum of
+the magnitudes of its products. The bin-amplitude selection keeps outputs
+with a small ratio, because their bins are strong, and its scene rms is then
+set by its one or two worst-conditioned outputs. Over the 60 scenes of ``model_budget_output_60`` the selection by output
 magnitude takes no output below a ratio of 0.05 and 249 between 0.05 and 0.2,
 against 30 and 409 by bin amplitudes, and the bit-true errors fall as
 follows:
@@ -690,13 +696,14 @@ follows:
      - 30.8 %
 
 By output magnitude the 60 scenes give 1.442 mrad rms over all outputs, a
-median scene rms of 1.405 mrad, and one scene above the bound (64 chips,
+median scene rms of 1.405 mrad, and one scene above 2 mrad (64 chips,
 gauge 1, +41.7 kHz, 2.087 mrad rms, a known failure of
 ``model_budget_output_60``). That scene is at 0.470 mrad with an exact
-mth_pair and at 1.552 mrad with an exact mth_ddc. By bin amplitudes 21 of
-the 60 scenes are above 2 mrad (median 1.809 mrad, 2.351 mrad rms over all
-outputs). The prototypes of mth_pair below change only that unit and keep the
-other stages bit-true. They are held in the budget program, apart from the
+mth_pair and at 1.552 mrad with an exact mth_ddc. By bin amplitudes, the
+selection of the bound, 21 of the 60 scenes are above 2 mrad (median 1.809
+mrad, 2.351 mrad rms over all outputs, a known failure of
+``model_budget_60``). The prototypes of mth_pair below change only that unit
+and keep the other stages bit-true. They are held in the budget program, apart from the
 model, and the figures are from ``model_budget_output_60``.
 
 .. list-table::
@@ -744,9 +751,9 @@ sidelobe and its B sidelobe then no longer round to opposite values. Wider
 mantissas change the A store format, which takes 52 bits per fiber bin at 11
 bits and 56 at 12. No change to mth_ddc, mth_derot or mth_golay lowers the bin
 error much, since making both of the first two exact leaves it at 0.531
-mrad. With both exact every scene is under the bound by output magnitude
+mrad. With both exact every scene is under 2 mrad by output magnitude
 (largest 1.803 mrad) although the bin error is nearly unchanged, so the one
-scene above the bound is set by the roundings of a few of its outputs.
+scene above 2 mrad is set by the roundings of a few of its outputs.
 
 Laser phase-noise cancellation: model study
 -------------------------------------------
@@ -841,8 +848,8 @@ one). Every run is processed in the following ways.
 
 Each processing is made with the launch phase of the reference tap as it is
 and with the correction angle applied to the reference chips before the
-launch phase is formed ("tap corrected"). D products are selected as for
-the accuracy bound, outputs above a tenth of their fiber's mean output
+launch phase is formed ("tap corrected"). D products are selected by
+output magnitude, the outputs above a tenth of their fiber's mean output
 magnitude, or on reflector scenes the products of two reflectors.
 
 Results
@@ -1158,7 +1165,7 @@ The transmit-time part cannot be removed on the receive side, and on
 Rayleigh scatter it sets the result. With an ideal aux lane the pair sum of
 an isolated reflector keeps integrated sidelobes of -25.3 dB at 5 kHz with
 the tap corrected, and -23.1 dB with the tap as is, near the plan's
--22.5 dB. That floor is 136 mrad rms over the bound's selection at 400 bins
+-22.5 dB. That floor is 136 mrad rms by output magnitude at 400 bins
 (59 mrad over outputs at or above the mean). At 400 bins the uncorrected
 phase is already dominated by the same floor, so the correction gains only
 7 dB. At full range A and B are unrelated without the correction (1,122

@@ -977,8 +977,9 @@ The unwrap state, the body words and the fade flag follow the decimated
 outputs, whose index counts them in stream order.
 
 The accuracy bound of "Invariants and accuracy" applies to decimated outputs
-against the double-precision model of the same sum, and the magnitude that
-selects them is the modulus of that model's sum. S sensors are distinct, so
+against the double-precision model of the same sum. A decimated output is
+selected when both bins of each of its K products pass, and for the extra
+measurement by the modulus of that model's sum. S sensors are distinct, so
 S has no spatial decimation.
 
 Error cases
@@ -1569,15 +1570,17 @@ These figures are measured at the ports with the testbench's optics model.
    * - Datapath phase error against a double-precision model of the same
        chain, driven with the held delay, held frequency and phasor that the
        frame header reports.
-     - Outputs whose magnitude is above one tenth of the mean magnitude of
-       that fiber's outputs in the frame. The magnitude of an output is the
-       modulus of the double-precision model's sum of the X and Y gauge
-       products, the value whose argument is the output's phase.
+     - Outputs whose bins are all above one tenth of the shot's mean
+       amplitude, taken as the mean amplitude of that fiber's bins in the
+       frame. The amplitude of a bin is the magnitude of the
+       double-precision pair sum, X and Y polarizations added in power. An
+       output of K gauge products is kept only when both bins of each of
+       its products pass.
      - Under 2 mrad rms.
    * - In S, datapath phase error against the double-precision model.
-     - Valid sensors whose magnitude, the modulus of conj(x(FIRST)) *
-       x(SECOND) in the double-precision model, is above one tenth of the
-       mean magnitude of that fiber's valid sensors in the frame.
+     - Valid sensors whose two reflector sums both have an amplitude above
+       one tenth of the mean amplitude of the M(f) reflector sums of that
+       fiber in the frame.
      - Under 2 mrad rms.
    * - Unwrapped phase tracks an injected sinusoidal strain.
      - Rayleigh scatterers at whole-chip lags, gauge 4, accumulated output,
@@ -1585,25 +1588,24 @@ These figures are measured at the ports with the testbench's optics model.
        one tenth of the frame's mean magnitude.
      - Under 20 mrad rms.
 
-The phase of an output is defined only to the precision of its own
-magnitude, so the accuracy rows select outputs by that magnitude, as the
-strain row does. This is the magnitude of the vectoring, before the frame
-format compresses it. It is taken from the double-precision model because
-that model is the reference of the measurement. The selected outputs then do
-not depend on the design under test, and a wrong magnitude in the design can
-neither remove an output from the measurement nor add one. The design's own
-16-bit magnitude has a fixed scale and resolves weak outputs only coarsely.
+The amplitudes that select the outputs are taken from the double-precision
+model, because that model is the reference of the measurement. The selected
+outputs then do not depend on the design under test, and a wrong value in
+the design can neither remove an output from the measurement nor add one.
 
-The testbenches also report the phase error over a second selection, which
-makes a stricter measurement and has no bound. It keeps the outputs whose two bins both have an amplitude
-above one tenth of the mean amplitude of that fiber's bins in the frame (in
-S, the valid sensors whose two reflector sums both have an amplitude above
-one tenth of the mean amplitude of the M(f) reflector sums of that fiber).
-The amplitude of a D bin is the magnitude of the double-precision pair sum,
-X and Y polarizations added in power. This selection keeps outputs whose X
-and Y gauge products nearly cancel. The phase error of such an output is the
-bin error divided by the ratio of its magnitude to the sum of the magnitudes
-of its X and Y products (Architecture, "Error budget").
+The selection by bin amplitudes keeps outputs whose gauge products nearly
+cancel, either the X and Y products of one output or the K products of a
+decimated output. The phase error of such an output is the bin error divided
+by the ratio of its magnitude to the sum of the magnitudes of its products
+(Architecture, "Error budget"). The bin error is set by the 10-bit mantissas
+of the pair store, which the D state budget fixes.
+
+The testbenches also report the phase error over the outputs whose magnitude
+is above one tenth of the mean magnitude of that fiber's outputs in the frame.
+The magnitude of a D output is the modulus of the double-precision sum of its
+gauge products, and that of an S sensor the modulus of conj(x(FIRST)) *
+x(SECOND). This is an extra measurement and has no bound. It keeps fewer of
+the outputs whose products nearly cancel, because their magnitude is small.
 
 Scatterers between chip boundaries pass part of the fs/3 image of the
 converter lane, which the strain bound above does not cover. The unit page of

@@ -613,25 +613,37 @@ Sensing path
        ``top_s_frames``, ``top_s_random``
      - (measured by the cases)
    * - Datapath phase error against the double-precision model over the
-       outputs above a tenth of their fiber's mean output magnitude, the
-       selection of the bound, in D and S.
+       outputs whose bins (in S, reflector sums) are all above a tenth of
+       their fiber's mean amplitude, the selection of the bound, in D and
+       S.
+     - ``model_accuracy``, ``model_s_accuracy``, ``model_budget``,
+       ``model_budget_60``, ``top_phase_error_bins``,
+       ``top_phase_error_cancel``, ``top_s_frames``
+     - (measured by the cases)
+   * - The same error over the outputs above a tenth of their fiber's mean
+       output magnitude, an extra measurement without a bound.
      - ``model_accuracy_output``, ``model_s_accuracy_output``,
        ``model_budget_output``, ``model_budget_output_60``,
-       ``top_phase_error``, ``top_s_frames``
+       ``top_phase_error``, and reported by the cases of the row above
      - (measured by the cases)
-   * - The same error over outputs whose two bins (in S, reflector sums)
-       are both above a tenth of their fiber's mean amplitude, a stricter
-       measurement without a bound.
-     - ``model_accuracy``, ``model_s_accuracy``, ``model_budget``,
-       ``top_phase_error_bins``, and
-       reported by the cases of the row above
-     - (measured by the cases)
+   * - One output of fiber 0 whose two gauge products nearly cancel (the
+       output's magnitude about 0.053 of the sum of the product
+       magnitudes), summed by ``DECIMATE_BINS`` 2 or as the X and Y
+       products of one bin, at gauges 1 to 8, with three random draws of
+       the reflector phases of four pairs each and the product phase
+       turning from pair to pair. The scene has 64-chip codes, no noise and
+       an IF of exactly fs/6. The output must be the only one selected, the
+       converter must not clip, every frame must equal the bit-true model,
+       and every draw must be under 2 mrad rms by bin amplitudes.
+     - ``top_phase_error_cancel``
+     - (measured by the case)
    * - Decimated outputs in D: the phase error of the sum of K gauge
        products against the double-precision model of the same sum, over
        the outputs whose summed modulus is above a tenth of their fiber's
-       mean, at K of 4 and 16 (2 mrad rms each), and strain tracking at M
-       of 8 in accumulate mode, measured from the pair that initialized.
-       Every frame of both cases is also compared with the bit-true model.
+       mean (the extra selection), at K of 4 and 16 (2 mrad rms each), and
+       strain tracking at M of 8 in accumulate mode, measured from the pair
+       that initialized. Every frame of both cases is also compared with the
+       bit-true model.
      - ``top_decimate_accuracy``, ``top_decimate_strain``
      - (measured by the cases)
    * - An isolated reflector per lane or fiber under exact conditions: a
@@ -790,20 +802,22 @@ Sensing path
      - ``model_laser_bit_true``
      - (measured by the case)
 
-Every accuracy case prints the phase error over both selections of the
-interface specification ("Invariants and accuracy") and checks the 2 mrad
-rms bound on one of them, in every model scene and over all frames of a
-top-level case. The two top-level cases check 2 mrad rms on both selections.
-The model scenes come from fixed seeds, and the top-level cases compare the
-outputs of the design with the double-precision model driven by the frame
-headers.
+The accuracy cases print the phase error over both selections of the
+interface specification ("Invariants and accuracy"), the selection of the
+bound by bin amplitudes and the extra one by output magnitude, apart from
+``top_decimate_accuracy``, which measures the extra one alone. Each case
+checks 2 mrad rms on the selection that the table gives, in every model
+scene and over all frames of a top-level case. ``top_phase_error_cancel``
+checks every draw as well. The model scenes come from fixed seeds, and the
+top-level cases compare the outputs of the design with the double-precision
+model driven by the frame headers.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Scenes or frames
-     - Bound checked on
+     - 2 mrad checked on
      - Runtime
    * - ``model_accuracy``
      - 6 D scenes, seed 1
@@ -833,6 +847,10 @@ headers.
      - 60 D scenes, seed 7
      - Output magnitude (a known failure)
      - 25 s
+   * - ``model_budget_60``
+     - The same 60 D scenes
+     - Bin amplitudes (a known failure)
+     - 12 s
    * - ``top_phase_error``
      - 28 D frames
      - Output magnitude checked, bin amplitudes reported
@@ -841,6 +859,10 @@ headers.
      - The same 28 D frames
      - Bin amplitudes checked (a known failure)
      - 3 s
+   * - ``top_phase_error_cancel``
+     - 192 D frames in 48 draws
+     - Bin amplitudes, every draw and all frames (a known failure)
+     - 29 s
    * - ``top_s_frames``
      - 35 S frames of eight fibers, accumulated phase
      - Both
