@@ -184,9 +184,9 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Layout of D at 2,048 bins | routed, no DRC, no negative slack | 146,750 cells and 29 macros, 39,068 um^2, 155,964 nets routed, 0 router DRC violations, WC setup +118.7 ps, WC hold +30.8 ps, BC setup +521.3 ps, BC hold +10.6 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
 | Layout of S at 2,048 bins | routed, no DRC, no negative slack | 136,272 cells and 31 macros, 41,095 um^2, 145,523 nets routed, 0 router DRC violations, WC setup +117.1 ps, WC hold +37.7 ps, BC setup +460.1 ps, BC hold +11.8 ps, equivalence passed, reset from X passed | `make pnr` |
 | Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_frames_order` (mixed slave orders), `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate`, `port_event` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
-| Datapath phase error against the double-precision model, D (the bound: outputs above a tenth of their fiber's mean output magnitude) | under 2 mrad rms | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes within, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
-| The same, D, by bin amplitudes (stricter, no bound) | reported | 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); worst model scenes 2.356 (`model_accuracy`) and 2.408 (`model_budget`) | `make test` |
-| Datapath phase error, S (the bound, same selection) | under 2 mrad rms | 0.775 mrad rms at the top level at 500 Hz (`top_s_frames`); worst model scene 1.136 of 8 (`model_s_accuracy_output`). By bin amplitudes 0.777 and 1.274 (`model_s_accuracy`) | `make test` |
+| Datapath phase error against the double-precision model, D | "Against a double-precision model of the same chain, datapath phase error stays under 2 mrad rms over bins above one tenth of the shot's mean amplitude." | missed: 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); 11.692 mrad rms over one output whose two gauge products nearly cancel, 8.153 to 15.260 by gauge and way of summing, worst draw 19.849 (`top_phase_error_cancel`); worst model scene 2.356 of 6 (`model_accuracy`), 2.408 of 12 (`model_budget`); 21 of 60 scenes above 2 mrad, worst 6.250 (`model_budget_60`), all known issues | `make test` |
+| The same, D, over outputs above a tenth of their fiber's mean output magnitude (an extra measurement) | reported | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes under 2 mrad, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
+| Datapath phase error, S | the same requirement | 0.777 mrad rms at the top level at 500 Hz (`top_s_frames`); worst model scene 1.274 of 8 (`model_s_accuracy`). By output magnitude 0.775 and 1.136 (`model_s_accuracy_output`) | `make test` |
 | Residual frequency error after the first burst, ±100 kHz, 30 dB | under 2 kHz | 100 Hz laser over a 20-sample tap: 1429 Hz rms at 64 chips, 38 Hz at 512 (`refpath_acquire_64`, `_512`). Over a 64-sample tap (the modulator delay of the test): 2245 Hz at 64 chips, a known issue, and 84 Hz at 512 (`refpath_acquire_64_tap`, `_512_tap`) | `make test` |
 | Launch-phase error | under 10 mrad rms | 4.55 mrad at 64 chips and 1.34 at 512 over the 20-sample tap; 7.74 and 2.49 over the 64-sample tap (100 Hz laser) | `make test` |
 | Code-start standard deviation | under 1/16 chip | 0.002 chip at 64 chips (100 Hz laser) | `make test` |
@@ -201,7 +201,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Strain at the linewidth where the bound is first exceeded without the correction | under 20 mrad rms with the correction | D at 45 Hz: 12.75 mrad rms over seeds 1 to 16, against 19.55 without the correction in the same runs, no corrected seed above 20 (`make laser-strain`), seed 5 15.40 against 39.39 over pairs 274 to 443 with the lock dwell (`top_laser_strain`); S at 100 Hz: 5.9 mrad against 26.2 before the lock (`top_s_laser_strain`) | `make laser-strain`, `make test` |
 | Laser tracker acquisition from reset, +100 kHz beat | locked within the time the interface page gives | bandwidth setting 2 at the top level: 200,364 clocks after the first launch against 196,736 expected after the lock dwell, frames before the lock equal to the uncorrected prediction and flagged (`top_laser_acquire`). Unit: every setting from 2 to 9 (and 8 at -100 kHz) locked exactly at chip 2^(s+3) + 16,384 within 3 Hz of the offset (`laser_acquire_b2` to `_b9`, `laser_acquire_b8_minus`); 10 and 11 under `make laser-acquire` locked exactly at 2,113,536 and 4,210,688 chips, and 12 to 14 were not run with the dwell | `make test`, `make laser-acquire` |
 | Frames and trailers with the correction on, against the bit-true model | every word equal | 98 frames in D with back-pressure and write errors (`top_laser_frames`), 44 in S (`top_s_laser_frames`), every trailer equal; with the correction off, 89 frames in D (`top_laser_off`) and 27 in S with fiber 7 on the aux lane (`top_s_laser_off`) equal to the model | `make test` |
-| Decimated outputs against the double-precision model of the same sum, D (the bound's selection, by the summed magnitude) | under 2 mrad rms | 1.766 mrad rms at K = 4 (1,566 of 1,568 outputs selected), 1.572 at K = 16 (377 of 384) (`top_decimate_accuracy`) | `make test` |
+| Decimated outputs against the double-precision model of the same sum, D, by the summed magnitude (an extra measurement) | under 2 mrad rms, checked by the case | 1.766 mrad rms at K = 4 (1,566 of 1,568 outputs selected), 1.572 at K = 16 (377 of 384) (`top_decimate_accuracy`). By bin amplitudes see the first row (`top_phase_error_cancel` at K = 2) | `make test` |
 | Strain tracking at M = 8, accumulated output | under 20 mrad rms | 2.98 mrad rms over 168 outputs in 21 frames, no laser noise (`top_decimate_strain`) | `make test` |
 | Decimated frames against the bit-true model | every word equal | D: a commit of K alone gives an initialization frame and a new layout epoch (`top_decimate_bins_commit`, 47 frames); M = 256 with a discarded emitting pair, one frame covering 512 pairs and one 256, both trailer words equal (`top_decimate_pairs_256`); M and K changed under back-pressure, write errors, a full ring at an emitting pair and a reset in mid-period, 20 frames published, 4 dropped, 5 lost to write errors (`top_decimate_mixed`). S: 13 frames at M = 4 and 7 with a carried period, a write error, a full ring and a reset (`top_s_decimate`). Ports only: 7 frames at M = K = 2 (`port_decimate`). With the laser correction settling in mid-run, a PPS one clock late and a missing reference tick inside spans and two carried spans, 37 frames with their headers, flags and both trailer words equal, applied and degraded counts both nonzero in two of them (`top_decimate_laser`) | `make test` |
 | Event records against the trigger model | every record, burst and count equal | D: 62 records in 25 groups over 29 frames (`top_event_basic`); LIMIT 3 with 205 triggers counted and MORE on the last records (`top_event_limit`); 8 fades above threshold without a record (`top_event_fade`); 144 threshold writes under traffic without an initialization (`top_event_threshold_write`); an error response on a group followed at once by another pair's triggers, the next group at the same indexes (`top_event_error`); a full ring of 8 records (`top_event_ring_full`); 8 bursts outstanding with 24 event bursts inside frames (`top_event_slow`); a dropped frame's group published (`top_event_frame_drop`); M of 4 with 92 of 117 records from pairs without a frame (`top_event_decimate`); reset with a group in flight (`top_event_reset`); triggers off, no event burst (`top_event_off`); rings of 16 and 64 records wrapped 4 times by a host of its own pace, 149 and 559 records, no held record overwritten (`top_event_wrap_16`, `top_event_wrap_64`); `EVENT.ZONE` 5 over 8 zones a fiber and 15, 504 and 646 records, every other zone size changing the records of every pair in the model (`top_event_zone_5`, `top_event_zone_15`); `EVENT.ENABLE` committed on, off and on, no burst or count while off (`top_event_enable_commit`); 33 allowances left open by a response or a consumer write near a pair's first output, 32 of them decided by the records, and 8 responses or writes more than 8 clocks late leaving the pair without a group (`top_event_open_allowance`); the last six also under the mixed slave order. S: 687 records in 42 groups over 43 frames, invalid sensors never triggering (`top_s_event`), `top_s_event_limit`, `top_s_event_off`. Ports only: 48 records in 12 groups (`port_event`) | `make test` |
@@ -241,16 +241,26 @@ gate-level reset test from unknown state that also reads `ID`, `CAPS` and
 
 None of these corrupts data or hangs the block.
 
-- Datapath accuracy in D. Over the selection of the bound, one of the 60
-  scenes of `model_budget_output_60` is at 2.087 mrad rms, above the 2 mrad
-  bound (59 are within, median 1.405). The stricter selection by bin
-  amplitudes, which has no bound, is above 2 mrad in 2 of the 6 scenes of
-  `model_accuracy` (2.356 and 2.187 mrad), in 3 of the 12 scenes of
-  `model_budget` (up to 2.408 mrad) and at the top level with a 1 kHz laser
-  (`top_phase_error_bins`, 3.638 mrad). The error budget (architecture page,
-  "Error budget") shows that the two 10-bit quantizations of the pair store
-  set the error. The store format is fixed by the D state budget: 11-bit
-  mantissas would take 97.5 macro bits per fiber bin.
+- Datapath accuracy in D. The requirement of 2 mrad rms over bins above a
+  tenth of the shot's mean amplitude is missed. The error is largest on
+  outputs whose gauge products nearly cancel. A scene of one such output,
+  the X and Y products of one bin or the two products of a `DECIMATE_BINS`
+  2 sum at 0.053 of the summed product magnitudes, is 8.153 to 15.260 mrad
+  rms off the double-precision model at gauges 1 to 8, 19.849 mrad rms in
+  its worst draw and 30.317 mrad in its worst frame
+  (`top_phase_error_cancel`, 11.692 mrad rms over 48 draws, every frame
+  equal to the bit-true model). On Rayleigh scatter the top level gives
+  3.638 mrad rms with a 1 kHz laser and single outputs up to 150.3 mrad off
+  (`top_phase_error_bins`). The model scenes are above 2 mrad in 2 of 6
+  (`model_accuracy`, up to 2.356 mrad), 3 of 12 (`model_budget`, up to 2.408
+  mrad) and 21 of 60 (`model_budget_60`, up to 6.250 mrad rms and single
+  outputs up to 85.0 mrad). The phase error of an output is the bin error
+  divided by the ratio of its magnitude to the sum of its product
+  magnitudes, and the two 10-bit quantizations of the pair store set the bin
+  error (architecture page, "Error budget"). The store format is fixed by
+  the D state budget, because 11-bit mantissas would take 97.5 macro bits
+  per fiber bin. By output magnitude, an extra measurement, one of the 60
+  scenes of `model_budget_output_60` is above 2 mrad (2.087 mrad rms).
 - Strain tracking with laser phase noise. At a 100 Hz linewidth the unwrapped
   phase is 28.89 mrad rms from the injected strain in D (`top_strain_laser`)
   and 25.79 mrad in S (`top_s_strain_laser`), above the 20 mrad bound, which
