@@ -530,12 +530,12 @@ class DoubleModel {
   Variant variant_;
 };
 
-// Outputs a phase error is measured over. OUTPUTS is the selection of the
-// accuracy bound: the double model's output magnitude above fraction times
-// the mean output magnitude of the fiber in the frame (in S over its valid
-// sensors). BINS keeps outputs whose two bins (in S reflector sums) both
-// have an amplitude above fraction times the mean amplitude of the fiber's
-// bins (reflector sums), and is the stricter of the two.
+// Outputs a phase error is measured over. BINS is the selection of the
+// accuracy bound: outputs whose bins (in S reflector sums) all have an
+// amplitude above fraction times the mean amplitude of the fiber's bins
+// (reflector sums) in the frame. OUTPUTS, an extra measurement, keeps the
+// double model's output magnitude above fraction times the mean output
+// magnitude of the fiber in the frame (in S over its valid sensors).
 enum class Selection { OUTPUTS, BINS };
 const char *selection_name(Selection selection);
 

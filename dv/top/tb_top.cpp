@@ -1468,8 +1468,9 @@ void test_random(Env &env) {
 }
 
 // block phases at the mth_phase output against the double model
-// the bound covers the outputs selected by their own magnitude; the stricter
-// selection by bin amplitudes has no bound and is checked by a case of its own
+// the bound covers the outputs selected by bin amplitudes; the selection by
+// the outputs' own magnitude is an extra measurement, checked by a case of
+// its own
 void phase_error_scene(Env &env, mth::Selection bounded) {
   Setup setup;
   env.optics.rayleigh(0, 63, 300);
@@ -1532,7 +1533,7 @@ void phase_error_scene(Env &env, mth::Selection bounded) {
     total += accuracy.total;
     worst = std::max(worst, accuracy.max_rad);
 
-    // selection of the bound, by the output's own magnitude
+    // extra selection, by the output's own magnitude
     mth::Accuracy by_output = mth::phase_accuracy(dut, reference, amplitudes, config,
                                                   mth::Variant::D, mth::Selection::OUTPUTS);
     check(by_output.total == dut.size(), "pair %u: no output selection", entry.first);
@@ -1554,9 +1555,10 @@ void phase_error_scene(Env &env, mth::Selection bounded) {
         total);
   check(used >= total / 2, "only %u of %u outputs selected by bin amplitudes", used, total);
   if (bounded == mth::Selection::OUTPUTS)
-    check(output_rms < 0.002, "phase error %.3f mrad rms, bound 2 mrad", output_rms * 1e3);
+    check(output_rms < 0.002, "phase error by output magnitude %.3f mrad rms, 2 mrad",
+          output_rms * 1e3);
   else
-    check(rms < 0.002, "phase error by bin amplitudes %.3f mrad rms, 2 mrad", rms * 1e3);
+    check(rms < 0.002, "phase error by bin amplitudes %.3f mrad rms, bound 2 mrad", rms * 1e3);
   env.print_counts("end");
 }
 
@@ -4680,8 +4682,8 @@ void test_decimate_accuracy(Env &env) {
     check(frames[k] >= 10, "K %u: only %u frames", k, frames[k]);
     check(tally[k].used >= total[k] / 2, "K %u: only %u of %u outputs selected", k, tally[k].used,
           total[k]);
-    check(tally[k].rms() < 0.002, "K %u: phase error %.3f mrad rms, bound 2 mrad", k,
-          tally[k].rms() * 1e3);
+    check(tally[k].rms() < 0.002, "K %u: phase error by summed magnitude %.3f mrad rms, 2 mrad",
+          k, tally[k].rms() * 1e3);
   }
   account_decimated(env, board, result);
   env.print_counts("end");

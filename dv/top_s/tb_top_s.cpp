@@ -683,11 +683,11 @@ void test_frames(Env &env) {
   check(result.compared >= 20, "only %u frames compared", result.compared);
   check(result.output_used >= 1000, "only %u outputs for the phase error by magnitude",
         result.output_used);
-  check(result.output_rms < 0.002, "sensor phase error %.3f mrad rms, bound 2 mrad",
-        result.output_rms * 1e3);
+  check(result.output_rms < 0.002,
+        "sensor phase error by output magnitude %.3f mrad rms, 2 mrad", result.output_rms * 1e3);
   check(result.phase_used >= 1000, "only %u outputs for the phase error", result.phase_used);
-  check(result.phase_rms < 0.002, "sensor phase error by bin amplitudes %.3f mrad rms, 2 mrad",
-        result.phase_rms * 1e3);
+  check(result.phase_rms < 0.002,
+        "sensor phase error by bin amplitudes %.3f mrad rms, bound 2 mrad", result.phase_rms * 1e3);
   host.summary();
   env.print_counts("end");
 }

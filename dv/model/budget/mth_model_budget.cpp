@@ -296,7 +296,7 @@ std::vector<double> phases(const Scene &scene, const Lanes &sums, unsigned mask,
   return out;
 }
 
-// the selection the bound is checked on, and the other one, reported
+// the selection that 2 mrad is checked on, and the other one, reported
 Selection selection = Selection::BINS;
 Selection other_selection = Selection::OUTPUTS;
 
