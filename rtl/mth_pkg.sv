@@ -329,8 +329,20 @@ package mth_pkg;
     logic [TICKS_W-1:0]   ticks;
   } time_t;
 
+  // the code that a launch cut by starting inside it
+  typedef enum logic [2:0] {
+    RESTART_NONE,
+    RESTART_PAIR,
+    RESTART_A,
+    RESTART_A_UNLOCKED,
+    RESTART_B_ALONE
+  } restart_e;
+
   // one record per launch, stable from its launch to the next
+  // mth_derot sets cut once a later launch has cut the shot's code.
   typedef struct packed {
+    logic               cut;
+    restart_e           restart;
     logic               pps_failed;
     logic               ref_failed;
     logic [SHOT_W-1:0]  shot;

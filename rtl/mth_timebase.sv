@@ -487,8 +487,13 @@ module mth_timebase
   assign take_loops = !launch_index_r[0] || shot_r.code_b
       || shot_r.pair != {1'b0, launch_index_r[SHOT_W-1:1]};
 
+  // a launch inside a code cuts it, and its record says what was cut
+  restart_e restart;
+
   always_ff @(posedge i_clk) begin
     if (fire) begin
+      shot_r.cut <= 1'b0;
+      shot_r.restart <= restart;
       shot_r.shot <= shot_count_r;
       shot_r.pair <= {1'b0, launch_index_r[SHOT_W-1:1]};
       shot_r.code_b <= launch_index_r[0];
@@ -551,6 +556,29 @@ module mth_timebase
       end
     end
     next_bit_r <= golay_bit(code_b_r, code_log2_r, chip_r + 1'b1);
+  end
+
+  // the code being sent when a launch fires
+  logic code_cut;
+  logic with_a_r;
+
+  assign code_cut = code_on_r && !(chip_end && (chip_r == chip_last));
+
+  always_comb begin
+    restart = RESTART_NONE;
+    if (code_cut) begin
+      if (shot_r.code_b) begin
+        restart = with_a_r ? RESTART_PAIR : RESTART_B_ALONE;
+      end else begin
+        restart = shot_r.unlocked ? RESTART_A_UNLOCKED : RESTART_A;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fire) begin
+      with_a_r <= launch_index_r[0] && !take_loops;
+    end
   end
 
   assign o_code_bit = bit_r && code_on_r && i_rst_n;

@@ -13,6 +13,8 @@
 inline const int CFG_BITS = total_width(CFG_FIELDS);
 inline const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
 inline const int SHOT_NUMBER_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "shot");
+inline const int CUT_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "cut");
+inline const int RESTART_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "restart");
 inline const int HELD_FREQ_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "held_freq");
 inline const int CODE_LOG2_LSB = field_lsb(CFG_FIELDS, 0, "code_log2");
 

@@ -98,6 +98,8 @@ int main(int argc, char **argv) {
       top->i_launch = 1;
       for (size_t word = 0; word < sizeof(top->i_shot) / 4; word++) top->i_shot[word] = uint32_t(rng());
       put_bits(top->i_shot, SHOT_NUMBER_LSB, 32, 700 + shot_index);
+      put_bits(top->i_shot, CUT_LSB, 1, 0);
+      put_bits(top->i_shot, RESTART_LSB, 3, 0);
       put_bits(top->i_shot, HELD_FREQ_LSB, 24, shot.freq);
       put_bits(top->i_shot, CODE_LOG2_LSB, 4, uint64_t(shot.log2));
       current = int(shot_index);

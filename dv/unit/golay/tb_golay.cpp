@@ -269,6 +269,9 @@ int main(int argc, char **argv) {
         for (size_t word = 0; word < sizeof(top->i_ctx) / 4; word++) top->i_ctx[word] = uint32_t(rng());
         put_bits(top->i_ctx, SHOT_NUMBER_LSB, 32, uint64_t(500 + current_shot));
         put_bits(top->i_ctx, CODE_LOG2_LSB, 4, uint64_t(shots[size_t(current_shot)].log2));
+        // no shot of these cases is cut
+        put_bits(top->i_ctx, CUT_LSB, 1, 0);
+        put_bits(top->i_ctx, RESTART_LSB, 3, 0);
       }
       next_input++;
     }

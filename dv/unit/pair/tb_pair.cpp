@@ -100,6 +100,7 @@ struct Shot {
   uint16_t held_delay = 0;
   uint32_t held_freq = 0;
   bool unlocked = false;
+  int restart = 0;
   bool pps_failed = false;
   bool ref_failed = false;
   uint8_t period_index = 0;
@@ -113,6 +114,8 @@ struct Shot {
 };
 
 void pack_shot(const Shot &shot, Packer &packer) {
+  packer.add(1, 0);
+  packer.add(3, shot.restart);
   packer.add(1, shot.pps_failed);
   packer.add(1, shot.ref_failed);
   packer.add(32, shot.shot);

@@ -92,7 +92,11 @@ bool laser_change(const Cfg &cfg, uint64_t bandwidth, uint64_t enable) {
   return cfg.at("laser_bandwidth") != bandwidth || (cfg.at("laser_enable") && !enable);
 }
 
+// what a launch cut by starting inside the code being sent
+enum Restart { RESTART_NONE, RESTART_PAIR, RESTART_A, RESTART_A_UNLOCKED, RESTART_B_ALONE };
+
 struct Record {
+  uint32_t restart;
   uint32_t shot, pair;
   bool code_b;
   uint32_t seconds, ticks;
@@ -285,6 +289,12 @@ class Model {
       PendingLaunch fired = launches.front();
       launches.pop_front();
       launch = true;
+      record.restart = RESTART_NONE;
+      if (code_on && now < code_start + 8 * code_a_chips.size()) {
+        if (record.code_b) record.restart = with_a ? RESTART_PAIR : RESTART_B_ALONE;
+        else record.restart = record.unlocked ? RESTART_A_UNLOCKED : RESTART_A;
+        restarts[record.restart]++;
+      }
       record.shot = shot_count++;
       record.pair = (uint32_t)(fired.index >> 1);
       record.code_b = fired.index & 1;
@@ -357,6 +367,7 @@ class Model {
 
   // outputs of the clock
   bool launch = false, boundary = false, running_out = false;
+  uint64_t restarts[5] = {};
   bool pps_failed = false, ref_failed = false, boundary_before = false;
   bool gate = false, code_bit = false;
   bool lost_lock = false, ref_fault = false;
@@ -643,6 +654,8 @@ class Bench {
       return get_bits(shot, lsb, width);
     };
     Record got;
+    bool cut = take(1);
+    got.restart = (uint32_t)take(3);
     got.pps_failed = take(1);
     got.ref_failed = take(1);
     got.shot = (uint32_t)take(32);
@@ -658,6 +671,8 @@ class Bench {
     got.period_end = take(1);
     got.cfg = Cfg::unpack(shot, 0);
     const Record &want = model.record;
+    check(!cut && got.restart == want.restart, "record cut %d restart %u, expected 0 %u", cut,
+          got.restart, want.restart);
     check(got.shot == want.shot, "record shot %u, expected %u", got.shot, want.shot);
     check(got.pair == want.pair, "record pair %u, expected %u", got.pair, want.pair);
     check(got.code_b == want.code_b, "record code_b %d, expected %d", got.code_b, want.code_b);
@@ -859,6 +874,11 @@ void test_skip(Bench &bench) {
     note("first launch after a resync %llu clocks after the previous one, spacing 1152",
          (unsigned long long)gap);
     check(gap < 1152, "resync case did not bring the first point within the spacing");
+    // that launch starts inside the 512-clock code and cuts it
+    uint64_t cuts = 0;
+    for (uint64_t count : bench.model.restarts) cuts += count;
+    note("launches that cut a code: %llu", (unsigned long long)cuts);
+    check(cuts == 1, "resync: %llu launches cut a code, expected 1", (unsigned long long)cuts);
   }
   // the bank changes at a pair boundary as the register file does it
   bench.in.cfg.at("round_trip") = 7;
