@@ -100,10 +100,29 @@ module mth_pair_rules_props
     end
   end
 
+  // a shot cut by the launch of this one and never started here
+  logic [EV_COUNT-1:0] expect_cut;
+
+  always_comb begin
+    expect_cut = '0;
+    if (i_shot_start && (i_ctx.restart == RESTART_A)) begin
+      expect_cut[EV_A_WITHOUT_B] = 1'b1;
+    end
+    if (i_shot_start && (i_ctx.restart == RESTART_A_UNLOCKED)) begin
+      expect_cut[EV_UNLOCKED] = 1'b1;
+    end
+    if (i_shot_start && (i_ctx.restart == RESTART_B_ALONE)) begin
+      expect_cut[EV_B_WITHOUT_A] = 1'b1;
+    end
+  end
+
   logic                 valid_r;
   logic  [EV_COUNT-1:0] expect_now_r;
   logic  [EV_COUNT-1:0] expect_later_r;
   logic  [EV_COUNT-1:0] expect_later_2_r;
+  logic  [EV_COUNT-1:0] expect_cut_r;
+  logic  [EV_COUNT-1:0] expect_cut_2_r;
+  logic  [EV_COUNT-1:0] expect_cut_3_r;
   logic                 expect_header_r;
   logic                 complete_r;
   logic                 complete_2_r;
@@ -122,6 +141,9 @@ module mth_pair_rules_props
       expect_now_r <= '0;
       expect_later_r <= '0;
       expect_later_2_r <= '0;
+      expect_cut_r <= '0;
+      expect_cut_2_r <= '0;
+      expect_cut_3_r <= '0;
       expect_header_r <= 1'b0;
       complete_r <= 1'b0;
       complete_2_r <= 1'b0;
@@ -136,6 +158,9 @@ module mth_pair_rules_props
       expect_now_r <= expect_now;
       expect_later_r <= expect_later;
       expect_later_2_r <= expect_later_r;
+      expect_cut_r <= expect_cut;
+      expect_cut_2_r <= expect_cut_r;
+      expect_cut_3_r <= expect_cut_2_r;
       expect_header_r <= good_pair && i_ctx.period_end;
       complete_r <= start_b && matching;
       complete_2_r <= complete_r;
@@ -254,7 +279,8 @@ module mth_pair_rules_props
   assign check[PAIR_ONCE] = !complete_2_r || (kept_prev_r != one_event);
 
   // every count as the shot start table gives it
-  assign check[PAIR_COUNTS] = !valid_r || (o_events == (expect_now_r | expect_later_2_r));
+  assign check[PAIR_COUNTS] = !valid_r
+                           || (o_events == (expect_now_r | expect_later_2_r | expect_cut_3_r));
   assign check[PAIR_HEADER] = !valid_r || (o_header_valid == expect_header_r);
   assign check[PAIR_ONE_COUNT] = (pair_events == '0) || one_event;
 
@@ -293,6 +319,10 @@ module mth_pair_rules_props
   cover property (@(posedge i_clk) i_rst_n && o_events[EV_B_WITHOUT_A]);
   cover_a_without_b :
   cover property (@(posedge i_clk) i_rst_n && o_events[EV_A_WITHOUT_B]);
+  cover_cut_a :
+  cover property (@(posedge i_clk) i_rst_n && expect_cut_3_r[EV_A_WITHOUT_B]);
+  cover_cut_b :
+  cover property (@(posedge i_clk) i_rst_n && expect_cut_3_r[EV_B_WITHOUT_A]);
   cover_outputs :
   cover property (@(posedge i_clk) i_rst_n && o_header_valid && ((VARIANT == VARIANT_D)
                   || ((o_header.outputs > 16'd256) && o_header.flags[5])));

@@ -91,7 +91,23 @@ module mth_pair_rules
   assign b_cause = first_cause(own, 1'b0, 1'b1, EV_COUNT'(1 << EV_B_WITHOUT_A));
   assign keep_now = formed && (pair_cause == '0);
 
-  // an old A is counted at once, a B one clock later
+  // a shot cut by this one's launch, counted on its own unless it is the B of
+  // the held A
+  logic [EV_COUNT-1:0] cut_cause;
+
+  always_comb begin
+    cut_cause = '0;
+    if (i_shot_start) begin
+      case (i_ctx.restart)
+        RESTART_A: cut_cause[EV_A_WITHOUT_B] = 1'b1;
+        RESTART_A_UNLOCKED: cut_cause[EV_UNLOCKED] = 1'b1;
+        RESTART_B_ALONE: cut_cause[EV_B_WITHOUT_A] = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  // an old A is counted at once, a B one clock later, a cut shot after that
   always_comb begin
     events_now   = '0;
     events_later = '0;
@@ -117,6 +133,7 @@ module mth_pair_rules
 
   logic [EV_COUNT-1:0] events_r;
   logic [EV_COUNT-1:0] events_later_r;
+  logic [EV_COUNT-1:0] events_cut_r;
   logic                keep_r;
   logic                kept_r;
   logic                header_valid_r;
@@ -129,6 +146,7 @@ module mth_pair_rules
       header_valid_r <= 1'b0;
       events_r <= '0;
       events_later_r <= '0;
+      events_cut_r <= '0;
     end else begin
       if (start_a) begin
         held_r <= 1'b1;
@@ -141,7 +159,8 @@ module mth_pair_rules
       kept_r <= start_b && keep_now;
       header_valid_r <= start_b && closing;
       events_r <= events_now | events_later_r;
-      events_later_r <= events_later;
+      events_later_r <= events_later | events_cut_r;
+      events_cut_r <= cut_cause;
     end
   end
 
@@ -332,7 +351,7 @@ module mth_pair_rules
   end
 
   logic unused_ctx;
-  assign unused_ctx = ^{i_burst.freq, i_ctx.laser_apply, i_ctx.period_index, i_ctx.cfg};
+  assign unused_ctx = ^{i_burst.freq, i_ctx.cut, i_ctx.laser_apply, i_ctx.period_index, i_ctx.cfg};
 
   assign o_keep = keep_r;
   assign o_header_valid = header_valid_r;

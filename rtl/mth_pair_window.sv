@@ -13,6 +13,7 @@ module mth_pair_window
     input  logic        [           CORR_W-1:0] i_b_i,
     input  logic        [           CORR_W-1:0] i_b_q,
     input  logic                                i_code_b,
+    input  logic                                i_restart,
     input  logic        [            BIN_W-1:0] i_bin_offset,
     input  logic        [            BIN_W-1:0] i_bin_count,
     input  logic                                i_burst_valid,
@@ -30,6 +31,7 @@ module mth_pair_window
     output logic        [clog2_min1(LANES)-1:0] o_pos,
     output logic                                o_busy,
     output logic                                o_shot_end,
+    output logic                                o_shot_lost,
     output logic                                o_burst_seen,
     output burst_t                              o_burst,
     output logic signed [         PHASOR_W-1:0] o_phasor_re,
@@ -153,8 +155,20 @@ module mth_pair_window
     end
   end
 
+  // the shot cut by this launch never started here, so it ends now
+  logic lost_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_end_r <= 1'b0;
+    end else begin
+      lost_end_r <= shot_start && i_restart;
+    end
+  end
+
   assign o_busy = busy_r;
-  assign o_shot_end = shot_end_r;
+  assign o_shot_end = shot_end_r || lost_end_r;
+  assign o_shot_lost = lost_end_r;
 
   // burst results
   burst_t                     burst_r;
