@@ -14,7 +14,8 @@ module mth_pair_frame_props
     input frame_ctx_t              o_ctx,
     input logic                    o_header_valid,
     input logic                    i_keep,
-    input logic                    o_shot_end
+    input logic                    o_shot_end,
+    input logic       [SHOT_W-1:0] o_shot_end_num
 );
 
   localparam int POS_W = clog2_min1(sense_lanes(VARIANT_D));
@@ -26,6 +27,7 @@ module mth_pair_frame_props
   logic  [  BIN_W:0] lag_r;
   shot_t             ctx_r;
   logic              busy_r;
+  logic              lost_end;
   logic              shot_b_r;
   logic              env_lane;
   logic              env_first;
@@ -53,6 +55,7 @@ module mth_pair_frame_props
       .o_lag_last(),
       .o_ctx(ctx_r),
       .o_busy(busy_r),
+      .o_lost_end(lost_end),
       .o_shot_b(shot_b_r),
       .o_env_lane(env_lane),
       .o_env_first(env_first),
@@ -106,6 +109,7 @@ module mth_pair_frame_props
     FRAME_LAST,
     FRAME_SHOT,
     FRAME_COMPLETE,
+    FRAME_END_SHOT,
     CHECK_COUNT
   } check_e;
 
@@ -124,7 +128,11 @@ module mth_pair_frame_props
   assign check[FRAME_FIRST] = !o_first || (kept_r && !first_seen_r);
   assign check[FRAME_LAST] = !o_last || (kept_r && first_seen_r && !last_seen_r);
   assign check[FRAME_SHOT] = !o_valid || (o_ctx.shot == i_ctx.shot);
-  assign check[FRAME_COMPLETE] = !o_shot_end || !kept_r || (first_seen_r && last_seen_r);
+  assign check[FRAME_COMPLETE] = !o_shot_end || lost_end || !kept_r || (first_seen_r && last_seen_r);
+
+  // a shot cut by the launch of the current one ends a clock after its start
+  assign check[FRAME_END_SHOT] = !o_shot_end
+                              || (o_shot_end_num == (lost_end ? ctx_r.shot - 1'b1 : ctx_r.shot));
 
 `ifdef FORMAL
   assume property (@(posedge i_clk) !i_rst_n || (env == '1));
@@ -139,6 +147,8 @@ module mth_pair_frame_props
   assert property (@(posedge i_clk) !i_rst_n || check[FRAME_SHOT]);
   frame_complete :
   assert property (@(posedge i_clk) !i_rst_n || check[FRAME_COMPLETE]);
+  frame_end_shot :
+  assert property (@(posedge i_clk) !i_rst_n || check[FRAME_END_SHOT]);
 
   cover_frame :
   cover property (@(posedge i_clk) i_rst_n && o_last);
@@ -172,6 +182,9 @@ module mth_pair_frame_props
   frame_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[FRAME_COMPLETE])
   else $error("mth_pair_frame_props: kept shot ended without its first and last bin");
+  frame_end_shot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[FRAME_END_SHOT])
+  else $error("mth_pair_frame_props: shot end with another shot number");
 `endif
 
 endmodule

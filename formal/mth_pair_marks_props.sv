@@ -20,7 +20,8 @@ module mth_pair_marks_props
     input logic  [       FIBER_MAX-1:0][MARK_W-1:0] o_marks,
     input logic                                     o_header_valid,
     input logic                                     i_keep,
-    input logic                                     o_shot_end
+    input logic                                     o_shot_end,
+    input logic  [          SHOT_W-1:0]             o_shot_end_num
 );
 
   localparam int LANES = sense_lanes(VARIANT_S);
@@ -44,6 +45,7 @@ module mth_pair_marks_props
   logic  [LAG_W-1:0] lag_last;
   shot_t             ctx_r;
   logic              busy_r;
+  logic              lost_end;
   logic              shot_b_r;
   logic              env_lane;
   logic              env_spacing;
@@ -69,6 +71,7 @@ module mth_pair_marks_props
       .o_lag_last(lag_last),
       .o_ctx(ctx_r),
       .o_busy(busy_r),
+      .o_lost_end(lost_end),
       .o_shot_b(shot_b_r),
       .o_env_lane(env_lane),
       .o_env_first(),
@@ -234,6 +237,7 @@ module mth_pair_marks_props
     MARKS_WALK_COUNTS,
     MARKS_CHUNK,
     MARKS_READ,
+    MARKS_END_SHOT,
     CHECK_COUNT
   } check_e;
 
@@ -248,8 +252,10 @@ module mth_pair_marks_props
   assign check[MARKS_LIMIT] = marks_limited;
   assign check[MARKS_BITMAP] = !o_bitmap_read || bitmap_expected;
   assign check[MARKS_SUM] = (!o_valid || sum_expected) && (!o_header_valid || i_keep);
-  assign check[MARKS_SHOT_END] = o_shot_end == end_due_r[END_DELAY-1];
-  assign check[MARKS_WALK] = o_walk == (o_shot_end && busy_r && shot_b_r && kept_r);
+  assign check[MARKS_SHOT_END] = o_shot_end == (end_due_r[END_DELAY-1] || lost_end);
+  assign check[MARKS_WALK] = o_walk == (o_shot_end && !lost_end && busy_r && shot_b_r && kept_r);
+  assign check[MARKS_END_SHOT] = !o_shot_end
+                              || (o_shot_end_num == (lost_end ? ctx_r.shot - 1'b1 : ctx_r.shot));
   assign check[MARKS_WALK_COUNTS] = !o_walk
                                  || (!o_valid && (sums_r == a_marks_r) && (o_marks == a_marks_r));
 
@@ -277,6 +283,8 @@ module mth_pair_marks_props
   assert property (@(posedge i_clk) !i_rst_n || check[MARKS_CHUNK]);
   marks_read :
   assert property (@(posedge i_clk) !i_rst_n || check[MARKS_READ]);
+  marks_end_shot :
+  assert property (@(posedge i_clk) !i_rst_n || check[MARKS_END_SHOT]);
 
   // reachability
   logic [FIBER_MAX-1:0] marked_fibers;
@@ -333,6 +341,9 @@ module mth_pair_marks_props
   marks_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[MARKS_READ])
   else $error("mth_pair_marks_props: walk's mark counts differ from the bitmap words read");
+  marks_end_shot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[MARKS_END_SHOT])
+  else $error("mth_pair_marks_props: shot end with another shot number");
 `endif
 
 endmodule
