@@ -363,7 +363,7 @@ module mth_pair_s
   assign window_done = sum_valid && sum_last;
   assign o_shot_end = shot_end;
   assign o_shot_end_num = shot_lost ? i_ctx.shot - 1'b1 : i_ctx.shot;
-  assign o_walk = shot_end && keep_r;
+  assign o_walk = shot_end && !shot_lost && keep_r;
   assign o_marks = count_r;
 
   // shot context, read only from the shot start on, so it needs no reset
