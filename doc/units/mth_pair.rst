@@ -233,10 +233,33 @@ both shots and 8. Otherwise the two are counted separately.
      - The A under the lowest of its own causes, else 9. Then the B under
        the lowest of its own causes, else 8. The held A is released.
 
+A shot whose code is cut by the next launch never reaches the unit, since
+mth_golay gives it no lag 0. The record of the next shot says in
+``restart`` what its launch cut, and the cut shot is counted at that shot's
+start, besides the counts of the table above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``restart``
+     - Counted
+   * - ``RESTART_A``
+     - The cut A under 9.
+   * - ``RESTART_A_UNLOCKED``
+     - The cut A under 7.
+   * - ``RESTART_B_ALONE``
+     - The cut B under 8.
+   * - ``RESTART_PAIR``
+     - Nothing more. The held A is the A of the cut B, and the table above
+       counts it under the lowest of its own causes, else 9.
+
+The burst result of a cut shot is not looked at.
+
 An A that is never followed by another shot is not counted. The count of an
-old A is raised in the clock after the first sample of the new shot, and the
-count of a B or of a pair in the clock after that. After reset no A is held
-and no burst result is kept.
+old A is raised in the clock after the first sample of the new shot, the
+count of a B or of a pair in the clock after that, and the count of a cut
+shot one clock later again. After reset no A is held and no burst result is
+kept.
 
 Header and context
 ------------------
@@ -302,7 +325,11 @@ A window sample of a kept B is on ``o_valid`` exactly 13 clocks after the
 clock in which it was on ``i_valid``. ``o_shot_end`` is high for one clock,
 the clock after the last window sample of the shot would be on ``o_valid``,
 whether or not the shot is output. ``o_shot_end_num`` is the shot number of
-the current record.
+the current record. The end of a cut shot is reported in the clock after the
+start of the shot whose launch cut it, with ``o_shot_end_num`` one below
+that shot's number, so that a commit still drains. Because mth_phase needs
+shot ends at least 35 clocks apart, the window of a shot whose launch cut a
+code must end at lag 2 or later.
 
 The latest burst result must not change while a B shot is being processed.
 A burst result arrives at least N chips after the end of the previous
@@ -325,7 +352,8 @@ A store sequence, and in S the bitmap lookup and the mark counts.
        The input stage registers the correlation of the shot's own code, and
        the block keeps the latest burst result and holds the shot's phasor.
        It raises the shot end in the clock after the last window sample has
-       left the sum, and checks that no shot starts before that.
+       left the sum, and checks that no shot starts before that. It also
+       raises the end of a cut shot, marked by ``o_shot_lost``.
    * - mth_pair_quant
      - Normalization in mth_pair_norm, rotation and requantization.
    * - mth_pair_store

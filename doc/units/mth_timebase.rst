@@ -201,6 +201,32 @@ restarts the generator. The skip rule keeps this from happening except
 right after a resync, or after a bank change that shortens the spacing below
 the code still being sent.
 
+Cut codes
+---------
+
+A launch cuts the code being sent when the generator would still send that
+code in the launch clock. The record of such a launch says in ``restart``
+what it cut, from the record it replaces:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``restart``
+     - Code cut
+   * - ``RESTART_NONE``
+     - None. The previous code had ended, or no launch came before.
+   * - ``RESTART_A``
+     - An A whose record shows timing locked.
+   * - ``RESTART_A_UNLOCKED``
+     - An A whose record shows timing unlocked.
+   * - ``RESTART_PAIR``
+     - A B that repeated the values of its A.
+   * - ``RESTART_B_ALONE``
+     - A B without its A.
+
+A register loaded at every launch keeps whether the B repeated its A. The
+record's ``cut`` bit is always 0 here and is set by mth_derot.
+
 Code generator
 --------------
 
@@ -243,7 +269,7 @@ compared with grid points computed from the observed PPS clock alone.
        first new point 144 clocks after the latest launch, then banks changed
        at every boundary
      - alternate skips, none at equal spacing, the first point after the
-       origin launched
+       origin launched and its record showing the one 512-clock code it cuts
    * - ``timebase_resync``
      - seconds set, resync to a new PPS phase and grid, disable and enable
      - launches on the new grid from the new origin
