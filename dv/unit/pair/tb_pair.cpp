@@ -113,6 +113,9 @@ struct Shot {
   std::vector<int64_t> a_re, a_im, b_re, b_im;
 };
 
+// what the launch of a shot cut, as the timebase writes it in the record
+enum Restart { RESTART_NONE, RESTART_PAIR, RESTART_A, RESTART_A_UNLOCKED, RESTART_B_ALONE };
+
 void pack_shot(const Shot &shot, Packer &packer) {
   packer.add(1, 0);
   packer.add(3, shot.restart);
@@ -356,6 +359,10 @@ struct PairModel {
   }
 
   void on_shot(const Shot &shot) {
+    // the shot cut by this one's launch never came, and is counted here
+    if (shot.restart == RESTART_A) count(EV_A_WITHOUT_B);
+    if (shot.restart == RESTART_A_UNLOCKED) count(EV_UNLOCKED);
+    if (shot.restart == RESTART_B_ALONE) count(EV_B_WITHOUT_A);
     bool own_burst = burst_seen && burst.tag == shot.shot;
     Checks own;
     own.missing = !own_burst || burst.missing;
@@ -851,7 +858,7 @@ struct Bench {
           packer.write(top->i_ctx, int(sizeof(top->i_ctx) / 4));
           shot_driven = shot.shot;
           code_b_driven = shot.code_b;
-          shots_open++;
+          shots_open += (shot.restart != RESTART_NONE) ? 2 : 1;
         }
         top->i_valid = 1;
         top->i_first = lag == 0;
@@ -874,11 +881,16 @@ struct Bench {
       }
     }
     idle(LATENCY + 8);
-    check(shot_ends.size() == shot_ends_before + 1, "shot %u: %zu shot ends", shot.shot,
-          shot_ends.size() - shot_ends_before);
-    if (shot_ends.size() == shot_ends_before + 1) {
+    size_t ends = (shot.restart != RESTART_NONE) ? 2 : 1;
+    check(shot_ends.size() == shot_ends_before + ends, "shot %u: %zu shot ends, expected %zu",
+          shot.shot, shot_ends.size() - shot_ends_before, ends);
+    if (shot_ends.size() == shot_ends_before + ends) {
       check(shot_ends.back() == shot.shot, "shot end number %u, expected %u", shot_ends.back(),
             shot.shot);
+      if (ends == 2) {
+        check(shot_ends[shot_ends_before] == shot.shot - 1, "cut shot end number %u, expected %u",
+              shot_ends[shot_ends_before], shot.shot - 1);
+      }
     }
     for (int event = 4; event <= 9; event++) {
       check(dut_counts[event] == model.counts[event], "after shot %u: event %d counted %llu, expected %llu",
@@ -1426,6 +1438,93 @@ int case_overflow(Bench &bench, Sequence &sequence) {
   return finish(bench, "overflow");
 }
 
+// shots cut by the next launch, which never reach the unit: the record of the
+// next shot says what was cut
+int case_cut(Bench &bench, Sequence &sequence) {
+  sequence.cfg.bins = uint16_t(std::min(12, MAX_BINS));
+  sequence.cfg.offset = 2;
+  if (VARIANT_S) {
+    sequence.cfg.fibers = 0x3c;
+    random_tables(bench, sequence.cfg.fibers);
+  }
+  std::vector<int> expected_counts(16, 0);
+  size_t expected_frames = 0;
+
+  auto pair = [&](int restart) {
+    Shot a = sequence.make(false);
+    Shot b = sequence.make(true);
+    a.restart = restart;
+    bench.run_shot(a);
+    bench.run_shot(b);
+    expected_frames++;
+  };
+  auto cut = [&](bool code_b) {
+    sequence.next_shot++;
+    if (code_b) sequence.next_pair++;
+  };
+
+  pair(RESTART_NONE);
+  // a cut A, launched locked and unlocked
+  cut(false);
+  sequence.next_pair++;
+  pair(RESTART_A);
+  expected_counts[EV_A_WITHOUT_B]++;
+  cut(false);
+  sequence.next_pair++;
+  pair(RESTART_A_UNLOCKED);
+  expected_counts[EV_UNLOCKED]++;
+  // a cut B: its held A is counted, under its own cause when it has one
+  {
+    Shot a = sequence.make(false);
+    bench.run_shot(a);
+    cut(true);
+    pair(RESTART_PAIR);
+    expected_counts[EV_A_WITHOUT_B]++;
+  }
+  {
+    Shot a = sequence.make(false);
+    a.burst.clipped = true;
+    bench.run_shot(a);
+    cut(true);
+    pair(RESTART_PAIR);
+    expected_counts[EV_CLIPPED]++;
+  }
+  // a cut B without its A
+  cut(true);
+  pair(RESTART_B_ALONE);
+  expected_counts[EV_B_WITHOUT_A]++;
+  // a cut A after an A whose B was skipped: two counts
+  {
+    Shot a = sequence.make(false);
+    sequence.next_pair++;
+    bench.run_shot(a);
+    cut(false);
+    sequence.next_pair++;
+    pair(RESTART_A);
+    expected_counts[EV_A_WITHOUT_B] += 2;
+  }
+  // a B without its A that cut a B without its A, after a held A: three counts
+  {
+    Shot a = sequence.make(false);
+    sequence.next_pair++;
+    bench.run_shot(a);
+    cut(true);
+    Shot b = sequence.make(true);
+    b.restart = RESTART_B_ALONE;
+    bench.run_shot(b);
+    expected_counts[EV_A_WITHOUT_B]++;
+    expected_counts[EV_B_WITHOUT_A] += 2;
+  }
+  pair(RESTART_NONE);
+  check_counts(bench, expected_counts, "cut");
+  check(bench.frames_seen == expected_frames, "%zu frames, expected %zu", bench.frames_seen,
+        expected_frames);
+  std::printf("cut: expected counts 4..9 = %d %d %d %d %d %d\n", expected_counts[4],
+              expected_counts[5], expected_counts[6], expected_counts[7], expected_counts[8],
+              expected_counts[9]);
+  return finish(bench, "cut");
+}
+
 // temporal decimation in the rules: a header only for a kept pair whose B ends
 // its period, flags ORed over the kept pairs of the span, the span length with
 // its restart at an A of pair 0 and its saturation, and the output count with K
@@ -1548,6 +1647,7 @@ int main(int argc, char **argv) {
   if (name == "cancel") return case_cancel(bench, sequence);
   if (name == "random") return case_random(bench, sequence, pairs);
   if (name == "rules") return case_rules(bench, sequence);
+  if (name == "cut") return case_cut(bench, sequence);
   if (name == "decimate") return case_decimate(bench, sequence);
   if (VARIANT_S && name == "edges") return case_edges(bench, sequence);
   if (VARIANT_S && name == "overflow") return case_overflow(bench, sequence);
