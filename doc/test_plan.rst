@@ -505,6 +505,14 @@ Sensing path
      - ``cover_drop_b_without_a``, ``cover_b_with_nothing_held``,
        ``cover_b_after_epoch_change``, ``cover_drop_a_without_b``,
        ``cover_drop_unlocked``, ``cover_several_causes`` (mth_pair_rules)
+   * - Shots cut by the next launch, which never reach mth_pair: a cut A
+       launched locked and unlocked, a cut B of a held A with and without a
+       cause of its own, a cut B without its A, a cut A after an A whose B
+       was skipped, and a B without its A that cut another (three counts).
+       The counts are written out in the case, and every shot end is
+       checked for its number, a cut shot's one below the next shot's.
+     - ``pair_cut``, ``pair_s_cut``
+     - ``cover_cut_a``, ``cover_cut_b`` (mth_pair_rules_props)
    * - Temporal decimation in the pairing rules: a header only for a kept
        pair whose B record ends its period, every kept pair streaming its
        bins (D) or sums and walk (S) with PERIOD_END as ``emit`` in the
@@ -1629,15 +1637,17 @@ length.
      - ``EVENT_RECORDS`` 8 or 16, two ring slots
    * - ``pair_rules.prove``, ``pair_rules.s_prove``
      - Headers only for a B whose A is the launch before it, header fields,
-       every count of the shot start table, one frame or one count per
+       every count of the shot start table and of a shot cut by the next
+       launch, one frame or one count per
        complete pair. In S also the header's output count, the sum of
        ``SENSORS[f]`` over the fibers of the B record, and flag bit 5.
      - PDR
      - D and S builds
    * - ``pair_frame.frame``
      - Bins only of a kept pair, under its own shot record, first and last
-       flags once per frame, every kept frame complete at its shot end
-       (mth_pair, D).
+       flags once per frame, every kept frame complete at its shot end,
+       every shot end with its shot number, a cut shot's one below that of
+       the next shot (mth_pair, D).
      - Induction, depth 20
      - ``MAX_BINS`` = 8, ``BIN_OFFSET`` up to 2
    * - ``phase_walk.prove``
@@ -1657,7 +1667,9 @@ length.
        fibers and window words, each chunk of 8 window bins read once and
        in order. Sums only in a kept B after its A, each fiber's in
        reflector order below M(f). ``o_shot_end`` 14 clocks after the
-       window's last sample. ``o_walk`` exactly at the end of a kept B,
+       window's last sample, and a clock after the start of a shot whose
+       launch cut a code, then with the shot number one below. ``o_walk``
+       exactly at the end of a kept B,
        after its last sum, with the sums and ``o_marks`` of every fiber
        equal to the marks of its A, to the marks of the bitmap words read
        and to the marked window bins.
@@ -1744,24 +1756,26 @@ proof are met by the neighbouring units, not by a testbench.
        DMA unit cases feed records outside the allowance on purpose.
    * - ``mth_pair_rules_props``, D
      - ``pair_rules.prove``, ``pair_rules.cover``
-     - ``pair_cancel``, ``pair_random``, ``pair_rules``,
+     - ``pair_cancel``, ``pair_random``, ``pair_rules``, ``pair_cut``,
        ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
        and the 17 D top-level cases (``top_*``)
    * - ``mth_pair_rules_props``, S
      - ``pair_rules.s_prove``, ``pair_rules.s_cover``
      - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
        ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
-       ``pair_s_full_overflow``, and the 18 S top-level cases (``top_s_*``)
+       ``pair_s_full_overflow``, ``pair_s_cut``, and the 18 S top-level
+       cases (``top_s_*``)
    * - ``mth_pair_frame_props``
      - ``pair_frame.frame``, ``pair_frame.cover``
-     - ``pair_cancel``, ``pair_random``, ``pair_rules``,
+     - ``pair_cancel``, ``pair_random``, ``pair_rules``, ``pair_cut``,
        ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
        and the 17 D top-level cases (``top_*``)
    * - ``mth_pair_marks_props``
      - ``pair_marks.prove``, ``pair_marks.cover``, ``pair_marks.limit``
      - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
        ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
-       ``pair_s_full_overflow``, and the 18 S top-level cases (``top_s_*``)
+       ``pair_s_full_overflow``, ``pair_s_cut``, and the 18 S top-level
+       cases (``top_s_*``)
    * - ``mth_phase_walk_props``
      - ``phase_walk.prove``, ``phase_walk.cover``
      - ``phase_s_random``, ``phase_s_reference``, ``phase_s_order``,

@@ -397,6 +397,11 @@ written out for each case.
        pair, a burst that never arrives or carries another tag, A followed
        by A, skipped grid points, an epoch change between A and B, a new
        layout, and a reset between A and B.
+   * - ``pair_cut``
+     - Records whose launch cut a code: a cut A launched locked and
+       unlocked, a cut B of a held A with and without a cause, a cut B
+       without its A, a cut A after an unpaired A, and a B without its A
+       that cut another. Every shot end is checked for its number.
    * - ``pair_flops_random``, ``pair_flops_rules``
      - The same at ``MAX_BINS`` = 8, with the store in flops.
    * - ``pair_full_random``
@@ -547,8 +552,8 @@ every walk for its marks and frame context.
    * - ``pair_s_random``
      - 300 pairs at ``MAX_BINS`` = 128 with random bitmaps, enables, sensor
        counts, phasors and data, as in ``pair_random``.
-   * - ``pair_s_rules``
-     - The rules case in S.
+   * - ``pair_s_rules``, ``pair_s_cut``
+     - The rules and cut cases in S.
    * - ``pair_s_edges``
      - Every bin of every fiber marked (one sum in every clock), no bin
        marked (walk with M = 0), disabled fibers with junk, partly filled
