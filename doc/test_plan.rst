@@ -505,14 +505,6 @@ Sensing path
      - ``cover_drop_b_without_a``, ``cover_b_with_nothing_held``,
        ``cover_b_after_epoch_change``, ``cover_drop_a_without_b``,
        ``cover_drop_unlocked``, ``cover_several_causes`` (mth_pair_rules)
-   * - Shots cut by the next launch, which never reach mth_pair: a cut A
-       launched locked and unlocked, a cut B of a held A with and without a
-       cause of its own, a cut B without its A, a cut A after an A whose B
-       was skipped, and a B without its A that cut another (three counts).
-       The counts are written out in the case, and every shot end is
-       checked for its number, a cut shot's one below the next shot's.
-     - ``pair_cut``, ``pair_s_cut``
-     - ``cover_cut_a``, ``cover_cut_b`` (mth_pair_rules_props)
    * - Temporal decimation in the pairing rules: a header only for a kept
        pair whose B record ends its period, every kept pair streaming its
        bins (D) or sums and walk (S) with PERIOD_END as ``emit`` in the
@@ -525,6 +517,14 @@ Sensing path
      - ``cover_kept_not_closing``, ``cover_flags_from_span``,
        ``cover_origin_in_span``, ``cover_span_of_several_pairs``
        (mth_pair_rules)
+   * - Shots cut by the next launch, which never reach mth_pair: a cut A
+       launched locked and unlocked, a cut B of a held A with and without a
+       cause of its own, a cut B without its A, a cut A after an A whose B
+       was skipped, and a B without its A that cut another (three counts).
+       The counts are written out in the case, and every shot end is
+       checked for its number, a cut shot's one below the next shot's.
+     - ``pair_cut``, ``pair_s_cut``
+     - ``cover_cut_a``, ``cover_cut_b`` (mth_pair_rules_props)
    * - S bitmap lookup and marks: a word request at every eighth window bin
        of an enabled fiber only, each sum with its fiber, reflector index and
        latency against the model, the A store written with a partly filled
