@@ -52,7 +52,6 @@ module mth_pair_d
   logic        [   POS_W-1:0] in_pos;
   logic                       busy;
   logic                       shot_end;
-
   logic                       shot_lost;
   logic                       window_done;
   logic                       burst_seen;

@@ -79,7 +79,6 @@ module mth_pair_s
   logic        [      POS_W-1:0] in_pos;
   logic                          busy;
   logic                          shot_end;
-
   logic                          shot_lost;
   logic                          window_done;
   logic                          burst_seen;
