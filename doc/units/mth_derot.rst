@@ -348,11 +348,10 @@ Reset
 Reset clears the slot sequencer, the fill count of the delay line, the
 pointers of the angle queue, the valid flags of the rotator, the NCO
 (acc = 32, F = 0), the flag that marks a chip 0 inside the unit and both
-cut flags. Sample
-data, the delay line contents, the queued angles, the precomputed rotations
-and the records need no reset. After reset the first ``DELAY_SAMPLES``
-issued samples fill the delay line, and the first output is the first sample
-issued after reset.
+cut flags. Sample data, the delay line contents, the queued angles, the
+precomputed rotations and the records need no reset. After reset the first
+``DELAY_SAMPLES`` issued samples fill the delay line, and the first output
+is the first sample issued after reset.
 
 Pipeline
 --------

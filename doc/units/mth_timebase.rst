@@ -269,7 +269,8 @@ compared with grid points computed from the observed PPS clock alone.
        first new point 144 clocks after the latest launch, then banks changed
        at every boundary
      - alternate skips, none at equal spacing, the first point after the
-       origin launched and its record showing the one 512-clock code it cuts
+       origin launched inside the 512-clock code, with what it cut in its
+       record
    * - ``timebase_resync``
      - seconds set, resync to a new PPS phase and grid, disable and enable
      - launches on the new grid from the new origin
