@@ -491,6 +491,13 @@ Sensing path
      - ``golay_d_codes``, ``golay_s_codes``, ``golay_d_short_codes``,
        ``derot_golay_d_latency``, ``derot_golay_s_latency``
      - (checked sample by sample)
+   * - 64-chip codes cut by a restarting launch, in mid-code, before
+       chip 0 reaches the derotator, while it is inside (alone and with the
+       next chip 0 behind it) and in the last chip after chip N-1. A cut
+       shot gives no lag 0, and every other shot keeps its latency, record
+       and correlation peaks.
+     - ``derot_golay_d_cut``, ``derot_golay_s_cut``
+     - (assertions of mth_derot and mth_golay on launches and chip 0)
    * - A store in block floating point, B rotated by the phasor and added,
        an isolated reflector giving exactly one nonzero bin, store in flops
        and across several macro rows.
@@ -517,6 +524,14 @@ Sensing path
      - ``cover_kept_not_closing``, ``cover_flags_from_span``,
        ``cover_origin_in_span``, ``cover_span_of_several_pairs``
        (mth_pair_rules)
+   * - Shots cut by the next launch, which never reach mth_pair: a cut A
+       launched locked and unlocked, a cut B of a held A with and without a
+       cause of its own, a cut B without its A, a cut A after an A whose B
+       was skipped, and a B without its A that cut another (three counts).
+       The counts are written out in the case, and every shot end is
+       checked for its number, a cut shot's one below the next shot's.
+     - ``pair_cut``, ``pair_s_cut``
+     - ``cover_cut_a``, ``cover_cut_b`` (mth_pair_rules_props)
    * - S bitmap lookup and marks: a word request at every eighth window bin
        of an enabled fiber only, each sum with its fiber, reflector index and
        latency against the model, the A store written with a partly filled
@@ -1689,15 +1704,17 @@ length.
      - ``EVENT_RECORDS`` 8 or 16, two ring slots
    * - ``pair_rules.prove``, ``pair_rules.s_prove``
      - Headers only for a B whose A is the launch before it, header fields,
-       every count of the shot start table, one frame or one count per
+       every count of the shot start table and of a shot cut by the next
+       launch, one frame or one count per
        complete pair. In S also the header's output count, the sum of
        ``SENSORS[f]`` over the fibers of the B record, and flag bit 5.
      - PDR
      - D and S builds
    * - ``pair_frame.frame``
      - Bins only of a kept pair, under its own shot record, first and last
-       flags once per frame, every kept frame complete at its shot end
-       (mth_pair, D).
+       flags once per frame, every kept frame complete at its shot end,
+       every shot end with its shot number, a cut shot's one below that of
+       the next shot (mth_pair, D).
      - Induction, depth 20
      - ``MAX_BINS`` = 8, ``BIN_OFFSET`` up to 2
    * - ``phase_walk.prove``
@@ -1717,7 +1734,9 @@ length.
        fibers and window words, each chunk of 8 window bins read once and
        in order. Sums only in a kept B after its A, each fiber's in
        reflector order below M(f). ``o_shot_end`` 14 clocks after the
-       window's last sample. ``o_walk`` exactly at the end of a kept B,
+       window's last sample, and a clock after the start of a shot whose
+       launch cut a code, then with the shot number one below. ``o_walk``
+       exactly at the end of a kept B,
        after its last sum, with the sums and ``o_marks`` of every fiber
        equal to the marks of its A, to the marks of the bitmap words read
        and to the marked window bins.
@@ -1807,24 +1826,26 @@ neighbouring units, not by a testbench.
        because they feed records outside the allowance on purpose.
    * - ``mth_pair_rules_props``, D
      - ``pair_rules.prove``, ``pair_rules.cover``
-     - ``pair_cancel``, ``pair_random``, ``pair_rules``,
+     - ``pair_cancel``, ``pair_random``, ``pair_rules``, ``pair_cut``,
        ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
        and every D top-level case (``top_*``)
    * - ``mth_pair_rules_props``, S
      - ``pair_rules.s_prove``, ``pair_rules.s_cover``
      - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
        ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
-       ``pair_s_full_overflow``, and every S top-level case (``top_s_*``)
+       ``pair_s_full_overflow``, ``pair_s_cut``, and every S top-level case
+       (``top_s_*``)
    * - ``mth_pair_frame_props``
      - ``pair_frame.frame``, ``pair_frame.cover``
-     - ``pair_cancel``, ``pair_random``, ``pair_rules``,
+     - ``pair_cancel``, ``pair_random``, ``pair_rules``, ``pair_cut``,
        ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
        and every D top-level case (``top_*``)
    * - ``mth_pair_marks_props``
      - ``pair_marks.prove``, ``pair_marks.cover``, ``pair_marks.limit``
      - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
        ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
-       ``pair_s_full_overflow``, and every S top-level case (``top_s_*``)
+       ``pair_s_full_overflow``, ``pair_s_cut``, and every S top-level case
+       (``top_s_*``)
    * - ``mth_phase_walk_props``
      - ``phase_walk.prove``, ``phase_walk.cover``
      - ``phase_s_random``, ``phase_s_reference``, ``phase_s_order``,
