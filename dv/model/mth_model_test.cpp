@@ -572,6 +572,40 @@ void test_pairing() {
               static_cast<unsigned long long>(counts[EV_B_WITHOUT_A]),
               static_cast<unsigned long long>(counts[EV_A_WITHOUT_B]),
               static_cast<unsigned long long>(counts[EV_CLIPPED]));
+
+  // codes cut by the first launch of a new origin, which is always an A
+  PairTracker cuts;
+  uint32_t number = 0;
+  auto shot_of = [&](uint32_t pair, bool code_b, bool cut, bool missing = false,
+                     bool unlocked = false) {
+    LaunchInfo info;
+    info.shot = number++;
+    info.pair = pair;
+    info.code_b = code_b;
+    info.cut = cut;
+    info.missing = missing;
+    info.unlocked = unlocked;
+    return cuts.launch(info);
+  };
+  shot_of(0, false, false);
+  check(shot_of(0, true, false).complete, "pair before the cuts completes");
+  check(shot_of(1, false, true).events == Events{EV_A_WITHOUT_B}, "cut A counted at once");
+  check(shot_of(0, false, false).events.empty(), "A of the new origin is held");
+  check(shot_of(0, true, true).events == Events{EV_A_WITHOUT_B}, "pair of a cut B counted once");
+  check(shot_of(0, false, true, false, true).events == Events{EV_UNLOCKED},
+        "cut A launched unlocked");
+  shot_of(0, false, false, true);
+  check(shot_of(0, true, true).events == Events{EV_MISSING}, "cut B after a missing A burst");
+  shot_of(0, false, false);
+  check(shot_of(0, true, true, true).events == Events{EV_A_WITHOUT_B},
+        "a cut B's own burst is no cause");
+  check(shot_of(0, true, true).events == Events{EV_B_WITHOUT_A}, "cut B without its A");
+  shot_of(0, false, false);
+  check(shot_of(0, true, false).complete, "pair after the cuts completes");
+  const std::array<uint64_t, EV_COUNT> &cut_counts = cuts.counts();
+  check(cut_counts[EV_A_WITHOUT_B] == 3 && cut_counts[EV_UNLOCKED] == 1 &&
+            cut_counts[EV_MISSING] == 1 && cut_counts[EV_B_WITHOUT_A] == 1,
+        "counters of the cut codes");
 }
 
 void test_single_bin(std::mt19937 &generator) {
