@@ -5615,6 +5615,7 @@ void test_event_off(Env &env) {
 }
 
 #include "tb_top_events.h"
+#include "tb_top_cut.h"
 
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
@@ -5678,6 +5679,7 @@ const TestCase<Env> tests[] = {
     {"event_zone_15", test_event_zone_15, nullptr},
     {"event_enable_commit", test_event_enable_commit, nullptr},
     {"event_open_allowance", test_event_open_allowance, nullptr},
+    {"cut", test_cut, nullptr},
 };
 
 }  // namespace

@@ -73,6 +73,7 @@ $(eval $(call sim_case,top_event_zone_5,top_d,mth_top,+test=event_zone_5 +seed=6
 $(eval $(call sim_case,top_event_zone_15,top_d,mth_top,+test=event_zone_15 +seed=64))
 $(eval $(call sim_case,top_event_enable_commit,top_d,mth_top,+test=event_enable_commit +seed=65))
 $(eval $(call sim_case,top_event_open_allowance,top_d,mth_top,+test=event_open_allowance +seed=66))
+$(eval $(call sim_case,top_cut,top_d,mth_top,+test=cut +seed=70))
 
 # scenes above with the memory taking each address first, after the burst's
 # first beat or after its last, chosen at random per burst; the last case
