@@ -3481,6 +3481,8 @@ void test_event_off(Env &env) {
   check(result.groups.size() >= 30, "only %zu pairs", result.groups.size());
 }
 
+#include "tb_top_s_cut.h"
+
 const TestCase<Env> tests[] = {
     {"tables", test_tables, nullptr},
     {"sensors", test_sensors, nullptr},
@@ -3513,6 +3515,7 @@ const TestCase<Env> tests[] = {
     {"event", test_event, nullptr},
     {"event_limit", test_event_limit, nullptr},
     {"event_off", test_event_off, nullptr},
+    {"cut", test_cut, nullptr},
 };
 
 }  // namespace
