@@ -161,6 +161,11 @@ Timebase and launch grid
        with a launch already decided.
      - ``timebase_skip``, ``timebase_resync``, ``top_launch_grid``
      - ``cover_launch_cancelled`` (mth_timebase)
+   * - A resync whose first launch starts while a 64-chip code is still
+       being sent, early, in the middle and late in an A and in a B. The
+       gate stays high and the code bit restarts at chip 0 of the new A.
+     - ``top_cut``, ``top_s_cut``
+     - (checked clock by clock across each restart)
    * - ``TIME_SECONDS_SET`` taken at the next wrap, ``TIME_TICKS`` read in
        the clock of a wrap.
      - ``timebase_resync``, ``regs_meet``, ``top_registers``
@@ -505,6 +510,13 @@ Sensing path
      - ``cover_drop_b_without_a``, ``cover_b_with_nothing_held``,
        ``cover_b_after_epoch_change``, ``cover_drop_a_without_b``,
        ``cover_drop_unlocked``, ``cover_several_causes`` (mth_pair_rules)
+   * - Six codes cut by the first launch of a new origin in one run, with
+       timing locked and one reflector at bin 0 of every lane. A cut A, and
+       the pair of a cut B, is discarded and counted once as event 9. Every
+       frame of the run matches the model word for word and every counter
+       matches the pairing rules of the model.
+     - ``top_cut``, ``top_s_cut``, ``model_selftest``
+     - (checked against the model)
    * - Temporal decimation in the pairing rules: a header only for a kept
        pair whose B record ends its period, every kept pair streaming its
        bins (D) or sums and walk (S) with PERIOD_END as ``emit`` in the
