@@ -43,7 +43,7 @@ struct CutStep {
 // first launch at the wanted place in that code.
 class CutPlan {
  public:
-  static constexpr uint32_t LEAD_MIN = 36;  // resync write, then the PPS edge
+  static constexpr uint32_t LEAD_MIN = 12;  // resync write, then the PPS edge
   static constexpr uint32_t PERIOD_SPAN = 450;
 
   CutPlan(uint64_t clocks_per_second, uint32_t period_min, const GridSetting &first,

@@ -6,8 +6,8 @@
 // and the model set-up of that file
 
 const std::vector<CutSpot> CUT_SPOTS = {
-    {"B middle", true, 240, 272}, {"A early", false, 40, 60},  {"B late", true, 480, 504},
-    {"A middle", false, 240, 272}, {"B early", true, 40, 60}, {"A late", false, 480, 504},
+    {"B middle", true, 240, 272}, {"A early", false, 20, 28},  {"B late", true, 480, 504},
+    {"A middle", false, 240, 272}, {"B early", true, 20, 28}, {"A late", false, 480, 504},
 };
 
 // Resyncs whose first launch restarts the generator inside an A or a B code,
