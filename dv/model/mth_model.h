@@ -601,7 +601,7 @@ struct LaunchInfo {
   bool missing = false;   // burst verdicts of this shot
   bool clipped = false;
   bool jump = false;
-  bool cut = false;  // code restarted by the first launch of a new origin
+  bool cut = false;  // code cut short by the first launch of a new origin
 };
 
 class PairTracker {

@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <functional>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "golay.h"
@@ -43,12 +44,15 @@ struct CutStep {
 // first launch at the wanted place in that code.
 class CutPlan {
  public:
-  static constexpr uint32_t LEAD_MIN = 12;  // resync write, then the PPS edge
+  static constexpr uint32_t LEAD_MIN = 12;  // room for the resync write
   static constexpr uint32_t PERIOD_SPAN = 450;
 
   CutPlan(uint64_t clocks_per_second, uint32_t period_min, const GridSetting &first,
           const std::vector<CutSpot> &spots)
-      : second_(clocks_per_second), period_min_(period_min), spots_(spots) {
+      : second_(clocks_per_second),
+        period_min_(period_min),
+        period_last_(std::max(period_min, first.period)),
+        spots_(spots) {
     grids.push_back(first);
     steps.resize(spots.size());
     found = place(0, first.offset + first.delay);
@@ -61,7 +65,7 @@ class CutPlan {
  private:
   bool place(size_t index, uint32_t start) {
     if (index == spots_.size()) {
-      grids[index].period = period_min_ + 51;
+      grids[index].period = period_last_;
       return true;
     }
     const CutSpot &spot = spots_[index];
@@ -70,9 +74,9 @@ class CutPlan {
       for (uint64_t point = last; point + 2 >= last && point > 0; point--) {
         if ((point & 1) != spot.code_b) continue;
         int64_t lead = int64_t(second_) - int64_t(start) - int64_t(point * period);
-        if (lead < LEAD_MIN || lead + LAUNCH_DELAY_LEAST > spot.latest) continue;
+        if (lead < LEAD_MIN || lead + MTH_LAUNCH_DELAY_MIN > spot.latest) continue;
         uint32_t middle = (spot.earliest + spot.latest) / 2;
-        uint32_t into = std::max<uint32_t>(middle, uint32_t(lead) + LAUNCH_DELAY_LEAST);
+        uint32_t into = std::max<uint32_t>(middle, uint32_t(lead) + MTH_LAUNCH_DELAY_MIN);
         if (into > spot.latest) continue;
         grids[index].period = period;
         uint32_t ahead = into - uint32_t(lead);
@@ -88,9 +92,9 @@ class CutPlan {
     return false;
   }
 
-  static constexpr uint32_t LAUNCH_DELAY_LEAST = 8;
   uint64_t second_;
   uint32_t period_min_;
+  uint32_t period_last_;
   std::vector<CutSpot> spots_;
 };
 
