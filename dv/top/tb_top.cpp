@@ -5805,6 +5805,7 @@ void test_event_off(Env &env) {
 
 #include "tb_top_events.h"
 #include "tb_top_reset_one.h"
+#include "tb_top_cut.h"
 
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
@@ -5874,6 +5875,7 @@ const TestCase<Env> tests[] = {
     {"reset_one_bursts", test_reset_one_bursts, nullptr},
     {"reset_one_w_data", test_reset_one_w_data, nullptr},
     {"reset_one_traffic", test_reset_one_traffic, nullptr},
+    {"cut", test_cut, nullptr},
 };
 
 }  // namespace

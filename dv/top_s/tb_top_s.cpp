@@ -3482,6 +3482,7 @@ void test_event_off(Env &env) {
 }
 
 #include "tb_top_s_reset_one.h"
+#include "tb_top_s_cut.h"
 
 const TestCase<Env> tests[] = {
     {"tables", test_tables, nullptr},
@@ -3518,6 +3519,7 @@ const TestCase<Env> tests[] = {
     {"reset_one_idle", test_reset_one_idle, nullptr},
     {"reset_one_walk", test_reset_one_walk, nullptr},
     {"reset_one_traffic", test_reset_one_traffic, nullptr},
+    {"cut", test_cut, nullptr},
 };
 
 }  // namespace
