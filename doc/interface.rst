@@ -721,8 +721,12 @@ counters 10 to 12. Other pairs give no frame. With ``DECIMATE_PAIRS`` of 1
 every pair ends its period. An A is counted as abandoned
 (event 9) when the next shot is not its B. An A after which no shot is
 launched at all, because ENABLE was cleared, is not counted. A shot whose code
-is cut by a launch of a new origin (see "Launch grid") is discarded with its pair, which is counted once as an A
-not followed by its B (event 9, or a lower cause of the A).
+is cut by a launch of a new origin (see "Launch grid") is discarded with its
+pair, which is counted once as an A not followed by its B (event 9, or a lower
+cause of the A). The reference burst of a cut shot is not judged, so a cut A
+is counted as event 7 when it was launched while timing was unlocked and as
+event 9 otherwise. A cut B whose A is held leaves the A to be counted under
+its own cause as before, and a cut B without its A is counted as event 8.
 
 Frame ring
 ----------
