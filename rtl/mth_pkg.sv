@@ -339,7 +339,7 @@ package mth_pkg;
   } restart_e;
 
   // one record per launch, stable from its launch to the next
-  // mth_derot sets cut once a later launch has cut the shot's code.
+  // cut is set in mth_derot once a later launch has cut the code
   typedef struct packed {
     logic               cut;
     restart_e           restart;
