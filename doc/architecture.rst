@@ -162,8 +162,8 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
    * - mth_timing
      - reference mth_ddc
      - ``o_ref_delay`` is the dump delay of the reference lane for the next
-       launch. The DDC takes it in the launch clock, and it does not change
-       at the end of that clock.
+       launch. The DDC takes it in the launch clock. In the launch clock of a
+       B it can give the delay of the A before it.
    * - mth_ddc
      - mth_derot, mth_timing, mth_carrier
      - One chip sample per 8 clocks per lane (two for the reference lane, with

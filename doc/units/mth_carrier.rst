@@ -254,11 +254,11 @@ reset.
 
 The burst is published about 60 clocks after the on-time dump of chip N - 1
 when the search of mth_timing is already over, and otherwise about 10 clocks
-after the search ends. With W' at most N - 56 the testbench measured at most
-82 clocks after the sensing DDCs emit chip N - 1 with a hysteresis of 2.
-The reference lane runs at most the hysteresis (7 at most) behind the
-sensing lanes while timing is locked, so the bound of ``BURST_LATENCY``
-(96) holds for every hysteresis setting.
+after the search ends. Counted from the clock in which the reference DDC
+emits chip N - 1 this is at most 80 clocks, with W' at most N - 56. The
+reference lane runs at most 7 samples behind the sensing lanes in an A and
+at most 15 in a B, locked or not (mth_timing page, "Timing"), so the bound
+of ``BURST_LATENCY`` (96) holds in every shot.
 
 Frequency average
 -----------------

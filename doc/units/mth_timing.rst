@@ -27,8 +27,9 @@ Ports
    * - ``i_shot``
      - in
      - ``shot_t``
-     - Shot record. Code, ``MOD_DELAY``, ``SEARCH``, ``BURST_ENERGY``,
-       ``BURST_PEAK`` and ``LOOP`` are taken in the launch clock.
+     - Shot record. Code, code bit, ``MOD_DELAY``, ``SEARCH``,
+       ``BURST_ENERGY``, ``BURST_PEAK`` and ``LOOP`` are taken in the launch
+       clock.
    * - ``i_ref_valid``, ``i_ref_first``, ``i_ref_mid``, ``i_ref_i``, ``i_ref_q``
      - in
      - 1, 1, 1, 16, 16
@@ -49,7 +50,8 @@ Ports
    * - ``o_ref_delay``
      - out
      - 16
-     - Dump delay of the reference lane, samples.
+     - Dump delay of the reference lane, samples. Read in the launch clock
+       only.
    * - ``o_window``
      - out
      - 8
@@ -102,6 +104,41 @@ before a launch reaches only the next launch. The prediction for a launch
 uses ``MOD_DELAY``, the code length, the windows and the hysteresis of the
 launch before it. Until the first launch after reset these are the reset
 values of the bank (64 samples, 64 chips, 16 and 8 chips, 2 samples).
+
+B after its A
+~~~~~~~~~~~~~
+
+The sensing lanes of a B take the held delay copied at its A launch, while
+the prediction has already taken the A's verdict. Let R_A and R_B be the
+values of ``o_ref_delay`` + 8 ``o_window`` that the A launch used and that
+the B's own prediction gives. When a B is launched directly after an A and
+R_B - R_A exceeds 8 samples, the B takes the delay and window of that A.
+Its search, energy window, clip window and chip stream then cover exactly
+the samples of the A's, and its measured start is formed from the A's
+delay. The choice is made in the launch clock from the code bit of the
+record, so ``o_ref_delay`` and ``o_window`` give the A's values in that
+clock and the B's own prediction again from the next clock.
+
+An aligned burst moves the prediction by at most 3 samples, and a burst
+found at L = +1 by at most 8, so only an A found two or more chips after
+its prediction makes its B take the A's values. This follows a jump to a
+later start, an acquisition from far before the start (the first A after
+reset is predicted with the reset ``MOD_DELAY``) or a step of two chips or
+more inside a jump tolerance of 16 samples or more. The B's code starts
+where the A's did, so the B is found at the A's lag and not aligned, and
+its update sets d from the start that it measures, which is the A's. It
+neither locks timing nor updates the frequency, so timing locks at the
+next A at the earliest.
+
+In the first two cases timing is already unlocked at the B. The pair of
+the late A is discarded under event 6 after a jump and under event 7 after
+an acquisition, and the next pair under event 7, because its A is launched
+unlocked. In the third case timing is still locked, and the launch phases
+of both shots come from a grid two or more chips off the code, which gives
+no usable phasor. Such a B is therefore published as a jump, with the jump
+update of "Loop rules", and its pair is discarded under event 6. A B whose
+A moved the prediction earlier, or later by at most 8 samples, keeps its
+own prediction and acquires, locks and tracks as an A does.
 
 Coarse correlator
 -----------------
@@ -183,7 +220,8 @@ mth_carrier are all in, and its state update follows five clocks later.
      - Nothing.
    * - Clipped
      - Nothing.
-   * - Good, locked, abs(e) > ``SEARCH`` [23:16] samples
+   * - Good, locked, abs(e) > ``SEARCH`` [23:16] samples, or a B that took
+       its A's delay and window
      - Jump: unlock, d = M - ``MOD_DELAY``, miss count 0.
    * - Good, locked, aligned, no jump
      - d = d + (e >>> ``LOOP`` [11:8]), miss count 0.
@@ -218,15 +256,35 @@ Timing
 ------
 
 The verdict leaves 7 clocks after the last of the three inputs (search,
-energy, result of mth_carrier). The search ends about 8 (W' + 64 - N) + 10
-clocks after the on-time dump of chip N - 1 when that is positive.
+energy, result of mth_carrier), and mth_carrier publishes the burst in the
+next clock. The search ends about 8 (W' + 64 - N) + 10 clocks after the
+on-time dump of chip N - 1 when that is positive. Counted from the clock in
+which the reference DDC emits chip N - 1, the burst is therefore published
+after at most 80 clocks, reached at W' = N - 56, and after at most 74
+clocks when W' is smaller. Both figures hold at every code length, because W' never
+exceeds N - 56, and they do not depend on where the code starts.
+
+The first bin of a shot reaches mth_pair 104 clocks after the sensing DDCs
+emit chip N - 1 (mth_derot page), and mth_carrier must publish within
+``BURST_LATENCY`` (96) clocks of that clock. The reference lane may
+therefore run at most 16 samples behind the sensing lanes. The held delay
+and the prediction follow the same loop state, and H takes R whenever the
+tracked start leaves the hysteresis band, so at every launch R lies within
+h samples of the H that the record copies. An A therefore runs at most 7
+samples behind its sensing lanes and a B at most 7 + 8 = 15 samples, with
+its own prediction or with its A's. The worst publication is 95 clocks
+after the sensing DDCs emit chip N - 1, which leaves 9 clocks before the
+first bin. This holds in both variants, at every code length, locked or
+unlocked, and for every start that the windows and the jump tolerance
+allow. A reference lane ahead of its sensing lanes only publishes earlier.
 
 Assumptions
 -----------
 
 The reference burst of a shot and its verdict must finish before the next
 launch. This holds when ``MOD_DELAY`` + 8 (N + W') plus about 100 clocks is
-below the grid period.
+below the grid period. The first launch after reset must come at least
+three clocks after it, once H has taken R.
 
 Verification
 ------------
