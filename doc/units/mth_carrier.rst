@@ -257,7 +257,7 @@ when the search of mth_timing is already over, and otherwise about 10 clocks
 after the search ends. Counted from the clock in which the reference DDC
 emits chip N - 1 this is at most 80 clocks, with W' at most N - 56. The
 reference lane runs at most 7 samples behind the sensing lanes in an A and
-at most 15 in a B, locked or not (mth_timing page, "Timing"), so the bound
+at most 16 in a B, locked or not (mth_timing page, "Timing"), so the bound
 of ``BURST_LATENCY`` (96) holds in every shot.
 
 Frequency average

@@ -108,25 +108,28 @@ values of the bank (64 samples, 64 chips, 16 and 8 chips, 2 samples).
 B after its A
 ~~~~~~~~~~~~~
 
-The sensing lanes of a B take the held delay copied at its A launch, while
-the prediction has already taken the A's verdict. Let R_A and R_B be the
-values of ``o_ref_delay`` + 8 ``o_window`` that the A launch used and that
-the B's own prediction gives. When a B is launched directly after an A and
-R_B - R_A exceeds 8 samples, the B takes the delay and window of that A.
-Its search, energy window, clip window and chip stream then cover exactly
-the samples of the A's, and its measured start is formed from the A's
-delay. The choice is made in the launch clock from the code bit of the
+The sensing lanes of a B take the held delay that its record repeats from
+its A launch, H_A, while its own prediction has already taken the A's
+verdict. Let R_B be the B's own R. When a B is launched directly after the
+A of its pair (the record of the latest launch is an A with the same pair
+number) and R_B - H_A exceeds 16 samples, the B takes the delay and window
+that the A launch used. Its search, energy window, clip window and chip
+stream then cover exactly the samples of the A's, and its measured start is
+formed from the A's delay. H_A is the held delay of the clock before the A
+launch clock, which is the clock in which the timebase copies it. The
+choice is made in the launch clock from the code bit and pair number of the
 record, so ``o_ref_delay`` and ``o_window`` give the A's values in that
 clock and the B's own prediction again from the next clock.
 
-An aligned burst moves the prediction by at most 3 samples, and a burst
-found at L = +1 by at most 8, so only an A found two or more chips after
-its prediction makes its B take the A's values. This follows a jump to a
-later start, an acquisition from far before the start (the first A after
-reset is predicted with the reset ``MOD_DELAY``) or a step of two chips or
-more inside a jump tolerance of 16 samples or more. The B's code starts
-where the A's did, so the B is found at the A's lag and not aligned, and
-its update sets d from the start that it measures, which is the A's. It
+R_A lies within h samples of H_A (see "Timing"). An aligned burst moves the
+prediction by at most 3 samples, and a burst found at L = +1 or +2 by at
+most 8 or 16, so only an A found at L = +2 with R_A above H_A, or at L = +3
+or later, makes its B take the A's values. This follows a jump to a later
+start, an acquisition from far before the start (the first A after reset is
+predicted with the reset ``MOD_DELAY``) or a step of two chips or more
+inside a jump tolerance of 16 samples or more. The B's code starts where
+the A's did, so the B is found at the A's lag and not aligned, and its
+update sets d from the start that it measures, which is the A's. It
 neither locks timing nor updates the frequency, so timing locks at the
 next A at the earliest.
 
@@ -137,8 +140,8 @@ unlocked. In the third case timing is still locked, and the launch phases
 of both shots come from a grid two or more chips off the code, which gives
 no usable phasor. Such a B is therefore published as a jump, with the jump
 update of "Loop rules", and its pair is discarded under event 6. A B whose
-A moved the prediction earlier, or later by at most 8 samples, keeps its
-own prediction and acquires, locks and tracks as an A does.
+own prediction lies at most 16 samples after H_A keeps it, and acquires,
+locks and tracks as an A does.
 
 Coarse correlator
 -----------------
@@ -271,10 +274,10 @@ therefore run at most 16 samples behind the sensing lanes. The held delay
 and the prediction follow the same loop state, and H takes R whenever the
 tracked start leaves the hysteresis band, so at every launch R lies within
 h samples of the H that the record copies. An A therefore runs at most 7
-samples behind its sensing lanes and a B at most 7 + 8 = 15 samples, with
-its own prediction or with its A's. The worst publication is 95 clocks
-after the sensing DDCs emit chip N - 1, which leaves 9 clocks before the
-first bin. This holds in both variants, at every code length, locked or
+samples behind its sensing lanes. A B runs at most 16 samples behind with
+its own prediction and at most 7 with its A's. The worst publication is 96
+clocks after the sensing DDCs emit chip N - 1, which leaves 8 clocks
+before the first bin. This holds in both variants, at every code length, locked or
 unlocked, and for every start that the windows and the jump tolerance
 allow. A reference lane ahead of its sensing lanes only publishes earlier.
 
