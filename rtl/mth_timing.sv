@@ -51,6 +51,9 @@ module mth_timing
   // the detector overstates offsets beyond about two samples, so one burst
   // moves the start by three samples at most
   localparam int OFFSET_LIMIT = 3 << FRAC_W;
+  // a burst published when its reference lane runs more than this behind
+  // the sensing lanes misses the first bin of its shot
+  localparam int LATE_LIMIT = 2 * CHIP_SAMPLES;
 
   // per-shot values, taken in the launch clock
   logic                                            shot_code_b_r;
@@ -66,6 +69,9 @@ module mth_timing
   logic        [              3:0]                 shot_gain_r;
   logic        [      DELAY_W-1:0]                 shot_delay_r;
   logic        [     WINDOW_W-1:0]                 shot_window_r;
+  logic        [       SHOT_W-1:0]                 shot_pair_r;
+  logic        [      DELAY_W-1:0]                 shot_held_r;
+  logic                                            shot_moved_r;
 
   // loop state
   logic signed [        POS_W-1:0]                 drift_r;
@@ -89,6 +95,15 @@ module mth_timing
   logic        [      DELAY_W-1:0]                 window_limit;
   logic        [      DELAY_W-1:0]                 whole_chips;
   logic        [     WINDOW_W-1:0]                 window_next;
+
+  // B after its A
+  logic        [      DELAY_W-1:0]                 held_last_r;
+  logic signed [        DELAY_W:0]                 late_diff;
+  logic                                            late_next_r;
+  logic                                            late_r;
+  logic                                            take_a;
+  logic        [      DELAY_W-1:0]                 launch_delay;
+  logic        [     WINDOW_W-1:0]                 launch_window;
 
   // hysteresis
   logic signed [        POS_W-1:0]                 held_diff_r;
@@ -210,11 +225,32 @@ module mth_timing
     if (!i_rst_n) begin
       ref_delay_r <= '0;
       window_r <= '0;
-    end else if (!i_launch) begin
-      ref_delay_r <= next_delay_r;
-      window_r <= next_window_r;
+      late_next_r <= 1'b0;
+      late_r <= 1'b0;
+    end else begin
+      late_next_r <= late_diff > (DELAY_W + 1)'(LATE_LIMIT);
+      if (!i_launch) begin
+        ref_delay_r <= next_delay_r;
+        window_r <= next_window_r;
+        late_r <= late_next_r;
+      end
     end
   end
+
+  // own prediction against the held delay of the latest launch
+  assign late_diff = (DELAY_W + 1)'(pred_round_r) - (DELAY_W + 1)'(shot_held_r);
+
+  // the timebase copies the held delay in the clock before the launch
+  always_ff @(posedge i_clk) begin
+    held_last_r <= held_r;
+  end
+
+  // a B launched right after its A falls back to the A's delay and window
+  // when its own prediction is late
+  assign take_a = i_launch && i_shot.code_b && !shot_code_b_r && i_shot.pair == shot_pair_r
+      && late_r;
+  assign launch_delay = take_a ? shot_delay_r : ref_delay_r;
+  assign launch_window = take_a ? shot_window_r : window_r;
 
   // shot values; the ones the prediction reads start from the reset values
   // of the bank, because the record is undefined before the first launch
@@ -242,8 +278,11 @@ module mth_timing
       shot_energy_min_r <= i_shot.cfg.energy_min;
       shot_peak_min_r <= i_shot.cfg.peak_min;
       shot_gain_r <= i_shot.cfg.timing_gain;
-      shot_delay_r <= ref_delay_r;
-      shot_window_r <= window_r;
+      shot_delay_r <= launch_delay;
+      shot_window_r <= launch_window;
+      shot_pair_r <= i_shot.pair;
+      shot_held_r <= held_last_r;
+      shot_moved_r <= take_a;
     end
   end
 
@@ -511,8 +550,10 @@ module mth_timing
     if (stage_r[2]) begin
       error_r <= measured_drift_r - drift_r;
     end
+    // a locked B on its A's grid has no usable launch phase
     if (stage_r[3]) begin
-      jump_r <= good_r && locked_r && (error_r > tolerance_pos || error_r < -tolerance_pos);
+      jump_r <= good_r && locked_r
+          && (error_r > tolerance_pos || error_r < -tolerance_pos || shot_moved_r);
       track_step_r <= error_r >>> shot_gain_r;
     end
   end
@@ -593,8 +634,8 @@ module mth_timing
     end
   end
 
-  assign o_ref_delay = ref_delay_r;
-  assign o_window = window_r;
+  assign o_ref_delay = launch_delay;
+  assign o_window = launch_window;
   assign o_verdict_valid = verdict_valid_r;
   assign o_verdict_missing = verdict_missing_r;
   assign o_verdict_jump = verdict_jump_r;
@@ -609,6 +650,12 @@ module mth_timing
   ) && $stable(
       window_r
   ));
+
+  a_b_reference_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_launch && i_shot.code_b && !shot_code_b_r && i_shot.pair == shot_pair_r
+    |-> (DELAY_W + 1)'(launch_delay) + ((DELAY_W + 1)'(launch_window) << CHIP_SAMPLES_LOG2)
+        <= (DELAY_W + 1)'(shot_held_r) + (DELAY_W + 1)'(LATE_LIMIT));
 
   a_verdict_one_clock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verdict_valid |=> !o_verdict_valid);
@@ -643,6 +690,10 @@ module mth_timing
   cover_step_not_aligned :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     apply && good_r && locked_r && !jump_r && !aligned_r);
+  cover_b_takes_a_unlocked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take_a && !locked_r);
+  cover_b_takes_a_locked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) take_a && locked_r);
   cover_half_chip_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) decide && half_step);
   cover_held_delay_moves :
