@@ -107,7 +107,6 @@ module mth_timing
 
   // hysteresis
   logic signed [        POS_W-1:0]                 held_diff_r;
-  logic        [      DELAY_W-1:0]                 held_candidate_r;
   logic signed [        POS_W-1:0]                 hysteresis_pos;
 
   // on-time dump stream
@@ -623,14 +622,15 @@ module mth_timing
 
   always_ff @(posedge i_clk) begin
     held_diff_r <= pred_r - POS_W'({held_r, FRAC_W'(0)});
-    held_candidate_r <= pred_round_r;
   end
 
+  // pred_round_r rounds the prediction that held_diff_r was formed from, so
+  // a launch never copies the rounding of an older prediction
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= '0;
     end else if (held_diff_r > hysteresis_pos || held_diff_r < -hysteresis_pos) begin
-      held_r <= held_candidate_r;
+      held_r <= pred_round_r;
     end
   end
 
