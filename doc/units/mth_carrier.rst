@@ -254,11 +254,11 @@ reset.
 
 The burst is published about 60 clocks after the on-time dump of chip N - 1
 when the search of mth_timing is already over, and otherwise about 10 clocks
-after the search ends. With W' at most N - 56 the testbench measured at most
-82 clocks after the sensing DDCs emit chip N - 1 with a hysteresis of 2.
-The reference lane runs at most the hysteresis (7 at most) behind the
-sensing lanes while timing is locked, so the bound of ``BURST_LATENCY``
-(96) holds for every hysteresis setting.
+after the search ends. Counted from the clock in which the reference DDC
+emits chip N - 1 this is at most 80 clocks, with W' at most N - 56. The
+reference lane runs at most 7 samples behind the sensing lanes in an A and
+at most 16 in a B, locked or not (mth_timing page, "Timing"), so the bound
+of ``BURST_LATENCY`` (96) holds in every shot.
 
 Frequency average
 -----------------
@@ -365,14 +365,14 @@ middle of a burst.
      - 1523 Hz rms first burst, 5.41 mrad rms, 0.021 samples std
    * - ``refpath_acquire_128``
      - 60 trials, 128 chips, 30 dB, 100 Hz laser linewidth
-     - 395 Hz rms first burst, 2.76 mrad rms, 0.013 samples std
+     - 400 Hz rms first burst, 2.79 mrad rms, 0.013 samples std
    * - ``refpath_acquire_256``
      - 60 trials, 256 chips, 30 dB, 100 Hz laser linewidth
-     - 127 Hz rms first burst, 1.88 mrad rms, 0.013 samples std
+     - 135 Hz rms first burst, 1.88 mrad rms, 0.013 samples std
    * - ``refpath_acquire_512``
      - 60 trials, 512 chips, 30 dB, 100 Hz laser linewidth
      - Frequency error after the first burst 38 Hz rms, launch-phase error
-       1.34 mrad rms, code-start error 0.012 samples std
+       1.35 mrad rms, code-start error 0.012 samples std
    * - ``refpath_bad_bursts``
      - Two missing and two clipped bursts while locked, 64 chips
      - Flags as injected on exactly those shots, held frequency and delay
