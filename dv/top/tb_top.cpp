@@ -11,6 +11,7 @@
 #include "mth_model_events.h"
 #include "mth_model_laser.h"
 #include "tb_env.h"
+#include "verdict_counts.h"
 
 namespace {
 
@@ -5615,6 +5616,7 @@ void test_event_off(Env &env) {
 }
 
 #include "tb_top_events.h"
+#include "tb_top_verdict.h"
 
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
@@ -5678,6 +5680,11 @@ const TestCase<Env> tests[] = {
     {"event_zone_15", test_event_zone_15, nullptr},
     {"event_enable_commit", test_event_enable_commit, nullptr},
     {"event_open_allowance", test_event_open_allowance, nullptr},
+    {"verdict_later", test_verdict_later, nullptr},
+    {"verdict_later_512", test_verdict_later_512, nullptr},
+    {"verdict_earlier", test_verdict_earlier, nullptr},
+    {"verdict_earlier_512", test_verdict_earlier_512, nullptr},
+    {"verdict_start", test_verdict_start, nullptr},
 };
 
 }  // namespace

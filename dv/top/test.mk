@@ -73,6 +73,11 @@ $(eval $(call sim_case,top_event_zone_5,top_d,mth_top,+test=event_zone_5 +seed=6
 $(eval $(call sim_case,top_event_zone_15,top_d,mth_top,+test=event_zone_15 +seed=64))
 $(eval $(call sim_case,top_event_enable_commit,top_d,mth_top,+test=event_enable_commit +seed=65))
 $(eval $(call sim_case,top_event_open_allowance,top_d,mth_top,+test=event_open_allowance +seed=66))
+$(eval $(call sim_case,top_verdict_later,top_d,mth_top,+test=verdict_later +seed=70))
+$(eval $(call sim_case,top_verdict_later_512,top_d,mth_top,+test=verdict_later_512 +seed=71))
+$(eval $(call sim_case,top_verdict_earlier,top_d,mth_top,+test=verdict_earlier +seed=72))
+$(eval $(call sim_case,top_verdict_earlier_512,top_d,mth_top,+test=verdict_earlier_512 +seed=73))
+$(eval $(call sim_case,top_verdict_start,top_d,mth_top,+test=verdict_start +seed=74))
 
 # scenes above with the memory taking each address first, after the burst's
 # first beat or after its last, chosen at random per burst; the last case

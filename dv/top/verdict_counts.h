@@ -1,0 +1,99 @@
+#pragma once
+
+#include <cinttypes>
+#include <cmath>
+#include <cstdint>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "mth_model.h"
+#include "mth_model_timing.h"
+#include "top_env.h"
+
+// code start at the reference tap of every launch, samples, by launch clock
+using StartLog = std::map<uint64_t, int64_t>;
+
+inline void log_starts(TopEnv &env, StartLog &log) {
+  env.optics.on_launch = [&env, &log](uint64_t, ShotOptics &) {
+    log[env.cycle] = std::llround(env.optics.delay_at(env.cycle));
+  };
+}
+
+// COUNT registers, kept pairs and discarded pairs that the loop rules and
+// the pairing rules give for the launches of the current origin
+struct PairCounts {
+  std::vector<uint32_t> counts = std::vector<uint32_t>(EV_COUNT, 0);
+  std::set<uint32_t> kept;
+  std::map<uint32_t, int> discarded;
+  unsigned launches = 0;
+  unsigned missing = 0;
+  unsigned off_chip = 0;  // starts the loop rules do not cover
+};
+
+inline PairCounts expected_counts(const TopEnv &env, const Bank &bank, const StartLog &starts) {
+  mth::TimingBank timing;
+  timing.mod_delay = bank.mod_delay;
+  timing.code_log2 = bank.code;
+  timing.search = bank.search;
+  mth::TimingRules rules;
+  mth::PairTracker tracker;
+  PairCounts result;
+  uint32_t shot = 0;
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < env.release_cycle || launch.cycle < env.origin) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    auto start = starts.find(launch.cycle);
+    check(k >= 0 && start != starts.end(), "launch at %" PRIu64 " off the grid or without a start",
+          launch.cycle);
+    if (k < 0 || start == starts.end()) continue;
+    mth::TimingVerdict verdict = rules.launch(timing, start->second);
+    result.launches++;
+    result.missing += verdict.missing;
+    result.off_chip += !verdict.whole_chips;
+
+    mth::LaunchInfo info;
+    info.shot = shot++;
+    info.pair = uint32_t(k / 2);
+    info.code_b = k & 1;
+    info.unlocked = !info.code_b && !verdict.locked_at_launch;
+    info.missing = verdict.missing;
+    info.jump = verdict.jump;
+    mth::PairTracker::Outcome outcome = tracker.launch(info);
+    for (int event : outcome.events) {
+      result.counts[event]++;
+      result.discarded[outcome.pair] = event;
+    }
+    if (outcome.complete) {
+      result.counts[EV_FRAME]++;
+      result.kept.insert(outcome.pair);
+    }
+  }
+  return result;
+}
+
+// every counter against the model, and every kept pair published
+inline unsigned compare_counts(TopEnv &env, const PairCounts &expected,
+                               const std::set<uint32_t> &published, const char *run) {
+  std::vector<uint32_t> seen = env.counts();
+  unsigned wrong = 0;
+  std::string line;
+  for (int event = 0; event < EV_COUNT; event++) {
+    line += " " + std::to_string(event) + ":" + std::to_string(seen[event]);
+    if (seen[event] == expected.counts[event]) continue;
+    wrong++;
+    check(false, "%s: COUNT[%d] = %u, model %u", run, event, seen[event], expected.counts[event]);
+  }
+  std::string discarded;
+  for (const auto &entry : expected.discarded)
+    discarded += " " + std::to_string(entry.first) + ":" + std::to_string(entry.second);
+  note("%s: counters%s, model discards (pair:event)%s", run, line.c_str(),
+       discarded.empty() ? " none" : discarded.c_str());
+  check(published == expected.kept, "%s: %zu pairs published, the model keeps %zu", run,
+        published.size(), expected.kept.size());
+  check(expected.missing == 0 && expected.off_chip == 0,
+        "%s: %u starts outside the search window, %u off whole chips", run, expected.missing,
+        expected.off_chip);
+  return wrong;
+}
