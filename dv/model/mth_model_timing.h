@@ -30,6 +30,7 @@ struct TimingVerdict {
   int64_t window = 0;     // W', chips
   int64_t lag = 0;        // L, chips
   bool whole_chips = true;  // start a whole number of chips from R
+  bool took_a = false;      // a B searched with its A's delay and window
 };
 
 // Loop rules of mth_timing for code starts that lie on whole chips of the
@@ -39,7 +40,7 @@ struct TimingVerdict {
 class TimingRules {
  public:
   // one launch, with the bank of its own record and the true start in samples
-  TimingVerdict launch(const TimingBank &bank, int64_t start) {
+  TimingVerdict launch(const TimingBank &bank, bool code_b, int64_t start) {
     TimingVerdict verdict;
     verdict.locked_at_launch = locked_;
 
@@ -49,6 +50,16 @@ class TimingRules {
     int64_t width = locked_ ? previous_.window_locked() : previous_.window_unlocked();
     width = std::min({width, previous_.chips() - 56, std::max<int64_t>(rounded, 0) / 8});
     previous_ = bank;
+
+    // a B more than a chip after its A takes the A's delay and window
+    verdict.took_a = code_b && after_a_ && rounded - a_rounded_ > 8;
+    if (verdict.took_a) {
+      rounded = a_rounded_;
+      width = a_window_;
+    }
+    after_a_ = !code_b;
+    a_rounded_ = rounded;
+    a_window_ = width;
     verdict.predicted = rounded;
     verdict.window = width;
 
@@ -74,7 +85,7 @@ class TimingRules {
       drift_ = measured - bank.mod_delay * 256;
       locked_ = aligned;
       verdict.update = aligned;
-    } else if (std::llabs(error) > bank.tolerance() * 256) {
+    } else if (verdict.took_a || std::llabs(error) > bank.tolerance() * 256) {
       verdict.jump = true;
       locked_ = false;
       drift_ = measured - bank.mod_delay * 256;
@@ -94,6 +105,9 @@ class TimingRules {
   int64_t drift_ = 0;
   bool locked_ = false;
   unsigned misses_ = 0;
+  bool after_a_ = false;
+  int64_t a_rounded_ = 0;
+  int64_t a_window_ = 0;
 };
 
 }  // namespace mth

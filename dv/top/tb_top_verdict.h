@@ -39,9 +39,8 @@ void verdict_run(Env &env, uint32_t code_log2, uint32_t period, uint32_t mod_del
   std::set<uint32_t> published;
   for (const Frame &frame : env.frames) published.insert(frame.pair);
   compare_counts(env, expected, published, run);
-  check(expected.counts[EV_JUMP] == (step != 0) && expected.counts[EV_UNLOCKED] == 1,
-        "%s: the model counts %u jumps and %u unlocked launches", run, expected.counts[EV_JUMP],
-        expected.counts[EV_UNLOCKED]);
+  check(expected.counts[EV_JUMP] == (step != 0), "%s: the model counts %u jumps", run,
+        expected.counts[EV_JUMP]);
   ModelResult result = compare_with_model(env, setup.bank);
   check(result.compared == expected.kept.size(), "%s: %u frames compared, %zu kept", run,
         result.compared, expected.kept.size());

@@ -12,6 +12,7 @@
 #include "mth_model_laser.h"
 #include "laser_s.h"
 #include "mth_laser_drive.h"
+#include "verdict_counts.h"
 
 namespace {
 
@@ -3481,6 +3482,8 @@ void test_event_off(Env &env) {
   check(result.groups.size() >= 30, "only %zu pairs", result.groups.size());
 }
 
+#include "tb_top_s_verdict.h"
+
 const TestCase<Env> tests[] = {
     {"tables", test_tables, nullptr},
     {"sensors", test_sensors, nullptr},
@@ -3513,6 +3516,8 @@ const TestCase<Env> tests[] = {
     {"event", test_event, nullptr},
     {"event_limit", test_event_limit, nullptr},
     {"event_off", test_event_off, nullptr},
+    {"verdict_start", test_verdict_start, nullptr},
+    {"verdict_later", test_verdict_later, nullptr},
 };
 
 }  // namespace

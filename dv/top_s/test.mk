@@ -46,6 +46,8 @@ $(eval $(call sim_case,top_s_decimate_bins_refused,top_s,mth_top,+test=decimate_
 $(eval $(call sim_case,top_s_event,top_s,mth_top,+test=event +seed=24))
 $(eval $(call sim_case,top_s_event_limit,top_s,mth_top,+test=event_limit +seed=25))
 $(eval $(call sim_case,top_s_event_off,top_s,mth_top,+test=event_off +seed=26))
+$(eval $(call sim_case,top_s_verdict_start,top_s,mth_top,+test=verdict_start +seed=27))
+$(eval $(call sim_case,top_s_verdict_later,top_s,mth_top,+test=verdict_later +seed=28))
 
 # the offset case forms its figures against the runs that the target case wrote
 $(eval $(call sim_case,top_s_laser_offset,top_s,mth_top,+test=laser_offset +seed=1 +target_values=$(BUILD)/top_s/laser_target))
