@@ -12,6 +12,7 @@
 
 #include "Vtb_refpath.h"
 #include "golay.h"
+#include "mth_model_timing.h"
 #include "sim_check.h"
 #include "verilated.h"
 
@@ -24,6 +25,7 @@ constexpr double FS = 480e6;
 constexpr double CHIP_RATE = FS / 8.0;
 constexpr double TWO_PI = 6.283185307179586;
 constexpr int BURST_LATENCY = 96;
+constexpr int REFERENCE_LATENCY = 80;
 constexpr int DDC_PRESENT = 12;
 constexpr uint64_t WATCHDOG_CYCLES = 60'000'000;
 
@@ -55,6 +57,9 @@ struct Shot {
   int shift_limit = 0;
   int ref_delay = 0;
   int window = 0;
+  int own_delay = -1;   // o_ref_delay and o_window in the clock after the launch
+  int own_window = -1;
+  uint64_t reference_last = 0;  // on-time dump of chip N - 1 of the reference lane
   int held = 0;
   bool locked_at_launch = false;
   bool result_seen = false;
@@ -176,6 +181,13 @@ struct Bench {
   int previous_limit = -1;
   int launch_shift = 0;
   uint64_t last_update_cycle = 0;
+  bool after_launch = false;
+
+  // every publication of the run, locked or not
+  int latency_all_worst = -1000;
+  int reference_worst = -1000;
+  int b_with_a_values = 0;
+  int b_with_own_values = 0;
 
   Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -287,7 +299,11 @@ struct Bench {
       } else {
         shot.held = shots[shots.size() - 2].held;
       }
+    } else if (after_launch) {
+      shots.back().own_delay = top->o_ref_delay;
+      shots.back().own_window = top->o_window;
     }
+    after_launch = launch;
     // energy model: magnitudes of the on-time dumps W' to W' + 63
     if (top->o_ref_valid) {
       if (top->o_ref_first) {
@@ -298,6 +314,7 @@ struct Bench {
       }
       if (dump_index >= 0 && dump_shot < shots.size()) {
         Shot &shot = shots[dump_shot];
+        if (dump_index == shot.window + (1 << setup.code_log2) - 1) shot.reference_last = cycle;
         if (dump_index >= shot.window && dump_index < shot.window + 64) {
           int magnitude_i = std::abs((int)(int16_t)top->o_ref_i);
           int magnitude_q = std::abs((int)(int16_t)top->o_ref_q);
@@ -407,6 +424,7 @@ struct Bench {
     for (int k = 0; k < 8; k++) step(false);
     top->i_rst_n = 1;
     reset_end = cycle;
+    after_launch = false;
     for (int k = 0; k < settle; k++) step(false);
   }
 
@@ -465,6 +483,34 @@ struct Bench {
   }
 };
 
+// A B launched directly after its A takes the A's delay and window when
+// its own prediction, read in the clock after its launch, lies more than 8
+// samples after the A's. Its burst then neither updates the loops nor locks,
+// and it is a jump when timing was locked at its launch.
+void check_b_after_a(Bench &bench, size_t k) {
+  const Shot &shot = bench.shots[k];
+  if (!shot.code_b || k == 0 || bench.shots[k - 1].code_b) return;
+  const Shot &a = bench.shots[k - 1];
+  int start_a = a.ref_delay + 8 * a.window;
+  int own = shot.own_delay + 8 * shot.own_window;
+  if (own - start_a <= 8) {
+    bench.b_with_own_values++;
+    check(shot.ref_delay == shot.own_delay && shot.window == shot.own_window,
+          "B shot %zu: delay %d window %d at its launch, %d and %d after it", k, shot.ref_delay,
+          shot.window, shot.own_delay, shot.own_window);
+    return;
+  }
+  bench.b_with_a_values++;
+  check(shot.ref_delay == a.ref_delay && shot.window == a.window,
+        "B shot %zu: delay %d window %d, its own prediction %d lies %d samples after its A's "
+        "(delay %d window %d)", k, shot.ref_delay, shot.window, own, own - start_a, a.ref_delay,
+        a.window);
+  check(!shot.update, "B shot %zu with its A's delay updated the loops", k);
+  if (!shot.missing && !shot.clipped)
+    check(shot.jump == shot.locked_at_launch, "B shot %zu with its A's delay: jump %d, locked %d",
+          k, shot.jump, shot.locked_at_launch);
+}
+
 // common checks on every published burst of a run
 void check_publications(Bench &bench, int &latency_worst) {
   int chips = 1 << bench.setup.code_log2;
@@ -484,10 +530,19 @@ void check_publications(Bench &bench, int &latency_worst) {
     }
     long sensing_last = (long)shot.launch + shot.held + 8 * (chips - 1) + DDC_PRESENT;
     int latency = (int)((long)shot.publish_cycle - sensing_last);
-    if (!shot.locked_at_launch) continue;
-    if (latency > latency_worst) latency_worst = latency;
+    bench.latency_all_worst = std::max(bench.latency_all_worst, latency);
     check(latency <= BURST_LATENCY, "shot %zu published %d clocks after the last sensing chip", k,
           latency);
+    check(shot.reference_last > 0, "shot %zu: no reference dump of chip N - 1", k);
+    if (shot.reference_last > 0) {
+      int reference = (int)((long)shot.publish_cycle - (long)shot.reference_last);
+      bench.reference_worst = std::max(bench.reference_worst, reference);
+      check(reference <= REFERENCE_LATENCY,
+            "shot %zu published %d clocks after the reference dump of chip N - 1", k, reference);
+    }
+    check_b_after_a(bench, k);
+    if (!shot.locked_at_launch) continue;
+    if (latency > latency_worst) latency_worst = latency;
     if (shot.code_b && k > 0) {
       const Shot &a = bench.shots[k - 1];
       int difference = (a.phase - shot.phase) & 0xffff;
@@ -850,6 +905,72 @@ int case_reacquire(Bench &bench) {
   return 0;
 }
 
+// every shot of a run with starts on whole chips against the loop rules
+void compare_rules(Bench &bench, const char *run) {
+  mth::TimingBank bank;
+  bank.mod_delay = bench.setup.mod_delay;
+  bank.code_log2 = unsigned(bench.setup.code_log2);
+  bank.search = bench.setup.search;
+  bank.loop = uint32_t(bench.setup.loop);
+  mth::TimingRules rules;
+  for (size_t k = 0; k + 1 < bench.shots.size(); k++) {
+    const Shot &shot = bench.shots[k];
+    mth::TimingVerdict verdict = rules.launch(bank, shot.code_b, std::llround(shot.start));
+    bool same = shot.ref_delay + 8 * shot.window == verdict.predicted &&
+                shot.window == verdict.window && shot.locked_at_launch == verdict.locked_at_launch &&
+                shot.missing == verdict.missing && shot.jump == verdict.jump &&
+                shot.update == verdict.update && shot.locked_after == rules.locked() &&
+                !shot.clipped;
+    check(same, "%s, shot %zu: R %d W' %d locked %d missing %d jump %d update %d locked after "
+          "%d, model %lld %lld %d %d %d %d %d", run, k, shot.ref_delay + 8 * shot.window,
+          shot.window, shot.locked_at_launch, shot.missing, shot.jump, shot.update,
+          shot.locked_after, (long long)verdict.predicted, (long long)verdict.window,
+          verdict.locked_at_launch, verdict.missing, verdict.jump, verdict.update, rules.locked());
+  }
+}
+
+// MOD_DELAY and the code start at base, then a step of 1 to 8 chips at the
+// A launch of shot 8, later or earlier
+int case_steps(Bench &bench, int base, int direction) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.setup.mod_delay = base;
+  for (int chips = 1; chips <= 8; chips++) {
+    int step = direction * 8 * chips;
+    bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
+    for (int k = 0; k < 20; k++) bench.shot(base + (k >= 8 ? step : 0), bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    char run[40];
+    std::snprintf(run, sizeof run, "step %+d", step);
+    compare_rules(bench, run);
+    check(bench.shots[8].jump, "%s: no jump at shot 8", run);
+  }
+  std::printf("MOD_DELAY %d, steps of %s1 to 8 chips at shot 8, every shot against the loop "
+              "rules\n", base, direction > 0 ? "+" : "-");
+  return 0;
+}
+
+// MOD_DELAY and the code start of 12 to 16 chips, the first A predicted
+// with the reset MOD_DELAY of 64
+int case_start(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  for (int base = 96; base <= 128; base += 8) {
+    bench.setup.mod_delay = base;
+    bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
+    for (int k = 0; k < 10; k++) bench.shot(base, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    char run[40];
+    std::snprintf(run, sizeof run, "MOD_DELAY %d", base);
+    compare_rules(bench, run);
+  }
+  std::printf("MOD_DELAY and code start of 96 to 128 samples from reset, every shot against the "
+              "loop rules\n");
+  return 0;
+}
+
 // pair phasor: a carrier with no offset and no noise gives A and B equal
 // launch phases, and the phasor must then be exactly one
 int case_phasor(Bench &bench) {
@@ -1151,6 +1272,7 @@ int main(int argc, char **argv) {
   double snr_db = 30.0;
   double linewidth = 100.0;
   int tap_delay = 20;
+  int direction = 1;
   for (int k = 1; k < argc; k++) {
     if (!std::strncmp(argv[k], "+case=", 6)) test_case = argv[k] + 6;
     if (!std::strncmp(argv[k], "+seed=", 6)) seed = std::strtoull(argv[k] + 6, nullptr, 10);
@@ -1161,6 +1283,7 @@ int main(int argc, char **argv) {
     if (!std::strncmp(argv[k], "+snr=", 5)) snr_db = std::atof(argv[k] + 5);
     if (!std::strncmp(argv[k], "+linewidth=", 11)) linewidth = std::atof(argv[k] + 11);
     if (!std::strncmp(argv[k], "+tap_delay=", 11)) tap_delay = std::atoi(argv[k] + 11);
+    if (!std::strncmp(argv[k], "+direction=", 11)) direction = std::atoi(argv[k] + 11);
   }
   Bench bench(argc, argv, seed);
   bench.setup.code_log2 = code_log2;
@@ -1201,9 +1324,18 @@ int main(int argc, char **argv) {
   } else if (test_case == "reacquire") {
     bench.setup.search = 0x04020210;
     case_reacquire(bench);
+  } else if (test_case == "steps") {
+    case_steps(bench, direction > 0 ? 64 : 72, direction);
+  } else if (test_case == "start") {
+    case_start(bench);
   } else {
     check(false, "unknown case %s", test_case.c_str());
   }
+  std::printf("publication at most %d clocks after the last sensing chip and %d after the "
+              "reference dump of chip N - 1 over every shot; B shots with the delay of their A %d, "
+              "with their own %d\n",
+              bench.latency_all_worst, bench.reference_worst, bench.b_with_a_values,
+              bench.b_with_own_values);
   std::printf("%llu errors\n", (unsigned long long)sim_errors().count);
   bench.finish(sim_errors().count ? 1 : 0);
 }

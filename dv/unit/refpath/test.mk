@@ -4,7 +4,8 @@ REFPATH_FILES := rtl/mth_pkg.sv rtl/mth_cordic_pkg.sv rtl/mth_cordic_stage.sv rt
   rtl/mth_carrier.sv \
   dv/unit/refpath/tb_refpath.sv
 
-$(eval $(call sim_build,refpath,tb_refpath,$(REFPATH_FILES),dv/unit/refpath/tb_refpath.cpp,-CFLAGS -I$(CURDIR)/dv/common))
+$(eval $(call sim_build,refpath,tb_refpath,$(REFPATH_FILES),dv/unit/refpath/tb_refpath.cpp,-CFLAGS -I$(CURDIR)/dv/common -CFLAGS -I$(CURDIR)/dv/model))
+$(BUILD)/refpath/Vtb_refpath: dv/model/mth_model_timing.h
 
 $(eval $(call sim_case,refpath_acquire_64,refpath,tb_refpath,+case=acquire +code_log2=6 +trials=200 +seed=21))
 $(eval $(call sim_case,refpath_acquire_128,refpath,tb_refpath,+case=acquire +code_log2=7 +trials=60 +seed=37))
@@ -27,3 +28,12 @@ $(eval $(call sim_case,refpath_average,refpath,tb_refpath,+case=average +trials=
 $(eval $(call sim_case,refpath_average_shift,refpath,tb_refpath,+case=average_shift +seed=32))
 $(eval $(call sim_case,refpath_average_count,refpath,tb_refpath,+case=average_count +trials=65600 +seed=33))
 $(eval $(call sim_case,refpath_average_restart,refpath,tb_refpath,+case=average_restart +seed=34))
+
+# code starts on whole chips against the loop rules: steps at an A launch and
+# MOD_DELAY of 12 to 16 chips from reset
+$(eval $(call sim_case,refpath_steps_later_64,refpath,tb_refpath,+case=steps +direction=1 +code_log2=6 +seed=40))
+$(eval $(call sim_case,refpath_steps_earlier_64,refpath,tb_refpath,+case=steps +direction=-1 +code_log2=6 +seed=41))
+$(eval $(call sim_case,refpath_steps_later_512,refpath,tb_refpath,+case=steps +direction=1 +code_log2=9 +seed=42))
+$(eval $(call sim_case,refpath_steps_earlier_512,refpath,tb_refpath,+case=steps +direction=-1 +code_log2=9 +seed=43))
+$(eval $(call sim_case,refpath_start_64,refpath,tb_refpath,+case=start +code_log2=6 +seed=44))
+$(eval $(call sim_case,refpath_start_512,refpath,tb_refpath,+case=start +code_log2=9 +seed=45))
