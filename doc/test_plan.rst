@@ -426,6 +426,35 @@ Reference path and loops
      - ``refpath_reacquire``, ``pair_rules``, ``top_delay_drift``
      - ``cover_timing_jump``, ``cover_reacquire_after_jump`` (mth_timing),
        ``cover_drop_jump`` (mth_pair_rules)
+   * - Every burst, locked or not, published within ``BURST_LATENCY`` of the
+       sensing chip N - 1 and within 80 clocks of the reference chip N - 1.
+       A B whose own prediction lies more than 8 samples after its A's is
+       searched with the A's delay and window, neither updates nor locks,
+       and is a jump when timing was locked at its launch.
+     - every ``refpath_*`` case
+     - (checked burst by burst)
+   * - Code start on whole chips, then a step of 1 to 8 chips at an A
+       launch, later from a ``MOD_DELAY`` of 64 and earlier from 72, at 64
+       and 512 chips. The prediction, window, flags and lock of every shot
+       are compared with the loop rules of the timing page.
+     - ``refpath_steps_later_64``, ``refpath_steps_earlier_64``,
+       ``refpath_steps_later_512``, ``refpath_steps_earlier_512``
+     - (checked by the cases)
+   * - The same steps in the block, one run from reset for each, with timing
+       locked before the step. Every counter is compared with the loop and
+       pairing rules, every kept pair must be published with its frame
+       equal to the bit-true model, and no assertion may fire.
+     - ``top_verdict_later``, ``top_verdict_later_512``,
+       ``top_verdict_earlier``, ``top_verdict_earlier_512``,
+       ``top_s_verdict_later``
+     - (checked by the cases)
+   * - ``MOD_DELAY`` and the modulator delay of 96 to 128 samples from
+       reset, so that the first A, predicted with the reset ``MOD_DELAY``,
+       is found 4 to 8 chips late. Shots, counters and frames are checked
+       as in the two rows above.
+     - ``refpath_start_64``, ``refpath_start_512``, ``top_verdict_start``,
+       ``top_s_verdict_start``
+     - (checked by the cases)
    * - Decimation phase chosen with hysteresis as the modulator delay drifts
        across chip boundaries.
      - ``refpath_ramp``, ``top_delay_drift``
