@@ -19,6 +19,7 @@ struct TimingBank {
   int64_t tolerance() const { return search >> 16 & 0xFF; }
   unsigned miss_limit() const { return search >> 24 & 0xF; }
   unsigned gain_shift() const { return loop >> 8 & 0xF; }
+  unsigned hysteresis() const { return loop >> 12 & 0x7; }
 };
 
 struct TimingVerdict {
@@ -31,6 +32,7 @@ struct TimingVerdict {
   int64_t lag = 0;        // L, chips
   bool whole_chips = true;  // start a whole number of chips from R
   bool took_a = false;      // a B searched with its A's delay and window
+  int64_t held = 0;         // H of the record, a B's repeated from its A
 };
 
 // Loop rules of mth_timing for code starts that lie on whole chips of the
@@ -39,27 +41,38 @@ struct TimingVerdict {
 // correlator sees a Golay sidelobe of at most 2 in 64.
 class TimingRules {
  public:
-  // one launch, with the bank of its own record and the true start in samples
-  TimingVerdict launch(const TimingBank &bank, bool code_b, int64_t start) {
+  // H is 0 in reset and takes the prediction of the reset bank before the
+  // first launch, which comes three clocks or more after reset
+  TimingRules() { settle_held(); }
+
+  // one launch, with the bank, the code and the pair number of its own
+  // record and the true start in samples
+  TimingVerdict launch(const TimingBank &bank, bool code_b, uint32_t pair, int64_t start) {
     TimingVerdict verdict;
     verdict.locked_at_launch = locked_;
+    bool after_own_a = code_b && after_a_ && a_pair_ == pair;
+    verdict.held = after_own_a ? a_held_ : held_;
 
     // prediction from the bank of the launch before
-    int64_t tracked = previous_.mod_delay * 256 + drift_;
-    int64_t rounded = tracked >= 0 ? (tracked + 128) >> 8 : -((-tracked + 128) >> 8);
+    int64_t rounded = round_samples(previous_.mod_delay * 256 + drift_);
     int64_t width = locked_ ? previous_.window_locked() : previous_.window_unlocked();
     width = std::min({width, previous_.chips() - 56, std::max<int64_t>(rounded, 0) / 8});
-    previous_ = bank;
 
-    // a B more than a chip after its A takes the A's delay and window
-    verdict.took_a = code_b && after_a_ && rounded - a_rounded_ > 8;
+    // a B far behind the held delay of its A takes the A's delay and window
+    verdict.took_a = after_own_a && rounded - a_held_ > 16;
     if (verdict.took_a) {
       rounded = a_rounded_;
       width = a_window_;
     }
+    if (!code_b) {
+      a_rounded_ = rounded;
+      a_window_ = width;
+      a_held_ = held_;
+      a_pair_ = pair;
+    }
     after_a_ = !code_b;
-    a_rounded_ = rounded;
-    a_window_ = width;
+    previous_ = bank;
+    settle_held();
     verdict.predicted = rounded;
     verdict.window = width;
 
@@ -95,19 +108,35 @@ class TimingRules {
     } else {
       drift_ += error;
     }
+    settle_held();
     return verdict;
   }
 
   bool locked() const { return locked_; }
+  int64_t held() const { return held_; }
 
  private:
+  static int64_t round_samples(int64_t value) {
+    return value >= 0 ? (value + 128) >> 8 : -((-value + 128) >> 8);
+  }
+
+  // H takes R once the tracked start leaves the hysteresis band around it
+  void settle_held() {
+    int64_t tracked = previous_.mod_delay * 256 + drift_;
+    if (std::llabs(tracked - held_ * 256) > int64_t(previous_.hysteresis()) * 256)
+      held_ = round_samples(tracked);
+  }
+
   TimingBank previous_;
   int64_t drift_ = 0;
+  int64_t held_ = 0;
   bool locked_ = false;
   unsigned misses_ = 0;
   bool after_a_ = false;
+  uint32_t a_pair_ = 0;
   int64_t a_rounded_ = 0;
   int64_t a_window_ = 0;
+  int64_t a_held_ = 0;
 };
 
 }  // namespace mth

@@ -48,7 +48,7 @@ inline PairCounts expected_counts(const TopEnv &env, const Bank &bank, const Sta
     check(k >= 0 && start != starts.end(), "launch at %" PRIu64 " off the grid or without a start",
           launch.cycle);
     if (k < 0 || start == starts.end()) continue;
-    mth::TimingVerdict verdict = rules.launch(timing, k & 1, start->second);
+    mth::TimingVerdict verdict = rules.launch(timing, k & 1, uint32_t(k / 2), start->second);
     result.launches++;
     result.missing += verdict.missing;
     result.off_chip += !verdict.whole_chips;

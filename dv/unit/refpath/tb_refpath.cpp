@@ -182,6 +182,7 @@ struct Bench {
   int launch_shift = 0;
   uint64_t last_update_cycle = 0;
   bool after_launch = false;
+  int track_delay_before = 0;  // o_track_delay in the clock before, the copy a launch takes
 
   // every publication of the run, locked or not
   int latency_all_worst = -1000;
@@ -295,7 +296,7 @@ struct Bench {
       shot.window = top->o_window;
       shot.locked_at_launch = top->o_locked;
       if (!shot.code_b || shots.size() < 2) {
-        shot.held = top->o_track_delay;
+        shot.held = track_delay_before;
       } else {
         shot.held = shots[shots.size() - 2].held;
       }
@@ -304,6 +305,7 @@ struct Bench {
       shots.back().own_window = top->o_window;
     }
     after_launch = launch;
+    track_delay_before = top->o_track_delay;
     // energy model: magnitudes of the on-time dumps W' to W' + 63
     if (top->o_ref_valid) {
       if (top->o_ref_first) {
@@ -484,16 +486,16 @@ struct Bench {
 };
 
 // A B launched directly after its A takes the A's delay and window when
-// its own prediction, read in the clock after its launch, lies more than 8
-// samples after the A's. Its burst then neither updates the loops nor locks,
-// and it is a jump when timing was locked at its launch.
+// its own prediction, read in the clock after its launch, lies more than 16
+// samples after the held delay of its sensing lanes. Its burst then neither
+// updates the loops nor locks, and it is a jump when timing was locked at
+// its launch.
 void check_b_after_a(Bench &bench, size_t k) {
   const Shot &shot = bench.shots[k];
   if (!shot.code_b || k == 0 || bench.shots[k - 1].code_b) return;
   const Shot &a = bench.shots[k - 1];
-  int start_a = a.ref_delay + 8 * a.window;
   int own = shot.own_delay + 8 * shot.own_window;
-  if (own - start_a <= 8) {
+  if (own - shot.held <= 16) {
     bench.b_with_own_values++;
     check(shot.ref_delay == shot.own_delay && shot.window == shot.own_window,
           "B shot %zu: delay %d window %d at its launch, %d and %d after it", k, shot.ref_delay,
@@ -502,9 +504,9 @@ void check_b_after_a(Bench &bench, size_t k) {
   }
   bench.b_with_a_values++;
   check(shot.ref_delay == a.ref_delay && shot.window == a.window,
-        "B shot %zu: delay %d window %d, its own prediction %d lies %d samples after its A's "
-        "(delay %d window %d)", k, shot.ref_delay, shot.window, own, own - start_a, a.ref_delay,
-        a.window);
+        "B shot %zu: delay %d window %d, its own prediction %d lies %d samples after the held "
+        "delay (A delay %d window %d)", k, shot.ref_delay, shot.window, own, own - shot.held,
+        a.ref_delay, a.window);
   check(!shot.update, "B shot %zu with its A's delay updated the loops", k);
   if (!shot.missing && !shot.clipped)
     check(shot.jump == shot.locked_at_launch, "B shot %zu with its A's delay: jump %d, locked %d",
@@ -915,17 +917,19 @@ void compare_rules(Bench &bench, const char *run) {
   mth::TimingRules rules;
   for (size_t k = 0; k + 1 < bench.shots.size(); k++) {
     const Shot &shot = bench.shots[k];
-    mth::TimingVerdict verdict = rules.launch(bank, shot.code_b, std::llround(shot.start));
-    bool same = shot.ref_delay + 8 * shot.window == verdict.predicted &&
+    mth::TimingVerdict verdict =
+        rules.launch(bank, shot.code_b, uint32_t(k / 2), std::llround(shot.start));
+    bool same = shot.ref_delay + 8 * shot.window == verdict.predicted && shot.held == verdict.held &&
                 shot.window == verdict.window && shot.locked_at_launch == verdict.locked_at_launch &&
                 shot.missing == verdict.missing && shot.jump == verdict.jump &&
                 shot.update == verdict.update && shot.locked_after == rules.locked() &&
                 !shot.clipped;
-    check(same, "%s, shot %zu: R %d W' %d locked %d missing %d jump %d update %d locked after "
-          "%d, model %lld %lld %d %d %d %d %d", run, k, shot.ref_delay + 8 * shot.window,
-          shot.window, shot.locked_at_launch, shot.missing, shot.jump, shot.update,
+    check(same, "%s, shot %zu: R %d W' %d H %d locked %d missing %d jump %d update %d locked "
+          "after %d, model %lld %lld %lld %d %d %d %d %d", run, k, shot.ref_delay + 8 * shot.window,
+          shot.window, shot.held, shot.locked_at_launch, shot.missing, shot.jump, shot.update,
           shot.locked_after, (long long)verdict.predicted, (long long)verdict.window,
-          verdict.locked_at_launch, verdict.missing, verdict.jump, verdict.update, rules.locked());
+          (long long)verdict.held, verdict.locked_at_launch, verdict.missing, verdict.jump,
+          verdict.update, rules.locked());
   }
 }
 
