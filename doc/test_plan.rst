@@ -428,9 +428,10 @@ Reference path and loops
        ``cover_drop_jump`` (mth_pair_rules)
    * - Every burst, locked or not, published within ``BURST_LATENCY`` of the
        sensing chip N - 1 and within 80 clocks of the reference chip N - 1.
-       A B whose own prediction lies more than 8 samples after its A's is
-       searched with the A's delay and window, neither updates nor locks,
-       and is a jump when timing was locked at its launch.
+       A B whose own prediction lies more than 16 samples after the held
+       delay copied at its A is searched with the A's delay and window,
+       neither updates nor locks, and is a jump when timing was locked at
+       its launch.
      - every ``refpath_*`` case
      - (checked burst by burst)
    * - Code start on whole chips, then a step of 1 to 8 chips at an A
