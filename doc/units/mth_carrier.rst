@@ -415,8 +415,9 @@ middle of a burst.
        updates after it
    * - every case
      - Publication
-     - One result per shot in order, at most 82 clocks after the sensing
-       chip N - 1 for shots launched while locked
+     - One result per shot in order, locked or not, at most 96 clocks
+       after the sensing chip N - 1 and at most 80 clocks after the
+       reference chip N - 1
 
 The largest systematic error comes from the reference DDC. When the code
 start is not on a sample, the dump windows next to a sign change hold part

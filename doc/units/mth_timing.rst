@@ -257,8 +257,21 @@ figures).
    * - ``refpath_reacquire``
      - Start moved 6 chips outside a 2-chip locked window, then a 2-chip
        jump inside it
-     - 4 bursts missing, unlocked at the 4th, locked again 2 bursts later
+     - 4 bursts missing, unlocked at the 4th, locked again 3 bursts later
        with the frequency kept. Jump flagged, locked again at the next burst
    * - ``refpath_bad_bursts``
      - Missing and clipped bursts while locked
      - Flags as injected, delay and frequency unchanged, no jump
+   * - ``refpath_steps_later_64``, ``refpath_steps_later_512``
+     - Start on whole chips at ``MOD_DELAY`` 64, then a step of 1 to 8 chips
+       later at an A launch, one run per step
+     - Every shot as the loop rules give. The B took its A's delay and
+       window from 3 chips on, and timing locked at the B up to 2 chips
+       and at the next A beyond
+   * - ``refpath_steps_earlier_64``, ``refpath_steps_earlier_512``
+     - As above from ``MOD_DELAY`` 72, steps earlier
+     - Every shot as the loop rules give, every B with its own prediction
+   * - ``refpath_start_64``, ``refpath_start_512``
+     - ``MOD_DELAY`` and start of 96 to 128 samples from reset
+     - Every shot as the loop rules give. The first B took its A's delay
+       and window, and timing locked at the second A
