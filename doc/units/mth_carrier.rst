@@ -365,14 +365,14 @@ middle of a burst.
      - 1523 Hz rms first burst, 5.41 mrad rms, 0.021 samples std
    * - ``refpath_acquire_128``
      - 60 trials, 128 chips, 30 dB, 100 Hz laser linewidth
-     - 395 Hz rms first burst, 2.76 mrad rms, 0.013 samples std
+     - 400 Hz rms first burst, 2.79 mrad rms, 0.013 samples std
    * - ``refpath_acquire_256``
      - 60 trials, 256 chips, 30 dB, 100 Hz laser linewidth
-     - 127 Hz rms first burst, 1.88 mrad rms, 0.013 samples std
+     - 135 Hz rms first burst, 1.88 mrad rms, 0.013 samples std
    * - ``refpath_acquire_512``
      - 60 trials, 512 chips, 30 dB, 100 Hz laser linewidth
      - Frequency error after the first burst 38 Hz rms, launch-phase error
-       1.34 mrad rms, code-start error 0.012 samples std
+       1.35 mrad rms, code-start error 0.012 samples std
    * - ``refpath_bad_bursts``
      - Two missing and two clipped bursts while locked, 64 chips
      - Flags as injected on exactly those shots, held frequency and delay
