@@ -27,9 +27,9 @@ struct TimingVerdict {
   bool missing = false;
   bool jump = false;
   bool update = false;
-  int64_t predicted = 0;  // R, samples
-  int64_t window = 0;     // W', chips
-  int64_t lag = 0;        // L, chips
+  int64_t predicted = 0;    // R, samples
+  int64_t window = 0;       // W', chips
+  int64_t lag = 0;          // L, chips
   bool whole_chips = true;  // start a whole number of chips from R
   bool took_a = false;      // a B searched with its A's delay and window
   int64_t held = 0;         // H of the record, a B's repeated from its A
