@@ -11,6 +11,7 @@
 #include "mth_model_events.h"
 #include "mth_model_laser.h"
 #include "tb_env.h"
+#include "verdict_counts.h"
 
 namespace {
 
@@ -5806,6 +5807,7 @@ void test_event_off(Env &env) {
 #include "tb_top_events.h"
 #include "tb_top_reset_one.h"
 #include "tb_top_cut.h"
+#include "tb_top_verdict.h"
 
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
@@ -5876,6 +5878,11 @@ const TestCase<Env> tests[] = {
     {"reset_one_w_data", test_reset_one_w_data, nullptr},
     {"reset_one_traffic", test_reset_one_traffic, nullptr},
     {"cut", test_cut, nullptr},
+    {"verdict_later", test_verdict_later, nullptr},
+    {"verdict_later_512", test_verdict_later_512, nullptr},
+    {"verdict_earlier", test_verdict_earlier, nullptr},
+    {"verdict_earlier_512", test_verdict_earlier_512, nullptr},
+    {"verdict_start", test_verdict_start, nullptr},
 };
 
 }  // namespace

@@ -12,6 +12,7 @@
 #include "mth_model_laser.h"
 #include "laser_s.h"
 #include "mth_laser_drive.h"
+#include "verdict_counts.h"
 
 namespace {
 
@@ -3483,6 +3484,7 @@ void test_event_off(Env &env) {
 
 #include "tb_top_s_reset_one.h"
 #include "tb_top_s_cut.h"
+#include "tb_top_s_verdict.h"
 
 const TestCase<Env> tests[] = {
     {"tables", test_tables, nullptr},
@@ -3520,6 +3522,8 @@ const TestCase<Env> tests[] = {
     {"reset_one_walk", test_reset_one_walk, nullptr},
     {"reset_one_traffic", test_reset_one_traffic, nullptr},
     {"cut", test_cut, nullptr},
+    {"verdict_start", test_verdict_start, nullptr},
+    {"verdict_later", test_verdict_later, nullptr},
 };
 
 }  // namespace
