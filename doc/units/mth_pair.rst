@@ -327,9 +327,10 @@ the clock after the last window sample of the shot would be on ``o_valid``,
 whether or not the shot is output. ``o_shot_end_num`` is the shot number of
 the current record. The end of a cut shot is reported in the clock after the
 start of the shot whose launch cut it, with ``o_shot_end_num`` one below
-that shot's number, so that a commit still drains. Because mth_phase needs
-shot ends at least 35 clocks apart, the window of a shot whose launch cut a
-code must end at lag 2 or later.
+that shot's number, so that a commit still drains. mth_phase needs shot ends
+at least 35 clocks apart, so the end of the cutting shot is held until 35
+clocks after the cut shot's end when it would come sooner. This happens only
+when the window ends before lag 2 (``BIN_OFFSET`` 0 with ``BINS`` of 1 or 2).
 
 The latest burst result must not change while a B shot is being processed.
 A burst result arrives at least N chips after the end of the previous
@@ -353,7 +354,8 @@ A store sequence, and in S the bitmap lookup and the mark counts.
        the block keeps the latest burst result and holds the shot's phasor.
        It raises the shot end in the clock after the last window sample has
        left the sum, and checks that no shot starts before that. It also
-       raises the end of a cut shot, marked by ``o_shot_lost``.
+       raises the end of a cut shot, marked by ``o_shot_lost``, and holds the
+       next shot end for the spacing of mth_phase.
    * - mth_pair_quant
      - Normalization in mth_pair_norm, rotation and requantization.
    * - mth_pair_store
@@ -376,8 +378,10 @@ Tests
 
 The testbench in dv/unit/pair holds a model of this page and checks every
 bin, header field, frame context, shot end and event count against it, and
-every bin's latency. The rules case also checks the counts against values
-written out for each case.
+every bin's latency. It also checks that shot ends come at least 35 clocks
+apart, and starts a shot only 35 clocks after the previous shot end, since
+launches are much further apart than the short shots of the testbench. The
+rules case also checks the counts against values written out for each case.
 
 .. list-table::
    :header-rows: 1
@@ -402,6 +406,9 @@ written out for each case.
        unlocked, a cut B of a held A with and without a cause, a cut B
        without its A, a cut A after an unpaired A, and a B without its A
        that cut another. Every shot end is checked for its number.
+   * - ``pair_cut_small``
+     - The cut sequence with windows from lag 0 of 2 and 3 bins. The shot
+       ends of the first are held, and the second ends at lag 2.
    * - ``pair_flops_random``, ``pair_flops_rules``
      - The same at ``MAX_BINS`` = 8, with the store in flops.
    * - ``pair_full_random``
@@ -554,6 +561,8 @@ every walk for its marks and frame context.
        counts, phasors and data, as in ``pair_random``.
    * - ``pair_s_rules``, ``pair_s_cut``
      - The rules and cut cases in S.
+   * - ``pair_s_cut_small``
+     - The cut sequence with windows from lag 0 of 1 and 2 bins.
    * - ``pair_s_edges``
      - Every bin of every fiber marked (one sum in every clock), no bin
        marked (walk with M = 0), disabled fibers with junk, partly filled

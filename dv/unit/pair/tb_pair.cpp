@@ -35,6 +35,8 @@ constexpr int LANES = VARIANT_S ? 8 : 4;
 constexpr int FIBERS = VARIANT_S ? 8 : 2;
 constexpr int MAX_BINS = TB_MAX_BINS;
 constexpr int LATENCY = 13;
+// mth_phase takes shot ends at least this many clocks apart
+constexpr uint64_t SHOT_END_SPACING = 35;
 constexpr int REFLECTOR_MAX = 512;
 constexpr int BITMAP_WORDS = 128;
 constexpr int TABLE_READ_LATENCY = 3;
@@ -513,6 +515,8 @@ struct Bench {
   uint64_t cycle = 0;
   uint64_t dut_counts[16] = {};
   std::vector<uint32_t> shot_ends;
+  uint64_t last_shot_end = 0;
+  bool shot_end_seen = false;
   int shots_open = 0;
   bool in_frame = false;
   bool header_pending = false;
@@ -570,6 +574,11 @@ struct Bench {
       check(shots_open > 0, "shot end %u without a shot", top->o_shot_end_num);
       if (shots_open > 0) shots_open--;
       shot_ends.push_back(top->o_shot_end_num);
+      check(!shot_end_seen || cycle - last_shot_end >= SHOT_END_SPACING,
+            "shot end %u only %llu clocks after the previous one", top->o_shot_end_num,
+            (unsigned long long)(cycle - last_shot_end));
+      last_shot_end = cycle;
+      shot_end_seen = true;
     }
     if (VARIANT_S) {
       monitor_s();
@@ -821,6 +830,7 @@ struct Bench {
     header_pending = false;
     in_frame = false;
     shots_open = 0;
+    shot_end_seen = false;
   }
 
   void run_shot(const Shot &shot) {
@@ -881,6 +891,8 @@ struct Bench {
       }
     }
     idle(LATENCY + 8);
+    // launches are far apart, so the next shot starts only after a spaced end
+    while (shot_end_seen && cycle - last_shot_end < SHOT_END_SPACING) idle(1);
     size_t ends = (shot.restart != RESTART_NONE) ? 2 : 1;
     check(shot_ends.size() == shot_ends_before + ends, "shot %u: %zu shot ends, expected %zu",
           shot.shot, shot_ends.size() - shot_ends_before, ends);
@@ -1440,16 +1452,8 @@ int case_overflow(Bench &bench, Sequence &sequence) {
 
 // shots cut by the next launch, which never reach the unit: the record of the
 // next shot says what was cut
-int case_cut(Bench &bench, Sequence &sequence) {
-  sequence.cfg.bins = uint16_t(std::min(12, MAX_BINS));
-  sequence.cfg.offset = 2;
-  if (VARIANT_S) {
-    sequence.cfg.fibers = 0x3c;
-    random_tables(bench, sequence.cfg.fibers);
-  }
-  std::vector<int> expected_counts(16, 0);
-  size_t expected_frames = 0;
-
+void cut_sequence(Bench &bench, Sequence &sequence, std::vector<int> &expected_counts,
+                  size_t &expected_frames) {
   auto pair = [&](int restart) {
     Shot a = sequence.make(false);
     Shot b = sequence.make(true);
@@ -1516,6 +1520,40 @@ int case_cut(Bench &bench, Sequence &sequence) {
     expected_counts[EV_B_WITHOUT_A] += 2;
   }
   pair(RESTART_NONE);
+}
+
+// the smallest windows from lag 0, whose own shot end would come within
+// SHOT_END_SPACING of the cut shot's end
+int case_cut_small(Bench &bench, Sequence &sequence) {
+  std::vector<int> expected_counts(16, 0);
+  size_t expected_frames = 0;
+  sequence.cfg.offset = 0;
+  if (VARIANT_S) {
+    sequence.cfg.fibers = 0x3c;
+    random_tables(bench, sequence.cfg.fibers);
+  }
+  std::vector<uint16_t> windows = VARIANT_S ? std::vector<uint16_t>{1, 2} : std::vector<uint16_t>{2, 3};
+  for (uint16_t bins : windows) {
+    sequence.cfg.bins = bins;
+    cut_sequence(bench, sequence, expected_counts, expected_frames);
+  }
+  check_counts(bench, expected_counts, "cut_small");
+  check(bench.frames_seen == expected_frames, "%zu frames, expected %zu", bench.frames_seen,
+        expected_frames);
+  return finish(bench, "cut_small");
+}
+
+int case_cut(Bench &bench, Sequence &sequence) {
+  sequence.cfg.bins = uint16_t(std::min(12, MAX_BINS));
+  sequence.cfg.offset = 2;
+  if (VARIANT_S) {
+    sequence.cfg.fibers = 0x3c;
+    random_tables(bench, sequence.cfg.fibers);
+  }
+  std::vector<int> expected_counts(16, 0);
+  size_t expected_frames = 0;
+
+  cut_sequence(bench, sequence, expected_counts, expected_frames);
   check_counts(bench, expected_counts, "cut");
   check(bench.frames_seen == expected_frames, "%zu frames, expected %zu", bench.frames_seen,
         expected_frames);
@@ -1648,6 +1686,7 @@ int main(int argc, char **argv) {
   if (name == "random") return case_random(bench, sequence, pairs);
   if (name == "rules") return case_rules(bench, sequence);
   if (name == "cut") return case_cut(bench, sequence);
+  if (name == "cut_small") return case_cut_small(bench, sequence);
   if (name == "decimate") return case_decimate(bench, sequence);
   if (VARIANT_S && name == "edges") return case_edges(bench, sequence);
   if (VARIANT_S && name == "overflow") return case_overflow(bench, sequence);
