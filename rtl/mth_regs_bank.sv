@@ -90,6 +90,7 @@ module mth_regs_bank
   // apply and drain
   logic              apply;
   logic              drain_end;
+  logic [SHOT_W-1:0] done_ahead;
   logic              layout_changed;
   logic              launched_any;
   logic [SHOT_W-1:0] launched_last;
@@ -97,7 +98,10 @@ module mth_regs_bank
   logic [SHOT_W-1:0] done_last;
 
   assign apply = apply_wait_r && (!i_running || i_pair_boundary);
-  assign drain_end = draining_r && (drain_idle_r || (i_shot_done && (i_shot_done_num == drain_shot_r)));
+  // a shot cut by an origin whose own launch a second origin cuts is never
+  // reported done, so the done of any later shot also ends the drain
+  assign done_ahead = i_shot_done_num - drain_shot_r;
+  assign drain_end = draining_r && (drain_idle_r || (i_shot_done && !done_ahead[SHOT_W-1]));
   // with M above 1 the accumulator of an output holds the boxcar in increment
   // mode, so a change of ACCUMULATE must re-initialize
   assign layout_changed = (staged_r.bin_count != active_r.bin_count)

@@ -371,8 +371,9 @@ follows the Meeting requests rule, so it takes a pair boundary only when
    * - A + 1
      - ``o_cfg`` carries the new bank and the new epochs. The drain starts.
    * - D
-     - ``i_shot_done`` with the drain shot number, or D = A + 1 when that
-       shot had already left (or no shot was ever launched).
+     - ``i_shot_done`` with the drain shot number or a later one, or
+       D = A + 1 when that shot had already left (or no shot was ever
+       launched).
    * - D + 1
      - ``PENDING`` reads 0.
 
@@ -385,8 +386,14 @@ mode. A change of ``ACCUMULATE`` alone under an M of 1 keeps the layout
 epoch.
 
 Only the numbers of the latest launch and the latest done shot are kept.
-Shots leave mth_phase in launch order, so the drain ends when the done
-number equals the drain shot. An enable rise in clock A raises the layout
+Shots leave mth_phase in launch order, so the drain ends at the first done
+number that is not below the drain shot. The two numbers are compared as
+serial numbers: the done number minus the drain shot, modulo 2^32, must have
+its top bit clear. A later number ends the drain because one shot is never
+reported done. When the launch of a new origin cuts a code and is itself
+cut by the launch of a second origin, neither of the two cut shots reaches
+mth_pair, which reports only the end of the second (see mth_pair,
+"Timing"). An enable rise in clock A raises the layout
 epoch once, like a layout change. In S, mth_phase reports a B shot done only
 after the last output of its sensor walk, so the same drain covers the walk.
 
@@ -441,6 +448,10 @@ the datapath.
        commits while stopped
      - bank changed in the clock after the right boundary, ``PENDING`` 0 at
        the first read after a stopped commit
+   * - ``regs_drain_lost``
+     - 8 commits, each applied with the done of its drain shot taken out
+       of the testbench's launches
+     - ``PENDING`` 0 only after the done of the next shot
    * - ``regs_meet``
      - counter reads and W1C writes in the clock of their event, time reads
        around every wrap, write and read in one clock

@@ -472,7 +472,8 @@ struct Model {
     bool done_any = done || in.shot_done;
     uint32_t done_last = in.shot_done ? in.shot_done_num : last_done;
     bool enable_rise = write_ok && waddr == MTH_CONTROL && (wdata & 1) && !enable;
-    bool drain_end = draining && (drain_idle || (in.shot_done && in.shot_done_num == drain_shot));
+    // the done of the drain's shot or of any later one, by serial number order
+    bool drain_end = draining && (drain_idle || (in.shot_done && int32_t(in.shot_done_num - drain_shot) >= 0));
     if (drain_end) {
       draining = false;
       pending = false;
@@ -1565,6 +1566,51 @@ void test_boundary(Bench &bench) {
   while (!environment.in_flight.empty()) bench.clock();
   for (int wait = 0; wait < 4; wait++) bench.clock();
   check(!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING), "drain: pending after the last shot left");
+}
+
+// the last shot launched before an apply never reports its end, as when two
+// origins cut it in turn: the done of the next shot ends the drain
+void test_drain_lost(Bench &bench) {
+  Environment environment;
+  environment.grid = true;
+  environment.period = 400;
+  environment.done_latency = 900;
+  bench.environment = std::ref(environment);
+  bench.reset(3);
+  bench.write_now(MTH_GRID_PERIOD, 100000);
+  bench.in.running = true;
+  bench.back_pressure = false;
+  for (int round = 0; round < 8; round++) {
+    write_good_bank(bench, 6 + round % 4, 50 + round);
+    uint32_t epoch = bench.model.epoch;
+    bench.write_now(MTH_COMMIT, MTH_COMMIT_PENDING);
+    for (int wait = 0; wait < 1000 && bench.model.epoch == epoch; wait++) bench.clock();
+    check(bench.model.epoch != epoch && bench.model.draining, "round %d: no apply with a drain", round);
+    uint32_t lost = bench.model.drain_shot;
+    auto lost_entry = std::find_if(environment.in_flight.begin(), environment.in_flight.end(),
+                                   [&](const std::pair<uint64_t, uint32_t> &entry) { return entry.second == lost; });
+    check(lost_entry != environment.in_flight.end(), "round %d: shot %u not in flight", round, lost);
+    if (lost_entry == environment.in_flight.end()) break;
+    environment.in_flight.erase(lost_entry);
+    // the next shot launches under the new epoch
+    uint64_t next_due = 0;
+    for (int wait = 0; wait < 1000 && !next_due; wait++) {
+      bench.clock();
+      for (const auto &entry : environment.in_flight) {
+        if (entry.second == lost + 1) next_due = entry.first;
+      }
+    }
+    check(next_due != 0, "round %d: shot %u never launched", round, lost + 1);
+    uint64_t cleared = 0;
+    for (int polls = 0; polls < 3000 && !cleared; polls++) {
+      if (!(bench.read_now(MTH_COMMIT) & MTH_COMMIT_PENDING)) cleared = bench.cycle;
+    }
+    check(cleared != 0, "round %d: pending never cleared after shot %u was lost", round, lost);
+    check(cleared > next_due, "round %d: pending cleared at %llu, before the done of shot %u at %llu",
+          round, (unsigned long long)cleared, lost + 1, (unsigned long long)next_due);
+    if (!cleared) break;
+  }
+  note("drain_lost: %llu applies", (unsigned long long)bench.model.applies);
 }
 
 // requests that meet in one clock
@@ -3334,7 +3380,7 @@ int main(int argc, char **argv) {
   bench.clock();
   const std::map<std::string, void (*)(Bench &)> tests = {
       {"access", test_access},     {"slverr", test_slverr},     {"commit", test_commit},
-      {"boundary", test_boundary}, {"meet", test_meet},         {"reset", test_reset},
+      {"boundary", test_boundary}, {"drain_lost", test_drain_lost}, {"meet", test_meet},         {"reset", test_reset},
       {"s_access", test_s_access}, {"s_tables", test_s_tables}, {"s_guard", test_s_guard},
       {"s_commit", test_s_commit}, {"s_meet", test_s_meet},     {"s_reset", test_s_reset},
       {"d_tables", test_d_tables}, {"laser", test_laser},       {"s_laser", test_laser},
