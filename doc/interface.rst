@@ -639,8 +639,8 @@ and increments the epoch. It also increments the layout epoch when ``BINS``,
 ``DECIMATE_BINS`` differ from the previous active value, or when
 ``UNWRAP.ACCUMULATE`` differs while the new ``DECIMATE_PAIRS`` is above 1.
 ``PENDING`` then reads 1 until the last shot launched under the previous epoch
-has left mth_phase (in S, until the sensor walk of its pair has ended), and
-reads 0 from the clock after that, at the earliest
+has left mth_phase (in S, until the sensor walk of its pair has ended), or
+until a later shot has left it, and reads 0 from the clock after that, at the earliest
 in the clock after the one in which the new bank is first active. If no shot
 of the previous epoch is in flight it clears in that clock.
 
@@ -727,6 +727,9 @@ cause of the A). The reference burst of a cut shot is not judged, so a cut A
 is counted as event 7 when it was launched while timing was unlocked and as
 event 9 otherwise. A cut B whose A is held leaves the A to be counted under
 its own cause as before, and a cut B without its A is counted as event 8.
+When the launch of a second origin cuts the launch of the first, which had
+itself cut a code, the shot cut first is not counted, because no record
+names it. This needs PPS edges less than a code length apart.
 
 Frame ring
 ----------

@@ -251,6 +251,10 @@ Registers and commit
      - ``regs_boundary``, ``top_registers``
      - ``cover_commit_at_boundary``, ``cover_commit_while_stopped``,
        ``cover_drain_by_shot_done`` (mth_regs_bank)
+   * - A drain whose shot is never reported done, ended by the done of the
+       next shot and not before it.
+     - ``regs_drain_lost``
+     - (checked by the testbench)
    * - Commit written in the clock of a pair boundary.
      - ``regs_boundary``, ``top_registers``
      - ``cover_commit_meets_boundary`` (mth_regs_bank)
@@ -574,6 +578,12 @@ Sensing path
        checked for its number, a cut shot's one below the next shot's.
      - ``pair_cut``, ``pair_s_cut``
      - ``cover_cut_a``, ``cover_cut_b`` (mth_pair_rules_props)
+   * - The same cuts with windows from lag 0 that end before lag 2 (2 bins
+       in D, 1 and 2 in S), whose shot ends are held to 35 clocks after the
+       cut shot's end, and with windows that end at lag 2. Every shot end of
+       every pair case comes at least 35 clocks after the one before.
+     - ``pair_cut_small``, ``pair_s_cut_small``
+     - (checked by the testbench)
    * - S bitmap lookup and marks: a word request at every eighth window bin
        of an enabled fiber only, each sum with its fiber, reflector index and
        latency against the model, the A store written with a partly filled

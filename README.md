@@ -397,3 +397,9 @@ None of these corrupts data or hangs the block.
 - A cross-check of the S mark proof with a second solver was not finished, and
   a planted fault in the bitmap chunk select left that proof undecided rather
   than failed (the S pair cases catch it).
+- Cut codes, two origins within one code. When the launch of a second
+  origin cuts the launch of the first, which had itself cut a code, the shot
+  cut first is not counted under any event, because no record names it.
+  This needs PPS edges less than a code length apart. A pending commit
+  still drains, since the done of any later shot ends the drain. The top
+  level covers the smallest window after a cut in D only (`top_cut_small`).
