@@ -5878,6 +5878,7 @@ const TestCase<Env> tests[] = {
     {"reset_one_w_data", test_reset_one_w_data, nullptr},
     {"reset_one_traffic", test_reset_one_traffic, nullptr},
     {"cut", test_cut, nullptr},
+    {"cut_small", test_cut_small, nullptr},
     {"verdict_later", test_verdict_later, nullptr},
     {"verdict_later_512", test_verdict_later_512, nullptr},
     {"verdict_earlier", test_verdict_earlier, nullptr},

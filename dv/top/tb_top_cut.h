@@ -14,8 +14,9 @@ const std::vector<CutSpot> CUT_SPOTS = {
 // early, in the middle and late, with timing locked. Each frame that reaches
 // the DMA is compared with the model word for word, and every counter with
 // the pairing rules of the model.
-void test_cut(Env &env) {
+void run_cut(Env &env, uint32_t bins) {
   Setup setup;
+  setup.bank.bins = bins;
   GridSetting first{PERIOD, OFFSET, LAUNCH_DELAY};
   CutPlan plan(CLOCKS_PER_SECOND, setup.bank.spacing(), first, CUT_SPOTS);
   check(plan.found, "no grid places every cut");
@@ -90,3 +91,9 @@ void test_cut(Env &env) {
   check(compared >= 200, "only %u frames compared", compared);
   check(wrong_words == 0, "%u body words differ from the model", wrong_words);
 }
+
+void test_cut(Env &env) { run_cut(env, 64); }
+
+// the smallest window from lag 0, whose shot ends would come too close
+// after the cut shot's end if they were not held
+void test_cut_small(Env &env) { run_cut(env, 2); }

@@ -86,6 +86,7 @@ $(eval $(call sim_case,top_event_zone_15,top_d,mth_top,+test=event_zone_15 +seed
 $(eval $(call sim_case,top_event_enable_commit,top_d,mth_top,+test=event_enable_commit +seed=65))
 $(eval $(call sim_case,top_event_open_allowance,top_d,mth_top,+test=event_open_allowance +seed=66))
 $(eval $(call sim_case,top_cut,top_d,mth_top,+test=cut +seed=70))
+$(eval $(call sim_case,top_cut_small,top_d,mth_top,+test=cut_small +seed=74))
 $(eval $(call sim_case,top_verdict_later,top_d,mth_top,+test=verdict_later +seed=70))
 $(eval $(call sim_case,top_verdict_later_512,top_d,mth_top,+test=verdict_later_512 +seed=71))
 $(eval $(call sim_case,top_verdict_earlier,top_d,mth_top,+test=verdict_earlier +seed=72))
