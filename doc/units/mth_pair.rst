@@ -329,8 +329,8 @@ the current record. The end of a cut shot is reported in the clock after the
 start of the shot whose launch cut it, with ``o_shot_end_num`` one below
 that shot's number, so that a commit still drains. mth_phase needs shot ends
 at least 35 clocks apart, so the end of the cutting shot is held until 35
-clocks after the cut shot's end when it would come sooner. This happens only
-when the window ends before lag 2 (``BIN_OFFSET`` 0 with ``BINS`` of 1 or 2).
+clocks after the cut shot's end when it would come sooner, which can happen
+only when the last lag of the window is 0 or 1.
 
 The latest burst result must not change while a B shot is being processed.
 A burst result arrives at least N chips after the end of the previous
