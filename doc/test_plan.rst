@@ -464,7 +464,7 @@ Reference path and loops
        as in the two rows above.
      - ``refpath_start_64``, ``refpath_start_512``, ``top_verdict_start``,
        ``top_s_verdict_start``
-     - (checked by the cases)
+     - ``cover_b_takes_a_unlocked`` (mth_timing)
    * - Decimation phase chosen with hysteresis as the modulator delay drifts
        across chip boundaries.
      - ``refpath_ramp``, ``top_delay_drift``
