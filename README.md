@@ -40,6 +40,8 @@ mth_regs, mth_carrier and mth_laser into submodules.
 - Launch grid counted from PPS in one continuous sequence, launches exactly
   `GRID_LAUNCH_DELAY` clocks after their grid points, spacing checked against
   the configured fiber round trip, 64-bit PPS time, PPS and 10 MHz checks.
+  A code cut by the first launch of a new origin after a resync discards
+  its pair, which is counted once.
 - Recursive Golay A/B generation, 64 to 512 chips, 8 clocks per chip.
 - Multiplierless fs/6 mixer, half-band and weighted chip-matched dump with no
   intersymbol or image term for aligned chips, realigned at every launch.
@@ -47,6 +49,10 @@ mth_regs, mth_carrier and mth_laser into submodules.
   held delay in samples with hysteresis, re-acquisition after repeated
   missing peaks, burst carrier estimation with a frequency aid, launch phase
   and a Q2.14 phasor that holds +1 exactly, missing and clipped burst checks.
+  A B whose own predicted start lies more than 16 samples after the held
+  delay of its sensing lanes is searched on its A's delay and window, so
+  every burst verdict reaches the pairing rules before the first bin of its
+  shot.
 - One interleaved CORDIC derotator, efficient Golay correlator with RAM
   stages, A store of block-floating-point samples in whole rows, B rotation
   and requantization on one complex multiplier, pairing rules with one drop
@@ -187,8 +193,8 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Datapath phase error against the double-precision model, D | "Against a double-precision model of the same chain, datapath phase error stays under 2 mrad rms over bins above one tenth of the shot's mean amplitude." | missed: 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); 11.692 mrad rms over one output whose two gauge products nearly cancel, 8.153 to 15.260 by gauge and way of summing, worst draw 19.849 (`top_phase_error_cancel`); worst model scene 2.356 of 6 (`model_accuracy`), 2.408 of 12 (`model_budget`); 21 of 60 scenes above 2 mrad, worst 6.250 (`model_budget_60`), all known issues | `make test` |
 | The same, D, over outputs above a tenth of their fiber's mean output magnitude (an extra measurement) | reported | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes under 2 mrad, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
 | Datapath phase error, S | the same requirement | 0.777 mrad rms at the top level at 500 Hz (`top_s_frames`); worst model scene 1.274 of 8 (`model_s_accuracy`). By output magnitude 0.775 and 1.136 (`model_s_accuracy_output`) | `make test` |
-| Residual frequency error after the first burst, ±100 kHz, 30 dB | under 2 kHz | 100 Hz laser over a 20-sample tap: 1429 Hz rms at 64 chips, 38 Hz at 512 (`refpath_acquire_64`, `_512`). Over a 64-sample tap (the modulator delay of the test): 2245 Hz at 64 chips, a known issue, and 84 Hz at 512 (`refpath_acquire_64_tap`, `_512_tap`) | `make test` |
-| Launch-phase error | under 10 mrad rms | 4.55 mrad at 64 chips and 1.34 at 512 over the 20-sample tap; 7.74 and 2.49 over the 64-sample tap (100 Hz laser) | `make test` |
+| Residual frequency error after the first burst, ±100 kHz, 30 dB | under 2 kHz | 100 Hz laser over a 20-sample tap: 1429 Hz rms at 64 chips, 38 Hz at 512 (`refpath_acquire_64`, `_512`). Over a 64-sample tap (the modulator delay of the test): 2245 Hz at 64 chips, a known issue, and 74 Hz at 512 (`refpath_acquire_64_tap`, `_512_tap`) | `make test` |
+| Launch-phase error | under 10 mrad rms | 4.55 mrad at 64 chips and 1.35 at 512 over the 20-sample tap; 7.74 and 2.47 over the 64-sample tap (100 Hz laser) | `make test` |
 | Code-start standard deviation | under 1/16 chip | 0.002 chip at 64 chips (100 Hz laser) | `make test` |
 | Launch after its grid point | zero variation | 540 launches over 3 s, every one exactly 40 clocks (`top_launch_grid`) | `make test` |
 | Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`); no laser noise, as the condition states | `make test` |
@@ -239,7 +245,9 @@ gate-level reset test from unknown state that also reads `ID`, `CAPS` and
 
 ## Known issues
 
-None of these corrupts data or hangs the block.
+None of these hangs the block. Only the kept pair with a misaligned grid
+(the reference path entry below) corrupts data, and only with a jump
+tolerance of 8 samples or more.
 
 - Datapath accuracy in D. The requirement of 2 mrad rms over bins above a
   tenth of the shot's mean amplitude is missed. The error is largest on
@@ -403,3 +411,19 @@ None of these corrupts data or hangs the block.
   This needs PPS edges less than a code length apart. A pending commit
   still drains, since the done of any later shot ends the drain. The top
   level covers the smallest window after a cut in D only (`top_cut_small`).
+- Reference path, a kept pair with a misaligned grid. With a jump
+  tolerance (`SEARCH` [23:16]) of 8 samples or more, a burst found one or
+  two chips from its prediction is no jump, and its pair is kept, although
+  its launch phase comes from a chip grid off the code. The phasor of such
+  a pair is wrong, and so are the phases of its frame. The reset tolerance
+  of 2 samples, and any tolerance below 8, discard such a pair as a jump.
+  This was found by reasoning and a bench run at a tolerance of 64 samples,
+  holds for release 1.5 as well, and is not mended, because a mend changes
+  the commit checks or the pairing rules.
+- Reference path, behaviour to note. After a jump to a start more than 16
+  samples later, or when the first A after reset is found that late, the B
+  is searched on its A's delay and window and cannot lock timing, so the
+  next pair is discarded as well (event 7). A B that takes its A's values
+  while timing is still locked, which needs a jump tolerance of 16 samples
+  or more, is published as a jump. No case reaches it, so its cover point
+  (`cover_b_takes_a_locked`) is not in the test plan.
