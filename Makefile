@@ -66,13 +66,14 @@ $(BUILD)/$(1)-verilator/V$(2): $(3) $(4) $(RTL_FILES) $(wildcard dv/*/*.h dv/*/*
 $(call sim_compile,$(VERILATOR),$(BUILD)/$(1)-verilator,$(2),$(3),$(4),$(5))
 endef
 
-# $(call sim_case,CASE,BUILD_NAME,TOP,ARGS)
+# $(call sim_case,CASE,BUILD_NAME,TOP,ARGS); a run is stopped after 900 s of
+# wall time, or after TIME_LIMIT_<CASE> seconds where a test.mk sets one
 define sim_case
 TEST_CASES += $(1)
 CASES_OF_$(2) += $(1)
 $(BUILD)/results/$(1): $(BUILD)/$(call sim_dir,$(2),$(1))/V$(3)
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
-	@if timeout 900 $(BUILD)/$(call sim_dir,$(2),$(1))/V$(3) $(4) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	@if timeout $(or $(TIME_LIMIT_$(1)),900) $(BUILD)/$(call sim_dir,$(2),$(1))/V$(3) $(4) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	    > $(BUILD)/logs/$(1).log 2>&1; then echo pass > $$@; else echo fail > $$@; fi
 	@echo "$(1): $$$$(cat $$@)"
 endef

@@ -26,6 +26,8 @@ $(eval $(call sim_case,refpath_acquire_512_tap,refpath,tb_refpath,+case=acquire 
 
 $(eval $(call sim_case,refpath_average,refpath,tb_refpath,+case=average +trials=1600 +seed=31))
 $(eval $(call sim_case,refpath_average_shift,refpath,tb_refpath,+case=average_shift +seed=32))
+# 65,600 bursts take about 15 minutes on one core, close to the usual limit
+TIME_LIMIT_refpath_average_count := 2700
 $(eval $(call sim_case,refpath_average_count,refpath,tb_refpath,+case=average_count +trials=65600 +seed=33))
 $(eval $(call sim_case,refpath_average_restart,refpath,tb_refpath,+case=average_restart +seed=34))
 
