@@ -186,9 +186,9 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 4 ps to spare (the latest path is in the spatial group sum of mth_phase) | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 146,750 cells and 29 macros, 39,068 um^2, 155,964 nets routed, 0 router DRC violations, WC setup +118.7 ps, WC hold +30.8 ps, BC setup +521.3 ps, BC hold +10.6 ps, equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 136,272 cells and 31 macros, 41,095 um^2, 145,523 nets routed, 0 router DRC violations, WC setup +117.1 ps, WC hold +37.7 ps, BC setup +460.1 ps, BC hold +11.8 ps, equivalence passed, reset from X passed | `make pnr` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 1 ps to spare (the latest path is in the correction sum of mth_laser) | `make synth` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 144,879 cells and 29 macros, 38,951 um^2, 154,151 nets routed, 0 router DRC violations, WC setup +112.4 ps, WC hold +42.5 ps, BC setup +526.4 ps, BC hold +10.2 ps; on the paths to the outputs, against the port budget of the interface page, WC setup +196.4 ps and hold +345.3 ps, BC setup +526.4 ps and hold +163.5 ps; equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 134,879 cells and 31 macros, 41,039 um^2, 144,021 nets routed, 0 router DRC violations, WC setup +59.0 ps, WC hold +35.0 ps, BC setup +473.6 ps, BC hold +13.6 ps; on the paths to the outputs WC setup +131.6 ps and hold +351.3 ps, BC setup +473.6 ps and hold +174.6 ps; equivalence passed, reset from X passed | `make pnr` |
 | Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_frames_order` (mixed slave orders), `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate`, `port_event` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D | "Against a double-precision model of the same chain, datapath phase error stays under 2 mrad rms over bins above one tenth of the shot's mean amplitude." | missed: 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); 11.692 mrad rms over one output whose two gauge products nearly cancel, 8.153 to 15.260 by gauge and way of summing, worst draw 19.849 (`top_phase_error_cancel`); worst model scene 2.356 of 6 (`model_accuracy`), 2.408 of 12 (`model_budget`); 21 of 60 scenes above 2 mrad, worst 6.250 (`model_budget_60`), all known issues | `make test` |
 | The same, D, over outputs above a tenth of their fiber's mean output magnitude (an extra measurement) | reported | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes under 2 mrad, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
@@ -196,6 +196,9 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Residual frequency error after the first burst, ±100 kHz, 30 dB | under 2 kHz | 100 Hz laser over a 20-sample tap: 1429 Hz rms at 64 chips, 38 Hz at 512 (`refpath_acquire_64`, `_512`). Over a 64-sample tap (the modulator delay of the test): 2245 Hz at 64 chips, a known issue, and 74 Hz at 512 (`refpath_acquire_64_tap`, `_512_tap`) | `make test` |
 | Launch-phase error | under 10 mrad rms | 4.55 mrad at 64 chips and 1.35 at 512 over the 20-sample tap; 7.74 and 2.47 over the 64-sample tap (100 Hz laser) | `make test` |
 | Code-start standard deviation | under 1/16 chip | 0.002 chip at 64 chips (100 Hz laser) | `make test` |
+| Reset of exactly one clock | the block as after a longer reset, no assertion fires | D: 5 to 40 idle clocks after the first reset, in an A code, with bursts outstanding, with a W beat held, and five in a row (`top_reset_one_idle`, `_code`, `_bursts`, `_w_data`, `_traffic`); S: idle, in a sensor walk, and mixed (`top_s_reset_one_idle`, `_walk`, `_traffic`). After each reset every register reads its reset value, a CSR access is taken in the first clock after the reset, and later frames and counters equal the model | `make test` |
+| Codes cut by the first launch of a new origin | every pair gives its frame or one counted drop | six cuts a run, of A and B codes, early, in the middle and late: D 508 frames equal to the model, COUNT[9] 6 and every other counter as the model (`top_cut`), the same at a window of 2 bins (`top_cut_small`), S 145 frames (`top_s_cut`) | `make test` |
+| Burst verdict before the first bin of its shot | every shot | publication at most 96 clocks after the sensing lanes' chip N - 1, 8 clocks before the first bin, in every shot of every reference path case; code-start steps of 1 to 8 chips later and earlier at an A launch at 64 and 512 chips, and `MOD_DELAY` of 12 to 16 chips from reset, every counter equal to the loop and pairing rules and every frame to the model (`top_verdict_later`, `_earlier`, `_later_512`, `_earlier_512`, `_start`, `top_s_verdict_later`, `_start`, `refpath_steps_*`, `refpath_start_*`) | `make test` |
 | Launch after its grid point | zero variation | 540 launches over 3 s, every one exactly 40 clocks (`top_launch_grid`) | `make test` |
 | Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`); no laser noise, as the condition states | `make test` |
 | Strain tracking | under 20 mrad rms | no laser noise: D 6.14 mrad rms at whole-chip lags (`top_strain`), S 3.30 (`top_s_strain`). 100 Hz laser: D 28.89 (`top_strain_laser`), S 25.79 (`top_s_strain_laser`), a known issue | `make test` |
@@ -223,19 +226,19 @@ um^2, logic without macros):
 
 | Unit | Logic area | Macros |
 |---|---|---|
-| mth_regs | 2,104 (1,792 bits of thresholds in flops) | |
-| mth_timebase | 547 | |
-| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 190 / 150 to 153 / 213 (with the offset removal) | |
-| mth_timing | 1,606 | |
-| mth_carrier | 2,856 | |
-| mth_derot | 2,111 | |
+| mth_regs | 2,116 (1,792 bits of thresholds in flops) | |
+| mth_timebase | 555 | |
+| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 191 / 150 to 152 / 213 (with the offset removal) | |
+| mth_timing | 1,640 | |
+| mth_carrier | 2,852 | |
+| mth_derot | 2,117 | |
 | mth_golay | 3,406 | 5,301 (12 macros) |
-| mth_pair | 1,277 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 3,034 | |
-| mth_unwrap | 428 | 107,323 (32 macros of 2048x39) |
-| mth_dma | 1,793 (the 64-record event buffer in flops) | 344 (FIFO, one 128x64 RAM) |
-| mth_laser | 761 | |
-| Total | 20,931 | 247,123 |
+| mth_pair | 1,290 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 3,042 | |
+| mth_unwrap | 423 | 107,323 (32 macros of 2048x39) |
+| mth_dma | 1,802 (the 64-record event buffer in flops) | 344 (FIFO, one 128x64 RAM) |
+| mth_laser | 767 | |
+| Total | 21,021 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
