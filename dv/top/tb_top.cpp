@@ -458,6 +458,62 @@ struct RegReset {
   const char *name;
 };
 
+const uint32_t BANK_RESET[reg::BANK_WORDS] = {6,     64,    0,     64, 16,     1,
+                                              0x3,   0,     0,     64, 0x04020810,
+                                              0x100, 0x100, 16,    0x2644, 0x04040080};
+
+// STATUS and the laser and decimation words of the banks go in only where
+// asked, because the register case reads them later with checks of their own
+std::vector<RegReset> reset_table(uint32_t grid_period, bool with_status, bool with_bank_extras) {
+  const uint32_t caps = 0u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
+  std::vector<RegReset> resets = {
+      {reg::ID, 0x4D544844, "ID"},
+      {reg::CAPS, caps, "CAPS"},
+      {MTH_VERSION, 0x00000105, "VERSION"},
+      {reg::LASER_STATUS, 0, "LASER_STATUS"},
+      {reg::LASER_FREQ, 0, "LASER_FREQ"},
+      {reg::CONTROL, 0, "CONTROL"},
+      {reg::COMMIT, 0, "COMMIT"},
+  };
+  if (with_status) resets.push_back({reg::STATUS, 0x10, "STATUS"});
+  resets.insert(resets.end(), {
+      {reg::IRQ_STATUS, 0, "IRQ_STATUS"},
+      {reg::IRQ_ENABLE, 0, "IRQ_ENABLE"},
+      {reg::TIME_SECONDS_SET, 0, "TIME_SECONDS_SET"},
+      {reg::TIME_SECONDS, 0, "TIME_SECONDS"},
+      {reg::LOOP_FREQ, 0, "LOOP_FREQ"},
+      {reg::GRID_PERIOD, grid_period, "GRID_PERIOD"},
+      {reg::GRID_OFFSET, 0, "GRID_OFFSET"},
+      {reg::GRID_LAUNCH_DELAY, 8, "GRID_LAUNCH_DELAY"},
+      {reg::RING_BASE_LO, 0, "RING_BASE_LO"},
+      {reg::RING_BASE_HI, 0, "RING_BASE_HI"},
+      {reg::RING_SLOTS, 1, "RING_SLOTS"},
+      {reg::RING_SLOT_PAGES, 1, "RING_SLOT_PAGES"},
+      {reg::RING_PRODUCER, 0, "RING_PRODUCER"},
+      {reg::RING_CONSUMER, 0, "RING_CONSUMER"},
+      {reg::EPOCH, 0, "EPOCH"},
+      {reg::EVENT_BASE_LO, 0, "EVENT_BASE_LO"},
+      {reg::EVENT_BASE_HI, 0, "EVENT_BASE_HI"},
+      {reg::EVENT_RECORDS, 8, "EVENT_RECORDS"},
+      {reg::EVENT_PRODUCER, 0, "EVENT_PRODUCER"},
+      {reg::EVENT_CONSUMER, 0, "EVENT_CONSUMER"},
+  });
+  if (with_bank_extras)
+    resets.insert(resets.end(), {
+        {reg::STAGING + reg::LASER_AVERAGE, LASER_AVERAGE_RESET, "staging LASER_AVERAGE"},
+        {reg::ACTIVE + reg::LASER_AVERAGE, LASER_AVERAGE_RESET, "active LASER_AVERAGE"},
+        {reg::STAGING + BANK_DECIMATE_PAIRS, 1, "staging DECIMATE_PAIRS"},
+        {reg::ACTIVE + BANK_DECIMATE_PAIRS, 1, "active DECIMATE_PAIRS"},
+        {reg::STAGING + BANK_DECIMATE_BINS, 1, "staging DECIMATE_BINS"},
+        {reg::ACTIVE + BANK_DECIMATE_BINS, 1, "active DECIMATE_BINS"},
+    });
+  resets.insert(resets.end(), {
+      {reg::STAGING + BANK_EVENT, EVENT_RESET, "staging EVENT"},
+      {reg::ACTIVE + BANK_EVENT, EVENT_RESET, "active EVENT"},
+  });
+  return resets;
+}
+
 void test_registers(Env &env) {
   env.reset(16);
   env.run(2);
@@ -483,39 +539,7 @@ void test_registers(Env &env) {
   for (const auto &pair : header_offsets)
     check(pair[0] == pair[1], "register header offset 0x%04x, table 0x%04x", pair[0], pair[1]);
 
-  const uint32_t caps = 0u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
-  RegReset resets[] = {
-      {reg::ID, 0x4D544844, "ID"},
-      {reg::CAPS, caps, "CAPS"},
-      {MTH_VERSION, 0x00000105, "VERSION"},
-      {reg::LASER_STATUS, 0, "LASER_STATUS"},
-      {reg::LASER_FREQ, 0, "LASER_FREQ"},
-      {reg::CONTROL, 0, "CONTROL"},
-      {reg::COMMIT, 0, "COMMIT"},
-      {reg::IRQ_STATUS, 0, "IRQ_STATUS"},
-      {reg::IRQ_ENABLE, 0, "IRQ_ENABLE"},
-      {reg::TIME_SECONDS_SET, 0, "TIME_SECONDS_SET"},
-      {reg::TIME_SECONDS, 0, "TIME_SECONDS"},
-      {reg::LOOP_FREQ, 0, "LOOP_FREQ"},
-      {reg::GRID_PERIOD, 0, "GRID_PERIOD"},
-      {reg::GRID_OFFSET, 0, "GRID_OFFSET"},
-      {reg::GRID_LAUNCH_DELAY, 8, "GRID_LAUNCH_DELAY"},
-      {reg::RING_BASE_LO, 0, "RING_BASE_LO"},
-      {reg::RING_BASE_HI, 0, "RING_BASE_HI"},
-      {reg::RING_SLOTS, 1, "RING_SLOTS"},
-      {reg::RING_SLOT_PAGES, 1, "RING_SLOT_PAGES"},
-      {reg::RING_PRODUCER, 0, "RING_PRODUCER"},
-      {reg::RING_CONSUMER, 0, "RING_CONSUMER"},
-      {reg::EPOCH, 0, "EPOCH"},
-      {reg::EVENT_BASE_LO, 0, "EVENT_BASE_LO"},
-      {reg::EVENT_BASE_HI, 0, "EVENT_BASE_HI"},
-      {reg::EVENT_RECORDS, 8, "EVENT_RECORDS"},
-      {reg::EVENT_PRODUCER, 0, "EVENT_PRODUCER"},
-      {reg::EVENT_CONSUMER, 0, "EVENT_CONSUMER"},
-      {reg::STAGING + BANK_EVENT, EVENT_RESET, "staging EVENT"},
-      {reg::ACTIVE + BANK_EVENT, EVENT_RESET, "active EVENT"},
-  };
-  for (const RegReset &entry : resets) {
+  for (const RegReset &entry : reset_table(0, false, false)) {
     uint32_t value = env.read(entry.addr);
     check(value == entry.value, "reset %s = 0x%08x, expected 0x%08x", entry.name, value,
           entry.value);
@@ -530,9 +554,6 @@ void test_registers(Env &env) {
     check(env.count(event) == 0, "reset COUNT[%d] = %u", event, env.count(event));
 
   // staging and active banks
-  const uint32_t bank_reset[reg::BANK_WORDS] = {6,     64,    0,     64, 16,     1,
-                                                0x3,   0,     0,     64, 0x04020810,
-                                                0x100, 0x100, 16,    0x2644, 0x04040080};
   const uint32_t bank_mask[reg::BANK_WORDS] = {0xF,        0xFFFF, 0xFFFF, 0xFFFF, 0xFF,
                                                0x1F,       0xFF,   0xFFFF, 0xF3,   0xFFFF,
                                                0x0FFFFFFF, 0xFFFF, 0xFFFF, 0x3FF,  0x7FFF,
@@ -540,10 +561,10 @@ void test_registers(Env &env) {
   for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
     uint32_t staging = env.read(reg::STAGING + 4 * word);
     uint32_t active = env.read(reg::ACTIVE + 4 * word);
-    check(staging == bank_reset[word], "reset staging +0x%02x = 0x%08x, expected 0x%08x",
-          4 * word, staging, bank_reset[word]);
-    check(active == bank_reset[word], "reset active +0x%02x = 0x%08x, expected 0x%08x",
-          4 * word, active, bank_reset[word]);
+    check(staging == BANK_RESET[word], "reset staging +0x%02x = 0x%08x, expected 0x%08x",
+          4 * word, staging, BANK_RESET[word]);
+    check(active == BANK_RESET[word], "reset active +0x%02x = 0x%08x, expected 0x%08x",
+          4 * word, active, BANK_RESET[word]);
   }
   uint32_t average_staging = env.read(reg::STAGING + reg::LASER_AVERAGE);
   uint32_t average_active = env.read(reg::ACTIVE + reg::LASER_AVERAGE);

@@ -6,47 +6,8 @@
 // every register at its reset value, with GRID_PERIOD as the first write
 // after the reset left it
 void check_reset_registers(Env &env, uint32_t grid_period) {
-  const uint32_t caps = 0u | (MAX_CODE_LOG2 << 4) | (MAX_BINS << 16);
-  const RegReset resets[] = {
-      {reg::ID, 0x4D544844, "ID"},
-      {reg::CAPS, caps, "CAPS"},
-      {MTH_VERSION, 0x00000105, "VERSION"},
-      {reg::LASER_STATUS, 0, "LASER_STATUS"},
-      {reg::LASER_FREQ, 0, "LASER_FREQ"},
-      {reg::CONTROL, 0, "CONTROL"},
-      {reg::COMMIT, 0, "COMMIT"},
-      {reg::STATUS, 0x10, "STATUS"},
-      {reg::IRQ_STATUS, 0, "IRQ_STATUS"},
-      {reg::IRQ_ENABLE, 0, "IRQ_ENABLE"},
-      {reg::TIME_SECONDS_SET, 0, "TIME_SECONDS_SET"},
-      {reg::TIME_SECONDS, 0, "TIME_SECONDS"},
-      {reg::LOOP_FREQ, 0, "LOOP_FREQ"},
-      {reg::GRID_PERIOD, grid_period, "GRID_PERIOD"},
-      {reg::GRID_OFFSET, 0, "GRID_OFFSET"},
-      {reg::GRID_LAUNCH_DELAY, 8, "GRID_LAUNCH_DELAY"},
-      {reg::RING_BASE_LO, 0, "RING_BASE_LO"},
-      {reg::RING_BASE_HI, 0, "RING_BASE_HI"},
-      {reg::RING_SLOTS, 1, "RING_SLOTS"},
-      {reg::RING_SLOT_PAGES, 1, "RING_SLOT_PAGES"},
-      {reg::RING_PRODUCER, 0, "RING_PRODUCER"},
-      {reg::RING_CONSUMER, 0, "RING_CONSUMER"},
-      {reg::EPOCH, 0, "EPOCH"},
-      {reg::EVENT_BASE_LO, 0, "EVENT_BASE_LO"},
-      {reg::EVENT_BASE_HI, 0, "EVENT_BASE_HI"},
-      {reg::EVENT_RECORDS, 8, "EVENT_RECORDS"},
-      {reg::EVENT_PRODUCER, 0, "EVENT_PRODUCER"},
-      {reg::EVENT_CONSUMER, 0, "EVENT_CONSUMER"},
-      {reg::STAGING + reg::LASER_AVERAGE, LASER_AVERAGE_RESET, "staging LASER_AVERAGE"},
-      {reg::ACTIVE + reg::LASER_AVERAGE, LASER_AVERAGE_RESET, "active LASER_AVERAGE"},
-      {reg::STAGING + BANK_DECIMATE_PAIRS, 1, "staging DECIMATE_PAIRS"},
-      {reg::ACTIVE + BANK_DECIMATE_PAIRS, 1, "active DECIMATE_PAIRS"},
-      {reg::STAGING + BANK_DECIMATE_BINS, 1, "staging DECIMATE_BINS"},
-      {reg::ACTIVE + BANK_DECIMATE_BINS, 1, "active DECIMATE_BINS"},
-      {reg::STAGING + BANK_EVENT, EVENT_RESET, "staging EVENT"},
-      {reg::ACTIVE + BANK_EVENT, EVENT_RESET, "active EVENT"},
-  };
   unsigned wrong = 0;
-  for (const RegReset &entry : resets) {
+  for (const RegReset &entry : reset_table(grid_period, true, true)) {
     uint32_t value = env.read(entry.addr);
     if (value != entry.value) wrong++;
     check(value == entry.value, "%s = 0x%08x after a one-clock reset, expected 0x%08x",
@@ -63,16 +24,13 @@ void check_reset_registers(Env &env, uint32_t grid_period) {
     check(value == 0, "COUNT[%d] = %u after a one-clock reset", event, value);
   }
 
-  const uint32_t bank_reset[reg::BANK_WORDS] = {6,     64,    0,     64, 16,     1,
-                                                0x3,   0,     0,     64, 0x04020810,
-                                                0x100, 0x100, 16,    0x2644, 0x04040080};
   for (uint32_t word = 0; word < reg::BANK_WORDS; word++) {
     uint32_t staging = env.read(reg::STAGING + 4 * word);
     uint32_t active = env.read(reg::ACTIVE + 4 * word);
-    if (staging != bank_reset[word] || active != bank_reset[word]) wrong++;
-    check(staging == bank_reset[word] && active == bank_reset[word],
+    if (staging != BANK_RESET[word] || active != BANK_RESET[word]) wrong++;
+    check(staging == BANK_RESET[word] && active == BANK_RESET[word],
           "bank +0x%02x after a one-clock reset: staging 0x%08x, active 0x%08x, expected 0x%08x",
-          4 * word, staging, active, bank_reset[word]);
+          4 * word, staging, active, BANK_RESET[word]);
   }
   note("registers after the one-clock reset: %u differ from their reset values", wrong);
 }
