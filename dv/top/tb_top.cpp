@@ -4673,6 +4673,16 @@ void test_decimate_mixed(Env &env) {
   env.print_counts("end");
 }
 
+// recorded samples from clock_zero on, which the caller moves to each
+// frame's release; 0 past the end of the record
+mth::SampleSource recorded_samples(const Env &env, const uint64_t &clock_zero) {
+  return [&env, &clock_zero](uint64_t clock, int lane) -> int {
+    uint64_t index = clock + clock_zero;
+    if (index >= env.samples.size()) return 0;
+    return env.samples[index][lane];
+  };
+}
+
 // phase error of decimated outputs against the double model of the same
 // sum, selected by the modulus of that sum, at K of 4 and then 16
 void test_decimate_accuracy(Env &env) {
@@ -4699,11 +4709,7 @@ void test_decimate_accuracy(Env &env) {
 
   mth::DoubleModel model(mth::Variant::D);
   uint64_t clock_zero = 0;
-  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
-    uint64_t index = clock + clock_zero;
-    if (index >= env.samples.size()) return 0;
-    return env.samples[index][lane];
-  };
+  mth::SampleSource source = recorded_samples(env, clock_zero);
   std::map<unsigned, mth::AccuracyTally> tally;
   std::map<unsigned, unsigned> frames, total;
   for (const ExpectedFrame &frame : result.frames) {
@@ -4822,11 +4828,7 @@ void test_phase_error_cancel(Env &env) {
   // the requirement's selection, and the output magnitude selection beside it
   mth::DoubleModel model(mth::Variant::D);
   uint64_t clock_zero = 0;
-  mth::SampleSource source = [&](uint64_t clock, int lane) -> int {
-    uint64_t index = clock + clock_zero;
-    if (index >= env.samples.size()) return 0;
-    return env.samples[index][lane];
-  };
+  mth::SampleSource source = recorded_samples(env, clock_zero);
   std::vector<mth::AccuracyTally> by_bins(scenes.size()), by_output(scenes.size());
   std::vector<double> ratio(scenes.size(), 1.0);
   unsigned misplaced = 0;
