@@ -1822,41 +1822,59 @@ void test_ring_full(Env &env) {
 
 // ---------------------------------------------------------------- reset
 
+// scene of the reset cases
+Setup reset_setup() {
+  Setup setup;
+  setup.period = WALK_CLOCKS + 300;
+  setup.pages = 3;
+  setup.bank.window(8, 40, 0, 40);
+  setup.bank.fibers = 0xFF;
+  return setup;
+}
+
+// a reflector on every fifth bin from bin 1 + fiber
+void add_reset_reflectors(Env &env, const Bank &bank, std::mt19937_64 &random) {
+  for (int fiber = 0; fiber < FIBERS; fiber++)
+    for (uint32_t bin = 1 + fiber; bin < bank.bins; bin += 5)
+      env.optics.add(fiber, bin + bank.bin_offset, random_reflector(random, 20, 60));
+}
+
+void load_reset_tables(Host &host, const Bank &bank, std::mt19937_64 &random,
+                       uint32_t sensors_per_fiber) {
+  for (int fiber = 0; fiber < FIBERS; fiber++) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    for (uint32_t bin = 1 + fiber; bin < bank.bins; bin += 5) mark(bitmap, bin);
+    std::vector<std::pair<uint32_t, uint32_t>> sensors;
+    for (uint32_t index = 0; index < sensors_per_fiber; index++)
+      sensors.push_back({uint32_t(random() % 9), uint32_t(random() % 8)});
+    host.load_fiber(fiber, bitmap, sensors);
+  }
+}
+
+// launches, frames and tables of earlier runs dropped ahead of a new one
+void forget_history(Env &env, Host &host) {
+  env.launches.clear();
+  env.frames.clear();
+  env.burst_runs.clear();
+  host.forget_previous();
+  host.epochs.clear();
+  host.shadow = Tables();
+}
+
 // reset in the middle of a walk and in the middle of a burst; after each the
 // tables are written anew and the frames follow them
 void test_reset(Env &env) {
   Host host(env);
-  Setup setup;
-  setup.period = WALK_CLOCKS + 300;
-  setup.pages = 3;
+  Setup setup = reset_setup();
   Bank &bank = setup.bank;
-  bank.window(8, 40, 0, 40);
-  bank.fibers = 0xFF;
   std::mt19937_64 random(env.seed * 23 + 9);
-  auto load = [&](uint32_t sensors_per_fiber) {
-    for (int fiber = 0; fiber < FIBERS; fiber++) {
-      std::vector<uint32_t> bitmap = empty_bitmap();
-      for (uint32_t bin = 1 + fiber; bin < bank.bins; bin += 5) mark(bitmap, bin);
-      std::vector<std::pair<uint32_t, uint32_t>> sensors;
-      for (uint32_t index = 0; index < sensors_per_fiber; index++)
-        sensors.push_back({uint32_t(random() % 9), uint32_t(random() % 8)});
-      host.load_fiber(fiber, bitmap, sensors);
-    }
-  };
-  for (int fiber = 0; fiber < FIBERS; fiber++)
-    for (uint32_t bin = 1 + fiber; bin < bank.bins; bin += 5)
-      env.optics.add(fiber, bin + bank.bin_offset, random_reflector(random, 20, 60));
+  add_reset_reflectors(env, bank, random);
   env.mem.config.w_ready_percent = 60;
 
   for (int round = 0; round < 3; round++) {
     host.bring_up(setup, round == 0);
-    env.launches.clear();
-    env.frames.clear();
-    env.burst_runs.clear();
-    host.forget_previous();
-    host.epochs.clear();
-    host.shadow = Tables();
-    load(round == 0 ? 200 : round == 1 ? 120 : 256);
+    forget_history(env, host);
+    load_reset_tables(host, bank, random, round == 0 ? 200 : round == 1 ? 120 : 256);
     check(host.commit_bank(bank), "commit refused in round %d", round);
     start(host, 6);
     env.run_polling(6 * 2 * setup.period);

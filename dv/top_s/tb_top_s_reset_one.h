@@ -153,26 +153,10 @@ void run_to_point(Env &env, const Bank &bank, ResetPoint point, std::mt19937_64 
 // reset is followed by 5 to 40 idle clocks and a one-clock reset.
 void reset_one_scene(Env &env, const std::vector<ResetPoint> &points, bool idle) {
   Host host(env);
-  Setup setup;
-  setup.period = WALK_CLOCKS + 300;
-  setup.pages = 3;
+  Setup setup = reset_setup();
   Bank &bank = setup.bank;
-  bank.window(8, 40, 0, 40);
-  bank.fibers = 0xFF;
   std::mt19937_64 random(env.seed * 61 + 13);
-  auto load = [&](uint32_t sensors_per_fiber) {
-    for (int fiber = 0; fiber < FIBERS; fiber++) {
-      std::vector<uint32_t> bitmap = empty_bitmap();
-      for (uint32_t bin = 1 + fiber; bin < bank.bins; bin += 5) mark(bitmap, bin);
-      std::vector<std::pair<uint32_t, uint32_t>> sensors;
-      for (uint32_t index = 0; index < sensors_per_fiber; index++)
-        sensors.push_back({uint32_t(random() % 9), uint32_t(random() % 8)});
-      host.load_fiber(fiber, bitmap, sensors);
-    }
-  };
-  for (int fiber = 0; fiber < FIBERS; fiber++)
-    for (uint32_t bin = 1 + fiber; bin < bank.bins; bin += 5)
-      env.optics.add(fiber, bin + bank.bin_offset, random_reflector(random, 20, 60));
+  add_reset_reflectors(env, bank, random);
   env.optics.config.noise(35, 2.0);
   env.record_samples = true;
 
@@ -188,13 +172,8 @@ void reset_one_scene(Env &env, const std::vector<ResetPoint> &points, bool idle)
   unsigned compared = 0;
   for (size_t round = 0; round <= points.size(); round++) {
     host.bring_up(setup, round == 0 && !idle);
-    env.launches.clear();
-    env.frames.clear();
-    env.burst_runs.clear();
-    host.forget_previous();
-    host.epochs.clear();
-    host.shadow = Tables();
-    load(120 + uint32_t(random() % 137));
+    forget_history(env, host);
+    load_reset_tables(host, bank, random, 120 + uint32_t(random() % 137));
     check(host.commit_bank(bank), "commit refused in round %zu", round);
     start(host, 6);
     env.run_polling(6 * 2 * setup.period);

@@ -15,12 +15,7 @@ void verdict_run(Env &env, Host &host, uint32_t mod_delay, int step) {
   env.optics.config.noise(40, 1.0);
   env.optics.config.modulator_delay = mod_delay;
   env.record_samples = true;
-  env.launches.clear();
-  env.frames.clear();
-  env.burst_runs.clear();
-  host.forget_previous();
-  host.epochs.clear();
-  host.shadow = Tables();
+  forget_history(env, host);
   StartLog starts;
   log_starts(env, starts);
   host.bring_up(setup);
