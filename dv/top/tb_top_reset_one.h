@@ -56,10 +56,8 @@ const char *point_name(ResetPoint point) {
   }
 }
 
-// the host polls now and then while it waits, so that the ring does not fill
 void run_to_point(Env &env, const Bank &bank, ResetPoint point, uint64_t code_clocks) {
-  uint64_t limit = env.cycle + 20 * env.grid_period;
-  auto reached = [&] {
+  run_to_reset_point(env, point_name(point), [&] {
     if (in_b_window(env, bank)) return false;
     auto *top = env.top.get();
     switch (point) {
@@ -70,20 +68,7 @@ void run_to_point(Env &env, const Bank &bank, ResetPoint point, uint64_t code_cl
       default:
         return top->o_mem_wvalid && !top->i_mem_wready && env.mem.outstanding() > 0;
     }
-  };
-  uint64_t polled = env.cycle;
-  while (!reached() && env.cycle < limit) {
-    if (env.cycle > polled + 600) {
-      env.poll_ring();
-      polled = env.cycle;
-    } else {
-      env.run(1);
-    }
-  }
-  check(env.cycle < limit, "no clock %s within 20 grid points", point_name(point));
-  note("one-clock reset at %" PRIu64 " %s: %u bursts outstanding, AW %d, W %d, gate %d",
-       env.cycle, point_name(point), env.mem.outstanding(), env.top->o_mem_awvalid,
-       env.top->o_mem_wvalid, env.top->o_ao_gate);
+  });
 }
 
 // frames of every segment before the last reset: each frame that entered

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <array>
+#include <cinttypes>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -660,4 +661,25 @@ inline bool pair_control(const TopEnv &env, const Frame &header, mth::PairContro
   control.epoch = header.epoch;
   control.layout_epoch = header.layout_epoch;
   return true;
+}
+
+// Clocks until reached() holds, for at most 20 grid points, with the ring
+// polled now and then so that it does not fill. This is a template because
+// the sensor bench hides poll_ring with its own.
+template <class BenchEnv, class Reached>
+void run_to_reset_point(BenchEnv &env, const char *point, Reached reached) {
+  uint64_t limit = env.cycle + 20 * env.grid_period;
+  uint64_t polled = env.cycle;
+  while (!reached() && env.cycle < limit) {
+    if (env.cycle > polled + 600) {
+      env.poll_ring();
+      polled = env.cycle;
+    } else {
+      env.run(1);
+    }
+  }
+  check(env.cycle < limit, "no clock %s within 20 grid points", point);
+  note("one-clock reset at %" PRIu64 " %s: %u bursts outstanding, AW %d, W %d, gate %d",
+       env.cycle, point, env.mem.outstanding(), env.top->o_mem_awvalid, env.top->o_mem_wvalid,
+       env.top->o_ao_gate);
 }
