@@ -3700,6 +3700,24 @@ struct BoardResult {
 // has no header, so its phasor cannot be seen at the ports, and the model
 // takes its lane bins from the mth_pair output instead. Every phase output,
 // body word, header flag, epoch and trailer word is compared with the model.
+// a GRID_PERIOD write and an ID read in the first clock after the release clock
+void access_after_reset(Env &env) {
+  env.host.start_write(reg::GRID_PERIOD, 1234);
+  env.host.start_read(reg::ID);
+  env.run(1);
+  uint64_t waited = 0;
+  while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
+  check(!env.host.write_busy() && !env.host.read_busy(), "first accesses after reset hang");
+  check(env.host.write_resp() == AXI_OKAY, "first write after reset resp %u",
+        env.host.write_resp());
+  check(env.host.read_result().data == 0x4D544844, "first read after reset 0x%08x",
+        env.host.read_result().data);
+  note("first accesses after reset: AW taken %" PRId64 ", W %" PRId64
+       " clocks after the release clock",
+       int64_t(env.host.aw_cycle - env.release_cycle),
+       int64_t(env.host.w_cycle - env.release_cycle));
+}
+
 class DecimationBoard {
  public:
   explicit DecimationBoard(Env &env) : env_(env) {}
@@ -3758,20 +3776,7 @@ class DecimationBoard {
   // write and a read, as the interface allows
   void reset_with_access(uint64_t clocks = 5) {
     env_.reset(clocks);
-    env_.host.start_write(reg::GRID_PERIOD, 1234);
-    env_.host.start_read(reg::ID);
-    env_.run(1);
-    uint64_t waited = 0;
-    while ((env_.host.write_busy() || env_.host.read_busy()) && waited++ < 100) env_.run(1);
-    check(!env_.host.write_busy() && !env_.host.read_busy(), "first accesses after reset hang");
-    check(env_.host.write_resp() == AXI_OKAY, "first write after reset resp %u",
-          env_.host.write_resp());
-    check(env_.host.read_result().data == 0x4D544844, "first read after reset 0x%08x",
-          env_.host.read_result().data);
-    note("first accesses after reset: AW taken %" PRId64 ", W %" PRId64
-         " clocks after the release clock",
-         int64_t(env_.host.aw_cycle - env_.release_cycle),
-         int64_t(env_.host.w_cycle - env_.release_cycle));
+    access_after_reset(env_);
     check(env_.read(reg::GRID_PERIOD) == 1234, "first write after reset lost");
     check(env_.read(reg::EPOCH) == 0, "EPOCH not reset");
     releases_.push_back(env_.release_cycle);

@@ -168,20 +168,7 @@ void test_reset_one_idle(Env &env) {
   note("one-clock reset %" PRIu64 " clocks after the first reset", idle);
   env.reset(1);
 
-  env.host.start_write(reg::GRID_PERIOD, 1234);
-  env.host.start_read(reg::ID);
-  env.run(1);
-  uint64_t waited = 0;
-  while ((env.host.write_busy() || env.host.read_busy()) && waited++ < 100) env.run(1);
-  check(!env.host.write_busy() && !env.host.read_busy(), "first accesses after reset hang");
-  check(env.host.write_resp() == AXI_OKAY, "first write after reset resp %u",
-        env.host.write_resp());
-  check(env.host.read_result().data == 0x4D544844, "first read after reset 0x%08x",
-        env.host.read_result().data);
-  note("first accesses after reset: AW taken %" PRId64 ", W %" PRId64
-       " clocks after the release clock",
-       int64_t(env.host.aw_cycle - env.release_cycle),
-       int64_t(env.host.w_cycle - env.release_cycle));
+  access_after_reset(env);
   check_reset_registers(env, 1234);
 
   // traffic from this reset on, against the model
