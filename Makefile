@@ -85,20 +85,21 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 # the cases that run longest, longest first, then the cases of the builds
 # that take longest, so that make -j starts these chains ahead of the rest;
 # the order comes from the run times of a full make test and make coverage
-LONG_CASES := top_laser_settle top_s_laser_target top_s_laser_full top_s_reset top_s_laser_strain \
-  top_s_ring_full top_laser_strain top_decimate_pairs_256 top_s_window \
-  top_s_strain_laser top_s_strain top_s_decimate top_s_full_load top_s_sensors \
-  top_s_adjacent top_s_random top_s_pairing top_s_reflector top_s_laser_frames \
-  top_s_pi_step top_s_laser_refused top_laser_lock_edge top_s_commit_slack \
-  top_s_commit top_s_frames top_s_drain_write top_s_empty top_s_event_off \
-  top_pps_fault top_s_marks top_s_event_limit top_laser_target top_laser_tau_short \
-  top_s_event top_s_laser_off top_laser_tau_long refpath_average_count \
-  top_decimate_strain top_launch_grid top_event_reset top_registers \
-  top_event_frame_drop top_decimate_mixed top_laser_dropout laser_acquire_b9 \
-  top_decimate_laser top_strain top_strain_laser top_laser_reset \
+LONG_CASES := refpath_average_count top_s_laser_target top_laser_tau_long top_laser_tau_short \
+  top_laser_target top_laser_strain top_s_verdict_later top_s_cut top_s_reset_one_traffic \
+  top_verdict_earlier_512 top_verdict_later_512 top_verdict_later top_verdict_earlier top_cut \
+  top_cut_small top_s_verdict_start top_reset_one_traffic top_verdict_start top_s_reset_one_walk \
+  top_laser_settle top_s_laser_full top_s_reset top_s_laser_strain top_s_ring_full \
+  top_decimate_pairs_256 top_s_window top_s_strain_laser top_s_strain top_s_decimate \
+  top_s_full_load top_s_sensors top_s_adjacent top_s_random top_s_pairing top_s_reflector \
+  top_s_laser_frames top_s_pi_step top_s_laser_refused top_laser_lock_edge top_s_commit_slack \
+  top_s_commit top_s_frames top_s_drain_write top_s_empty top_s_event_off top_pps_fault \
+  top_s_marks top_s_event_limit top_s_event top_s_laser_off top_decimate_strain top_launch_grid \
+  top_event_reset top_registers top_event_frame_drop top_decimate_mixed top_laser_dropout \
+  laser_acquire_b9 top_decimate_laser top_strain top_strain_laser top_laser_reset \
   top_s_decimate_bins_refused laser_acquire_b8_minus top_phase_error_cancel \
-  top_decimate_accuracy laser_acquire_b8 top_laser_frames top_delay_drift top_laser_off top_event_off \
-  top_laser_commit model_laser_bit_true
+  top_decimate_accuracy laser_acquire_b8 top_laser_frames top_delay_drift top_laser_off \
+  top_event_off top_laser_commit model_laser_bit_true
 LONG_BUILDS := port_s port_d refpath laser
 CASE_ORDER = $(foreach case,$(LONG_CASES),$(filter $(case),$(TEST_CASES))) \
   $(foreach build,$(LONG_BUILDS),$(filter-out $(LONG_CASES),$(CASES_OF_$(build)))) \
