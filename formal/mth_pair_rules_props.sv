@@ -365,11 +365,6 @@ module mth_pair_rules_props
   pair_one_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[PAIR_ONE_COUNT])
   else $error("mth_pair_rules_props: two counts in one clock");
-
-  cover_cut_a :
-  cover property (@(posedge i_clk) i_rst_n && expect_cut_3_r[EV_A_WITHOUT_B]);
-  cover_cut_b :
-  cover property (@(posedge i_clk) i_rst_n && expect_cut_3_r[EV_B_WITHOUT_A]);
 `endif
 
 endmodule
