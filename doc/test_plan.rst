@@ -577,7 +577,8 @@ Sensing path
        The counts are written out in the case, and every shot end is
        checked for its number, a cut shot's one below the next shot's.
      - ``pair_cut``, ``pair_s_cut``
-     - ``cover_cut_a``, ``cover_cut_b`` (mth_pair_rules_props)
+     - (checked by the cases, and reached by the cover run of the pairing
+       proof)
    * - The same cuts with windows from lag 0 that end before lag 2 (2 bins
        in D, 1 and 2 in S), whose shot ends are held to 35 clocks after the
        cut shot's end, and with windows that end at lag 2. Every shot end of
