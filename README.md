@@ -150,29 +150,25 @@ one make with one job per core, judges each of them (`make coverage-report`
 merges and reports the coverage data), runs `make mutants-ci` (every row of
 the mutant table) and ends with the line `N passed, N failed`. Each phase
 prints its wall time and the processor time of all that it ran. On a clean
-clone with an empty HOME, on 8 cores, the run at commit 3446f8c gave 359
-passed and 1 failed in 30.4 minutes. The failure was the coverage report,
-which refused two cover points of the pairing proof that the test plan
-named and that it does not count, because it counts only the cover points
-of `rtl/`. The plan no longer names them, and `make coverage-report` run
-again on the data of that run passed. Every test case, proof and mutant
-passed:
+clone with an empty HOME, on 8 cores, the run at commit a8fcdbc (the
+commits after it change README.md only) gave 360 passed and 0 failed in
+29 minutes:
 
 | Phase | Wall | Processor |
 |---|---|---|
-| lint, elab | 6 s | 0.1 core-minutes |
-| test cases (`make test`) | 26.6 min, beside the next two | 126.2 core-minutes |
-| coverage cases | 23.3 min, beside the test cases | 59.5 core-minutes |
-| proofs (`make formal`) | 4.3 min, beside the test cases | 9.7 core-minutes |
-| coverage report | 10 s | 0.2 core-minutes |
-| mutants (`make mutants-ci`) | 3.2 min | 16.2 core-minutes |
-| total | 30.4 min | 212 core-minutes |
+| lint, elab | 7 s | 0.1 core-minutes |
+| test cases (`make test`) | 26.1 min, beside the next two | 119.3 core-minutes |
+| coverage cases | 18.8 min, beside the test cases | 53.2 core-minutes |
+| proofs (`make formal`) | 4.6 min, beside the test cases | 9.3 core-minutes |
+| coverage report | 9 s | 0.1 core-minutes |
+| mutants (`make mutants-ci`) | 2.6 min | 16.1 core-minutes |
+| total | 29 min | 198 core-minutes |
 
 The run was not repeated on 2 cores. A run held to 2 cores (`taskset -c
 0,1`) at commit b1935f3 took 96.0 minutes for 181 core-minutes, with 6
-other cores busy on other work. At the same ratio
-the 212 core-minutes above come to about 112 minutes, within the 2-hour
-limit but with little margin. Test cases that fail and are listed as known issues
+other cores busy on other work. At the same ratio the 198 core-minutes
+above come to about 105 minutes, within the 2-hour limit but with little
+margin. Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
 `VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
