@@ -176,14 +176,18 @@ a 55 km cable) therefore sets ``ROUND_TRIP`` to the round trip of the whole
 cable. A grid point is also skipped, and counted, when the launch of an
 earlier point has not fired yet, which happens only when
 ``GRID_LAUNCH_DELAY`` is not below ``GRID_PERIOD``. The first point after an
-origin is never skipped. A skipped A leaves its B to be discarded as a B
-without its A.
+origin is skipped too when its launch would fire fewer than 8 x
+(``ROUND_TRIP`` + N + ``GUARD``) clocks after the previous launch, of any
+origin. Because ``GRID_LAUNCH_DELAY`` may differ between two origins, this
+test compares launch clocks, and a launch that a resync or a cleared ENABLE
+cancelled before it fired does not count as the previous launch. A skipped A
+leaves its B to be discarded as a B without its A, also when the previous
+launch, of an earlier origin, was an A with the same pair number.
 
 A write of ``CONTROL.RESYNC``, or clearing ``CONTROL.ENABLE``, stops the grid
 at once: no launch fires after the clock of that request, and the grid
-restarts at the next origin. A code already being sent is finished, unless a
-launch of the new origin starts inside it, which cuts it and restarts the
-generator. A ``GRID_PERIOD`` of 0 is taken as 2^32.
+restarts at the next origin. A code already being sent is finished. A
+``GRID_PERIOD`` of 0 is taken as 2^32.
 
 Every even grid point is a pair boundary, including a skipped one. A pending
 commit is applied there, and the A launched from that point uses the newly
@@ -196,8 +200,8 @@ Each launch makes a shot record (``shot_t``). The shot number counts launches
 from reset. The pair number is k / 2 for grid point k since the last origin.
 The launch time is the time in the launch clock. The held delay and held
 frequency are copied from the loops at an A launch and repeated for its B.
-A B whose previous launch was not the A of its pair (a B without its A)
-copies them from the loops in its own launch clock instead, so it never
+A B whose previous launch was not the A of its pair in the same origin (a B
+without its A) copies them from the loops in its own launch clock instead, so it never
 carries the values of another pair. The record also carries APPLIED, which
 says whether the laser correction is applied to the pair. It is formed once,
 from the values of the clock before the launch clock of the A, as
@@ -209,7 +213,9 @@ in place of the latest estimate. Both choices take the same bit, so a pair
 is never derotated by the average without being corrected, or the reverse.
 Two failed-check bits tell whether a lost-lock or a reference-fault event was
 raised from the latest pair boundary up to the clock before the launch
-clock. The record also carries the whole active bank.
+clock. Two bits mark the first launch after an origin and a B launched
+right after the A of its pair (a B with its A). The record also carries the
+whole active bank.
 
 The record of a B carries the period fields of its pair (see "Output
 decimation"): the period index p mod M and PERIOD_END, set when p mod M is
@@ -678,8 +684,9 @@ Each event increments its counter and sets its ``IRQ_STATUS`` bit.
      - Clipped reference burst.
      - Pair discarded, loops hold.
    * - 6
-     - Timing jump.
-     - Pair discarded, timing re-acquires.
+     - Timing jump, or a good burst found off its predicted chip while
+       timing is locked (mth_timing page, "Loop rules").
+     - Pair discarded, timing re-acquires or moves to the start found.
    * - 7
      - A launched while timing unlocked.
      - Pair discarded.
@@ -719,17 +726,9 @@ is not discarded and ends its output period (see "Output decimation") yields
 exactly one published frame, in pair order, or increments exactly one of the
 counters 10 to 12. Other pairs give no frame. With ``DECIMATE_PAIRS`` of 1
 every pair ends its period. An A is counted as abandoned
-(event 9) when the next shot is not its B. An A after which no shot is
-launched at all, because ENABLE was cleared, is not counted. A shot whose code
-is cut by a launch of a new origin (see "Launch grid") is discarded with its
-pair, which is counted once as an A not followed by its B (event 9, or a lower
-cause of the A). The reference burst of a cut shot is not judged, so a cut A
-is counted as event 7 when it was launched while timing was unlocked and as
-event 9 otherwise. A cut B whose A is held leaves the A to be counted under
-its own cause as before, and a cut B without its A is counted as event 8.
-When the launch of a second origin cuts the launch of the first, which had
-itself cut a code, the shot cut first is not counted, because no record
-names it. This needs PPS edges less than a code length apart.
+(event 9) when the next shot is not its B, and a B launched after an origin
+is never the B of an A launched before it. An A after which no shot is
+launched at all, because ENABLE was cleared, is not counted.
 
 Frame ring
 ----------

@@ -343,6 +343,8 @@ package mth_pkg;
   typedef struct packed {
     logic               cut;
     restart_e           restart;
+    logic               first;
+    logic               after_a;
     logic               pps_failed;
     logic               ref_failed;
     logic [SHOT_W-1:0]  shot;

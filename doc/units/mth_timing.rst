@@ -137,11 +137,10 @@ In the first two cases timing is already unlocked at the B. The pair of
 the late A is discarded under event 6 after a jump and under event 7 after
 an acquisition, and the next pair under event 7, because its A is launched
 unlocked. In the third case timing is still locked, and the launch phases
-of both shots come from a grid two or more chips off the code, which gives
-no usable phasor. Such a B is therefore published as a jump, with the jump
-update of "Loop rules", and its pair is discarded under event 6. A B whose
-own prediction lies at most 16 samples after H_A keeps it, and acquires,
-locks and tracks as an A does.
+of both shots come from a grid two or more chips off the code. Such a B is
+published as a jump, with the jump update of "Loop rules", and its pair is
+discarded under event 6. A B whose own prediction lies at most 16 samples
+after H_A keeps it, and acquires, locks and tracks as an A does.
 
 Coarse correlator
 -----------------
@@ -176,7 +175,7 @@ truncate:
    * - Energy
      - energy >= ``BURST_ENERGY``
    * - Peak
-     - peak >= ``BURST_PEAK``
+     - peak >= ``BURST_PEAK`` and 2 peak >= energy
    * - Missing
      - energy or peak check fails
    * - Good
@@ -229,7 +228,7 @@ mth_carrier are all in, and its state update follows five clocks later.
    * - Good, locked, aligned, no jump
      - d = d + (e >>> ``LOOP`` [11:8]), miss count 0.
    * - Good, locked, not aligned, no jump
-     - d = d + e, miss count 0.
+     - d = d + e, miss count 0. The burst is published as a jump.
    * - Good, unlocked
      - d = M - ``MOD_DELAY``, miss count 0. Timing locks when the burst is
        aligned and abs(offset) <= 1 sample.
@@ -239,9 +238,26 @@ the delay as it was. While locked the loop is of first order, so a start that
 drifts by r samples per burst is followed with a lag of about r * 2^g samples,
 g being ``LOOP`` [11:8]. The jump tolerance must exceed that lag, or the drift
 is taken for jumps. Unlocking keeps d, so the wide search is centred on the
-last start, and it leaves the frequency of mth_carrier untouched. A code start
-that leaves a narrow locked window gives bursts with energy and no peak, and
-timing unlocks after ``SEARCH`` [27:24] of them.
+last start, and it leaves the frequency of mth_carrier untouched.
+
+mth_carrier wipes the code on the predicted chip grid, so the launch phase of
+a burst found at L other than 0 comes from a grid off its code. Every good
+burst that is not aligned while timing is locked is therefore published with
+the jump flag, whatever the jump tolerance, and its pair is discarded under
+event 6. Only the loop update of the table tells a jump beyond the tolerance
+from a start moved within it. While timing is unlocked the pair of the burst
+is discarded anyway, because its A was launched unlocked or a burst before
+it unlocked timing.
+
+A code start that leaves the search window gives bursts with energy and no
+peak, and timing unlocks after ``SEARCH`` [27:24] of them. With W' of at most
+16, the peak of such a burst stays below 0.41 of its energy, over the first
+64 chips of every code, while at least 32 chips of the code fall inside the
+energy window and no lag searched lies 128 chips or more from the start. A
+start further outside leaves less than half the energy of a full burst, which
+``BURST_ENERGY`` set to half the expected energy rejects. Codes of 256 chips
+and more repeat their first 64 chips at chip 128, where a start moved by 128
+chips can be found.
 
 ``o_verdict_update`` is 1 for a good burst without a jump that is aligned
 while locked, or that locks timing.
