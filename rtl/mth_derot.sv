@@ -161,33 +161,6 @@ module mth_derot
     end
   end
 
-  // a launch inside a code cuts the shot on its way
-  // A chip 0 still in the unit takes the mark when it leaves, and one already
-  // gone marks the record on o_ctx, so that mth_golay gives that shot no lag 0.
-  logic restart;
-  logic ctx_cut_r;
-  logic flight_cut_r;
-
-  assign restart = i_launch && (i_shot.restart != RESTART_NONE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctx_cut_r <= 1'b0;
-      flight_cut_r <= 1'b0;
-    end else begin
-      if (ctx_take) begin
-        ctx_cut_r <= flight_cut_r || (restart && in_flight_r);
-      end else if (restart && !in_flight_r) begin
-        ctx_cut_r <= 1'b1;
-      end
-      if (ctx_take) begin
-        flight_cut_r <= 1'b0;
-      end else if (restart && (in_flight_r || (i_valid && i_first))) begin
-        flight_cut_r <= 1'b1;
-      end
-    end
-  end
-
   // correction angles, one per chip in chip order
   // The entries are written and read in place by two pointers, so the wide
   // fanout of the nco step reaches only the read pointer.
@@ -507,10 +480,7 @@ module mth_derot
   assign o_lane = LANE_W'(out_lane_r);
   assign o_i = out_i_r;
   assign o_q = out_q_r;
-  always_comb begin
-    o_ctx = ctx_r;
-    o_ctx.cut = ctx_cut_r;
-  end
+  assign o_ctx = ctx_r;
 
 `ifndef SYNTHESIS
   if (SLOT_STEP * DELAY_SAMPLES - 1 < LASER_LATENCY_MAX) begin : g_short_line
@@ -519,8 +489,7 @@ module mth_derot
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid)
   else $error("mth_derot: first without valid");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(i_launch && in_flight_r && !ctx_take && !restart))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_launch && in_flight_r && !ctx_take))
   else $error("mth_derot: launch before the previous chip 0 has left");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_first |-> o_valid)
   else $error("mth_derot: first without valid");

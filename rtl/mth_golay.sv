@@ -50,8 +50,7 @@ module mth_golay
     end
   end
 
-  // a cut shot gets no lag 0, so it never reaches mth_pair
-  assign lag_zero = !i_first && (count_nxt == last_chip_r) && !i_ctx.cut;
+  assign lag_zero = !i_first && (count_nxt == last_chip_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -171,8 +170,7 @@ module mth_golay
                                              && (i_ctx.cfg.code_log2 <= CODE_LOG2_W'(MAX_CODE_LOG2))))
   else $error("mth_golay: code length out of range");
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_valid && i_first && (i_lane == '0)) |-> !waiting_r
-                       || (i_ctx.restart != RESTART_NONE))
+                   (i_valid && i_first && (i_lane == '0)) |-> !waiting_r)
   else $error("mth_golay: chip 0 of a shot before lag 0 of the previous one");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (i_lane < LANE_W'(LANES)))
   else $error("mth_golay: lane out of range");
