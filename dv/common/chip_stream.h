@@ -3,6 +3,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <cstdio>
+#include <vector>
 
 #include "bits.h"
 #include "shot_fields.h"
@@ -13,8 +14,6 @@
 inline const int CFG_BITS = total_width(CFG_FIELDS);
 inline const int SHOT_BITS = total_width(SHOT_FIELDS) + CFG_BITS;
 inline const int SHOT_NUMBER_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "shot");
-inline const int CUT_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "cut");
-inline const int RESTART_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "restart");
 inline const int HELD_FREQ_LSB = field_lsb(SHOT_FIELDS, CFG_BITS, "held_freq");
 inline const int CODE_LOG2_LSB = field_lsb(CFG_FIELDS, 0, "code_log2");
 
@@ -27,6 +26,17 @@ bool shot_port_fits(const Port &port) {
   if (bits >= size_t(SHOT_BITS) && bits < size_t(SHOT_BITS) + 32) return true;
   std::printf("FAIL: shot_t is %zu words, the testbench expects %d bits\n", sizeof(port) / 4, SHOT_BITS);
   return false;
+}
+
+// the SHOT_BITS bits of a record port, 32 to a word, for comparing whole records
+template <class Port>
+std::vector<uint32_t> record_words(const Port &port) {
+  std::vector<uint32_t> words;
+  for (int lsb = 0; lsb < SHOT_BITS; lsb += 32) {
+    int width = (SHOT_BITS - lsb < 32) ? SHOT_BITS - lsb : 32;
+    words.push_back(uint32_t(get_bits(port, lsb, width)));
+  }
+  return words;
 }
 
 // 16-bit lanes of a packed chip port, in one word of up to four lanes or in a wide one

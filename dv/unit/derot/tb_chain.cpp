@@ -33,8 +33,6 @@ struct Shot {
   uint64_t chip0 = 0;
   int chips = 0;
   int bin[LANES] = {};
-  bool cut = false;      // the next launch starts inside this code
-  bool restart = false;  // this launch starts inside the previous code
 };
 
 }  // namespace
@@ -54,37 +52,17 @@ int main(int argc, char **argv) {
   // shots of every code length, each on its own carrier offset
   std::vector<Shot> shots;
   uint64_t clock = 40;
-  auto add_shot = [&](int log2, uint64_t chip_delay) -> Shot & {
+  for (int log2 = 6; log2 <= 9; log2++) {
     Shot shot;
     shot.log2 = log2;
     shot.freq = uint32_t(rng()) & 0xFFFFFF;
     shot.launch = clock;
-    shot.chip0 = clock + chip_delay;
+    shot.chip0 = clock + 3 + 2 * CHIP_CLOCKS;
     shot.chips = 2 * (1 << log2) + 80;
     for (int lane = 0; lane < LANES; lane++) shot.bin[lane] = 5 + int(rng() % 60);
     shots.push_back(shot);
     clock = shot.chip0 + uint64_t(shot.chips + 4) * CHIP_CLOCKS;
-    return shots.back();
-  };
-  for (int log2 = 6; log2 <= 9; log2++) add_shot(log2, 3 + 2 * CHIP_CLOCKS);
-
-  // 64-chip codes cut by a restarting launch: before chip 0 comes, while
-  // chip 0 is in the derotator (with the next chip 0 behind it or not), in
-  // mid-code, and in the last chip after chip N-1 has come
-  struct CutAt {
-    uint64_t chip_delay;
-    uint64_t into;
-  };
-  if (plusarg_number(argc, argv, "cuts", 0)) {
-    for (const CutAt &at : {CutAt{19, 8}, CutAt{19, 20}, CutAt{19, 60}, CutAt{19, 300}, CutAt{3, 510}}) {
-      uint64_t start = clock;
-      add_shot(6, at.chip_delay).cut = true;
-      clock = start + at.into;
-      add_shot(6, 3 + 2 * CHIP_CLOCKS).restart = true;
-    }
   }
-  size_t kept_shots = 0;
-  for (const Shot &shot : shots) kept_shots += shot.cut ? 0 : 1;
   uint64_t end = clock + 400;
   constexpr int AMPLITUDE = 12000;
 
@@ -102,6 +80,8 @@ int main(int argc, char **argv) {
   int output_shot = -1;
   uint64_t latency_checks = 0;
   uint64_t ctx_checks = 0;
+  // every field of a record, as driven, including those the units do not use
+  std::vector<std::vector<uint32_t>> records(shots.size());
 
   for (uint64_t cycle = 0; cycle < end; cycle++) {
     top->i_launch = 0;
@@ -120,10 +100,9 @@ int main(int argc, char **argv) {
       top->i_launch = 1;
       for (size_t word = 0; word < sizeof(top->i_shot) / 4; word++) top->i_shot[word] = uint32_t(rng());
       put_bits(top->i_shot, SHOT_NUMBER_LSB, 32, 700 + shot_index);
-      put_bits(top->i_shot, CUT_LSB, 1, 0);
-      put_bits(top->i_shot, RESTART_LSB, 3, shot.restart ? 2 : 0);
       put_bits(top->i_shot, HELD_FREQ_LSB, 24, shot.freq);
       put_bits(top->i_shot, CODE_LOG2_LSB, 4, uint64_t(shot.log2));
+      records[shot_index] = record_words(top->i_shot);
       current = int(shot_index);
       golay_pair(shot.log2, code_a, code_b);
       shot_index++;
@@ -150,10 +129,7 @@ int main(int argc, char **argv) {
     if (!stream_clock(*context, *top, cycle, WATCHDOG_CYCLES)) return 1;
 
     if (top->o_valid && top->o_first && top->o_lane == 0) {
-      // a cut shot has no lag 0
-      do {
-        output_shot++;
-      } while (size_t(output_shot) + 1 < shots.size() && shots[size_t(output_shot)].cut);
+      output_shot++;
       const Shot &shot = shots[size_t(output_shot)];
       uint64_t last_chip = shot.chip0 + uint64_t((1 << shot.log2) - 1) * CHIP_CLOCKS;
       uint64_t seen = cycle + 1;
@@ -165,6 +141,8 @@ int main(int argc, char **argv) {
       uint32_t shot_number = uint32_t(get_bits(top->o_ctx, SHOT_NUMBER_LSB, 32));
       check(shot_number == uint32_t(700 + output_shot), "o_ctx shot %u, expected %d", shot_number,
             700 + output_shot);
+      check(record_words(top->o_ctx) == records[size_t(output_shot)], "o_ctx of shot %d differs from its record",
+            output_shot);
       ctx_checks++;
       corr[size_t(output_shot)].assign(LANES, {});
     }
@@ -181,10 +159,6 @@ int main(int argc, char **argv) {
   double worst_gain = 0.0;
   for (size_t index = 0; index < shots.size(); index++) {
     const Shot &shot = shots[index];
-    if (shot.cut) {
-      check(corr[index].empty(), "cut shot %zu has a lag 0", index);
-      continue;
-    }
     int length = 1 << shot.log2;
     for (int lane = 0; lane < LANES; lane++) {
       const auto &values = corr[index].empty() ? std::vector<std::pair<int64_t, int64_t>>() : corr[index][size_t(lane)];
@@ -212,10 +186,10 @@ int main(int argc, char **argv) {
       check(std::fabs(gain - 1.0) < 1e-3, "shot %zu lane %d: peak gain %.6f", index, lane, gain);
     }
   }
-  check(latency_checks == kept_shots && ctx_checks == kept_shots, "%llu lag-0 outputs for %zu shots",
-        (unsigned long long)latency_checks, kept_shots);
-  note("lanes %d, %zu shots, %zu cut: peaks at their bins, largest phase %.2e rad, largest gain error %.2e",
-       LANES, kept_shots, shots.size() - kept_shots, worst_phase, worst_gain);
+  check(latency_checks == shots.size() && ctx_checks == shots.size(), "%llu lag-0 outputs for %zu shots",
+        (unsigned long long)latency_checks, shots.size());
+  note("lanes %d, %zu shots: peaks at their bins, largest phase %.2e rad, largest gain error %.2e", LANES,
+       shots.size(), worst_phase, worst_gain);
 
   return end_case(*top);
 }

@@ -330,6 +330,8 @@ int main(int argc, char **argv) {
   std::vector<int> chip_outputs_first(plan.chips.size(), -1);
   uint64_t first_outputs = 0;
   uint64_t ctx_checks = 0;
+  // every field of a record, as driven, including those the unit does not use
+  std::vector<std::vector<uint32_t>> records(plan.launches.size());
 
   for (uint64_t clock = 0; clock < plan.end; clock++) {
     top->i_rst_n = (clock >= reset_at && clock < reset_end) ? 0 : 1;
@@ -350,9 +352,8 @@ int main(int argc, char **argv) {
       top->i_launch = 1;
       for (size_t word = 0; word < sizeof(top->i_shot) / 4; word++) top->i_shot[word] = uint32_t(rng());
       put_bits(top->i_shot, SHOT_NUMBER_LSB, 32, launch.shot);
-      put_bits(top->i_shot, CUT_LSB, 1, 0);
-      put_bits(top->i_shot, RESTART_LSB, 3, 0);
       put_bits(top->i_shot, HELD_FREQ_LSB, 24, launch.freq);
+      records[launch_index] = record_words(top->i_shot);
       launch_index++;
     }
     if (chip_index < plan.chips.size() && plan.chips[chip_index].clock == clock) {
@@ -412,15 +413,20 @@ int main(int argc, char **argv) {
       // the record must be the one launched before the chip 0 now leaving
       uint32_t want_shot = 0;
       uint32_t want_freq = 0;
-      for (const Launch &launch : plan.launches) {
+      size_t want_launch = plan.launches.size();
+      for (size_t index = 0; index < plan.launches.size(); index++) {
+        const Launch &launch = plan.launches[index];
         if (launch.clock < plan.chips[size_t(seen.back().chip)].clock) {
           want_shot = launch.shot;
           want_freq = launch.freq;
+          want_launch = index;
         }
       }
       check(shot == want_shot && freq == want_freq,
             "o_ctx with chip 0: shot %u freq %06x, expected shot %u freq %06x", shot, freq,
             want_shot, want_freq);
+      check(want_launch < plan.launches.size() && record_words(top->o_ctx) == records[want_launch],
+            "o_ctx of shot %u differs from its record outside the shot number and frequency", shot);
       ctx_checks++;
     }
   }

@@ -18,5 +18,3 @@ $(eval $(call sim_build,chain_d,tb_derot_golay,$(CHAIN_FILES),dv/unit/derot/tb_c
 $(eval $(call sim_build,chain_s,tb_derot_golay,$(CHAIN_FILES),dv/unit/derot/tb_chain.cpp,-GVARIANT=1 -CFLAGS -DTB_LANES=8 -CFLAGS -I$(CURDIR)/dv/common))
 $(eval $(call sim_case,derot_golay_d_latency,chain_d,tb_derot_golay,+seed=25))
 $(eval $(call sim_case,derot_golay_s_latency,chain_s,tb_derot_golay,+seed=26))
-$(eval $(call sim_case,derot_golay_d_cut,chain_d,tb_derot_golay,+seed=51 +cuts=1))
-$(eval $(call sim_case,derot_golay_s_cut,chain_s,tb_derot_golay,+seed=52 +cuts=1))

@@ -245,6 +245,8 @@ int main(int argc, char **argv) {
   uint64_t compared = 0;
   uint64_t first_seen = 0;
   uint64_t ctx_checks = 0;
+  // every field of a record, as driven, including those the unit does not use
+  std::vector<std::vector<uint32_t>> records(shots.size());
   int current_shot = -1;
   // per shot and lane: corr_A of an A reflector shot and corr_B of its B
   std::vector<std::vector<std::vector<int64_t>>> reflector_a(shots.size());
@@ -269,9 +271,7 @@ int main(int argc, char **argv) {
         for (size_t word = 0; word < sizeof(top->i_ctx) / 4; word++) top->i_ctx[word] = uint32_t(rng());
         put_bits(top->i_ctx, SHOT_NUMBER_LSB, 32, uint64_t(500 + current_shot));
         put_bits(top->i_ctx, CODE_LOG2_LSB, 4, uint64_t(shots[size_t(current_shot)].log2));
-        // no shot of these cases is cut
-        put_bits(top->i_ctx, CUT_LSB, 1, 0);
-        put_bits(top->i_ctx, RESTART_LSB, 3, 0);
+        records[size_t(current_shot)] = record_words(top->i_ctx);
       }
       next_input++;
     }
@@ -317,6 +317,8 @@ int main(int argc, char **argv) {
           uint32_t shot_number = uint32_t(get_bits(top->o_ctx, SHOT_NUMBER_LSB, 32));
           check(shot_number == uint32_t(500 + input.shot), "o_ctx shot %u at lag 0 of shot %d", shot_number,
                 input.shot);
+          check(record_words(top->o_ctx) == records[size_t(input.shot)],
+                "o_ctx at lag 0 of shot %d differs from its record", input.shot);
           ctx_checks++;
         }
       }
