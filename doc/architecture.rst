@@ -136,8 +136,7 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
        carries the first clock of chip 0. ``o_shot`` changes in that clock
        and holds until the next launch. ``o_pair_boundary`` is high for one
        clock at every even grid point, at least 8 clocks before its launch.
-       The record of a B carries the period fields of its pair, and the
-       record of a launch that cuts a code says what it cut.
+       The record of a B carries the period fields of its pair.
    * - mth_regs
      - mth_timebase and others
      - ``o_cfg`` is the active bank. It changes only in the clock after a pair
@@ -195,21 +194,18 @@ types are those of ``mth_pkg`` and the port lists of ``mth_top``.
      - mth_golay
      - Slot stream of one rotated lane sample per slot, lanes ascending within a
        chip period, ``o_first`` high on every lane sample of chip 0, and the
-       shot record in ``o_ctx``, with ``cut`` set once a later launch has cut
-       the shot. The stream is delayed so that the burst result of a shot
-       reaches mth_pair before that shot's first bin.
+       shot record in ``o_ctx``. The stream is delayed so that the burst
+       result of a shot reaches mth_pair before that shot's first bin.
    * - mth_golay
      - mth_pair
      - Both correlations of each lane sample, ``o_first`` high on the lane
-       samples of lag 0, ``o_ctx`` handed on with it. A cut shot has no lag
-       0.
+       samples of lag 0, ``o_ctx`` handed on with it.
    * - mth_pair
      - mth_phase
      - Lane bins of one frame (complete pairs only), ``o_first`` on the first,
        ``o_last`` on the final one, ``o_ctx`` handed on. ``o_shot_end`` is
        high once per shot, A or B, kept or not, after the last sample of its
-       bin window has been dealt with, and for a cut shot in the clock after
-       the start of the next shot.
+       bin window has been dealt with.
    * - mth_pair
      - mth_dma
      - ``o_header_valid`` is high for one clock before the first bin of a

@@ -530,13 +530,6 @@ Sensing path
      - ``golay_d_codes``, ``golay_s_codes``, ``golay_d_short_codes``,
        ``derot_golay_d_latency``, ``derot_golay_s_latency``
      - (checked sample by sample)
-   * - 64-chip codes cut by a restarting launch, in mid-code, before
-       chip 0 reaches the derotator, while it is inside (alone and with the
-       next chip 0 behind it) and in the last chip after chip N-1. A cut
-       shot gives no lag 0, and every other shot keeps its latency, record
-       and correlation peaks.
-     - ``derot_golay_d_cut``, ``derot_golay_s_cut``
-     - (assertions of mth_derot and mth_golay on launches and chip 0)
    * - A store in block floating point, B rotated by the phasor and added,
        an isolated reflector giving exactly one nonzero bin, store in flops
        and across several macro rows.

@@ -324,34 +324,21 @@ The record is registered from ``i_shot`` in the launch clock into a pending
 register. ``F`` is taken from it when chip 0 leaves the delay line, and
 ``o_ctx`` takes the whole record in the clock in which chip 0 of lane 0 leaves
 the rotator, so ``o_ctx`` changes together with the first ``o_first`` of the
-shot. The next launch must not come before that clock unless its record
-shows a restart, and an assertion checks it. With the launch spacing of at
-least 8 * (``ROUND_TRIP`` + N + ``GUARD``) clocks this holds unless the held
-delay comes within about 100 clocks of the spacing.
-
-A launch whose record shows a restart (``restart`` other than
-``RESTART_NONE``) cuts the shot that came before it, and the unit sets
-``cut`` in that shot's record on ``o_ctx``:
-
-- when chip 0 of the cut shot has already left the unit, from the clock
-  after the launch,
-- when that chip 0 is still in the unit, from the clock in which it leaves.
-
-``cut`` is cleared when the next chip 0 leaves. A chip 0 still in the unit
-takes the new record, since the pending register holds one record, and it
-belongs to a shot that mth_golay drops. Every other field of ``o_ctx`` is
-the record as taken.
+shot. The next launch must not come before that clock, and an assertion
+checks it. With the launch spacing of at least 8 * (``ROUND_TRIP`` + N +
+``GUARD``) clocks this holds unless the held delay comes within about 100
+clocks of the spacing.
 
 Reset
 -----
 
 Reset clears the slot sequencer, the fill count of the delay line, the
 pointers of the angle queue, the valid flags of the rotator, the NCO
-(acc = 32, F = 0), the flag that marks a chip 0 inside the unit and both
-cut flags. Sample data, the delay line contents, the queued angles, the
-precomputed rotations and the records need no reset. After reset the first
-``DELAY_SAMPLES`` issued samples fill the delay line, and the first output
-is the first sample issued after reset.
+(acc = 32, F = 0) and the flag that marks a chip 0 inside the unit. Sample
+data, the delay line contents, the queued angles, the precomputed rotations
+and the records need no reset. After reset the first ``DELAY_SAMPLES``
+issued samples fill the delay line, and the first output is the first sample
+issued after reset.
 
 Pipeline
 --------

@@ -95,12 +95,8 @@ changes.
 place lag 0 saturates at 1023, so it never marks a second lag 0 within a
 shot.
 
-A shot whose record on ``i_ctx`` shows ``cut`` on chip N - 1 gets no lag 0.
-``o_first`` stays low, ``o_ctx`` keeps the previous record, and the outputs
-up to the next shot's lag 0 belong to no shot. mth_pair therefore never
-sees a cut shot. Chip 0 of a shot must not come before lag 0 of the previous
-one unless the record of the new shot shows a restart, and an assertion
-checks it.
+Chip 0 of a shot must not come before lag 0 of the previous one, and an
+assertion checks it.
 
 Lattice
 -------
@@ -200,9 +196,8 @@ Shot record
 
 ``o_ctx`` is registered from ``i_ctx`` in the clock in which lag 0 of the
 first lane leaves the unit. mth_derot keeps the record of a shot on
-``i_ctx`` until the next shot's chip 0, which comes more than N chips later
-unless the shot is cut, so the record taken is the one of the shot whose
-lag 0 is marked.
+``i_ctx`` until the next shot's chip 0, which comes far more than N chips
+later, so the record taken is the one of the shot whose lag 0 is marked.
 
 Reset
 -----

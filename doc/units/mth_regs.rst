@@ -389,13 +389,9 @@ Only the numbers of the latest launch and the latest done shot are kept.
 Shots leave mth_phase in launch order, so the drain ends at the first done
 number that is not below the drain shot. The two numbers are compared as
 serial numbers: the done number minus the drain shot, modulo 2^32, must have
-its top bit clear. A later number ends the drain because one shot is never
-reported done. When the launch of a new origin cuts a code and is itself
-cut by the launch of a second origin, neither of the two cut shots reaches
-mth_pair, which reports only the end of the second (see mth_pair,
-"Timing"). An enable rise in clock A raises the layout
-epoch once, like a layout change. In S, mth_phase reports a B shot done only
-after the last output of its sensor walk, so the same drain covers the walk.
+its top bit clear. An enable rise in clock A raises the layout epoch once,
+like a layout change. In S, mth_phase reports a B shot done only after the
+last output of its sensor walk, so the same drain covers the walk.
 
 Verification
 ------------
