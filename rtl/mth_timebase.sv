@@ -214,7 +214,6 @@ module mth_timebase
   logic [TICKS_W-1:0] period_less_r;
   logic [       15:0] delay_less_r;
   logic [ SHOT_W-1:0] point_index_r;
-  logic               first_point_r;
   logic               offset_zero;
   logic               point;
   logic [ SHOT_W-1:0] point_index;
@@ -228,18 +227,15 @@ module mth_timebase
       grid_on_r <= 1'b0;
       grid_left_r <= '0;
       point_index_r <= '0;
-      first_point_r <= 1'b0;
     end else if (origin) begin
       grid_on_r <= 1'b1;
       grid_left_r <= offset_zero ? i_grid.period - 1'b1 : i_grid.offset - 1'b1;
       point_index_r <= offset_zero ? SHOT_W'(1) : '0;
-      first_point_r <= !offset_zero;
     end else if (cancel) begin
       grid_on_r <= 1'b0;
     end else if (point) begin
       grid_left_r   <= period_less_r;
       point_index_r <= point_index_r + 1'b1;
-      first_point_r <= 1'b0;
     end else begin
       grid_left_r <= grid_left_r - 1'b1;
     end
@@ -333,11 +329,13 @@ module mth_timebase
   end
 
   // launch decision, two clocks after the point so that a bank applied there is used
+  localparam int REACH_W = SINCE_W + 1;
+
   logic                      decide_valid_r        [2];
-  logic                      decide_first_r        [2];
   logic [        SHOT_W-1:0] decide_index_r        [2];
   logic [        SPAN_W-1:0] span_r;
   logic [       SINCE_W-1:0] since_r;
+  logic [       REACH_W-1:0] reach_r;
   logic                      launch_armed_r;
   logic [              15:0] launch_left_r;
   logic [        SHOT_W-1:0] launch_index_r;
@@ -345,14 +343,20 @@ module mth_timebase
   logic                      launch_period_end_r;
   logic                      launch_r;
   logic                      skip_event_r;
+  logic [       SINCE_W-1:0] since_nxt;
   logic [       SINCE_W-1:0] span_limit;
   logic                      skip;
   logic                      go;
   logic                      fire;
 
-  // the point lies 2 clocks before the decision, so the limit carries +2
-  assign span_limit = {span_r, CHIP_SAMPLES_LOG2'(2)};
-  assign skip = decide_valid_r[1] && !decide_first_r[1] && (launch_armed_r || (since_r < span_limit));
+  // since_r counts from the clock before the latest launch, so since_r plus
+  // delay_less_r is the distance from that launch to the one decided now. The
+  // sum is registered from the next count to keep the adder off the decision
+  // path, which is exact because the delay changes only in the clock after an
+  // origin, where no decision falls.
+  assign since_nxt = fire ? SINCE_W'(1) : since_r + SINCE_W'(since_r != '1);
+  assign span_limit = {span_r, CHIP_SAMPLES_LOG2'(0)};
+  assign skip = decide_valid_r[1] && (launch_armed_r || (reach_r < REACH_W'(span_limit)));
   assign go = decide_valid_r[1] && !skip && !cancel;
   assign fire = launch_armed_r && (launch_left_r == 16'd1) && !cancel;
 
@@ -361,6 +365,7 @@ module mth_timebase
       decide_valid_r[0] <= 1'b0;
       decide_valid_r[1] <= 1'b0;
       since_r <= '1;
+      reach_r <= '1;
       launch_armed_r <= 1'b0;
       launch_r <= 1'b0;
       skip_event_r <= 1'b0;
@@ -369,11 +374,8 @@ module mth_timebase
       decide_valid_r[1] <= decide_valid_r[0] && !cancel;
       skip_event_r <= skip && !cancel;
       launch_r <= fire;
-      if (go) begin
-        since_r <= SINCE_W'(DECIDE_CLOCKS);
-      end else if (since_r != '1) begin
-        since_r <= since_r + 1'b1;
-      end
+      since_r <= since_nxt;
+      reach_r <= REACH_W'(since_nxt) + REACH_W'(delay_less_r);
       if (go) begin
         launch_armed_r <= 1'b1;
       end else if (fire || cancel) begin
@@ -383,8 +385,6 @@ module mth_timebase
   end
 
   always_ff @(posedge i_clk) begin
-    decide_first_r[0] <= (origin && offset_zero) || first_point_r;
-    decide_first_r[1] <= decide_first_r[0];
     decide_index_r[0] <= point_index;
     decide_index_r[1] <= decide_index_r[0];
     span_r <= SPAN_W'(i_cfg.round_trip) + (SPAN_W'(1) << i_cfg.code_log2) + SPAN_W'(i_cfg.guard);
@@ -442,6 +442,7 @@ module mth_timebase
   logic                          average_settled;
   logic                          laser_change;
   logic                          apply;
+  logic                          origin_new_r;
   logic                          take_loops;
 
   always_ff @(posedge i_clk) begin
@@ -480,20 +481,30 @@ module mth_timebase
     end
   end
 
-  // A B takes the loop values itself unless the launch before it was its own
-  // A. The record still holds that launch when the next one fires, and the
-  // first launch after reset or an origin is an A, so the record's value
-  // before it is never read.
-  assign take_loops = !launch_index_r[0] || shot_r.code_b
-      || shot_r.pair != {1'b0, launch_index_r[SHOT_W-1:1]};
+  // an origin since the latest launch makes the next launch the first of its origin
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      origin_new_r <= 1'b0;
+    end else if (origin) begin
+      origin_new_r <= 1'b1;
+    end else if (fire) begin
+      origin_new_r <= 1'b0;
+    end
+  end
 
-  // a launch inside a code cuts it, and its record says what was cut
-  restart_e restart;
+  // A B takes the loop values itself unless the launch before it was its own
+  // A in the same origin. The record still holds that launch when the next
+  // one fires, and the first launch after reset follows an origin, so the
+  // record's value before it is never read.
+  assign take_loops = !launch_index_r[0] || origin_new_r || shot_r.code_b
+      || shot_r.pair != {1'b0, launch_index_r[SHOT_W-1:1]};
 
   always_ff @(posedge i_clk) begin
     if (fire) begin
       shot_r.cut <= 1'b0;
-      shot_r.restart <= restart;
+      shot_r.restart <= RESTART_NONE;
+      shot_r.first <= origin_new_r;
+      shot_r.after_a <= !take_loops;
       shot_r.shot <= shot_count_r;
       shot_r.pair <= {1'b0, launch_index_r[SHOT_W-1:1]};
       shot_r.code_b <= launch_index_r[0];
@@ -558,29 +569,6 @@ module mth_timebase
     next_bit_r <= golay_bit(code_b_r, code_log2_r, chip_r + 1'b1);
   end
 
-  // the code being sent when a launch fires
-  logic code_cut;
-  logic with_a_r;
-
-  assign code_cut = code_on_r && !(chip_end && (chip_r == chip_last));
-
-  always_comb begin
-    restart = RESTART_NONE;
-    if (code_cut) begin
-      if (shot_r.code_b) begin
-        restart = with_a_r ? RESTART_PAIR : RESTART_B_ALONE;
-      end else begin
-        restart = shot_r.unlocked ? RESTART_A_UNLOCKED : RESTART_A;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fire) begin
-      with_a_r <= launch_index_r[0] && !take_loops;
-    end
-  end
-
   assign o_code_bit = bit_r && code_on_r && i_rst_n;
   assign o_ao_gate  = code_on_r && i_rst_n;
 
@@ -617,29 +605,72 @@ module mth_timebase
   ))
   else $error("mth_timebase: shot number out of order");
 
+  // launch spacing, against the span of the launch's own decision
+  logic [SINCE_W-1:0] check_since_r;
+  logic [ SPAN_W-1:0] check_span_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_since_r <= '1;
+    end else if (o_launch) begin
+      check_since_r <= SINCE_W'(1);
+    end else if (check_since_r != '1) begin
+      check_since_r <= check_since_r + 1'b1;
+    end
+    if (go) begin
+      check_span_r <= span_r;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch |-> check_since_r >= {check_span_r, CHIP_SAMPLES_LOG2'(0)})
+  else $error("mth_timebase: launch closer than 8 * (ROUND_TRIP + N + GUARD) to the previous one");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid_r[1] |-> !$past(origin))
+  else $error("mth_timebase: launch decision in the clock after an origin");
+
   // the pairing of a B with its A, followed from the records alone
   localparam int HELD_W = 1 + FREQ_W + DELAY_W + 1;
 
   logic              check_previous_a_r;
   logic [SHOT_W-1:0] check_previous_pair_r;
   logic [HELD_W-1:0] check_previous_held_r;
+  logic              check_origin_r;
   logic [HELD_W-1:0] check_held;
   logic              check_with_a;
 
-  assign check_held   = {o_shot.laser_apply, o_shot.held_freq, o_shot.held_delay, o_shot.unlocked};
-  assign check_with_a = check_previous_a_r && check_previous_pair_r == o_shot.pair;
+  assign check_held = {o_shot.laser_apply, o_shot.held_freq, o_shot.held_delay, o_shot.unlocked};
+  assign check_with_a = check_previous_a_r && !check_origin_r
+      && check_previous_pair_r == o_shot.pair;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_previous_a_r <= 1'b0;
-    end else if (o_launch) begin
-      check_previous_a_r <= !o_shot.code_b;
+      check_origin_r <= 1'b0;
+    end else begin
+      if (o_launch) begin
+        check_previous_a_r <= !o_shot.code_b;
+      end
+      if (origin) begin
+        check_origin_r <= 1'b1;
+      end else if (o_launch) begin
+        check_origin_r <= 1'b0;
+      end
     end
     if (o_launch) begin
       check_previous_pair_r <= o_shot.pair;
       check_previous_held_r <= check_held;
     end
   end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch |-> o_shot.first == check_origin_r)
+  else $error("mth_timebase: first-launch bit differs from the origins seen");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && o_shot.after_a |-> o_shot.code_b)
+  else $error("mth_timebase: B-with-its-A bit set for an A");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch && o_shot.code_b |-> o_shot.after_a == check_with_a)
+  else $error("mth_timebase: B-with-its-A bit differs from the previous record");
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_launch && !o_shot.code_b |-> o_shot.laser_apply == $past(
@@ -730,6 +761,8 @@ module mth_timebase
   logic cover_launch_cancelled_r;
   logic cover_seconds_set_at_wrap_r;
   logic cover_b_without_a_r;
+  logic cover_first_point_skipped_r;
+  logic cover_first_launch_b_r;
   logic cover_laser_applied_r;
   logic cover_laser_change_at_a_r;
   logic cover_period_end_decimated_r;
@@ -747,6 +780,8 @@ module mth_timebase
       cover_launch_cancelled_r <= 1'b0;
       cover_seconds_set_at_wrap_r <= 1'b0;
       cover_b_without_a_r <= 1'b0;
+      cover_first_point_skipped_r <= 1'b0;
+      cover_first_launch_b_r <= 1'b0;
       cover_laser_applied_r <= 1'b0;
       cover_laser_change_at_a_r <= 1'b0;
       cover_period_end_decimated_r <= 1'b0;
@@ -762,6 +797,8 @@ module mth_timebase
       cover_launch_cancelled_r <= launch_armed_r && cancel;
       cover_seconds_set_at_wrap_r <= tick_last && seconds_load && !origin;
       cover_b_without_a_r <= fire && launch_index_r[0] && take_loops;
+      cover_first_point_skipped_r <= skip && !cancel && !launch_armed_r && decide_index_r[1] == '0;
+      cover_first_launch_b_r <= fire && origin_new_r && launch_index_r[0];
       cover_laser_applied_r <= fire && apply;
       cover_laser_change_at_a_r <= fire && !launch_index_r[0] && i_cfg.laser_enable && i_laser_locked
           && average_settled && laser_change;
@@ -792,6 +829,10 @@ module mth_timebase
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_seconds_set_at_wrap_r);
   cover_b_without_a :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_without_a_r);
+  cover_first_point_skipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_first_point_skipped_r);
+  cover_first_launch_b :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_first_launch_b_r);
   cover_laser_applied :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_laser_applied_r);
   cover_laser_change_at_a :
