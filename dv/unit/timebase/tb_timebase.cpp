@@ -92,11 +92,8 @@ bool laser_change(const Cfg &cfg, uint64_t bandwidth, uint64_t enable) {
   return cfg.at("laser_bandwidth") != bandwidth || (cfg.at("laser_enable") && !enable);
 }
 
-// what a launch cut by starting inside the code being sent
-enum Restart { RESTART_NONE, RESTART_PAIR, RESTART_A, RESTART_A_UNLOCKED, RESTART_B_ALONE };
-
 struct Record {
-  uint32_t restart;
+  bool first, after_a;
   uint32_t shot, pair;
   bool code_b;
   uint32_t seconds, ticks;
@@ -215,7 +212,7 @@ class Model {
       next_point = now + in.offset;
       next_index = 0;
       launches.clear();
-      first = true;
+      origin_before_launch = true;
       periods.clear();
     }
     if (grid_on && now == next_point) {
@@ -225,8 +222,7 @@ class Model {
       next_point = now + (period == 0 ? (1ull << 32) : period);
       boundary = (point_index % 2) == 0;
       if (boundary) period_pending.push_back({now, point_index / 2});
-      if (!cancel) decisions.push_back({now, point_index, first});
-      first = false;
+      if (!cancel) decisions.push_back({now, point_index});
     }
     if (cancel && !origin) {
       grid_on = false;
@@ -256,24 +252,31 @@ class Model {
     if (!decisions.empty() && decisions.front().clock + 2 == now) {
       Decision decision = decisions.front();
       decisions.pop_front();
-      bool busy = have_launch && last_launch_clock >= now + 1;
-      bool close = have_last_point && (decision.clock - last_point) < decision.span;
-      bool skip = !decision.first && (busy || close);
+      // a launch of this clock has fired, one of a later clock is still pending
+      bool busy = false;
+      bool have_previous = have_fired;
+      uint64_t previous = last_fired;
+      for (const PendingLaunch &pending : launches) {
+        if (pending.clock > now) {
+          busy = true;
+        } else {
+          have_previous = true;
+          previous = pending.clock;
+        }
+      }
+      // launch clocks are compared, so the delay of each origin counts
+      uint64_t launch_at = decision.clock + delay;
+      bool close = have_previous && launch_at - previous < decision.span;
       if (!cancel) {
-        if (skip) {
+        if (busy || close) {
           event_next |= 1u << EV_LAUNCH_SKIP;
         } else {
-          last_point = decision.clock;
-          have_last_point = true;
-          last_launch_clock = decision.clock + delay;
-          have_launch = true;
-          launches.push_back({decision.clock + delay, decision.index});
+          launches.push_back({launch_at, decision.index});
         }
       }
     }
     if (cancel) {
       while (!launches.empty() && launches.back().clock > now) launches.pop_back();
-      if (have_launch && last_launch_clock > now) have_launch = false;
     }
 
     // failed checks from the pair boundary on: a check made in clock c shows
@@ -289,12 +292,10 @@ class Model {
       PendingLaunch fired = launches.front();
       launches.pop_front();
       launch = true;
-      record.restart = RESTART_NONE;
-      if (code_on && now < code_start + 8 * code_a_chips.size()) {
-        if (record.code_b) record.restart = with_a ? RESTART_PAIR : RESTART_B_ALONE;
-        else record.restart = record.unlocked ? RESTART_A_UNLOCKED : RESTART_A;
-        restarts[record.restart]++;
-      }
+      last_fired = now;
+      have_fired = true;
+      record.first = origin_before_launch;
+      origin_before_launch = false;
       record.shot = shot_count++;
       record.pair = (uint32_t)(fired.index >> 1);
       record.code_b = fired.index & 1;
@@ -313,8 +314,10 @@ class Model {
           record.period_end = found->second.second;
         }
       }
-      // a B keeps the values of its A only when the launch before it was that A
-      with_a = record.code_b && previous_a && previous_pair == record.pair;
+      // a B keeps the values of its A only when the launch before it was that
+      // A, in the same origin
+      with_a = record.code_b && previous_a && previous_pair == record.pair && !record.first;
+      record.after_a = with_a;
       changed = laser_change(before.cfg, launch_bandwidth, launch_enable);
       apply_own = before.cfg.at("laser_enable") && before.laser_locked && settled_before && !changed;
       if (!with_a) {
@@ -367,7 +370,6 @@ class Model {
 
   // outputs of the clock
   bool launch = false, boundary = false, running_out = false;
-  uint64_t restarts[5] = {};
   bool pps_failed = false, ref_failed = false, boundary_before = false;
   bool gate = false, code_bit = false;
   bool lost_lock = false, ref_fault = false;
@@ -387,7 +389,6 @@ class Model {
   struct Decision {
     uint64_t clock;
     uint64_t index;
-    bool first;
     uint64_t span = 0;
   };
 
@@ -404,14 +405,14 @@ class Model {
   bool load_armed = false;
   bool seen = false, failed = false, lost_next = false, lost_reg = false;
   uint32_t event_next = 0, event_reg = 0;
-  bool grid_on = false, first = false;
+  bool grid_on = false, origin_before_launch = false;
   uint64_t period = 0, delay = 0, next_point = 0, next_index = 0;
   std::deque<Decision> decisions;
   std::deque<PendingLaunch> launches;
   std::deque<std::pair<uint64_t, uint64_t>> period_pending;
   std::map<uint32_t, std::pair<uint32_t, bool>> periods;
-  bool have_last_point = false, have_launch = false;
-  uint64_t last_point = 0, last_launch_clock = 0;
+  bool have_fired = false;
+  uint64_t last_fired = 0;
   bool code_on = false, code_b = false;
   uint64_t code_start = 0;
   std::vector<int> code_a_chips, code_b_chips;
@@ -510,6 +511,39 @@ class Bench {
     have_shot = false;
   }
 
+  // one field of the record at the port, found by name
+  uint64_t shot_field(const char *name) const {
+    int lsb = CFG_BITS + total_width(SHOT_FIELDS);
+    for (const Field &field : SHOT_FIELDS) {
+      lsb -= field.width;
+      if (!std::strcmp(field.name, name)) return get_bits(top->o_shot, lsb, field.width);
+    }
+    check(false, "no record field %s", name);
+    return 0;
+  }
+
+  Record shot_record() const {
+    Record got;
+    got.first = shot_field("first");
+    got.after_a = shot_field("after_a");
+    got.pps_failed = shot_field("pps_failed");
+    got.ref_failed = shot_field("ref_failed");
+    got.shot = (uint32_t)shot_field("shot");
+    got.pair = (uint32_t)shot_field("pair");
+    got.code_b = shot_field("code_b");
+    uint64_t time = shot_field("launch_time");
+    got.seconds = (uint32_t)(time >> 32);
+    got.ticks = (uint32_t)time;
+    got.held_delay = (uint32_t)shot_field("held_delay");
+    got.held_freq = (uint32_t)shot_field("held_freq");
+    got.unlocked = shot_field("unlocked");
+    got.laser_apply = shot_field("laser_apply");
+    got.period_index = (uint32_t)shot_field("period_index");
+    got.period_end = shot_field("period_end");
+    got.cfg = Cfg::unpack(top->o_shot, 0);
+    return got;
+  }
+
   void finish(int code) {
     top->final();
     std::printf("%s: %llu clocks, %llu launches, %llu errors\n", code ? "FAIL" : "done",
@@ -540,6 +574,9 @@ class Bench {
   bool last_with_a = false;
   std::vector<uint64_t> launch_clocks;
   std::vector<uint64_t> launch_pulses;
+  // every launch seen at the ports, with its record, and the skip events seen there
+  std::vector<std::pair<uint64_t, Record>> port_launches;
+  uint64_t port_skips = 0;
   bool modelled = false;
   bool gate_before = false;
   bool have_shot = false;
@@ -606,9 +643,11 @@ class Bench {
     if (model.events & (1u << EV_LOST_LOCK)) lost_events++;
     if (model.events & (1u << EV_REF_FAULT)) ref_events++;
     if (model.boundary) boundaries++;
+    if (top->o_events & (1u << EV_LAUNCH_SKIP)) port_skips++;
     if (top->o_launch) {
       launches++;
       launch_pulses.push_back(cycle);
+      port_launches.push_back({cycle, shot_record()});
     }
     if (top->o_ao_gate && !gate_before) launch_clocks.push_back(cycle);
     gate_before = top->o_ao_gate;
@@ -647,32 +686,11 @@ class Bench {
   }
 
   void compare_record() {
-    const auto &shot = top->o_shot;
-    int lsb = SHOT_BITS;
-    auto take = [&](int width) {
-      lsb -= width;
-      return get_bits(shot, lsb, width);
-    };
-    Record got;
-    bool cut = take(1);
-    got.restart = (uint32_t)take(3);
-    got.pps_failed = take(1);
-    got.ref_failed = take(1);
-    got.shot = (uint32_t)take(32);
-    got.pair = (uint32_t)take(32);
-    got.code_b = take(1);
-    got.seconds = (uint32_t)take(32);
-    got.ticks = (uint32_t)take(32);
-    got.held_delay = (uint32_t)take(16);
-    got.held_freq = (uint32_t)take(24);
-    got.unlocked = take(1);
-    got.laser_apply = take(1);
-    got.period_index = (uint32_t)take(8);
-    got.period_end = take(1);
-    got.cfg = Cfg::unpack(shot, 0);
+    Record got = shot_record();
     const Record &want = model.record;
-    check(!cut && got.restart == want.restart, "record cut %d restart %u, expected 0 %u", cut,
-          got.restart, want.restart);
+    check(got.first == want.first, "record first %d, expected %d", got.first, want.first);
+    check(got.after_a == want.after_a, "record after_a %d, expected %d", got.after_a,
+          want.after_a);
     check(got.shot == want.shot, "record shot %u, expected %u", got.shot, want.shot);
     check(got.pair == want.pair, "record pair %u, expected %u", got.pair, want.pair);
     check(got.code_b == want.code_b, "record code_b %d, expected %d", got.code_b, want.code_b);
@@ -866,20 +884,31 @@ void test_skip(Bench &bench) {
   uint64_t last_launch = bench.launch_pulses.back();
   bench.in.resync = true;
   size_t before_resync = bench.launch_pulses.size();
-  bench.run(200);
-  check(bench.launch_pulses.size() == before_resync + 1,
-        "resync: %zu launches after the origin, expected 1", bench.launch_pulses.size() - before_resync);
-  if (bench.launch_pulses.size() == before_resync + 1) {
-    uint64_t gap = bench.launch_pulses.back() - last_launch;
-    note("first launch after a resync %llu clocks after the previous one, spacing 1152",
-         (unsigned long long)gap);
-    check(gap < 1152, "resync case did not bring the first point within the spacing");
-    // that launch starts inside the 512-clock code and cuts it
-    uint64_t cuts = 0;
-    for (uint64_t count : bench.model.restarts) cuts += count;
-    note("launches that cut a code: %llu", (unsigned long long)cuts);
-    check(cuts == 1, "resync: %llu launches cut a code, expected 1", (unsigned long long)cuts);
+  uint64_t skips_before = bench.port_skips;
+  uint64_t origin = 0;
+  for (int count = 0; count < 200; count++) {
+    bench.pps_and_tick();
+    if (!origin && count > 0 && bench.in.pps && !bench.before.pps) origin = bench.cycle;
+    bench.clock();
   }
+  // the first point of the new origin would launch within the spacing of the
+  // latest launch, so it is skipped, and the first launch keeps the spacing
+  uint64_t first_gap = origin + 10 + 20 - last_launch;
+  note("first point after a resync %llu clocks after the previous launch, spacing 1152",
+       (unsigned long long)first_gap);
+  check(origin > 0 && first_gap < 1152, "resync case did not bring the first point within the spacing");
+  check(bench.launch_pulses.size() == before_resync && bench.port_skips == skips_before + 1,
+        "resync: %zu launches and %llu skips after the origin, expected 0 and 1",
+        bench.launch_pulses.size() - before_resync,
+        (unsigned long long)(bench.port_skips - skips_before));
+  while (bench.launch_pulses.size() == before_resync) {
+    bench.pps_and_tick();
+    bench.clock();
+  }
+  uint64_t gap = bench.launch_pulses.back() - last_launch;
+  note("first launch after the resync %llu clocks after the previous one", (unsigned long long)gap);
+  check(gap >= 1152 && gap < 1152 + 696, "resync: first launch %llu clocks after the previous one",
+        (unsigned long long)gap);
   // the bank changes at a pair boundary as the register file does it
   bench.in.cfg.at("round_trip") = 7;
   for (int changes = 0; changes < 40;) {
@@ -1378,6 +1407,260 @@ void test_period(Bench &bench) {
         (unsigned long long)bench.b_copies, (unsigned long long)bench.b_alone);
 }
 
+// origins of a case as the bench placed them; a point is skipped when its
+// launch would come fewer than `span` clocks after the previous launch that
+// fired, of any origin, and a stop (resync or cleared ENABLE) drops the points
+// from two clocks before it and every launch after it
+struct Origin {
+  uint64_t clock;
+  uint32_t offset, period, delay;
+  uint64_t stop;
+};
+
+struct Planned {
+  uint64_t clock;
+  size_t origin;
+  uint64_t index;
+};
+
+struct Plan {
+  uint64_t span = 0;
+  std::vector<Origin> origins;
+  // whether the first point of an origin launches, as each scenario intends
+  std::vector<std::pair<size_t, bool>> intended;
+  size_t first_port = 0;
+  uint64_t skips_before = 0;
+};
+
+void plan_launches(const Plan &plan, uint64_t until, std::vector<Planned> &launches,
+                   uint64_t &skips) {
+  bool have_previous = false;
+  uint64_t previous = 0;
+  skips = 0;
+  for (size_t which = 0; which < plan.origins.size(); which++) {
+    const Origin &origin = plan.origins[which];
+    check(origin.delay < origin.period, "plan: launch delay not below the period");
+    for (uint64_t index = 0;; index++) {
+      uint64_t point = origin.clock + origin.offset + index * origin.period;
+      if (point + 2 >= origin.stop || point + 3 >= until) break;
+      uint64_t launch = point + origin.delay;
+      if (have_previous && launch - previous < plan.span) {
+        skips++;
+        continue;
+      }
+      if (launch > origin.stop) continue;
+      launches.push_back({launch, which, index});
+      previous = launch;
+      have_previous = true;
+    }
+  }
+}
+
+// the case from its start: every launch clock, skip count and the two record bits
+void check_plan(Bench &bench, const Plan &plan, const char *what) {
+  std::vector<Planned> launches;
+  uint64_t skips = 0;
+  plan_launches(plan, bench.cycle, launches, skips);
+  size_t seen = bench.port_launches.size() - plan.first_port;
+  note("%s: %zu origins, %zu launches and %llu skips planned, %zu and %llu seen", what,
+       plan.origins.size(), launches.size(), (unsigned long long)skips, seen,
+       (unsigned long long)(bench.port_skips - plan.skips_before));
+  check(seen == launches.size(), "%s: %zu launches, planned %zu", what, seen, launches.size());
+  check(bench.port_skips - plan.skips_before == skips, "%s: %llu skips, planned %llu", what,
+        (unsigned long long)(bench.port_skips - plan.skips_before), (unsigned long long)skips);
+  for (size_t index = 0; index < launches.size() && index < seen; index++) {
+    const Planned &want = launches[index];
+    const auto &got = bench.port_launches[plan.first_port + index];
+    bool first = index == 0 || launches[index - 1].origin != want.origin;
+    bool after_a = want.index % 2 == 1 && !first && launches[index - 1].index == want.index - 1;
+    check(got.first == want.clock, "%s: launch %zu in clock %llu, planned %llu", what, index,
+          (unsigned long long)got.first, (unsigned long long)want.clock);
+    check(got.second.pair == want.index / 2 && got.second.code_b == (want.index % 2 == 1),
+          "%s: launch %zu of pair %u %s, planned point %llu", what, index, got.second.pair,
+          got.second.code_b ? "B" : "A", (unsigned long long)want.index);
+    check(got.second.first == first && got.second.after_a == after_a,
+          "%s: launch %zu first %d after_a %d, planned %d %d", what, index, got.second.first,
+          got.second.after_a, first, after_a);
+  }
+  for (const auto &entry : plan.intended) {
+    bool launched = false;
+    for (const Planned &planned : launches) {
+      if (planned.origin == entry.first && planned.index == 0) launched = true;
+    }
+    check(launched == entry.second, "%s: first point of origin %zu %s, intended otherwise", what,
+          entry.first, launched ? "launched" : "skipped");
+  }
+}
+
+// N 64, round trip 129 and guard 16 give a spacing of 1,672 clocks on a grid
+// of 2,034, and only PPS edges placed by the case
+Plan start_origins(Bench &bench, uint32_t delay) {
+  bench.reset(3);
+  bench.pps_on = false;
+  bench.in.cfg.at("code_log2") = 6;
+  bench.in.cfg.at("round_trip") = 129;
+  bench.in.cfg.at("guard") = 16;
+  bench.in.period = 2034;
+  bench.in.offset = 0;
+  bench.in.launch_delay = delay;
+  bench.run(20);
+  bench.in.enable = true;
+  Plan plan;
+  plan.span = 1672;
+  plan.first_port = bench.port_launches.size();
+  plan.skips_before = bench.port_skips;
+  bench.pps_extra_at = (int64_t)bench.cycle + 50;
+  plan.origins.push_back({bench.cycle + 50, 0, 2034, delay, UINT64_MAX});
+  bench.run(60);
+  return plan;
+}
+
+// clock of the next launch of an A or a B that is not the first of its origin
+uint64_t run_to_launch(Bench &bench, bool code_b) {
+  while (true) {
+    size_t seen = bench.port_launches.size();
+    bench.pps_and_tick();
+    bench.clock();
+    if (bench.port_launches.size() == seen) continue;
+    const auto &latest = bench.port_launches.back();
+    if (latest.second.code_b == code_b && !latest.second.first) return latest.first;
+  }
+}
+
+void run_to_clock(Bench &bench, uint64_t clock) {
+  while (bench.cycle < clock) {
+    bench.pps_and_tick();
+    bench.clock();
+  }
+}
+
+// a stop in clock `stop`, by a resync or by ENABLE cleared until clock
+// `enable_at`, then an origin whose first point would launch `gap` clocks
+// after the launch in clock `launch`
+void next_origin(Bench &bench, Plan &plan, uint64_t launch, uint64_t stop, uint64_t gap,
+                 uint32_t offset, uint32_t delay, bool launched, uint64_t enable_at = 0) {
+  uint64_t origin = launch + gap - offset - delay;
+  check(origin > stop && origin > enable_at, "plan: origin not after its stop");
+  run_to_clock(bench, stop);
+  if (enable_at) {
+    bench.in.enable = false;
+    run_to_clock(bench, enable_at);
+    bench.in.enable = true;
+  } else {
+    bench.in.resync = true;
+  }
+  bench.in.offset = offset;
+  bench.in.launch_delay = delay;
+  bench.pps_extra_at = (int64_t)origin;
+  plan.origins.back().stop = stop;
+  plan.origins.push_back({origin, offset, 2034, delay, UINT64_MAX});
+  plan.intended.push_back({plan.origins.size() - 1, launched});
+  run_to_clock(bench, origin + 1);
+}
+
+// the first point of a new origin inside an A code: 86 clocks after its
+// start, then 300, and 88 clocks after its end
+void test_origin_in_a(Bench &bench) {
+  Plan plan = start_origins(bench, 8);
+  for (uint64_t gap : {86, 300, 600}) {
+    uint64_t launch = run_to_launch(bench, false);
+    next_origin(bench, plan, launch, launch + 20, gap, 0, 8, false);
+  }
+  run_to_clock(bench, bench.cycle + 3 * 2034);
+  check_plan(bench, plan, "origin in an A code");
+}
+
+// the first point inside a B code: a resync in the clock after the launch and
+// the origin in the next, then 300 clocks after the start of the code, and in
+// its last clock at a grid offset of 17
+void test_origin_in_b(Bench &bench) {
+  Plan plan = start_origins(bench, 8);
+  for (uint64_t gap : {10, 300, 511}) {
+    uint64_t launch = run_to_launch(bench, true);
+    next_origin(bench, plan, launch, launch + 1, gap, gap == 511 ? 17 : 0, 8, false);
+  }
+  run_to_clock(bench, bench.cycle + 3 * 2034);
+  check_plan(bench, plan, "origin in a B code");
+}
+
+// the first point after the code and within the spacing: 920 clocks after a
+// B, then one clock short of the spacing after an A and a B, then exactly at
+// the spacing and one clock beyond it
+void test_origin_after_code(Bench &bench) {
+  Plan plan = start_origins(bench, 8);
+  struct Step {
+    bool code_b;
+    uint64_t gap;
+    bool launched;
+  };
+  const Step steps[] = {{true, 920, false},   {false, 1671, false}, {true, 1671, false},
+                        {false, 1672, true},  {true, 1672, true},   {false, 1673, true}};
+  for (const Step &step : steps) {
+    uint64_t launch = run_to_launch(bench, step.code_b);
+    next_origin(bench, plan, launch, launch + 36, step.gap, 0, 8, step.launched);
+  }
+  run_to_clock(bench, bench.cycle + 3 * 2034);
+  check_plan(bench, plan, "origin after a code");
+}
+
+// ENABLE cleared after a launch and set again, the new origin's first point
+// 700 clocks and one short of the spacing after it; then ENABLE cleared after
+// a launch is decided and before it fires, at a launch delay of 600, so that
+// the next first point lies beyond the spacing of the launch that fired and
+// within that of the one cancelled
+void test_enable_again(Bench &bench) {
+  Plan plan = start_origins(bench, 8);
+  for (uint64_t gap : {700, 1671}) {
+    uint64_t launch = run_to_launch(bench, false);
+    next_origin(bench, plan, launch, launch + 10, gap, 0, 8, false, launch + 40);
+  }
+  uint64_t launch = run_to_launch(bench, true);
+  next_origin(bench, plan, launch, launch + 10, 1700, 0, 600, true, launch + 40);
+  launch = run_to_launch(bench, false);
+  // the next point lies at launch - 600 + 2034, its launch 2034 after this one
+  uint64_t point = launch - 600 + 2034;
+  next_origin(bench, plan, launch, point + 100, 1800, 0, 8, true, point + 150);
+  check(plan.origins[plan.origins.size() - 2].stop < point + 600,
+        "plan: the cancelled launch would not fire before the stop");
+  run_to_clock(bench, bench.cycle + 3 * 2034);
+  check_plan(bench, plan, "ENABLE again");
+}
+
+// two origins within one A code, and two within one B code, each stopped by a
+// resync, then the grid of the last one
+void test_two_origins(Bench &bench) {
+  Plan plan = start_origins(bench, 8);
+  for (bool code_b : {false, true}) {
+    uint64_t launch = run_to_launch(bench, code_b);
+    next_origin(bench, plan, launch, launch + 20, 100, 0, 8, false);
+    next_origin(bench, plan, launch, launch + 150, 400, 0, 8, false);
+  }
+  run_to_clock(bench, bench.cycle + 3 * 2034);
+  check_plan(bench, plan, "two origins in one code");
+}
+
+// a launch delay of 700 after one of 8, and the reverse, with the first point
+// one clock short of the spacing and at the spacing, both measured between
+// launch clocks; their grid points lie 692 clocks farther or closer
+void test_origin_delay(Bench &bench) {
+  Plan plan = start_origins(bench, 8);
+  struct Step {
+    uint32_t delay;
+    uint64_t gap;
+    bool launched;
+  };
+  const Step steps[] = {{700, 1672, true}, {8, 1671, false}, {700, 1671, false},
+                        {8, 1672, true},   {700, 1700, true}, {8, 1000, false}};
+  bool code_b = false;
+  for (const Step &step : steps) {
+    uint64_t launch = run_to_launch(bench, code_b);
+    next_origin(bench, plan, launch, launch + 30, step.gap, 0, step.delay, step.launched);
+    code_b = !code_b;
+  }
+  run_to_clock(bench, bench.cycle + 3 * 2034);
+  check_plan(bench, plan, "launch delay of each origin");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1393,7 +1676,10 @@ int main(int argc, char **argv) {
       {"skip", test_skip},     {"resync", test_resync}, {"reset", test_reset},
       {"held_average", test_held_average}, {"apply_clock", test_apply_clock},
       {"b_without_a", test_b_without_a}, {"period", test_period},
-      {"laser_change", test_laser_change}};
+      {"laser_change", test_laser_change}, {"origin_in_a", test_origin_in_a},
+      {"origin_in_b", test_origin_in_b}, {"origin_after_code", test_origin_after_code},
+      {"enable_again", test_enable_again}, {"two_origins", test_two_origins},
+      {"origin_delay", test_origin_delay}};
   run_test(tests, test, bench);
   note("%llu launches, %llu boundaries, %llu skips, %llu lost-lock, %llu ref faults",
        (unsigned long long)bench.launches, (unsigned long long)bench.boundaries,
