@@ -99,9 +99,23 @@ A down counter marks the grid points. The skip decision is made two clocks
 after the point, so that a bank applied at the boundary (in the clock after
 ``o_pair_boundary``) is used for that point's spacing and code. The spacing
 limit 8 * (``ROUND_TRIP`` + N + ``GUARD``) is registered from ``i_cfg`` every
-clock and compared with a saturating count of clocks since the grid point of
-the latest launch. A launch counter is then loaded with the remaining delay,
-so the launch falls exactly ``GRID_LAUNCH_DELAY`` clocks after its point.
+clock. Every point is tested, the first after an origin included. A point is
+skipped when a launch decided earlier has not fired yet, or when its own
+launch clock would lie fewer than the limit after the launch clock of the
+latest launch that fired, of this origin or an earlier one. A launch
+cancelled by a resync or a low ``i_enable`` never fired and does not count,
+and after reset there is no previous launch.
+
+The distance is taken from a saturating count of clocks since the clock
+before the latest launch, plus the copied ``GRID_LAUNCH_DELAY`` less 3. The
+sum is registered from the count of the next clock, so it is one clock
+ahead of the decision that reads it. The launch delay changes only in the
+clock after an origin, and no decision falls in that clock, so the sum is
+exact. Within one origin the test gives the same skips as a comparison of
+grid points, and across origins it compares launch clocks, because the two
+origins may have different launch delays. A launch counter is then loaded
+with the remaining delay, so the launch falls exactly ``GRID_LAUNCH_DELAY``
+clocks after its point.
 
 .. list-table::
    :header-rows: 1
@@ -146,14 +160,17 @@ register from the same bit. A lock or settled change first seen in clock
 G + D - 1 therefore decides the pair, and one first seen in the launch clock
 G + D does not. mth_laser takes APPLIED from the record in the launch clock.
 
-A B whose previous launch was the A of the same pair number repeats the held
-delay, held frequency, unlocked bit and APPLIED of that A. Any other B (a B
-without its A) takes the held delay, ``i_track_freq`` and the unlocked bit
-from the clock before its own launch, and APPLIED 0. This happens after a
-skipped A point. Because the first point after an origin is an A and is
-never skipped, a B never follows an A of an earlier origin, and the pair
-number alone decides. The shot number of the first launch after reset is 0.
-The launch time is the time of the launch clock.
+A B whose previous launch was the A of the same pair number in the same
+origin repeats the held delay, held frequency, unlocked bit and APPLIED of
+that A, and its record has ``after_a`` set. Any other B (a B without its A)
+takes the held delay, ``i_track_freq`` and the unlocked bit from the clock
+before its own launch, and APPLIED 0. This happens after a skipped A point,
+also when the first point of an origin is skipped and the latest launch of
+the earlier origin was an A with the same pair number. A register set at
+every origin and cleared at every launch tells the two origins apart, and
+its value at the launch is the record's ``first`` bit. ``after_a`` is 0 in
+the record of every A. The shot number of the first launch after reset is
+0. The launch time is the time of the launch clock.
 
 Period of the pair
 ------------------
@@ -196,36 +213,13 @@ PERIOD_END 0, and mth_pair discards it in any case.
 
 A RESYNC pulse or a low ``i_enable`` cancels the armed launch and the
 decisions in flight. Points from two clocks before that clock on are neither
-launched nor counted. A launch that starts while a code is still being sent
-restarts the generator. The skip rule keeps this from happening except
-right after a resync, or after a bank change that shortens the spacing below
-the code still being sent.
-
-Cut codes
----------
-
-A launch cuts the code being sent when the generator would still send that
-code in the launch clock. The record of such a launch says in ``restart``
-what it cut, from the record it replaces:
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``restart``
-     - Code cut
-   * - ``RESTART_NONE``
-     - None. The previous code had ended, or no launch came before.
-   * - ``RESTART_A``
-     - An A whose record shows timing locked.
-   * - ``RESTART_A_UNLOCKED``
-     - An A whose record shows timing unlocked.
-   * - ``RESTART_PAIR``
-     - A B that repeated the values of its A.
-   * - ``RESTART_B_ALONE``
-     - A B without its A.
-
-A register loaded at every launch keeps whether the B repeated its A. The
-record's ``cut`` bit is always 0 here and is set by mth_derot.
+launched nor counted. The skip rule keeps every launch at least a code length
+after the previous one, so a code is sent whole, unless the bank changes
+between the two launches to a spacing below the code still being sent. This
+needs a commit applied while ``i_enable`` is low, or one applied at a pair
+boundary of a grid whose period is below the earlier code. A launch inside a
+code then restarts the generator. The record fields ``cut`` and ``restart``
+are always 0 (``RESTART_NONE``).
 
 Code generator
 --------------
@@ -246,7 +240,11 @@ specification. Every clock it compares ``o_launch``, ``o_code_bit``,
 bits, ``o_laser_settled`` and ``o_events``, and every record field at each
 launch. The Golay chips
 come from a recursive concatenation in the testbench. Launch clocks are also
-compared with grid points computed from the observed PPS clock alone.
+compared with grid points computed from the observed PPS clock alone. The
+origin cases place every PPS edge themselves, at a spacing of 1,672 clocks
+on a period of 2,034, and compare every launch clock, the skip count and the
+``first`` and ``after_a`` bits at the ports with a plan that the testbench
+works out from the spacing rule alone.
 
 .. list-table::
    :header-rows: 1
@@ -269,8 +267,7 @@ compared with grid points computed from the observed PPS clock alone.
        first new point 144 clocks after the latest launch, then banks changed
        at every boundary
      - alternate skips, none at equal spacing, the first point after the
-       origin launched inside the 512-clock code, with what it cut in its
-       record
+       origin skipped and the first launch 1,536 clocks after the latest one
    * - ``timebase_resync``
      - seconds set, resync to a new PPS phase and grid, disable and enable
      - launches on the new grid from the new origin
@@ -295,6 +292,12 @@ compared with grid points computed from the observed PPS clock alone.
      - 29 and 15 B launches without their A, each with APPLIED 0 and the
        loop values of the clock before its own launch, none of the launch
        before it
+   * - ``timebase_period``
+     - ``DECIMATE_PAIRS`` of 7, 256, 3 and 1 changed at pair boundaries on a
+       period of 110 that launches every fifth point, then a period of 600,
+       then a launch delay of 1,300
+     - period fields of 1,096 B records as modelled, pair numbers up to
+       3,402, the largest index M - 1 and PERIOD_END seen for every M
    * - ``timebase_laser_change``
      - ``LASER.BANDWIDTH``, ``LASER.ENABLE`` or ``LASER_AVERAGE.SHIFT``
        (2 to 10) changed in the clock after most pair boundaries, 49 times
@@ -306,3 +309,34 @@ compared with grid points computed from the observed PPS clock alone.
        shift. SETTLED low in 19,690 clocks for the shift of the latest
        launch alone, and back in the clock after 12 of the 13 launches that
        raised it
+   * - ``timebase_origin_in_a``
+     - N = 64, resyncs and origins whose first point would launch 86 and 300
+       clocks after an A launch, and 88 clocks after its code
+     - all three first points skipped, 9 launches and 3 skips as the rule
+       gives them, every launch clock, ``first`` and ``after_a`` checked
+   * - ``timebase_origin_in_b``
+     - as above, after a B launch, 10 and 300 clocks after it and in the
+       last clock of its code (grid offset 17)
+     - 3 first points skipped, 10 launches, each first launch a B without its
+       A
+   * - ``timebase_origin_after_code``
+     - first points 920 clocks after a B, and 1,671, 1,672 and 1,673 clocks
+       after an A or a B
+     - skipped at 920 and 1,671, launched at 1,672 and 1,673, 17 launches and
+       3 skips
+   * - ``timebase_enable_again``
+     - ENABLE cleared and set again after a launch, first points 700 and
+       1,671 clocks later, then ENABLE cleared between the decision and the
+       launch at a launch delay of 600, the next first point 1,800 clocks
+       after the launch that fired
+     - 2 first points skipped, the cancelled launch not counted, so the last
+       first point launched, 14 launches
+   * - ``timebase_two_origins``
+     - two origins within one A code and two within one B code, their first
+       points 100 and 400 clocks after the launch
+     - all 4 first points skipped, both codes sent whole, 8 launches
+   * - ``timebase_origin_delay``
+     - launch delays of 8 and 700 in turn, first points 1,671, 1,672, 1,700
+       and 1,000 clocks after the latest launch
+     - skipped below 1,672 and launched from it, whichever way the delay
+       changed, 17 launches and 3 skips
