@@ -334,6 +334,8 @@ module mth_timebase
   logic                      decide_valid_r        [2];
   logic [        SHOT_W-1:0] decide_index_r        [2];
   logic [        SPAN_W-1:0] span_r;
+  logic [        SPAN_W-1:0] span_armed_r;
+  logic [        SPAN_W-1:0] span_fired_r;
   logic [       SINCE_W-1:0] since_r;
   logic [       REACH_W-1:0] reach_r;
   logic                      launch_armed_r;
@@ -345,6 +347,7 @@ module mth_timebase
   logic                      skip_event_r;
   logic [       SINCE_W-1:0] since_nxt;
   logic [       SINCE_W-1:0] span_limit;
+  logic [       SINCE_W-1:0] fired_limit;
   logic                      skip;
   logic                      go;
   logic                      fire;
@@ -355,8 +358,12 @@ module mth_timebase
   // path, which is exact because the delay changes only in the clock after an
   // origin, where no decision falls.
   assign since_nxt = fire ? SINCE_W'(1) : since_r + SINCE_W'(since_r != '1);
+  // the span of the launch that fired counts as well, because a commit
+  // applied while the grid is stopped may shorten the span
   assign span_limit = {span_r, CHIP_SAMPLES_LOG2'(0)};
-  assign skip = decide_valid_r[1] && (launch_armed_r || (reach_r < REACH_W'(span_limit)));
+  assign fired_limit = {span_fired_r, CHIP_SAMPLES_LOG2'(0)};
+  assign skip = decide_valid_r[1] && (launch_armed_r || (reach_r < REACH_W'(span_limit))
+      || (reach_r < REACH_W'(fired_limit)));
   assign go = decide_valid_r[1] && !skip && !cancel;
   assign fire = launch_armed_r && (launch_left_r == 16'd1) && !cancel;
 
@@ -369,11 +376,15 @@ module mth_timebase
       launch_armed_r <= 1'b0;
       launch_r <= 1'b0;
       skip_event_r <= 1'b0;
+      span_fired_r <= '0;
     end else begin
       decide_valid_r[0] <= point && !cancel;
       decide_valid_r[1] <= decide_valid_r[0] && !cancel;
       skip_event_r <= skip && !cancel;
       launch_r <= fire;
+      if (fire) begin
+        span_fired_r <= span_armed_r;
+      end
       since_r <= since_nxt;
       reach_r <= REACH_W'(since_nxt) + REACH_W'(delay_less_r);
       if (go) begin
@@ -389,6 +400,7 @@ module mth_timebase
     decide_index_r[1] <= decide_index_r[0];
     span_r <= SPAN_W'(i_cfg.round_trip) + (SPAN_W'(1) << i_cfg.code_log2) + SPAN_W'(i_cfg.guard);
     if (go) begin
+      span_armed_r <= span_r;
       launch_left_r <= delay_less_r;
       launch_index_r <= decide_index_r[1];
       launch_period_index_r <= decide_index_r[1][0] ? period_rest_r : '0;
@@ -605,15 +617,19 @@ module mth_timebase
   ))
   else $error("mth_timebase: shot number out of order");
 
-  // launch spacing, against the span of the launch's own decision
+  // launch spacing, against the span of the launch's own decision and that of
+  // the previous launch
   logic [SINCE_W-1:0] check_since_r;
   logic [ SPAN_W-1:0] check_span_r;
+  logic [ SPAN_W-1:0] check_previous_span_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_since_r <= '1;
+      check_previous_span_r <= '0;
     end else if (o_launch) begin
       check_since_r <= SINCE_W'(1);
+      check_previous_span_r <= check_span_r;
     end else if (check_since_r != '1) begin
       check_since_r <= check_since_r + 1'b1;
     end
@@ -625,6 +641,9 @@ module mth_timebase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_launch |-> check_since_r >= {check_span_r, CHIP_SAMPLES_LOG2'(0)})
   else $error("mth_timebase: launch closer than 8 * (ROUND_TRIP + N + GUARD) to the previous one");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_launch |-> check_since_r >= {check_previous_span_r, CHIP_SAMPLES_LOG2'(0)})
+  else $error("mth_timebase: launch within the span of the previous launch");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_valid_r[1] |-> !$past(origin))
   else $error("mth_timebase: launch decision in the clock after an origin");
 
@@ -762,6 +781,7 @@ module mth_timebase
   logic cover_seconds_set_at_wrap_r;
   logic cover_b_without_a_r;
   logic cover_first_point_skipped_r;
+  logic cover_skipped_by_fired_span_r;
   logic cover_first_launch_b_r;
   logic cover_laser_applied_r;
   logic cover_laser_change_at_a_r;
@@ -781,6 +801,7 @@ module mth_timebase
       cover_seconds_set_at_wrap_r <= 1'b0;
       cover_b_without_a_r <= 1'b0;
       cover_first_point_skipped_r <= 1'b0;
+      cover_skipped_by_fired_span_r <= 1'b0;
       cover_first_launch_b_r <= 1'b0;
       cover_laser_applied_r <= 1'b0;
       cover_laser_change_at_a_r <= 1'b0;
@@ -798,6 +819,8 @@ module mth_timebase
       cover_seconds_set_at_wrap_r <= tick_last && seconds_load && !origin;
       cover_b_without_a_r <= fire && launch_index_r[0] && take_loops;
       cover_first_point_skipped_r <= skip && !cancel && !launch_armed_r && decide_index_r[1] == '0;
+      cover_skipped_by_fired_span_r <= skip && !cancel && !launch_armed_r
+          && (reach_r >= REACH_W'(span_limit));
       cover_first_launch_b_r <= fire && origin_new_r && launch_index_r[0];
       cover_laser_applied_r <= fire && apply;
       cover_laser_change_at_a_r <= fire && !launch_index_r[0] && i_cfg.laser_enable && i_laser_locked
@@ -829,6 +852,8 @@ module mth_timebase
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_seconds_set_at_wrap_r);
   cover_b_without_a :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_b_without_a_r);
+  cover_skipped_by_fired_span :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_skipped_by_fired_span_r);
   cover_first_point_skipped :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cover_first_point_skipped_r);
   cover_first_launch_b :

@@ -102,9 +102,12 @@ limit 8 * (``ROUND_TRIP`` + N + ``GUARD``) is registered from ``i_cfg`` every
 clock. Every point is tested, the first after an origin included. A point is
 skipped when a launch decided earlier has not fired yet, or when its own
 launch clock would lie fewer than the limit after the launch clock of the
-latest launch that fired, of this origin or an earlier one. A launch
-cancelled by a resync or a low ``i_enable`` never fired and does not count,
-and after reset there is no previous launch.
+latest launch that fired, of this origin or an earlier one. The limit of
+that launch's own decision is kept when it fires and applies too, because a
+commit applied while the grid is stopped can shorten the limit below the
+code and window still in flight. A launch cancelled by a resync or a low
+``i_enable`` never fired and does not count, and after reset there is no
+previous launch.
 
 The distance is taken from a saturating count of clocks since the clock
 before the latest launch, plus the copied ``GRID_LAUNCH_DELAY`` less 3. The
@@ -213,13 +216,9 @@ PERIOD_END 0, and mth_pair discards it in any case.
 
 A RESYNC pulse or a low ``i_enable`` cancels the armed launch and the
 decisions in flight. Points from two clocks before that clock on are neither
-launched nor counted. The skip rule keeps every launch at least a code length
-after the previous one, so a code is sent whole, unless the bank changes
-between the two launches to a spacing below the code still being sent. This
-needs a commit applied while ``i_enable`` is low, or one applied at a pair
-boundary of a grid whose period is below the earlier code. A launch inside a
-code then restarts the generator. The record fields ``cut`` and ``restart``
-are always 0 (``RESTART_NONE``).
+launched nor counted. The skip rule keeps every launch at least the span of
+the previous launch after it, so every code is sent whole and its bin window
+ends before the next launch.
 
 Code generator
 --------------
@@ -340,3 +339,9 @@ works out from the spacing rule alone.
        and 1,000 clocks after the latest launch
      - skipped below 1,672 and launched from it, whichever way the delay
        changed, 17 launches and 3 skips
+   * - ``timebase_origin_shrink``
+     - ``ROUND_TRIP`` and ``GUARD`` changed while ``i_enable`` is low, so the
+       limit goes from 1,672 to 832 clocks and back, first points 900 to
+       1,672 clocks after the latest launch
+     - skipped while closer than the larger of the two limits, 20 launches
+       and 4 skips

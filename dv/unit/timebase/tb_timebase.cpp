@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -109,6 +110,7 @@ struct Record {
 struct PendingLaunch {
   uint64_t clock;
   uint64_t index;
+  uint64_t span;
 };
 
 // the timebase as the interface specification and the unit page describe it
@@ -256,22 +258,25 @@ class Model {
       bool busy = false;
       bool have_previous = have_fired;
       uint64_t previous = last_fired;
+      uint64_t previous_span = last_fired_span;
       for (const PendingLaunch &pending : launches) {
         if (pending.clock > now) {
           busy = true;
         } else {
           have_previous = true;
           previous = pending.clock;
+          previous_span = pending.span;
         }
       }
-      // launch clocks are compared, so the delay of each origin counts
+      // launch clocks are compared, so the delay of each origin counts, and
+      // the span of the previous launch counts as well as the active one
       uint64_t launch_at = decision.clock + delay;
-      bool close = have_previous && launch_at - previous < decision.span;
+      bool close = have_previous && launch_at - previous < std::max(decision.span, previous_span);
       if (!cancel) {
         if (busy || close) {
           event_next |= 1u << EV_LAUNCH_SKIP;
         } else {
-          launches.push_back({launch_at, decision.index});
+          launches.push_back({launch_at, decision.index, decision.span});
         }
       }
     }
@@ -293,6 +298,7 @@ class Model {
       launches.pop_front();
       launch = true;
       last_fired = now;
+      last_fired_span = fired.span;
       have_fired = true;
       record.first = origin_before_launch;
       origin_before_launch = false;
@@ -413,6 +419,7 @@ class Model {
   std::map<uint32_t, std::pair<uint32_t, bool>> periods;
   bool have_fired = false;
   uint64_t last_fired = 0;
+  uint64_t last_fired_span = 0;
   bool code_on = false, code_b = false;
   uint64_t code_start = 0;
   std::vector<int> code_a_chips, code_b_chips;
@@ -1415,6 +1422,7 @@ struct Origin {
   uint64_t clock;
   uint32_t offset, period, delay;
   uint64_t stop;
+  uint64_t span = 0;  // the plan's span where 0
 };
 
 struct Planned {
@@ -1436,21 +1444,24 @@ void plan_launches(const Plan &plan, uint64_t until, std::vector<Planned> &launc
                    uint64_t &skips) {
   bool have_previous = false;
   uint64_t previous = 0;
+  uint64_t previous_span = 0;
   skips = 0;
   for (size_t which = 0; which < plan.origins.size(); which++) {
     const Origin &origin = plan.origins[which];
+    uint64_t span = origin.span ? origin.span : plan.span;
     check(origin.delay < origin.period, "plan: launch delay not below the period");
     for (uint64_t index = 0;; index++) {
       uint64_t point = origin.clock + origin.offset + index * origin.period;
       if (point + 2 >= origin.stop || point + 3 >= until) break;
       uint64_t launch = point + origin.delay;
-      if (have_previous && launch - previous < plan.span) {
+      if (have_previous && launch - previous < std::max(span, previous_span)) {
         skips++;
         continue;
       }
       if (launch > origin.stop) continue;
       launches.push_back({launch, which, index});
       previous = launch;
+      previous_span = span;
       have_previous = true;
     }
   }
@@ -1661,6 +1672,36 @@ void test_origin_delay(Bench &bench) {
   check_plan(bench, plan, "launch delay of each origin");
 }
 
+// a commit applied while ENABLE is cleared shortens the span from 1,672 to
+// 832 clocks (ROUND_TRIP 40, GUARD 0); the first point of the next origin
+// 1,000 or 1,671 clocks after the last launch is still skipped by the span of
+// that launch, and one at 1,672 is not; a point 1,000 clocks after a launch
+// of the short span is skipped when the span grows back
+void test_origin_shrink(Bench &bench) {
+  Plan plan = start_origins(bench, 8);
+  struct Step {
+    uint32_t round_trip, guard;
+    uint64_t span, gap;
+    bool launched;
+  };
+  const Step steps[] = {{40, 0, 832, 1000, false},   {40, 0, 832, 900, true},
+                        {129, 16, 1672, 1000, false}, {40, 0, 832, 1672, true},
+                        {129, 16, 1672, 1671, false}, {40, 0, 832, 1671, false}};
+  bool code_b = false;
+  for (const Step &step : steps) {
+    uint64_t launch = run_to_launch(bench, code_b);
+    run_to_clock(bench, launch + 10);
+    bench.in.enable = false;
+    bench.in.cfg.at("round_trip") = step.round_trip;
+    bench.in.cfg.at("guard") = step.guard;
+    next_origin(bench, plan, launch, launch + 10, step.gap, 0, 8, step.launched, launch + 40);
+    plan.origins.back().span = step.span;
+    code_b = !code_b;
+  }
+  run_to_clock(bench, bench.cycle + 3 * 2034);
+  check_plan(bench, plan, "span shortened while stopped");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1679,7 +1720,7 @@ int main(int argc, char **argv) {
       {"laser_change", test_laser_change}, {"origin_in_a", test_origin_in_a},
       {"origin_in_b", test_origin_in_b}, {"origin_after_code", test_origin_after_code},
       {"enable_again", test_enable_again}, {"two_origins", test_two_origins},
-      {"origin_delay", test_origin_delay}};
+      {"origin_delay", test_origin_delay}, {"origin_shrink", test_origin_shrink}};
   run_test(tests, test, bench);
   note("%llu launches, %llu boundaries, %llu skips, %llu lost-lock, %llu ref faults",
        (unsigned long long)bench.launches, (unsigned long long)bench.boundaries,

@@ -18,3 +18,4 @@ $(eval $(call sim_case,timebase_origin_after_code,timebase,mth_timebase,+test=or
 $(eval $(call sim_case,timebase_enable_again,timebase,mth_timebase,+test=enable_again +seed=15))
 $(eval $(call sim_case,timebase_two_origins,timebase,mth_timebase,+test=two_origins +seed=16))
 $(eval $(call sim_case,timebase_origin_delay,timebase,mth_timebase,+test=origin_delay +seed=17))
+$(eval $(call sim_case,timebase_origin_shrink,timebase,mth_timebase,+test=origin_shrink +seed=18))
