@@ -180,7 +180,11 @@ origin is skipped too when its launch would fire fewer than 8 x
 (``ROUND_TRIP`` + N + ``GUARD``) clocks after the previous launch, of any
 origin. Because ``GRID_LAUNCH_DELAY`` may differ between two origins, this
 test compares launch clocks, and a launch that a resync or a cleared ENABLE
-cancelled before it fired does not count as the previous launch. A skipped A
+cancelled before it fired does not count as the previous launch. The
+spacing of the previous launch, with N and the fields of the bank active at
+its own grid point, applies as well, so a commit applied while the grid is
+stopped cannot bring a launch into the code or the bin window of the
+previous one. A skipped A
 leaves its B to be discarded as a B without its A, also when the previous
 launch, of an earlier origin, was an A with the same pair number.
 
