@@ -98,8 +98,7 @@ module mth_regs_bank
   logic [SHOT_W-1:0] done_last;
 
   assign apply = apply_wait_r && (!i_running || i_pair_boundary);
-  // a shot cut by an origin whose own launch a second origin cuts is never
-  // reported done, so the done of any later shot also ends the drain
+  // the done of the drain shot or of any later one ends the drain
   assign done_ahead = i_shot_done_num - drain_shot_r;
   assign drain_end = draining_r && (drain_idle_r || (i_shot_done && !done_ahead[SHOT_W-1]));
   // with M above 1 the accumulator of an output holds the boxcar in increment
