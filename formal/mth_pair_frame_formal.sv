@@ -102,10 +102,6 @@ module mth_pair_frame_formal
   lemma_pipe :
   assert property (@(posedge i_clk) !i_rst_n || (u_props.busy_r && !u_props.last_seen_r)
                    || !pipe_busy);
-  // a held shot end waits behind a drained window
-  lemma_held :
-  assert property (@(posedge i_clk) !i_rst_n || !u_pair.g_d.u_pair_d.u_window.end_held_r
-                   || (u_props.busy_r && !pipe_busy && (next_position > last_position)));
 
   // window samples in flight, stage 0 at the input and stage 12 at the output
   localparam int STAGES = 13;

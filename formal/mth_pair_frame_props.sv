@@ -27,7 +27,6 @@ module mth_pair_frame_props
   logic  [  BIN_W:0] lag_r;
   shot_t             ctx_r;
   logic              busy_r;
-  logic              lost_end;
   logic              shot_b_r;
   logic              env_lane;
   logic              env_first;
@@ -55,7 +54,6 @@ module mth_pair_frame_props
       .o_lag_last(),
       .o_ctx(ctx_r),
       .o_busy(busy_r),
-      .o_lost_end(lost_end),
       .o_shot_b(shot_b_r),
       .o_env_lane(env_lane),
       .o_env_first(env_first),
@@ -128,11 +126,8 @@ module mth_pair_frame_props
   assign check[FRAME_FIRST] = !o_first || (kept_r && !first_seen_r);
   assign check[FRAME_LAST] = !o_last || (kept_r && first_seen_r && !last_seen_r);
   assign check[FRAME_SHOT] = !o_valid || (o_ctx.shot == i_ctx.shot);
-  assign check[FRAME_COMPLETE] = !o_shot_end || lost_end || !kept_r || (first_seen_r && last_seen_r);
-
-  // a shot cut by the launch of the current one ends a clock after its start
-  assign check[FRAME_END_SHOT] = !o_shot_end
-                              || (o_shot_end_num == (lost_end ? ctx_r.shot - 1'b1 : ctx_r.shot));
+  assign check[FRAME_COMPLETE] = !o_shot_end || !kept_r || (first_seen_r && last_seen_r);
+  assign check[FRAME_END_SHOT] = !o_shot_end || (o_shot_end_num == ctx_r.shot);
 
 `ifdef FORMAL
   assume property (@(posedge i_clk) !i_rst_n || (env == '1));

@@ -207,9 +207,7 @@ module mth_pair_marks_formal
 
     always_comb begin
       stages_right = (unit_valid == flight_valid_r[STAGES-2:0])
-                  && (u_pair.g_s.u_pair_s.u_window.shot_end_r == (u_props.own_due && u_props.end_spaced))
-                  && (u_pair.g_s.u_pair_s.u_window.end_held_r == (u_props.own_due && !u_props.end_spaced))
-                  && !(u_props.own_held_r && (flight_last_r != '0))
+                  && (u_pair.g_s.u_pair_s.u_window.shot_end_r == flight_last_r[STAGES-1])
                   && (u_props.end_due_r == flight_last_r);
       for (int stage = 0; stage < STAGES - 1; stage++) begin
         if (flight_valid_r[stage] && (unit_last[stage] != flight_last_r[stage])) begin
@@ -416,7 +414,7 @@ module mth_pair_marks_formal
                      || ((u_pair.g_s.u_pair_s.u_window.lag_r == u_props.lag_r)
                          && (u_pair.g_s.u_pair_s.u_window.lag_last_r == u_props.lag_last)
                          && (!u_props.busy_r || (17'(u_props.lag_r) <= u_props.lag_last)
-                             || u_props.own_held_r || ((flight_last_r != '0) && (20'(u_props.lag_r) * 20'd8
+                             || ((flight_last_r != '0) && (20'(u_props.lag_r) * 20'd8
                                  + 20'(u_props.lane_r) == (20'(u_props.lag_last) + 20'd1) * 20'd8
                                  + 20'(after_last))))));
     lemma_drained :
@@ -500,19 +498,6 @@ module mth_pair_marks_formal
       end
     end
 
-    // a held end waits only for the spacing, behind a drained window
-    lemma_held :
-    assert property (@(posedge i_clk) !i_rst_n || !u_props.own_held_r
-                     || (u_props.busy_r && u_props.started_r && (flight_valid_r == '0)
-                         && (17'(u_props.lag_r) > u_props.lag_last)));
-
-    // the unit's spacing count against the clocks since the lost end
-    lemma_spacing :
-    assert property (@(posedge i_clk) !i_rst_n
-                     || (u_props.lost_end ? (u_pair.g_s.u_pair_s.u_window.spacing_r == 6'd34)
-                         : (u_pair.g_s.u_pair_s.u_window.spacing_r == '0)
-                           ? (u_props.since_lost_r >= 6'd34)
-                           : (32'(u_props.since_lost_r) + 32'(u_pair.g_s.u_pair_s.u_window.spacing_r) == 32'd34)));
     lemma_asked :
     assert property (@(posedge i_clk) !i_rst_n || asked_right);
     lemma_stages :

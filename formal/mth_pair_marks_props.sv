@@ -30,8 +30,6 @@ module mth_pair_marks_props
   localparam int WORD_BIT_W = $clog2(BITMAP_WORD_BINS);
   localparam int WORD_INDEX_W = BITMAP_ADDR_W - FIBER_W;
   localparam int END_DELAY = 14;
-  localparam int END_SPACING = 35;
-  localparam int SINCE_W = $clog2(END_SPACING + 1);
   localparam int CHUNK_BINS = 8;
   localparam int CHUNK_BIT_W = $clog2(CHUNK_BINS);
   localparam int CHUNK_W = WORD_BIT_W - CHUNK_BIT_W;
@@ -47,7 +45,6 @@ module mth_pair_marks_props
   logic  [LAG_W-1:0] lag_last;
   shot_t             ctx_r;
   logic              busy_r;
-  logic              lost_end;
   logic              shot_b_r;
   logic              env_lane;
   logic              env_spacing;
@@ -73,7 +70,6 @@ module mth_pair_marks_props
       .o_lag_last(lag_last),
       .o_ctx(ctx_r),
       .o_busy(busy_r),
-      .o_lost_end(lost_end),
       .o_shot_b(shot_b_r),
       .o_env_lane(env_lane),
       .o_env_first(),
@@ -222,29 +218,6 @@ module mth_pair_marks_props
                             <= WORD_INDEX_W'((ctx_r.cfg.bin_count - 1'b1) >> WORD_BIT_W));
 
   // environment and properties, one term each
-  // an own end waits until END_SPACING clocks after a lost end
-  logic [SINCE_W-1:0] since_lost_r;
-  logic               own_held_r;
-  logic               own_due;
-  logic               end_spaced;
-
-  assign own_due = end_due_r[END_DELAY-1] || own_held_r;
-  assign end_spaced = since_lost_r >= SINCE_W'(END_SPACING);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_lost_r <= SINCE_W'(END_SPACING);
-      own_held_r <= 1'b0;
-    end else begin
-      own_held_r <= own_due && !end_spaced;
-      if (lost_end) begin
-        since_lost_r <= SINCE_W'(1);
-      end else if (!end_spaced) begin
-        since_lost_r <= since_lost_r + 1'b1;
-      end
-    end
-  end
-
   typedef enum int {
     ENV_LANE,
     ENV_SPACING,
@@ -277,10 +250,9 @@ module mth_pair_marks_props
   assign check[MARKS_LIMIT] = marks_limited;
   assign check[MARKS_BITMAP] = !o_bitmap_read || bitmap_expected;
   assign check[MARKS_SUM] = (!o_valid || sum_expected) && (!o_header_valid || i_keep);
-  assign check[MARKS_SHOT_END] = o_shot_end == ((own_due && end_spaced) || lost_end);
-  assign check[MARKS_WALK] = o_walk == (o_shot_end && !lost_end && busy_r && shot_b_r && kept_r);
-  assign check[MARKS_END_SHOT] = !o_shot_end
-                              || (o_shot_end_num == (lost_end ? ctx_r.shot - 1'b1 : ctx_r.shot));
+  assign check[MARKS_SHOT_END] = o_shot_end == end_due_r[END_DELAY-1];
+  assign check[MARKS_WALK] = o_walk == (o_shot_end && busy_r && shot_b_r && kept_r);
+  assign check[MARKS_END_SHOT] = !o_shot_end || (o_shot_end_num == ctx_r.shot);
   assign check[MARKS_WALK_COUNTS] = !o_walk
                                  || (!o_valid && (sums_r == a_marks_r) && (o_marks == a_marks_r));
 

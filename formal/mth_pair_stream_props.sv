@@ -19,7 +19,6 @@ module mth_pair_stream_props
     output logic  [                             BIN_W:0] o_lag_last,
     output shot_t                                        o_ctx,
     output logic                                         o_busy,
-    output logic                                         o_lost_end,
     output logic                                         o_shot_b,
     output logic                                         o_env_lane,
     output logic                                         o_env_first,
@@ -73,17 +72,6 @@ module mth_pair_stream_props
     end
   end
 
-  // the end of a shot cut by the launch of this one, a clock after its start
-  logic lost_end_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lost_end_r <= 1'b0;
-    end else begin
-      lost_end_r <= shot_start && (i_ctx.restart != RESTART_NONE);
-    end
-  end
-
   // the shot from its start until the unit reports its end
   logic busy_r;
   logic shot_b_r;
@@ -95,7 +83,7 @@ module mth_pair_stream_props
     end else if (shot_start) begin
       busy_r   <= 1'b1;
       shot_b_r <= i_ctx.code_b;
-    end else if (i_shot_end && !lost_end_r) begin
+    end else if (i_shot_end) begin
       busy_r <= 1'b0;
     end
   end
@@ -108,7 +96,6 @@ module mth_pair_stream_props
   assign o_lag_last = LAG_W'(i_ctx.cfg.bin_offset) + LAG_W'(i_ctx.cfg.bin_count) - 1'b1;
   assign o_ctx = ctx_r;
   assign o_busy = busy_r;
-  assign o_lost_end = lost_end_r;
   assign o_shot_b = shot_b_r;
 
   // the correlator stream: lanes in order, the first flag on lag 0, no two

@@ -52,7 +52,6 @@ module mth_pair_d
   logic        [   POS_W-1:0] in_pos;
   logic                       busy;
   logic                       shot_end;
-  logic                       shot_lost;
   logic                       window_done;
   logic                       burst_seen;
   burst_t                     burst;
@@ -73,7 +72,6 @@ module mth_pair_d
       .i_b_i(i_b_i),
       .i_b_q(i_b_q),
       .i_code_b(i_ctx.code_b),
-      .i_restart(i_ctx.restart != RESTART_NONE),
       .i_bin_offset(i_ctx.cfg.bin_offset),
       .i_bin_count(i_ctx.cfg.bin_count),
       .i_burst_valid(i_burst_valid),
@@ -91,7 +89,6 @@ module mth_pair_d
       .o_pos(in_pos),
       .o_busy(busy),
       .o_shot_end(shot_end),
-      .o_shot_lost(shot_lost),
       .o_burst_seen(burst_seen),
       .o_burst(burst),
       .o_phasor_re(phasor_re),
@@ -232,7 +229,7 @@ module mth_pair_d
 
   assign window_done = sum_valid && sum_last;
   assign o_shot_end = shot_end;
-  assign o_shot_end_num = shot_lost ? i_ctx.shot - 1'b1 : i_ctx.shot;
+  assign o_shot_end_num = i_ctx.shot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -79,7 +79,6 @@ module mth_pair_s
   logic        [      POS_W-1:0] in_pos;
   logic                          busy;
   logic                          shot_end;
-  logic                          shot_lost;
   logic                          window_done;
   logic                          burst_seen;
   burst_t                        burst;
@@ -100,7 +99,6 @@ module mth_pair_s
       .i_b_i(i_b_i),
       .i_b_q(i_b_q),
       .i_code_b(i_ctx.code_b),
-      .i_restart(i_ctx.restart != RESTART_NONE),
       .i_bin_offset(i_ctx.cfg.bin_offset),
       .i_bin_count(i_ctx.cfg.bin_count),
       .i_burst_valid(i_burst_valid),
@@ -118,7 +116,6 @@ module mth_pair_s
       .o_pos(in_pos),
       .o_busy(busy),
       .o_shot_end(shot_end),
-      .o_shot_lost(shot_lost),
       .o_burst_seen(burst_seen),
       .o_burst(burst),
       .o_phasor_re(phasor_re),
@@ -361,8 +358,8 @@ module mth_pair_s
 
   assign window_done = sum_valid && sum_last;
   assign o_shot_end = shot_end;
-  assign o_shot_end_num = shot_lost ? i_ctx.shot - 1'b1 : i_ctx.shot;
-  assign o_walk = shot_end && !shot_lost && keep_r;
+  assign o_shot_end_num = i_ctx.shot;
+  assign o_walk = shot_end && keep_r;
   assign o_marks = count_r;
 
   // shot context, read only from the shot start on, so it needs no reset

@@ -13,7 +13,6 @@ module mth_pair_window
     input  logic        [           CORR_W-1:0] i_b_i,
     input  logic        [           CORR_W-1:0] i_b_q,
     input  logic                                i_code_b,
-    input  logic                                i_restart,
     input  logic        [            BIN_W-1:0] i_bin_offset,
     input  logic        [            BIN_W-1:0] i_bin_count,
     input  logic                                i_burst_valid,
@@ -31,7 +30,6 @@ module mth_pair_window
     output logic        [clog2_min1(LANES)-1:0] o_pos,
     output logic                                o_busy,
     output logic                                o_shot_end,
-    output logic                                o_shot_lost,
     output logic                                o_burst_seen,
     output burst_t                              o_burst,
     output logic signed [         PHASOR_W-1:0] o_phasor_re,
@@ -40,8 +38,6 @@ module mth_pair_window
 
   localparam int POS_W = clog2_min1(LANES);
   localparam int LAG_W = BIN_W + 1;
-  localparam int END_SPACING = 35;
-  localparam int SPACING_W = $clog2(END_SPACING);
   localparam logic signed [PHASOR_W-1:0] PHASOR_ONE = PHASOR_W'(1 << PHASOR_FRAC);
 
   // shot start and lane position
@@ -134,29 +130,13 @@ module mth_pair_window
   assign o_pos = in_pos_r;
 
   // shot end, the clock after the window's last sample has left the sum
-  logic                 shot_end_r;
-  logic                 end_ready;
-  logic                 end_held_r;
-  logic [SPACING_W-1:0] spacing_r;
-
-  // a cut shot ends only at the start of the next shot, whose own end would
-  // follow within 35 clocks if its window ends before lag 2. That end is held
-  // until 35 clocks after the cut shot's, because mth_phase takes no closer.
-  assign end_ready = i_window_done || end_held_r;
+  logic shot_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shot_end_r <= 1'b0;
-      end_held_r <= 1'b0;
-      spacing_r  <= '0;
     end else begin
-      shot_end_r <= end_ready && (spacing_r == '0);
-      end_held_r <= end_ready && (spacing_r != '0);
-      if (shot_start && i_restart) begin
-        spacing_r <= SPACING_W'(END_SPACING - 1);
-      end else if (spacing_r != '0) begin
-        spacing_r <= spacing_r - 1'b1;
-      end
+      shot_end_r <= i_window_done;
     end
   end
 
@@ -173,20 +153,8 @@ module mth_pair_window
     end
   end
 
-  // the shot cut by this launch never started here, so it ends now
-  logic lost_end_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lost_end_r <= 1'b0;
-    end else begin
-      lost_end_r <= shot_start && i_restart;
-    end
-  end
-
   assign o_busy = busy_r;
-  assign o_shot_end = shot_end_r || lost_end_r;
-  assign o_shot_lost = lost_end_r;
+  assign o_shot_end = shot_end_r;
 
   // burst results
   burst_t                     burst_r;
@@ -240,8 +208,6 @@ module mth_pair_window
   else $error("mth_pair_window: shot started before the previous window ended");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) shot_end_r |=> !shot_end_r)
   else $error("mth_pair_window: shot end longer than one clock");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_window_done |-> !end_held_r)
-  else $error("mth_pair_window: window ended while a shot end is held");
 `endif
 
 endmodule
