@@ -64,9 +64,11 @@ module mth_pair_rules_props
   checks_t                held_checks_r;
   time_t                  held_time_r;
 
+  logic                   prev_seen_r;
   logic                   start_a;
   logic                   start_b;
   logic                   held_same_pair;
+  logic                   with_a;
   logic                   matching;
   logic                   good_pair;
   logic    [EV_COUNT-1:0] expect_now;
@@ -75,8 +77,9 @@ module mth_pair_rules_props
   assign start_a = i_shot_start && !i_ctx.code_b;
   assign start_b = i_shot_start && i_ctx.code_b;
   assign held_same_pair = held_r && (held_pair_r == i_ctx.pair);
-  assign matching = held_same_pair && (held_shot_r + 1'b1 == i_ctx.shot)
-                  && (held_epoch_r == i_ctx.cfg.epoch);
+  // a B right after the A of its pair, in the same origin
+  assign with_a = held_same_pair && (held_shot_r + 1'b1 == i_ctx.shot) && !i_ctx.first;
+  assign matching = with_a && (held_epoch_r == i_ctx.cfg.epoch);
   assign good_pair = start_b && matching && !held_unlocked_r && (held_checks_r == '0)
                    && (own == '0);
 
@@ -88,7 +91,7 @@ module mth_pair_rules_props
       expect_now = lowest_cause(held_checks_r, held_unlocked_r, 1'b1, EV_A_WITHOUT_B);
     end
     if (start_b) begin
-      if (held_same_pair) begin
+      if (with_a) begin
         expect_later =
             lowest_cause(held_checks_r | own, held_unlocked_r, !matching, EV_B_WITHOUT_A);
       end else begin
@@ -100,29 +103,10 @@ module mth_pair_rules_props
     end
   end
 
-  // a shot cut by the launch of this one and never started here
-  logic [EV_COUNT-1:0] expect_cut;
-
-  always_comb begin
-    expect_cut = '0;
-    if (i_shot_start && (i_ctx.restart == RESTART_A)) begin
-      expect_cut[EV_A_WITHOUT_B] = 1'b1;
-    end
-    if (i_shot_start && (i_ctx.restart == RESTART_A_UNLOCKED)) begin
-      expect_cut[EV_UNLOCKED] = 1'b1;
-    end
-    if (i_shot_start && (i_ctx.restart == RESTART_B_ALONE)) begin
-      expect_cut[EV_B_WITHOUT_A] = 1'b1;
-    end
-  end
-
   logic                 valid_r;
   logic  [EV_COUNT-1:0] expect_now_r;
   logic  [EV_COUNT-1:0] expect_later_r;
   logic  [EV_COUNT-1:0] expect_later_2_r;
-  logic  [EV_COUNT-1:0] expect_cut_r;
-  logic  [EV_COUNT-1:0] expect_cut_2_r;
-  logic  [EV_COUNT-1:0] expect_cut_3_r;
   logic                 expect_header_r;
   logic                 complete_r;
   logic                 complete_2_r;
@@ -138,12 +122,10 @@ module mth_pair_rules_props
     valid_r <= i_rst_n;
     if (!i_rst_n) begin
       held_r <= 1'b0;
+      prev_seen_r <= 1'b0;
       expect_now_r <= '0;
       expect_later_r <= '0;
       expect_later_2_r <= '0;
-      expect_cut_r <= '0;
-      expect_cut_2_r <= '0;
-      expect_cut_3_r <= '0;
       expect_header_r <= 1'b0;
       complete_r <= 1'b0;
       complete_2_r <= 1'b0;
@@ -154,13 +136,11 @@ module mth_pair_rules_props
     end else begin
       if (i_shot_start) begin
         held_r <= start_a;
+        prev_seen_r <= 1'b1;
       end
       expect_now_r <= expect_now;
       expect_later_r <= expect_later;
       expect_later_2_r <= expect_later_r;
-      expect_cut_r <= expect_cut;
-      expect_cut_2_r <= expect_cut_r;
-      expect_cut_3_r <= expect_cut_2_r;
       expect_header_r <= good_pair && i_ctx.period_end;
       complete_r <= start_b && matching;
       complete_2_r <= complete_r;
@@ -188,6 +168,40 @@ module mth_pair_rules_props
       pair_r   <= i_ctx.pair;
       epoch_r  <= i_ctx.cfg.epoch;
       a_time_r <= held_time_r;
+    end
+  end
+
+  // span of a closing pair: 0 after reset and at the first launch of an
+  // origin, else the pair after the previous closing pair
+  localparam logic [SPAN_PAIRS_W-1:0] SPAN_PAIRS_LAST = '1;
+
+  logic                    late_origin_r;
+  logic [      SHOT_W-1:0] span_first_r;
+  logic [      SHOT_W-1:0] span_first;
+  logic [      SHOT_W-1:0] span_length;
+  logic [SPAN_PAIRS_W-1:0] span_pairs_r;
+
+  assign span_first  = i_ctx.first ? '0 : span_first_r;
+  assign span_length = i_ctx.pair + 1'b1 - span_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_first_r  <= '0;
+      late_origin_r <= 1'b0;
+    end else if (i_shot_start) begin
+      span_first_r <= (good_pair && i_ctx.period_end) ? i_ctx.pair + 1'b1 : span_first;
+      if (i_ctx.first) begin
+        late_origin_r <= (i_ctx.pair != '0) || i_ctx.code_b;
+      end else if (good_pair && i_ctx.period_end) begin
+        late_origin_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_b) begin
+      span_pairs_r <= (span_length > SHOT_W'(SPAN_PAIRS_LAST)) ? SPAN_PAIRS_LAST
+          : span_length[SPAN_PAIRS_W-1:0];
     end
   end
 
@@ -244,6 +258,7 @@ module mth_pair_rules_props
     ENV_GAP,
     ENV_RECORD,
     ENV_BURST,
+    ENV_WITH_A,
     ENV_COUNT
   } env_e;
 
@@ -252,6 +267,7 @@ module mth_pair_rules_props
     HEADER_FIELDS,
     HEADER_ONE_CLOCK,
     HEADER_OUTPUTS,
+    HEADER_SPAN,
     PAIR_ONCE,
     PAIR_COUNTS,
     PAIR_HEADER,
@@ -266,6 +282,10 @@ module mth_pair_rules_props
   assign env[ENV_RECORD] = !valid_r || i_shot_start || (i_ctx == ctx_prev_r);
   assign env[ENV_BURST] = !valid_r || !start_prev_r
                        || ((i_burst == burst_prev_r) && (i_burst_seen == burst_seen_prev_r));
+  // the timebase marks exactly the B launched right after the A of its pair
+  // in the same origin, and the first B after reset is free
+  assign env[ENV_WITH_A] = !i_shot_start || (start_a && !i_ctx.after_a)
+                        || (start_b && (!prev_seen_r || (i_ctx.after_a == with_a)));
 
   // a header only for a B whose A is the launch just before it
   assign check[HEADER_PAIR] = !o_header_valid || expect_header_r;
@@ -273,14 +293,14 @@ module mth_pair_rules_props
                              && (o_header.epoch == epoch_r) && (o_header.launch_time == a_time_r));
   assign check[HEADER_ONE_CLOCK] = !o_header_valid || !header_prev_r;
   assign check[HEADER_OUTPUTS] = !o_header_valid || header_variant;
+  assign check[HEADER_SPAN] = !o_header_valid || (o_header.span_pairs == span_pairs_r);
 
   // every complete pair is kept or counted once. Only a kept pair that ends
   // its output period gets a header.
   assign check[PAIR_ONCE] = !complete_2_r || (kept_prev_r != one_event);
 
   // every count as the shot start table gives it
-  assign check[PAIR_COUNTS] = !valid_r
-                           || (o_events == (expect_now_r | expect_later_2_r | expect_cut_3_r));
+  assign check[PAIR_COUNTS] = !valid_r || (o_events == (expect_now_r | expect_later_2_r));
   assign check[PAIR_HEADER] = !valid_r || (o_header_valid == expect_header_r);
   assign check[PAIR_ONE_COUNT] = (pair_events == '0) || one_event;
 
@@ -295,6 +315,8 @@ module mth_pair_rules_props
   assert property (@(posedge i_clk) !i_rst_n || check[HEADER_ONE_CLOCK]);
   header_outputs :
   assert property (@(posedge i_clk) !i_rst_n || check[HEADER_OUTPUTS]);
+  header_span :
+  assert property (@(posedge i_clk) !i_rst_n || check[HEADER_SPAN]);
   pair_once :
   assert property (@(posedge i_clk) !i_rst_n || check[PAIR_ONCE]);
   pair_counts :
@@ -319,10 +341,11 @@ module mth_pair_rules_props
   cover property (@(posedge i_clk) i_rst_n && o_events[EV_B_WITHOUT_A]);
   cover_a_without_b :
   cover property (@(posedge i_clk) i_rst_n && o_events[EV_A_WITHOUT_B]);
-  cover_cut_a :
-  cover property (@(posedge i_clk) i_rst_n && expect_cut_3_r[EV_A_WITHOUT_B]);
-  cover_cut_b :
-  cover property (@(posedge i_clk) i_rst_n && expect_cut_3_r[EV_B_WITHOUT_A]);
+  cover_b_of_new_origin :
+  cover property (@(posedge i_clk) i_rst_n && start_b && held_same_pair && i_ctx.first);
+  // a span of an origin whose first launch is not the A of pair 0
+  cover_span_of_late_origin :
+  cover property (@(posedge i_clk) i_rst_n && good_pair && i_ctx.period_end && late_origin_r);
   cover_outputs :
   cover property (@(posedge i_clk) i_rst_n && o_header_valid && ((VARIANT == VARIANT_D)
                   || ((o_header.outputs > 16'd256) && o_header.flags[5])));
@@ -353,6 +376,9 @@ module mth_pair_rules_props
   header_outputs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[HEADER_OUTPUTS])
   else $error("mth_pair_rules_props: header output count or overflow flag wrong");
+  header_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[HEADER_SPAN])
+  else $error("mth_pair_rules_props: header span differs from the pairs since the span start");
   pair_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[PAIR_ONCE])
   else $error("mth_pair_rules_props: complete pair without exactly one frame or count");

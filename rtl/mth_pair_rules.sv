@@ -57,8 +57,6 @@ module mth_pair_rules
 
   // held A
   logic                   held_r;
-  logic    [  SHOT_W-1:0] held_next_shot_r;
-  logic    [  SHOT_W-1:0] held_pair_r;
   logic    [ EPOCH_W-1:0] held_epoch_r;
   logic                   held_unlocked_r;
   checks_t                held_checks_r;
@@ -68,7 +66,7 @@ module mth_pair_rules
   logic                   start_a;
   logic                   start_b;
   logic                   formed;
-  logic                   same_pair;
+  logic                   with_a;
   checks_t                both;
   logic    [EV_COUNT-1:0] held_cause;
   logic    [EV_COUNT-1:0] pair_cause;
@@ -79,9 +77,10 @@ module mth_pair_rules
 
   assign start_a = i_shot_start && !i_ctx.code_b;
   assign start_b = i_shot_start && i_ctx.code_b;
-  assign same_pair = held_r && (held_pair_r == i_ctx.pair);
-  assign formed = same_pair && (held_next_shot_r == i_ctx.shot)
-               && (held_epoch_r == i_ctx.cfg.epoch);
+  // the record tells a B launched right after its own A in the same origin,
+  // which is then the A held unless a reset came between them
+  assign with_a = held_r && i_ctx.after_a;
+  assign formed = with_a && (held_epoch_r == i_ctx.cfg.epoch);
   assign both = held_checks_r | own;
 
   assign held_cause = first_cause(
@@ -91,23 +90,7 @@ module mth_pair_rules
   assign b_cause = first_cause(own, 1'b0, 1'b1, EV_COUNT'(1 << EV_B_WITHOUT_A));
   assign keep_now = formed && (pair_cause == '0);
 
-  // a shot cut by this one's launch, counted on its own unless it is the B of
-  // the held A
-  logic [EV_COUNT-1:0] cut_cause;
-
-  always_comb begin
-    cut_cause = '0;
-    if (i_shot_start) begin
-      case (i_ctx.restart)
-        RESTART_A: cut_cause[EV_A_WITHOUT_B] = 1'b1;
-        RESTART_A_UNLOCKED: cut_cause[EV_UNLOCKED] = 1'b1;
-        RESTART_B_ALONE: cut_cause[EV_B_WITHOUT_A] = 1'b1;
-        default: ;
-      endcase
-    end
-  end
-
-  // an old A is counted at once, a B one clock later, a cut shot after that
+  // an old A is counted at once, a B one clock later
   always_comb begin
     events_now   = '0;
     events_later = '0;
@@ -115,7 +98,7 @@ module mth_pair_rules
       events_now = held_cause;
     end
     if (start_b) begin
-      if (same_pair) begin
+      if (with_a) begin
         events_later = pair_cause;
       end else begin
         if (held_r) begin
@@ -133,7 +116,6 @@ module mth_pair_rules
 
   logic [EV_COUNT-1:0] events_r;
   logic [EV_COUNT-1:0] events_later_r;
-  logic [EV_COUNT-1:0] events_cut_r;
   logic                keep_r;
   logic                kept_r;
   logic                header_valid_r;
@@ -146,7 +128,6 @@ module mth_pair_rules
       header_valid_r <= 1'b0;
       events_r <= '0;
       events_later_r <= '0;
-      events_cut_r <= '0;
     end else begin
       if (start_a) begin
         held_r <= 1'b1;
@@ -159,15 +140,12 @@ module mth_pair_rules
       kept_r <= start_b && keep_now;
       header_valid_r <= start_b && closing;
       events_r <= events_now | events_later_r;
-      events_later_r <= events_later | events_cut_r;
-      events_cut_r <= cut_cause;
+      events_later_r <= events_later;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (start_a) begin
-      held_next_shot_r <= i_ctx.shot + 1'b1;
-      held_pair_r <= i_ctx.pair;
       held_epoch_r <= i_ctx.cfg.epoch;
       held_unlocked_r <= i_ctx.unlocked;
       held_checks_r <= own;
@@ -198,7 +176,7 @@ module mth_pair_rules
   end
 
   // span of the frame, from the pair after the previous closing pair or from
-  // pair 0 of an origin
+  // pair 0 of an origin, whose first launch may come at any pair
   localparam logic [SPAN_PAIRS_W-1:0] SPAN_PAIRS_LAST = '1;
 
   logic                    origin_shot;
@@ -206,7 +184,7 @@ module mth_pair_rules
   logic [SPAN_PAIRS_W-1:0] span_pairs_r;
   logic [      SHOT_W-1:0] span_length;
 
-  assign origin_shot = start_a && (i_ctx.pair == '0);
+  assign origin_shot = i_shot_start && i_ctx.first;
   assign span_length = i_ctx.pair + 1'b1 - span_start_r;
 
   always_ff @(posedge i_clk) begin
@@ -351,7 +329,9 @@ module mth_pair_rules
   end
 
   logic unused_ctx;
-  assign unused_ctx = ^{i_burst.freq, i_ctx.cut, i_ctx.laser_apply, i_ctx.period_index, i_ctx.cfg};
+  assign unused_ctx = ^{
+      i_burst.freq, i_ctx.cut, i_ctx.restart, i_ctx.laser_apply, i_ctx.period_index, i_ctx.cfg
+  };
 
   assign o_keep = keep_r;
   assign o_header_valid = header_valid_r;
@@ -420,8 +400,8 @@ module mth_pair_rules
       cover_drop_b_without_a_r <= o_events[EV_B_WITHOUT_A];
       cover_drop_a_without_b_r <= o_events[EV_A_WITHOUT_B];
       cover_b_with_nothing_held_r <= start_b && !held_r;
-      cover_b_after_epoch_change_r <= start_b && same_pair && (held_next_shot_r == i_ctx.shot) && (held_epoch_r != i_ctx.cfg.epoch);
-      cover_several_causes_r <= start_b && same_pair && both.missing && (both.clipped || both.jump || held_unlocked_r);
+      cover_b_after_epoch_change_r <= start_b && with_a && (held_epoch_r != i_ctx.cfg.epoch);
+      cover_several_causes_r <= start_b && with_a && both.missing && (both.clipped || both.jump || held_unlocked_r);
       cover_initial_pair_r <= header_valid_r && initial_pair;
       cover_kept_not_closing_r <= kept_r && !header_valid_r;
       cover_span_of_several_pairs_r <= header_valid_r && (span_pairs_r > SPAN_PAIRS_W'(1));
