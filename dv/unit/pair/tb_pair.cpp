@@ -35,8 +35,6 @@ constexpr int LANES = VARIANT_S ? 8 : 4;
 constexpr int FIBERS = VARIANT_S ? 8 : 2;
 constexpr int MAX_BINS = TB_MAX_BINS;
 constexpr int LATENCY = 13;
-// mth_phase takes shot ends at least this many clocks apart
-constexpr uint64_t SHOT_END_SPACING = 35;
 constexpr int REFLECTOR_MAX = 512;
 constexpr int BITMAP_WORDS = 128;
 constexpr int TABLE_READ_LATENCY = 3;
@@ -102,7 +100,8 @@ struct Shot {
   uint16_t held_delay = 0;
   uint32_t held_freq = 0;
   bool unlocked = false;
-  int restart = 0;
+  bool first = false;
+  bool after_a = false;
   bool pps_failed = false;
   bool ref_failed = false;
   uint8_t period_index = 0;
@@ -115,61 +114,92 @@ struct Shot {
   std::vector<int64_t> a_re, a_im, b_re, b_im;
 };
 
-// what the launch of a shot cut, as the timebase writes it in the record
-enum Restart { RESTART_NONE, RESTART_PAIR, RESTART_A, RESTART_A_UNLOCKED, RESTART_B_ALONE };
+int field_width(const std::vector<Field> &fields, const char *name) {
+  for (const Field &field : fields) {
+    if (std::string(field.name) == name) return field.width;
+  }
+  std::printf("FAIL: no field %s\n", name);
+  std::exit(1);
+}
 
-void pack_shot(const Shot &shot, Packer &packer) {
-  packer.add(1, 0);
-  packer.add(3, shot.restart);
-  packer.add(1, shot.pps_failed);
-  packer.add(1, shot.ref_failed);
-  packer.add(32, shot.shot);
-  packer.add(32, shot.pair);
-  packer.add(1, shot.code_b);
-  packer.add(32, shot.time >> 32);
-  packer.add(32, shot.time & 0xffffffffu);
-  packer.add(16, shot.held_delay);
-  packer.add(24, shot.held_freq & 0xffffff);
-  packer.add(1, shot.unlocked);
-  packer.add(1, 0);
-  packer.add(8, shot.period_index);
-  packer.add(1, shot.period_end);
+// shot_t with its cfg_t in the low bits, each field placed by the shared
+// field lists; fields the bench does not name stay 0
+struct Record {
+  const int cfg_width = total_width(CFG_FIELDS);
+  const int width = total_width(SHOT_FIELDS) + cfg_width;
+  std::vector<std::pair<int, int>> places;
+  std::vector<uint64_t> values;
+
+  void shot(const char *name, uint64_t value) {
+    places.push_back({field_lsb(SHOT_FIELDS, cfg_width, name), field_width(SHOT_FIELDS, name)});
+    values.push_back(value);
+  }
+  void cfg(const char *name, uint64_t value) {
+    places.push_back({field_lsb(CFG_FIELDS, 0, name), field_width(CFG_FIELDS, name)});
+    values.push_back(value);
+  }
+  template <typename W>
+  void write(W &wide, int words) const {
+    for (int word = 0; word < words; word++) wide[word] = 0;
+    for (size_t index = 0; index < places.size(); index++) {
+      put_bits(wide, places[index].first, places[index].second, values[index]);
+    }
+  }
+};
+
+Record pack_shot(const Shot &shot) {
+  Record record;
+  record.shot("first", shot.first);
+  record.shot("after_a", shot.after_a);
+  record.shot("pps_failed", shot.pps_failed);
+  record.shot("ref_failed", shot.ref_failed);
+  record.shot("shot", shot.shot);
+  record.shot("pair", shot.pair);
+  record.shot("code_b", shot.code_b);
+  record.shot("launch_time", shot.time);
+  record.shot("held_delay", shot.held_delay);
+  record.shot("held_freq", shot.held_freq & 0xffffff);
+  record.shot("unlocked", shot.unlocked);
+  record.shot("laser_apply", 0);
+  record.shot("period_index", shot.period_index);
+  record.shot("period_end", shot.period_end);
   const Config &cfg = shot.cfg;
-  packer.add(8, cfg.epoch);
-  packer.add(8, cfg.layout);
-  packer.add(4, 6);
-  packer.add(16, cfg.bins);
-  packer.add(16, cfg.offset);
-  packer.add(16, cfg.offset + cfg.bins + 4);
-  packer.add(8, 16);
-  packer.add(5, cfg.gauge);
-  packer.add(8, cfg.fibers);
-  packer.add(16, cfg.fade);
-  packer.add(1, cfg.accumulate);
-  packer.add(1, cfg.highpass);
-  packer.add(4, cfg.highpass_shift);
-  packer.add(16, 64);
-  packer.add(8, 0x10);
-  packer.add(8, 0x08);
-  packer.add(8, 0x02);
-  packer.add(4, 4);
-  packer.add(16, 0x100);
-  packer.add(16, 0x100);
-  packer.add(10, 16);
-  packer.add(4, 4);
-  packer.add(4, 4);
-  packer.add(4, 6);
-  packer.add(3, 2);
-  packer.add(1, 0);
-  packer.add(4, 8);
-  packer.add(12, 1024);
-  packer.add(12, 64);
-  packer.add(4, 6);
-  packer.add(9, cfg.decimate_pairs);
-  packer.add(5, cfg.decimate_bins);
-  packer.add(1, 0);
-  packer.add(4, 0);
-  packer.add(7, 64);
+  record.cfg("epoch", cfg.epoch);
+  record.cfg("layout_epoch", cfg.layout);
+  record.cfg("code_log2", 6);
+  record.cfg("bin_count", cfg.bins);
+  record.cfg("bin_offset", cfg.offset);
+  record.cfg("round_trip", cfg.offset + cfg.bins + 4);
+  record.cfg("guard", 16);
+  record.cfg("gauge", cfg.gauge);
+  record.cfg("fiber_enable", cfg.fibers);
+  record.cfg("fade_threshold", cfg.fade);
+  record.cfg("accumulate", cfg.accumulate);
+  record.cfg("highpass", cfg.highpass);
+  record.cfg("highpass_shift", cfg.highpass_shift);
+  record.cfg("mod_delay", 64);
+  record.cfg("search_window", 0x10);
+  record.cfg("lock_window", 0x08);
+  record.cfg("jump_tolerance", 0x02);
+  record.cfg("miss_limit", 4);
+  record.cfg("energy_min", 0x100);
+  record.cfg("peak_min", 0x100);
+  record.cfg("clip_max", 16);
+  record.cfg("carrier_kp", 4);
+  record.cfg("carrier_ki", 4);
+  record.cfg("timing_gain", 6);
+  record.cfg("timing_hysteresis", 2);
+  record.cfg("laser_enable", 0);
+  record.cfg("laser_bandwidth", 8);
+  record.cfg("laser_gain", 1024);
+  record.cfg("aux_min", 64);
+  record.cfg("laser_average", 6);
+  record.cfg("decimate_pairs", cfg.decimate_pairs);
+  record.cfg("decimate_bins", cfg.decimate_bins);
+  record.cfg("event_enable", 0);
+  record.cfg("event_zone", 0);
+  record.cfg("event_limit", 64);
+  return record;
 }
 
 void pack_burst(const Burst &burst, Packer &packer) {
@@ -311,6 +341,7 @@ struct PairModel {
   bool burst_seen = false;
   Burst burst;
   bool held = false;
+  bool record_seen = false;
   uint32_t held_next = 0, held_pair = 0;
   uint8_t held_epoch = 0;
   bool held_unlocked = false;
@@ -333,6 +364,7 @@ struct PairModel {
   void reset() {
     burst_seen = false;
     held = false;
+    record_seen = false;
     layout_seen = false;
     span_start = 0;
     span_flags = 0;
@@ -361,22 +393,23 @@ struct PairModel {
   }
 
   void on_shot(const Shot &shot) {
-    // the shot cut by this one's launch never came, and is counted here
-    if (shot.restart == RESTART_A) count(EV_A_WITHOUT_B);
-    if (shot.restart == RESTART_A_UNLOCKED) count(EV_UNLOCKED);
-    if (shot.restart == RESTART_B_ALONE) count(EV_B_WITHOUT_A);
+    // a B with its A: the launch before it was the A of its pair, and no
+    // origin came between them
+    bool with_a = shot.code_b && held && held_pair == shot.pair && held_next == shot.shot && !shot.first;
+    check(!record_seen || shot.after_a == with_a, "shot %u: record says %s its A", shot.shot,
+          shot.after_a ? "a B with" : "no B with");
+    record_seen = true;
+    if (shot.first) {
+      span_start = 0;
+      span_flags = 0;
+      origins++;
+    }
     bool own_burst = burst_seen && burst.tag == shot.shot;
     Checks own;
     own.missing = !own_burst || burst.missing;
     own.clipped = own_burst && burst.clipped;
     own.jump = own_burst && burst.jump;
     if (!shot.code_b) {
-      // only an origin launches the A of pair 0
-      if (shot.pair == 0) {
-        span_start = 0;
-        span_flags = 0;
-        origins++;
-      }
       if (held) count(first_cause(held_checks, held_unlocked, true, EV_A_WITHOUT_B));
       held = true;
       held_next = shot.shot + 1;
@@ -393,13 +426,12 @@ struct PairModel {
       }
       return;
     }
-    bool same_pair = held && held_pair == shot.pair;
-    bool formed = same_pair && held_next == shot.shot && held_epoch == shot.cfg.epoch;
+    bool formed = with_a && held_epoch == shot.cfg.epoch;
     Checks both;
     both.missing = held_checks.missing || own.missing;
     both.clipped = held_checks.clipped || own.clipped;
     both.jump = held_checks.jump || own.jump;
-    if (same_pair) {
+    if (with_a) {
       int cause = first_cause(both, held_unlocked, !formed, EV_B_WITHOUT_A);
       count(cause);
       if (formed && cause < 0) keep(shot);
@@ -515,8 +547,6 @@ struct Bench {
   uint64_t cycle = 0;
   uint64_t dut_counts[16] = {};
   std::vector<uint32_t> shot_ends;
-  uint64_t last_shot_end = 0;
-  bool shot_end_seen = false;
   int shots_open = 0;
   bool in_frame = false;
   bool header_pending = false;
@@ -544,6 +574,8 @@ struct Bench {
   size_t longest_run = 0;
   size_t flagged_headers = 0;
   size_t headers_seen = 0;
+  std::vector<uint16_t> header_spans;
+  std::vector<uint16_t> header_flags;
 
   explicit Bench(int argc, char **argv, uint64_t seed) : random(seed) {
     context = std::make_unique<VerilatedContext>();
@@ -574,11 +606,6 @@ struct Bench {
       check(shots_open > 0, "shot end %u without a shot", top->o_shot_end_num);
       if (shots_open > 0) shots_open--;
       shot_ends.push_back(top->o_shot_end_num);
-      check(!shot_end_seen || cycle - last_shot_end >= SHOT_END_SPACING,
-            "shot end %u only %llu clocks after the previous one", top->o_shot_end_num,
-            (unsigned long long)(cycle - last_shot_end));
-      last_shot_end = cycle;
-      shot_end_seen = true;
     }
     if (VARIANT_S) {
       monitor_s();
@@ -769,6 +796,8 @@ struct Bench {
 
   void check_header(const ExpectedFrame &frame) {
     headers_seen++;
+    header_spans.push_back(uint16_t(get_bits(top->o_header, 0, 12)));
+    header_flags.push_back(uint16_t(get_bits(top->o_header, HEADER_FLAGS_LSB, 16)));
     check(code_b_driven && top->o_header_shot == shot_driven,
           "header shot %u, the shot started is %u (%s)", uint32_t(top->o_header_shot), shot_driven,
           code_b_driven ? "B" : "A");
@@ -830,7 +859,6 @@ struct Bench {
     header_pending = false;
     in_frame = false;
     shots_open = 0;
-    shot_end_seen = false;
   }
 
   void run_shot(const Shot &shot) {
@@ -845,10 +873,9 @@ struct Bench {
       model.on_burst(shot.burst);
     }
     idle(1 + int(random() % 8));
-    Packer packer;
-    pack_shot(shot, packer);
-    if (packer.width() != total_width(SHOT_FIELDS) + total_width(CFG_FIELDS))
-      check(false, "shot_t width %d", packer.width());
+    Record record = pack_shot(shot);
+    int words = int(sizeof(top->i_ctx) / 4);
+    if (words != (record.width + 31) / 32) check(false, "shot_t of %d words, field lists of %d bits", words, record.width);
     window_offset = shot.cfg.offset;
     current_cfg = shot.cfg;
     drive_sensor_counts();
@@ -865,10 +892,10 @@ struct Bench {
       for (int lane = 0; lane < LANES; lane++) {
         int index = lag * LANES + lane;
         if (lag == 0 && lane == 0) {
-          packer.write(top->i_ctx, int(sizeof(top->i_ctx) / 4));
+          record.write(top->i_ctx, words);
           shot_driven = shot.shot;
           code_b_driven = shot.code_b;
-          shots_open += (shot.restart != RESTART_NONE) ? 2 : 1;
+          shots_open++;
         }
         top->i_valid = 1;
         top->i_first = lag == 0;
@@ -891,18 +918,11 @@ struct Bench {
       }
     }
     idle(LATENCY + 8);
-    // launches are far apart, so the next shot starts only after a spaced end
-    while (shot_end_seen && cycle - last_shot_end < SHOT_END_SPACING) idle(1);
-    size_t ends = (shot.restart != RESTART_NONE) ? 2 : 1;
-    check(shot_ends.size() == shot_ends_before + ends, "shot %u: %zu shot ends, expected %zu",
-          shot.shot, shot_ends.size() - shot_ends_before, ends);
-    if (shot_ends.size() == shot_ends_before + ends) {
+    check(shot_ends.size() == shot_ends_before + 1, "shot %u: %zu shot ends", shot.shot,
+          shot_ends.size() - shot_ends_before);
+    if (shot_ends.size() == shot_ends_before + 1) {
       check(shot_ends.back() == shot.shot, "shot end number %u, expected %u", shot_ends.back(),
             shot.shot);
-      if (ends == 2) {
-        check(shot_ends[shot_ends_before] == shot.shot - 1, "cut shot end number %u, expected %u",
-              shot_ends[shot_ends_before], shot.shot - 1);
-      }
     }
     for (int event = 4; event <= 9; event++) {
       check(dut_counts[event] == model.counts[event], "after shot %u: event %d counted %llu, expected %llu",
@@ -928,6 +948,11 @@ struct Sequence {
   std::mt19937_64 &random;
   uint32_t next_shot = 0;
   uint32_t next_pair = 0;
+  // the launch made last, for the record bits that the timebase sets
+  bool origin_pending = true;
+  bool made = false;
+  bool last_b = false;
+  uint32_t last_shot = 0, last_pair = 0;
   uint32_t held_freq = 0;
   uint64_t time = 1000;
   Config cfg;
@@ -941,12 +966,26 @@ struct Sequence {
     return value;
   }
 
+  // a new origin: grid point 0 next, and the next launch is its first
+  void origin() {
+    next_pair = 0;
+    origin_pending = true;
+  }
+
   Shot make(bool code_b) {
     Shot shot;
     shot.shot = next_shot++;
     shot.code_b = code_b;
     shot.pair = next_pair;
     if (code_b) next_pair++;
+    shot.first = origin_pending;
+    shot.after_a = code_b && !shot.first && made && !last_b && last_pair == shot.pair &&
+                   last_shot + 1 == shot.shot;
+    origin_pending = false;
+    made = true;
+    last_b = code_b;
+    last_shot = shot.shot;
+    last_pair = shot.pair;
     // the period fields ride in the B record only
     uint32_t pairs = std::max<uint32_t>(1, cfg.decimate_pairs);
     shot.period_index = code_b ? uint8_t(shot.pair % pairs) : 0;
@@ -1450,100 +1489,9 @@ int case_overflow(Bench &bench, Sequence &sequence) {
   return finish(bench, "overflow");
 }
 
-// shots cut by the next launch, which never reach the unit: the record of the
-// next shot says what was cut
-void cut_sequence(Bench &bench, Sequence &sequence, std::vector<int> &expected_counts,
-                  size_t &expected_frames) {
-  auto pair = [&](int restart) {
-    Shot a = sequence.make(false);
-    Shot b = sequence.make(true);
-    a.restart = restart;
-    bench.run_shot(a);
-    bench.run_shot(b);
-    expected_frames++;
-  };
-  auto cut = [&](bool code_b) {
-    sequence.next_shot++;
-    if (code_b) sequence.next_pair++;
-  };
-
-  pair(RESTART_NONE);
-  // a cut A, launched locked and unlocked
-  cut(false);
-  sequence.next_pair++;
-  pair(RESTART_A);
-  expected_counts[EV_A_WITHOUT_B]++;
-  cut(false);
-  sequence.next_pair++;
-  pair(RESTART_A_UNLOCKED);
-  expected_counts[EV_UNLOCKED]++;
-  // a cut B: its held A is counted, under its own cause when it has one
-  {
-    Shot a = sequence.make(false);
-    bench.run_shot(a);
-    cut(true);
-    pair(RESTART_PAIR);
-    expected_counts[EV_A_WITHOUT_B]++;
-  }
-  {
-    Shot a = sequence.make(false);
-    a.burst.clipped = true;
-    bench.run_shot(a);
-    cut(true);
-    pair(RESTART_PAIR);
-    expected_counts[EV_CLIPPED]++;
-  }
-  // a cut B without its A
-  cut(true);
-  pair(RESTART_B_ALONE);
-  expected_counts[EV_B_WITHOUT_A]++;
-  // a cut A after an A whose B was skipped: two counts
-  {
-    Shot a = sequence.make(false);
-    sequence.next_pair++;
-    bench.run_shot(a);
-    cut(false);
-    sequence.next_pair++;
-    pair(RESTART_A);
-    expected_counts[EV_A_WITHOUT_B] += 2;
-  }
-  // a B without its A that cut a B without its A, after a held A: three counts
-  {
-    Shot a = sequence.make(false);
-    sequence.next_pair++;
-    bench.run_shot(a);
-    cut(true);
-    Shot b = sequence.make(true);
-    b.restart = RESTART_B_ALONE;
-    bench.run_shot(b);
-    expected_counts[EV_A_WITHOUT_B]++;
-    expected_counts[EV_B_WITHOUT_A] += 2;
-  }
-  pair(RESTART_NONE);
-}
-
-// the smallest windows from lag 0, whose own shot end would come within
-// SHOT_END_SPACING of the cut shot's end
-int case_cut_small(Bench &bench, Sequence &sequence) {
-  std::vector<int> expected_counts(16, 0);
-  size_t expected_frames = 0;
-  sequence.cfg.offset = 0;
-  if (VARIANT_S) {
-    sequence.cfg.fibers = 0x3c;
-    random_tables(bench, sequence.cfg.fibers);
-  }
-  std::vector<uint16_t> windows = VARIANT_S ? std::vector<uint16_t>{1, 2} : std::vector<uint16_t>{2, 3};
-  for (uint16_t bins : windows) {
-    sequence.cfg.bins = bins;
-    cut_sequence(bench, sequence, expected_counts, expected_frames);
-  }
-  check_counts(bench, expected_counts, "cut_small");
-  check(bench.frames_seen == expected_frames, "%zu frames, expected %zu", bench.frames_seen,
-        expected_frames);
-  return finish(bench, "cut_small");
-}
-
-int case_cut(Bench &bench, Sequence &sequence) {
+// origins that come between an A and its B, and origins whose first launch
+// is not the A of pair 0. Counts and header spans are written out as well.
+int case_origin(Bench &bench, Sequence &sequence) {
   sequence.cfg.bins = uint16_t(std::min(12, MAX_BINS));
   sequence.cfg.offset = 2;
   if (VARIANT_S) {
@@ -1551,21 +1499,125 @@ int case_cut(Bench &bench, Sequence &sequence) {
     random_tables(bench, sequence.cfg.fibers);
   }
   std::vector<int> expected_counts(16, 0);
+  std::vector<uint16_t> expected_spans;
   size_t expected_frames = 0;
 
-  cut_sequence(bench, sequence, expected_counts, expected_frames);
-  check_counts(bench, expected_counts, "cut");
+  auto run = [&](bool code_b, auto change) {
+    Shot shot = sequence.make(code_b);
+    change(shot);
+    bench.run_shot(shot);
+  };
+  auto none = [](Shot &) {};
+  auto pair = [&](auto change_a, auto change_b) {
+    run(false, change_a);
+    run(true, change_b);
+  };
+  auto kept = [&](int span) {
+    pair(none, none);
+    expected_frames++;
+    expected_spans.push_back(uint16_t(span));
+  };
+
+  sequence.origin();
+  kept(1);
+  kept(1);
+
+  // the first launch of an origin is the B of pair 0, right after the A of
+  // pair 0 of the origin before: two counts and no frame
+  sequence.origin();
+  run(false, none);
+  sequence.origin();
+  run(true, none);
+  expected_counts[EV_A_WITHOUT_B]++;
+  expected_counts[EV_B_WITHOUT_A]++;
+  kept(2);
+
+  // the same with causes of their own on both shots
+  sequence.origin();
+  run(false, [](Shot &a) { a.burst.clipped = true; });
+  sequence.origin();
+  run(true, [](Shot &b) { b.burst.jump = true; });
+  expected_counts[EV_CLIPPED]++;
+  expected_counts[EV_JUMP]++;
+  kept(2);
+
+  // an A of pair 2, then an origin whose first launch is the B of pair 1
+  run(false, none);
+  sequence.origin();
+  sequence.next_pair = 1;
+  run(true, none);
+  expected_counts[EV_A_WITHOUT_B]++;
+  expected_counts[EV_B_WITHOUT_A]++;
+  kept(3);
+
+  // an origin whose first launch is the B of pair 0, with no A held
+  sequence.origin();
+  run(true, none);
+  expected_counts[EV_B_WITHOUT_A]++;
+  kept(2);
+  kept(1);
+
+  // an origin whose first launch is the A of pair 1
+  sequence.origin();
+  sequence.next_pair = 1;
+  kept(2);
+  kept(1);
+
+  // the A of pair 0 of a new origin after the A of pair 0 of the one before
+  sequence.origin();
+  run(false, none);
+  sequence.origin();
+  expected_counts[EV_A_WITHOUT_B]++;
+  kept(1);
+
+  // two pairs a period: the span flags of pair 2 are dropped at an origin
+  // whose first launch is the A of pair 1, which closes a span of two pairs
+  sequence.cfg.epoch++;
+  sequence.cfg.decimate_pairs = 2;
+  auto clean = [](Shot &shot) {
+    shot.pps_failed = false;
+    shot.ref_failed = false;
+  };
+  auto failed = [](Shot &shot) {
+    shot.pps_failed = true;
+    shot.ref_failed = true;
+  };
+  sequence.origin();
+  pair(none, clean);
+  pair(none, clean);
+  expected_spans.push_back(2);
+  pair(none, failed);
+  sequence.origin();
+  sequence.next_pair = 1;
+  pair(none, clean);
+  expected_spans.push_back(2);
+  expected_frames += 4;
+  size_t last_header = bench.header_flags.size();
+  check(last_header > 0 && (bench.header_flags[last_header - 1] & 6) == 0,
+        "flags of a pair before the origin in the header after it");
+  sequence.cfg.epoch++;
+  sequence.cfg.decimate_pairs = 1;
+  kept(1);
+
+  check_counts(bench, expected_counts, "origin");
   check(bench.frames_seen == expected_frames, "%zu frames, expected %zu", bench.frames_seen,
         expected_frames);
-  std::printf("cut: expected counts 4..9 = %d %d %d %d %d %d\n", expected_counts[4],
+  check(bench.header_spans == expected_spans, "%zu headers, spans differ from those written out",
+        bench.header_spans.size());
+  for (size_t index = 0; index < std::min(bench.header_spans.size(), expected_spans.size()); index++) {
+    check(bench.header_spans[index] == expected_spans[index], "header %zu: span %u, expected %u", index,
+          bench.header_spans[index], expected_spans[index]);
+  }
+  std::printf("origin: expected counts 4..9 = %d %d %d %d %d %d, %zu headers\n", expected_counts[4],
               expected_counts[5], expected_counts[6], expected_counts[7], expected_counts[8],
-              expected_counts[9]);
-  return finish(bench, "cut");
+              expected_counts[9], expected_spans.size());
+  return finish(bench, "origin");
 }
 
 // temporal decimation in the rules: a header only for a kept pair whose B ends
 // its period, flags ORed over the kept pairs of the span, the span length with
-// its restart at an A of pair 0 and its saturation, and the output count with K
+// its restart at the first launch of an origin and its saturation, and the
+// output count with K
 int case_decimate(Bench &bench, Sequence &sequence) {
   if (MAX_BINS < 40) {
     check(false, "the decimate case needs MAX_BINS of 40 or more, not %d", MAX_BINS);
@@ -1619,9 +1671,9 @@ int case_decimate(Bench &bench, Sequence &sequence) {
     }
   }
 
-  // an origin in mid-span: the A of pair 0 restarts the span and its flags
+  // an origin in mid-span: its first launch restarts the span and its flags
   while (sequence.next_pair % 4 != 1) pair(false);
-  sequence.next_pair = 0;
+  sequence.origin();
   for (int round = 0; round < 12; round++) pair(false);
 
   // M = 256, K = 16: pair numbers jump by thousands inside a span, which
@@ -1685,8 +1737,7 @@ int main(int argc, char **argv) {
   if (name == "cancel") return case_cancel(bench, sequence);
   if (name == "random") return case_random(bench, sequence, pairs);
   if (name == "rules") return case_rules(bench, sequence);
-  if (name == "cut") return case_cut(bench, sequence);
-  if (name == "cut_small") return case_cut_small(bench, sequence);
+  if (name == "origin") return case_origin(bench, sequence);
   if (name == "decimate") return case_decimate(bench, sequence);
   if (VARIANT_S && name == "edges") return case_edges(bench, sequence);
   if (VARIANT_S && name == "overflow") return case_overflow(bench, sequence);
