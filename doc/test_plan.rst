@@ -563,28 +563,24 @@ Sensing path
        bins (D) or sums and walk (S) with PERIOD_END as ``emit`` in the
        context, flag bit 6 with M above 1, flags 0, 1, 2 and 5 ORed over
        the kept pairs of the span, the span length with emitting pairs
-       discarded, skipped and reached by a B alone, restarted by an A of
-       pair 0 in mid-span and saturating at 4,095, and the D output count
-       with K of 2, 4, 8 and 16, then M = 1.
+       discarded, skipped and reached by a B alone, restarted by the first
+       launch of an origin in mid-span and saturating at 4,095, and the D
+       output count with K of 2, 4, 8 and 16, then M = 1.
      - ``pair_decimate``, ``pair_s_decimate``
      - ``cover_kept_not_closing``, ``cover_flags_from_span``,
        ``cover_origin_in_span``, ``cover_span_of_several_pairs``
        (mth_pair_rules)
-   * - Shots cut by the next launch, which never reach mth_pair: a cut A
-       launched locked and unlocked, a cut B of a held A with and without a
-       cause of its own, a cut B without its A, a cut A after an A whose B
-       was skipped, and a B without its A that cut another (three counts).
-       The counts are written out in the case, and every shot end is
-       checked for its number, a cut shot's one below the next shot's.
-     - ``pair_cut``, ``pair_s_cut``
+   * - A B pairs only when its record marks it as a B with its A. The
+       first launch of an origin as the B of pair 0 right after the A of
+       pair 0 of the origin before (the A counted 9, the B 8, no frame),
+       the same with causes of their own, as a B after an A of another pair
+       number, as a B with no A held, as the A of pair 1 and as the A of
+       pair 0 after an A of pair 0. The span restarts at the first launch
+       of every origin, and its flags are dropped there. The counts and the
+       span of every header are written out in the case.
+     - ``pair_origin``, ``pair_s_origin``
      - (checked by the cases, and reached by the cover run of the pairing
        proof)
-   * - The same cuts with windows from lag 0 that end before lag 2 (2 bins
-       in D, 1 and 2 in S), whose shot ends are held to 35 clocks after the
-       cut shot's end, and with windows that end at lag 2. Every shot end of
-       every pair case comes at least 35 clocks after the one before.
-     - ``pair_cut_small``, ``pair_s_cut_small``
-     - (checked by the testbench)
    * - S bitmap lookup and marks: a word request at every eighth window bin
        of an enabled fiber only, each sum with its fiber, reflector index and
        latency against the model, the A store written with a partly filled
@@ -1756,18 +1752,18 @@ length.
      - BMC, depths 24, 16, 24, 40 and 16
      - ``EVENT_RECORDS`` 8 or 16, two ring slots
    * - ``pair_rules.prove``, ``pair_rules.s_prove``
-     - Headers only for a B whose A is the launch before it, header fields,
-       every count of the shot start table and of a shot cut by the next
-       launch, one frame or one count per
-       complete pair. In S also the header's output count, the sum of
-       ``SENSORS[f]`` over the fibers of the B record, and flag bit 5.
+     - Headers only for a B whose A is the launch before it in the same
+       origin, header fields and span, every count of the shot start table,
+       one frame or one count per complete pair. The record marks exactly
+       such a B with ``after_a``, and ``first`` may mark any launch. In S
+       also the header's output count, the sum of ``SENSORS[f]`` over the
+       fibers of the B record, and flag bit 5.
      - PDR
      - D and S builds
    * - ``pair_frame.frame``
      - Bins only of a kept pair, under its own shot record, first and last
        flags once per frame, every kept frame complete at its shot end,
-       every shot end with its shot number, a cut shot's one below that of
-       the next shot (mth_pair, D).
+       every shot end with its shot number (mth_pair, D).
      - Induction, depth 20
      - ``MAX_BINS`` = 8, ``BIN_OFFSET`` up to 2
    * - ``phase_walk.prove``
@@ -1787,8 +1783,7 @@ length.
        fibers and window words, each chunk of 8 window bins read once and
        in order. Sums only in a kept B after its A, each fiber's in
        reflector order below M(f). ``o_shot_end`` 14 clocks after the
-       window's last sample, and a clock after the start of a shot whose
-       launch cut a code, then with the shot number one below. ``o_walk``
+       window's last sample, with the shot number of its record. ``o_walk``
        exactly at the end of a kept B,
        after its last sum, with the sums and ``o_marks`` of every fiber
        equal to the marks of its A, to the marks of the bitmap words read
@@ -1879,25 +1874,25 @@ neighbouring units, not by a testbench.
        because they feed records outside the allowance on purpose.
    * - ``mth_pair_rules_props``, D
      - ``pair_rules.prove``, ``pair_rules.cover``
-     - ``pair_cancel``, ``pair_random``, ``pair_rules``, ``pair_cut``,
+     - ``pair_cancel``, ``pair_random``, ``pair_rules``, ``pair_origin``,
        ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
        and every D top-level case (``top_*``)
    * - ``mth_pair_rules_props``, S
      - ``pair_rules.s_prove``, ``pair_rules.s_cover``
      - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
        ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
-       ``pair_s_full_overflow``, ``pair_s_cut``, and every S top-level case
+       ``pair_s_full_overflow``, ``pair_s_origin``, and every S top-level case
        (``top_s_*``)
    * - ``mth_pair_frame_props``
      - ``pair_frame.frame``, ``pair_frame.cover``
-     - ``pair_cancel``, ``pair_random``, ``pair_rules``, ``pair_cut``,
+     - ``pair_cancel``, ``pair_random``, ``pair_rules``, ``pair_origin``,
        ``pair_flops_random``, ``pair_flops_rules``, ``pair_full_random``,
        and every D top-level case (``top_*``)
    * - ``mth_pair_marks_props``
      - ``pair_marks.prove``, ``pair_marks.cover``, ``pair_marks.limit``
      - ``pair_s_cancel``, ``pair_s_random``, ``pair_s_rules``,
        ``pair_s_edges``, ``pair_s_flops_random``, ``pair_s_full_random``,
-       ``pair_s_full_overflow``, ``pair_s_cut``, and every S top-level case
+       ``pair_s_full_overflow``, ``pair_s_origin``, and every S top-level case
        (``top_s_*``)
    * - ``mth_phase_walk_props``
      - ``phase_walk.prove``, ``phase_walk.cover``

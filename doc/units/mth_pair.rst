@@ -169,12 +169,14 @@ The sum is exact in 26 bits.
 Pairing rules
 -------------
 
-The unit holds at most one A. A B shot forms a pair with the held A when the
-A's shot number plus one equals the B's, their pair numbers are equal and
-their epochs are equal. A burst result belongs to a shot when its shot
-number equals the shot's. The latest burst result is kept, and at the start
-of a shot it is looked up. A shot whose burst result has not arrived by then
-counts as missing.
+The unit holds at most one A. A B shot forms a pair with the held A when its
+record marks it as a B with its A (``after_a``) and their epochs are equal.
+The unit takes this bit of the record and compares no shot or pair numbers,
+because the first B of a new origin can follow the A of the origin before
+with the next shot number and the same pair number. A burst result belongs
+to a shot when its shot number equals the shot's. The latest burst result is
+kept, and at the start of a shot it is looked up. A shot whose burst result
+has not arrived by then counts as missing.
 
 A pair is kept when it is formed, neither burst is missing, clipped or shows
 a jump, and the A's record shows timing locked (``unlocked`` = 0). Otherwise
@@ -199,10 +201,10 @@ event number that applies:
    * - 9
      - A held A is not followed by its B.
 
-Only the shots present are looked at. A held A whose pair number equals the
-B's but which fails the shot or epoch test (an epoch change between A and B)
-is counted once together with that B, under the lowest of the causes of
-both shots and 8. Otherwise the two are counted separately.
+Only the shots present are looked at. A held A followed by its B with
+another epoch (a commit between A and B) is counted once together with that
+B, under the lowest of the causes of both shots and 8. Otherwise the two are
+counted separately.
 
 .. list-table::
    :header-rows: 1
@@ -220,46 +222,23 @@ both shots and 8. Otherwise the two are counted separately.
    * - B
      - none
      - The B under the lowest of its own causes 4 to 6, else 8.
-   * - B
-     - matching
+   * - B with its A
+     - one, same epoch
      - Nothing when kept, else once under the lowest cause of the pair. The
        held A is released.
-   * - B
-     - same pair number, not matching
+   * - B with its A
+     - one, other epoch
      - Once, under the lowest of the causes of both shots and 8. The held A
        is released.
-   * - B
-     - other pair number
+   * - B without its A
+     - one
      - The A under the lowest of its own causes, else 9. Then the B under
        the lowest of its own causes, else 8. The held A is released.
 
-A shot whose code is cut by the next launch never reaches the unit, since
-mth_golay gives it no lag 0. The record of the next shot says in
-``restart`` what its launch cut, and the cut shot is counted at that shot's
-start, besides the counts of the table above:
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``restart``
-     - Counted
-   * - ``RESTART_A``
-     - The cut A under 9.
-   * - ``RESTART_A_UNLOCKED``
-     - The cut A under 7.
-   * - ``RESTART_B_ALONE``
-     - The cut B under 8.
-   * - ``RESTART_PAIR``
-     - Nothing more. The held A is the A of the cut B, and the table above
-       counts it under the lowest of its own causes, else 9.
-
-The burst result of a cut shot is not looked at.
-
 An A that is never followed by another shot is not counted. The count of an
-old A is raised in the clock after the first sample of the new shot, the
-count of a B or of a pair in the clock after that, and the count of a cut
-shot one clock later again. After reset no A is held and no burst result is
-kept.
+old A is raised in the clock after the first sample of the new shot, and the
+count of a B or of a pair in the clock after that. After reset no A is held
+and no burst result is kept.
 
 Header and context
 ------------------
@@ -305,12 +284,14 @@ the closing B, which is at least 12 clocks ahead of its first bin.
 A pair is an initialization pair when it is the first kept pair after reset
 or when its layout epoch differs from that of the previous kept pair.
 
-The span start is 0 after reset and is set to 0 at the start of an A with
-pair number 0, which only an origin launches. After each closing pair it is
-that pair's number + 1. The flags of the kept pairs that do not close are
-ORed into a 4-bit register, which is cleared at a closing pair and at an
-A of pair 0. The output count and the span length are taken at the start
-of the B, a clock ahead of the header.
+The span start is 0 after reset and is set to 0 at the start of the first
+launch of an origin, which its record marks (``first``). That launch can be
+an A or a B of any pair, since the points before it may have been skipped.
+After each closing pair the span start is that pair's number + 1. The flags
+of the kept pairs that do not close are ORed into a 4-bit register, which is
+cleared at a closing pair and at the first launch of an origin. The output
+count and the span length are taken at the start of the B, a clock ahead of
+the header.
 
 ``o_ctx`` is built from the B record: shot number, epoch, layout epoch,
 ``BINS``, ``GAUGE``, ``FIBERS`` (limited to the fibers of the variant),
@@ -325,12 +306,7 @@ A window sample of a kept B is on ``o_valid`` exactly 13 clocks after the
 clock in which it was on ``i_valid``. ``o_shot_end`` is high for one clock,
 the clock after the last window sample of the shot would be on ``o_valid``,
 whether or not the shot is output. ``o_shot_end_num`` is the shot number of
-the current record. The end of a cut shot is reported in the clock after the
-start of the shot whose launch cut it, with ``o_shot_end_num`` one below
-that shot's number, so that a commit still drains. mth_phase needs shot ends
-at least 35 clocks apart, so the end of the cutting shot is held until 35
-clocks after the cut shot's end when it would come sooner, which can happen
-only when the last lag of the window is 0 or 1.
+the current record.
 
 The latest burst result must not change while a B shot is being processed.
 A burst result arrives at least N chips after the end of the previous
@@ -353,9 +329,7 @@ A store sequence, and in S the bitmap lookup and the mark counts.
        The input stage registers the correlation of the shot's own code, and
        the block keeps the latest burst result and holds the shot's phasor.
        It raises the shot end in the clock after the last window sample has
-       left the sum, and checks that no shot starts before that. It also
-       raises the end of a cut shot, marked by ``o_shot_lost``, and holds the
-       next shot end for the spacing of mth_phase.
+       left the sum, and checks that no shot starts before that.
    * - mth_pair_quant
      - Normalization in mth_pair_norm, rotation and requantization.
    * - mth_pair_store
@@ -378,10 +352,10 @@ Tests
 
 The testbench in dv/unit/pair holds a model of this page and checks every
 bin, header field, frame context, shot end and event count against it, and
-every bin's latency. It also checks that shot ends come at least 35 clocks
-apart, and starts a shot only 35 clocks after the previous shot end, since
-launches are much further apart than the short shots of the testbench. The
-rules case also checks the counts against values written out for each case.
+every bin's latency. It sets ``first`` and ``after_a`` in every record as
+the timebase does, and its model decides a B with its A from the shots it
+has sent. The rules and origin cases also check the counts against values
+written out for each case.
 
 .. list-table::
    :header-rows: 1
@@ -401,14 +375,15 @@ rules case also checks the counts against values written out for each case.
        pair, a burst that never arrives or carries another tag, A followed
        by A, skipped grid points, an epoch change between A and B, a new
        layout, and a reset between A and B.
-   * - ``pair_cut``
-     - Records whose launch cut a code: a cut A launched locked and
-       unlocked, a cut B of a held A with and without a cause, a cut B
-       without its A, a cut A after an unpaired A, and a B without its A
-       that cut another. Every shot end is checked for its number.
-   * - ``pair_cut_small``
-     - The cut sequence with windows from lag 0 of 2 and 3 bins. The shot
-       ends of the first are held, and the second ends at lag 2.
+   * - ``pair_origin``
+     - The first launch of an origin as the B of pair 0 right after the A
+       of pair 0 of the origin before (9 then 8, no frame), the same with
+       causes of their own on both shots, as a B after an A of another pair
+       number, as a B with no A held, as the A of pair 1, and as the A of
+       pair 0 after an A of pair 0. With two pairs a period, an origin whose
+       first launch is the A of pair 1 drops the span flags of the kept
+       pair before it. The span of every header is checked against values
+       written out in the case.
    * - ``pair_flops_random``, ``pair_flops_rules``
      - The same at ``MAX_BINS`` = 8, with the store in flops.
    * - ``pair_full_random``
@@ -559,10 +534,8 @@ every walk for its marks and frame context.
    * - ``pair_s_random``
      - 300 pairs at ``MAX_BINS`` = 128 with random bitmaps, enables, sensor
        counts, phasors and data, as in ``pair_random``.
-   * - ``pair_s_rules``, ``pair_s_cut``
-     - The rules and cut cases in S.
-   * - ``pair_s_cut_small``
-     - The cut sequence with windows from lag 0 of 1 and 2 bins.
+   * - ``pair_s_rules``, ``pair_s_origin``
+     - The rules and origin cases in S.
    * - ``pair_s_edges``
      - Every bin of every fiber marked (one sum in every clock), no bin
        marked (walk with M = 0), disabled fibers with junk, partly filled
