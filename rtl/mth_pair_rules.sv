@@ -329,9 +329,7 @@ module mth_pair_rules
   end
 
   logic unused_ctx;
-  assign unused_ctx = ^{
-      i_burst.freq, i_ctx.cut, i_ctx.restart, i_ctx.laser_apply, i_ctx.period_index, i_ctx.cfg
-  };
+  assign unused_ctx = ^{i_burst.freq, i_ctx.laser_apply, i_ctx.period_index, i_ctx.cfg};
 
   assign o_keep = keep_r;
   assign o_header_valid = header_valid_r;

@@ -329,20 +329,8 @@ package mth_pkg;
     logic [TICKS_W-1:0]   ticks;
   } time_t;
 
-  // the code that a launch cut by starting inside it
-  typedef enum logic [2:0] {
-    RESTART_NONE,
-    RESTART_PAIR,
-    RESTART_A,
-    RESTART_A_UNLOCKED,
-    RESTART_B_ALONE
-  } restart_e;
-
   // one record per launch, stable from its launch to the next
-  // cut is set in mth_derot once a later launch has cut the code
   typedef struct packed {
-    logic               cut;
-    restart_e           restart;
     logic               first;
     logic               after_a;
     logic               pps_failed;

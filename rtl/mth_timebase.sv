@@ -513,8 +513,6 @@ module mth_timebase
 
   always_ff @(posedge i_clk) begin
     if (fire) begin
-      shot_r.cut <= 1'b0;
-      shot_r.restart <= RESTART_NONE;
       shot_r.first <= origin_new_r;
       shot_r.after_a <= !take_loops;
       shot_r.shot <= shot_count_r;

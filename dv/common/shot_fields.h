@@ -23,7 +23,7 @@ inline const std::vector<Field> CFG_FIELDS = {
     {"event_enable", 1},    {"event_zone", 4},      {"event_limit", 7}};
 
 inline const std::vector<Field> SHOT_FIELDS = {
-    {"cut", 1},          {"restart", 3},     {"first", 1},      {"after_a", 1},
+    {"first", 1},        {"after_a", 1},
     {"pps_failed", 1},   {"ref_failed", 1},  {"shot", 32},      {"pair", 32},   {"code_b", 1},
     {"launch_time", 64}, {"held_delay", 16}, {"held_freq", 24}, {"unlocked", 1},
     {"laser_apply", 1},  {"period_index", 8}, {"period_end", 1}};
