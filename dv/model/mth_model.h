@@ -601,7 +601,7 @@ struct LaunchInfo {
   bool missing = false;   // burst verdicts of this shot
   bool clipped = false;
   bool jump = false;
-  bool cut = false;  // code cut short by the first launch of a new origin
+  bool first = false;  // first launch after an origin
 };
 
 class PairTracker {

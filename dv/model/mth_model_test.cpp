@@ -573,39 +573,41 @@ void test_pairing() {
               static_cast<unsigned long long>(counts[EV_A_WITHOUT_B]),
               static_cast<unsigned long long>(counts[EV_CLIPPED]));
 
-  // codes cut by the first launch of a new origin, which is always an A
-  PairTracker cuts;
+  // launches after an origin, whose first launch may be an A or a B
+  PairTracker origins;
   uint32_t number = 0;
-  auto shot_of = [&](uint32_t pair, bool code_b, bool cut, bool missing = false,
+  auto shot_of = [&](uint32_t pair, bool code_b, bool first, bool missing = false,
                      bool unlocked = false) {
     LaunchInfo info;
     info.shot = number++;
     info.pair = pair;
     info.code_b = code_b;
-    info.cut = cut;
+    info.first = first;
     info.missing = missing;
     info.unlocked = unlocked;
-    return cuts.launch(info);
+    return origins.launch(info);
   };
-  shot_of(0, false, false);
-  check(shot_of(0, true, false).complete, "pair before the cuts completes");
-  check(shot_of(1, false, true).events == Events{EV_A_WITHOUT_B}, "cut A counted at once");
-  check(shot_of(0, false, false).events.empty(), "A of the new origin is held");
-  check(shot_of(0, true, true).events == Events{EV_A_WITHOUT_B}, "pair of a cut B counted once");
-  check(shot_of(0, false, true, false, true).events == Events{EV_UNLOCKED},
-        "cut A launched unlocked");
-  shot_of(0, false, false, true);
-  check(shot_of(0, true, true).events == Events{EV_MISSING}, "cut B after a missing A burst");
-  shot_of(0, false, false);
-  check(shot_of(0, true, true, true).events == Events{EV_A_WITHOUT_B},
-        "a cut B's own burst is no cause");
-  check(shot_of(0, true, true).events == Events{EV_B_WITHOUT_A}, "cut B without its A");
-  shot_of(0, false, false);
-  check(shot_of(0, true, false).complete, "pair after the cuts completes");
-  const std::array<uint64_t, EV_COUNT> &cut_counts = cuts.counts();
-  check(cut_counts[EV_A_WITHOUT_B] == 3 && cut_counts[EV_UNLOCKED] == 1 &&
-            cut_counts[EV_MISSING] == 1 && cut_counts[EV_B_WITHOUT_A] == 1,
-        "counters of the cut codes");
+  shot_of(3, false, false);
+  check(shot_of(3, true, false).complete, "pair before the origins completes");
+  check(shot_of(0, false, true).events.empty(), "first A of an origin is held");
+  check(shot_of(0, true, false).complete, "its B completes the pair");
+  shot_of(0, false, true);
+  check(shot_of(0, true, true).events == Events({EV_A_WITHOUT_B, EV_B_WITHOUT_A}),
+        "first B after an A of the same pair number of an earlier origin");
+  shot_of(4, false, false, false, true);
+  check(shot_of(0, true, true).events == Events({EV_UNLOCKED, EV_B_WITHOUT_A}),
+        "A of an earlier origin counted under its own cause");
+  shot_of(5, false, false);
+  check(shot_of(0, false, true).events == Events{EV_A_WITHOUT_B}, "A then the A of an origin");
+  check(shot_of(1, true, false, true).events == Events({EV_A_WITHOUT_B, EV_MISSING}),
+        "B of the next pair after a skipped point");
+  check(shot_of(0, true, true).events == Events{EV_B_WITHOUT_A}, "first B with no A held");
+  shot_of(1, false, false);
+  check(shot_of(1, true, false).complete, "pair after the origins completes");
+  const std::array<uint64_t, EV_COUNT> &origin_counts = origins.counts();
+  check(origin_counts[EV_A_WITHOUT_B] == 3 && origin_counts[EV_UNLOCKED] == 1 &&
+            origin_counts[EV_MISSING] == 1 && origin_counts[EV_B_WITHOUT_A] == 3,
+        "counters of the launches after origins");
 }
 
 void test_single_bin(std::mt19937 &generator) {

@@ -349,20 +349,16 @@ PairTracker::Outcome PairTracker::launch(const LaunchInfo &info) {
   outcome.pair = info.pair;
   if (!info.code_b) {
     if (waiting_) outcome.events.push_back(lowest(a_cause(a_), EV_A_WITHOUT_B));
-    waiting_ = !info.cut;
+    waiting_ = true;
     a_ = info;
-    if (info.cut) outcome.events.push_back(lowest(a_cause(info), EV_A_WITHOUT_B));
   } else if (!waiting_) {
     outcome.events.push_back(lowest(burst_cause(info), EV_B_WITHOUT_A));
-  } else if (a_.pair != info.pair) {
+  } else if (a_.pair != info.pair || info.first) {
     outcome.events.push_back(lowest(a_cause(a_), EV_A_WITHOUT_B));
     outcome.events.push_back(lowest(burst_cause(info), EV_B_WITHOUT_A));
     waiting_ = false;
   } else if (a_.shot + 1 != info.shot || a_.epoch != info.epoch) {
     outcome.events.push_back(lowest(lowest(a_cause(a_), burst_cause(info)), EV_B_WITHOUT_A));
-    waiting_ = false;
-  } else if (info.cut) {
-    outcome.events.push_back(lowest(a_cause(a_), EV_A_WITHOUT_B));
     waiting_ = false;
   } else {
     int cause = lowest(a_cause(a_), burst_cause(info));
