@@ -5834,7 +5834,7 @@ void test_event_off(Env &env) {
 
 #include "tb_top_events.h"
 #include "tb_top_reset_one.h"
-#include "tb_top_cut.h"
+#include "tb_top_origin.h"
 #include "tb_top_verdict.h"
 
 const TestCase<Env> tests[] = {
@@ -5905,8 +5905,14 @@ const TestCase<Env> tests[] = {
     {"reset_one_bursts", test_reset_one_bursts, nullptr},
     {"reset_one_w_data", test_reset_one_w_data, nullptr},
     {"reset_one_traffic", test_reset_one_traffic, nullptr},
-    {"cut", test_cut, nullptr},
-    {"cut_small", test_cut_small, nullptr},
+    {"origin_in_a", test_origin_in_a, nullptr},
+    {"origin_in_b", test_origin_in_b, nullptr},
+    {"origin_in_window", test_origin_in_window, nullptr},
+    {"origin_in_window_64", test_origin_in_window_64, nullptr},
+    {"origin_enable", test_origin_enable, nullptr},
+    {"origin_two", test_origin_two, nullptr},
+    {"origin_small", test_origin_small, nullptr},
+    {"origin_span", test_origin_span, nullptr},
     {"verdict_later", test_verdict_later, nullptr},
     {"verdict_later_512", test_verdict_later_512, nullptr},
     {"verdict_earlier", test_verdict_earlier, nullptr},
