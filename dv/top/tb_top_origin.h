@@ -171,6 +171,7 @@ void run_origin(Env &env, const OriginScene &scene) {
   for (const OriginStep &step : scene.steps) run.step(step);
   run.finish(scene.pairs_after);
   if (period > 1) {
+    note("frames whose span was checked %u", spans);
     check(spans >= 12, "only %u spans checked", spans);
     return;
   }
