@@ -3,6 +3,9 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdlib>
+#include <vector>
+
+#include "golay.h"
 
 namespace mth {
 
@@ -12,6 +15,8 @@ struct TimingBank {
   unsigned code_log2 = 6;
   uint32_t search = 0x04020810;
   uint32_t loop = 0x2644;
+  int64_t burst_energy = 0x100;
+  int64_t burst_peak = 0x100;
 
   int64_t chips() const { return int64_t(1) << code_log2; }
   int64_t window_unlocked() const { return search & 0xFF; }
@@ -27,23 +32,35 @@ struct TimingVerdict {
   bool missing = false;
   bool jump = false;
   bool update = false;
+  bool moved = false;       // locked, found off the predicted chip within the tolerance
+  bool energy_low = false;  // missing on the energy check
+  bool marginal = false;    // a check within 25 % of its threshold
   int64_t predicted = 0;    // R, samples
   int64_t window = 0;       // W', chips
-  int64_t lag = 0;          // L, chips
+  int64_t lag = 0;          // L of the peak, chips
+  int64_t offset = 0;       // true start from R, chips
+  int64_t peak_chips = 0;   // |correlation| of the winning lag, in chips
+  int64_t energy_chips = 0; // code chips in the energy window
   bool whole_chips = true;  // start a whole number of chips from R
   bool took_a = false;      // a B searched with its A's delay and window
   int64_t held = 0;         // H of the record, a B's repeated from its A
 };
 
 // Loop rules of mth_timing for code starts that lie on whole chips of the
-// sample grid. The detector offset of such a start is taken as 0, and the
-// half-chip rule never applies, because one chip off the peak the coarse
-// correlator sees a Golay sidelobe of at most 2 in 64.
+// sample grid. The coarse correlator is worked out on the chips of the code:
+// dump j holds chip j - W' - offset, or nothing outside the code, and every
+// chip dump has the magnitude chip_level. The peak and the energy of the
+// check table are then chip_level / 64 times the winning correlation and
+// the chips in the energy window. The detector offset of such a start is
+// taken as 0.
 class TimingRules {
  public:
   // H is 0 in reset and takes the prediction of the reset bank before the
   // first launch, which comes three clocks or more after reset
-  TimingRules() { settle_held(); }
+  explicit TimingRules(double chip_level) : chip_level_(chip_level) {
+    for (int log2 = 6; log2 <= 9; log2++) golay_pair(log2, code_a_[log2], code_b_[log2]);
+    settle_held();
+  }
 
   // one launch, with the bank, the code and the pair number of its own
   // record and the true start in samples
@@ -76,21 +93,49 @@ class TimingRules {
     verdict.predicted = rounded;
     verdict.window = width;
 
-    // search
+    // coarse correlator and checks
     int64_t distance = start - rounded;
-    verdict.lag = distance >= 0 ? (distance + 4) / 8 : -((-distance + 4) / 8);
     verdict.whole_chips = distance % 8 == 0;
-    if (std::llabs(verdict.lag) > width) {
+    verdict.offset = distance >= 0 ? (distance + 4) / 8 : -((-distance + 4) / 8);
+    const std::vector<int> &code = code_b ? code_b_[bank.code_log2] : code_a_[bank.code_log2];
+    int64_t at_zero = 0;
+    for (int64_t lag = -width; lag <= width; lag++) {
+      int64_t size = std::llabs(correlation(code, lag - verdict.offset));
+      if (lag == 0) at_zero = size;
+      if (size > verdict.peak_chips) {
+        verdict.peak_chips = size;
+        verdict.lag = lag;
+      }
+    }
+    for (int64_t dump = 0; dump < 64; dump++) {
+      int64_t chip = dump - verdict.offset;
+      verdict.energy_chips += chip >= 0 && chip < int64_t(code.size());
+    }
+    double energy = chip_level_ * double(verdict.energy_chips) / 64.0;
+    double peak = chip_level_ * double(verdict.peak_chips) / 64.0;
+    bool energy_passed = energy >= double(bank.burst_energy);
+    bool peak_passed = peak >= double(bank.burst_peak) &&
+                       2 * verdict.peak_chips >= verdict.energy_chips;
+    verdict.marginal = near(energy, double(bank.burst_energy)) ||
+                       near(peak, double(bank.burst_peak)) ||
+                       near(double(2 * verdict.peak_chips), double(verdict.energy_chips));
+    verdict.energy_low = !energy_passed;
+    if (!energy_passed || !peak_passed) {
       verdict.missing = true;
-      if (locked_ && bank.miss_limit() && ++misses_ >= bank.miss_limit()) {
+      if (energy_passed && bank.miss_limit() && ++misses_ >= bank.miss_limit()) {
         locked_ = false;
         misses_ = 0;
       }
       return verdict;
     }
 
+    // measured start, with the half-chip step when the magnitude at L = 0
+    // is at least half the peak
+    int64_t step = 8;
+    if (std::llabs(verdict.lag) == 1 && 2 * at_zero >= verdict.peak_chips) step = 4;
+    int64_t measured = (rounded + step * verdict.lag) * 256;
+
     // loop update
-    int64_t measured = start * 256;
     int64_t error = measured - bank.mod_delay * 256 - drift_;
     bool aligned = verdict.lag == 0;
     misses_ = 0;
@@ -107,6 +152,8 @@ class TimingRules {
       verdict.update = true;
     } else {
       drift_ += error;
+      verdict.jump = true;
+      verdict.moved = true;
     }
     settle_held();
     return verdict;
@@ -120,6 +167,21 @@ class TimingRules {
     return value >= 0 ? (value + 128) >> 8 : -((-value + 128) >> 8);
   }
 
+  static bool near(double value, double threshold) {
+    return threshold > 0 && value > 0.8 * threshold && value < 1.25 * threshold;
+  }
+
+  // correlation of the first 64 chips of the code with 64 dumps that hold
+  // the code from chip shift on
+  static int64_t correlation(const std::vector<int> &code, int64_t shift) {
+    int64_t sum = 0;
+    for (int64_t index = 0; index < 64; index++) {
+      int64_t chip = index + shift;
+      if (chip >= 0 && chip < int64_t(code.size())) sum += code[size_t(index)] * code[size_t(chip)];
+    }
+    return sum;
+  }
+
   // H takes R once the tracked start leaves the hysteresis band around it
   void settle_held() {
     int64_t tracked = previous_.mod_delay * 256 + drift_;
@@ -127,6 +189,9 @@ class TimingRules {
       held_ = round_samples(tracked);
   }
 
+  double chip_level_;
+  std::vector<int> code_a_[10];
+  std::vector<int> code_b_[10];
   TimingBank previous_;
   int64_t drift_ = 0;
   int64_t held_ = 0;

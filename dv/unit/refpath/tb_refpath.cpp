@@ -81,6 +81,7 @@ struct Shot {
   int64_t energy_sum = 0;
   int energy_dumps = 0;
   int fits = 0;
+  std::vector<std::pair<int, int>> dumps;  // on-time dumps from i_ref_first on
 };
 
 int32_t sign_extend(uint32_t value, int bits) {
@@ -182,6 +183,7 @@ struct Bench {
   int launch_shift = 0;
   uint64_t last_update_cycle = 0;
   bool after_launch = false;
+  bool record_dumps = false;
   int track_delay_before = 0;  // o_track_delay in the clock before, the copy a launch takes
 
   // every publication of the run, locked or not
@@ -259,6 +261,8 @@ struct Bench {
   void scramble_record() {
     top->i_shot_num = scramble();
     top->i_code_b = scramble() & 1;
+    top->i_pair = scramble();
+    top->i_after_a = scramble() & 1;
     top->i_code_log2 = scramble() & 0xf;
     top->i_mod_delay = scramble() & 0xffff;
     top->i_search = scramble() & 0xfffffff;
@@ -316,6 +320,7 @@ struct Bench {
       }
       if (dump_index >= 0 && dump_shot < shots.size()) {
         Shot &shot = shots[dump_shot];
+        if (record_dumps) shot.dumps.push_back({(int16_t)top->o_ref_i, (int16_t)top->o_ref_q});
         if (dump_index == shot.window + (1 << setup.code_log2) - 1) shot.reference_last = cycle;
         if (dump_index >= shot.window && dump_index < shot.window + 64) {
           int magnitude_i = std::abs((int)(int16_t)top->o_ref_i);
@@ -447,6 +452,8 @@ struct Bench {
     shots.push_back(next);
     top->i_shot_num = (uint32_t)(shots.size() - 1);
     top->i_code_b = next.code_b;
+    top->i_pair = (uint32_t)((shots.size() - 1) / 2);
+    top->i_after_a = next.code_b;
     step(true);
     for (int k = 1; k < clocks; k++) step(false);
   }
@@ -462,6 +469,8 @@ struct Bench {
     shots.push_back(next);
     top->i_shot_num = (uint32_t)(shots.size() - 1);
     top->i_code_b = next.code_b;
+    top->i_pair = (uint32_t)((shots.size() - 1) / 2);
+    top->i_after_a = next.code_b;
     step(true);
     for (int k = 1; k < setup.period; k++) step(false);
     Shot &done = shots.back();
@@ -755,7 +764,9 @@ int case_ramp(Bench &bench, int shots, double rate) {
 }
 
 // code start moves by one chip inside the jump tolerance: the peak is found
-// one chip off the prediction and the loop takes the whole error at once
+// one chip off the prediction, the loop takes the whole error at once and
+// stays locked, and the burst is published as a jump because its launch
+// phase comes from a chip grid off its code
 int case_step(Bench &bench) {
   bench.reset(-21e3, 2.0);
   double start = bench.setup.mod_delay + 2.4;
@@ -770,14 +781,17 @@ int case_step(Bench &bench) {
         "held delay %d before the step, start %.2f", bench.shots[moved - 1].track_delay_after, start);
   for (int k = moved; k + 1 < shots; k++) {
     const Shot &shot = bench.shots[k];
-    check(!shot.missing && !shot.jump, "shot %d missing %d jump %d", k, shot.missing, shot.jump);
+    bool off_grid = k == moved;
+    check(!shot.missing && shot.jump == off_grid && shot.update == !off_grid,
+          "shot %d missing %d jump %d update %d", k, shot.missing, shot.jump, shot.update);
     check(shot.locked_after, "shot %d unlocked", k);
     check(std::fabs(shot.track_delay_after - (start + 8.0)) <= 2.5,
           "shot %d held delay %d, start %.2f", k, shot.track_delay_after, start + 8.0);
   }
-  std::printf("start moved one chip at shot %d with a jump tolerance of %d samples: no jump, "
-              "held delay %d at once\n",
-              moved, tolerance, bench.shots[moved].track_delay_after);
+  std::printf("start moved one chip at shot %d with a jump tolerance of %d samples: jump %d, "
+              "locked %d, held delay %d at once\n",
+              moved, tolerance, bench.shots[moved].jump, bench.shots[moved].locked_after,
+              bench.shots[moved].track_delay_after);
   return 0;
 }
 
@@ -907,30 +921,105 @@ int case_reacquire(Bench &bench) {
   return 0;
 }
 
-// every shot of a run with starts on whole chips against the loop rules
-void compare_rules(Bench &bench, const char *run) {
+// check table of the coarse correlator, worked out from the on-time dumps
+// of the reference lane: peak and energy as the units compare them
+struct BurstChecks {
+  bool complete = false;
+  int lag = 0;
+  int64_t peak = 0;
+  int64_t energy = 0;
+  bool missing = false;
+};
+
+int64_t magnitude(int64_t re, int64_t im) {
+  int64_t large = std::max(std::llabs(re), std::llabs(im));
+  int64_t small = std::min(std::llabs(re), std::llabs(im));
+  return large + (small >> 1);
+}
+
+BurstChecks burst_checks(const Bench &bench, const Shot &shot) {
+  BurstChecks checks;
+  int window = shot.window;
+  if ((int)shot.dumps.size() < 2 * window + 64) return checks;
+  checks.complete = true;
+  std::vector<int> reference(64);
+  for (int chip = 0; chip < 64; chip++) reference[chip] = bench.chip_value(shot, chip);
+  int64_t best = -1;
+  for (int start = 0; start <= 2 * window; start++) {
+    int64_t re = 0, im = 0;
+    for (int chip = 0; chip < 64; chip++) {
+      re += reference[chip] * (shot.dumps[start + chip].first >> 4);
+      im += reference[chip] * (shot.dumps[start + chip].second >> 4);
+    }
+    int64_t size = magnitude(re, im);
+    if (size > best) {
+      best = size;
+      checks.lag = start - window;
+    }
+  }
+  checks.peak = best >> 2;
+  int64_t sum = 0;
+  for (int dump = window; dump < window + 64; dump++)
+    sum += magnitude(shot.dumps[dump].first, shot.dumps[dump].second);
+  checks.energy = sum >> 6;
+  bool energy = checks.energy >= bench.setup.energy_min;
+  bool peak = checks.peak >= bench.setup.peak_min && 2 * checks.peak >= checks.energy;
+  checks.missing = !energy || !peak;
+  return checks;
+}
+
+// every shot of a run with starts on whole chips against the loop rules,
+// and every missing flag against the check table on the recorded dumps
+unsigned compare_rules(Bench &bench, const char *run, bool flags_only = false) {
   mth::TimingBank bank;
   bank.mod_delay = bench.setup.mod_delay;
   bank.code_log2 = unsigned(bench.setup.code_log2);
   bank.search = bench.setup.search;
   bank.loop = uint32_t(bench.setup.loop);
-  mth::TimingRules rules;
+  bank.burst_energy = bench.setup.energy_min;
+  bank.burst_peak = bench.setup.peak_min;
+  mth::TimingRules rules(3.0 * bench.setup.amplitude);
+  unsigned moved = 0;
   for (size_t k = 0; k + 1 < bench.shots.size(); k++) {
     const Shot &shot = bench.shots[k];
     mth::TimingVerdict verdict =
         rules.launch(bank, shot.code_b, uint32_t(k / 2), std::llround(shot.start));
-    bool same = shot.ref_delay + 8 * shot.window == verdict.predicted && shot.held == verdict.held &&
-                shot.window == verdict.window && shot.locked_at_launch == verdict.locked_at_launch &&
-                shot.missing == verdict.missing && shot.jump == verdict.jump &&
+    moved += verdict.moved;
+    bool same = shot.missing == verdict.missing && shot.jump == verdict.jump &&
                 shot.update == verdict.update && shot.locked_after == rules.locked() &&
-                !shot.clipped;
+                !shot.clipped && shot.locked_at_launch == verdict.locked_at_launch;
+    if (!flags_only)
+      same = same && shot.ref_delay + 8 * shot.window == verdict.predicted &&
+             shot.held == verdict.held && shot.window == verdict.window;
     check(same, "%s, shot %zu: R %d W' %d H %d locked %d missing %d jump %d update %d locked "
           "after %d, model %lld %lld %lld %d %d %d %d %d", run, k, shot.ref_delay + 8 * shot.window,
           shot.window, shot.held, shot.locked_at_launch, shot.missing, shot.jump, shot.update,
           shot.locked_after, (long long)verdict.predicted, (long long)verdict.window,
           (long long)verdict.held, verdict.locked_at_launch, verdict.missing, verdict.jump,
           verdict.update, rules.locked());
+    check(!verdict.marginal, "%s, shot %zu: a check of the model lies near its threshold", run, k);
+    if (!bench.record_dumps) continue;
+    BurstChecks checks = burst_checks(bench, shot);
+    check(checks.complete, "%s, shot %zu: %zu on-time dumps for a window of %d", run, k,
+          shot.dumps.size(), shot.window);
+    if (!checks.complete) continue;
+    check(checks.missing == shot.missing,
+          "%s, shot %zu: peak %lld at L %d, energy %lld, missing %d (check table %d)", run, k,
+          (long long)checks.peak, checks.lag, (long long)checks.energy, shot.missing,
+          checks.missing);
+    if (!checks.missing && !shot.clipped)
+      check(checks.lag == verdict.lag, "%s, shot %zu: peak at L %d, model %lld", run, k,
+            checks.lag, (long long)verdict.lag);
+    if (verbose || shot.missing)
+      std::printf("%s, shot %zu: R %lld W' %lld start %+lld chips, peak %lld at L %d, energy "
+                  "%lld (%.2f), missing %d, model peak %lld and energy %lld chips\n",
+                  run, k, (long long)verdict.predicted, (long long)verdict.window,
+                  (long long)verdict.offset, (long long)checks.peak, checks.lag,
+                  (long long)checks.energy,
+                  checks.energy ? double(checks.peak) / double(checks.energy) : 0.0, shot.missing,
+                  (long long)verdict.peak_chips, (long long)verdict.energy_chips);
   }
+  return moved;
 }
 
 // MOD_DELAY and the code start at base, then a step of 1 to 8 chips at the
@@ -940,6 +1029,7 @@ int case_steps(Bench &bench, int base, int direction) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   int latency_worst = -1000;
   bench.setup.mod_delay = base;
+  bench.record_dumps = true;
   for (int chips = 1; chips <= 8; chips++) {
     int step = direction * 8 * chips;
     bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
@@ -961,6 +1051,7 @@ int case_start(Bench &bench) {
   std::uniform_real_distribution<double> offset(-100e3, 100e3);
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   int latency_worst = -1000;
+  bench.record_dumps = true;
   for (int base = 96; base <= 128; base += 8) {
     bench.setup.mod_delay = base;
     bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
@@ -972,6 +1063,116 @@ int case_start(Bench &bench) {
   }
   std::printf("MOD_DELAY and code start of 96 to 128 samples from reset, every shot against the "
               "loop rules\n");
+  return 0;
+}
+
+// Every burst published without a flag must carry the launch phase of its
+// own code. The launch-phase target of 10 mrad rms is met with a wide margin
+// at 30 dB, and a grid one chip off the code gives an error of the order of
+// a tenth of a turn, so 0.01 turn (63 mrad) separates the two.
+constexpr double PHASE_BOUND_TURNS = 0.01;
+
+double unflagged_phase_worst(Bench &bench, const char *run) {
+  double worst = 0.0;
+  for (size_t k = 0; k + 1 < bench.shots.size(); k++) {
+    const Shot &shot = bench.shots[k];
+    if (!shot.published || shot.missing || shot.clipped || shot.jump || !shot.locked_at_launch)
+      continue;
+    double error = wrap_pi(TWO_PI * shot.phase / 65536.0 - bench.truth_phase(shot)) / TWO_PI;
+    worst = std::max(worst, std::fabs(error));
+    check(std::fabs(error) <= PHASE_BOUND_TURNS, "%s, shot %zu: launch phase %.4f turn off, "
+          "bound %.2f", run, k, error, PHASE_BOUND_TURNS);
+  }
+  return worst;
+}
+
+// Locked window of 5 chips at 64 chips and the reset thresholds. The start
+// moves 5 chips earlier at an A, which is a jump, and R becomes 24, so
+// W' = min(W, N - 56, floor(R / 8)) = 3. It returns to 64 samples 8 shots
+// later, 5 chips after the prediction and outside the window: bursts with
+// energy and only a partial correlation, missing, and timing unlocks at the
+// miss limit. A move back to 24 samples locks timing again.
+int case_grid_outside(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.setup.search = 0x04020510;
+  bench.setup.energy_min = 0x100;
+  bench.setup.peak_min = 0x100;
+  bench.record_dumps = true;
+  const int early = 8, back = 16, again = 32, shots = 44;
+  bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
+  for (int k = 0; k < shots; k++) {
+    bool moved = (k >= early && k < back) || k >= again;
+    bench.shot(moved ? 24.0 : 64.0, bench.setup.amplitude);
+  }
+  check_publications(bench, latency_worst);
+  compare_rules(bench, "outside");
+  double worst = unflagged_phase_worst(bench, "outside");
+
+  int missing = 0, unlocked_at = -1, relocked_at = -1;
+  double ratio = 0.0;
+  for (int k = back; k < again; k++) {
+    const Shot &shot = bench.shots[k];
+    missing += shot.missing;
+    if (unlocked_at < 0 && !shot.locked_after) unlocked_at = k;
+    check(shot.missing && !shot.jump && !shot.update, "shot %d outside the window: missing %d "
+          "jump %d update %d", k, shot.missing, shot.jump, shot.update);
+    BurstChecks checks = burst_checks(bench, shot);
+    if (checks.energy) ratio = std::max(ratio, double(checks.peak) / double(checks.energy));
+  }
+  for (int k = again; k + 1 < shots && relocked_at < 0; k++)
+    if (bench.shots[k].locked_after) relocked_at = k;
+  int limit = (bench.setup.search >> 24) & 15;
+  check(bench.shots[early].jump && bench.shots[back - 1].locked_after,
+        "step to 24 samples: jump %d, locked before the return %d", bench.shots[early].jump,
+        bench.shots[back - 1].locked_after);
+  check(unlocked_at == back + limit - 1, "unlocked at shot %d, expected %d", unlocked_at,
+        back + limit - 1);
+  check(relocked_at == again, "locked again at shot %d, expected %d", relocked_at, again);
+  std::printf("start 5 chips outside W' = 3: %d bursts missing, peak at most %.3f of the "
+              "energy, unlocked at shot %d (miss limit %d), locked again at shot %d; unflagged "
+              "launch phases at most %.4f turn off\n",
+              missing, ratio, unlocked_at, limit, relocked_at, worst);
+  return 0;
+}
+
+// Steps inside the jump tolerance at an A: 16 samples later with a
+// tolerance of 52, and 8 samples earlier with a tolerance of 9. The A is
+// found off its predicted chip while locked, so it is published as a jump,
+// the loop takes the whole error and timing stays locked.
+int case_grid_tolerance(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.setup.energy_min = 0x100;
+  bench.setup.peak_min = 0x100;
+  bench.record_dumps = true;
+  const struct {
+    uint32_t search;
+    int step;
+  } runs[] = {{0x04340810, 16}, {0x04090810, -8}};
+  const int moved = 8, shots = 20;
+  for (const auto &run : runs) {
+    bench.setup.search = run.search;
+    bench.reset(offset(bench.random), TWO_PI * unit(bench.random));
+    for (int k = 0; k < shots; k++) bench.shot(64.0 + (k >= moved ? run.step : 0), bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    char name[40];
+    std::snprintf(name, sizeof name, "step %+d, tolerance %u", run.step, run.search >> 16 & 0xFF);
+    unsigned off_grid = compare_rules(bench, name);
+    double worst = unflagged_phase_worst(bench, name);
+    const Shot &step = bench.shots[moved];
+    check(off_grid == 1 && step.jump && !step.update && step.locked_after,
+          "%s: %u bursts off the chip grid, shot %d jump %d update %d locked %d", name, off_grid,
+          moved, step.jump, step.update, step.locked_after);
+    for (int k = moved + 1; k + 1 < shots; k++)
+      check(!bench.shots[k].jump && bench.shots[k].update, "%s: shot %d jump %d update %d", name,
+            k, bench.shots[k].jump, bench.shots[k].update);
+    std::printf("%s: shot %d jump %d, held delay %d after it, locked %d; unflagged launch "
+                "phases at most %.4f turn off\n",
+                name, moved, step.jump, step.track_delay_after, step.locked_after, worst);
+  }
   return 0;
 }
 
@@ -1332,6 +1533,10 @@ int main(int argc, char **argv) {
     case_steps(bench, direction > 0 ? 64 : 72, direction);
   } else if (test_case == "start") {
     case_start(bench);
+  } else if (test_case == "grid_outside") {
+    case_grid_outside(bench);
+  } else if (test_case == "grid_tolerance") {
+    case_grid_tolerance(bench);
   } else {
     check(false, "unknown case %s", test_case.c_str());
   }

@@ -6,6 +6,8 @@ module tb_refpath
     input  logic                                 i_launch,
     input  logic [                   SHOT_W-1:0] i_shot_num,
     input  logic                                 i_code_b,
+    input  logic [                   SHOT_W-1:0] i_pair,
+    input  logic                                 i_after_a,
     input  logic [              CODE_LOG2_W-1:0] i_code_log2,
     input  logic [                  DELAY_W-1:0] i_mod_delay,
     input  logic [                         27:0] i_search,
@@ -60,6 +62,8 @@ module tb_refpath
     shot = '0;
     shot.shot = i_shot_num;
     shot.code_b = i_code_b;
+    shot.pair = i_pair;
+    shot.after_a = i_after_a;
     shot.cfg.code_log2 = i_code_log2;
     shot.cfg.mod_delay = i_mod_delay;
     shot.cfg.search_window = i_search[7:0];

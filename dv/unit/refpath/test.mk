@@ -39,3 +39,8 @@ $(eval $(call sim_case,refpath_steps_later_512,refpath,tb_refpath,+case=steps +d
 $(eval $(call sim_case,refpath_steps_earlier_512,refpath,tb_refpath,+case=steps +direction=-1 +code_log2=9 +seed=43))
 $(eval $(call sim_case,refpath_start_64,refpath,tb_refpath,+case=start +code_log2=6 +seed=44))
 $(eval $(call sim_case,refpath_start_512,refpath,tb_refpath,+case=start +code_log2=9 +seed=45))
+
+# starts on whole chips off the predicted chip grid: outside a narrow locked
+# window, and steps inside the jump tolerance
+$(eval $(call sim_case,refpath_grid_outside,refpath,tb_refpath,+case=grid_outside +seed=46))
+$(eval $(call sim_case,refpath_grid_tolerance,refpath,tb_refpath,+case=grid_tolerance +seed=47))
