@@ -5836,6 +5836,7 @@ void test_event_off(Env &env) {
 #include "tb_top_reset_one.h"
 #include "tb_top_cut.h"
 #include "tb_top_verdict.h"
+#include "tb_top_grid.h"
 
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
@@ -5912,6 +5913,8 @@ const TestCase<Env> tests[] = {
     {"verdict_earlier", test_verdict_earlier, nullptr},
     {"verdict_earlier_512", test_verdict_earlier_512, nullptr},
     {"verdict_start", test_verdict_start, nullptr},
+    {"grid_outside", test_grid_outside, nullptr},
+    {"grid_tolerance", test_grid_tolerance, nullptr},
 };
 
 }  // namespace

@@ -92,6 +92,8 @@ $(eval $(call sim_case,top_verdict_later_512,top_d,mth_top,+test=verdict_later_5
 $(eval $(call sim_case,top_verdict_earlier,top_d,mth_top,+test=verdict_earlier +seed=72))
 $(eval $(call sim_case,top_verdict_earlier_512,top_d,mth_top,+test=verdict_earlier_512 +seed=73))
 $(eval $(call sim_case,top_verdict_start,top_d,mth_top,+test=verdict_start +seed=74))
+$(eval $(call sim_case,top_grid_outside,top_d,mth_top,+test=grid_outside +seed=75))
+$(eval $(call sim_case,top_grid_tolerance,top_d,mth_top,+test=grid_tolerance +seed=76))
 
 # scenes above with the memory taking each address first, after the burst's
 # first beat or after its last, chosen at random per burst; the last case

@@ -27,17 +27,26 @@ struct PairCounts {
   std::vector<uint32_t> counts = std::vector<uint32_t>(EV_COUNT, 0);
   std::set<uint32_t> kept;
   std::map<uint32_t, int> discarded;
+  std::map<int64_t, mth::TimingVerdict> verdicts;  // by grid index
   unsigned launches = 0;
   unsigned missing = 0;
+  unsigned moved = 0;     // locked bursts found off their predicted chip within the tolerance
   unsigned off_chip = 0;  // starts the loop rules do not cover
+  unsigned marginal = 0;  // bursts whose checks lie too close to a threshold to predict
 };
+
+// nominal magnitude of an on-time dump of the reference lane, which gives
+// a chip of 3 A for a tone of amplitude A
+inline double reference_chip_level(const TopEnv &env) {
+  return 3.0 * env.optics.config.reference_amplitude;
+}
 
 inline PairCounts expected_counts(const TopEnv &env, const Bank &bank, const StartLog &starts) {
   mth::TimingBank timing;
   timing.mod_delay = bank.mod_delay;
   timing.code_log2 = bank.code;
   timing.search = bank.search;
-  mth::TimingRules rules;
+  mth::TimingRules rules(reference_chip_level(env));
   mth::PairTracker tracker;
   PairCounts result;
   uint32_t shot = 0;
@@ -50,8 +59,11 @@ inline PairCounts expected_counts(const TopEnv &env, const Bank &bank, const Sta
     if (k < 0 || start == starts.end()) continue;
     mth::TimingVerdict verdict = rules.launch(timing, k & 1, uint32_t(k / 2), start->second);
     result.launches++;
+    result.verdicts[k] = verdict;
     result.missing += verdict.missing;
+    result.moved += verdict.moved;
     result.off_chip += !verdict.whole_chips;
+    result.marginal += verdict.marginal;
 
     mth::LaunchInfo info;
     info.shot = shot++;
@@ -73,9 +85,11 @@ inline PairCounts expected_counts(const TopEnv &env, const Bank &bank, const Sta
   return result;
 }
 
-// every counter against the model, and every kept pair published
+// every counter against the model, and every kept pair published; starts
+// outside the search window only where the case places them
 inline unsigned compare_counts(TopEnv &env, const PairCounts &expected,
-                               const std::set<uint32_t> &published, const char *run) {
+                               const std::set<uint32_t> &published, const char *run,
+                               bool outside = false) {
   std::vector<uint32_t> seen = env.counts();
   unsigned wrong = 0;
   std::string line;
@@ -92,8 +106,8 @@ inline unsigned compare_counts(TopEnv &env, const PairCounts &expected,
        discarded.empty() ? " none" : discarded.c_str());
   check(published == expected.kept, "%s: %zu pairs published, the model keeps %zu", run,
         published.size(), expected.kept.size());
-  check(expected.missing == 0 && expected.off_chip == 0,
-        "%s: %u starts outside the search window, %u off whole chips", run, expected.missing,
-        expected.off_chip);
+  check((outside || expected.missing == 0) && expected.off_chip == 0 && expected.marginal == 0,
+        "%s: %u starts outside the search window, %u off whole chips, %u bursts near a "
+        "threshold", run, expected.missing, expected.off_chip, expected.marginal);
   return wrong;
 }
