@@ -3542,6 +3542,8 @@ const TestCase<Env> tests[] = {
     {"cut", test_cut, nullptr},
     {"verdict_start", test_verdict_start, nullptr},
     {"verdict_later", test_verdict_later, nullptr},
+    {"grid_outside", test_grid_outside, nullptr},
+    {"grid_tolerance", test_grid_tolerance, nullptr},
 };
 
 }  // namespace

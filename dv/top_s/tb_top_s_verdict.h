@@ -64,3 +64,124 @@ void test_verdict_later(Env &env) {
   Host host(env);
   for (int chips = 1; chips <= 8; chips++) verdict_run(env, host, 64, 8 * chips);
 }
+
+// Every published frame must carry A and B launch phases of their own codes.
+// With no IF offset and no laser noise B minus A is 0 up to the noise of the
+// reference tap at 40 dB. The launch-phase target of the mth_carrier page is
+// 10 mrad rms per burst, 14 mrad rms for B minus A, and 0.01 turn (63 mrad)
+// lies above four times that, while a code grid off by a chip gives errors
+// of a tenth of a turn and more.
+constexpr double GRID_PHASE_BOUND = 0.01;
+
+struct DelayStep {
+  uint32_t pair;
+  double delay;
+};
+
+// One run from reset with the modulator delay moved at the A launches of
+// the given pairs. STATUS is read 200 clocks before every A launch and
+// compared with the lock state of the loop rules at that launch.
+PairCounts grid_run(Env &env, Host &host, const Bank &bank, const std::vector<DelayStep> &steps,
+                    uint32_t last_pair, bool outside, const char *run) {
+  Setup setup;
+  setup.period = 4300;
+  setup.bank = bank;
+  env.optics.clear();
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.modulator_delay = bank.mod_delay;
+  env.record_samples = true;
+  forget_history(env, host);
+  StartLog starts;
+  log_starts(env, starts);
+  host.bring_up(setup);
+  for (int fiber : {2, 5}) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    place(env, bitmap, fiber, 12, Complex(300, 0), bank);
+    place(env, bitmap, fiber, 25, Complex(0, 250), bank);
+    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 0}, {1, 1}});
+  }
+  check(host.commit_bank(bank), "commit refused");
+  host.mark_base();
+  env.enable_at_next_pps();
+
+  std::map<uint32_t, bool> locked_seen;
+  for (uint32_t pair = 0; pair <= last_pair; pair++) {
+    uint64_t a_launch = env.grid_point(2 * pair) + env.launch_delay;
+    env.run_polling_until(a_launch - 200);
+    locked_seen[pair] = env.read(MTH_STATUS) & MTH_STATUS_TIMING_LOCKED;
+    env.run_until(a_launch - 1);
+    for (const DelayStep &step : steps)
+      if (step.pair == pair) env.optics.config.modulator_delay = step.delay;
+  }
+  env.run_polling_until(env.grid_point(2 * last_pair + 2) + env.launch_delay);
+  host.account_pairs();
+
+  PairCounts expected = expected_counts(env, bank, starts);
+  std::set<uint32_t> published;
+  for (const Frame &frame : env.frames) published.insert(frame.pair);
+  compare_counts(env, expected, published, run, outside);
+  std::string lock_line;
+  for (const auto &entry : locked_seen) {
+    auto verdict = expected.verdicts.find(2 * int64_t(entry.first));
+    if (verdict == expected.verdicts.end()) continue;
+    lock_line += entry.second ? "L" : "u";
+    check(entry.second == verdict->second.locked_at_launch,
+          "%s: pair %u launched with timing locked %d, model %d", run, entry.first, entry.second,
+          verdict->second.locked_at_launch);
+  }
+  note("%s: lock state at the A launches %s", run, lock_line.c_str());
+  double worst = 0.0;
+  for (const Frame &frame : env.frames) {
+    double turns = double(int16_t(uint16_t(frame.phase_b - frame.phase_a))) / 65536.0;
+    worst = std::max(worst, std::fabs(turns));
+    check(std::fabs(turns) <= GRID_PHASE_BOUND,
+          "%s: pair %u B minus A launch phase %.4f turn, bound %.2f", run, frame.pair, turns,
+          GRID_PHASE_BOUND);
+  }
+  ModelResult result = compare_with_model(env, host, false, false);
+  check(result.compared == expected.kept.size(), "%s: %u frames compared, %zu kept", run,
+        result.compared, expected.kept.size());
+  note("%s: %zu frames, B minus A launch phase at most %.4f turn", run, env.frames.size(), worst);
+  env.optics.on_launch = nullptr;
+  return expected;
+}
+
+// N 64, BINS 32, ROUND_TRIP 40 and a locked window of 5 chips. The start
+// moves 40 samples earlier at the A of pair 6 (a jump, and W' = 3 from then
+// on), returns to 64 samples, 5 chips outside the window, at the A of pair
+// 10, and moves to 24 samples again at the A of pair 18.
+void test_grid_outside(Env &env) {
+  Host host(env);
+  Bank bank;
+  bank.fibers = 0x24;
+  bank.window(6, 32, 0, 40);
+  bank.search = 0x04020510;
+  const uint32_t back = 10, again = 18;
+  PairCounts expected =
+      grid_run(env, host, bank, {{6, 24.0}, {back, 64.0}, {again, 24.0}}, 24, true, "outside");
+  check(expected.counts[EV_MISSING] == again - back && expected.counts[EV_JUMP] == 1,
+        "the model counts %u pairs under event 4 and %u under event 6",
+        expected.counts[EV_MISSING], expected.counts[EV_JUMP]);
+}
+
+// steps inside the jump tolerance at the A of pair 4: 16 samples later with a
+// tolerance of 52 samples, 8 samples earlier with a tolerance of 9
+void test_grid_tolerance(Env &env) {
+  Host host(env);
+  const struct {
+    uint32_t search;
+    double step;
+  } runs[] = {{0x04340810, 16.0}, {0x04090810, -8.0}};
+  for (const auto &entry : runs) {
+    Bank bank;
+    bank.fibers = 0x24;
+    bank.search = entry.search;
+    char run[60];
+    std::snprintf(run, sizeof run, "step %+.0f, tolerance %u", entry.step,
+                  entry.search >> 16 & 0xFF);
+    PairCounts expected = grid_run(env, host, bank, {{4, 64.0 + entry.step}}, 12, false, run);
+    check(expected.moved == 1 && expected.counts[EV_JUMP] == 1,
+          "%s: the model moves %u bursts and counts %u pairs under event 6", run, expected.moved,
+          expected.counts[EV_JUMP]);
+  }
+}
