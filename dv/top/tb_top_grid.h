@@ -1,19 +1,5 @@
 #pragma once
 
-// Every published frame must carry A and B launch phases of their own codes.
-// The optics have no IF offset and no laser noise, so B minus A is 0 up to
-// the noise of the reference tap at 40 dB. The launch-phase target of the
-// mth_carrier page is 10 mrad rms per burst, 14 mrad rms for B minus A, and
-// 0.01 turn (63 mrad) lies above four times that, while a code grid off by
-// a chip gives errors of a tenth of a turn and more.
-constexpr double GRID_PHASE_BOUND = 0.01;
-
-// modulator delay from the A launch of a pair on
-struct DelayStep {
-  uint32_t pair;
-  double delay;
-};
-
 struct GridResult {
   PairCounts expected;
   double phase_worst = 0.0;
@@ -55,24 +41,8 @@ GridResult grid_run(Env &env, const Setup &setup, const std::vector<DelayStep> &
   for (const Frame &frame : env.frames) published.insert(frame.pair);
   compare_counts(env, result.expected, published, run, outside);
 
-  std::string lock_line;
-  for (const auto &entry : locked_seen) {
-    auto verdict = result.expected.verdicts.find(2 * int64_t(entry.first));
-    if (verdict == result.expected.verdicts.end()) continue;
-    lock_line += entry.second ? "L" : "u";
-    check(entry.second == verdict->second.locked_at_launch,
-          "%s: pair %u launched with timing locked %d, model %d", run, entry.first, entry.second,
-          verdict->second.locked_at_launch);
-  }
-  note("%s: lock state at the A launches %s", run, lock_line.c_str());
-
-  for (const Frame &frame : env.frames) {
-    double turns = double(int16_t(uint16_t(frame.phase_b - frame.phase_a))) / 65536.0;
-    result.phase_worst = std::max(result.phase_worst, std::fabs(turns));
-    check(std::fabs(turns) <= GRID_PHASE_BOUND,
-          "%s: pair %u B minus A launch phase %.4f turn, bound %.2f", run, frame.pair, turns,
-          GRID_PHASE_BOUND);
-  }
+  check_lock_states(result.expected, locked_seen, run);
+  result.phase_worst = check_pair_phases(env.frames, run);
   result.frames = unsigned(env.frames.size());
   ModelResult model = compare_with_model(env, bank);
   check(model.compared == result.expected.kept.size(), "%s: %u frames compared, %zu kept", run,

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdint>
@@ -110,4 +111,46 @@ inline unsigned compare_counts(TopEnv &env, const PairCounts &expected,
         "%s: %u starts outside the search window, %u off whole chips, %u bursts near a "
         "threshold", run, expected.missing, expected.off_chip, expected.marginal);
   return wrong;
+}
+
+// Every published frame must carry A and B launch phases of their own codes.
+// With no IF offset and no laser noise B minus A is 0 up to the noise of the
+// reference tap at 40 dB. The launch-phase target of the mth_carrier page is
+// 10 mrad rms per burst, 14 mrad rms for B minus A, and 0.01 turn (63 mrad)
+// lies above four times that, while a code grid off by a chip gives errors
+// of a tenth of a turn and more.
+constexpr double GRID_PHASE_BOUND = 0.01;
+
+// modulator delay from the A launch of a pair on
+struct DelayStep {
+  uint32_t pair;
+  double delay;
+};
+
+// B minus A launch phase of every frame against 0; the largest, in turns
+inline double check_pair_phases(const std::vector<Frame> &frames, const char *run) {
+  double worst = 0.0;
+  for (const Frame &frame : frames) {
+    double turns = double(int16_t(uint16_t(frame.phase_b - frame.phase_a))) / 65536.0;
+    worst = std::max(worst, std::fabs(turns));
+    check(std::fabs(turns) <= GRID_PHASE_BOUND,
+          "%s: pair %u B minus A launch phase %.4f turn, bound %.2f", run, frame.pair, turns,
+          GRID_PHASE_BOUND);
+  }
+  return worst;
+}
+
+// TIMING_LOCKED read before the A launch of every pair against the loop rules
+inline void check_lock_states(const PairCounts &expected, const std::map<uint32_t, bool> &seen,
+                              const char *run) {
+  std::string line;
+  for (const auto &entry : seen) {
+    auto verdict = expected.verdicts.find(2 * int64_t(entry.first));
+    if (verdict == expected.verdicts.end()) continue;
+    line += entry.second ? "L" : "u";
+    check(entry.second == verdict->second.locked_at_launch,
+          "%s: pair %u launched with timing locked %d, model %d", run, entry.first, entry.second,
+          verdict->second.locked_at_launch);
+  }
+  note("%s: lock state at the A launches %s", run, line.c_str());
 }

@@ -65,19 +65,6 @@ void test_verdict_later(Env &env) {
   for (int chips = 1; chips <= 8; chips++) verdict_run(env, host, 64, 8 * chips);
 }
 
-// Every published frame must carry A and B launch phases of their own codes.
-// With no IF offset and no laser noise B minus A is 0 up to the noise of the
-// reference tap at 40 dB. The launch-phase target of the mth_carrier page is
-// 10 mrad rms per burst, 14 mrad rms for B minus A, and 0.01 turn (63 mrad)
-// lies above four times that, while a code grid off by a chip gives errors
-// of a tenth of a turn and more.
-constexpr double GRID_PHASE_BOUND = 0.01;
-
-struct DelayStep {
-  uint32_t pair;
-  double delay;
-};
-
 // One run from reset with the modulator delay moved at the A launches of
 // the given pairs. STATUS is read 200 clocks before every A launch and
 // compared with the lock state of the loop rules at that launch.
@@ -120,24 +107,8 @@ PairCounts grid_run(Env &env, Host &host, const Bank &bank, const std::vector<De
   std::set<uint32_t> published;
   for (const Frame &frame : env.frames) published.insert(frame.pair);
   compare_counts(env, expected, published, run, outside);
-  std::string lock_line;
-  for (const auto &entry : locked_seen) {
-    auto verdict = expected.verdicts.find(2 * int64_t(entry.first));
-    if (verdict == expected.verdicts.end()) continue;
-    lock_line += entry.second ? "L" : "u";
-    check(entry.second == verdict->second.locked_at_launch,
-          "%s: pair %u launched with timing locked %d, model %d", run, entry.first, entry.second,
-          verdict->second.locked_at_launch);
-  }
-  note("%s: lock state at the A launches %s", run, lock_line.c_str());
-  double worst = 0.0;
-  for (const Frame &frame : env.frames) {
-    double turns = double(int16_t(uint16_t(frame.phase_b - frame.phase_a))) / 65536.0;
-    worst = std::max(worst, std::fabs(turns));
-    check(std::fabs(turns) <= GRID_PHASE_BOUND,
-          "%s: pair %u B minus A launch phase %.4f turn, bound %.2f", run, frame.pair, turns,
-          GRID_PHASE_BOUND);
-  }
+  check_lock_states(expected, locked_seen, run);
+  double worst = check_pair_phases(env.frames, run);
   ModelResult result = compare_with_model(env, host, false, false);
   check(result.compared == expected.kept.size(), "%s: %u frames compared, %zu kept", run,
         result.compared, expected.kept.size());
