@@ -86,9 +86,9 @@ KNOWN_FAILURES := $(shell sed -e 's/\#.*//' dv/known_failures.txt 2>/dev/null)
 # that take longest, so that make -j starts these chains ahead of the rest;
 # the order comes from the run times of a full make test and make coverage
 LONG_CASES := refpath_average_count top_s_laser_target top_laser_tau_long top_laser_tau_short \
-  top_laser_target top_laser_strain top_s_verdict_later top_s_cut top_s_reset_one_traffic \
-  top_verdict_earlier_512 top_verdict_later_512 top_verdict_later top_verdict_earlier top_cut \
-  top_cut_small top_s_verdict_start top_reset_one_traffic top_verdict_start top_s_reset_one_walk \
+  top_laser_target top_laser_strain top_s_verdict_later top_s_reset_one_traffic \
+  top_verdict_earlier_512 top_verdict_later_512 top_verdict_later top_verdict_earlier \
+  top_s_verdict_start top_reset_one_traffic top_verdict_start top_s_reset_one_walk \
   top_laser_settle top_s_laser_full top_s_reset top_s_laser_strain top_s_ring_full \
   top_decimate_pairs_256 top_s_window top_s_strain_laser top_s_strain top_s_decimate \
   top_s_full_load top_s_sensors top_s_adjacent top_s_random top_s_pairing top_s_reflector \
