@@ -3501,7 +3501,7 @@ void test_event_off(Env &env) {
 }
 
 #include "tb_top_s_reset_one.h"
-#include "tb_top_s_cut.h"
+#include "tb_top_s_origin.h"
 #include "tb_top_s_verdict.h"
 
 const TestCase<Env> tests[] = {
@@ -3539,7 +3539,10 @@ const TestCase<Env> tests[] = {
     {"reset_one_idle", test_reset_one_idle, nullptr},
     {"reset_one_walk", test_reset_one_walk, nullptr},
     {"reset_one_traffic", test_reset_one_traffic, nullptr},
-    {"cut", test_cut, nullptr},
+    {"origin_in_b", test_origin_in_b, nullptr},
+    {"origin_in_a", test_origin_in_a, nullptr},
+    {"origin_enable", test_origin_enable, nullptr},
+    {"origin_two", test_origin_two, nullptr},
     {"verdict_start", test_verdict_start, nullptr},
     {"verdict_later", test_verdict_later, nullptr},
 };

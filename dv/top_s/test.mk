@@ -49,7 +49,10 @@ $(eval $(call sim_case,top_s_decimate_bins_refused,top_s,mth_top,+test=decimate_
 $(eval $(call sim_case,top_s_event,top_s,mth_top,+test=event +seed=24))
 $(eval $(call sim_case,top_s_event_limit,top_s,mth_top,+test=event_limit +seed=25))
 $(eval $(call sim_case,top_s_event_off,top_s,mth_top,+test=event_off +seed=26))
-$(eval $(call sim_case,top_s_cut,top_s,mth_top,+test=cut +seed=27))
+$(eval $(call sim_case,top_s_origin_in_b,top_s,mth_top,+test=origin_in_b +seed=29))
+$(eval $(call sim_case,top_s_origin_in_a,top_s,mth_top,+test=origin_in_a +seed=30))
+$(eval $(call sim_case,top_s_origin_enable,top_s,mth_top,+test=origin_enable +seed=31))
+$(eval $(call sim_case,top_s_origin_two,top_s,mth_top,+test=origin_two +seed=32))
 $(eval $(call sim_case,top_s_verdict_start,top_s,mth_top,+test=verdict_start +seed=27))
 $(eval $(call sim_case,top_s_verdict_later,top_s,mth_top,+test=verdict_later +seed=28))
 
