@@ -167,6 +167,9 @@ module mth_timing
   logic signed [        POS_W-1:0]                 track_step_r;
   logic                                            energy_ok_r;
   logic                                            peak_ok_r;
+  logic                                            peak_ratio_ok_r;
+  logic        [     ENERGY_W-1:0]                 energy_mean;
+  logic        [     ENERGY_W-1:0]                 peak_twice;
   logic                                            aligned_r;
   logic                                            close_r;
   logic                                            clipped_r;
@@ -175,6 +178,7 @@ module mth_timing
   logic                                            found_r;
   logic                                            no_peak_r;
   logic                                            jump_r;
+  logic                                            off_grid_r;
   logic signed [        POS_W-1:0]                 error_r;
   logic signed [        POS_W-1:0]                 measured_drift_r;
   logic signed [        POS_W-1:0]                 tolerance_pos;
@@ -497,6 +501,10 @@ module mth_timing
 
   assign decide = search_done_r && energy_done_r && result_pending_r && stage_r == '0;
 
+  // truncated energy and peak
+  assign energy_mean = energy_r >> LATTICE_STAGES;
+  assign peak_twice = ENERGY_W'(best_r >> PEAK_SHIFT) << 1;
+
   // decision: burst checks and measured start
   // a peak one chip off with the predicted lag at least half as strong lies
   // near the middle of the two, so the start moves by half a chip to avoid
@@ -525,8 +533,9 @@ module mth_timing
 
   always_ff @(posedge i_clk) begin
     if (decide) begin
-      energy_ok_r <= (energy_r >> LATTICE_STAGES) >= ENERGY_W'(shot_energy_min_r);
+      energy_ok_r <= energy_mean >= ENERGY_W'(shot_energy_min_r);
       peak_ok_r <= (best_r >> PEAK_SHIFT) >= MAG_OUT_W'(shot_peak_min_r);
+      peak_ratio_ok_r <= peak_twice >= energy_mean;
       aligned_r <= best_pos_r == DUMP_W'(shot_window_r);
       close_r <= best_pos_r == DUMP_W'(shot_window_r)
           && result_offset_r <= OFFSET_W'(CLOSE_OFFSET) && result_offset_r >= -OFFSET_W'(CLOSE_OFFSET);
@@ -536,9 +545,9 @@ module mth_timing
     end
     if (stage_r[0]) begin
       measured_r <= POS_W'({grid_r, FRAC_W'(0)}) + adjust_r;
-      good_r <= energy_ok_r && peak_ok_r && !clipped_r;
-      found_r <= energy_ok_r && peak_ok_r;
-      no_peak_r <= energy_ok_r && !peak_ok_r;
+      good_r <= energy_ok_r && peak_ok_r && peak_ratio_ok_r && !clipped_r;
+      found_r <= energy_ok_r && peak_ok_r && peak_ratio_ok_r;
+      no_peak_r <= energy_ok_r && !(peak_ok_r && peak_ratio_ok_r);
     end
     if (stage_r[1]) begin
       measured_drift_r <= measured_r - POS_W'({shot_mod_delay_r, FRAC_W'(0)});
@@ -549,10 +558,13 @@ module mth_timing
     if (stage_r[2]) begin
       error_r <= measured_drift_r - drift_r;
     end
-    // a locked B on its A's grid has no usable launch phase
+    // a locked B on its A's grid takes the jump update, and every locked
+    // burst off its predicted chip was wiped on a grid off its code, so its
+    // launch phase is unusable and it is published as a jump
     if (stage_r[3]) begin
       jump_r <= good_r && locked_r
           && (error_r > tolerance_pos || error_r < -tolerance_pos || shot_moved_r);
+      off_grid_r <= good_r && locked_r && !aligned_r;
       track_step_r <= error_r >>> shot_gain_r;
     end
   end
@@ -611,7 +623,7 @@ module mth_timing
       verdict_valid_r <= apply;
       if (apply) begin
         verdict_missing_r <= !found_r;
-        verdict_jump_r <= jump_r;
+        verdict_jump_r <= jump_r || off_grid_r;
         verdict_update_r <= good_r && !jump_r && (locked_r ? aligned_r : close_r);
       end
     end
@@ -664,6 +676,10 @@ module mth_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_verdict_valid |-> !(o_verdict_update && (o_verdict_missing || o_verdict_jump)));
 
+  a_off_grid_published_as_jump :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    apply && good_r && locked_r && !aligned_r |=> o_verdict_valid && o_verdict_jump);
+
   a_verdict_after_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decide |-> result_pending_r && search_done_r && energy_done_r);
@@ -692,6 +708,12 @@ module mth_timing
   cover_step_not_aligned :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     apply && good_r && locked_r && !jump_r && !aligned_r);
+  cover_missing_by_peak_ratio :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    apply && energy_ok_r && peak_ok_r && !peak_ratio_ok_r);
+  cover_off_grid_jump_within_tolerance :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (apply && good_r && locked_r && !aligned_r && !jump_r) ##1 (o_verdict_valid && o_verdict_jump));
   cover_b_takes_a_unlocked :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) take_a && !locked_r);
   cover_b_takes_a_locked :

@@ -63,11 +63,11 @@ Ports
    * - ``o_verdict_missing``
      - out
      - 1
-     - Energy or peak below its threshold.
+     - The energy or peak check failed.
    * - ``o_verdict_jump``
      - out
      - 1
-     - Timing jump.
+     - Timing jump, or a good burst off its predicted chip while locked.
    * - ``o_verdict_update``
      - out
      - 1
