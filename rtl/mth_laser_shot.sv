@@ -71,9 +71,10 @@ module mth_laser_shot
 
   assign unused_shot = ^i_shot;
 
-  assign has_a = !launch_b_r && (launch_pair_r == i_shot.pair);
+  assign has_a = i_shot.after_a;
 
-  // reset leaves a B as the latest launch, so the first B finds no A
+  // reset leaves a B as the latest launch, so no A becomes current before
+  // the first launch
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       launch_b_r <= 1'b1;

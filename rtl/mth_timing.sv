@@ -69,7 +69,6 @@ module mth_timing
   logic        [              3:0]                 shot_gain_r;
   logic        [      DELAY_W-1:0]                 shot_delay_r;
   logic        [     WINDOW_W-1:0]                 shot_window_r;
-  logic        [       SHOT_W-1:0]                 shot_pair_r;
   logic        [      DELAY_W-1:0]                 shot_held_r;
   logic                                            shot_moved_r;
 
@@ -250,8 +249,7 @@ module mth_timing
 
   // a B launched right after its A falls back to the A's delay and window
   // when its own prediction is late
-  assign take_a = i_launch && i_shot.code_b && !shot_code_b_r && i_shot.pair == shot_pair_r
-      && late_r;
+  assign take_a = i_launch && i_shot.after_a && late_r;
   assign launch_delay = take_a ? shot_delay_r : ref_delay_r;
   assign launch_window = take_a ? shot_window_r : window_r;
 
@@ -283,7 +281,6 @@ module mth_timing
       shot_gain_r <= i_shot.cfg.timing_gain;
       shot_delay_r <= launch_delay;
       shot_window_r <= launch_window;
-      shot_pair_r <= i_shot.pair;
       shot_held_r <= held_last_r;
       shot_moved_r <= take_a;
     end
@@ -663,9 +660,13 @@ module mth_timing
       window_r
   ));
 
+  a_after_a_is_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_launch && i_shot.after_a |-> i_shot.code_b);
+
   a_b_reference_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_launch && i_shot.code_b && !shot_code_b_r && i_shot.pair == shot_pair_r
+    i_launch && i_shot.after_a
     |-> (DELAY_W + 1)'(launch_delay) + ((DELAY_W + 1)'(launch_window) << CHIP_SAMPLES_LOG2)
         <= (DELAY_W + 1)'(shot_held_r) + (DELAY_W + 1)'(LATE_LIMIT));
 

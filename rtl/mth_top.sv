@@ -703,8 +703,6 @@ module mth_top
   localparam int SPACING_W = TICKS_W + 1;
 
   logic [SPACING_W-1:0]                launch_clocks_r;
-  logic                                launch_a_r;
-  logic [   SHOT_W-1:0]                launch_pair_r;
   logic [          1:0]                spacing_valid_r;
   logic [          1:0][   SHOT_W-1:0] spacing_shot_r;
   logic [          1:0][SPACING_W-1:0] spacing_r;
@@ -718,16 +716,12 @@ module mth_top
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       launch_clocks_r <= '0;
-      launch_a_r <= 1'b0;
-      launch_pair_r <= '0;
       spacing_valid_r <= '0;
       spacing_shot_r <= '0;
       spacing_r <= '0;
     end else if (launch) begin
       launch_clocks_r <= SPACING_W'(1);
-      launch_a_r <= !shot.code_b;
-      launch_pair_r <= shot.pair;
-      if (shot.code_b && launch_a_r && shot.pair == launch_pair_r) begin
+      if (shot.after_a) begin
         spacing_valid_r <= {spacing_valid_r[0], 1'b1};
         spacing_shot_r <= {spacing_shot_r[0], shot.shot};
         spacing_r <= {spacing_r[0], launch_clocks_r};

@@ -248,8 +248,9 @@ and the change of ``LASER`` at the A (interface specification, "Laser
 correction") of the clock before the launch clock, and uses it for the held
 frequency too, so the unit does not read its own lock indicator for the
 decision. A B takes the decision of
-its A when the previous launch was the A of the same pair number, and its
-own ``laser_apply`` is not read. Otherwise (a B without its A) it is not
+its A when ``after_a`` of its record is 1, which mth_timebase sets when the
+previous launch was the A of its pair in the same origin, and its own
+``laser_apply`` is not read. Otherwise (a B without its A) it is not
 applied and gets no verdict.
 
 A B with its A takes the ``LASER.ENABLE``, ``LASER.GAIN`` and decision of

@@ -27,9 +27,9 @@ Ports
    * - ``i_shot``
      - in
      - ``shot_t``
-     - Shot record. Code, code bit, ``MOD_DELAY``, ``SEARCH``,
-       ``BURST_ENERGY``, ``BURST_PEAK`` and ``LOOP`` are taken in the launch
-       clock.
+     - Shot record. Code, code bit, ``after_a``, ``MOD_DELAY``,
+       ``SEARCH``, ``BURST_ENERGY``, ``BURST_PEAK`` and ``LOOP`` are taken in
+       the launch clock.
    * - ``i_ref_valid``, ``i_ref_first``, ``i_ref_mid``, ``i_ref_i``, ``i_ref_q``
      - in
      - 1, 1, 1, 16, 16
@@ -111,15 +111,17 @@ B after its A
 The sensing lanes of a B take the held delay that its record repeats from
 its A launch, H_A, while its own prediction has already taken the A's
 verdict. Let R_B be the B's own R. When a B is launched directly after the
-A of its pair (the record of the latest launch is an A with the same pair
-number) and R_B - H_A exceeds 16 samples, the B takes the delay and window
-that the A launch used. Its search, energy window, clip window and chip
+A of its pair in the same origin (``after_a`` of its record is 1) and
+R_B - H_A exceeds 16 samples, the B takes the delay and window that the A
+launch used. Its search, energy window, clip window and chip
 stream then cover exactly the samples of the A's, and its measured start is
 formed from the A's delay. H_A is the held delay of the clock before the A
 launch clock, which is the clock in which the timebase copies it. The
-choice is made in the launch clock from the code bit and pair number of the
-record, so ``o_ref_delay`` and ``o_window`` give the A's values in that
-clock and the B's own prediction again from the next clock.
+choice is made in the launch clock from ``after_a`` of the record, so
+``o_ref_delay`` and ``o_window`` give the A's values in that clock and the
+B's own prediction again from the next clock. A B of a new origin has
+``after_a`` at 0, so it never takes the values of an A launched before the
+origin.
 
 R_A lies within h samples of H_A (see "Timing"). An aligned burst moves the
 prediction by at most 3 samples, and a burst found at L = +1 or +2 by at
