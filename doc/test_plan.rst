@@ -157,15 +157,36 @@ Timebase and launch grid
      - ``timebase_skip``, ``top_b_without_a``
      - ``cover_launch_skipped_spacing``, ``cover_launch_skipped_pending``
        (mth_timebase)
+   * - The first point of a new origin tested against the previous launch
+       that fired, of any origin, by launch clocks: inside an A and a B
+       code, after a code within the spacing, ENABLE set again within the
+       spacing, two origins within one code, a cancelled launch, launch
+       delays that differ between origins, and a spacing shortened while
+       the grid is stopped. Every launch clock, the skip count and the two
+       record bits are compared with the rule.
+     - ``timebase_origin_in_a``, ``timebase_origin_in_b``,
+       ``timebase_origin_after_code``, ``timebase_enable_again``,
+       ``timebase_two_origins``, ``timebase_origin_delay``,
+       ``timebase_origin_shrink``
+     - ``cover_first_point_skipped``, ``cover_first_launch_b``,
+       ``cover_skipped_by_fired_span`` (mth_timebase)
    * - ``CONTROL.RESYNC`` and clearing ``CONTROL.ENABLE`` stop the grid, also
        with a launch already decided.
      - ``timebase_skip``, ``timebase_resync``, ``top_launch_grid``
      - ``cover_launch_cancelled`` (mth_timebase)
-   * - A resync whose first launch starts while a 64-chip code is still
-       being sent, early, in the middle and late in an A and in a B. The
-       gate stays high and the code bit restarts at chip 0 of the new A.
-     - ``top_cut``, ``top_s_cut``
-     - (checked clock by clock across each restart)
+   * - Resyncs and ENABLE set again whose new origin's first point falls
+       inside an A code, inside a B code, after a code but inside its bin
+       window, and two origins within one code, in D and S. The launch
+       waveform is checked clock by clock, and COUNT[3], every other counter
+       and every frame against the model. In D one reflector per lane at
+       bin 0 leaves every other bin of every pair at 0, and output periods
+       of 2 check the span of the first frame of each origin.
+     - ``top_origin_in_a``, ``top_origin_in_b``, ``top_origin_in_window``,
+       ``top_origin_in_window_64``, ``top_origin_enable``,
+       ``top_origin_two``, ``top_origin_small``, ``top_origin_span``,
+       ``top_s_origin_in_a``, ``top_s_origin_in_b``,
+       ``top_s_origin_enable``, ``top_s_origin_two``
+     - (checked clock by clock and against the model)
    * - ``TIME_SECONDS_SET`` taken at the next wrap, ``TIME_TICKS`` read in
        the clock of a wrap.
      - ``timebase_resync``, ``regs_meet``, ``top_registers``
@@ -428,9 +449,21 @@ Reference path and loops
      - ``cover_miss_limit_unlock``, ``cover_reacquire_after_miss_limit``
        (mth_timing)
    * - Code start moved by one chip inside the jump tolerance while locked:
-       the whole error is taken at once, no jump.
+       the whole error is taken at once, timing stays locked, and the burst
+       is published as a jump.
      - ``refpath_step``
      - ``cover_step_not_aligned`` (mth_timing)
+   * - Code start moved outside a locked window of 3 chips: bursts with
+       energy and a peak below half the energy, counted as missing, timing
+       unlocked at the miss limit. Steps of 1 and 2 chips inside jump
+       tolerances of 9 and 52 samples: published as jumps, pairs discarded
+       under event 6. No frame is published with a launch phase of B minus
+       A more than 0.01 turn from the true 0.
+     - ``refpath_grid_outside``, ``refpath_grid_tolerance``,
+       ``top_grid_outside``, ``top_grid_tolerance``,
+       ``top_s_grid_outside``, ``top_s_grid_tolerance``
+     - ``cover_missing_by_peak_ratio``,
+       ``cover_off_grid_jump_within_tolerance`` (mth_timing)
    * - Timing jump: pair discarded, timing re-acquires.
      - ``refpath_reacquire``, ``pair_rules``, ``top_delay_drift``
      - ``cover_timing_jump``, ``cover_reacquire_after_jump`` (mth_timing),
@@ -544,12 +577,11 @@ Sensing path
      - ``cover_drop_b_without_a``, ``cover_b_with_nothing_held``,
        ``cover_b_after_epoch_change``, ``cover_drop_a_without_b``,
        ``cover_drop_unlocked``, ``cover_several_causes`` (mth_pair_rules)
-   * - Six codes cut by the first launch of a new origin in one run, with
-       timing locked and one reflector at bin 0 of every lane. A cut A, and
-       the pair of a cut B, is discarded and counted once as event 9. Every
-       frame of the run matches the model word for word and every counter
-       matches the pairing rules of the model.
-     - ``top_cut``, ``top_s_cut``, ``model_selftest``
+   * - A B of a new origin after an A of an earlier one with the same pair
+       number: the A is counted as event 9 and the B as event 8, and the
+       frame span restarts at the first launch of the origin, A or B.
+     - ``pair_origin``, ``pair_s_origin``, ``top_origin_two``,
+       ``top_origin_span``, ``model_selftest``
      - (checked against the model)
    * - Temporal decimation in the pairing rules: a header only for a kept
        pair whose B record ends its period, every kept pair streaming its

@@ -421,6 +421,7 @@ class Bench {
       if (in_reset) {
         model.reset();
         decision.reset();
+        driven_valid_ = false;
         held_shot = 0;
         held_word = 0;
       }
@@ -616,6 +617,12 @@ class Bench {
     put_shot(top_->i_shot, "shot", shot.shot);
     put_shot(top_->i_shot, "pair", shot.pair);
     put_shot(top_->i_shot, "code_b", shot.code_b);
+    // a B right after the A of its pair, as mth_timebase marks it
+    put_shot(top_->i_shot, "after_a",
+             shot.code_b && driven_valid_ && !driven_code_b_ && driven_pair_ == shot.pair);
+    driven_valid_ = true;
+    driven_code_b_ = shot.code_b;
+    driven_pair_ = shot.pair;
     put_shot(top_->i_shot, "launch_time", clock);
     put_shot(top_->i_shot, "held_delay", 64);
     put_shot(top_->i_shot, "laser_apply", record_apply);
@@ -637,6 +644,9 @@ class Bench {
  private:
   std::unique_ptr<Vmth_laser> top_;
   mth::LaserBank bank_;
+  bool driven_valid_ = false;
+  bool driven_code_b_ = false;
+  uint32_t driven_pair_ = 0;
 };
 
 // checks of the cases, from the stimulus and the ports
