@@ -731,8 +731,9 @@ exactly one published frame, in pair order, or increments exactly one of the
 counters 10 to 12. Other pairs give no frame. With ``DECIMATE_PAIRS`` of 1
 every pair ends its period. An A is counted as abandoned
 (event 9) when the next shot is not its B, and a B launched after an origin
-is never the B of an A launched before it. An A after which no shot is
-launched at all, because ENABLE was cleared, is not counted.
+is never the B of an A launched before it. An A after which ENABLE is
+cleared is counted when the next shot is launched, after ENABLE is set again,
+and is not counted while no shot follows it.
 
 Frame ring
 ----------
