@@ -338,6 +338,21 @@ figures).
        jump inside it
      - 4 bursts missing, unlocked at the 4th, locked again 3 bursts later
        with the frequency kept. Jump flagged, locked again at the next burst
+   * - ``refpath_step``
+     - Start moved one chip while locked, jump tolerance 16 samples
+     - Published as a jump, timing still locked, held delay moved to the
+       new start at once
+   * - ``refpath_grid_outside``
+     - Start moved 5 chips earlier, then back to 5 chips outside a locked
+       window of W' = 3 (R of 24), reset thresholds
+     - 16 bursts missing with the peak at most 0.086 of the energy,
+       unlocked at the 4th miss, locked again once the start is back; the
+       other launch phases within 0.001 turn
+   * - ``refpath_grid_tolerance``
+     - Step of 16 samples later at a tolerance of 52, and of 8 earlier at
+       a tolerance of 9
+     - Both published as jumps with timing locked, held delay at the new
+       start at once
    * - ``refpath_bad_bursts``
      - Missing and clipped bursts while locked
      - Flags as injected, delay and frequency unchanged, no jump
