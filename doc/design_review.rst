@@ -596,3 +596,71 @@ that earlier releases listed as a known issue, and that this change removes.
        the wall time of each phase. The run is measured on a clean clone on
        8 cores and on 2 under ``taskset -c 0,1``.
      - ``bash .ci/run`` (README, "Build and test")
+
+Launch spacing and the chip grid of a burst
+-------------------------------------------
+
+Two faults of the released block were found after the write-channel
+release, each with a failing case, and were mended together. A third was
+found while the first was mended. The cut-code counting of the release
+before is replaced by the spacing rule of G1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - The first point of a new origin was never skipped, so after a
+       resync or a set ENABLE it launched at any distance from the previous
+       launch: inside an A or a B code (assertions in mth_pair_d and
+       mth_laser), after a code while its bin window still took samples
+       (the echoes of the new code in bins 19 to 24 of a B at 128 chips),
+       or 88 clocks after an A, whose burst was then counted as missing.
+       Two origins within one code left a shot uncounted.
+     - Serious
+     - Every point, the first of an origin included, is skipped when its
+       launch would fire fewer than 8 * (``ROUND_TRIP`` + N + ``GUARD``)
+       clocks after the previous launch that fired, of any origin, by
+       launch clocks. The record marks the first launch of an origin and a
+       B launched right after its own A, which pairing, timing and the
+       laser unit use in place of pair numbers, so a B of a new origin
+       never pairs with an A of an earlier one. The frame span restarts at
+       the first launch of an origin. The logic for cut codes is removed.
+     - ``timebase_origin_*``, ``timebase_two_origins``,
+       ``timebase_enable_again`` (unit), ``pair_origin``,
+       ``pair_s_origin`` (unit), ``top_origin_*``, ``top_s_origin_*``
+   * - G2
+     - A 512-chip code is launched and ENABLE cleared. A commit of N 64,
+       ``ROUND_TRIP`` 64 and ``GUARD`` 16 applies at once, and the first
+       point of the next origin falls 1,152 clocks after the old launch,
+       inside its code, although it keeps the spacing of the active bank.
+     - Serious
+     - The spacing of the previous launch's own decision bounds the next
+       launch as well.
+     - ``timebase_origin_shrink`` (unit)
+   * - G3
+     - With the start 5 chips outside a locked window of 3 chips, the
+       correlator took a sidelobe of a partial correlation for the peak,
+       and the pair was kept with a B minus A launch phase 0.024 turns off.
+     - Serious
+     - A burst is missing also when twice its peak is below its energy.
+       The first 64 chips of every code correlate with a moved copy of
+       themselves at most 0.41 of the chips that overlap (mth_timing page).
+     - ``refpath_grid_outside`` (unit), ``top_grid_outside``,
+       ``top_s_grid_outside``
+   * - G4
+     - With a jump tolerance of 52 samples and a step of 16 samples at an
+       A, the burst was found two chips off its prediction, no jump, and
+       the pair was kept with a B minus A launch phase of 0.389 turns,
+       because mth_carrier wipes the code on the predicted grid.
+     - Serious
+     - Every good burst found off its predicted chip while timing is
+       locked is published as a jump, whatever the tolerance, and its pair
+       is discarded under event 6. The loop update is unchanged.
+     - ``refpath_step``, ``refpath_grid_tolerance`` (unit),
+       ``top_grid_tolerance``, ``top_s_grid_tolerance``
