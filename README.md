@@ -40,8 +40,9 @@ mth_regs, mth_carrier and mth_laser into submodules.
 - Launch grid counted from PPS in one continuous sequence, launches exactly
   `GRID_LAUNCH_DELAY` clocks after their grid points, spacing checked against
   the configured fiber round trip, 64-bit PPS time, PPS and 10 MHz checks.
-  A code cut by the first launch of a new origin after a resync discards
-  its pair, which is counted once.
+  The first point of a new origin keeps the same spacing from the previous
+  launch of any origin, so every code goes out whole and its bin window
+  ends before the next launch.
 - Recursive Golay A/B generation, 64 to 512 chips, 8 clocks per chip.
 - Multiplierless fs/6 mixer, half-band and weighted chip-matched dump with no
   intersymbol or image term for aligned chips, realigned at every launch.
@@ -49,6 +50,9 @@ mth_regs, mth_carrier and mth_laser into submodules.
   held delay in samples with hysteresis, re-acquisition after repeated
   missing peaks, burst carrier estimation with a frequency aid, launch phase
   and a Q2.14 phasor that holds +1 exactly, missing and clipped burst checks.
+  A burst found off its predicted chip while timing is locked discards its
+  pair, whatever the jump tolerance, and a peak below half the burst energy
+  counts as no peak.
   A B whose own predicted start lies more than 16 samples after the held
   delay of its sensing lanes is searched on its A's delay and window, so
   every burst verdict reaches the pairing rules before the first bin of its
@@ -197,7 +201,8 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Launch-phase error | under 10 mrad rms | 4.55 mrad at 64 chips and 1.35 at 512 over the 20-sample tap; 7.74 and 2.47 over the 64-sample tap (100 Hz laser) | `make test` |
 | Code-start standard deviation | under 1/16 chip | 0.002 chip at 64 chips (100 Hz laser) | `make test` |
 | Reset of exactly one clock | the block as after a longer reset, no assertion fires | D: 5 to 40 idle clocks after the first reset, in an A code, with bursts outstanding, with a W beat held, and five in a row (`top_reset_one_idle`, `_code`, `_bursts`, `_w_data`, `_traffic`); S: idle, in a sensor walk, and mixed (`top_s_reset_one_idle`, `_walk`, `_traffic`). After each reset every register reads its reset value, a CSR access is taken in the first clock after the reset, and later frames and counters equal the model | `make test` |
-| Codes cut by the first launch of a new origin | every pair gives its frame or one counted drop | six cuts a run, of A and B codes, early, in the middle and late: D 508 frames equal to the model, COUNT[9] 6 and every other counter as the model (`top_cut`), the same at a window of 2 bins (`top_cut_small`), S 145 frames (`top_s_cut`) | `make test` |
+| Launches after a new origin | no launch closer than round trip plus code to the previous one, every pair gives its frame or one counted drop | first points of new origins inside A and B codes, after a code inside its bin window, with ENABLE set again, two origins within one code and launch delays that differ between origins: every launch clock, COUNT[3] and every other counter and frame equal to the model in D (`top_origin_in_a`, `_in_b`, `_in_window`, `_in_window_64`, `_enable`, `_two`, `_small`, `_span`) and S (`top_s_origin_in_a`, `_in_b`, `_enable`, `_two`); one reflector per lane at bin 0 leaves every other bin at 0; a spacing shortened while stopped (`timebase_origin_shrink`) | `make test` |
+| Pairs whose launch phase comes from a chip grid off their code | never kept | a start 5 chips outside a locked window of 3 chips: 8 pairs discarded as missing (event 4), timing unlocked at the miss limit, the peak at most 0.086 of the energy; steps of 2 chips at a tolerance of 52 samples and of 1 chip at 9: discarded as jumps (event 6); every published frame within 0.0005 turn of the true B minus A launch phase, D and S (`top_grid_outside`, `top_grid_tolerance`, `top_s_grid_outside`, `top_s_grid_tolerance`, `refpath_grid_outside`, `refpath_grid_tolerance`) | `make test` |
 | Burst verdict before the first bin of its shot | every shot | publication at most 96 clocks after the sensing lanes' chip N - 1, 8 clocks before the first bin, in every shot of every reference path case; code-start steps of 1 to 8 chips later and earlier at an A launch at 64 and 512 chips, and `MOD_DELAY` of 12 to 16 chips from reset, every counter equal to the loop and pairing rules and every frame to the model (`top_verdict_later`, `_earlier`, `_later_512`, `_earlier_512`, `_start`, `top_s_verdict_later`, `_start`, `refpath_steps_*`, `refpath_start_*`) | `make test` |
 | Launch after its grid point | zero variation | 540 launches over 3 s, every one exactly 40 clocks (`top_launch_grid`) | `make test` |
 | Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`); no laser noise, as the condition states | `make test` |
@@ -408,21 +413,6 @@ tolerance of 8 samples or more.
 - A cross-check of the S mark proof with a second solver was not finished, and
   a planted fault in the bitmap chunk select left that proof undecided rather
   than failed (the S pair cases catch it).
-- Cut codes, two origins within one code. When the launch of a second
-  origin cuts the launch of the first, which had itself cut a code, the shot
-  cut first is not counted under any event, because no record names it.
-  This needs PPS edges less than a code length apart. A pending commit
-  still drains, since the done of any later shot ends the drain. The top
-  level covers the smallest window after a cut in D only (`top_cut_small`).
-- Reference path, a kept pair with a misaligned grid. With a jump
-  tolerance (`SEARCH` [23:16]) of 8 samples or more, a burst found one or
-  two chips from its prediction is no jump, and its pair is kept, although
-  its launch phase comes from a chip grid off the code. The phasor of such
-  a pair is wrong, and so are the phases of its frame. The reset tolerance
-  of 2 samples, and any tolerance below 8, discard such a pair as a jump.
-  This was found by reasoning and a bench run at a tolerance of 64 samples,
-  holds for release 1.5 as well, and is not mended, because a mend changes
-  the commit checks or the pairing rules.
 - Reference path, behaviour to note. After a jump to a start more than 16
   samples later, or when the first A after reset is found that late, the B
   is searched on its A's delay and window and cannot lock timing, so the
