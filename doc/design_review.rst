@@ -600,10 +600,9 @@ that earlier releases listed as a known issue, and that this change removes.
 Launch spacing and the chip grid of a burst
 -------------------------------------------
 
-Two faults of the released block were found after the write-channel
-release, each with a failing case, and were mended together. A third was
-found while the first was mended. The cut-code counting of the release
-before is replaced by the spacing rule of G1.
+Three faults of the released block were found with failing cases and
+mended together: G1 and G3 were reported, G2 was found while G1 was
+mended, and G4 follows from the same cause as G3.
 
 .. list-table::
    :header-rows: 1
@@ -630,7 +629,7 @@ before is replaced by the spacing rule of G1.
        B launched right after its own A, which pairing, timing and the
        laser unit use in place of pair numbers, so a B of a new origin
        never pairs with an A of an earlier one. The frame span restarts at
-       the first launch of an origin. The logic for cut codes is removed.
+       the first launch of an origin.
      - ``timebase_origin_*``, ``timebase_two_origins``,
        ``timebase_enable_again`` (unit), ``pair_origin``,
        ``pair_s_origin`` (unit), ``top_origin_*``, ``top_s_origin_*``
