@@ -600,9 +600,8 @@ that earlier releases listed as a known issue, and that this change removes.
 Launch spacing and the chip grid of a burst
 -------------------------------------------
 
-Three faults of the released block were found with failing cases and
-mended together: G1 and G3 were reported, G2 was found while G1 was
-mended, and G4 follows from the same cause as G3.
+Four faults of the released block were found with failing cases and
+mended together. G2 was found while G1 was mended.
 
 .. list-table::
    :header-rows: 1
