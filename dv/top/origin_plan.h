@@ -183,25 +183,7 @@ struct LaunchedPair {
 // the model
 inline mth::PairControl model_pair_control(const Frame &header, const LaunchedPair &pair,
                                            uint64_t release_cycle) {
-  mth::PairControl control;
-  control.pair = header.pair;
-  control.a.launch_clock = pair.a_clock - release_cycle;
-  control.b.launch_clock = pair.b_clock - release_cycle;
-  control.a.code_b = false;
-  control.b.code_b = true;
-  control.a.held_delay = control.b.held_delay = header.held_delay;
-  control.a.held_freq = control.b.held_freq = header.freq;
-  control.a.launch_phase = header.phase_a;
-  control.b.launch_phase = header.phase_b;
-  control.phasor_re = header.phasor_re;
-  control.phasor_im = header.phasor_im;
-  control.flags = uint16_t(header.flags);
-  control.launch_ticks = header.ticks;
-  control.launch_seconds = header.seconds;
-  control.freq = header.freq;
-  control.epoch = header.epoch;
-  control.layout_epoch = header.layout_epoch;
-  return control;
+  return header_pair_control(header, pair.a_clock - release_cycle, pair.b_clock - release_cycle);
 }
 
 // Origins taken by resyncs and by ENABLE cleared and set again, each at a PPS

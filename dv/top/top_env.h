@@ -632,20 +632,14 @@ class TopEnv : public EnvBase {
   std::deque<LoopRead> loop_reads_;
 };
 
-// control values of a pair from its header and the launches seen at the ports
-inline bool pair_control(const TopEnv &env, const Frame &header, mth::PairControl &control) {
-  const Launch *launch_a = nullptr;
-  const Launch *launch_b = nullptr;
-  for (const Launch &launch : env.launches) {
-    if (launch.cycle < env.origin) continue;
-    int64_t k = env.grid_index(launch.cycle);
-    if (k == 2 * int64_t(header.pair)) launch_a = &launch;
-    if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
-  }
-  if (!launch_a || !launch_b) return false;
+// control values of a pair from its header and the launch clocks of its A and
+// B, counted from the release of reset
+inline mth::PairControl header_pair_control(const Frame &header, uint64_t a_clock,
+                                            uint64_t b_clock) {
+  mth::PairControl control;
   control.pair = header.pair;
-  control.a.launch_clock = launch_a->cycle - env.release_cycle;
-  control.b.launch_clock = launch_b->cycle - env.release_cycle;
+  control.a.launch_clock = a_clock;
+  control.b.launch_clock = b_clock;
   control.a.code_b = false;
   control.b.code_b = true;
   control.a.held_delay = control.b.held_delay = header.held_delay;
@@ -660,6 +654,22 @@ inline bool pair_control(const TopEnv &env, const Frame &header, mth::PairContro
   control.freq = header.freq;
   control.epoch = header.epoch;
   control.layout_epoch = header.layout_epoch;
+  return control;
+}
+
+// control values of a pair from its header and the launches seen at the ports
+inline bool pair_control(const TopEnv &env, const Frame &header, mth::PairControl &control) {
+  const Launch *launch_a = nullptr;
+  const Launch *launch_b = nullptr;
+  for (const Launch &launch : env.launches) {
+    if (launch.cycle < env.origin) continue;
+    int64_t k = env.grid_index(launch.cycle);
+    if (k == 2 * int64_t(header.pair)) launch_a = &launch;
+    if (k == 2 * int64_t(header.pair) + 1) launch_b = &launch;
+  }
+  if (!launch_a || !launch_b) return false;
+  control = header_pair_control(header, launch_a->cycle - env.release_cycle,
+                                launch_b->cycle - env.release_cycle);
   return true;
 }
 

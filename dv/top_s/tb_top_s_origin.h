@@ -394,24 +394,8 @@ class OriginRun {
       model_.lose_unwrap_state();
       return;
     }
-    mth::PairControl control;
-    control.pair = frame.pair;
-    control.a.launch_clock = launch_a - env.release_cycle;
-    control.b.launch_clock = launch_b - env.release_cycle;
-    control.a.code_b = false;
-    control.b.code_b = true;
-    control.a.held_delay = control.b.held_delay = frame.held_delay;
-    control.a.held_freq = control.b.held_freq = frame.freq;
-    control.a.launch_phase = frame.phase_a;
-    control.b.launch_phase = frame.phase_b;
-    control.phasor_re = frame.phasor_re;
-    control.phasor_im = frame.phasor_im;
-    control.flags = uint16_t(frame.flags);
-    control.launch_ticks = frame.ticks;
-    control.launch_seconds = frame.seconds;
-    control.freq = frame.freq;
-    control.epoch = frame.epoch;
-    control.layout_epoch = frame.layout_epoch;
+    mth::PairControl control =
+        header_pair_control(frame, launch_a - env.release_cycle, launch_b - env.release_cycle);
     mth::SampleSource source = [this](uint64_t clock, int lane) -> int {
       uint64_t index = clock + env.release_cycle;
       return index < env.samples.size() ? env.samples[index][lane] : 0;
