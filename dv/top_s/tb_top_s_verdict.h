@@ -5,29 +5,37 @@
 // steps by the given samples at the A launch of pair 6 and stays there. A
 // step of 0 leaves only the first pair after reset, whose A is predicted
 // with the reset MOD_DELAY of 64.
+// the scene of both runs below: fibers 2 and 5 with reflectors at lags 12
+// and `second_lag` and three sensors each, committed and enabled at the next
+// PPS, the starts of every shot logged
+void start_scene(Env &env, Host &host, const Setup &setup, int second_lag, StartLog &starts) {
+  const Bank &bank = setup.bank;
+  env.optics.clear();
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.modulator_delay = bank.mod_delay;
+  env.record_samples = true;
+  forget_history(env, host);
+  log_starts(env, starts);
+  host.bring_up(setup);
+  for (int fiber : {2, 5}) {
+    std::vector<uint32_t> bitmap = empty_bitmap();
+    place(env, bitmap, fiber, 12, Complex(300, 0), bank);
+    place(env, bitmap, fiber, second_lag, Complex(0, 250), bank);
+    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 0}, {1, 1}});
+  }
+  check(host.commit_bank(bank), "commit refused");
+  host.mark_base();
+  env.enable_at_next_pps();
+}
+
 void verdict_run(Env &env, Host &host, uint32_t mod_delay, int step) {
   Setup setup;
   setup.period = 4300;
   Bank &bank = setup.bank;
   bank.fibers = 0x24;
   bank.mod_delay = mod_delay;
-  env.optics.clear();
-  env.optics.config.noise(40, 1.0);
-  env.optics.config.modulator_delay = mod_delay;
-  env.record_samples = true;
-  forget_history(env, host);
   StartLog starts;
-  log_starts(env, starts);
-  host.bring_up(setup);
-  for (int fiber : {2, 5}) {
-    std::vector<uint32_t> bitmap = empty_bitmap();
-    place(env, bitmap, fiber, 12, Complex(300, 0), bank);
-    place(env, bitmap, fiber, 37, Complex(0, 250), bank);
-    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 0}, {1, 1}});
-  }
-  check(host.commit_bank(bank), "commit refused");
-  host.mark_base();
-  env.enable_at_next_pps();
+  start_scene(env, host, setup, 37, starts);
 
   const uint32_t step_pair = 6, last_pair = 12;
   uint64_t a_launch = env.grid_point(2 * step_pair) + env.launch_delay;
@@ -73,23 +81,8 @@ PairCounts grid_run(Env &env, Host &host, const Bank &bank, const std::vector<De
   Setup setup;
   setup.period = 4300;
   setup.bank = bank;
-  env.optics.clear();
-  env.optics.config.noise(40, 1.0);
-  env.optics.config.modulator_delay = bank.mod_delay;
-  env.record_samples = true;
-  forget_history(env, host);
   StartLog starts;
-  log_starts(env, starts);
-  host.bring_up(setup);
-  for (int fiber : {2, 5}) {
-    std::vector<uint32_t> bitmap = empty_bitmap();
-    place(env, bitmap, fiber, 12, Complex(300, 0), bank);
-    place(env, bitmap, fiber, 25, Complex(0, 250), bank);
-    host.load_fiber(fiber, bitmap, {{0, 1}, {1, 0}, {1, 1}});
-  }
-  check(host.commit_bank(bank), "commit refused");
-  host.mark_base();
-  env.enable_at_next_pps();
+  start_scene(env, host, setup, 25, starts);
 
   std::map<uint32_t, bool> locked_seen;
   for (uint32_t pair = 0; pair <= last_pair; pair++) {
