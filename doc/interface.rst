@@ -205,8 +205,8 @@ from reset. The pair number is k / 2 for grid point k since the last origin.
 The launch time is the time in the launch clock. The held delay and held
 frequency are copied from the loops at an A launch and repeated for its B.
 A B whose previous launch was not the A of its pair in the same origin (a B
-without its A) copies them from the loops in its own launch clock instead, so it never
-carries the values of another pair. The record also carries APPLIED, which
+without its A) copies them from the loops in its own launch clock instead, so
+it never carries the values of another pair. The record also carries APPLIED, which
 says whether the laser correction is applied to the pair. It is formed once,
 from the values of the clock before the launch clock of the A, as
 ``LASER.ENABLE`` of the A's bank and ``LASER_STATUS.LOCKED`` and the
