@@ -12,16 +12,8 @@ struct GridResult {
 GridResult grid_run(Env &env, const Setup &setup, const std::vector<DelayStep> &steps,
                     uint32_t last_pair, bool outside, const char *run) {
   const Bank &bank = setup.bank;
-  env.optics.rayleigh(0, int(bank.bin_offset + bank.bins) - 1, 300);
-  env.optics.config.noise(40, 1.0);
-  env.optics.config.modulator_delay = bank.mod_delay;
-  env.record_samples = true;
-  env.launches.clear();
-  env.frames.clear();
   StartLog starts;
-  log_starts(env, starts);
-  bring_up(env, setup);
-  env.enable_at_next_pps();
+  start_scene(env, setup, int(bank.bin_offset + bank.bins) - 1, starts);
 
   std::map<uint32_t, bool> locked_seen;
   for (uint32_t pair = 0; pair <= last_pair; pair++) {

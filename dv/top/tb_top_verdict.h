@@ -7,21 +7,28 @@ constexpr uint32_t PERIOD_512 = 8 * (64 + 512 + 16) + 51;
 // Once timing has locked, the delay steps by the given samples at the A
 // launch of pair 6 and stays there. A step of 0 leaves only the first pair
 // after reset, whose A is predicted with the reset MOD_DELAY of 64.
+// the scene of the runs below: Rayleigh scatter over bins 0 to `last_bin`,
+// the modulator delay at MOD_DELAY, the starts of every shot logged, and
+// ENABLE set at the next PPS
+void start_scene(Env &env, const Setup &setup, int last_bin, StartLog &starts) {
+  env.optics.rayleigh(0, last_bin, 300);
+  env.optics.config.noise(40, 1.0);
+  env.optics.config.modulator_delay = setup.bank.mod_delay;
+  env.record_samples = true;
+  env.launches.clear();
+  env.frames.clear();
+  log_starts(env, starts);
+  bring_up(env, setup);
+  env.enable_at_next_pps();
+}
+
 void verdict_run(Env &env, uint32_t code_log2, uint32_t period, uint32_t mod_delay, int step) {
   Setup setup;
   setup.period = period;
   setup.bank.code = code_log2;
   setup.bank.mod_delay = mod_delay;
-  env.optics.rayleigh(0, 63, 300);
-  env.optics.config.noise(40, 1.0);
-  env.optics.config.modulator_delay = mod_delay;
-  env.record_samples = true;
-  env.launches.clear();
-  env.frames.clear();
   StartLog starts;
-  log_starts(env, starts);
-  bring_up(env, setup);
-  env.enable_at_next_pps();
+  start_scene(env, setup, 63, starts);
 
   const uint32_t step_pair = 6, last_pair = 12;
   uint64_t a_launch = env.grid_point(2 * step_pair) + env.launch_delay;
