@@ -154,9 +154,10 @@ one make with one job per core, judges each of them (`make coverage-report`
 merges and reports the coverage data), runs `make mutants-ci` (every row of
 the mutant table) and ends with the line `N passed, N failed`. Each phase
 prints its wall time and the processor time of all that it ran. On a clean
-clone with an empty HOME, on 8 cores, the run at commit 56b65e3 (the
-commits after it change README.md and the line numbers of two mutant rows
-only) gave 378 passed and 0 failed in 30 minutes:
+clone with an empty HOME, on 8 cores, the run at commit 56b65e3 gave 378
+passed and 0 failed in 30 minutes. The commits after it change README.md,
+the line numbers of two mutant rows, one paragraph of the interface page
+and a scene set-up of the D verdict cases, whose cases were run again.
 
 | Phase | Wall | Processor |
 |---|---|---|
