@@ -169,11 +169,10 @@ and a scene set-up of the D verdict cases, whose cases were run again.
 | mutants (`make mutants-ci`) | 2.7 min | 16.3 core-minutes |
 | total | 30 min | 209 core-minutes |
 
-The run was not repeated on 2 cores. A run held to 2 cores (`taskset -c
-0,1`) at commit b1935f3 took 96.0 minutes for 181 core-minutes, with 6
-other cores busy on other work. At the same ratio the 209 core-minutes
-above come to about 111 minutes, within the 2-hour limit but with little
-margin. Test cases that fail and are listed as known issues
+The same run held to 2 cores (`taskset -c 0,1`), on a clean clone of
+commit 9f82cf4 with an empty HOME, gave 378 passed and 0 failed in 99
+minutes (91 for the cases and proofs, 8 for the mutants), within the 2-hour
+limit. Test cases that fail and are listed as known issues
 below stand in `dv/known_failures.txt` and do not fail the run. RTL file
 lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
 `VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
