@@ -528,7 +528,8 @@ unmapped, and so are those of the active bank apart from ``EPOCH`` at
      - ``SEARCH``
      - 0x0402_0810
      - [7:0] search half-width while unlocked, chips. [15:8] half-width while
-       locked, chips. [23:16] jump tolerance, samples. [27:24] miss limit,
+       locked, chips. The half-width used is at most 63 and at most
+       N - 56. [23:16] jump tolerance, samples. [27:24] miss limit,
        consecutive bursts with energy and no peak before timing unlocks.
    * - 0x2C
      - ``BURST_ENERGY``
@@ -682,7 +683,9 @@ Each event increments its counter and sets its ``IRQ_STATUS`` bit.
      - Grid point skipped.
      - No launch.
    * - 4
-     - Missing reference burst.
+     - Missing reference burst, which includes every burst whose code start
+       lies outside its search window (mth_timing page, "Coarse
+       correlator").
      - Pair discarded, loops hold.
    * - 5
      - Clipped reference burst.

@@ -91,19 +91,21 @@ locked and ``SEARCH`` [7:0] while unlocked. The window used is
 
 .. code-block:: text
 
-   W' = min(W, N - 56, floor(R / 8))
+   W' = min(W, N - 56, 63, floor(R / 8))
    o_ref_delay = R - 8 W'
    o_window    = W'
 
 so that chip 0 of the predicted code falls on dump W' of the reference lane.
 The limit N - 56 keeps the end of the search within the publication deadline
-of mth_carrier. Both outputs follow the loop state with a pipeline of three
-clocks and are held through every launch clock, because the reference DDC
-takes its delay in that clock. A change of the state less than three clocks
-before a launch reaches only the next launch. The prediction for a launch
-uses ``MOD_DELAY``, the code length, the windows and the hysteresis of the
-launch before it. Until the first launch after reset these are the reset
-values of the bank (64 samples, 64 chips, 16 and 8 chips, 2 samples).
+of mth_carrier. The limit 63 keeps a code start and the repeat of its first
+64 chips 128 chips later (see "Coarse correlator") out of one search. Both
+outputs follow the loop state with a pipeline of three clocks and are held
+through every launch clock, because the reference DDC takes its delay in that
+clock. A change of the state less than three clocks before a launch reaches
+only the next launch. The prediction for a launch uses ``MOD_DELAY``, the
+code length, the windows and the hysteresis of the launch before it. Until
+the first launch after reset these are the reset values of the bank (64
+samples, 64 chips, 16 and 8 chips, 2 samples).
 
 B after its A
 ~~~~~~~~~~~~~
@@ -158,16 +160,32 @@ place the peak. They enter a six-stage Golay lattice:
 
 Its outputs after dump j are the correlations with A and B of 64 chips of a
 code starting at dump j - 63. The first 64 chips of every code longer than
-64 are A of 64, so B is used only for a 64-chip B shot. The magnitude is
+64 are A of 64, so B is used only for a 64-chip B shot. The two terms of the
+last stage are the half correlations of that code: H1 = z^-32 a'(5), the
+correlation of dumps j - 63 to j - 32 with A of 32, and H2 = b'(5), that of
+dumps j - 31 to j with B of 32. The magnitude of a complex value is
 max(|I|, |Q|) + (min(|I|, |Q|) >> 1).
 
-The search covers starts s = 0 to 2W'. The largest magnitude wins, the
+The search covers starts s = 0 to 2W'. The largest magnitude C wins, the
 earliest of equal ones. L = s - W' is the lag of the peak from the
-prediction in chips. The peak value is the winning magnitude times 16 / 64
-(shifted right by 2), so it is in units of the chip samples. The energy is
-the same magnitude of the full 16-bit on-time dumps W' to W' + 63, summed and
-divided by 64. Both are compared with the 16-bit thresholds, and both
-truncate:
+prediction in chips. The peak is C times 16 / 64 (shifted right by 2), so
+it is in units of the chip samples. The energy is the same magnitude of the
+full 16-bit on-time dumps W' to W' + 63, summed and divided by 64. Both are
+compared with the 16-bit thresholds, and both truncate.
+
+The window of the winning start s is then checked for a whole code, with
+three figures:
+
+- S, the sum of the magnitudes of x(j) over dumps 8 floor((s + 63) / 8) - 56
+  to s + 63, which are the last 57 to 64 dumps of the window from a multiple
+  of 8 on.
+- The magnitudes of H1 and H2 of start s.
+- For N of 256 and 512, the segment correlations G1, the correlation of
+  dumps s + 64 to s + 127 with B of 64, and for N of 512 also G2, that of
+  dumps s + 128 to s + 191 with A of 64. G0 is the winning correlation.
+  Chips 64 to 127 of every code of 256 and 512 chips are B of 64, and chips
+  128 to 191 of both codes of 512 chips are A of 64. Segment m passes when
+  2 |G(m)| >= C and |G(m-1) + G(m)| > |G(m-1) - G(m)|.
 
 .. list-table::
    :header-rows: 1
@@ -177,11 +195,26 @@ truncate:
    * - Energy
      - energy >= ``BURST_ENERGY``
    * - Peak
-     - peak >= ``BURST_PEAK`` and 2 peak >= energy
+     - peak >= ``BURST_PEAK``, 8 C > 5 S, 4 |H1| >= C and 4 |H2| >= C, and
+       for N of 256 and 512 every segment passes
    * - Missing
      - energy or peak check fails
    * - Good
      - both pass and mth_carrier did not report a clipped burst
+
+A start that lies within the window fills the window of its lag, so C is
+about S and each half about C / 2, and its segments follow the code. A start
+outside the window is found, if at all, on a sidelobe or on a repeat of the
+first 64 chips. A sidelobe leaves part of the window of its lag empty, which
+takes one half below C / 4 or C below 5 S / 8. In codes of 256 and 512
+chips, A of 64 recurs at chip 128 (and at 256 and 384 in 512 chips), and
+the chips that follow each repeat differ in sign from those that follow chip
+63, so a segment fails. Worked on the chips of every code, every W' and
+every whole or half-chip start, without noise: a start inside the window
+gives C / S of 1 or more, and every start at least one chip outside it that
+passes the half and segment tests gives C / S of at most 0.44. The segment
+test needs the carrier to turn by less than a quarter turn over 64 chips,
+which holds for IF offsets below 234 kHz.
 
 Measured start
 --------------
@@ -252,14 +285,10 @@ is discarded anyway, because its A was launched unlocked or a burst before
 it unlocked timing.
 
 A code start that leaves the search window gives bursts with energy and no
-peak, and timing unlocks after ``SEARCH`` [27:24] of them. With W' of at most
-16, the peak of such a burst stays below 0.41 of its energy, over the first
-64 chips of every code, while at least 32 chips of the code fall inside the
-energy window and no lag searched lies 128 chips or more from the start. A
-start further outside leaves less than half the energy of a full burst, which
-``BURST_ENERGY`` set to half the expected energy rejects. Codes of 256 chips
-and more repeat their first 64 chips at chip 128, where a start moved by 128
-chips can be found.
+peak (see "Coarse correlator"), locked or unlocked, and timing unlocks after
+``SEARCH`` [27:24] of them. Timing therefore never locks on a start that is
+not the code's. When the start comes back into the window, the next good
+burst locks timing again, or moves it there with a jump.
 
 ``o_verdict_update`` is 1 for a good burst without a jump that is aligned
 while locked, or that locks timing.
@@ -276,14 +305,17 @@ at reset and takes R within three clocks. ``o_track_delay`` is H.
 Timing
 ------
 
-The verdict leaves 7 clocks after the last of the three inputs (search,
-energy, result of mth_carrier), and mth_carrier publishes the burst in the
-next clock. The search ends about 8 (W' + 64 - N) + 10 clocks after the
-on-time dump of chip N - 1 when that is positive. Counted from the clock in
-which the reference DDC emits chip N - 1, the burst is therefore published
-after at most 80 clocks, reached at W' = N - 56, and after at most 74
-clocks when W' is smaller. Both figures hold at every code length, because W' never
-exceeds N - 56, and they do not depend on where the code starts.
+The verdict leaves 7 clocks after the last of its inputs (search, energy, the
+segment test for N of 256 and 512, result of mth_carrier), and mth_carrier
+publishes the burst in the next clock. The segment test ends with dump 2W' +
+64m + 63 of its last segment m, which for W' of at most 63 comes 65 chips or
+more before the on-time dump of chip N - 1, so it never sets the time of the
+verdict. The search ends about 8 (W' + 64 - N) + 10 clocks after the on-time
+dump of chip N - 1 when that is positive. Counted from the clock in which the
+reference DDC emits chip N - 1, the burst is therefore published after at
+most 80 clocks, reached at W' = N - 56, and after at most 74 clocks when W'
+is smaller. Both figures hold at every code length, because W' never exceeds
+N - 56, and they do not depend on where the code starts.
 
 The first bin of a shot reaches mth_pair 104 clocks after the sensing DDCs
 emit chip N - 1 (mth_derot page), and mth_carrier must publish within
