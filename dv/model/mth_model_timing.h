@@ -27,6 +27,9 @@ struct TimingBank {
   unsigned hysteresis() const { return loop >> 12 & 0x7; }
 };
 
+// the first check of the table that a missing burst fails
+enum class TimingCheck { NONE, ENERGY, PEAK, SPREAD, HALF, SEGMENT };
+
 struct TimingVerdict {
   bool locked_at_launch = false;
   bool missing = false;
@@ -34,13 +37,17 @@ struct TimingVerdict {
   bool update = false;
   bool moved = false;       // locked, found off the predicted chip within the tolerance
   bool energy_low = false;  // missing on the energy check
-  bool marginal = false;    // a check within 25 % of its threshold
+  bool marginal = false;    // an outcome that a check near its threshold could turn
+  TimingCheck failed = TimingCheck::NONE;
   int64_t predicted = 0;    // R, samples
   int64_t window = 0;       // W', chips
   int64_t lag = 0;          // L of the peak, chips
   int64_t offset = 0;       // true start from R, chips
-  int64_t peak_chips = 0;   // |correlation| of the winning lag, in chips
+  int64_t peak_chips = 0;   // C, |correlation| of the winning lag, in chips
   int64_t energy_chips = 0; // code chips in the energy window
+  int64_t spread_chips = 0; // S, code chips in the dumps of the spread sum
+  int64_t halves[2] = {0, 0};    // H1 and H2, chips
+  int64_t segments[3] = {0, 0, 0}; // G0 to G2, chips, those of the code length only
   bool whole_chips = true;  // start a whole number of chips from R
   bool took_a = false;      // a B searched with its A's delay and window
   int64_t held = 0;         // H of the record, a B's repeated from its A
@@ -51,7 +58,8 @@ struct TimingVerdict {
 // dump j holds chip j - W' - offset, or nothing outside the code, and every
 // chip dump has the magnitude chip_level. The peak and the energy of the
 // check table are then chip_level / 64 times the winning correlation and
-// the chips in the energy window. The detector offset of such a start is
+// the chips in the energy window, and C, S, the halves and the segments
+// compare as their counts in chips. The detector offset of such a start is
 // taken as 0.
 class TimingRules {
  public:
@@ -73,7 +81,8 @@ class TimingRules {
     // prediction from the bank of the launch before
     int64_t rounded = round_samples(previous_.mod_delay * 256 + drift_);
     int64_t width = locked_ ? previous_.window_locked() : previous_.window_unlocked();
-    width = std::min({width, previous_.chips() - 56, std::max<int64_t>(rounded, 0) / 8});
+    width = std::min({width, previous_.chips() - 56, int64_t(63),
+                      std::max<int64_t>(rounded, 0) / 8});
 
     // a B far behind the held delay of its A takes the A's delay and window
     verdict.took_a = after_own_a && rounded - a_held_ > 16;
@@ -97,32 +106,36 @@ class TimingRules {
     int64_t distance = start - rounded;
     verdict.whole_chips = distance % 8 == 0;
     verdict.offset = distance >= 0 ? (distance + 4) / 8 : -((-distance + 4) / 8);
-    const std::vector<int> &code = code_b ? code_b_[bank.code_log2] : code_a_[bank.code_log2];
-    int64_t at_zero = 0;
-    for (int64_t lag = -width; lag <= width; lag++) {
-      int64_t size = std::llabs(correlation(code, lag - verdict.offset));
-      if (lag == 0) at_zero = size;
-      if (size > verdict.peak_chips) {
-        verdict.peak_chips = size;
-        verdict.lag = lag;
+    Dumps dumps{&(code_b ? code_b_ : code_a_)[bank.code_log2], width + verdict.offset};
+    const std::vector<int> &reference = bank.code_log2 == 6 && code_b ? code_b_[6] : code_a_[6];
+    std::vector<int64_t> sizes;
+    for (int64_t first = 0; first <= 2 * width; first++) {
+      sizes.push_back(std::llabs(dumps.correlate(reference, first, 0, 64)));
+      if (sizes.back() > verdict.peak_chips) {
+        verdict.peak_chips = sizes.back();
+        verdict.lag = first - width;
       }
     }
-    for (int64_t dump = 0; dump < 64; dump++) {
-      int64_t chip = dump - verdict.offset;
-      verdict.energy_chips += chip >= 0 && chip < int64_t(code.size());
-    }
+    for (int64_t dump = width; dump < width + 64; dump++)
+      verdict.energy_chips += dumps.filled(dump);
     double energy = chip_level_ * double(verdict.energy_chips) / 64.0;
-    double peak = chip_level_ * double(verdict.peak_chips) / 64.0;
-    bool energy_passed = energy >= double(bank.burst_energy);
-    bool peak_passed = peak >= double(bank.burst_peak) &&
-                       2 * verdict.peak_chips >= verdict.energy_chips;
-    verdict.marginal = near(energy, double(bank.burst_energy)) ||
-                       near(peak, double(bank.burst_peak)) ||
-                       near(double(2 * verdict.peak_chips), double(verdict.energy_chips));
-    verdict.energy_low = !energy_passed;
-    if (!energy_passed || !peak_passed) {
+    Test energy_test = compare(energy, double(bank.burst_energy));
+    Test peak_test = peak_tests(dumps, reference, bank, width + verdict.lag, &verdict);
+
+    // a start within 25 % of the winning size could win with noise, so its
+    // own outcome must not differ
+    for (int64_t first = 0; first <= 2 * width; first++) {
+      if (first == width + verdict.lag || 5 * sizes[size_t(first)] <= 4 * verdict.peak_chips)
+        continue;
+      Test rival = peak_tests(dumps, reference, bank, first, nullptr);
+      if (rival.passed || rival.near || peak_test.passed) peak_test.near = true;
+    }
+    verdict.marginal = energy_test.near || (energy_test.passed && peak_test.near);
+    verdict.energy_low = !energy_test.passed;
+    if (verdict.energy_low) verdict.failed = TimingCheck::ENERGY;
+    if (!energy_test.passed || !peak_test.passed) {
       verdict.missing = true;
-      if (energy_passed && bank.miss_limit() && ++misses_ >= bank.miss_limit()) {
+      if (energy_test.passed && bank.miss_limit() && ++misses_ >= bank.miss_limit()) {
         locked_ = false;
         misses_ = 0;
       }
@@ -131,6 +144,7 @@ class TimingRules {
 
     // measured start, with the half-chip step when the magnitude at L = 0
     // is at least half the peak
+    int64_t at_zero = sizes[size_t(width)];
     int64_t step = 8;
     if (std::llabs(verdict.lag) == 1 && 2 * at_zero >= verdict.peak_chips) step = 4;
     int64_t measured = (rounded + step * verdict.lag) * 256;
@@ -167,19 +181,84 @@ class TimingRules {
     return value >= 0 ? (value + 128) >> 8 : -((-value + 128) >> 8);
   }
 
-  static bool near(double value, double threshold) {
-    return threshold > 0 && value > 0.8 * threshold && value < 1.25 * threshold;
+  // outcome of a test, near when within 25 % of its threshold
+  struct Test {
+    bool passed = true;
+    bool near = false;
+  };
+
+  static Test compare(double value, double threshold) {
+    return {value >= threshold,
+            threshold > 0 && value > 0.8 * threshold && value < 1.25 * threshold};
   }
 
-  // correlation of the first 64 chips of the code with 64 dumps that hold
-  // the code from chip shift on
-  static int64_t correlation(const std::vector<int> &code, int64_t shift) {
-    int64_t sum = 0;
-    for (int64_t index = 0; index < 64; index++) {
-      int64_t chip = index + shift;
-      if (chip >= 0 && chip < int64_t(code.size())) sum += code[size_t(index)] * code[size_t(chip)];
+  // all of two tests, near unless one fails far from its threshold
+  static Test both(Test first, Test second) {
+    bool far_fail = (!first.passed && !first.near) || (!second.passed && !second.near);
+    return {first.passed && second.passed, !far_fail && (first.near || second.near)};
+  }
+
+  // dump j holds chip j - start of the code, or nothing
+  struct Dumps {
+    const std::vector<int> *code;
+    int64_t start;
+
+    int chip(int64_t dump) const {
+      int64_t index = dump - start;
+      return index >= 0 && index < int64_t(code->size()) ? (*code)[size_t(index)] : 0;
     }
-    return sum;
+    bool filled(int64_t dump) const { return chip(dump) != 0; }
+
+    // dumps first on against count chips of the pattern from chip from
+    int64_t correlate(const std::vector<int> &pattern, int64_t first, int64_t from,
+                      int64_t count) const {
+      int64_t sum = 0;
+      for (int64_t index = 0; index < count; index++)
+        sum += pattern[size_t(from + index)] * chip(first + index);
+      return sum;
+    }
+  };
+
+  // peak check of start first: peak, C against S, halves and segments
+  Test peak_tests(const Dumps &dumps, const std::vector<int> &reference, const TimingBank &bank,
+                  int64_t first, TimingVerdict *verdict) const {
+    int64_t correlation = dumps.correlate(reference, first, 0, 64);
+    int64_t size = std::llabs(correlation);
+    int64_t spread = 0;
+    for (int64_t dump = (first + 63) / 8 * 8 - 56; dump <= first + 63; dump++)
+      spread += dumps.filled(dump);
+    int64_t halves[2] = {dumps.correlate(reference, first, 0, 32),
+                         dumps.correlate(reference, first + 32, 32, 32)};
+    int64_t segments[3] = {correlation, 0, 0};
+
+    Test tests[4];
+    tests[0] = compare(chip_level_ * double(size) / 64.0, double(bank.burst_peak));
+    tests[1] = compare(double(8 * size), double(5 * spread + 1));
+    tests[2] = both(compare(double(4 * std::llabs(halves[0])), double(size)),
+                    compare(double(4 * std::llabs(halves[1])), double(size)));
+    int64_t count = std::min<int64_t>(int64_t(dumps.code->size()) / 128, 3);
+    for (int64_t segment = 1; segment < count; segment++) {
+      const std::vector<int> &pattern = segment == 1 ? code_b_[6] : code_a_[6];
+      segments[segment] = dumps.correlate(pattern, first + 64 * segment, 0, 64);
+      int64_t before = segments[segment - 1];
+      int64_t now = segments[segment];
+      tests[3] = both(tests[3], compare(double(2 * std::llabs(now)), double(size)));
+      tests[3] = both(tests[3], compare(double(std::llabs(before + now)),
+                                        double(std::llabs(before - now) + 1)));
+    }
+
+    Test result;
+    for (const Test &test : tests) result = both(result, test);
+    if (!verdict) return result;
+    verdict->spread_chips = spread;
+    verdict->halves[0] = halves[0];
+    verdict->halves[1] = halves[1];
+    for (int segment = 0; segment < 3; segment++) verdict->segments[segment] = segments[segment];
+    const TimingCheck names[] = {TimingCheck::PEAK, TimingCheck::SPREAD, TimingCheck::HALF,
+                                 TimingCheck::SEGMENT};
+    for (int test = 3; test >= 0; test--)
+      if (!tests[test].passed) verdict->failed = names[test];
+    return result;
   }
 
   // H takes R once the tracked start leaves the hysteresis band around it
