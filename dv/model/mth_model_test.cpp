@@ -1188,6 +1188,7 @@ void test_span_trailer() {
 
 int sensor_tests(unsigned seed, const std::string &part, Selection selection);
 int event_tests(unsigned seed);
+int timing_start_tests();
 
 int main(int argc, char **argv) {
   unsigned seed = 1;
@@ -1205,6 +1206,7 @@ int main(int argc, char **argv) {
   Selection selection = selection_arg == "output" ? Selection::OUTPUTS : Selection::BINS;
   if (part.compare(0, 2, "s_") == 0) return sensor_tests(seed, part, selection);
   if (part == "events") return event_tests(seed);
+  if (part == "timing_starts") return timing_start_tests();
   std::mt19937 generator(seed);
 
   for (int stage = 0; stage < STAGE_COUNT; stage++)

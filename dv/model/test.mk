@@ -2,9 +2,9 @@ MODEL_SOURCES := $(wildcard dv/model/*.cpp)
 MODEL_HEADERS := $(wildcard dv/model/*.h)
 BUDGET_SOURCES := $(filter-out %_test.cpp,$(MODEL_SOURCES)) dv/model/budget/mth_model_budget.cpp
 
-$(BUILD)/model/Vmth_model_test: $(MODEL_SOURCES) $(MODEL_HEADERS)
+$(BUILD)/model/Vmth_model_test: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/common/golay.h
 	@mkdir -p $(BUILD)/model
-	$(CXX) -O2 -std=c++17 -Wall -Wextra -o $@ $(MODEL_SOURCES)
+	$(CXX) -O2 -std=c++17 -Wall -Wextra -Idv/common -o $@ $(MODEL_SOURCES)
 
 $(BUILD)/model/Vmth_model_budget: $(BUDGET_SOURCES) $(MODEL_HEADERS)
 	@mkdir -p $(BUILD)/model
@@ -17,6 +17,7 @@ $(eval $(call sim_case,model_s_selftest,model,mth_model_test,+seed=1 +part=s_cor
 $(eval $(call sim_case,model_s_accuracy,model,mth_model_test,+seed=1 +part=s_accuracy))
 $(eval $(call sim_case,model_s_accuracy_output,model,mth_model_test,+seed=1 +part=s_accuracy +selection=output))
 $(eval $(call sim_case,model_events,model,mth_model_test,+seed=1 +part=events))
+$(eval $(call sim_case,model_timing_starts,model,mth_model_test,+part=timing_starts))
 $(eval $(call sim_case,model_budget,model,mth_model_budget,+seed=1 +scenes=12 +prototypes))
 $(eval $(call sim_case,model_budget_output,model,mth_model_budget,+seed=1 +scenes=12 +prototypes +selection=output))
 $(eval $(call sim_case,model_budget_output_60,model,mth_model_budget,+seed=7 +scenes=60 +prototypes +selection=output))
