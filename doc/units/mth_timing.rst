@@ -159,12 +159,12 @@ place the peak. They enter a six-stage Golay lattice:
    b'(k+1) = z^-(2^k) a'(k) - b'(k)      a'(0) = b'(0) = x
 
 Its outputs after dump j are the correlations with A and B of 64 chips of a
-code starting at dump j - 63. The first 64 chips of every code longer than
-64 are A of 64, so B is used only for a 64-chip B shot. The two terms of the
+code starting at dump j - 63. The first 64 chips of every code longer than 64
+are A of 64, so B is used only for a 64-chip B shot. The two terms of the
 last stage are the half correlations of that code: H1 = z^-32 a'(5), the
 correlation of dumps j - 63 to j - 32 with A of 32, and H2 = b'(5), that of
-dumps j - 31 to j with B of 32. The magnitude of a complex value is
-max(|I|, |Q|) + (min(|I|, |Q|) >> 1).
+dumps j - 31 to j with B of 32 (the B of 64 is H1 - H2). The magnitude of a
+complex value is max(|I|, |Q|) + (min(|I|, |Q|) >> 1).
 
 The search covers starts s = 0 to 2W'. The largest magnitude C wins, the
 earliest of equal ones. L = s - W' is the lag of the peak from the
@@ -209,10 +209,11 @@ first 64 chips. A sidelobe leaves part of the window of its lag empty, which
 takes one half below C / 4 or C below 5 S / 8. In codes of 256 and 512
 chips, A of 64 recurs at chip 128 (and at 256 and 384 in 512 chips), and
 the chips that follow each repeat differ in sign from those that follow chip
-63, so a segment fails. Worked on the chips of every code, every W' and
-every whole or half-chip start, without noise: a start inside the window
-gives C / S of 1 or more, and every start at least one chip outside it that
-passes the half and segment tests gives C / S of at most 0.44. The segment
+63, so a segment fails. Worked on the dumps of every code, every W' and
+every whole or half-chip start, without noise (``model_timing_starts``), a
+start inside the window gives C / S of 1 or more, and every start at least
+one chip outside it that passes the half and segment tests gives C / S of
+at most 0.44. The segment
 test needs the carrier to turn by less than a quarter turn over 64 chips,
 which holds for IF offsets below 234 kHz.
 
