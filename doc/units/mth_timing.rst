@@ -169,16 +169,16 @@ complex value is max(|I|, |Q|) + (min(|I|, |Q|) >> 1).
 The search covers starts s = 0 to 2W'. The largest magnitude C wins, the
 earliest of equal ones. L = s - W' is the lag of the peak from the
 prediction in chips. The peak is C times 16 / 64 (shifted right by 2), so
-it is in units of the chip samples. The energy is the same magnitude of the
-full 16-bit on-time dumps W' to W' + 63, summed and divided by 64. Both are
-compared with the 16-bit thresholds, and both truncate.
+it is in units of the chip samples.
 
 The window of the winning start s is then checked for a whole code, with
 three figures:
 
-- S, the sum of the magnitudes of x(j) over dumps 8 floor((s + 63) / 8) - 56
-  to s + 63, which are the last 57 to 64 dumps of the window from a multiple
-  of 8 on.
+- S, the sum of the magnitudes of x(j) over dumps 8 floor((s - 1) / 8) to
+  s + 63, which are the window of s and the 1 to 8 dumps before it from a
+  multiple of 8 on. Dumps before dump 0 count as 0. The dumps before the
+  window are needed because the last chips of a code that ends in the first
+  dumps of the window would otherwise be left out of S.
 - The magnitudes of H1 and H2 of start s.
 - For N of 256 and 512, the segment correlations G1, the correlation of
   dumps s + 64 to s + 127 with B of 64, and for N of 512 also G2, that of
@@ -186,6 +186,10 @@ three figures:
   Chips 64 to 127 of every code of 256 and 512 chips are B of 64, and chips
   128 to 191 of both codes of 512 chips are A of 64. Segment m passes when
   2 |G(m)| >= C and |G(m-1) + G(m)| > |G(m-1) - G(m)|.
+
+The energy is S / 4, truncated. Because x(j) is the dump divided by 16, it is
+the mean magnitude of a dump over 64 dumps, in units of the chip samples.
+The energy and the peak are compared with the 16-bit thresholds.
 
 .. list-table::
    :header-rows: 1
@@ -211,9 +215,9 @@ chips, A of 64 recurs at chip 128 (and at 256 and 384 in 512 chips), and
 the chips that follow each repeat differ in sign from those that follow chip
 63, so a segment fails. Worked on the dumps of every code, every W' and
 every whole or half-chip start, without noise (``model_timing_starts``), a
-start inside the window gives C / S of 1 or more, and every start at least
-one chip outside it that passes the half and segment tests gives C / S of
-at most 0.44. The segment
+start inside the window gives C / S of 0.98 or more, and every start at
+least one chip outside it that passes the half and segment tests gives C / S
+of at most 0.38. The segment
 test needs the carrier to turn by less than a quarter turn over 64 chips,
 which holds for IF offsets below 234 kHz.
 
@@ -243,7 +247,7 @@ decision.
 Loop rules
 ----------
 
-One burst is decided when its search, its energy sum and the result of
+One burst is decided when its search, its segment test and the result of
 mth_carrier are all in, and its state update follows five clocks later.
 
 .. list-table::
@@ -285,11 +289,15 @@ from a start moved within it. While timing is unlocked the pair of the burst
 is discarded anyway, because its A was launched unlocked or a burst before
 it unlocked timing.
 
-A code start that leaves the search window gives bursts with energy and no
-peak (see "Coarse correlator"), locked or unlocked, and timing unlocks after
-``SEARCH`` [27:24] of them. Timing therefore never locks on a start that is
-not the code's. When the start comes back into the window, the next good
-burst locks timing again, or moves it there with a jump.
+A code start that leaves the search window gives bursts without a peak (see
+"Coarse correlator"), locked or unlocked. Those whose energy check passes,
+which needs part of the code in the window of the winning start, count as
+misses, and timing unlocks after ``SEARCH`` [27:24] of them. Timing therefore
+never locks on a start that is not the code's. The energy is taken over the
+window of the start found, so a start anywhere within the search window
+passes the energy check of a burst that a start at the prediction passes.
+When the start comes back into the window, the next good burst locks timing
+again, or moves it there with a jump.
 
 ``o_verdict_update`` is 1 for a good burst without a jump that is aligned
 while locked, or that locks timing.
@@ -306,7 +314,7 @@ at reset and takes R within three clocks. ``o_track_delay`` is H.
 Timing
 ------
 
-The verdict leaves 7 clocks after the last of its inputs (search, energy, the
+The verdict leaves 7 clocks after the last of its inputs (search, the
 segment test for N of 256 and 512, result of mth_carrier), and mth_carrier
 publishes the burst in the next clock. The segment test ends with dump 2W' +
 64m + 63 of its last segment m, which for W' of at most 63 comes 65 chips or
