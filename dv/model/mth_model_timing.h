@@ -44,8 +44,8 @@ struct TimingVerdict {
   int64_t lag = 0;          // L of the peak, chips
   int64_t offset = 0;       // true start from R, chips
   int64_t peak_chips = 0;   // C, |correlation| of the winning lag, in chips
-  int64_t energy_chips = 0; // code chips in the energy window
-  int64_t spread_chips = 0; // S, code chips in the dumps of the spread sum
+  int64_t energy_chips = 0; // code chips in the dumps of S, from which the energy is taken
+  int64_t spread_chips = 0; // S, code chips in its dumps
   int64_t halves[2] = {0, 0};    // H1 and H2, chips
   int64_t segments[3] = {0, 0, 0}; // G0 to G2, chips, those of the code length only
   bool whole_chips = true;  // start a whole number of chips from R
@@ -56,16 +56,20 @@ struct TimingVerdict {
 // Loop rules of mth_timing for code starts that lie on whole chips of the
 // sample grid. The coarse correlator is worked out on the chips of the code:
 // dump j holds chip j - W' - offset, or nothing outside the code, and every
-// chip dump has the magnitude chip_level. The peak and the energy of the
-// check table are then chip_level / 64 times the winning correlation and
-// the chips in the energy window, and C, S, the halves and the segments
-// compare as their counts in chips. The detector offset of such a start is
-// taken as 0.
+// chip dump has the magnitude chip_level. The peak is then chip_level / 64
+// times the winning correlation, and the energy chip_level / 64 times the
+// chips in the dumps of S. C, S, the halves and the segments compare as
+// their counts in chips. The detector offset of such a start is taken as 0.
+//
+// noise_floor is the mean magnitude of a dump that holds no chip, in the
+// units of chip_level. Every empty dump of S adds it to the energy and S,
+// which matters for a window that holds only a few chips of the code.
 class TimingRules {
  public:
   // H is 0 in reset and takes the prediction of the reset bank before the
   // first launch, which comes three clocks or more after reset
-  explicit TimingRules(double chip_level) : chip_level_(chip_level) {
+  explicit TimingRules(double chip_level, double noise_floor = 0.0)
+      : chip_level_(chip_level), noise_floor_(noise_floor) {
     for (int log2 = 6; log2 <= 9; log2++) golay_pair(log2, code_a_[log2], code_b_[log2]);
     settle_held();
   }
@@ -116,19 +120,19 @@ class TimingRules {
         verdict.lag = first - width;
       }
     }
-    for (int64_t dump = width; dump < width + 64; dump++)
-      verdict.energy_chips += dumps.filled(dump);
-    double energy = chip_level_ * double(verdict.energy_chips) / 64.0;
-    Test energy_test = compare(energy, double(bank.burst_energy));
-    Test peak_test = peak_tests(dumps, reference, bank, width + verdict.lag, &verdict);
+    Checks winner = burst_checks(dumps, reference, bank, width + verdict.lag, &verdict);
+    Test energy_test = winner.energy;
+    Test peak_test = winner.peak;
 
     // a start within 25 % of the winning size could win with noise, so its
     // own outcome must not differ
     for (int64_t first = 0; first <= 2 * width; first++) {
       if (first == width + verdict.lag || 5 * sizes[size_t(first)] <= 4 * verdict.peak_chips)
         continue;
-      Test rival = peak_tests(dumps, reference, bank, first, nullptr);
-      if (rival.passed || rival.near || peak_test.passed) peak_test.near = true;
+      Checks rival = burst_checks(dumps, reference, bank, first, nullptr);
+      bool differs = rival.energy.passed != energy_test.passed || rival.energy.near ||
+                     (rival.energy.passed && (rival.peak.passed || rival.peak.near));
+      if (differs || (energy_test.passed && peak_test.passed)) peak_test.near = true;
     }
     verdict.marginal = energy_test.near || (energy_test.passed && peak_test.near);
     verdict.energy_low = !energy_test.passed;
@@ -219,21 +223,39 @@ class TimingRules {
     }
   };
 
-  // peak check of start first: peak, C against S, halves and segments
-  Test peak_tests(const Dumps &dumps, const std::vector<int> &reference, const TimingBank &bank,
-                  int64_t first, TimingVerdict *verdict) const {
+  struct Checks {
+    Test energy;
+    Test peak;
+  };
+
+  // energy and peak checks of start first: the energy from S, then the
+  // peak, C against S, halves and segments
+  Checks burst_checks(const Dumps &dumps, const std::vector<int> &reference,
+                      const TimingBank &bank, int64_t first, TimingVerdict *verdict) const {
     int64_t correlation = dumps.correlate(reference, first, 0, 64);
     int64_t size = std::llabs(correlation);
-    int64_t spread = 0;
-    for (int64_t dump = (first + 63) / 8 * 8 - 56; dump <= first + 63; dump++)
-      spread += dumps.filled(dump);
+
+    // S from dump 8 floor((s - 1) / 8) on, none before dump 0
+    int64_t chips = 0;
+    int64_t empty = 0;
+    int64_t from = first > 0 ? (first - 1) / 8 * 8 : 0;
+    for (int64_t dump = from; dump <= first + 63; dump++) {
+      chips += dumps.filled(dump);
+      empty += !dumps.filled(dump);
+    }
+    double floor_chips = chip_level_ > 0.0 ? noise_floor_ / chip_level_ : 0.0;
+    double spread = double(chips) + floor_chips * double(empty);
+    Checks result;
+    result.energy = compare(chip_level_ * spread / 64.0, double(bank.burst_energy));
+
     int64_t halves[2] = {dumps.correlate(reference, first, 0, 32),
                          dumps.correlate(reference, first + 32, 32, 32)};
     int64_t segments[3] = {correlation, 0, 0};
 
     Test tests[4];
     tests[0] = compare(chip_level_ * double(size) / 64.0, double(bank.burst_peak));
-    tests[1] = compare(double(8 * size), double(5 * spread + 1));
+    tests[1] = compare(double(8 * size), 5.0 * spread);
+    tests[1].passed = double(8 * size) > 5.0 * spread;
     tests[2] = both(compare(double(4 * std::llabs(halves[0])), double(size)),
                     compare(double(4 * std::llabs(halves[1])), double(size)));
     int64_t count = std::min<int64_t>(int64_t(dumps.code->size()) / 128, 3);
@@ -247,10 +269,10 @@ class TimingRules {
                                         double(std::llabs(before - now) + 1)));
     }
 
-    Test result;
-    for (const Test &test : tests) result = both(result, test);
+    for (const Test &test : tests) result.peak = both(result.peak, test);
     if (!verdict) return result;
-    verdict->spread_chips = spread;
+    verdict->energy_chips = chips;
+    verdict->spread_chips = chips;
     verdict->halves[0] = halves[0];
     verdict->halves[1] = halves[1];
     for (int segment = 0; segment < 3; segment++) verdict->segments[segment] = segments[segment];
@@ -269,6 +291,7 @@ class TimingRules {
   }
 
   double chip_level_;
+  double noise_floor_;
   std::vector<int> code_a_[10];
   std::vector<int> code_b_[10];
   TimingBank previous_;
