@@ -41,15 +41,16 @@ int64_t magnitude(Complex value) {
   return large + (small >> 1);
 }
 
-// magnitude of a chip dump, and a carrier phase off the axes
-constexpr double CHIP_LEVEL = 4096.0;
+// carrier phase off the axes
 constexpr double CARRIER_PHASE = 0.7;
 
 struct Search {
   bool found = false;
+  bool energy_passed = false;
   int lag = 0;
   int64_t peak = 0;     // C
   int64_t spread = 0;   // S
+  int64_t energy = 0;
   bool whole_code = false;  // half and segment tests passed
 };
 
@@ -89,10 +90,10 @@ Search search_burst(const std::vector<Complex> &dumps, unsigned log2, bool code_
   }
   result.lag = first - window;
 
-  int64_t energy = 0;
-  for (int j = window; j < window + 64; j++) energy += magnitude(dumps[j]);
-  energy >>= 6;
-  for (int j = (first + 63) / 8 * 8 - 56; j <= first + 63; j++) result.spread += magnitude(x[j]);
+  // S and the energy, no dumps before dump 0
+  int from = first > 0 ? (first - 1) / 8 * 8 : 0;
+  for (int j = from; j <= first + 63; j++) result.spread += magnitude(x[j]);
+  result.energy = result.spread >> 2;
 
   // halves and segments
   int64_t size = result.peak;
@@ -106,7 +107,8 @@ Search search_burst(const std::vector<Complex> &dumps, unsigned log2, bool code_
     before = now;
   }
   result.whole_code = halves && segments;
-  result.found = energy >= burst_energy && (size >> 2) >= burst_peak &&
+  result.energy_passed = result.energy >= burst_energy;
+  result.found = result.energy_passed && (size >> 2) >= burst_peak &&
                  8 * size > 5 * result.spread && result.whole_code;
   return result;
 }
@@ -114,7 +116,7 @@ Search search_burst(const std::vector<Complex> &dumps, unsigned log2, bool code_
 // reference dumps 0 to count - 1 for a code that starts offset_halves / 2
 // chips after dump window; a dump between two chips holds their mean
 std::vector<Complex> burst_dumps(const std::vector<int> &code, int window, int offset_halves,
-                                 int count) {
+                                 int count, double level) {
   auto chip = [&code](int index) {
     return index >= 0 && index < int(code.size()) ? code[size_t(index)] : 0;
   };
@@ -127,36 +129,49 @@ std::vector<Complex> burst_dumps(const std::vector<int> &code, int window, int o
       int later = j - window - (offset_halves + 1) / 2;
       twice = chip(later) + chip(later + 1);
     }
-    dumps[size_t(j)] = {std::llround(CHIP_LEVEL * twice / 2.0 * std::cos(CARRIER_PHASE)),
-                        std::llround(CHIP_LEVEL * twice / 2.0 * std::sin(CARRIER_PHASE))};
+    dumps[size_t(j)] = {std::llround(level * twice / 2.0 * std::cos(CARRIER_PHASE)),
+                        std::llround(level * twice / 2.0 * std::sin(CARRIER_PHASE))};
   }
   return dumps;
 }
 
+// thresholds and chip level of one pass over the starts
+struct Pass {
+  const char *name;
+  double level;  // magnitude of a chip dump
+  int64_t burst_energy;
+  int64_t burst_peak;
+};
+
 // the loop rules model with the prediction R of 1024 samples and W' of
 // window, its first launch missing on the energy check
-mth::TimingVerdict rules_verdict(unsigned log2, bool code_b, uint32_t search, int offset) {
-  mth::TimingRules rules(CHIP_LEVEL);
+mth::TimingVerdict rules_verdict(const Pass &pass, unsigned log2, bool code_b, uint32_t search,
+                                 int offset) {
+  mth::TimingRules rules(pass.level);
   mth::TimingBank bank;
   bank.mod_delay = 1024;
   bank.code_log2 = log2;
   bank.search = search;
   bank.burst_energy = 0x7FFF;
   rules.launch(bank, false, 0, -100000);
-  bank.burst_energy = 0;
-  bank.burst_peak = 0;
+  bank.burst_energy = pass.burst_energy;
+  bank.burst_peak = pass.burst_peak;
   return rules.launch(bank, code_b, 1, 1024 + 8 * int64_t(offset));
 }
 
-}  // namespace
+uint32_t search_register(int window) {
+  return 0x04020000 | uint32_t(window) << 8 | uint32_t(window);
+}
 
-int timing_start_tests() {
+// every whole and half-chip start of every code and W' against the window,
+// and the loop rules model on the whole-chip ones
+void sweep_starts(const Pass &pass) {
   double outside_worst = 0.0;
   double inside_worst = 1e9;
   int outside_worst_case[4] = {};
   int inside_worst_case[4] = {};
   unsigned inside = 0, outside = 0, whole_outside = 0, compared = 0, marginal = 0;
-  unsigned marginal_differ = 0;
+  unsigned marginal_differ = 0, missing = 0, energy_low = 0;
 
   for (unsigned log2 = 6; log2 <= 9; log2++) {
     int length = 1 << log2;
@@ -166,7 +181,7 @@ int timing_start_tests() {
       std::vector<int> code = mth::golay_code(code_b, log2);
 
       // the search half-width at its limits
-      mth::TimingVerdict widest = rules_verdict(log2, code_b, 0x040200FF, 0);
+      mth::TimingVerdict widest = rules_verdict(pass, log2, code_b, 0x040200FF, 0);
       expect(widest.window == window_max, "loop rules model: W' beyond min(63, N - 56)", log2,
              code_b, int(widest.window), 0);
 
@@ -174,8 +189,9 @@ int timing_start_tests() {
         int count = 2 * window + used;
         for (int halves = -2 * (window + length + 2); halves <= 2 * (count - window + 2);
              halves++) {
-          std::vector<Complex> dumps = burst_dumps(code, window, halves, count);
-          Search result = search_burst(dumps, log2, code_b, window, 0, 0);
+          std::vector<Complex> dumps = burst_dumps(code, window, halves, count, pass.level);
+          Search result =
+              search_burst(dumps, log2, code_b, window, pass.burst_energy, pass.burst_peak);
           double ratio = result.spread ? double(result.peak) / double(result.spread) : 0.0;
           int distance = std::abs(halves);
           int tag[4] = {length, code_b, window, halves};
@@ -204,11 +220,14 @@ int timing_start_tests() {
           // loop rules model on whole chips
           if (halves % 2) continue;
           whole_outside += distance >= 2 * window + 2;
-          mth::TimingVerdict verdict = rules_verdict(
-              log2, code_b, 0x04020000 | uint32_t(window) << 8 | uint32_t(window), halves / 2);
+          mth::TimingVerdict verdict =
+              rules_verdict(pass, log2, code_b, search_register(window), halves / 2);
           compared++;
           marginal += verdict.marginal;
+          missing += !result.found;
+          energy_low += !result.energy_passed;
           bool same = verdict.window == window && verdict.missing == !result.found &&
+                      verdict.energy_low == !result.energy_passed &&
                       (verdict.missing || verdict.lag == result.lag);
           if (verdict.marginal) {
             marginal_differ += !same;
@@ -220,17 +239,67 @@ int timing_start_tests() {
     }
   }
 
-  std::printf("%u starts inside the window, %u at least a chip outside (%u on whole chips)\n",
-              inside, outside, whole_outside);
-  std::printf("C / S inside the window at least %.3f (N %d %c W' %d start %+.1f chips)\n",
-              inside_worst, inside_worst_case[0], inside_worst_case[1] ? 'B' : 'A',
+  std::printf("%s: %u starts inside the window, %u at least a chip outside (%u on whole chips)\n",
+              pass.name, inside, outside, whole_outside);
+  std::printf("%s: C / S inside the window at least %.4f (N %d %c W' %d start %+.1f chips)\n",
+              pass.name, inside_worst, inside_worst_case[0], inside_worst_case[1] ? 'B' : 'A',
               inside_worst_case[2], inside_worst_case[3] / 2.0);
-  std::printf("C / S outside with the half and segment tests passed at most %.3f (N %d %c W' %d "
-              "start %+.1f chips)\n",
-              outside_worst, outside_worst_case[0], outside_worst_case[1] ? 'B' : 'A',
+  std::printf("%s: C / S outside with the half and segment tests passed at most %.4f (N %d %c "
+              "W' %d start %+.1f chips)\n",
+              pass.name, outside_worst, outside_worst_case[0], outside_worst_case[1] ? 'B' : 'A',
               outside_worst_case[2], outside_worst_case[3] / 2.0);
-  std::printf("loop rules model on %u whole-chip starts: %u marginal, %u of them differ\n",
-              compared, marginal, marginal_differ);
+  std::printf("%s: loop rules model on %u whole-chip starts: %u missing, %u on the energy check, "
+              "%u marginal, %u of them differ\n",
+              pass.name, compared, missing, energy_low, marginal, marginal_differ);
+}
+
+// a start anywhere in a window of 63 chips against the energy of a start at
+// the prediction, or half a chip after it, taken as BURST_ENERGY
+void sweep_energy(const Pass &pass) {
+  constexpr int window = 63;
+  double worst[2] = {1e9, 1e9};
+  unsigned starts = 0;
+  for (unsigned log2 = 8; log2 <= 9; log2++) {
+    int length = 1 << log2;
+    int count = 2 * window + (length >= 512 ? 192 : 128);
+    for (int code_b = 0; code_b <= 1; code_b++) {
+      std::vector<int> code = mth::golay_code(code_b, log2);
+      for (int fraction = 0; fraction <= 1; fraction++) {
+        Search base = search_burst(burst_dumps(code, window, fraction, count, pass.level), log2,
+                                   code_b, window, 0, 0);
+        mth::TimingVerdict base_rules =
+            rules_verdict(pass, log2, code_b, search_register(window), 0);
+        int64_t rules_energy = std::llround(pass.level * double(base_rules.energy_chips) / 64.0);
+        for (int halves = fraction - 2 * window; halves <= 2 * window; halves += 2) {
+          starts++;
+          Search result = search_burst(burst_dumps(code, window, halves, count, pass.level), log2,
+                                       code_b, window, base.energy, 0);
+          worst[fraction] = std::min(worst[fraction], double(result.energy) / double(base.energy));
+          expect(result.energy_passed, "start in the window fails the energy of the prediction",
+                 log2, code_b, window, halves);
+          if (fraction) continue;
+          Pass threshold = {pass.name, pass.level, rules_energy, 0};
+          mth::TimingVerdict verdict =
+              rules_verdict(threshold, log2, code_b, search_register(window), halves / 2);
+          expect(!verdict.energy_low, "loop rules model: start in the window fails the energy "
+                 "of the prediction", log2, code_b, window, halves);
+        }
+      }
+    }
+  }
+  std::printf("%s: %u starts in a window of 63 chips at N 256 and 512 against the energy at the "
+              "prediction: at least %.4f of it on whole chips, %.4f on half chips\n",
+              pass.name, starts, worst[0], worst[1]);
+}
+
+}  // namespace
+
+int timing_start_tests() {
+  const Pass open = {"thresholds at 0", 4096.0, 0, 0};
+  const Pass reset = {"thresholds at reset", 9000.0, 0x100, 0x100};
+  sweep_starts(open);
+  sweep_starts(reset);
+  sweep_energy(reset);
   std::printf("%d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
