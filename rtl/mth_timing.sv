@@ -39,6 +39,9 @@ module mth_timing
   localparam int DUMP_W = 10;
   localparam int POS_W = DELAY_W + FRAC_W + 2;
   localparam int GUARD_CHIPS = 56;
+  // a start and the repeat of its first 64 chips 128 chips later never share
+  // a search
+  localparam int SEARCH_MAX = 63;
   localparam logic [DUMP_W-1:0] DUMP_MAX = '1;
   // timing locks only once the fractional offset is within one sample
   localparam int CLOSE_OFFSET = 1 << FRAC_W;
@@ -54,6 +57,21 @@ module mth_timing
   // a burst published when its reference lane runs more than this behind
   // the sensing lanes misses the first bin of its shot
   localparam int LATE_LIMIT = 2 * CHIP_SAMPLES;
+  // whole-code checks of the winning start; a full-scale half stays below
+  // 2**HALF_W in magnitude, so its magnitude keeps that width
+  localparam int HALF_W = CORR_OUT_W - 1;
+  localparam int SAMPLE_MAG_W = LATTICE_IN_W;
+  localparam int BLOCK_DUMPS_LOG2 = 3;
+  localparam int BLOCKS = (SEARCH_CHIPS >> BLOCK_DUMPS_LOG2) - 1;
+  localparam int BLOCK_W = SAMPLE_MAG_W + BLOCK_DUMPS_LOG2;
+  localparam int SPREAD_W = SAMPLE_MAG_W + LATTICE_STAGES;
+  localparam int SPREAD5_W = SPREAD_W + 3;
+  localparam int FOUND_W = MAG_OUT_W + 3;
+  localparam int SEGMENT_W = CORR_OUT_W + 1;
+  localparam int SEGMENT_LOG2_MIN = CODE_LOG2_MIN + 2;
+  localparam int CHECK_STAGES = 4;
+  localparam logic [DUMP_W-1:0] SEGMENT1_END = DUMP_W'(2 * SEARCH_CHIPS - 1);
+  localparam logic [DUMP_W-1:0] SEGMENT2_END = DUMP_W'(3 * SEARCH_CHIPS - 1);
 
   // per-shot values, taken in the launch clock
   logic                                            shot_code_b_r;
@@ -120,6 +138,8 @@ module mth_timing
   logic        [ LATTICE_STAGES:0][CORR_OUT_W-1:0] lattice_a_q;
   logic        [ LATTICE_STAGES:0][CORR_OUT_W-1:0] lattice_b_i;
   logic        [ LATTICE_STAGES:0][CORR_OUT_W-1:0] lattice_b_q;
+  logic signed [       HALF_W-1:0]                 lattice_delayed_i;
+  logic signed [       HALF_W-1:0]                 lattice_delayed_q;
 
   // peak search
   logic                                            use_b;
@@ -138,6 +158,51 @@ module mth_timing
   logic        [    MAG_OUT_W-1:0]                 predicted_r;
   logic                                            half_step;
   logic                                            search_done_r;
+  logic                                            best_update;
+
+  // half correlations
+  logic        [       HALF_W-1:0]                 half1_abs_i_r;
+  logic        [       HALF_W-1:0]                 half1_abs_q_r;
+  logic        [       HALF_W-1:0]                 half2_abs_i_r;
+  logic        [       HALF_W-1:0]                 half2_abs_q_r;
+  logic        [       HALF_W-1:0]                 half1_mag_r;
+  logic        [       HALF_W-1:0]                 half2_mag_r;
+  logic        [       HALF_W-1:0]                 best_half1_r;
+  logic        [       HALF_W-1:0]                 best_half2_r;
+
+  // spread sum over the window of each start
+  logic signed [ LATTICE_IN_W-1:0]                 sample_i;
+  logic signed [ LATTICE_IN_W-1:0]                 sample_q;
+  logic        [ LATTICE_IN_W-1:0]                 sample_abs_i_r;
+  logic        [ LATTICE_IN_W-1:0]                 sample_abs_q_r;
+  logic        [ SAMPLE_MAG_W-1:0]                 sample_mag_r;
+  logic                                            block_start;
+  logic        [      BLOCK_W-1:0]                 block_sum_r;
+  logic        [       DUMP_W-1:0]                 block_dump_r;
+  logic        [       BLOCKS-1:0][   BLOCK_W-1:0] block_history_r;
+  logic        [     SPREAD_W-1:0]                 history_sum_r;
+  logic        [     SPREAD_W-1:0]                 spread_r;
+  logic        [       DUMP_W-1:0]                 spread_dump_r;
+  logic        [    SPREAD5_W-1:0]                 best_spread5_r;
+
+  // segments of 256 and 512 chips
+  logic                                            segment_on;
+  logic                                            segment1_hit;
+  logic                                            segment2_hit;
+  logic        [   CORR_OUT_W-1:0]                 segment_prev_i_r;
+  logic        [   CORR_OUT_W-1:0]                 segment_prev_q_r;
+  logic        [   CORR_OUT_W-1:0]                 segment_i_r;
+  logic        [   CORR_OUT_W-1:0]                 segment_q_r;
+  logic        [    SEGMENT_W-1:0]                 segment_plus_i_r;
+  logic        [    SEGMENT_W-1:0]                 segment_plus_q_r;
+  logic        [    SEGMENT_W-1:0]                 segment_minus_i_r;
+  logic        [    SEGMENT_W-1:0]                 segment_minus_q_r;
+  logic        [ CHECK_STAGES-1:0]                 segment_stage_r;
+  logic                                            segment_last_r;
+  logic                                            segment_size_fail_r;
+  logic                                            segment_sign_fail_r;
+  logic                                            segment_done_r;
+  logic                                            segment_wait;
 
   // energy
   logic                                            energy_valid_r;
@@ -166,9 +231,11 @@ module mth_timing
   logic signed [        POS_W-1:0]                 track_step_r;
   logic                                            energy_ok_r;
   logic                                            peak_ok_r;
-  logic                                            peak_ratio_ok_r;
+  logic                                            spread_ok_r;
+  logic                                            halves_ok_r;
+  logic                                            segments_ok_r;
+  logic                                            whole_code;
   logic        [     ENERGY_W-1:0]                 energy_mean;
-  logic        [     ENERGY_W-1:0]                 peak_twice;
   logic                                            aligned_r;
   logic                                            close_r;
   logic                                            clipped_r;
@@ -195,11 +262,31 @@ module mth_timing
     return value[CORR_OUT_W-1] ? -value : value;
   endfunction
 
+  function automatic logic [HALF_W-1:0] half_abs(logic [HALF_W-1:0] value);
+    return value[HALF_W-1] ? -value : value;
+  endfunction
+
+  function automatic logic [SEGMENT_W-1:0] segment_abs(logic [SEGMENT_W-1:0] value);
+    return value[SEGMENT_W-1] ? -value : value;
+  endfunction
+
+  // max plus half min, for the narrower values of the whole-code checks
+  function automatic logic [SEGMENT_W-1:0] magnitude(logic [SEGMENT_W-1:0] abs_i,
+                                                     logic [SEGMENT_W-1:0] abs_q);
+    if (abs_i > abs_q) begin
+      return abs_i + (abs_q >> 1);
+    end
+    return abs_q + (abs_i >> 1);
+  endfunction
+
   // prediction pipeline
   always_comb begin
     pred_rounding = POS_W'(pred_r) + (POS_W + 1)'(1 << (FRAC_W - 1));
     window_cfg = locked_r ? shot_lock_window_r : shot_search_window_r;
     window_limit = DELAY_W'((1 << shot_code_log2_r) - GUARD_CHIPS);
+    if (window_limit > DELAY_W'(SEARCH_MAX)) begin
+      window_limit = DELAY_W'(SEARCH_MAX);
+    end
     whole_chips = pred_round_r >> CHIP_SAMPLES_LOG2;
     window_next = window_wide_r;
     if (DELAY_W'(window_next) > whole_chips) begin
@@ -353,6 +440,12 @@ module mth_timing
       end
     end
 
+    // the two terms of the last stage are the half correlations
+    if (stage == LATTICE_STAGES - 1) begin : g_halves
+      assign lattice_delayed_i = delayed_i;
+      assign lattice_delayed_q = delayed_q;
+    end
+
     assign lattice_valid[stage+1] = valid_r;
     assign lattice_first[stage+1] = first_r;
     assign lattice_a_i[stage+1]   = CORR_OUT_W'(a_i_r);
@@ -394,6 +487,20 @@ module mth_timing
     end
   end
 
+  // half correlations of the same start
+  always_ff @(posedge i_clk) begin
+    if (lattice_valid[LATTICE_STAGES-1]) begin
+      half1_abs_i_r <= half_abs(lattice_delayed_i);
+      half1_abs_q_r <= half_abs(lattice_delayed_q);
+      half2_abs_i_r <= half_abs(HALF_W'(lattice_b_i[LATTICE_STAGES-1]));
+      half2_abs_q_r <= half_abs(HALF_W'(lattice_b_q[LATTICE_STAGES-1]));
+    end
+    if (lattice_valid[LATTICE_STAGES]) begin
+      half1_mag_r <= HALF_W'(magnitude(SEGMENT_W'(half1_abs_i_r), SEGMENT_W'(half1_abs_q_r)));
+      half2_mag_r <= HALF_W'(magnitude(SEGMENT_W'(half2_abs_i_r), SEGMENT_W'(half2_abs_q_r)));
+    end
+  end
+
   // peak search over start positions 0 to twice the window
   logic [DUMP_W-1:0] mag_dump_r;
 
@@ -417,15 +524,133 @@ module mth_timing
     end
   end
 
+  assign best_update = mag_valid_r && in_search && (lag_pos == '0 || mag_r > best_r);
+
+  // the winning start keeps its halves and five times its spread sum
   always_ff @(posedge i_clk) begin
     if (mag_valid_r && in_search && lag_pos == DUMP_W'(shot_window_r)) begin
       predicted_r <= mag_r;
     end
-    if (mag_valid_r && in_search) begin
-      if (lag_pos == '0 || mag_r > best_r) begin
-        best_r <= mag_r;
-        best_pos_r <= lag_pos;
+    if (best_update) begin
+      best_r <= mag_r;
+      best_pos_r <= lag_pos;
+      best_half1_r <= half1_mag_r;
+      best_half2_r <= half2_mag_r;
+      best_spread5_r <= (SPREAD5_W'(spread_r) << 2) + SPREAD5_W'(spread_r);
+    end
+  end
+
+  // spread sum over dumps 8 floor((s + 63) / 8) - 56 to s + 63, from seven
+  // whole blocks of 8 dumps and the block under way
+  assign sample_i = LATTICE_IN_W'($signed(i_ref_i) >>> INPUT_SHIFT);
+  assign sample_q = LATTICE_IN_W'($signed(i_ref_q) >>> INPUT_SHIFT);
+  assign block_start = energy_mag_dump_r[BLOCK_DUMPS_LOG2-1:0] == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (on_time) begin
+      sample_abs_i_r <= sample_i[LATTICE_IN_W-1] ? -sample_i : sample_i;
+      sample_abs_q_r <= sample_q[LATTICE_IN_W-1] ? -sample_q : sample_q;
+    end
+    if (energy_valid_r) begin
+      sample_mag_r <=
+          SAMPLE_MAG_W'(magnitude(SEGMENT_W'(sample_abs_i_r), SEGMENT_W'(sample_abs_q_r)));
+    end
+    if (energy_mag_valid_r) begin
+      block_dump_r <= energy_mag_dump_r;
+      if (block_start) begin
+        block_sum_r <= BLOCK_W'(sample_mag_r);
+      end else begin
+        block_sum_r <= block_sum_r + BLOCK_W'(sample_mag_r);
       end
+    end
+
+    // spread_r still holds the sum up to the last dump of the block before,
+    // which is the history with that block added
+    if (energy_mag_valid_r && energy_mag_dump_r == '0) begin
+      block_history_r <= '0;
+      history_sum_r   <= '0;
+    end else if (energy_mag_valid_r && block_start) begin
+      block_history_r <= {block_history_r[BLOCKS-2:0], block_sum_r};
+      history_sum_r   <= spread_r - SPREAD_W'(block_history_r[BLOCKS-1]);
+    end
+    spread_r <= history_sum_r + SPREAD_W'(block_sum_r);
+    spread_dump_r <= block_dump_r;
+  end
+
+  // segments: G1 of B at dump s + 127 and G2 of A at dump s + 191, each
+  // against the segment before it; a later winner takes them again
+  assign segment_on = shot_code_log2_r >= CODE_LOG2_W'(SEGMENT_LOG2_MIN);
+  assign segment1_hit = abs_valid_r && segment_on && out_dump == best_pos_r + SEGMENT1_END;
+  assign segment2_hit = abs_valid_r && shot_code_log2_r == CODE_LOG2_W'(CODE_LOG2_MAX)
+      && out_dump == best_pos_r + SEGMENT2_END;
+  assign segment_wait = segment_on && !segment_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      segment_stage_r <= '0;
+      segment_size_fail_r <= 1'b0;
+      segment_sign_fail_r <= 1'b0;
+      segment_done_r <= 1'b0;
+    end else if (best_update || decide || (on_time && i_ref_first)) begin
+      segment_stage_r <= '0;
+      segment_size_fail_r <= 1'b0;
+      segment_sign_fail_r <= 1'b0;
+      segment_done_r <= 1'b0;
+    end else begin
+      segment_stage_r <= {segment_stage_r[CHECK_STAGES-2:0], segment1_hit || segment2_hit};
+      if (segment_stage_r[2] && (MAG_OUT_W'(segment_prev_i_r) << 1) < best_r) begin
+        segment_size_fail_r <= 1'b1;
+      end
+      if (segment_stage_r[3] && segment_plus_i_r <= segment_minus_i_r) begin
+        segment_sign_fail_r <= 1'b1;
+      end
+      if (segment_stage_r[3] && segment_last_r) begin
+        segment_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // the lattice holds its output until the next dump, so the winner's G0 is
+  // still there in the clock of its magnitude; the previous segment then
+  // takes |G(m)| and its magnitude in place
+  always_ff @(posedge i_clk) begin
+    if (best_update) begin
+      segment_prev_i_r <= lattice_a_i[LATTICE_STAGES];
+      segment_prev_q_r <= lattice_a_q[LATTICE_STAGES];
+    end else if (segment2_hit) begin
+      segment_prev_i_r <= segment_i_r;
+      segment_prev_q_r <= segment_q_r;
+    end else if (segment_stage_r[0]) begin
+      segment_prev_i_r <= magnitude_abs(segment_i_r);
+      segment_prev_q_r <= magnitude_abs(segment_q_r);
+    end else if (segment_stage_r[1]) begin
+      segment_prev_i_r <=
+          CORR_OUT_W'(magnitude(SEGMENT_W'(segment_prev_i_r), SEGMENT_W'(segment_prev_q_r)));
+    end
+
+    if (segment1_hit) begin
+      segment_i_r <= lattice_b_i[LATTICE_STAGES];
+      segment_q_r <= lattice_b_q[LATTICE_STAGES];
+      segment_last_r <= shot_code_log2_r == CODE_LOG2_W'(SEGMENT_LOG2_MIN);
+    end else if (segment2_hit) begin
+      segment_i_r <= lattice_a_i[LATTICE_STAGES];
+      segment_q_r <= lattice_a_q[LATTICE_STAGES];
+      segment_last_r <= 1'b1;
+    end
+
+    if (segment_stage_r[0]) begin
+      segment_plus_i_r <= SEGMENT_W'($signed(segment_prev_i_r)) + SEGMENT_W'($signed(segment_i_r));
+      segment_plus_q_r <= SEGMENT_W'($signed(segment_prev_q_r)) + SEGMENT_W'($signed(segment_q_r));
+      segment_minus_i_r <= SEGMENT_W'($signed(segment_prev_i_r)) - SEGMENT_W'($signed(segment_i_r));
+      segment_minus_q_r <= SEGMENT_W'($signed(segment_prev_q_r)) - SEGMENT_W'($signed(segment_q_r));
+    end else if (segment_stage_r[1]) begin
+      segment_plus_i_r  <= segment_abs(segment_plus_i_r);
+      segment_plus_q_r  <= segment_abs(segment_plus_q_r);
+      segment_minus_i_r <= segment_abs(segment_minus_i_r);
+      segment_minus_q_r <= segment_abs(segment_minus_q_r);
+    end else if (segment_stage_r[2]) begin
+      segment_plus_i_r  <= magnitude(segment_plus_i_r, segment_plus_q_r);
+      segment_minus_i_r <= magnitude(segment_minus_i_r, segment_minus_q_r);
     end
   end
 
@@ -496,11 +721,11 @@ module mth_timing
     end
   end
 
-  assign decide = search_done_r && energy_done_r && result_pending_r && stage_r == '0;
+  assign decide = search_done_r && energy_done_r && result_pending_r && !segment_wait
+      && stage_r == '0;
 
-  // truncated energy and peak
+  // truncated energy
   assign energy_mean = energy_r >> LATTICE_STAGES;
-  assign peak_twice = ENERGY_W'(best_r >> PEAK_SHIFT) << 1;
 
   // decision: burst checks and measured start
   // a peak one chip off with the predicted lag at least half as strong lies
@@ -532,7 +757,10 @@ module mth_timing
     if (decide) begin
       energy_ok_r <= energy_mean >= ENERGY_W'(shot_energy_min_r);
       peak_ok_r <= (best_r >> PEAK_SHIFT) >= MAG_OUT_W'(shot_peak_min_r);
-      peak_ratio_ok_r <= peak_twice >= energy_mean;
+      spread_ok_r <= (FOUND_W'(best_r) << 3) > FOUND_W'(best_spread5_r);
+      halves_ok_r <= (MAG_OUT_W'(best_half1_r) << 2) >= best_r
+          && (MAG_OUT_W'(best_half2_r) << 2) >= best_r;
+      segments_ok_r <= !segment_size_fail_r && !segment_sign_fail_r;
       aligned_r <= best_pos_r == DUMP_W'(shot_window_r);
       close_r <= best_pos_r == DUMP_W'(shot_window_r)
           && result_offset_r <= OFFSET_W'(CLOSE_OFFSET) && result_offset_r >= -OFFSET_W'(CLOSE_OFFSET);
@@ -542,9 +770,9 @@ module mth_timing
     end
     if (stage_r[0]) begin
       measured_r <= POS_W'({grid_r, FRAC_W'(0)}) + adjust_r;
-      good_r <= energy_ok_r && peak_ok_r && peak_ratio_ok_r && !clipped_r;
-      found_r <= energy_ok_r && peak_ok_r && peak_ratio_ok_r;
-      no_peak_r <= energy_ok_r && !(peak_ok_r && peak_ratio_ok_r);
+      good_r <= energy_ok_r && whole_code && !clipped_r;
+      found_r <= energy_ok_r && whole_code;
+      no_peak_r <= energy_ok_r && !whole_code;
     end
     if (stage_r[1]) begin
       measured_drift_r <= measured_r - POS_W'({shot_mod_delay_r, FRAC_W'(0)});
@@ -566,6 +794,7 @@ module mth_timing
     end
   end
 
+  assign whole_code = peak_ok_r && spread_ok_r && halves_ok_r && segments_ok_r;
   assign tolerance_pos = POS_W'({shot_tolerance_r, FRAC_W'(0)});
   assign apply = stage_r[DECIDE_STAGES-1];
 
@@ -683,7 +912,35 @@ module mth_timing
 
   a_verdict_after_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide |-> result_pending_r && search_done_r && energy_done_r);
+    decide |-> result_pending_r && search_done_r && energy_done_r && !segment_wait);
+
+  // the halves, G0 and the spread sum are read from registers that hold
+  // until the next dump
+  a_on_time_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) on_time |=> !on_time [* 3]);
+
+  a_spread_same_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mag_valid_r && in_search |-> spread_dump_r == mag_dump_r);
+
+  a_segment2_after_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) segment2_hit |-> search_done_r);
+
+  a_missing_by_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r[0] && !halves_ok_r |-> ##5 o_verdict_valid && o_verdict_missing);
+
+  a_missing_by_segment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r[0] && !segments_ok_r |-> ##5 o_verdict_valid && o_verdict_missing);
+
+  a_missing_by_spread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    stage_r[0] && !spread_ok_r |-> ##5 o_verdict_valid && o_verdict_missing);
+
+  a_window_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_launch |-> launch_window <= WINDOW_W'(SEARCH_MAX));
 
   a_held_outside_hysteresis :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
@@ -709,9 +966,22 @@ module mth_timing
   cover_step_not_aligned :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     apply && good_r && locked_r && !jump_r && !aligned_r);
-  cover_missing_by_peak_ratio :
+  cover_missing_by_found_energy :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    apply && energy_ok_r && peak_ok_r && !peak_ratio_ok_r);
+    apply && energy_ok_r && peak_ok_r && !spread_ok_r);
+  cover_missing_by_half :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    apply && energy_ok_r && peak_ok_r && !halves_ok_r);
+  cover_missing_by_segment_sign :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide && energy_mean >= ENERGY_W'(shot_energy_min_r) && segment_sign_fail_r);
+  cover_missing_by_segment_size :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide && energy_mean >= ENERGY_W'(shot_energy_min_r) && segment_size_fail_r);
+  cover_window_limit_63 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_launch && !take_a && launch_window == WINDOW_W'(SEARCH_MAX)
+    && DELAY_W'(window_cfg) > DELAY_W'(SEARCH_MAX));
   cover_off_grid_jump_within_tolerance :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     (apply && good_r && locked_r && !aligned_r && !jump_r) ##1 (o_verdict_valid && o_verdict_jump));
