@@ -462,7 +462,7 @@ Reference path and loops
      - ``refpath_grid_outside``, ``refpath_grid_tolerance``,
        ``top_grid_outside``, ``top_grid_tolerance``,
        ``top_s_grid_outside``, ``top_s_grid_tolerance``
-     - ``cover_missing_by_peak_ratio``,
+     - ``cover_missing_by_found_energy``,
        ``cover_off_grid_jump_within_tolerance`` (mth_timing)
    * - Timing jump: pair discarded, timing re-acquires.
      - ``refpath_reacquire``, ``pair_rules``, ``top_delay_drift``
