@@ -165,8 +165,6 @@ module mth_timing
   logic        [       HALF_W-1:0]                 half1_abs_q_r;
   logic        [       HALF_W-1:0]                 half2_abs_i_r;
   logic        [       HALF_W-1:0]                 half2_abs_q_r;
-  logic        [       HALF_W-1:0]                 half1_mag_r;
-  logic        [       HALF_W-1:0]                 half2_mag_r;
   logic        [       HALF_W-1:0]                 best_half1_r;
   logic        [       HALF_W-1:0]                 best_half2_r;
 
@@ -495,10 +493,6 @@ module mth_timing
       half2_abs_i_r <= half_abs(HALF_W'(lattice_b_i[LATTICE_STAGES-1]));
       half2_abs_q_r <= half_abs(HALF_W'(lattice_b_q[LATTICE_STAGES-1]));
     end
-    if (lattice_valid[LATTICE_STAGES]) begin
-      half1_mag_r <= HALF_W'(magnitude(SEGMENT_W'(half1_abs_i_r), SEGMENT_W'(half1_abs_q_r)));
-      half2_mag_r <= HALF_W'(magnitude(SEGMENT_W'(half2_abs_i_r), SEGMENT_W'(half2_abs_q_r)));
-    end
   end
 
   // peak search over start positions 0 to twice the window
@@ -526,7 +520,9 @@ module mth_timing
 
   assign best_update = mag_valid_r && in_search && (lag_pos == '0 || mag_r > best_r);
 
-  // the winning start keeps its halves and five times its spread sum
+  // the winning start keeps its halves and five times its spread sum; the
+  // half magnitudes are formed here from absolute values that hold until
+  // the next dump
   always_ff @(posedge i_clk) begin
     if (mag_valid_r && in_search && lag_pos == DUMP_W'(shot_window_r)) begin
       predicted_r <= mag_r;
@@ -534,8 +530,8 @@ module mth_timing
     if (best_update) begin
       best_r <= mag_r;
       best_pos_r <= lag_pos;
-      best_half1_r <= half1_mag_r;
-      best_half2_r <= half2_mag_r;
+      best_half1_r <= HALF_W'(magnitude(SEGMENT_W'(half1_abs_i_r), SEGMENT_W'(half1_abs_q_r)));
+      best_half2_r <= HALF_W'(magnitude(SEGMENT_W'(half2_abs_i_r), SEGMENT_W'(half2_abs_q_r)));
       best_spread5_r <= (SPREAD5_W'(spread_r) << 2) + SPREAD5_W'(spread_r);
     end
   end
