@@ -57,8 +57,7 @@ module mth_timing
   // a burst published when its reference lane runs more than this behind
   // the sensing lanes misses the first bin of its shot
   localparam int LATE_LIMIT = 2 * CHIP_SAMPLES;
-  // whole-code checks of the winning start; a full-scale half stays below
-  // 2**HALF_W in magnitude, so its magnitude keeps that width
+  // the magnitude of a full-scale half still fits in HALF_W bits
   localparam int HALF_W = CORR_OUT_W - 1;
   localparam int SAMPLE_MAG_W = LATTICE_IN_W;
   localparam int BLOCK_DUMPS_LOG2 = 3;
@@ -520,9 +519,9 @@ module mth_timing
 
   assign best_update = mag_valid_r && in_search && (lag_pos == '0 || mag_r > best_r);
 
-  // the winning start keeps its halves and five times its spread sum; the
-  // half magnitudes are formed here from absolute values that hold until
-  // the next dump
+  // winning start, its halves and five times its spread sum. The half
+  // magnitudes are formed here from absolute values that hold until the
+  // next dump.
   always_ff @(posedge i_clk) begin
     if (mag_valid_r && in_search && lag_pos == DUMP_W'(shot_window_r)) begin
       predicted_r <= mag_r;
@@ -573,8 +572,8 @@ module mth_timing
     spread_dump_r <= block_dump_r;
   end
 
-  // segments: G1 of B at dump s + 127 and G2 of A at dump s + 191, each
-  // against the segment before it; a later winner takes them again
+  // segments G1 of B at dump s + 127 and G2 of A at dump s + 191, taken
+  // again for every later winner
   assign segment_on = shot_code_log2_r >= CODE_LOG2_W'(SEGMENT_LOG2_MIN);
   assign segment1_hit = abs_valid_r && segment_on && out_dump == best_pos_r + SEGMENT1_END;
   assign segment2_hit = abs_valid_r && shot_code_log2_r == CODE_LOG2_W'(CODE_LOG2_MAX)
@@ -606,9 +605,8 @@ module mth_timing
     end
   end
 
-  // the lattice holds its output until the next dump, so the winner's G0 is
-  // still there in the clock of its magnitude; the previous segment then
-  // takes |G(m)| and its magnitude in place
+  // G0 is read from the lattice output, which holds until the next dump.
+  // The previous segment then takes |G(m)| and its magnitude in place.
   always_ff @(posedge i_clk) begin
     if (best_update) begin
       segment_prev_i_r <= lattice_a_i[LATTICE_STAGES];
