@@ -33,9 +33,9 @@ module mth_timing
   localparam int LATTICE_IN_W = 12;
   localparam int INPUT_SHIFT = CHIP_W - LATTICE_IN_W;
   localparam int PEAK_SHIFT = LATTICE_STAGES - INPUT_SHIFT;
+  localparam int ENERGY_SHIFT = LATTICE_STAGES - INPUT_SHIFT;
   localparam int CORR_OUT_W = LATTICE_IN_W + LATTICE_STAGES;
   localparam int MAG_OUT_W = CORR_OUT_W + 1;
-  localparam int ENERGY_W = CHIP_W + 1 + LATTICE_STAGES;
   localparam int DUMP_W = 10;
   localparam int POS_W = DELAY_W + FRAC_W + 2;
   localparam int GUARD_CHIPS = 56;
@@ -61,7 +61,7 @@ module mth_timing
   localparam int HALF_W = CORR_OUT_W - 1;
   localparam int SAMPLE_MAG_W = LATTICE_IN_W;
   localparam int BLOCK_DUMPS_LOG2 = 3;
-  localparam int BLOCKS = (SEARCH_CHIPS >> BLOCK_DUMPS_LOG2) - 1;
+  localparam int BLOCKS = SEARCH_CHIPS >> BLOCK_DUMPS_LOG2;
   localparam int BLOCK_W = SAMPLE_MAG_W + BLOCK_DUMPS_LOG2;
   localparam int SPREAD_W = SAMPLE_MAG_W + LATTICE_STAGES;
   localparam int SPREAD5_W = SPREAD_W + 3;
@@ -172,7 +172,9 @@ module mth_timing
   logic signed [ LATTICE_IN_W-1:0]                 sample_q;
   logic        [ LATTICE_IN_W-1:0]                 sample_abs_i_r;
   logic        [ LATTICE_IN_W-1:0]                 sample_abs_q_r;
+  logic                                            sample_abs_valid_r;
   logic        [ SAMPLE_MAG_W-1:0]                 sample_mag_r;
+  logic                                            sample_mag_valid_r;
   logic                                            block_start;
   logic        [      BLOCK_W-1:0]                 block_sum_r;
   logic        [       DUMP_W-1:0]                 block_dump_r;
@@ -181,6 +183,7 @@ module mth_timing
   logic        [     SPREAD_W-1:0]                 spread_r;
   logic        [       DUMP_W-1:0]                 spread_dump_r;
   logic        [    SPREAD5_W-1:0]                 best_spread5_r;
+  logic                                            best_energy_ok_r;
 
   // segments of 256 and 512 chips
   logic                                            segment_on;
@@ -200,17 +203,6 @@ module mth_timing
   logic                                            segment_sign_fail_r;
   logic                                            segment_done_r;
   logic                                            segment_wait;
-
-  // energy
-  logic                                            energy_valid_r;
-  logic        [       DUMP_W-1:0]                 energy_dump_r;
-  logic        [       CHIP_W-1:0]                 energy_abs_i_r;
-  logic        [       CHIP_W-1:0]                 energy_abs_q_r;
-  logic        [     ENERGY_W-1:0]                 energy_r;
-  logic                                            energy_done_r;
-  logic        [         CHIP_W:0]                 energy_mag_r;
-  logic                                            energy_mag_valid_r;
-  logic        [       DUMP_W-1:0]                 energy_mag_dump_r;
 
   // carrier result
   logic                                            result_pending_r;
@@ -232,7 +224,6 @@ module mth_timing
   logic                                            halves_ok_r;
   logic                                            segments_ok_r;
   logic                                            whole_code;
-  logic        [     ENERGY_W-1:0]                 energy_mean;
   logic                                            aligned_r;
   logic                                            close_r;
   logic                                            clipped_r;
@@ -519,9 +510,9 @@ module mth_timing
 
   assign best_update = mag_valid_r && in_search && (lag_pos == '0 || mag_r > best_r);
 
-  // winning start, its halves and five times its spread sum. The half
-  // magnitudes are formed here from absolute values that hold until the
-  // next dump.
+  // winning start, its halves, five times its spread sum and its energy
+  // check. The half magnitudes are formed here from absolute values that
+  // hold until the next dump.
   always_ff @(posedge i_clk) begin
     if (mag_valid_r && in_search && lag_pos == DUMP_W'(shot_window_r)) begin
       predicted_r <= mag_r;
@@ -532,26 +523,39 @@ module mth_timing
       best_half1_r <= HALF_W'(magnitude(SEGMENT_W'(half1_abs_i_r), SEGMENT_W'(half1_abs_q_r)));
       best_half2_r <= HALF_W'(magnitude(SEGMENT_W'(half2_abs_i_r), SEGMENT_W'(half2_abs_q_r)));
       best_spread5_r <= (SPREAD5_W'(spread_r) << 2) + SPREAD5_W'(spread_r);
+      best_energy_ok_r <= spread_r[SPREAD_W-1:ENERGY_SHIFT]
+          >= (SPREAD_W - ENERGY_SHIFT)'(shot_energy_min_r);
     end
   end
 
-  // spread sum over dumps 8 floor((s + 63) / 8) - 56 to s + 63, from seven
-  // whole blocks of 8 dumps and the block under way
+  // spread sum over dumps 8 floor((s - 1) / 8) to s + 63, from the eight
+  // whole blocks of 8 dumps before the block under way and that block. The
+  // dump count is read two clocks after its dump, before the next one.
   assign sample_i = LATTICE_IN_W'($signed(i_ref_i) >>> INPUT_SHIFT);
   assign sample_q = LATTICE_IN_W'($signed(i_ref_q) >>> INPUT_SHIFT);
-  assign block_start = energy_mag_dump_r[BLOCK_DUMPS_LOG2-1:0] == '0;
+  assign block_start = dump_r[BLOCK_DUMPS_LOG2-1:0] == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sample_abs_valid_r <= 1'b0;
+      sample_mag_valid_r <= 1'b0;
+    end else begin
+      sample_abs_valid_r <= on_time;
+      sample_mag_valid_r <= sample_abs_valid_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (on_time) begin
       sample_abs_i_r <= sample_i[LATTICE_IN_W-1] ? -sample_i : sample_i;
       sample_abs_q_r <= sample_q[LATTICE_IN_W-1] ? -sample_q : sample_q;
     end
-    if (energy_valid_r) begin
+    if (sample_abs_valid_r) begin
       sample_mag_r <=
           SAMPLE_MAG_W'(magnitude(SEGMENT_W'(sample_abs_i_r), SEGMENT_W'(sample_abs_q_r)));
     end
-    if (energy_mag_valid_r) begin
-      block_dump_r <= energy_mag_dump_r;
+    if (sample_mag_valid_r) begin
+      block_dump_r <= dump_r;
       if (block_start) begin
         block_sum_r <= BLOCK_W'(sample_mag_r);
       end else begin
@@ -561,10 +565,10 @@ module mth_timing
 
     // spread_r still holds the sum up to the last dump of the block before,
     // which is the history with that block added
-    if (energy_mag_valid_r && energy_mag_dump_r == '0) begin
+    if (sample_mag_valid_r && dump_r == '0) begin
       block_history_r <= '0;
       history_sum_r   <= '0;
-    end else if (energy_mag_valid_r && block_start) begin
+    end else if (sample_mag_valid_r && block_start) begin
       block_history_r <= {block_history_r[BLOCKS-2:0], block_sum_r};
       history_sum_r   <= spread_r - SPREAD_W'(block_history_r[BLOCKS-1]);
     end
@@ -648,46 +652,6 @@ module mth_timing
     end
   end
 
-  // energy over the 64 chips from the predicted start
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      energy_valid_r <= 1'b0;
-      energy_mag_valid_r <= 1'b0;
-      energy_done_r <= 1'b0;
-    end else begin
-      energy_valid_r <= on_time;
-      energy_mag_valid_r <= energy_valid_r;
-      if (decide || (on_time && i_ref_first)) begin
-        energy_done_r <= 1'b0;
-      end else if (energy_mag_valid_r
-          && energy_mag_dump_r == DUMP_W'(shot_window_r) + DUMP_W'(SEARCH_CHIPS - 1)) begin
-        energy_done_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (on_time) begin
-      energy_dump_r  <= dump_index;
-      energy_abs_i_r <= i_ref_i[CHIP_W-1] ? -i_ref_i : i_ref_i;
-      energy_abs_q_r <= i_ref_q[CHIP_W-1] ? -i_ref_q : i_ref_q;
-    end
-    if (energy_valid_r) begin
-      energy_mag_dump_r <= energy_dump_r;
-      if (energy_abs_i_r > energy_abs_q_r) begin
-        energy_mag_r <= (CHIP_W + 1)'(energy_abs_i_r) + (CHIP_W + 1)'(energy_abs_q_r >> 1);
-      end else begin
-        energy_mag_r <= (CHIP_W + 1)'(energy_abs_q_r) + (CHIP_W + 1)'(energy_abs_i_r >> 1);
-      end
-    end
-    if (energy_mag_valid_r && energy_mag_dump_r == DUMP_W'(shot_window_r)) begin
-      energy_r <= ENERGY_W'(energy_mag_r);
-    end else if (energy_mag_valid_r && energy_mag_dump_r > DUMP_W'(shot_window_r)
-        && energy_mag_dump_r < DUMP_W'(shot_window_r) + DUMP_W'(SEARCH_CHIPS)) begin
-      energy_r <= energy_r + ENERGY_W'(energy_mag_r);
-    end
-  end
-
   // carrier result of the burst
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -715,11 +679,7 @@ module mth_timing
     end
   end
 
-  assign decide = search_done_r && energy_done_r && result_pending_r && !segment_wait
-      && stage_r == '0;
-
-  // truncated energy
-  assign energy_mean = energy_r >> LATTICE_STAGES;
+  assign decide = search_done_r && result_pending_r && !segment_wait && stage_r == '0;
 
   // decision: burst checks and measured start
   // a peak one chip off with the predicted lag at least half as strong lies
@@ -749,7 +709,7 @@ module mth_timing
 
   always_ff @(posedge i_clk) begin
     if (decide) begin
-      energy_ok_r <= energy_mean >= ENERGY_W'(shot_energy_min_r);
+      energy_ok_r <= best_energy_ok_r;
       peak_ok_r <= (best_r >> PEAK_SHIFT) >= MAG_OUT_W'(shot_peak_min_r);
       spread_ok_r <= (FOUND_W'(best_r) << 3) > FOUND_W'(best_spread5_r);
       halves_ok_r <= (MAG_OUT_W'(best_half1_r) << 2) >= best_r
@@ -906,7 +866,7 @@ module mth_timing
 
   a_verdict_after_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide |-> result_pending_r && search_done_r && energy_done_r && !segment_wait);
+    decide |-> result_pending_r && search_done_r && !segment_wait);
 
   // the halves, G0 and the spread sum are read from registers that hold
   // until the next dump
@@ -968,10 +928,10 @@ module mth_timing
     apply && energy_ok_r && peak_ok_r && !halves_ok_r);
   cover_missing_by_segment_sign :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide && energy_mean >= ENERGY_W'(shot_energy_min_r) && segment_sign_fail_r);
+    decide && best_energy_ok_r && segment_sign_fail_r);
   cover_missing_by_segment_size :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    decide && energy_mean >= ENERGY_W'(shot_energy_min_r) && segment_size_fail_r);
+    decide && best_energy_ok_r && segment_size_fail_r);
   cover_window_limit_63 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_launch && !take_a && launch_window == WINDOW_W'(SEARCH_MAX)
