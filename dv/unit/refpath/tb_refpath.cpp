@@ -922,12 +922,18 @@ int case_reacquire(Bench &bench) {
 }
 
 // check table of the coarse correlator, worked out from the on-time dumps
-// of the reference lane: peak and energy as the units compare them
+// of the reference lane: peak, energy and the whole-code figures of the
+// winning start as the units compare them
 struct BurstChecks {
   bool complete = false;
   int lag = 0;
   int64_t peak = 0;
   int64_t energy = 0;
+  int64_t size = 0;      // C
+  int64_t spread = 0;    // S
+  int64_t halves[2] = {};
+  int64_t segments[3] = {};  // |G(m)|, those of the code length only
+  const char *failed = "";
   bool missing = false;
 };
 
@@ -937,34 +943,79 @@ int64_t magnitude(int64_t re, int64_t im) {
   return large + (small >> 1);
 }
 
+struct Complex {
+  int64_t re = 0;
+  int64_t im = 0;
+  int64_t size() const { return magnitude(re, im); }
+};
+
+// x(j) from dump first on against count chips of a pattern
+Complex correlate(const Shot &shot, const std::vector<int> &pattern, int first, int from,
+                  int count) {
+  Complex sum;
+  for (int chip = 0; chip < count; chip++) {
+    sum.re += pattern[from + chip] * (shot.dumps[first + chip].first >> 4);
+    sum.im += pattern[from + chip] * (shot.dumps[first + chip].second >> 4);
+  }
+  return sum;
+}
+
 BurstChecks burst_checks(const Bench &bench, const Shot &shot) {
   BurstChecks checks;
   int window = shot.window;
-  if ((int)shot.dumps.size() < 2 * window + 64) return checks;
+  int chips = 1 << bench.setup.code_log2;
+  int segments = chips >= 256 ? chips / 256 + 1 : 1;
+  if ((int)shot.dumps.size() < 2 * window + 64 * segments) return checks;
   checks.complete = true;
   std::vector<int> reference(64);
   for (int chip = 0; chip < 64; chip++) reference[chip] = bench.chip_value(shot, chip);
   int64_t best = -1;
+  int first = 0;
   for (int start = 0; start <= 2 * window; start++) {
-    int64_t re = 0, im = 0;
-    for (int chip = 0; chip < 64; chip++) {
-      re += reference[chip] * (shot.dumps[start + chip].first >> 4);
-      im += reference[chip] * (shot.dumps[start + chip].second >> 4);
-    }
-    int64_t size = magnitude(re, im);
+    int64_t size = correlate(shot, reference, start, 0, 64).size();
     if (size > best) {
       best = size;
-      checks.lag = start - window;
+      first = start;
     }
   }
+  checks.lag = first - window;
+  checks.size = best;
   checks.peak = best >> 2;
   int64_t sum = 0;
   for (int dump = window; dump < window + 64; dump++)
     sum += magnitude(shot.dumps[dump].first, shot.dumps[dump].second);
   checks.energy = sum >> 6;
-  bool energy = checks.energy >= bench.setup.energy_min;
-  bool peak = checks.peak >= bench.setup.peak_min && 2 * checks.peak >= checks.energy;
-  checks.missing = !energy || !peak;
+
+  // whole code in the window of the winning start
+  for (int dump = (first + 63) / 8 * 8 - 56; dump <= first + 63; dump++)
+    checks.spread += magnitude(shot.dumps[dump].first >> 4, shot.dumps[dump].second >> 4);
+  checks.halves[0] = correlate(shot, reference, first, 0, 32).size();
+  checks.halves[1] = correlate(shot, reference, first + 32, 32, 32).size();
+  Complex before = correlate(shot, reference, first, 0, 64);
+  checks.segments[0] = before.size();
+  bool segments_passed = true;
+  for (int segment = 1; segment < segments; segment++) {
+    const std::vector<int> &pattern = segment == 1 ? bench.code_b[6] : bench.code_a[6];
+    Complex now = correlate(shot, pattern, first + 64 * segment, 0, 64);
+    checks.segments[segment] = now.size();
+    int64_t same = magnitude(before.re + now.re, before.im + now.im);
+    int64_t opposite = magnitude(before.re - now.re, before.im - now.im);
+    segments_passed = segments_passed && 2 * now.size() >= best && same > opposite;
+    before = now;
+  }
+
+  if (checks.energy < bench.setup.energy_min) {
+    checks.failed = "energy";
+  } else if (checks.peak < bench.setup.peak_min) {
+    checks.failed = "peak";
+  } else if (8 * best <= 5 * checks.spread) {
+    checks.failed = "spread";
+  } else if (4 * checks.halves[0] < best || 4 * checks.halves[1] < best) {
+    checks.failed = "half";
+  } else if (!segments_passed) {
+    checks.failed = "segment";
+  }
+  checks.missing = *checks.failed != 0;
   return checks;
 }
 
@@ -991,12 +1042,14 @@ unsigned compare_rules(Bench &bench, const char *run, bool flags_only = false) {
     if (!flags_only)
       same = same && shot.ref_delay + 8 * shot.window == verdict.predicted &&
              shot.held == verdict.held && shot.window == verdict.window;
+    if (!flags_only) same = same && shot.track_delay_after == rules.held();
     check(same, "%s, shot %zu: R %d W' %d H %d locked %d missing %d jump %d update %d locked "
-          "after %d, model %lld %lld %lld %d %d %d %d %d", run, k, shot.ref_delay + 8 * shot.window,
-          shot.window, shot.held, shot.locked_at_launch, shot.missing, shot.jump, shot.update,
-          shot.locked_after, (long long)verdict.predicted, (long long)verdict.window,
-          (long long)verdict.held, verdict.locked_at_launch, verdict.missing, verdict.jump,
-          verdict.update, rules.locked());
+          "after %d H after %d, model %lld %lld %lld %d %d %d %d %d %lld", run, k,
+          shot.ref_delay + 8 * shot.window, shot.window, shot.held, shot.locked_at_launch,
+          shot.missing, shot.jump, shot.update, shot.locked_after, shot.track_delay_after,
+          (long long)verdict.predicted, (long long)verdict.window, (long long)verdict.held,
+          verdict.locked_at_launch, verdict.missing, verdict.jump, verdict.update, rules.locked(),
+          (long long)rules.held());
     check(!verdict.marginal, "%s, shot %zu: a check of the model lies near its threshold", run, k);
     if (!bench.record_dumps) continue;
     BurstChecks checks = burst_checks(bench, shot);
@@ -1012,12 +1065,17 @@ unsigned compare_rules(Bench &bench, const char *run, bool flags_only = false) {
             checks.lag, (long long)verdict.lag);
     if (verbose || shot.missing)
       std::printf("%s, shot %zu: R %lld W' %lld start %+lld chips, peak %lld at L %d, energy "
-                  "%lld (%.2f), missing %d, model peak %lld and energy %lld chips\n",
+                  "%lld (%.2f), C %lld S %lld halves %lld %lld segments %lld %lld %lld, missing "
+                  "%d (%s), model peak %lld, energy %lld and S %lld chips\n",
                   run, k, (long long)verdict.predicted, (long long)verdict.window,
                   (long long)verdict.offset, (long long)checks.peak, checks.lag,
                   (long long)checks.energy,
-                  checks.energy ? double(checks.peak) / double(checks.energy) : 0.0, shot.missing,
-                  (long long)verdict.peak_chips, (long long)verdict.energy_chips);
+                  checks.energy ? double(checks.peak) / double(checks.energy) : 0.0,
+                  (long long)checks.size, (long long)checks.spread, (long long)checks.halves[0],
+                  (long long)checks.halves[1], (long long)checks.segments[0],
+                  (long long)checks.segments[1], (long long)checks.segments[2], shot.missing,
+                  checks.failed, (long long)verdict.peak_chips, (long long)verdict.energy_chips,
+                  (long long)verdict.spread_chips);
   }
   return moved;
 }
