@@ -1234,6 +1234,175 @@ int case_grid_tolerance(Bench &bench) {
   return 0;
 }
 
+// Runs with the code start outside the search window on a sidelobe or on a
+// repeat of the first 64 chips. Every burst is compared with the loop rules
+// and the check table, and the shots of a run are laid out as
+// [0, first) at base, [first, last) at moved and from last on at base.
+struct OutsideRun {
+  const char *name;
+  int base;
+  int moved;
+  int first;
+  int last;
+  int shots;
+  double offset_hz;
+};
+
+// what the bursts outside the window gave
+struct OutsideTally {
+  int missing = 0;
+  int energy_low = 0;
+  double ratio = 0.0;  // C / S at most, over bursts that passed the energy check
+  std::string failed;
+};
+
+OutsideTally run_outside(Bench &bench, const OutsideRun &run, int unlock_shot) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.record_dumps = true;
+  bench.reset(run.offset_hz, TWO_PI * unit(bench.random));
+  for (int k = 0; k < run.shots; k++) {
+    bool moved = k >= run.first && k < run.last;
+    bench.shot(moved ? run.moved : run.base, bench.setup.amplitude);
+  }
+  check_publications(bench, latency_worst);
+  compare_rules(bench, run.name);
+  unflagged_phase_worst(bench, run.name);
+
+  // outside the window
+  OutsideTally tally;
+  for (int k = run.first; k < run.last; k++) {
+    const Shot &shot = bench.shots[k];
+    check(shot.missing && !shot.jump && !shot.update,
+          "%s, shot %d outside the window: missing %d jump %d update %d", run.name, k,
+          shot.missing, shot.jump, shot.update);
+    bool locked = run.first > 0 && (unlock_shot < 0 || k < unlock_shot);
+    check(shot.locked_after == locked, "%s, shot %d outside the window: locked %d, expected %d",
+          run.name, k, shot.locked_after, locked);
+    BurstChecks checks = burst_checks(bench, shot);
+    tally.missing += shot.missing;
+    if (checks.energy < bench.setup.energy_min) {
+      tally.energy_low++;
+      continue;
+    }
+    if (checks.spread > 0)
+      tally.ratio = std::max(tally.ratio, double(checks.size) / double(checks.spread));
+    if (tally.failed.find(checks.failed) == std::string::npos)
+      tally.failed += std::string(tally.failed.empty() ? "" : " ") + checks.failed;
+  }
+
+  // back in the window: locked at once, every burst updates
+  for (int k = run.last; k + 1 < run.shots; k++) {
+    const Shot &shot = bench.shots[k];
+    check(!shot.missing && !shot.jump && shot.update && shot.locked_after,
+          "%s, shot %d back in the window: missing %d jump %d update %d locked %d", run.name, k,
+          shot.missing, shot.jump, shot.update, shot.locked_after);
+  }
+  std::printf("%s: %d of %d bursts outside the window missing, %d on the energy check, check "
+              "table of the others %s, C / S at most %.2f; locked again at shot %d\n",
+              run.name, tally.missing, run.last - run.first, tally.energy_low,
+              tally.failed.empty() ? "none" : tally.failed.c_str(), tally.ratio, run.last);
+  return tally;
+}
+
+// locked runs: timing is locked before the move, and unlocks at the miss
+// limit unless the moved bursts fail the energy check
+void run_locked_outside(Bench &bench, const OutsideRun &run) {
+  int limit = (bench.setup.search >> 24) & 15;
+  int unlock_shot = run.first + limit - 1;
+  // a start past the energy window leaves no energy, so no miss is counted
+  int chips = std::abs(run.moved - run.base) / 8;
+  if (run.moved > run.base && chips >= 63) unlock_shot = -1;
+  run_outside(bench, run, unlock_shot);
+  check(bench.shots[run.first - 1].locked_after, "%s: not locked before the move", run.name);
+}
+
+// N 64 at W' 8, start 45 chips later at the A of pair 4 for four pairs
+int case_sidelobe(Bench &bench) {
+  bench.setup.mod_delay = 64;
+  OutsideRun run{"45 chips later", 64, 64 + 8 * 45, 8, 16, 28, -98e3};
+  run_locked_outside(bench, run);
+  return 0;
+}
+
+// N 64 at W' 8, steps of 33 to 64 chips later, one run per step. At 62
+// chips two chips fall into the energy window, whose energy lies within
+// 25 % of BURST_ENERGY, so noise decides whether a miss is counted and the
+// step is left out.
+int case_sidelobe_sweep(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  bench.setup.mod_delay = 64;
+  int runs = 0;
+  for (int chips = 33; chips <= 64; chips++) {
+    if (chips == 62) continue;
+    char name[40];
+    std::snprintf(name, sizeof name, "%d chips later", chips);
+    OutsideRun run{name, 64, 64 + 8 * chips, 8, 16, 24, offset(bench.random)};
+    run_locked_outside(bench, run);
+    runs++;
+  }
+  std::printf("%d steps of 33 to 64 chips later at W' 8\n", runs);
+  return 0;
+}
+
+// N 256 from MOD_DELAY 1088: 128 chips earlier, onto the repeat of the
+// first 64 chips, and 128 chips later. N 512 from MOD_DELAY 3136: 128, 256
+// and 384 chips earlier.
+int case_repeat(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  int chips = 1 << bench.setup.code_log2;
+  if (chips == 256) {
+    bench.setup.mod_delay = 1088;
+    bench.setup.period = 3576;
+    OutsideRun earlier{"128 chips earlier", 1088, 64, 8, 16, 28, 99e3};
+    run_locked_outside(bench, earlier);
+    // the later code runs past the grid period of the first run
+    bench.setup.period = 4400;
+    OutsideRun later{"128 chips later", 1088, 1088 + 1024, 8, 16, 28, offset(bench.random)};
+    run_locked_outside(bench, later);
+  } else {
+    bench.setup.mod_delay = 3136;
+    bench.setup.period = 7600;
+    const int steps[] = {128, 256, 384};
+    for (int step : steps) {
+      char name[40];
+      std::snprintf(name, sizeof name, "%d chips earlier", step);
+      double hz = step == 256 ? -97e3 : offset(bench.random);
+      OutsideRun run{name, 3136, 3136 - 8 * step, 8, 16, 28, hz};
+      run_locked_outside(bench, run);
+    }
+  }
+  return 0;
+}
+
+// From reset with the start outside the unlocked window: on the 45-chip
+// sidelobe at 64 chips, and on the repeat 128 chips earlier at 256 chips
+// and 384 chips earlier at 512 chips. Timing must stay unlocked until the
+// start comes back at shot 12, an A, and lock there.
+int case_outside_unlocked(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  const struct {
+    int code_log2;
+    int mod_delay;
+    int moved;
+    int period;
+    double offset_hz;
+  } runs[] = {{6, 64, 64 + 8 * 45, 1554, 96e3},
+              {8, 1600, 1600 - 8 * 128, 3576, offset(bench.random)},
+              {9, 3648, 3648 - 8 * 384, 8200, offset(bench.random)}};
+  for (const auto &setting : runs) {
+    bench.setup.code_log2 = setting.code_log2;
+    bench.setup.mod_delay = setting.mod_delay;
+    bench.setup.period = setting.period;
+    char name[60];
+    std::snprintf(name, sizeof name, "%d chips, start %d from reset", 1 << setting.code_log2,
+                  setting.moved);
+    OutsideRun run{name, setting.mod_delay, setting.moved, 0, 12, 24, setting.offset_hz};
+    run_outside(bench, run, -1);
+  }
+  return 0;
+}
+
 // pair phasor: a carrier with no offset and no noise gives A and B equal
 // launch phases, and the phasor must then be exactly one
 int case_phasor(Bench &bench) {
@@ -1595,6 +1764,24 @@ int main(int argc, char **argv) {
     case_grid_outside(bench);
   } else if (test_case == "grid_tolerance") {
     case_grid_tolerance(bench);
+  } else if (test_case == "sidelobe") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    bench.setup.period = 1554;
+    case_sidelobe(bench);
+  } else if (test_case == "sidelobe_sweep") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    bench.setup.period = 1554;
+    case_sidelobe_sweep(bench);
+  } else if (test_case == "repeat") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    case_repeat(bench);
+  } else if (test_case == "outside_unlocked") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    case_outside_unlocked(bench);
   } else {
     check(false, "unknown case %s", test_case.c_str());
   }

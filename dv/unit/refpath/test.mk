@@ -44,3 +44,11 @@ $(eval $(call sim_case,refpath_start_512,refpath,tb_refpath,+case=start +code_lo
 # window, and steps inside the jump tolerance
 $(eval $(call sim_case,refpath_grid_outside,refpath,tb_refpath,+case=grid_outside +seed=46))
 $(eval $(call sim_case,refpath_grid_tolerance,refpath,tb_refpath,+case=grid_tolerance +seed=47))
+
+# code starts outside the search window on a sidelobe or on a repeat of the
+# first 64 chips, locked and from reset, at the reset thresholds
+$(eval $(call sim_case,refpath_sidelobe_64,refpath,tb_refpath,+case=sidelobe +code_log2=6 +seed=48))
+$(eval $(call sim_case,refpath_sidelobe_sweep_64,refpath,tb_refpath,+case=sidelobe_sweep +code_log2=6 +seed=49))
+$(eval $(call sim_case,refpath_repeat_256,refpath,tb_refpath,+case=repeat +code_log2=8 +seed=50))
+$(eval $(call sim_case,refpath_repeat_512,refpath,tb_refpath,+case=repeat +code_log2=9 +seed=51))
+$(eval $(call sim_case,refpath_outside_unlocked,refpath,tb_refpath,+case=outside_unlocked +seed=52))
