@@ -1325,16 +1325,16 @@ int case_sidelobe(Bench &bench) {
   return 0;
 }
 
-// N 64 at W' 8, steps of 33 to 64 chips later, one run per step. At 62
-// chips two chips fall into the energy window, whose energy lies within
-// 25 % of BURST_ENERGY, so noise decides whether a miss is counted and the
-// step is left out.
+// N 64 at W' 8, steps of 33 to 64 chips later, one run per step. Steps of
+// 62 and 63 chips are left out. Their energy windows hold two chips and one,
+// and with the noise floor of about 145 that the energy takes at 30 dB they
+// lie near BURST_ENERGY, so noise decides whether a miss is counted.
 int case_sidelobe_sweep(Bench &bench) {
   std::uniform_real_distribution<double> offset(-100e3, 100e3);
   bench.setup.mod_delay = 64;
   int runs = 0;
   for (int chips = 33; chips <= 64; chips++) {
-    if (chips == 62) continue;
+    if (chips == 62 || chips == 63) continue;
     char name[40];
     std::snprintf(name, sizeof name, "%d chips later", chips);
     OutsideRun run{name, 64, 64 + 8 * chips, 8, 16, 24, offset(bench.random)};
@@ -1388,7 +1388,7 @@ int case_outside_unlocked(Bench &bench) {
     int period;
     double offset_hz;
   } runs[] = {{6, 64, 64 + 8 * 45, 1554, 96e3},
-              {8, 1600, 1600 - 8 * 128, 3576, offset(bench.random)},
+              {8, 1600, 1600 - 8 * 128, 4000, offset(bench.random)},
               {9, 3648, 3648 - 8 * 384, 8200, offset(bench.random)}};
   for (const auto &setting : runs) {
     bench.setup.code_log2 = setting.code_log2;
