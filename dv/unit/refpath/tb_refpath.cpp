@@ -1253,6 +1253,7 @@ struct OutsideTally {
   int missing = 0;
   int energy_low = 0;
   double ratio = 0.0;  // C / S at most, over bursts that passed the energy check
+  double half = 0.0;   // the smaller half over C at most
   std::string failed;
 };
 
@@ -1287,6 +1288,9 @@ OutsideTally run_outside(Bench &bench, const OutsideRun &run, int unlock_shot) {
     }
     if (checks.spread > 0)
       tally.ratio = std::max(tally.ratio, double(checks.size) / double(checks.spread));
+    if (checks.size > 0)
+      tally.half = std::max(tally.half, double(std::min(checks.halves[0], checks.halves[1])) /
+                                            double(checks.size));
     if (tally.failed.find(checks.failed) == std::string::npos)
       tally.failed += std::string(tally.failed.empty() ? "" : " ") + checks.failed;
   }
@@ -1299,9 +1303,11 @@ OutsideTally run_outside(Bench &bench, const OutsideRun &run, int unlock_shot) {
           shot.missing, shot.jump, shot.update, shot.locked_after);
   }
   std::printf("%s: %d of %d bursts outside the window missing, %d on the energy check, check "
-              "table of the others %s, C / S at most %.2f; locked again at shot %d\n",
+              "table of the others %s, C / S at most %.2f, smaller half at most %.2f of C; "
+              "locked again at shot %d\n",
               run.name, tally.missing, run.last - run.first, tally.energy_low,
-              tally.failed.empty() ? "none" : tally.failed.c_str(), tally.ratio, run.last);
+              tally.failed.empty() ? "none" : tally.failed.c_str(), tally.ratio, tally.half,
+              run.last);
   return tally;
 }
 
