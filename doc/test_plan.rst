@@ -464,6 +464,17 @@ Reference path and loops
        ``top_s_grid_outside``, ``top_s_grid_tolerance``
      - ``cover_missing_by_peak_ratio``,
        ``cover_off_grid_jump_within_tolerance`` (mth_timing)
+   * - Code start outside the search window on a sidelobe (33 to 64 chips
+       later at 64 chips) or on a repeat of the first 64 chips (128 chips
+       earlier at 256 chips, 128, 256 and 384 at 512), locked and from
+       reset: every burst missing, timing unlocked at the miss limit and
+       never locked until the start is back in the window. Every shot is
+       compared with the loop rules and every check with the check table
+       on the recorded dumps.
+     - ``refpath_sidelobe_64``, ``refpath_sidelobe_sweep_64``,
+       ``refpath_repeat_256``, ``refpath_repeat_512``,
+       ``refpath_outside_unlocked``
+     - (checked by the cases)
    * - Timing jump: pair discarded, timing re-acquires.
      - ``refpath_reacquire``, ``pair_rules``, ``top_delay_drift``
      - ``cover_timing_jump``, ``cover_reacquire_after_jump`` (mth_timing),

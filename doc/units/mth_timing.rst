@@ -401,3 +401,32 @@ figures).
      - ``MOD_DELAY`` and start of 96 to 128 samples from reset
      - Every shot as the loop rules give. The first B took its A's delay
        and window, and timing locked at the second A
+   * - ``refpath_sidelobe_64``
+     - Start moved 45 chips later at an A for four pairs while locked at
+       W' = 8, then back, IF offset -98 kHz, reset thresholds
+     - Every shot as the loop rules give. The 8 bursts outside the window
+       missing (C / S at most 0.61, the smaller half at most 0.01 of C),
+       unlocked at the 4th, locked again at the first burst back
+   * - ``refpath_sidelobe_sweep_64``
+     - As above for steps of 33 to 64 chips later, one run per step. The
+       steps of 62 and 63 chips are left out, because their energy lies
+       near ``BURST_ENERGY`` with the noise floor
+     - Every shot as the loop rules give, every burst outside the window
+       missing, the smaller half at most 0.03 of C
+   * - ``refpath_repeat_256``
+     - ``MOD_DELAY`` 1088, start 128 chips earlier (64 samples after the
+       launch) while locked at W' = 8, IF offset 99 kHz, then 128 chips
+       later
+     - Every shot as the loop rules give. Earlier: missing on the segment
+       test with C / S of 1.00, unlocked at the 4th, locked again at the
+       first burst back. Later: missing on the energy check, still locked
+   * - ``refpath_repeat_512``
+     - ``MOD_DELAY`` 3136, starts 128, 256 and 384 chips earlier while
+       locked at W' = 8
+     - As the earlier run at 256 chips
+   * - ``refpath_outside_unlocked``
+     - From reset with the start outside the unlocked window for 12 bursts:
+       45 chips later at 64 chips, 128 chips earlier at 256 chips and 384
+       chips earlier at 512 chips
+     - Every shot as the loop rules give, never locked outside the window,
+       locked at the first burst back
