@@ -78,8 +78,6 @@ struct Shot {
   int32_t average_after = 0;
   int track_delay_after = 0;
   bool locked_after = false;
-  int64_t energy_sum = 0;
-  int energy_dumps = 0;
   int fits = 0;
   std::vector<std::pair<int, int>> dumps;  // on-time dumps from i_ref_first on
 };
@@ -310,7 +308,7 @@ struct Bench {
     }
     after_launch = launch;
     track_delay_before = top->o_track_delay;
-    // energy model: magnitudes of the on-time dumps W' to W' + 63
+    // on-time dumps of the reference lane
     if (top->o_ref_valid) {
       if (top->o_ref_first) {
         dump_index = 0;
@@ -322,12 +320,6 @@ struct Bench {
         Shot &shot = shots[dump_shot];
         if (record_dumps) shot.dumps.push_back({(int16_t)top->o_ref_i, (int16_t)top->o_ref_q});
         if (dump_index == shot.window + (1 << setup.code_log2) - 1) shot.reference_last = cycle;
-        if (dump_index >= shot.window && dump_index < shot.window + 64) {
-          int magnitude_i = std::abs((int)(int16_t)top->o_ref_i);
-          int magnitude_q = std::abs((int)(int16_t)top->o_ref_q);
-          shot.energy_sum += std::max(magnitude_i, magnitude_q) + (std::min(magnitude_i, magnitude_q) >> 1);
-          shot.energy_dumps++;
-        }
       }
     }
     if (top->o_fit_done && dump_index >= 0 && dump_shot < shots.size()) shots[dump_shot].fits++;
@@ -795,41 +787,6 @@ int case_step(Bench &bench) {
   return 0;
 }
 
-// energy check against its model, with bursts from below to above the
-// threshold; the peak threshold is 0, so a missing burst is one that fails
-// the energy check
-int case_energy(Bench &bench) {
-  bench.reset(23e3, 0.3);
-  double start = bench.setup.mod_delay + 1.7;
-  int latency_worst = -1000;
-  const int shots = 60;
-  for (int k = 0; k < shots; k++) {
-    double scale = 0.5 + 0.05 * ((k * 7) % 20);
-    bench.shot(start, bench.setup.amplitude * scale);
-  }
-  check_publications(bench, latency_worst);
-  int passed = 0;
-  int failed = 0;
-  int64_t lowest = INT64_MAX;
-  int64_t highest = 0;
-  for (int k = 0; k + 1 < shots; k++) {
-    const Shot &shot = bench.shots[k];
-    check(shot.energy_dumps == 64, "shot %d: %d dumps in the energy window", k, shot.energy_dumps);
-    int64_t energy = shot.energy_sum >> 6;
-    bool enough = energy >= bench.setup.energy_min;
-    check(shot.missing == !enough, "shot %d: energy %lld, threshold %d, missing %d", k,
-          (long long)energy, bench.setup.energy_min, shot.missing);
-    if (enough) passed++; else failed++;
-    lowest = std::min(lowest, energy);
-    highest = std::max(highest, energy);
-  }
-  std::printf("energy check: %d bursts passed and %d failed a threshold of %d, model energies "
-              "%lld to %lld\n",
-              passed, failed, bench.setup.energy_min, (long long)lowest, (long long)highest);
-  check(passed > 0 && failed > 0, "both outcomes of the energy check were not exercised");
-  return 0;
-}
-
 // a launch as soon as the reference delay has left its reset value, three
 // clocks after a reset that follows locked shots, so the timing detector
 // registers still hold the last burst
@@ -981,14 +938,12 @@ BurstChecks burst_checks(const Bench &bench, const Shot &shot) {
   checks.lag = first - window;
   checks.size = best;
   checks.peak = best >> 2;
-  int64_t sum = 0;
-  for (int dump = window; dump < window + 64; dump++)
-    sum += magnitude(shot.dumps[dump].first, shot.dumps[dump].second);
-  checks.energy = sum >> 6;
 
-  // whole code in the window of the winning start
-  for (int dump = (first + 63) / 8 * 8 - 56; dump <= first + 63; dump++)
+  // whole code in the window of the winning start, from the block of dump
+  // first - 1 on; the dumps before dump 0 count as 0
+  for (int dump = first > 0 ? (first - 1) / 8 * 8 : 0; dump <= first + 63; dump++)
     checks.spread += magnitude(shot.dumps[dump].first >> 4, shot.dumps[dump].second >> 4);
+  checks.energy = checks.spread >> 2;
   checks.halves[0] = correlate(shot, reference, first, 0, 32).size();
   checks.halves[1] = correlate(shot, reference, first + 32, 32, 32).size();
   Complex before = correlate(shot, reference, first, 0, 64);
@@ -1078,6 +1033,43 @@ unsigned compare_rules(Bench &bench, const char *run, bool flags_only = false) {
                   (long long)verdict.spread_chips);
   }
   return moved;
+}
+
+// energy check against the check table, with bursts from below to above
+// the threshold; the peak threshold is 0, so a missing burst is one that
+// fails the energy check
+int case_energy(Bench &bench) {
+  bench.record_dumps = true;
+  bench.reset(23e3, 0.3);
+  double start = bench.setup.mod_delay + 1.7;
+  int latency_worst = -1000;
+  const int shots = 60;
+  for (int k = 0; k < shots; k++) {
+    double scale = 0.5 + 0.05 * ((k * 7) % 20);
+    bench.shot(start, bench.setup.amplitude * scale);
+  }
+  check_publications(bench, latency_worst);
+  int passed = 0;
+  int failed = 0;
+  int64_t lowest = INT64_MAX;
+  int64_t highest = 0;
+  for (int k = 0; k + 1 < shots; k++) {
+    const Shot &shot = bench.shots[k];
+    BurstChecks checks = burst_checks(bench, shot);
+    check(checks.complete, "shot %d: %zu on-time dumps for a window of %d", k, shot.dumps.size(),
+          shot.window);
+    bool enough = checks.energy >= bench.setup.energy_min;
+    check(shot.missing == !enough, "shot %d: energy %lld, threshold %d, missing %d", k,
+          (long long)checks.energy, bench.setup.energy_min, shot.missing);
+    if (enough) passed++; else failed++;
+    lowest = std::min(lowest, checks.energy);
+    highest = std::max(highest, checks.energy);
+  }
+  std::printf("energy check: %d bursts passed and %d failed a threshold of %d, energies %lld to "
+              "%lld\n",
+              passed, failed, bench.setup.energy_min, (long long)lowest, (long long)highest);
+  check(passed > 0 && failed > 0, "both outcomes of the energy check were not exercised");
+  return 0;
 }
 
 // MOD_DELAY and the code start at base, then a step of 1 to 8 chips at the
@@ -1257,7 +1249,7 @@ struct OutsideTally {
   std::string failed;
 };
 
-OutsideTally run_outside(Bench &bench, const OutsideRun &run, int unlock_shot) {
+OutsideTally run_outside(Bench &bench, const OutsideRun &run) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   int latency_worst = -1000;
   bench.record_dumps = true;
@@ -1270,19 +1262,26 @@ OutsideTally run_outside(Bench &bench, const OutsideRun &run, int unlock_shot) {
   compare_rules(bench, run.name);
   unflagged_phase_worst(bench, run.name);
 
-  // outside the window
+  // outside the window, unlocked at the miss limit of the check table
   OutsideTally tally;
+  int limit = (bench.setup.search >> 24) & 15;
+  int misses = 0;
+  bool locked = run.first > 0 && bench.shots[run.first - 1].locked_after;
   for (int k = run.first; k < run.last; k++) {
     const Shot &shot = bench.shots[k];
     check(shot.missing && !shot.jump && !shot.update,
           "%s, shot %d outside the window: missing %d jump %d update %d", run.name, k,
           shot.missing, shot.jump, shot.update);
-    bool locked = run.first > 0 && (unlock_shot < 0 || k < unlock_shot);
+    BurstChecks checks = burst_checks(bench, shot);
+    bool energy_low = checks.energy < bench.setup.energy_min;
+    if (!energy_low && limit && ++misses == limit) {
+      locked = false;
+      misses = 0;
+    }
     check(shot.locked_after == locked, "%s, shot %d outside the window: locked %d, expected %d",
           run.name, k, shot.locked_after, locked);
-    BurstChecks checks = burst_checks(bench, shot);
     tally.missing += shot.missing;
-    if (checks.energy < bench.setup.energy_min) {
+    if (energy_low) {
       tally.energy_low++;
       continue;
     }
@@ -1311,15 +1310,9 @@ OutsideTally run_outside(Bench &bench, const OutsideRun &run, int unlock_shot) {
   return tally;
 }
 
-// locked runs: timing is locked before the move, and unlocks at the miss
-// limit unless the moved bursts fail the energy check
+// locked runs: timing is locked before the move
 void run_locked_outside(Bench &bench, const OutsideRun &run) {
-  int limit = (bench.setup.search >> 24) & 15;
-  int unlock_shot = run.first + limit - 1;
-  // a start past the energy window leaves no energy, so no miss is counted
-  int chips = std::abs(run.moved - run.base) / 8;
-  if (run.moved > run.base && chips >= 63) unlock_shot = -1;
-  run_outside(bench, run, unlock_shot);
+  run_outside(bench, run);
   check(bench.shots[run.first - 1].locked_after, "%s: not locked before the move", run.name);
 }
 
@@ -1404,7 +1397,7 @@ int case_outside_unlocked(Bench &bench) {
     std::snprintf(name, sizeof name, "%d chips, start %d from reset", 1 << setting.code_log2,
                   setting.moved);
     OutsideRun run{name, setting.mod_delay, setting.moved, 0, 12, 24, setting.offset_hz};
-    run_outside(bench, run, -1);
+    run_outside(bench, run);
   }
   return 0;
 }
