@@ -1402,6 +1402,113 @@ int case_outside_unlocked(Bench &bench) {
   return 0;
 }
 
+// N 64 at W' 5 from reset, 20 dB and +100 kHz, with the start 66 chips
+// before the prediction, so that the last three chips of the code fall on
+// dumps 0 to 2 of the window. Every burst must be missing and timing must
+// never lock. The first pair is searched at the reset MOD_DELAY of 64, which
+// would find the code, so its code starts after that window instead.
+int case_code_end(Bench &bench, int bursts) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.setup.search = 0x04020505;
+  bench.setup.mod_delay = 600;
+  bench.record_dumps = true;
+  bench.reset(100e3, TWO_PI * unit(bench.random));
+  const int lead = 2;
+  for (int k = 0; k <= lead + bursts; k++)
+    bench.shot(k < lead ? 700 : 600 - 8 * 66, bench.setup.amplitude);
+  check_publications(bench, latency_worst);
+  compare_rules(bench, "66 chips before");
+
+  int energy_low = 0, lags[3] = {}, other_lags = 0;
+  std::string failed;
+  double ratio = 0.0;
+  for (int k = 0; k < lead + bursts; k++) {
+    const Shot &shot = bench.shots[k];
+    check(shot.missing && !shot.jump && !shot.update && !shot.locked_after,
+          "shot %d: missing %d jump %d update %d locked %d", k, shot.missing, shot.jump,
+          shot.update, shot.locked_after);
+    if (k < lead) continue;
+    BurstChecks checks = burst_checks(bench, shot);
+    int start = checks.lag + shot.window;
+    if (start < 3) lags[start]++; else other_lags++;
+    if (checks.energy < bench.setup.energy_min) {
+      energy_low++;
+      continue;
+    }
+    if (checks.spread > 0) ratio = std::max(ratio, double(checks.size) / double(checks.spread));
+    if (failed.find(checks.failed) == std::string::npos)
+      failed += std::string(failed.empty() ? "" : " ") + checks.failed;
+  }
+  std::printf("66 chips before the prediction at W' %d: %d bursts, %d failed the energy check, "
+              "check table of the others %s, C / S at most %.2f; winning start 0, 1, 2 and later "
+              "%d %d %d %d\n",
+              bench.shots[lead].window, bursts, energy_low, failed.empty() ? "none" : failed.c_str(),
+              ratio, lags[0], lags[1], lags[2], other_lags);
+  return 0;
+}
+
+// N 256 and 512 from reset at an unlocked half-width of 63, the start 62
+// and 63 chips after the prediction. The first pair is searched at the reset
+// MOD_DELAY of 64 and W' 8, far before the code, and is missing. The A of
+// pair 1 is found at the lag of the start, its B with the A's delay and
+// window as well, and the A of pair 2 locks timing. The 63-chip runs are at
+// 40 dB, because the dumps W' to W' + 63 then hold one chip and too little
+// noise to pass BURST_ENERGY, which the energy must not depend on.
+int case_late_in_window(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.setup.search = 0x0402083F;
+  bench.record_dumps = true;
+  const struct {
+    int code_log2;
+    int mod_delay;
+    int period;
+    int chips;
+    double snr_db;
+  } runs[] = {{8, 1088, 4400, 62, 30.0}, {8, 1088, 4400, 63, 40.0}, {9, 3136, 8200, 62, 30.0},
+              {9, 3136, 8200, 63, 40.0}};
+  const int found = 2, locked = 4, shots = 14;
+  for (const auto &setting : runs) {
+    bench.setup.code_log2 = setting.code_log2;
+    bench.setup.mod_delay = setting.mod_delay;
+    bench.setup.period = setting.period;
+    bench.setup.snr_db = setting.snr_db;
+    double hz = offset(bench.random);
+    bench.reset(hz, TWO_PI * unit(bench.random));
+    for (int k = 0; k < shots; k++)
+      bench.shot(setting.mod_delay + 8 * setting.chips, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    char name[80];
+    std::snprintf(name, sizeof name, "%d chips, %d chips late at %.0f dB and %+.0f Hz",
+                  1 << setting.code_log2, setting.chips, setting.snr_db, hz);
+    compare_rules(bench, name);
+
+    for (int k = 0; k < shots - 1; k++) {
+      const Shot &shot = bench.shots[k];
+      BurstChecks checks = burst_checks(bench, shot);
+      if (k < found) {
+        check(shot.missing && !shot.locked_after, "%s, shot %d before the code: missing %d "
+              "locked %d", name, k, shot.missing, shot.locked_after);
+      } else if (k < locked) {
+        check(!shot.missing && shot.window == 63 && checks.lag == setting.chips &&
+              !shot.locked_after, "%s, shot %d: missing %d at W' %d and L %d, locked %d", name,
+              k, shot.missing, shot.window, checks.lag, shot.locked_after);
+      } else {
+        check(!shot.missing && !shot.jump && shot.update && shot.locked_after,
+              "%s, shot %d: missing %d jump %d update %d locked %d", name, k, shot.missing,
+              shot.jump, shot.update, shot.locked_after);
+      }
+    }
+    BurstChecks late = burst_checks(bench, bench.shots[found]);
+    std::printf("%s: shot %d found at L %d of W' %d with energy %lld, locked from shot %d\n",
+                name, found, late.lag, bench.shots[found].window, (long long)late.energy,
+                locked);
+  }
+  return 0;
+}
+
 // pair phasor: a carrier with no offset and no noise gives A and B equal
 // launch phases, and the phasor must then be exactly one
 int case_phasor(Bench &bench) {
@@ -1781,6 +1888,15 @@ int main(int argc, char **argv) {
     bench.setup.energy_min = 0x100;
     bench.setup.peak_min = 0x100;
     case_outside_unlocked(bench);
+  } else if (test_case == "code_end") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    bench.setup.period = 1554;
+    case_code_end(bench, trials);
+  } else if (test_case == "late_in_window") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    case_late_in_window(bench);
   } else {
     check(false, "unknown case %s", test_case.c_str());
   }

@@ -52,3 +52,8 @@ $(eval $(call sim_case,refpath_sidelobe_sweep_64,refpath,tb_refpath,+case=sidelo
 $(eval $(call sim_case,refpath_repeat_256,refpath,tb_refpath,+case=repeat +code_log2=8 +seed=50))
 $(eval $(call sim_case,refpath_repeat_512,refpath,tb_refpath,+case=repeat +code_log2=9 +seed=51))
 $(eval $(call sim_case,refpath_outside_unlocked,refpath,tb_refpath,+case=outside_unlocked +seed=52))
+
+# the last chips of a code on the first dumps of the window, and a start
+# late in the widest unlocked window, from reset
+$(eval $(call sim_case,refpath_code_end_64,refpath,tb_refpath,+case=code_end +code_log2=6 +snr=20 +trials=200 +seed=53))
+$(eval $(call sim_case,refpath_late_in_window,refpath,tb_refpath,+case=late_in_window +seed=54))
