@@ -1324,16 +1324,12 @@ int case_sidelobe(Bench &bench) {
   return 0;
 }
 
-// N 64 at W' 8, steps of 33 to 64 chips later, one run per step. Steps of
-// 62 and 63 chips are left out. Their energy windows hold two chips and one,
-// and with the noise floor of about 145 that the energy takes at 30 dB they
-// lie near BURST_ENERGY, so noise decides whether a miss is counted.
+// N 64 at W' 8, steps of 33 to 64 chips later, one run per step
 int case_sidelobe_sweep(Bench &bench) {
   std::uniform_real_distribution<double> offset(-100e3, 100e3);
   bench.setup.mod_delay = 64;
   int runs = 0;
   for (int chips = 33; chips <= 64; chips++) {
-    if (chips == 62 || chips == 63) continue;
     char name[40];
     std::snprintf(name, sizeof name, "%d chips later", chips);
     OutsideRun run{name, 64, 64 + 8 * chips, 8, 16, 24, offset(bench.random)};
