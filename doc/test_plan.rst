@@ -465,15 +465,19 @@ Reference path and loops
      - ``cover_missing_by_found_energy``,
        ``cover_off_grid_jump_within_tolerance`` (mth_timing)
    * - Code start outside the search window on a sidelobe (33 to 64 chips
-       later at 64 chips) or on a repeat of the first 64 chips (128 chips
-       earlier at 256 chips, 128, 256 and 384 at 512), locked and from
-       reset: every burst missing, timing unlocked at the miss limit and
-       never locked until the start is back in the window. Every shot is
-       compared with the loop rules and every check with the check table
-       on the recorded dumps.
+       later at 64 chips), on a repeat of the first 64 chips (128 chips
+       earlier at 256 chips, 128, 256 and 384 at 512) or with only its last
+       3 chips in the window (66 chips before the prediction at 64 chips,
+       20 dB), locked and from reset: every burst missing, timing unlocked
+       at the miss limit and never locked until the start is back in the
+       window. A start 62 or 63 chips after the prediction in an unlocked
+       window of 63 chips at 256 and 512 chips is found and locked. Every
+       shot is compared with the loop rules and every check with the check
+       table on the recorded dumps.
      - ``refpath_sidelobe_64``, ``refpath_sidelobe_sweep_64``,
        ``refpath_repeat_256``, ``refpath_repeat_512``,
-       ``refpath_outside_unlocked``
+       ``refpath_outside_unlocked``, ``refpath_code_end_64``,
+       ``refpath_late_in_window``
      - (checked by the cases)
    * - Timing jump: pair discarded, timing re-acquires.
      - ``refpath_reacquire``, ``pair_rules``, ``top_delay_drift``
@@ -523,8 +527,8 @@ Reference path and loops
    * - First launch three clocks after a reset that follows locked shots.
      - ``refpath_first``
      - (checked by the case)
-   * - Missing flag of each burst against the energy of its on-time dumps,
-       on both sides of the threshold.
+   * - Missing flag of each burst against the energy, S / 4 of the winning
+       start on its on-time dumps, on both sides of the threshold.
      - ``refpath_energy``
      - (checked by the case)
    * - Frequency average of the bursts that update the carrier loop at

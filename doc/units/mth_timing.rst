@@ -413,29 +413,45 @@ figures).
    * - ``refpath_sidelobe_64``
      - Start moved 45 chips later at an A for four pairs while locked at
        W' = 8, then back, IF offset -98 kHz, reset thresholds
-     - Every shot as the loop rules give. The 8 bursts outside the window
-       missing (C / S at most 0.61, the smaller half at most 0.01 of C),
-       unlocked at the 4th, locked again at the first burst back
+     - Every shot as the loop rules give, the 8 bursts outside the window
+       missing on the C / S test (C / S at most 0.60, the smaller half at
+       most 0.01 of C), unlocked at the 4th and locked again at the first
+       burst back
    * - ``refpath_sidelobe_sweep_64``
-     - As above for steps of 33 to 64 chips later, one run per step. The
-       steps of 62 and 63 chips are left out, because their energy lies
-       near ``BURST_ENERGY`` with the noise floor
+     - As above for steps of 33 to 64 chips later, one run per step
      - Every shot as the loop rules give, every burst outside the window
-       missing, the smaller half at most 0.03 of C
+       missing with the energy check passed (C / S at most 0.89, the
+       smaller half at most 0.04 of C) and every run unlocked at the 4th
    * - ``refpath_repeat_256``
      - ``MOD_DELAY`` 1088, start 128 chips earlier (64 samples after the
        launch) while locked at W' = 8, IF offset 99 kHz, then 128 chips
        later
-     - Every shot as the loop rules give. Earlier: missing on the segment
-       test with C / S of 1.00, unlocked at the 4th, locked again at the
-       first burst back. Later: missing on the energy check, still locked
+     - Every shot as the loop rules give, the earlier bursts missing on the
+       segment test (C / S at most 0.90), unlocked at the 4th and locked
+       again at the first burst back, and the later ones missing on the
+       energy check with timing still locked
    * - ``refpath_repeat_512``
      - ``MOD_DELAY`` 3136, starts 128, 256 and 384 chips earlier while
        locked at W' = 8
-     - As the earlier run at 256 chips
+     - As the earlier run at 256 chips, with C / S at most 0.89
    * - ``refpath_outside_unlocked``
      - From reset with the start outside the unlocked window for 12 bursts:
        45 chips later at 64 chips, 128 chips earlier at 256 chips and 384
        chips earlier at 512 chips
      - Every shot as the loop rules give, never locked outside the window,
        locked at the first burst back
+   * - ``refpath_code_end_64``
+     - ``SEARCH`` 0x0402_0505 (W' = 5), ``MOD_DELAY`` 600, start 66 chips
+       before the prediction so that the last 3 chips of the code fall on
+       dumps 0 to 2, 20 dB, IF offset +100 kHz, reset thresholds, 200
+       bursts from reset after a first pair beyond the reset window
+     - Every burst missing on the peak or C / S test with the energy check
+       passed (C / S at most 0.31), and timing never locked
+   * - ``refpath_late_in_window``
+     - ``SEARCH`` 0x0402_083F (unlocked W' = 63), from reset at 256 chips
+       (``MOD_DELAY`` 1088) and 512 chips (3136), start 62 chips after the
+       prediction at 30 dB and 63 chips after it at 40 dB, reset
+       thresholds, after a first pair searched at the reset ``MOD_DELAY``
+     - Every shot as the loop rules give, the A of pair 1 and its B found
+       at L = +62 or +63 with an energy of 9,498 to 10,066, and timing
+       locked from the A of pair 2 on
