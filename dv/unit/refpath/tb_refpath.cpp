@@ -78,8 +78,6 @@ struct Shot {
   int32_t average_after = 0;
   int track_delay_after = 0;
   bool locked_after = false;
-  int64_t energy_sum = 0;
-  int energy_dumps = 0;
   int fits = 0;
   std::vector<std::pair<int, int>> dumps;  // on-time dumps from i_ref_first on
 };
@@ -310,7 +308,7 @@ struct Bench {
     }
     after_launch = launch;
     track_delay_before = top->o_track_delay;
-    // energy model: magnitudes of the on-time dumps W' to W' + 63
+    // on-time dumps of the reference lane
     if (top->o_ref_valid) {
       if (top->o_ref_first) {
         dump_index = 0;
@@ -322,12 +320,6 @@ struct Bench {
         Shot &shot = shots[dump_shot];
         if (record_dumps) shot.dumps.push_back({(int16_t)top->o_ref_i, (int16_t)top->o_ref_q});
         if (dump_index == shot.window + (1 << setup.code_log2) - 1) shot.reference_last = cycle;
-        if (dump_index >= shot.window && dump_index < shot.window + 64) {
-          int magnitude_i = std::abs((int)(int16_t)top->o_ref_i);
-          int magnitude_q = std::abs((int)(int16_t)top->o_ref_q);
-          shot.energy_sum += std::max(magnitude_i, magnitude_q) + (std::min(magnitude_i, magnitude_q) >> 1);
-          shot.energy_dumps++;
-        }
       }
     }
     if (top->o_fit_done && dump_index >= 0 && dump_shot < shots.size()) shots[dump_shot].fits++;
@@ -795,41 +787,6 @@ int case_step(Bench &bench) {
   return 0;
 }
 
-// energy check against its model, with bursts from below to above the
-// threshold; the peak threshold is 0, so a missing burst is one that fails
-// the energy check
-int case_energy(Bench &bench) {
-  bench.reset(23e3, 0.3);
-  double start = bench.setup.mod_delay + 1.7;
-  int latency_worst = -1000;
-  const int shots = 60;
-  for (int k = 0; k < shots; k++) {
-    double scale = 0.5 + 0.05 * ((k * 7) % 20);
-    bench.shot(start, bench.setup.amplitude * scale);
-  }
-  check_publications(bench, latency_worst);
-  int passed = 0;
-  int failed = 0;
-  int64_t lowest = INT64_MAX;
-  int64_t highest = 0;
-  for (int k = 0; k + 1 < shots; k++) {
-    const Shot &shot = bench.shots[k];
-    check(shot.energy_dumps == 64, "shot %d: %d dumps in the energy window", k, shot.energy_dumps);
-    int64_t energy = shot.energy_sum >> 6;
-    bool enough = energy >= bench.setup.energy_min;
-    check(shot.missing == !enough, "shot %d: energy %lld, threshold %d, missing %d", k,
-          (long long)energy, bench.setup.energy_min, shot.missing);
-    if (enough) passed++; else failed++;
-    lowest = std::min(lowest, energy);
-    highest = std::max(highest, energy);
-  }
-  std::printf("energy check: %d bursts passed and %d failed a threshold of %d, model energies "
-              "%lld to %lld\n",
-              passed, failed, bench.setup.energy_min, (long long)lowest, (long long)highest);
-  check(passed > 0 && failed > 0, "both outcomes of the energy check were not exercised");
-  return 0;
-}
-
 // a launch as soon as the reference delay has left its reset value, three
 // clocks after a reset that follows locked shots, so the timing detector
 // registers still hold the last burst
@@ -922,12 +879,18 @@ int case_reacquire(Bench &bench) {
 }
 
 // check table of the coarse correlator, worked out from the on-time dumps
-// of the reference lane: peak and energy as the units compare them
+// of the reference lane: peak, energy and the whole-code figures of the
+// winning start as the units compare them
 struct BurstChecks {
   bool complete = false;
   int lag = 0;
   int64_t peak = 0;
   int64_t energy = 0;
+  int64_t size = 0;      // C
+  int64_t spread = 0;    // S
+  int64_t halves[2] = {};
+  int64_t segments[3] = {};  // |G(m)|, those of the code length only
+  const char *failed = "";
   bool missing = false;
 };
 
@@ -937,34 +900,77 @@ int64_t magnitude(int64_t re, int64_t im) {
   return large + (small >> 1);
 }
 
+struct Complex {
+  int64_t re = 0;
+  int64_t im = 0;
+  int64_t size() const { return magnitude(re, im); }
+};
+
+// x(j) from dump first on against count chips of a pattern
+Complex correlate(const Shot &shot, const std::vector<int> &pattern, int first, int from,
+                  int count) {
+  Complex sum;
+  for (int chip = 0; chip < count; chip++) {
+    sum.re += pattern[from + chip] * (shot.dumps[first + chip].first >> 4);
+    sum.im += pattern[from + chip] * (shot.dumps[first + chip].second >> 4);
+  }
+  return sum;
+}
+
 BurstChecks burst_checks(const Bench &bench, const Shot &shot) {
   BurstChecks checks;
   int window = shot.window;
-  if ((int)shot.dumps.size() < 2 * window + 64) return checks;
+  int chips = 1 << bench.setup.code_log2;
+  int segments = chips >= 256 ? chips / 256 + 1 : 1;
+  if ((int)shot.dumps.size() < 2 * window + 64 * segments) return checks;
   checks.complete = true;
   std::vector<int> reference(64);
   for (int chip = 0; chip < 64; chip++) reference[chip] = bench.chip_value(shot, chip);
   int64_t best = -1;
+  int first = 0;
   for (int start = 0; start <= 2 * window; start++) {
-    int64_t re = 0, im = 0;
-    for (int chip = 0; chip < 64; chip++) {
-      re += reference[chip] * (shot.dumps[start + chip].first >> 4);
-      im += reference[chip] * (shot.dumps[start + chip].second >> 4);
-    }
-    int64_t size = magnitude(re, im);
+    int64_t size = correlate(shot, reference, start, 0, 64).size();
     if (size > best) {
       best = size;
-      checks.lag = start - window;
+      first = start;
     }
   }
+  checks.lag = first - window;
+  checks.size = best;
   checks.peak = best >> 2;
-  int64_t sum = 0;
-  for (int dump = window; dump < window + 64; dump++)
-    sum += magnitude(shot.dumps[dump].first, shot.dumps[dump].second);
-  checks.energy = sum >> 6;
-  bool energy = checks.energy >= bench.setup.energy_min;
-  bool peak = checks.peak >= bench.setup.peak_min && 2 * checks.peak >= checks.energy;
-  checks.missing = !energy || !peak;
+
+  // whole code in the window of the winning start, from the block of dump
+  // first - 1 on; the dumps before dump 0 count as 0
+  for (int dump = first > 0 ? (first - 1) / 8 * 8 : 0; dump <= first + 63; dump++)
+    checks.spread += magnitude(shot.dumps[dump].first >> 4, shot.dumps[dump].second >> 4);
+  checks.energy = checks.spread >> 2;
+  checks.halves[0] = correlate(shot, reference, first, 0, 32).size();
+  checks.halves[1] = correlate(shot, reference, first + 32, 32, 32).size();
+  Complex before = correlate(shot, reference, first, 0, 64);
+  checks.segments[0] = before.size();
+  bool segments_passed = true;
+  for (int segment = 1; segment < segments; segment++) {
+    const std::vector<int> &pattern = segment == 1 ? bench.code_b[6] : bench.code_a[6];
+    Complex now = correlate(shot, pattern, first + 64 * segment, 0, 64);
+    checks.segments[segment] = now.size();
+    int64_t same = magnitude(before.re + now.re, before.im + now.im);
+    int64_t opposite = magnitude(before.re - now.re, before.im - now.im);
+    segments_passed = segments_passed && 2 * now.size() >= best && same > opposite;
+    before = now;
+  }
+
+  if (checks.energy < bench.setup.energy_min) {
+    checks.failed = "energy";
+  } else if (checks.peak < bench.setup.peak_min) {
+    checks.failed = "peak";
+  } else if (8 * best <= 5 * checks.spread) {
+    checks.failed = "spread";
+  } else if (4 * checks.halves[0] < best || 4 * checks.halves[1] < best) {
+    checks.failed = "half";
+  } else if (!segments_passed) {
+    checks.failed = "segment";
+  }
+  checks.missing = *checks.failed != 0;
   return checks;
 }
 
@@ -991,12 +997,14 @@ unsigned compare_rules(Bench &bench, const char *run, bool flags_only = false) {
     if (!flags_only)
       same = same && shot.ref_delay + 8 * shot.window == verdict.predicted &&
              shot.held == verdict.held && shot.window == verdict.window;
+    if (!flags_only) same = same && shot.track_delay_after == rules.held();
     check(same, "%s, shot %zu: R %d W' %d H %d locked %d missing %d jump %d update %d locked "
-          "after %d, model %lld %lld %lld %d %d %d %d %d", run, k, shot.ref_delay + 8 * shot.window,
-          shot.window, shot.held, shot.locked_at_launch, shot.missing, shot.jump, shot.update,
-          shot.locked_after, (long long)verdict.predicted, (long long)verdict.window,
-          (long long)verdict.held, verdict.locked_at_launch, verdict.missing, verdict.jump,
-          verdict.update, rules.locked());
+          "after %d H after %d, model %lld %lld %lld %d %d %d %d %d %lld", run, k,
+          shot.ref_delay + 8 * shot.window, shot.window, shot.held, shot.locked_at_launch,
+          shot.missing, shot.jump, shot.update, shot.locked_after, shot.track_delay_after,
+          (long long)verdict.predicted, (long long)verdict.window, (long long)verdict.held,
+          verdict.locked_at_launch, verdict.missing, verdict.jump, verdict.update, rules.locked(),
+          (long long)rules.held());
     check(!verdict.marginal, "%s, shot %zu: a check of the model lies near its threshold", run, k);
     if (!bench.record_dumps) continue;
     BurstChecks checks = burst_checks(bench, shot);
@@ -1012,14 +1020,56 @@ unsigned compare_rules(Bench &bench, const char *run, bool flags_only = false) {
             checks.lag, (long long)verdict.lag);
     if (verbose || shot.missing)
       std::printf("%s, shot %zu: R %lld W' %lld start %+lld chips, peak %lld at L %d, energy "
-                  "%lld (%.2f), missing %d, model peak %lld and energy %lld chips\n",
+                  "%lld (%.2f), C %lld S %lld halves %lld %lld segments %lld %lld %lld, missing "
+                  "%d (%s), model peak %lld, energy %lld and S %lld chips\n",
                   run, k, (long long)verdict.predicted, (long long)verdict.window,
                   (long long)verdict.offset, (long long)checks.peak, checks.lag,
                   (long long)checks.energy,
-                  checks.energy ? double(checks.peak) / double(checks.energy) : 0.0, shot.missing,
-                  (long long)verdict.peak_chips, (long long)verdict.energy_chips);
+                  checks.energy ? double(checks.peak) / double(checks.energy) : 0.0,
+                  (long long)checks.size, (long long)checks.spread, (long long)checks.halves[0],
+                  (long long)checks.halves[1], (long long)checks.segments[0],
+                  (long long)checks.segments[1], (long long)checks.segments[2], shot.missing,
+                  checks.failed, (long long)verdict.peak_chips, (long long)verdict.energy_chips,
+                  (long long)verdict.spread_chips);
   }
   return moved;
+}
+
+// energy check against the check table, with bursts from below to above
+// the threshold; the peak threshold is 0, so a missing burst is one that
+// fails the energy check
+int case_energy(Bench &bench) {
+  bench.record_dumps = true;
+  bench.reset(23e3, 0.3);
+  double start = bench.setup.mod_delay + 1.7;
+  int latency_worst = -1000;
+  const int shots = 60;
+  for (int k = 0; k < shots; k++) {
+    double scale = 0.5 + 0.05 * ((k * 7) % 20);
+    bench.shot(start, bench.setup.amplitude * scale);
+  }
+  check_publications(bench, latency_worst);
+  int passed = 0;
+  int failed = 0;
+  int64_t lowest = INT64_MAX;
+  int64_t highest = 0;
+  for (int k = 0; k + 1 < shots; k++) {
+    const Shot &shot = bench.shots[k];
+    BurstChecks checks = burst_checks(bench, shot);
+    check(checks.complete, "shot %d: %zu on-time dumps for a window of %d", k, shot.dumps.size(),
+          shot.window);
+    bool enough = checks.energy >= bench.setup.energy_min;
+    check(shot.missing == !enough, "shot %d: energy %lld, threshold %d, missing %d", k,
+          (long long)checks.energy, bench.setup.energy_min, shot.missing);
+    if (enough) passed++; else failed++;
+    lowest = std::min(lowest, checks.energy);
+    highest = std::max(highest, checks.energy);
+  }
+  std::printf("energy check: %d bursts passed and %d failed a threshold of %d, energies %lld to "
+              "%lld\n",
+              passed, failed, bench.setup.energy_min, (long long)lowest, (long long)highest);
+  check(passed > 0 && failed > 0, "both outcomes of the energy check were not exercised");
+  return 0;
 }
 
 // MOD_DELAY and the code start at base, then a step of 1 to 8 chips at the
@@ -1172,6 +1222,285 @@ int case_grid_tolerance(Bench &bench) {
     std::printf("%s: shot %d jump %d, held delay %d after it, locked %d; unflagged launch "
                 "phases at most %.4f turn off\n",
                 name, moved, step.jump, step.track_delay_after, step.locked_after, worst);
+  }
+  return 0;
+}
+
+// Runs with the code start outside the search window on a sidelobe or on a
+// repeat of the first 64 chips. Every burst is compared with the loop rules
+// and the check table, and the shots of a run are laid out as
+// [0, first) at base, [first, last) at moved and from last on at base.
+struct OutsideRun {
+  const char *name;
+  int base;
+  int moved;
+  int first;
+  int last;
+  int shots;
+  double offset_hz;
+};
+
+// what the bursts outside the window gave
+struct OutsideTally {
+  int missing = 0;
+  int energy_low = 0;
+  double ratio = 0.0;  // C / S at most, over bursts that passed the energy check
+  double half = 0.0;   // the smaller half over C at most
+  std::string failed;
+};
+
+OutsideTally run_outside(Bench &bench, const OutsideRun &run) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.record_dumps = true;
+  bench.reset(run.offset_hz, TWO_PI * unit(bench.random));
+  for (int k = 0; k < run.shots; k++) {
+    bool moved = k >= run.first && k < run.last;
+    bench.shot(moved ? run.moved : run.base, bench.setup.amplitude);
+  }
+  check_publications(bench, latency_worst);
+  compare_rules(bench, run.name);
+  unflagged_phase_worst(bench, run.name);
+
+  // outside the window, unlocked at the miss limit of the check table
+  OutsideTally tally;
+  int limit = (bench.setup.search >> 24) & 15;
+  int misses = 0;
+  bool locked = run.first > 0 && bench.shots[run.first - 1].locked_after;
+  for (int k = run.first; k < run.last; k++) {
+    const Shot &shot = bench.shots[k];
+    check(shot.missing && !shot.jump && !shot.update,
+          "%s, shot %d outside the window: missing %d jump %d update %d", run.name, k,
+          shot.missing, shot.jump, shot.update);
+    BurstChecks checks = burst_checks(bench, shot);
+    bool energy_low = checks.energy < bench.setup.energy_min;
+    if (!energy_low && limit && ++misses == limit) {
+      locked = false;
+      misses = 0;
+    }
+    check(shot.locked_after == locked, "%s, shot %d outside the window: locked %d, expected %d",
+          run.name, k, shot.locked_after, locked);
+    tally.missing += shot.missing;
+    if (energy_low) {
+      tally.energy_low++;
+      continue;
+    }
+    if (checks.spread > 0)
+      tally.ratio = std::max(tally.ratio, double(checks.size) / double(checks.spread));
+    if (checks.size > 0)
+      tally.half = std::max(tally.half, double(std::min(checks.halves[0], checks.halves[1])) /
+                                            double(checks.size));
+    if (tally.failed.find(checks.failed) == std::string::npos)
+      tally.failed += std::string(tally.failed.empty() ? "" : " ") + checks.failed;
+  }
+
+  // back in the window: locked at once, every burst updates
+  for (int k = run.last; k + 1 < run.shots; k++) {
+    const Shot &shot = bench.shots[k];
+    check(!shot.missing && !shot.jump && shot.update && shot.locked_after,
+          "%s, shot %d back in the window: missing %d jump %d update %d locked %d", run.name, k,
+          shot.missing, shot.jump, shot.update, shot.locked_after);
+  }
+  std::printf("%s: %d of %d bursts outside the window missing, %d on the energy check, check "
+              "table of the others %s, C / S at most %.2f, smaller half at most %.2f of C; "
+              "locked again at shot %d\n",
+              run.name, tally.missing, run.last - run.first, tally.energy_low,
+              tally.failed.empty() ? "none" : tally.failed.c_str(), tally.ratio, tally.half,
+              run.last);
+  return tally;
+}
+
+// locked runs: timing is locked before the move
+void run_locked_outside(Bench &bench, const OutsideRun &run) {
+  run_outside(bench, run);
+  check(bench.shots[run.first - 1].locked_after, "%s: not locked before the move", run.name);
+}
+
+// N 64 at W' 8, start 45 chips later at the A of pair 4 for four pairs
+int case_sidelobe(Bench &bench) {
+  bench.setup.mod_delay = 64;
+  OutsideRun run{"45 chips later", 64, 64 + 8 * 45, 8, 16, 28, -98e3};
+  run_locked_outside(bench, run);
+  return 0;
+}
+
+// N 64 at W' 8, steps of 33 to 64 chips later, one run per step
+int case_sidelobe_sweep(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  bench.setup.mod_delay = 64;
+  int runs = 0;
+  for (int chips = 33; chips <= 64; chips++) {
+    char name[40];
+    std::snprintf(name, sizeof name, "%d chips later", chips);
+    OutsideRun run{name, 64, 64 + 8 * chips, 8, 16, 24, offset(bench.random)};
+    run_locked_outside(bench, run);
+    runs++;
+  }
+  std::printf("%d steps of 33 to 64 chips later at W' 8\n", runs);
+  return 0;
+}
+
+// N 256 from MOD_DELAY 1088: 128 chips earlier, onto the repeat of the
+// first 64 chips, and 128 chips later. N 512 from MOD_DELAY 3136: 128, 256
+// and 384 chips earlier.
+int case_repeat(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  int chips = 1 << bench.setup.code_log2;
+  if (chips == 256) {
+    bench.setup.mod_delay = 1088;
+    bench.setup.period = 3576;
+    OutsideRun earlier{"128 chips earlier", 1088, 64, 8, 16, 28, 99e3};
+    run_locked_outside(bench, earlier);
+    // the later code runs past the grid period of the first run
+    bench.setup.period = 4400;
+    OutsideRun later{"128 chips later", 1088, 1088 + 1024, 8, 16, 28, offset(bench.random)};
+    run_locked_outside(bench, later);
+  } else {
+    bench.setup.mod_delay = 3136;
+    bench.setup.period = 7600;
+    const int steps[] = {128, 256, 384};
+    for (int step : steps) {
+      char name[40];
+      std::snprintf(name, sizeof name, "%d chips earlier", step);
+      double hz = step == 256 ? -97e3 : offset(bench.random);
+      OutsideRun run{name, 3136, 3136 - 8 * step, 8, 16, 28, hz};
+      run_locked_outside(bench, run);
+    }
+  }
+  return 0;
+}
+
+// From reset with the start outside the unlocked window: on the 45-chip
+// sidelobe at 64 chips, and on the repeat 128 chips earlier at 256 chips
+// and 384 chips earlier at 512 chips. Timing must stay unlocked until the
+// start comes back at shot 12, an A, and lock there.
+int case_outside_unlocked(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  const struct {
+    int code_log2;
+    int mod_delay;
+    int moved;
+    int period;
+    double offset_hz;
+  } runs[] = {{6, 64, 64 + 8 * 45, 1554, 96e3},
+              {8, 1600, 1600 - 8 * 128, 4000, offset(bench.random)},
+              {9, 3648, 3648 - 8 * 384, 8200, offset(bench.random)}};
+  for (const auto &setting : runs) {
+    bench.setup.code_log2 = setting.code_log2;
+    bench.setup.mod_delay = setting.mod_delay;
+    bench.setup.period = setting.period;
+    char name[60];
+    std::snprintf(name, sizeof name, "%d chips, start %d from reset", 1 << setting.code_log2,
+                  setting.moved);
+    OutsideRun run{name, setting.mod_delay, setting.moved, 0, 12, 24, setting.offset_hz};
+    run_outside(bench, run);
+  }
+  return 0;
+}
+
+// N 64 at W' 5 from reset, 20 dB and +100 kHz, with the start 66 chips
+// before the prediction, so that the last three chips of the code fall on
+// dumps 0 to 2 of the window. Every burst must be missing and timing must
+// never lock. The first pair is searched at the reset MOD_DELAY of 64, which
+// would find the code, so its code starts after that window instead.
+int case_code_end(Bench &bench, int bursts) {
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.setup.search = 0x04020505;
+  bench.setup.mod_delay = 600;
+  bench.record_dumps = true;
+  bench.reset(100e3, TWO_PI * unit(bench.random));
+  const int lead = 2;
+  for (int k = 0; k <= lead + bursts; k++)
+    bench.shot(k < lead ? 700 : 600 - 8 * 66, bench.setup.amplitude);
+  check_publications(bench, latency_worst);
+  compare_rules(bench, "66 chips before");
+
+  int energy_low = 0, lags[3] = {}, other_lags = 0;
+  std::string failed;
+  double ratio = 0.0;
+  for (int k = 0; k < lead + bursts; k++) {
+    const Shot &shot = bench.shots[k];
+    check(shot.missing && !shot.jump && !shot.update && !shot.locked_after,
+          "shot %d: missing %d jump %d update %d locked %d", k, shot.missing, shot.jump,
+          shot.update, shot.locked_after);
+    if (k < lead) continue;
+    BurstChecks checks = burst_checks(bench, shot);
+    int start = checks.lag + shot.window;
+    if (start < 3) lags[start]++; else other_lags++;
+    if (checks.energy < bench.setup.energy_min) {
+      energy_low++;
+      continue;
+    }
+    if (checks.spread > 0) ratio = std::max(ratio, double(checks.size) / double(checks.spread));
+    if (failed.find(checks.failed) == std::string::npos)
+      failed += std::string(failed.empty() ? "" : " ") + checks.failed;
+  }
+  std::printf("66 chips before the prediction at W' %d: %d bursts, %d failed the energy check, "
+              "check table of the others %s, C / S at most %.2f; winning start 0, 1, 2 and later "
+              "%d %d %d %d\n",
+              bench.shots[lead].window, bursts, energy_low, failed.empty() ? "none" : failed.c_str(),
+              ratio, lags[0], lags[1], lags[2], other_lags);
+  return 0;
+}
+
+// N 256 and 512 from reset at an unlocked half-width of 63, the start 62
+// and 63 chips after the prediction. The first pair is searched at the reset
+// MOD_DELAY of 64 and W' 8, far before the code, and is missing. The A of
+// pair 1 is found at the lag of the start, its B with the A's delay and
+// window as well, and the A of pair 2 locks timing. The 63-chip runs are at
+// 40 dB, because the dumps W' to W' + 63 then hold one chip and too little
+// noise to pass BURST_ENERGY, which the energy must not depend on.
+int case_late_in_window(Bench &bench) {
+  std::uniform_real_distribution<double> offset(-100e3, 100e3);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  int latency_worst = -1000;
+  bench.setup.search = 0x0402083F;
+  bench.record_dumps = true;
+  const struct {
+    int code_log2;
+    int mod_delay;
+    int period;
+    int chips;
+    double snr_db;
+  } runs[] = {{8, 1088, 4400, 62, 30.0}, {8, 1088, 4400, 63, 40.0}, {9, 3136, 8200, 62, 30.0},
+              {9, 3136, 8200, 63, 40.0}};
+  const int found = 2, locked = 4, shots = 14;
+  for (const auto &setting : runs) {
+    bench.setup.code_log2 = setting.code_log2;
+    bench.setup.mod_delay = setting.mod_delay;
+    bench.setup.period = setting.period;
+    bench.setup.snr_db = setting.snr_db;
+    double hz = offset(bench.random);
+    bench.reset(hz, TWO_PI * unit(bench.random));
+    for (int k = 0; k < shots; k++)
+      bench.shot(setting.mod_delay + 8 * setting.chips, bench.setup.amplitude);
+    check_publications(bench, latency_worst);
+    char name[80];
+    std::snprintf(name, sizeof name, "%d chips, %d chips late at %.0f dB and %+.0f Hz",
+                  1 << setting.code_log2, setting.chips, setting.snr_db, hz);
+    compare_rules(bench, name);
+
+    for (int k = 0; k < shots - 1; k++) {
+      const Shot &shot = bench.shots[k];
+      BurstChecks checks = burst_checks(bench, shot);
+      if (k < found) {
+        check(shot.missing && !shot.locked_after, "%s, shot %d before the code: missing %d "
+              "locked %d", name, k, shot.missing, shot.locked_after);
+      } else if (k < locked) {
+        check(!shot.missing && shot.window == 63 && checks.lag == setting.chips &&
+              !shot.locked_after, "%s, shot %d: missing %d at W' %d and L %d, locked %d", name,
+              k, shot.missing, shot.window, checks.lag, shot.locked_after);
+      } else {
+        check(!shot.missing && !shot.jump && shot.update && shot.locked_after,
+              "%s, shot %d: missing %d jump %d update %d locked %d", name, k, shot.missing,
+              shot.jump, shot.update, shot.locked_after);
+      }
+    }
+    BurstChecks late = burst_checks(bench, bench.shots[found]);
+    std::printf("%s: shot %d found at L %d of W' %d with energy %lld, locked from shot %d\n",
+                name, found, late.lag, bench.shots[found].window, (long long)late.energy,
+                locked);
   }
   return 0;
 }
@@ -1537,6 +1866,33 @@ int main(int argc, char **argv) {
     case_grid_outside(bench);
   } else if (test_case == "grid_tolerance") {
     case_grid_tolerance(bench);
+  } else if (test_case == "sidelobe") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    bench.setup.period = 1554;
+    case_sidelobe(bench);
+  } else if (test_case == "sidelobe_sweep") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    bench.setup.period = 1554;
+    case_sidelobe_sweep(bench);
+  } else if (test_case == "repeat") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    case_repeat(bench);
+  } else if (test_case == "outside_unlocked") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    case_outside_unlocked(bench);
+  } else if (test_case == "code_end") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    bench.setup.period = 1554;
+    case_code_end(bench, trials);
+  } else if (test_case == "late_in_window") {
+    bench.setup.energy_min = 0x100;
+    bench.setup.peak_min = 0x100;
+    case_late_in_window(bench);
   } else {
     check(false, "unknown case %s", test_case.c_str());
   }
