@@ -646,9 +646,8 @@ mended together. G2 was found while G1 was mended.
        correlator took a sidelobe of a partial correlation for the peak,
        and the pair was kept with a B minus A launch phase 0.024 turns off.
      - Serious
-     - A burst is missing also when twice its peak is below its energy.
-       The first 64 chips of every code correlate with a moved copy of
-       themselves at most 0.41 of the chips that overlap (mth_timing page).
+          - The window of the winning start is checked for a whole code (see
+       W1 to W4 below).
      - ``refpath_grid_outside`` (unit), ``top_grid_outside``,
        ``top_s_grid_outside``
    * - G4
@@ -662,3 +661,72 @@ mended together. G2 was found while G1 was mended.
        is discarded under event 6. The loop update is unchanged.
      - ``refpath_step``, ``refpath_grid_tolerance`` (unit),
        ``top_grid_tolerance``, ``top_s_grid_tolerance``
+
+Code starts outside the search window
+-------------------------------------
+
+The burst checks of the block at the time judged a burst on the first 64
+chips of its code and on absolute thresholds. Two faults were found with
+failing cases, and the checks that mend them were reviewed in the same way
+before their RTL was written, which found W3 and W4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - D, N 64, locked at W' 8, reset thresholds. The start moves 45 chips
+       later. A of 64 correlates with itself 43 chips on at 13 over the 21
+       chips in the window, so the A is found at L = +2 on that sidelobe, is
+       a jump, and the B, 43 chips off the new prediction, is found aligned
+       on a sidelobe of B of 64 and locks timing. The next pair is kept
+       with bins and launch phases from a start 43 chips off its code.
+       Steps of 39 to 48 chips fail in this way.
+     - Serious
+     - The winning start must also pass 8 C > 5 S, where S sums the
+       magnitudes over its own window, and both of its half correlations
+       must reach C / 4. A sidelobe leaves part of its window empty and
+       fails one of them.
+     - ``refpath_sidelobe_64``, ``refpath_sidelobe_sweep_64``,
+       ``refpath_outside_unlocked`` (unit), ``top_sidelobe``,
+       ``top_sidelobe_steps``, ``top_s_sidelobe``, ``model_timing_starts``
+   * - W2
+     - D, N 256, ``MOD_DELAY`` 1,088, locked. The start moves 128 chips
+       earlier. Chips 128 to 191 of A and B of 256 are A of 64 again, up
+       to sign, so both bursts are found aligned with full energy and peak,
+       and the pair is kept 128 chips off its code. No ``BURST_ENERGY``
+       rejects it.
+     - Serious
+     - In codes of 256 and 512 chips the 64-chip segments that follow the
+       winning start (B of 64, and A of 64 in 512 chips) must be at least
+       half as strong as C and turn with it, not against it. The chips
+       after every repeat of the first 64 differ in sign. The search
+       half-width is at most 63, so a start and its repeat 128 chips later
+       are never in one search.
+     - ``refpath_repeat_256``, ``refpath_repeat_512``,
+       ``refpath_outside_unlocked`` (unit), ``top_repeat``,
+       ``top_s_repeat``, ``model_timing_starts``
+   * - W3
+     - N 64, W' 5, 20 dB reference SNR, +100 kHz, reset thresholds, the
+       start 66 chips before the prediction. With S taken over the last 57
+       to 64 dumps of the window from a multiple of 8 on, the last chips of
+       the code, in dumps 0 to 2, were left out of S, and about 1 % of the
+       bursts passed 8 C > 5 S on noise, some at L = 0.
+     - Serious
+     - S runs over the window and the 1 to 8 dumps before it from a
+       multiple of 8 on, so it holds every dump of the window.
+     - ``refpath_code_end_64`` (unit), ``model_timing_starts``
+   * - W4
+          - N 256, unlocked half-width 63, reset thresholds, 40 dB, the start
+       63 chips after the prediction. The energy was taken over the
+       predicted code, which held one chip of it, so every burst failed the
+       energy check, which changes nothing, and the start was never
+       acquired.
+     - Serious
+     - The energy is taken over the window of the start found (S / 4).
+     - ``refpath_late_in_window`` (unit), ``model_timing_starts``

@@ -115,7 +115,7 @@ its A launch, H_A, while its own prediction has already taken the A's
 verdict. Let R_B be the B's own R. When a B is launched directly after the
 A of its pair in the same origin (``after_a`` of its record is 1) and
 R_B - H_A exceeds 16 samples, the B takes the delay and window that the A
-launch used. Its search, energy window, clip window and chip
+launch used. Its search, clip window and chip
 stream then cover exactly the samples of the A's, and its measured start is
 formed from the A's delay. H_A is the held delay of the clock before the A
 launch clock, which is the clock in which the timebase copies it. The
@@ -188,7 +188,8 @@ three figures:
   2 |G(m)| >= C and |G(m-1) + G(m)| > |G(m-1) - G(m)|.
 
 The energy is S / 4, truncated. Because x(j) is the dump divided by 16, it is
-the mean magnitude of a dump over 64 dumps, in units of the chip samples.
+the sum of the dump magnitudes over the dumps of S divided by 64, in units of
+the chip samples.
 The energy and the peak are compared with the 16-bit thresholds.
 
 .. list-table::
