@@ -454,7 +454,7 @@ Reference path and loops
      - ``refpath_step``
      - ``cover_step_not_aligned`` (mth_timing)
    * - Code start moved outside a locked window of 3 chips: bursts with
-       energy and a peak below half the energy, counted as missing, timing
+       energy that fail 8 C > 5 S, counted as missing, timing
        unlocked at the miss limit. Steps of 1 and 2 chips inside jump
        tolerances of 9 and 52 samples: published as jumps, pairs discarded
        under event 6. No frame is published with a launch phase of B minus
