@@ -193,9 +193,9 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Item | Target | Measured | Make target |
 |---|---|---|---|
 | D state per fiber bin, in SRAM macros | at most 96 bits | 87.75 bits (72 macros of 2048x39 for 65,536 fiber bins) | `make synth` |
-| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 22 ps to spare (the latest path is in the gauge sum of mth_phase) | `make synth` |
-| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 143,664 cells and 29 macros, 38,797 um^2, 152,933 nets routed, 0 router DRC violations, WC setup +117.0 ps, WC hold +43.9 ps, BC setup +516.5 ps, BC hold +13.3 ps; on the paths to the outputs, against the port budget of the interface page, WC setup +162.1 ps and hold +324.7 ps, BC setup +516.5 ps and hold +156.4 ps; equivalence of the routed netlist passed, reset from X passed | `make pnr` |
-| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 132,855 cells and 31 macros, 40,898 um^2, 142,048 nets routed, 0 router DRC violations, WC setup +170.8 ps, WC hold +45.5 ps, BC setup +535.7 ps, BC hold +13.4 ps; on the paths to the outputs WC setup +252.8 ps and hold +316.4 ps, BC setup +535.7 ps and hold +149.6 ps; equivalence passed, reset from X passed | `make pnr` |
+| Clock, 480 MHz, D at full size | met | met by the synthesis layout estimate with 52 ps to spare (the latest path is in the gauge sum of mth_phase) | `make synth` |
+| Layout of D at 2,048 bins | routed, no DRC, no negative slack | 151,161 cells and 29 macros, 39,467 um^2, 160,447 nets routed, 0 router DRC violations, WC setup +58.4 ps, WC hold +35.9 ps, BC setup +467.0 ps, BC hold +11.6 ps; on the paths to the outputs, against the port budget of the interface page, WC setup +122.6 ps and hold +342.7 ps, BC setup +467.0 ps and hold +166.4 ps; equivalence of the routed netlist passed, reset from X passed | `make pnr` |
+| Layout of S at 2,048 bins | routed, no DRC, no negative slack | 137,333 cells and 31 macros, 41,347 um^2, 146,785 nets routed, 0 router DRC violations, WC setup +73.3 ps, WC hold +41.7 ps, BC setup +477.3 ps, BC hold +13.5 ps; on the paths to the outputs WC setup +145.2 ps and hold +358.7 ps, BC setup +477.3 ps and hold +175.1 ps; equivalence passed, reset from X passed | `make pnr` |
 | Synthesized netlist on top-level tests | passes | D: `port_frames`, `port_frames_order` (mixed slave orders), `port_ring_full`, `port_reset_states`, `port_registers`, `port_decimate`, `port_event` pass on the netlist; S: `port_s_frames`, `port_s_tables`, `port_s_registers` pass | `make gate-top`, `make gate-top-s` |
 | Datapath phase error against the double-precision model, D | "Against a double-precision model of the same chain, datapath phase error stays under 2 mrad rms over bins above one tenth of the shot's mean amplitude." | missed: 3.638 mrad rms at the top level at 1 kHz (`top_phase_error_bins`); 11.692 mrad rms over one output whose two gauge products nearly cancel, 8.153 to 15.260 by gauge and way of summing, worst draw 19.849 (`top_phase_error_cancel`); worst model scene 2.356 of 6 (`model_accuracy`), 2.408 of 12 (`model_budget`); 21 of 60 scenes above 2 mrad, worst 6.250 (`model_budget_60`), all known issues | `make test` |
 | The same, D, over outputs above a tenth of their fiber's mean output magnitude (an extra measurement) | reported | 1.211 mrad rms at the top level at 1 kHz (`top_phase_error`); worst model scene 1.537 of 6 (`model_accuracy_output`), 1.560 of 12 (`model_budget_output`); 59 of 60 scenes under 2 mrad, worst 2.087 (`model_budget_output_60`, a known issue) | `make test` |
@@ -235,19 +235,19 @@ um^2, logic without macros):
 
 | Unit | Logic area | Macros |
 |---|---|---|
-| mth_regs | 2,103 (1,792 bits of thresholds in flops) | |
-| mth_timebase | 589 | |
-| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 190 / 149 to 152 / 214 (with the offset removal) | |
-| mth_timing | 1,624 | |
-| mth_carrier | 2,847 | |
+| mth_regs | 2,108 (1,792 bits of thresholds in flops) | |
+| mth_timebase | 588 | |
+| mth_ddc (reference lane / each sensing lane / aux lane at fs/4) | 191 / 149 to 152 / 212 (with the offset removal) | |
+| mth_timing | 1,985 | |
+| mth_carrier | 2,850 | |
 | mth_derot | 2,112 | |
-| mth_golay | 3,410 | 5,301 (12 macros) |
-| mth_pair | 1,232 | 134,154 (40 macros of 2048x39) |
-| mth_phase | 3,048 | |
+| mth_golay | 3,408 | 5,301 (12 macros) |
+| mth_pair | 1,229 | 134,154 (40 macros of 2048x39) |
+| mth_phase | 3,055 | |
 | mth_unwrap | 424 | 107,323 (32 macros of 2048x39) |
-| mth_dma | 1,801 (the 64-record event buffer in flops) | 344 (FIFO, one 128x64 RAM) |
-| mth_laser | 763 | |
-| Total | 20,961 | 247,123 |
+| mth_dma | 1,796 (the 64-record event buffer in flops) | 344 (FIFO, one 128x64 RAM) |
+| mth_laser | 764 | |
+| Total | 21,326 | 247,123 |
 
 `make pnr` takes mth_top whole for each variant, at 2,048 bins per fiber and
 64-chip codes, through synthesis, the stock OpenROAD flow scripts, sign-off at
