@@ -476,9 +476,11 @@ Reference path and loops
        table on the recorded dumps.
      - ``refpath_sidelobe_64``, ``refpath_sidelobe_sweep_64``,
        ``refpath_repeat_256``, ``refpath_repeat_512``,
-       ``refpath_outside_unlocked``, ``refpath_code_end_64``,
+              ``refpath_outside_unlocked``, ``refpath_code_end_64``,
        ``refpath_late_in_window``
-     - (checked by the cases)
+     - ``cover_missing_by_half``, ``cover_missing_by_segment_sign``,
+       ``cover_missing_by_segment_size``, ``cover_window_limit_63``
+       (mth_timing)
    * - Timing jump: pair discarded, timing re-acquires.
      - ``refpath_reacquire``, ``pair_rules``, ``top_delay_drift``
      - ``cover_timing_jump``, ``cover_reacquire_after_jump`` (mth_timing),

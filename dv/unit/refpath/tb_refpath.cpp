@@ -1450,12 +1450,13 @@ int case_code_end(Bench &bench, int bursts) {
 // pair 1 is found at the lag of the start, its B with the A's delay and
 // window as well, and the A of pair 2 locks timing. The 63-chip runs are at
 // 40 dB, because the dumps W' to W' + 63 then hold one chip and too little
-// noise to pass BURST_ENERGY, which the energy must not depend on.
+// noise to pass BURST_ENERGY, which the energy must not depend on. The
+// 512-chip runs ask for an unlocked half-width of 255, which the limit of 63
+// cuts to the same window.
 int case_late_in_window(Bench &bench) {
   std::uniform_real_distribution<double> offset(-100e3, 100e3);
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   int latency_worst = -1000;
-  bench.setup.search = 0x0402083F;
   bench.record_dumps = true;
   const struct {
     int code_log2;
@@ -1463,10 +1464,12 @@ int case_late_in_window(Bench &bench) {
     int period;
     int chips;
     double snr_db;
-  } runs[] = {{8, 1088, 4400, 62, 30.0}, {8, 1088, 4400, 63, 40.0}, {9, 3136, 8200, 62, 30.0},
-              {9, 3136, 8200, 63, 40.0}};
+    uint32_t search;
+  } runs[] = {{8, 1088, 4400, 62, 30.0, 0x0402083F}, {8, 1088, 4400, 63, 40.0, 0x0402083F},
+              {9, 3136, 8200, 62, 30.0, 0x040208FF}, {9, 3136, 8200, 63, 40.0, 0x040208FF}};
   const int found = 2, locked = 4, shots = 14;
   for (const auto &setting : runs) {
+    bench.setup.search = setting.search;
     bench.setup.code_log2 = setting.code_log2;
     bench.setup.mod_delay = setting.mod_delay;
     bench.setup.period = setting.period;
