@@ -449,10 +449,11 @@ figures).
      - Every burst missing on the peak or C / S test with the energy check
        passed (C / S at most 0.31), and timing never locked
    * - ``refpath_late_in_window``
-          - Unlocked half-width 63 at 256 chips (``MOD_DELAY`` 1088) and 255,
-       cut to 63 by the limit, at 512 chips (3136), from reset, start 62 chips after the
-       prediction at 30 dB and 63 chips after it at 40 dB, reset
-       thresholds, after a first pair searched at the reset ``MOD_DELAY``
+     - Unlocked half-width 63 at 256 chips (``MOD_DELAY`` 1088) and 255,
+       cut to 63 by the limit, at 512 chips (3136), from reset, start 62
+       chips after the prediction at 30 dB and 63 chips after it at 40 dB,
+       reset thresholds, after a first pair searched at the reset
+       ``MOD_DELAY``
      - Every shot as the loop rules give, the A of pair 1 and its B found
        at L = +62 or +63 with an energy of 9,498 to 10,066, and timing
        locked from the A of pair 2 on
