@@ -387,7 +387,7 @@ figures).
    * - ``refpath_grid_outside``
      - Start moved 5 chips earlier, then back to 5 chips outside a locked
        window of W' = 3 (R of 24), reset thresholds
-          - 16 bursts missing with C / S at most 0.086,
+     - 16 bursts missing with C / S at most 0.086,
        unlocked at the 4th miss, locked again once the start is back; the
        other launch phases within 0.001 turn
    * - ``refpath_grid_tolerance``
