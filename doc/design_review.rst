@@ -646,7 +646,7 @@ mended together. G2 was found while G1 was mended.
        correlator took a sidelobe of a partial correlation for the peak,
        and the pair was kept with a B minus A launch phase 0.024 turns off.
      - Serious
-          - The window of the winning start is checked for a whole code (see
+     - The window of the winning start is checked for a whole code (see
        W1 to W4 below).
      - ``refpath_grid_outside`` (unit), ``top_grid_outside``,
        ``top_s_grid_outside``
@@ -722,7 +722,7 @@ before their RTL was written, which found W3 and W4.
        multiple of 8 on, so it holds every dump of the window.
      - ``refpath_code_end_64`` (unit), ``model_timing_starts``
    * - W4
-          - N 256, unlocked half-width 63, reset thresholds, 40 dB, the start
+     - N 256, unlocked half-width 63, reset thresholds, 40 dB, the start
        63 chips after the prediction. The energy was taken over the
        predicted code, which held one chip of it, so every burst failed the
        energy check, which changes nothing, and the start was never
