@@ -2,6 +2,8 @@
 
 struct GridResult {
   PairCounts expected;
+  StartLog starts;
+  std::map<uint32_t, bool> locked_seen;  // TIMING_LOCKED before each A, by pair
   double phase_worst = 0.0;
   unsigned frames = 0;
 };
@@ -12,10 +14,11 @@ struct GridResult {
 GridResult grid_run(Env &env, const Setup &setup, const std::vector<DelayStep> &steps,
                     uint32_t last_pair, bool outside, const char *run) {
   const Bank &bank = setup.bank;
-  StartLog starts;
+  GridResult result;
+  StartLog &starts = result.starts;
   start_scene(env, setup, int(bank.bin_offset + bank.bins) - 1, starts);
 
-  std::map<uint32_t, bool> locked_seen;
+  std::map<uint32_t, bool> &locked_seen = result.locked_seen;
   for (uint32_t pair = 0; pair <= last_pair; pair++) {
     uint64_t a_launch = env.grid_point(2 * pair) + env.launch_delay;
     env.run_polling_until(a_launch - 200);
@@ -27,7 +30,6 @@ GridResult grid_run(Env &env, const Setup &setup, const std::vector<DelayStep> &
   env.run_polling_until(env.grid_point(2 * last_pair + 2) + env.launch_delay);
   account_pairs(env);
 
-  GridResult result;
   result.expected = expected_counts(env, bank, starts);
   std::set<uint32_t> published;
   for (const Frame &frame : env.frames) published.insert(frame.pair);
