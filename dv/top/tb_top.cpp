@@ -5837,6 +5837,7 @@ void test_event_off(Env &env) {
 #include "tb_top_origin.h"
 #include "tb_top_verdict.h"
 #include "tb_top_grid.h"
+#include "tb_top_window.h"
 
 const TestCase<Env> tests[] = {
     {"launch_grid", test_launch_grid, nullptr},
@@ -5921,6 +5922,9 @@ const TestCase<Env> tests[] = {
     {"verdict_start", test_verdict_start, nullptr},
     {"grid_outside", test_grid_outside, nullptr},
     {"grid_tolerance", test_grid_tolerance, nullptr},
+    {"sidelobe", test_sidelobe, nullptr},
+    {"sidelobe_steps", test_sidelobe_steps, nullptr},
+    {"repeat", test_repeat, nullptr},
 };
 
 }  // namespace

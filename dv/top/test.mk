@@ -100,6 +100,9 @@ $(eval $(call sim_case,top_verdict_earlier_512,top_d,mth_top,+test=verdict_earli
 $(eval $(call sim_case,top_verdict_start,top_d,mth_top,+test=verdict_start +seed=74))
 $(eval $(call sim_case,top_grid_outside,top_d,mth_top,+test=grid_outside +seed=75))
 $(eval $(call sim_case,top_grid_tolerance,top_d,mth_top,+test=grid_tolerance +seed=76))
+$(eval $(call sim_case,top_sidelobe,top_d,mth_top,+test=sidelobe +seed=90))
+$(eval $(call sim_case,top_sidelobe_steps,top_d,mth_top,+test=sidelobe_steps +seed=91))
+$(eval $(call sim_case,top_repeat,top_d,mth_top,+test=repeat +seed=92))
 
 # scenes above with the memory taking each address first, after the burst's
 # first beat or after its last, chosen at random per burst; the last case
