@@ -64,6 +64,7 @@ void check_outside(Env &env, const OutsideScene &scene, const GridResult &result
 
   // shots outside their window, from the prediction and window of each
   std::set<uint32_t> outside;
+  std::string failed;
   for (const auto &entry : launches) {
     auto verdict = expected.verdicts.find(entry.second);
     if (entry.second < 0 || verdict == expected.verdicts.end()) continue;
@@ -76,7 +77,10 @@ void check_outside(Env &env, const OutsideScene &scene, const GridResult &result
           "%s: launch %" PRId64 " %" PRId64 " chips from its prediction, W' %" PRId64
           ", the model finds it %s", run, entry.second, distance / 8, verdict->second.window,
           verdict->second.missing ? "without energy" : "good");
+    const char *names[] = {"none", "energy", "peak", "spread", "half", "segment"};
+    failed += " " + std::to_string(entry.second) + ":" + names[int(verdict->second.failed)];
   }
+  note("%s: model checks failed outside the window (launch:check)%s", run, failed.c_str());
   std::set<uint32_t> stepped;
   for (uint32_t pair = scene.step_pair; pair < scene.back_pair; pair++) stepped.insert(pair);
   std::set<uint32_t> outside_after_first(outside.upper_bound(0), outside.end());
