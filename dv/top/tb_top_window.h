@@ -96,8 +96,7 @@ void check_outside(Env &env, const OutsideScene &scene, const GridResult &result
   for (uint32_t pair = scene.back_pair + 1; pair <= scene.last_pair; pair++)
     check(published.count(pair), "%s: pair %u after the return not published", run, pair);
 
-  // lock state before each A: the miss limit reached at burst 2 step + limit - 1,
-  // locked again at the A of the return
+  // lock state before each A
   int64_t unlocking = 2 * int64_t(scene.step_pair) + (bank.search >> 24 & 0xF) - 1;
   check(unlocking < 2 * int64_t(scene.back_pair), "%s: the return comes before the miss limit",
         run);
