@@ -73,6 +73,26 @@ void test_verdict_later(Env &env) {
   for (int chips = 1; chips <= 8; chips++) verdict_run(env, host, 64, 8 * chips);
 }
 
+// no frame from a shot whose start lay outside its search window
+void check_frames_inside(const std::vector<Frame> &frames, const PairCounts &expected,
+                         const char *run) {
+  unsigned outside = 0;
+  for (const Frame &frame : frames) {
+    for (int64_t k = 2 * int64_t(frame.pair); k <= 2 * int64_t(frame.pair) + 1; k++) {
+      auto found = expected.verdicts.find(k);
+      bool inside = found != expected.verdicts.end() &&
+                    std::llabs(found->second.offset) <= found->second.window;
+      if (!inside && outside++ < 4)
+        note("%s: pair %u published, its %s start %" PRId64 " chips from R, W' %" PRId64, run,
+             frame.pair, k & 1 ? "B" : "A",
+             found == expected.verdicts.end() ? 0 : found->second.offset,
+             found == expected.verdicts.end() ? 0 : found->second.window);
+    }
+  }
+  check(outside == 0, "%s: %u shots of published frames started outside their window", run,
+        outside);
+}
+
 // One run from reset with the modulator delay moved at the A launches of
 // the given pairs. STATUS is read 200 clocks before every A launch and
 // compared with the lock state of the loop rules at that launch.
@@ -101,6 +121,7 @@ PairCounts grid_run(Env &env, Host &host, const Bank &bank, const std::vector<De
   for (const Frame &frame : env.frames) published.insert(frame.pair);
   compare_counts(env, expected, published, run, outside);
   check_lock_states(expected, locked_seen, run);
+  check_frames_inside(env.frames, expected, run);
   double worst = check_pair_phases(env.frames, run);
   ModelResult result = compare_with_model(env, host, false, false);
   check(result.compared == expected.kept.size(), "%s: %u frames compared, %zu kept", run,
