@@ -3547,6 +3547,8 @@ const TestCase<Env> tests[] = {
     {"verdict_later", test_verdict_later, nullptr},
     {"grid_outside", test_grid_outside, nullptr},
     {"grid_tolerance", test_grid_tolerance, nullptr},
+    {"sidelobe", test_sidelobe, nullptr},
+    {"repeat", test_repeat, nullptr},
 };
 
 }  // namespace

@@ -170,3 +170,71 @@ void test_grid_tolerance(Env &env) {
           expected.counts[EV_JUMP]);
   }
 }
+
+// One run from reset, the start moved to `away` samples at the A of pair 4
+// and back to MOD_DELAY at the A of pair 8. Timing is locked at pair 4.
+// Every burst in between must be missing with its energy, timing must
+// unlock at the miss limit, never lock on the moved start and lock again
+// once the start is back, and every later pair must be kept.
+void away_run(Env &env, const Bank &bank, double away, const char *run) {
+  Host host(env);
+  const uint32_t step = 4, back = 8, last = 14;
+  PairCounts expected = grid_run(env, host, bank, {{step, away}, {back, double(bank.mod_delay)}},
+                                 last, true, run);
+
+  unsigned missing = 0, energy_low = 0, found = 0;
+  int64_t unlocked = -1;
+  for (const auto &entry : expected.verdicts) {
+    const mth::TimingVerdict &verdict = entry.second;
+    bool outside = std::llabs(verdict.offset) > verdict.window;
+    check(!outside || verdict.missing, "%s: the model finds launch %" PRId64 " at L %+" PRId64
+          " with its start %" PRId64 " chips from R", run, entry.first, verdict.lag,
+          verdict.offset);
+    if (entry.first < 2 * int64_t(step) || entry.first >= 2 * int64_t(back)) continue;
+    missing += verdict.missing && outside;
+    energy_low += verdict.energy_low;
+    if (unlocked < 0 && !verdict.locked_at_launch) unlocked = entry.first;
+    if (verdict.missing && found < 2) {
+      found++;
+      note("%s: launch %" PRId64 " missing on check %d, C %" PRId64 " S %" PRId64
+           " H %" PRId64 " %" PRId64 " G %" PRId64 " %" PRId64 ", energy %" PRId64 " chips",
+           run, entry.first, int(verdict.failed), verdict.peak_chips, verdict.spread_chips,
+           verdict.halves[0], verdict.halves[1], verdict.segments[0], verdict.segments[1],
+           verdict.energy_chips);
+    }
+  }
+  unsigned limit = bank.search >> 24 & 0xF;
+  check(missing == 2 * (back - step) && energy_low == 0,
+        "%s: the model finds %u of %u bursts outside the window missing, %u on the energy", run,
+        missing, 2 * (back - step), energy_low);
+  check(unlocked == 2 * int64_t(step) + limit,
+        "%s: the model unlocks before launch %" PRId64 ", expected %" PRId64, run, unlocked,
+        2 * int64_t(step) + limit);
+  auto relock = expected.verdicts.find(2 * int64_t(back));
+  check(relock != expected.verdicts.end() && relock->second.update,
+        "%s: the model does not lock at the A of pair %u", run, back);
+  check(expected.counts[EV_JUMP] == 0, "%s: the model counts %u pairs under event 6", run,
+        expected.counts[EV_JUMP]);
+  for (uint32_t pair = step; pair <= last; pair++)
+    check(expected.kept.count(pair) == (pair > back), "%s: the model %s pair %u", run,
+          pair > back ? "discards" : "keeps", pair);
+}
+
+// N 64 at MOD_DELAY 64, the start 45 chips later, where A of 64 has a
+// sidelobe of 13 at a shift of 43 chips
+void test_sidelobe(Env &env) {
+  Bank bank;
+  bank.fibers = 0x24;
+  bank.window(6, 33, 0, 89);
+  away_run(env, bank, 64.0 + 8 * 45, "sidelobe");
+}
+
+// N 256 at MOD_DELAY 1088, the start 128 chips earlier, where the first 64
+// chips of the code recur up to sign
+void test_repeat(Env &env) {
+  Bank bank;
+  bank.fibers = 0x24;
+  bank.window(8, 43, 0, 150);
+  bank.mod_delay = 1088;
+  away_run(env, bank, 1088.0 - 8 * 128, "repeat");
+}

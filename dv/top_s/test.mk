@@ -57,6 +57,8 @@ $(eval $(call sim_case,top_s_verdict_start,top_s,mth_top,+test=verdict_start +se
 $(eval $(call sim_case,top_s_verdict_later,top_s,mth_top,+test=verdict_later +seed=28))
 $(eval $(call sim_case,top_s_grid_outside,top_s,mth_top,+test=grid_outside +seed=29))
 $(eval $(call sim_case,top_s_grid_tolerance,top_s,mth_top,+test=grid_tolerance +seed=30))
+$(eval $(call sim_case,top_s_sidelobe,top_s,mth_top,+test=sidelobe +seed=33))
+$(eval $(call sim_case,top_s_repeat,top_s,mth_top,+test=repeat +seed=34))
 
 # the offset case forms its figures against the runs that the target case wrote
 $(eval $(call sim_case,top_s_laser_offset,top_s,mth_top,+test=laser_offset +seed=1 +target_values=$(BUILD)/top_s/laser_target))
