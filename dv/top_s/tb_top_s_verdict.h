@@ -182,6 +182,7 @@ void away_run(Env &env, const Bank &bank, double away, const char *run) {
   PairCounts expected = grid_run(env, host, bank, {{step, away}, {back, double(bank.mod_delay)}},
                                  last, true, run);
 
+  const char *check_names[] = {"no", "energy", "peak", "C against S", "half", "segment"};
   unsigned missing = 0, energy_low = 0, found = 0;
   int64_t unlocked = -1;
   for (const auto &entry : expected.verdicts) {
@@ -196,11 +197,11 @@ void away_run(Env &env, const Bank &bank, double away, const char *run) {
     if (unlocked < 0 && !verdict.locked_at_launch) unlocked = entry.first;
     if (verdict.missing && found < 2) {
       found++;
-      note("%s: launch %" PRId64 " missing on check %d, C %" PRId64 " S %" PRId64
+      note("%s: launch %" PRId64 " missing on the %s check, C %" PRId64 " S %" PRId64
            " H %" PRId64 " %" PRId64 " G %" PRId64 " %" PRId64 ", energy %" PRId64 " chips",
-           run, entry.first, int(verdict.failed), verdict.peak_chips, verdict.spread_chips,
-           verdict.halves[0], verdict.halves[1], verdict.segments[0], verdict.segments[1],
-           verdict.energy_chips);
+           run, entry.first, check_names[int(verdict.failed)], verdict.peak_chips,
+           verdict.spread_chips, verdict.halves[0], verdict.halves[1], verdict.segments[0],
+           verdict.segments[1], verdict.energy_chips);
     }
   }
   unsigned limit = bank.search >> 24 & 0xF;
