@@ -73,6 +73,26 @@ void test_verdict_later(Env &env) {
   for (int chips = 1; chips <= 8; chips++) verdict_run(env, host, 64, 8 * chips);
 }
 
+// no frame from a shot whose start lay outside its search window
+void check_frames_inside(const std::vector<Frame> &frames, const PairCounts &expected,
+                         const char *run) {
+  unsigned outside = 0;
+  for (const Frame &frame : frames) {
+    for (int64_t k = 2 * int64_t(frame.pair); k <= 2 * int64_t(frame.pair) + 1; k++) {
+      auto found = expected.verdicts.find(k);
+      bool inside = found != expected.verdicts.end() &&
+                    std::llabs(found->second.offset) <= found->second.window;
+      if (!inside && outside++ < 4)
+        note("%s: pair %u published, its %s start %" PRId64 " chips from R, W' %" PRId64, run,
+             frame.pair, k & 1 ? "B" : "A",
+             found == expected.verdicts.end() ? 0 : found->second.offset,
+             found == expected.verdicts.end() ? 0 : found->second.window);
+    }
+  }
+  check(outside == 0, "%s: %u shots of published frames started outside their window", run,
+        outside);
+}
+
 // One run from reset with the modulator delay moved at the A launches of
 // the given pairs. STATUS is read 200 clocks before every A launch and
 // compared with the lock state of the loop rules at that launch.
@@ -101,6 +121,7 @@ PairCounts grid_run(Env &env, Host &host, const Bank &bank, const std::vector<De
   for (const Frame &frame : env.frames) published.insert(frame.pair);
   compare_counts(env, expected, published, run, outside);
   check_lock_states(expected, locked_seen, run);
+  check_frames_inside(env.frames, expected, run);
   double worst = check_pair_phases(env.frames, run);
   ModelResult result = compare_with_model(env, host, false, false);
   check(result.compared == expected.kept.size(), "%s: %u frames compared, %zu kept", run,
@@ -148,4 +169,73 @@ void test_grid_tolerance(Env &env) {
           "%s: the model moves %u bursts and counts %u pairs under event 6", run, expected.moved,
           expected.counts[EV_JUMP]);
   }
+}
+
+// One run from reset, the start moved to `away` samples at the A of pair 4
+// and back to MOD_DELAY at the A of pair 8. Timing is locked at pair 4.
+// Every burst in between must be missing with its energy, timing must
+// unlock at the miss limit, never lock on the moved start and lock again
+// once the start is back, and every later pair must be kept.
+void away_run(Env &env, const Bank &bank, double away, const char *run) {
+  Host host(env);
+  const uint32_t step = 4, back = 8, last = 14;
+  PairCounts expected = grid_run(env, host, bank, {{step, away}, {back, double(bank.mod_delay)}},
+                                 last, true, run);
+
+  const char *check_names[] = {"no", "energy", "peak", "C against S", "half", "segment"};
+  unsigned missing = 0, energy_low = 0, found = 0;
+  int64_t unlocked = -1;
+  for (const auto &entry : expected.verdicts) {
+    const mth::TimingVerdict &verdict = entry.second;
+    bool outside = std::llabs(verdict.offset) > verdict.window;
+    check(!outside || verdict.missing, "%s: the model finds launch %" PRId64 " at L %+" PRId64
+          " with its start %" PRId64 " chips from R", run, entry.first, verdict.lag,
+          verdict.offset);
+    if (entry.first < 2 * int64_t(step) || entry.first >= 2 * int64_t(back)) continue;
+    missing += verdict.missing && outside;
+    energy_low += verdict.energy_low;
+    if (unlocked < 0 && !verdict.locked_at_launch) unlocked = entry.first;
+    if (verdict.missing && found < 2) {
+      found++;
+      note("%s: launch %" PRId64 " missing on the %s check, C %" PRId64 " S %" PRId64
+           " H %" PRId64 " %" PRId64 " G %" PRId64 " %" PRId64 ", energy %" PRId64 " chips",
+           run, entry.first, check_names[int(verdict.failed)], verdict.peak_chips,
+           verdict.spread_chips, verdict.halves[0], verdict.halves[1], verdict.segments[0],
+           verdict.segments[1], verdict.energy_chips);
+    }
+  }
+  unsigned limit = bank.search >> 24 & 0xF;
+  check(missing == 2 * (back - step) && energy_low == 0,
+        "%s: the model finds %u of %u bursts outside the window missing, %u on the energy", run,
+        missing, 2 * (back - step), energy_low);
+  check(unlocked == 2 * int64_t(step) + limit,
+        "%s: the model unlocks before launch %" PRId64 ", expected %" PRId64, run, unlocked,
+        2 * int64_t(step) + limit);
+  auto relock = expected.verdicts.find(2 * int64_t(back));
+  check(relock != expected.verdicts.end() && relock->second.update,
+        "%s: the model does not lock at the A of pair %u", run, back);
+  check(expected.counts[EV_JUMP] == 0, "%s: the model counts %u pairs under event 6", run,
+        expected.counts[EV_JUMP]);
+  for (uint32_t pair = step; pair <= last; pair++)
+    check(expected.kept.count(pair) == (pair > back), "%s: the model %s pair %u", run,
+          pair > back ? "discards" : "keeps", pair);
+}
+
+// N 64 at MOD_DELAY 64, the start 45 chips later, where A of 64 has a
+// sidelobe of 13 at a shift of 43 chips
+void test_sidelobe(Env &env) {
+  Bank bank;
+  bank.fibers = 0x24;
+  bank.window(6, 33, 0, 89);
+  away_run(env, bank, 64.0 + 8 * 45, "sidelobe");
+}
+
+// N 256 at MOD_DELAY 1088, the start 128 chips earlier, where the first 64
+// chips of the code recur up to sign
+void test_repeat(Env &env) {
+  Bank bank;
+  bank.fibers = 0x24;
+  bank.window(8, 43, 0, 150);
+  bank.mod_delay = 1088;
+  away_run(env, bank, 1088.0 - 8 * 128, "repeat");
 }
