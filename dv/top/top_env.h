@@ -122,6 +122,8 @@ struct Bank {
   uint32_t unwrap = 0;
   uint32_t mod_delay = 64;
   uint32_t search = MTH_BANK_SEARCH_RESET;
+  uint32_t burst_energy = MTH_BANK_BURST_ENERGY_RESET;
+  uint32_t burst_peak = MTH_BANK_BURST_PEAK_RESET;
   uint32_t laser = LASER_RESET;
   uint32_t laser_average = LASER_AVERAGE_RESET;
   uint32_t decimate_pairs = 1;
@@ -395,6 +397,11 @@ class TopEnv : public EnvBase {
     stage(MTH_BANK_UNWRAP, bank.unwrap);
     stage(MTH_BANK_MOD_DELAY, bank.mod_delay);
     stage(MTH_BANK_SEARCH, bank.search);
+    // thresholds written only when a case moves them, so that every other
+    // bring-up keeps its register traffic and clocks
+    if (bank.burst_energy != MTH_BANK_BURST_ENERGY_RESET)
+      stage(MTH_BANK_BURST_ENERGY, bank.burst_energy);
+    if (bank.burst_peak != MTH_BANK_BURST_PEAK_RESET) stage(MTH_BANK_BURST_PEAK, bank.burst_peak);
     stage(MTH_BANK_LASER, bank.laser);
     stage(MTH_BANK_LASER_AVERAGE, bank.laser_average);
     stage(BANK_DECIMATE_PAIRS, bank.decimate_pairs);

@@ -47,6 +47,8 @@ inline PairCounts expected_counts(const TopEnv &env, const Bank &bank, const Sta
   timing.mod_delay = bank.mod_delay;
   timing.code_log2 = bank.code;
   timing.search = bank.search;
+  timing.burst_energy = bank.burst_energy;
+  timing.burst_peak = bank.burst_peak;
   mth::TimingRules rules(reference_chip_level(env));
   mth::PairTracker tracker;
   PairCounts result;
