@@ -5925,6 +5925,7 @@ const TestCase<Env> tests[] = {
     {"sidelobe", test_sidelobe, nullptr},
     {"sidelobe_steps", test_sidelobe_steps, nullptr},
     {"repeat", test_repeat, nullptr},
+    {"late_start", test_late_start, nullptr},
 };
 
 }  // namespace

@@ -169,3 +169,47 @@ void test_repeat(Env &env) {
   scene.step_launch = 28727;
   outside_run(env, scene, "repeat 128 chips earlier");
 }
+
+// Codes of 256 chips at MOD_DELAY 512 with the start 50 chips after it from
+// the first launch on, an unlocked window of 63 chips and BURST_ENERGY
+// 0x1000. The dumps W' to W' + 63 hold 14 chips of the code, an energy of
+// about 2,600 at this reference level, so timing acquires only when the
+// energy is taken over the window of the start found.
+void test_late_start(Env &env) {
+  Setup setup;
+  setup.period = 3576;
+  setup.offset = 84;
+  setup.launch_delay = 35;
+  Bank &bank = setup.bank;
+  bank.window(8, 43, 0, 150);
+  bank.guard = 16;
+  bank.gauge = 6;
+  bank.fibers = 0x2;
+  bank.mod_delay = 512;
+  bank.search = 0x0402083F;
+  bank.burst_energy = 0x1000;
+  const char *run = "start 50 chips late in a window of 63";
+  const uint32_t last = 8;
+  const int64_t late = 50;
+
+  env.sources.pps_first = (env.cycle + 3000) % env.clocks_per_second();
+  GridResult result =
+      grid_run(env, setup, {{0, double(bank.mod_delay + 8 * late)}}, last, true, run);
+  const PairCounts &expected = result.expected;
+
+  // the model must acquire at the A of pair 1, found late in its window
+  auto found = expected.verdicts.find(2);
+  check(found != expected.verdicts.end() && !found->second.missing &&
+            found->second.window == 63 && found->second.lag == late,
+        "%s: the model does not find the A of pair 1 at L %+" PRId64, run, late);
+  if (found != expected.verdicts.end())
+    note("%s: A of pair 1 at L %+" PRId64 ", W' %" PRId64 ", %s, energy %" PRId64 " chips", run,
+         found->second.lag, found->second.window, found->second.missing ? "missing" : "found",
+         found->second.energy_chips);
+  for (uint32_t pair = 0; pair <= last; pair++)
+    check(expected.kept.count(pair) == (pair >= 3), "%s: the model %s pair %u", run,
+          pair >= 3 ? "discards" : "keeps", pair);
+  for (const auto &entry : result.locked_seen)
+    check(entry.second == (entry.first >= 3), "%s: pair %u launched with timing locked %d", run,
+          entry.first, entry.second);
+}

@@ -103,6 +103,7 @@ $(eval $(call sim_case,top_grid_tolerance,top_d,mth_top,+test=grid_tolerance +se
 $(eval $(call sim_case,top_sidelobe,top_d,mth_top,+test=sidelobe +seed=90))
 $(eval $(call sim_case,top_sidelobe_steps,top_d,mth_top,+test=sidelobe_steps +seed=91))
 $(eval $(call sim_case,top_repeat,top_d,mth_top,+test=repeat +seed=92))
+$(eval $(call sim_case,top_late_start,top_d,mth_top,+test=late_start +seed=93))
 
 # scenes above with the memory taking each address first, after the burst's
 # first beat or after its last, chosen at random per burst; the last case
