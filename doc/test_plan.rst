@@ -479,6 +479,17 @@ Reference path and loops
        ``refpath_outside_unlocked``, ``refpath_code_end_64``,
        ``refpath_late_in_window``
      - (checked by the cases)
+   * - The same in the block: a start 45 chips later at 64 chips, steps of
+       33 to 48 chips later and a start 128 chips earlier at 256 chips, each
+       from the A of pair 4 while locked, then back. Every burst outside its
+       window is missing, timing unlocks at the miss limit and locks again
+       at the return, and no pair with such a burst is published. A start 50
+       chips late in an unlocked window of 63 chips at ``BURST_ENERGY``
+       0x1000 is acquired. Every counter and lock state is compared with the
+       loop rules and every kept frame with the bit-true model.
+     - ``top_sidelobe``, ``top_sidelobe_steps``, ``top_repeat``,
+       ``top_late_start``, ``top_s_sidelobe``, ``top_s_repeat``
+     - (checked by the cases)
    * - Timing jump: pair discarded, timing re-acquires.
      - ``refpath_reacquire``, ``pair_rules``, ``top_delay_drift``
      - ``cover_timing_jump``, ``cover_reacquire_after_jump`` (mth_timing),

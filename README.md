@@ -206,7 +206,7 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Reset of exactly one clock | the block as after a longer reset, no assertion fires | D: 5 to 40 idle clocks after the first reset, in an A code, with bursts outstanding, with a W beat held, and five in a row (`top_reset_one_idle`, `_code`, `_bursts`, `_w_data`, `_traffic`); S: idle, in a sensor walk, and mixed (`top_s_reset_one_idle`, `_walk`, `_traffic`). After each reset every register reads its reset value, a CSR access is taken in the first clock after the reset, and later frames and counters equal the model | `make test` |
 | Launches after a new origin | no launch closer than round trip plus code to the previous one, every pair gives its frame or one counted drop | first points of new origins inside A and B codes, after a code inside its bin window, with ENABLE set again, two origins within one code and launch delays that differ between origins: every launch clock, COUNT[3] and every other counter and frame equal to the model in D (`top_origin_in_a`, `_in_b`, `_in_window`, `_in_window_64`, `_enable`, `_two`, `_small`, `_span`) and S (`top_s_origin_in_a`, `_in_b`, `_enable`, `_two`); one reflector per lane at bin 0 leaves every other bin at 0; a spacing shortened while stopped (`timebase_origin_shrink`) | `make test` |
 | Pairs whose bins or launch phase come from a start that is not their code's | never kept | starts outside the search window on a sidelobe of A of 64 (45 chips later at 64 chips, and steps of 33 to 48 chips) and on the repeat of the first 64 chips (128 chips earlier at 256 chips), D and S: every such burst missing (event 4), timing unlocked at the miss limit and locked again once the start is back, every counter, lock state and frame equal to the model (`top_sidelobe`, `top_sidelobe_steps`, `top_repeat`, `top_s_sidelobe`, `top_s_repeat`); at the unit level also steps of 33 to 64 chips, repeats at 128, 256 and 384 chips in codes of 512, starts outside the window from reset, and the last 3 chips of a code in the first dumps of the window at 20 dB over 200 bursts, every burst missing (`refpath_sidelobe_64`, `refpath_sidelobe_sweep_64`, `refpath_repeat_256`, `refpath_repeat_512`, `refpath_outside_unlocked`, `refpath_code_end_64`); every whole and half-chip start of every code and window, without noise, found at its lag inside the window and missing outside it (`model_timing_starts`); a start 5 chips outside a locked window of 3 chips: 8 pairs discarded as missing (event 4), timing unlocked at the miss limit; steps of 2 chips at a tolerance of 52 samples and of 1 chip at 9: discarded as jumps (event 6); every published frame within 0.0005 turn of the true B minus A launch phase, D and S (`top_grid_outside`, `top_grid_tolerance`, `top_s_grid_outside`, `top_s_grid_tolerance`, `refpath_grid_outside`, `refpath_grid_tolerance`) | `make test` |
-| Starts anywhere within the search window | found and locked | a start 62 and 63 chips after the prediction in an unlocked window of 63 chips at 256 and 512 chips: found at its lag and locked at the next A (`refpath_late_in_window`) | `make test` |
+| Starts anywhere within the search window | found and locked | a start 62 and 63 chips after the prediction in an unlocked window of 63 chips at 256 and 512 chips: found at its lag and locked at the next A (`refpath_late_in_window`); in the block, a start 50 chips late in an unlocked window of 63 chips at 256 chips and `BURST_ENERGY` 0x1000, 14 of whose chips lie in the dumps W' to W' + 63: acquired, locked at the next A, and 6 frames equal to the model (`top_late_start`) | `make test` |
 | Burst verdict before the first bin of its shot | every shot | publication at most 96 clocks after the sensing lanes' chip N - 1, 8 clocks before the first bin, in every shot of every reference path case; code-start steps of 1 to 8 chips later and earlier at an A launch at 64 and 512 chips, and `MOD_DELAY` of 12 to 16 chips from reset, every counter equal to the loop and pairing rules and every frame to the model (`top_verdict_later`, `_earlier`, `_later_512`, `_earlier_512`, `_start`, `top_s_verdict_later`, `_start`, `refpath_steps_*`, `refpath_start_*`) | `make test` |
 | Launch after its grid point | zero variation | 540 launches over 3 s, every one exactly 40 clocks (`top_launch_grid`) | `make test` |
 | Isolated reflector after A plus B | exactly one nonzero bin | one bin per lane in 38 frames (`top_reflector`); one sum per fiber in S (`pair_s_cancel`, `top_s_reflector`); no laser noise, as the condition states | `make test` |
