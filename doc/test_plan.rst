@@ -476,7 +476,7 @@ Reference path and loops
        table on the recorded dumps.
      - ``refpath_sidelobe_64``, ``refpath_sidelobe_sweep_64``,
        ``refpath_repeat_256``, ``refpath_repeat_512``,
-              ``refpath_outside_unlocked``, ``refpath_code_end_64``,
+       ``refpath_outside_unlocked``, ``refpath_code_end_64``,
        ``refpath_late_in_window``
      - ``cover_missing_by_half``, ``cover_missing_by_segment_sign``,
        ``cover_missing_by_segment_size``, ``cover_window_limit_63``
