@@ -729,4 +729,5 @@ before their RTL was written, which found W3 and W4.
        acquired.
      - Serious
      - The energy is taken over the window of the start found (S / 4).
-     - ``refpath_late_in_window`` (unit), ``model_timing_starts``
+     - ``refpath_late_in_window`` (unit), ``top_late_start``,
+       ``model_timing_starts``
