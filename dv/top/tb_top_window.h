@@ -146,6 +146,20 @@ void test_sidelobe_steps(Env &env) {
   }
 }
 
+// the grid and bank of the 256-chip cases
+Setup setup_256() {
+  Setup setup;
+  setup.period = 3576;
+  setup.offset = 84;
+  setup.launch_delay = 35;
+  Bank &bank = setup.bank;
+  bank.window(8, 43, 0, 150);
+  bank.guard = 16;
+  bank.gauge = 6;
+  bank.fibers = 0x2;
+  return setup;
+}
+
 // Codes of 256 chips locked at MOD_DELAY 1088, then 128 chips earlier from
 // the A of pair 4 to the A of pair 10. Chips 128 to 191 of both codes are A
 // of 64 again up to sign, in the window of the prediction. The first A is
@@ -153,15 +167,8 @@ void test_sidelobe_steps(Env &env) {
 // and window, so timing locks at the A of pair 1.
 void test_repeat(Env &env) {
   OutsideScene scene;
-  scene.setup.period = 3576;
-  scene.setup.offset = 84;
-  scene.setup.launch_delay = 35;
-  Bank &bank = scene.setup.bank;
-  bank.window(8, 43, 0, 150);
-  bank.guard = 16;
-  bank.gauge = 6;
-  bank.fibers = 0x2;
-  bank.mod_delay = 1088;
+  scene.setup = setup_256();
+  scene.setup.bank.mod_delay = 1088;
   scene.step = -1024.0;
   scene.back_pair = 10;
   scene.last_pair = 14;
@@ -176,15 +183,8 @@ void test_repeat(Env &env) {
 // about 2,600 at this reference level, so timing acquires only when the
 // energy is taken over the window of the start found.
 void test_late_start(Env &env) {
-  Setup setup;
-  setup.period = 3576;
-  setup.offset = 84;
-  setup.launch_delay = 35;
+  Setup setup = setup_256();
   Bank &bank = setup.bank;
-  bank.window(8, 43, 0, 150);
-  bank.guard = 16;
-  bank.gauge = 6;
-  bank.fibers = 0x2;
   bank.mod_delay = 512;
   bank.search = 0x0402083F;
   bank.burst_energy = 0x1000;
