@@ -157,31 +157,40 @@ one make with one job per core, judges each of them (`make coverage-report`
 merges and reports the coverage data), runs `make mutants-ci` (every row of
 the mutant table) and ends with the line `N passed, N failed`. Each phase
 prints its wall time and the processor time of all that it ran. On a clean
-clone with an empty HOME, on 8 cores, the run at commit 56b65e3 gave 378
-passed and 0 failed in 30 minutes. The commits after it change README.md,
-the line numbers of two mutant rows, one paragraph of the interface page
-and a scene set-up of the D verdict cases, whose cases were run again.
+clone with an empty HOME, on 8 cores, the run at commit 9dc4754 gave 392
+passed and 0 failed in 62 minutes. The commits after it change README.md,
+one row of the design review and the set-up of two D cases outside the
+search window, which were run again.
 
 | Phase | Wall | Processor |
 |---|---|---|
-| lint, elab | 6 s | 0.1 core-minutes |
-| test cases (`make test`) | 27.0 min, beside the next two | 124.6 core-minutes |
-| coverage cases | 20.9 min, beside the test cases | 57.3 core-minutes |
-| proofs (`make formal`) | 4.7 min, beside the test cases | 10.6 core-minutes |
-| coverage report | 7 s | 0.1 core-minutes |
-| mutants (`make mutants-ci`) | 2.7 min | 16.3 core-minutes |
-| total | 30 min | 209 core-minutes |
+| lint, elab | 8 s | 0.1 core-minutes |
+| test cases (`make test`) | 56.3 min, beside the next two | 229.5 core-minutes |
+| coverage cases | 29.6 min, beside the test cases | 99.6 core-minutes |
+| proofs (`make formal`) | 7.4 min, beside the test cases | 18.2 core-minutes |
+| coverage report | 14 s | 0.2 core-minutes |
+| mutants (`make mutants-ci`) | 5.2 min | 31.8 core-minutes |
+| total | 62 min | 379 core-minutes |
 
-The same run held to 2 cores (`taskset -c 0,1`), on a clean clone of
-commit 9f82cf4 with an empty HOME, gave 378 passed and 0 failed in 99
-minutes (91 for the cases and proofs, 8 for the mutants), within the 2-hour
-limit. Test cases that fail and are listed as known issues
-below stand in `dv/known_failures.txt` and do not fail the run. RTL file
-lists are `rtl/mth.f` (both variants; the variant is the top-level parameter
-`VARIANT`) and `rtl/macros.f` (simulation models of the platform RAM
-macros). The tools that run each step, and their versions, are listed in
-`tools/README.rst`, with the cases that Verilator runs in place of the
-simulator and the reason for each.
+The machine of that run was slower than the one of the run before it: the
+proofs, whose work did not change, took 1.69 times the processor time (18.2
+against 10.6 core-minutes). Scaled by that figure the run holds 224 core-
+minutes of the earlier machine's work, against 209 before, and the test phase
+ended with `refpath_average_count`, which started 23 minutes into the run and
+took 33 minutes.
+
+The same run held to 2 cores (`taskset -c 0,1`), on a clean clone of commit
+9f82cf4 with an empty HOME, gave 378 passed and 0 failed in 99 minutes (91 for
+the cases and proofs, 8 for the mutants), within the 2-hour limit. It was not
+repeated for this release. Scaled by the work above it comes to about 106
+minutes on the machine of that run, and on a machine as slow as the one of the
+last 8-core run it would exceed the 2-hour limit. Test cases that fail and are
+listed as known issues below stand in `dv/known_failures.txt` and do not fail
+the run. RTL file lists are `rtl/mth.f` (both variants; the variant is the
+top-level parameter `VARIANT`) and `rtl/macros.f` (simulation models of the
+platform RAM macros). The tools that run each step, and their versions, are
+listed in `tools/README.rst`, with the cases that Verilator runs in place of
+the simulator and the reason for each.
 
 ## Measured results
 
@@ -225,10 +234,10 @@ local oscillator. The model scenes of `dv/model` carry no laser phase noise.
 | Event records against the trigger model | every record, burst and count equal | D: 62 records in 25 groups over 29 frames (`top_event_basic`); LIMIT 3 with 205 triggers counted and MORE on the last records (`top_event_limit`); 8 fades above threshold without a record (`top_event_fade`); 144 threshold writes under traffic without an initialization (`top_event_threshold_write`); an error response on a group followed at once by another pair's triggers, the next group at the same indexes (`top_event_error`); a full ring of 8 records (`top_event_ring_full`); 8 bursts outstanding with 24 event bursts inside frames (`top_event_slow`); a dropped frame's group published (`top_event_frame_drop`); M of 4 with 92 of 117 records from pairs without a frame (`top_event_decimate`); reset with a group in flight (`top_event_reset`); triggers off, no event burst (`top_event_off`); rings of 16 and 64 records wrapped 4 times by a host of its own pace, 149 and 559 records, no held record overwritten (`top_event_wrap_16`, `top_event_wrap_64`); `EVENT.ZONE` 5 over 8 zones a fiber and 15, 504 and 646 records, every other zone size changing the records of every pair in the model (`top_event_zone_5`, `top_event_zone_15`); `EVENT.ENABLE` committed on, off and on, no burst or count while off (`top_event_enable_commit`); 33 allowances left open by a response or a consumer write near a pair's first output, 32 of them decided by the records, and 8 responses or writes more than 8 clocks late leaving the pair without a group (`top_event_open_allowance`); the last six also under the mixed slave order. S: 687 records in 42 groups over 43 frames, invalid sensors never triggering (`top_s_event`), `top_s_event_limit`, `top_s_event_off`. Ports only: 48 records in 12 groups (`port_event`) | `make test` |
 | Settled average before correction, `LASER_AVERAGE.SHIFT` 9 | no pair corrected before 2^k updates | 146 locked pairs DEGRADED and uncorrected until the model's count reached 512, then 43 corrected; 298 frames equal to the model (`top_laser_settle`) | `make test` |
 | APPLIED of the shot record | one decision for the held frequency and the correction | lock and loss of lock one clock before, at and after an A launch, held frequency and APPLIED equal to the model (`top_laser_lock_edge`, `timebase_apply_clock`); a change of BANDWIDTH committed while pairs run leaves its boundary pair and the pairs of the new dwell uncorrected, 45 pairs from 2 to 3 and 22 from 3 to 2, corrected again 108,270 and 52,932 clocks after the boundary launch against dwells of at least 98,304 and 49,152 (`top_laser_bandwidth_up`, `_down`); SHIFT raised from 2 to 5, 14 pairs uncorrected while the count returns to 32 (`top_laser_shift_up`); aux bias steps of 2 rad in an A and in a B window of applied pairs, both pairs APPLIED, DEGRADED and LOCK_LOST and counted as event 13 (`top_laser_bias_step`); held values, trailers and frames equal to the model in all four | `make test` |
-| Line and branch coverage of rtl/ | 90% each | 99.7% of lines (1,538 of 1,543), 99.8% of branches (1,313 of 1,316), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 122 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of rtl/ | 90% each | 99.7% of lines (1,583 of 1,588), 99.7% of branches (1,332 of 1,336), 13 exclusions each with its reason in `dv/coverage_waivers.txt`, all 126 cover points of the test plan hit; the one branch of mth_timing counted as missed is the early return of its magnitude function, which the simulator never counts (as for the waived ones of mth_ddc and mth_cordic_stage) | `make coverage` |
 | Proofs | pass | 29 of 29 SymbiYosys runs pass, with a memory slave that may take each address before, with or after any of its write data; the event ring runs `dma_events.*` are BMC at depths 16 to 40, the others proofs by induction or PDR at small sizes, and the two cover runs check from step 72 and 32 (the test plan gives each depth) | `make formal` |
 | Proof properties in simulation | every property set bound into a simulation | the frame ring, pairing, frame, mark and walk properties run as concurrent assertions in the DMA, pair and S phase unit cases and in the D and S top-level cases, and the event ring properties in every D and S top-level case but `top_registers`, which runs in a D build of its own without them (test plan, "Proofs") | `make test` |
-| Mutants | every one killed or proved equivalent, at most two waived | 88 rows: 77 killed, 9 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); the rows of release 1.5 (m95 to m110) killed, m102 proved equivalent; m15, m35, m37, m42, m47, m51 and m64 left the table, and m97, m99, m107, m109 and m111 were drawn and left it, because slang refuses them; m09 follows its line, where `same_pair` became `with_a`, and m39 and m58 follow their lines to new line numbers | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 87 rows: 76 killed, 9 proved equivalent, 2 waived (m39, m45, reasons in `dv/mutants/README.rst`); m29 left the table with its line, the energy path of mth_timing, and m20 follows its line; the rows of release 1.5 (m95 to m110) killed, m102 proved equivalent; m15, m35, m37, m42, m47, m51 and m64 left the table, and m97, m99, m107, m109 and m111 were drawn and left it, because slang refuses them | `make mutants` |
 
 Cell area of each unit in D at full size, from `make synth` (slow corner,
 um^2, logic without macros):
@@ -259,6 +268,11 @@ gate-level reset test from unknown state that also reads `ID`, `CAPS` and
 
 None of these hangs the block or corrupts the data of a kept pair.
 
+- CI time on 2 cores. The run held to 2 cores was not repeated for this
+  release. Scaled by its work it comes to about 106 minutes on the machine
+  of the last 2-core run, within the 2-hour limit, but on a machine as slow
+  as the one of the last 8-core run (1.69 times the processor time for the
+  same proofs) it would take about 3 hours.
 - Datapath accuracy in D. The requirement of 2 mrad rms over bins above a
   tenth of the shot's mean amplitude is missed. The error is largest on
   outputs whose gauge products nearly cancel. A scene of one such output,
