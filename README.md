@@ -174,10 +174,10 @@ search window, which were run again.
 
 The machine of that run was slower than the one of the run before it: the
 proofs, whose work did not change, took 1.69 times the processor time (18.2
-against 10.6 core-minutes). Scaled by that figure the run holds 224 core-
-minutes of the earlier machine's work, against 209 before, and the test phase
-ended with `refpath_average_count`, which started 23 minutes into the run and
-took 33 minutes.
+against 10.6 core-minutes). Scaled by that figure the run holds 224
+core-minutes of the earlier machine's work, against 209 before, and the test
+phase ended with `refpath_average_count`, which started 23 minutes into the
+run and took 33 minutes.
 
 The same run held to 2 cores (`taskset -c 0,1`), on a clean clone of commit
 9f82cf4 with an empty HOME, gave 378 passed and 0 failed in 99 minutes (91 for
